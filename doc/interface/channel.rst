@@ -1,0 +1,256 @@
+Tracking channels
+-----------------
+
+Each channel has a carrier NCO, a code NCO, a code generator for its data
+and pilot components, and twelve complex accumulators. Its state advances
+once per sample while it runs. This section gives the exact arithmetic, so
+that a model can predict every dump.
+
+Channel life cycle
+~~~~~~~~~~~~~~~~~~
+
+A channel is idle, armed or running. The host programs its configuration
+while it is idle, writes the start parameters and writes ``START``. The
+channel is then armed until the sample whose index equals ``START_INDEX``,
+which is the first sample it processes. A start whose sample index has
+already passed when the command reaches the bank starts on the next sample
+the channel processes and sets ``START_LATE`` in the channel status and the
+``START_LATE`` interrupt bit. ``STOP`` makes the channel idle at once. Its
+accumulators are discarded and no dump is produced for the interrupted
+epoch.
+
+Every start, stop and handover increments the channel's 4-bit generation
+(modulo 16). Dumps carry the generation they were made under, NCO updates
+carry the generation they were computed for, and an update whose generation
+differs from the channel's is dropped at the bank and counted in
+``STALE_UPDATE_COUNT``. A start written while the channel is armed or
+running restarts it with the new generation. The interrupted epoch produces
+no dump.
+
+Carrier NCO
+~~~~~~~~~~~
+
+The carrier NCO of a running channel holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Symbol
+     - Width
+     - Meaning
+   * - ``theta``
+     - 48, unsigned
+     - Phase fraction, LSB 2^-48 cycle
+   * - ``cycles``
+     - 32, two's complement
+     - Whole-cycle count, wraps modulo 2^32
+   * - ``F``
+     - 58, signed
+     - Loop frequency, LSB 2^-58 cycles/sample
+   * - ``R``
+     - 32, signed
+     - Frequency rate, LSB 2^-58 cycles/sample per sample (0.0080 Hz/s)
+   * - ``A``
+     - 32, signed
+     - Aiding frequency, LSB 2^-48 cycles/sample (zero until aiding is built)
+
+For every sample ``n`` that the channel processes, the wipe-off uses
+``theta(n)``. The total frequency is ``f(n) = F(n) >>> 10 + A(n)`` (48-bit
+signed, LSB 2^-48 cycles/sample) and the state then advances as:
+
+* ``{carry, theta(n+1)} = theta(n) + f(n)``, where the sum is taken in 49-bit
+  signed arithmetic; ``cycles`` increments when the unsigned phase wraps
+  upward and decrements when it wraps downward;
+* ``F(n+1) = F(n) + R(n)`` (58-bit, wrapping).
+
+At the start sample ``theta = 0``, ``cycles = 0``, ``F = CARR_FREQ << 10``
+and ``R = CARR_RATE``. An NCO update applied at sample ``m`` replaces
+``F(m)`` with ``carr_freq << 10`` and ``R(m)`` with ``carr_rate``, so the
+step from sample ``m`` to ``m + 1`` already uses the new frequency. The
+carrier phase is never written after the start.
+
+Carrier wipe-off
+~~~~~~~~~~~~~~~~
+
+The top five bits of the phase select a sine and cosine pair,
+``k = theta[47:43]``, with
+
+``c(k) = round(7 cos(2 pi (k + 0.5) / 32))`` and
+``s(k) = round(7 sin(2 pi (k + 0.5) / 32))``,
+
+rounded half away from zero, which gives values from -7 to 7. The wiped
+sample of the channel's band is
+
+``Ib = I c(k) + Q s(k)`` and ``Qb = Q c(k) - I s(k)``,
+
+that is the input multiplied by ``exp(-j 2 pi theta)``. A positive carrier
+frequency word therefore follows an input whose phase advances.
+
+Code NCO and replica
+~~~~~~~~~~~~~~~~~~~~
+
+The code NCO tracks the very-early (VE) tap. Its state is the chip fraction
+``phi`` (48 bits, LSB 2^-48 chip), the chip index ``chip`` (0 to
+``CODE_LEN - 1``) and the epoch count of the VE tap. The code frequency used
+for sample ``n`` is
+
+``fc(n) = CODE_FREQ + ((f(n) - IF(band)) * CODE_RATIO) >>> 30``
+
+where ``CODE_FREQ`` is the loop's code word (48-bit unsigned, LSB 2^-48
+chips/sample), ``IF(band)`` the band's IF word from the global registers
+(48-bit signed, same LSB as ``f``) and ``CODE_RATIO`` the channel's
+carrier-to-code ratio (24-bit unsigned, LSB 2^-30). The product is exact and
+the shift is arithmetic (floor). ``fc`` must stay below 2^46 (0.25
+chips/sample), so the VE position moves by at most two eighth-chips per
+sample. The code phase then advances as ``{chip, phi} += fc(n)`` with
+``chip`` wrapping at ``CODE_LEN`` and the VE epoch count incrementing on
+that wrap.
+
+Positions are counted in eighth-chips. The VE tap of sample ``n`` is at the
+absolute eighth-chip position ``G(n) = 8 (E_ve CODE_LEN + chip) +
+phi[47:45]`` after the update of sample ``n - 1``; in other words the taps of
+the start sample come from the programmed ``CHIP`` and ``CODE_FRAC``. With
+early spacing ``d`` and very-early spacing ``D`` (1 <= d <= D <= 16, in
+eighth-chips) the five taps are at:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tap
+     - Position
+   * - VE
+     - ``G``
+   * - E
+     - ``G - (D - d)``
+   * - P
+     - ``G - D``
+   * - L
+     - ``G - D - d``
+   * - VL
+     - ``G - 2D``
+
+The replica value at position ``p`` of a component is ``+1`` when the code
+bit is 0 and ``-1`` when it is 1, where the code bit is that of chip
+``floor(p / 8) mod CODE_LEN``, exclusive-ORed with ``(p mod 8) >= 4`` when
+the component's BOC(1,1) subcarrier is on. A component whose source is off
+has replica 0 on every tap. The values at positions behind the start
+position are not defined, which only affects the first, partial epoch.
+
+Code sources
+~~~~~~~~~~~~
+
+A memory code has chip ``k`` at bit ``k mod 32`` of code RAM word
+``MEM_BASE + floor(k / 32)``, bit 0 first.
+
+An LFSR code is the exclusive OR of two Fibonacci shift registers A and B of
+``STAGES_A`` and ``STAGES_B`` stages (1 to 16). For each chip the code bit is
+``A[STAGES_A - 1] ^ B[STAGES_B - 1]``, after which each register shifts by
+one: ``A = ((A << 1) | parity(A & TAPS_A)) & (2^STAGES_A - 1)``, and the same
+for B. A short cycle is programmed by a nonzero ``SHORT_LEN_A``: a counter
+of A's chips runs beside A, and when it reaches ``SHORT_LEN_A - 1`` the next
+chip reloads A with ``INIT_A`` and the counter with zero instead of shifting.
+At chip 0 of every epoch A, B and the counter are loaded with ``INIT_A``,
+``INIT_B`` and zero. At the start the registers hold ``START_STATE_A``,
+``START_STATE_B`` and ``START_COUNT_A``, which are the values for the start
+chip. The hardware has no jump-ahead, so firmware computes them for a start
+at a nonzero chip.
+
+For example a GPS C/A code uses ``STAGES = 10``, ``TAPS_A = 0x204`` (G1,
+stages 3 and 10), ``TAPS_B = 0x3A6`` (G2, stages 2, 3, 6, 8, 9 and 10),
+``INIT_A = 0x3FF`` and for ``INIT_B`` the G2 state that reproduces the
+satellite's phase selection.
+
+Secondary codes
+~~~~~~~~~~~~~~~
+
+A component with ``SEC_LEN`` of 2 or more has a secondary code of that many
+bits, bit ``j`` at bit ``j mod 32`` of code RAM word ``SEC_BASE + floor(j /
+32)``. The secondary index of the component starts at ``SEC_INDEX`` and
+increments modulo ``SEC_LEN`` at every prompt epoch boundary. The bank does
+not apply the secondary code to the accumulators. It reports, in each
+dump, the index and the code bit of the epoch just finished, which the loop
+wipes off. A correction (from an NCO update or the host's ``SEC_CORRECT``
+command) adds its amount to the index modulo ``SEC_LEN`` at the sample it
+is applied and sets the component's sync flag. A start clears the flag. With
+``SEC_LEN`` below 2 the index stays zero and the bit is zero.
+
+Epochs and dumps
+~~~~~~~~~~~~~~~~
+
+An epoch is a primary-code period at the prompt tap. Sample ``n`` belongs to
+prompt epoch ``e(n) = floor((G(n) - D) / (8 CODE_LEN))``, counted from the
+start (it can be -1 at the start sample). The half-epoch prompts accumulate
+only the samples whose prompt chip, ``floor((G(n) - D) / 8) mod CODE_LEN``, is
+below ``floor(CODE_LEN / 2)``.
+
+For every processed sample and every tap ``t`` with replica ``r_t(n)``:
+``acc_t += r_t(n) (Ib(n) + j Qb(n))``, with each of the real and imaginary
+parts saturating to the 24-bit range -2^23 to 2^23 - 1. Data taps use the
+data replica and pilot taps the pilot replica. When the next processed
+sample belongs to a later epoch, the channel emits one epoch dump for the
+finished epoch and clears all twelve accumulators. The dump carries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``chan``
+     - 6
+     - Channel number
+   * - ``gen``
+     - 4
+     - Generation at the time of the dump
+   * - ``index``
+     - 64
+     - Sample index of the last sample of the epoch, ``n_e``
+   * - ``epoch``
+     - 16
+     - ``e`` modulo 2^16 of the finished epoch
+   * - ``partial``
+     - 1
+     - Set on the first dump after a start, whose epoch did not begin at
+       the start sample; its values are not defined
+   * - ``data``, ``pilot``
+     - 12 each
+     - Secondary index (10), secondary bit (1) and sync flag (1) of the
+       finished epoch
+   * - ``aid_on``, ``aid_freq``
+     - 1, 32
+     - Aiding state and term during the epoch (zero until aiding is built)
+   * - ``acc[0..11]``
+     - 48 each
+     - ``I`` and ``Q``, 24 bits each, in the order data VE, E, P, L, VL,
+       pilot VE, E, P, L, VL, data half prompt, pilot half prompt
+
+A partial first epoch is produced only when the start sample is not the
+first sample of an epoch. Dumps of one channel leave the bank in epoch
+order.
+
+NCO updates
+~~~~~~~~~~~
+
+An update names its channel and generation, the sample index ``m`` at which
+it is applied (normally ``n_e + 80``), the loop carrier frequency and rate,
+the loop code word, the aiding state it was computed under, and optional
+secondary-index corrections. The bank holds one pending update per
+channel. It applies the update when it processes sample ``m``. An update
+that reaches the bank after the channel has passed sample ``m`` is applied
+on the next processed sample, counted in ``UPDATE_LATE_COUNT`` and raises
+the ``UPDATE_LATE`` status bit. An update with a generation other than the
+channel's, for an idle channel, or with an aiding state other than the
+channel's, is dropped and counted in ``STALE_UPDATE_COUNT``. A second
+update for a channel replaces a pending one that has not been applied.
+
+Measurement latch
+~~~~~~~~~~~~~~~~~
+
+When the timebase marks a sample as a measurement sample, every bank latches
+for each of its channels the state used for that sample: ``theta``,
+``cycles``, ``f``, the VE epoch count, ``chip`` and ``phi``, the generation,
+whether it runs, and the lock status word from tracking.
+
+.. include:: channel_regs.rst

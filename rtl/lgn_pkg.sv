@@ -1,0 +1,297 @@
+// Shared widths, records and command types of the Lourdes-GNSS core
+package lgn_pkg;
+
+  // Channel organization
+  localparam int unsigned MaxChannels = 64;
+  localparam int unsigned ChanW = 6;
+  localparam int unsigned SlotsPerBank = 8;
+  localparam int unsigned SlotW = 3;
+  localparam int unsigned MaxBanks = 8;
+  localparam int unsigned BankW = 3;
+  localparam int unsigned MaxBands = 2;
+  localparam int unsigned GenW = 4;
+
+  // Samples and time
+  localparam int unsigned SampleW = 4;
+  localparam int unsigned SampleIndexW = 64;
+
+  // Carrier NCO
+  localparam int unsigned CarrPhaseW = 48;
+  localparam int unsigned CarrCycleW = 32;
+  localparam int unsigned CarrFreqW = 48;
+  localparam int unsigned CarrFreqExtW = 10;
+  localparam int unsigned CarrRateW = 32;
+  localparam int unsigned AidFreqW = 32;
+  localparam int unsigned WipeIndexW = 5;
+
+  // Code NCO and generator
+  localparam int unsigned CodeFracW = 48;
+  localparam int unsigned CodeFreqW = 48;
+  localparam int unsigned ChipW = 14;
+  localparam int unsigned EpochW = 16;
+  localparam int unsigned LfsrW = 16;
+  localparam int unsigned LfsrStagesW = 5;
+  localparam int unsigned SecIndexW = 10;
+  localparam int unsigned SecLenW = 11;
+  localparam int unsigned SpacingW = 5;
+  localparam int unsigned CodeRatioW = 24;
+  localparam int unsigned ReplicaLen = 33;
+
+  // Correlators
+  localparam int unsigned AccW = 24;
+  localparam int unsigned NumTaps = 12;
+
+  // Code RAM
+  localparam int unsigned CramAddrW = 14;
+  localparam int unsigned CramDataW = 32;
+  localparam int unsigned CramTagW = 8;
+
+  // Register bus
+  localparam int unsigned RegAddrW = 20;
+  localparam int unsigned RegDataW = 32;
+
+  // Records and DMA
+  localparam int unsigned RecordBytes = 128;
+  localparam int unsigned AxiAddrW = 40;
+  localparam int unsigned AxiDataW = 64;
+  localparam int unsigned AxiIdW = 4;
+
+  // Tracking
+  localparam int unsigned LockStatusW = 16;
+  localparam int unsigned UpdateDelaySamples = 80;
+
+  typedef logic [ChanW-1:0] chan_t;
+  typedef logic [GenW-1:0] gen_t;
+  typedef logic [SampleIndexW-1:0] sample_index_t;
+
+  // Front-end samples and the sample bus
+  typedef struct packed {
+    logic signed [SampleW-1:0] i;
+    logic signed [SampleW-1:0] q;
+  } iq4_t;
+
+  typedef struct packed {
+    logic valid;
+    sample_index_t index;
+    iq4_t [MaxBands-1:0] band;
+  } sample_bus_t;
+
+  typedef enum logic [1:0] {
+    BandL1 = 2'd0,
+    BandL5 = 2'd1
+  } band_e;
+
+  // Channel configuration, written while the channel is idle
+  typedef enum logic [1:0] {
+    SrcOff = 2'd0,
+    SrcLfsr = 2'd1,
+    SrcMemory = 2'd2
+  } code_src_e;
+
+  typedef struct packed {
+    logic [LfsrW-1:0] taps_a;
+    logic [LfsrW-1:0] taps_b;
+    logic [LfsrStagesW-1:0] stages_a;
+    logic [LfsrStagesW-1:0] stages_b;
+    logic [LfsrW-1:0] init_a;
+    logic [LfsrW-1:0] init_b;
+    logic [ChipW-1:0] short_len_a;
+  } lfsr_cfg_t;
+
+  typedef struct packed {
+    code_src_e src;
+    logic boc;
+    lfsr_cfg_t lfsr;
+    logic [CramAddrW-1:0] mem_base;
+    logic [CramAddrW-1:0] sec_base;
+    logic [SecLenW-1:0] sec_len;
+  } comp_cfg_t;
+
+  typedef struct packed {
+    band_e band;
+    logic [ChipW-1:0] code_len;
+    logic [SpacingW-1:0] early_spacing;
+    logic [SpacingW-1:0] very_early_spacing;
+    logic [CodeRatioW-1:0] code_ratio;
+    logic dump_record_en;
+    comp_cfg_t data;
+    comp_cfg_t pilot;
+  } chan_cfg_t;
+
+  // Channel commands from channel control to the banks and to tracking
+  typedef enum logic [1:0] {
+    CmdStart = 2'd0,
+    CmdStop = 2'd1,
+    CmdSecCorrect = 2'd2
+  } chan_op_e;
+
+  typedef struct packed {
+    logic [LfsrW-1:0] state_a;
+    logic [LfsrW-1:0] state_b;
+    logic [ChipW-1:0] count_a;
+    logic [SecIndexW-1:0] sec_index;
+  } comp_start_t;
+
+  typedef struct packed {
+    chan_op_e op;
+    chan_t chan;
+    gen_t gen;
+    sample_index_t start_index;
+    logic signed [CarrFreqW-1:0] carr_freq;
+    logic signed [CarrRateW-1:0] carr_rate;
+    logic [CodeFreqW-1:0] code_freq;
+    logic [ChipW-1:0] chip;
+    logic [CodeFracW-1:0] code_frac;
+    comp_start_t data;
+    comp_start_t pilot;
+  } chan_cmd_t;
+
+  // Epoch dump
+  typedef enum logic [3:0] {
+    TapDataVe = 4'd0,
+    TapDataE = 4'd1,
+    TapDataP = 4'd2,
+    TapDataL = 4'd3,
+    TapDataVl = 4'd4,
+    TapPilotVe = 4'd5,
+    TapPilotE = 4'd6,
+    TapPilotP = 4'd7,
+    TapPilotL = 4'd8,
+    TapPilotVl = 4'd9,
+    TapDataHalf = 4'd10,
+    TapPilotHalf = 4'd11
+  } tap_e;
+
+  typedef struct packed {
+    logic signed [AccW-1:0] i;
+    logic signed [AccW-1:0] q;
+  } cplx_acc_t;
+
+  typedef struct packed {
+    logic [SecIndexW-1:0] sec_index;
+    logic sec_chip;
+    logic sec_sync;
+  } comp_dump_t;
+
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    sample_index_t index;
+    logic [EpochW-1:0] epoch;
+    logic partial;
+    comp_dump_t data;
+    comp_dump_t pilot;
+    logic aid_on;
+    logic signed [AidFreqW-1:0] aid_freq;
+    cplx_acc_t [NumTaps-1:0] acc;
+  } epoch_dump_t;
+
+  // NCO update from tracking to the banks
+  typedef struct packed {
+    logic valid;
+    logic [SecIndexW-1:0] amount;
+  } sec_correction_t;
+
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    sample_index_t apply_index;
+    logic signed [CarrFreqW-1:0] carr_freq;
+    logic signed [CarrRateW-1:0] carr_rate;
+    logic [CodeFreqW-1:0] code_freq;
+    logic aid_on;
+    sec_correction_t data_corr;
+    sec_correction_t pilot_corr;
+  } nco_update_t;
+
+  // Channel state seen by registers and measurements
+  typedef enum logic [1:0] {
+    ChanIdle = 2'd0,
+    ChanArmed = 2'd1,
+    ChanRunning = 2'd2
+  } chan_state_e;
+
+  typedef struct packed {
+    chan_state_e state;
+    gen_t gen;
+    logic start_late;
+    logic [EpochW-1:0] epoch;
+    logic [ChipW-1:0] chip;
+    logic [CodeFracW-1:0] code_frac;
+    logic [CarrCycleW-1:0] carr_cycles;
+    logic [CarrPhaseW-1:0] carr_phase;
+    logic signed [CarrFreqW-1:0] carr_freq;
+    logic [CodeFreqW-1:0] code_freq;
+    logic [SecIndexW-1:0] data_sec_index;
+    logic [SecIndexW-1:0] pilot_sec_index;
+  } chan_status_t;
+
+  typedef struct packed {
+    logic running;
+    gen_t gen;
+    logic [EpochW-1:0] epoch;
+    logic [ChipW-1:0] chip;
+    logic [CodeFracW-1:0] code_frac;
+    logic [CarrCycleW-1:0] carr_cycles;
+    logic [CarrPhaseW-1:0] carr_phase;
+    logic signed [CarrFreqW-1:0] carr_freq;
+    logic [LockStatusW-1:0] lock_status;
+  } meas_shadow_t;
+
+  // Code RAM ports
+  typedef struct packed {
+    logic [CramAddrW-1:0] addr;
+    logic [CramTagW-1:0] tag;
+  } cram_read_t;
+
+  typedef struct packed {
+    logic [CramDataW-1:0] data;
+    logic [CramTagW-1:0] tag;
+  } cram_rdata_t;
+
+  // Register bus between the AXI4-Lite or APB slave and the units
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [RegAddrW-1:0] addr;
+    logic [RegDataW-1:0] wdata;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic ready;
+    logic error;
+    logic [RegDataW-1:0] rdata;
+  } reg_rsp_t;
+
+  // Register regions
+  localparam logic [RegAddrW-1:0] RegionGlobal = 20'h00000;
+  localparam logic [RegAddrW-1:0] RegionInputCond = 20'h01000;
+  localparam logic [RegAddrW-1:0] RegionMeasDma = 20'h02000;
+  localparam logic [RegAddrW-1:0] RegionAcq = 20'h03000;
+  localparam logic [RegAddrW-1:0] RegionTrackGlobal = 20'h04000;
+  localparam logic [RegAddrW-1:0] RegionChannel = 20'h10000;
+  localparam logic [RegAddrW-1:0] RegionTrackChannel = 20'h20000;
+  localparam logic [RegAddrW-1:0] RegionCodeRam = 20'h40000;
+
+  // Interrupt sources, one sticky status bit each
+  typedef enum int unsigned {
+    IrqSampleTiming = 0,
+    IrqDumpOverflow = 1,
+    IrqUpdateLate = 2,
+    IrqStartLate = 3,
+    IrqMeasRecord = 4,
+    IrqRingThreshold = 5,
+    IrqDmaError = 6,
+    IrqRingOverrun = 7,
+    IrqMeasOverrun = 8,
+    IrqDumpRecordDrop = 9,
+    IrqAidDrop = 10,
+    IrqModeChange = 11,
+    IrqHandoverRefused = 12,
+    IrqAcqDone = 13,
+    IrqGainLimit = 14
+  } irq_bit_e;
+
+  localparam int unsigned NumIrq = 15;
+
+endpackage
