@@ -1,0 +1,11 @@
+# Tool commands of the flow: simulator, elaboration check and synthesis.
+
+TEST_LISTS ?= $(sort $(wildcard dv/tests/*.list))
+VL_LISTS ?= $(sort $(wildcard dv/tests/*.vlist))
+
+TEST_SIM = tools/run_tests.sh poppy $(BUILD)/poppy $(JOBS) $(TEST_LISTS)
+TEST_VERILATOR = tools/run_tests.sh verilator $(BUILD)/verilator $(JOBS) $(VL_LISTS)
+
+ELAB = gatesyn lint --top $(FULL_TOP) --rules chip --no-latches -f $(FULL_F)
+
+SYNTH = tools/synth.sh $(BUILD)/synth

@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+# Runs the test lists in Poppy or Verilator and prints one summary line.
+# Usage: run_tests.sh poppy|verilator BUILD_DIR JOBS LIST...
+# A list line is: NAME TB_FILELIST TB_TOP [+PLUSARG ...]; '#' starts a comment.
+# A test passes when the simulator exits 0 and the log holds
+# "TEST PASSED checks=N" with N > 0. Tests named ``test:NAME`` in
+# doc/known_issues.rst are reported but do not fail the run.
+set -u
+sim=$1; build=$2; jobs=$3; shift 3
+mkdir -p "$build"
+known=$(grep -o 'test:[A-Za-z0-9_]*' doc/known_issues.rst 2>/dev/null | sed 's/test://' | sort -u)
+only=${TESTS:-}
+
+rows=$build/rows.txt
+: > "$rows"
+for list in "$@"; do
+  [ -f "$list" ] || { echo "missing test list $list"; exit 1; }
+  grep -v '^\s*#' "$list" | grep -v '^\s*$' >> "$rows"
+done
+if [ -n "$only" ]; then
+  grep -E "^($(echo "$only" | tr ' ,' '||'))\s" "$rows" > "$rows.f" || true
+  mv "$rows.f" "$rows"
+fi
+[ -s "$rows" ] || { echo "no tests selected"; exit 1; }
+
+run_one() {
+  local sim=$1 build=$2 name=$3 flist=$4 top=$5; shift 5
+  local dir=$build/$name log=$build/$name/run.log
+  mkdir -p "$dir"
+  local rc
+  if [ "$sim" = poppy ]; then
+    timeout 1800 poppy sim -f "$flist" --top "$top" --seed 1 --stop-after-errors 20 "$@" > "$log" 2>&1
+    rc=$?
+  else
+    local key; key=$(echo "$flist-$top" | tr '/.' '__')
+    local bin=$build/vl_$key/V$top
+    ( flock 9
+      if [ ! -x "$bin" ]; then
+        verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+          -f "$flist" --top-module "$top" -Mdir "$build/vl_$key" > "$build/vl_$key.log" 2>&1
+      fi ) 9> "$build/vl_$key.lock"
+    if [ -x "$bin" ]; then
+      timeout 1800 "$bin" +verilator+seed+1 "$@" > "$log" 2>&1
+      rc=$?
+    else
+      cp "$build/vl_$key.log" "$log"; rc=99
+    fi
+  fi
+  local checks
+  checks=$(grep -o 'TEST PASSED checks=[0-9]*' "$log" | tail -1 | sed 's/.*=//')
+  if [ "$rc" -eq 0 ] && [ -n "$checks" ] && [ "$checks" -gt 0 ] && ! grep -q 'TEST FAILED' "$log"; then
+    echo "PASS $name ($checks checks)"
+  else
+    echo "FAIL $name (exit $rc, log $log)"
+  fi
+}
+export -f run_one
+
+results=$build/results.txt
+while read -r name flist top args; do
+  echo "$sim $build $name $flist $top $args"
+done < "$rows" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ > "$results"
+
+sort "$results"
+pass=0; fail=0; known_fail=0
+while read -r verdict name rest; do
+  if [ "$verdict" = PASS ]; then pass=$((pass+1));
+  elif echo "$known" | grep -qx "$name"; then known_fail=$((known_fail+1));
+  else fail=$((fail+1)); fi
+done < "$results"
+echo "$sim: known issues failing: $known_fail"
+echo "$sim: $pass passed, $fail failed"
+[ "$fail" -eq 0 ]
