@@ -1,0 +1,37 @@
+# Lourdes-GNSS build and verification targets
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+FULL_F := rtl/lgn_gnss_top.f
+FULL_TOP := lgn_gnss_top
+
+include tools/flow.mk
+
+.PHONY: all lint lint-verilator lint-slang test test-sim test-verilator elab synth clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module $(FULL_TOP) -f $(FULL_F) rtl/lint_waivers.vlt
+
+lint-slang:
+	slang --top $(FULL_TOP) -f $(FULL_F) -Weverything -Wno-unused -Wno-padding --error-limit=50
+
+test: test-sim test-verilator
+
+test-sim:
+	$(TEST_SIM)
+
+test-verilator:
+	$(TEST_VERILATOR)
+
+elab:
+	$(ELAB)
+
+synth:
+	$(SYNTH)
+
+clean:
+	rm -rf $(BUILD)
