@@ -204,6 +204,32 @@ package lgn_pkg;
     sec_correction_t pilot_corr;
   } nco_update_t;
 
+  // Discriminator stream inside tracking
+  localparam int unsigned DiscrimInW = 32;
+  localparam int unsigned DiscrimOutW = 16;
+  localparam int unsigned DiscrimTagW = 16;
+
+  typedef struct packed {
+    logic [DiscrimTagW-1:0] tag;
+    logic signed [DiscrimInW-1:0] ip;
+    logic signed [DiscrimInW-1:0] qp;
+    logic signed [DiscrimInW-1:0] cross;
+    logic signed [DiscrimInW-1:0] dot;
+    logic signed [DiscrimInW-1:0] ei;
+    logic signed [DiscrimInW-1:0] eq;
+    logic signed [DiscrimInW-1:0] li;
+    logic signed [DiscrimInW-1:0] lq;
+  } discrim_in_t;
+
+  typedef struct packed {
+    logic [DiscrimTagW-1:0] tag;
+    logic signed [DiscrimOutW-1:0] phase;
+    logic signed [DiscrimOutW-1:0] freq;
+    logic signed [DiscrimOutW-1:0] code;
+    logic [DiscrimInW-1:0] mag_e;
+    logic [DiscrimInW-1:0] mag_l;
+  } discrim_out_t;
+
   // Channel state seen by registers and measurements
   typedef enum logic [1:0] {
     ChanIdle = 2'd0,
