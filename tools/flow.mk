@@ -9,3 +9,5 @@ TEST_VERILATOR = tools/run_tests.sh verilator $(BUILD)/verilator $(JOBS) $(VL_LI
 ELAB = gatesyn lint --top $(FULL_TOP) --rules chip --no-latches -f $(FULL_F)
 
 SYNTH = tools/synth.sh $(BUILD)/synth
+
+MUTANTS = tools/run_mutants.sh $(BUILD)/mutants $(JOBS)
