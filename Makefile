@@ -7,9 +7,11 @@ FULL_TOP := lgn_gnss_top
 
 include tools/flow.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-sim test-verilator elab synth clean
+.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator elab mutants synth clean
 
 all: lint test elab
+
+ci: lint elab test mutants
 
 lint: lint-verilator lint-slang
 
@@ -29,6 +31,9 @@ test-verilator:
 
 elab:
 	$(ELAB)
+
+mutants:
+	$(MUTANTS)
 
 synth:
 	$(SYNTH)

@@ -132,25 +132,25 @@ Register map
      - `Global registers`_
    * - Input conditioning
      - 0x01000 (L1), 0x01800 (L5)
-     - :doc:`interface/input_cond`
+     - `Input conditioning`_
    * - Measurements and DMA
      - 0x02000
-     - :doc:`interface/records`
+     - `Measurements and DMA`_
    * - Acquisition
      - 0x03000
      - not built yet, answers SLVERR
    * - Tracking, global
      - 0x04000
-     - :doc:`interface/tracking`
+     - `Tracking`_
    * - Channels
      - 0x10000 + 0x100 x channel
-     - :doc:`interface/channel`
+     - `Tracking channels`_
    * - Tracking, per channel
      - 0x20000 + 0x100 x channel
-     - :doc:`interface/tracking`
+     - `Tracking`_
    * - Code RAM window
      - 0x40000 to 0x4FFFF
-     - :doc:`interface/code_ram`
+     - `Code RAM`_
 
 Every address outside the regions, and every unassigned address inside
 them, answers SLVERR on read and write and changes nothing.
@@ -162,3 +162,4 @@ them, answers SLVERR on read and write and changes nothing.
 .. include:: interface/dump_stream.rst
 .. include:: interface/tracking.rst
 .. include:: interface/records.rst
+.. include:: interface/planned.rst

@@ -1,0 +1,181 @@
+Design review record
+====================
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and the faults they could show with a concrete
+case were fixed in the architecture. A second review of the plan and the
+requirements added the S rows. Each row gives the failing case, its
+severity, the fix and the test or run that covers it. A row whose test does
+not exist yet says so, and tests that exist but fail are listed in
+:doc:`known_issues`.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R1
+     - At one epoch the FLL compared consecutive epoch sums. Before
+       secondary sync about half the pairs are inverted, so an L5 channel
+       settles 250 Hz off, E1 62.5 Hz off and GPS C/A 12.5 Hz off.
+     - high
+     - The banks keep a first-half prompt per component and the FLL always
+       compares the two halves of the coherent interval, which never
+       straddle a bit or secondary-chip edge.
+     - @R1@
+   * - R2
+     - The L5 handover needed the LFSR state at an arbitrary chip, and the
+       hardware has no jump-ahead.
+     - high
+     - The handover starts the L5 channel at chip 0 on the L1 channel's next
+       primary epoch plus a programmable offset. A host start at a nonzero
+       chip takes firmware-computed LFSR states.
+     - @R2@
+   * - R3
+     - The result of secondary-code sync could not reach the bank, so pilot
+       T stayed at one epoch.
+     - high
+     - NCO updates and a host command carry a secondary-index correction
+       applied at a known sample, and dumps carry index, bit and sync flag.
+     - @R3@
+   * - R4
+     - T and q_a drive each other, so a channel near a row boundary
+       alternates T every interval.
+     - medium
+     - A row changes only when q_a passes the boundary by a programmable
+       hysteresis factor.
+     - @R4@
+   * - R5
+     - A dump record did not fit in 64 bytes with its sample index.
+     - medium
+     - 128-byte records written as 16-beat bursts.
+     - @R5@
+   * - R6
+     - At 1/(2T) the two-quadrant phase discriminator holds a 180 degree
+       false lock that an FLL on consecutive epochs cannot see.
+     - high
+     - Half-interval FLL samples as in R1, under which the false lock reads
+       90 degrees and is pulled out.
+     - @R6@
+   * - R7
+     - A new T taken at any interval boundary sums across a bit edge.
+     - high
+     - An epoch count phased to the bit or secondary edge, and a new T starts
+       only where that count is a multiple of both the period and the new T.
+     - @R7@
+   * - R8
+     - Gain sets computed before a restart or fallback landed afterwards,
+       and context RAMs were read before any write.
+     - high
+     - Requests and sets carry generation, mode and T. Mismatches are
+       dropped, and a start writes the initial contexts.
+     - @R8@
+   * - R9
+     - Enabling aiding stepped the NCO by the whole Doppler until the next
+       update.
+     - high
+     - The bank folds the aiding term into or out of the loop word on one
+       sample, and updates made under the other aiding state are dropped.
+     - @R9@
+   * - R10
+     - Re-entry to the PLL at the start-up values cannot hold a weak signal.
+     - medium
+     - Start-up values apply only after a start or handover. Re-entry uses
+       T_opt and BN_opt for the current C/N0 and its threshold.
+     - @R10@
+   * - R11
+     - The jerk target and the 3% bandwidth check cannot both hold at
+       BN T = 0.36.
+     - high
+     - The jerk target is measured at T = 1 ms with corrected gains, the
+       20 ms figure is reported only, and BN T is clamped.
+     - @R11@
+   * - R12
+     - A C/N0 estimator on bit-aligned sums cannot reach 1 dB at 25 dB-Hz
+       within 1 s.
+     - high
+     - An estimator that needs no bit sync (see also S1).
+     - @R12@
+   * - R13
+     - 64 aligned dump records arrive at twice the bus rate and a small
+       buffer dropped about 22 of them each epoch.
+     - medium
+     - A 64-record, 256-bit-wide buffer RAM and eight outstanding bursts.
+     - @R13@
+   * - R14
+     - Cold Riccati solves for 64 channels take over a million cycles, and
+       the compressed-time plant hid it.
+     - medium
+     - Warm start, a C/N0 change threshold, all 64 requests within one
+       epoch, and the plant holds a channel's next epoch for its gain set.
+     - @R14@
+   * - R15
+     - A write-back of an old generation overwrote the initial context of a
+       restarted channel.
+     - medium
+     - The generation lives in every context row and travels with every
+       item, and a mismatching write-back is dropped.
+     - @R15@
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - S1
+     - A 45 dB-Hz E1 channel before secondary sync: products of consecutive
+       epoch prompts average to 1/25 of the signal power (zero on the L5
+       pilot), so the channel never enters the PLL and is stopped as lost.
+     - high
+     - Where a symbol lasts one epoch, or before secondary sync, the
+       estimator multiplies the two half-epoch prompts of one epoch.
+     - @S1@
+   * - S2
+     - GPS C/A at T = 40 ms with a 25 Hz error: each bit is wiped by its own
+       sign, the two halves of T become equal and the FLL reads zero, so
+       the channel claims lock 4.8 m/s off.
+     - high
+     - For data components with T above one bit, cross and dot are formed
+       between the halves of each bit and summed over T before ATAN2.
+     - @S2@
+   * - S3
+     - A ring filled completely has equal pointers, which also mean empty,
+       so delivery stops or unread records are overwritten.
+     - high
+     - The ring is full when the next record would make the pointers
+       equal, so one record slot always stays free.
+     - @S3@
+   * - S4
+     - Enabling aiding at 515 Hz/s doubles the NCO rate, because only the
+       frequency is folded, and a 3-state loop slips within 31 ms.
+     - high
+     - The aiding rate is folded into or out of the loop rate word on the
+       same sample, carried in the dumps, and the loop rebases its rate
+       state.
+     - @S4@
+   * - S5
+     - Zero aided jerk gives q_a = 0, the third Kalman gain decays to zero
+       and a later rate error leaves a 20 degree standing phase error.
+     - medium
+     - q_a is clamped to a programmable nonzero minimum.
+     - @S5@
+   * - S6
+     - With a nonzero L1 IF the acquisition resampler attenuates or cancels
+       the carrier before the snapshot.
+     - high
+     - A mixer at the programmed L1 IF ahead of the resampler.
+     - @S6@
