@@ -58,8 +58,8 @@ export -f run_one
 
 results=$build/results.txt
 while read -r name flist top args; do
-  echo "$sim $build $name $flist $top $args"
-done < "$rows" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ > "$results"
+  echo "$sim $build $name $flist $top${args:+ $args}"
+done < "$rows" | xargs -P "$jobs" -d '\n' -n 1 bash -c 'run_one $0' > "$results"
 
 sort "$results"
 pass=0; fail=0; known_fail=0
