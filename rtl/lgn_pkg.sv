@@ -119,6 +119,11 @@ package lgn_pkg;
   } chan_cfg_t;
 
   // Channel commands from channel control to the banks and to tracking
+  typedef struct packed {
+    logic valid;
+    logic [SecIndexW-1:0] amount;
+  } sec_correction_t;
+
   typedef enum logic [1:0] {
     CmdStart = 2'd0,
     CmdStop = 2'd1,
@@ -144,6 +149,8 @@ package lgn_pkg;
     logic [CodeFracW-1:0] code_frac;
     comp_start_t data;
     comp_start_t pilot;
+    sec_correction_t data_corr;
+    sec_correction_t pilot_corr;
   } chan_cmd_t;
 
   // Epoch dump
@@ -187,11 +194,6 @@ package lgn_pkg;
   } epoch_dump_t;
 
   // NCO update from tracking to the banks
-  typedef struct packed {
-    logic valid;
-    logic [SecIndexW-1:0] amount;
-  } sec_correction_t;
-
   typedef struct packed {
     chan_t chan;
     gen_t gen;
