@@ -25,7 +25,9 @@ carry the generation they were computed for, and an update whose generation
 differs from the channel's is dropped at the bank and counted in
 ``STALE_UPDATE_COUNT``. A start written while the channel is armed or
 running restarts it with the new generation. The interrupted epoch produces
-no dump.
+no dump. The generation in the channel status is that of the last start or
+stop the bank has taken, including a stop of an idle channel, so software
+can tell when a command has reached the channel.
 
 Carrier NCO
 ~~~~~~~~~~~
