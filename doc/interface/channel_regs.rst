@@ -3,7 +3,8 @@ Channel registers
 
 Channel ``c`` has a 256-byte block at ``0x10000 + 0x100 c``. Configuration
 registers (0x00 to 0x5C) can be written only while the channel is idle. A
-write while it is armed or running answers SLVERR and changes nothing.
+write while it is armed or running, or between a ``START`` or ``STOP`` write
+and the bank taking that command, answers SLVERR and changes nothing.
 Start parameters (0x60 to 0x84) can be written at any time and are copied
 into the channel when ``START`` is written. All reset to zero.
 
@@ -90,7 +91,7 @@ into the channel when ``START`` is written. All reset to zero.
      - ``COMMAND``
      - W1S
      - [0] start, [1] stop, [8] apply ``SEC_CORRECT`` to data, [9] to
-       pilot; start and stop together act as a start
+       pilot; start and stop together act as a start; reads return zero
    * - 0x8C
      - ``SEC_CORRECT``
      - RW
@@ -135,5 +136,9 @@ Requests that meet
   start index.
 * A ``SEC_CORRECT`` command and an NCO update correction for the same
   channel in the same sample are both applied, the host's first.
-* A snapshot taken by ``STATUS`` is consistent: all fields belong to the
-  same sample.
+* A snapshot taken by ``STATUS`` is consistent, because all its fields belong
+  to the same sample. There is one snapshot for all channels, so reads of
+  0xA4 to 0xBC of any channel return the snapshot of the channel whose
+  ``STATUS`` was read last.
+* A ``COMMAND`` write that starts or stops the channel and also sets bit 8 or
+  9 issues the start or stop first and the correction in the next cycle.

@@ -3,7 +3,9 @@ Global registers
 
 The global block at 0x00000 holds identification, the interrupt registers,
 the band IF words and the error counters of the channel path. Counters
-saturate at their maximum and are cleared by writing any value to them.
+saturate at their maximum and are cleared by writing any value to them. An
+event in the same cycle as the clearing write is counted, so the counter
+then holds that cycle's events.
 
 .. list-table::
    :header-rows: 1
