@@ -15,7 +15,8 @@ Conventions
 -----------
 
 * Register addresses are byte addresses on the 32-bit register bus. Every
-  register is 32 bits wide and must be accessed as a whole word.
+  register is 32 bits wide and must be accessed as a whole word. Bits outside
+  the listed fields are ignored on write and read as zero.
 * Access types: RW (read and write), RO (read only, writes answer SLVERR),
   WO (write only, reads return zero), W1C (write one to clear), W1S (write
   one to trigger).

@@ -137,7 +137,9 @@ bit is 0 and ``-1`` when it is 1, where the code bit is that of chip
 ``floor(p / 8) mod CODE_LEN``, exclusive-ORed with ``(p mod 8) >= 4`` when
 the component's BOC(1,1) subcarrier is on. A component whose source is off
 has replica 0 on every tap. The values at positions behind the start
-position are not defined, which only affects the first, partial epoch.
+position are not defined. A tap that used such a value has an undefined
+value in that epoch's dump, which can only happen in the first dump after a
+start.
 
 Code sources
 ~~~~~~~~~~~~
@@ -168,13 +170,14 @@ Secondary codes
 
 A component with ``SEC_LEN`` of 2 or more has a secondary code of that many
 bits, bit ``j`` at bit ``j mod 32`` of code RAM word ``SEC_BASE + floor(j /
-32)``. The secondary index of the component starts at ``SEC_INDEX`` and
-increments modulo ``SEC_LEN`` at every prompt epoch boundary. The bank does
+32)``. The secondary index of the component starts at ``SEC_INDEX`` in the
+epoch that contains the start sample and increments modulo ``SEC_LEN`` at every prompt epoch boundary. The bank does
 not apply the secondary code to the accumulators. It reports, in each
 dump, the index and the code bit of the epoch just finished, which the loop
 wipes off. A correction (from an NCO update or the host's ``SEC_CORRECT``
 command) adds its amount to the index modulo ``SEC_LEN`` at the sample it
-is applied and sets the component's sync flag. A start clears the flag. With
+is applied and sets the component's sync flag. A correction applied on the
+last sample of an epoch is reported in that epoch's dump. A start clears the flag. With
 ``SEC_LEN`` below 2 the index stays zero and the bit is zero.
 
 Epochs and dumps
@@ -191,7 +194,9 @@ For every processed sample and every tap ``t`` with replica ``r_t(n)``:
 parts saturating to the 24-bit range -2^23 to 2^23 - 1. Data taps use the
 data replica and pilot taps the pilot replica. When the next processed
 sample belongs to a later epoch, the channel emits one epoch dump for the
-finished epoch and clears all twelve accumulators. The dump carries:
+finished epoch and clears all twelve accumulators. The dump is made with the
+last sample of the epoch, because ``G(n_e + 1)`` is known once sample
+``n_e`` has been processed, so a stop after ``n_e`` never loses it. The dump carries:
 
 .. list-table::
    :header-rows: 1
@@ -228,8 +233,8 @@ finished epoch and clears all twelve accumulators. The dump carries:
      - ``I`` and ``Q``, 24 bits each, in the order data VE, E, P, L, VL,
        pilot VE, E, P, L, VL, data half prompt, pilot half prompt
 
-A partial first epoch is produced only when the start sample is not the
-first sample of an epoch. Dumps of one channel leave the bank in epoch
+The first dump after a start is partial unless the prompt position of the
+start sample, ``G - D``, is a multiple of ``8 CODE_LEN``. Dumps of one channel leave the bank in epoch
 order.
 
 NCO updates
