@@ -13,6 +13,7 @@ only=${TESTS:-}
 
 rows=$build/rows.txt
 : > "$rows"
+rm -f "$build"/vl_*.done
 for list in "$@"; do
   [ -f "$list" ] || { echo "missing test list $list"; exit 1; }
   grep -v '^\s*#' "$list" | grep -v '^\s*$' >> "$rows"
@@ -35,9 +36,11 @@ run_one() {
     local key; key=$(echo "$flist-$top" | tr '/.' '__')
     local bin=$build/vl_$key/V$top
     ( flock 9
-      if [ ! -x "$bin" ]; then
+      if [ ! -f "$build/vl_$key.done" ]; then
+        rm -f "$bin"
         verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
           -f "$flist" --top-module "$top" -Mdir "$build/vl_$key" > "$build/vl_$key.log" 2>&1
+        touch "$build/vl_$key.done"
       fi ) 9> "$build/vl_$key.lock"
     if [ -x "$bin" ]; then
       timeout 1800 "$bin" +verilator+seed+1 "$@" > "$log" 2>&1
