@@ -1,6 +1,7 @@
 // Flop-based synchronous FIFO with first-word fall-through.
 // A push into a full FIFO is ignored and reported on overflow_o, so the
-// caller can count the drop.
+// caller can count the drop. The storage is a packed vector so that synthesis
+// builds it from flops whatever its size, instead of taking it for a RAM.
 `include "lgn_assert.svh"
 
 module lgn_fifo #(
@@ -22,7 +23,7 @@ module lgn_fifo #(
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
 
-  logic [Width-1:0] mem_q[Depth];
+  logic [Depth-1:0][Width-1:0] mem_q;
   logic [PtrW-1:0] wr_ptr_q, rd_ptr_q;
   logic [CountW-1:0] count_q;
   logic do_push, do_pop;
