@@ -1,0 +1,52 @@
+# Synthesis of a Lourdes-GNSS top at the ASAP7 slow corner, with timing reports.
+# Arguments: TOP FILELIST SDC OUTDIR
+lassign $argv top filelist sdc outdir
+
+set platform $::env(FLOW_HOME)/platforms/asap7
+set libdir $platform/lib/NLDM
+set cell_libs {}
+foreach group {AO INVBUF OA SIMPLE} {
+  lappend cell_libs [glob $libdir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz]
+}
+lappend cell_libs [glob $libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
+set macro_libs [glob $libdir/fakeram7_2048x39.lib $libdir/fakeram7_64x256.lib $libdir/fakeram7_256x256.lib \
+                  $libdir/fakeram7_256x32.lib $libdir/fakeram7_128x64.lib]
+
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$cell_libs {*}$macro_libs
+
+# Sources of the file list, with its include folders
+set sources {}
+set includes {}
+set fh [open $filelist]
+foreach line [split [read $fh] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} continue
+  if {[string match "+incdir+*" $line]} {
+    lappend includes [string range $line 8 end]
+  } elseif {![string match "*/macros/*" $line]} {
+    lappend sources $line
+  }
+}
+close $fh
+set include_args {}
+foreach dir $includes { lappend include_args -include $dir }
+set_design_rules -same_polarity -no_loops
+set_thread_count 8
+read_rtl -top $top {*}$include_args -ignore_assertions {*}$sources
+set_keep_hierarchy -min_size 2000
+link_design $top
+read_sdc $sdc
+synthesize -effort medium
+
+file mkdir $outdir
+write_verilog $outdir/$top.v
+puts "=== area"
+report_design_area
+report_cell_usage
+puts "=== endpoints"
+report_checks -path_count 400 -format end
+puts "=== worst paths"
+report_checks -path_count 3
+puts "=== summary"
+report_wns
+report_tns
