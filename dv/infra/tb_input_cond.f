@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/lgn_pkg.sv
+rtl/lgn_input_cond.sv
+dv/infra/tb_input_cond.sv
