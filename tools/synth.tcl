@@ -31,6 +31,7 @@ close $fh
 set include_args {}
 foreach dir $includes { lappend include_args -include $dir }
 set_design_rules -same_polarity -no_loops
+set_reset_inputs rst_ni
 set_thread_count 8
 read_rtl -top $top {*}$include_args -ignore_assertions {*}$sources
 set_keep_hierarchy -min_size 2000
