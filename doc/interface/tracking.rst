@@ -1,0 +1,319 @@
+Tracking
+--------
+
+Tracking closes the carrier and code loops of every channel. It takes the
+epoch dumps from the dump arbiter, sums them over each channel's coherent
+interval of ``T`` epochs, runs the discriminators and the loop estimator, and
+sends an NCO update back to the banks for every interval it closes. The
+exact arithmetic of the sums and of the estimator is given in
+:doc:`/tracking/loop`, and the discriminator outputs in
+:doc:`/tracking/discrim`. This section gives what is seen at the ports and
+registers.
+
+Until the gain unit and the lock and quality unit are built, the host
+programs each channel's loop gains as a fixed gain set and gives bit sync and
+its phase through a register. This fixed-gain operation remains a feature
+of the block.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 16 52
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``dump_valid_i``, ``dump_ready_o``
+     - in, out
+     - 1, 1
+     - Dump stream handshake. A dump transfers when both are high.
+   * - ``dump_i``
+     - in
+     - ``epoch_dump_t``
+     - Epoch dump, stable while ``dump_valid_i`` is high and ``dump_ready_o``
+       low
+   * - ``cmd_valid_i``, ``cmd_i``
+     - in
+     - 1, ``chan_cmd_t``
+     - Channel commands from channel control, taken in the cycle they are
+       valid (no handshake)
+   * - ``cfg_i``
+     - in
+     - ``chan_cfg_t`` x 64
+     - Channel configuration (the pilot ``sec_len`` is used)
+   * - ``update_valid_o``, ``update_o``
+     - out
+     - 1, ``nco_update_t``
+     - NCO update, one cycle per update, at most one every four cycles
+   * - ``lock_status_o``
+     - out
+     - 16 x 64
+     - Lock status word of every channel
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - Register bus for the regions 0x04000 and 0x20000 + 0x100 c
+   * - ``stale_dump_o``
+     - out
+     - 1
+     - One-cycle pulse for each dump dropped at the input by generation
+   * - ``mode_change_o``
+     - out
+     - 1
+     - One-cycle pulse when a channel's active loop mode changes
+   * - ``gain_limit_o``
+     - out
+     - 1
+     - Gain-unit iteration limit (low until the gain unit is built)
+
+Dump input
+~~~~~~~~~~
+
+``dump_ready_o`` is high in at most one cycle of every four, so the sustained
+rate is one dump per four cycles. It stays low while a start command waits
+to enter the loop engine, and while the offered dump belongs to a channel
+that entered the loop engine four or eight cycles earlier. The second case
+only arises when one channel dumps twice within a few cycles, which normal
+operation never does.
+
+A transferred dump is dropped at the input and ``stale_dump_o`` pulses
+(counted in ``STALE_DUMP_COUNT``) when its generation differs from the
+channel's generation in tracking or when the channel has not been started.
+Tracking takes the channel's generation from ``cmd_i.gen`` of every start
+and stop command. A dump with ``partial`` set is dropped without a pulse.
+
+NCO updates
+~~~~~~~~~~~
+
+Every interval that a running channel closes with its loop enabled produces
+one update. The update for the interval whose last dump has sample index
+``n_e`` has ``apply_index = n_e + 80``. It carries the channel and generation
+of the dump, the loop carrier frequency and rate, the loop code word and the
+dump's ``aid_on``. Both secondary corrections are zero until the lock unit is
+built. The update leaves ``update_o`` at most 300 cycles after its dump
+transferred on the dump input. The loop engine takes 65 cycles, 45 of them
+in the discriminators.
+
+No update is sent:
+
+* while the channel's active gain set has its loop enable clear (open loop),
+  although the estimator still follows the NCO as in :doc:`/tracking/loop`;
+* for an interval that lost an epoch (see :doc:`/tracking/loop`);
+* when the channel was stopped or restarted after the dump entered, that is
+  when the update's generation no longer matches the channel's.
+
+Channel commands
+~~~~~~~~~~~~~~~~
+
+A ``CmdStart`` sets the channel's generation to ``cmd_i.gen`` and marks it
+running. It then writes the channel's initial loop context, so that nothing
+depends on RAM contents after reset:
+
+* all sums, counters and flags cleared, ``T = 1``;
+* frequency state from ``cmd_i.carr_freq`` and rate state from
+  ``cmd_i.carr_rate``, the proportional term zero;
+* code word from ``cmd_i.code_freq``;
+* the sample reference set to ``cmd_i.start_index - 80``;
+* the active gain set taken from the channel's pending slot if the pending
+  set has ``T = 1``, the generation ``cmd_i.gen`` and the mode in
+  ``TRACK_CFG``. Otherwise a pending set is dropped and the channel starts
+  with the open-loop set (loop disabled, FLL-only, every gain zero).
+
+Commands are taken without a handshake. Start commands must be at least
+four cycles apart, which is the rate at which starts enter the loop engine.
+Channel control issues at most one command per register access, which keeps
+to that rate. Stop and secondary-correction commands have no such limit.
+
+A ``CmdStop`` sets the channel's generation to ``cmd_i.gen`` and marks it
+not running. ``CmdSecCorrect`` is ignored by tracking. Work in flight for the
+old generation (sums, pending writes, updates) is dropped by the generation
+check.
+
+Gain sets
+~~~~~~~~~
+
+A gain set holds ``T``, the loop mode, the PLL and FLL forms, the loop
+enable and seven gains. The host writes the set into the staging registers
+of region 0x04000 and then writes ``GAIN_LOAD`` of a channel with the
+generation the set is meant for. That copies the staging registers into the
+channel's pending slot, replacing any set still pending. A write to
+``GAIN_LOAD`` answers after the alignment check (at most 40 cycles).
+
+The loop engine looks at a pending set only at an epoch where a new ``T``
+may start (the boundary rule in :doc:`/tracking/loop`). There it takes
+the set when all of these hold, and drops it otherwise:
+
+* the set's generation equals the channel's;
+* the set's mode equals the mode in ``TRACK_CFG``;
+* the set has ``T = 1``, or the tracked component is synchronized (bit sync
+  for data, secondary sync for a pilot with a secondary code) and the set's
+  ``T`` divides, or is a multiple of, the component's period.
+
+A taken set is active from the next epoch, and the interval that has just
+closed still uses the previous set. Taking a set whose mode differs from the
+active one pulses ``mode_change_o``. Every take and drop sets a bit in the
+channel's ``GAIN_EVENTS`` and counts in ``GAIN_TAKE_COUNT`` or
+``GAIN_DROP_COUNT``.
+
+Lock status word
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Bits
+     - Meaning
+   * - 0
+     - Loop enabled in the active gain set and channel running
+   * - 1
+     - Phase lock (zero until the lock unit is built)
+   * - 2
+     - False lock (zero until the lock unit is built)
+   * - 3
+     - Bit sync, from ``TRACK_CFG``
+   * - 4
+     - Secondary sync flag of the tracked component in the last dump used
+   * - 6:5
+     - Active mode (0 FLL-only, 1 FLL-assisted PLL)
+   * - 7
+     - Tracked component (0 data, 1 pilot)
+   * - 15:8
+     - Active ``T`` in epochs
+
+Registers, global block 0x04000
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The staging registers hold one gain set. Gains are floating point: a 16-bit
+unsigned mantissa ``m`` in [15:0] and an exponent ``x`` in [21:16], with the
+value ``G = m 2^-(16 + x)``. The units of each gain are given in
+:doc:`/tracking/loop`. Counters saturate at 65,535 and are cleared by
+writing any value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 8 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``GAIN_CFG``
+     - RW
+     - 0
+     - [7:0] ``T`` in epochs (1 to 255), [9:8] mode (0 FLL-only, 1
+       FLL-assisted PLL), [13:12] PLL states (1 to 3), [17:16] FLL states (0
+       to 2), [24] loop enable
+   * - 0x004
+     - ``GAIN_PLL_PHASE``
+     - RW
+     - 0
+     - ``Gc``, PLL phase gain
+   * - 0x008
+     - ``GAIN_PLL_FREQ``
+     - RW
+     - 0
+     - ``Gf``, PLL frequency gain
+   * - 0x00C
+     - ``GAIN_PLL_RATE``
+     - RW
+     - 0
+     - ``Gr``, PLL rate gain
+   * - 0x010
+     - ``GAIN_FLL_FREQ``
+     - RW
+     - 0
+     - ``Hf``, FLL frequency gain
+   * - 0x014
+     - ``GAIN_FLL_RATE``
+     - RW
+     - 0
+     - ``Hr``, FLL rate gain
+   * - 0x018
+     - ``GAIN_DLL_PROP``
+     - RW
+     - 0
+     - ``Dp``, DLL proportional gain
+   * - 0x01C
+     - ``GAIN_DLL_INT``
+     - RW
+     - 0
+     - ``Di``, DLL integral gain
+   * - 0x020
+     - ``GAIN_TAKE_COUNT``
+     - RW
+     - 0
+     - Pending sets taken (16 bits)
+   * - 0x024
+     - ``GAIN_DROP_COUNT``
+     - RW
+     - 0
+     - Pending sets dropped (16 bits)
+
+Registers, channel block 0x20000 + 0x100 c
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``TRACK_CFG``
+     - RW
+     - 0
+     - [0] tracked component (0 data, 1 pilot), [5:4] channel mode that a
+       pending set must match, [8] bit sync, [20:16] bit period ``Pb`` in
+       epochs (0 reads as 1), [28:24] bit phase ``Bp``, the epoch count
+       modulo ``Pb`` of an epoch that starts a bit
+   * - 0x04
+     - ``GAIN_LOAD``
+     - WO
+     - \-
+     - [3:0] generation; copies the staging set into the pending slot
+   * - 0x08
+     - ``TRACK_STATUS``
+     - RO
+     - 0
+     - [7:0] active ``T``, [9:8] active mode, [12] loop enabled, [16] set
+       pending, [23:20] generation, [24] running
+   * - 0x0C
+     - ``GAIN_EVENTS``
+     - W1C
+     - 0
+     - Sticky: [0] set taken, [1] dropped by generation, [2] dropped by
+       mode, [3] dropped by ``T`` (sync, alignment, or ``T`` other than 1 at
+       a start)
+   * - 0x10
+     - ``LOCK_STATUS``
+     - RO
+     - 0
+     - Lock status word
+
+A write to a RO register and any access to an unassigned offset answer
+SLVERR. ``TRACK_CFG`` can be written at any time and is used from the next
+dump. The period and phase it gives must not change while the channel runs
+with ``T`` above one epoch, because the current interval would then straddle
+an edge.
+
+Requests that meet
+^^^^^^^^^^^^^^^^^^
+
+* A ``GAIN_LOAD`` that completes while a dump of the same channel is in the
+  loop engine: the engine decides on the set that was pending when the dump
+  entered, and the new set lands after that decision and stays pending.
+* A start command and a ``GAIN_LOAD`` with the new generation: the set is
+  taken at the start when its write completed before the start entered the
+  loop engine (one to four cycles after the command, or later while other
+  starts wait). Otherwise it stays
+  pending and is checked at the next boundary. Software should complete the
+  ``GAIN_LOAD`` before it writes the start.

@@ -1,0 +1,22 @@
++incdir+rtl
+rtl/lgn_pkg.sv
+rtl/lgn_track_pkg.sv
+rtl/lgn_discrim_pkg.sv
+rtl/macros/fakeram_model.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram7_64x256.sv
+rtl/lgn_ram_macro.sv
+rtl/lgn_ram_sp.sv
+rtl/lgn_fifo.sv
+rtl/lgn_cordic_vec.sv
+rtl/lgn_divider.sv
+rtl/lgn_discrim.sv
+rtl/lgn_epoch_sum.sv
+rtl/lgn_estimator.sv
+rtl/lgn_loop_engine.sv
+rtl/lgn_track_regs.sv
+rtl/lgn_tracking.sv
+dv/loop/tb_loop.sv

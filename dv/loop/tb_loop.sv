@@ -1,0 +1,1131 @@
+// Directed tests of the loop engine inside lgn_tracking, against a model of
+// the loop engine section: throughput, generation drops and the T rule.
+`timescale 1ns / 1ps
+
+module tb_loop;
+
+  import lgn_pkg::*;
+
+  localparam int N = 64;
+  localparam int MaxLatency = 300;
+  localparam longint Watchdog = 200000;
+  localparam real SampleRate = 48.0e6;
+  localparam real Ts = 1.0 / SampleRate;
+
+  typedef logic signed [127:0] wide_t;
+
+  // Gain set as the host programs it, gains in order Gc Gf Gr Hf Hr Dp Di
+  typedef struct {
+    int t;
+    int mode;
+    int pll;
+    int fll;
+    bit enable;
+    int mant[7];
+    int expo[7];
+  } set_t;
+
+  typedef struct {
+    bit pilot;
+    int mode;
+    bit bit_sync;
+    int pb;
+    int bp;
+  } tcfg_t;
+
+  typedef struct {
+    longint i;
+    longint q;
+  } cx_t;
+
+  typedef struct {
+    int chan;
+    int gen;
+    longint t_dump;
+    bit optional;
+    discrim_in_t in;
+    sample_index_t index;
+    bit aid_on;
+    int aid_freq;
+    set_t set;
+  } interval_t;
+
+  typedef struct {
+    int chan;
+    int gen;
+    longint t_dump;
+    bit optional;
+    nco_update_t upd;
+  } expect_upd_t;
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic dump_valid = 1'b0;
+  epoch_dump_t dump = '0;
+  logic dump_ready;
+  logic cmd_valid = 1'b0;
+  chan_cmd_t cmd = '0;
+  chan_cfg_t [N-1:0] cfg = '0;
+  logic update_valid;
+  nco_update_t update;
+  logic [N-1:0][LockStatusW-1:0] lock_status;
+  reg_req_t reg_req = '0;
+  reg_rsp_t reg_rsp;
+  logic stale_dump, mode_change, gain_limit;
+
+  always #1.302 clk = ~clk;
+
+  lgn_tracking #(
+      .NumChannels(N)
+  ) dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .dump_valid_i  (dump_valid),
+      .dump_i        (dump),
+      .dump_ready_o  (dump_ready),
+      .cmd_valid_i   (cmd_valid),
+      .cmd_i         (cmd),
+      .cfg_i         (cfg),
+      .update_valid_o(update_valid),
+      .update_o      (update),
+      .lock_status_o (lock_status),
+      .reg_req_i     (reg_req),
+      .reg_rsp_o     (reg_rsp),
+      .stale_dump_o  (stale_dump),
+      .mode_change_o (mode_change),
+      .gain_limit_o  (gain_limit)
+  );
+
+  // Scoreboard
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+
+  task automatic check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("check failed at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Model state
+  set_t stage;
+  tcfg_t tcfg[N];
+  bit m_running[N];
+  int m_gen[N];
+  set_t m_set[N];
+  int m_count[N];
+  bit m_wait[N];
+  bit m_fresh[N];
+  int m_epoch_next[N];
+  longint m_e_next[N];
+  cx_t s_p[N], s_e[N], s_l[N], b_p[N], b_e[N], b_l[N], h1[N];
+  longint m_x[N], m_d[N];
+  bit p_valid[N];
+  int p_gen[N];
+  bit p_aligned[N];
+  set_t p_set[N];
+  int m_events[N];
+  int take_count = 0;
+  int drop_count = 0;
+  wide_t e_f[N], e_r[N], e_p[N], e_rw[N], e_w[N];
+  longint e_n0[N];
+  bit e_aid[N];
+
+  typedef struct {
+    int chan;
+    int gen;
+    bit sync;
+    longint due;
+  } deferred_t;
+
+  deferred_t deferred[$];
+  interval_t exp_disc[$];
+  interval_t exp_est[$];
+  expect_upd_t exp_upd[$];
+  longint restart_cycle[N];
+  bit expect_stale = 1'b0;
+  bit expect_error = 1'b0;
+  bit expect_mode = 1'b0;
+  int mode_changes = 0;
+  int transfers = 0;
+  longint last_transfer = -1;
+  int max_gap = 0;
+  int max_latency = 0;
+  int updates_seen = 0;
+
+  function automatic longint sat(longint value, int bits);
+    longint hi = (longint'(1) <<< (bits - 1)) - 1;
+    longint lo = -(longint'(1) <<< (bits - 1));
+    return (value > hi) ? hi : ((value < lo) ? lo : value);
+  endfunction
+
+  function automatic wide_t wsat(wide_t value, int bits);
+    wide_t hi = (wide_t'(1) <<< (bits - 1)) - 1;
+    wide_t lo = -(wide_t'(1) <<< (bits - 1));
+    return (value > hi) ? hi : ((value < lo) ? lo : value);
+  endfunction
+
+  function automatic wide_t wrap64(wide_t value);
+    logic signed [63:0] low = value[63:0];
+    return wide_t'(low);
+  endfunction
+
+  function automatic wide_t tau(int v, int mant, int expo, int qd);
+    wide_t prod = wide_t'(v) * wide_t'(mant);
+    return (prod <<< qd) >>> expo;
+  endfunction
+
+  // Half sum to 18 bits, rounded half up
+  function automatic longint scale_half(longint h, int sh);
+    return sat((h + (longint'(1) <<< (sh - 1))) >>> sh, 18);
+  endfunction
+
+  // Cross and dot brought below 2^30 by one rounded shift
+  function automatic longint fll_norm(longint x, longint d, longint v);
+    longint m = (x < 0) ? -x : x;
+    longint md = (d < 0) ? -d : d;
+    int bits = 0;
+    int k;
+    if (md > m) m = md;
+    while (m > 0) begin
+      bits++;
+      m = m / 2;
+    end
+    k = (bits > 30) ? bits - 30 : 0;
+    if (k == 0) return v;
+    return (v + (longint'(1) <<< (k - 1))) >>> k;
+  endfunction
+
+  function automatic cx_t cx_add(cx_t a, cx_t b, int sign);
+    cx_t r;
+    r.i = sat(a.i + sign * b.i, 32);
+    r.q = sat(a.q + sign * b.q, 32);
+    return r;
+  endfunction
+
+  function automatic cx_t acc_of(cplx_acc_t acc, int sign);
+    cx_t r;
+    r.i = sign * longint'(acc.i);
+    r.q = sign * longint'(acc.q);
+    return r;
+  endfunction
+
+  // Register encoding of a gain, as the loop engine section gives it
+  function automatic void encode(real g, output int mant, output int expo);
+    if (g <= 0.0) begin
+      mant = 0;
+      expo = 0;
+      return;
+    end
+    expo = $ceil(-$ln(g) / $ln(2.0)) - 1;
+    if (expo < 0) expo = 0;
+    if (expo > 63) expo = 63;
+    mant = int'(g * (2.0 ** (16 + expo)) + 0.5);
+    if (mant > 65535) mant = 65535;
+  endfunction
+
+  // Third-order PLL, second-order FLL and second-order DLL from bandwidths
+  function automatic set_t make_set(int t_epochs, int mode, bit enable, real bn, real bw, real bd);
+    set_t s;
+    real ti = t_epochs * 1.0e-3;
+    real tau_s = ti / 2.0;
+    real w0 = bn / 0.7845;
+    real wf = bw / 0.53;
+    real wd = bd / 0.53;
+    real kd = 0.5;
+    real g[7];
+    g[0] = 2.4 * w0 * Ts;
+    g[1] = 1.1 * w0 * w0 * ti * Ts;
+    g[2] = w0 * w0 * w0 * ti * Ts * Ts;
+    g[3] = 1.414 * wf * ti * Ts / tau_s;
+    g[4] = wf * wf * ti * Ts * Ts / tau_s;
+    g[5] = 2.828 * wd * kd * Ts;
+    g[6] = 2.0 * wd * wd * ti * kd * Ts;
+    s.t = t_epochs;
+    s.mode = mode;
+    s.pll = 3;
+    s.fll = 2;
+    s.enable = enable;
+    for (int k = 0; k < 7; k++) encode(g[k], s.mant[k], s.expo[k]);
+    return s;
+  endfunction
+
+  function automatic set_t open_set();
+    set_t s;
+    s.t = 1;
+    s.mode = 0;
+    s.pll = 0;
+    s.fll = 0;
+    s.enable = 1'b0;
+    for (int k = 0; k < 7; k++) begin
+      s.mant[k] = 0;
+      s.expo[k] = 0;
+    end
+    return s;
+  endfunction
+
+  function automatic int period_of(int chan, bit pilot_sync, output bit sync);
+    int sec_len = int'(cfg[chan].pilot.sec_len);
+    int pb = (tcfg[chan].pb == 0) ? 1 : tcfg[chan].pb;
+    if (tcfg[chan].pilot) begin
+      sync = (sec_len < 2) || pilot_sync;
+      return (sec_len >= 2) ? sec_len : 1;
+    end
+    sync = tcfg[chan].bit_sync;
+    return pb;
+  endfunction
+
+  function automatic void clear_sums(int c);
+    s_p[c] = '{0, 0};
+    s_e[c] = '{0, 0};
+    s_l[c] = '{0, 0};
+    b_p[c] = '{0, 0};
+    b_e[c] = '{0, 0};
+    b_l[c] = '{0, 0};
+    h1[c]  = '{0, 0};
+    m_x[c] = 0;
+    m_d[c] = 0;
+  endfunction
+
+  // Pending-set decision at a boundary or a start
+  function automatic void decide(int c, int gen, bit start, bit sync);
+    int reason = 0;
+    if (!p_valid[c]) return;
+    if (p_gen[c] != gen) reason = 1;
+    else if (p_set[c].mode != tcfg[c].mode) reason = 2;
+    else if (p_set[c].t == 0) reason = 3;
+    else if ((start || !sync) && p_set[c].t != 1) reason = 3;
+    else if (!start && sync && !p_aligned[c]) reason = 3;
+    p_valid[c] = 1'b0;
+    if (reason == 0) begin
+      if (!start && p_set[c].mode != m_set[c].mode) expect_mode = 1'b1;
+      m_set[c] = p_set[c];
+      m_events[c] |= 1;
+      take_count++;
+    end else begin
+      m_events[c] |= (1 << reason);
+      drop_count++;
+    end
+  endfunction
+
+  // Sum part of the model for one transferred dump
+  function automatic void model_dump(epoch_dump_t d, longint now);
+    int c = int'(d.chan);
+    comp_dump_t comp;
+    int sign, pb, q, period, pe, t, seg_len, j;
+    bit sync, last, wipe_on, gap, boundary;
+    longint e, de;
+    cx_t p, el, l, h;
+    if (!m_running[c] || m_gen[c] != int'(d.gen)) begin
+      expect_stale = 1'b1;
+      return;
+    end
+    if (d.partial) return;
+    comp = tcfg[c].pilot ? d.pilot : d.data;
+    sign = comp.sec_chip ? -1 : 1;
+    p = acc_of(d.acc[tcfg[c].pilot?TapPilotP : TapDataP], sign);
+    el = acc_of(d.acc[tcfg[c].pilot?TapPilotE : TapDataE], sign);
+    l = acc_of(d.acc[tcfg[c].pilot?TapPilotL : TapDataL], sign);
+    h = acc_of(d.acc[tcfg[c].pilot?TapPilotHalf : TapDataHalf], sign);
+
+    // Epoch number and counts
+    if (m_fresh[c]) begin
+      e   = 0;
+      gap = 1'b0;
+    end else begin
+      de  = longint'((int'(d.epoch) - m_epoch_next[c]) & 16'hffff);
+      gap = (de != 0);
+      e   = m_e_next[c] + de;
+    end
+    m_fresh[c] = 1'b0;
+    m_e_next[c] = e + 1;
+    m_epoch_next[c] = (int'(d.epoch) + 1) & 16'hffff;
+    pb = (tcfg[c].pb == 0) ? 1 : tcfg[c].pb;
+    period = period_of(c, comp.sec_sync, sync);
+    if (tcfg[c].pilot) q = int'(comp.sec_index);
+    else q = int'((((e % pb) - tcfg[c].bp) % pb + pb) % pb);
+    pe = sync ? period : 1;
+    last = (pe == 1) || (q == pe - 1);
+
+    t = m_set[c].t;
+    wipe_on = !tcfg[c].pilot && tcfg[c].bit_sync && (t > pb);
+    seg_len = wipe_on ? pb : t;
+    j = wipe_on ? q : m_count[c];
+    boundary = 1'b0;
+
+    if (m_wait[c] || gap) begin
+      clear_sums(c);
+      m_count[c] = 0;
+      m_wait[c]  = !last;
+      boundary   = last;
+    end else begin
+      if (wipe_on) begin
+        b_p[c] = cx_add(b_p[c], p, 1);
+        b_e[c] = cx_add(b_e[c], el, 1);
+        b_l[c] = cx_add(b_l[c], l, 1);
+      end else begin
+        s_p[c] = cx_add(s_p[c], p, 1);
+        s_e[c] = cx_add(s_e[c], el, 1);
+        s_l[c] = cx_add(s_l[c], l, 1);
+      end
+      if (j < seg_len / 2) h1[c] = cx_add(h1[c], p, 1);
+      else if ((seg_len % 2 == 1) && j == seg_len / 2) h1[c] = cx_add(h1[c], h, 1);
+      if (j == seg_len - 1) begin
+        cx_t seg, h2;
+        longint a1i, a1q, a2i, a2q;
+        int sh = 6 + $clog2(seg_len);
+        seg  = wipe_on ? b_p[c] : s_p[c];
+        h2.i = seg.i - h1[c].i;
+        h2.q = seg.q - h1[c].q;
+        a1i  = scale_half(h1[c].i, sh);
+        a1q  = scale_half(h1[c].q, sh);
+        a2i  = scale_half(h2.i, sh);
+        a2q  = scale_half(h2.q, sh);
+        m_x[c] += a1i * a2q - a1q * a2i;
+        m_d[c] += a1i * a2i + a1q * a2q;
+        h1[c] = '{0, 0};
+      end
+      if (wipe_on && q == pb - 1) begin
+        int b = (b_p[c].i < 0) ? -1 : 1;
+        s_p[c] = cx_add(s_p[c], b_p[c], b);
+        s_e[c] = cx_add(s_e[c], b_e[c], b);
+        s_l[c] = cx_add(s_l[c], b_l[c], b);
+        b_p[c] = '{0, 0};
+        b_e[c] = '{0, 0};
+        b_l[c] = '{0, 0};
+      end
+      m_count[c]++;
+      if (m_count[c] == t) begin
+        interval_t iv;
+        iv.chan = c;
+        iv.gen = m_gen[c];
+        iv.t_dump = now;
+        iv.optional = 1'b0;
+        iv.in = '{
+            tag: DiscrimTagW'((m_gen[c] << 6) | c),
+            ip: DiscrimInW'(s_p[c].i),
+            qp: DiscrimInW'(s_p[c].q),
+            cross_sum: DiscrimInW'(fll_norm(m_x[c], m_d[c], m_x[c])),
+            dot_sum: DiscrimInW'(fll_norm(m_x[c], m_d[c], m_d[c])),
+            ei: DiscrimInW'(s_e[c].i),
+            eq: DiscrimInW'(s_e[c].q),
+            li: DiscrimInW'(s_l[c].i),
+            lq: DiscrimInW'(s_l[c].q)
+        };
+        iv.index = d.index;
+        iv.aid_on = d.aid_on;
+        iv.aid_freq = int'(d.aid_freq);
+        iv.set = m_set[c];
+        exp_disc.push_back(iv);
+        clear_sums(c);
+        m_count[c] = 0;
+        boundary   = last;
+      end
+    end
+    // The engine decides two cycles after the dump entered, with the generation seen then
+    if (boundary) deferred.push_back('{chan: c, gen: m_gen[c], sync: sync, due: now + 2});
+  endfunction
+
+  // Estimator part of the model for one discriminator result
+  function automatic void model_estimate(interval_t iv, discrim_out_t r);
+    int   c = iv.chan;
+    set_t s = iv.set;
+    wide_t n, f_minus, delta, f_plus, r_plus, w_plus, eps, p_plus, tf, tr, uf, ur, dp, di;
+    wide_t carr, code;
+    int theta, ps;
+    expect_upd_t x;
+    if (!m_running[c] || m_gen[c] != iv.gen) return;
+    n = wide_t'((iv.index[31:0] - e_n0[c][31:0]) & 32'hffffffff);
+    if (n > 24'hffffff) n = 24'hffffff;
+    if (iv.aid_on != e_aid[c]) begin
+      wide_t aid = wide_t'(iv.aid_freq) <<< 16;
+      e_f[c]   = wrap64(iv.aid_on ? e_f[c] - aid : e_f[c] + aid);
+      e_aid[c] = iv.aid_on;
+    end
+    f_minus = wsat(e_f[c] + ((e_rw[c] * n) <<< 6), 64);
+    e_n0[c] = longint'(iv.index[31:0]);
+    if (!s.enable) begin
+      e_f[c] = f_minus;
+      return;
+    end
+    theta = (s.mode == 1) ? int'(r.phase) : 0;
+    ps = (s.pll == 0) ? 1 : s.pll;
+    tf = (s.mode == 1 && ps >= 2) ? tau(theta, s.mant[1], s.expo[1], 32) : 0;
+    tr = (s.mode == 1 && ps == 3) ? tau(theta, s.mant[2], s.expo[2], 42) : 0;
+    uf = (s.fll >= 1) ? tau(int'(r.freq), s.mant[3], s.expo[3], 32) : 0;
+    ur = (s.fll == 2) ? tau(int'(r.freq), s.mant[4], s.expo[4], 42) : 0;
+    dp = tau(int'(r.code), s.mant[5], s.expo[5], 32);
+    di = tau(int'(r.code), s.mant[6], s.expo[6], 32);
+    delta = tf + uf;
+    f_plus = wsat(f_minus + delta, 64);
+    r_plus = wsat(e_r[c] + tr + ur, 48);
+    w_plus = wsat(e_w[c] + di, 64);
+    eps = wsat(wide_t'(theta) + ((wide_t'(80) * (delta - e_p[c])) >>> 48), 16);
+    p_plus = (s.mode == 1) ? wsat(tau(int'(eps), s.mant[0], s.expo[0], 32), 48) : 0;
+    carr = wsat((f_plus + p_plus) >>> 16, 48);
+    code = (w_plus + dp) >>> 16;
+    if (code < 0) code = 0;
+    if (code > ((wide_t'(1) <<< 48) - 1)) code = (wide_t'(1) <<< 48) - 1;
+    e_f[c] = f_plus;
+    e_r[c] = r_plus;
+    e_p[c] = p_plus;
+    e_rw[c] = wsat(r_plus >>> 16, 32);
+    e_w[c] = w_plus;
+    x.chan = c;
+    x.gen = iv.gen;
+    x.t_dump = iv.t_dump;
+    x.optional = 1'b0;
+    x.upd = '{
+        chan: chan_t'(c),
+        gen: gen_t'(iv.gen),
+        apply_index: iv.index + 80,
+        carr_freq: carr[CarrFreqW-1:0],
+        carr_rate: e_rw[c][CarrRateW-1:0],
+        code_freq: code[CodeFreqW-1:0],
+        aid_on: iv.aid_on,
+        data_corr: '0,
+        pilot_corr: '0
+    };
+    exp_upd.push_back(x);
+  endfunction
+
+  // Start and stop in the model
+  function automatic void model_cmd(chan_cmd_t k, longint now);
+    int c = int'(k.chan);
+    m_gen[c] = int'(k.gen);
+    restart_cycle[c] = now;
+    foreach (exp_disc[i]) if (exp_disc[i].chan == c) exp_disc[i].optional = 1'b1;
+    foreach (exp_upd[i]) if (exp_upd[i].chan == c) exp_upd[i].optional = 1'b1;
+    if (k.op == CmdStop) begin
+      m_running[c] = 1'b0;
+      return;
+    end
+    m_running[c] = 1'b1;
+    m_count[c] = 0;
+    m_wait[c] = 1'b0;
+    m_fresh[c] = 1'b1;
+    m_epoch_next[c] = 0;
+    m_e_next[c] = 0;
+    clear_sums(c);
+    m_set[c] = open_set();
+    decide(c, m_gen[c], 1'b1, 1'b0);
+    e_f[c]   = wide_t'(k.carr_freq) <<< 16;
+    e_r[c]   = wide_t'(k.carr_rate) <<< 16;
+    e_p[c]   = 0;
+    e_rw[c]  = wide_t'(k.carr_rate);
+    e_w[c]   = wide_t'({16'd0, k.code_freq}) <<< 16;
+    e_n0[c]  = longint'(k.start_index[31:0] - 32'd80);
+    e_aid[c] = 1'b0;
+  endfunction
+
+  // Register writes in the model, applied when the DUT answers
+  function automatic void model_reg_write(logic [RegAddrW-1:0] addr, logic [31:0] data);
+    int c = int'(addr[13:8]);
+    if (addr[19:12] == 8'h04) begin
+      case (addr[11:0])
+        12'h000: begin
+          stage.t = int'(data[7:0]);
+          stage.mode = int'(data[9:8]);
+          stage.pll = int'(data[13:12]);
+          stage.fll = int'(data[17:16]);
+          stage.enable = data[24];
+        end
+        12'h020: take_count = 0;
+        12'h024: drop_count = 0;
+        default: begin
+          int k = int'(addr[4:2]) - 1;
+          stage.mant[k] = int'(data[15:0]);
+          stage.expo[k] = int'(data[21:16]);
+        end
+      endcase
+    end else if (addr[7:0] == 8'h00) begin
+      tcfg[c].pilot = data[0];
+      tcfg[c].mode = int'(data[5:4]);
+      tcfg[c].bit_sync = data[8];
+      tcfg[c].pb = int'(data[20:16]);
+      tcfg[c].bp = int'(data[28:24]);
+    end else if (addr[7:0] == 8'h04) begin
+      bit sync;
+      int per = period_of(c, 1'b1, sync);
+      p_valid[c] = 1'b1;
+      p_gen[c] = int'(data[3:0]);
+      p_set[c] = stage;
+      p_aligned[c] = (stage.t != 0) && ((per % stage.t == 0) || (stage.t % per == 0));
+    end else if (addr[7:0] == 8'h0C) begin
+      m_events[c] &= ~int'(data[3:0]);
+    end
+  endfunction
+
+  // Monitor: everything is sampled at the rising edge
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      // Stale pulse one cycle after the transfer
+      check(stale_dump == expect_stale, "stale dump pulse");
+      expect_stale = 1'b0;
+      check(mode_change == expect_mode, "mode change pulse");
+      if (mode_change) mode_changes++;
+      expect_mode = 1'b0;
+
+      while (deferred.size() > 0 && deferred[0].due <= cycle) begin
+        deferred_t item;
+        item = deferred.pop_front();
+        if (m_running[item.chan] && m_gen[item.chan] == item.gen)
+          decide(item.chan, item.gen, 1'b0, item.sync);
+      end
+
+      if (reg_req.valid && reg_rsp.ready) begin
+        check(reg_rsp.error == expect_error, $sformatf(
+              "register access 0x%05x error %0b", reg_req.addr, reg_rsp.error));
+        if (reg_req.write && !reg_rsp.error) model_reg_write(reg_req.addr, reg_req.wdata);
+      end
+
+      if (dump_valid && dump_ready) begin
+        transfers++;
+        if (last_transfer >= 0 && cycle - last_transfer > max_gap)
+          max_gap = int'(cycle - last_transfer);
+        last_transfer = cycle;
+        model_dump(dump, cycle);
+      end
+
+      if (dut.u_engine.sum_valid) begin
+        discrim_in_t got;
+        bit matched;
+        got = dut.u_engine.sum_out;
+        matched = 1'b0;
+        while (exp_disc.size() > 0 && !matched) begin
+          interval_t iv;
+          iv = exp_disc.pop_front();
+          if (iv.in == got) begin
+            matched = 1'b1;
+            exp_est.push_back(iv);
+          end else if (!iv.optional) begin
+            check(1'b0, $sformatf(
+                  "discriminator input of channel %0d: got %p expected %p", iv.chan, got, iv.in));
+            matched = 1'b1;
+          end
+        end
+        check(matched, "discriminator input was expected");
+      end
+
+      if (dut.u_engine.disc_valid) begin
+        if (exp_est.size() == 0) begin
+          check(1'b0, "discriminator result without an interval");
+        end else begin
+          interval_t iv;
+          iv = exp_est.pop_front();
+          check(dut.u_engine.disc_out.tag == iv.in.tag, "discriminator tag");
+          model_estimate(iv, dut.u_engine.disc_out);
+        end
+      end
+
+      if (update_valid) begin
+        bit matched;
+        matched = 1'b0;
+        updates_seen++;
+        while (exp_upd.size() > 0 && !matched) begin
+          expect_upd_t x;
+          x = exp_upd.pop_front();
+          if (x.upd == update) begin
+            matched = 1'b1;
+            if (x.optional)
+              check(cycle <= restart_cycle[x.chan] + 2,
+                    "old-generation update only before the restart");
+            if (cycle - x.t_dump > max_latency) max_latency = int'(cycle - x.t_dump);
+            check(cycle - x.t_dump <= MaxLatency, $sformatf("update latency %0d", cycle - x.t_dump
+                  ));
+          end else if (!x.optional) begin
+            check(1'b0, $sformatf("update of channel %0d: got %p expected %p", x.chan, update, x.upd
+                  ));
+            matched = 1'b1;
+          end
+        end
+        check(matched, "update was expected");
+      end
+
+      if (cmd_valid) model_cmd(cmd, cycle);
+    end
+  end
+
+  // Dump driver
+  epoch_dump_t dump_queue[$];
+  bit taken = 1'b0;
+
+  always @(posedge clk) if (dump_valid && dump_ready) taken <= 1'b1;
+
+  always @(negedge clk) begin
+    if (taken) begin
+      dump_valid = 1'b0;
+      taken = 1'b0;
+    end
+    if (!dump_valid && dump_queue.size() > 0) begin
+      dump = dump_queue.pop_front();
+      dump_valid = 1'b1;
+    end
+  end
+
+  task automatic wait_dumps_taken();
+    while (dump_queue.size() > 0 || dump_valid) @(posedge clk);
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Register access
+  task automatic reg_access(bit write, logic [RegAddrW-1:0] addr, logic [31:0] wdata,
+                            output logic [31:0] rdata);
+    @(negedge clk);
+    reg_req = '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
+    do @(posedge clk); while (!reg_rsp.ready);
+    rdata = reg_rsp.rdata;
+    @(negedge clk);
+    reg_req = '0;
+  endtask
+
+  task automatic reg_write(logic [RegAddrW-1:0] addr, logic [31:0] wdata);
+    logic [31:0] unused;
+    reg_access(1'b1, addr, wdata, unused);
+  endtask
+
+  task automatic reg_read(logic [RegAddrW-1:0] addr, output logic [31:0] rdata);
+    reg_access(1'b0, addr, '0, rdata);
+  endtask
+
+  function automatic logic [RegAddrW-1:0] chan_reg(int c, int offset);
+    return RegAddrW'(32'h20000 + 32'h100 * c + offset);
+  endfunction
+
+  task automatic stage_set(set_t s);
+    reg_write(20'h04000, {
+              7'd0, s.enable, 6'd0, 2'(s.fll), 2'd0, 2'(s.pll), 2'd0, 2'(s.mode), 8'(s.t)});
+    for (int k = 0; k < 7; k++)
+      reg_write(RegAddrW'(20'h04004 + 4 * k), {10'd0, 6'(s.expo[k]), 16'(s.mant[k])});
+  endtask
+
+  task automatic load_set(int c, set_t s, int gen);
+    stage_set(s);
+    reg_write(chan_reg(c, 4), 32'(gen));
+  endtask
+
+  task automatic set_tcfg(int c, bit pilot, int mode, bit bit_sync, int pb, int bp);
+    reg_write(chan_reg(c, 0), {
+              3'd0, 5'(bp), 3'd0, 5'(pb), 7'd0, bit_sync, 2'd0, 2'(mode), 3'd0, pilot});
+  endtask
+
+  task automatic check_events(int c);
+    logic [31:0] value;
+    reg_read(chan_reg(c, 12), value);
+    check(int'(value) == m_events[c], $sformatf(
+          "GAIN_EVENTS of channel %0d: %0h expected %0h", c, value, m_events[c]));
+    reg_write(chan_reg(c, 12), 32'hf);
+  endtask
+
+  task automatic send_cmd(chan_op_e op, int c, int gen, longint start_index, longint carr_freq,
+                          int carr_rate, longint code_freq);
+    @(negedge clk);
+    cmd = '0;
+    cmd.op = op;
+    cmd.chan = chan_t'(c);
+    cmd.gen = gen_t'(gen);
+    cmd.start_index = sample_index_t'(start_index);
+    cmd.carr_freq = CarrFreqW'(carr_freq);
+    cmd.carr_rate = CarrRateW'(carr_rate);
+    cmd.code_freq = CodeFreqW'(code_freq);
+    cmd_valid = 1'b1;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+  endtask
+
+  function automatic epoch_dump_t make_dump(int c, int gen, longint index, int epoch, bit partial,
+                                            int amp);
+    epoch_dump_t d = '0;
+    d.chan = chan_t'(c);
+    d.gen = gen_t'(gen);
+    d.index = sample_index_t'(index);
+    d.epoch = EpochW'(epoch);
+    d.partial = partial;
+    d.data.sec_chip = $urandom_range(0, 1);
+    d.pilot.sec_chip = $urandom_range(0, 1);
+    for (int k = 0; k < NumTaps; k++) begin
+      d.acc[k].i = AccW'($signed($urandom_range(0, 2 * amp)) - amp);
+      d.acc[k].q = AccW'($signed($urandom_range(0, 2 * amp)) - amp);
+    end
+    // A mostly coherent prompt, so the wipe-off signs matter
+    d.acc[TapDataP].i = AccW'((epoch % 3 == 0 ? -1 : 1) * (amp + 1000));
+    return d;
+  endfunction
+
+  // Test: 64 dumps back to back, one per four cycles, three rounds
+  task automatic test_throughput();
+    for (int c = 0; c < N; c++) begin
+      set_tcfg(c, 1'b0, 1, 1'b0, 20, 0);
+      load_set(c, make_set(1, 1, 1'b1, 18.0, 10.0, 1.0), 1);
+      send_cmd(CmdStart, c, 1, 1000 + c, longint'($urandom) * 1024, int'($urandom_range(0, 2000
+               )) - 1000, 48'h0057_4000_0000 + longint'($urandom));
+    end
+    idle(20);
+    for (int round = 0; round < 3; round++) begin
+      longint t0;
+      t0 = cycle;
+      last_transfer = -1;
+      for (int c = 0; c < N; c++) begin
+        dump_queue.push_back(make_dump(c, 1, 48000 * (round + 1) + c, round, 1'b0, 4_000_000));
+      end
+      wait_dumps_taken();
+      check(cycle - t0 <= 4 * N + 8, $sformatf("64 dumps took %0d cycles", cycle - t0));
+      idle(MaxLatency + 20);
+    end
+    check(max_gap == 4, $sformatf("transfers every four cycles (largest gap %0d)", max_gap));
+    check(updates_seen == 3 * N, $sformatf("updates seen %0d", updates_seen));
+  endtask
+
+  // Test: restart timed against an interval in flight, at every cycle
+  task automatic test_restart();
+    int c = 5;
+    int gen = 1;
+    longint index = 10000;
+    int epoch = 0;
+    set_tcfg(c, 1'b0, 1, 1'b0, 20, 0);
+    load_set(c, make_set(1, 1, 1'b1, 18.0, 10.0, 1.0), gen);
+    send_cmd(CmdStart, c, gen, index, 48'h1000_0000, 0, 48'h0057_4000_0000);
+    for (int offset = 0; offset < 80; offset++) begin
+      int old_gen = gen;
+      index += 48000;
+      dump_queue.push_back(make_dump(c, gen, index, epoch, 1'b0, 100000));
+      epoch++;
+      wait_dumps_taken();
+      // Restart while the interval is in flight, then the set for the new generation
+      gen = (gen + 1) % 16;
+      idle(offset);
+      send_cmd(CmdStart, c, gen, index + 100, 48'h2000_0000 + offset, offset, 48'h0057_4000_0000);
+      load_set(c, make_set(1, 1, 1'b1, 18.0, 10.0, 1.0), gen);
+      idle(100);
+      // A late dump of the old generation is dropped
+      dump_queue.push_back(make_dump(c, old_gen, index + 200, epoch, 1'b0, 100000));
+      wait_dumps_taken();
+      idle(4);
+      epoch = 0;
+      dump_queue.push_back(make_dump(c, gen, index + 300, 65535, 1'b1, 100000));
+      index += 48000;
+      dump_queue.push_back(make_dump(c, gen, index, epoch, 1'b0, 100000));
+      epoch++;
+      index += 48000;
+      dump_queue.push_back(make_dump(c, gen, index, epoch, 1'b0, 100000));
+      epoch++;
+      wait_dumps_taken();
+      idle(MaxLatency);
+    end
+  endtask
+
+  // Test: a set for the next generation loaded before a restart that meets a dump
+  task automatic test_restart_set();
+    int c = 40;
+    int gen = 3;
+    longint index = 20000;
+    int epoch = 0;
+    set_tcfg(c, 1'b0, 1, 1'b0, 20, 0);
+    load_set(c, make_set(1, 1, 1'b1, 18.0, 10.0, 1.0), gen);
+    send_cmd(CmdStart, c, gen, index, 48'h1000_0000, 0, 48'h0057_4000_0000);
+    for (int offset = 0; offset < 8; offset++) begin
+      int old_gen = gen;
+      gen = (gen + 1) % 16;
+      load_set(c, make_set(1, 1, 1'b1, 18.0, 10.0, 1.0), gen);
+      index += 48000;
+      // The restart lands one to eight cycles after the dump entered
+      dump_queue.push_back(make_dump(c, old_gen, index, epoch, 1'b0, 100000));
+      do @(posedge clk); while (!(dump_valid && dump_ready));
+      repeat (offset) @(posedge clk);
+      #0.2;
+      cmd = '0;
+      cmd.op = CmdStart;
+      cmd.chan = chan_t'(c);
+      cmd.gen = gen_t'(gen);
+      cmd.start_index = sample_index_t'(index + 100);
+      cmd.carr_freq = CarrFreqW'(48'h2000_0000 + offset);
+      cmd.code_freq = CodeFreqW'(48'h0057_4000_0000);
+      cmd_valid = 1'b1;
+      @(posedge clk);
+      #0.2;
+      cmd_valid = 1'b0;
+      idle(20);
+      epoch = 0;
+      index += 48000;
+      dump_queue.push_back(make_dump(c, gen, index, epoch++, 1'b0, 100000));
+      index += 48000;
+      dump_queue.push_back(make_dump(c, gen, index, epoch++, 1'b0, 100000));
+      wait_dumps_taken();
+      idle(MaxLatency);
+      check_events(c);
+    end
+  endtask
+
+  // Test: T changes at every phase of the bit, wipe-off, and refused sets
+  task automatic test_tchange();
+    int c = 9;
+    int p = 12;
+    longint index = 5000;
+    int epoch = 0;
+    set_t s1 = make_set(1, 1, 1'b1, 18.0, 10.0, 1.0);
+    set_t s4 = make_set(4, 1, 1'b1, 15.0, 5.0, 1.0);
+    set_t s5 = make_set(5, 1, 1'b1, 15.0, 5.0, 1.0);
+    set_t s8 = make_set(8, 1, 1'b1, 15.0, 5.0, 1.0);
+    set_t s20 = make_set(20, 1, 1'b1, 10.0, 3.0, 0.5);
+    set_t s40 = make_set(40, 1, 1'b1, 5.0, 2.0, 0.5);
+    set_t s25 = make_set(25, 1, 1'b1, 5.0, 2.0, 0.5);
+    set_t s_fll = make_set(1, 0, 1'b1, 18.0, 10.0, 1.0);
+
+    // Data channel, bit period 20 with phase 7, no bit sync yet
+    set_tcfg(c, 1'b0, 1, 1'b0, 20, 7);
+    load_set(c, s1, 1);
+    send_cmd(CmdStart, c, 1, index, 48'h0400_0000, 0, 48'h0057_4000_0000);
+    // Before bit sync a longer T is refused
+    load_set(c, s5, 1);
+    repeat (3) begin
+      dump_queue.push_back(make_dump(c, 1, index, epoch++, 1'b0, 200000));
+      index += 48000;
+      wait_dumps_taken();
+    end
+    check_events(c);
+    set_tcfg(c, 1'b0, 1, 1'b1, 20, 7);
+
+    // Load sets at every bit phase, alternating between divisors and multiples
+    for (int round = 0; round < 16; round++) begin
+      set_t s;
+      case (round % 8)
+        0: s = s5;
+        1: s = s40;
+        2: s = s4;
+        3: s = s8;
+        4: s = s20;
+        5: s = s1;
+        6: s = s_fll;
+        default: s = s25;
+      endcase
+      // Round 6 takes an FLL-only set under a matching channel mode, round 7
+      // offers a PLL set while the channel mode is still FLL-only
+      if (round % 8 == 6 || round % 8 == 7) set_tcfg(c, 1'b0, 0, 1'b1, 20, 7);
+      load_set(c, s, (round == 11) ? 2 : 1);
+      for (int k = 0; k < 3 + round; k++) begin
+        dump_queue.push_back(make_dump(c, 1, index, epoch++, 1'b0, 200000));
+        index += 48000;
+        wait_dumps_taken();
+      end
+      // Run until the interval closes at a bit edge again
+      for (int k = 0; k < 60; k++) begin
+        dump_queue.push_back(make_dump(c, 1, index, epoch++, 1'b0, 200000));
+        index += 48000;
+        wait_dumps_taken();
+      end
+      check_events(c);
+      if (round % 8 == 7) set_tcfg(c, 1'b0, 1, 1'b1, 20, 7);
+    end
+
+    // Pilot with a 25-chip secondary code: T = 5 before and after sync
+    set_tcfg(p, 1'b1, 1, 1'b0, 0, 0);
+    load_set(p, s1, 3);
+    send_cmd(CmdStart, p, 3, index, 48'h0400_0000, 0, 48'h0057_4000_0000);
+    load_set(p, s5, 3);
+    for (int k = 0; k < 80; k++) begin
+      epoch_dump_t d = make_dump(p, 3, index, k, 1'b0, 200000);
+      d.pilot.sec_index = SecIndexW'((k + 11) % 25);
+      d.pilot.sec_sync  = (k >= 30);
+      if (k == 40) begin
+        dump_queue.push_back(d);
+        wait_dumps_taken();
+        load_set(p, s5, 3);
+      end else begin
+        dump_queue.push_back(d);
+      end
+      index += 48000;
+      wait_dumps_taken();
+    end
+    check_events(p);
+    idle(MaxLatency);
+    check(mode_changes >= 2, $sformatf("mode changes seen: %0d", mode_changes));
+  endtask
+
+  // Test: lost epochs, aiding changes and a stop, with bit sync and T = 20
+  task automatic test_gap();
+    int c = 17;
+    longint index = 7000;
+    int epoch = 0;
+    set_t s20 = make_set(20, 1, 1'b1, 10.0, 3.0, 0.5);
+    set_t s20_open = make_set(20, 1, 1'b0, 10.0, 3.0, 0.5);
+    // A dump of a channel that was never started is stale
+    dump_queue.push_back(make_dump(50, 0, 123, 0, 1'b0, 300000));
+    wait_dumps_taken();
+    set_tcfg(c, 1'b0, 1, 1'b1, 20, 3);
+    load_set(c, make_set(1, 1, 1'b1, 18.0, 10.0, 1.0), 2);
+    send_cmd(CmdStart, c, 2, index, 48'h0300_0000, 500, 48'h0057_4000_0000);
+    load_set(c, s20, 2);
+    for (int k = 0; k < 300; k++) begin
+      epoch_dump_t d;
+      // Lose one epoch now and then
+      if (k % 97 == 50) begin
+        epoch++;
+        index += 48000;
+      end
+      d = make_dump(c, 2, index, epoch, 1'b0, 300000);
+      d.aid_on = (k >= 120 && k < 200);
+      d.aid_freq = AidFreqW'(32'h0123_4567 + k);
+      dump_queue.push_back(d);
+      epoch++;
+      index += 48000;
+      wait_dumps_taken();
+      // Open loop with nonzero gains for a while, then closed again
+      if (k == 140) load_set(c, s20_open, 2);
+      if (k == 230) load_set(c, s20, 2);
+    end
+    check_events(c);
+    // After a stop every dump is stale
+    send_cmd(CmdStop, c, 3, 0, 0, 0, 0);
+    repeat (3) begin
+      dump_queue.push_back(make_dump(c, 2, index, epoch++, 1'b0, 300000));
+      index += 48000;
+      wait_dumps_taken();
+    end
+  endtask
+
+  // Test: saturation of the update words with extreme gains and start values
+  task automatic test_saturate();
+    int c = 21;
+    longint index = 3000;
+    set_t s = make_set(1, 1, 1'b1, 18.0, 10.0, 1.0);
+    for (int k = 0; k < 7; k++) begin
+      s.mant[k] = 65535;
+      s.expo[k] = 0;
+    end
+    set_tcfg(c, 1'b0, 1, 1'b0, 20, 0);
+    load_set(c, s, 1);
+    send_cmd(CmdStart, c, 1, index, 48'h7fff_ffff_fff0, 32'h7fff_0000, 48'h0000_0000_0100);
+    for (int k = 0; k < 40; k++) begin
+      index += 48000;
+      dump_queue.push_back(make_dump(c, 1, index, k, 1'b0, 8000000));
+      wait_dumps_taken();
+      idle(70);
+    end
+    check(updates_seen == 40, $sformatf("updates seen %0d", updates_seen));
+  endtask
+
+  // Test: register map, read back and errors
+  task automatic test_regs();
+    logic [31:0] value, expected;
+    int   c = 33;
+    set_t s = make_set(1, 1, 1'b1, 18.0, 10.0, 1.0);
+    // Staging registers read back their fields
+    for (int k = 0; k < 8; k++) begin
+      logic [31:0] data = $urandom;
+      reg_write(RegAddrW'(20'h04000 + 4 * k), data);
+      reg_read(RegAddrW'(20'h04000 + 4 * k), value);
+      expected = (k == 0) ? (data & 32'h0103_33ff) : (data & 32'h003f_ffff);
+      check(value == expected, $sformatf("staging register %0d: %h expected %h", k, value, expected
+            ));
+    end
+    // Channel configuration
+    set_tcfg(c, 1'b1, 1, 1'b1, 17, 5);
+    reg_read(chan_reg(c, 0), value);
+    check(value == 32'h0511_0111, $sformatf("TRACK_CFG %h", value));
+    // Status and lock word of a started channel with a taken set
+    set_tcfg(c, 1'b0, 1, 1'b0, 20, 0);
+    load_set(c, s, 6);
+    reg_read(chan_reg(c, 8), value);
+    check(value[16] == 1'b1, "set pending before the start");
+    send_cmd(CmdStart, c, 6, 100, 48'h10_0000, 0, 48'h0057_4000_0000);
+    idle(20);
+    reg_read(chan_reg(c, 8), value);
+    check(value == {7'd0, 1'b1, 4'd6, 3'd0, 1'b0, 3'd0, 1'b1, 2'd0, 2'd1, 8'd1}, $sformatf(
+          "TRACK_STATUS %h", value));
+    reg_read(chan_reg(c, 16), value);
+    check(value == {8'd1, 1'b0, 2'd1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1}, $sformatf(
+          "LOCK_STATUS %h", value));
+    check(lock_status[c] == value[15:0], "lock status port equals the register");
+    reg_read(20'h04020, value);
+    check(int'(value) == take_count, $sformatf("GAIN_TAKE_COUNT %0d", value));
+    reg_read(20'h04024, value);
+    check(int'(value) == drop_count, $sformatf("GAIN_DROP_COUNT %0d", value));
+    check_events(c);
+    // A stop clears the running bit
+    send_cmd(CmdStop, c, 7, 0, 0, 0, 0);
+    idle(4);
+    reg_read(chan_reg(c, 8), value);
+    check(value[24] == 1'b0 && value[23:20] == 4'd7, $sformatf("TRACK_STATUS after stop %h", value
+          ));
+    check(lock_status[c][0] == 1'b0, "lock status after stop");
+    // A set with T = 0 is dropped at the start, and the counters clear on a write
+    s.t = 0;
+    load_set(c, s, 8);
+    send_cmd(CmdStart, c, 8, 100, 48'h10_0000, 0, 48'h0057_4000_0000);
+    idle(20);
+    check_events(c);
+    reg_read(20'h04024, value);
+    check(int'(value) == drop_count, $sformatf("GAIN_DROP_COUNT %0d", value));
+    reg_write(20'h04020, 32'h0);
+    reg_write(20'h04024, 32'h0);
+    reg_read(20'h04020, value);
+    check(value == '0, "GAIN_TAKE_COUNT cleared");
+    reg_read(20'h04024, value);
+    check(value == '0, "GAIN_DROP_COUNT cleared");
+    // GAIN_LOAD reads zero
+    reg_read(chan_reg(c, 4), value);
+    check(value == '0, "GAIN_LOAD reads zero");
+    // Errors: read-only writes, unassigned offsets
+    expect_error = 1'b1;
+    reg_write(chan_reg(c, 8), 32'hffff_ffff);
+    reg_write(chan_reg(c, 16), 32'hffff_ffff);
+    reg_read(chan_reg(c, 20), value);
+    reg_read(20'h04028, value);
+    reg_write(20'h04002, 32'h1);
+    expect_error = 1'b0;
+    reg_read(chan_reg(c, 0), value);
+    check(value == 32'h0014_0010, $sformatf("TRACK_CFG unchanged by errors %h", value));
+  endtask
+
+  initial begin
+    string test;
+    test = "throughput";
+    void'($value$plusargs("TEST=%s", test));
+    for (int c = 0; c < N; c++) begin
+      tcfg[c] = '{pilot: 1'b0, mode: 0, bit_sync: 1'b0, pb: 0, bp: 0};
+      m_running[c] = 1'b0;
+      m_gen[c] = 0;
+      m_events[c] = 0;
+      p_valid[c] = 1'b0;
+      restart_cycle[c] = 0;
+      cfg[c].pilot.sec_len = (c == 12) ? SecLenW'(25) : SecLenW'(0);
+    end
+    stage   = open_set();
+    stage.t = 0;
+    idle(3);
+    rst_n = 1'b1;
+    idle(3);
+    case (test)
+      "throughput": test_throughput();
+      "restart": test_restart();
+      "restart_set": test_restart_set();
+      "tchange": test_tchange();
+      "gap": test_gap();
+      "regs": test_regs();
+      "saturate": test_saturate();
+      default: check(1'b0, {"unknown test ", test});
+    endcase
+    idle(MaxLatency);
+    check(exp_disc.size() == 0 || exp_disc[0].optional,
+          "every expected interval reached the discriminators");
+    foreach (exp_upd[i]) check(exp_upd[i].optional, "every expected update arrived");
+    $display("loop engine: %0d transfers, largest latency %0d cycles, %0d updates", transfers,
+             max_latency, updates_seen);
+    if (errors == 0) $display("TEST PASSED checks=%0d", checks);
+    else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish within %0d cycles", Watchdog);
+  end
+
+endmodule
