@@ -11,11 +11,18 @@ Channel life cycle
 
 A channel is idle, armed or running. The host programs its configuration
 while it is idle, writes the start parameters and writes ``START``. The
-channel is then armed until the sample whose index equals ``START_INDEX``,
-which is the first sample it processes. A start whose sample index has
-already passed when the command reaches the bank starts on the next sample
-the channel processes and sets ``START_LATE`` in the channel status and the
-``START_LATE`` interrupt bit. ``STOP`` makes the channel idle at once. Its
+channel is then armed. It processes its first sample at the first sample
+``n >= START_INDEX`` for which it was already armed at sample ``n - 1`` and
+all code RAM words of its components have been read (the current and next
+primary word of a memory code, and the secondary word when ``SEC_LEN`` is 2
+or more). The start is on time when that sample is ``START_INDEX``.
+Otherwise it is late, and sets ``START_LATE`` in the channel status and the
+``START_LATE`` interrupt bit. A start is on time when its command reaches the
+bank at least one cycle before the sample bus shows the channel's slot for
+sample ``START_INDEX - 1`` and, for memory codes, its words have been read.
+With all eight channels of a bank started at once on memory and secondary
+codes the reads take up to about 530 cycles. ``STOP`` makes the channel idle
+at once. Its
 accumulators are discarded and no dump is produced for the interrupted
 epoch.
 
@@ -136,10 +143,10 @@ The replica value at position ``p`` of a component is ``+1`` when the code
 bit is 0 and ``-1`` when it is 1, where the code bit is that of chip
 ``floor(p / 8) mod CODE_LEN``, exclusive-ORed with ``(p mod 8) >= 4`` when
 the component's BOC(1,1) subcarrier is on. A component whose source is off
-has replica 0 on every tap. The values at positions behind the start
-position are not defined. A tap that used such a value has an undefined
-value in that epoch's dump, which can only happen in the first dump after a
-start.
+has replica 0 on every tap. At positions behind the start position the
+replica of a component that is not off is +1, with no subcarrier. This
+affects the late taps of the first samples after a start, which can fall in
+the first whole epoch.
 
 Code sources
 ~~~~~~~~~~~~
@@ -171,13 +178,20 @@ Secondary codes
 A component with ``SEC_LEN`` of 2 or more has a secondary code of that many
 bits, bit ``j`` at bit ``j mod 32`` of code RAM word ``SEC_BASE + floor(j /
 32)``. The secondary index of the component starts at ``SEC_INDEX`` in the
-epoch that contains the start sample and increments modulo ``SEC_LEN`` at every prompt epoch boundary. The bank does
+epoch that contains the start sample and increments modulo ``SEC_LEN`` at
+every prompt epoch boundary. ``SEC_INDEX`` and every correction amount must
+be below ``SEC_LEN``, otherwise the index is undefined until it wraps. The bank does
 not apply the secondary code to the accumulators. It reports, in each
 dump, the index and the code bit of the epoch just finished, which the loop
 wipes off. A correction (from an NCO update or the host's ``SEC_CORRECT``
 command) adds its amount to the index modulo ``SEC_LEN`` at the sample it
-is applied and sets the component's sync flag. A correction applied on the
-last sample of an epoch is reported in that epoch's dump. A start clears the flag. With
+is applied and sets the component's sync flag, also when ``SEC_LEN`` is
+below 2. A correction applied on the last sample of an epoch is reported in
+that epoch's dump. The secondary bit is read from the code RAM after each
+index change, so a host correction within the last 70 samples of an epoch
+can leave that epoch's dump with the bit of the previous index. A
+correction carried by an NCO update, applied at ``n_e + 80``, is always far
+enough from the end of the epoch. A start clears the flag. With
 ``SEC_LEN`` below 2 the index stays zero and the bit is zero.
 
 Epochs and dumps
@@ -192,11 +206,11 @@ below ``floor(CODE_LEN / 2)``.
 For every processed sample and every tap ``t`` with replica ``r_t(n)``:
 ``acc_t += r_t(n) (Ib(n) + j Qb(n))``, with each of the real and imaginary
 parts saturating to the 24-bit range -2^23 to 2^23 - 1. Data taps use the
-data replica and pilot taps the pilot replica. When the next processed
-sample belongs to a later epoch, the channel emits one epoch dump for the
-finished epoch and clears all twelve accumulators. The dump is made with the
-last sample of the epoch, because ``G(n_e + 1)`` is known once sample
-``n_e`` has been processed, so a stop after ``n_e`` never loses it. The dump carries:
+data replica and pilot taps the pilot replica. When the code step of a
+processed sample ``n`` takes the prompt into a later epoch, that is when
+``e(n + 1) > e(n)``, the channel accumulates sample ``n``, emits the dump of
+epoch ``e(n)`` with index ``n`` and clears all twelve accumulators. A stop
+after sample ``n`` therefore never loses that dump. The dump carries:
 
 .. list-table::
    :header-rows: 1
@@ -219,8 +233,8 @@ last sample of the epoch, because ``G(n_e + 1)`` is known once sample
      - ``e`` modulo 2^16 of the finished epoch
    * - ``partial``
      - 1
-     - Set on the first dump after a start, whose epoch did not begin at
-       the start sample; its values are not defined
+     - Set on the first dump after a start when its epoch did not begin at
+       the start sample
    * - ``data``, ``pilot``
      - 12 each
      - Secondary index (10), secondary bit (1) and sync flag (1) of the
@@ -234,8 +248,10 @@ last sample of the epoch, because ``G(n_e + 1)`` is known once sample
        pilot VE, E, P, L, VL, data half prompt, pilot half prompt
 
 The first dump after a start is partial unless the prompt position of the
-start sample, ``G - D``, is a multiple of ``8 CODE_LEN``. Dumps of one channel leave the bank in epoch
-order.
+start sample, ``G - D``, is zero, that is unless the prompt starts on eighth
+0 of chip 0 (``G`` of the start sample is below ``8 CODE_LEN``). The prompt
+epoch of the start sample is -1 when ``G < D`` and 0 otherwise. Dumps of one
+channel leave the bank in epoch order.
 
 NCO updates
 ~~~~~~~~~~~
@@ -244,10 +260,19 @@ An update names its channel and generation, the sample index ``m`` at which
 it is applied (normally ``n_e + 80``), the loop carrier frequency and rate,
 the loop code word, the aiding state it was computed under, and optional
 secondary-index corrections. The bank holds one pending update per
-channel. It applies the update when it processes sample ``m``. An update
-that reaches the bank after the channel has passed sample ``m`` is applied
-on the next processed sample, counted in ``UPDATE_LATE_COUNT`` and raises
-the ``UPDATE_LATE`` status bit. An update with a generation other than the
+channel. When the channel processes sample ``n``, a pending update with
+``m <= n + 1`` replaces the state of sample ``n + 1``: ``F(n + 1) =
+carr_freq << 10``, ``R(n + 1) = carr_rate``, and ``CODE_FREQ`` from sample
+``n + 1`` on. The bank does this in the pass of sample ``n`` because the
+code frequency of sample ``n + 1`` depends on ``f(n + 1)`` through the aiding
+product. The update is on time when ``m = n + 1``. An update with ``m <= n``
+is late. It is applied in the same way, counted in ``UPDATE_LATE_COUNT``
+and raises the ``UPDATE_LATE`` status bit. An update is in time for sample
+``m`` when it reaches the bank no later than the cycle in which the sample
+bus shows the channel's slot for sample ``m - 1``. With ``m = n_e + 80``
+tracking has 627 cycles from the dump leaving the bank. A sample whose slot
+is cut off by an early strobe is not processed by the channel, and its state
+carries over to the next processed sample. An update with a generation other than the
 channel's, for an idle channel, or with an aiding state other than the
 channel's, is dropped and counted in ``STALE_UPDATE_COUNT``. A second
 update for a channel replaces a pending one that has not been applied.
@@ -258,6 +283,8 @@ Measurement latch
 When the timebase marks a sample as a measurement sample, every bank latches
 for each of its channels the state used for that sample: ``theta``,
 ``cycles``, ``f``, the VE epoch count, ``chip`` and ``phi``, the generation,
-whether it runs, and the lock status word from tracking.
+whether it runs, and the lock status word from tracking. For a channel that
+is idle or armed at the measurement sample only the generation, the running
+flag (zero) and the lock status are defined.
 
 .. include:: channel_regs.rst

@@ -24,7 +24,7 @@ into the channel when ``START`` is written. All reset to zero.
    * - 0x04
      - ``CODE_LEN``
      - RW
-     - [13:0] chips per primary epoch
+     - [13:0] chips per primary epoch, at least 8
    * - 0x08
      - ``CODE_RATIO``
      - RW
@@ -130,7 +130,10 @@ Requests that meet
 ^^^^^^^^^^^^^^^^^^
 
 * A ``COMMAND`` write takes effect in the channel's bank a fixed number of
-  cycles later, independent of the slot. A start and a stop of one channel
+  cycles later, independent of the slot. A command that reaches the bank in
+  cycle ``t`` discards the channel's samples in flight in the bank's pipeline,
+  and the pass that reads the channel's slot in cycle ``t + 2`` sees the new
+  state. A start and a stop of one channel
   are executed in the order their writes complete on the register bus, so a
   stop written after a start always leaves the channel idle, whatever the
   start index.
