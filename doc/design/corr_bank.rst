@@ -1,0 +1,329 @@
+Correlator bank
+===============
+
+A correlator bank (``lgn_corr_bank``) runs eight channels on one datapath.
+The sample bus holds a sample for eight cycles, and in slot ``s`` the bank
+reads channel ``s`` from its context, advances it by one sample and writes
+it back before slot ``s`` comes round again. Every pipeline stage holds a
+different channel, so the bank takes a new channel in every cycle and no
+arithmetic is shared between the slots of one sample.
+
+The bank is built from these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``lgn_corr_bank``
+     - Context, pass control, replica shift, commands, shadows and status
+   * - ``lgn_nco``
+     - Carrier and code NCO arithmetic of a pass, including the
+       carrier-to-code aiding product
+   * - ``lgn_code_gen``
+     - LFSR pair and memory-word walk of one component at the VE chip
+       (two instances)
+   * - ``lgn_replica``
+     - VE entry, the entry one eighth ahead, tap selection and the epoch
+       markers ahead of the prompt
+   * - ``lgn_wipe_table``
+     - 32-entry sine and cosine table
+   * - ``lgn_corr_acc``
+     - Accumulators of the eight channels and the dump register
+   * - ``lgn_bank_pending``
+     - Pending NCO updates and host corrections
+   * - ``lgn_bank_fetch``
+     - Code RAM requests and responses
+   * - ``lgn_bank_pkg``
+     - Context records, the replica fill at a start and the modulo add of
+       the secondary index
+
+Pass pipeline
+-------------
+
+The sample bus, slot counter and measurement flag are registered once at
+the bank input, so a pass reads slot ``s`` in the cycle after the bus
+showed it. We call that cycle ``r``. Stages 0 to 3 form the pass proper
+and write back the whole context in one edge at the end of stage 3, so the
+status outputs always show one consistent sample. Stages 4 to 7 compute the
+code frequency of the next sample and write it at the end of cycle
+``r + 7``, one cycle before the slot is read again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 0
+     - Read the NCO state. Low 24-bit halves of ``theta + f``,
+       ``phi + fc`` and the low 29 bits of ``F + R``. Next chip index.
+   * - 1
+     - High halves, phase wrap and the number of eighth-chip steps (0 to
+       2). Start decision (64-bit compare with ``START_INDEX``), update
+       decision (64-bit compare of ``apply_index - 1``, formed when the
+       update arrives, with ``n``). Code generators, live VE entry and the
+       entry one eighth ahead, five tap entries per component, wipe-off.
+   * - 2
+     - Apply a due update to ``F``, ``R`` and ``CODE_FREQ``, step the cycle
+       count and chip. Epoch crossing at the prompt, replica shift,
+       secondary index, tap signs, measurement shadow, low half of
+       ``f - IF``.
+   * - 3
+     - Write back the context. Read, add and saturate the twelve
+       accumulators, and on an epoch crossing register the dump and clear
+       them. High half of ``f - IF``.
+   * - 4
+     - Nine products of ``f - IF`` (three pieces of 17, 17 and 15 bits) by
+       the three bytes of ``CODE_RATIO``.
+   * - 5
+     - Three partial products, each a three-operand add.
+   * - 6
+     - Low 40 bits of ``(CODE_FREQ << 30) + product``.
+   * - 7
+     - High 38 bits, which give ``fc`` of the next sample. Write it to the
+       context.
+
+The code frequency of sample ``n + 1`` needs ``f(n + 1)`` through the
+aiding product, and that chain is longer than a sample period would allow
+before ``phi`` is needed. We therefore compute ``fc(n + 1)`` during the
+pass of sample ``n``, from the frequency that the pass writes back, and
+keep it in the context. The same holds for an NCO update: an update due at
+sample ``m`` is applied by the pass of sample ``m - 1``, which writes the
+new ``F(m)``, ``R(m)`` and ``CODE_FREQ`` and the matching ``fc(m)``.
+
+The stages are sized for the 2,604 ps period at the slow corner: 24-bit
+halves in stages 0 and 1, a 29-bit half of ``F + R`` behind the slot
+multiplexer, 17 x 8 multiplies in stage 4, three-operand 41-bit adds in
+stage 5, a four-operand 42-bit add in stage 6 and a four-operand 38-bit
+add in stage 7.
+
+Replica
+-------
+
+The VE entry is not stored. Stage 1 forms it from the code generator's
+bit of the current chip and the BOC half of ``phi[47:45]``. The context
+holds the 32 eighth-chip entries behind it, each with the data bit, the
+pilot bit, an epoch-start marker (the entry is eighth 0 of chip 0) and a
+first-half marker (its chip is below ``floor(CODE_LEN / 2)``). The five
+taps of a component are entries ``0``, ``D - d``, ``D``, ``D + d`` and
+``2D``. A step of one eighth shifts the live entry in, and a step of two
+shifts in the live entry and the entry one eighth ahead, whose bit comes
+from the next chip when ``phi[47:45]`` is 7. The prompt passes an epoch
+start when the marker of entry ``D - 1`` is set, or on a double step also
+that of entry ``D - 2`` (the entry ahead when ``D`` is 1). The half-epoch
+prompts accumulate while the prompt entry carries the first-half marker.
+
+A start fills the 32 stored entries for the positions behind the start
+position. Their code bits are zero, so the taps read ``+1`` there, and
+their markers are exact, so the first whole epoch ends on the right
+sample even when the start is close to an epoch boundary.
+
+Context
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Field
+     - Bits
+     - Notes
+   * - State, generation, start late, primed, partial
+     - 9
+     - ``primed`` is set by the first armed pass, see below
+   * - Start index
+     - 64
+     -
+   * - ``theta``, ``cycles``, ``F``, ``R``
+     - 170
+     -
+   * - ``CODE_FREQ``, ``phi``, chip, VE epoch
+     - 126
+     -
+   * - Prompt epoch count
+     - 16
+     - Starts at -1 or 0
+   * - Replica entries
+     - 128
+     - 32 entries of 4 bits
+   * - Secondary index and sync flag
+     - 22
+     - Both components
+   * - Code frequency of the next sample ``fc``
+     - 48
+     - Written in stage 7
+   * - Code generator state
+     - 156
+     - Per component 32 + 32 + 14 bits: ``{A, B}`` and A's counter, or
+       the current word, the next word and the next word's index
+   * - Secondary bit
+     - 2
+     -
+   * - Accumulators
+     - 576
+     - Twelve taps, 24-bit I and Q
+   * - Pending NCO update
+     - 215
+     -
+   * - Pending host correction
+     - 22
+     -
+   * - Code RAM flags
+     - 24
+     - Need, busy, discard and loaded, per component and kind
+
+That is about 1,580 bits per channel and 12,600 per bank. The pipeline
+registers, the measurement shadows and the request path come on top.
+
+Commands and starts
+-------------------
+
+The bank registers ``cmd_i``, and in the next cycle writes the channel's
+context and discards the passes of that channel in flight, in all stages.
+With a command on the port in cycle ``t``, the passes read in cycles
+``t - 2`` to ``t + 1`` are discarded and the pass read in ``t + 2`` sees
+the new state. A stop therefore never produces a dump after it, and a
+write-back of an older pass never lands on a restarted channel. The bank
+takes the generation of every start and stop from the command, also for a
+stop of an idle channel.
+
+An armed channel is read in its slot like a running one. Its first pass
+computes ``fc`` of the start sample and sets ``primed``. The channel
+starts on the first pass that finds it primed, with every memory-code
+word and secondary word of its components loaded, and with the sample
+index at or past ``START_INDEX``. The start command must therefore be on
+the port no later than the cycle before the bus shows the channel's slot
+of sample ``START_INDEX - 1``. A start that misses this starts one sample
+later, or when its words have arrived, and is flagged late.
+
+A ``SEC_CORRECT`` command is held per component and added on the next
+pass of the running channel, together with an update correction of the
+same pass.
+
+NCO updates
+-----------
+
+An update is checked against the channel's generation, state and aiding
+state in the cycle after it arrives and dropped with ``update_stale_o`` if
+it does not match. Otherwise it replaces the channel's pending update. The
+pass of sample ``n`` applies a pending update with ``apply_index <= n +
+1`` to the state of sample ``n + 1`` and raises ``update_late_o`` when
+``apply_index <= n``.
+
+An update for sample ``m`` is on time when it is on the bank's port no
+later than the cycle in which the bus shows the channel's slot of sample
+``m - 1``. That is eight cycles before the slot of sample ``m`` itself.
+With the usual ``m = n_e + 80``, the dump leaves the bank four cycles
+after the read of ``n_e``, so the loop has 79 sample periods less five
+cycles, 627 cycles, from the dump to the bank port, minus the latency of
+the paths between them.
+
+Code RAM
+--------
+
+Each memory component holds its current and its next word. When the VE
+tap enters the next word, that word becomes the current one and the bank
+asks for the word after it. A secondary word is read after every change
+of the secondary index, that is once per epoch and after a correction.
+Requests of the bank's 16 components are served round robin, one
+outstanding read per component and kind, with one staging cycle between
+the pick and the request register. The tag names the slot,
+component and kind (current word, next word, secondary word), and a
+response for a request made before a start or stop of its channel is
+discarded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Reads and time (computed, worst case)
+   * - Refills at 0.25 chips per sample (the limit)
+     - 16 per bank in 1,024 cycles, one per component and word
+   * - All 16 components ask at once, ten requesters on the code RAM
+     - last grant within about 180 cycles, then 3 cycles to data
+   * - Time a word lasts at 0.25 chips per sample
+     - 1,024 cycles
+   * - All eight channels of a bank started at once, memory codes with
+       secondary codes on both components
+     - 48 reads, all loaded within about 530 cycles (66 samples)
+
+A refill that has not arrived when its word is needed, and a dump whose
+secondary word has not arrived, would make the bank use an old word. Both
+are checked by assertions. The first cannot happen within the demand
+above. The second needs the secondary index to be set at least about 530
+cycles before the end of the epoch, which the loop's corrections at ``n_e +
+80`` meet for any primary code.
+
+Unit test
+---------
+
+The testbench ``dv/bank/tb_corr_bank.sv`` drives one bank (bank 1) with a
+sample bus of random 4-bit samples, commands, updates and a code RAM model
+with a three-cycle latency and random grant delays. A behavioural channel
+model (``dv/bank/bank_model_pkg.sv``), written from the channel section of
+the interface specification with integer arithmetic, runs the same samples
+and predicts every dump, the status after every pass, every shadow and
+every event pulse. The testbench compares them all in the cycle they
+appear. The tests are listed in ``dv/tests/bank.list`` and
+``dv/tests/bank.vlist``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Case
+   * - ``bank_lfsr_ca``
+     - GPS C/A-style LFSR pair, 127-chip epochs
+   * - ``bank_mem_boc_sec``
+     - Memory codes with BOC(1,1) on both components and secondary codes
+       of 4 and 25 bits, L5 band
+   * - ``bank_eight_channels``
+     - Eight channels with different sources, bands, spacings (``d = D``
+       and ``D = 16`` included), ratios and short cycles
+   * - ``bank_eight_channels_loop``
+     - Eight channels with an update after every dump and measurement
+       latches
+   * - ``bank_start_chip``
+     - Starts at chips 57 and 40 with LFSR start states computed as
+       firmware does, and a short cycle
+   * - ``bank_restart``
+     - Stop in mid-epoch, restart under a new generation, start while
+       running, and starts again while the code RAM reads of the previous
+       start are in flight
+   * - ``bank_restart_stages``
+     - Stops and restarts at every cycle offset around the slot's read,
+       with updates in flight
+   * - ``bank_update_exact``
+     - Updates at ``n_e + 80`` with secondary corrections
+   * - ``bank_update_late``
+     - Updates whose sample has passed, and one due on the sample it
+       arrives in
+   * - ``bank_update_stale``
+     - Updates with an old generation, for an idle channel, with aiding
+       set, replaced before due, and for another bank
+   * - ``bank_two_steps``
+     - Code rates of about 0.213 and 0.234 chips per sample (two
+       eighth-chip steps) with ``d = D = 1``
+   * - ``bank_meas_latch``
+     - Measurement latches on an armed, a running and a stopped channel
+   * - ``bank_start_late``
+     - Start index already passed, and start commands one cycle either
+       side of the deadline
+   * - ``bank_sec_correct``
+     - ``SEC_CORRECT`` commands, also in the same sample as an update
+       correction
+   * - ``bank_saturation``
+     - Constant input on all-zero and all-one codes, so that taps saturate
+       in both directions
+   * - ``bank_stop_at_dump``
+     - A stop that cuts the write-back of an epoch's last sample (no dump)
+       and one a cycle later (dump)
+   * - ``bank_index_carry``
+     - Sample indices across 2^32, with an update and a start on 2^32
+   * - ``bank_skipped_samples``
+     - Samples whose last four slots, or all slots, are cut off, with loop
+       updates and measurement latches on four channels

@@ -1,0 +1,792 @@
+`include "lgn_assert.svh"
+
+// Correlator bank of eight channels. Channel slot s is read from its context when the
+// sample bus is in slot s, advanced by one sample in a four-stage pass and written back
+// before the slot comes round again, while the NCO takes four more cycles to form the
+// code frequency of the next sample. Commands, NCO updates and code RAM responses write
+// the context between passes, and a command kills the passes of its channel in flight.
+module lgn_corr_bank
+  import lgn_pkg::*;
+  import lgn_bank_pkg::*;
+#(
+    parameter int unsigned BankIndex = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input sample_bus_t             bus_i,
+    input logic        [SlotW-1:0] slot_i,
+    input logic                    slot_valid_i,
+
+    input chan_cfg_t [SlotsPerBank-1:0]                cfg_i,
+    input logic      [    MaxBands-1:0][CarrFreqW-1:0] band_if_i,
+
+    input logic        cmd_valid_i,
+    input chan_cmd_t   cmd_i,
+    input logic        update_valid_i,
+    input nco_update_t update_i,
+
+    input  logic                                             meas_latch_i,
+    input  logic         [SlotsPerBank-1:0][LockStatusW-1:0] lock_status_i,
+    output meas_shadow_t [SlotsPerBank-1:0]                  shadow_o,
+    output chan_status_t [SlotsPerBank-1:0]                  status_o,
+
+    output logic        dump_valid_o,
+    output epoch_dump_t dump_o,
+
+    output logic        cram_req_o,
+    output cram_read_t  cram_read_o,
+    input  logic        cram_gnt_i,
+    input  logic        cram_rvalid_i,
+    input  cram_rdata_t cram_rdata_i,
+
+    output logic update_late_o,
+    output logic update_stale_o,
+    output logic start_late_o
+);
+
+  localparam int unsigned Slots = SlotsPerBank;
+  localparam int unsigned NumComps = 2;
+  localparam int unsigned NumKinds = 3;
+  localparam int unsigned FreqExtW = CarrFreqW + CarrFreqExtW;
+  localparam logic [BankW-1:0] BankId = BankW'(BankIndex);
+
+  typedef logic [NumKinds-1:0] kind_mask_t;
+
+  // Input registers
+
+  sample_bus_t bus_q;
+  logic [SlotW-1:0] slot_q;
+  logic slot_valid_q, meas_q;
+  logic cmd_valid_q, update_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  chan_cmd_t   cmd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  nco_update_t update_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= 1'b0;
+      cmd_valid_q <= 1'b0;
+      update_valid_q <= 1'b0;
+    end else begin
+      slot_valid_q <= slot_valid_i;
+      cmd_valid_q <= cmd_valid_i && cmd_i.chan[ChanW-1:SlotW] == BankId;
+      update_valid_q <= update_valid_i && update_i.chan[ChanW-1:SlotW] == BankId;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bus_q  <= bus_i;
+    slot_q <= slot_i;
+    meas_q <= meas_latch_i;
+    if (cmd_valid_i) cmd_q <= cmd_i;
+    if (update_valid_i) update_q <= update_i;
+  end
+
+  // Channel context
+
+  chan_ctx_t [Slots-1:0] ctx_q;
+  logic [Slots-1:0][CodeFreqW-1:0] code_step_q;
+  code_state_t [Slots-1:0][NumComps-1:0] code_q;
+  logic [Slots-1:0][NumComps-1:0] sec_bit_q;
+
+  // Code RAM words loaded, per slot, component and kind
+  kind_mask_t [Slots-1:0][NumComps-1:0] have_q;
+
+  // Command decode
+  logic [SlotW-1:0] cmd_slot;
+  logic cmd_start, cmd_stop, cmd_sec, kill;
+
+  assign cmd_slot = cmd_q.chan[SlotW-1:0];
+  assign cmd_start = cmd_valid_q && cmd_q.op == CmdStart;
+  assign cmd_stop = cmd_valid_q && cmd_q.op == CmdStop;
+  assign cmd_sec = cmd_valid_q && cmd_q.op == CmdSecCorrect;
+  assign kill = cmd_start || cmd_stop;
+
+  // Stage 0: read the NCO state of the slot on the bus
+
+  // Each stage reads the fields it needs from whole records
+  /* verilator lint_off UNUSEDSIGNAL */
+  chan_cfg_t s0_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic s0_valid;
+  iq4_t s0_sample;
+
+  assign s0_cfg = cfg_i[slot_q];
+  assign s0_valid = slot_valid_q && bus_q.valid && ctx_q[slot_q].state != ChanIdle;
+  assign s0_sample = bus_q.band[s0_cfg.band[0]];
+
+  logic s1_valid_q, s1_meas_q;
+  logic [SlotW-1:0] s1_slot_q;
+  sample_index_t s1_index_q;
+  iq4_t s1_sample_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_meas_q  <= 1'b0;
+    end else begin
+      s1_valid_q <= s0_valid && !(kill && cmd_slot == slot_q);
+      s1_meas_q  <= slot_valid_q && bus_q.valid && meas_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_slot_q   <= slot_q;
+    s1_index_q  <= bus_q.index;
+    s1_sample_q <= s0_sample;
+  end
+
+  // NCO arithmetic
+  logic [ChipW-1:0] chip_next;
+  logic chip_wrap;
+  logic nco_hold, nco_apply;
+  logic signed [CarrFreqW-1:0] apply_freq;
+  logic signed [CarrRateW-1:0] apply_rate;
+  logic [CodeFreqW-1:0] apply_code_freq;
+  logic [StepW-1:0] steps;
+  logic chip_advance;
+  nco_state_t nco_next;
+  logic step_valid;
+  logic [SlotW-1:0] step_slot;
+  logic [CodeFreqW-1:0] step_value;
+
+  lgn_nco u_nco (
+      .clk_i,
+      .rst_ni,
+      .valid_i          (s0_valid),
+      .slot_i           (slot_q),
+      .state_i          (ctx_q[slot_q].nco),
+      .code_step_i      (code_step_q[slot_q]),
+      .code_len_i       (s0_cfg.code_len),
+      .ratio_i          (s0_cfg.code_ratio),
+      .if_i             ($signed(band_if_i[s0_cfg.band[0]])),
+      .kill_i           (kill),
+      .kill_slot_i      (cmd_slot),
+      .chip_next_o      (chip_next),
+      .chip_wrap_o      (chip_wrap),
+      .hold_i           (nco_hold),
+      .apply_i          (nco_apply),
+      .apply_freq_i     (apply_freq),
+      .apply_rate_i     (apply_rate),
+      .apply_code_freq_i(apply_code_freq),
+      .steps_o          (steps),
+      .chip_advance_o   (chip_advance),
+      .state_o          (nco_next),
+      .step_valid_o     (step_valid),
+      .step_slot_o      (step_slot),
+      .code_step_o      (step_value)
+  );
+
+  // Stage 1: start and update decisions, code bits, taps and wipe-off
+
+  // Each stage reads the fields it needs from whole records
+  /* verilator lint_off UNUSEDSIGNAL */
+  chan_ctx_t s1_ctx;
+  chan_cfg_t s1_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  comp_cfg_t [NumComps-1:0] s1_comp_cfg;
+  logic s1_armed, s1_running, s1_ready, s1_start, s1_start_late, s1_active;
+  logic s1_due, s1_update_late;
+  pending_update_t s1_pend;
+  logic s1_pend_valid, update_stale;
+  sec_correction_t [NumComps-1:0] s1_host_corr;
+  chan_state_e [Slots-1:0] chan_state;
+  gen_t [Slots-1:0] chan_gen;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      chan_state[s] = ctx_q[s].state;
+      chan_gen[s]   = ctx_q[s].gen;
+    end
+  end
+
+  lgn_bank_pending u_pending (
+      .clk_i,
+      .rst_ni,
+      .update_valid_i   (update_valid_q),
+      .update_i         (update_q),
+      .kill_i           (kill),
+      .stop_i           (cmd_stop),
+      .sec_correct_i    (cmd_sec),
+      .cmd_slot_i       (cmd_slot),
+      .cmd_gen_i        (cmd_q.gen),
+      .cmd_comp_i       ({cmd_q.pilot, cmd_q.data}),
+      .state_i          (chan_state),
+      .gen_i            (chan_gen),
+      .slot_valid_i     (s1_valid_q),
+      .slot_i           (s1_slot_q),
+      .take_update_i    (s1_due),
+      .take_correction_i(s1_active),
+      .pend_valid_o     (s1_pend_valid),
+      .pend_o           (s1_pend),
+      .host_corr_o      (s1_host_corr),
+      .stale_o          (update_stale)
+  );
+
+  assign s1_ctx = ctx_q[s1_slot_q];
+  assign s1_cfg = cfg_i[s1_slot_q];
+  assign s1_comp_cfg = {s1_cfg.pilot, s1_cfg.data};
+  assign s1_armed = s1_ctx.state == ChanArmed;
+  assign s1_running = s1_ctx.state == ChanRunning;
+
+  always_comb begin
+    s1_ready = 1'b1;
+    for (int unsigned c = 0; c < NumComps; c++) begin
+      if (s1_comp_cfg[c].src == SrcMemory && !(have_q[s1_slot_q][c][FetchCur]
+                                               && have_q[s1_slot_q][c][FetchNext])) begin
+        s1_ready = 1'b0;
+      end
+      if (s1_comp_cfg[c].sec_len > SecLenW'(1'b1) && !have_q[s1_slot_q][c][FetchSec]) begin
+        s1_ready = 1'b0;
+      end
+    end
+  end
+
+  assign s1_start = s1_armed && s1_ctx.primed && s1_ready && s1_index_q >= s1_ctx.start_index;
+  assign s1_start_late = s1_index_q != s1_ctx.start_index;
+  assign s1_active = s1_running || s1_start;
+  assign s1_due = s1_pend_valid && s1_active && s1_pend.pass_index <= s1_index_q;
+  assign s1_update_late = s1_pend.pass_index != s1_index_q;
+
+  // Code generators
+  logic [NumComps-1:0] cur_bit, next_bit, word_advance;
+  code_state_t [NumComps-1:0] code_next;
+
+  for (genvar c = 0; c < NumComps; c++) begin : g_code
+    lgn_code_gen u_code_gen (
+        .clk_i,
+        .rst_ni,
+        .valid_i       (s1_valid_q && s1_active),
+        .cfg_i         (s1_comp_cfg[c]),
+        .code_len_i    (s1_cfg.code_len),
+        .state_i       (code_q[s1_slot_q][c]),
+        .chip_i        (s1_ctx.nco.chip),
+        .chip_next_i   (chip_next),
+        .chip_wrap_i   (chip_wrap),
+        .cur_bit_o     (cur_bit[c]),
+        .next_bit_o    (next_bit[c]),
+        .next_state_o  (code_next[c]),
+        .word_advance_o(word_advance[c])
+    );
+  end
+
+  // Replica entries and taps
+  replica_entry_t live_entry, ahead_entry;
+  replica_entry_t [TapsPerComp-1:0] tap_entry;
+  logic [1:0] cross_epoch;
+
+  lgn_replica u_replica (
+      .clk_i,
+      .rst_ni,
+      .valid_i             (s1_valid_q && s1_active),
+      .stored_i            (s1_ctx.replica),
+      .cur_bit_i           (cur_bit),
+      .next_bit_i          (next_bit),
+      .boc_i               ({s1_cfg.pilot.boc, s1_cfg.data.boc}),
+      .chip_i              (s1_ctx.nco.chip),
+      .chip_next_i         (chip_next),
+      .code_len_i          (s1_cfg.code_len),
+      .eighth_i            (s1_ctx.nco.phi[CodeFracW-1-:3]),
+      .early_spacing_i     (s1_cfg.early_spacing),
+      .very_early_spacing_i(s1_cfg.very_early_spacing),
+      .live_o              (live_entry),
+      .ahead_o             (ahead_entry),
+      .tap_o               (tap_entry),
+      .cross_epoch_o       (cross_epoch)
+  );
+
+  // Wipe-off
+  logic signed [3:0] wipe_cos, wipe_sin;
+  logic signed [WipedW-1:0] wiped_i, wiped_q;
+
+  lgn_wipe_table u_wipe_table (
+      .clk_i,
+      .rst_ni,
+      .valid_i(s1_valid_q && s1_active),
+      .index_i(s1_ctx.nco.theta[CarrPhaseW-1-:WipeIndexW]),
+      .cos_o  (wipe_cos),
+      .sin_o  (wipe_sin)
+  );
+
+  assign wiped_i = WipedW'(s1_sample_q.i * wipe_cos) + WipedW'(s1_sample_q.q * wipe_sin);
+  assign wiped_q = WipedW'(s1_sample_q.q * wipe_cos) - WipedW'(s1_sample_q.i * wipe_sin);
+
+  // Secondary index: increment and corrections, modulo SEC_LEN. Both sums of the
+  // corrections are formed here and stage 2 picks one, to keep the update decision off
+  // this path.
+  logic [NumComps-1:0][SecIndexW-1:0] sec_inc, sec_corr_host, sec_corr_both;
+  logic [NumComps-1:0] sec_corr_upd;
+  sec_correction_t [NumComps-1:0] s1_upd_corr;
+
+  assign s1_upd_corr = {s1_pend.pilot_corr, s1_pend.data_corr};
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumComps; c++) begin
+      sec_inc[c] = mod_add(s1_ctx.sec[c].index, SecIndexW'(1), s1_comp_cfg[c].sec_len);
+      sec_corr_host[c] = s1_host_corr[c].valid ? s1_host_corr[c].amount : '0;
+      sec_corr_both[c] = mod_add(sec_corr_host[c], s1_upd_corr[c].valid ? s1_upd_corr[c].amount :
+                                 '0, s1_comp_cfg[c].sec_len);
+      sec_corr_upd[c] = s1_upd_corr[c].valid;
+    end
+  end
+
+  logic s2_valid_q, s2_meas_q, s2_active_q, s2_start_q, s2_start_late_q;
+  logic s2_due_q, s2_update_late_q, s2_hold_q;
+  logic [SlotW-1:0] s2_slot_q;
+  sample_index_t s2_index_q;
+  logic signed [CarrFreqW-1:0] s2_apply_freq_q;
+  logic signed [CarrRateW-1:0] s2_apply_rate_q;
+  logic [CodeFreqW-1:0] s2_apply_code_freq_q;
+  replica_entry_t s2_live_q, s2_ahead_q;
+  logic s2_cross1_q, s2_cross2_q;
+  replica_entry_t [TapsPerComp-1:0] s2_tap_q;
+  logic signed [WipedW-1:0] s2_wiped_i_q, s2_wiped_q_q;
+  code_state_t [NumComps-1:0] s2_code_next_q;
+  logic [NumComps-1:0] s2_word_advance_q;
+  logic [NumComps-1:0][SecIndexW-1:0] s2_sec_inc_q, s2_sec_corr_host_q, s2_sec_corr_both_q;
+  logic [NumComps-1:0] s2_sec_corr_host_valid_q, s2_sec_corr_upd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_meas_q  <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q && !(kill && cmd_slot == s1_slot_q);
+      s2_meas_q  <= s1_meas_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_slot_q <= s1_slot_q;
+    s2_index_q <= s1_index_q;
+    s2_active_q <= s1_active;
+    s2_start_q <= s1_start;
+    s2_start_late_q <= s1_start_late;
+    s2_hold_q <= !s1_active;
+    s2_due_q <= s1_due;
+    s2_update_late_q <= s1_update_late;
+    s2_apply_freq_q <= s1_pend.carr_freq;
+    s2_apply_rate_q <= s1_pend.carr_rate;
+    s2_apply_code_freq_q <= s1_pend.code_freq;
+    s2_live_q <= live_entry;
+    s2_ahead_q <= ahead_entry;
+    s2_cross1_q <= cross_epoch[0];
+    s2_cross2_q <= cross_epoch[1];
+    s2_tap_q <= tap_entry;
+    s2_wiped_i_q <= wiped_i;
+    s2_wiped_q_q <= wiped_q;
+    s2_code_next_q <= code_next;
+    s2_word_advance_q <= word_advance;
+    s2_sec_inc_q <= sec_inc;
+    s2_sec_corr_host_q <= sec_corr_host;
+    s2_sec_corr_both_q <= sec_corr_both;
+    s2_sec_corr_upd_q <= sec_corr_upd;
+    for (int unsigned c = 0; c < NumComps; c++)
+    s2_sec_corr_host_valid_q[c] <= s1_host_corr[c].valid;
+  end
+
+  // Stage 2: epoch crossing, replica shift, secondary index and tap signs
+
+  // Each stage reads the fields it needs from whole records
+  /* verilator lint_off UNUSEDSIGNAL */
+  chan_ctx_t s2_ctx;
+  chan_cfg_t s2_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  comp_cfg_t [NumComps-1:0] s2_comp_cfg;
+  logic s2_cross;
+
+  assign s2_ctx = ctx_q[s2_slot_q];
+  assign s2_cfg = cfg_i[s2_slot_q];
+  assign s2_comp_cfg = {s2_cfg.pilot, s2_cfg.data};
+  assign nco_hold = s2_hold_q;
+  assign nco_apply = s2_due_q;
+  assign apply_freq = s2_apply_freq_q;
+  assign apply_rate = s2_apply_rate_q;
+  assign apply_code_freq = s2_apply_code_freq_q;
+
+  // The prompt passes positions P + 1 and P + 2 of this sample's step
+  assign s2_cross = s2_active_q && ((steps != '0 && s2_cross1_q) || (steps == 2'd2 && s2_cross2_q));
+
+  chan_ctx_t ctx_next;
+  logic [NumComps-1:0] sec_changed;
+
+  always_comb begin
+    ctx_next = s2_ctx;
+    ctx_next.state = ChanRunning;
+    if (s2_start_q) ctx_next.start_late = s2_start_late_q;
+
+    if (steps == 2'd1) begin
+      ctx_next.replica = replica_store_t'({s2_ctx.replica[ReplicaStoreLen-2:0], s2_live_q});
+    end else if (steps == 2'd2) begin
+      ctx_next.replica = replica_store_t'({
+        s2_ctx.replica[ReplicaStoreLen-3:0], s2_live_q, s2_ahead_q
+      });
+    end
+
+    if (s2_cross) begin
+      ctx_next.epoch   = s2_ctx.epoch + 1'b1;
+      ctx_next.partial = 1'b0;
+    end
+
+    for (int unsigned c = 0; c < NumComps; c++) begin
+      logic apply_update_corr;
+      apply_update_corr = s2_due_q && s2_sec_corr_upd_q[c];
+      if (s2_comp_cfg[c].sec_len > SecLenW'(1'b1)) begin
+        ctx_next.sec[c].index = mod_add(
+          s2_cross ? s2_sec_inc_q[c] : s2_ctx.sec[c].index,
+          apply_update_corr ? s2_sec_corr_both_q[c] : s2_sec_corr_host_q[c],
+          s2_comp_cfg[c].sec_len
+        );
+      end else begin
+        ctx_next.sec[c].index = '0;
+      end
+      if (s2_sec_corr_host_valid_q[c] || apply_update_corr) ctx_next.sec[c].sync = 1'b1;
+      sec_changed[c] = s2_comp_cfg[c].sec_len > SecLenW'(1'b1)
+                    && ctx_next.sec[c].index != s2_ctx.sec[c].index;
+    end
+  end
+
+  // Tap signs in dump order
+  tap_sign_t [NumTaps-1:0] tap_sign;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TapsPerComp; t++) begin
+      tap_sign[32'(TapDataVe)+t].on = s2_cfg.data.src != SrcOff;
+      tap_sign[32'(TapDataVe)+t].negate = s2_tap_q[t].data;
+      tap_sign[32'(TapPilotVe)+t].on = s2_cfg.pilot.src != SrcOff;
+      tap_sign[32'(TapPilotVe)+t].negate = s2_tap_q[t].pilot;
+    end
+    tap_sign[TapDataHalf].on = s2_cfg.data.src != SrcOff && s2_tap_q[2].first_half;
+    tap_sign[TapDataHalf].negate = s2_tap_q[2].data;
+    tap_sign[TapPilotHalf].on = s2_cfg.pilot.src != SrcOff && s2_tap_q[2].first_half;
+    tap_sign[TapPilotHalf].negate = s2_tap_q[2].pilot;
+  end
+
+  // Measurement shadows take the state used for this sample. Every slot is latched,
+  // so an idle channel or one whose pass a command discarded shows as not running.
+  meas_shadow_t [Slots-1:0] shadow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= '0;
+    end else if (s2_meas_q) begin
+      shadow_q[s2_slot_q].running <= s2_valid_q && s2_active_q;
+      shadow_q[s2_slot_q].gen <= s2_ctx.gen;
+      shadow_q[s2_slot_q].epoch <= s2_ctx.nco.ve_epoch;
+      shadow_q[s2_slot_q].chip <= s2_ctx.nco.chip;
+      shadow_q[s2_slot_q].code_frac <= s2_ctx.nco.phi;
+      shadow_q[s2_slot_q].carr_cycles <= s2_ctx.nco.cycles;
+      shadow_q[s2_slot_q].carr_phase <= s2_ctx.nco.theta;
+      shadow_q[s2_slot_q].carr_freq <= $signed(s2_ctx.nco.freq[FreqExtW-1:CarrFreqExtW]);
+      shadow_q[s2_slot_q].lock_status <= lock_status_i[s2_slot_q];
+    end
+  end
+
+  assign shadow_o = shadow_q;
+
+  logic s3_valid_q, s3_active_q, s3_cross_q, s3_start_q, s3_start_late_q;
+  logic s3_due_q, s3_update_late_q, s3_advance_q;
+  logic [SlotW-1:0] s3_slot_q;
+  sample_index_t s3_index_q;
+  chan_ctx_t s3_ctx_next_q;
+  logic [EpochW-1:0] s3_epoch_q;
+  logic s3_partial_q;
+  gen_t s3_gen_q;
+  comp_dump_t [NumComps-1:0] s3_sec_dump_q;
+  logic [NumComps-1:0] s3_sec_changed_q;
+  code_state_t [NumComps-1:0] s3_code_next_q;
+  logic [NumComps-1:0] s3_refill_q;
+  tap_sign_t [NumTaps-1:0] s3_tap_sign_q;
+  logic signed [WipedW-1:0] s3_wiped_i_q, s3_wiped_q_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q && !(kill && cmd_slot == s2_slot_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_slot_q <= s2_slot_q;
+    s3_index_q <= s2_index_q;
+    s3_active_q <= s2_active_q;
+    s3_cross_q <= s2_cross;
+    s3_advance_q <= chip_advance;
+    s3_start_q <= s2_start_q;
+    s3_start_late_q <= s2_start_late_q;
+    s3_due_q <= s2_due_q;
+    s3_update_late_q <= s2_update_late_q;
+    s3_ctx_next_q <= ctx_next;
+    s3_epoch_q <= s2_ctx.epoch;
+    s3_partial_q <= s2_ctx.partial;
+    s3_gen_q <= s2_ctx.gen;
+    for (int unsigned c = 0; c < NumComps; c++) begin
+      s3_sec_dump_q[c].sec_index <= s2_ctx.sec[c].index;
+      s3_sec_dump_q[c].sec_chip <= sec_bit_q[s2_slot_q][c] && s2_comp_cfg[c].sec_len > SecLenW'(1'b1);
+      s3_sec_dump_q[c].sec_sync <= s2_ctx.sec[c].sync;
+      s3_code_next_q[c] <= s2_code_next_q[c];
+      s3_refill_q[c] <= chip_advance && s2_word_advance_q[c];
+    end
+    s3_sec_changed_q <= sec_changed;
+    s3_tap_sign_q <= tap_sign;
+    s3_wiped_i_q <= s2_wiped_i_q;
+    s3_wiped_q_q <= s2_wiped_q_q;
+  end
+
+  // Stage 3: write back, accumulate and dump
+
+  logic commit;
+
+  assign commit = s3_valid_q && s3_active_q && !(kill && cmd_slot == s3_slot_q);
+
+  lgn_corr_acc #(
+      .BankIndex(BankIndex)
+  ) u_acc (
+      .clk_i,
+      .rst_ni,
+      .clear_i     (cmd_start),
+      .clear_slot_i(cmd_slot),
+      .commit_i    (commit),
+      .slot_i      (s3_slot_q),
+      .cross_i     (s3_cross_q),
+      .tap_sign_i  (s3_tap_sign_q),
+      .wiped_i_i   (s3_wiped_i_q),
+      .wiped_q_i   (s3_wiped_q_q),
+      .gen_i       (s3_gen_q),
+      .index_i     (s3_index_q),
+      .epoch_i     (s3_epoch_q),
+      .partial_i   (s3_partial_q),
+      .sec_i       (s3_sec_dump_q),
+      .dump_valid_o,
+      .dump_o
+  );
+
+  // Context writes: commands, pass write-back, code frequency and priming
+  chan_ctx_t start_ctx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  chan_cfg_t cmd_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  comp_cfg_t [NumComps-1:0] cmd_comp_cfg;
+  comp_start_t [NumComps-1:0] cmd_comp;
+  logic [ChipW+2:0] start_pos;
+  logic [ChipW+2:0] very_early_pos;
+
+  assign cmd_cfg = cfg_i[cmd_slot];
+  assign cmd_comp_cfg = {cmd_cfg.pilot, cmd_cfg.data};
+  assign cmd_comp = {cmd_q.pilot, cmd_q.data};
+  assign start_pos = {cmd_q.chip, cmd_q.code_frac[CodeFracW-1-:3]};
+  assign very_early_pos = (ChipW + 3)'(cmd_cfg.very_early_spacing);
+
+  always_comb begin
+    start_ctx = '0;
+    start_ctx.state = ChanArmed;
+    start_ctx.gen = cmd_q.gen;
+    start_ctx.partial = start_pos != very_early_pos;
+    start_ctx.start_index = cmd_q.start_index;
+    start_ctx.nco.freq = $signed({cmd_q.carr_freq, {CarrFreqExtW{1'b0}}});
+    start_ctx.nco.rate = cmd_q.carr_rate;
+    start_ctx.nco.code_freq = cmd_q.code_freq;
+    start_ctx.nco.phi = cmd_q.code_frac;
+    start_ctx.nco.chip = cmd_q.chip;
+    start_ctx.epoch = (start_pos < very_early_pos) ? '1 : '0;
+    start_ctx.replica =
+        start_replica(cmd_q.chip, cmd_q.code_frac[CodeFracW-1-:3], cmd_cfg.code_len);
+    for (int unsigned c = 0; c < NumComps; c++) begin
+      start_ctx.sec[c].index = (cmd_comp_cfg[c].sec_len > SecLenW'(1'b1)) ? cmd_comp[c].sec_index : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        ctx_q[s] <= '0;
+        ctx_q[s].state <= ChanIdle;
+      end
+    end else begin
+      if (step_valid) begin
+        ctx_q[step_slot].primed <= 1'b1;
+      end
+      if (commit) begin
+        ctx_q[s3_slot_q] <= s3_ctx_next_q;
+        ctx_q[s3_slot_q].nco <= nco_next;
+      end
+      if (cmd_start) begin
+        ctx_q[cmd_slot] <= start_ctx;
+      end else if (cmd_stop) begin
+        ctx_q[cmd_slot].state <= ChanIdle;
+        ctx_q[cmd_slot].gen   <= cmd_q.gen;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_valid) begin
+      code_step_q[step_slot] <= step_value;
+    end
+  end
+
+  // Status from the context, all fields written back on the same edge
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      status_o[s].state = ctx_q[s].state;
+      status_o[s].gen = ctx_q[s].gen;
+      status_o[s].start_late = ctx_q[s].start_late;
+      status_o[s].epoch = ctx_q[s].nco.ve_epoch;
+      status_o[s].chip = ctx_q[s].nco.chip;
+      status_o[s].code_frac = ctx_q[s].nco.phi;
+      status_o[s].carr_cycles = ctx_q[s].nco.cycles;
+      status_o[s].carr_phase = ctx_q[s].nco.theta;
+      status_o[s].carr_freq = $signed(ctx_q[s].nco.freq[FreqExtW-1:CarrFreqExtW]);
+      status_o[s].code_freq = ctx_q[s].nco.code_freq;
+      status_o[s].data_sec_index = ctx_q[s].sec[0].index;
+      status_o[s].pilot_sec_index = ctx_q[s].sec[1].index;
+    end
+  end
+
+  // Code RAM requests and responses
+  /* verilator lint_off UNUSEDSIGNAL */
+  cram_tag_t resp_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic resp_take;
+  logic [Slots-1:0][ChipW-1:0] chip_now;
+  logic [Slots-1:0][NumComps-1:0][ChipW-1:0] next_index;
+  logic [Slots-1:0][NumComps-1:0][SecIndexW-1:0] sec_index_now;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      chip_now[s] = ctx_q[s].nco.chip;
+      for (int unsigned c = 0; c < NumComps; c++) begin
+        next_index[s][c] = code_q[s][c].count;
+        sec_index_now[s][c] = ctx_q[s].sec[c].index;
+      end
+    end
+  end
+
+  lgn_bank_fetch u_fetch (
+      .clk_i,
+      .rst_ni,
+      .cfg_i,
+      .kill_i       (kill),
+      .start_i      (cmd_start),
+      .cmd_slot_i   (cmd_slot),
+      .commit_i     (commit),
+      .commit_slot_i(s3_slot_q),
+      .refill_i     (s3_refill_q),
+      .sec_changed_i(s3_sec_changed_q),
+      .chip_i       (chip_now),
+      .next_index_i (next_index),
+      .sec_index_i  (sec_index_now),
+      .cram_req_o,
+      .cram_read_o,
+      .cram_gnt_i,
+      .cram_rvalid_i,
+      .cram_tag_i   (cram_rdata_i.tag),
+      .resp_take_o  (resp_take),
+      .resp_tag_o   (resp_tag),
+      .have_o       (have_q)
+  );
+
+  // Code generator state, commands first, then write-back, then code RAM data
+  logic [WordIndexW-1:0] start_word, start_next_word;
+
+  assign start_word = WordIndexW'(cmd_q.chip >> 5);
+  assign start_next_word = (start_word == WordIndexW'((cmd_cfg.code_len - 1'b1) >> 5)) ? '0
+                         : start_word + 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (resp_take && resp_tag.kind == FetchCur) begin
+      code_q[resp_tag.slot][resp_tag.comp].cur <= cram_rdata_i.data;
+    end
+    if (resp_take && resp_tag.kind == FetchNext) begin
+      code_q[resp_tag.slot][resp_tag.comp].next <= cram_rdata_i.data;
+    end
+    // The next word is written by the code RAM alone, so a refill that lands during
+    // the pass is kept
+    if (commit && s3_advance_q) begin
+      for (int unsigned c = 0; c < NumComps; c++) begin
+        code_q[s3_slot_q][c].cur   <= s3_code_next_q[c].cur;
+        code_q[s3_slot_q][c].count <= s3_code_next_q[c].count;
+      end
+    end
+    if (cmd_start) begin
+      for (int unsigned c = 0; c < NumComps; c++) begin
+        if (cmd_comp_cfg[c].src == SrcLfsr) begin
+          code_q[cmd_slot][c].cur   <= {cmd_comp[c].state_a, cmd_comp[c].state_b};
+          code_q[cmd_slot][c].count <= cmd_comp[c].count_a;
+        end else begin
+          code_q[cmd_slot][c].count <= ChipW'(start_next_word);
+        end
+      end
+    end
+  end
+
+  // The secondary bit is taken from the word by the index at the time of the response
+  always_ff @(posedge clk_i) begin
+    if (resp_take && resp_tag.kind == FetchSec) begin
+      sec_bit_q[resp_tag.slot][resp_tag.comp] <=
+          cram_rdata_i.data[ctx_q[resp_tag.slot].sec[resp_tag.comp].index[4:0]];
+    end
+  end
+
+  // Events
+
+  logic update_late_q, update_stale_q, start_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_late_q  <= 1'b0;
+      update_stale_q <= 1'b0;
+      start_late_q   <= 1'b0;
+    end else begin
+      update_late_q  <= commit && s3_due_q && s3_update_late_q;
+      update_stale_q <= update_stale;
+      start_late_q   <= commit && s3_start_q && s3_start_late_q;
+    end
+  end
+
+  assign update_late_o  = update_late_q;
+  assign update_stale_o = update_stale_q;
+  assign start_late_o   = start_late_q;
+
+  // Checks
+
+  `LGN_ASSERT_KNOWN(SlotKnownA, slot_valid_q ? slot_q : '0)
+  `LGN_ASSERT_KNOWN(PassKnownA, {s1_valid_q, s2_valid_q, s3_valid_q, commit})
+  `LGN_ASSERT_KNOWN(CommandKnownA, {cmd_valid_q, update_valid_q})
+  `LGN_ASSERT_KNOWN(StateKnownA, {ctx_q[0].state, ctx_q[1].state, ctx_q[2].state, ctx_q[3].state,
+                                  ctx_q[4].state, ctx_q[5].state, ctx_q[6].state, ctx_q[7].state})
+  `LGN_ASSERT_KNOWN(DecisionKnownA, s1_valid_q ? {s1_start, s1_due, s1_active} : '0)
+
+  // The write-back slot is the slot read three cycles earlier, the code frequency slot
+  // the one read seven cycles earlier
+  logic [6:0][SlotW-1:0] read_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    read_slot_q[0] <= slot_q;
+    for (int unsigned k = 1; k < 7; k++) read_slot_q[k] <= read_slot_q[k-1];
+  end
+
+  `LGN_ASSERT(WriteBackSlotA, commit |-> s3_slot_q == read_slot_q[2])
+  `LGN_ASSERT(CodeStepSlotA, step_valid |-> step_slot == read_slot_q[6])
+  `LGN_ASSERT(StepsBoundA, s2_valid_q && s2_active_q |-> steps <= 2'd2)
+  `LGN_ASSERT(RefillInTimeA, commit && s3_refill_q[0] |-> have_q[s3_slot_q][0][FetchNext])
+  `LGN_ASSERT(RefillInTimePilotA, commit && s3_refill_q[1] |-> have_q[s3_slot_q][1][FetchNext])
+  // A dump reports the secondary bit fetched for the index it carries
+  logic [NumComps-1:0] sec_missing;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumComps; c++) begin
+      sec_missing[c] = (c == 0 ? cfg_i[s3_slot_q].data.sec_len : cfg_i[s3_slot_q].pilot.sec_len)
+                           > SecLenW'(1'b1) && !have_q[s3_slot_q][c][FetchSec];
+    end
+  end
+
+  `LGN_ASSERT(SecondaryInTimeA, commit && s3_cross_q |-> sec_missing == '0)
+  `LGN_COVER(DumpC, dump_valid_o)
+  `LGN_COVER(TwoStepsC, s2_valid_q && steps == 2'd2)
+  `LGN_COVER(UpdateLateC, update_late_o)
+
+endmodule
