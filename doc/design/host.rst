@@ -1,0 +1,169 @@
+Host interface and core integration
+===================================
+
+The host reaches the block through one AXI4-Lite slave, ``lgn_regs_axil``.
+It holds the global registers itself and passes every other access to the
+unit that owns the region, over a simple register bus (``reg_req_t`` and
+``reg_rsp_t``). Channel registers and channel commands live in
+``lgn_chan_ctrl``. ``lgn_core`` wires all units together and is shared by
+the full and compact tops, and ``lgn_gnss_top`` is the full build.
+
+AXI4-Lite slave
+---------------
+
+Write address, write data and read address each have a one-entry slot. A
+slot takes its channel's transfer as soon as it is empty, so ``AW`` and
+``W`` are accepted in either order and independently of each other. A write
+leaves its slots once both are full and the B channel is free, and a read
+once the R channel is free. Only one access is in flight at a time. When a
+read and a write are both waiting they take turns.
+
+The access is decoded when it leaves the slots:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Addresses
+     - Target
+     - Register bus port
+   * - 0x00000 to 0x00FFF
+     - Global registers, answered here
+     - \-
+   * - 0x01000 to 0x017FF
+     - L1 input conditioning
+     - ``PortInputCondL1``
+   * - 0x01800 to 0x01FFF
+     - L5 input conditioning (two-band builds)
+     - ``PortInputCondL5``
+   * - 0x02000 to 0x02FFF
+     - Measurements and DMA
+     - ``PortMeasDma``
+   * - 0x04000 to 0x04FFF, 0x20000 + 0x100 c
+     - Tracking
+     - ``PortTracking``
+   * - 0x10000 + 0x100 c
+     - Channel control
+     - ``PortChannel``
+   * - 0x40000 to 0x4FFFF
+     - Code RAM window
+     - ``PortCodeRam``
+
+Every other address, the acquisition region, channels beyond the build's
+channel count and any write whose ``WSTRB`` is not all ones are answered
+with SLVERR without a register bus access. A unit sees the full 20-bit
+address and decodes its own offsets. The request stays valid until the unit
+answers with ``rsp.ready`` for one cycle, so a unit may take any number of
+cycles. A unit must not take the same request twice, which it avoids by
+ignoring ``valid`` in the cycle in which its ``rsp.ready`` is high.
+
+A global register read gives ``RVALID`` two cycles after the ``AR``
+handshake, and a global write gives ``BVALID`` two cycles after the later of
+the ``AW`` and ``W`` handshakes. A unit access adds the unit's own latency.
+The ready outputs rise at the first clock edge after reset is released, so
+an access presented in the first cycle after reset is taken one cycle
+later.
+
+Interrupts and counters
+-----------------------
+
+The core registers every event pulse once before it reaches the global
+block, so a status bit is set two cycles after its unit's pulse and
+``irq_o`` follows one cycle later. The counters add the number of events of
+a cycle, because the banks can report several late or stale updates in the
+same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Status bit or counter
+     - Source
+   * - ``SAMPLE_TIMING``
+     - ``timing_error_o`` of the sample bus
+   * - ``DUMP_OVERFLOW``
+     - ``overflow_o`` of the dump arbiter
+   * - ``UPDATE_LATE``
+     - ``update_late_o`` of the banks (any bank for the status bit, the
+       number of banks for the counter)
+   * - ``START_LATE``
+     - ``start_late_o`` of any bank
+   * - ``STALE_UPDATE_COUNT``
+     - ``update_stale_o`` of the banks
+   * - ``STALE_DUMP_COUNT``
+     - ``stale_dump_o`` of tracking
+   * - Bits 4 to 9
+     - ``irq_event_o`` of the measurement unit
+   * - ``MODE_CHANGE``, ``GAIN_LIMIT``
+     - ``mode_change_o`` and ``gain_limit_o`` of tracking
+
+The aiding, handover and acquisition bits have no source yet and stay zero.
+
+Channel control
+---------------
+
+Each channel keeps its configuration, start parameters and correction
+amounts in flops, and ``cfg_o`` drives the configuration straight to the
+banks and to tracking. An access takes three cycles. In the first, the
+channel's register record and its live status from the bank are registered.
+In the second, the access is checked and applied: the record is written back
+whole, and a ``COMMAND`` write issues its command. The answer follows in the
+third cycle. A ``COMMAND`` write that starts or stops the channel and also
+asks for a secondary correction issues the start or stop first and the
+correction one cycle later, and is answered after both.
+
+We count the generation of every channel here. Every start and stop
+increments it, and the command carries the new value. A correction command
+carries the current generation. Configuration writes are refused unless the
+bank reports the channel idle with the generation of the last start or stop
+issued. This closes the window between a ``START`` write and the bank
+turning the channel armed, in which the status still reads idle. It relies
+on the bank taking the generation of every start and stop command into its
+status, including a stop of an idle channel.
+
+Reading ``STATUS`` registers every status field of the channel in one cycle
+and keeps the snapshot fields for the reads of 0xA4 to 0xBC. There is one
+snapshot for all channels, so those reads return the snapshot of the
+channel whose ``STATUS`` was read last.
+
+A correction command has no fields of its own in ``chan_cmd_t``. Its amounts
+travel in ``data.sec_index`` and ``pilot.sec_index``, and its per-component
+apply flags in bit 0 of ``data.state_a`` and ``pilot.state_a``.
+
+Core
+----
+
+``lgn_core`` takes the parameters ``NumChannels``, ``NumBands``, ``HasDma``,
+``HasAiding``, ``HasNotch`` and ``HasAcq``, and builds
+``ceil(NumChannels / 8)`` banks. Channel arrays are padded with idle
+channels to whole banks. The reset input passes through ``lgn_rst_sync``,
+and every unit runs on the synchronized reset.
+
+Each bank has its own register stage for the sample bus, the slot count,
+the measurement latch, and the command and update broadcasts. These copies
+keep the wide nets to the eight banks short, and synthesis must keep them as
+separate registers. The banks therefore see all of them one cycle later than
+tracking and the measurement unit. The relative timing of the sample bus,
+the slot count and the measurement latch is unchanged, and a command or an
+update reaches every bank in the same cycle.
+
+The aiding stream port holds ``s_axis_aid_tready_o`` low until the aiding
+unit is built, and the acquisition port of the code RAM stays idle.
+
+The testbench can monitor the following core signals by hierarchical
+reference (``u_core`` in ``lgn_gnss_top``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Contents
+   * - ``sample_bus``
+     - Sample bus (``sample_bus_t``) before the bank copies
+   * - ``cmd_valid``, ``cmd``
+     - Channel commands from channel control
+   * - ``dump_valid``, ``dump_ready``, ``dump``
+     - Epoch dump stream from the dump arbiter to tracking
+   * - ``update_valid``, ``update``
+     - NCO updates from tracking, before the bank copies

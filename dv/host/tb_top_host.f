@@ -1,0 +1,2 @@
+-f rtl/lgn_gnss_top.f
+dv/host/tb_top_host.sv

@@ -1,0 +1,500 @@
+// Per-channel registers and channel commands. Every channel keeps its configuration,
+// start parameters and correction amounts in flops. An access first registers the
+// channel's record and live status, then checks the access, writes the record back
+// whole and issues any command, so commands leave in the order their writes complete.
+// We count generations here and treat a channel as idle only when its status shows the
+// idle state with the last generation issued, which keeps configuration writes out
+// until the bank has taken a start.
+`include "lgn_assert.svh"
+
+module lgn_chan_ctrl
+  import lgn_pkg::*;
+  import lgn_host_pkg::*;
+#(
+    parameter int unsigned NumChannels = 64
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  reg_req_t reg_req_i,
+    output reg_rsp_t reg_rsp_o,
+
+    output chan_cfg_t [NumChannels-1:0] cfg_o,
+    output logic cmd_valid_o,
+    output chan_cmd_t cmd_o,
+    input chan_status_t [NumChannels-1:0] status_i
+);
+
+  // Register offsets inside a channel block
+  localparam logic [7:0] OffCfg = 8'h00;
+  localparam logic [7:0] OffCodeLen = 8'h04;
+  localparam logic [7:0] OffCodeRatio = 8'h08;
+  localparam logic [7:0] OffCompCfg = 8'h00;
+  localparam logic [7:0] OffCompTaps = 8'h04;
+  localparam logic [7:0] OffCompInit = 8'h08;
+  localparam logic [7:0] OffCompShort = 8'h0C;
+  localparam logic [7:0] OffCompMem = 8'h10;
+  localparam logic [7:0] OffCompSec = 8'h14;
+  localparam logic [7:0] OffCompStart = 8'h18;
+  localparam logic [7:0] OffCompStart2 = 8'h1C;
+  localparam logic [7:0] OffStartIndexLo = 8'h60;
+  localparam logic [7:0] OffStartIndexHi = 8'h64;
+  localparam logic [7:0] OffCarrFreqLo = 8'h68;
+  localparam logic [7:0] OffCarrFreqHi = 8'h6C;
+  localparam logic [7:0] OffCarrRate = 8'h70;
+  localparam logic [7:0] OffCodeFreqLo = 8'h74;
+  localparam logic [7:0] OffCodeFreqHi = 8'h78;
+  localparam logic [7:0] OffCodeChip = 8'h7C;
+  localparam logic [7:0] OffCodeFracLo = 8'h80;
+  localparam logic [7:0] OffCodeFracHi = 8'h84;
+  localparam logic [7:0] OffCommand = 8'h88;
+  localparam logic [7:0] OffSecCorrect = 8'h8C;
+  localparam logic [7:0] OffStatus = 8'hA0;
+  localparam logic [7:0] OffCodePos = 8'hA4;
+  localparam logic [7:0] OffCodePhase = 8'hA8;
+  localparam logic [7:0] OffCarrCycles = 8'hAC;
+  localparam logic [7:0] OffCarrPhase = 8'hB0;
+  localparam logic [7:0] OffCarrFreqNowLo = 8'hB4;
+  localparam logic [7:0] OffCarrFreqNowHi = 8'hB8;
+  localparam logic [7:0] OffSecPos = 8'hBC;
+
+  // COMMAND bits
+  localparam int unsigned CmdBitStart = 0;
+  localparam int unsigned CmdBitStop = 1;
+  localparam int unsigned CmdBitSecData = 8;
+  localparam int unsigned CmdBitSecPilot = 9;
+
+  localparam int unsigned HighW = CarrFreqW - 32;
+  localparam int unsigned IndexW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
+
+  chan_regs_t regs_q[NumChannels];
+
+  // Access pipeline
+  logic busy_q;
+  logic select_q;
+  logic execute_q;
+  logic follow_q;
+  logic write_q;
+  logic [RegDataW-1:0] wdata_q;
+  chan_t chan_q;
+  logic chan_ok_q;
+  logic [7:0] offset_q;
+  chan_regs_t sel_q;
+  chan_state_e live_state_q;
+  gen_t live_gen_q;
+  logic live_start_late_q;
+  status_snap_t live_q;
+  status_snap_t snap_q;
+  reg_rsp_t rsp_q;
+  logic accept;
+  logic accept_ok;
+  logic [IndexW-1:0] chan_index;
+
+  // Execute stage results
+  chan_regs_t rec_new;
+  logic write_back;
+  logic access_error;
+  logic [RegDataW-1:0] read_data;
+  logic is_config;
+  logic channel_idle;
+  logic cmd_start;
+  logic cmd_stop;
+  logic cmd_sec;
+  logic issue_now;
+  chan_cmd_t cmd_now;
+  logic cmd_valid_q;
+  chan_cmd_t cmd_q;
+  chan_cmd_t follow_cmd_q;
+
+  function automatic comp_cfg_t write_comp(comp_cfg_t comp, logic [7:0] word,
+                                           logic [RegDataW-1:0] wdata);
+    comp_cfg_t next = comp;
+    case (word)
+      OffCompCfg: begin
+        next.src = code_src_e'(wdata[1:0]);
+        next.boc = wdata[4];
+        next.lfsr.stages_a = wdata[20:16];
+        next.lfsr.stages_b = wdata[28:24];
+      end
+      OffCompTaps: begin
+        next.lfsr.taps_a = wdata[15:0];
+        next.lfsr.taps_b = wdata[31:16];
+      end
+      OffCompInit: begin
+        next.lfsr.init_a = wdata[15:0];
+        next.lfsr.init_b = wdata[31:16];
+      end
+      OffCompShort: next.lfsr.short_len_a = wdata[ChipW-1:0];
+      OffCompMem: next.mem_base = wdata[CramAddrW-1:0];
+      OffCompSec: begin
+        next.sec_base = wdata[CramAddrW-1:0];
+        next.sec_len  = wdata[16+:SecLenW];
+      end
+      default: ;
+    endcase
+    return next;
+  endfunction
+
+  function automatic comp_start_t write_comp_start(comp_start_t comp, logic [7:0] word,
+                                                   logic [RegDataW-1:0] wdata);
+    comp_start_t next = comp;
+    case (word)
+      OffCompStart: begin
+        next.state_a = wdata[15:0];
+        next.state_b = wdata[31:16];
+      end
+      OffCompStart2: begin
+        next.count_a   = wdata[ChipW-1:0];
+        next.sec_index = wdata[16+:SecIndexW];
+      end
+      default: ;
+    endcase
+    return next;
+  endfunction
+
+  function automatic logic [RegDataW-1:0] read_comp(comp_cfg_t comp, comp_start_t start,
+                                                    logic [7:0] word);
+    logic [RegDataW-1:0] data = '0;
+    case (word)
+      OffCompCfg: begin
+        data[1:0]   = comp.src;
+        data[4]     = comp.boc;
+        data[20:16] = comp.lfsr.stages_a;
+        data[28:24] = comp.lfsr.stages_b;
+      end
+      OffCompTaps:  data = {comp.lfsr.taps_b, comp.lfsr.taps_a};
+      OffCompInit:  data = {comp.lfsr.init_b, comp.lfsr.init_a};
+      OffCompShort: data[ChipW-1:0] = comp.lfsr.short_len_a;
+      OffCompMem:   data[CramAddrW-1:0] = comp.mem_base;
+      OffCompSec: begin
+        data[CramAddrW-1:0] = comp.sec_base;
+        data[16+:SecLenW]   = comp.sec_len;
+      end
+      OffCompStart: data = {start.state_b, start.state_a};
+      OffCompStart2: begin
+        data[ChipW-1:0]     = start.count_a;
+        data[16+:SecIndexW] = start.sec_index;
+      end
+      default:      ;
+    endcase
+    return data;
+  endfunction
+
+  // A correction command carries its amounts in the sec_index fields and its
+  // per-component apply flags in bit 0 of state_a.
+  function automatic chan_cmd_t sec_command(chan_t chan, gen_t gen, logic [SecIndexW-1:0] data,
+                                            logic [SecIndexW-1:0] pilot, logic apply_data,
+                                            logic apply_pilot);
+    chan_cmd_t cmd = '0;
+    cmd.op = CmdSecCorrect;
+    cmd.chan = chan;
+    cmd.gen = gen;
+    cmd.data.sec_index = data;
+    cmd.data.state_a[0] = apply_data;
+    cmd.pilot.sec_index = pilot;
+    cmd.pilot.state_a[0] = apply_pilot;
+    return cmd;
+  endfunction
+
+  // Accept
+  assign accept = reg_req_i.valid && !busy_q && !rsp_q.ready;
+  assign accept_ok = (reg_req_i.addr[RegAddrW-1:16] == RegionChannel[RegAddrW-1:16]) &&
+      (reg_req_i.addr[15:8+ChanW] == '0) && (32'(reg_req_i.addr[8+:ChanW]) < NumChannels);
+  assign chan_index = chan_q[IndexW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      select_q <= 1'b0;
+      execute_q <= 1'b0;
+      follow_q <= 1'b0;
+      write_q <= 1'b0;
+      wdata_q <= '0;
+      offset_q <= '0;
+      chan_q <= '0;
+      chan_ok_q <= 1'b0;
+    end else begin
+      select_q  <= accept;
+      execute_q <= select_q;
+      follow_q  <= execute_q && issue_now && cmd_sec && (cmd_start || cmd_stop);
+      if (accept) begin
+        busy_q <= 1'b1;
+        write_q <= reg_req_i.write;
+        wdata_q <= reg_req_i.wdata;
+        offset_q <= reg_req_i.addr[7:0];
+        chan_q <= accept_ok ? reg_req_i.addr[8+:ChanW] : '0;
+        chan_ok_q <= accept_ok;
+      end
+      if (rsp_q.ready) busy_q <= 1'b0;
+    end
+  end
+
+  // Select the channel
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q <= '0;
+      live_state_q <= ChanIdle;
+      live_gen_q <= '0;
+      live_start_late_q <= 1'b0;
+      live_q <= '0;
+    end else if (select_q) begin
+      sel_q <= regs_q[chan_index];
+      live_state_q <= status_i[chan_index].state;
+      live_gen_q <= status_i[chan_index].gen;
+      live_start_late_q <= status_i[chan_index].start_late;
+      live_q.epoch <= status_i[chan_index].epoch;
+      live_q.chip <= status_i[chan_index].chip;
+      live_q.code_frac <= status_i[chan_index].code_frac;
+      live_q.carr_cycles <= status_i[chan_index].carr_cycles;
+      live_q.carr_phase <= status_i[chan_index].carr_phase;
+      live_q.carr_freq <= status_i[chan_index].carr_freq;
+      live_q.data_sec_index <= status_i[chan_index].data_sec_index;
+      live_q.pilot_sec_index <= status_i[chan_index].pilot_sec_index;
+    end
+  end
+
+  // Check, write and command
+  assign is_config = (offset_q < OffStartIndexLo);
+  assign channel_idle = (live_state_q == ChanIdle) && (live_gen_q == sel_q.gen);
+  assign cmd_start = wdata_q[CmdBitStart];
+  assign cmd_stop = wdata_q[CmdBitStop];
+  assign cmd_sec = wdata_q[CmdBitSecData] || wdata_q[CmdBitSecPilot];
+
+  always_comb begin
+    rec_new = sel_q;
+    access_error = 1'b0;
+    read_data = '0;
+
+    if (offset_q[1:0] != 2'b00) begin
+      access_error = 1'b1;
+    end else if (offset_q >= OffCompCfg + 8'h20 && offset_q <= OffCompStart2 + 8'h20) begin
+      read_data = read_comp(sel_q.cfg.data, sel_q.start.data, offset_q - 8'h20);
+      rec_new.cfg.data = write_comp(sel_q.cfg.data, offset_q - 8'h20, wdata_q);
+      rec_new.start.data = write_comp_start(sel_q.start.data, offset_q - 8'h20, wdata_q);
+    end else if (offset_q >= OffCompCfg + 8'h40 && offset_q <= OffCompStart2 + 8'h40) begin
+      read_data = read_comp(sel_q.cfg.pilot, sel_q.start.pilot, offset_q - 8'h40);
+      rec_new.cfg.pilot = write_comp(sel_q.cfg.pilot, offset_q - 8'h40, wdata_q);
+      rec_new.start.pilot = write_comp_start(sel_q.start.pilot, offset_q - 8'h40, wdata_q);
+    end else begin
+      case (offset_q)
+        OffCfg: begin
+          read_data[1:0] = sel_q.cfg.band;
+          read_data[4] = sel_q.cfg.dump_record_en;
+          read_data[8+:SpacingW] = sel_q.cfg.early_spacing;
+          read_data[16+:SpacingW] = sel_q.cfg.very_early_spacing;
+          rec_new.cfg.band = band_e'(wdata_q[1:0]);
+          rec_new.cfg.dump_record_en = wdata_q[4];
+          rec_new.cfg.early_spacing = wdata_q[8+:SpacingW];
+          rec_new.cfg.very_early_spacing = wdata_q[16+:SpacingW];
+        end
+        OffCodeLen: begin
+          read_data[ChipW-1:0] = sel_q.cfg.code_len;
+          rec_new.cfg.code_len = wdata_q[ChipW-1:0];
+        end
+        OffCodeRatio: begin
+          read_data[CodeRatioW-1:0] = sel_q.cfg.code_ratio;
+          rec_new.cfg.code_ratio = wdata_q[CodeRatioW-1:0];
+        end
+        OffStartIndexLo: begin
+          read_data = sel_q.start.start_index[31:0];
+          rec_new.start.start_index[31:0] = wdata_q;
+        end
+        OffStartIndexHi: begin
+          read_data = sel_q.start.start_index[63:32];
+          rec_new.start.start_index[63:32] = wdata_q;
+        end
+        OffCarrFreqLo: begin
+          read_data = sel_q.start.carr_freq[31:0];
+          rec_new.start.carr_freq[31:0] = wdata_q;
+        end
+        OffCarrFreqHi: begin
+          read_data[HighW-1:0] = sel_q.start.carr_freq[CarrFreqW-1:32];
+          rec_new.start.carr_freq[CarrFreqW-1:32] = wdata_q[HighW-1:0];
+        end
+        OffCarrRate: begin
+          read_data = $unsigned(sel_q.start.carr_rate);
+          rec_new.start.carr_rate = $signed(wdata_q);
+        end
+        OffCodeFreqLo: begin
+          read_data = sel_q.start.code_freq[31:0];
+          rec_new.start.code_freq[31:0] = wdata_q;
+        end
+        OffCodeFreqHi: begin
+          read_data[HighW-1:0] = sel_q.start.code_freq[CodeFreqW-1:32];
+          rec_new.start.code_freq[CodeFreqW-1:32] = wdata_q[HighW-1:0];
+        end
+        OffCodeChip: begin
+          read_data[ChipW-1:0] = sel_q.start.chip;
+          rec_new.start.chip   = wdata_q[ChipW-1:0];
+        end
+        OffCodeFracLo: begin
+          read_data = sel_q.start.code_frac[31:0];
+          rec_new.start.code_frac[31:0] = wdata_q;
+        end
+        OffCodeFracHi: begin
+          read_data[HighW-1:0] = sel_q.start.code_frac[CodeFracW-1:32];
+          rec_new.start.code_frac[CodeFracW-1:32] = wdata_q[HighW-1:0];
+        end
+        OffCommand: begin
+          if (cmd_start || cmd_stop) rec_new.gen = sel_q.gen + 1'b1;
+        end
+        OffSecCorrect: begin
+          read_data[SecIndexW-1:0] = sel_q.sec_data;
+          read_data[16+:SecIndexW] = sel_q.sec_pilot;
+          rec_new.sec_data = wdata_q[SecIndexW-1:0];
+          rec_new.sec_pilot = wdata_q[16+:SecIndexW];
+        end
+        OffStatus: begin
+          read_data[1:0] = live_state_q;
+          read_data[4+:GenW] = live_gen_q;
+          read_data[8] = live_start_late_q;
+          access_error = write_q;
+        end
+        OffCodePos: begin
+          read_data[EpochW-1:0] = snap_q.epoch;
+          read_data[16+:ChipW] = snap_q.chip;
+          access_error = write_q;
+        end
+        OffCodePhase: begin
+          read_data = snap_q.code_frac[CodeFracW-1:16];
+          access_error = write_q;
+        end
+        OffCarrCycles: begin
+          read_data = snap_q.carr_cycles;
+          access_error = write_q;
+        end
+        OffCarrPhase: begin
+          read_data = snap_q.carr_phase[CarrPhaseW-1:16];
+          access_error = write_q;
+        end
+        OffCarrFreqNowLo: begin
+          read_data = snap_q.carr_freq[31:0];
+          access_error = write_q;
+        end
+        OffCarrFreqNowHi: begin
+          read_data[HighW-1:0] = snap_q.carr_freq[CarrFreqW-1:32];
+          access_error = write_q;
+        end
+        OffSecPos: begin
+          read_data[SecIndexW-1:0] = snap_q.data_sec_index;
+          read_data[16+:SecIndexW] = snap_q.pilot_sec_index;
+          access_error = write_q;
+        end
+        default: access_error = 1'b1;
+      endcase
+    end
+
+    if (!chan_ok_q) access_error = 1'b1;
+    if (write_q && is_config && !channel_idle) access_error = 1'b1;
+    if (offset_q == OffCommand) read_data = '0;
+    if (access_error) read_data = '0;
+  end
+
+  assign write_back = execute_q && write_q && !access_error;
+  assign issue_now  = write_back && (offset_q == OffCommand) && (cmd_start || cmd_stop || cmd_sec);
+
+  // Start or stop first, then a correction written with it
+  always_comb begin
+    cmd_now = '0;
+    if (cmd_start || cmd_stop) begin
+      cmd_now.op = cmd_start ? CmdStart : CmdStop;
+      cmd_now.chan = chan_q;
+      cmd_now.gen = rec_new.gen;
+      cmd_now.start_index = sel_q.start.start_index;
+      cmd_now.carr_freq = sel_q.start.carr_freq;
+      cmd_now.carr_rate = sel_q.start.carr_rate;
+      cmd_now.code_freq = sel_q.start.code_freq;
+      cmd_now.chip = sel_q.start.chip;
+      cmd_now.code_frac = sel_q.start.code_frac;
+      cmd_now.data = sel_q.start.data;
+      cmd_now.pilot = sel_q.start.pilot;
+    end else begin
+      cmd_now = sec_command(
+        chan_q,
+        sel_q.gen,
+        sel_q.sec_data,
+        sel_q.sec_pilot,
+        wdata_q[CmdBitSecData],
+        wdata_q[CmdBitSecPilot]
+      );
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q <= 1'b0;
+      cmd_q <= '0;
+      follow_cmd_q <= '0;
+    end else begin
+      cmd_valid_q <= issue_now || follow_q;
+      if (issue_now) cmd_q <= cmd_now;
+      else if (follow_q) cmd_q <= follow_cmd_q;
+      if (execute_q) begin
+        follow_cmd_q <= sec_command(
+            chan_q,
+            rec_new.gen,
+            sel_q.sec_data,
+            sel_q.sec_pilot,
+            wdata_q[CmdBitSecData],
+            wdata_q[CmdBitSecPilot]
+        );
+      end
+    end
+  end
+
+  assign cmd_valid_o = cmd_valid_q;
+  assign cmd_o = cmd_q;
+
+  // Register record write-back
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) regs_q[c] <= '0;
+    end else if (write_back) begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        if (chan_q == ChanW'(c)) regs_q[c] <= rec_new;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChannels; c++) cfg_o[c] = regs_q[c].cfg;
+  end
+
+  // Status snapshot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_q <= '0;
+    end else if (execute_q && !write_q && !access_error && (offset_q == OffStatus)) begin
+      snap_q <= live_q;
+    end
+  end
+
+  // Answer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q.ready <= 1'b0;
+      if (execute_q && !(issue_now && cmd_sec && (cmd_start || cmd_stop))) begin
+        rsp_q.ready <= 1'b1;
+        rsp_q.error <= access_error;
+        rsp_q.rdata <= read_data;
+      end else if (follow_q) begin
+        rsp_q.ready <= 1'b1;
+        rsp_q.error <= 1'b0;
+        rsp_q.rdata <= '0;
+      end
+    end
+  end
+
+  assign reg_rsp_o = rsp_q;
+
+  `LGN_ASSERT_KNOWN(a_req_valid_known, reg_req_i.valid)
+  `LGN_ASSERT_STABLE(a_req_stable, reg_req_i.valid, reg_rsp_o.ready, reg_req_i)
+  `LGN_ASSERT(a_rsp_requested, reg_rsp_o.ready |-> reg_req_i.valid && busy_q)
+  `LGN_ASSERT(a_one_stage, $onehot0({select_q, execute_q, follow_q}))
+  `LGN_ASSERT(a_stage_busy, (select_q || execute_q || follow_q) |-> busy_q)
+  `LGN_ASSERT(a_cmd_pulse, cmd_valid_o |=> !cmd_valid_o || $past(follow_q))
+  `LGN_ASSERT(a_cmd_chan, cmd_valid_o |-> (32'(cmd_o.chan) < NumChannels))
+
+endmodule

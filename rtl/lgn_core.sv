@@ -1,0 +1,449 @@
+// Lourdes-GNSS core, shared by the full and compact tops. The conditioned samples of
+// every band go onto the sample bus, which feeds the correlator banks and the
+// measurement timebase, and bank dumps pass through the dump arbiter into tracking,
+// whose NCO updates go back to the banks. The host reaches every unit through the
+// AXI4-Lite register block, and channel control turns its writes into channel commands.
+// Each bank gets its own registered copy of the sample bus and of the command and
+// update broadcasts, to keep those wide nets short.
+`include "lgn_assert.svh"
+
+module lgn_core
+  import lgn_pkg::*;
+  import lgn_host_pkg::*;
+#(
+    parameter int unsigned NumChannels = 64,
+    parameter int unsigned NumBands = 2,
+    parameter bit HasDma = 1'b1,
+    parameter bit HasAiding = 1'b1,
+    parameter bit HasNotch = 1'b1,
+    parameter bit HasAcq = 1'b0,
+    localparam int unsigned NumBanks = (NumChannels + SlotsPerBank - 1) / SlotsPerBank
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                sample_strobe_i,
+    input iq4_t [NumBands-1:0] sample_i,
+
+    input  logic [  RegAddrW-1:0] s_axil_awaddr_i,
+    input  logic [           2:0] s_axil_awprot_i,
+    input  logic                  s_axil_awvalid_i,
+    output logic                  s_axil_awready_o,
+    input  logic [  RegDataW-1:0] s_axil_wdata_i,
+    input  logic [RegDataW/8-1:0] s_axil_wstrb_i,
+    input  logic                  s_axil_wvalid_i,
+    output logic                  s_axil_wready_o,
+    output logic [           1:0] s_axil_bresp_o,
+    output logic                  s_axil_bvalid_o,
+    input  logic                  s_axil_bready_i,
+    input  logic [  RegAddrW-1:0] s_axil_araddr_i,
+    input  logic [           2:0] s_axil_arprot_i,
+    input  logic                  s_axil_arvalid_i,
+    output logic                  s_axil_arready_o,
+    output logic [  RegDataW-1:0] s_axil_rdata_o,
+    output logic [           1:0] s_axil_rresp_o,
+    output logic                  s_axil_rvalid_o,
+    input  logic                  s_axil_rready_i,
+
+    output logic [  AxiIdW-1:0] m_axi_awid_o,
+    output logic [AxiAddrW-1:0] m_axi_awaddr_o,
+    output logic [         7:0] m_axi_awlen_o,
+    output logic [         2:0] m_axi_awsize_o,
+    output logic [         1:0] m_axi_awburst_o,
+    output logic [         3:0] m_axi_awcache_o,
+    output logic [         2:0] m_axi_awprot_o,
+    output logic                m_axi_awvalid_o,
+    input  logic                m_axi_awready_i,
+
+    output logic [  AxiDataW-1:0] m_axi_wdata_o,
+    output logic [AxiDataW/8-1:0] m_axi_wstrb_o,
+    output logic                  m_axi_wlast_o,
+    output logic                  m_axi_wvalid_o,
+    input  logic                  m_axi_wready_i,
+
+    input  logic [AxiIdW-1:0] m_axi_bid_i,
+    input  logic [       1:0] m_axi_bresp_i,
+    input  logic              m_axi_bvalid_i,
+    output logic              m_axi_bready_o,
+
+    input  logic [127:0] s_axis_aid_tdata_i,
+    input  logic         s_axis_aid_tvalid_i,
+    output logic         s_axis_aid_tready_o,
+    input  logic         s_axis_aid_tlast_i,
+
+    output logic irq_o
+);
+
+  localparam int unsigned PadChannels = NumBanks * SlotsPerBank;
+
+  logic rst_n;
+
+  // Sample path
+  logic [NumBands-1:0] cond_valid;
+  iq4_t [MaxBands-1:0] cond_sample;
+  sample_bus_t sample_bus;
+  logic [SlotW-1:0] slot;
+  logic slot_valid;
+  logic timing_error;
+  logic meas_latch;
+
+  // Channel control and broadcasts
+  chan_cfg_t [NumChannels-1:0] cfg;
+  chan_cfg_t [PadChannels-1:0] cfg_pad;
+  logic cmd_valid;
+  chan_cmd_t cmd;
+  logic update_valid;
+  nco_update_t update;
+  logic [MaxBands-1:0][CarrFreqW-1:0] band_if;
+
+  // Per-bank copies
+  sample_bus_t [NumBanks-1:0] bank_bus_q;
+  logic [NumBanks-1:0][SlotW-1:0] bank_slot_q;
+  logic [NumBanks-1:0] bank_slot_valid_q;
+  logic [NumBanks-1:0] bank_latch_q;
+  logic [NumBanks-1:0] bank_cmd_valid_q;
+  chan_cmd_t [NumBanks-1:0] bank_cmd_q;
+  logic [NumBanks-1:0] bank_update_valid_q;
+  nco_update_t [NumBanks-1:0] bank_update_q;
+
+  // Bank outputs
+  meas_shadow_t [PadChannels-1:0] shadow_pad;
+  chan_status_t [PadChannels-1:0] status_pad;
+  logic [PadChannels-1:0][LockStatusW-1:0] lock_status_pad;
+  logic [NumChannels-1:0][LockStatusW-1:0] lock_status;
+  logic [NumBanks-1:0] bank_dump_valid;
+  epoch_dump_t [NumBanks-1:0] bank_dump;
+  logic [NumBanks-1:0] update_late;
+  logic [NumBanks-1:0] update_stale;
+  logic [NumBanks-1:0] start_late;
+
+  // Code RAM
+  logic [NumBanks-1:0] cram_req;
+  cram_read_t [NumBanks-1:0] cram_read;
+  logic [NumBanks-1:0] cram_gnt;
+  logic [NumBanks-1:0] cram_rvalid;
+  cram_rdata_t cram_rdata;
+  logic acq_gnt;
+  logic acq_rvalid;
+
+  // Dumps and tracking
+  logic dump_valid;
+  logic dump_ready;
+  epoch_dump_t dump;
+  logic rec_valid;
+  logic dump_overflow;
+  logic stale_dump;
+  logic mode_change;
+  logic gain_limit;
+
+  // Measurements
+  logic [NumChannels-1:0] record_en;
+  logic [NumChannels-1:0][SpacingW-1:0] spacing;
+  logic [NumIrq-1:0] meas_irq;
+
+  // Host
+  reg_req_t [NumRegPorts-1:0] unit_req;
+  reg_rsp_t [NumRegPorts-1:0] unit_rsp;
+  logic [NumIrq-1:0] irq_event_d, irq_event_q;
+  logic [NumCounters-1:0][CountIncW-1:0] count_inc_d, count_inc_q;
+
+  lgn_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // Input conditioning, one per band
+  for (genvar b = 0; b < MaxBands; b++) begin : g_band
+    if (b < NumBands) begin : g_cond
+      lgn_input_cond u_input_cond (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_n),
+          .strobe_i (sample_strobe_i),
+          .raw_i    (sample_i[b]),
+          .valid_o  (cond_valid[b]),
+          .sample_o (cond_sample[b]),
+          .reg_req_i(unit_req[PortInputCondL1+b]),
+          .reg_rsp_o(unit_rsp[PortInputCondL1+b])
+      );
+    end else begin : g_absent
+      // The region of a band that is not built is refused in the register block
+      assign cond_sample[b] = '0;
+      assign unit_rsp[PortInputCondL1+b] = '0;
+    end
+  end
+
+  lgn_sample_bus #(
+      .NumBands(NumBands)
+  ) u_sample_bus (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .strobe_i      (sample_strobe_i),
+      .cond_valid_i  (cond_valid[0]),
+      .cond_i        (cond_sample),
+      .bus_o         (sample_bus),
+      .slot_o        (slot),
+      .slot_valid_o  (slot_valid),
+      .timing_error_o(timing_error)
+  );
+
+  // Bank fan-out registers
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_bus_q <= '0;
+      bank_slot_q <= '0;
+      bank_slot_valid_q <= '0;
+      bank_latch_q <= '0;
+      bank_cmd_valid_q <= '0;
+      bank_cmd_q <= '0;
+      bank_update_valid_q <= '0;
+      bank_update_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NumBanks; k++) begin
+        bank_bus_q[k] <= sample_bus;
+        bank_slot_q[k] <= slot;
+        bank_slot_valid_q[k] <= slot_valid;
+        bank_latch_q[k] <= meas_latch;
+        bank_cmd_valid_q[k] <= cmd_valid;
+        bank_update_valid_q[k] <= update_valid;
+        if (cmd_valid) bank_cmd_q[k] <= cmd;
+        if (update_valid) bank_update_q[k] <= update;
+      end
+    end
+  end
+
+  // Channel arrays padded to whole banks
+  always_comb begin
+    for (int unsigned c = 0; c < PadChannels; c++) begin
+      if (c < NumChannels) begin
+        cfg_pad[c] = cfg[c];
+        lock_status_pad[c] = lock_status[c];
+        spacing[c] = cfg[c].very_early_spacing;
+      end else begin
+        cfg_pad[c] = '0;
+        lock_status_pad[c] = '0;
+      end
+    end
+  end
+
+  // Correlator banks
+  for (genvar k = 0; k < NumBanks; k++) begin : g_bank
+    lgn_corr_bank #(
+        .BankIndex(k)
+    ) u_corr_bank (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .bus_i         (bank_bus_q[k]),
+        .slot_i        (bank_slot_q[k]),
+        .slot_valid_i  (bank_slot_valid_q[k]),
+        .cfg_i         (cfg_pad[k*SlotsPerBank+:SlotsPerBank]),
+        .band_if_i     (band_if),
+        .cmd_valid_i   (bank_cmd_valid_q[k]),
+        .cmd_i         (bank_cmd_q[k]),
+        .update_valid_i(bank_update_valid_q[k]),
+        .update_i      (bank_update_q[k]),
+        .meas_latch_i  (bank_latch_q[k]),
+        .lock_status_i (lock_status_pad[k*SlotsPerBank+:SlotsPerBank]),
+        .shadow_o      (shadow_pad[k*SlotsPerBank+:SlotsPerBank]),
+        .status_o      (status_pad[k*SlotsPerBank+:SlotsPerBank]),
+        .dump_valid_o  (bank_dump_valid[k]),
+        .dump_o        (bank_dump[k]),
+        .cram_req_o    (cram_req[k]),
+        .cram_read_o   (cram_read[k]),
+        .cram_gnt_i    (cram_gnt[k]),
+        .cram_rvalid_i (cram_rvalid[k]),
+        .cram_rdata_i  (cram_rdata),
+        .update_late_o (update_late[k]),
+        .update_stale_o(update_stale[k]),
+        .start_late_o  (start_late[k])
+    );
+  end
+
+  // The acquisition engine is not built, so its code RAM port stays idle
+  lgn_code_ram #(
+      .NumBanks(NumBanks)
+  ) u_code_ram (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .bank_req_i   (cram_req),
+      .bank_read_i  (cram_read),
+      .bank_gnt_o   (cram_gnt),
+      .bank_rvalid_o(cram_rvalid),
+      .bank_rdata_o (cram_rdata),
+      .acq_req_i    (1'b0),
+      .acq_read_i   ('0),
+      .acq_gnt_o    (acq_gnt),
+      .acq_rvalid_o (acq_rvalid),
+      .reg_req_i    (unit_req[PortCodeRam]),
+      .reg_rsp_o    (unit_rsp[PortCodeRam])
+  );
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChannels; c++) record_en[c] = cfg[c].dump_record_en;
+  end
+
+  lgn_dump_arb #(
+      .NumChannels(NumChannels),
+      .NumBanks   (NumBanks)
+  ) u_dump_arb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .dump_valid_i(bank_dump_valid),
+      .dump_i      (bank_dump),
+      .record_en_i (record_en),
+      .dump_valid_o(dump_valid),
+      .dump_o      (dump),
+      .dump_ready_i(dump_ready),
+      .rec_valid_o (rec_valid),
+      .overflow_o  (dump_overflow)
+  );
+
+  lgn_tracking #(
+      .NumChannels(NumChannels)
+  ) u_tracking (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .dump_valid_i  (dump_valid),
+      .dump_i        (dump),
+      .dump_ready_o  (dump_ready),
+      .cmd_valid_i   (cmd_valid),
+      .cmd_i         (cmd),
+      .cfg_i         (cfg),
+      .update_valid_o(update_valid),
+      .update_o      (update),
+      .lock_status_o (lock_status),
+      .reg_req_i     (unit_req[PortTracking]),
+      .reg_rsp_o     (unit_rsp[PortTracking]),
+      .stale_dump_o  (stale_dump),
+      .mode_change_o (mode_change),
+      .gain_limit_o  (gain_limit)
+  );
+
+  lgn_meas #(
+      .NumChannels(NumChannels)
+  ) u_meas (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .bus_i          (sample_bus),
+      .slot_i         (slot),
+      .slot_valid_i   (slot_valid),
+      .meas_latch_o   (meas_latch),
+      .shadow_i       (shadow_pad[NumChannels-1:0]),
+      .spacing_i      (spacing),
+      .rec_valid_i    (rec_valid),
+      .dump_i         (dump),
+      .reg_req_i      (unit_req[PortMeasDma]),
+      .reg_rsp_o      (unit_rsp[PortMeasDma]),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awprot_o (m_axi_awprot_o),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o),
+      .irq_event_o    (meas_irq)
+  );
+
+  lgn_chan_ctrl #(
+      .NumChannels(NumChannels)
+  ) u_chan_ctrl (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .reg_req_i  (unit_req[PortChannel]),
+      .reg_rsp_o  (unit_rsp[PortChannel]),
+      .cfg_o      (cfg),
+      .cmd_valid_o(cmd_valid),
+      .cmd_o      (cmd),
+      .status_i   (status_pad[NumChannels-1:0])
+  );
+
+  // Interrupt events and counter increments, registered once near the sources
+  always_comb begin
+    irq_event_d = '0;
+    irq_event_d[IrqSampleTiming] = timing_error;
+    irq_event_d[IrqDumpOverflow] = dump_overflow;
+    irq_event_d[IrqUpdateLate] = |update_late;
+    irq_event_d[IrqStartLate] = |start_late;
+    for (int unsigned i = IrqMeasRecord; i <= IrqDumpRecordDrop; i++) irq_event_d[i] = meas_irq[i];
+    irq_event_d[IrqModeChange] = mode_change;
+    irq_event_d[IrqGainLimit] = gain_limit;
+
+    count_inc_d = '0;
+    count_inc_d[CountSampleTiming] = CountIncW'(timing_error);
+    count_inc_d[CountDumpOverflow] = CountIncW'(dump_overflow);
+    count_inc_d[CountStaleDump] = CountIncW'(stale_dump);
+    for (int unsigned k = 0; k < NumBanks; k++) begin
+      count_inc_d[CountUpdateLate]  = count_inc_d[CountUpdateLate] + CountIncW'(update_late[k]);
+      count_inc_d[CountStaleUpdate] = count_inc_d[CountStaleUpdate] + CountIncW'(update_stale[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_event_q <= '0;
+      count_inc_q <= '0;
+    end else begin
+      irq_event_q <= irq_event_d;
+      count_inc_q <= count_inc_d;
+    end
+  end
+
+  lgn_regs_axil #(
+      .NumChannels(NumChannels),
+      .NumBands   (NumBands),
+      .HasDma     (HasDma),
+      .HasAiding  (HasAiding),
+      .HasNotch   (HasNotch),
+      .HasAcq     (HasAcq)
+  ) u_regs_axil (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_awprot_i (s_axil_awprot_i),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_arprot_i (s_axil_arprot_i),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .unit_req_o      (unit_req),
+      .unit_rsp_i      (unit_rsp),
+      .irq_event_i     (irq_event_q),
+      .count_inc_i     (count_inc_q),
+      .irq_o           (irq_o),
+      .sample_index_i  (sample_bus.index),
+      .band_if_o       (band_if)
+  );
+
+  // The aiding unit is not built: its stream is refused and its records ignored
+  assign s_axis_aid_tready_o = 1'b0;
+
+  `LGN_ASSERT(a_cond_aligned, cond_valid == {NumBands{cond_valid[0]}}, clk_i, rst_n)
+  `LGN_ASSERT_NEVER(a_cmd_update_chan, cmd_valid && (32'(cmd.chan) >= NumChannels), clk_i, rst_n)
+  `LGN_ASSERT_NEVER(a_update_chan, update_valid && (32'(update.chan) >= NumChannels), clk_i, rst_n)
+  `LGN_ASSERT_KNOWN(a_broadcast_known, {cmd_valid, update_valid, dump_valid}, clk_i, rst_n)
+  `LGN_ASSERT_STABLE(a_dump_stable, dump_valid, dump_ready, dump, clk_i, rst_n)
+
+endmodule

@@ -1,0 +1,79 @@
+// Register-bus ports, counters and channel register records of the host interface
+package lgn_host_pkg;
+
+  import lgn_pkg::*;
+
+  // Register bus ports of lgn_regs_axil, one per unit region
+  typedef enum int unsigned {
+    PortInputCondL1 = 0,
+    PortInputCondL5 = 1,
+    PortMeasDma = 2,
+    PortTracking = 3,
+    PortChannel = 4,
+    PortCodeRam = 5
+  } reg_port_e;
+
+  localparam int unsigned NumRegPorts = 6;
+
+  // Target of the access in flight
+  typedef enum logic [1:0] {
+    TargetError  = 2'd0,
+    TargetGlobal = 2'd1,
+    TargetUnit   = 2'd2
+  } target_e;
+
+  // Error counters of the global block
+  typedef enum int unsigned {
+    CountSampleTiming = 0,
+    CountDumpOverflow = 1,
+    CountUpdateLate = 2,
+    CountStaleUpdate = 3,
+    CountStaleDump = 4
+  } count_e;
+
+  localparam int unsigned NumCounters = 5;
+  localparam int unsigned CounterW = 16;
+  localparam int unsigned CountIncW = 4;
+
+  // AXI responses
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+
+  // Identification
+  localparam logic [31:0] BlockId = 32'h4C47_4E53;
+  localparam logic [31:0] BlockVersion = 32'h0001_0000;
+
+  // Start parameters of one channel
+  typedef struct packed {
+    sample_index_t start_index;
+    logic signed [CarrFreqW-1:0] carr_freq;
+    logic signed [CarrRateW-1:0] carr_rate;
+    logic [CodeFreqW-1:0] code_freq;
+    logic [ChipW-1:0] chip;
+    logic [CodeFracW-1:0] code_frac;
+    comp_start_t data;
+    comp_start_t pilot;
+  } chan_start_t;
+
+  // Register record of one channel
+  typedef struct packed {
+    chan_cfg_t cfg;
+    chan_start_t start;
+    logic [SecIndexW-1:0] sec_data;
+    logic [SecIndexW-1:0] sec_pilot;
+    gen_t gen;
+  } chan_regs_t;
+
+  // Status fields kept by the STATUS read snapshot
+  typedef struct packed {
+    logic [EpochW-1:0] epoch;
+    logic [ChipW-1:0] chip;
+    logic [CodeFracW-1:0] code_frac;
+    logic [CarrCycleW-1:0] carr_cycles;
+    logic [CarrPhaseW-1:0] carr_phase;
+    logic signed [CarrFreqW-1:0] carr_freq;
+    logic [SecIndexW-1:0] data_sec_index;
+    logic [SecIndexW-1:0] pilot_sec_index;
+  } status_snap_t;
+
+endpackage
