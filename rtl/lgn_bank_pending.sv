@@ -16,12 +16,12 @@ module lgn_bank_pending
     input nco_update_t update_i,
 
     // Registered command for this bank
-    input logic                    kill_i,
-    input logic                    stop_i,
-    input logic                    sec_correct_i,
-    input logic        [SlotW-1:0] cmd_slot_i,
-    input gen_t                    cmd_gen_i,
-    input comp_start_t [      1:0] cmd_comp_i,
+    input logic                        kill_i,
+    input logic                        stop_i,
+    input logic                        sec_correct_i,
+    input logic            [SlotW-1:0] cmd_slot_i,
+    input gen_t                        cmd_gen_i,
+    input sec_correction_t [      1:0] cmd_corr_i,
 
     // Channel state and generation
     input chan_state_e [SlotsPerBank-1:0] state_i,
@@ -111,7 +111,7 @@ module lgn_bank_pending
     end
   end
 
-  // The apply flags of a host correction travel in bit 0 of the start states
+  // Host corrections
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       host_corr_q <= '0;
@@ -123,9 +123,8 @@ module lgn_bank_pending
         host_corr_q[cmd_slot_i] <= '0;
       end else if (sec_correct_i && state_i[cmd_slot_i] != ChanIdle) begin
         for (int unsigned c = 0; c < NumComps; c++) begin
-          if (cmd_comp_i[c].state_a[0]) begin
-            host_corr_q[cmd_slot_i][c].valid  <= 1'b1;
-            host_corr_q[cmd_slot_i][c].amount <= cmd_comp_i[c].sec_index;
+          if (cmd_corr_i[c].valid) begin
+            host_corr_q[cmd_slot_i][c] <= cmd_corr_i[c];
           end
         end
       end

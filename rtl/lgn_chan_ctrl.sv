@@ -180,8 +180,7 @@ module lgn_chan_ctrl
     return data;
   endfunction
 
-  // A correction command carries its amounts in the sec_index fields and its
-  // per-component apply flags in bit 0 of state_a.
+  // Secondary-index correction command
   function automatic chan_cmd_t sec_command(chan_t chan, gen_t gen, logic [SecIndexW-1:0] data,
                                             logic [SecIndexW-1:0] pilot, logic apply_data,
                                             logic apply_pilot);
@@ -189,10 +188,10 @@ module lgn_chan_ctrl
     cmd.op = CmdSecCorrect;
     cmd.chan = chan;
     cmd.gen = gen;
-    cmd.data.sec_index = data;
-    cmd.data.state_a[0] = apply_data;
-    cmd.pilot.sec_index = pilot;
-    cmd.pilot.state_a[0] = apply_pilot;
+    cmd.data_corr.valid = apply_data;
+    cmd.data_corr.amount = data;
+    cmd.pilot_corr.valid = apply_pilot;
+    cmd.pilot_corr.amount = pilot;
     return cmd;
   endfunction
 

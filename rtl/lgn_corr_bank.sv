@@ -212,7 +212,7 @@ module lgn_corr_bank
       .sec_correct_i    (cmd_sec),
       .cmd_slot_i       (cmd_slot),
       .cmd_gen_i        (cmd_q.gen),
-      .cmd_comp_i       ({cmd_q.pilot, cmd_q.data}),
+      .cmd_corr_i       ({cmd_q.pilot_corr, cmd_q.data_corr}),
       .state_i          (chan_state),
       .gen_i            (chan_gen),
       .slot_valid_i     (s1_valid_q),

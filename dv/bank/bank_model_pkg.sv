@@ -213,8 +213,8 @@ package bank_model_pkg;
       if (cmd.op == CmdSecCorrect) begin
         host_corr_t hc;
         if (state == 0) return;
-        hc.valid   = {cmd.pilot.state_a[0], cmd.data.state_a[0]};
-        hc.amount  = {cmd.pilot.sec_index, cmd.data.sec_index};
+        hc.valid   = {cmd.pilot_corr.valid, cmd.data_corr.valid};
+        hc.amount  = {cmd.pilot_corr.amount, cmd.data_corr.amount};
         hc.visible = at;
         host_corr.push_back(hc);
         return;

@@ -485,11 +485,11 @@ module tb_corr_bank;
           c = '0;
           c.op = CmdSecCorrect;
           c.chan = chan_t'(BankIndex * SlotsPerBank + 3);
-          c.pilot.state_a[0] = 1'b1;
-          c.pilot.sec_index = 10'd13;
+          c.pilot_corr.valid = 1'b1;
+          c.pilot_corr.amount = 10'd13;
           schedule_cmd(cycle_of(900, 5), c);
-          c.data.state_a[0] = 1'b1;
-          c.pilot.sec_index = 10'd19;
+          c.data_corr.valid = 1'b1;
+          c.pilot_corr.amount = 10'd19;
           schedule_cmd(cycle_of(1400, 0), c);
         end
         closed_loop[3] = 1;
@@ -651,8 +651,8 @@ module tb_corr_bank;
       c = '0;
       c.op = CmdSecCorrect;
       c.chan = chan_t'(BankIndex * SlotsPerBank + slot_number);
-      c.pilot.state_a[0] = 1'b1;
-      c.pilot.sec_index = SecIndexW'($urandom_range(0, int'(cfg[slot_number].pilot.sec_len) - 1));
+      c.pilot_corr.valid = 1'b1;
+      c.pilot_corr.amount = SecIndexW'($urandom_range(0, int'(cfg[slot_number].pilot.sec_len) - 1));
       schedule_cmd(cycle_of(d.index + 64'(loop_delay) - 1, slot_number) - 3, c);
     end
   endfunction

@@ -286,10 +286,10 @@ module tb_chan_ctrl;
       e.op = CmdSecCorrect;
       e.chan = 6'(c);
       e.gen = model_gen[c];
-      e.data.sec_index = model_reg[c][8'h8C>>2][9:0];
-      e.data.state_a[0] = bits[8];
-      e.pilot.sec_index = model_reg[c][8'h8C>>2][25:16];
-      e.pilot.state_a[0] = bits[9];
+      e.data_corr.amount = model_reg[c][8'h8C>>2][9:0];
+      e.data_corr.valid = bits[8];
+      e.pilot_corr.amount = model_reg[c][8'h8C>>2][25:16];
+      e.pilot_corr.valid = bits[9];
       expect_cmds.push_back(e);
     end
     access (1'b1, c, 8'h88, bits, error, rdata);
