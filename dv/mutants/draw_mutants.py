@@ -77,7 +77,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", required=True,
                         help="unit=file1,file2;unit=... (RTL files relative to the repository)")
-    parser.add_argument("--tests", required=True, help="unit=test;unit=test")
+    parser.add_argument("--tests", required=True,
+                        help="file=test;... the test each file's mutants run against")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="lourdes")
     args = parser.parse_args()
@@ -110,7 +111,7 @@ def main():
         rel = str(path.relative_to(ROOT))
         unit = unit_of[rel]
         out.append("\t".join([f"M{next_id:02d}", unit, rel, str(number), kind, op,
-                              old.strip(), new.strip(), tests[unit]]))
+                              old.strip(), new.strip(), tests[rel]]))
         next_id += 1
     TABLE.write_text("\n".join(out) + "\n")
     print(f"added {len(picked)} rows to {TABLE.relative_to(ROOT)}")
