@@ -16,7 +16,7 @@ run_row() {
   local dir=$build/$id
   mkdir -p "$dir"
   cp -r rtl dv tools "$dir/"
-  mkdir -p "$dir/doc"; cp doc/known_issues.rst "$dir/doc/" 2>/dev/null || true
+  mkdir -p "$dir/doc" "$dir/build"; cp doc/known_issues.rst "$dir/doc/" 2>/dev/null || true
   local current
   current=$(sed -n "${line}p" "$dir/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$current" != "$old" ]; then echo "$id GONE line changed"; return; fi
