@@ -8,11 +8,15 @@ PATTERN = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+)")
 
 
 def unit_of(path):
-    parts = path.split(".")
+    parts = path.split(".")[:-1]
     if parts and parts[0] == "u_core":
         parts = parts[1:]
-    instance = parts[0] if len(parts) > 1 else "(top)"
-    return re.sub(r"\[\d+\]|_\d+$", "", instance)
+    instances = []
+    for part in parts:
+        if not re.match(r"(u|g)_", part):
+            break
+        instances.append(re.sub(r"\[\d+\]", "", part))
+    return ".".join(instances[:3]) or "(top)"
 
 
 def main():
