@@ -17,9 +17,19 @@ run_row() {
   mkdir -p "$dir"
   cp -r rtl dv tools "$dir/"
   mkdir -p "$dir/doc" "$dir/build"; cp doc/known_issues.rst "$dir/doc/" 2>/dev/null || true
-  local current
+  # A line that moved is found again by its text, if it is still there exactly once
+  local current matches
   current=$(sed -n "${line}p" "$dir/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
-  if [ "$current" != "$old" ]; then echo "$id GONE line changed"; return; fi
+  if [ "$current" != "$old" ]; then
+    matches=$(OLD="$old" python3 -c '
+import os, sys
+old = os.environ["OLD"]
+hits = [n + 1 for n, text in enumerate(open(sys.argv[1]).read().split("\n")) if text.strip() == old]
+print(hits[0] if len(hits) == 1 else "")
+' "$dir/$file")
+    if [ -z "$matches" ]; then echo "$id GONE line changed"; return; fi
+    line=$matches
+  fi
   NEW="$new" LINE="$line" python3 -c '
 import os, sys
 path = sys.argv[1]
