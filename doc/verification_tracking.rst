@@ -1,0 +1,282 @@
+Tracking verification
+=====================
+
+``lgn_tracking`` has a testbench of its own, because a closed carrier loop
+cannot be judged one update at a time against a sample-level front end in
+reasonable time. We drive it from a correlation-domain plant that makes the
+epoch dumps directly, and we check every NCO update it returns against a
+reference model written from :doc:`interface/tracking`,
+:doc:`tracking/loop` and :doc:`tracking/discrim`. The testbench files are in
+``dv/tracking`` and the tests in ``dv/tests/tracking.list`` (simulator) and
+``dv/tests/tracking.vlist`` (Verilator).
+
+Testbench
+---------
+
+The testbench (``tb_tracking.sv``) instantiates ``lgn_tracking`` with 64
+channels. It programs gain sets and ``TRACK_CFG`` over the register bus,
+issues start and stop commands on ``cmd_i``, offers dumps on the dump input
+at the arbiter's pace (at most one transfer every four cycles, the dump held
+stable) and monitors every update, event pulse and lock status word. A cycle
+watchdog ends every run with ``$fatal``. A test prints ``TEST PASSED
+checks=N`` only when every check passed.
+
+Plant
+~~~~~
+
+The plant (``trk_plant_pkg.sv``) holds, per channel, the true carrier as a
+trajectory of phase, frequency, rate and piecewise constant jerk, the code
+phase, the C/N0, the data bits and the secondary codes. It runs the bank's
+carrier and code NCOs in double precision and applies each update at its
+``apply_index`` exactly as :doc:`interface/channel` states: one pending update
+per channel, replaced by a later one, dropped for another generation. Each
+dump is then computed from the phase error between the trajectory and the
+NCO, summed in eight blocks per half epoch (each block exact for a linear
+phase), times the code correlation of each tap (triangle for BPSK, the
+BOC(1,1) shape for E1), the data bit and the true secondary chip. The first
+half prompt is the first ``floor(CODE_LEN/2)`` chips of the epoch, and the
+prompt is that half plus the second, noise included.
+
+Noise is Gaussian at the scale the bank gives: a 4-bit sample with a standard
+deviation of 3 LSB per component, wiped by the 7-level table, is 21 per
+component and sample, so an epoch of ``N`` samples has ``21 sqrt(N)`` per
+accumulator component. The carrier amplitude per sample follows from C/N0
+as ``21 sqrt(2 C/N0 / 48e6)``, and each component gets that C/N0.
+
+The secondary index in a dump is the bank's, which starts at the command's
+``SEC_INDEX`` and can differ from the true phase of the signal, so an
+unsynchronized code can be modelled. The plant simplifies in four places:
+
+* The early, late and very-early taps get independent noise.
+* Saturation is applied to the epoch total rather than sample by sample.
+* Epochs have a fixed sample count, because code Doppler moves the epoch
+  edge by far less than a sample over the runs.
+* The partial first epoch is eight samples long and holds random values.
+
+Compressed time and holding an epoch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The plant makes a channel's next dump as soon as the stream allows, so a
+second of tracking costs about 256,000 cycles at 64 channels. A dump that the
+model says closes an interval holds the channel's next dump until its update
+has come back (and fails the run if it does not come within 300 cycles),
+because the next dump depends on the NCO words of that update. Gain sets are
+written by the testbench as host, between two dumps of the channel and only
+while the channel has nothing in the loop engine, so a set has always landed
+in the pending slot before the channel's next epoch. No gain unit is built,
+so no other gain request exists.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model (``trk_model_pkg.sv``) follows the specification, not the RTL. The
+discriminators are real-valued functions (``atan2``, ``sqrt``) with the
+specified reflection, saturation and zero-power rules, and the code error is
+computed exactly in integers from the magnitudes. The loop engine's sums,
+FLL halves, boundary rule, gain-set checks and the estimator are integer
+arithmetic as :doc:`tracking/loop` gives it, on 128-bit values.
+
+The discriminators are specified to within one LSB of the real value, so
+the model cannot know the rounded outputs exactly. For each update it
+therefore tries every phase, frequency and code output inside that window
+(at most a few dozen combinations) and requires that one of them gives exactly the
+update's ``carr_freq``, ``carr_rate`` and ``code_freq``. That combination is
+then committed to the model's estimator row, so the model and the RTL never
+drift apart. Every other field (channel, generation, ``apply_index = n_e +
+80``, ``aid_on``, zero secondary corrections) is compared exactly, and the
+lock status word of every channel is compared before each of its dumps.
+
+Host gains
+~~~~~~~~~~
+
+The testbench computes gains from the standard continuous-loop formulas of
+:doc:`tracking/loop`. The discrete loop's noise bandwidth departs from the
+design value as ``BN T`` grows, which the fixed-gain host must allow for. The
+testbench therefore scales each design bandwidth until the discrete loop
+lands 2% above its target (``correct_design`` in the model package, which
+evaluates the closed loop's impulse response with the estimator arithmetic).
+Only the jerk figure's own setup (``jerk_1ms`` and ``jerk_20ms``) uses the
+formulas unscaled.
+
+``check_bandwidth.py`` recomputes, independently and with NumPy, the closed
+loop noise bandwidth of every gain set the tests program, from the register
+mantissas and exponents. It runs each loop of a set alone (PLL with the FLL
+gains zero, FLL alone, DLL) in its linear form, with the words applied 80
+samples after the interval and the estimator's prediction of the
+proportional term, and takes ``BN = sum(g^2) / (2 T)`` for the impulse
+response ``g`` normalized to unit DC gain. For a first-order PLL this gives
+``K / (2 T (2 - K))``, the known result for the discrete loop. The test
+``tracking_bandwidth`` writes all sets, runs the script, counts each loop
+line as a check and fails on a missing summary line.
+
+Test plan
+---------
+
+All figures below were measured with ``make test-sim`` (the simulator, fixed
+seed). ``make test-verilator`` runs the tests of ``tracking.vlist`` and gave
+the same figures for them. Every run takes seconds in the simulator, and
+the longest (``tracking_t_change``) takes about 13 s. The plant runs
+noise-free where the table says so, else at the C/N0 given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 20 16 20
+
+   * - Test
+     - What it checks
+     - Against
+     - Tolerance
+     - Result
+   * - ``tracking_plant``
+     - Plant correlation with a locked carrier, with 180 Hz, 515 Hz/s and
+       98 m/s^3 dynamics, NCO update timing, stale updates, noise scale
+     - Per-sample sums, closed forms, sample statistics
+     - Prompt within 0.2% of N, noise variance 7%, C/N0 0.3 dB
+     - Pass (17 checks)
+   * - ``tracking_discrim``
+     - ``lgn_discrim`` alone: 20,000 updates over the whole 32-bit range,
+       axes, -2^31, zero power, saturated angles, latency of 45 cycles
+     - Real-arithmetic model
+     - 1 LSB angles and magnitudes, code exact
+     - Pass. Worst errors 0.579 (phase), 0.576 (frequency), 0.581
+       (magnitude) LSB, 4,137 saturated phases
+   * - ``tracking_loop_forms``
+     - Loop closure of the 1-, 2- and 3-state PLL, the 1- and 2-state FLL
+       (FLL-only) and a 3-state PLL with 2-state FLL assist, 1,500 epochs at
+       65 dB-Hz, a zero-power and a saturated channel
+     - Model for every update, plant truth for lock
+     - Updates exact, PLL rms phase below 15 deg, mean frequency error
+       below 1 Hz
+     - Pass. 9,392 updates exact. RMS phase 6.00, 0.09, 0.41 and 4.01 deg
+       (1-, 2-, 3-state, assisted), FLL mean error -0.19 and 0.36 Hz, the
+       zero-power channel coasts at its start frequency
+   * - ``tracking_jerk_1ms``
+     - 3rd-order PLL, BN = 18 Hz, T = 1 ms, 98 m/s^3 at L1, noise off,
+       standard formula unscaled
+     - 15.35 deg from the FLL-assisted-PLL paper, section "Tracking Loop
+       Design"
+     - 10% (13.82 to 16.89 deg)
+     - Pass, 15.60 deg
+   * - ``tracking_jerk_1ms_host``
+     - The same with the host gains (bandwidth 2% high)
+     - 15.35 deg
+     - 10%
+     - Pass, 16.47 deg
+   * - ``tracking_jerk_20ms``
+     - The same at T = 20 ms, standard formula
+     - Reported only
+     - None
+     - 15.35 deg, this set's noise bandwidth is 69.7 Hz, not 18 Hz
+   * - ``tracking_false_lock``
+     - 180-degree false lock: GPS C/A, bit sync, T = 20 ms, started 25 Hz
+       (1/(2T)) off at 45 dB-Hz, FLL-assisted PLL and a PLL-alone control
+     - Plant truth, model for every update, one mode change per channel
+     - End within 1 Hz, rms phase below 15 deg
+     - Pass. FLL assist ends 0.26 Hz off with 5.87 deg rms, the PLL alone
+       stays 25.0 Hz off
+   * - ``tracking_fll_pullin``
+     - FLL-only pull-in from 1 Hz, pilot tracked with its secondary code
+       unsynchronized: E1 (25-chip, 4 ms) and L5 (20-chip, 1 ms), 55 dB-Hz
+     - Plant truth, model
+     - Mean frequency error below 2 Hz over the second half (a false lock
+       sits at 62.5 or 250 Hz, and the FLL jitter at a 0.5 ms half spacing
+       is about 2 Hz)
+     - Pass. E1 +0.09 Hz, L5 +0.77 Hz
+   * - ``tracking_t_change``
+     - Bit sync at T = 1, then T = 20, 4, 40, 5 and 10 loaded on 20
+       channels at every bit phase, then T = 8 (must be dropped)
+     - Bit edges of the plant, model
+     - No interval straddles an edge
+     - Pass. 2,114 intervals, none straddled, 3,694 updates exact
+   * - ``tracking_lost_epochs``
+     - Four dumps lost per channel (early in an interval, at its last
+       epoch, two in a row) at T = 4 and T = 20 with bit sync, 10 channels
+     - Model (abandoned interval, wait for the period end), bit edges
+     - Updates exact, no straddle, rms phase below 15 deg at the end
+     - Pass. 40 dumps lost, 666 intervals, none straddled, end rms 0.97 to
+       9.44 deg
+   * - ``tracking_restart``
+     - Restart 0 to 90 cycles after a dump (every stage of the 65-cycle
+       pipeline) with a second channel busy, stale dumps every tenth restart
+     - Model from the fresh context, generation rules
+     - Updates exact, no old generation after the command edge, one
+       ``stale_dump_o`` pulse per stale dump
+     - Pass. 91 restarts, 493 updates exact, 10 stale pulses
+   * - ``tracking_registers``
+     - Gain sets taken at a start or dropped by generation, mode and T,
+       ``GAIN_EVENTS``, ``TRACK_STATUS``, ``LOCK_STATUS``, the take and drop
+       counters and their clearing, SLVERR on RO and unassigned offsets, a
+       dump for an idle channel, a stop
+     - Model
+     - Exact
+     - Pass, every drop reason reached
+   * - ``tracking_random_mix``
+     - 16 channels of GPS C/A and L5 style with random C/N0, Doppler, bit
+       phase, tracked component and sync, six rounds of random gain loads
+       (one in ten for a wrong generation), restarts, stops and lost dumps
+     - Model
+     - Updates exact, generation rules, no straddle
+     - Pass. 8,653 updates exact, 96 loads, 50 takes, 62 drops, 17
+       restarts, 37 dumps lost
+   * - ``tracking_aiding``
+     - GPS C/A at 320 Hz and 30 Hz/s with a 300 Hz aiding term switched on
+       at epoch 200 and off at epoch 400 (the plant folds it into or out of
+       the loop word and drops updates of the other aiding state)
+     - Model (rebase of the frequency state), plant truth
+     - Updates exact, rms phase below 15 deg in each window, exactly one
+       update dropped per switch
+     - Pass. RMS phase 2.64, 3.26 and 1.53 deg, 2 updates dropped
+   * - ``tracking_throughput``
+     - 64 channels with aligned epochs, T = 1, 39 intervals each, mixed
+       GPS C/A and L5, starts eight cycles apart
+     - Model, 300-cycle budget
+     - Every update within 300 cycles, one update per interval
+     - Pass. 2,496 updates, worst 65 cycles, 4.00 cycles per dump
+   * - ``tracking_command_burst``
+     - 64 start commands on consecutive cycles
+     - Tracking interface: every start taken
+     - No assertion
+     - Fails (known issue), start-overflow assertion in the loop engine
+   * - ``tracking_reentry``
+     - GPS C/A re-entering the PLL at T = 40 ms (per-bit wipe-off) with
+       25 Hz error after bit sync, 45 dB-Hz
+     - Plant truth, model
+     - End within 1 Hz of the truth
+     - Pass. 0.11 Hz, worst phase 15.3 deg over the last 400 epochs
+   * - ``tracking_bandwidth``
+     - Noise bandwidth of every gain set the tests program
+     - ``check_bandwidth.py``
+     - 3% of the set's BN
+     - Pass. 62 loops, +2.00% to +2.30%, the unscaled jerk sets are
+       reported (+3.75% at T = 1 ms, +287% at T = 20 ms)
+
+Known issues
+------------
+
+Start commands on consecutive cycles trip an assertion in the loop engine,
+and the interface does not yet say how often commands may come
+(``tracking_command_burst``).
+
+Not covered yet
+---------------
+
+The aiding rate (the dumps do not carry it yet), secondary corrections, the
+lock and quality unit, the gain unit, the C/N0 target and the jitter
+comparison at 30 dB-Hz are not run. No planted-fault (mutant) runs have been
+made against these tests yet.
+
+Notes on the setups
+-------------------
+
+The plant's aiding follows the rule planned for the bank: the total
+frequency is kept on the switching sample, and ``aid_freq`` carries the term
+in both states. The E1 plant uses 1/8-chip early spacing, because at half a
+chip the early and late magnitudes of BOC(1,1) also balance a quarter chip
+off the peak.
+
+The FLL-assisted PLL at T = 1 ms takes about a second to settle from a 20 Hz
+error in ``tracking_loop_forms``, with the rate state swinging to about
+150 Hz/s. That is the specified loop's behaviour and is noted, not checked.
+Likewise the ``tracking_t_change`` gain sets at T = 20 and 40 ms (PLL 5 Hz,
+FLL 2 Hz) are checked for interval placement and exact updates only, not for
+phase lock.

@@ -1,0 +1,5 @@
++incdir+rtl
++incdir+dv/tracking
+rtl/lgn_pkg.sv
+dv/tracking/trk_plant_pkg.sv
+dv/tracking/tb_plant.sv
