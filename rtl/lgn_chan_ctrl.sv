@@ -383,6 +383,13 @@ module lgn_chan_ctrl
       endcase
     end
 
+    // Reserved band and code source encodings
+    if (write_q && offset_q == OffCfg && wdata_q[1]) access_error = 1'b1;
+    if (write_q && (offset_q == OffCompCfg + 8'h20 || offset_q == OffCompCfg + 8'h40) &&
+        wdata_q[1:0] == 2'd3) begin
+      access_error = 1'b1;
+    end
+
     if (!chan_ok_q) access_error = 1'b1;
     if (write_q && is_config && !channel_idle) access_error = 1'b1;
     if (offset_q == OffCommand) read_data = '0;

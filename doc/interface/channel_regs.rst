@@ -5,7 +5,9 @@ Channel ``c`` has a 256-byte block at ``0x10000 + 0x100 c``. Configuration
 registers (0x00 to 0x5C) can be written only while the channel is idle. A
 write while it is armed or running, or between a ``START`` or ``STOP`` write
 and the bank taking that command, answers SLVERR and changes nothing.
-Start parameters (0x60 to 0x84) can be written at any time and are copied
+Band values 2 and 3 and code source 3 are reserved, and a write of them
+answers SLVERR and changes nothing. Start parameters (0x60 to 0x84) can be
+written at any time and are copied
 into the channel when ``START`` is written. All reset to zero.
 
 .. list-table::

@@ -186,9 +186,17 @@ module tb_chan_ctrl;
     repeat ($urandom_range(0, 2)) @(posedge clk);
   endtask
 
+  // Band values 2 and 3 and code source 3 are reserved and refused
+  function automatic bit reserved_value(logic [7:0] offset, logic [31:0] data);
+    if (offset == 8'h00) return data[1];
+    if (offset == 8'h20 || offset == 8'h40) return data[1:0] == 2'd3;
+    return 1'b0;
+  endfunction
+
   task automatic write_reg(int chan, logic [7:0] offset, logic [31:0] data, bit expect_error);
     logic error;
     logic [31:0] rdata;
+    expect_error = expect_error || reserved_value(offset, data);
     access (1'b1, chan, offset, data, error, rdata);
     check(error == expect_error, $sformatf(
           "write ch %0d offset %02h error %0d, expected %0d", chan, offset, error, expect_error));
