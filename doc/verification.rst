@@ -1,0 +1,302 @@
+Verification
+============
+
+The block is verified at two levels. Unit testbenches exercise the
+correlator bank, the infrastructure units, the discriminators and the
+tracking unit on their own. The top-level testbench drives ``lgn_gnss_top``
+from its ports, the way firmware and a front end would, and checks every
+epoch dump against a reference model written from this specification. This
+page describes the top-level testbench and its tests.
+
+The top-level tests run in the four-state simulator with assertions on, and
+a subset of them runs in Verilator as well, which counts coverage. Seeds are
+fixed. A test passes only when the
+simulator exits cleanly and the log ends with ``TEST PASSED checks=N`` for a
+nonzero ``N``. Every testbench has a cycle watchdog that ends a hung run
+with a fatal error.
+
+Top-level testbench
+-------------------
+
+``dv/top/tb_top.sv`` holds the block, a 384 MHz clock, the reset, the
+sample strobe and these models from ``dv/common``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Model
+     - What it does
+   * - Front end
+     - Two bands of 4-bit I/Q, one sample per strobe. Each signal has its
+       own code, carrier Doppler and rate, code Doppler tied to the carrier
+       by the band's code-to-carrier ratio, carrier phase, amplitude, data
+       bits and a data and pilot component (pilot in quadrature on L5).
+       Thermal noise is Gaussian and set from C/N0. CW tones, pulses, a DC
+       offset and 4-bit quantization with a programmable scale are added
+       per band. Every sample driven is kept for the models.
+   * - Codes
+     - GPS C/A style codes from G1 and a phase-selected G2 (the register
+       settings for a channel, with ``INIT_B`` derived from the phase
+       selector, are computed beside them), E1 style memory codes with
+       random chips, BOC(1,1) and a 25-chip secondary code, and L5 style
+       codes from two 13-stage registers with A cut short. Short code
+       lengths (63 to 255 chips) keep the runs short.
+   * - Input conditioning
+     - DC removal, pulse blanking and re-quantization exactly as the input
+       conditioning section gives them.
+   * - Channel reference model
+     - The arithmetic of the tracking channel section (NCOs, code
+       generators, wipe-off, taps, epochs, secondary codes, NCO updates),
+       one sample at a time, producing the expected dumps and the channel
+       state of chosen samples.
+   * - AXI4-Lite master
+     - One read and one write in flight, AW and W sent with their own
+       random delays, random B and R ready delays, response checking.
+   * - AXI4 memory
+     - Write slave with random AW and W ready, in-order responses after a
+       random latency, SLVERR or DECERR on chosen 128-byte records, and
+       checks of burst type, size, ``WLAST`` and 4 KB crossings.
+
+The testbench watches the dump stream into tracking
+(``u_core.dump_valid``, ``u_core.dump_ready`` and ``u_core.dump``), the NCO
+update stream and the channel command stream by hierarchical reference. Each
+transferred dump is queued per channel and compared in order with the model's
+next expected dump. NCO updates seen on the update stream are handed to the
+model, which applies them at their ``apply_index``. Commands are compared
+with the start parameters and generations that the testbench wrote.
+
+The model runs 256 samples behind the front end, so that an update reaches
+it before its apply sample. Starts and stops are given to the model at the
+sample index on which their register write completed, and so are host
+secondary corrections. A test places these commands only in mid-epoch,
+because the exact sample at which a command reaches the bank is not
+specified. Where a test cannot avoid that (a start whose index has passed),
+several model runs with every possible start sample are compared, and one of
+them must match every dump.
+
+Reference model arithmetic and tolerances
+-----------------------------------------
+
+The specification defines the channel arithmetic exactly, so the model
+predicts every defined dump field exactly and the comparison has no
+tolerance. The NCO phases and words are kept as the specification's
+integer words (a 58-bit frequency word with a rate term does not fit a
+double), the wipe-off table is computed in double precision and rounded
+half away from zero, and the accumulators saturate at 24 bits as the bank
+does. The front end and the checks of signal power use double precision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 20 45
+
+   * - Dump field
+     - Tolerance
+     - Note
+   * - ``chan``, ``gen``, ``index``, ``epoch``, ``partial``
+     - exact
+     -
+   * - Secondary index, bit and sync flag of data and pilot
+     - exact
+     -
+   * - ``aid_on``, ``aid_freq``
+     - exact (zero)
+     - aiding is not built
+   * - Twelve accumulators
+     - exact
+     - not compared in a partial dump, whose values are not defined, nor for
+       a tap that used a replica position behind the start position
+   * - Accumulators while the code RAM words of the channel are rewritten
+     - header only
+     - from one epoch before the write to two epochs after it, because the
+       channel may see old or new words, word by word
+
+A measurement record is compared with the model state at the start of the
+measurement sample. Its lock status word is expected as 0x0100 (open-loop
+gain set, ``T`` of one epoch, no sync), because the record tests load no
+gain set.
+
+The first dump after a start is taken as partial unless the prompt of the
+start sample lies on eighth-chip 0 of an epoch. Tests that check the flag
+start either inside an epoch or exactly on such a position.
+
+Signal checks (mean prompt magnitude at least half of the ideal value for the
+signal's C/N0 and the quantizer scale) confirm that the testbench aligned
+the channel with its signal. They do not replace the model comparison.
+
+Tests
+-----
+
+The test lists are ``dv/tests/top.list`` for the four-state simulator and
+``dv/tests/top.vlist`` for Verilator, which runs a subset of the same tests.
+``top_start_late`` fails at present and is listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - What it checks
+     - Against
+   * - ``top_model_selftest``
+     - C/A codes (first chips of satellites 1 to 4, register form equal to
+       the phase selector), the L5 short cycle, LFSR start states, the
+       conditioning model (pass-through of every value, gain, blanking with
+       hold-off, DC estimate), and that the model on a clean signal gives
+       the ideal prompt, equal early and late, and a half prompt of half the
+       prompt
+     - published chips, independent code generator, correlation theory
+   * - ``top_open_loop``
+     - One channel on a C/A style signal with host-set frequencies and the
+       loop off. Every dump, STATUS armed and running, no NCO update,
+       ``SAMPLE_INDEX``, and two STATUS snapshots, each of which must equal
+       the model state of one sample near the read
+     - reference model
+   * - ``top_64_channels``
+     - All 64 channels at once on both bands, LFSR and memory codes, BOC,
+       secondary codes, different spacings, starts and secondary indices,
+       and a signal that is absent
+     - reference model
+   * - ``top_start_chip``
+     - Starts at chip 613 of an L5 style code with a short cycle and at chip
+       77 of a C/A style code, with register states computed by stepping the
+       generator, and an aligned start whose first dump is whole
+     - reference model
+   * - ``top_stop_restart``
+     - Stop in mid-epoch (no dump of the interrupted epoch), restart, start
+       while running, start and stop in one write, stop of an idle channel.
+       Generation in STATUS and in every dump, ``STALE_DUMP_COUNT`` against
+       the dumps that reached tracking with an old generation, SLVERR for a
+       configuration write while running
+     - reference model, generation count of the testbench
+   * - ``top_cram_write``
+     - Host rewrites of code RAM words that two channels are reading, with
+       the same words (dumps stay exact) and with a new code (old code
+       before, new code two epochs after the write), read-back of the window
+     - reference model
+   * - ``top_cram_stress``
+     - 64 channels reading memory codes on both components at the L5 chip
+       rate, with secondary codes, while the host writes another region of
+       the code RAM back to back
+     - reference model
+   * - ``top_chan_random``
+     - Eight channels (three in one bank) each run twelve random commands:
+       start from idle, start with stop, start while armed or running, stop.
+       Every command lands at least 40 samples away from an epoch end or a
+       start of its channel. Dumps, generations in STATUS, commands, and
+       ``STALE_DUMP_COUNT``
+     - reference model
+   * - ``top_blank_dc``
+     - DC offset and pulses on both bands with DC removal, magnitude
+       blanking on L1 and power blanking on L5. Dumps, ``BLANK_COUNT``,
+       ``DC_EST_I`` and ``DC_EST_Q``, and the clear of ``BLANK_COUNT``
+     - conditioning and reference models
+   * - ``top_start_late``
+     - A start whose index has passed: running state with ``START_LATE``
+       in STATUS, the interrupt bit and ``irq_o``. The start sample is left
+       open by the specification, so the dumps must equal those of one of
+       the model runs started on each sample from 8 before to 24 after the
+       command write
+     - reference model (candidate starts)
+   * - ``top_sec_correct``
+     - ``SEC_CORRECT`` commands on the data, the pilot and both, in
+       mid-epoch: secondary index, bit and sync flag of every later dump
+     - reference model
+   * - ``top_dump_records``
+     - Dump records of six of eight channels and one measurement record per
+       running channel in a 4 KB ring that wraps, with AXI backpressure and
+       software moving ``READ_PTR``. Every field of every record,
+       ``MEAS_RECORD`` event, no drop
+     - reference model (dumps and channel state on the measurement sample)
+   * - ``top_dma_error``
+     - SLVERR on the sixth slot: DMA stops, ``ERROR``, ``ERROR_RESP``,
+       ``ENABLE`` cleared, ``WRITE_PTR`` on the failed slot, ``DMA_ERROR``
+       interrupt, records before the slot intact. A restart writes again from
+       that slot
+     - reference model, specification
+   * - ``top_dma_decerr``
+     - As ``top_dma_error`` with DECERR, stored as 3 in ``ERROR_RESP``
+     - reference model, specification
+   * - ``top_dma_disable``
+     - ``DMA_CTRL`` disable while bursts are outstanding: STATE reads
+       stopping and then idle, no burst left, records before ``WRITE_PTR``
+       intact, nothing written while disabled, writing resumes at
+       ``WRITE_PTR`` on a new enable
+     - reference model, specification
+   * - ``top_meas_overrun``
+     - Two measurements 48,000 samples apart with the AXI bus stalled
+       through the first walk: one ``MEAS_OVERRUN`` event and count, then
+       every record of the second walk once the bus moves, each checked
+     - reference model (channel state on both measurement samples)
+   * - ``top_ring_full``
+     - A measurement of 64 running channels into a 4 KB ring that is not
+       read: channels 0 to 30 in slots 0 to 30 with every field checked,
+       ``WRITE_PTR`` at 0xF80, 33 records in ``RING_DROP_COUNT``,
+       ``RING_OVERRUN`` and ``RING_THRESHOLD`` events, and the ``READ_PTR``
+       writes that must answer SLVERR
+     - reference model, specification example
+   * - ``top_loop_updates``
+     - 64 channels on aligned epochs with a host gain set (1-state FLL,
+       1-state DLL, loop on) and a 25 Hz carrier error: every dump with the
+       updates applied at their ``apply_index``, every update 80 samples
+       after a dump of its channel and generation, ``TRACK_STATUS``,
+       ``LOCK_STATUS``, no late or stale update, and the time from the last
+       sample of an epoch to its update
+     - reference model, specification target
+   * - ``top_saturation``
+     - Full-scale constant input with a code of all zeros on the data and
+       all ones on the pilot over an epoch of 180,000 samples: accumulators
+       held at -2^23 and 2^23 - 1
+     - reference model
+   * - ``top_agc``
+     - AGC statistics of both bands with different windows and thresholds,
+       a CW tone on L1 and an offset on L5: ``AGC_SEQ``, ``AGC_ABOVE`` and
+       the eight histogram bins after several windows
+     - conditioning model
+   * - ``top_strobe_timing``
+     - Early and late strobes: ``SAMPLE_TIMING`` status bit, counter,
+       ``IRQ_RAW``, ``irq_o`` with the source enabled and disabled, W1C and
+       counter clear, no error on the first strobe
+     - specification
+   * - ``top_reset``
+     - Reset in mid-traffic with a channel running, its dump records going
+       to memory and register accesses in flight. No port accepts or offers
+       a transfer during reset. A read and a write presented in the first
+       cycle after reset complete. Registers, counters, channel state and
+       sample index are back at their reset values, and a channel started
+       afresh matches the model
+     - specification, reference model
+   * - ``top_reg_random``
+     - A writer and a reader at once with random delays on all five AXI4-Lite
+       channels: read-back of RW registers of the global, input conditioning,
+       tracking and channel blocks, SLVERR on unmapped and unaligned
+       addresses and on writes to read-only registers
+     - shadow register model
+
+Not covered at the top level
+----------------------------
+
+These parts of the specification have no top-level test yet: aiding and
+the aiding port, acquisition and the notch filters (not built), dump FIFO
+overflow after a restart close to an epoch end, counter saturation, events
+that meet a clearing write, start and stop commands that meet an epoch end,
+and the compact build. Tracking arithmetic is checked by the tracking unit
+testbench, not here. The top-level tests take the NCO updates that tracking
+sends as given and check how the banks apply them.
+
+Measured targets
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 20 25
+
+   * - Target
+     - Limit
+     - Measured
+     - Where
+   * - 64 channels dumping on the same sample: time from the last sample
+       of the epoch to the NCO update on the update stream
+     - 768 cycles (2 us)
+     - 358 cycles (0.93 us)
+     - ``top_loop_updates`` in ``make test-sim``

@@ -1,0 +1,200 @@
+// Self-test of the front-end model and the channel reference model
+module tb_model;
+  import lgn_pkg::*;
+  import lgn_dv_pkg::*;
+
+  lgn_checker results;
+
+  // Known first ten chips (octal) of the first four C/A codes
+  task automatic check_ca_codes();
+    int first_chips[4] = '{'o1440, 'o1620, 'o1710, 'o1744};
+    for (int prn = 1; prn <= 4; prn++) begin
+      lgn_code code;
+      bit spec_chips[];
+      int head;
+      code = lgn_ca_codes::make(prn, 1023);
+      head = 0;
+      for (int k = 0; k < 10; k++) head = (head << 1) | code.chips[k];
+      results.check(head == first_chips[prn-1], $sformatf(
+                    "C/A %0d starts with %o, expected %o", prn, head, first_chips[prn-1]));
+      code.lfsr.epoch_chips(1023, spec_chips);
+      results.check(spec_chips == code.chips, $sformatf(
+                    "register form of C/A %0d differs from the phase selector", prn));
+    end
+  endtask
+
+  // A short cycle of 8190 chips reloads A, so A repeats with that period
+  task automatic check_short_cycle();
+    lgn_lfsr_code_cfg cfg;
+    int unsigned a, b, n, a0, b0, n0;
+    cfg = lgn_l5_codes::lfsr_cfg('h0AB5, 8190);
+    cfg.state_at(8190, a, b, n);
+    results.check(a == cfg.init_a && n == 0, $sformatf(
+                  "A after 8190 chips is 0x%04h count %0d", a, n));
+    cfg.state_at(100, a0, b0, n0);
+    cfg.state_at(8290, a, b, n);
+    results.check(a == a0 && n == n0, "A does not repeat after 8190 chips");
+    results.check(b != b0, "B repeats after 8190 chips");
+  endtask
+
+  // A start at chip k with stepped states must continue the epoch's own chips
+  task automatic check_start_states();
+    lgn_cram_shadow cram;
+    lgn_chan_model model;
+    lgn_chan_setup setup;
+    lgn_code code;
+    cram = new();
+    code = lgn_l5_codes::make("l5", 'h1234, 1000, 700);
+    setup = new(3);
+    setup.code_len = 1000;
+    setup.chip = 613;
+    lgn_scenario::set_comp(setup.comp[0], code, 0, 0);
+    lgn_scenario::set_comp(setup.comp[1], lgn_ca_codes::make(7, 1000), 0, 0);
+    setup.compute_start_states();
+    model = new(3, cram);
+    model.arm(setup, 1);
+    model.begin_run();
+    for (int c = 0; c < 2; c++) begin
+      bit same;
+      same = 1;
+      for (int k = 613; k < 1000; k++) if (model.first_epoch[c][k] != model.primary[c][k]) same = 0;
+      results.check(same, $sformatf("component %0d: chips from the start states differ", c));
+    end
+  endtask
+
+  // Clean signal followed by a channel: strong prompt, balanced early and late
+  task automatic check_correlation(int band, real doppler_hz, bit memory_code, bit boc);
+    lgn_front_end front_end;
+    lgn_cram_shadow cram;
+    lgn_chan_model model;
+    lgn_chan_setup setup;
+    lgn_code code;
+    lgn_signal s;
+    lgn_reg_write_t writes[$];
+    logic signed [3:0] in_i[LgnNumBands];
+    logic signed [3:0] in_q[LgnNumBands];
+    longint if_word;
+    real if_cps, power_p, power_e, power_l, power_ve, power_vl, power_half, expected;
+    int unsigned length;
+    int dumps;
+
+    front_end = new(64'h1234_5678 + band);
+    cram = new();
+    length = (band == 0) ? 63 : 255;
+    if (memory_code) begin
+      code = lgn_memory_codes::make("mem", length, boc, front_end.rng);
+      cram.pack(16, code.chips, length, writes);
+    end else if (band == 0) code = lgn_ca_codes::make(5, length);
+    else code = lgn_l5_codes::make("l5", 'h0F0F, length, 200);
+    if_cps = (band == 0) ? 0.0416 : -0.0312;
+    if_word = lgn_band_info::word48(if_cps);
+    s = lgn_scenario::make_signal("sv", band, code, null, if_cps, doppler_hz, 17.3, 1.0);
+    front_end.band[band].signals.push_back(s);
+    front_end.band[band].scale = 5.0;
+
+    setup = lgn_scenario::follow(s, 5, 40, 0, 0, if_word);
+    lgn_scenario::set_comp(setup.comp[0], code, 16, 0);
+    setup.compute_start_states();
+    model = new(5, cram);
+    model.if_word[band] = if_word;
+    model.arm(setup, 1);
+
+    for (longint n = 0; n < 40 + 8 * length * 48.0e6 / lgn_band_info::chip_hz[band]; n++) begin
+      front_end.next(in_i, in_q);
+      model.process(n, in_i, in_q);
+    end
+
+    dumps = model.expected.size();
+    results.check(dumps >= 6, $sformatf("only %0d dumps in eight epochs", dumps));
+    power_p = 0;
+    power_e = 0;
+    power_l = 0;
+    power_ve = 0;
+    power_vl = 0;
+    power_half = 0;
+    for (int d = 1; d < dumps; d++) begin
+      epoch_dump_t x;
+      x = model.expected[d].dump;
+      power_ve += $sqrt(real'(x.acc[TapDataVe].i) ** 2 + real'(x.acc[TapDataVe].q) ** 2);
+      power_e += $sqrt(real'(x.acc[TapDataE].i) ** 2 + real'(x.acc[TapDataE].q) ** 2);
+      power_p += $sqrt(real'(x.acc[TapDataP].i) ** 2 + real'(x.acc[TapDataP].q) ** 2);
+      power_l += $sqrt(real'(x.acc[TapDataL].i) ** 2 + real'(x.acc[TapDataL].q) ** 2);
+      power_vl += $sqrt(real'(x.acc[TapDataVl].i) ** 2 + real'(x.acc[TapDataVl].q) ** 2);
+      power_half += $sqrt(real'(x.acc[TapDataHalf].i) ** 2 + real'(x.acc[TapDataHalf].q) ** 2);
+      results.check(x.acc[TapPilotP].i == 0 && x.acc[TapPilotP].q == 0,
+                    "a component that is off correlates");
+    end
+    power_p /= (dumps - 1);
+    power_e /= (dumps - 1);
+    power_l /= (dumps - 1);
+    power_ve /= (dumps - 1);
+    power_vl /= (dumps - 1);
+    power_half /= (dumps - 1);
+    // 5 units at the quantizer and a wipe-off gain of about 7 per sample
+    expected = 5.0 * 6.9 * real'(length) * 48.0e6 / lgn_band_info::chip_hz[band];
+    $display(
+        "band %0d doppler %0.1f memory %0b boc %0b: VE %0.0f E %0.0f P %0.0f L %0.0f VL %0.0f half %0.0f (P about %0.0f)",
+        band, doppler_hz, memory_code, boc, power_ve, power_e, power_p, power_l, power_vl,
+        power_half, expected);
+    results.check(power_p > 0.85 * expected && power_p < 1.1 * expected, $sformatf(
+                  "prompt %0.0f, expected about %0.0f", power_p, expected));
+    results.check(power_e - power_l < 0.03 * power_p && power_l - power_e < 0.03 * power_p,
+                  $sformatf("early %0.0f and late %0.0f differ", power_e, power_l));
+    results.check(power_e < power_p && power_ve < power_e,
+                  "tap powers do not fall away from the prompt");
+    results.check(
+        power_half - 0.5 * power_p < 0.05 * power_p && 0.5 * power_p - power_half < 0.05 * power_p,
+        $sformatf("half prompt %0.0f is not half of %0.0f", power_half, power_p));
+    for (int d = 1; d < dumps; d++)
+      results.check(model.expected[d].dump.epoch == EpochW'(model.expected[d-1].dump.epoch + 1),
+                    "epochs do not count up by one");
+  endtask
+
+  // Reset setting passes every value; gain 32 doubles and clamps; blanking zeroes
+  task automatic check_conditioning();
+    lgn_cond_model m;
+    logic signed [3:0] out_i, out_q;
+    m = new();
+    for (int x = -8; x < 8; x++) begin
+      m.step(4'(x), 4'(-1 - x), out_i, out_q);
+      results.check(out_i == 4'(x) && out_q == 4'(-1 - x), $sformatf(
+                    "pass-through of %0d gave %0d", x, out_i));
+    end
+    m.gain = 32;
+    m.step(4'sd3, -4'sd5, out_i, out_q);
+    results.check(out_i == 4'sd6 && out_q == -4'sd8, $sformatf("gain 32 gave %0d %0d", out_i, out_q
+                  ));
+    m.gain = 16;
+    m.mag_en = 1;
+    m.blank_mag = 100;
+    m.blank_hold = 2;
+    m.step(4'sd7, 4'sd0, out_i, out_q);
+    results.check(out_i == 0 && out_q == 0 && m.blank_count == 1, "magnitude 112 not blanked");
+    m.step(4'sd1, 4'sd1, out_i, out_q);
+    m.step(4'sd1, 4'sd1, out_i, out_q);
+    results.check(out_i == 0 && m.blank_count == 3, "hold-off of two samples not kept");
+    m.step(4'sd1, 4'sd1, out_i, out_q);
+    results.check(out_i == 1 && m.blank_count == 3, "blanking went on after the hold-off");
+    // a constant input of 3 leaves about 3 * 2^16 in the estimate
+    m = new();
+    m.dc_en = 1;
+    m.dc_shift = 4;
+    for (int k = 0; k < 400; k++) m.step(4'sd3, -4'sd2, out_i, out_q);
+    results.check(
+        m.dc[0] > 3 * 65536 - 65536 / 8 && m.dc[0] <= 3 * 65536 && out_i == 0 && out_q == 0,
+        $sformatf("DC estimate %0d and output %0d after a constant input", m.dc[0], out_i));
+  endtask
+
+  initial begin
+    results = new();
+    check_conditioning();
+    check_ca_codes();
+    check_short_cycle();
+    check_start_states();
+    check_correlation(0, 1500.0, 0, 0);
+    check_correlation(0, -2500.0, 1, 1);
+    check_correlation(1, 800.0, 0, 0);
+    results.report();
+    $finish;
+  end
+endmodule

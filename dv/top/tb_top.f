@@ -1,0 +1,7 @@
+-f rtl/lgn_gnss_top.f
++incdir+dv/common
++incdir+dv/top
+dv/common/lgn_axil_if.sv
+dv/common/lgn_axi_if.sv
+dv/common/lgn_dv_pkg.sv
+dv/top/tb_top.sv
