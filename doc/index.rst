@@ -1,0 +1,17 @@
+Lourdes-GNSS documentation
+==========================
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   tracking/loop
+   tracking/discrim
+   design/corr_bank
+   design/infra
+   design/host
+   verification
+   verification_tracking
+   verification_planned
+   design_review
+   known_issues
