@@ -135,7 +135,7 @@ noise-free where the table says so, else at the C/N0 given.
      - Pass (17 checks)
    * - ``tracking_discrim``
      - ``lgn_discrim`` alone: 20,000 updates over the whole 32-bit range,
-       axes, -2^31, zero power, saturated angles, latency of 45 cycles
+       axes, -2^31, zero power, saturated angles, latency of 63 cycles
      - Real-arithmetic model
      - 1 LSB angles and magnitudes, code exact
      - Pass. Worst errors 0.579 (phase), 0.576 (frequency), 0.581
@@ -231,7 +231,7 @@ noise-free where the table says so, else at the C/N0 given.
        GPS C/A and L5, starts eight cycles apart
      - Model, 300-cycle budget
      - Every update within 300 cycles, one update per interval
-     - Pass. 2,496 updates, worst 65 cycles, 4.00 cycles per dump
+     - Pass. 2,496 updates, worst 88 cycles, 4.00 cycles per dump
    * - ``tracking_command_burst``
      - 64 start commands on consecutive cycles
      - Tracking interface: every start taken

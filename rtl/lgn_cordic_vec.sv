@@ -1,9 +1,10 @@
 // Pipelined CORDIC in vectoring mode.
-// Each register stage performs one micro-rotation that drives y towards zero,
-// so an operand pair leaves CordicStages cycles after it enters and a new pair
-// can enter every cycle. The caller must give x >= 0. On the way out z holds
-// z_i plus atan2(y, x) in cycles (LSB 2^-24) and x holds |(x, y)| times the
-// CORDIC gain of 1.6467602581.
+// Each micro-rotation drives y towards zero over two register stages: the
+// first adds the lower halves of x and y and registers their carries, the
+// second adds the upper halves. An operand pair leaves CordicLatency cycles
+// after it enters and a new pair can enter every cycle. The caller must give
+// x >= 0. On the way out z holds z_i plus atan2(y, x) in cycles (LSB 2^-24)
+// and x holds |(x, y)| times the CORDIC gain of 1.6467602581.
 `include "lgn_assert.svh"
 
 module lgn_cordic_vec
@@ -47,6 +48,29 @@ module lgn_cordic_vec
       20
   };
 
+  localparam int unsigned LowW = Width / 2;
+  localparam int unsigned HighW = Width - LowW;
+
+  // Lower half done, upper half operands waiting
+  typedef struct packed {
+    logic [HighW-1:0] a;
+    logic [HighW-1:0] b;
+    logic carry;
+    logic [LowW-1:0] low;
+  } half_sum_t;
+
+  function automatic half_sum_t add_low(logic [Width-1:0] a, logic [Width-1:0] b, logic carry_in);
+    logic [LowW:0] low;
+    low = {1'b0, a[LowW-1:0]} + {1'b0, b[LowW-1:0]} + (LowW + 1)'(carry_in);
+    add_low = '{a: a[Width-1:LowW], b: b[Width-1:LowW], carry: low[LowW], low: low[LowW-1:0]};
+  endfunction
+
+  function automatic logic signed [Width-1:0] add_high(half_sum_t part);
+    logic [HighW-1:0] high;
+    high = part.a + part.b + HighW'(part.carry);
+    return $signed({high, part.low});
+  endfunction
+
   logic                     valid_q[CordicStages];
   logic signed [ Width-1:0] x_q    [CordicStages];
   logic signed [ Width-1:0] y_q    [CordicStages];
@@ -55,9 +79,11 @@ module lgn_cordic_vec
 
   for (genvar i = 0; i < CordicStages; i++) begin : g_stage
     logic valid_in;
-    logic signed [Width-1:0] x_in, y_in, x_d, y_d;
+    logic signed [Width-1:0] x_in, y_in, x_shift, y_shift;
+    logic [Width-1:0] x_step, y_step;
     logic signed [AngleW-1:0] z_in, z_d;
     logic [SideW-1:0] side_in;
+    logic neg;
 
     if (i == 0) begin : g_first
       assign valid_in = valid_i;
@@ -73,33 +99,46 @@ module lgn_cordic_vec
       assign side_in = side_q[i-1];
     end
 
-    // Rotate towards the x axis
-    always_comb begin
-      if (!y_in[Width-1]) begin
-        x_d = x_in + (y_in >>> i);
-        y_d = y_in - (x_in >>> i);
-        z_d = z_in + AngleW'(AtanTable[i]);
-      end else begin
-        x_d = x_in - (y_in >>> i);
-        y_d = y_in + (x_in >>> i);
-        z_d = z_in - AngleW'(AtanTable[i]);
-      end
-    end
+    // Rotate towards the x axis, a subtraction as the add of the inverted operand
+    assign neg = y_in[Width-1];
+    assign x_shift = x_in >>> i;
+    assign y_shift = y_in >>> i;
+    assign x_step = $unsigned(y_shift) ^ {Width{neg}};
+    assign y_step = $unsigned(x_shift) ^ {Width{!neg}};
+    assign z_d = neg ? z_in - AngleW'(AtanTable[i]) : z_in + AngleW'(AtanTable[i]);
+
+    // First stage: lower halves, angle and side
+    logic valid_mid_q;
+    half_sum_t x_mid_q, y_mid_q;
+    logic signed [AngleW-1:0] z_mid_q;
+    logic [SideW-1:0] side_mid_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        valid_q[i] <= 1'b0;
+        valid_mid_q <= 1'b0;
+        valid_q[i]  <= 1'b0;
       end else begin
-        valid_q[i] <= valid_in;
+        valid_mid_q <= valid_in;
+        valid_q[i]  <= valid_mid_q;
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (valid_in) begin
-        x_q[i] <= x_d;
-        y_q[i] <= y_d;
-        z_q[i] <= z_d;
-        side_q[i] <= side_in;
+        x_mid_q <= add_low($unsigned(x_in), x_step, neg);
+        y_mid_q <= add_low($unsigned(y_in), y_step, !neg);
+        z_mid_q <= z_d;
+        side_mid_q <= side_in;
+      end
+    end
+
+    // Second stage: upper halves
+    always_ff @(posedge clk_i) begin
+      if (valid_mid_q) begin
+        x_q[i] <= add_high(x_mid_q);
+        y_q[i] <= add_high(y_mid_q);
+        z_q[i] <= z_mid_q;
+        side_q[i] <= side_mid_q;
       end
     end
   end

@@ -276,6 +276,10 @@ module lgn_discrim
     end
   end
 
+  logic [ProdW-1:0] sum_select;
+
+  assign sum_select = ProdW'(fast_add(FastAddW'(prod_sum_q), FastAddW'(prod_carry_q), 1'b0));
+
   always_ff @(posedge clk_i) begin
     if (mag_in) begin
       prod_sum_q   <= gain_sum;
@@ -284,7 +288,7 @@ module lgn_discrim
       prod_shift_q <= cordic_side.shift;
     end
     if (prod_valid_q) begin
-      sum_q <= prod_sum_q + prod_carry_q;
+      sum_q <= sum_select;
       sum_op_q <= prod_op_q;
       sum_shift_q <= prod_shift_q;
     end

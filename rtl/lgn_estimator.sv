@@ -2,7 +2,7 @@
 // Each discriminator result reads the channel's estimator row, propagates the
 // frequency at the NCO's own rate over the samples since the last update,
 // adds the PLL, FLL and DLL terms in physical units and writes the row back
-// ten cycles later. The update leaves one cycle after the write. Start values
+// eleven cycles later. The update leaves one cycle after the write. Start values
 // are written into the free cycles of the single RAM port.
 `include "lgn_assert.svh"
 
@@ -34,7 +34,7 @@ module lgn_estimator
     output nco_update_t update_o
 );
 
-  localparam int unsigned Stages = 10;
+  localparam int unsigned Stages = 11;
   localparam int unsigned ProdW = 32;
   localparam int unsigned FreqTermW = FreqStateW;
   localparam int unsigned RateTermW = RateStateW + 27;
@@ -71,13 +71,70 @@ module lgn_estimator
     return $signed(value[15:0]);
   endfunction
 
-  function automatic logic signed [ProdW-1:0] gain_product(logic signed [15:0] value,
-                                                           logic [GainMantW-1:0] mant);
-    logic signed [GainMantW:0] mant_s;
-    logic signed [  ProdW-1:0] product;
-    mant_s  = $signed({1'b0, mant});
-    product = ProdW'(value) * ProdW'(mant_s);
-    return product;
+  // Gain products split on the mantissa byte, summed in the next stage
+  localparam int unsigned GainPartW = 16 + 9;
+
+  typedef struct packed {
+    logic signed [GainPartW-1:0] low;
+    logic signed [GainPartW-1:0] high;
+  } gain_part_t;
+
+  function automatic gain_part_t gain_partial(logic signed [15:0] value,
+                                              logic [GainMantW-1:0] mant);
+    gain_partial.low  = GainPartW'(value) * GainPartW'($signed({1'b0, mant[7:0]}));
+    gain_partial.high = GainPartW'(value) * GainPartW'($signed({1'b0, mant[15:8]}));
+  endfunction
+
+  function automatic logic signed [ProdW-1:0] gain_combine(gain_part_t part);
+    return ProdW'(part.low) + (ProdW'(part.high) <<< 8);
+  endfunction
+
+  // Rate-by-count products split on the count's bytes
+  localparam int unsigned CountParts = SampleCountW / 8;
+  localparam int unsigned RateLowPartW = 16 + 8;
+  localparam int unsigned RateHighPartW = 17 + 8 + 1;
+
+  // Three-input sums as a carry-save step and two registered halves over
+  // three stages, wide enough for the rate state update (the narrower
+  // proportional difference uses the low bits)
+  localparam int unsigned RateAccW = RateTermW + 2;
+  localparam int unsigned RateLowW = RateAccW / 2;
+  localparam int unsigned RateHighW = RateAccW - RateLowW;
+
+  typedef struct packed {
+    logic [RateHighW-1:0] sum_high;
+    logic [RateHighW-1:0] carry_high;
+    logic carry;
+    logic [RateLowW-1:0] low;
+  } rate_part_t;
+
+  typedef struct packed {
+    logic [RateAccW-1:0] sums;
+    logic [RateAccW-1:0] carries;
+  } carry_save_t;
+
+  function automatic carry_save_t carry_save(logic [RateAccW-1:0] a, logic [RateAccW-1:0] b,
+                                             logic [RateAccW-1:0] c);
+    carry_save.sums = a ^ b ^ c;
+    carry_save.carries = ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
+  function automatic rate_part_t rate_low_half(carry_save_t value, logic carry_in);
+    logic [RateLowW:0] low;
+    low = {1'b0, value.sums[RateLowW-1:0]} + {1'b0, value.carries[RateLowW-1:0]} +
+        (RateLowW + 1)'(carry_in);
+    rate_low_half = '{
+        sum_high: value.sums[RateAccW-1:RateLowW],
+        carry_high: value.carries[RateAccW-1:RateLowW],
+        carry: low[RateLowW],
+        low: low[RateLowW-1:0]
+    };
+  endfunction
+
+  function automatic logic signed [RateAccW-1:0] rate_high_half(rate_part_t part);
+    logic [RateHighW-1:0] high;
+    high = part.sum_high + part.carry_high + RateHighW'(part.carry);
+    return $signed({high, part.low});
   endfunction
 
   // tau(v, G, Qd) for Qd = 32 and Qd = 42
@@ -102,72 +159,61 @@ module lgn_estimator
   // Stage 0: row read
   est_row_t row_rdata;
 
-  logic signed [DiscrimOutW-1:0] phase1_q, freq1_q, code1_q;
+  // The mode and state selects are applied to the multiplier inputs as they
+  // are registered, which keeps them off the product paths
+  logic signed [DiscrimOutW-1:0] theta1_q, gf_in1_q, gr_in1_q, hf_in1_q, hr_in1_q, code1_q;
 
   always_ff @(posedge clk_i) begin
     if (discrim_valid_i) begin
-      phase1_q <= discrim_i.phase;
-      freq1_q  <= discrim_i.freq;
+      logic pll_mode;
+      logic [1:0] pll_states;
+      pll_mode   = (interval_i.set.mode == ModePll);
+      pll_states = (interval_i.set.pll_states == 2'd0) ? 2'd1 : interval_i.set.pll_states;
+      theta1_q <= pll_mode ? discrim_i.phase : 16'sd0;
+      gf_in1_q <= (pll_mode && pll_states >= 2'd2) ? discrim_i.phase : 16'sd0;
+      gr_in1_q <= (pll_mode && pll_states == 2'd3) ? discrim_i.phase : 16'sd0;
+      hf_in1_q <= (interval_i.set.fll_states >= 2'd1) ? discrim_i.freq : 16'sd0;
+      hr_in1_q <= (interval_i.set.fll_states == 2'd2) ? discrim_i.freq : 16'sd0;
       code1_q  <= discrim_i.code;
       iv_q[1]  <= interval_i;
     end
   end
 
-  // Stage 1: gain products
-  logic signed [15:0] theta1;
-  logic [1:0] pll_states1;
-  logic pll_mode1;
-  logic signed [ProdW-1:0] prod_gf1, prod_gr1, prod_hf1, prod_hr1, prod_dp1, prod_di1;
+  // Stage 1: gain partial products
+  gain_part_t part_gf1, part_gr1, part_hf1, part_hr1, part_dp1, part_di1;
 
-  always_comb begin
-    pll_mode1 = (iv_q[1].set.mode == ModePll);
-    pll_states1 = (iv_q[1].set.pll_states == 2'd0) ? 2'd1 : iv_q[1].set.pll_states;
-    theta1 = pll_mode1 ? phase1_q : 16'sd0;
-    prod_gf1 = (pll_mode1 && pll_states1 >= 2'd2) ? gain_product(theta1, iv_q[1].set.gf.mant) :
-        32'sd0;
-    prod_gr1 = (pll_mode1 && pll_states1 == 2'd3) ? gain_product(theta1, iv_q[1].set.gr.mant) :
-        32'sd0;
-    prod_hf1 = (iv_q[1].set.fll_states >= 2'd1) ? gain_product(freq1_q, iv_q[1].set.hf.mant) :
-        32'sd0;
-    prod_hr1 = (iv_q[1].set.fll_states == 2'd2) ? gain_product(freq1_q, iv_q[1].set.hr.mant) :
-        32'sd0;
-    prod_dp1 = gain_product(code1_q, iv_q[1].set.dp.mant);
-    prod_di1 = gain_product(code1_q, iv_q[1].set.di.mant);
-  end
+  assign part_gf1 = gain_partial(gf_in1_q, iv_q[1].set.gf.mant);
+  assign part_gr1 = gain_partial(gr_in1_q, iv_q[1].set.gr.mant);
+  assign part_hf1 = gain_partial(hf_in1_q, iv_q[1].set.hf.mant);
+  assign part_hr1 = gain_partial(hr_in1_q, iv_q[1].set.hr.mant);
+  assign part_dp1 = gain_partial(code1_q, iv_q[1].set.dp.mant);
+  assign part_di1 = gain_partial(code1_q, iv_q[1].set.di.mant);
 
   est_row_t row2_q;
   logic signed [15:0] theta2_q;
-  logic signed [ProdW-1:0] prod_gf2_q, prod_gr2_q, prod_hf2_q, prod_hr2_q, prod_dp2_q, prod_di2_q;
+  gain_part_t part_gf2_q, part_gr2_q, part_hf2_q, part_hr2_q, part_dp2_q, part_di2_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
       iv_q[2] <= iv_q[1];
       row2_q <= row_rdata;
-      theta2_q <= theta1;
-      prod_gf2_q <= prod_gf1;
-      prod_gr2_q <= prod_gr1;
-      prod_hf2_q <= prod_hf1;
-      prod_hr2_q <= prod_hr1;
-      prod_dp2_q <= prod_dp1;
-      prod_di2_q <= prod_di1;
+      theta2_q <= theta1_q;
+      part_gf2_q <= part_gf1;
+      part_gr2_q <= part_gr1;
+      part_hf2_q <= part_hf1;
+      part_hr2_q <= part_hr1;
+      part_dp2_q <= part_dp1;
+      part_di2_q <= part_di1;
     end
   end
 
-  // Stage 2: term shifts, sample count and aiding rebase
-  logic signed [FreqTermW-1:0] tf2, uf2, dp2, di2;
-  logic signed [RateTermW-1:0] tr2, ur2;
+  // Stage 2: gain products, sample count and aiding rebase
   logic [SampleCountW-1:0] count2;
   logic signed [FreqStateW-1:0] freq_aided2;
 
   always_comb begin
     logic [RefIndexW-1:0] diff;
     logic signed [FreqStateW-1:0] aid_wide;
-    tf2 = freq_term(prod_gf2_q, iv_q[2].set.gf.expo);
-    uf2 = freq_term(prod_hf2_q, iv_q[2].set.hf.expo);
-    dp2 = freq_term(prod_dp2_q, iv_q[2].set.dp.expo);
-    di2 = freq_term(prod_di2_q, iv_q[2].set.di.expo);
-    tr2 = rate_term(prod_gr2_q, iv_q[2].set.gr.expo);
-    ur2 = rate_term(prod_hr2_q, iv_q[2].set.hr.expo);
     diff = iv_q[2].index[RefIndexW-1:0] - row2_q.ref_index;
     count2 = (diff > RefIndexW'(MaxCount)) ? MaxCount : diff[SampleCountW-1:0];
     aid_wide = FreqStateW'(iv_q[2].aid_freq) <<< 16;
@@ -179,8 +225,7 @@ module lgn_estimator
 
   est_row_t row3_q;
   logic signed [15:0] theta3_q;
-  logic signed [FreqTermW-1:0] tf3_q, uf3_q, dp3_q, di3_q;
-  logic signed [RateTermW-1:0] tr3_q, ur3_q;
+  logic signed [ProdW-1:0] prod_gf3_q, prod_gr3_q, prod_hf3_q, prod_hr3_q, prod_dp3_q, prod_di3_q;
   logic [SampleCountW-1:0] count3_q;
 
   always_ff @(posedge clk_i) begin
@@ -190,93 +235,152 @@ module lgn_estimator
       row3_q.freq <= freq_aided2;
       row3_q.aid_on <= iv_q[2].aid_on;
       theta3_q <= theta2_q;
-      tf3_q <= tf2;
-      uf3_q <= uf2;
-      dp3_q <= dp2;
-      di3_q <= di2;
-      tr3_q <= tr2;
-      ur3_q <= ur2;
+      prod_gf3_q <= gain_combine(part_gf2_q);
+      prod_gr3_q <= gain_combine(part_gr2_q);
+      prod_hf3_q <= gain_combine(part_hf2_q);
+      prod_hr3_q <= gain_combine(part_hr2_q);
+      prod_dp3_q <= gain_combine(part_dp2_q);
+      prod_di3_q <= gain_combine(part_di2_q);
       count3_q <= count2;
     end
   end
 
-  // Stage 3: term sums and the rate-by-count partial products
-  logic signed [DeltaW-1:0] delta3;
-  logic signed [RateTermW:0] rate_sum3;
-  logic signed [16+SampleCountW:0] rate_high3;
-  logic [16+SampleCountW-1:0] rate_low3;
+  // Stage 3: term shifts, rate-by-count partial products and carry-save sums
+  logic signed [FreqTermW-1:0] tf3, uf3, dp3, di3;
+  logic signed [RateTermW-1:0] tr3, ur3;
+  carry_save_t rate_csa3, delta_csa3;
+  logic [RateLowPartW-1:0] rate_low_part3[CountParts];
+  logic signed [RateHighPartW-1:0] rate_high_part3[CountParts];
 
   always_comb begin
     logic signed [16:0] high_s;
     logic [15:0] low_u;
-    delta3 = DeltaW'(tf3_q) + DeltaW'(uf3_q);
-    rate_sum3 = (RateTermW + 1)'(tr3_q) + (RateTermW + 1)'(ur3_q);
+    logic [7:0] count_byte;
+    tf3 = freq_term(prod_gf3_q, iv_q[3].set.gf.expo);
+    uf3 = freq_term(prod_hf3_q, iv_q[3].set.hf.expo);
+    dp3 = freq_term(prod_dp3_q, iv_q[3].set.dp.expo);
+    di3 = freq_term(prod_di3_q, iv_q[3].set.di.expo);
+    tr3 = rate_term(prod_gr3_q, iv_q[3].set.gr.expo);
+    ur3 = rate_term(prod_hr3_q, iv_q[3].set.hr.expo);
+    rate_csa3 = carry_save($unsigned(RateAccW'(row3_q.rate)), $unsigned(RateAccW'(tr3)),
+                           $unsigned(RateAccW'(ur3)));
+    delta_csa3 = carry_save($unsigned(RateAccW'(tf3)), $unsigned(RateAccW'(uf3)),
+                            ~$unsigned(RateAccW'(row3_q.prop)));
     high_s = 17'($signed(row3_q.rate_word[CarrRateW-1:16]));
     low_u = row3_q.rate_word[15:0];
-    rate_high3 = (17 + SampleCountW)'(high_s) * (17 + SampleCountW)'($signed({1'b0, count3_q}));
-    rate_low3 = (16 + SampleCountW)'(low_u) * (16 + SampleCountW)'(count3_q);
+    for (int unsigned k = 0; k < CountParts; k++) begin
+      count_byte = count3_q[8*k+:8];
+      rate_low_part3[k] = RateLowPartW'(low_u) * RateLowPartW'(count_byte);
+      rate_high_part3[k] = RateHighPartW'(high_s) * RateHighPartW'($signed({1'b0, count_byte}));
+    end
   end
 
   est_row_t row4_q;
   logic signed [15:0] theta4_q;
-  logic signed [DeltaW-1:0] delta4_q;
-  logic signed [RateTermW:0] rate_sum4_q;
-  logic signed [16+SampleCountW:0] rate_high4_q;
-  logic [16+SampleCountW-1:0] rate_low4_q;
-  logic signed [FreqTermW-1:0] dp4_q, di4_q;
+  logic signed [FreqTermW-1:0] tf4_q, uf4_q, dp4_q, di4_q;
+  carry_save_t rate_csa4_q, delta_csa4_q;
+  logic [RateLowPartW-1:0] rate_low_part4_q[CountParts];
+  logic signed [RateHighPartW-1:0] rate_high_part4_q[CountParts];
 
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
       iv_q[4] <= iv_q[3];
       row4_q <= row3_q;
       theta4_q <= theta3_q;
-      delta4_q <= delta3;
-      rate_sum4_q <= rate_sum3;
-      rate_high4_q <= rate_high3;
-      rate_low4_q <= rate_low3;
-      dp4_q <= dp3_q;
-      di4_q <= di3_q;
+      tf4_q <= tf3;
+      uf4_q <= uf3;
+      dp4_q <= dp3;
+      di4_q <= di3;
+      rate_csa4_q <= rate_csa3;
+      delta_csa4_q <= delta_csa3;
+      rate_low_part4_q <= rate_low_part3;
+      rate_high_part4_q <= rate_high_part3;
     end
   end
 
-  // Stage 4: rate and code states, rate-by-count sum
-  logic signed [RateProdW:0] rate_count4;
-  logic signed [RateStateW-1:0] rate_new4;
-  logic signed [CodeStateW-1:0] code_new4;
-  logic signed [DeltaW:0] delta_prop4;
+  // Stage 4: term sums, rate-by-count products, code sum and the lower halves
+  // of the rate state and of the proportional difference
+  logic signed [DeltaW-1:0] delta4;
+  rate_part_t rate_part4, delta_part4;
+  logic signed [16+SampleCountW:0] rate_high4;
+  logic [16+SampleCountW-1:0] rate_low4;
+  logic signed [FreqStateW+1:0] code_sum4;
 
   always_comb begin
-    rate_count4 = ((RateProdW + 1)'(rate_high4_q) <<< 16) +
-        (RateProdW + 1)'($signed({1'b0, rate_low4_q}));
-    rate_new4 = sat48((RateTermW + 2)'(row4_q.rate) + (RateTermW + 2)'(rate_sum4_q));
-    code_new4 = sat64((FreqStateW + 2)'(row4_q.code) + (FreqStateW + 2)'(di4_q));
-    delta_prop4 = (DeltaW + 1)'(delta4_q) - (DeltaW + 1)'(row4_q.prop);
+    delta4 = DeltaW'(tf4_q) + DeltaW'(uf4_q);
+    rate_part4 = rate_low_half(rate_csa4_q, 1'b0);
+    delta_part4 = rate_low_half(delta_csa4_q, 1'b1);
+    rate_low4 = '0;
+    rate_high4 = '0;
+    for (int unsigned k = 0; k < CountParts; k++) begin
+      rate_low4  = rate_low4 + ((16 + SampleCountW)'(rate_low_part4_q[k]) << (8 * k));
+      rate_high4 = rate_high4 + ((17 + SampleCountW)'(rate_high_part4_q[k]) <<< (8 * k));
+    end
+    code_sum4 = (FreqStateW + 2)'(row4_q.code) + (FreqStateW + 2)'(di4_q);
   end
 
   est_row_t row5_q;
   logic signed [15:0] theta5_q;
   logic signed [DeltaW-1:0] delta5_q;
-  logic signed [RateProdW:0] rate_count5_q;
-  logic signed [DeltaW:0] delta_prop5_q;
+  rate_part_t rate_part5_q, delta_part5_q;
+  logic signed [FreqStateW+1:0] code_sum5_q;
+  logic signed [16+SampleCountW:0] rate_high5_q;
+  logic [16+SampleCountW-1:0] rate_low5_q;
   logic signed [FreqTermW-1:0] dp5_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
       iv_q[5] <= iv_q[4];
       row5_q <= row4_q;
-      row5_q.rate <= iv_q[4].set.enable ? rate_new4 : row4_q.rate;
-      row5_q.code <= iv_q[4].set.enable ? code_new4 : row4_q.code;
       theta5_q <= theta4_q;
-      delta5_q <= delta4_q;
-      rate_count5_q <= rate_count4;
-      delta_prop5_q <= delta_prop4;
+      delta5_q <= delta4;
+      rate_part5_q <= rate_part4;
+      delta_part5_q <= delta_part4;
+      code_sum5_q <= code_sum4;
+      rate_high5_q <= rate_high4;
+      rate_low5_q <= rate_low4;
       dp5_q <= dp4_q;
     end
   end
 
-  // Stage 5: propagation and the 80-sample phase
-  logic signed [FreqStateW-1:0] freq_minus5;
-  logic signed [PhaseTermW-1:0] phase_term5;
+  // Stage 5: rate and code states, rate-by-count sum
+  logic signed [RateProdW:0] rate_count5;
+  logic signed [RateStateW-1:0] rate_new5;
+  logic signed [CodeStateW-1:0] code_new5;
+  logic signed [DeltaW:0] delta_prop5;
+
+  always_comb begin
+    rate_count5 = ((RateProdW + 1)'(rate_high5_q) <<< 16) +
+        (RateProdW + 1)'($signed({1'b0, rate_low5_q}));
+    rate_new5 = sat48(rate_high_half(rate_part5_q));
+    code_new5 = sat64(code_sum5_q);
+    delta_prop5 = (DeltaW + 1)'(rate_high_half(delta_part5_q));
+  end
+
+  est_row_t row6_q;
+  logic signed [15:0] theta6_q;
+  logic signed [DeltaW-1:0] delta6_q;
+  logic signed [RateProdW:0] rate_count6_q;
+  logic signed [DeltaW:0] delta_prop6_q;
+  logic signed [FreqTermW-1:0] dp6_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[5]) begin
+      iv_q[6] <= iv_q[5];
+      row6_q <= row5_q;
+      row6_q.rate <= iv_q[5].set.enable ? rate_new5 : row5_q.rate;
+      row6_q.code <= iv_q[5].set.enable ? code_new5 : row5_q.code;
+      theta6_q <= theta5_q;
+      delta6_q <= delta5_q;
+      rate_count6_q <= rate_count5;
+      delta_prop6_q <= delta_prop5;
+      dp6_q <= dp5_q;
+    end
+  end
+
+  // Stage 6: propagation and the 80-sample phase
+  logic signed [FreqStateW-1:0] freq_minus6;
+  logic signed [PhaseTermW-1:0] phase_term6;
 
   always_comb begin
     logic signed [DeltaW+7:0] times80;
@@ -284,61 +388,40 @@ module lgn_estimator
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [DeltaW+7:0] shifted;
     /* verilator lint_on UNUSEDSIGNAL */
-    freq_minus5 = sat64((FreqStateW + 2)'(row5_q.freq) + ((FreqStateW + 2)'(rate_count5_q) <<< 6));
-    times80 = ((DeltaW + 8)'(delta_prop5_q) <<< 6) + ((DeltaW + 8)'(delta_prop5_q) <<< 4);
+    freq_minus6 = sat64((FreqStateW + 2)'(row6_q.freq) + ((FreqStateW + 2)'(rate_count6_q) <<< 6));
+    times80 = ((DeltaW + 8)'(delta_prop6_q) <<< 6) + ((DeltaW + 8)'(delta_prop6_q) <<< 4);
     shifted = times80 >>> 48;
-    phase_term5 = $signed(shifted[PhaseTermW-1:0]);
+    phase_term6 = $signed(shifted[PhaseTermW-1:0]);
   end
-
-  est_row_t row6_q;
-  logic signed [15:0] theta6_q;
-  logic signed [DeltaW-1:0] delta6_q;
-  logic signed [FreqStateW-1:0] freq_minus6_q;
-  logic signed [PhaseTermW-1:0] phase_term6_q;
-  logic signed [FreqTermW-1:0] dp6_q;
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[5]) begin
-      iv_q[6] <= iv_q[5];
-      row6_q <= row5_q;
-      theta6_q <= theta5_q;
-      delta6_q <= delta5_q;
-      freq_minus6_q <= freq_minus5;
-      phase_term6_q <= phase_term5;
-      dp6_q <= dp5_q;
-    end
-  end
-
-  // Stage 6: frequency state and the phase error at the apply sample
-  logic signed [FreqStateW-1:0] freq_plus6;
-  logic signed [15:0] eps6;
-
-  assign freq_plus6 = sat64((FreqStateW + 2)'(freq_minus6_q) + (FreqStateW + 2)'(delta6_q));
-  assign eps6 = sat16((PhaseTermW + 1)'(theta6_q) + (PhaseTermW + 1)'(phase_term6_q));
 
   est_row_t row7_q;
-  logic signed [15:0] eps7_q;
-  logic signed [FreqStateW-1:0] freq_plus7_q, freq_minus7_q;
+  logic signed [15:0] theta7_q;
+  logic signed [DeltaW-1:0] delta7_q;
+  logic signed [FreqStateW-1:0] freq_minus7_q;
+  logic signed [PhaseTermW-1:0] phase_term7_q;
   logic signed [FreqTermW-1:0] dp7_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[6]) begin
       iv_q[7] <= iv_q[6];
       row7_q <= row6_q;
-      eps7_q <= eps6;
-      freq_plus7_q <= freq_plus6;
-      freq_minus7_q <= freq_minus6_q;
+      theta7_q <= theta6_q;
+      delta7_q <= delta6_q;
+      freq_minus7_q <= freq_minus6;
+      phase_term7_q <= phase_term6;
       dp7_q <= dp6_q;
     end
   end
 
-  // Stage 7: proportional product
-  logic signed [ProdW-1:0] prod_gc7;
+  // Stage 7: frequency state and the phase error at the apply sample
+  logic signed [FreqStateW-1:0] freq_plus7;
+  logic signed [15:0] eps7;
 
-  assign prod_gc7 = gain_product(eps7_q, iv_q[7].set.gc.mant);
+  assign freq_plus7 = sat64((FreqStateW + 2)'(freq_minus7_q) + (FreqStateW + 2)'(delta7_q));
+  assign eps7 = sat16((PhaseTermW + 1)'(theta7_q) + (PhaseTermW + 1)'(phase_term7_q));
 
   est_row_t row8_q;
-  logic signed [ProdW-1:0] prod_gc8_q;
+  logic signed [15:0] eps8_q;
   logic signed [FreqStateW-1:0] freq_plus8_q, freq_minus8_q;
   logic signed [FreqTermW-1:0] dp8_q;
 
@@ -346,104 +429,156 @@ module lgn_estimator
     if (valid_q[7]) begin
       iv_q[8] <= iv_q[7];
       row8_q <= row7_q;
-      prod_gc8_q <= prod_gc7;
-      freq_plus8_q <= freq_plus7_q;
+      eps8_q <= eps7;
+      freq_plus8_q <= freq_plus7;
       freq_minus8_q <= freq_minus7_q;
       dp8_q <= dp7_q;
     end
   end
 
-  // Stage 8: proportional term
-  logic signed [PropW-1:0] prop8;
+  // Stage 8: proportional partial products
+  gain_part_t part_gc8;
 
-  always_comb begin
-    logic signed [FreqTermW-1:0] term;
-    logic signed [FreqTermW-1:0] max_v, min_v;
-    term  = freq_term(prod_gc8_q, iv_q[8].set.gc.expo);
-    max_v = FreqTermW'({1'b0, {(PropW - 1) {1'b1}}});
-    min_v = -max_v - 1;
-    if (iv_q[8].set.mode != ModePll) prop8 = '0;
-    else if (term > max_v) prop8 = $signed(max_v[PropW-1:0]);
-    else if (term < min_v) prop8 = $signed(min_v[PropW-1:0]);
-    else prop8 = $signed(term[PropW-1:0]);
-  end
+  assign part_gc8 = gain_partial(eps8_q, iv_q[8].set.gc.mant);
 
-  est_row_t row9_q;
+  // The code word is final from stage 5, so its update sum is formed here
+  // and in the next stage, lower half first. The update word drops the 16
+  // low fraction bits.
+  localparam int unsigned CodeLowW = 33;
+  localparam int unsigned CodeHighW = WideW - CodeLowW;
+
+  logic [CodeLowW:0] code_low8;
+
+  assign code_low8 = {1'b0, row8_q.code[CodeLowW-1:0]} + {1'b0, dp8_q[CodeLowW-1:0]};
+
+  est_row_t   row9_q;
+  gain_part_t part_gc9_q;
   logic signed [FreqStateW-1:0] freq_plus9_q, freq_minus9_q;
-  logic signed [PropW-1:0] prop9_q;
-  logic signed [FreqTermW-1:0] dp9_q;
+  logic [CodeLowW-17:0] code_low9_q;
+  logic code_carry9_q;
+  logic [CodeHighW-1:0] code_high9_q, dp_high9_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[8]) begin
       iv_q[9] <= iv_q[8];
       row9_q <= row8_q;
-      prop9_q <= prop8;
+      part_gc9_q <= part_gc8;
       freq_plus9_q <= freq_plus8_q;
       freq_minus9_q <= freq_minus8_q;
-      dp9_q <= dp8_q;
+      code_low9_q <= code_low8[CodeLowW-1:16];
+      code_carry9_q <= code_low8[CodeLowW];
+      code_high9_q <= $unsigned(CodeHighW'($signed(row8_q.code[FreqStateW-1:CodeLowW])));
+      dp_high9_q <= $unsigned(CodeHighW'($signed(dp8_q[FreqTermW-1:CodeLowW])));
     end
   end
 
-  // Stage 9: NCO words before saturation, next row
-  // The update words drop the 16 low fraction bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [WideW-1:0] carr_sum9, code_sum9;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [CarrRateW-1:0] rate_word9;
-  est_row_t row10_d;
+  // Stage 9: proportional product and term, upper half of the code sum
+  logic signed [WideW-17:0] code_sum9;
+
+  assign code_sum9 = $signed({code_high9_q + dp_high9_q + CodeHighW'(code_carry9_q), code_low9_q});
+
+  // The product is summed with the prefix adder, since the term shift and
+  // the saturation follow in the same cycle.
+  logic signed [ProdW-1:0] prod_gc9;
+  logic [ProdW-1:0] gc_low9, gc_high9;
+
+  assign gc_low9 = $unsigned(ProdW'(part_gc9_q.low));
+  assign gc_high9 = $unsigned(ProdW'(part_gc9_q.high)) << 8;
+  assign prod_gc9 = $signed(
+      ProdW'(lgn_discrim_pkg::fast_add(
+          lgn_discrim_pkg::FastAddW'(gc_low9), lgn_discrim_pkg::FastAddW'(gc_high9), 1'b0
+      ))
+  );
+
+  logic signed [PropW-1:0] prop9;
 
   always_comb begin
-    logic signed [RateStateW-17:0] rate_shifted;
-    carr_sum9 = WideW'(freq_plus9_q) + WideW'(prop9_q);
-    code_sum9 = WideW'(row9_q.code) + WideW'(dp9_q);
-    rate_shifted = $signed(row9_q.rate[RateStateW-1:16]);
-    rate_word9 = rate_shifted;
-    row10_d = row9_q;
-    row10_d.gen = iv_q[9].gen;
-    row10_d.ref_index = iv_q[9].index[RefIndexW-1:0];
-    if (iv_q[9].set.enable) begin
-      row10_d.freq = freq_plus9_q;
-      row10_d.prop = prop9_q;
-      row10_d.rate_word = rate_word9;
-    end else begin
-      row10_d.freq = freq_minus9_q;
-    end
+    logic signed [FreqTermW-1:0] term;
+    logic signed [FreqTermW-1:0] max_v, min_v;
+    term  = freq_term(prod_gc9, iv_q[9].set.gc.expo);
+    max_v = FreqTermW'({1'b0, {(PropW - 1) {1'b1}}});
+    min_v = -max_v - 1;
+    if (iv_q[9].set.mode != ModePll) prop9 = '0;
+    else if (term > max_v) prop9 = $signed(max_v[PropW-1:0]);
+    else if (term < min_v) prop9 = $signed(min_v[PropW-1:0]);
+    else prop9 = $signed(term[PropW-1:0]);
   end
 
   est_row_t row10_q;
-  logic signed [WideW-17:0] carr_sum10_q, code_sum10_q;
+  logic signed [FreqStateW-1:0] freq_plus10_q, freq_minus10_q;
+  logic signed [ PropW-1:0] prop10_q;
+  logic signed [WideW-17:0] code_sum10_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[9]) begin
       iv_q[10] <= iv_q[9];
-      row10_q <= row10_d;
-      carr_sum10_q <= $signed(carr_sum9[WideW-1:16]);
-      code_sum10_q <= $signed(code_sum9[WideW-1:16]);
+      row10_q <= row9_q;
+      prop10_q <= prop9;
+      freq_plus10_q <= freq_plus9_q;
+      freq_minus10_q <= freq_minus9_q;
+      code_sum10_q <= code_sum9;
     end
   end
 
-  // Stage 10: row write and update
-  logic current10, write10;
+  // Stage 10: NCO words before saturation, next row
+  // The update words drop the 16 low fraction bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [WideW-1:0] carr_sum10;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [CarrRateW-1:0] rate_word10;
+  est_row_t row11_d;
 
-  assign current10 = valid_q[10] && running_i[iv_q[10].chan[AddrW-1:0]] && (gen_i[iv_q[10].chan[AddrW-1:0]] == iv_q[10].gen);
-  assign write10 = current10;
+  always_comb begin
+    logic signed [RateStateW-17:0] rate_shifted;
+    carr_sum10 = WideW'(freq_plus10_q) + WideW'(prop10_q);
+    rate_shifted = $signed(row10_q.rate[RateStateW-1:16]);
+    rate_word10 = rate_shifted;
+    row11_d = row10_q;
+    row11_d.gen = iv_q[10].gen;
+    row11_d.ref_index = iv_q[10].index[RefIndexW-1:0];
+    if (iv_q[10].set.enable) begin
+      row11_d.freq = freq_plus10_q;
+      row11_d.prop = prop10_q;
+      row11_d.rate_word = rate_word10;
+    end else begin
+      row11_d.freq = freq_minus10_q;
+    end
+  end
 
-  logic signed [CarrFreqW-1:0] carr_freq10;
-  logic [CodeFreqW-1:0] code_freq10;
+  est_row_t row11_q;
+  logic signed [WideW-17:0] carr_sum11_q, code_sum11_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[10]) begin
+      iv_q[11] <= iv_q[10];
+      row11_q <= row11_d;
+      carr_sum11_q <= $signed(carr_sum10[WideW-1:16]);
+      code_sum11_q <= code_sum10_q;
+    end
+  end
+
+  // Stage 11: row write and update
+  logic current11, write11;
+
+  assign current11 = valid_q[11] && running_i[iv_q[11].chan[AddrW-1:0]] && (gen_i[iv_q[11].chan[AddrW-1:0]] == iv_q[11].gen);
+  assign write11 = current11;
+
+  logic signed [CarrFreqW-1:0] carr_freq11;
+  logic [CodeFreqW-1:0] code_freq11;
 
   always_comb begin
     logic signed [WideW-17:0] carr_shifted, code_shifted;
     logic signed [WideW-17:0] carr_max, carr_min;
-    carr_shifted = carr_sum10_q;
-    code_shifted = code_sum10_q;
+    carr_shifted = carr_sum11_q;
+    code_shifted = code_sum11_q;
     carr_max = (WideW - 16)'({1'b0, {(CarrFreqW - 1) {1'b1}}});
     carr_min = -carr_max - 1;
-    if (carr_shifted > carr_max) carr_freq10 = $signed(carr_max[CarrFreqW-1:0]);
-    else if (carr_shifted < carr_min) carr_freq10 = $signed(carr_min[CarrFreqW-1:0]);
-    else carr_freq10 = $signed(carr_shifted[CarrFreqW-1:0]);
-    if (code_shifted < 0) code_freq10 = '0;
-    else if (code_shifted > $signed({1'b0, MaxCode})) code_freq10 = MaxCode;
-    else code_freq10 = code_shifted[CodeFreqW-1:0];
+    if (carr_shifted > carr_max) carr_freq11 = $signed(carr_max[CarrFreqW-1:0]);
+    else if (carr_shifted < carr_min) carr_freq11 = $signed(carr_min[CarrFreqW-1:0]);
+    else carr_freq11 = $signed(carr_shifted[CarrFreqW-1:0]);
+    if (code_shifted < 0) code_freq11 = '0;
+    else if (code_shifted > $signed({1'b0, MaxCode})) code_freq11 = MaxCode;
+    else code_freq11 = code_shifted[CodeFreqW-1:0];
   end
 
   logic update_valid_q;
@@ -454,16 +589,16 @@ module lgn_estimator
       update_valid_q <= 1'b0;
       update_q <= '0;
     end else begin
-      update_valid_q <= current10 && iv_q[10].set.enable;
-      if (current10 && iv_q[10].set.enable) begin
+      update_valid_q <= current11 && iv_q[11].set.enable;
+      if (current11 && iv_q[11].set.enable) begin
         update_q <= '{
-            chan: iv_q[10].chan,
-            gen: iv_q[10].gen,
-            apply_index: iv_q[10].index + sample_index_t'(UpdateDelaySamples),
-            carr_freq: carr_freq10,
-            carr_rate: row10_q.rate_word,
-            code_freq: code_freq10,
-            aid_on: iv_q[10].aid_on,
+            chan: iv_q[11].chan,
+            gen: iv_q[11].gen,
+            apply_index: iv_q[11].index + sample_index_t'(UpdateDelaySamples),
+            carr_freq: carr_freq11,
+            carr_rate: row11_q.rate_word,
+            code_freq: code_freq11,
+            aid_on: iv_q[11].aid_on,
             data_corr: '0,
             pilot_corr: '0
         };
@@ -483,14 +618,14 @@ module lgn_estimator
     ram_req = 1'b0;
     ram_we = 1'b0;
     ram_addr = interval_i.chan[AddrW-1:0];
-    ram_wdata = row10_q;
+    ram_wdata = row11_q;
     init_ready_o = 1'b0;
     if (discrim_valid_i) begin
       ram_req = 1'b1;
-    end else if (write10) begin
+    end else if (write11) begin
       ram_req  = 1'b1;
       ram_we   = 1'b1;
-      ram_addr = iv_q[10].chan[AddrW-1:0];
+      ram_addr = iv_q[11].chan[AddrW-1:0];
     end else if (init_valid_i) begin
       ram_req = 1'b1;
       ram_we = 1'b1;
@@ -522,13 +657,13 @@ module lgn_estimator
     `LGN_ASSERT(a_no_rmw_overlap,
                 discrim_valid_i |-> !(valid_q[k] && iv_q[k].chan == interval_i.chan))
   end
-  `LGN_ASSERT_NEVER(a_read_write_clash, discrim_valid_i && write10)
+  `LGN_ASSERT_NEVER(a_read_write_clash, discrim_valid_i && write11)
   `LGN_ASSERT(a_input_rate, discrim_valid_i |-> valid_q[3:1] == '0)
   gen_t gen1;
 
   assign gen1 = iv_q[1].gen;
 
-  `LGN_ASSERT(a_gen_carried, valid_q[10] |-> iv_q[10].gen == $past(gen1, 9))
+  `LGN_ASSERT(a_gen_carried, valid_q[Stages] |-> iv_q[Stages].gen == $past(gen1, Stages - 1))
   `LGN_ASSERT(a_row_known, valid_q[2] |-> !$isunknown(row2_q))
   `LGN_ASSERT(a_update_known, update_valid_o |-> !$isunknown(update_o))
   `LGN_ASSERT_KNOWN(a_valid_known, update_valid_o)

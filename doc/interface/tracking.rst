@@ -94,7 +94,7 @@ one update. The update for the interval whose last dump has sample index
 of the dump, the loop carrier frequency and rate, the loop code word and the
 dump's ``aid_on``. Both secondary corrections are zero until the lock unit is
 built. The update leaves ``update_o`` at most 300 cycles after its dump
-transferred on the dump input. The loop engine takes 65 cycles, 45 of them
+transferred on the dump input. The loop engine takes 88 cycles, 63 of them
 in the discriminators.
 
 No update is sent:

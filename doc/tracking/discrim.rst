@@ -13,7 +13,7 @@ We compute all four vector operations in one pipelined CORDIC in vectoring
 mode, which takes one operation per cycle. An update may arrive every fourth
 cycle, so its four operations fill the CORDIC. The code error needs a
 division, which has its own pipelined divider. Every output of an update
-leaves together, 45 cycles after the update was accepted.
+leaves together, 63 cycles after the update was accepted.
 
 Ports
 -----
@@ -45,7 +45,7 @@ Ports
    * - ``valid_o``
      - out
      - 1
-     - One cycle per update, exactly 45 cycles after its ``valid_i``
+     - One cycle per update, exactly 63 cycles after its ``valid_i``
    * - ``out_o``
      - out
      - ``discrim_out_t``
@@ -170,9 +170,9 @@ takes these stages, one register each:
        appends 7 guard bits, so that small inputs keep the full angle
        resolution
    * - CORDIC
-     - 18
-     - One micro-rotation per stage on a 42-bit datapath, angle accumulated
-       with LSB 2^-24 cycle
+     - 36
+     - One micro-rotation per two stages on a 42-bit datapath, angle
+       accumulated with LSB 2^-24 cycle
    * - Angle result
      - 1
      - Rounds to 2^-16 cycle and saturates (phase and frequency)
@@ -195,13 +195,20 @@ takes these stages, one register each:
      - Rounds the quotient to 2^-15, applies the sign, saturates, and
        registers all outputs
 
+A 42-bit add does not fit one cycle at the slow corner, so each
+micro-rotation takes two stages. The first adds the lower 21 bits of ``x``
+and ``y`` and registers their carries, together with the new angle. The
+second adds the upper 21 bits. The sign of ``y`` that steers a
+micro-rotation is known at the start of its first stage, so nothing is
+speculated and the results are those of a one-stage rotation.
+
 The ``|L|`` operation is issued two cycles after ``valid_i`` and needs
-2 + 18 + 4 cycles to its magnitude, then 1 + 17 + 1 cycles to the output,
-which gives the latency of 45 cycles. The angles and both magnitudes wait in
-a five-entry FIFO for the divider, and the tag waits in an eleven-entry FIFO
+2 + 36 + 4 cycles to its magnitude, then 1 + 17 + 1 cycles to the output,
+which gives the latency of 63 cycles. The angles and both magnitudes wait in
+a five-entry FIFO for the divider, and the tag waits in a 16-entry FIFO
 from the input. At one update every four cycles neither FIFO can fill.
 
 Assertions in the block check the input rate, that ``valid_i`` and
 ``valid_o`` are never unknown, that every accepted update gives exactly one
-output 45 cycles later, that the FIFOs hold exactly the updates in flight,
+output 63 cycles later, that the FIFOs hold exactly the updates in flight,
 and the order of the operations through the CORDIC.

@@ -337,21 +337,26 @@ Pipeline and context RAMs
 -------------------------
 
 Items enter on a fixed four-cycle grid. The sum part reads its row in the
-first cycle of an item and writes it seven cycles later. Two more cycles
-scale the cross and dot sums before the discriminators. The estimator
-reads its row when the discriminator result arrives and writes it ten cycles
-later. Reads and writes of each RAM fall on different cycles of the grid,
-so a single port serves both. A start enters the sum part as an item of its
-own and writes the initial sum row, and its estimator row is written in a
-free cycle of that RAM. A channel's next dump is held at the input for 12
-cycles after the previous one, which covers the read-to-write window of
-both RAMs, so no forwarding path is needed. The generation of each row is
-also kept in flops, where the decision, write and update stages compare it
-without a read. An item of an old generation takes no gain set, writes
-nothing and sends nothing.
+first cycle of an item and writes it eleven cycles later. Between the two,
+the FLL halves are scaled over two cycles, the cross and dot products are
+formed from partial products over two more, and the accumulation takes two
+halves with a registered carry. The cross and dot sums are scaled for the
+discriminators beside the write, and the discriminator request leaves two
+cycles after it. The estimator reads its row when the discriminator result
+arrives and writes it eleven cycles later. Its gain products and the
+rate-by-count product are also split over two cycles, and the rate state and
+the proportional difference are summed in two halves. Reads and writes of
+each RAM fall on different cycles of the grid, so a single port serves both.
+A start enters the sum part as an item of its own and writes the initial sum
+row, and its estimator row is written in a free cycle of that RAM. A
+channel's next dump is held at the input for 12 cycles after the previous
+one, which covers the read-to-write window of both RAMs, so no forwarding
+path is needed. The generation of each row is also kept in flops, where the
+decision, write and update stages compare it without a read. An item of an
+old generation takes no gain set, writes nothing and sends nothing.
 
 The pending gain slots sit in a RAM of their own. The loop engine reads a
 channel's slot when the item enters and decides two cycles later, and the
 registers write a slot only in the fourth cycle of the grid, after any
-decision. The discriminators take 45 cycles, and an update leaves 65 cycles
+decision. The discriminators take 63 cycles, and an update leaves 88 cycles
 after its dump was taken.

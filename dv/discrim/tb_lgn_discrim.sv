@@ -3,7 +3,7 @@ module tb_lgn_discrim;
   import lgn_pkg::*;
 
   // Figures of the discriminator specification
-  localparam int unsigned Latency = 45;
+  localparam int unsigned Latency = 63;
   localparam real AngleTol = 1.0;
   localparam real MagTol = 1.0;
 

@@ -1008,6 +1008,7 @@ module tb_loop;
       wait_dumps_taken();
       idle(70);
     end
+    idle(MaxLatency);
     check(updates_seen == 40, $sformatf("updates seen %0d", updates_seen));
   endtask
 
@@ -1082,6 +1083,14 @@ module tb_loop;
     expect_error = 1'b0;
     reg_read(chan_reg(c, 0), value);
     check(value == 32'h0014_0010, $sformatf("TRACK_CFG unchanged by errors %h", value));
+    // Reads change nothing, whatever the write data lines carry
+    reg_write(20'h04004, 32'h0012_3456);
+    for (int k = 0; k < 2; k++) begin
+      reg_access(1'b0, 20'h04004, 32'hffff_ffff, value);
+      check(value == 32'h0012_3456, $sformatf("GAIN_GC read %0d: %h", k, value));
+      reg_access(1'b0, chan_reg(c, 0), 32'h0, value);
+      check(value == 32'h0014_0010, $sformatf("TRACK_CFG read %0d: %h", k, value));
+    end
   endtask
 
   initial begin

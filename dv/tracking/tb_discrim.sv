@@ -5,7 +5,7 @@ module tb_discrim;
   import trk_model_pkg::*;
   import trk_plant_pkg::trk_random;
 
-  localparam int Latency = 45;
+  localparam int Latency = 63;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;

@@ -1,0 +1,17 @@
++incdir+rtl
+rtl/lgn_pkg.sv
+rtl/lgn_discrim_pkg.sv
+rtl/lgn_track_pkg.sv
+rtl/macros/fakeram_model.sv
+rtl/macros/fakeram7_64x256.sv
+rtl/lgn_ram_macro.sv
+rtl/lgn_ram_sp.sv
+rtl/lgn_fifo.sv
+rtl/lgn_cordic_vec.sv
+rtl/lgn_divider.sv
+rtl/lgn_discrim.sv
+rtl/lgn_epoch_sum.sv
+rtl/lgn_estimator.sv
+rtl/lgn_loop_engine.sv
+rtl/lgn_track_regs.sv
+rtl/lgn_tracking.sv
