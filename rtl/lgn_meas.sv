@@ -240,11 +240,11 @@ module lgn_meas
   assign clear_ptr = do_write && ((offset == RegRingBaseLo) || (offset == RegRingBaseHi) ||
                                   (offset == RegRingSize));
 
+  // The clear is applied after the increment, to keep the register decode off the carry chain
   function automatic logic [DropCountW-1:0] count_next(logic [DropCountW-1:0] count, logic clear,
                                                        logic event_in);
-    logic [DropCountW-1:0] base;
-    base = clear ? '0 : count;
-    return (event_in && (base != '1)) ? base + 1'b1 : base;
+    if (clear) return DropCountW'(event_in);
+    return (event_in && (count != '1)) ? count + 1'b1 : count;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

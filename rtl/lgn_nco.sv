@@ -49,9 +49,14 @@ module lgn_nco
 );
 
   localparam int unsigned FreqExtW = CarrFreqW + CarrFreqExtW;
+  localparam int unsigned LowW = 20;
+  localparam int unsigned ThetaHighW = CarrPhaseW - LowW;
+  localparam int unsigned EighthLsb = CodeFracW - 3;
+  localparam int unsigned PhiMidW = EighthLsb - LowW;
+  localparam int unsigned FreqSplit = 37;
+  localparam int unsigned FreqMidW = FreqSplit - LowW;
+  localparam int unsigned FreqTopW = FreqExtW - FreqSplit;
   localparam int unsigned HalfW = CarrPhaseW / 2;
-  localparam int unsigned FreqLowW = FreqExtW / 2;
-  localparam int unsigned FreqHighW = FreqExtW - FreqLowW;
   localparam int unsigned DiffW = CarrFreqW + 1;
   localparam int unsigned PartW = 17;
   localparam int unsigned ProdLowW = 40;
@@ -62,25 +67,25 @@ module lgn_nco
     return valid && !(kill && slot == kill_slot);
   endfunction
 
-  // Stage 0: low halves
-  logic [HalfW-1:0] freq_now_low;
-  logic [HalfW:0] theta_low_sum;
-  logic [HalfW:0] phi_low_sum;
-  logic [FreqLowW:0] freq_low_sum;
+  // Stage 0: low pieces. The context read mux comes first in this stage, so the
+  // pieces are kept to 20 bits and the rest of each sum goes to the later stages.
+  logic [LowW-1:0] freq_now_low;
+  logic [LowW:0] theta_low_sum;
+  logic [LowW:0] phi_low_sum;
+  logic [LowW:0] freq_low_sum;
   logic [ChipW-1:0] chip_inc;
 
-  assign freq_now_low = state_i.freq[CarrFreqExtW+HalfW-1:CarrFreqExtW];
-  assign theta_low_sum = {1'b0, state_i.theta[HalfW-1:0]} + {1'b0, freq_now_low};
-  assign phi_low_sum = {1'b0, state_i.phi[HalfW-1:0]} + {1'b0, code_step_i[HalfW-1:0]};
-  assign freq_low_sum = {1'b0, state_i.freq[FreqLowW-1:0]} + {1'b0, state_i.rate[FreqLowW-1:0]};
+  assign freq_now_low = state_i.freq[CarrFreqExtW+:LowW];
+  assign theta_low_sum = {1'b0, state_i.theta[LowW-1:0]} + {1'b0, freq_now_low};
+  assign phi_low_sum = {1'b0, state_i.phi[LowW-1:0]} + {1'b0, code_step_i[LowW-1:0]};
+  assign freq_low_sum = {1'b0, state_i.freq[LowW-1:0]} + {1'b0, state_i.rate[LowW-1:0]};
   assign chip_inc = state_i.chip + 1'b1;
 
   logic s1_valid_q;
   logic [SlotW-1:0] s1_slot_q;
   nco_state_t s1_state_q;
-  logic [CodeFreqW-1:HalfW] s1_step_high_q;
-  logic [HalfW:0] s1_theta_low_q, s1_phi_low_q;
-  logic [FreqLowW:0] s1_freq_low_q;
+  logic [CodeFreqW-1:LowW] s1_step_high_q;
+  logic [LowW:0] s1_theta_low_q, s1_phi_low_q, s1_freq_low_q;
   logic [ChipW-1:0] s1_chip_next_q;
   logic s1_wrap_q;
   logic [CodeRatioW-1:0] s1_ratio_q;
@@ -97,7 +102,7 @@ module lgn_nco
   always_ff @(posedge clk_i) begin
     s1_slot_q <= slot_i;
     s1_state_q <= state_i;
-    s1_step_high_q <= code_step_i[CodeFreqW-1:HalfW];
+    s1_step_high_q <= code_step_i[CodeFreqW-1:LowW];
     s1_theta_low_q <= theta_low_sum;
     s1_phi_low_q <= phi_low_sum;
     s1_freq_low_q <= freq_low_sum;
@@ -110,24 +115,31 @@ module lgn_nco
   assign chip_next_o = s1_chip_next_q;
   assign chip_wrap_o = s1_wrap_q;
 
-  // Stage 1: high halves, phase wrap and eighth-chip steps
+  // Stage 1: high pieces of the phases, middle piece of the frequency, eighth-chip steps
   logic [CarrFreqW-1:0] s1_freq_now;
-  logic [HalfW:0] theta_high_sum;
-  logic [HalfW:0] phi_high_sum;
-  logic [FreqHighW-1:0] freq_high_sum;
-  logic [FreqHighW-1:0] rate_high;
-  logic [3:0] eighths_old, eighths_new;
+  logic [FreqMidW-1:0] s1_rate_mid;
+  logic [ThetaHighW:0] theta_high_sum;
+  logic [PhiMidW:0] phi_mid_sum;
+  logic [3:0] phi_top_sum;
+  logic [FreqMidW:0] freq_mid_sum;
+  logic [3:0] steps;
 
   assign s1_freq_now = s1_state_q.freq[FreqExtW-1:CarrFreqExtW];
-  assign theta_high_sum = {1'b0, s1_state_q.theta[CarrPhaseW-1:HalfW]}
-                        + {1'b0, s1_freq_now[CarrFreqW-1:HalfW]} + (HalfW + 1)'(s1_theta_low_q[HalfW]);
-  assign phi_high_sum = {1'b0, s1_state_q.phi[CodeFracW-1:HalfW]}
-                      + {1'b0, s1_step_high_q} + (HalfW + 1)'(s1_phi_low_q[HalfW]);
-  assign rate_high = FreqHighW'($unsigned(s1_state_q.rate >>> FreqLowW));
-  assign freq_high_sum = s1_state_q.freq[FreqExtW-1:FreqLowW] + rate_high
-                       + FreqHighW'(s1_freq_low_q[FreqLowW]);
-  assign eighths_old = {1'b0, s1_state_q.phi[CodeFracW-1-:3]};
-  assign eighths_new = {phi_high_sum[HalfW], phi_high_sum[HalfW-1-:3]};
+  assign s1_rate_mid = {
+    {(FreqSplit - CarrRateW) {s1_state_q.rate[CarrRateW-1]}}, s1_state_q.rate[CarrRateW-1:LowW]
+  };
+  assign theta_high_sum = {1'b0, s1_state_q.theta[CarrPhaseW-1:LowW]}
+                        + {1'b0, s1_freq_now[CarrFreqW-1:LowW]} + (ThetaHighW + 1)'(s1_theta_low_q[LowW]);
+  assign phi_mid_sum = {1'b0, s1_state_q.phi[EighthLsb-1:LowW]}
+                     + {1'b0, s1_step_high_q[EighthLsb-1:LowW]} + (PhiMidW + 1)'(s1_phi_low_q[LowW]);
+  assign phi_top_sum = {1'b0, s1_state_q.phi[CodeFracW-1:EighthLsb]}
+                     + {1'b0, s1_step_high_q[CodeFracW-1:EighthLsb]} + 4'(phi_mid_sum[PhiMidW]);
+  assign freq_mid_sum = {1'b0, s1_state_q.freq[FreqSplit-1:LowW]}
+                      + {1'b0, s1_rate_mid} + (FreqMidW + 1)'(s1_freq_low_q[LowW]);
+
+  // The eighth-chip count moves by the top three bits of the step plus the carry into
+  // them, which is the difference of the new and old counts without a subtracter
+  assign steps = {1'b0, s1_step_high_q[CodeFracW-1:EighthLsb]} + 4'(phi_mid_sum[PhiMidW]);
 
   logic s2_valid_q;
   logic [SlotW-1:0] s2_slot_q;
@@ -136,7 +148,8 @@ module lgn_nco
   logic signed [1:0] s2_cycle_step_q;
   logic [CodeFracW-1:0] s2_phi_q;
   logic s2_advance_q;
-  logic [FreqExtW-1:0] s2_freq_q;
+  logic [FreqSplit-1:0] s2_freq_low_q;
+  logic s2_freq_carry_q;
   logic [3:0] s2_steps_q;
   logic [ChipW-1:0] s2_chip_next_q;
   logic s2_wrap_q;
@@ -154,17 +167,18 @@ module lgn_nco
   always_ff @(posedge clk_i) begin
     s2_slot_q <= s1_slot_q;
     s2_state_q <= s1_state_q;
-    s2_theta_q <= {theta_high_sum[HalfW-1:0], s1_theta_low_q[HalfW-1:0]};
+    s2_theta_q <= {theta_high_sum[ThetaHighW-1:0], s1_theta_low_q[LowW-1:0]};
     // Upward wrap adds a cycle and downward wrap takes one away
     s2_cycle_step_q <= $signed(
-        {1'b0, theta_high_sum[HalfW]}
+        {1'b0, theta_high_sum[ThetaHighW]}
     ) - $signed(
         {1'b0, s1_freq_now[CarrFreqW-1]}
     );
-    s2_phi_q <= {phi_high_sum[HalfW-1:0], s1_phi_low_q[HalfW-1:0]};
-    s2_advance_q <= phi_high_sum[HalfW];
-    s2_freq_q <= {freq_high_sum, s1_freq_low_q[FreqLowW-1:0]};
-    s2_steps_q <= eighths_new - eighths_old;
+    s2_phi_q <= {phi_top_sum[2:0], phi_mid_sum[PhiMidW-1:0], s1_phi_low_q[LowW-1:0]};
+    s2_advance_q <= phi_top_sum[3];
+    s2_freq_low_q <= {freq_mid_sum[FreqMidW-1:0], s1_freq_low_q[LowW-1:0]};
+    s2_freq_carry_q <= freq_mid_sum[FreqMidW];
+    s2_steps_q <= steps;
     s2_chip_next_q <= s1_chip_next_q;
     s2_wrap_q <= s1_wrap_q;
     s2_ratio_q <= s1_ratio_q;
@@ -174,12 +188,17 @@ module lgn_nco
   assign steps_o = s2_steps_q[StepW-1:0];
   assign chip_advance_o = s2_advance_q;
 
-  // Stage 2: apply an update, step the cycle count and chip, low half of f - IF
+  // Stage 2: top piece of the frequency, apply an update, step the cycle count and
+  // chip, low half of f - IF
+  logic [FreqTopW-1:0] freq_top_sum;
   logic [FreqExtW-1:0] freq_next;
   logic signed [CarrRateW-1:0] rate_next;
   logic [CodeFreqW-1:0] code_freq_next;
   nco_state_t state_next;
   logic [HalfW:0] diff_low;
+
+  assign freq_top_sum = s2_state_q.freq[FreqExtW-1:FreqSplit] + {FreqTopW{s2_state_q.rate[CarrRateW-1]}}
+                      + FreqTopW'(s2_freq_carry_q);
 
   always_comb begin
     if (apply_i) begin
@@ -187,7 +206,7 @@ module lgn_nco
       rate_next = apply_rate_i;
       code_freq_next = apply_code_freq_i;
     end else begin
-      freq_next = hold_i ? $unsigned(s2_state_q.freq) : s2_freq_q;
+      freq_next = hold_i ? $unsigned(s2_state_q.freq) : {freq_top_sum, s2_freq_low_q};
       rate_next = s2_state_q.rate;
       code_freq_next = s2_state_q.code_freq;
     end
@@ -262,16 +281,18 @@ module lgn_nco
     s4_code_freq_q <= s3_state_q.code_freq;
   end
 
-  // Stage 4: nine products of the three pieces of f - IF (17, 17 and 15 bits, the last
-  // signed) and the three bytes of CODE_RATIO
-  localparam int unsigned RatioPartW = CodeRatioW / 3;
+  // Stage 4: products of the three pieces of f - IF (17, 17 and 15 bits, the last
+  // signed) and the six nibbles of CODE_RATIO. Nibbles rather than bytes halve the
+  // multiplier depth, which the full-chip build needs to meet the clock.
+  localparam int unsigned RatioPartW = 4;
+  localparam int unsigned RatioParts = CodeRatioW / RatioPartW;
   localparam int unsigned TopW = DiffW - 2 * PartW;
 
-  logic [2:0][PartW+RatioPartW-1:0] prod0, prod1;
-  logic [2:0][TopW+RatioPartW:0] prod2;
+  logic [RatioParts-1:0][PartW+RatioPartW-1:0] prod0, prod1;
+  logic [RatioParts-1:0][TopW+RatioPartW:0] prod2;
 
   always_comb begin
-    for (int unsigned j = 0; j < 3; j++) begin
+    for (int unsigned j = 0; j < RatioParts; j++) begin
       prod0[j] = (PartW + RatioPartW)'(s4_diff_q[PartW-1:0])
                * (PartW + RatioPartW)'(s4_ratio_q[j*RatioPartW+:RatioPartW]);
       prod1[j] = (PartW + RatioPartW)'(s4_diff_q[2*PartW-1:PartW])
@@ -288,8 +309,8 @@ module lgn_nco
 
   logic s5_valid_q;
   logic [SlotW-1:0] s5_slot_q;
-  logic [2:0][PartW+RatioPartW-1:0] s5_prod0_q, s5_prod1_q;
-  logic [2:0][TopW+RatioPartW:0] s5_prod2_q;
+  logic [RatioParts-1:0][PartW+RatioPartW-1:0] s5_prod0_q, s5_prod1_q;
+  logic [RatioParts-1:0][TopW+RatioPartW:0] s5_prod2_q;
   logic [CodeFreqW-1:0] s5_code_freq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -315,18 +336,17 @@ module lgn_nco
   logic [PartFullW-1:0] part0, part1;
   logic signed [TopFullW-1:0] part2;
 
-  assign part0 = PartFullW'(s5_prod0_q[0]) + (PartFullW'(s5_prod0_q[1]) << RatioPartW)
-               + (PartFullW'(s5_prod0_q[2]) << (2 * RatioPartW));
-  assign part1 = PartFullW'(s5_prod1_q[0]) + (PartFullW'(s5_prod1_q[1]) << RatioPartW)
-               + (PartFullW'(s5_prod1_q[2]) << (2 * RatioPartW));
   // The products of the top piece are signed
-  assign part2 = TopFullW'($signed(
-      s5_prod2_q[0]
-  )) + (TopFullW'($signed(
-      s5_prod2_q[1]
-  )) <<< RatioPartW) + (TopFullW'($signed(
-      s5_prod2_q[2]
-  )) <<< (2 * RatioPartW));
+  always_comb begin
+    part0 = '0;
+    part1 = '0;
+    part2 = '0;
+    for (int unsigned j = 0; j < RatioParts; j++) begin
+      part0 += PartFullW'(s5_prod0_q[j]) << (j * RatioPartW);
+      part1 += PartFullW'(s5_prod1_q[j]) << (j * RatioPartW);
+      part2 += TopFullW'($signed(s5_prod2_q[j])) <<< (j * RatioPartW);
+    end
+  end
 
   logic s6_valid_q;
   logic [SlotW-1:0] s6_slot_q;
@@ -351,22 +371,26 @@ module lgn_nco
   end
 
   // Stage 6: low 40 bits of CODE_FREQ << 30 plus the product. Bits below 30 are the
-  // fraction that the shift drops, and only their carry goes on.
+  // fraction that the shift drops, and only their carry goes on. The high bits are
+  // summed here too, without that carry, so stage 7 only adds the carry.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ProdLowW+1:0] sum_low;
+  logic [ ProdLowW+1:0] sum_low;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [ProdHighW-1:0] sum_high_part;
 
   assign sum_low = (ProdLowW + 2)'(s6_part0_q[ProdLowW-1:0])
                  + (ProdLowW + 2)'({s6_part1_q[ProdLowW-PartW-1:0], {PartW{1'b0}}})
                  + (ProdLowW + 2)'({s6_part2_q[ProdLowW-2*PartW-1:0], {(2 * PartW) {1'b0}}})
                  + (ProdLowW + 2)'({s6_code_freq_q[ProdLowW-31:0], 30'b0});
+  assign sum_high_part = ProdHighW'(s6_part0_q[PartW+CodeRatioW-1])
+                       + ProdHighW'(s6_part1_q[PartW+CodeRatioW-1:ProdLowW-PartW])
+                       + ProdHighW'($unsigned(
+      s6_part2_q >>> (ProdLowW - 2 * PartW)
+  )) + ProdHighW'(s6_code_freq_q[CodeFreqW-1:ProdLowW-30]);
 
   logic s7_valid_q;
   logic [SlotW-1:0] s7_slot_q;
-  logic s7_part0_q;
-  logic [PartW+CodeRatioW-1:ProdLowW-PartW] s7_part1_q;
-  logic signed [TopW+CodeRatioW:0] s7_part2_q;
-  logic [CodeFreqW-1:ProdLowW-30] s7_code_freq_q;
+  logic [ProdHighW-1:0] s7_sum_high_part_q;
   logic [ProdLowW+1:30] s7_sum_low_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -379,19 +403,14 @@ module lgn_nco
 
   always_ff @(posedge clk_i) begin
     s7_slot_q <= s6_slot_q;
-    s7_part0_q <= s6_part0_q[PartW+CodeRatioW-1];
-    s7_part1_q <= s6_part1_q[PartW+CodeRatioW-1:ProdLowW-PartW];
-    s7_part2_q <= s6_part2_q;
-    s7_code_freq_q <= s6_code_freq_q[CodeFreqW-1:ProdLowW-30];
+    s7_sum_high_part_q <= sum_high_part;
     s7_sum_low_q <= sum_low[ProdLowW+1:30];
   end
 
-  // Stage 7: high bits, fc = bits 77 to 30 of the sum
+  // Stage 7: carry of the low bits, fc = bits 77 to 30 of the sum
   logic [ProdHighW-1:0] sum_high;
 
-  assign sum_high = ProdHighW'(s7_part0_q) + ProdHighW'(s7_part1_q) + ProdHighW'($unsigned(
-      s7_part2_q >>> (ProdLowW - 2 * PartW)
-  )) + ProdHighW'(s7_code_freq_q) + ProdHighW'(s7_sum_low_q[ProdLowW+1:ProdLowW]);
+  assign sum_high = s7_sum_high_part_q + ProdHighW'(s7_sum_low_q[ProdLowW+1:ProdLowW]);
 
   assign step_valid_o = keep(s7_valid_q, s7_slot_q, kill_i, kill_slot_i);
   assign step_slot_o = s7_slot_q;

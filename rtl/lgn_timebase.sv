@@ -1,7 +1,7 @@
 // Measurement timebase. We keep the index of the sample just before the next
 // measurement sample and compare it with the sample on the bus, so the latch
-// is known one sample ahead and can rise in the cycle the bus loads. After a
-// measurement the 64-bit target advances by the period in two 32-bit steps.
+// is known one sample ahead and can rise in the cycle the bus loads. After an
+// enable or a measurement the 64-bit target is formed in four 16-bit steps.
 `include "lgn_assert.svh"
 
 module lgn_timebase
@@ -21,22 +21,20 @@ module lgn_timebase
     output sample_index_t             meas_index_o
 );
 
-  typedef enum logic [1:0] {
-    AddIdle = 2'd0,
-    AddHigh = 2'd1
-  } add_state_e;
+  localparam int unsigned PieceW = 16;
+  localparam int unsigned Pieces = SampleIndexW / PieceW;
+  localparam int unsigned PieceCountW = $clog2(Pieces);
 
   logic load;
-  logic armed_q, arming_q;
-  add_state_e add_state_q;
+  logic armed_q, arming_q, busy_q;
+  logic [PieceCountW-1:0] piece_q;
   sample_index_t before_q;
-  logic [31:0] high_operand_q;
+  logic [31:0] addend_q;
   logic carry_q;
   logic match_q, latch_q;
   sample_index_t meas_index_q;
   logic start_arm, start_advance;
-  logic [31:0] low_a, low_b;
-  logic [32:0] low_sum;
+  logic [PieceW:0] piece_sum;
 
   assign load = slot_valid_i && (slot_i == '0);
 
@@ -46,40 +44,48 @@ module lgn_timebase
   assign meas_index_o = meas_index_q;
 
   // Target sequencer
-  assign start_arm = (add_state_q == AddIdle) && enable_i && !armed_q && !arming_q;
-  assign start_advance = (add_state_q == AddIdle) && armed_q && meas_start_o;
-  assign low_a = start_arm ? first_i[31:0] : before_q[31:0];
-  assign low_b = start_arm ? 32'hFFFF_FFFF : period_i;
-  assign low_sum = {1'b0, low_a} + {1'b0, low_b};
+  assign start_arm = !busy_q && enable_i && !armed_q;
+  assign start_advance = !busy_q && armed_q && meas_start_o;
+
+  // The target register turns by one piece per step, so the adder always takes
+  // its low piece and the 64-bit carry chain is cut into four short ones.
+  assign piece_sum = {1'b0, before_q[PieceW-1:0]} + {1'b0, addend_q[PieceW-1:0]}
+                   + (PieceW + 1)'(carry_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      add_state_q <= AddIdle;
-      armed_q <= 1'b0;
+      busy_q   <= 1'b0;
+      piece_q  <= '0;
+      armed_q  <= 1'b0;
       arming_q <= 1'b0;
       before_q <= '0;
-      high_operand_q <= '0;
-      carry_q <= 1'b0;
+      addend_q <= '0;
+      carry_q  <= 1'b0;
     end else begin
-      case (add_state_q)
-        AddIdle: begin
-          if (start_arm || start_advance) begin
-            before_q[31:0] <= low_sum[31:0];
-            carry_q <= low_sum[32];
-            // The high word of first - 1 adds all ones
-            high_operand_q <= start_arm ? first_i[63:32] : before_q[63:32];
-            arming_q <= start_arm;
-            add_state_q <= AddHigh;
-          end
-        end
-        AddHigh: begin
-          before_q[63:32] <= high_operand_q + (arming_q ? 32'hFFFF_FFFF : 32'h0) + 32'(carry_q);
+      if (start_arm) begin
+        // First - 1 is first plus all ones
+        before_q <= first_i;
+        addend_q <= '1;
+        carry_q  <= 1'b0;
+        arming_q <= 1'b1;
+        piece_q  <= '0;
+        busy_q   <= 1'b1;
+      end else if (start_advance) begin
+        addend_q <= period_i;
+        carry_q  <= 1'b0;
+        piece_q  <= '0;
+        busy_q   <= 1'b1;
+      end else if (busy_q) begin
+        before_q <= {piece_sum[PieceW-1:0], before_q[SampleIndexW-1:PieceW]};
+        addend_q <= {{PieceW{arming_q}}, addend_q[31:PieceW]};
+        carry_q  <= piece_sum[PieceW];
+        piece_q  <= piece_q + 1'b1;
+        if (piece_q == PieceCountW'(Pieces - 1)) begin
           if (arming_q) armed_q <= enable_i;
           arming_q <= 1'b0;
-          add_state_q <= AddIdle;
+          busy_q   <= 1'b0;
         end
-        default: add_state_q <= AddIdle;
-      endcase
+      end
       if (!enable_i) armed_q <= 1'b0;
     end
   end
@@ -91,8 +97,7 @@ module lgn_timebase
       latch_q <= 1'b0;
       meas_index_q <= '0;
     end else begin
-      match_q <= armed_q && enable_i && (add_state_q == AddIdle) && bus_valid_i &&
-                 (bus_index_i == before_q);
+      match_q <= armed_q && enable_i && !busy_q && bus_valid_i && (bus_index_i == before_q);
       latch_q <= meas_latch_o;
       if (meas_start_o) meas_index_q <= bus_index_i;
     end
@@ -100,7 +105,9 @@ module lgn_timebase
 
   `LGN_ASSERT_KNOWN(a_latch_known, meas_latch_o)
   `LGN_ASSERT(a_latch_rises_on_load, $rose(meas_latch_o) |-> load)
-  `LGN_ASSERT(a_advance_idle, meas_start_o && armed_q |-> add_state_q == AddIdle)
+  `LGN_ASSERT(a_advance_idle, meas_start_o && armed_q |-> !busy_q)
   `LGN_ASSERT(a_index_is_target, meas_start_o |-> bus_index_i == before_q + 64'd1)
+  `LGN_ASSERT(a_steps_bounded, busy_q |-> ##[1:Pieces] !busy_q)
+  `LGN_ASSERT_NEVER(a_armed_while_busy, busy_q && arming_q && armed_q)
 
 endmodule

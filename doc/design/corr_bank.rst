@@ -57,33 +57,35 @@ code frequency of the next sample and write it at the end of cycle
    * - Stage
      - Work
    * - 0
-     - Read the NCO state. Low 24-bit halves of ``theta + f``,
-       ``phi + fc`` and the low 29 bits of ``F + R``. Next chip index.
+     - Read the NCO state. Low 20 bits of ``theta + f``, ``phi + fc`` and
+       ``F + R``. Next chip index.
    * - 1
-     - High halves, phase wrap and the number of eighth-chip steps (0 to
-       2). Start decision (64-bit compare with ``START_INDEX``), update
+     - High 28 bits of ``theta + f`` and ``phi + fc``, bits 20 to 36 of
+       ``F + R``, phase wrap and the number of eighth-chip steps (0 to 2).
+       Start decision (64-bit compare with ``START_INDEX``), update
        decision (64-bit compare of ``apply_index - 1``, formed when the
        update arrives, with ``n``). Code generators, live VE entry and the
        entry one eighth ahead, five tap entries per component, wipe-off.
    * - 2
-     - Apply a due update to ``F``, ``R`` and ``CODE_FREQ``, step the cycle
-       count and chip. Epoch crossing at the prompt, replica shift,
-       secondary index, tap signs, measurement shadow, low half of
-       ``f - IF``.
+     - Top 21 bits of ``F + R``. Apply a due update to ``F``, ``R`` and
+       ``CODE_FREQ``, step the cycle count and chip. Epoch crossing at the
+       prompt, replica shift, secondary index, tap signs, measurement
+       shadow, low half of ``f - IF``.
    * - 3
      - Write back the context. Read, add and saturate the twelve
        accumulators, and on an epoch crossing register the dump and clear
        them. High half of ``f - IF``.
    * - 4
-     - Nine products of ``f - IF`` (three pieces of 17, 17 and 15 bits) by
-       the three bytes of ``CODE_RATIO``.
+     - Eighteen products of ``f - IF`` (three pieces of 17, 17 and 15 bits)
+       by the six nibbles of ``CODE_RATIO``.
    * - 5
-     - Three partial products, each a three-operand add.
+     - Three partial products, each a six-operand add.
    * - 6
-     - Low 40 bits of ``(CODE_FREQ << 30) + product``.
+     - Low 40 bits of ``(CODE_FREQ << 30) + product``, and the high 38
+       bits without the carry out of the low ones.
    * - 7
-     - High 38 bits, which give ``fc`` of the next sample. Write it to the
-       context.
+     - Add that carry to the high bits, which gives ``fc`` of the next
+       sample. Write it to the context.
 
 The code frequency of sample ``n + 1`` needs ``f(n + 1)`` through the
 aiding product, and that chain is longer than a sample period would allow
@@ -93,11 +95,13 @@ keep it in the context. The same holds for an NCO update: an update due at
 sample ``m`` is applied by the pass of sample ``m - 1``, which writes the
 new ``F(m)``, ``R(m)`` and ``CODE_FREQ`` and the matching ``fc(m)``.
 
-The stages are sized for the 2,604 ps period at the slow corner: 24-bit
-halves in stages 0 and 1, a 29-bit half of ``F + R`` behind the slot
-multiplexer, 17 x 8 multiplies in stage 4, three-operand 41-bit adds in
-stage 5, a four-operand 42-bit add in stage 6 and a four-operand 38-bit
-add in stage 7.
+The stages are sized for the 2,604 ps period at the slow corner: 20-bit
+adds behind the slot multiplexer in stage 0, at most 28 bits of carry chain
+in stage 1, 17 x 4 multiplies in stage 4, six-operand 41-bit adds in stage
+5, four-operand 42-bit and 38-bit adds in stage 6 and a two-bit carry
+added to 38 bits in stage 7, ahead of the context write. The eighth-chip
+step count is the top three bits of ``fc`` plus the carry into bit 45 of
+``phi + fc``, so it needs no subtraction after the sum.
 
 Replica
 -------
