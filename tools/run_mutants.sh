@@ -2,7 +2,9 @@
 # Applies each mutant of the table whose unit runs in CI to a copy of the tree
 # and runs its test in Poppy. Killed: the test ran and failed (a check, an
 # assertion or the cycle watchdog). A mutant that does not build, a wall-clock
-# time-out or a pass is not a kill. Usage: run_mutants.sh BUILD_DIR JOBS
+# time-out or a pass is not a kill. A row whose test is eqy:<module> is handed
+# to dv/mutants/prove_equiv.sh instead and counts only when eqy proves it
+# equivalent. Usage: run_mutants.sh BUILD_DIR JOBS
 set -u
 build=$1; jobs=$2
 table=dv/mutants/mutants.tsv
@@ -29,6 +31,14 @@ print(hits[0] if len(hits) == 1 else "")
 ' "$dir/$file")
     if [ -z "$matches" ]; then echo "$id GONE line changed"; return; fi
     line=$matches
+  fi
+  if [[ $test == eqy:* ]]; then
+    if dv/mutants/prove_equiv.sh "$id" "$dir/equiv" > "$dir/result.txt" 2>&1; then
+      echo "$id EQUIVALENT $test"
+    else
+      echo "$id NOTPROVED $test"
+    fi
+    return
   fi
   NEW="$new" LINE="$line" python3 -c '
 import os, sys
@@ -64,7 +74,8 @@ done < "$build/rows.tsv" | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$0" "$@"' 
 
 sort "$build/results.txt"
 killed=$(grep -c ' KILLED ' "$build/results.txt" || true)
-other=$(grep -vc ' KILLED ' "$build/results.txt" || true)
+equivalent=$(grep -c ' EQUIVALENT ' "$build/results.txt" || true)
+other=$(grep -vc ' KILLED \| EQUIVALENT ' "$build/results.txt" || true)
 waived=$(grep -c 'WAIVED' "$build/rows.tsv" || true)
-echo "mutants: $killed killed, $other not killed ($waived waived in the table)"
+echo "mutants: $killed killed, $other not killed ($equivalent proved equivalent, $waived waived in the table)"
 [ "$other" -le "$waived" ]
