@@ -17,7 +17,8 @@ ROOT = HERE.parents[1]
 TABLE = HERE / "mutants.tsv"
 HEADER = ("# Deliberate test bugs: each row is one planted fault, applied to a copy of the RTL\n"
           "# and run against the named test. Columns: id, unit, file, line, kind, operator,\n"
-          "# old text, new text, test.\n")
+          "# old text, new text, test. The test is a test name, eqy:<module> for a row\n"
+          "# proved equivalent by prove_equiv.sh, or WAIVED (reason in README.rst).\n")
 
 CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|req|gnt|grant|full|empty|enable|_en|"
                            r"start|stop|busy|pending|error|err|last|ack|sel|slot)\w*", re.I)
