@@ -235,6 +235,16 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        ``RING_OVERRUN`` and ``RING_THRESHOLD`` events, and the ``READ_PTR``
        writes that must answer SLVERR
      - reference model, specification example
+   * - ``top_closed_loop``
+     - One C/A style channel closes its own loops on a signal with data
+       bits and a Doppler ramp, first with the FLL alone and then with the
+       FLL-assisted PLL (see `Closed-loop test`_). Every dump with the
+       updates applied, frequency and phase of the loop against the signal,
+       prompt energy in I, gain-set counters, ``TRACK_STATUS`` and
+       ``LOCK_STATUS``, no late update, and every field of every
+       measurement record, with its carrier count against the signal's
+       accumulated phase
+     - reference model, front-end signal, bounds from ``loop_budget.py``
    * - ``top_loop_updates``
      - 64 channels on aligned epochs with a host gain set (1-state FLL,
        1-state DLL, loop on) and a 25 Hz carrier error: every dump with the
@@ -273,6 +283,118 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        addresses and on writes to read-only registers
      - shadow register model
 
+Closed-loop test
+----------------
+
+``top_closed_loop`` lets tracking steer one channel with fixed gain sets,
+the way the host runs the block until the mode and lock units exist. We
+scale the scenario to the epoch, because a 1023-chip code has an epoch of
+48,000 samples and the simulator manages about 7,000 samples a second on the
+whole block, so the few hundred epochs that a loop needs would take over
+half an hour. The test therefore uses a 63-chip C/A style code (satellite
+5, truncated) with an epoch of 2,956 samples (61.6 us), and sets every
+loop bandwidth so that ``B T`` is close to that of the usual loops at 1 ms.
+The run is 290 epochs (17.9 ms of signal, about 6.9 million cycles) and
+takes about 2.2 minutes of CPU time in the four-state simulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Setting
+     - Value
+   * - Signal
+     - C/N0 58 dB-Hz (the epoch SNR of 46 dB-Hz at 1 ms), 20-epoch data
+       bits, Doppler 1,200 Hz with a ramp of 5,000 Hz/s
+   * - Channel start
+     - Code phase exact, carrier 80 Hz below the signal, no rate
+   * - Pull-in gain set
+     - FLL only, 1-state FLL at 250 Hz (time constant 1 ms, 16 epochs),
+       1-state DLL at 20 Hz, ``T`` of one epoch
+   * - Tracking gain set
+     - Loaded after 49 epochs (three FLL time constants) with
+       ``TRACK_CFG`` mode 1: 3-state PLL at ``BN`` = 1,000 Hz
+       (``BN T`` = 0.062), 1-state FLL assist at 20 Hz, the same DLL
+   * - Measurements
+     - ``TB_PERIOD`` at its floor of 48,000 samples from 1,000 samples
+       after the start, into a 4 KB ring
+
+The gains follow the formulas of the loop page, with the FLL half spacing
+of half an epoch. The host makes the handover that the mode machine will
+make later. After the run the test reads ``GAIN_TAKE_COUNT`` (2),
+``GAIN_DROP_COUNT`` (0), ``GAIN_EVENTS``, ``TRACK_STATUS`` and
+``LOCK_STATUS`` (0x0121) to confirm that the mode 1 set was taken.
+
+The loop checks are made on the window that starts 120 epochs after the
+handover, when the third-order loop has settled. The carrier phase error is
+the signal's true phase minus the model's NCO phase, sampled every 250
+samples and taken modulo half a cycle, because the phase discriminator is
+two-quadrant. The frequency error is the ``carr_freq`` of each update
+minus the signal's frequency at the update's ``apply_index``. Each bound lies
+1.8 to 4.5 times above the worst of eight seeds of
+``dv/top/loop_budget.py``, an epoch-level floating-point model of the same
+loop equations with Gaussian noise (``python3 dv/top/loop_budget.py 8``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 18 17 17
+
+   * - Check
+     - Bound
+     - Model, 8 seeds
+     - Four-state simulator
+     - Verilator
+   * - Mean frequency error, last 16 updates of the FLL stage
+     - 750 Hz
+     - -79 to 335 Hz
+     - -41.3 Hz
+     - -99.5 Hz
+   * - Mean frequency error, PLL window
+     - 15 Hz
+     - -3.3 to 0.4 Hz
+     - -5.8 Hz
+     - -4.2 Hz
+   * - RMS frequency error, PLL window
+     - 120 Hz
+     - 56 to 65 Hz
+     - 54.8 Hz
+     - 58.0 Hz
+   * - RMS phase error, PLL window
+     - 15 deg
+     - 3.7 to 6.3 deg
+     - 3.6 deg
+     - 4.7 deg
+   * - Largest phase error, PLL window
+     - 45 deg
+     - 8.8 to 13.7 deg
+     - 10.8 deg
+     - 11.8 deg
+   * - Prompt sum of ``|Q|`` over sum of ``|I|``, noise included
+     - 0.25
+     - 0.097 to 0.123
+     - 0.094
+     - 0.111
+
+Both runs use seed 1 but do not give the same figures, and the cause has
+not been traced. The Verilator run takes about 4.7 minutes once the model
+is built.
+
+The pull-in bound is wide because an FLL with half-epoch spacing sees a
+frequency noise of several hundred hertz at this C/N0, which the short
+epoch makes far larger in hertz than at 1 ms. The 15 degree phase bound is
+the usual one-sigma rule of thumb for a PLL. The noise part of the
+quadrature ratio alone is about 0.09 here.
+
+Every measurement record is compared exactly with the model state on its
+sample, with the lock status word 0x0101 before the handover and 0x0121
+after it (either one within two epochs of it). In the PLL window the
+record's carrier count plus phase must also stay within 0.125 cycle of the
+signal's accumulated phase, relative to the first record in the window,
+which rules out a cycle slip, and its frequency within 300 Hz of the
+signal's. ``UPDATE_LATE_COUNT`` and the ``UPDATE_LATE`` status bit must stay
+zero, and every update must reach the update stream less than 640 cycles
+(80 samples) after the last sample of its epoch.
+
 Not covered at the top level
 ----------------------------
 
@@ -300,3 +422,8 @@ Measured targets
      - 768 cycles (2 us)
      - 358 cycles (0.93 us)
      - ``top_loop_updates`` in ``make test-sim``
+   * - One channel closing its loops: time from the last sample of the
+       epoch to the NCO update on the update stream
+     - 768 cycles (2 us)
+     - 110 cycles (0.29 us)
+     - ``top_closed_loop`` in ``make test-sim``

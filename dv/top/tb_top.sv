@@ -629,10 +629,12 @@ module tb_top;
 
   `include "top_tests.svh"
   `include "top_record_tests.svh"
+  `include "top_loop_tests.svh"
 
   initial begin
     string test;
     longint unsigned seed;
+    bit handled;
     if (!$value$plusargs("TEST=%s", test)) test = "top_open_loop";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     results = new();
@@ -668,7 +670,8 @@ module tb_top;
       strobe_loop();
     join_none
     $display("running %s", test);
-    run_test(test);
+    run_loop_test(test, handled);
+    if (!handled) run_test(test);
     drain_and_finish();
   end
 endmodule
