@@ -24,18 +24,9 @@ if [ "$module" = "$test" ]; then
 fi
 [ -n "$module" ] || { echo "$id: no module found in $file"; exit 1; }
 
-# Mutated copy. A line that moved is found again by its text, if it is still
-# there exactly once.
-current=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
-if [ "$current" != "$old" ]; then
-  line=$(OLD="$old" python3 -c '
-import os, sys
-old = os.environ["OLD"]
-hits = [n + 1 for n, text in enumerate(open(sys.argv[1]).read().split("\n")) if text.strip() == old]
-print(hits[0] if len(hits) == 1 else "")
-' "$file")
-  [ -n "$line" ] || { echo "$id: the mutated line is no longer in $file"; exit 1; }
-fi
+# The row's line, found again by its text if it moved (see apply_mutant.py)
+found=$(dv/mutants/apply_mutant.py "$file" "$line" "$old" "$new") || { echo "$id: $found in $file"; exit 1; }
+line=${found%% *}
 # Refuse a line in a reset branch. The partition proofs below do not see
 # asynchronous reset values, and on the code RAM row M19 they prove a real
 # reset-value fault equivalent.
@@ -54,15 +45,9 @@ for text in reversed(lines[:n]):
 root=$(pwd)
 rm -rf "$work"
 mkdir -p "$work/gate"
+work=$(cd "$work" && pwd)
 gate_file=$work/gate/$(basename "$file")
-NEW="$new" LINE="$line" python3 -c '
-import os, sys
-lines = open(sys.argv[1]).read().split("\n")
-n = int(os.environ["LINE"]) - 1
-indent = lines[n][: len(lines[n]) - len(lines[n].lstrip())]
-lines[n] = indent + os.environ["NEW"]
-open(sys.argv[2], "w").write("\n".join(lines))
-' "$file" "$gate_file"
+dv/mutants/apply_mutant.py "$file" "$line" "$old" "$new" "$gate_file" > /dev/null
 cmp -s "$file" "$gate_file" && { echo "$id: mutation left $file unchanged"; exit 1; }
 
 # Packages first (lgn_pkg ahead of the unit packages), the file under proof
@@ -80,7 +65,7 @@ gate_sources=""
 for p in $packages; do
   if [ "$p" = "$root/$file" ]; then
     gold_sources="$gold_sources $p"
-    gate_sources="$gate_sources $root/$gate_file"
+    gate_sources="$gate_sources $gate_file"
   else
     gold_sources="$gold_sources $p"
     gate_sources="$gate_sources $p"
@@ -90,7 +75,7 @@ case " $packages " in
   *" $root/$file "*) ;;
   *)
     gold_sources="$gold_sources $root/$file"
-    gate_sources="$gate_sources $root/$gate_file"
+    gate_sources="$gate_sources $gate_file"
     ;;
 esac
 
