@@ -11,3 +11,5 @@ ELAB = gatesyn lint --top $(FULL_TOP) --rules chip --no-latches -f $(FULL_F)
 SYNTH = tools/synth.sh $(BUILD)/synth
 
 MUTANTS = tools/run_mutants.sh $(BUILD)/mutants $(JOBS)
+# The equivalence proofs of the eqy rows take up to half an hour, outside CI
+MUTANTS_EQUIV = tools/run_mutants.sh $(BUILD)/mutants-equiv $(JOBS) equiv

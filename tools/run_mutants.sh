@@ -2,80 +2,83 @@
 # Applies each mutant of the table whose unit runs in CI to a copy of the tree
 # and runs its test in Poppy. Killed: the test ran and failed (a check, an
 # assertion or the cycle watchdog). A mutant that does not build, a wall-clock
-# time-out or a pass is not a kill. A row whose test is eqy:<module> is handed
-# to dv/mutants/prove_equiv.sh instead and counts only when eqy proves it
-# equivalent. Usage: run_mutants.sh BUILD_DIR JOBS
+# time-out or a pass is not a kill.
+# Rows whose test is eqy:<module> are proved by dv/mutants/prove_equiv.sh, which
+# takes too long for CI: the default mode only checks that their line is still
+# there and lists them as not run, and the mode "equiv" runs their proofs.
+# A WAIVED row is checked the same way and counts as waived (at most two).
+# Usage: run_mutants.sh BUILD_DIR JOBS [tests|equiv]
 set -u
-build=$1; jobs=$2
+build=$1; jobs=$2; mode=${3:-tests}
 table=dv/mutants/mutants.tsv
 units=dv/mutants/ci_units.txt
+max_waived=2
 [ -f "$table" ] || { echo "missing $table"; exit 1; }
 [ -f "$units" ] || { echo "missing $units"; exit 1; }
+case $mode in tests | equiv) ;; *) echo "unknown mode $mode"; exit 1 ;; esac
 rm -rf "$build"; mkdir -p "$build"
 
 run_row() {
-  local build=$1 id=$2 file=$3 line=$4 old=$5 new=$6 test=$7
-  local dir=$build/$id
-  mkdir -p "$dir"
-  cp -r rtl dv tools "$dir/"
-  mkdir -p "$dir/doc" "$dir/build"; cp doc/known_issues.rst "$dir/doc/" 2>/dev/null || true
-  # A line that moved is found again by its text, if it is still there exactly once
-  local current matches
-  current=$(sed -n "${line}p" "$dir/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
-  if [ "$current" != "$old" ]; then
-    matches=$(OLD="$old" python3 -c '
-import os, sys
-old = os.environ["OLD"]
-hits = [n + 1 for n, text in enumerate(open(sys.argv[1]).read().split("\n")) if text.strip() == old]
-print(hits[0] if len(hits) == 1 else "")
-' "$dir/$file")
-    if [ -z "$matches" ]; then echo "$id GONE line changed"; return; fi
-    line=$matches
-  fi
+  local build=$1 mode=$2 id=$3 file=$4 line=$5 old=$6 new=$7 test=$8
+  local dir=$build/$id found how
+  # The row's line, found again by its text if it moved (see apply_mutant.py)
+  found=$(dv/mutants/apply_mutant.py "$file" "$line" "$old" "$new") || { echo "$id $found"; return; }
+  line=${found%% *}
+  how=${found#"$line"}
   if [[ $test == eqy:* ]]; then
-    if dv/mutants/prove_equiv.sh "$id" "$dir/equiv" > "$dir/result.txt" 2>&1; then
+    if [ "$mode" = tests ]; then
+      echo "$id EQY $test not run here, proved by make mutants-equiv"
+    elif dv/mutants/prove_equiv.sh "$id" "$dir" > "$build/$id.txt" 2>&1; then
       echo "$id EQUIVALENT $test"
     else
-      echo "$id NOTPROVED $test"
+      echo "$id NOTPROVED $test, see $build/$id.txt"
     fi
     return
   fi
-  NEW="$new" LINE="$line" python3 -c '
-import os, sys
-path = sys.argv[1]
-lines = open(path).read().split("\n")
-n = int(os.environ["LINE"]) - 1
-indent = lines[n][: len(lines[n]) - len(lines[n].lstrip())]
-lines[n] = indent + os.environ["NEW"]
-open(path, "w").write("\n".join(lines))
-' "$dir/$file"
+  if [ "$test" = WAIVED ]; then echo "$id WAIVED"; return; fi
   local lists
   lists=$(grep -l "^$test[[:space:]]" dv/tests/*.list | head -1)
   [ -n "$lists" ] || { echo "$id NOTEST $test"; return; }
+  mkdir -p "$dir"
+  cp -r rtl dv tools "$dir/"
+  mkdir -p "$dir/doc" "$dir/build"; cp doc/known_issues.rst "$dir/doc/" 2>/dev/null || true
+  dv/mutants/apply_mutant.py "$file" "$line" "$old" "$new" "$dir/$file" > /dev/null
   ( cd "$dir" && TESTS="$test" tools/run_tests.sh poppy run 1 "$lists" > result.txt 2>&1 )
   local log=$dir/run/$test/run.log
+  # Poppy prints "Time:" under every run-time error, a build error has none
   if grep -q "^PASS $test" "$dir/result.txt"; then
-    echo "$id SURVIVED $test"
+    echo "$id SURVIVED $test (line $line$how)"
+  elif grep -q "(exit 124," "$dir/result.txt"; then
+    echo "$id TIMEOUT $test (line $line$how)"
   elif [ -f "$log" ] && grep -qE "TEST FAILED|Time:|watchdog|assert" "$log"; then
-    echo "$id KILLED $test"
+    echo "$id KILLED $test (line $line$how)"
   else
-    echo "$id NOBUILD $test"
+    echo "$id NOBUILD $test (line $line$how)"
   fi
 }
 export -f run_row
 
-awk -F'\t' 'NR==FNR { ci[$1] = 1; next } /^#/ || NF < 9 { next } ($2 in ci) { print }' \
-  "$units" "$table" > "$build/rows.tsv"
-[ -s "$build/rows.tsv" ] || { echo "no mutant rows for the units in CI"; exit 1; }
+awk -F'\t' -v mode="$mode" 'NR==FNR { ci[$1] = 1; next }
+  /^#/ || NF < 9 { next }
+  ($2 in ci) && (mode == "tests" || $9 ~ /^eqy:/) { print }' "$units" "$table" > "$build/rows.tsv"
+[ -s "$build/rows.tsv" ] || { echo "no mutant rows of mode $mode for the units in CI"; exit 1; }
 
 while IFS=$'\t' read -r id unit file line kind op old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-done < "$build/rows.tsv" | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$0" "$@"' "$build" > "$build/results.txt"
+done < "$build/rows.tsv" | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$0" "$@"' "$build" "$mode" > "$build/results.txt"
 
 sort "$build/results.txt"
-killed=$(grep -c ' KILLED ' "$build/results.txt" || true)
-equivalent=$(grep -c ' EQUIVALENT ' "$build/results.txt" || true)
-other=$(grep -vc ' KILLED \| EQUIVALENT ' "$build/results.txt" || true)
-waived=$(grep -c 'WAIVED' "$build/rows.tsv" || true)
-echo "mutants: $killed killed, $other not killed ($equivalent proved equivalent, $waived waived in the table)"
-[ "$other" -le "$waived" ]
+count() { grep -c "$1" "$build/results.txt" || true; }
+if [ "$mode" = equiv ]; then
+  proved=$(count ' EQUIVALENT ')
+  other=$(grep -vc ' EQUIVALENT ' "$build/results.txt" || true)
+  echo "mutants-equiv: $proved proved equivalent, $other not proved"
+  [ "$other" -eq 0 ]
+  exit
+fi
+killed=$(count ' KILLED ')
+equiv=$(count ' EQY ')
+waived=$(count ' WAIVED$')
+other=$(grep -vc ' KILLED \| EQY \| WAIVED$' "$build/results.txt" || true)
+echo "mutants: $killed killed, $((equiv + waived + other)) not killed ($equiv eqy rows not run here, proved by make mutants-equiv; $waived waived; $other open)"
+[ "$other" -eq 0 ] && [ "$waived" -le "$max_waived" ]
