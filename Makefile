@@ -7,7 +7,7 @@ FULL_TOP := lgn_gnss_top
 
 include tools/flow.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator elab mutants synth clean
+.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator elab mutants mutants-equiv synth clean
 
 all: lint test elab
 
@@ -40,6 +40,10 @@ elab:
 
 mutants:
 	$(MUTANTS)
+
+# Not part of ci: proves the eqy rows of the mutant table equivalent
+mutants-equiv:
+	$(MUTANTS_EQUIV)
 
 synth:
 	$(SYNTH)
