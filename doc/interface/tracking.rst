@@ -130,7 +130,10 @@ to that rate. Stop and secondary-correction commands have no such limit.
 A ``CmdStop`` sets the channel's generation to ``cmd_i.gen`` and marks it
 not running. ``CmdSecCorrect`` is ignored by tracking. Work in flight for the
 old generation (sums, pending writes, updates) is dropped by the generation
-check.
+check. The check in tracking is made a few cycles before the update leaves,
+so an update of the old generation can still appear on ``update_o`` in the
+cycle after the command. The bank compares the update's generation with the
+channel's own and drops it there (see :doc:`/interface/channel`).
 
 Gain sets
 ~~~~~~~~~
