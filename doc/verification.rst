@@ -404,7 +404,9 @@ overflow after a restart close to an epoch end, counter saturation, events
 that meet a clearing write, start and stop commands that meet an epoch end,
 and the compact build. Tracking arithmetic is checked by the tracking unit
 testbench, not here. The top-level tests take the NCO updates that tracking
-sends as given and check how the banks apply them.
+sends as given and check how the banks apply them, except
+``top_closed_loop``, which also checks the loop's phase and frequency
+against the signal.
 
 Measured targets
 ----------------

@@ -196,7 +196,7 @@ noise-free where the table says so, else at the C/N0 given.
      - Pass. 40 dumps lost, 666 intervals, none straddled, end rms 0.97 to
        9.44 deg
    * - ``tracking_restart``
-     - Restart 0 to 90 cycles after a dump (every stage of the 65-cycle
+     - Restart 0 to 90 cycles after a dump (every stage of the 88-cycle
        pipeline) with a second channel busy, stale dumps every tenth restart
      - Model from the fresh context, generation rules
      - Updates exact, no old generation after the command edge, one
@@ -253,9 +253,11 @@ noise-free where the table says so, else at the C/N0 given.
 Known issues
 ------------
 
-Start commands on consecutive cycles trip an assertion in the loop engine,
-and the interface does not yet say how often commands may come
-(``tracking_command_burst``).
+Start commands on consecutive cycles trip an assertion in the loop engine
+(``tracking_command_burst``). The interface requires starts at least four
+cycles apart, which channel control keeps to, so the test drives the block
+outside its specification. It is kept as written and listed in the known
+issues.
 
 Not covered yet
 ---------------
