@@ -37,7 +37,13 @@ read_rtl -top $top {*}$include_args -ignore_assertions {*}$sources
 set_keep_hierarchy -min_size 2000
 link_design $top
 read_sdc $sdc
-synthesize -effort medium
+# Synthesis aims at 90% of the constrained period. Its own layout estimate
+# is kinder than the netlist timing reported below, and at the full period it
+# spends the difference on area (ripple adders in the tracking datapath).
+set fh [open $sdc]
+regexp {set clock_period ([0-9.]+)} [read $fh] -> sdc_period
+close $fh
+synthesize -effort medium -period [expr {round(0.9 * $sdc_period)}]
 
 file mkdir $outdir
 write_verilog $outdir/$top.v
