@@ -44,7 +44,10 @@ Targets
      - Not measured, because the C/N0 estimator is not built
    * - 1-sigma phase jitter at 30 dB-Hz within 0.5 degrees of the
        floating-point model
-     - Not measured yet
+     - Met with a 3-state PLL at T = 20 ms and BN = 10 Hz. The RTL loop
+       gives 6.1054 degrees and the floating-point loop 6.1057 degrees on
+       the same noise, a difference of -0.0004 degrees
+       (``tracking_jitter_30dbhz``, ``make test``)
    * - 384 MHz at the ASAP7 slow corner
      - Met after synthesis with +29.6 ps of setup slack (``make synth``).
        Place and route has not been run, so the figure leaves out real

@@ -86,6 +86,32 @@ drift apart. Every other field (channel, generation, ``apply_index = n_e +
 80``, ``aid_on``, zero secondary corrections) is compared exactly, and the
 lock status word of every channel is compared before each of its dumps.
 
+Floating-point loop
+~~~~~~~~~~~~~~~~~~~
+
+The jitter target compares the RTL with an ideal loop, so the model package
+also holds a loop in double precision (``trk_float_loop``). It has no
+register widths, rounding or saturation anywhere. It sums the real
+accumulator values of each epoch, which the plant keeps before it rounds
+and saturates them into the dump. The phase discriminator is ``atan2`` of
+the prompt sum reflected for ``ip < 0``, the frequency discriminator is
+``atan2`` of the cross and dot products of the two half sums, and the code
+error is early minus late over early plus late. The estimator is the
+interval update of :doc:`tracking/loop` written in real numbers, including
+the 80-sample prediction of the proportional term. Its gains are the real
+values of the same design that the host programs, before they are turned
+into mantissa and exponent.
+
+The floating-point loop closes on a second plant whose NCO takes real
+frequency, rate and code words. That plant has the same trajectory, channel
+number and seed as the RTL channel's, so it draws the same noise, data bits
+and partial-epoch values in the same order, and the two loops differ only
+in their arithmetic. The test checks this by comparing the generator states
+of the two plants after the run. The loop takes its gain set at the first
+bit end after the start, as the loop engine does with a set loaded while
+the channel runs open loop. It handles intervals of at most one bit without
+lost epochs, which is all the jitter test needs.
+
 Host gains
 ~~~~~~~~~~
 
@@ -247,8 +273,16 @@ noise-free where the table says so, else at the C/N0 given.
      - Noise bandwidth of every gain set the tests program
      - ``check_bandwidth.py``
      - 3% of the set's BN
-     - Pass. 62 loops, +2.00% to +2.30%, the unscaled jerk sets are
+     - Pass. 64 loops, +2.00% to +2.30%, the unscaled jerk sets are
        reported (+3.75% at T = 1 ms, +287% at T = 20 ms)
+   * - ``tracking_jitter_30dbhz``
+     - 1-sigma phase jitter at 30 dB-Hz with 16 channels of GPS C/A and bit
+       sync, 3-state PLL at T = 20 ms and BN = 10 Hz (host gains), Doppler
+       ramps of -0.6 to +0.6 Hz/s, 20 s per channel from a 0.5 Hz error
+     - Floating-point loop on the same noise
+     - 0.5 deg between the two jitter figures
+     - Pass. 6.1054 deg against 6.1057 deg, a difference of -0.0004 deg
+       over 303,984 samples
 
 Known issues
 ------------
@@ -263,9 +297,8 @@ Not covered yet
 ---------------
 
 The aiding rate (the dumps do not carry it yet), secondary corrections, the
-lock and quality unit, the gain unit, the C/N0 target and the jitter
-comparison at 30 dB-Hz are not run. No planted-fault (mutant) runs have been
-made against these tests yet.
+lock and quality unit, the gain unit and the C/N0 target are not run. No
+planted-fault (mutant) runs have been made against these tests yet.
 
 Notes on the setups
 -------------------
@@ -282,3 +315,16 @@ error in ``tracking_loop_forms``, with the rate state swinging to about
 Likewise the ``tracking_t_change`` gain sets at T = 20 and 40 ms (PLL 5 Hz,
 FLL 2 Hz) are checked for interval placement and exact updates only, not for
 phase lock.
+
+In ``tracking_jitter_30dbhz`` the phase error of every epoch is the plant's
+true carrier phase minus the NCO phase at the middle of the epoch, taken
+modulo half a cycle. The first second after the start is left out, which is
+more than ten time constants of the loop. The jitter is the rms about each
+channel's mean, pooled over the channels. Because both loops see the same
+noise, their figures move together and the difference is resolved far below
+the statistical error of either figure. The test prints the scatter of the
+per-channel difference (0.0002 deg) and the rms of the sample-by-sample
+difference of the two phase errors (0.0029 deg), which is about half the
+RTL's phase discriminator LSB of 2^-16 cycle. The PLL runs without FLL assist, because in a
+trial run at 30 dB-Hz the frequency noise of a 2 Hz assist with 10 ms half
+spacing raised the jitter of both loops far beyond that of the PLL alone.

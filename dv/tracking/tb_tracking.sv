@@ -7,6 +7,7 @@ module tb_tracking;
 
   localparam int NumChannels = 64;
   localparam int UpdateBudget = 300;
+  localparam longint unsigned PlantSeed = 64'd20261220;
 
   // Register map of tracking
   localparam logic [RegAddrW-1:0] GainCfgAddr = RegionTrackGlobal + 20'h000;
@@ -78,6 +79,7 @@ module tb_tracking;
   trk_loop_chan model[NumChannels];
   gen_t generation[NumChannels];
   longint cmd_cycle[NumChannels];
+  chan_cmd_t start_cmd[NumChannels];
   longint last_dump_cycle[NumChannels];
   int sent_epochs[NumChannels];
   int target_epochs[NumChannels];
@@ -117,6 +119,7 @@ module tb_tracking;
   bit pullin_noise = 1;
   real false_lock_cn0 = 45.0;
   real assist_bw = 2.0;
+  int jitter_epochs = 20000;
 
   // Plant truth per epoch, used by the measurements
   real phase_trace[NumChannels][$];
@@ -124,6 +127,11 @@ module tb_tracking;
   int epoch_of_end[NumChannels][longint];
   bit drop_epoch[NumChannels][int];
   int dropped_dumps = 0;
+
+  // Floating-point loops on their own copies of the plant
+  trk_channel_plant float_plant[NumChannels];
+  trk_float_loop float_loop[NumChannels];
+  real float_phase[NumChannels][$];
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -328,6 +336,7 @@ module tb_tracking;
           return host_design(t, 1.0e-3, 1, 3, (t >= 20) ? 5.0 : 10.0, 2, 2.0, (t > 20) ? 20 : t);
         end
         "reentry": return host_design(40, 1.0e-3, 1, 3, 5.0, 2, 2.0, 20);
+        "jitter_30dbhz": return host_design(20, 1.0e-3, 1, 3, 10.0, 0, 0.0, 20);
       "lost_epochs": begin
         if (k == 0) return test_plan("loop_forms", 2, assist_states, assist_bw);
         if (k == 1) return test_plan("t_change", 2, assist_states, assist_bw);
@@ -407,6 +416,7 @@ module tb_tracking;
     command.pilot.sec_index = '0;
     send_cmd(command);
     generation[c] = command.gen;
+    start_cmd[c] = command;
     plant[c].start(command, data_sec_offset, pilot_sec_offset);
     sent_epochs[c] = 0;
     target_epochs[c] = 0;
@@ -1299,10 +1309,118 @@ module tb_tracking;
                                                  plant[0].stale_updates));
   endtask
 
+  // Runs a started floating-point channel for a number of dumps, in zero time
+  function automatic void run_float(int c, int dumps);
+    for (int k = 0; k < dumps; k++) begin
+      epoch_dump_t next_dump = float_plant[c].make_dump();
+      real freq, rate, code;
+      if (next_dump.partial) continue;
+      float_phase[c].push_back(float_plant[c].last_phase_error);
+      if (float_loop[c].take_epoch(float_plant[c].tap_value, longint'(next_dump.index),
+                                   float_plant[c].is_bit_edge(float_plant[c].next_epoch), freq,
+                                   rate, code))
+        float_plant[c].take_real_update(longint'(next_dump.index) + UpdateDelay, freq, rate, code);
+    end
+  endfunction
+
+  // Sums of the phase error in degrees, taken modulo half a cycle, from an epoch on
+  function automatic void phase_moments(int c, bit float_side, int first, output real sum,
+                                        output real sum_sq, output int n);
+    int size = float_side ? float_phase[c].size() : phase_trace[c].size();
+    sum = 0.0;
+    sum_sq = 0.0;
+    n = 0;
+    for (int k = first; k < size; k++) begin
+      real v = 360.0 * wrap_half(float_side ? float_phase[c][k] : phase_trace[c][k]);
+      sum += v;
+      sum_sq += v * v;
+      n++;
+    end
+  endfunction
+
+  // 1-sigma phase jitter of a 3-state PLL at 30 dB-Hz, the RTL loop against the
+  // floating-point loop on the same noise
+  task automatic test_jitter();
+    localparam int Channels = 16;
+    localparam int SettleEpochs = 1000;
+    loop_design_t d = test_plans::test_plan("jitter_30dbhz", 0, assist_states, assist_bw);
+    real spread[2] = '{0.0, 0.0};
+    real diff_sum = 0.0, diff_sq = 0.0, track_sq = 0.0;
+    real jitter[2], diff, scatter;
+    int samples = 0;
+    if (!$test$plusargs("WATCHDOG=")) watchdog_cycles = 100 * longint'(jitter_epochs) + 100000;
+
+    for (int c = 0; c < Channels; c++) begin
+      int offset = (7 * c) % 20;
+      real phase0 = 0.05 * c;
+      real doppler = -2400.0 + 310.0 * c;
+      real ramp = 0.4 * real'(c % 4) - 0.6;
+      configure(c, SignalGpsCa);
+      plant[c].set_cn0(30.0, 1);
+      plant[c].bit_offset = offset;
+      plant[c].traj = new(phase0, doppler, ramp, 0.0);
+      write_track_cfg(c, 0, 1, 1, 20, (20 - offset) % 20);
+      start_channel(c, 6000 + 53 * c, 0.5, 0, 0);
+      load_design(c, d, int'(generation[c]));
+      run_epochs(c, jitter_epochs);
+
+      float_plant[c] = new(c, PlantSeed);
+      float_plant[c].set_kind(SignalGpsCa);
+      float_plant[c].set_cn0(30.0, 1);
+      float_plant[c].bit_offset = offset;
+      float_plant[c].traj = new(phase0, doppler, ramp, 0.0);
+      float_plant[c].start(start_cmd[c], 0, 0);
+      float_loop[c] = new();
+      float_loop[c].start(start_cmd[c]);
+      float_loop[c].load(d);
+      float_phase[c].delete();
+      run_float(c, jitter_epochs);
+    end
+    run_plant();
+
+    // Jitter about each channel's mean, pooled over the channels
+    for (int c = 0; c < Channels; c++) begin
+      real channel_jitter[2];
+      for (int side = 0; side < 2; side++) begin
+        real sum, sum_sq;
+        int n;
+        phase_moments(c, side, SettleEpochs, sum, sum_sq, n);
+        spread[side] += sum_sq - sum * sum / real'(n);
+        channel_jitter[side] = $sqrt((sum_sq - sum * sum / real'(n)) / real'(n));
+        if (side == 0) samples += n;
+      end
+      for (int k = SettleEpochs; k < phase_trace[c].size(); k++)
+        track_sq += (360.0 * wrap_half(phase_trace[c][k] - float_phase[c][k])) ** 2;
+      diff_sum += channel_jitter[0] - channel_jitter[1];
+      diff_sq += (channel_jitter[0] - channel_jitter[1]) ** 2;
+      $display("jitter_30dbhz: channel %0d: RTL %0.4f deg, floating point %0.4f deg", c,
+               channel_jitter[0], channel_jitter[1]);
+      check(model[c].takes == 1 && float_loop[c].active,
+            $sformatf("channel %0d did not take its T = 20 set", c));
+      check(phase_trace[c].size() == float_phase[c].size()
+            && plant[c].rng.state == float_plant[c].rng.state,
+            $sformatf("channel %0d: the floating-point loop saw other epochs or noise than the RTL", c));
+    end
+    for (int side = 0; side < 2; side++) jitter[side] = $sqrt(spread[side] / real'(samples));
+    diff = jitter[0] - jitter[1];
+    scatter = $sqrt((diff_sq - diff_sum * diff_sum / Channels) / (Channels - 1));
+    $display("jitter_30dbhz: %0d samples at 1 ms on %0d channels after %0d ms of settling", samples,
+             Channels, SettleEpochs);
+    $display("jitter_30dbhz: the per-channel difference scatters by %0.4f deg (standard error %0.4f deg), the two phase errors differ by %0.4f deg rms",
+             scatter, scatter / $sqrt(Channels), $sqrt(track_sq / real'(samples)));
+    $display("jitter_30dbhz: 3-state PLL, T = 20 ms, BN = 10 Hz, 30 dB-Hz: 1-sigma jitter RTL %0.4f deg, floating point %0.4f deg, difference %0.4f deg (limit 0.5 deg)",
+             jitter[0], jitter[1], diff);
+    check(jitter[0] < 15.0 && jitter[1] < 15.0,
+          $sformatf("loops not phase locked (RTL %0.2f deg, floating point %0.2f deg)", jitter[0], jitter[1]));
+    check(diff <= 0.5 && diff >= -0.5,
+          $sformatf("RTL jitter %0.4f deg is %0.4f deg from the floating-point loop", jitter[0], diff));
+  endtask
+
   // Gain sets of every test, written out and checked for noise bandwidth
   task automatic test_bandwidth();
     string tests[$] = '{"loop_forms", "jerk_1ms", "jerk_1ms_host", "jerk_20ms", "false_lock",
-                        "fll_pullin", "t_change", "restart", "throughput", "reentry", "lost_epochs"};
+                        "fll_pullin", "t_change", "restart", "throughput", "reentry", "lost_epochs",
+                        "jitter_30dbhz"};
     int rc;
     int fd;
     if (gain_file == "") gain_file = "tracking_gain_sets.txt";
@@ -1358,8 +1476,9 @@ module tb_tracking;
     void'($value$plusargs("PULLIN_CN0=%f", pullin_cn0));
     void'($value$plusargs("PULLIN_NOISE=%d", pullin_noise));
     void'($value$plusargs("FALSE_LOCK_CN0=%f", false_lock_cn0));
+    void'($value$plusargs("JITTER_EPOCHS=%d", jitter_epochs));
     for (int c = 0; c < channel_count; c++) begin
-      plant[c] = new(c, 64'd20261220);
+      plant[c] = new(c, PlantSeed);
       model[c] = new(c);
       generation[c] = '0;
       cmd_cycle[c] = 0;
@@ -1390,6 +1509,7 @@ module tb_tracking;
       "random_mix": test_random_mix();
       "aiding": test_aiding();
       "bandwidth": test_bandwidth();
+      "jitter_30dbhz": test_jitter();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
 

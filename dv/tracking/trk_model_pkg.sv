@@ -21,11 +21,15 @@ package trk_model_pkg;
     return $atan2(y, x) / (2.0 * Pi);
   endfunction
 
+  // Two-quadrant phase error in cycles, reflected through the origin for ip < 0
+  function automatic real phase_cycles(real ip, real qp);
+    real s = (ip < 0.0) ? -1.0 : 1.0;
+    return angle_cycles(s * qp, s * ip);
+  endfunction
+
   // Phase error before rounding, in LSB of 2^-16 cycle
   function automatic real discrim_phase(longint ip, longint qp);
-    real s = (ip < 0) ? -1.0 : 1.0;
-    if (ip == 0 && qp == 0) return 0.0;
-    return clamp(65536.0 * angle_cycles(s * real'(qp), s * real'(ip)), -16384.0, 16383.0);
+    return clamp(65536.0 * phase_cycles(real'(ip), real'(qp)), -16384.0, 16383.0);
   endfunction
 
   // Frequency error before rounding, in LSB of 2^-16 cycle
@@ -203,61 +207,79 @@ package trk_model_pkg;
     real dll_goal;
   } loop_design_t;
 
+  // Loop gains as real numbers, in the units of the gain registers
+  typedef struct {
+    real gc, gf, gr, hf, hr, dp, di;
+  } gain_values_t;
+
   // Gain design and the closed-loop noise bandwidth of the linearized loops. These are
   // static class methods so that Verilator does not inline them at every call.
   class trk_gain_design;
-    static function automatic gain_set_t design_gains(loop_design_t d);
-      gain_set_t set = open_loop_set();
+    static function automatic gain_values_t design_values(loop_design_t d);
+      gain_values_t g = '{default: 0.0};
       real w0, wf, wd;
       real ts = SamplePeriod;
       real ti = d.interval_s;
-      set.t = d.t;
-      set.mode = d.mode;
-      set.pll_states = d.pll_states;
-      set.fll_states = d.fll_states;
-      set.enable = 1;
       case (d.pll_states)
         3: begin
           w0 = d.pll_bn / 0.7845;
-          set.gc = gain_from_real(2.4 * w0 * ts);
-          set.gf = gain_from_real(1.1 * w0 * w0 * ti * ts);
-          set.gr = gain_from_real(w0 * w0 * w0 * ti * ts * ts);
+          g.gc = 2.4 * w0 * ts;
+          g.gf = 1.1 * w0 * w0 * ti * ts;
+          g.gr = w0 * w0 * w0 * ti * ts * ts;
         end
         2: begin
           w0 = d.pll_bn / 0.53;
-          set.gc = gain_from_real(1.414 * w0 * ts);
-          set.gf = gain_from_real(w0 * w0 * ti * ts);
+          g.gc = 1.414 * w0 * ts;
+          g.gf = w0 * w0 * ti * ts;
         end
         default: begin
           w0 = 4.0 * d.pll_bn;
-          set.gc = gain_from_real(w0 * ts);
+          g.gc = w0 * ts;
         end
       endcase
       if (d.pll_bn == 0.0) begin
-        set.gc = '{0, 0};
-        set.gf = '{0, 0};
-        set.gr = '{0, 0};
+        g.gc = 0.0;
+        g.gf = 0.0;
+        g.gr = 0.0;
       end
       case (d.fll_states)
         2: begin
           wf = d.fll_bw / 0.53;
-          set.hf = gain_from_real(1.414 * wf * ti * ts / d.fll_spacing_s);
-          set.hr = gain_from_real(wf * wf * ti * ts * ts / d.fll_spacing_s);
+          g.hf = 1.414 * wf * ti * ts / d.fll_spacing_s;
+          g.hr = wf * wf * ti * ts * ts / d.fll_spacing_s;
         end
         1: begin
           wf = 4.0 * d.fll_bw;
-          set.hf = gain_from_real(wf * ti * ts / d.fll_spacing_s);
+          g.hf = wf * ti * ts / d.fll_spacing_s;
         end
         default: ;
       endcase
       if (d.dll_states == 2) begin
         wd = d.dll_bn / 0.53;
-        set.dp = gain_from_real(2.828 * wd * d.code_slope * ts);
-        set.di = gain_from_real(2.0 * wd * wd * ti * d.code_slope * ts);
+        g.dp = 2.828 * wd * d.code_slope * ts;
+        g.di = 2.0 * wd * wd * ti * d.code_slope * ts;
       end else if (d.dll_states == 1) begin
         wd = 4.0 * d.dll_bn;
-        set.dp = gain_from_real(2.0 * wd * d.code_slope * ts);
+        g.dp = 2.0 * wd * d.code_slope * ts;
       end
+      return g;
+    endfunction
+
+    static function automatic gain_set_t design_gains(loop_design_t d);
+      gain_set_t set = open_loop_set();
+      gain_values_t g = design_values(d);
+      set.t = d.t;
+      set.mode = d.mode;
+      set.pll_states = d.pll_states;
+      set.fll_states = d.fll_states;
+      set.enable = 1;
+      set.gc = gain_from_real(g.gc);
+      set.gf = gain_from_real(g.gf);
+      set.gr = gain_from_real(g.gr);
+      set.hf = gain_from_real(g.hf);
+      set.hr = gain_from_real(g.hr);
+      set.dp = gain_from_real(g.dp);
+      set.di = gain_from_real(g.di);
       return set;
     endfunction
 
@@ -822,6 +844,125 @@ package trk_model_pkg;
       word[7] = pilot;
       word[15:8] = 8'(active.t);
       return word;
+    endfunction
+  endclass
+
+  // The loop of one channel in double precision: real sums, atan and atan2 discriminators
+  // and the estimator equations of the loop engine without register widths. It runs one
+  // gain set, taken at the first period end after the start, on the data component with
+  // intervals of at most one bit (no per-bit wipe-off) and no lost epochs.
+  class trk_float_loop;
+    gain_values_t gains;
+    int t;
+    int mode;
+    int pll_states;
+    int fll_states;
+    bit pending_valid;
+    bit active;
+
+    // Sums of the interval
+    real s_p[2], s_e[2], s_l[2], h1[2];
+    int count;
+
+    // Estimator, in cycles and chips per sample
+    real f, r, p, w;
+    longint n0;
+
+    // Discriminator outputs of the last interval, phase and frequency in cycles
+    real theta, nu, delta;
+
+    function new();
+      pending_valid = 0;
+      active = 0;
+      clear_sums();
+    endfunction
+
+    function void clear_sums();
+      for (int k = 0; k < 2; k++) begin
+        s_p[k] = 0.0;
+        s_e[k] = 0.0;
+        s_l[k] = 0.0;
+        h1[k] = 0.0;
+      end
+      count = 0;
+    endfunction
+
+    function void start(chan_cmd_t cmd);
+      f = real'(cmd.carr_freq) / (2.0 ** 48);
+      r = real'(cmd.carr_rate) / (2.0 ** 58);
+      p = 0.0;
+      w = real'(cmd.code_freq) / (2.0 ** 48);
+      n0 = longint'(cmd.start_index) - UpdateDelay;
+      active = 0;
+      clear_sums();
+    endfunction
+
+    function void load(loop_design_t d);
+      gains = trk_gain_design::design_values(d);
+      t = d.t;
+      mode = d.mode;
+      pll_states = (d.pll_states == 0) ? 1 : d.pll_states;
+      fll_states = d.fll_states;
+      pending_valid = 1;
+    endfunction
+
+    // One epoch of accumulators; returns 1 with the loop words when an interval closes
+    function bit take_epoch(real taps[NumTaps][2], longint n_e, bit period_end,
+                            output real carr_freq, output real carr_rate, output real code_freq);
+      real h2[2];
+      real mag_e, mag_l, f_minus, delta_f, eps;
+
+      carr_freq = 0.0;
+      carr_rate = 0.0;
+      code_freq = 0.0;
+
+      // Open loop until the set is taken, the estimator following the NCO
+      if (!active) begin
+        f += r * real'(n_e - n0);
+        n0 = n_e;
+        if (period_end && pending_valid) begin
+          active = 1;
+          pending_valid = 0;
+          clear_sums();
+        end
+        return 0;
+      end
+
+      // Sums and the first half
+      for (int k = 0; k < 2; k++) begin
+        s_p[k] += taps[TapDataP][k];
+        s_e[k] += taps[TapDataE][k];
+        s_l[k] += taps[TapDataL][k];
+        if (count < t / 2) h1[k] += taps[TapDataP][k];
+        else if (t % 2 == 1 && count == t / 2) h1[k] += taps[TapDataHalf][k];
+      end
+      count++;
+      if (count < t) return 0;
+
+      // Discriminators
+      for (int k = 0; k < 2; k++) h2[k] = s_p[k] - h1[k];
+      theta = (mode == 0) ? 0.0 : phase_cycles(s_p[0], s_p[1]);
+      nu = angle_cycles(h1[0] * h2[1] - h1[1] * h2[0], h1[0] * h2[0] + h1[1] * h2[1]);
+      mag_e = $sqrt(s_e[0] * s_e[0] + s_e[1] * s_e[1]);
+      mag_l = $sqrt(s_l[0] * s_l[0] + s_l[1] * s_l[1]);
+      delta = (mag_e + mag_l > 0.0) ? (mag_e - mag_l) / (mag_e + mag_l) : 0.0;
+
+      // Estimator
+      f_minus = f + r * real'(n_e - n0);
+      delta_f = ((pll_states >= 2) ? gains.gf * theta : 0.0)
+                + ((fll_states >= 1) ? gains.hf * nu : 0.0);
+      f = f_minus + delta_f;
+      r += ((pll_states >= 3) ? gains.gr * theta : 0.0) + ((fll_states >= 2) ? gains.hr * nu : 0.0);
+      w += gains.di * delta / 2.0;
+      eps = theta + real'(UpdateDelay) * (delta_f - p);
+      p = (mode == 1) ? gains.gc * eps : 0.0;
+      n0 = n_e;
+      clear_sums();
+
+      carr_freq = f + p;
+      carr_rate = r;
+      code_freq = w + gains.dp * delta / 2.0;
+      return 1;
     endfunction
   endclass
 

@@ -211,15 +211,21 @@ package trk_plant_pkg;
     logic signed [CarrFreqW-1:0] carr_freq_word;
     logic signed [CarrRateW-1:0] carr_rate_word;
     logic [CodeFreqW-1:0] code_freq_word;
+    real code_rate;
 
     // Aiding term, folded into or out of the loop word at the first sample of an epoch
     bit aid_on;
     logic signed [AidFreqW-1:0] aid_word;
     int aid_toggle_epoch;
 
-    // Pending update, one per channel as in the bank
+    // Pending update, one per channel as in the bank. A floating-point loop hands its words
+    // over as reals, which then replace the update's words.
     bit pending_valid;
     nco_update_t pending;
+    bit pending_real;
+    real pending_freq;
+    real pending_rate;
+    real pending_code;
     int applied_updates;
     int late_updates;
     int stale_updates;
@@ -231,6 +237,9 @@ package trk_plant_pkg;
     real last_phase_error;
     real last_freq_error;
     real last_code_error;
+
+    // Accumulators of the last dump before rounding and saturation
+    real tap_value[NumTaps][2];
 
     function new(int chan, longint unsigned seed);
       this.chan = chan;
@@ -337,6 +346,7 @@ package trk_plant_pkg;
       carr_freq_word = cmd.carr_freq;
       carr_rate_word = cmd.carr_rate;
       code_freq_word = cmd.code_freq;
+      code_rate = real'(cmd.code_freq) / Two48;
       seg.start = start_index;
       seg.phase = 0.0;
       seg.freq = real'(cmd.carr_freq) / Two48;
@@ -397,6 +407,24 @@ package trk_plant_pkg;
       end
       pending = update;
       pending_valid = 1;
+      pending_real = 0;
+    endfunction
+
+    // Update of a floating-point loop, in cycles and chips per sample
+    function void take_real_update(longint apply_index, real freq, real rate, real code);
+      pending = '0;
+      pending.chan = chan_t'(chan);
+      pending.gen = gen;
+      pending.apply_index = sample_index_t'(apply_index);
+      pending.aid_on = aid_on;
+      pending.carr_freq = CarrFreqW'(longint'(freq * Two48));
+      pending.carr_rate = CarrRateW'(longint'(rate * Two58));
+      pending.code_freq = CodeFreqW'(longint'(code * Two48));
+      pending_freq = freq;
+      pending_rate = rate;
+      pending_code = code;
+      pending_valid = 1;
+      pending_real = 1;
     endfunction
 
     // Apply a pending update whose sample lies at or before the last sample given
@@ -417,13 +445,15 @@ package trk_plant_pkg;
       end
       seg.start = at;
       seg.phase = nco_phase(at);
-      seg.freq = real'(pending.carr_freq) / Two48 + (aid_on ? real'(aid_word) / Two48 : 0.0);
-      seg.rate = real'(pending.carr_rate) / Two58;
+      seg.freq = (pending_real ? pending_freq : real'(pending.carr_freq) / Two48)
+                 + (aid_on ? real'(aid_word) / Two48 : 0.0);
+      seg.rate = pending_real ? pending_rate : real'(pending.carr_rate) / Two58;
       while (nco.size() > 2) void'(nco.pop_front());
       nco.push_back(seg);
       carr_freq_word = pending.carr_freq;
       carr_rate_word = pending.carr_rate;
       code_freq_word = pending.code_freq;
+      code_rate = pending_real ? pending_code : real'(pending.code_freq) / Two48;
       if (pending.data_corr.valid && data_sec.size() > 1) begin
         data_sec_index = (data_sec_index + int'(pending.data_corr.amount)) % data_sec.size();
         data_sync = 1;
@@ -539,7 +569,7 @@ package trk_plant_pkg;
       begin
         longint mid = first + count / 2;
         real true_rate = chip_rate + traj.freq(sample_time(mid)) / SampleRate * code_ratio;
-        real nco_rate = real'(code_freq_word) / Two48 + nco_freq(mid) * code_ratio;
+        real nco_rate = code_rate + nco_freq(mid) * code_ratio;
         code_error += (nco_rate - true_rate) * real'(count) / 2.0;
         last_code_error = code_error;
         tap_offset[0] = code_error + real'(very_early_spacing) / 8.0;
@@ -567,8 +597,8 @@ package trk_plant_pkg;
       // Data taps and half prompt
       for (int t = 0; t < 5; t++) begin
         real g = data_on ? amplitude * data_sign * code_corr(tap_offset[t], boc) : 0.0;
-        dump.acc[TapDataVe+t].i = saturate(g * (h1_i + h2_i) + noise(count));
-        dump.acc[TapDataVe+t].q = saturate(g * (h1_q + h2_q) + noise(count));
+        tap_value[TapDataVe+t][0] = g * (h1_i + h2_i) + noise(count);
+        tap_value[TapDataVe+t][1] = g * (h1_q + h2_q) + noise(count);
       end
       begin
         real g = data_on ? amplitude * data_sign * code_corr(tap_offset[2], boc) : 0.0;
@@ -576,10 +606,10 @@ package trk_plant_pkg;
         real n1_q = noise(half);
         real n2_i = noise(count - half);
         real n2_q = noise(count - half);
-        dump.acc[TapDataHalf].i = saturate(g * h1_i + n1_i);
-        dump.acc[TapDataHalf].q = saturate(g * h1_q + n1_q);
-        dump.acc[TapDataP].i = saturate(g * (h1_i + h2_i) + n1_i + n2_i);
-        dump.acc[TapDataP].q = saturate(g * (h1_q + h2_q) + n1_q + n2_q);
+        tap_value[TapDataHalf][0] = g * h1_i + n1_i;
+        tap_value[TapDataHalf][1] = g * h1_q + n1_q;
+        tap_value[TapDataP][0] = g * (h1_i + h2_i) + n1_i + n2_i;
+        tap_value[TapDataP][1] = g * (h1_q + h2_q) + n1_q + n2_q;
       end
 
       // Pilot taps, rotated by the pilot's carrier offset
@@ -589,8 +619,8 @@ package trk_plant_pkg;
         real g = pilot_on ? amplitude * pilot_sign * code_corr(tap_offset[t], boc) : 0.0;
         real s_i = h1_i + h2_i;
         real s_q = h1_q + h2_q;
-        dump.acc[TapPilotVe+t].i = saturate(g * (s_i * rot_i - s_q * rot_q) + noise(count));
-        dump.acc[TapPilotVe+t].q = saturate(g * (s_q * rot_i + s_i * rot_q) + noise(count));
+        tap_value[TapPilotVe+t][0] = g * (s_i * rot_i - s_q * rot_q) + noise(count);
+        tap_value[TapPilotVe+t][1] = g * (s_q * rot_i + s_i * rot_q) + noise(count);
       end
       begin
         real g = pilot_on ? amplitude * pilot_sign * code_corr(tap_offset[2], boc) : 0.0;
@@ -600,10 +630,16 @@ package trk_plant_pkg;
         real n2_q = noise(count - half);
         real s_i = h1_i + h2_i;
         real s_q = h1_q + h2_q;
-        dump.acc[TapPilotHalf].i = saturate(g * (h1_i * rot_i - h1_q * rot_q) + n1_i);
-        dump.acc[TapPilotHalf].q = saturate(g * (h1_q * rot_i + h1_i * rot_q) + n1_q);
-        dump.acc[TapPilotP].i = saturate(g * (s_i * rot_i - s_q * rot_q) + n1_i + n2_i);
-        dump.acc[TapPilotP].q = saturate(g * (s_q * rot_i + s_i * rot_q) + n1_q + n2_q);
+        tap_value[TapPilotHalf][0] = g * (h1_i * rot_i - h1_q * rot_q) + n1_i;
+        tap_value[TapPilotHalf][1] = g * (h1_q * rot_i + h1_i * rot_q) + n1_q;
+        tap_value[TapPilotP][0] = g * (s_i * rot_i - s_q * rot_q) + n1_i + n2_i;
+        tap_value[TapPilotP][1] = g * (s_q * rot_i + s_i * rot_q) + n1_q + n2_q;
+      end
+
+      // Accumulator words
+      for (int t = 0; t < NumTaps; t++) begin
+        dump.acc[t].i = saturate(tap_value[t][0]);
+        dump.acc[t].q = saturate(tap_value[t][1]);
       end
 
       // Bookkeeping fields
