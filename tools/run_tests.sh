@@ -2,6 +2,7 @@
 # Runs the test lists in Poppy or Verilator and prints one summary line.
 # Usage: run_tests.sh poppy|verilator BUILD_DIR JOBS LIST...
 # A list line is: NAME TB_FILELIST TB_TOP [+PLUSARG ...]; '#' starts a comment.
+# @RUN@ in a plusarg stands for the test's own run folder.
 # A test passes when the simulator exits 0 and the log holds
 # "TEST PASSED checks=N" with N > 0. Tests named ``test:NAME`` in
 # doc/known_issues.rst are reported but do not fail the run.
@@ -28,6 +29,7 @@ run_one() {
   local sim=$1 build=$2 name=$3 flist=$4 top=$5; shift 5
   local dir=$build/$name log=$build/$name/run.log
   mkdir -p "$dir"
+  set -- "${@//@RUN@/$dir}"
   local rc
   if [ "$sim" = poppy ]; then
     timeout 1800 poppy sim -f "$flist" --top "$top" --seed 1 --stop-after-errors 20 "$@" > "$log" 2>&1
