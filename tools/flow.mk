@@ -1,7 +1,8 @@
 # Tool commands of the flow: simulator, elaboration check and synthesis.
 
-TEST_LISTS ?= $(sort $(wildcard dv/tests/*.list))
-VL_LISTS ?= $(sort $(wildcard dv/tests/*.vlist))
+# The top-level lists go first, because their builds and runs are the longest
+TEST_LISTS ?= dv/tests/top.list $(filter-out dv/tests/top.list,$(sort $(wildcard dv/tests/*.list)))
+VL_LISTS ?= dv/tests/top.vlist $(filter-out dv/tests/top.vlist,$(sort $(wildcard dv/tests/*.vlist)))
 
 TEST_SIM = tools/run_tests.sh poppy $(BUILD)/poppy $(JOBS) $(TEST_LISTS)
 TEST_VERILATOR = tools/run_tests.sh verilator $(BUILD)/verilator $(JOBS) $(VL_LISTS)

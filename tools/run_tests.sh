@@ -25,6 +25,20 @@ if [ -n "$only" ]; then
 fi
 [ -s "$rows" ] || { echo "no tests selected"; exit 1; }
 
+# Verilator model of one testbench, built once per run
+build_model() {
+  local build=$1 flist=$2 top=$3
+  local key; key=$(echo "$flist-$top" | tr '/.' '__')
+  ( flock 9
+    if [ ! -f "$build/vl_$key.done" ]; then
+      rm -f "$build/vl_$key/V$top"
+      verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+        -f "$flist" --top-module "$top" -Mdir "$build/vl_$key" > "$build/vl_$key.log" 2>&1
+      touch "$build/vl_$key.done"
+    fi ) 9> "$build/vl_$key.lock"
+}
+export -f build_model
+
 run_one() {
   local sim=$1 build=$2 name=$3 flist=$4 top=$5; shift 5
   local dir=$build/$name log=$build/$name/run.log
@@ -37,13 +51,7 @@ run_one() {
   else
     local key; key=$(echo "$flist-$top" | tr '/.' '__')
     local bin=$build/vl_$key/V$top
-    ( flock 9
-      if [ ! -f "$build/vl_$key.done" ]; then
-        rm -f "$bin"
-        verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
-          -f "$flist" --top-module "$top" -Mdir "$build/vl_$key" > "$build/vl_$key.log" 2>&1
-        touch "$build/vl_$key.done"
-      fi ) 9> "$build/vl_$key.lock"
+    build_model "$build" "$flist" "$top"
     if [ -x "$bin" ]; then
       timeout 1800 "$bin" +verilator+seed+1 "$@" > "$log" 2>&1
       rc=$?
@@ -60,6 +68,13 @@ run_one() {
   fi
 }
 export -f run_one
+
+# Build every Verilator model first, in list order, so that the long builds
+# of the first lists overlap the short ones rather than hold up test slots
+if [ "$sim" = verilator ]; then
+  awk '!seen[$2 " " $3]++ { print $2; print $3 }' "$rows" | \
+    xargs -P "$jobs" -n 2 bash -c 'build_model "$0" "$1" "$2"' "$build"
+fi
 
 results=$build/results.txt
 while read -r name flist top args; do
