@@ -27,7 +27,10 @@ SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-but-set-variable -Wno
 lint-slang:
 	slang --top $(FULL_TOP) -f $(FULL_F) -Weverything $(SLANG_WAIVERS) -Werror --error-limit=50
 
-test: test-sim test-verilator
+# Both simulators at once, so the four-state runs overlap the long Verilator
+# build of the top-level testbench
+test:
+	$(MAKE) --no-print-directory -j2 test-sim test-verilator
 
 test-sim:
 	$(TEST_SIM)

@@ -9,9 +9,9 @@ epoch dump against a reference model written from this specification. This
 page describes the top-level testbench and its tests.
 
 The top-level tests run in the four-state simulator with assertions on, and
-a subset of them runs in Verilator as well, which counts coverage. Seeds are
-fixed. A test passes only when the
-simulator exits cleanly and the log ends with ``TEST PASSED checks=N`` for a
+a subset of them runs in Verilator as well. Verilator will also count line
+and branch coverage once coverage joins CI, which it does not yet. Seeds are
+fixed. A test passes only when the simulator exits cleanly and the log ends with ``TEST PASSED checks=N`` for a
 nonzero ``N``. Every testbench has a cycle watchdog that ends a hung run
 with a fatal error.
 
@@ -375,9 +375,12 @@ loop equations with Gaussian noise (``python3 dv/top/loop_budget.py 8``):
      - 0.094
      - 0.111
 
-Both runs use seed 1 but do not give the same figures, and the cause has
-not been traced. The Verilator run takes about 4.7 minutes once the model
-is built.
+Both runs use seed 1, but the two simulators are not required to draw the
+same random sequence from it, and the figures differ. The Verilator run
+takes about 4.7 minutes once the model is built, so ``make test`` runs the
+test in the four-state simulator only. The Verilator column was measured
+with the same row in ``dv/tests/top.vlist`` before it was taken out of the
+list.
 
 The pull-in bound is wide because an FLL with half-epoch spacing sees a
 frequency noise of several hundred hertz at this C/N0, which the short
