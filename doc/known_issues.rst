@@ -115,4 +115,8 @@ Weaknesses
   past the end of the array (``lgn_fifo`` at depths that are not a power of
   two, ``lgn_ram_sp`` with one row of macros, ``lgn_replica`` and
   ``lgn_bank_fetch``). The indices never take those values, but a netlist
-  may return any value there, so the warnings are kept visible.
+  may return any value there, so the warnings are kept visible. The one
+  exception is a channel started with the reset ``CFG`` (both spacings
+  zero), for which ``lgn_replica`` reads past the end for the epoch flag of
+  the VE tap. Writes of spacings out of range are refused, but a start is
+  not refused when ``CFG`` was never written.

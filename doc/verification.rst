@@ -280,7 +280,8 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
      - A writer and a reader at once with random delays on all five AXI4-Lite
        channels: read-back of RW registers of the global, input conditioning,
        tracking and channel blocks, SLVERR on unmapped and unaligned
-       addresses and on writes to read-only registers
+       addresses, on writes to read-only registers and on reserved or
+       out-of-range channel configuration values
      - shadow register model
 
 Closed-loop test

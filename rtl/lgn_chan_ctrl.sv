@@ -106,6 +106,10 @@ module lgn_chan_ctrl
   chan_cmd_t cmd_q;
   chan_cmd_t follow_cmd_q;
 
+  function automatic logic spacing_valid(logic [SpacingW-1:0] early, logic [SpacingW-1:0] very_early);
+    return early != '0 && early <= very_early && very_early <= 5'd16;
+  endfunction
+
   function automatic comp_cfg_t write_comp(comp_cfg_t comp, logic [7:0] word,
                                            logic [RegDataW-1:0] wdata);
     comp_cfg_t next = comp;
@@ -383,8 +387,14 @@ module lgn_chan_ctrl
       endcase
     end
 
-    // Reserved band and code source encodings
+    // Reserved band and code source encodings, and values outside the
+    // spacing and code length ranges
     if (write_q && offset_q == OffCfg && wdata_q[1]) access_error = 1'b1;
+    if (write_q && offset_q == OffCfg &&
+        !spacing_valid(wdata_q[8+:SpacingW], wdata_q[16+:SpacingW])) begin
+      access_error = 1'b1;
+    end
+    if (write_q && offset_q == OffCodeLen && wdata_q[ChipW-1:0] < ChipW'(4'd8)) access_error = 1'b1;
     if (write_q && (offset_q == OffCompCfg + 8'h20 || offset_q == OffCompCfg + 8'h40) &&
         wdata_q[1:0] == 2'd3) begin
       access_error = 1'b1;

@@ -6,7 +6,10 @@ registers (0x00 to 0x5C) can be written only while the channel is idle. A
 write while it is armed or running, or between a ``START`` or ``STOP`` write
 and the bank taking that command, answers SLVERR and changes nothing.
 Band values 2 and 3 and code source 3 are reserved, and a write of them
-answers SLVERR and changes nothing. Start parameters (0x60 to 0x84) can be
+answers SLVERR and changes nothing. So does a ``CFG`` write whose spacings
+break 1 <= d <= D <= 16, and a ``CODE_LEN`` write below 8. The reset values
+of ``CFG`` and ``CODE_LEN`` lie outside these ranges, so both must be
+written before the channel is started. Start parameters (0x60 to 0x84) can be
 written at any time and are copied
 into the channel when ``START`` is written. All reset to zero.
 

@@ -186,9 +186,16 @@ module tb_chan_ctrl;
     repeat ($urandom_range(0, 2)) @(posedge clk);
   endtask
 
-  // Band values 2 and 3 and code source 3 are reserved and refused
+  // Spacings must satisfy 1 <= d <= D <= 16
+  function automatic bit spacings_in_range(logic [4:0] early, logic [4:0] very_early);
+    return early >= 5'd1 && early <= very_early && very_early <= 5'd16;
+  endfunction
+
+  // Band values 2 and 3, code source 3, spacings out of range and code
+  // lengths below 8 are refused
   function automatic bit reserved_value(logic [7:0] offset, logic [31:0] data);
-    if (offset == 8'h00) return data[1];
+    if (offset == 8'h00) return data[1] || !spacings_in_range(data[12:8], data[20:16]);
+    if (offset == 8'h04) return data[13:0] < 14'd8;
     if (offset == 8'h20 || offset == 8'h40) return data[1:0] == 2'd3;
     return 1'b0;
   endfunction

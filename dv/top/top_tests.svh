@@ -1043,12 +1043,19 @@ endtask
 
 // A start whose index has passed: START_LATE, interrupt, and the channel starts on a
 // sample the testbench cannot know to the cycle, so candidate starts are compared
-// Band values 2 and 3 and code source 3 are reserved in the channel block
+// Spacings must satisfy 1 <= d <= D <= 16
+function automatic bit spacings_in_range(logic [4:0] early, logic [4:0] very_early);
+  return early >= 5'd1 && early <= very_early && very_early <= 5'd16;
+endfunction
+
+// Band values 2 and 3, code source 3, spacings out of range and code lengths
+// below 8 are refused in the channel block
 function automatic bit reserved_channel_value(logic [19:0] addr, logic [31:0] value);
   logic [7:0] offset;
   if (addr < RegionChannel || addr >= RegionChannel + 20'h4000) return 1'b0;
   offset = addr[7:0];
-  if (offset == 8'h00) return value[1];
+  if (offset == 8'h00) return value[1] || !spacings_in_range(value[12:8], value[20:16]);
+  if (offset == 8'h04) return value[13:0] < 14'd8;
   if (offset == 8'h20 || offset == 8'h40) return value[1:0] == 2'd3;
   return 1'b0;
 endfunction
