@@ -113,12 +113,5 @@ Weaknesses
 * The top-level tests place channel commands at least 40 samples from any
   epoch boundary, so a command landing exactly on an epoch end is only
   tested at bank level.
-* The elaboration check warns of four array reads whose index width reaches
-  past the end of the array (``lgn_fifo`` at depths that are not a power of
-  two, ``lgn_ram_sp`` with one row of macros, ``lgn_replica`` and
-  ``lgn_bank_fetch``). The indices never take those values, but a netlist
-  may return any value there, so the warnings are kept visible. The one
-  exception is a channel started with the reset ``CFG`` (both spacings
-  zero), for which ``lgn_replica`` reads past the end for the epoch flag of
-  the VE tap. Writes of spacings out of range are refused, but a start is
-  not refused when ``CFG`` was never written.
+* No test starts a channel with the reset ``CFG``, so the taps and epochs
+  that the channel interface gives for spacings of zero are not simulated.

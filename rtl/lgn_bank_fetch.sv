@@ -55,12 +55,15 @@ module lgn_bank_fetch
 
   kind_mask_t [Slots-1:0][NumComps-1:0] need_q, busy_q, discard_q, have_q;
 
-  // Responses
+  // Responses. The unused kind 3 reads the secondary flag.
   cram_tag_t resp_tag;
+  logic [3:0] resp_discard;
   logic resp_take;
 
   assign resp_tag = cram_tag_t'(cram_tag_i);
-  assign resp_take = cram_rvalid_i && !discard_q[resp_tag.slot][resp_tag.comp][resp_tag.kind];
+  assign resp_discard = {discard_q[resp_tag.slot][resp_tag.comp][FetchSec],
+                         discard_q[resp_tag.slot][resp_tag.comp]};
+  assign resp_take = cram_rvalid_i && !resp_discard[resp_tag.kind];
   assign resp_take_o = resp_take;
   assign resp_tag_o = resp_tag;
 

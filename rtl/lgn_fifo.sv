@@ -22,8 +22,10 @@ module lgn_fifo #(
 );
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned ReadDepth = 2 ** PtrW;
 
   logic [Depth-1:0][Width-1:0] mem_q;
+  logic [ReadDepth-1:0][Width-1:0] mem_read;
   logic [PtrW-1:0] wr_ptr_q, rd_ptr_q;
   logic [CountW-1:0] count_q;
   logic do_push, do_pop;
@@ -33,8 +35,13 @@ module lgn_fifo #(
   assign do_pop = pop_i && !empty_o;
   assign do_push = push_i && (!full_o || do_pop);
   assign overflow_o = push_i && full_o && !do_pop;
-  assign data_o = mem_q[rd_ptr_q];
+  assign data_o = mem_read[rd_ptr_q];
   assign count_o = count_q;
+
+  // Pointer values past the last entry read the last entry
+  for (genvar i = 0; i < ReadDepth; i++) begin : g_read
+    assign mem_read[i] = mem_q[(i < Depth) ? i : Depth - 1];
+  end
 
   function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;

@@ -68,7 +68,7 @@ module lgn_ram_sp #(
     logic [MacroAddrW-1:0] macro_addr;
     logic [RowW-1:0] row, row_q;
     logic [Cols*MacroWidth-1:0] wdata_wide;
-    logic [Cols*MacroWidth-1:0] row_rdata[Rows];
+    logic [Cols*MacroWidth-1:0] row_rdata[2**RowW];
     logic read_q;
     logic [Width-1:0] hold_q;
 
@@ -106,6 +106,11 @@ module lgn_ram_sp #(
             .rdata_o(row_rdata[r][c*MacroWidth+:MacroWidth])
         );
       end
+    end
+
+    // Row numbers past the last row read the last row
+    for (genvar r = Rows; r < 2 ** RowW; r++) begin : g_spare_row
+      assign row_rdata[r] = row_rdata[Rows-1];
     end
 
     // Read data hold

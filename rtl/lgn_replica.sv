@@ -52,12 +52,16 @@ module lgn_replica
     ahead_o.first_half = chip_ahead < half_len;
   end
 
-  // Taps: behind[0] is the live VE entry and behind[k] the stored entry k eighths back
-  replica_tap_t behind;
+  // Taps: behind[0] is the live VE entry and behind[k] the stored entry k eighths back.
+  // Indices past the oldest stored entry, from spacings out of range, read that entry.
+  typedef replica_entry_t [2**TapIndexW-1:0] behind_t;
+  replica_tap_t entries;
+  behind_t behind;
   logic [TapIndexW-1:0] spacing_early, spacing_very;
   logic [TapsPerComp-1:0][TapIndexW-1:0] tap_index;
 
-  assign behind = replica_tap_t'({stored_i, live_o});
+  assign entries = replica_tap_t'({stored_i, live_o});
+  assign behind = behind_t'({{(2 ** TapIndexW - ReplicaLen) {entries[ReplicaLen-1]}}, entries});
   assign spacing_early = TapIndexW'(early_spacing_i);
   assign spacing_very = TapIndexW'(very_early_spacing_i);
   assign tap_index[0] = '0;
@@ -75,10 +79,13 @@ module lgn_replica
                                                       : ahead_o.epoch_start;
   end
 
-  // Checks
+  // Checks. The reset spacings of zero pass, because a START is not refused before CFG is
+  // written.
   `LGN_ASSERT(
       SpacingA,
-      valid_i |-> early_spacing_i >= SpacingW'(1'b1) && very_early_spacing_i >= early_spacing_i && very_early_spacing_i <= 5'd16)
+      valid_i |-> {early_spacing_i, very_early_spacing_i} == '0
+                  || (early_spacing_i >= SpacingW'(1'b1) && very_early_spacing_i >= early_spacing_i
+                      && very_early_spacing_i <= 5'd16))
   `LGN_ASSERT(CodeLenA, valid_i |-> code_len_i >= ChipW'(4'd8))
   `LGN_ASSERT_KNOWN(TapsKnownA, valid_i ? {live_o, ahead_o, tap_o, cross_epoch_o} : '0)
 
