@@ -59,6 +59,7 @@ module lgn_replica
   behind_t behind;
   logic [TapIndexW-1:0] spacing_early, spacing_very;
   logic [TapsPerComp-1:0][TapIndexW-1:0] tap_index;
+  logic [3:0] cross_index_one, cross_index_two;
 
   assign entries = replica_tap_t'({stored_i, live_o});
   assign behind = behind_t'({{(2 ** TapIndexW - ReplicaLen) {entries[ReplicaLen-1]}}, entries});
@@ -69,13 +70,15 @@ module lgn_replica
   assign tap_index[2] = spacing_very;
   assign tap_index[3] = spacing_very + spacing_early;
   assign tap_index[4] = spacing_very << 1;
+  assign cross_index_one = 4'(spacing_very - 1'b1);
+  assign cross_index_two = 4'(spacing_very - TapIndexW'(2'd2));
 
   always_comb begin
     for (int unsigned t = 0; t < TapsPerComp; t++) begin
       tap_o[t] = behind[tap_index[t]];
     end
-    cross_epoch_o[0] = behind[spacing_very-1'b1].epoch_start;
-    cross_epoch_o[1] = (spacing_very >= TapIndexW'(2'd2)) ? behind[spacing_very-TapIndexW'(2'd2)].epoch_start
+    cross_epoch_o[0] = behind[cross_index_one].epoch_start;
+    cross_epoch_o[1] = (spacing_very >= TapIndexW'(2'd2)) ? behind[cross_index_two].epoch_start
                                                       : ahead_o.epoch_start;
   end
 
