@@ -131,9 +131,12 @@ module tb_meas;
     end
   endtask
 
+  longint unsigned watchdog_cycles = Watchdog;
+  initial void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > Watchdog) $fatal(1, "watchdog: test %s did not finish", test_name);
+    if (cycle > watchdog_cycles) $fatal(1, "watchdog: test %s did not finish", test_name);
   end
 
   // Sample bus
@@ -994,6 +997,148 @@ module tb_meas;
     reg_expect(DumpDropCount, 0, "DUMP_DROP_COUNT after a write");
   endtask
 
+  // Dumps at the peak rate drop at the full dump record buffer, dumps with wider gaps drop at
+  // the full ring; both counters stop at 0xFFFF while the events go on
+  task automatic send_drops(int count, int gap);
+    for (int d = 0; d < count; d++) begin
+      send_dump(d % 64, 1'b0);
+      repeat (gap) @(posedge clk);
+    end
+  endtask
+
+  task automatic test_drop_saturate();
+    logic [31:0] value;
+
+    // dump record buffer
+    setup_ring(40'h00_0060_0000, 16384, 0);
+    reg_write(DmaCtrl, 1);
+    u_mem.stall = 1'b1;
+    for (int d = 0; d < 64; d++) send_dump(d);
+    repeat (20) @(posedge clk);
+    reg_read(DmaStatus, value);
+    check(value[22:16] == 7'd64, $sformatf("dump buffer holds %0d records", value[22:16]));
+    send_drops(65000, 0);
+    repeat (20) @(posedge clk);
+    reg_expect(DumpDropCount, 65000, "DUMP_DROP_COUNT below saturation");
+    send_drops(535, 0);
+    repeat (20) @(posedge clk);
+    reg_expect(DumpDropCount, 32'hFFFF, "DUMP_DROP_COUNT at saturation");
+    send_drops(300, 0);
+    repeat (20) @(posedge clk);
+    reg_expect(DumpDropCount, 32'hFFFF, "DUMP_DROP_COUNT held at saturation");
+    check(events[IrqDumpRecordDrop] == 65835, $sformatf(
+          "DUMP_RECORD_DROP events %0d, expected 65835", events[IrqDumpRecordDrop]));
+    reg_write(DumpDropCount, 32'h1234);
+    reg_expect(DumpDropCount, 0, "DUMP_DROP_COUNT after clearing");
+    send_drops(3, 0);
+    repeat (20) @(posedge clk);
+    reg_expect(DumpDropCount, 3, "DUMP_DROP_COUNT counting again");
+    reg_expect(RingDropCount, 0, "RING_DROP_COUNT while the bus stalls");
+    u_mem.stall = 1'b0;
+    host_active = 1'b1;
+    wait_delivered();
+    check(delivered == 64, $sformatf("%0d dump records delivered", delivered));
+    host_active = 1'b0;
+    wait_quiet(200);
+
+    // ring of 32 slots with 31 records unread
+    reg_write(DmaCtrl, 0);
+    wait_ring_idle();
+    setup_ring(40'h00_0070_0000, 4096, 0);
+    reg_write(DmaCtrl, 1);
+    reg_write(DumpDropCount, 0);
+    for (int d = 0; d < 31; d++) begin
+      send_dump(d);
+      repeat (8) @(posedge clk);
+    end
+    wait_quiet(1000);
+    reg_expect(WritePtr, 31 * 128, "WRITE_PTR of a full ring");
+    send_drops(65000, 8);
+    wait_quiet(500);
+    reg_expect(RingDropCount, 65000, "RING_DROP_COUNT below saturation");
+    send_drops(535, 8);
+    wait_quiet(500);
+    reg_expect(RingDropCount, 32'hFFFF, "RING_DROP_COUNT at saturation");
+    send_drops(300, 8);
+    wait_quiet(500);
+    reg_expect(RingDropCount, 32'hFFFF, "RING_DROP_COUNT held at saturation");
+    reg_expect(DumpDropCount, 0, "DUMP_DROP_COUNT while the ring is full");
+    reg_expect(WritePtr, 31 * 128, "WRITE_PTR after the drops");
+    check(events[IrqRingOverrun] == 65835, $sformatf(
+          "RING_OVERRUN events %0d, expected 65835", events[IrqRingOverrun]));
+    reg_write(RingDropCount, 32'hFFFF);
+    reg_expect(RingDropCount, 0, "RING_DROP_COUNT after clearing");
+    send_drops(2, 8);
+    wait_quiet(500);
+    reg_expect(RingDropCount, 2, "RING_DROP_COUNT counting again");
+    host_poll();
+    check(delivered == 64 + 31, $sformatf("%0d records delivered", delivered));
+    check(dump_expect.size() == 0, "dump records of the full ring missing");
+    expect_events(0, 0, 0, 65837, 0, 65838);
+  endtask
+
+  // Records in the slots from `from` up to `upto`, read without moving READ_PTR
+  task automatic read_records(int unsigned from, int unsigned upto);
+    for (int unsigned p = from; p != upto; p = (p + 128) % ring_size) check_record(ring_base + 40'(p));
+  endtask
+
+  task automatic read_ptr_refused(logic [31:0] value, int unsigned read_ptr, int unsigned write_ptr);
+    reg_write(ReadPtr, value, 1'b1);
+    reg_expect(ReadPtr, read_ptr, $sformatf("READ_PTR after a refused write of %h", value));
+    reg_expect(WritePtr, write_ptr, $sformatf("WRITE_PTR after a refused write of %h", value));
+  endtask
+
+  // READ_PTR writes while the unread records wrap past the end of the ring
+  task automatic test_read_ptr_wrapped();
+    logic [31:0] refused[] = '{
+        32'h280, 32'h800, 32'hB80, 32'hC40, 32'h040, 32'h1000, 32'h1080, 32'h1C00, 32'hFFFF_FC00
+    };
+    setup_ring(40'h00_0080_0000, 4096, 0);
+    reg_write(DmaCtrl, 1);
+    for (int d = 0; d < 24; d++) begin
+      send_dump(d);
+      repeat (8) @(posedge clk);
+    end
+    wait_quiet(1000);
+    host_poll();
+    reg_expect(ReadPtr, 32'hC00, "READ_PTR after the first records");
+    for (int d = 0; d < 12; d++) begin
+      send_dump(d);
+      repeat (8) @(posedge clk);
+    end
+    wait_quiet(1000);
+    reg_expect(WritePtr, 32'h200, "WRITE_PTR after the wrap");
+
+    // outside the range from 0xC00 round to 0x200, unaligned, or not below RING_SIZE
+    foreach (refused[k]) read_ptr_refused(refused[k], 32'hC00, 32'h200);
+
+    // the ring still counts from 0xC00: 19 more records fill it, the next two are dropped
+    for (int d = 0; d < 21; d++) begin
+      send_dump(d, d < 19);
+      repeat (8) @(posedge clk);
+    end
+    wait_quiet(1000);
+    reg_expect(WritePtr, 32'hB80, "WRITE_PTR of the full ring");
+    reg_expect(RingDropCount, 2, "RING_DROP_COUNT of the full ring");
+
+    // forward across the wrap, then up to WRITE_PTR
+    read_records(32'hC00, 32'h000);
+    reg_write(ReadPtr, 32'h000);
+    reg_expect(ReadPtr, 32'h000, "READ_PTR moved across the wrap");
+    read_ptr_refused(32'hC00, 32'h000, 32'hB80);
+    read_records(32'h000, 32'hB80);
+    reg_write(ReadPtr, 32'hB80);
+    reg_expect(ReadPtr, 32'hB80, "READ_PTR moved to WRITE_PTR");
+    host_rp = 32'hB80;
+    check(delivered == 24 + 31, $sformatf("%0d records delivered", delivered));
+    send_dump(5);
+    wait_quiet(1000);
+    host_poll();
+    check(dump_expect.size() == 0, "dump records missing");
+    reg_expect(RingDropCount, 2, "RING_DROP_COUNT at the end");
+    expect_events(0, 0, 0, 2, 0, 0);
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "meas_records";
     reset_pulse_init();
@@ -1009,6 +1154,8 @@ module tb_meas;
       "registers": test_registers();
       "timebase": test_timebase();
       "aligned": test_aligned();
+      "drop_saturate": test_drop_saturate();
+      "read_ptr_wrapped": test_read_ptr_wrapped();
       default: begin
         errors++;
         $error("unknown test %s", test_name);
