@@ -78,8 +78,10 @@ Weaknesses
   write enable, and no test drives that case.
 * Only the L1 instance of input conditioning is tested at unit level. The L5
   instance is the same module at another register base.
-* A memory-code start whose code words arrive after ``START_INDEX`` starts
-  late as specified, but no test starts a memory code late.
+* A memory-code start that waits for its code words is tested with one
+  channel whose words arrive one sample late (``top_mem_start_late``). A
+  start that waits many samples, as when several banks start at once, is
+  not tested.
 * A host ``SEC_CORRECT`` within the last 70 samples of an epoch can leave
   that epoch's dump with the secondary bit of the old index. An assertion
   reports it. Corrections carried by NCO updates are not affected.
@@ -108,10 +110,20 @@ Weaknesses
 * The banks must present their measurement shadows within 32 cycles of the
   measurement sample. Only the top-level record tests run the measurement
   unit against the bank RTL.
-* The drop counters of the measurement unit are not tested at saturation,
-  and a ``READ_PTR`` write refused while the ring is wrapped is not tested.
-* The top-level tests place channel commands at least 40 samples from any
-  epoch boundary, so a command landing exactly on an epoch end is only
-  tested at bank level.
+* The drop counters at saturation and ``READ_PTR`` writes while the ring is
+  wrapped are tested in the measurement unit's own testbench only.
+  ``MEAS_OVERRUN_COUNT`` is not driven to saturation, which takes 65,535
+  measurement periods, and no test clears a counter in the cycle of an
+  event.
+* ``top_cmd_epoch_edge`` lands starts, stops and host corrections on
+  epoch ends of one channel. It finds the sample a command lands on from the
+  bank's command timing in the design description, because the interface
+  does not give the cycles from a register write to the bank. The interface
+  does not say either whether a host ``SEC_CORRECT`` applies on the sample
+  of the pass that first sees it or on the next one. The test takes the
+  next one, as for the correction of an NCO update. Its commands all
+  arrive at one phase of the slot count, which never puts the pass of the
+  last sample of an epoch among the passes a stop discards. The other
+  top-level tests keep commands 40 samples from epoch ends.
 * No test starts a channel with the reset ``CFG``, so the taps and epochs
   that the channel interface gives for spacings of zero are not simulated.

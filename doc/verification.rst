@@ -69,11 +69,21 @@ with the start parameters and generations that the testbench wrote.
 The model runs 256 samples behind the front end, so that an update reaches
 it before its apply sample. Starts and stops are given to the model at the
 sample index on which their register write completed, and so are host
-secondary corrections. A test places these commands only in mid-epoch,
-because the exact sample at which a command reaches the bank is not
-specified. Where a test cannot avoid that (a start whose index has passed),
-several model runs with every possible start sample are compared, and one of
-them must match every dump.
+secondary corrections. Most tests place these commands only in mid-epoch,
+because the interface does not give the number of cycles from a register
+write to the bank. Where a test cannot avoid that (a start whose index has
+passed), several model runs with every possible start sample are compared,
+and one of them must match every dump.
+
+Two tests need the exact sample. They watch the command stream and the
+sample bus and its slot count (``u_core.sample_bus``, ``u_core.slot`` and
+``u_core.slot_valid``) and apply the bank's command timing. A command on the
+stream in cycle ``t`` reaches the banks in ``t + 1``, so a start or stop
+stops the channel before the first sample whose slot the bus shows in
+``t - 3`` or later. A secondary correction is seen by the pass of the first
+sample whose slot the bus shows in ``t + 1`` or later and is applied from the
+next sample, like the correction of an NCO update taken in that pass. The
+model takes the command on that sample.
 
 Reference model arithmetic and tolerances
 -----------------------------------------
@@ -198,6 +208,31 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        the model runs started on each sample from 8 before to 24 after the
        command write
      - reference model (candidate starts)
+   * - ``top_mem_start_late``
+     - Eight channels of one bank on memory codes with secondary codes on
+       both components. Seven are started 40 samples ahead of their
+       ``START_INDEX``. The eighth is started right after them, with its
+       command in the bank one cycle before the bus shows its slot of
+       ``START_INDEX - 1``, so only its code RAM words can make it late.
+       Each start sample is read from the first (partial) dump, which comes
+       a few samples after the start. The test checks that no channel starts
+       before ``START_INDEX``, that the eighth starts late, ``START_LATE`` in
+       every STATUS against the start sample, the interrupt bit and
+       ``irq_o``, and every dump against the model started on that sample
+     - reference model, specification
+   * - ``top_cmd_epoch_edge``
+     - One channel with an epoch of exactly 128 samples (8-chip memory codes
+       at 1/16 chip per sample) takes four ``SEC_CORRECT`` commands on both
+       components, four starts while running and four stops, each set
+       landing on the sample before the last of an epoch, the last, the
+       first of the next epoch and the one after. The test checks every
+       dump (a stop after the last sample keeps that epoch's dump, a
+       correction on the last sample is reported in that epoch's dump),
+       STATUS state and generation after each start and stop, the commands,
+       and that each of the twelve commands landed where it was aimed. The
+       secondary codes are all ones, because a late host correction may
+       report the bit of the old index
+     - reference model, specification
    * - ``top_sec_correct``
      - ``SEC_CORRECT`` commands on the data, the pilot and both, in
        mid-epoch: secondary index, bit and sync flag of every later dump
@@ -283,6 +318,44 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        addresses, on writes to read-only registers and on reserved or
        out-of-range channel configuration values
      - shadow register model
+
+Measurement unit tests
+----------------------
+
+The measurement unit has its own testbench (``dv/meas/tb_meas.sv``, lists
+``dv/tests/meas.list`` and ``meas.vlist``), built with a period floor of
+256 samples, so that counters and rings can be driven far in a short run. A
+model of the banks gives new random shadows after every measurement sample
+and a model of the host reads the ring and compares every record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - What it checks
+     - Against
+   * - ``meas_drop_saturate``
+     - Dump records sent at the peak rate to a full dump record buffer
+       (AXI bus stalled), and then with gaps to a full 4 KB ring, so that
+       65,835 are dropped at each. ``DUMP_DROP_COUNT`` and
+       ``RING_DROP_COUNT`` read 65,000, then 0xFFFF, and still 0xFFFF 300
+       drops later, while every drop raises its event. A write clears each
+       counter, which then counts from zero, and the records that were kept
+       are delivered intact
+     - specification, record model
+   * - ``meas_read_ptr_wrapped``
+     - A 4 KB ring whose unread records run from 0xC00 round to 0x200.
+       ``READ_PTR`` writes past ``WRITE_PTR``, behind ``READ_PTR``,
+       unaligned, equal to ``RING_SIZE`` or above it answer SLVERR and leave
+       both pointers as they were. The ring then still fills up against
+       0xC00 (two drops after 19 more records). Writes forward across the
+       wrap to 0x000 and on to ``WRITE_PTR`` are taken
+     - specification, record model
+
+The other rows of the list cover measurement records, ring wrap and full
+ring, dump bursts, write errors, DMA disable and enable, reset in a burst,
+the interrupt events, the timebase and the registers.
 
 Closed-loop test
 ----------------

@@ -1305,6 +1305,8 @@ task automatic run_test(string name);
     "top_dma_decerr": test_dma_error(AxiDecErr);
     "top_reset": test_reset();
     "top_reg_random": test_reg_random();
+    "top_mem_start_late": test_mem_start_late();
+    "top_cmd_epoch_edge": test_cmd_epoch_edge();
     default: results.fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -1414,3 +1416,395 @@ task automatic test_chan_random();
   join
   foreach (chans[k]) check_generation(chans[k]);
 endtask
+
+// Memory-code starts of one whole bank. Seven channels start well ahead of their
+// START_INDEX, and the last command comes just in time for its START_INDEX while the bank
+// still reads the words of the others, so that channel starts late for its words.
+task automatic test_mem_start_late();
+  lgn_code data[8], pilot[8];
+  lgn_signal signals[8];
+  lgn_chan_setup setups[8];
+  longint start_index[8];
+  longint first_start, late_count, limit, mark, lead, halted, applied;
+  logic [31:0] status;
+  int bank_first, last;
+  bank_first = 16;
+  last = bank_first + 7;
+  bring_up();
+  host.max_delay = 0;
+  host.write_ok(20'h014, 32'h8);
+  for (int k = 0; k < 8; k++) begin
+    int unsigned base;
+    base = 'h600 + 8 * k;
+    data[k]  = lgn_memory_codes::make($sformatf("d%0d", k), 63, k % 2, rng);
+    pilot[k] = lgn_memory_codes::make($sformatf("p%0d", k), 63, 0, rng);
+    data[k].set_secondary(10, 10'b0000110101 ^ 10'(k));
+    pilot[k].set_secondary(25, 25'b0011100000001010110110010);
+    load_code(data[k], base);
+    load_code(pilot[k], base + 2);
+    load_secondary(data[k], base + 4);
+    load_secondary(pilot[k], base + 5);
+    signals[k] = add_signal($sformatf("m%0d", k), 0, data[k], pilot[k], 500.0 * k - 1800.0,
+                            7.0 * k + 0.3, Cn0);
+  end
+
+  // the prompt starts one eighth-chip before an epoch end, so the first (partial) dump
+  // follows the start within a few samples and gives away the start sample
+  for (int k = 0; k < 8; k++) begin
+    int unsigned base;
+    base = 'h600 + 8 * k;
+    setups[k] = follow(signals[k], bank_first + k, future_index(1000));
+    lgn_scenario::set_comp(setups[k].comp[0], data[k], base, base + 4);
+    lgn_scenario::set_comp(setups[k].comp[1], pilot[k], base + 2, base + 5);
+    setups[k].comp[0].sec_index = k;
+    setups[k].comp[1].sec_index = 3 * k;
+    setups[k].chip = 0;
+    setups[k].code_frac = 64'hE000_0000_0000 + 64'(k) * 64'h10_0000_0000;
+    configure(setups[k]);
+  end
+
+  // a stop of the idle last channel measures where its slot falls after a command
+  watch_chan = last;
+  mark = future_index(20);
+  generation[last] = generation[last] + 1;
+  expected_cmds.push_back(stop_cmd(last));
+  wait_index(mark);
+  host.write_ok(setups[7].base() + 20'h88, 32'h2);
+  command_landing(halted, applied);
+  model_action_at(last, halted, 1, null, 2'b00, 0, 0);
+  lead = applied - 1 - mark;
+
+  // START_INDEX of the seven 40 samples out; the last one's first processed sample is
+  // the first whose slot the bus shows after its command
+  mark = future_index(60);
+  for (int k = 0; k < 8; k++) begin
+    lgn_reg_write_t writes[$];
+    setups[k].start_index = (k < 7) ? mark + 40 : mark + lead + 1;
+    start_index[k] = setups[k].start_index;
+    setups[k].add(writes, 'h60, setups[k].start_index[31:0]);
+    setups[k].add(writes, 'h64, setups[k].start_index[63:32]);
+    host.write_list(writes);
+  end
+  wait_index(mark - 8);
+  for (int k = 0; k < 7; k++) begin
+    int c;
+    c = bank_first + k;
+    generation[c] = generation[c] + 1;
+    expected_cmds.push_back(start_cmd(setups[k], generation[c]));
+    host.write_ok(setups[k].base() + 20'h88, 32'h1);
+  end
+  results.check(future_index(0) <= mark, $sformatf(
+                "the seven starts ended at %0d, after the mark %0d", future_index(0), mark));
+  generation[last] = generation[last] + 1;
+  expected_cmds.push_back(start_cmd(setups[7], generation[last]));
+  wait_index(mark);
+  host.write_ok(setups[7].base() + 20'h88, 32'h1);
+  command_landing(halted, applied);
+  // the command is in the bank one cycle before the bus shows the slot of START_INDEX - 1
+  results.check(applied - 1 == start_index[7] - 1, $sformatf(
+                "chan %0d: START_INDEX %0d, but the command was taken before sample %0d",
+                last,
+                start_index[7],
+                applied - 1
+                ));
+  watch_chan = -1;
+  first_start = start_index[7];
+
+  // first dump of each channel, whose index is the start sample plus a fixed count
+  limit = future_index(600);
+  for (int k = 0; k < 8; k++)
+  while (got[bank_first+k].size() == 0 && future_index(0) < limit) @(posedge clk);
+  results.check(model_count - index_offset <= first_start, $sformatf(
+                "model at %0d passed the first START_INDEX %0d", model_count - index_offset,
+                first_start));
+  late_count = 0;
+  for (int k = 0; k < 8; k++) begin
+    int c;
+    longint on_time_end, delay;
+    lgn_chan_model probe;
+    lgn_model_action action;
+    logic signed [3:0] quiet[LgnNumBands];
+    c = bank_first + k;
+    if (got[c].size() == 0) begin
+      results.fail($sformatf("chan %0d: no dump within 600 samples of the start", c));
+      continue;
+    end
+    foreach (quiet[b]) quiet[b] = 0;
+    probe = new(c, cram);
+    probe.if_word = if_word;
+    probe.arm(setups[k], generation[c]);
+    for (longint n = start_index[k]; probe.expected.size() == 0; n++) probe.process(n, quiet, quiet);
+    on_time_end = longint'(probe.expected[0].dump.index);
+    delay = longint'(got[c][0].index) - on_time_end;
+    $display("chan %0d: START_INDEX %0d, started %0d samples later", c, start_index[k], delay);
+    results.check(delay >= 0, $sformatf("chan %0d: started %0d samples before START_INDEX", c,
+                                        -delay));
+    if (delay > 0) late_count++;
+    read_status(c, status);
+    results.check(status[1:0] == 2'd2 && status[7:4] == generation[c] &&
+                      status[8] == (delay > 0), $sformatf(
+                  "chan %0d: STATUS 0x%08h after a start %0d samples after START_INDEX",
+                  c,
+                  status,
+                  delay
+                  ));
+
+    // the model starts on the sample the channel took
+    action = new();
+    action.index = first_start;
+    action.chan = c;
+    action.stop = 0;
+    action.gen = generation[c];
+    action.setup = new(c);
+    action.setup.copy(setups[k]);
+    action.setup.start_index = start_index[k] + delay;
+    model_actions.push_back(action);
+  end
+  results.check(late_count > 0, "no channel of the bank started late");
+  results.check(status[8] == 1'b1, $sformatf("chan %0d did not start late", last));
+  host.read_expect(20'h010, (late_count > 0) ? 32'h8 : 32'h0, 32'h8);
+  results.check(irq == (late_count > 0), "irq_o does not follow START_LATE");
+  host.max_delay = 3;
+  wait_index(start_index[7] + longint'(3.3 * epoch_samples(0, 63)));
+  for (int k = 0; k < 8; k++) check_dump_count(bank_first + k, 4);
+endtask
+
+// Command stream and sample bus of one channel, timed in one clock count, so that a test
+// can tell on which sample a command took effect
+int watch_chan = -1;
+longint watch_clock = 0;
+longint watch_cmd_cycle[$];
+longint watch_slot_cycle[$];
+longint watch_slot_index[$];
+
+always @(posedge clk) begin
+  watch_clock++;
+  if (rst_n && watch_chan >= 0) begin
+    if (u_dut.u_core.cmd_valid && u_dut.u_core.cmd.chan == chan_t'(watch_chan))
+      watch_cmd_cycle.push_back(watch_clock);
+    if (u_dut.u_core.slot_valid && u_dut.u_core.slot == 3'(watch_chan % 8)) begin
+      watch_slot_cycle.push_back(watch_clock);
+      watch_slot_index.push_back(longint'(u_dut.u_core.sample_bus.index));
+      if (watch_slot_cycle.size() > 64) begin
+        void'(watch_slot_cycle.pop_front());
+        void'(watch_slot_index.pop_front());
+      end
+    end
+  end
+end
+
+task automatic skip_command();
+  wait (watch_cmd_cycle.size() > 0);
+  void'(watch_cmd_cycle.pop_front());
+endtask
+
+task automatic first_slot_from(longint from, output longint index);
+  forever begin
+    foreach (watch_slot_cycle[k])
+    if (watch_slot_cycle[k] >= from) begin
+      index = watch_slot_index[k];
+      return;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// With a command on the core's command stream in cycle t, the bank takes it in t + 1 and
+// drops the passes it reads from t - 1 to t + 2, which read the bus slots shown from
+// t - 3 to t. A start or stop therefore ends processing before the first sample shown
+// from t - 3 on. A correction is seen by the pass of the first sample shown from t + 1 on
+// and, like the correction of an update taken in that pass, counts from the next sample.
+task automatic command_landing(output longint halted, output longint applied);
+  longint t;
+  wait (watch_cmd_cycle.size() > 0);
+  t = watch_cmd_cycle.pop_front();
+  first_slot_from(t - 3, halted);
+  first_slot_from(t + 1, applied);
+  applied++;
+endtask
+
+function automatic void model_action_at(int c, longint index, bit stop, lgn_chan_setup setup,
+                                        bit [1:0] correct, int unsigned amount_data,
+                                        int unsigned amount_pilot);
+  lgn_model_action action;
+  action = new();
+  action.index = index;
+  action.chan = c;
+  action.stop = stop;
+  action.gen = generation[c];
+  action.setup = setup;
+  action.correct = correct;
+  action.amount_data = amount_data;
+  action.amount_pilot = amount_pilot;
+  model_actions.push_back(action);
+endfunction
+
+// Starts, stops and secondary corrections of one channel that take effect on the last
+// sample of an epoch, the first of the next, and one sample either side
+localparam int EdgeEpoch = 128;
+localparam int EdgeAmountData = 3;
+localparam int EdgeAmountPilot = 11;
+int edge_hits[3][4];
+
+function automatic lgn_chan_setup edge_setup(int c, longint start);
+  lgn_chan_setup setup;
+  setup = new(c);
+  setup.code_len = 8;
+  setup.early = 4;
+  setup.very_early = 8;
+  setup.code_ratio = lgn_band_info::code_ratio(0);
+  setup.start_index = start;
+  // the loop frequency equals the IF, so the code runs at exactly 1/16 chip per sample
+  setup.carr_freq = if_word[0];
+  setup.code_freq = 64'h1000_0000_0000;
+  setup.chip = 1;
+  setup.code_frac = 0;
+  return setup;
+endfunction
+
+// Last sample of epoch `e` of a channel started on an epoch start at `start`
+function automatic longint edge_end(longint start, int e);
+  return start + longint'(EdgeEpoch) * (e + 1) - 1;
+endfunction
+
+// Issues `command` so that it lands on `target`; `lead` is the calibrated count of samples
+// from the wait to the landing. Returns the samples the command took effect on.
+task automatic edge_write(int c, logic [31:0] command, longint target, longint lead,
+                          output longint halted, output longint applied);
+  wait_index(target - lead);
+  host.write_ok(RegionChannel + 20'(c * 'h100) + 20'h88, command);
+  command_landing(halted, applied);
+endtask
+
+task automatic edge_record(int kind, longint landed, longint epoch_end);
+  longint offset;
+  offset = landed - epoch_end;
+  if (offset >= -1 && offset <= 2) edge_hits[kind][offset+1]++;
+  $display("edge command %0d landed %0d samples from the epoch end", kind, offset);
+endtask
+
+task automatic test_cmd_epoch_edge();
+  lgn_code data, pilot;
+  lgn_chan_setup setup, next;
+  longint start, halted, applied, lead_halt, lead_apply;
+  int c;
+  c = 26;
+  bring_up();
+  host.max_delay = 0;
+  foreach (edge_hits[k, j]) edge_hits[k][j] = 0;
+
+  // 8-chip memory codes; secondary codes of all ones, because the bit reported after a
+  // late host correction may be that of the old index
+  data  = lgn_memory_codes::make("ed", 8, 0, rng);
+  pilot = lgn_memory_codes::make("ep", 8, 1, rng);
+  data.set_secondary(10, 10'h3FF);
+  pilot.set_secondary(20, 20'hF_FFFF);
+  load_code(data, 'h700);
+  load_code(pilot, 'h702);
+  load_secondary(data, 'h704);
+  load_secondary(pilot, 'h706);
+  watch_chan = c;
+
+  start = future_index(300);
+  setup = edge_setup(c, start);
+  lgn_scenario::set_comp(setup.comp[0], data, 'h700, 'h704);
+  lgn_scenario::set_comp(setup.comp[1], pilot, 'h702, 'h706);
+  setup.comp[1].sec_index = 5;
+  configure(setup);
+  start_channel(setup);
+  skip_command();
+  host.write_ok(setup.base() + 20'h8C, {6'd0, 10'(EdgeAmountPilot), 6'd0, 10'(EdgeAmountData)});
+
+  // calibration in mid-epoch: samples from the wait to where the command lands
+  begin
+    longint mark;
+    mark = edge_end(start, 1) - 60;
+    expected_cmds.push_back(correct_cmd(c));
+    edge_write(c, 32'h100, mark, 0, halted, applied);
+    model_action_at(c, applied, 0, null, 2'b01, EdgeAmountData, EdgeAmountPilot);
+    lead_halt  = halted - mark;
+    lead_apply = applied - mark;
+    $display("commands halt %0d and apply %0d samples after the wait", lead_halt, lead_apply);
+  end
+
+  // corrections of both components
+  for (int k = 0; k < 4; k++) begin
+    longint epoch_end;
+    epoch_end = edge_end(start, 2 + k);
+    expected_cmds.push_back(correct_cmd(c));
+    edge_write(c, 32'h300, epoch_end + k - 1, lead_apply, halted, applied);
+    model_action_at(c, applied, 0, null, 2'b11, EdgeAmountData, EdgeAmountPilot);
+    edge_record(0, applied, epoch_end);
+  end
+
+  // restarts of the running channel, each on an epoch start 150 samples ahead
+  for (int k = 0; k < 4; k++) begin
+    longint epoch_end;
+    lgn_reg_write_t writes[$];
+    lgn_chan_setup effective;
+    epoch_end = (k == 0) ? edge_end(start, 7) : edge_end(start, 2);
+    next = edge_setup(c, epoch_end + k - 1 + 150);
+    next.start_writes(writes);
+    host.write_list(writes);
+    effective = new(c);
+    effective.copy(programmed[c]);
+    effective.start_index = next.start_index;
+    generation[c] = generation[c] + 1;
+    expected_cmds.push_back(start_cmd(effective, generation[c]));
+    edge_write(c, 32'h1, epoch_end + k - 1, lead_halt, halted, applied);
+    model_action_at(c, halted, 0, effective, 2'b00, 0, 0);
+    edge_record(1, halted, epoch_end);
+    check_status(c, 1, generation[c]);
+    start = next.start_index;
+  end
+
+  // stops, each followed by a start from idle
+  for (int k = 0; k < 4; k++) begin
+    longint epoch_end;
+    lgn_reg_write_t writes[$];
+    epoch_end = edge_end(start, 2);
+    generation[c] = generation[c] + 1;
+    expected_cmds.push_back(stop_cmd(c));
+    edge_write(c, 32'h2, epoch_end + k - 1, lead_halt, halted, applied);
+    model_action_at(c, halted, 1, null, 2'b00, 0, 0);
+    edge_record(2, halted, epoch_end);
+    check_status(c, 0, generation[c]);
+    start = future_index(200);
+    next = edge_setup(c, start);
+    next.start_writes(writes);
+    host.write_list(writes);
+    next.copy(programmed[c]);
+    next.start_index = start;
+    start_channel(next);
+    skip_command();
+  end
+  wait_index(edge_end(start, 2) + 10);
+  check_status(c, 2, generation[c]);
+  host.max_delay = 3;
+  foreach (edge_hits[k, j])
+  results.check(edge_hits[k][j] == 1, $sformatf(
+                "%s landed %0d times %0d samples from an epoch end, expected once",
+                (k == 0) ? "SEC_CORRECT" : (k == 1) ? "START" : "STOP",
+                edge_hits[k][j],
+                j - 1
+                ));
+  check_dump_count(c, 20);
+endtask
+
+function automatic chan_cmd_t stop_cmd(int c);
+  chan_cmd_t cmd;
+  cmd = '0;
+  cmd.op = CmdStop;
+  cmd.chan = chan_t'(c);
+  cmd.gen = generation[c];
+  return cmd;
+endfunction
+
+function automatic chan_cmd_t correct_cmd(int c);
+  chan_cmd_t cmd;
+  cmd = '0;
+  cmd.op = CmdSecCorrect;
+  cmd.chan = chan_t'(c);
+  cmd.gen = generation[c];
+  return cmd;
+endfunction
