@@ -139,7 +139,6 @@ Tests
 
 The test lists are ``dv/tests/top.list`` for the four-state simulator and
 ``dv/tests/top.vlist`` for Verilator, which runs a subset of the same tests.
-``top_start_late`` fails at present and is listed in the known issues.
 
 .. list-table::
    :header-rows: 1

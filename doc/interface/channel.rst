@@ -194,7 +194,11 @@ dump, the index and the code bit of the epoch just finished, which the loop
 wipes off. A correction (from an NCO update or the host's ``SEC_CORRECT``
 command) adds its amount to the index modulo ``SEC_LEN`` at the sample it
 is applied and sets the component's sync flag, also when ``SEC_LEN`` is
-below 2. A correction applied on the last sample of an epoch is reported in
+below 2. A host command is applied at the sample after the one whose pass
+is the first to see it (the pass in cycle ``t + 2`` or later of the
+``COMMAND`` rules in the channel registers), in the same way as an update
+that reaches the bank in the pass of sample ``m - 1`` is applied at sample
+``m``. A correction applied on the last sample of an epoch is reported in
 that epoch's dump. The secondary bit is read from the code RAM after each
 index change, so a host correction within the last 70 samples of an epoch
 can leave that epoch's dump with the bit of the previous index. A
