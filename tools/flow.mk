@@ -10,6 +10,8 @@ TEST_VERILATOR = tools/run_tests.sh verilator $(BUILD)/verilator $(JOBS) $(VL_LI
 ELAB = gatesyn lint --top $(FULL_TOP) --rules chip --no-latches -f $(FULL_F)
 
 SYNTH = tools/synth.sh $(BUILD)/synth
+# Unit netlists against the RTL, outside CI
+EQCHECK = tools/eqcheck.sh $(BUILD)/eqcheck
 
 MUTANTS = tools/run_mutants.sh $(BUILD)/mutants $(JOBS)
 # The equivalence proofs of the eqy rows take up to half an hour, outside CI

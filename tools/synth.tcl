@@ -1,6 +1,6 @@
 # Synthesis of a Lourdes-GNSS top at the ASAP7 slow corner, with timing reports.
-# Arguments: TOP FILELIST SDC OUTDIR
-lassign $argv top filelist sdc outdir
+# Arguments: TOP FILELIST SDC OUTDIR [STAGES]
+lassign $argv top filelist sdc outdir stages
 
 set platform $::env(FLOW_HOME)/platforms/asap7
 set libdir $platform/lib/NLDM
@@ -43,9 +43,14 @@ read_sdc $sdc
 set fh [open $sdc]
 regexp {set clock_period ([0-9.]+)} [read $fh] -> sdc_period
 close $fh
-synthesize -effort medium -period [expr {round(0.9 * $sdc_period)}]
+set stage_args {}
+if {$stages ne ""} { lappend stage_args -stages $stages }
+synthesize -effort medium -period [expr {round(0.9 * $sdc_period)}] {*}$stage_args
 
 file mkdir $outdir
+set fh [open $outdir/libraries.txt w]
+puts $fh [join [concat $cell_libs $macro_libs] "\n"]
+close $fh
 write_verilog $outdir/$top.v
 puts "=== area"
 report_design_area

@@ -1,0 +1,108 @@
+#!/usr/bin/env bash
+# Synthesizes units of the core as their own tops and proves each netlist
+# equivalent to the RTL.
+# Usage: eqcheck.sh OUTDIR [UNIT ...]
+set -uo pipefail
+out=$1; shift
+units=("$@")
+if [ ${#units[@]} -eq 0 ]; then
+  # Longest proofs first
+  units=(lgn_chan_ctrl lgn_meas lgn_track_regs lgn_epoch_sum lgn_loop_engine
+         lgn_dump_arb lgn_corr_bank lgn_estimator lgn_discrim lgn_input_cond
+         lgn_dma_ring lgn_regs_axil lgn_code_ram lgn_sample_bus)
+fi
+budget=${EQCHECK_BUDGET_S:-1800}
+jobs=${EQCHECK_JOBS:-2}
+here=$(pwd -P)
+
+mkdir -p "$out"
+out=$(cd "$out" && pwd -P)
+
+# The RAM macros stay black boxes, compared at their pins
+grep -v '/macros/' rtl/lgn_gnss_top.f > "$out/sources.f"
+
+prove_unit() {
+  local unit=$1
+  local dir=$out/$unit
+  rm -rf "$dir"
+  mkdir -p "$dir/in"
+  cd "$here" || return 1
+
+  local start=$SECONDS
+  TMPDIR=/tmp gatesyn tools/synth.tcl "$unit" "$out/sources.f" syn/constraints.sdc \
+    "$dir/in" "$dir/in/stages" > "$dir/synth.log" 2>&1
+  local synth_rc=$?
+  if [ $synth_rc -ne 0 ] || [ ! -s "$dir/in/$unit.v" ]; then
+    echo "error synthesis exit $synth_rc" > "$dir/result"
+    return 0
+  fi
+  local synth_s=$((SECONDS - start))
+
+  local libs=()
+  mapfile -t libs < "$dir/in/libraries.txt"
+  local lib_args=()
+  for lib in "${libs[@]}"; do lib_args+=(--lib "$lib"); done
+  TMPDIR=/tmp gatesyn ref --top "$unit" "${lib_args[@]}" --ignore-assertions \
+    --findings "$dir/in/findings.txt" -o "$dir/in/ref.v" -f "$out/sources.f" \
+    > "$dir/ref.log" 2>&1
+  local ref_rc=$?
+  if [ $ref_rc -ne 0 ] || [ ! -s "$dir/in/ref.v" ]; then
+    echo "error reference exit $ref_rc" > "$dir/result"
+    return 0
+  fi
+
+  local lib_list
+  lib_list=$(printf "'%s', " "${libs[@]}")
+  cat > "$dir/job.yaml" <<EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/$unit.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk_i']
+hints: ['in/stages']
+budget_wall_s: $budget
+threads: 4
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+EOF
+
+  # The checker refuses inputs in its working folder and paths through links
+  start=$SECONDS
+  (cd "$dir" && eqcheck --config job.yaml > eqcheck.out 2>&1)
+  local eq_rc=$?
+  local eq_s=$((SECONDS - start))
+  local cells verdict
+  cells=$(sed -n 's/.*\[FLOW-040\] \([0-9]*\) cells.*/\1/p' "$dir/synth.log" | tail -n 1)
+  case $eq_rc in
+    0) verdict=proved ;;
+    1|2) verdict="not proved" ;;
+    *) verdict=error ;;
+  esac
+  echo "$verdict exit $eq_rc cells ${cells:-?} synthesis ${synth_s}s proof ${eq_s}s" > "$dir/result"
+}
+
+# Two units at a time, since synthesis takes many threads and memory
+running=0
+for unit in "${units[@]}"; do
+  prove_unit "$unit" &
+  running=$((running + 1))
+  if [ $running -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+for unit in "${units[@]}"; do
+  line=$(cat "$out/$unit/result" 2>/dev/null || echo "error no result")
+  printf '%-16s %s\n' "$unit" "$line"
+done | tee "$out/summary.txt"
+proved=$(grep -c ' proved exit 0 ' "$out/summary.txt" || true)
+total=${#units[@]}
+echo "eqcheck: $proved of $total units proved equivalent"
+[ "$proved" -eq "$total" ]
