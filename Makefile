@@ -7,7 +7,7 @@ FULL_TOP := lgn_gnss_top
 
 include tools/flow.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator elab mutants mutants-equiv synth clean
+.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator elab mutants mutants-equiv synth eqcheck clean
 
 all: lint test elab
 
@@ -50,6 +50,10 @@ mutants-equiv:
 
 synth:
 	$(SYNTH)
+
+# Not part of ci: proves unit netlists equivalent to the RTL
+eqcheck:
+	$(EQCHECK)
 
 clean:
 	rm -rf $(BUILD)
