@@ -118,10 +118,7 @@ Weaknesses
 * ``top_cmd_epoch_edge`` lands starts, stops and host corrections on
   epoch ends of one channel. It finds the sample a command lands on from the
   bank's command timing in the design description, because the interface
-  does not give the cycles from a register write to the bank. The interface
-  does not say either whether a host ``SEC_CORRECT`` applies on the sample
-  of the pass that first sees it or on the next one. The test takes the
-  next one, as for the correction of an NCO update. Its commands all
+  does not give the cycles from a register write to the bank. Its commands all
   arrive at one phase of the slot count, which never puts the pass of the
   last sample of an epoch among the passes a stop discards. The other
   top-level tests keep commands 40 samples from epoch ends.
