@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Synthesizes units of the core as their own tops and proves each netlist
 # equivalent to the RTL.
-# Usage: eqcheck.sh OUTDIR [UNIT ...]
+# Usage: eqcheck.sh OUTDIR [UNIT[:PARAMETER=VALUE] ...]
 set -uo pipefail
 out=$1; shift
 units=("$@")
@@ -10,6 +10,7 @@ if [ ${#units[@]} -eq 0 ]; then
   units=(lgn_chan_ctrl lgn_meas lgn_track_regs lgn_epoch_sum lgn_loop_engine
          lgn_dump_arb lgn_corr_bank lgn_estimator lgn_discrim lgn_input_cond
          lgn_dma_ring lgn_regs_axil lgn_code_ram lgn_sample_bus)
+  for bank in 1 2 3 4 5 6 7; do units+=("lgn_corr_bank:BankIndex=$bank"); done
 fi
 budget=${EQCHECK_BUDGET_S:-1800}
 jobs=${EQCHECK_JOBS:-2}
@@ -22,15 +23,19 @@ out=$(cd "$out" && pwd -P)
 grep -v '/macros/' rtl/lgn_gnss_top.f > "$out/sources.f"
 
 prove_unit() {
-  local unit=$1
-  local dir=$out/$unit
+  local unit=${1%%:*}
+  local dir=$out/${1//:/.}
+  local parameters=()
+  [ "$unit" = "$1" ] || parameters=("${1#*:}")
+  local parameter_args=()
+  for setting in "${parameters[@]}"; do parameter_args+=(-G "$setting"); done
   rm -rf "$dir"
   mkdir -p "$dir/in"
   cd "$here" || return 1
 
   local start=$SECONDS
   TMPDIR=/tmp gatesyn tools/synth.tcl "$unit" "$out/sources.f" syn/constraints.sdc \
-    "$dir/in" "$dir/in/stages" > "$dir/synth.log" 2>&1
+    "$dir/in" "$dir/in/stages" "${parameters[@]}" > "$dir/synth.log" 2>&1
   local synth_rc=$?
   if [ $synth_rc -ne 0 ] || [ ! -s "$dir/in/$unit.v" ]; then
     echo "error synthesis exit $synth_rc" > "$dir/result"
@@ -42,7 +47,7 @@ prove_unit() {
   mapfile -t libs < "$dir/in/libraries.txt"
   local lib_args=()
   for lib in "${libs[@]}"; do lib_args+=(--lib "$lib"); done
-  TMPDIR=/tmp gatesyn ref --top "$unit" "${lib_args[@]}" --ignore-assertions \
+  TMPDIR=/tmp gatesyn ref --top "$unit" "${lib_args[@]}" "${parameter_args[@]}" --ignore-assertions \
     --findings "$dir/in/findings.txt" -o "$dir/in/ref.v" -f "$out/sources.f" \
     > "$dir/ref.log" 2>&1
   local ref_rc=$?
@@ -99,8 +104,8 @@ done
 wait
 
 for unit in "${units[@]}"; do
-  line=$(cat "$out/$unit/result" 2>/dev/null || echo "error no result")
-  printf '%-16s %s\n' "$unit" "$line"
+  line=$(cat "$out/${unit//:/.}/result" 2>/dev/null || echo "error no result")
+  printf '%-28s %s\n' "$unit" "$line"
 done | tee "$out/summary.txt"
 proved=$(grep -c ' proved exit 0 ' "$out/summary.txt" || true)
 total=${#units[@]}

@@ -1,6 +1,8 @@
 # Synthesis of a Lourdes-GNSS top at the ASAP7 slow corner, with timing reports.
-# Arguments: TOP FILELIST SDC OUTDIR [STAGES]
+# Arguments: TOP FILELIST SDC OUTDIR [STAGES [PARAMETER=VALUE ...]]
 lassign $argv top filelist sdc outdir stages
+set parameter_args {}
+foreach setting [lrange $argv 5 end] { lappend parameter_args -parameter $setting }
 
 set platform $::env(FLOW_HOME)/platforms/asap7
 set libdir $platform/lib/NLDM
@@ -33,7 +35,7 @@ foreach dir $includes { lappend include_args -include $dir }
 set_design_rules -same_polarity -no_loops
 set_reset_inputs rst_ni
 set_thread_count 8
-read_rtl -top $top {*}$include_args -ignore_assertions {*}$sources
+read_rtl -top $top {*}$include_args {*}$parameter_args -ignore_assertions {*}$sources
 set_keep_hierarchy -min_size 2000
 link_design $top
 read_sdc $sdc
