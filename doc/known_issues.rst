@@ -28,8 +28,13 @@ Features not built yet
   top are not written.
 * Line and branch coverage, formal proofs and the full mutant set, which
   join CI once every unit runs at the top level.
-* Place and route (``make pnr``) and the equivalence check of netlists
-  against the RTL have not been run.
+* Place and route (``make pnr``) has not been run.
+* ``make eqcheck`` proves 14 units, each synthesized as its own top,
+  equivalent to their RTL, all eight correlator banks among them. The
+  netlist of the full top from ``make synth`` is not proved, and neither is
+  the logic of the core, the tracking unit and the top outside these units
+  (the reset synchronizer and the per-bank copies of the broadcasts, for
+  example).
 
 Targets
 -------
