@@ -67,7 +67,9 @@ held inactive, with `s_axis_aid_tready` low), and the compact build.
 The test command is `make ci`, which runs lint (Verilator and slang), the
 elaboration check, every test in both simulators and the mutants of the
 units in CI. `.ci/run` installs what it needs and calls it. `make synth`
-synthesizes the full top; it runs outside CI.
+synthesizes the full top; it runs outside CI. So does `make eqcheck`, which
+synthesizes the units of the core one at a time and proves each netlist
+equivalent to its RTL (see `tools/README.rst`).
 
 ## Measured results
 
