@@ -54,11 +54,11 @@ Targets
        the same noise, a difference of -0.0004 degrees
        (``tracking_jitter_30dbhz``, ``make test``)
    * - 384 MHz at the ASAP7 slow corner
-     - Met after synthesis with +139.1 ps of setup slack (``make synth``).
+     - Met after synthesis with +97.1 ps of setup slack (``make synth``).
        Place and route has not been run, so the figure leaves out real
        wires and the clock tree, and hold has not been timed. The slack
-       moves between builds of nearly the same RTL: the build before the
-       last change to channel control gave +29.6 ps
+       moves between builds of nearly the same RTL: two earlier builds
+       gave +29.6 ps and +139.1 ps
 
 Failing tests
 -------------

@@ -87,7 +87,7 @@ measured and unmeasured targets is in
 | Update rate of the tracking datapath, 64 channels on aligned epochs | one per 4 cycles | one per 4.00 cycles, worst latency 88 cycles | `tracking_throughput`, `make test` |
 | Closed-loop noise bandwidth of every programmed gain set | within 3% of BN | +2.00% to +2.30% | `tracking_bandwidth`, `make test` |
 | One C/A channel closing its own loops (FLL, then FLL-assisted PLL) on a Doppler ramp | rms phase below 15° | 3.6° | `top_closed_loop`, `make test-sim` |
-| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis | 0 ps or more | +139.1 ps (epoch sums of the tracking datapath), no failing endpoint | `make synth` |
-| Size of the full build after synthesis | none | 1,060,986 cells, 278,038 of them registers, 210,829 µm² | `make synth` |
+| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis | 0 ps or more | +97.1 ps (epoch sums of the tracking datapath), no failing endpoint | `make synth` |
+| Size of the full build after synthesis | none | 1,056,647 cells, 276,880 of them registers, 209,731 µm² | `make synth` |
 | C/N0 within 1 dB from 25 to 45 dB-Hz after 1 s | 1 dB | not measured, the C/N0 estimator is not built | |
 | 1-sigma phase jitter at 30 dB-Hz against the floating-point model, 3-state PLL at BN = 10 Hz, T = 20 ms | 0.5° | 6.1054° against 6.1057°, difference -0.0004° | `tracking_jitter_30dbhz`, `make test` |
