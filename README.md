@@ -65,8 +65,10 @@ held inactive, with `s_axis_aid_tready` low), and the compact build.
 ## Running
 
 The test command is `make ci`, which runs lint (Verilator and slang), the
-elaboration check, every test in both simulators and the mutants of the
-units in CI. `.ci/run` installs what it needs and calls it. `make synth`
+elaboration check, the tests in both simulators (`top_closed_loop` in the
+four-state simulator only) and the mutants of the units in CI. The
+equivalence proofs of four mutant rows run in `make mutants-equiv`, outside
+CI. `.ci/run` installs what it needs and calls it. `make synth`
 synthesizes the full top; it runs outside CI. So does `make eqcheck`, which
 synthesizes the units of the core one at a time and proves each netlist
 equivalent to its RTL (see `tools/README.rst`).
@@ -89,5 +91,7 @@ measured and unmeasured targets is in
 | One C/A channel closing its own loops (FLL, then FLL-assisted PLL) on a Doppler ramp | rms phase below 15° | 3.6° | `top_closed_loop`, `make test-sim` |
 | Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis | 0 ps or more | +97.1 ps (epoch sums of the tracking datapath), no failing endpoint | `make synth` |
 | Size of the full build after synthesis | none | 1,056,647 cells, 276,880 of them registers, 209,731 µm² | `make synth` |
+| Unit netlists equivalent to their RTL (14 units, all eight correlator banks) | all proved | 21 of 21 proofs pass | `make eqcheck` |
+| Planted faults (deliberate test bugs) in six units | every row closed | 24 killed by their tests, 4 proved equivalent, 2 waived with reasons | `make mutants`, `make mutants-equiv` |
 | C/N0 within 1 dB from 25 to 45 dB-Hz after 1 s | 1 dB | not measured, the C/N0 estimator is not built | |
 | 1-sigma phase jitter at 30 dB-Hz against the floating-point model, 3-state PLL at BN = 10 Hz, T = 20 ms | 0.5° | 6.1054° against 6.1057°, difference -0.0004° | `tracking_jitter_30dbhz`, `make test` |
