@@ -18,11 +18,11 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module $(FULL_TOP) -f $(FULL_F) rtl/lint_waivers.vlt
 
-# slang waivers: the package also serves builds and units that leave some of
-# its constants unused; unused_* variables are the deliberate sinks of unused
+# slang waivers: the packages also serve builds and units that leave some of
+# their constants and types unused; unused_* variables are the deliberate sinks of unused
 # bits; the AXI protection inputs are ignored by design and the aiding port is
 # inactive until the aiding unit is built.
-SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-but-set-variable -Wno-unused-port
+SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-but-set-variable -Wno-unused-port
 
 lint-slang:
 	slang --top $(FULL_TOP) -f $(FULL_F) -Weverything $(SLANG_WAIVERS) -Werror --error-limit=50

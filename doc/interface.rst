@@ -143,15 +143,30 @@ Register map
    * - Tracking, global
      - 0x04000
      - `Tracking`_
+   * - Gain unit, global
+     - 0x05000
+     - not built yet, answers SLVERR
+   * - Lock and mode, global
+     - 0x06000
+     - not built yet, answers SLVERR
+   * - Aiding
+     - 0x07000
+     - not built yet, answers SLVERR
    * - Channels
      - 0x10000 + 0x100 x channel
      - `Tracking channels`_
    * - Tracking, per channel
      - 0x20000 + 0x100 x channel
      - `Tracking`_
+   * - Lock and mode, per channel
+     - 0x30000 + 0x100 x channel
+     - not built yet, answers SLVERR
    * - Code RAM window
      - 0x40000 to 0x4FFFF
      - `Code RAM`_
+   * - Gain unit, per channel
+     - 0x50000 + 0x100 x channel
+     - not built yet, answers SLVERR
 
 Every address outside the regions, and every unassigned address inside
 them, answers SLVERR on read and write and changes nothing.

@@ -173,6 +173,13 @@ module lgn_core
     end
   end
 
+  // The acquisition region is refused in the register block of a build without it
+  if (!HasAcq) begin : g_no_acq
+    reg_req_t unused_acq_req;
+    assign unused_acq_req = unit_req[PortAcq];
+    assign unit_rsp[PortAcq] = '0;
+  end
+
   lgn_sample_bus #(
       .NumBands(NumBands)
   ) u_sample_bus (

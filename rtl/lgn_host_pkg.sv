@@ -10,10 +10,11 @@ package lgn_host_pkg;
     PortMeasDma = 2,
     PortTracking = 3,
     PortChannel = 4,
-    PortCodeRam = 5
+    PortCodeRam = 5,
+    PortAcq = 6
   } reg_port_e;
 
-  localparam int unsigned NumRegPorts = 6;
+  localparam int unsigned NumRegPorts = 7;
 
   // Target of the access in flight
   typedef enum logic [1:0] {

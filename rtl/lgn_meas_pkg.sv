@@ -89,7 +89,7 @@ package lgn_meas_pkg;
     record[13:8] = chan;
     record[19:16] = shadow.gen;
     record[28:24] = spacing;
-    record[47:32] = shadow.lock_status;
+    record[63:32] = shadow.lock_status;
     record[64+:64] = index;
     record[128+:16] = shadow.epoch;
     record[144+:14] = shadow.chip;

@@ -57,7 +57,7 @@ package lgn_pkg;
   localparam int unsigned AxiIdW = 4;
 
   // Tracking
-  localparam int unsigned LockStatusW = 16;
+  localparam int unsigned LockStatusW = 32;
   localparam int unsigned UpdateDelaySamples = 80;
 
   typedef logic [ChanW-1:0] chan_t;
@@ -297,9 +297,17 @@ package lgn_pkg;
   localparam logic [RegAddrW-1:0] RegionMeasDma = 20'h02000;
   localparam logic [RegAddrW-1:0] RegionAcq = 20'h03000;
   localparam logic [RegAddrW-1:0] RegionTrackGlobal = 20'h04000;
+  localparam logic [RegAddrW-1:0] RegionGain = 20'h05000;
+  localparam logic [RegAddrW-1:0] RegionLock = 20'h06000;
+  localparam logic [RegAddrW-1:0] RegionAid = 20'h07000;
   localparam logic [RegAddrW-1:0] RegionChannel = 20'h10000;
   localparam logic [RegAddrW-1:0] RegionTrackChannel = 20'h20000;
+  localparam logic [RegAddrW-1:0] RegionLockChannel = 20'h30000;
   localparam logic [RegAddrW-1:0] RegionCodeRam = 20'h40000;
+  localparam logic [RegAddrW-1:0] RegionGainChannel = 20'h50000;
+
+  // Every unit answers a register access within this many cycles
+  localparam int unsigned RegAnswerCycles = 64;
 
   // Interrupt sources, one sticky status bit each
   typedef enum int unsigned {
@@ -317,9 +325,12 @@ package lgn_pkg;
     IrqModeChange = 11,
     IrqHandoverRefused = 12,
     IrqAcqDone = 13,
-    IrqGainLimit = 14
+    IrqGainLimit = 14,
+    IrqLockEvent = 15,
+    IrqNotch = 16,
+    IrqRecordFifo = 17
   } irq_bit_e;
 
-  localparam int unsigned NumIrq = 15;
+  localparam int unsigned NumIrq = 18;
 
 endpackage

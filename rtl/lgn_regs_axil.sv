@@ -188,12 +188,13 @@ module lgn_regs_axil
             else if (NumBands > 1) start_port[PortInputCondL5] = 1'b1;
           end
           4'h2: start_port[PortMeasDma] = 1'b1;
-          4'h4: start_port[PortTracking] = 1'b1;
+          4'h3: start_port[PortAcq] = HasAcq;
+          4'h4, 4'h5, 4'h6: start_port[PortTracking] = 1'b1;
           default: ;
         endcase
       end
       4'h1: start_port[PortChannel] = (32'(start_addr[15:8]) < NumChannels);
-      4'h2: start_port[PortTracking] = (32'(start_addr[15:8]) < NumChannels);
+      4'h2, 4'h3, 4'h5: start_port[PortTracking] = (32'(start_addr[15:8]) < NumChannels);
       4'h4: start_port[PortCodeRam] = 1'b1;
       default: ;
     endcase

@@ -128,6 +128,108 @@ package lgn_track_pkg;
     DropT    = 2'd3
   } drop_e;
 
+  // Lock, mode and gain units
+  localparam int unsigned Cn0W = 10;
+  localparam int unsigned BnW = 16;
+  localparam int unsigned JerkW = 16;
+
+  // Per-channel state of the mode machine
+  typedef enum logic [2:0] {
+    ChanModeIdle = 3'd0,
+    ChanModePullIn = 3'd1,
+    ChanModePllStart = 3'd2,
+    ChanModeAdaptive = 3'd3,
+    ChanModeFallback = 3'd4,
+    ChanModeLost = 3'd5
+  } chan_mode_e;
+
+  // One epoch of the tracked component, seen by the lock unit
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    logic [EpochW-1:0] epoch;
+    sample_index_t index;
+    logic pilot;
+    cplx_acc_t prompt;
+    cplx_acc_t half;
+    comp_dump_t comp;
+    logic [PeriodW-1:0] sec_len;
+    logic [BitPeriodW-1:0] bit_period;
+    logic aid_on;
+  } epoch_obs_t;
+
+  // One closed interval, seen by the lock unit
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    logic [IntervalW-1:0] t;
+    logic [1:0] loop_mode;
+    logic signed [DiscrimOutW-1:0] phase;
+    logic signed [DiscrimOutW-1:0] freq;
+    cplx_sum_t prompt;
+  } interval_obs_t;
+
+  // Sync results from the lock unit to the loop engine
+  typedef enum logic [1:0] {
+    SyncBit = 2'd0,
+    SyncSecSlip = 2'd1,
+    SyncSecDeclare = 2'd2
+  } sync_kind_e;
+
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    sync_kind_e kind;
+    logic pilot;
+    logic [BitPeriodW-1:0] bit_phase;
+  } sync_event_t;
+
+  // Mode machine state change, for the loop engine's pending-set match
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    chan_mode_e mode;
+  } mode_event_t;
+
+  // Per-channel flags for the lock status word
+  typedef struct packed {
+    logic phase_lock;
+    logic false_lock;
+    logic bit_sync;
+    logic sec_sync;
+    chan_mode_e mode;
+    logic [Cn0W-1:0] cn0;
+  } lock_flags_t;
+
+  // Channel state sent to the gain unit after every lock update
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    chan_mode_e mode;
+    logic restart;
+    logic [Cn0W-1:0] cn0;
+    logic pilot;
+    logic synced;
+    logic [PeriodW-1:0] period;
+    logic aid_on;
+  } gain_status_t;
+
+  // Gain set computed by the gain unit, for the pending slot
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    chan_mode_e mode;
+    gain_set_t set;
+    logic [BnW-1:0] bn;
+    logic limit;
+  } gain_result_t;
+
+  // Aided jerk of one channel
+  typedef struct packed {
+    chan_t chan;
+    logic [JerkW-1:0] jerk;
+  } aid_jerk_t;
+
   // Open loop, FLL-only, one epoch, every gain zero
   localparam gain_set_t OpenLoopSet = '{t: IntervalW'(1), mode: ModeFll, default: '0};
 

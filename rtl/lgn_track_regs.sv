@@ -183,7 +183,7 @@ module lgn_track_regs
         end
         OffGainEvents: rdata = RegDataW'(events_q[chan[AddrW-1:0]]);
         OffLockStatus: begin
-          rdata = RegDataW'(lock_status_o[chan[AddrW-1:0]]);
+          rdata = lock_status_o[chan[AddrW-1:0]];
           error = reg_req_i.write;
         end
         default: error = 1'b1;
@@ -359,6 +359,7 @@ module lgn_track_regs
   always_comb begin
     for (int unsigned c = 0; c < NumChannels; c++) begin
       lock_status_o[c] = {
+        16'd0,
         status_q[c].t,
         track_cfg_q[c].pilot,
         status_q[c].mode,

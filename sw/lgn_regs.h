@@ -9,9 +9,14 @@
 #define LGN_REGION_MEAS_DMA        0x02000u
 #define LGN_REGION_ACQ             0x03000u
 #define LGN_REGION_TRACK_GLOBAL    0x04000u
+#define LGN_REGION_GAIN            0x05000u
+#define LGN_REGION_LOCK            0x06000u
+#define LGN_REGION_AID             0x07000u
 #define LGN_REGION_CHANNEL         0x10000u
 #define LGN_REGION_TRACK_CHANNEL   0x20000u
+#define LGN_REGION_LOCK_CHANNEL    0x30000u
 #define LGN_REGION_CODE_RAM        0x40000u
+#define LGN_REGION_GAIN_CHANNEL    0x50000u
 
 #define LGN_CHANNEL_STRIDE         0x100u
 #define LGN_CH_BASE(c)             (LGN_REGION_CHANNEL + LGN_CHANNEL_STRIDE * (c))
@@ -69,7 +74,10 @@
 #define LGN_IRQ_HANDOVER_REFUSED   (1u << 12)
 #define LGN_IRQ_ACQ_DONE           (1u << 13)
 #define LGN_IRQ_GAIN_LIMIT         (1u << 14)
-#define LGN_IRQ_ALL                0x00007FFFu
+#define LGN_IRQ_LOCK_EVENT         (1u << 15)
+#define LGN_IRQ_NOTCH              (1u << 16)
+#define LGN_IRQ_RECORD_FIFO        (1u << 17)
+#define LGN_IRQ_ALL                0x0003FFFFu
 
 /* Input conditioning, offsets from LGN_REGION_INPUT_COND_L1 or _L5 */
 #define LGN_IC_CTRL                0x00u

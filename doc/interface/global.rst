@@ -151,5 +151,15 @@ it. An event in the same cycle as the clearing write leaves the bit set.
    * - 14
      - ``GAIN_LIMIT``
      - Gain computation reached its iteration limit
+   * - 15
+     - ``LOCK_EVENT``
+     - A channel's enabled lock event (phase lock gained or lost, false
+       lock, cycle slip, sync declared, lost)
+   * - 16
+     - ``NOTCH``
+     - A notch filter locked onto a tone or lost it
+   * - 17
+     - ``RECORD_FIFO``
+     - Record FIFO overrun (compact build)
 
 Sources of units that are not built yet never set their bit.

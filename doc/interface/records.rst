@@ -102,7 +102,7 @@ Measurement record (kind 1):
        eighth-chips. The prompt tap is ``D`` eighth-chips behind the VE
        position below.
    * - 0
-     - [47:32]
+     - [63:32]
      - Lock status word from tracking
    * - 1
      - [63:0]

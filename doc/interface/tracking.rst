@@ -186,6 +186,8 @@ Lock status word
      - Tracked component (0 data, 1 pilot)
    * - 15:8
      - Active ``T`` in epochs
+   * - 31:16
+     - Zero until the lock unit is built
 
 Registers, global block 0x04000
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -755,7 +755,7 @@ task automatic test_reset();
     host.write_ok(20'h014, 32'h0000_0005);
   join
   host.max_delay = 3;
-  host.read_expect(20'h014, 32'h0000_0005, 32'h7FFF);
+  host.read_expect(20'h014, 32'h0000_0005, 32'h3_FFFF);
   host.read_expect(20'h010, 0);
   host.read_expect(20'h040, 0);
   host.read_expect(20'h030, 0);
@@ -874,7 +874,7 @@ task automatic test_reg_random();
   host.max_delay = 6;
 
   r.addr = 20'h014;
-  r.mask = 32'h7FFF;
+  r.mask = 32'h3_FFFF;
   regs.push_back(r);
   for (int k = 0; k < 4; k++) begin
     r.addr = 20'h030 + 20'(4 * k);
