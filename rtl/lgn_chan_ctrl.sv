@@ -424,6 +424,11 @@ module lgn_chan_ctrl
       cmd_now.code_frac = sel_q.start.code_frac;
       cmd_now.data = sel_q.start.data;
       cmd_now.pilot = sel_q.start.pilot;
+      cmd_now.track = '{
+          band: sel_q.cfg.band,
+          data_sec_len: sel_q.cfg.data.sec_len,
+          pilot_sec_len: sel_q.cfg.pilot.sec_len
+      };
     end else begin
       cmd_now = sec_command(
         chan_q,

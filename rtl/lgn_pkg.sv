@@ -137,6 +137,13 @@ package lgn_pkg;
     logic [SecIndexW-1:0] sec_index;
   } comp_start_t;
 
+  // Configuration fields that tracking keeps in its own rows, sent with a start
+  typedef struct packed {
+    band_e band;
+    logic [SecLenW-1:0] data_sec_len;
+    logic [SecLenW-1:0] pilot_sec_len;
+  } track_start_t;
+
   typedef struct packed {
     chan_op_e op;
     chan_t chan;
@@ -149,6 +156,7 @@ package lgn_pkg;
     logic [CodeFracW-1:0] code_frac;
     comp_start_t data;
     comp_start_t pilot;
+    track_start_t track;
     sec_correction_t data_corr;
     sec_correction_t pilot_corr;
   } chan_cmd_t;
