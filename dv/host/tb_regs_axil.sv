@@ -6,7 +6,8 @@ module tb_regs_axil #(
     parameter int unsigned NumBands = 2,
     parameter bit HasDma = 1'b1,
     parameter bit HasAiding = 1'b1,
-    parameter bit HasNotch = 1'b1
+    parameter bit HasNotch = 1'b1,
+    parameter bit HasAcq = 1'b0
 );
 
   import lgn_pkg::*;
@@ -91,7 +92,7 @@ module tb_regs_axil #(
       .HasDma(HasDma),
       .HasAiding(HasAiding),
       .HasNotch(HasNotch),
-      .HasAcq(1'b0)
+      .HasAcq(HasAcq)
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -151,8 +152,8 @@ module tb_regs_axil #(
   initial sample_index = index_base;
 
   // Register model from the specification
-  logic [14:0] model_enable;
-  logic [14:0] model_status;
+  logic [NumIrq-1:0] model_enable;
+  logic [NumIrq-1:0] model_status;
   logic [47:0] model_if[2];
   logic [31:0] model_snap_hi;
   int unsigned model_count[NumCounters];
@@ -192,13 +193,21 @@ module tb_regs_axil #(
     end else if (addr < 20'h03000) begin
       kind = ExpectUnit;
       port = PortMeasDma;
-    end else if (addr >= 20'h04000 && addr < 20'h05000) begin
+    end else if (addr < 20'h04000) begin
+      if (HasAcq) begin
+        kind = ExpectUnit;
+        port = PortAcq;
+      end
+    end else if (addr < 20'h07000) begin
+      // Tracking, gain unit and lock unit global blocks
       kind = ExpectUnit;
       port = PortTracking;
     end else if (addr >= 20'h10000 && addr < 20'h10000 + 20'(NumChannels * 256)) begin
       kind = ExpectUnit;
       port = PortChannel;
-    end else if (addr >= 20'h20000 && addr < 20'h20000 + 20'(NumChannels * 256)) begin
+    end else if ((addr[19:16] == 4'h2 || addr[19:16] == 4'h3 || addr[19:16] == 4'h5)
+                 && addr[15:0] < 16'(NumChannels * 256)) begin
+      // Tracking, lock unit and gain unit channel blocks
       kind = ExpectUnit;
       port = PortTracking;
     end else if (addr >= 20'h40000 && addr < 20'h50000) begin
@@ -254,8 +263,8 @@ module tb_regs_axil #(
 
   task automatic global_apply(logic [19:0] addr, logic [31:0] value);
     case (addr[11:0])
-      12'h010: model_status = model_status & ~value[14:0];
-      12'h014: model_enable = value[14:0];
+      12'h010: model_status = model_status & ~value[NumIrq-1:0];
+      12'h014: model_enable = value[NumIrq-1:0];
       12'h030: model_if[0][31:0] = value;
       12'h034: model_if[0][47:32] = value[15:0];
       12'h038: model_if[1][31:0] = value;
@@ -760,7 +769,7 @@ module tb_regs_axil #(
   task automatic test_irq();
     logic [31:0] value;
     // Status, raw and irq_o timing
-    write_wait(20'h00014, 32'h0000_7FFF);
+    write_wait(20'h00014, 32'h0003_FFFF);
     for (int b = 0; b < NumIrq; b++) begin
       check(irq == 1'b0, "irq low before the event");
       @(posedge clk);
