@@ -98,6 +98,25 @@ package lgn_track_pkg;
     logic aid_on;
   } est_row_t;
 
+  // Sum pipeline between its decision and FLL stages
+  localparam int unsigned HalfW = SumW + 1;
+  localparam int unsigned ScaleShiftW = 5;
+
+  typedef struct packed {
+    logic signed [HalfW-1:0] i;
+    logic signed [HalfW-1:0] q;
+  } cplx_half_t;
+
+  typedef struct packed {
+    logic write;
+    logic send;
+    logic wipe;
+    logic bit_end;
+    logic seg_end;
+    logic interval_end;
+    logic [ScaleShiftW-1:0] shift;
+  } sum_ctrl_t;
+
   // Closed interval, passed beside the discriminators
   typedef struct packed {
     chan_t chan;

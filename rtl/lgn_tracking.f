@@ -10,6 +10,7 @@ rtl/lgn_fifo.sv
 rtl/lgn_cordic_vec.sv
 rtl/lgn_divider.sv
 rtl/lgn_discrim.sv
+rtl/lgn_sum_fll.sv
 rtl/lgn_epoch_sum.sv
 rtl/lgn_estimator.sv
 rtl/lgn_loop_engine.sv
