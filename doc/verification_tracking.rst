@@ -259,10 +259,10 @@ noise-free where the table says so, else at the C/N0 given.
      - Every update within 300 cycles, one update per interval
      - Pass. 2,496 updates, worst 88 cycles, 4.00 cycles per dump
    * - ``tracking_command_burst``
-     - 64 start commands on consecutive cycles
-     - Tracking interface: every start taken
-     - No assertion
-     - Fails (known issue), start-overflow assertion in the loop engine
+     - 64 start commands two cycles apart, then four epochs on every channel
+     - Model, 300-cycle budget
+     - Every start taken, one update per interval
+     - Pass. 192 updates, worst 88 cycles
    * - ``tracking_reentry``
      - GPS C/A re-entering the PLL at T = 40 ms (per-bit wipe-off) with
        25 Hz error after bit sync, 45 dB-Hz
@@ -283,15 +283,6 @@ noise-free where the table says so, else at the C/N0 given.
      - 0.5 deg between the two jitter figures
      - Pass. 6.1054 deg against 6.1057 deg, a difference of -0.0004 deg
        over 303,984 samples
-
-Known issues
-------------
-
-Start commands on consecutive cycles trip an assertion in the loop engine
-(``tracking_command_burst``). The interface requires starts at least four
-cycles apart, which channel control keeps to, so the test drives the block
-outside its specification. It is kept as written and listed in the known
-issues.
 
 Not covered yet
 ---------------

@@ -315,7 +315,6 @@ module lgn_core
       .dump_ready_o  (dump_ready),
       .cmd_valid_i   (cmd_valid),
       .cmd_i         (cmd),
-      .cfg_i         (cfg),
       .update_valid_o(update_valid),
       .update_o      (update),
       .lock_status_o (lock_status),

@@ -29,7 +29,6 @@ module lgn_epoch_sum
     input gen_t       [NumChannels-1:0] gen_i,
     input logic       [NumChannels-1:0] running_i,
     input track_cfg_t [NumChannels-1:0] track_cfg_i,
-    input chan_cfg_t  [NumChannels-1:0] cfg_i,
 
     output logic                           pend_req_o,
     output logic         [      AddrW-1:0] pend_chan_o,
@@ -75,7 +74,6 @@ module lgn_epoch_sum
     logic signed [AidFreqW-1:0] aid_freq;
     comp_dump_t comp;
     track_cfg_t tcfg;
-    logic [SecLenW-1:0] sec_len;
   } item_t;
 
   localparam logic signed [SumW:0] SumMax = $signed({2'b00, {(SumW - 1) {1'b1}}});
@@ -194,8 +192,7 @@ module lgn_epoch_sum
         aid_on: dump_i.aid_on,
         aid_freq: dump_i.aid_freq,
         comp: comp,
-        tcfg: tcfg,
-        sec_len: cfg_i[item_chan[AddrW-1:0]].pilot.sec_len
+        tcfg: tcfg
     };
   end
 
@@ -271,9 +268,9 @@ module lgn_epoch_sum
 
     // Period of the tracked component
     if (item2_q.tcfg.pilot) begin
-      period = (item2_q.sec_len >= PeriodW'(2'd2)) ? item2_q.sec_len : PeriodW'(1'b1);
+      period = (item2_q.tcfg.sec_len >= PeriodW'(2'd2)) ? item2_q.tcfg.sec_len : PeriodW'(1'b1);
       count_q2 = PeriodW'(item2_q.comp.sec_index);
-      sync = (item2_q.sec_len < PeriodW'(2'd2)) || item2_q.comp.sec_sync;
+      sync = (item2_q.tcfg.sec_len < PeriodW'(2'd2)) || item2_q.comp.sec_sync;
     end else begin
       period = PeriodW'(period_b);
       count_q2 = PeriodW'(phased_b);

@@ -53,12 +53,14 @@ package lgn_track_pkg;
     gain_set_t set;
   } pending_set_t;
 
+  // Channel row seen by the loop engine: TRACK_CFG and the start fields
   typedef struct packed {
     logic pilot;
     logic [1:0] mode;
     logic bit_sync;
     logic [BitPeriodW-1:0] bit_period;
     logic [BitPeriodW-1:0] bit_phase;
+    logic [SecLenW-1:0] sec_len;
   } track_cfg_t;
 
   typedef struct packed {

@@ -17,7 +17,10 @@ module lgn_track_regs
     input  reg_req_t reg_req_i,
     output reg_rsp_t reg_rsp_o,
 
-    input  chan_cfg_t  [NumChannels-1:0] cfg_i,
+    input logic         start_valid_i,
+    input chan_t        start_chan_i,
+    input track_start_t start_track_i,
+
     output track_cfg_t [NumChannels-1:0] track_cfg_o,
 
     input  logic                           pend_req_i,
@@ -37,6 +40,7 @@ module lgn_track_regs
 
     input gen_t [NumChannels-1:0] gen_i,
     input logic [NumChannels-1:0] running_i,
+    input logic [NumChannels-1:0] start_pending_i,
 
     output logic [NumChannels-1:0][LockStatusW-1:0] lock_status_o
 );
@@ -69,6 +73,7 @@ module lgn_track_regs
   gain_set_t stage_q;
   logic [CountW-1:0] take_count_q, drop_count_q;
   track_cfg_t [NumChannels-1:0] track_cfg_q;
+  track_start_t [NumChannels-1:0] start_row_q;
   logic [NumChannels-1:0] pend_valid_q;
   logic [NumChannels-1:0][EventW-1:0] events_q;
   loop_status_t [NumChannels-1:0] status_q;
@@ -121,12 +126,10 @@ module lgn_track_regs
 
   always_comb begin
     logic [2:0] gain_index;
-    track_cfg_t tcfg;
     rdata = '0;
     error = 1'b0;
     start_load = 1'b0;
     gain_index = global_off[4:2] - 3'd1;
-    tcfg = track_cfg_q[chan[AddrW-1:0]];
     if (is_global) begin
       if (global_off == OffGainCfg) begin
         rdata = {
@@ -154,21 +157,23 @@ module lgn_track_regs
         OffTrackCfg: begin
           rdata = {
             3'd0,
-            tcfg.bit_phase,
+            track_cfg_q[chan[AddrW-1:0]].bit_phase,
             3'd0,
-            tcfg.bit_period,
+            track_cfg_q[chan[AddrW-1:0]].bit_period,
             7'd0,
-            tcfg.bit_sync,
+            track_cfg_q[chan[AddrW-1:0]].bit_sync,
             2'd0,
-            tcfg.mode,
+            track_cfg_q[chan[AddrW-1:0]].mode,
             3'd0,
-            tcfg.pilot
+            track_cfg_q[chan[AddrW-1:0]].pilot
           };
         end
         OffGainLoad: start_load = reg_req_i.write;
         OffTrackStatus: begin
           rdata = {
-            7'd0,
+            4'd0,
+            start_row_q[chan[AddrW-1:0]].band,
+            start_pending_i[chan[AddrW-1:0]],
             running_i[chan[AddrW-1:0]],
             gen_i[chan[AddrW-1:0]],
             3'd0,
@@ -200,7 +205,7 @@ module lgn_track_regs
   always_comb begin
     logic [SecLenW-1:0] sec_len;
     logic [BitPeriodW-1:0] bit_period;
-    sec_len = cfg_i[chan[AddrW-1:0]].pilot.sec_len;
+    sec_len = start_row_q[chan[AddrW-1:0]].pilot_sec_len;
     bit_period = track_cfg_q[chan[AddrW-1:0]].bit_period;
     if (track_cfg_q[chan[AddrW-1:0]].pilot) begin
       load_period = (sec_len >= SecLenW'(2'd2)) ? sec_len : PeriodW'(1'b1);
@@ -290,7 +295,8 @@ module lgn_track_regs
                     mode: reg_req_i.wdata[5:4],
                     bit_sync: reg_req_i.wdata[8],
                     bit_period: reg_req_i.wdata[20:16],
-                    bit_phase: reg_req_i.wdata[28:24]
+                    bit_phase: reg_req_i.wdata[28:24],
+                    default: '0
                 };
               end
             end
@@ -313,6 +319,12 @@ module lgn_track_regs
         default: state_q <= StIdle;
       endcase
     end
+  end
+
+  // Start fields, kept from each start command
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) start_row_q <= '0;
+    else if (start_valid_i) start_row_q[start_chan_i[AddrW-1:0]] <= start_track_i;
   end
 
   // Pending flags, events and status mirrors
@@ -352,7 +364,13 @@ module lgn_track_regs
   );
 
   assign pend_valid_o = pend_valid_q;
-  assign track_cfg_o = track_cfg_q;
+  always_comb begin
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      track_cfg_o[c] = track_cfg_q[c];
+      track_cfg_o[c].sec_len = track_cfg_q[c].pilot ? start_row_q[c].pilot_sec_len
+                                                    : start_row_q[c].data_sec_len;
+    end
+  end
   assign reg_rsp_o = rsp_q;
 
   // Lock status words
@@ -373,6 +391,7 @@ module lgn_track_regs
   end
 
   // Assertions
+  `LGN_ASSERT(a_start_chan, start_valid_i |-> 32'(start_chan_i) < NumChannels)
   `LGN_ASSERT_NEVER(a_load_clash, load_we && pend_req_i)
   `LGN_ASSERT_NEVER(a_decision_during_load, decision_valid_i && load_we)
   `LGN_ASSERT(a_one_response, rsp_q.ready |=> !rsp_q.ready)

@@ -18,8 +18,6 @@ module lgn_tracking
     input logic      cmd_valid_i,
     input chan_cmd_t cmd_i,
 
-    input chan_cfg_t [NumChannels-1:0] cfg_i,
-
     output logic        update_valid_o,
     output nco_update_t update_o,
 
@@ -45,7 +43,11 @@ module lgn_tracking
   logic [AddrW-1:0] status_chan;
   loop_status_t status;
   gen_t [NumChannels-1:0] gen;
-  logic [NumChannels-1:0] running;
+  logic [NumChannels-1:0] running, start_pending;
+
+  logic cmd_start;
+
+  assign cmd_start = cmd_valid_i && (cmd_i.op == CmdStart) && (32'(cmd_i.chan) < NumChannels);
 
   lgn_loop_engine #(
       .NumChannels(NumChannels)
@@ -57,7 +59,6 @@ module lgn_tracking
       .dump_ready_o    (dump_ready_o),
       .cmd_valid_i     (cmd_valid_i),
       .cmd_i           (cmd_i),
-      .cfg_i           (cfg_i),
       .track_cfg_i     (track_cfg),
       .pend_req_o      (pend_req),
       .pend_chan_o     (pend_chan),
@@ -73,6 +74,7 @@ module lgn_tracking
       .status_o        (status),
       .gen_o           (gen),
       .running_o       (running),
+      .start_pending_o (start_pending),
       .update_valid_o  (update_valid_o),
       .update_o        (update_o),
       .stale_dump_o    (stale_dump_o),
@@ -86,7 +88,9 @@ module lgn_tracking
       .rst_ni          (rst_ni),
       .reg_req_i       (reg_req_i),
       .reg_rsp_o       (reg_rsp_o),
-      .cfg_i           (cfg_i),
+      .start_valid_i   (cmd_start),
+      .start_chan_i    (cmd_i.chan),
+      .start_track_i   (cmd_i.track),
       .track_cfg_o     (track_cfg),
       .pend_req_i      (pend_req),
       .pend_chan_i     (pend_chan),
@@ -102,6 +106,7 @@ module lgn_tracking
       .status_i        (status),
       .gen_i           (gen),
       .running_i       (running),
+      .start_pending_i (start_pending),
       .lock_status_o   (lock_status_o)
   );
 

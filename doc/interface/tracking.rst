@@ -38,19 +38,15 @@ Ports
    * - ``cmd_valid_i``, ``cmd_i``
      - in
      - 1, ``chan_cmd_t``
-     - Channel commands from channel control, taken in the cycle they are
-       valid (no handshake)
-   * - ``cfg_i``
-     - in
-     - ``chan_cfg_t`` x 64
-     - Channel configuration (the pilot ``sec_len`` is used)
+     - Channel commands from channel control, one per cycle at most, taken
+       in the cycle they are valid (no handshake)
    * - ``update_valid_o``, ``update_o``
      - out
      - 1, ``nco_update_t``
      - NCO update, one cycle per update, at most one every four cycles
    * - ``lock_status_o``
      - out
-     - 16 x 64
+     - 32 x 64
      - Lock status word of every channel
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
@@ -108,9 +104,17 @@ No update is sent:
 Channel commands
 ~~~~~~~~~~~~~~~~
 
+Tracking takes one command in every cycle in which ``cmd_valid_i`` is high,
+with no limit on how starts and stops follow one another.
+
 A ``CmdStart`` sets the channel's generation to ``cmd_i.gen`` and marks it
-running. It then writes the channel's initial loop context, so that nothing
-depends on RAM contents after reset:
+running in that cycle. It also writes the channel's row of start fields from
+``cmd_i.track`` (band and the data and pilot secondary lengths), which
+tracking uses in place of the channel configuration, and marks a start
+pending for the channel. A pending start holds the start values of the
+command. The loop engine serves the pending starts round-robin, one every
+four cycles, and a start that enters writes the channel's initial loop
+context, so that nothing depends on RAM contents after reset:
 
 * all sums, counters and flags cleared, ``T = 1``;
 * frequency state from ``cmd_i.carr_freq`` and rate state from
@@ -122,18 +126,19 @@ depends on RAM contents after reset:
   ``TRACK_CFG``. Otherwise a pending set is dropped and the channel starts
   with the open-loop set (loop disabled, FLL-only, every gain zero).
 
-Commands are taken without a handshake. Start commands must be at least
-four cycles apart, which is the rate at which starts enter the loop engine.
-Channel control issues at most one command per register access, which keeps
-to that rate. Stop and secondary-correction commands have no such limit.
+A second start of a channel whose start is still pending replaces the
+first, values and generation, so only the last one enters the loop engine.
+A ``CmdStop`` sets the channel's generation to ``cmd_i.gen``, marks it not
+running and cancels a pending start. ``CmdSecCorrect`` is ignored by
+tracking. With 64 starts pending the last one enters within 260 cycles of
+its command.
 
-A ``CmdStop`` sets the channel's generation to ``cmd_i.gen`` and marks it
-not running. ``CmdSecCorrect`` is ignored by tracking. Work in flight for the
-old generation (sums, pending writes, updates) is dropped by the generation
-check. The check in tracking is made a few cycles before the update leaves,
-so an update of the old generation can still appear on ``update_o`` in the
-cycle after the command. The bank compares the update's generation with the
-channel's own and drops it there (see :doc:`/interface/channel`).
+Work in flight for an old generation (sums, pending writes, updates) is
+dropped by the generation check. The check in tracking is made a few cycles
+before the update leaves, so an update of the old generation can still
+appear on ``update_o`` in the cycle after the command. The bank compares the
+update's generation with the channel's own and drops it there (see
+:doc:`/interface/channel`).
 
 Gain sets
 ~~~~~~~~~
@@ -290,7 +295,8 @@ Registers, channel block 0x20000 + 0x100 c
      - RO
      - 0
      - [7:0] active ``T``, [9:8] active mode, [12] loop enabled, [16] set
-       pending, [23:20] generation, [24] running
+       pending, [23:20] generation, [24] running, [25] start pending,
+       [27:26] band of the last start
    * - 0x0C
      - ``GAIN_EVENTS``
      - W1C

@@ -348,7 +348,11 @@ rate-by-count product are also split over two cycles, and the rate state and
 the proportional difference are summed in two halves. Reads and writes of
 each RAM fall on different cycles of the grid, so a single port serves both.
 A start enters the sum part as an item of its own and writes the initial sum
-row, and its estimator row is written in a free cycle of that RAM. A
+row, and its estimator row is written in a free cycle of that RAM. Starts
+wait for both in two sets of per-channel pending bits, with their start
+values in a per-channel store of flops, and a round-robin picker serves each
+set. A command therefore never waits, and a restart of a channel that is
+still pending simply replaces the values. A
 channel's next dump is held at the input for 12 cycles after the previous
 one, which covers the read-to-write window of both RAMs, so no forwarding
 path is needed. The generation of each row is also kept in flops, where the

@@ -17,6 +17,7 @@ rtl/lgn_discrim.sv
 rtl/lgn_sum_fll.sv
 rtl/lgn_epoch_sum.sv
 rtl/lgn_estimator.sv
+rtl/lgn_loop_starts.sv
 rtl/lgn_loop_engine.sv
 rtl/lgn_track_regs.sv
 rtl/lgn_tracking.sv

@@ -86,7 +86,6 @@ module tb_loop;
       .dump_ready_o  (dump_ready),
       .cmd_valid_i   (cmd_valid),
       .cmd_i         (cmd),
-      .cfg_i         (cfg),
       .update_valid_o(update_valid),
       .update_o      (update),
       .lock_status_o (lock_status),
@@ -724,6 +723,11 @@ module tb_loop;
     reg_write(chan_reg(c, 12), 32'hf);
   endtask
 
+  // Configuration fields that a start carries to tracking
+  function automatic track_start_t start_fields(int c);
+    return '{band: cfg[c].band, data_sec_len: cfg[c].data.sec_len, pilot_sec_len: cfg[c].pilot.sec_len};
+  endfunction
+
   task automatic send_cmd(chan_op_e op, int c, int gen, longint start_index, longint carr_freq,
                           int carr_rate, longint code_freq);
     @(negedge clk);
@@ -735,6 +739,7 @@ module tb_loop;
     cmd.carr_freq = CarrFreqW'(carr_freq);
     cmd.carr_rate = CarrRateW'(carr_rate);
     cmd.code_freq = CodeFreqW'(code_freq);
+    cmd.track = start_fields(c);
     cmd_valid = 1'b1;
     @(negedge clk);
     cmd_valid = 1'b0;
@@ -847,6 +852,7 @@ module tb_loop;
       cmd.start_index = sample_index_t'(index + 100);
       cmd.carr_freq = CarrFreqW'(48'h2000_0000 + offset);
       cmd.code_freq = CodeFreqW'(48'h0057_4000_0000);
+      cmd.track = start_fields(c);
       cmd_valid = 1'b1;
       @(posedge clk);
       #0.2;
@@ -1093,6 +1099,64 @@ module tb_loop;
     end
   endtask
 
+  // Test: commands on consecutive cycles, with a restart and a stop of
+  // channels whose starts are still pending
+  task automatic test_cmd_burst();
+    chan_cmd_t burst[$];
+    logic [31:0] value;
+    for (int c = 0; c < N; c++) begin
+      set_tcfg(c, 1'b0, 1, 1'b0, 20, 0);
+      if (c != 5) load_set(c, make_set(1, 1, 1'b1, 18.0, 10.0, 1.0), 1);
+    end
+    for (int c = 0; c < N; c++) begin
+      chan_cmd_t k = '0;
+      k.op = CmdStart;
+      k.chan = chan_t'(c);
+      k.gen = gen_t'(1);
+      k.start_index = sample_index_t'(1000 + c);
+      k.carr_freq = CarrFreqW'(longint'($urandom) * 1024);
+      k.carr_rate = CarrRateW'(int'($urandom_range(0, 2000)) - 1000);
+      k.code_freq = CodeFreqW'(48'h0057_4000_0000 + longint'($urandom));
+      k.track = start_fields(c);
+      burst.push_back(k);
+      if (c == 40) begin
+        k.chan = chan_t'(5);
+        k.gen = gen_t'(2);
+        k.carr_freq = CarrFreqW'(48'h0300_0000);
+        k.track = start_fields(5);
+        burst.push_back(k);
+        k = '0;
+        k.op = CmdStop;
+        k.chan = chan_t'(7);
+        k.gen = gen_t'(2);
+        burst.push_back(k);
+      end
+    end
+    @(negedge clk);
+    foreach (burst[i]) begin
+      cmd = burst[i];
+      cmd_valid = 1'b1;
+      @(negedge clk);
+    end
+    cmd_valid = 1'b0;
+    idle(300);
+    for (int c = 0; c < N; c++) begin
+      reg_read(chan_reg(c, 8), value);
+      check(value[25] == 1'b0, $sformatf("start of channel %0d still pending", c));
+      check(value[24] == (c != 7), $sformatf("channel %0d running", c));
+    end
+    load_set(5, make_set(1, 1, 1'b1, 18.0, 10.0, 1.0), 2);
+    for (int round = 0; round < 3; round++) begin
+      for (int c = 0; c < N; c++) begin
+        dump_queue.push_back(make_dump(c, (c == 5) ? 2 : 1, 48000 * (round + 1) + c, round, 1'b0,
+                                       4_000_000));
+      end
+      wait_dumps_taken();
+      idle(MaxLatency + 20);
+    end
+    check(updates_seen == 3 * (N - 2) + 2, $sformatf("updates seen %0d", updates_seen));
+  endtask
+
   initial begin
     string test;
     test = "throughput";
@@ -1119,6 +1183,7 @@ module tb_loop;
       "gap": test_gap();
       "regs": test_regs();
       "saturate": test_saturate();
+      "cmd_burst": test_cmd_burst();
       default: check(1'b0, {"unknown test ", test});
     endcase
     idle(MaxLatency);

@@ -56,7 +56,6 @@ module tb_tracking;
       .dump_ready_o   (dump_ready),
       .cmd_valid_i    (cmd_valid),
       .cmd_i          (cmd),
-      .cfg_i          (cfg),
       .update_valid_o (update_valid),
       .update_o       (update),
       .lock_status_o  (lock_status),
@@ -414,6 +413,11 @@ module tb_tracking;
     command.code_freq = CodeFreqW'(longint'(plant[c].chip_rate * Two48));
     command.data.sec_index = '0;
     command.pilot.sec_index = '0;
+    command.track = '{
+        band: cfg[c].band,
+        data_sec_len: cfg[c].data.sec_len,
+        pilot_sec_len: cfg[c].pilot.sec_len
+    };
     send_cmd(command);
     generation[c] = command.gen;
     start_cmd[c] = command;

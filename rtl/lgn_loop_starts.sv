@@ -1,0 +1,191 @@
+// Channel commands of the loop engine. A command sets the channel's
+// generation table entry in the cycle it arrives, one per cycle. A start
+// also marks the channel in two pending sets, one for the sum row and one for
+// the estimator row, and keeps its start values in a per-channel store, so
+// a later start of the same channel replaces an earlier one and a stop
+// cancels it. Round-robin pickers hand the pending starts to the two
+// pipelines in the cycles those can take them.
+`include "lgn_assert.svh"
+
+module lgn_loop_starts
+  import lgn_pkg::*;
+  import lgn_track_pkg::*;
+#(
+    parameter int unsigned NumChannels = 64,
+    localparam int unsigned AddrW = $clog2(NumChannels)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic      cmd_valid_i,
+    input chan_cmd_t cmd_i,
+
+    output gen_t [NumChannels-1:0] gen_o,
+    output logic [NumChannels-1:0] running_o,
+    output logic [NumChannels-1:0] start_pending_o,
+    output logic [NumChannels-1:0] init_pending_o,
+
+    output logic  start_valid_o,
+    output chan_t start_chan_o,
+    output gen_t  start_gen_o,
+    input  logic  start_ready_i,
+
+    output logic      init_valid_o,
+    output est_init_t init_o,
+    input  logic      init_ready_i
+);
+
+  typedef struct packed {
+    logic signed [CarrFreqW-1:0] carr_freq;
+    logic signed [CarrRateW-1:0] carr_rate;
+    logic [CodeFreqW-1:0] code_freq;
+    logic [RefIndexW-1:0] ref_index;
+  } start_value_t;
+
+  typedef struct packed {
+    logic found;
+    logic [AddrW-1:0] index;
+  } pick_t;
+
+  // First request above the last grant, else the first one
+  function automatic pick_t rr_pick(logic [NumChannels-1:0] request, logic [AddrW-1:0] last);
+    logic [NumChannels-1:0] above;
+    rr_pick = '0;
+    for (int unsigned c = 0; c < NumChannels; c++) above[c] = request[c] && (c > 32'(last));
+    for (int c = NumChannels - 1; c >= 0; c--) begin
+      if (request[c]) rr_pick = '{found: 1'b1, index: AddrW'(unsigned'(c))};
+    end
+    for (int c = NumChannels - 1; c >= 0; c--) begin
+      if (above[c]) rr_pick = '{found: 1'b1, index: AddrW'(unsigned'(c))};
+    end
+  endfunction
+
+  // Command decode
+  logic cmd_known, cmd_start;
+  logic [AddrW-1:0] cmd_chan;
+
+  assign cmd_known = cmd_valid_i && (32'(cmd_i.chan) < NumChannels) &&
+      (cmd_i.op == CmdStart || cmd_i.op == CmdStop);
+  assign cmd_start = cmd_known && (cmd_i.op == CmdStart);
+  assign cmd_chan = cmd_i.chan[AddrW-1:0];
+
+  // Generation table and start store
+  gen_t [NumChannels-1:0] gen_q;
+  logic [NumChannels-1:0] running_q;
+  start_value_t [NumChannels-1:0] value_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q <= '0;
+      running_q <= '0;
+    end else if (cmd_known) begin
+      gen_q[cmd_chan] <= cmd_i.gen;
+      running_q[cmd_chan] <= cmd_start;
+    end
+  end
+
+  // The store needs no reset: a value is read only after the start that wrote it
+  always_ff @(posedge clk_i) begin
+    if (cmd_start) begin
+      value_q[cmd_chan] <= '{
+          carr_freq: cmd_i.carr_freq,
+          carr_rate: cmd_i.carr_rate,
+          code_freq: cmd_i.code_freq,
+          ref_index: cmd_i.start_index[RefIndexW-1:0] - UpdateDelaySamples
+      };
+    end
+  end
+
+  assign gen_o = gen_q;
+  assign running_o = running_q;
+
+  // Pending starts of the sum rows
+  logic [NumChannels-1:0] sum_pending_q;
+  logic sum_head_valid_q, sum_live, sum_fire;
+  logic [AddrW-1:0] sum_head_q;
+  pick_t sum_pick;
+
+  assign sum_live = sum_head_valid_q && sum_pending_q[sum_head_q];
+  assign sum_fire = sum_live && start_ready_i;
+  assign sum_pick = rr_pick(sum_pending_q, sum_head_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_pending_q <= '0;
+      sum_head_valid_q <= 1'b0;
+      sum_head_q <= '0;
+    end else begin
+      if (sum_fire) sum_pending_q[sum_head_q] <= 1'b0;
+      if (cmd_known) sum_pending_q[cmd_chan] <= cmd_start;
+
+      // A new head is picked in the cycle after the last one left
+      if (sum_fire || !sum_live) begin
+        sum_head_valid_q <= sum_pick.found && !sum_fire;
+        if (sum_pick.found && !sum_fire) sum_head_q <= sum_pick.index;
+      end
+    end
+  end
+
+  assign start_valid_o = sum_live;
+  assign start_chan_o = chan_t'(sum_head_q);
+  assign start_gen_o = gen_q[sum_head_q];
+  assign start_pending_o = sum_pending_q;
+
+  // Pending starts of the estimator rows. The head row is read from the store
+  // when it is picked, so a command for the head channel drops the head and
+  // the channel is picked again with its new values.
+  logic [NumChannels-1:0] init_pending_q;
+  logic init_head_valid_q, init_live, init_fire, init_hit, init_take;
+  est_init_t init_head_q;
+  pick_t init_pick;
+
+  assign init_hit = cmd_known && (cmd_chan == init_head_q.chan[AddrW-1:0]);
+  assign init_live = init_head_valid_q && init_pending_q[init_head_q.chan[AddrW-1:0]];
+  assign init_fire = init_live && init_ready_i;
+  assign init_pick = rr_pick(init_pending_q, init_head_q.chan[AddrW-1:0]);
+  assign init_take = init_pick.found && !init_fire && !init_hit &&
+      !(cmd_known && cmd_chan == init_pick.index);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_pending_q <= '0;
+      init_head_valid_q <= 1'b0;
+      init_head_q <= '0;
+    end else begin
+      if (init_fire) init_pending_q[init_head_q.chan[AddrW-1:0]] <= 1'b0;
+      if (cmd_known) init_pending_q[cmd_chan] <= cmd_start;
+
+      if (init_fire || !init_live || init_hit) begin
+        init_head_valid_q <= init_take;
+        if (init_take) begin
+          init_head_q.chan <= chan_t'(init_pick.index);
+          init_head_q.row <= '{
+              gen: gen_q[init_pick.index],
+              freq: FreqStateW'(value_q[init_pick.index].carr_freq) <<< 16,
+              rate: RateStateW'(value_q[init_pick.index].carr_rate) <<< 16,
+              prop: '0,
+              rate_word: value_q[init_pick.index].carr_rate,
+              code: $signed({16'd0, value_q[init_pick.index].code_freq}) <<< 16,
+              ref_index: value_q[init_pick.index].ref_index,
+              aid_on: 1'b0
+          };
+        end
+      end
+    end
+  end
+
+  assign init_valid_o = init_live && !init_hit;
+  assign init_pending_o = init_pending_q;
+  assign init_o = init_head_q;
+
+  // Assertions
+  `LGN_ASSERT_KNOWN(a_cmd_valid_known, cmd_valid_i)
+  `LGN_ASSERT(a_cmd_known, cmd_valid_i |-> !$isunknown(cmd_i))
+  `LGN_ASSERT(a_start_current, start_valid_o |-> running_q[sum_head_q])
+  `LGN_ASSERT(a_init_current,
+              init_valid_o |-> running_q[init_head_q.chan[AddrW-1:0]] &&
+                               init_head_q.row.gen == gen_q[init_head_q.chan[AddrW-1:0]])
+  `LGN_ASSERT(a_pending_running, ((sum_pending_q | init_pending_q) & ~running_q) == '0)
+  `LGN_COVER(c_all_pending, &sum_pending_q)
+
+endmodule
