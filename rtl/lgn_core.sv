@@ -135,6 +135,7 @@ module lgn_core
   logic stale_dump;
   logic mode_change;
   logic gain_limit;
+  logic lock_event;
 
   // Measurements
   logic [NumChannels-1:0] record_en;
@@ -315,6 +316,8 @@ module lgn_core
       .dump_ready_o  (dump_ready),
       .cmd_valid_i   (cmd_valid),
       .cmd_i         (cmd),
+      .aid_jerk_valid_i(1'b0),
+      .aid_jerk_i      ('0),
       .update_valid_o(update_valid),
       .update_o      (update),
       .lock_status_o (lock_status),
@@ -322,7 +325,8 @@ module lgn_core
       .reg_rsp_o     (unit_rsp[PortTracking]),
       .stale_dump_o  (stale_dump),
       .mode_change_o (mode_change),
-      .gain_limit_o  (gain_limit)
+      .gain_limit_o  (gain_limit),
+      .lock_event_o  (lock_event)
   );
 
   lgn_meas #(
@@ -384,6 +388,7 @@ module lgn_core
     for (int unsigned i = IrqMeasRecord; i <= IrqDumpRecordDrop; i++) irq_event_d[i] = meas_irq[i];
     irq_event_d[IrqModeChange] = mode_change;
     irq_event_d[IrqGainLimit] = gain_limit;
+    irq_event_d[IrqLockEvent] = lock_event;
 
     count_inc_d = '0;
     count_inc_d[CountSampleTiming] = CountIncW'(timing_error);

@@ -48,6 +48,9 @@ module lgn_epoch_sum
     output logic mode_change_o,
     output logic stale_dump_o,
 
+    output logic        epoch_valid_o,
+    output epoch_obs_t epoch_obs_o,
+
     output logic        discrim_valid_o,
     output discrim_in_t discrim_o,
     output interval_t   interval_o
@@ -74,6 +77,7 @@ module lgn_epoch_sum
     logic signed [AidFreqW-1:0] aid_freq;
     comp_dump_t comp;
     track_cfg_t tcfg;
+    logic [BitPeriodW-1:0] remainder;
   } item_t;
 
   localparam logic signed [SumW:0] SumMax = $signed({2'b00, {(SumW - 1) {1'b1}}});
@@ -106,6 +110,40 @@ module lgn_epoch_sum
     wipe.q = negate ? -q : q;
   endfunction
 
+
+  // Eight steps of the remainder of an epoch count by the bit period
+  function automatic logic [BitPeriodW-1:0] rem_steps(logic [BitPeriodW-1:0] rem,
+                                                     logic [7:0] bits,
+                                                     logic [BitPeriodW-1:0] divisor);
+    logic [BitPeriodW:0] shifted;
+    rem_steps = rem;
+    for (int b = 7; b >= 0; b--) begin
+      shifted = {rem_steps, bits[b]};
+      if (shifted >= (BitPeriodW + 1)'(divisor)) shifted = shifted - (BitPeriodW + 1)'(divisor);
+      rem_steps = shifted[BitPeriodW-1:0];
+    end
+  endfunction
+
+  function automatic logic [BitPeriodW-1:0] mod_add(logic [BitPeriodW-1:0] a,
+                                                   logic [BitPeriodW-1:0] b,
+                                                   logic [BitPeriodW-1:0] divisor);
+    logic [BitPeriodW:0] sum;
+    sum = (BitPeriodW + 1)'(a) + (BitPeriodW + 1)'(b);
+    if (sum >= (BitPeriodW + 1)'(divisor)) sum = sum - (BitPeriodW + 1)'(divisor);
+    return sum[BitPeriodW-1:0];
+  endfunction
+
+  // 2^16 mod P, the count step of an epoch-field wrap
+  function automatic logic [BitPeriodW-1:0] wrap_step(logic [BitPeriodW-1:0] divisor);
+    wrap_step = '0;
+    for (int unsigned p = 1; p < 2 ** BitPeriodW; p++) begin
+      if (32'(divisor) == p) wrap_step = BitPeriodW'((32'd1 << EpochW) % p);
+    end
+  endfunction
+
+  function automatic logic [BitPeriodW-1:0] bit_period(logic [BitPeriodW-1:0] field);
+    return (field == '0) ? BitPeriodW'(1'b1) : field;
+  endfunction
 
   function automatic logic [3:0] ceil_log2(logic [IntervalW-1:0] value);
     ceil_log2 = '0;
@@ -192,11 +230,12 @@ module lgn_epoch_sum
         aid_on: dump_i.aid_on,
         aid_freq: dump_i.aid_freq,
         comp: comp,
-        tcfg: tcfg
+        tcfg: tcfg,
+        remainder: rem_steps('0, dump_i.epoch[EpochW-1:8], bit_period(tcfg.bit_period))
     };
   end
 
-  // Cycle 1: secondary wipe-off
+  // Cycle 1: secondary wipe-off and the epoch observation
   cplx_acc_t acc1_p, acc1_e, acc1_l, acc1_h;
 
   always_ff @(posedge clk_i) begin
@@ -208,6 +247,21 @@ module lgn_epoch_sum
       acc1_h  <= item_in.tcfg.pilot ? dump_i.acc[TapPilotHalf] : dump_i.acc[TapDataHalf];
     end
   end
+
+  assign epoch_valid_o = valid_q[1] && !item1_q.start;
+  assign epoch_obs_o = '{
+          chan: item1_q.chan,
+          gen: item1_q.gen,
+          epoch: item1_q.epoch,
+          index: item1_q.index,
+          pilot: item1_q.tcfg.pilot,
+          prompt: acc1_p,
+          half: acc1_h,
+          comp: item1_q.comp,
+          sec_len: item1_q.tcfg.sec_len,
+          bit_period: item1_q.tcfg.bit_period,
+          aid_on: item1_q.aid_on
+      };
 
   always_comb begin
     logic negate;
@@ -225,6 +279,7 @@ module lgn_epoch_sum
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
       item2_q <= item1_q;
+      item2_q.remainder <= rem_steps(item1_q.remainder, item1_q.epoch[7:0], bit_period(item1_q.tcfg.bit_period));
       taps2_q <= taps1_d;
       row2_q  <= row_rdata;
       pend2_q <= pend_rdata_i;
@@ -236,7 +291,7 @@ module lgn_epoch_sum
 
   assign item2_current = running_i[item2_q.chan[AddrW-1:0]] && (gen_i[item2_q.chan[AddrW-1:0]] == item2_q.gen);
 
-  logic [BitPeriodW-1:0] period_b, count_b, next_count_b, phased_b;
+  logic [BitPeriodW-1:0] period_b, count_b, offset_b, phased_b;
   logic [PeriodW-1:0] period, period_eff, count_q2;
   logic sync, last_of_period, wipe_on, gap, summing, boundary;
   logic [IntervalW-1:0] seg_len, seg_index, seg_half, interval_t_len;
@@ -249,21 +304,17 @@ module lgn_epoch_sum
   cplx_sum_t half_add;
 
   always_comb begin
-    logic [  EpochW-1:0] epoch_diff;
-    logic [BitPeriodW:0] count_sum;
+    logic wrapped;
     half_add = '0;
     ctrl3_d = '0;
 
-    // Bit count of this epoch and of the next
-    period_b = (item2_q.tcfg.bit_period == '0) ? BitPeriodW'(1'b1) : item2_q.tcfg.bit_period;
-    epoch_diff = item2_q.epoch - row2_q.epoch_next;
-    gap = !row2_q.fresh && (epoch_diff != '0);
-    count_sum = (BitPeriodW + 1)'(row2_q.bit_count);
-    if (gap && (epoch_diff < EpochW'(period_b)))
-      count_sum = count_sum + (BitPeriodW + 1)'(epoch_diff);
-    count_b = (count_sum >= (BitPeriodW + 1)'(period_b)) ? BitPeriodW'(count_sum - (BitPeriodW + 1)'(period_b))
-                                                         : BitPeriodW'(count_sum);
-    next_count_b = (count_b + BitPeriodW'(1'b1) >= period_b) ? '0 : count_b + BitPeriodW'(1'b1);
+    // Bit count from the epoch field, extended past its wraps
+    period_b = bit_period(item2_q.tcfg.bit_period);
+    gap = !row2_q.fresh && (item2_q.epoch != row2_q.epoch_next);
+    wrapped = !row2_q.fresh && (item2_q.epoch < row2_q.epoch_next - EpochW'(1'b1));
+    offset_b = wrapped ? mod_add(row2_q.wrap_offset, wrap_step(period_b), period_b)
+                       : row2_q.wrap_offset;
+    count_b = mod_add(item2_q.remainder, offset_b, period_b);
     phased_b = count_b - item2_q.tcfg.bit_phase + ((count_b >= item2_q.tcfg.bit_phase) ? '0 : period_b);
 
     // Period of the tracked component
@@ -300,7 +351,8 @@ module lgn_epoch_sum
     drop = DropNone;
     if (pend_seen) begin
       if (pend2_q.gen != item2_q.gen) drop = DropGen;
-      else if (pend2_q.set.mode != item2_q.tcfg.mode) drop = DropMode;
+      else if (item2_q.tcfg.adaptive ? (pend2_q.cmode != item2_q.tcfg.mode_state)
+                                      : (pend2_q.set.mode != item2_q.tcfg.mode)) drop = DropMode;
       else if (pend2_q.set.t == '0) drop = DropT;
       else if ((item2_q.start || !sync) && (pend2_q.set.t != IntervalW'(1'b1))) drop = DropT;
       else if (!item2_q.start && sync && !pend2_q.aligned) drop = DropT;
@@ -316,7 +368,7 @@ module lgn_epoch_sum
     row3_d.gen = item2_q.gen;
     row3_d.set = set_next;
     row3_d.epoch_next = item2_q.epoch + EpochW'(1'b1);
-    row3_d.bit_count = next_count_b;
+    row3_d.wrap_offset = offset_b;
     row3_d.fresh = 1'b0;
     if (item2_q.start) begin
       row3_d = '0;
@@ -496,6 +548,7 @@ module lgn_epoch_sum
               valid_q[3] && ctrl3_q.interval_end && ctrl3_q.wipe |-> ctrl3_q.bit_end)
   `LGN_ASSERT(a_active_t_nonzero, valid_q[2] && !item2_q.start |-> row2_q.set.t != '0)
   `LGN_ASSERT_KNOWN(a_ready_known, dump_ready_o)
+  `LGN_ASSERT(a_epoch_obs_known, epoch_valid_o |-> !$isunknown(epoch_obs_o))
   `LGN_ASSERT(a_row_known, valid_q[2] && !item2_q.start |-> !$isunknown(row2_q))
 
 endmodule

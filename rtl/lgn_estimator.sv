@@ -30,6 +30,11 @@ module lgn_estimator
     input gen_t [NumChannels-1:0] gen_i,
     input logic [NumChannels-1:0] running_i,
 
+    output logic            corr_take_o,
+    output logic [AddrW-1:0] corr_chan_o,
+    input  sec_correction_t data_corr_i,
+    input  sec_correction_t pilot_corr_i,
+
     output logic        update_valid_o,
     output nco_update_t update_o
 );
@@ -599,12 +604,16 @@ module lgn_estimator
             carr_rate: row11_q.rate_word,
             code_freq: code_freq11,
             aid_on: iv_q[11].aid_on,
-            data_corr: '0,
-            pilot_corr: '0
+            data_corr: data_corr_i,
+            pilot_corr: pilot_corr_i
         };
       end
     end
   end
+
+  // Waiting secondary corrections go out with the update
+  assign corr_take_o = current11 && iv_q[11].set.enable;
+  assign corr_chan_o = iv_q[11].chan[AddrW-1:0];
 
   assign update_valid_o = update_valid_q;
   assign update_o = update_q;

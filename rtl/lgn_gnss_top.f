@@ -36,6 +36,7 @@ rtl/lgn_estimator.sv
 rtl/lgn_loop_starts.sv
 rtl/lgn_loop_engine.sv
 rtl/lgn_track_regs.sv
+rtl/lgn_track_sync.sv
 rtl/lgn_tracking.sv
 rtl/lgn_timebase.sv
 rtl/lgn_record_builder.sv

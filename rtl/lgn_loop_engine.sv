@@ -46,6 +46,17 @@ module lgn_loop_engine
     output logic        update_valid_o,
     output nco_update_t update_o,
 
+    output logic       epoch_valid_o,
+    output epoch_obs_t epoch_obs_o,
+
+    output logic          itv_valid_o,
+    output interval_obs_t itv_obs_o,
+
+    output logic             corr_take_o,
+    output logic [AddrW-1:0] corr_chan_o,
+    input  sec_correction_t  data_corr_i,
+    input  sec_correction_t  pilot_corr_i,
+
     output logic stale_dump_o,
     output logic mode_change_o
 );
@@ -118,14 +129,22 @@ module lgn_loop_engine
       .status_o        (status_o),
       .mode_change_o   (mode_change_o),
       .stale_dump_o    (stale_dump_o),
+      .epoch_valid_o   (epoch_valid_o),
+      .epoch_obs_o     (epoch_obs_o),
       .discrim_valid_o (sum_valid),
       .discrim_o       (sum_out),
       .interval_o      (sum_interval)
   );
 
-  // Discriminators, with the interval data waiting beside them
+  // Discriminators, with the interval data and its prompt sum waiting beside them
+  typedef struct packed {
+    interval_t interval;
+    cplx_sum_t prompt;
+  } side_t;
+
   logic disc_valid;
   discrim_out_t disc_out;
+  side_t side_in, side_out;
   interval_t side_head;
   logic side_empty, side_full, side_overflow;
   logic [$clog2(SideDepth+1)-1:0] side_count;
@@ -139,16 +158,19 @@ module lgn_loop_engine
       .out_o  (disc_out)
   );
 
+  assign side_in = '{interval: sum_interval, prompt: '{i: sum_out.ip, q: sum_out.qp}};
+  assign side_head = side_out.interval;
+
   lgn_fifo #(
-      .Width($bits(interval_t)),
+      .Width($bits(side_t)),
       .Depth(SideDepth)
   ) u_side_fifo (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .push_i    (sum_valid),
-      .data_i    (sum_interval),
+      .data_i    (side_in),
       .pop_i     (disc_valid),
-      .data_o    (side_head),
+      .data_o    (side_out),
       .empty_o   (side_empty),
       .full_o    (side_full),
       .overflow_o(side_overflow),
@@ -169,11 +191,45 @@ module lgn_loop_engine
       .init_ready_o   (init_ready),
       .gen_i          (gen_q),
       .running_i      (running_q),
+      .corr_take_o    (corr_take_o),
+      .corr_chan_o    (corr_chan_o),
+      .data_corr_i    (data_corr_i),
+      .pilot_corr_i   (pilot_corr_i),
       .update_valid_o (update_valid_o),
       .update_o       (update_o)
   );
 
+  // Interval observations for the lock unit, for current generations only
+  logic itv_valid_q;
+  interval_obs_t itv_obs_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      itv_valid_q <= 1'b0;
+      itv_obs_q <= '0;
+    end else begin
+      itv_valid_q <= disc_valid && running_q[side_head.chan[AddrW-1:0]] &&
+          (gen_q[side_head.chan[AddrW-1:0]] == side_head.gen);
+      if (disc_valid) begin
+        itv_obs_q <= '{
+            chan: side_head.chan,
+            gen: side_head.gen,
+            t: side_head.set.t,
+            loop_mode: side_head.set.mode,
+            phase: disc_out.phase,
+            freq: disc_out.freq,
+            prompt: side_out.prompt
+        };
+      end
+    end
+  end
+
+  assign itv_valid_o = itv_valid_q;
+  assign itv_obs_o = itv_obs_q;
+
   // Assertions
+  `LGN_ASSERT(a_itv_rate, itv_valid_o |=> !itv_valid_o ##1 !itv_valid_o ##1 !itv_valid_o)
+  `LGN_ASSERT(a_epoch_rate, epoch_valid_o |=> !epoch_valid_o ##1 !epoch_valid_o ##1 !epoch_valid_o)
   `LGN_ASSERT_NEVER(a_side_overflow, side_overflow)
   `LGN_ASSERT(a_side_bound, side_count <= ($bits(side_count))'((lgn_discrim_pkg::Latency + 3) / 4))
   `LGN_ASSERT_NEVER(a_side_never_full, side_full)

@@ -47,19 +47,34 @@ package lgn_track_pkg;
     gain_t di;
   } gain_set_t;
 
+  // Per-channel state of the mode machine
+  typedef enum logic [2:0] {
+    ChanModeIdle = 3'd0,
+    ChanModePullIn = 3'd1,
+    ChanModePllStart = 3'd2,
+    ChanModeAdaptive = 3'd3,
+    ChanModeFallback = 3'd4,
+    ChanModeLost = 3'd5
+  } chan_mode_e;
+
+  // Pending slot; cmode is the mode-machine state a gain-unit set was made for
   typedef struct packed {
     gen_t gen;
     logic aligned;
+    chan_mode_e cmode;
     gain_set_t set;
   } pending_set_t;
 
-  // Channel row seen by the loop engine: TRACK_CFG and the start fields
+  // Channel row seen by the loop engine: TRACK_CFG, the sync in use, the
+  // mode-machine state and the start fields
   typedef struct packed {
     logic pilot;
     logic [1:0] mode;
     logic bit_sync;
     logic [BitPeriodW-1:0] bit_period;
     logic [BitPeriodW-1:0] bit_phase;
+    logic adaptive;
+    chan_mode_e mode_state;
     logic [SecLenW-1:0] sec_len;
   } track_cfg_t;
 
@@ -76,7 +91,7 @@ package lgn_track_pkg;
     logic fresh;
     logic wait_edge;
     logic [EpochW-1:0] epoch_next;
-    logic [BitPeriodW-1:0] bit_count;
+    logic [BitPeriodW-1:0] wrap_offset;
     cplx_sum_t sum_p;
     cplx_sum_t sum_e;
     cplx_sum_t sum_l;
@@ -153,16 +168,6 @@ package lgn_track_pkg;
   localparam int unsigned Cn0W = 10;
   localparam int unsigned BnW = 16;
   localparam int unsigned JerkW = 16;
-
-  // Per-channel state of the mode machine
-  typedef enum logic [2:0] {
-    ChanModeIdle = 3'd0,
-    ChanModePullIn = 3'd1,
-    ChanModePllStart = 3'd2,
-    ChanModeAdaptive = 3'd3,
-    ChanModeFallback = 3'd4,
-    ChanModeLost = 3'd5
-  } chan_mode_e;
 
   // One epoch of the tracked component, seen by the lock unit
   typedef struct packed {

@@ -1,7 +1,8 @@
 // Tracking registers: gain staging, per-channel pending gain slots, loop
-// configuration, events and the lock status word. A GAIN_LOAD write checks the
-// staged T against the channel's period with two bit-serial remainders, then
-// writes the pending slot in a cycle the loop engine leaves free.
+// configuration, events and the lock status word. A host GAIN_LOAD write or a
+// gain-unit result checks its T against the channel's period with two
+// bit-serial remainders, then writes the pending slot in a cycle the loop
+// engine leaves free. Host loads go first when both arrive together.
 `include "lgn_assert.svh"
 
 module lgn_track_regs
@@ -21,7 +22,18 @@ module lgn_track_regs
     input chan_t        start_chan_i,
     input track_start_t start_track_i,
 
-    output track_cfg_t [NumChannels-1:0] track_cfg_o,
+    output track_cfg_t   [NumChannels-1:0] track_cfg_o,
+    output logic         [NumChannels-1:0] adaptive_o,
+    output track_start_t [NumChannels-1:0] start_row_o,
+
+    input logic [NumChannels-1:0] lock_bit_sync_i,
+    input logic [NumChannels-1:0][BitPeriodW-1:0] lock_bit_phase_i,
+    input chan_mode_e [NumChannels-1:0] mode_state_i,
+    input lock_flags_t [NumChannels-1:0] lock_flags_i,
+
+    input  logic         result_valid_i,
+    input  gain_result_t result_i,
+    output logic         result_ready_o,
 
     input  logic                           pend_req_i,
     input  logic         [      AddrW-1:0] pend_chan_i,
@@ -46,7 +58,7 @@ module lgn_track_regs
 );
 
   localparam int unsigned CountW = 16;
-  localparam int unsigned EventW = 4;
+  localparam int unsigned EventW = 5;
   localparam int unsigned RemW = PeriodW;
 
   typedef enum logic [1:0] {
@@ -76,11 +88,15 @@ module lgn_track_regs
   track_start_t [NumChannels-1:0] start_row_q;
   logic [NumChannels-1:0] pend_valid_q;
   logic [NumChannels-1:0][EventW-1:0] events_q;
+  logic [NumChannels-1:0] limit_q;
   loop_status_t [NumChannels-1:0] status_q;
 
   // Load in progress
   logic [AddrW-1:0] load_chan_q;
   gen_t load_gen_q;
+  logic load_host_q;
+  chan_mode_e load_cmode_q;
+  gain_set_t load_set_q;
   logic [PeriodW-1:0] dividend_pt_q, dividend_tp_q, divisor_p_q;
   logic [RemW-1:0] rem_pt_q, rem_tp_q;
   logic [3:0] bit_q;
@@ -160,7 +176,9 @@ module lgn_track_regs
             track_cfg_q[chan[AddrW-1:0]].bit_phase,
             3'd0,
             track_cfg_q[chan[AddrW-1:0]].bit_period,
-            7'd0,
+            3'd0,
+            track_cfg_q[chan[AddrW-1:0]].adaptive,
+            3'd0,
             track_cfg_q[chan[AddrW-1:0]].bit_sync,
             2'd0,
             track_cfg_q[chan[AddrW-1:0]].mode,
@@ -168,7 +186,10 @@ module lgn_track_regs
             track_cfg_q[chan[AddrW-1:0]].pilot
           };
         end
-        OffGainLoad: start_load = reg_req_i.write;
+        OffGainLoad: begin
+          start_load = reg_req_i.write && !track_cfg_q[chan[AddrW-1:0]].adaptive;
+          error = reg_req_i.write && track_cfg_q[chan[AddrW-1:0]].adaptive;
+        end
         OffTrackStatus: begin
           rdata = {
             4'd0,
@@ -199,20 +220,26 @@ module lgn_track_regs
     if (error || reg_req_i.write) rdata = '0;
   end
 
-  // Alignment of the staged T with the channel's period
-  logic [PeriodW-1:0] load_period;
-
-  always_comb begin
+  // Alignment of a set's T with the channel's period
+  function automatic logic [PeriodW-1:0] period_of(logic [AddrW-1:0] c);
     logic [SecLenW-1:0] sec_len;
     logic [BitPeriodW-1:0] bit_period;
-    sec_len = start_row_q[chan[AddrW-1:0]].pilot_sec_len;
-    bit_period = track_cfg_q[chan[AddrW-1:0]].bit_period;
-    if (track_cfg_q[chan[AddrW-1:0]].pilot) begin
-      load_period = (sec_len >= SecLenW'(2'd2)) ? sec_len : PeriodW'(1'b1);
-    end else begin
-      load_period = (bit_period == '0) ? PeriodW'(1'b1) : PeriodW'(bit_period);
-    end
-  end
+    sec_len = start_row_q[c].pilot_sec_len;
+    bit_period = track_cfg_q[c].bit_period;
+    if (track_cfg_q[c].pilot) return (sec_len >= SecLenW'(2'd2)) ? sec_len : PeriodW'(1'b1);
+    return (bit_period == '0) ? PeriodW'(1'b1) : PeriodW'(bit_period);
+  endfunction
+
+  // Gain-unit results, checked like a host load when their channel takes them
+  logic result_chan_ok, result_take, result_drop;
+  logic [AddrW-1:0] result_chan;
+
+  assign result_chan = result_i.chan[AddrW-1:0];
+  assign result_chan_ok = (32'(result_i.chan) < NumChannels) && track_cfg_q[result_chan].adaptive &&
+      running_i[result_chan] && (gen_i[result_chan] == result_i.gen);
+  assign result_ready_o = (state_q == StIdle) && !(access && start_load);
+  assign result_take = result_valid_i && result_ready_o && result_chan_ok;
+  assign result_drop = result_valid_i && result_ready_o && !result_chan_ok;
 
   function automatic logic [RemW-1:0] rem_step(logic [RemW-1:0] rem, logic next_bit,
                                                logic [PeriodW-1:0] divisor);
@@ -224,8 +251,8 @@ module lgn_track_regs
   logic [PeriodW-1:0] stage_t_wide;
   logic aligned;
 
-  assign stage_t_wide = PeriodW'(stage_q.t);
-  assign aligned = (stage_q.t != '0) && ((rem_pt_q == '0) || (rem_tp_q == '0));
+  assign stage_t_wide = PeriodW'(load_set_q.t);
+  assign aligned = (load_set_q.t != '0) && ((rem_pt_q == '0) || (rem_tp_q == '0));
   assign load_we = (state_q == StLoad) && !pend_busy_i && !pend_req_i;
 
   // Access sequencing
@@ -239,6 +266,9 @@ module lgn_track_regs
       track_cfg_q <= '0;
       load_chan_q <= '0;
       load_gen_q <= '0;
+      load_host_q <= 1'b0;
+      load_cmode_q <= ChanModeIdle;
+      load_set_q <= '0;
       dividend_pt_q <= '0;
       dividend_tp_q <= '0;
       divisor_p_q <= '0;
@@ -256,17 +286,32 @@ module lgn_track_regs
 
       case (state_q)
         StIdle: begin
-          if (access && start_load) begin
+          if ((access && start_load) || result_take) begin
             state_q <= StCheck;
-            load_chan_q <= chan[AddrW-1:0];
-            load_gen_q <= reg_req_i.wdata[GenW-1:0];
-            dividend_pt_q <= load_period;
-            dividend_tp_q <= PeriodW'(stage_q.t);
-            divisor_p_q <= load_period;
             rem_pt_q <= '0;
             rem_tp_q <= '0;
             bit_q <= 4'(PeriodW - 1);
-          end else if (access) begin
+          end
+          if (access && start_load) begin
+            load_chan_q <= chan[AddrW-1:0];
+            load_gen_q <= reg_req_i.wdata[GenW-1:0];
+            load_host_q <= 1'b1;
+            load_cmode_q <= ChanModeIdle;
+            load_set_q <= stage_q;
+            dividend_pt_q <= period_of(chan[AddrW-1:0]);
+            dividend_tp_q <= PeriodW'(stage_q.t);
+            divisor_p_q <= period_of(chan[AddrW-1:0]);
+          end else if (result_take) begin
+            load_chan_q <= result_chan;
+            load_gen_q <= result_i.gen;
+            load_host_q <= 1'b0;
+            load_cmode_q <= result_i.mode;
+            load_set_q <= result_i.set;
+            dividend_pt_q <= period_of(result_chan);
+            dividend_tp_q <= PeriodW'(result_i.set.t);
+            divisor_p_q <= period_of(result_chan);
+          end
+          if (access && !start_load) begin
             rsp_q <= '{ready: 1'b1, error: error, rdata: rdata};
             if (reg_req_i.write && !error) begin
               if (is_global) begin
@@ -296,7 +341,9 @@ module lgn_track_regs
                     bit_sync: reg_req_i.wdata[8],
                     bit_period: reg_req_i.wdata[20:16],
                     bit_phase: reg_req_i.wdata[28:24],
-                    default: '0
+                    adaptive: reg_req_i.wdata[12],
+                    mode_state: ChanModeIdle,
+                    sec_len: '0
                 };
               end
             end
@@ -313,7 +360,7 @@ module lgn_track_regs
         StLoad: begin
           if (load_we) begin
             state_q <= StIdle;
-            rsp_q   <= '{ready: 1'b1, error: 1'b0, rdata: '0};
+            if (load_host_q) rsp_q <= '{ready: 1'b1, error: 1'b0, rdata: '0};
           end
         end
         default: state_q <= StIdle;
@@ -327,13 +374,17 @@ module lgn_track_regs
     else if (start_valid_i) start_row_q[start_chan_i[AddrW-1:0]] <= start_track_i;
   end
 
-  // Pending flags, events and status mirrors
+  // Pending flags, events, limit flags and status mirrors
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_valid_q <= '0;
       events_q <= '0;
+      limit_q <= '0;
       status_q <= '0;
     end else begin
+      if (result_drop && 32'(result_i.chan) < NumChannels) events_q[result_chan][4] <= 1'b1;
+      if (result_take) limit_q[result_chan] <= result_i.limit;
+      if (start_valid_i) limit_q[start_chan_i[AddrW-1:0]] <= 1'b0;
       if (access && reg_req_i.write && is_channel && chan_ok && chan_off == OffGainEvents) begin
         events_q[chan[AddrW-1:0]] <= events_q[chan[AddrW-1:0]] & ~reg_req_i.wdata[EventW-1:0];
       end
@@ -349,7 +400,7 @@ module lgn_track_regs
   // Pending slots
   pending_set_t load_row;
 
-  assign load_row = '{gen: load_gen_q, aligned: aligned, set: stage_q};
+  assign load_row = '{gen: load_gen_q, aligned: aligned, cmode: load_cmode_q, set: load_set_q};
 
   lgn_ram_sp #(
       .Depth(NumChannels),
@@ -367,24 +418,35 @@ module lgn_track_regs
   always_comb begin
     for (int unsigned c = 0; c < NumChannels; c++) begin
       track_cfg_o[c] = track_cfg_q[c];
+      if (track_cfg_q[c].adaptive) begin
+        track_cfg_o[c].bit_sync  = lock_bit_sync_i[c];
+        track_cfg_o[c].bit_phase = lock_bit_phase_i[c];
+      end
+      track_cfg_o[c].mode_state = mode_state_i[c];
       track_cfg_o[c].sec_len = track_cfg_q[c].pilot ? start_row_q[c].pilot_sec_len
                                                     : start_row_q[c].data_sec_len;
+      adaptive_o[c] = track_cfg_q[c].adaptive;
     end
   end
+
+  assign start_row_o = start_row_q;
   assign reg_rsp_o = rsp_q;
 
   // Lock status words
   always_comb begin
     for (int unsigned c = 0; c < NumChannels; c++) begin
       lock_status_o[c] = {
-        16'd0,
+        lock_flags_i[c].cn0[Cn0W-1:2],
+        4'd0,
+        limit_q[c],
+        lock_flags_i[c].mode,
         status_q[c].t,
         track_cfg_q[c].pilot,
         status_q[c].mode,
         status_q[c].sec_sync,
-        track_cfg_q[c].bit_sync,
-        1'b0,
-        1'b0,
+        track_cfg_o[c].bit_sync,
+        lock_flags_i[c].false_lock,
+        lock_flags_i[c].phase_lock,
         status_q[c].enable && running_i[c]
       };
     end
@@ -397,5 +459,7 @@ module lgn_track_regs
   `LGN_ASSERT(a_one_response, rsp_q.ready |=> !rsp_q.ready)
   `LGN_ASSERT(a_response_requested, rsp_q.ready |-> reg_req_i.valid)
   `LGN_ASSERT_KNOWN(a_rsp_known, rsp_q)
+  `LGN_ASSERT_KNOWN(a_result_valid_known, result_valid_i)
+  `LGN_ASSERT(a_result_known, result_valid_i |-> !$isunknown(result_i))
 
 endmodule

@@ -1,4 +1,6 @@
-// Tracking loops: loop engine and its registers
+// Tracking loops: loop engine, its registers and the sync state from the lock
+// unit. Register accesses are passed to one unit by region, and the regions
+// of units not in this build answer SLVERR in the cycle after the access.
 `include "lgn_assert.svh"
 
 module lgn_tracking
@@ -18,6 +20,9 @@ module lgn_tracking
     input logic      cmd_valid_i,
     input chan_cmd_t cmd_i,
 
+    input logic      aid_jerk_valid_i,
+    input aid_jerk_t aid_jerk_i,
+
     output logic        update_valid_o,
     output nco_update_t update_o,
 
@@ -28,10 +33,59 @@ module lgn_tracking
 
     output logic stale_dump_o,
     output logic mode_change_o,
-    output logic gain_limit_o
+    output logic gain_limit_o,
+    output logic lock_event_o
 );
 
+  // Register regions
+  typedef enum logic [1:0] {
+    UnitTrack,
+    UnitGain,
+    UnitLock,
+    UnitNone
+  } reg_unit_e;
+
+  reg_unit_e reg_unit;
+  reg_req_t track_req;
+  reg_rsp_t track_rsp, absent_rsp_q;
+  logic absent_valid;
+
+  always_comb begin
+    reg_unit = UnitNone;
+    if (reg_req_i.addr[RegAddrW-1:12] == RegionTrackGlobal[RegAddrW-1:12] ||
+        reg_req_i.addr[RegAddrW-1:14] == RegionTrackChannel[RegAddrW-1:14]) begin
+      reg_unit = UnitTrack;
+    end else if (reg_req_i.addr[RegAddrW-1:12] == RegionGain[RegAddrW-1:12] ||
+                 reg_req_i.addr[RegAddrW-1:14] == RegionGainChannel[RegAddrW-1:14]) begin
+      reg_unit = UnitGain;
+    end else if (reg_req_i.addr[RegAddrW-1:12] == RegionLock[RegAddrW-1:12] ||
+                 reg_req_i.addr[RegAddrW-1:14] == RegionLockChannel[RegAddrW-1:14]) begin
+      reg_unit = UnitLock;
+    end
+    track_req = reg_req_i;
+    track_req.valid = reg_req_i.valid && (reg_unit == UnitTrack);
+    absent_valid = reg_req_i.valid && (reg_unit != UnitTrack);
+  end
+
+  // The gain and lock units are not in this build
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) absent_rsp_q <= '0;
+    else absent_rsp_q <= '{ready: absent_valid && !absent_rsp_q.ready, error: 1'b1, rdata: '0};
+  end
+
+  assign reg_rsp_o = track_rsp.ready ? track_rsp : absent_rsp_q;
+
+  // Commands seen by the registers and the sync state
+  logic cmd_known, cmd_start;
+
+  assign cmd_known = cmd_valid_i && (32'(cmd_i.chan) < NumChannels) &&
+      (cmd_i.op == CmdStart || cmd_i.op == CmdStop);
+  assign cmd_start = cmd_known && (cmd_i.op == CmdStart);
+
+  // Loop engine
   track_cfg_t [NumChannels-1:0] track_cfg;
+  logic [NumChannels-1:0] adaptive;
+  track_start_t [NumChannels-1:0] start_row;
   logic pend_req, pend_busy;
   logic [AddrW-1:0] pend_chan;
   pending_set_t pend_rdata;
@@ -44,10 +98,12 @@ module lgn_tracking
   loop_status_t status;
   gen_t [NumChannels-1:0] gen;
   logic [NumChannels-1:0] running, start_pending;
-
-  logic cmd_start;
-
-  assign cmd_start = cmd_valid_i && (cmd_i.op == CmdStart) && (32'(cmd_i.chan) < NumChannels);
+  logic epoch_valid, itv_valid;
+  epoch_obs_t epoch_obs;
+  interval_obs_t itv_obs;
+  logic corr_take;
+  logic [AddrW-1:0] corr_chan;
+  sec_correction_t data_corr, pilot_corr;
 
   lgn_loop_engine #(
       .NumChannels(NumChannels)
@@ -77,21 +133,86 @@ module lgn_tracking
       .start_pending_o (start_pending),
       .update_valid_o  (update_valid_o),
       .update_o        (update_o),
+      .epoch_valid_o   (epoch_valid),
+      .epoch_obs_o     (epoch_obs),
+      .itv_valid_o     (itv_valid),
+      .itv_obs_o       (itv_obs),
+      .corr_take_o     (corr_take),
+      .corr_chan_o     (corr_chan),
+      .data_corr_i     (data_corr),
+      .pilot_corr_i    (pilot_corr),
       .stale_dump_o    (stale_dump_o),
       .mode_change_o   (mode_change_o)
   );
+
+  // Sync, mode-machine state and corrections from the lock unit
+  logic sync_valid, sync_ready, mode_valid;
+  sync_event_t sync_event;
+  mode_event_t mode_event;
+  logic [NumChannels-1:0] lock_bit_sync;
+  logic [NumChannels-1:0][BitPeriodW-1:0] lock_bit_phase;
+  chan_mode_e [NumChannels-1:0] mode_state;
+  lock_flags_t [NumChannels-1:0] lock_flags;
+
+  assign sync_valid = 1'b0;
+  assign sync_event = '0;
+  assign mode_valid = 1'b0;
+  assign mode_event = '0;
+  assign lock_flags = '0;
+
+  lgn_track_sync #(
+      .NumChannels(NumChannels)
+  ) u_sync (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sync_valid_i(sync_valid),
+      .sync_i      (sync_event),
+      .sync_ready_o(sync_ready),
+      .mode_valid_i(mode_valid),
+      .mode_i      (mode_event),
+      .cmd_valid_i (cmd_known),
+      .cmd_start_i (cmd_start),
+      .cmd_chan_i  (cmd_i.chan[AddrW-1:0]),
+      .gen_i       (gen),
+      .running_i   (running),
+      .adaptive_i  (adaptive),
+      .start_row_i (start_row),
+      .corr_take_i (corr_take),
+      .corr_chan_i (corr_chan),
+      .data_corr_o (data_corr),
+      .pilot_corr_o(pilot_corr),
+      .bit_sync_o  (lock_bit_sync),
+      .bit_phase_o (lock_bit_phase),
+      .mode_state_o(mode_state)
+  );
+
+  // Registers
+  logic result_valid, result_ready;
+  gain_result_t result;
+
+  assign result_valid = 1'b0;
+  assign result = '0;
 
   lgn_track_regs #(
       .NumChannels(NumChannels)
   ) u_regs (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .reg_req_i       (reg_req_i),
-      .reg_rsp_o       (reg_rsp_o),
+      .reg_req_i       (track_req),
+      .reg_rsp_o       (track_rsp),
       .start_valid_i   (cmd_start),
       .start_chan_i    (cmd_i.chan),
       .start_track_i   (cmd_i.track),
       .track_cfg_o     (track_cfg),
+      .adaptive_o      (adaptive),
+      .start_row_o     (start_row),
+      .lock_bit_sync_i (lock_bit_sync),
+      .lock_bit_phase_i(lock_bit_phase),
+      .mode_state_i    (mode_state),
+      .lock_flags_i    (lock_flags),
+      .result_valid_i  (result_valid),
+      .result_i        (result),
+      .result_ready_o  (result_ready),
       .pend_req_i      (pend_req),
       .pend_chan_i     (pend_chan),
       .pend_rdata_o    (pend_rdata),
@@ -110,12 +231,27 @@ module lgn_tracking
       .lock_status_o   (lock_status_o)
   );
 
-  // No gain unit in this build
   assign gain_limit_o = 1'b0;
+  assign lock_event_o = 1'b0;
 
+  // Register answer bound
+`ifndef SYNTHESIS
+  int unsigned reg_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reg_wait_q <= 0;
+    else if (!reg_req_i.valid || reg_rsp_o.ready) reg_wait_q <= 0;
+    else reg_wait_q <= reg_wait_q + 1;
+  end
+`endif
+
+  // Assertions
+  `LGN_ASSERT(a_reg_answer_bound, reg_wait_q < RegAnswerCycles)
+  `LGN_ASSERT_NEVER(a_reg_two_answers, track_rsp.ready && absent_rsp_q.ready)
   `LGN_ASSERT_KNOWN(a_update_valid_known, update_valid_o)
   `LGN_ASSERT(a_update_rate,
               update_valid_o |=> !update_valid_o ##1 !update_valid_o ##1 !update_valid_o)
   `LGN_ASSERT_KNOWN(a_ready_known, dump_ready_o)
+  `LGN_ASSERT_KNOWN(a_aid_jerk_valid_known, aid_jerk_valid_i)
 
 endmodule

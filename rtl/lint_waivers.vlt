@@ -23,3 +23,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_core.sv" -match "*s_axis_aid_t*"
 // and its grant and read-valid outputs have no reader.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_core.sv" -match "*acq_gnt*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_core.sv" -match "*acq_rvalid*"
+
+// The gain and lock units are not in this build yet. The observation streams
+// for them, the aided jerk and the ready of their result streams have no
+// reader until they are.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_tracking.sv" -match "*aid_jerk_i*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_tracking.sv" -match "*epoch_valid*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_tracking.sv" -match "*epoch_obs*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_tracking.sv" -match "*itv_valid*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_tracking.sv" -match "*itv_obs*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_tracking.sv" -match "*sync_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_tracking.sv" -match "*result_ready*"

@@ -243,6 +243,7 @@
 #define LGN_TRK_CH_TRACK_CFG_MODE_MASK 0x00000030u
 #define LGN_TRK_CH_TRACK_CFG_MODE_SHIFT 4
 #define LGN_TRK_CH_TRACK_CFG_BIT_SYNC  (1u << 8)
+#define LGN_TRK_CH_TRACK_CFG_ADAPTIVE  (1u << 12)
 #define LGN_TRK_CH_TRACK_CFG_PERIOD_MASK  0x001F0000u
 #define LGN_TRK_CH_TRACK_CFG_PERIOD_SHIFT 16
 #define LGN_TRK_CH_TRACK_CFG_PHASE_MASK   0x1F000000u
@@ -267,6 +268,7 @@
 #define LGN_TRK_CH_GAIN_EVENTS_DROP_GEN    (1u << 1)
 #define LGN_TRK_CH_GAIN_EVENTS_DROP_MODE   (1u << 2)
 #define LGN_TRK_CH_GAIN_EVENTS_DROP_T      (1u << 3)
+#define LGN_TRK_CH_GAIN_EVENTS_RESULT_DROP (1u << 4)
 #define LGN_TRK_CH_LOCK_STATUS         0x10u
 #define LGN_LOCK_LOOP_EN               (1u << 0)
 #define LGN_LOCK_PHASE_LOCK            (1u << 1)
@@ -278,6 +280,11 @@
 #define LGN_LOCK_PILOT                 (1u << 7)
 #define LGN_LOCK_T_MASK                0x0000FF00u
 #define LGN_LOCK_T_SHIFT               8
+#define LGN_LOCK_CHAN_MODE_MASK        0x00070000u
+#define LGN_LOCK_CHAN_MODE_SHIFT       16
+#define LGN_LOCK_GAIN_LIMIT            (1u << 19)
+#define LGN_LOCK_CN0_MASK              0xFF000000u
+#define LGN_LOCK_CN0_SHIFT             24
 
 /* Measurements and DMA, offsets from LGN_REGION_MEAS_DMA */
 #define LGN_TB_CTRL                    0x000u

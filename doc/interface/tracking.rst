@@ -8,12 +8,17 @@ sends an NCO update back to the banks for every interval it closes. The
 exact arithmetic of the sums and of the estimator is given in
 :doc:`/tracking/loop`, and the discriminator outputs in
 :doc:`/tracking/discrim`. This section gives what is seen at the ports and
-registers.
+registers of ``lgn_tracking``.
 
-Until the gain unit and the lock and quality unit are built, the host
-programs each channel's loop gains as a fixed gain set and gives bit sync and
-its phase through a register. This fixed-gain operation remains a feature
-of the block.
+Every channel runs in one of two kinds of operation, chosen by the
+``ADAPTIVE`` bit of its ``TRACK_CFG``. In host operation (the reset value)
+the host programs the loop gains as fixed gain sets and gives bit sync and
+its phase in ``TRACK_CFG``. In adaptive operation the gain unit computes the
+gain sets and the lock and quality unit declares bit and secondary sync and
+runs the mode machine. Both units sit inside tracking, beside the loop
+engine, and are specified in their own sections. Until they are part of the
+build, the streams from them are idle and their register regions answer
+SLVERR, so an adaptive channel keeps its open-loop start set.
 
 Ports
 ~~~~~
@@ -40,6 +45,11 @@ Ports
      - 1, ``chan_cmd_t``
      - Channel commands from channel control, one per cycle at most, taken
        in the cycle they are valid (no handshake)
+   * - ``aid_jerk_valid_i``, ``aid_jerk_i``
+     - in
+     - 1, ``aid_jerk_t``
+     - Aided jerk of one channel, passed to the gain unit. The core drives
+       the valid low until the aiding unit is built.
    * - ``update_valid_o``, ``update_o``
      - out
      - 1, ``nco_update_t``
@@ -51,7 +61,8 @@ Ports
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``reg_req_t``, ``reg_rsp_t``
-     - Register bus for the regions 0x04000 and 0x20000 + 0x100 c
+     - Register bus for the regions 0x04000, 0x05000, 0x06000, 0x20000 +
+       0x100 c, 0x30000 + 0x100 c and 0x50000 + 0x100 c
    * - ``stale_dump_o``
      - out
      - 1
@@ -59,20 +70,28 @@ Ports
    * - ``mode_change_o``
      - out
      - 1
-     - One-cycle pulse when a channel's active loop mode changes
+     - One-cycle pulse when a channel's active loop mode changes, or when
+       the mode machine changes a channel's state
    * - ``gain_limit_o``
      - out
      - 1
-     - Gain-unit iteration limit (low until the gain unit is built)
+     - One-cycle pulse when a Riccati solve reaches its iteration limit
+   * - ``lock_event_o``
+     - out
+     - 1
+     - One-cycle pulse for a lock event of the lock and quality unit
+
+``gain_limit_o`` and the mode-machine and lock-event pulses stay low until
+the gain and lock units are part of the build.
 
 Dump input
 ~~~~~~~~~~
 
 ``dump_ready_o`` is high in at most one cycle of every four, so the sustained
-rate is one dump per four cycles. It stays low while a start command waits
-to enter the loop engine, and while the offered dump belongs to a channel
-that entered the loop engine four or eight cycles earlier. The second case
-only arises when one channel dumps twice within a few cycles, which normal
+rate is one dump per four cycles. It stays low while a start waits to enter
+the loop engine, and while the offered dump belongs to a channel that
+entered the loop engine four or eight cycles earlier. The second case only
+arises when one channel dumps twice within a few cycles, which normal
 operation never does.
 
 A transferred dump is dropped at the input and ``stale_dump_o`` pulses
@@ -88,10 +107,14 @@ Every interval that a running channel closes with its loop enabled produces
 one update. The update for the interval whose last dump has sample index
 ``n_e`` has ``apply_index = n_e + 80``. It carries the channel and generation
 of the dump, the loop carrier frequency and rate, the loop code word and the
-dump's ``aid_on``. Both secondary corrections are zero until the lock unit is
-built. The update leaves ``update_o`` at most 300 cycles after its dump
-transferred on the dump input. The loop engine takes 88 cycles, 63 of them
-in the discriminators.
+dump's ``aid_on``. The update leaves ``update_o`` at most 300 cycles after
+its dump transferred on the dump input. The loop engine takes 88 cycles,
+63 of them in the discriminators.
+
+An update also carries the secondary-index corrections that the lock unit
+asked for since the channel's previous update (see `Sync from the lock
+unit`_). A correction with ``valid`` set and amount 0 only marks the
+component synchronized in the bank.
 
 No update is sent:
 
@@ -121,10 +144,14 @@ context, so that nothing depends on RAM contents after reset:
   ``cmd_i.carr_rate``, the proportional term zero;
 * code word from ``cmd_i.code_freq``;
 * the sample reference set to ``cmd_i.start_index - 80``;
-* the active gain set taken from the channel's pending slot if the pending
-  set has ``T = 1``, the generation ``cmd_i.gen`` and the mode in
-  ``TRACK_CFG``. Otherwise a pending set is dropped and the channel starts
-  with the open-loop set (loop disabled, FLL-only, every gain zero).
+* the active gain set taken from the channel's pending slot if the set
+  passes the checks under `Gain sets`_ for a start (``T = 1``). Otherwise a
+  pending set is dropped and the channel starts with the open-loop set
+  (loop disabled, FLL-only, every gain zero).
+
+A start also clears the channel's lock-unit sync (bit sync and bit phase),
+its waiting secondary corrections and its gain-limit flag, and sets its
+mode-machine state to ``ChanModePullIn``.
 
 A second start of a channel whose start is still pending replaces the
 first, values and generation, so only the last one enters the loop engine.
@@ -144,27 +171,100 @@ Gain sets
 ~~~~~~~~~
 
 A gain set holds ``T``, the loop mode, the PLL and FLL forms, the loop
-enable and seven gains. The host writes the set into the staging registers
-of region 0x04000 and then writes ``GAIN_LOAD`` of a channel with the
-generation the set is meant for. That copies the staging registers into the
-channel's pending slot, replacing any set still pending. A write to
-``GAIN_LOAD`` answers after the alignment check (at most 40 cycles).
+enable and seven gains. Each channel has one pending slot. It is written in
+two ways:
+
+* In host operation, the host writes the set into the staging registers of
+  region 0x04000 and then writes ``GAIN_LOAD`` of a channel with the
+  generation the set is meant for. That copies the staging registers into
+  the channel's pending slot, replacing any set still pending.
+* In adaptive operation, the gain unit sends a result (``gain_result_t``)
+  with the generation and mode-machine state it was computed for, and it
+  replaces any set still pending. A ``GAIN_LOAD`` write to an adaptive
+  channel answers SLVERR and writes nothing.
+
+A gain-unit result for a channel in host operation, or whose generation is
+not the channel's, is dropped on arrival and sets ``GAIN_EVENTS[4]``. Host
+loads and gain-unit results share one alignment checker. A ``GAIN_LOAD``
+write answers after the check (at most 40 cycles), and a host load is served
+before a gain-unit result that waits in the same cycle.
 
 The loop engine looks at a pending set only at an epoch where a new ``T``
-may start (the boundary rule in :doc:`/tracking/loop`). There it takes
-the set when all of these hold, and drops it otherwise:
+may start (the boundary rule in :doc:`/tracking/loop`) and at a start. There
+it takes the set when all of these hold, and drops it otherwise:
 
 * the set's generation equals the channel's;
-* the set's mode equals the mode in ``TRACK_CFG``;
-* the set has ``T = 1``, or the tracked component is synchronized (bit sync
-  for data, secondary sync for a pilot with a secondary code) and the set's
-  ``T`` divides, or is a multiple of, the component's period.
+* in host operation the set's loop mode equals the mode in ``TRACK_CFG``,
+  and in adaptive operation the mode-machine state of the result equals the
+  channel's latest state from the mode machine;
+* the set has ``T`` of 1 or more, and ``T = 1`` at a start or while the
+  tracked component is not synchronized;
+* once the component is synchronized, ``T`` divides, or is a multiple of,
+  the component's period at the time the set was written.
+
+The component is synchronized when it has bit sync (data) or secondary sync
+(pilot with a secondary code). Bit sync and its phase come from
+``TRACK_CFG`` in host operation and from the lock unit in adaptive
+operation.
 
 A taken set is active from the next epoch, and the interval that has just
-closed still uses the previous set. Taking a set whose mode differs from the
-active one pulses ``mode_change_o``. Every take and drop sets a bit in the
-channel's ``GAIN_EVENTS`` and counts in ``GAIN_TAKE_COUNT`` or
+closed still uses the previous set. Taking a set whose loop mode differs
+from the active one pulses ``mode_change_o``. Every take and drop sets a bit
+in the channel's ``GAIN_EVENTS`` and counts in ``GAIN_TAKE_COUNT`` or
 ``GAIN_DROP_COUNT``.
+
+Streams to the lock and gain units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop engine sends two streams to the lock unit, each at most one item
+every four cycles and without backpressure.
+
+An epoch observation (``epoch_obs_t``) is sent for every dump that the loop
+engine takes for a running channel, whatever its interval state, in the
+cycle after the dump transferred. It holds the channel and generation, the
+dump's ``epoch`` and ``index``, the tracked component (``pilot``), that
+component's prompt and first-half prompt as dumped (no wipe-off), its
+``comp_dump_t`` fields, its secondary length from the start row (``sec_len``)
+and the bit period ``Pb`` of ``TRACK_CFG`` (``bit_period``, 0 read as 1),
+and the dump's ``aid_on``. A dump with ``partial`` set or of an old
+generation gives no observation.
+
+An interval observation (``interval_obs_t``) is sent for every interval
+that a running channel closes, whether its loop is enabled or not, when the
+discriminator result arrives. It holds the channel and generation, the
+interval's ``T`` and loop mode, the discriminator phase and frequency
+outputs and the interval's prompt sum ``S.P``. It leaves one cycle after the
+discriminator result, 65 cycles after the interval's last dump
+transferred.
+
+Channel commands go to the lock and gain units in the cycle they arrive.
+The gain unit also receives the lock unit's gain status stream and the aided
+jerk.
+
+Sync from the lock unit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The lock unit sends sync events (``sync_event_t``), and tracking takes one
+in every cycle. An event whose generation is not the channel's, or whose
+channel is in host operation, is dropped.
+
+* ``SyncBit`` sets the channel's bit sync and its bit phase to
+  ``bit_phase``, used by the loop from the next dump. The phase is in the
+  same count ``c`` as the ``TRACK_CFG`` bit phase (see
+  :doc:`/tracking/loop`).
+* ``SyncSecSlip`` adds one to the waiting correction of the component named
+  by ``pilot``, modulo that component's secondary length, and marks it
+  valid.
+* ``SyncSecDeclare`` marks the waiting correction of the component valid
+  without changing its amount.
+
+A valid waiting correction goes out with the channel's next update and is
+then cleared. The bank applies it at the update's sample and marks that
+component's later dumps synchronized.
+
+The lock unit also sends mode-machine state changes (``mode_event_t``).
+Tracking keeps the latest state of each channel for the gain-set check,
+dropping an event whose generation is not the channel's.
 
 Lock status word
 ~~~~~~~~~~~~~~~~
@@ -178,21 +278,31 @@ Lock status word
    * - 0
      - Loop enabled in the active gain set and channel running
    * - 1
-     - Phase lock (zero until the lock unit is built)
+     - Phase lock, from the lock unit
    * - 2
-     - False lock (zero until the lock unit is built)
+     - False lock, from the lock unit
    * - 3
-     - Bit sync, from ``TRACK_CFG``
+     - Bit sync used by the loop (``TRACK_CFG`` in host operation, the lock
+       unit's in adaptive operation)
    * - 4
      - Secondary sync flag of the tracked component in the last dump used
    * - 6:5
-     - Active mode (0 FLL-only, 1 FLL-assisted PLL)
+     - Active loop mode (0 FLL-only, 1 FLL-assisted PLL)
    * - 7
      - Tracked component (0 data, 1 pilot)
    * - 15:8
      - Active ``T`` in epochs
-   * - 31:16
-     - Zero until the lock unit is built
+   * - 18:16
+     - Mode-machine state (``chan_mode_e``), from the lock unit
+   * - 19
+     - Iteration limit of the last gain-unit result for the channel
+   * - 23:20
+     - Zero
+   * - 31:24
+     - C/N0 in steps of 0.25 dB-Hz, from the lock unit
+
+Bits 1, 2, 18:16 and 31:24 read zero while the lock unit is not part of the
+build.
 
 Registers, global block 0x04000
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -281,15 +391,18 @@ Registers, channel block 0x20000 + 0x100 c
      - ``TRACK_CFG``
      - RW
      - 0
-     - [0] tracked component (0 data, 1 pilot), [5:4] channel mode that a
-       pending set must match, [8] bit sync, [20:16] bit period ``Pb`` in
-       epochs (0 reads as 1), [28:24] bit phase ``Bp``, the epoch count
-       modulo ``Pb`` of an epoch that starts a bit
+     - [0] tracked component (0 data, 1 pilot), [5:4] loop mode that a
+       host pending set must match, [8] bit sync, [12] ``ADAPTIVE``
+       (1 adaptive operation, 0 host operation), [20:16] bit period ``Pb``
+       in epochs (0 reads as 1), [28:24] bit phase ``Bp``, the count ``c``
+       of an epoch that starts a bit. Bits 8 and 28:24 are used in host
+       operation only.
    * - 0x04
      - ``GAIN_LOAD``
      - WO
      - \-
-     - [3:0] generation; copies the staging set into the pending slot
+     - [3:0] generation; copies the staging set into the pending slot.
+       SLVERR in adaptive operation.
    * - 0x08
      - ``TRACK_STATUS``
      - RO
@@ -303,7 +416,7 @@ Registers, channel block 0x20000 + 0x100 c
      - 0
      - Sticky: [0] set taken, [1] dropped by generation, [2] dropped by
        mode, [3] dropped by ``T`` (sync, alignment, or ``T`` other than 1 at
-       a start)
+       a start), [4] gain-unit result dropped on arrival
    * - 0x10
      - ``LOCK_STATUS``
      - RO
@@ -314,17 +427,34 @@ A write to a RO register and any access to an unassigned offset answer
 SLVERR. ``TRACK_CFG`` can be written at any time and is used from the next
 dump. The period and phase it gives must not change while the channel runs
 with ``T`` above one epoch, because the current interval would then straddle
-an edge.
+an edge. ``ADAPTIVE`` should be changed only while the channel is stopped.
+
+Register regions
+~~~~~~~~~~~~~~~~
+
+Tracking passes each access to one of its units by address: 0x04000 and
+0x20000 + 0x100 c to the tracking registers above, 0x05000 and 0x50000 +
+0x100 c to the gain unit, and 0x06000 and 0x30000 + 0x100 c to the lock
+unit. Every unit answers within 64 cycles (``RegAnswerCycles``). A region
+whose unit is not part of the build answers SLVERR in the cycle after the
+access.
 
 Requests that meet
-^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~
 
-* A ``GAIN_LOAD`` that completes while a dump of the same channel is in the
-  loop engine: the engine decides on the set that was pending when the dump
-  entered, and the new set lands after that decision and stays pending.
+* A ``GAIN_LOAD`` or gain-unit result that completes while a dump of the
+  same channel is in the loop engine: the engine decides on the set that was
+  pending when the dump entered, and the new set lands after that decision
+  and stays pending.
 * A start command and a ``GAIN_LOAD`` with the new generation: the set is
   taken at the start when its write completed before the start entered the
   loop engine (one to four cycles after the command, or later while other
-  starts wait). Otherwise it stays
-  pending and is checked at the next boundary. Software should complete the
-  ``GAIN_LOAD`` before it writes the start.
+  starts wait). Otherwise it stays pending and is checked at the next
+  boundary. Software should complete the ``GAIN_LOAD`` before it writes the
+  start.
+* A sync event and an update of the same channel in the same cycle: the
+  update carries the corrections that were waiting before the event, and
+  the event's correction waits for the next update.
+* A start or stop and a sync or mode event of the same channel in the same
+  cycle: the event is dropped. Its generation can only be the old one,
+  because the lock unit sees the command in the same cycle.

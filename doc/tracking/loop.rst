@@ -41,11 +41,15 @@ sync flag:
      - the dump's pilot ``sec_index``
      - ``sec_len`` below 2, or the dump's pilot ``sec_sync``
 
-Here ``c = k mod Pb`` and ``k`` is the epoch number counted from 0 at the
-first full epoch after the start (the dump's ``epoch`` field without its
-wrap). The loop engine keeps ``c`` in the context and steps it by the epoch
-difference of consecutive dumps, which is exact as long as fewer than ``Pb``
-epochs are lost in a row.
+Here ``c = k mod Pb`` and ``k`` is the dump's ``epoch`` field extended past
+its 16-bit wrap, that is the epoch number counted from the start (see
+:doc:`/interface/channel`). The loop engine takes ``c`` from the field of
+every dump, so no loss of dumps can shift it. A wrap is seen when a dump's
+field is lower than the previous dump's, and the context then adds
+``65536 mod Pb`` to an offset that it keeps with the row. The lock unit
+counts in the same way, so a bit phase from either source means the same
+epoch. For example, with ``Pb = 20`` the dump with field 5 after a wrap has
+``k = 65541`` and ``c = 1``.
 
 The effective period is ``Pe = P`` when the component is synchronized and
 ``Pe = 1`` otherwise. An epoch is the last of a period when ``q = Pe - 1``,
@@ -337,7 +341,10 @@ Pipeline and context RAMs
 -------------------------
 
 Items enter on a fixed four-cycle grid. The sum part reads its row in the
-first cycle of an item and writes it eleven cycles later. Between the two,
+first cycle of an item and writes it eleven cycles later. The remainder of
+the dump's epoch field by ``Pb`` is formed in the first two cycles, eight
+conditional subtractions in each, so the bit count is ready for the decision
+in the third. Between the two,
 the FLL halves are scaled over two cycles, the cross and dot products are
 formed from partial products over two more, and the accumulation takes two
 halves with a registered carry. The cross and dot sums are scaled for the

@@ -20,5 +20,6 @@ rtl/lgn_estimator.sv
 rtl/lgn_loop_starts.sv
 rtl/lgn_loop_engine.sv
 rtl/lgn_track_regs.sv
+rtl/lgn_track_sync.sv
 rtl/lgn_tracking.sv
 dv/loop/tb_loop.sv

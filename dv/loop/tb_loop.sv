@@ -72,7 +72,7 @@ module tb_loop;
   logic [N-1:0][LockStatusW-1:0] lock_status;
   reg_req_t reg_req = '0;
   reg_rsp_t reg_rsp;
-  logic stale_dump, mode_change, gain_limit;
+  logic stale_dump, mode_change, gain_limit, lock_event;
 
   always #1.302 clk = ~clk;
 
@@ -86,6 +86,8 @@ module tb_loop;
       .dump_ready_o  (dump_ready),
       .cmd_valid_i   (cmd_valid),
       .cmd_i         (cmd),
+      .aid_jerk_valid_i(1'b0),
+      .aid_jerk_i    ('0),
       .update_valid_o(update_valid),
       .update_o      (update),
       .lock_status_o (lock_status),
@@ -93,7 +95,8 @@ module tb_loop;
       .reg_rsp_o     (reg_rsp),
       .stale_dump_o  (stale_dump),
       .mode_change_o (mode_change),
-      .gain_limit_o  (gain_limit)
+      .gain_limit_o  (gain_limit),
+      .lock_event_o  (lock_event)
   );
 
   // Scoreboard
@@ -332,7 +335,7 @@ module tb_loop;
 
     // Epoch number and counts
     if (m_fresh[c]) begin
-      e   = 0;
+      e   = longint'(d.epoch);
       gap = 1'b0;
     end else begin
       de  = longint'((int'(d.epoch) - m_epoch_next[c]) & 16'hffff);
@@ -996,6 +999,31 @@ module tb_loop;
     end
   endtask
 
+  // Test: losses of more than a bit period and a wrap of the epoch field,
+  // after which the bit count must still follow the epoch number
+  task automatic test_gap_long();
+    int c = 19;
+    longint index = 9000;
+    int epoch = 65400;
+    set_tcfg(c, 1'b0, 1, 1'b1, 20, 3);
+    load_set(c, make_set(1, 1, 1'b1, 18.0, 10.0, 1.0), 2);
+    send_cmd(CmdStart, c, 2, index, 48'h0300_0000, 500, 48'h0057_4000_0000);
+    load_set(c, make_set(20, 1, 1'b1, 10.0, 3.0, 0.5), 2);
+    for (int k = 0; k < 300; k++) begin
+      if (k == 50 || k == 150 || k == 220) begin
+        int lost = (k == 50) ? 25 : ((k == 150) ? 47 : 20);
+        epoch += lost;
+        index += 48000 * lost;
+      end
+      dump_queue.push_back(make_dump(c, 2, index, epoch, 1'b0, 300000));
+      epoch++;
+      index += 48000;
+      wait_dumps_taken();
+    end
+    check(epoch > 65536, "the run crossed the wrap of the epoch field");
+    check(updates_seen > 0, "updates after the losses");
+  endtask
+
   // Test: saturation of the update words with extreme gains and start values
   task automatic test_saturate();
     int c = 21;
@@ -1184,6 +1212,7 @@ module tb_loop;
       "regs": test_regs();
       "saturate": test_saturate();
       "cmd_burst": test_cmd_burst();
+      "gap_long": test_gap_long();
       default: check(1'b0, {"unknown test ", test});
     endcase
     idle(MaxLatency);

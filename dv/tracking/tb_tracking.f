@@ -17,6 +17,7 @@ rtl/lgn_estimator.sv
 rtl/lgn_loop_starts.sv
 rtl/lgn_loop_engine.sv
 rtl/lgn_track_regs.sv
+rtl/lgn_track_sync.sv
 rtl/lgn_tracking.sv
 dv/tracking/trk_plant_pkg.sv
 dv/tracking/trk_model_pkg.sv

@@ -43,6 +43,7 @@ module tb_tracking;
   logic stale_dump;
   logic mode_change;
   logic gain_limit;
+  logic lock_event;
 
   always #1.302ns clk = ~clk;
 
@@ -56,6 +57,8 @@ module tb_tracking;
       .dump_ready_o   (dump_ready),
       .cmd_valid_i    (cmd_valid),
       .cmd_i          (cmd),
+      .aid_jerk_valid_i(1'b0),
+      .aid_jerk_i     ('0),
       .update_valid_o (update_valid),
       .update_o       (update),
       .lock_status_o  (lock_status),
@@ -63,7 +66,8 @@ module tb_tracking;
       .reg_rsp_o      (reg_rsp),
       .stale_dump_o   (stale_dump),
       .mode_change_o  (mode_change),
-      .gain_limit_o   (gain_limit)
+      .gain_limit_o   (gain_limit),
+      .lock_event_o   (lock_event)
   );
 
   // Test state

@@ -1,0 +1,125 @@
+// Sync and mode-machine state that the lock unit gives the loop engine.
+// Events of adaptive channels set the bit sync in use, the mode-machine state
+// for the gain-set check, and secondary corrections that wait for the
+// channel's next NCO update. Events of old generations or host channels, and
+// events that meet a command of their channel, are dropped.
+`include "lgn_assert.svh"
+
+module lgn_track_sync
+  import lgn_pkg::*;
+  import lgn_track_pkg::*;
+#(
+    parameter int unsigned NumChannels = 64,
+    localparam int unsigned AddrW = $clog2(NumChannels)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic        sync_valid_i,
+    input  sync_event_t sync_i,
+    output logic        sync_ready_o,
+
+    input logic        mode_valid_i,
+    input mode_event_t mode_i,
+
+    input logic             cmd_valid_i,
+    input logic             cmd_start_i,
+    input logic [AddrW-1:0] cmd_chan_i,
+
+    input gen_t         [NumChannels-1:0] gen_i,
+    input logic         [NumChannels-1:0] running_i,
+    input logic         [NumChannels-1:0] adaptive_i,
+    input track_start_t [NumChannels-1:0] start_row_i,
+
+    input  logic             corr_take_i,
+    input  logic [AddrW-1:0] corr_chan_i,
+    output sec_correction_t  data_corr_o,
+    output sec_correction_t  pilot_corr_o,
+
+    output logic [NumChannels-1:0] bit_sync_o,
+    output logic [NumChannels-1:0][BitPeriodW-1:0] bit_phase_o,
+    output chan_mode_e [NumChannels-1:0] mode_state_o
+);
+
+  // Event checks
+  logic sync_ok, mode_ok;
+  logic [AddrW-1:0] sync_chan, mode_chan;
+
+  assign sync_chan = sync_i.chan[AddrW-1:0];
+  assign mode_chan = mode_i.chan[AddrW-1:0];
+  assign sync_ok = sync_valid_i && (32'(sync_i.chan) < NumChannels) && running_i[sync_chan] &&
+      adaptive_i[sync_chan] && (gen_i[sync_chan] == sync_i.gen) &&
+      !(cmd_valid_i && cmd_chan_i == sync_chan);
+  assign mode_ok = mode_valid_i && (32'(mode_i.chan) < NumChannels) && running_i[mode_chan] &&
+      adaptive_i[mode_chan] && (gen_i[mode_chan] == mode_i.gen) &&
+      !(cmd_valid_i && cmd_chan_i == mode_chan);
+  assign sync_ready_o = 1'b1;
+
+  // Waiting corrections, [0] data and [1] pilot
+  sec_correction_t [NumChannels-1:0][1:0] corr_q;
+  logic [SecIndexW-1:0] corr_base;
+  sec_correction_t corr_next;
+  logic [SecLenW-1:0] corr_len;
+  logic [SecIndexW:0] amount_up;
+
+  always_comb begin
+    corr_base = corr_q[sync_chan][sync_i.pilot].amount;
+    if (corr_take_i && corr_chan_i == sync_chan) corr_base = '0;
+    corr_len = sync_i.pilot ? start_row_i[sync_chan].pilot_sec_len
+                            : start_row_i[sync_chan].data_sec_len;
+    amount_up = (SecIndexW + 1)'(corr_base) + (SecIndexW + 1)'(1'b1);
+    corr_next = '{valid: 1'b1, amount: corr_base};
+    if (sync_i.kind == SyncSecSlip) begin
+      corr_next.amount = (amount_up >= corr_len) ? '0 : amount_up[SecIndexW-1:0];
+    end
+  end
+
+  // Rows
+  logic [NumChannels-1:0] bit_sync_q;
+  logic [NumChannels-1:0][BitPeriodW-1:0] bit_phase_q;
+  chan_mode_e [NumChannels-1:0] mode_state_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_q <= '0;
+      bit_sync_q <= '0;
+      bit_phase_q <= '0;
+      for (int unsigned c = 0; c < NumChannels; c++) mode_state_q[c] <= ChanModeIdle;
+    end else begin
+      if (corr_take_i) corr_q[corr_chan_i] <= '0;
+      if (sync_ok) begin
+        if (sync_i.kind == SyncBit) begin
+          bit_sync_q[sync_chan]  <= 1'b1;
+          bit_phase_q[sync_chan] <= sync_i.bit_phase;
+        end else begin
+          corr_q[sync_chan][sync_i.pilot] <= corr_next;
+        end
+      end
+      if (mode_ok) mode_state_q[mode_chan] <= mode_i.mode;
+      if (cmd_valid_i && cmd_start_i) begin
+        corr_q[cmd_chan_i] <= '0;
+        bit_sync_q[cmd_chan_i] <= 1'b0;
+        bit_phase_q[cmd_chan_i] <= '0;
+        mode_state_q[cmd_chan_i] <= ChanModePullIn;
+      end
+    end
+  end
+
+  assign data_corr_o = corr_q[corr_chan_i][0];
+  assign pilot_corr_o = corr_q[corr_chan_i][1];
+  assign bit_sync_o = bit_sync_q;
+  assign bit_phase_o = bit_phase_q;
+  assign mode_state_o = mode_state_q;
+
+  // Assertions
+  `LGN_ASSERT_KNOWN(a_sync_valid_known, sync_valid_i)
+  `LGN_ASSERT_KNOWN(a_mode_valid_known, mode_valid_i)
+  `LGN_ASSERT(a_sync_known, sync_valid_i |-> !$isunknown(sync_i))
+  `LGN_ASSERT(a_mode_known, mode_valid_i |-> !$isunknown(mode_i))
+  `LGN_ASSERT(a_sync_kind,
+              sync_valid_i |-> sync_i.kind inside {SyncBit, SyncSecSlip, SyncSecDeclare})
+  `LGN_ASSERT(a_amount_below_length,
+              sync_ok && sync_i.kind == SyncSecSlip && corr_len >= SecLenW'(2'd2)
+              |-> SecLenW'(corr_next.amount) < corr_len)
+
+endmodule
