@@ -75,8 +75,11 @@ First review
        and context RAMs were read before any write.
      - high
      - Requests and sets carry generation, mode and T. Mismatches are
-       dropped, and a start writes the initial contexts.
-     - ``loop_tchange``, ``loop_restart_set`` and ``tracking_restart`` for the fixed gain sets. The gain unit is not built yet
+       dropped, and a start writes the initial contexts. A gain-unit set
+       waits in the channel's pending slot with the generation and
+       mode-machine state it was made for, and the loop engine takes it only
+       at a boundary where its T may start and while both still match.
+     - ``loop_tchange``, ``loop_restart_set`` and ``tracking_restart`` for the fixed gain sets. The gain-unit path is not covered until the gain unit is in the build
    * - R9
      - Enabling aiding stepped the NCO by the whole Doppler until the next
        update.
@@ -121,8 +124,62 @@ First review
        restarted channel.
      - medium
      - The generation lives in every context row and travels with every
-       item, and a mismatching write-back is dropped.
-     - ``loop_restart`` (every cycle 0 to 79 after a dump) and ``tracking_restart``
+       item, and a mismatching write-back is dropped. A start that waits
+       for the loop engine takes the channel's generation when it enters, so
+       a later restart replaces it and a stop cancels it.
+     - ``loop_restart`` (every cycle 0 to 79 after a dump), ``tracking_restart`` and ``loop_cmd_burst`` (a restart and a stop of channels whose starts still wait)
+
+Code review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - C1
+     - 64 start commands in a burst overflowed the loop engine's start
+       queue, and stops of lost channels and handover restarts can meet
+       host commands at any rate.
+     - high
+     - Tracking takes a command every cycle. A start sets per-channel
+       pending bits and keeps its values in a per-channel store, and
+       round-robin pickers hand the starts to the sum and estimator rows.
+     - ``tracking_command_burst`` and ``loop_cmd_burst`` (commands on consecutive cycles)
+   * - C2
+     - ``lgn_epoch_sum`` held about 720 lines of logic, past the split rule.
+     - low
+     - The FLL stages (halves, products, cross and dot, discriminator
+       request) are a module of their own, ``lgn_sum_fll``, with no change
+       of behaviour.
+     - Every tracking and loop test unchanged. The equivalence proof of the ``lgn_epoch_sum`` netlist passes
+   * - C3
+     - Tracking read every channel's configuration as one vector from
+       channel control.
+     - medium
+     - A start carries the band and the two secondary lengths, which
+       tracking keeps in its own per-channel rows.
+     - Every tracking test (the testbenches drive no configuration)
+   * - C4
+     - The bit count was stepped by the epoch difference of consecutive
+       dumps, so a loss of a bit period or more of dumps shifted the bit
+       edges for good.
+     - high
+     - The count is the remainder of each dump's epoch field, extended past
+       its wrap, by the bit period.
+     - ``loop_gap_long`` (losses of 20, 25 and 47 epochs and a wrap of the epoch field)
+   * - C5
+     - The gain and lock regions reached the tracking registers, and no
+       unit had a bound on its answer.
+     - medium
+     - Tracking passes each region to its own unit, a region whose unit is
+       not in the build answers SLVERR in the next cycle, and an assertion
+       holds every answer within 64 cycles.
+     - The answer-bound assertion runs in every tracking, loop and top-level test
 
 Second review
 -------------
