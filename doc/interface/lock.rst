@@ -1,0 +1,441 @@
+Lock and quality
+----------------
+
+The lock and quality unit (``lgn_lock``) sits inside tracking beside the
+loop engine. It watches two streams from the loop engine, one item per
+epoch dump and one per closed interval, and keeps a row of state for each
+channel. From the epoch stream it estimates C/N0 and finds bit and
+secondary-code sync. From the interval stream it runs the phase-lock,
+false-lock and cycle-slip detectors and, for channels in adaptive
+operation, the mode machine. Its results go back to the loop engine as sync
+and mode events, to the gain unit as gain status, and to the lock status
+word and the registers below.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 18 48
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``epoch_valid_i``, ``epoch_obs_i``
+     - in
+     - 1, ``epoch_obs_t``
+     - Epoch observation, at most one every four cycles, no backpressure
+   * - ``itv_valid_i``, ``itv_obs_i``
+     - in
+     - 1, ``interval_obs_t``
+     - Interval observation, at most one every four cycles, no
+       backpressure. Both streams can be valid in the same cycle.
+   * - ``cmd_valid_i``, ``cmd_i``
+     - in
+     - 1, ``chan_cmd_t``
+     - Channel commands, one per cycle at most, taken in the cycle they are
+       valid
+   * - ``adaptive_i``
+     - in
+     - ``NumChannels``
+     - ``ADAPTIVE`` bit of each channel's ``TRACK_CFG``, sampled at a start
+   * - ``sync_valid_o``, ``sync_o``, ``sync_ready_i``
+     - out, out, in
+     - 1, ``sync_event_t``, 1
+     - Sync events, valid and ready handshake
+   * - ``mode_valid_o``, ``mode_o``
+     - out
+     - 1, ``mode_event_t``
+     - Mode-machine state change, one cycle per change
+   * - ``gain_status_valid_o``, ``gain_status_o``
+     - out
+     - 1, ``gain_status_t``
+     - Channel state for the gain unit, one cycle per status
+   * - ``lock_flags_o``
+     - out
+     - ``lock_flags_t`` x ``NumChannels``
+     - Flags, mode and C/N0 of every channel, for the lock status word
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - Register bus for the regions 0x06000 and 0x30000 + 0x100 c
+   * - ``lock_event_o``
+     - out
+     - 1
+     - One-cycle pulse per enabled lock event (``IrqLockEvent``)
+   * - ``mode_change_o``
+     - out
+     - 1
+     - One-cycle pulse per enabled mode-machine transition
+       (``IrqModeChange``)
+
+Channel rows and commands
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each channel has a generation, a running bit and an adaptive bit in the
+unit. A ``CmdStart`` sets the generation to ``cmd_i.gen``, sets running,
+samples ``adaptive_i`` of the channel and clears the channel's state: C/N0
+and its valid bit, every flag, the bit phase, all filters, counts, timers
+and histograms. The mode becomes ``ChanModePullIn`` for an adaptive channel
+and stays ``ChanModeIdle`` otherwise. No mode event is sent for a start. A
+``CmdStop`` sets the generation, clears running and clears the same state,
+with the mode ``ChanModeIdle``. ``CmdSecCorrect`` is ignored. Commands take
+effect in the cycle they arrive, every cycle if need be.
+
+An observation is used only when its channel is running and its generation
+equals the channel's, both when it enters and when each of its results is
+written. Anything of an older generation is dropped, so a result computed
+before a restart never reaches the restarted channel. The ``ADAPTIVE`` bit
+must only change while the channel is stopped.
+
+Timing
+~~~~~~
+
+The unit serves each stream on a four-cycle grid and holds one item of
+each stream while it waits for its grid cycle. Flags, C/N0 and sticky
+events reflect an observation at most 24 cycles after it arrived, and the
+events it causes leave within 26 cycles while ``sync_ready_i`` is high. Two
+observations of one channel may follow each other on successive grid
+cycles.
+
+C/N0 estimate
+~~~~~~~~~~~~~
+
+The estimate is a power ratio over prompt products and does not need bit
+sync. For each epoch ``k`` of a running channel the unit forms, from the
+tracked component's prompt ``p`` and first-half prompt ``h`` as dumped
+(``g = p - h`` is the second half), the total power ``x_p = |p|^2`` and a
+signal term ``x_s``:
+
+* the consecutive product ``x_s = Re(w_k p_k conj(w_j p_j))`` when the
+  previous epoch ``j = k - 1`` of the channel was seen, the component has no
+  secondary code or its secondary sync is declared, the component is data
+  with ``Pb >= 2`` or a pilot, and the pair does not cross a known bit
+  edge (data with bit sync declared and ``c_k`` equal to the bit phase).
+  Here ``w = -1`` when the dump's ``sec_chip`` is set and ``+1`` otherwise;
+* the half product ``x_s = 4 Re(h_k conj(g_k))`` in every other case, so
+  also for a symbol of one epoch (E1-B, ``Pb = 1``) and for a component
+  whose secondary code is not yet synchronized (E1-C, L5 pilot).
+
+Both terms are divided by 1,024 with rounding, ``round(x / 1024) = floor((x
++ 512) / 1024)``, and go into two leaky sums, ``S = S + x_s - (S >>> a)`` and
+``P = P + x_p - (P >>> a)``, with ``a = A - E`` (``A`` from ``CN0_CFG``,
+``E`` the channel's epoch length code from ``LOCK_CFG``, and ``a`` at least
+1). Both sums start at zero, so their ratio is unbiased from the first
+epoch. The estimate in dB-Hz is
+
+``C/N0 = 10 log10(S / (P - S)) + 30 - 10 log10(2^E) + B``
+
+with the bias term ``B = 10 log10(Pb / (Pb - 1))`` while the tracked
+component is data with ``Pb >= 2``, no secondary code and no bit sync, and
+``B = 0`` otherwise. It is reported in steps of 1/16 dB-Hz, rounded and
+clamped to 0 to 1,023. ``S <= 0`` reports 0 and ``S >= P`` reports 1,023.
+The logarithms use a 64-entry table, so the reported value can differ from
+the exact expression by 2 steps. The value is reported after every epoch
+once ``NS`` epochs of the generation have been seen (``C/N0 valid``), and
+is 0 before.
+
+For example, a GPS C/A channel (``E = 0``, ``Pb = 20``) at 30 dB-Hz has
+``S / (P - S)`` near 1 and reports about 30.2 dB-Hz before bit sync, the
+0.22 dB of ``B`` correcting for the products taken across bit edges.
+
+Epoch count
+~~~~~~~~~~~
+
+The count ``c_k = k mod Pb`` of an epoch is taken from the dump's ``epoch``
+field (``k``, extended past its 16-bit wrap by counting wraps), so a loss of
+dumps cannot shift it. ``Pb`` is the observation's ``bit_period`` (0 reads as
+1). A wrap is seen when an epoch field is lower than the channel's previous
+one, and each wrap adds ``65536 mod Pb``.
+
+Bit sync
+~~~~~~~~
+
+Bit sync by histogram runs on a data component with ``2 <= Pb <= 20`` and
+``sec_len`` below 2, until it is declared. For each epoch whose previous
+epoch was seen, a sign change is counted in bin ``c_k`` of a 20-bin
+histogram when ``Re(p_k conj(p_j)) < 0``. Bins are 6 bits wide, and when
+the counted bin already holds 63 all bins are halved (shifted right by one)
+before the count. After each count the unit finds the largest bin ``m`` at
+index ``i`` (the lowest index on a tie) and the largest of the other bins
+``m2``, and declares bit sync with bit phase ``i`` when ``m >= NB`` and ``m -
+m2 >= MB`` (``BIT_SYNC``). The bit phase is then the count ``c`` of an epoch
+that starts a bit, as in ``TRACK_CFG``.
+
+On a data component with a secondary code (``sec_len`` of 2 or more), bit
+sync follows secondary sync when ``Pb`` equals ``sec_len``. The epoch that
+declares secondary sync, with secondary index ``s`` and count ``c``, gives
+the bit phase ``(c - s) mod Pb``, because the bits start with the code. With
+``Pb`` other than ``sec_len`` no bit sync is declared on such a component.
+
+A declaration sets ``bit sync``, the bit phase and ``LOCK_EVENTS[4]``, and
+sends ``SyncBit`` with the bit phase.
+
+Secondary sync
+~~~~~~~~~~~~~~
+
+The search runs on a tracked component with ``sec_len`` of 2 or more until
+secondary sync is declared. It compares, epoch by epoch, the sign change of
+the raw prompts ``Re(p_k conj(p_j)) < 0`` with the change of the dump's
+secondary chip ``sec_chip_k xor sec_chip_j``. A pair counts only when
+epoch ``j = k - 1`` was seen and the dump's ``sec_index`` is the previous
+index plus one modulo ``sec_len``. On a data component a pair with
+``sec_index = 0`` is skipped, because a data bit can change there. A pair
+that does not count, other than a skipped one, restarts the window.
+
+Each counted pair adds one to the window count and, when sign change and
+chip change differ, one to the mismatch count. When the window count
+reaches ``W`` (``SEC_SYNC``):
+
+* with at most ``M`` mismatches, secondary sync is declared. The unit sends
+  ``SyncSecDeclare``, sets ``sec sync`` and ``LOCK_EVENTS[5]``;
+* otherwise the unit sends ``SyncSecSlip``, which moves the bank's index by
+  one at the next NCO update, and waits. The window restarts, and no pair
+  counts until the index jump of the slip is seen (a pair whose index is
+  not the previous plus one) or 64 epochs have passed.
+
+After ``sec_len`` slips without a declaration every offset has been tried,
+``LOCK_EVENTS[8]`` is set and the search goes on. The search therefore
+visits every offset within ``sec_len (W + 66)`` epochs. Note that the bank
+marks its dumps synchronized at the first slip, so ``sec sync`` of the unit,
+not the dump flag, tells that the search has ended.
+
+Sync events wait in an eight-entry queue. A declaration or slip is taken
+only when the queue has room for it, and is otherwise retried at the
+channel's next epoch, so nothing is lost while ``sync_ready_i`` is low.
+
+Phase lock, false lock and cycle slips
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each interval, the prompt sum ``S.P = I + jQ`` is normalized by a
+power of two so that the larger of ``|I|`` and ``|Q|`` has its leading one
+at bit 14, giving ``In`` and ``Qn`` (arithmetic right shift, or left shift
+for small values; zero stays zero). With ``x = In^2 - Qn^2`` and ``y = In^2 +
+Qn^2`` the unit keeps two leaky sums with the shift ``b`` of ``PLD_CFG``:
+
+``D_on = D_on + x - floor(t_on y / 65536) - (D_on >>> b)`` and the same for
+``D_off`` with ``t_off``, where ``t_on`` and ``t_off`` are ``PLD_ON`` and
+``PLD_OFF``.
+
+Phase lock is claimed when ``D_on > 0`` and at least ``NL`` intervals have
+been seen since the start, and is lost when ``D_off < 0``. The detector
+thus compares the filtered ``IP^2 - QP^2`` with a threshold times the
+filtered ``IP^2 + QP^2``. The defaults follow the rule of thumb of the
+FLL-assisted-PLL paper (section "Rule-of-thumb PLL analysis"), where a
+1-sigma phase jitter of 15 degrees is the PLL threshold. The ratio is close
+to ``cos(2 phi)`` scaled by the interval's SNR, and lock is claimed at 0.5
+and lost at 0.25.
+
+The false-lock detector keeps ``F = F + nu - (F >>> Cf)`` of the
+discriminator frequency output ``nu`` (LSB ``2^-16`` cycle per half
+interval). False lock is set while phase lock is claimed and ``|F >>> Cf|``
+exceeds the ``FALSE_LOCK`` threshold, and cleared otherwise. A 180-degree
+false lock of the two-quadrant PLL reads about 16,384 there.
+
+A cycle slip is flagged when phase lock was claimed before the interval and
+the wrapped 16-bit difference of the discriminator phase output from the
+previous interval's exceeds ``SLIP_THR`` in magnitude. The lock time
+(``LOCK_TIME``) counts the epochs of intervals in phase lock and restarts at
+zero on a slip and whenever phase lock is not claimed.
+
+Mode machine
+~~~~~~~~~~~~
+
+Channels in adaptive operation follow the mode machine of the two papers.
+Each interval adds its length ``T 2^E`` ms to the time in the current state,
+and to the low time while C/N0 is valid and below ``LOST_CN0`` (the low
+time restarts otherwise). The checks are made after each interval's
+detector update, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 16
+
+   * - State
+     - Leaves when
+     - To
+   * - any but Idle, Lost
+     - low time reaches ``LOST_TIME``
+     - Lost
+   * - PullIn
+     - C/N0 valid and at least ``PLL_CN0``, and the time in state at least
+       ``PULLIN_TIME``
+     - PllStart
+   * - PllStart
+     - phase lock claimed
+     - Adaptive
+   * - PllStart
+     - time in state reaches ``LOCK_TIMEOUT``
+     - Fallback
+   * - Adaptive
+     - phase lock not claimed, after it has been claimed in this state or
+       once the time in state reaches ``LOCK_TIMEOUT``
+     - Fallback
+   * - Fallback
+     - C/N0 valid and at least ``REENTRY_CN0``
+     - Adaptive
+
+PullIn runs FLL-only at one epoch with the pull-in bandwidth, PllStart
+the FLL-assisted PLL at ``T`` = 1 ms and ``BN`` = 50 Hz (the start-up values of
+the adaptive PLL/FLL paper), Adaptive the gain unit's ``T_opt`` and
+``BN_opt`` for the current C/N0, and Fallback FLL-only with the frequency
+state kept. The start-up values are used only after a start. A re-entry
+from Fallback goes straight to Adaptive, keeps bit and secondary sync, and
+is gated on ``REENTRY_CN0``, which the host sets to the PLL threshold of the
+``T_opt`` and ``BN_opt`` configuration. Every transition restarts the time in
+state, sets ``LOCK_EVENTS[6]`` (and ``[7]`` for Lost), sends a mode event and
+a gain status, and pulses ``mode_change_o`` when enabled.
+
+Lost is final for the generation. The gain unit then installs the open-loop
+set, so the loop stops sending updates and the NCO holds its frequency. The
+host sees the interrupt, reads ``LOCK_STATE`` and stops the channel through
+channel control. C/N0 and the detectors keep running until then.
+
+Gain status
+~~~~~~~~~~~
+
+For an adaptive channel a gain status is sent after every epoch
+observation, once its C/N0 is written, and after every transition. It
+carries the channel, generation, mode, C/N0 (0 while not valid), the
+tracked component, ``aid_on`` of the last epoch, ``synced`` (bit sync for
+data, and for a pilot secondary sync or ``sec_len`` below 2), the period
+(``Pb`` for data, ``sec_len`` for a pilot or 1 when it is below 2) and
+``restart``, which is set only in the first status of a generation.
+
+Registers, global block 0x06000
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 8 10 58
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``LOCK_IRQ_EN``
+     - RW
+     - 0
+     - Event enables for ``lock_event_o``: [0] phase lock claimed, [1]
+       phase lock lost, [2] false lock set, [3] cycle slip, [4] bit sync, [5]
+       secondary sync; [8] enable for ``mode_change_o``
+   * - 0x04
+     - ``CN0_CFG``
+     - RW
+     - 0x0100_0009
+     - [3:0] leak shift ``A`` (1 to 11), [27:16] settle count ``NS`` in
+       epochs
+   * - 0x08
+     - ``PLD_ON``
+     - RW
+     - 0x8000
+     - [15:0] ``t_on``, LSB 2^-16
+   * - 0x0C
+     - ``PLD_OFF``
+     - RW
+     - 0x4000
+     - [15:0] ``t_off``, LSB 2^-16
+   * - 0x10
+     - ``PLD_CFG``
+     - RW
+     - 0x1003
+     - [3:0] filter shift ``b`` (1 to 8), [15:8] settle count ``NL`` in
+       intervals
+   * - 0x14
+     - ``FALSE_LOCK``
+     - RW
+     - 0x3_1000
+     - [15:0] threshold, LSB 2^-16 cycle, [19:16] filter shift ``Cf`` (1 to
+       8)
+   * - 0x18
+     - ``SLIP_THR``
+     - RW
+     - 0x2000
+     - [15:0] phase jump threshold, LSB 2^-16 cycle
+   * - 0x1C
+     - ``BIT_SYNC``
+     - RW
+     - 0x0818
+     - [5:0] count ``NB``, [13:8] margin ``MB``
+   * - 0x20
+     - ``SEC_SYNC``
+     - RW
+     - 0x001E_0064
+     - [9:0] window ``W`` (0 reads as 1), [25:16] mismatches ``M``
+   * - 0x24
+     - ``MODE_CN0``
+     - RW
+     - 0x01A0_01F0
+     - [9:0] ``PLL_CN0`` (31 dB-Hz), [25:16] ``REENTRY_CN0`` (26 dB-Hz)
+   * - 0x28
+     - ``LOST_CN0``
+     - RW
+     - 0x140
+     - [9:0] ``LOST_CN0`` (20 dB-Hz)
+   * - 0x2C
+     - ``PULLIN_TIME``
+     - RW
+     - 75
+     - [15:0] ``PULLIN_TIME``
+   * - 0x30
+     - ``LOCK_TIMEOUT``
+     - RW
+     - 500
+     - [15:0] ``LOCK_TIMEOUT``
+   * - 0x34
+     - ``LOST_TIME``
+     - RW
+     - 1000
+     - [15:0] ``LOST_TIME``
+
+The default ``PULLIN_TIME`` is three time constants of a first-order FLL at
+the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). Other offsets answer
+SLVERR.
+
+Registers, channel blocks 0x30000 + 0x100 c
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 8 10 58
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``LOCK_CFG``
+     - RW
+     - 0
+     - [1:0] epoch length code ``E``, the epoch lasting ``2^E`` ms (0 for
+       GPS C/A and L5, 2 for E1). Written while the channel is stopped.
+   * - 0x04
+     - ``LOCK_STATE``
+     - RO
+     - 0
+     - [9:0] C/N0, [10] C/N0 valid, [16] phase lock, [17] false lock, [18]
+       bit sync, [19] secondary sync, [22:20] mode (``chan_mode_e``), [28:24]
+       bit phase, [31] running
+   * - 0x08
+     - ``LOCK_TIME``
+     - RO
+     - \-
+     - [23:0] lock time in epochs, saturating. Reads 0 for a stopped
+       channel.
+   * - 0x0C
+     - ``LOCK_EVENTS``
+     - W1C
+     - 0
+     - Sticky: [0] phase lock claimed, [1] phase lock lost, [2] false lock
+       set, [3] cycle slip, [4] bit sync, [5] secondary sync, [6] mode
+       change, [7] lost, [8] secondary search wrapped
+
+Other offsets, and channels at or above the build's channel count, answer
+SLVERR. A register access answers within 8 cycles. Events of a channel are
+kept across a start and stop, and the host clears them.

@@ -1,0 +1,138 @@
+// Types shared by the lock and quality unit and its mode machine
+package lgn_lock_pkg;
+
+  import lgn_pkg::*;
+  import lgn_track_pkg::*;
+
+  localparam int unsigned EpochLenW = 2;
+  localparam int unsigned LockTimeW = 24;
+  localparam int unsigned MsW = 16;
+  localparam int unsigned HistBins = 20;
+  localparam int unsigned HistW = 6;
+  localparam int unsigned SecCountW = 10;
+  localparam int unsigned SyncQueueDepth = 8;
+  localparam int unsigned Cn0SumW = 48;
+  localparam int unsigned Cn0TermW = 38;
+
+  // Sticky event bits of LOCK_EVENTS
+  localparam int unsigned NumEvents = 9;
+  localparam int unsigned EvLockOn = 0;
+  localparam int unsigned EvLockOff = 1;
+  localparam int unsigned EvFalseLock = 2;
+  localparam int unsigned EvSlip = 3;
+  localparam int unsigned EvBitSync = 4;
+  localparam int unsigned EvSecSync = 5;
+  localparam int unsigned EvModeChange = 6;
+  localparam int unsigned EvLost = 7;
+  localparam int unsigned EvSecWrap = 8;
+
+  typedef logic [NumEvents-1:0] lock_events_t;
+
+  // Global settings from region 0x06000
+  typedef struct packed {
+    logic [8:0] irq_en;
+    logic [3:0] cn0_shift;
+    logic [11:0] cn0_settle;
+    logic [15:0] pld_on;
+    logic [15:0] pld_off;
+    logic [3:0] pld_shift;
+    logic [7:0] pld_settle;
+    logic [15:0] false_thr;
+    logic [3:0] false_shift;
+    logic [15:0] slip_thr;
+    logic [HistW-1:0] bit_count;
+    logic [HistW-1:0] bit_margin;
+    logic [SecCountW-1:0] sec_window;
+    logic [SecCountW-1:0] sec_mismatch;
+    logic [Cn0W-1:0] pll_cn0;
+    logic [Cn0W-1:0] reentry_cn0;
+    logic [Cn0W-1:0] lost_cn0;
+    logic [MsW-1:0] pullin_ms;
+    logic [MsW-1:0] timeout_ms;
+    logic [MsW-1:0] lost_ms;
+  } lock_cfg_t;
+
+  // Per-channel state kept in flops
+  typedef struct packed {
+    logic running;
+    logic adaptive;
+    gen_t gen;
+    logic restart;
+    logic cn0_valid;
+    logic [Cn0W-1:0] cn0;
+    logic phase_lock;
+    logic false_lock;
+    logic bit_sync;
+    logic [BitPeriodW-1:0] bit_phase;
+    logic sec_sync;
+    chan_mode_e mode;
+  } chan_state_t;
+
+  // Result of one epoch observation
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    logic cn0_valid;
+    logic [Cn0W-1:0] cn0;
+    logic pilot;
+    logic synced;
+    logic [PeriodW-1:0] period;
+    logic aid_on;
+    logic bit_sync;
+    logic [BitPeriodW-1:0] bit_phase;
+    logic sec_sync;
+    logic sec_wrap;
+  } epoch_result_t;
+
+  // Result of one interval observation
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    logic phase_lock;
+    logic false_lock;
+    logic slip;
+    logic mode_change;
+    chan_mode_e mode;
+  } itv_result_t;
+
+  // Constant tables, computed at elaboration with integer arithmetic only
+
+  // round(2^16 log2(num / den)) for 1 <= num / den <= 2, by repeated squaring
+  function automatic int unsigned log2_q16(longint unsigned num, longint unsigned den);
+    longint unsigned y, acc;
+    if (num >= 2 * den) return 32'd65536;
+    y = (num << 30) / den;
+    acc = 0;
+    for (int k = 0; k < 20; k++) begin
+      y = (y * y) >> 30;
+      acc = acc << 1;
+      if (y >= (64'd2 << 30)) begin
+        acc = acc | 64'd1;
+        y = y >> 1;
+      end
+    end
+    return 32'((acc + 64'd8) >> 4);
+  endfunction
+
+  // Mantissa table of the C/N0 logarithm, round(256 log2(1 + (i + 0.5) / 64))
+  localparam int unsigned LogIndexW = 6;
+  localparam int unsigned LogFracW = 8;
+
+  function automatic logic [LogFracW:0] log_entry(int unsigned index);
+    return (LogFracW + 1)'((log2_q16(64'(128 + 2 * index + 1), 64'd128) + 128) >> 8);
+  endfunction
+
+  // Bias of products across bit edges, round(160 log10(Pb / (Pb - 1))) in 1/16 dB
+  function automatic logic [Cn0W-1:0] edge_bias(int unsigned period);
+    if (period < 2) return '0;
+    return Cn0W'((64'(log2_q16(64'(period), 64'(period - 1))) * 64'd481648 + 64'd327680000) /
+                 64'd655360000);
+  endfunction
+
+  // 65536 mod Pb, added to the epoch count at each wrap of the epoch field
+  function automatic logic [BitPeriodW-1:0] wrap_step(int unsigned period);
+    if (period < 2) return '0;
+    return BitPeriodW'(65536 % period);
+  endfunction
+
+endpackage

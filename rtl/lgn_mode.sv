@@ -1,0 +1,446 @@
+// Interval pipeline of the lock unit: phase-lock, false-lock and cycle-slip
+// detectors and the per-channel mode machine. An interval waits for grid
+// cycle 2, has its prompt normalized and squared and its threshold products
+// formed over eight cycles, and then reads, updates and writes its row of the
+// mode RAM in cycles 8 to 11. Register reads of the lock time use grid cycle 0.
+`include "lgn_assert.svh"
+
+module lgn_mode
+  import lgn_pkg::*;
+  import lgn_track_pkg::*;
+  import lgn_lock_pkg::*;
+#(
+    parameter int unsigned NumChannels = 64,
+    localparam int unsigned AddrW = $clog2(NumChannels)
+) (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic [1:0] grid_i,
+
+    input logic          obs_valid_i,
+    input interval_obs_t obs_i,
+
+    input logic             clear_valid_i,
+    input logic [AddrW-1:0] clear_chan_i,
+
+    input chan_state_t [NumChannels-1:0]                 state_i,
+    input logic        [NumChannels-1:0][EpochLenW-1:0] epoch_len_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lock_cfg_t                                     cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic                 time_req_i,
+    input  logic [    AddrW-1:0] time_chan_i,
+    output logic                 time_valid_o,
+    output logic [LockTimeW-1:0] time_o,
+
+    output logic        result_valid_o,
+    output itv_result_t result_o
+);
+
+  localparam int unsigned Stages = 12;
+  localparam int unsigned NormW = 16;
+  localparam int unsigned NormTop = NormW - 2;
+  localparam int unsigned SquareW = 2 * NormW;
+  localparam int unsigned TermW = SquareW + 2;
+  localparam int unsigned DetW = TermW + 8;
+  localparam int unsigned FreqW = DiscrimOutW + 9;
+  localparam int unsigned PosW = $clog2(SumW);
+  localparam int unsigned TmsW = IntervalW + 3;
+
+  typedef struct packed {
+    logic signed [DetW-1:0] lock_on;
+    logic signed [DetW-1:0] lock_off;
+    logic signed [FreqW-1:0] freq;
+    logic signed [DiscrimOutW-1:0] last_phase;
+    logic seen;
+    logic [7:0] settle;
+    logic [MsW-1:0] mode_time;
+    logic [MsW-1:0] low_time;
+    logic [LockTimeW-1:0] lock_time;
+    logic held;
+  } mode_row_t;
+
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    logic [IntervalW-1:0] t;
+    logic signed [DiscrimOutW-1:0] phase;
+    logic signed [DiscrimOutW-1:0] freq;
+    logic [EpochLenW-1:0] epoch_len;
+  } item_t;
+
+  function automatic logic [MsW-1:0] sat_add_ms(logic [MsW-1:0] a, logic [TmsW-1:0] b);
+    logic [MsW:0] sum;
+    sum = {1'b0, a} + (MsW + 1)'(b);
+    return sum[MsW] ? '1 : sum[MsW-1:0];
+  endfunction
+
+  function automatic logic [PosW-1:0] lead_one(logic [SumW-1:0] value);
+    logic [PosW-1:0] pos;
+    pos = '0;
+    for (int unsigned i = 0; i < SumW; i++) if (value[i]) pos = PosW'(i);
+    return pos;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic signed [NormW-1:0] normalize(logic signed [SumW-1:0] value, logic [PosW-1:0] pos);
+    logic signed [SumW-1:0] shifted;
+    if (pos > PosW'(NormTop)) shifted = value >>> (pos - PosW'(NormTop));
+    else shifted = value <<< (PosW'(NormTop) - pos);
+    return NormW'(shifted);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Input hold until grid cycle 2
+  logic hold_valid_q, issue;
+  /* verilator lint_off UNUSEDSIGNAL */
+  interval_obs_t hold_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign issue = hold_valid_q && (grid_i == 2'd2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hold_valid_q <= 1'b0;
+    else if (obs_valid_i) hold_valid_q <= 1'b1;
+    else if (issue) hold_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (obs_valid_i) hold_q <= obs_i;
+  end
+
+  // Stage valids; an item is dropped once its generation is no longer the channel's
+  // The later stages use only part of the item
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Stages-1:0] valid_q;
+  item_t item_q[1:Stages-1];
+  logic [31:0] on_low6_q, off_low6_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  item_t item0;
+  logic valid0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic current(item_t item);
+    chan_state_t st;
+    st = state_i[item.chan[AddrW-1:0]];
+    return st.running && (st.gen == item.gen);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign item0 = '{
+          chan: hold_q.chan,
+          gen: hold_q.gen,
+          t: hold_q.t,
+          phase: hold_q.phase,
+          freq: hold_q.freq,
+          epoch_len: epoch_len_i[hold_q.chan[AddrW-1:0]]
+      };
+  assign valid0 = issue && current(item0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) valid_q <= '0;
+    else valid_q <= {valid_q[Stages-2:0], valid0};
+  end
+
+  always_ff @(posedge clk_i) begin
+    item_q[1] <= item0;
+    for (int unsigned s = 2; s < Stages; s++) item_q[s] <= item_q[s-1];
+  end
+
+  // Stage 1: magnitudes
+  logic signed [SumW-1:0] in1_q, qn1_q;
+  logic [SumW-1:0] mag1_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid0) begin
+      logic [SumW-1:0] abs_i, abs_q;
+      abs_i = unsigned'(hold_q.prompt.i[SumW-1] ? -hold_q.prompt.i : hold_q.prompt.i);
+      abs_q = unsigned'(hold_q.prompt.q[SumW-1] ? -hold_q.prompt.q : hold_q.prompt.q);
+      in1_q <= hold_q.prompt.i;
+      qn1_q <= hold_q.prompt.q;
+      mag1_q <= (abs_i > abs_q) ? abs_i : abs_q;
+    end
+  end
+
+  // Stage 2: leading one of the larger part
+  logic signed [SumW-1:0] in2_q, qn2_q;
+  logic [PosW-1:0] pos2_q;
+  logic zero2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      in2_q <= in1_q;
+      qn2_q <= qn1_q;
+      pos2_q <= lead_one(mag1_q);
+      zero2_q <= (mag1_q == '0);
+    end
+  end
+
+  // Stage 3: normalized prompt
+  logic signed [NormW-1:0] in3_q, qn3_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[1]) begin
+      in3_q <= zero2_q ? signed'(NormW'(1'b0)) : normalize(in2_q, pos2_q);
+      qn3_q <= zero2_q ? signed'(NormW'(1'b0)) : normalize(qn2_q, pos2_q);
+    end
+  end
+
+  // Stage 4: squares
+  logic [SquareW-1:0] ii4_q, qq4_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2]) begin
+      ii4_q <= unsigned'(SquareW'(in3_q) * SquareW'(in3_q));
+      qq4_q <= unsigned'(SquareW'(qn3_q) * SquareW'(qn3_q));
+    end
+  end
+
+  // Stage 5: difference and sum of the squares
+  logic signed [TermW-1:0] diff5_q;
+  logic [SquareW:0] sum5_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[3]) begin
+      diff5_q <= $signed({2'b0, ii4_q}) - $signed({2'b0, qq4_q});
+      sum5_q  <= {1'b0, ii4_q} + {1'b0, qq4_q};
+    end
+  end
+
+  // Stages 6 and 7: threshold products, split at bit 16 of the sum
+  localparam int unsigned HighW = SquareW + 1 - 16;
+
+  logic signed [TermW-1:0] diff6_q, diff7_q;
+  logic [HighW+15:0] on_high6_q, off_high6_q;
+  logic [HighW+16:0] on7_q, off7_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[4]) begin
+      diff6_q <= diff5_q;
+      on_low6_q <= cfg_i.pld_on * sum5_q[15:0];
+      off_low6_q <= cfg_i.pld_off * sum5_q[15:0];
+      on_high6_q <= (HighW + 16)'(cfg_i.pld_on) * (HighW + 16)'(sum5_q[SquareW:16]);
+      off_high6_q <= (HighW + 16)'(cfg_i.pld_off) * (HighW + 16)'(sum5_q[SquareW:16]);
+    end
+    if (valid_q[5]) begin
+      diff7_q <= diff6_q;
+      on7_q <= (HighW + 17)'(on_high6_q) + (HighW + 17)'(on_low6_q[31:16]);
+      off7_q <= (HighW + 17)'(off_high6_q) + (HighW + 17)'(off_low6_q[31:16]);
+    end
+  end
+
+  // Stage 8: detector inputs, and the row read on grid 2
+  logic signed [TermW-1:0] on8_q, off8_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[6]) begin
+      on8_q  <= diff7_q - signed'(on7_q);
+      off8_q <= diff7_q - signed'(off7_q);
+    end
+  end
+
+  logic row_req, row_we, row_read, time_pending_q, time_read, time_fresh_q;
+  logic [AddrW-1:0] time_chan_q;
+  mode_row_t row_rdata, row11_q;
+  logic [NumChannels-1:0] fresh_q;
+  logic fresh9_q;
+
+  assign row_read = valid_q[7];
+  assign row_we = valid_q[10] && current(item_q[11]);
+  assign time_read = time_pending_q && (grid_i == 2'd0);
+  assign row_req = row_read || row_we || time_read;
+
+  lgn_ram_sp #(
+      .Depth(NumChannels),
+      .Width($bits(mode_row_t))
+  ) u_row_ram (
+      .clk_i  (clk_i),
+      .req_i  (row_req),
+      .we_i   (row_we),
+      .addr_i (row_we ? item_q[11].chan[AddrW-1:0] : (time_read ? time_chan_q : item_q[8].chan[AddrW-1:0])),
+      .wdata_i(row11_q),
+      .rdata_o(row_rdata)
+  );
+
+  // Rows not yet written since a start read as the initial row
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fresh_q <= '0;
+    else begin
+      if (row_we) fresh_q[item_q[11].chan[AddrW-1:0]] <= 1'b0;
+      if (clear_valid_i) fresh_q[clear_chan_i] <= 1'b1;
+    end
+  end
+
+  // Lock time reads for the registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_pending_q <= 1'b0;
+      time_valid_o <= 1'b0;
+      time_chan_q <= '0;
+      time_fresh_q <= 1'b0;
+    end else begin
+      time_valid_o <= time_read;
+      if (time_req_i) begin
+        time_pending_q <= 1'b1;
+        time_chan_q <= time_chan_i;
+      end else if (time_read) begin
+        time_pending_q <= 1'b0;
+      end
+      if (time_read) time_fresh_q <= fresh_q[time_chan_q];
+    end
+  end
+
+  assign time_o = time_fresh_q ? '0 : row_rdata.lock_time;
+
+  logic signed [TermW-1:0] on9_q, off9_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[7]) begin
+      fresh9_q <= fresh_q[item_q[8].chan[AddrW-1:0]];
+      on9_q <= on8_q;
+      off9_q <= off8_q;
+    end
+  end
+
+  // Stage 9: row, leaks, timers and the phase jump
+  mode_row_t row9, row10_q;
+  logic signed [DetW-1:0] on_leak10_q, off_leak10_q;
+  logic signed [FreqW-1:0] freq_leak10_q;
+  logic [MsW-1:0] mode_time10_q, low_time10_q;
+  logic [LockTimeW-1:0] lock_time10_q;
+  logic jump10_q;
+  logic [7:0] settle10_q;
+  logic signed [TermW-1:0] on10_q, off10_q;
+
+  assign row9 = fresh9_q ? '0 : row_rdata;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_ff @(posedge clk_i) begin
+    if (valid_q[8]) begin
+      item_t it;
+      logic [TmsW-1:0] t_ms;
+      logic signed [DiscrimOutW-1:0] step;
+      logic [DiscrimOutW-1:0] step_abs;
+      logic [LockTimeW:0] lock_sum;
+      it = item_q[9];
+      t_ms = TmsW'(it.t) << it.epoch_len;
+      step = it.phase - row9.last_phase;
+      step_abs = unsigned'(step[DiscrimOutW-1] ? -step : step);
+      lock_sum = {1'b0, row9.lock_time} + (LockTimeW + 1)'(it.t);
+      row10_q <= row9;
+      on_leak10_q <= row9.lock_on >>> cfg_i.pld_shift;
+      off_leak10_q <= row9.lock_off >>> cfg_i.pld_shift;
+      freq_leak10_q <= row9.freq >>> cfg_i.false_shift;
+      mode_time10_q <= sat_add_ms(row9.mode_time, t_ms);
+      low_time10_q <= sat_add_ms(row9.low_time, t_ms);
+      lock_time10_q <= lock_sum[LockTimeW] ? '1 : lock_sum[LockTimeW-1:0];
+      jump10_q <= row9.seen && (step_abs > cfg_i.slip_thr);
+      settle10_q <= (row9.settle == '1) ? row9.settle : row9.settle + 8'd1;
+      on10_q <= on9_q;
+      off10_q <= off9_q;
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Stage 10: detectors and the mode machine
+  mode_row_t row10_d;
+  itv_result_t result10;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    item_t it;
+    chan_state_t st;
+    logic lock_new, slip, false_new, low, changed;
+    logic signed [FreqW-1:0] freq_mean;
+    logic [FreqW-1:0] freq_abs;
+    chan_mode_e next;
+
+    it = item_q[10];
+    st = state_i[it.chan[AddrW-1:0]];
+    row10_d = row10_q;
+
+    // Leaky sums
+    row10_d.lock_on = row10_q.lock_on + DetW'(on10_q) - on_leak10_q;
+    row10_d.lock_off = row10_q.lock_off + DetW'(off10_q) - off_leak10_q;
+    row10_d.freq = row10_q.freq + FreqW'(it.freq) - freq_leak10_q;
+    row10_d.settle = settle10_q;
+    row10_d.last_phase = it.phase;
+    row10_d.seen = 1'b1;
+
+    // Phase lock, false lock and slips
+    if (st.phase_lock) lock_new = !row10_d.lock_off[DetW-1];
+    else lock_new = (settle10_q >= cfg_i.pld_settle) && !row10_d.lock_on[DetW-1] && (row10_d.lock_on != '0);
+    freq_mean = row10_d.freq >>> cfg_i.false_shift;
+    freq_abs = unsigned'(freq_mean[FreqW-1] ? -freq_mean : freq_mean);
+    false_new = lock_new && (freq_abs > FreqW'(cfg_i.false_thr));
+    slip = st.phase_lock && jump10_q;
+    row10_d.lock_time = (slip || !lock_new) ? '0 : lock_time10_q;
+
+    // Mode machine
+    low = st.cn0_valid && (st.cn0 < cfg_i.lost_cn0);
+    next = st.mode;
+    if (st.adaptive && st.mode != ChanModeIdle && st.mode != ChanModeLost) begin
+      if (low && low_time10_q >= cfg_i.lost_ms) begin
+        next = ChanModeLost;
+      end else begin
+        case (st.mode)
+          ChanModePullIn: begin
+            if (st.cn0_valid && st.cn0 >= cfg_i.pll_cn0 && mode_time10_q >= cfg_i.pullin_ms) next = ChanModePllStart;
+          end
+          ChanModePllStart: begin
+            if (lock_new) next = ChanModeAdaptive;
+            else if (mode_time10_q >= cfg_i.timeout_ms) next = ChanModeFallback;
+          end
+          ChanModeAdaptive: begin
+            if (!lock_new && (row10_q.held || mode_time10_q >= cfg_i.timeout_ms)) next = ChanModeFallback;
+          end
+          ChanModeFallback: begin
+            if (st.cn0_valid && st.cn0 >= cfg_i.reentry_cn0) next = ChanModeAdaptive;
+          end
+          ChanModeIdle, ChanModeLost: next = st.mode;
+          default: next = st.mode;
+        endcase
+      end
+      changed = (next != st.mode);
+      row10_d.low_time = low ? low_time10_q : '0;
+      row10_d.mode_time = changed ? '0 : mode_time10_q;
+      row10_d.held = changed ? lock_new : (row10_q.held || lock_new);
+    end else begin
+      changed = 1'b0;
+    end
+
+    result10 = '{
+        chan: it.chan,
+        gen: it.gen,
+        phase_lock: lock_new,
+        false_lock: false_new,
+        slip: slip,
+        mode_change: changed,
+        mode: next
+    };
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Stage 11: row write and result
+  itv_result_t result11_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[9]) begin
+      row11_q <= row10_d;
+      result11_q <= result10;
+    end
+  end
+
+  assign result_valid_o = row_we;
+  assign result_o = result11_q;
+
+  // Assertions
+  `LGN_ASSERT_NEVER(a_hold_overflow, obs_valid_i && hold_valid_q && !issue)
+  `LGN_ASSERT(a_issue_grid, valid0 |-> grid_i == 2'd2)
+  `LGN_ASSERT(a_write_grid, row_we |-> grid_i == 2'd1)
+  `LGN_ASSERT_NEVER(a_time_clash, time_read && (row_read || row_we))
+  `LGN_ASSERT_NEVER(a_time_overrun, time_req_i && time_pending_q)
+  `LGN_ASSERT(a_result_known, result_valid_o |-> !$isunknown(result_o))
+
+endmodule
