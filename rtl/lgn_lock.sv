@@ -234,7 +234,7 @@ module lgn_lock
       .rst_ni    (rst_ni),
       .push_i    (sync_push),
       .data_i    (sync_push_event),
-      .pop_i     (sync_ready_i),
+      .pop_i     (sync_ready_i && !sync_empty),
       .data_o    (sync_head),
       .empty_o   (sync_empty),
       .full_o    (sync_full),

@@ -1,5 +1,5 @@
-// C/N0 in 1/16 dB-Hz from the leaky signal and power sums, over six cycles:
-// noise sum, leading ones, table logarithms, their difference, the dB scale
+// C/N0 in 1/16 dB-Hz from the leaky signal and noise sums, over six cycles:
+// signs, leading ones, table logarithms, their difference, the dB scale
 // and the offsets with rounding and clamping.
 `include "lgn_assert.svh"
 
@@ -12,7 +12,7 @@ module lgn_lock_cn0
 
     input logic                        valid_i,
     input logic signed [  Cn0SumW-1:0] signal_i,
-    input logic signed [  Cn0SumW-1:0] power_i,
+    input logic signed [  Cn0SumW-1:0] noise_i,
     input logic        [EpochLenW-1:0] epoch_len_i,
     input logic        [     Cn0W-1:0] bias_i,
 
@@ -67,14 +67,11 @@ module lgn_lock_cn0
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Cycle 0: noise sum and signs
+  // Cycle 0: signs
   logic [4:0] valid_q;
   logic [MagW-1:0] sig0_q, noise0_q;
   logic low0_q, high0_q;
   logic [Cn0W-1:0] offset0_q;
-  logic signed [Cn0SumW:0] noise;
-
-  assign noise = $signed({power_i[Cn0SumW-1], power_i}) - $signed({signal_i[Cn0SumW-1], signal_i});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= '0;
@@ -84,9 +81,9 @@ module lgn_lock_cn0
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
       sig0_q <= unsigned'(signal_i);
-      noise0_q <= noise[Cn0SumW] ? '0 : MagW'(unsigned'(noise));
+      noise0_q <= noise_i[Cn0SumW-1] ? '0 : unsigned'(noise_i);
       low0_q <= (signal_i <= 0);
-      high0_q <= (signal_i > 0) && (noise <= 0);
+      high0_q <= (signal_i > 0) && (noise_i <= 0);
       offset0_q <= epoch_offset(epoch_len_i) + bias_i;
     end
   end

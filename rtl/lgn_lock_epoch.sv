@@ -60,7 +60,7 @@ module lgn_lock_epoch
 
   typedef struct packed {
     logic signed [Cn0SumW-1:0] signal;
-    logic signed [Cn0SumW-1:0] power;
+    logic signed [Cn0SumW-1:0] noise;
     logic [11:0] count;
     logic [EpochW-1:0] last_epoch;
     logic seen;
@@ -234,6 +234,7 @@ module lgn_lock_epoch
   // Stage 2: operands
   cplx_acc_t prompt2_q, prev2_q, half2_q;
   logic signed [AccW:0] second_i2_q, second_q2_q;
+  logic signed [AccW+1:0] split_i2_q, split_q2_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
@@ -242,16 +243,18 @@ module lgn_lock_epoch
       half2_q <= half1_q;
       second_i2_q <= $signed({prompt1_q.i[AccW-1], prompt1_q.i}) - $signed({half1_q.i[AccW-1], half1_q.i});
       second_q2_q <= $signed({prompt1_q.q[AccW-1], prompt1_q.q}) - $signed({half1_q.q[AccW-1], half1_q.q});
+      split_i2_q <= $signed({half1_q.i[AccW-1], half1_q.i, 1'b0}) - $signed({{2{prompt1_q.i[AccW-1]}}, prompt1_q.i});
+      split_q2_q <= $signed({half1_q.q[AccW-1], half1_q.q, 1'b0}) - $signed({{2{prompt1_q.q[AccW-1]}}, prompt1_q.q});
     end
   end
 
   // Stage 3: products
-  logic signed [ProdW-1:0] pp_i3_q, pp_q3_q, pc_i3_q, pc_q3_q, ph_i3_q, ph_q3_q;
+  logic signed [ProdW-1:0] dd_i3_q, dd_q3_q, pc_i3_q, pc_q3_q, ph_i3_q, ph_q3_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      pp_i3_q <= ProdW'(prompt2_q.i) * ProdW'(prompt2_q.i);
-      pp_q3_q <= ProdW'(prompt2_q.q) * ProdW'(prompt2_q.q);
+      dd_i3_q <= ProdW'(split_i2_q) * ProdW'(split_i2_q);
+      dd_q3_q <= ProdW'(split_q2_q) * ProdW'(split_q2_q);
       pc_i3_q <= ProdW'(prompt2_q.i) * ProdW'(prev2_q.i);
       pc_q3_q <= ProdW'(prompt2_q.q) * ProdW'(prev2_q.q);
       ph_i3_q <= ProdW'(half2_q.i) * ProdW'(second_i2_q);
@@ -260,12 +263,12 @@ module lgn_lock_epoch
   end
 
   // Stage 4: sum terms, and the row read on grid 0
-  logic signed [Cn0TermW-1:0] power4_q, half4_q, cons4_q;
+  logic signed [Cn0TermW-1:0] noise4_q, half4_q, cons4_q;
   logic change4_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      power4_q <= term(pp_i3_q + pp_q3_q);
+      noise4_q <= term(dd_i3_q + dd_q3_q);
       half4_q <= term((ph_i3_q + ph_q3_q) <<< 2);
       cons4_q <= term(pc_i3_q + pc_q3_q);
       change4_q <= (pc_i3_q + pc_q3_q) < 0;
@@ -305,13 +308,13 @@ module lgn_lock_epoch
     if (valid_q[3]) fresh5_q <= fresh_q[item_q[4].chan[AddrW-1:0]];
   end
 
-  logic signed [Cn0TermW-1:0] power5_q, half5_q, cons5_q;
+  logic signed [Cn0TermW-1:0] noise5_q, half5_q, cons5_q;
   logic change5_q;
   logic [BitPeriodW-1:0] emod5_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
-      power5_q <= power4_q;
+      noise5_q <= noise4_q;
       half5_q <= half4_q;
       cons5_q <= cons4_q;
       change5_q <= change4_q;
@@ -322,10 +325,10 @@ module lgn_lock_epoch
   // Stage 5: row, shifted sums and continuity
   epoch_row_t row5;
   logic [3:0] leak5;
-  logic signed [Cn0SumW-1:0] signal_leak6_q, power_leak6_q;
+  logic signed [Cn0SumW-1:0] signal_leak6_q, noise_leak6_q;
   logic consec6_q, wrapped6_q, index_next6_q;
   epoch_row_t row6_q;
-  logic signed [Cn0TermW-1:0] power6_q, half6_q, cons6_q;
+  logic signed [Cn0TermW-1:0] noise6_q, half6_q, cons6_q;
   logic change6_q;
   logic [BitPeriodW-1:0] emod6_q;
 
@@ -347,11 +350,11 @@ module lgn_lock_epoch
       if (next_index >= item_q[5].sec_len) next_index = '0;
       row6_q <= row5;
       signal_leak6_q <= row5.signal >>> leak5;
-      power_leak6_q <= row5.power >>> leak5;
+      noise_leak6_q <= row5.noise >>> leak5;
       consec6_q <= row5.seen && (item_q[5].epoch == row5.last_epoch + EpochW'(1'b1));
       wrapped6_q <= row5.seen && (item_q[5].epoch < row5.last_epoch);
       index_next6_q <= (item_q[5].sec_index == SecIndexW'(next_index));
-      power6_q <= power5_q;
+      noise6_q <= noise5_q;
       half6_q <= half5_q;
       cons6_q <= cons5_q;
       change6_q <= change5_q;
@@ -415,7 +418,7 @@ module lgn_lock_epoch
                (it.pilot || it.period >= BitPeriodW'(2'd2)) && !edge_pair;
     signal_term = use_cons ? cons_wiped : half6_q;
     row6_d.signal = row6_q.signal + Cn0SumW'(signal_term) - signal_leak6_q;
-    row6_d.power = row6_q.power + Cn0SumW'(power6_q) - power_leak6_q;
+    row6_d.noise = row6_q.noise + Cn0SumW'(noise6_q) - noise_leak6_q;
     row6_d.count = (row6_q.count == '1) ? row6_q.count : row6_q.count + 12'd1;
     row6_d.last_epoch = it.epoch;
     row6_d.seen = 1'b1;
@@ -621,7 +624,7 @@ module lgn_lock_epoch
       .rst_ni     (rst_ni),
       .valid_i    (valid_q[6]),
       .signal_i   (row7_q.signal),
-      .power_i    (row7_q.power),
+      .noise_i    (row7_q.noise),
       .epoch_len_i(item_q[7].epoch_len),
       .bias_i     (bias7_q ? BiasTable[item_q[7].period] : '0),
       .valid_o    (cn0_valid),
@@ -632,7 +635,7 @@ module lgn_lock_epoch
   logic [Stages-1:8] settled_q, sec_done_q, sec_wrap_q, write_ok_q;
 
   always_ff @(posedge clk_i) begin
-    settled_q[8] <= row7_q.count >= cfg_i.cn0_settle;
+    settled_q[8] <= (15'(row7_q.count) << item_q[7].epoch_len) >= 15'(cfg_i.cn0_settle);
     sec_done_q[8] <= row7_q.sec_done;
     sec_wrap_q[8] <= sec_wrap7_q && row_we;
     write_ok_q[8] <= row_we;

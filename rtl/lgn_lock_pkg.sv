@@ -8,7 +8,7 @@ package lgn_lock_pkg;
   localparam int unsigned LockTimeW = 24;
   localparam int unsigned MsW = 16;
   localparam int unsigned HistBins = 20;
-  localparam int unsigned HistW = 6;
+  localparam int unsigned HistW = 8;
   localparam int unsigned SecCountW = 10;
   localparam int unsigned SyncQueueDepth = 8;
   localparam int unsigned Cn0SumW = 48;

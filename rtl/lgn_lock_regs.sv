@@ -55,7 +55,7 @@ module lgn_lock_regs
 
   localparam lock_cfg_t CfgReset = '{
       irq_en: '0,
-      cn0_shift: 4'd9,
+      cn0_shift: 4'd10,
       cn0_settle: 12'd256,
       pld_on: 16'h8000,
       pld_off: 16'h4000,
@@ -64,8 +64,8 @@ module lgn_lock_regs
       false_thr: 16'h1000,
       false_shift: 4'd3,
       slip_thr: 16'h2000,
-      bit_count: HistW'(5'd24),
-      bit_margin: HistW'(4'd8),
+      bit_count: HistW'(6'd48),
+      bit_margin: HistW'(5'd16),
       sec_window: SecCountW'(7'd100),
       sec_mismatch: SecCountW'(5'd30),
       pll_cn0: Cn0W'(9'd496),
@@ -119,7 +119,7 @@ module lgn_lock_regs
         OffPldCfg: rdata = {16'd0, cfg_q.pld_settle, 4'd0, cfg_q.pld_shift};
         OffFalseLock: rdata = {12'd0, cfg_q.false_shift, cfg_q.false_thr};
         OffSlipThr: rdata = RegDataW'(cfg_q.slip_thr);
-        OffBitSync: rdata = {18'd0, cfg_q.bit_margin, 2'd0, cfg_q.bit_count};
+        OffBitSync: rdata = {16'd0, cfg_q.bit_margin, cfg_q.bit_count};
         OffSecSync: rdata = {6'd0, cfg_q.sec_mismatch, 6'd0, cfg_q.sec_window};
         OffModeCn0: rdata = {6'd0, cfg_q.reentry_cn0, 6'd0, cfg_q.pll_cn0};
         OffLostCn0: rdata = RegDataW'(cfg_q.lost_cn0);
@@ -200,8 +200,8 @@ module lgn_lock_regs
               end
               OffSlipThr: cfg_q.slip_thr <= reg_req_i.wdata[15:0];
               OffBitSync: begin
-                cfg_q.bit_count  <= reg_req_i.wdata[5:0];
-                cfg_q.bit_margin <= reg_req_i.wdata[13:8];
+                cfg_q.bit_count  <= reg_req_i.wdata[7:0];
+                cfg_q.bit_margin <= reg_req_i.wdata[15:8];
               end
               OffSecSync: begin
                 cfg_q.sec_window   <= (reg_req_i.wdata[9:0] == '0) ? SecCountW'(1'b1) : reg_req_i.wdata[9:0];

@@ -102,11 +102,13 @@ cycles.
 C/N0 estimate
 ~~~~~~~~~~~~~
 
-The estimate is a power ratio over prompt products and does not need bit
-sync. For each epoch ``k`` of a running channel the unit forms, from the
-tracked component's prompt ``p`` and first-half prompt ``h`` as dumped
-(``g = p - h`` is the second half), the total power ``x_p = |p|^2`` and a
-signal term ``x_s``:
+The estimate is a ratio of a signal and a noise power and does not need bit
+sync. For each epoch ``k`` of a running channel the unit takes the tracked
+component's prompt ``p`` and first-half prompt ``h`` as dumped, with ``g = p
+- h`` the second half. Both halves carry the same symbol and secondary chip,
+so their difference ``h - g`` holds noise only, and the noise term is
+``x_n = |h - g|^2``, whose mean is the noise power of a full epoch. The
+signal term ``x_s`` is:
 
 * the consecutive product ``x_s = Re(w_k p_k conj(w_j p_j))`` when the
   previous epoch ``j = k - 1`` of the channel was seen, the component has no
@@ -119,26 +121,30 @@ signal term ``x_s``:
   whose secondary code is not yet synchronized (E1-C, L5 pilot).
 
 Both terms are divided by 1,024 with rounding, ``round(x / 1024) = floor((x
-+ 512) / 1024)``, and go into two leaky sums, ``S = S + x_s - (S >>> a)`` and
-``P = P + x_p - (P >>> a)``, with ``a = A - E`` (``A`` from ``CN0_CFG``,
-``E`` the channel's epoch length code from ``LOCK_CFG``, and ``a`` at least
-1). Both sums start at zero, so their ratio is unbiased from the first
-epoch. The estimate in dB-Hz is
++ 512) / 1024)``, saturated to 38-bit signed values and added into two leaky
+sums, ``S = S + x_s - (S >>> a)`` and ``N = N + x_n - (N >>> a)``, with ``a =
+A - E`` (``A`` from ``CN0_CFG``, ``E`` the channel's epoch length code from
+``LOCK_CFG``, and ``a`` at least 1). Both sums start at zero, so their ratio
+is unbiased from the first epoch. The estimate in dB-Hz is
 
-``C/N0 = 10 log10(S / (P - S)) + 30 - 10 log10(2^E) + B``
+``C/N0 = 10 log10(S / N) + 30 - 10 log10(2^E) + B``
 
 with the bias term ``B = 10 log10(Pb / (Pb - 1))`` while the tracked
 component is data with ``Pb >= 2``, no secondary code and no bit sync, and
 ``B = 0`` otherwise. It is reported in steps of 1/16 dB-Hz, rounded and
-clamped to 0 to 1,023. ``S <= 0`` reports 0 and ``S >= P`` reports 1,023.
-The logarithms use a 64-entry table, so the reported value can differ from
-the exact expression by 2 steps. The value is reported after every epoch
-once ``NS`` epochs of the generation have been seen (``C/N0 valid``), and
-is 0 before.
+clamped to 0 to 1,023. ``S <= 0`` reports 0, and ``N = 0`` with ``S > 0``
+reports 1,023. The logarithms use a 64-entry table, so the reported value
+can differ from the exact expression by 2 steps. The value is reported after
+every epoch once the channel has seen epochs worth ``NS`` ms of the
+generation (``C/N0 valid``, the epoch count times ``2^E`` at least ``NS``),
+and is 0 before.
 
 For example, a GPS C/A channel (``E = 0``, ``Pb = 20``) at 30 dB-Hz has
-``S / (P - S)`` near 1 and reports about 30.2 dB-Hz before bit sync, the
-0.22 dB of ``B`` correcting for the products taken across bit edges.
+``S / N`` near 1 and reports about 30 dB-Hz. Before bit sync, 1 in 40
+consecutive products straddles a sign change, and ``B`` (0.22 dB) makes up
+for it. The noise term assumes a small residual frequency error. An error
+``df`` adds ``|A|^2 sin^2(pi df T / 2)`` to ``x_n`` (``T`` the epoch length),
+which at 45 dB-Hz and 4 ms epochs costs 0.1 dB at 2.5 Hz.
 
 Epoch count
 ~~~~~~~~~~~
@@ -155,8 +161,8 @@ Bit sync
 Bit sync by histogram runs on a data component with ``2 <= Pb <= 20`` and
 ``sec_len`` below 2, until it is declared. For each epoch whose previous
 epoch was seen, a sign change is counted in bin ``c_k`` of a 20-bin
-histogram when ``Re(p_k conj(p_j)) < 0``. Bins are 6 bits wide, and when
-the counted bin already holds 63 all bins are halved (shifted right by one)
+histogram when ``Re(p_k conj(p_j)) < 0``. Bins are 8 bits wide, and when
+the counted bin already holds 255 all bins are halved (shifted right by one)
 before the count. After each count the unit finds the largest bin ``m`` at
 index ``i`` (the lowest index on a tie) and the largest of the other bins
 ``m2``, and declares bit sync with bit phase ``i`` when ``m >= NB`` and ``m -
@@ -327,9 +333,9 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
    * - 0x04
      - ``CN0_CFG``
      - RW
-     - 0x0100_0009
-     - [3:0] leak shift ``A`` (1 to 11), [27:16] settle count ``NS`` in
-       epochs
+     - 0x0100_000A
+     - [3:0] leak shift ``A`` (1 to 10, a write of 0 stores 1 and one above
+       10 stores 10), [27:16] settle time ``NS`` in ms
    * - 0x08
      - ``PLD_ON``
      - RW
@@ -344,8 +350,8 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
      - ``PLD_CFG``
      - RW
      - 0x1003
-     - [3:0] filter shift ``b`` (1 to 8), [15:8] settle count ``NL`` in
-       intervals
+     - [3:0] filter shift ``b`` (1 to 8, stored as for ``A``), [15:8] settle
+       count ``NL`` in intervals
    * - 0x14
      - ``FALSE_LOCK``
      - RW
@@ -360,8 +366,8 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
    * - 0x1C
      - ``BIT_SYNC``
      - RW
-     - 0x0818
-     - [5:0] count ``NB``, [13:8] margin ``MB``
+     - 0x1030
+     - [7:0] count ``NB``, [15:8] margin ``MB``
    * - 0x20
      - ``SEC_SYNC``
      - RW

@@ -1,0 +1,712 @@
+// Unit tests of the lock and quality unit against a correlation-domain signal
+// model: C/N0 accuracy per signal kind, bit and secondary sync, the detectors,
+// the mode machine and the registers.
+`timescale 1ns / 1ps
+
+module tb_lock;
+
+  import lgn_pkg::*;
+  import lgn_track_pkg::*;
+
+  localparam int N = 64;
+  localparam real Pi = 3.14159265358979;
+  localparam real NoiseSigma = 600.0;
+
+  // Signal kinds
+  typedef enum int {
+    KindGps,
+    KindE1Data,
+    KindE1Pilot,
+    KindL5Pilot,
+    KindL5Data
+  } kind_e;
+
+  // Correlation-domain model of one channel
+  typedef struct {
+    bit active;
+    kind_e kind;
+    int gen;
+    int e;
+    int pb;
+    int sec_len;
+    bit pilot;
+    int code[25];
+    int true_offset;
+    int bank_offset;
+    int slip_pending;
+    int slip_epoch;
+    real cn0;
+    real phase;
+    real freq;
+    real phase_step;
+    int bit_phase;
+    int symbol;
+    int epoch;
+    int skip_at;
+    int skip_len;
+  } chan_model_t;
+
+  logic clk, rst_n;
+  logic epoch_valid, itv_valid, cmd_valid, sync_ready;
+  epoch_obs_t epoch_obs;
+  interval_obs_t itv_obs;
+  chan_cmd_t cmd;
+  logic [N-1:0] adaptive;
+  logic sync_valid, mode_valid, gain_valid, lock_event, mode_change;
+  sync_event_t sync_ev;
+  mode_event_t mode_ev;
+  gain_status_t gain_status;
+  lock_flags_t [N-1:0] flags;
+  reg_req_t reg_req;
+  reg_rsp_t reg_rsp;
+
+  lgn_lock #(
+      .NumChannels(N)
+  ) dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .epoch_valid_i      (epoch_valid),
+      .epoch_obs_i        (epoch_obs),
+      .itv_valid_i        (itv_valid),
+      .itv_obs_i          (itv_obs),
+      .cmd_valid_i        (cmd_valid),
+      .cmd_i              (cmd),
+      .adaptive_i         (adaptive),
+      .sync_valid_o       (sync_valid),
+      .sync_o             (sync_ev),
+      .sync_ready_i       (sync_ready),
+      .mode_valid_o       (mode_valid),
+      .mode_o             (mode_ev),
+      .gain_status_valid_o(gain_valid),
+      .gain_status_o      (gain_status),
+      .lock_flags_o       (flags),
+      .reg_req_i          (reg_req),
+      .reg_rsp_o          (reg_rsp),
+      .lock_event_o       (lock_event),
+      .mode_change_o      (mode_change)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("CHECK FAILED: %s", what);
+    end
+  endtask
+
+  // Gaussian noise
+  function automatic real uniform();
+    return (real'($urandom) + 1.0) / 4294967297.0;
+  endfunction
+
+  function automatic real gauss();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * Pi * uniform());
+  endfunction
+
+  function automatic int clamp24(real v);
+    if (v > 8388607.0) return 8388607;
+    if (v < -8388608.0) return -8388608;
+    return $rtoi(v);
+  endfunction
+
+  // Secondary codes: L5 pilot NH20, L5 data NH10, E1-C CS25
+  localparam string CodeNh20 = "00000100110101001110";
+  localparam string CodeNh10 = "0000110101";
+  localparam string CodeCs25 = "0011100000001010110110010";
+
+  chan_model_t model[N];
+
+  // Events seen
+  sync_event_t sync_seen[$];
+  mode_event_t mode_seen[$];
+  gain_status_t status_seen[$];
+  int lock_pulses = 0;
+  int mode_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sync_valid && sync_ready) sync_seen.push_back(sync_ev);
+      if (mode_valid) mode_seen.push_back(mode_ev);
+      if (gain_valid) status_seen.push_back(gain_status);
+      if (lock_event) lock_pulses++;
+      if (mode_change) mode_pulses++;
+    end
+  end
+
+  // Slips of the model's bank, applied two epochs after the event
+  always @(posedge clk) begin
+    if (rst_n && sync_valid && sync_ready && sync_ev.kind == SyncSecSlip) begin
+      model[sync_ev.chan].slip_pending++;
+      model[sync_ev.chan].slip_epoch = model[sync_ev.chan].epoch + 2;
+    end
+  end
+
+  // Bus helpers
+  task automatic reg_access(bit write, int addr, int wdata, output int rdata, output bit err);
+    reg_req <= '{valid: 1'b1, write: write, addr: RegAddrW'(addr), wdata: wdata};
+    do @(posedge clk); while (!reg_rsp.ready);
+    rdata = reg_rsp.rdata;
+    err = reg_rsp.error;
+    reg_req <= '0;
+    @(posedge clk);
+  endtask
+
+  task automatic reg_write(int addr, int wdata);
+    int rdata;
+    bit err;
+    reg_access(1'b1, addr, wdata, rdata, err);
+    check(!err, $sformatf("write 0x%05x answered an error", addr));
+  endtask
+
+  task automatic reg_read(int addr, output int rdata);
+    bit err;
+    reg_access(1'b0, addr, 0, rdata, err);
+    check(!err, $sformatf("read 0x%05x answered an error", addr));
+  endtask
+
+  task automatic command(chan_op_e op, int chan, int gen);
+    cmd <= '0;
+    cmd.op <= op;
+    cmd.chan <= ChanW'(chan);
+    cmd.gen <= GenW'(gen);
+    cmd_valid <= 1'b1;
+    @(posedge clk);
+    cmd_valid <= 1'b0;
+  endtask
+
+  // Channel set-up
+  function automatic void setup(int chan, kind_e kind, real cn0, int gen);
+    chan_model_t m;
+    string code;
+    m = '{kind: KindGps, default: 0};
+    m.active = 1'b1;
+    m.kind = kind;
+    m.gen = gen;
+    m.cn0 = cn0;
+    m.phase = 2.0 * Pi * uniform();
+    m.bit_phase = $urandom_range(0, 19);
+    m.symbol = 1;
+    m.skip_at = -1;
+    code = "";
+    case (kind)
+      KindGps: begin
+        m.e = 0;
+        m.pb = 20;
+      end
+      KindE1Data: begin
+        m.e = 2;
+        m.pb = 1;
+      end
+      KindE1Pilot: begin
+        m.e = 2;
+        m.pb = 1;
+        m.pilot = 1'b1;
+        code = CodeCs25;
+      end
+      KindL5Pilot: begin
+        m.e = 0;
+        m.pb = 1;
+        m.pilot = 1'b1;
+        code = CodeNh20;
+      end
+      default: begin
+        m.e = 0;
+        m.pb = 10;
+        code = CodeNh10;
+      end
+    endcase
+    m.sec_len = code.len();
+    for (int i = 0; i < m.sec_len; i++) m.code[i] = (code[i] == "1") ? 1 : 0;
+    model[chan] = m;
+  endfunction
+
+  // One epoch of a channel: signal, noise, data and secondary chip
+  function automatic epoch_obs_t make_epoch(int chan, output real phase_out);
+    chan_model_t m;
+    epoch_obs_t obs;
+    real t_epoch, n_var, amp, s, ci, cs;
+    int k, true_chip, bank_index, bank_chip;
+    m = model[chan];
+    k = m.epoch;
+    t_epoch = 1.0e-3 * (2.0 ** m.e);
+    n_var = 2.0 * NoiseSigma * NoiseSigma;
+    amp = $sqrt((10.0 ** (m.cn0 / 10.0)) * t_epoch * n_var);
+
+    // Data symbol and secondary chip
+    if (!m.pilot) begin
+      if (m.pb <= 1) m.symbol = ($urandom_range(0, 1) == 1) ? 1 : -1;
+      else if ((k % m.pb) == (m.bit_phase % m.pb)) m.symbol = ($urandom_range(0, 1) == 1) ? 1 : -1;
+    end
+    true_chip = 0;
+    bank_index = 0;
+    bank_chip = 0;
+    if (m.sec_len >= 2) begin
+      if (m.slip_pending > 0 && k >= m.slip_epoch) begin
+        m.bank_offset += m.slip_pending;
+        m.slip_pending = 0;
+      end
+      true_chip = m.code[(k + m.true_offset) % m.sec_len];
+      bank_index = (k + m.bank_offset) % m.sec_len;
+      bank_chip = m.code[bank_index];
+    end
+    s = real'(m.symbol) * ((true_chip == 1) ? -1.0 : 1.0);
+    ci = s * amp * $cos(m.phase);
+    cs = s * amp * $sin(m.phase);
+
+    obs = '0;
+    obs.chan = ChanW'(chan);
+    obs.gen = GenW'(m.gen);
+    obs.epoch = EpochW'(k);
+    obs.pilot = m.pilot;
+    begin
+      real h_i, h_q, g_i, g_q, sd;
+      sd = NoiseSigma / $sqrt(2.0);
+      h_i = ci / 2.0 + sd * gauss();
+      h_q = cs / 2.0 + sd * gauss();
+      g_i = ci / 2.0 + sd * gauss();
+      g_q = cs / 2.0 + sd * gauss();
+      obs.half.i = AccW'(clamp24(h_i));
+      obs.half.q = AccW'(clamp24(h_q));
+      obs.prompt.i = AccW'(clamp24(h_i + g_i));
+      obs.prompt.q = AccW'(clamp24(h_q + g_q));
+    end
+    obs.comp.sec_index = SecIndexW'(bank_index);
+    obs.comp.sec_chip = bank_chip[0];
+    obs.sec_len = PeriodW'(m.sec_len);
+    obs.bit_period = BitPeriodW'(m.pb);
+    phase_out = m.phase;
+    m.phase = m.phase + m.phase_step;
+    m.epoch = k + 1;
+    model[chan] = m;
+    return obs;
+  endfunction
+
+  // Interval of one epoch with the prompt and discriminators of the model
+  function automatic interval_obs_t make_interval(epoch_obs_t e, real phase, real freq_cycles);
+    interval_obs_t obs;
+    real ph;
+    obs = '0;
+    obs.chan = e.chan;
+    obs.gen = e.gen;
+    obs.t = IntervalW'(1);
+    obs.loop_mode = 2'(ModePll);
+    obs.prompt.i = SumW'(e.prompt.i);
+    obs.prompt.q = SumW'(e.prompt.q);
+    ph = $atan2(real'(e.prompt.q), real'(e.prompt.i)) / (2.0 * Pi);
+    if (ph > 0.25) ph = ph - 0.5;
+    if (ph < -0.25) ph = ph + 0.5;
+    obs.phase = DiscrimOutW'($rtoi(ph * 65536.0));
+    obs.freq = DiscrimOutW'($rtoi(freq_cycles * 65536.0));
+    return obs;
+  endfunction
+
+  // Sends one epoch (and optionally its interval) every four cycles
+  task automatic send(epoch_obs_t e, bit with_itv, interval_obs_t itv);
+    epoch_obs <= e;
+    epoch_valid <= 1'b1;
+    itv_obs <= itv;
+    itv_valid <= with_itv;
+    @(posedge clk);
+    epoch_valid <= 1'b0;
+    itv_valid <= 1'b0;
+    repeat (3 + $urandom_range(0, 1)) @(posedge clk);
+  endtask
+
+  // Runs every active channel for a number of milliseconds
+  task automatic run_ms(int ms, bit with_itv);
+    for (int t = 0; t < ms; t++) begin
+      for (int c = 0; c < N; c++) begin
+        if (model[c].active && ((t % (1 << model[c].e)) == 0)) begin
+          epoch_obs_t e;
+          real ph;
+          e = make_epoch(c, ph);
+          if (model[c].skip_at >= 0 && model[c].epoch > model[c].skip_at &&
+              model[c].epoch <= model[c].skip_at + model[c].skip_len) continue;
+          send(e, with_itv, make_interval(e, ph, model[c].freq));
+        end
+      end
+    end
+  endtask
+
+  task automatic start(int chan, int gen, bit adapt);
+    adaptive[chan] = adapt;
+    model[chan].gen = gen;
+    command(CmdStart, chan, gen);
+    reg_write(32'h30000 + 32'h100 * chan, model[chan].e);
+  endtask
+
+  function automatic real cn0_of(int chan);
+    return real'(flags[chan].cn0) / 16.0;
+  endfunction
+
+  // C/N0 after one second on every signal kind and level
+  task automatic test_cn0(bit presync);
+    int chan;
+    real levels[5] = '{25.0, 30.0, 35.0, 40.0, 45.0};
+    kind_e kinds[5] = '{KindGps, KindE1Data, KindE1Pilot, KindL5Pilot, KindL5Data};
+    if (presync) reg_write(32'h06020, 32'h001E_03FF);
+    chan = 0;
+    for (int k = 0; k < 5; k++) begin
+      for (int l = 0; l < 5; l++) begin
+        setup(chan, kinds[k], levels[l], 1);
+        model[chan].true_offset = $urandom_range(0, 9);
+        model[chan].bank_offset = model[chan].true_offset;
+        start(chan, 1, 1'b0);
+        chan++;
+      end
+    end
+    run_ms(1000, 1'b0);
+    repeat (40) @(posedge clk);
+    for (int c = 0; c < chan; c++) begin
+      real err;
+      err = cn0_of(c) - model[c].cn0;
+      $display("cn0 chan %0d kind %0d truth %.1f estimate %.2f error %.2f sec_sync %0d", c, model[c].kind,
+               model[c].cn0, cn0_of(c), err, flags[c].sec_sync);
+      check(err < 1.0 && err > -1.0, $sformatf("C/N0 of channel %0d (kind %0d, %.0f dB-Hz) off by %.2f dB", c,
+                                               model[c].kind, model[c].cn0, err));
+      if (model[c].sec_len >= 2 && (presync || model[c].cn0 >= 30.0))
+        check(flags[c].sec_sync == !presync, $sformatf("secondary sync state of channel %0d", c));
+    end
+  endtask
+
+  // Bit sync at 25 dB-Hz at eight phases, with a lost stretch of dumps on half the channels
+  task automatic test_bit_sync();
+    int done[N];
+    for (int c = 0; c < 8; c++) begin
+      setup(c, KindGps, 25.0, 3);
+      model[c].bit_phase = (c * 7) % 20;
+      if (c % 2 == 1) begin
+        model[c].skip_at = 300 + 10 * c;
+        model[c].skip_len = 20 + 13 * c;
+      end
+      start(c, 3, 1'b1);
+      done[c] = 0;
+    end
+    for (int s = 0; s < 12; s++) begin
+      run_ms(1000, 1'b0);
+      while (sync_seen.size() > 0) begin
+        sync_event_t ev;
+        ev = sync_seen.pop_front();
+        check(ev.kind == SyncBit, "only bit sync events on GPS channels");
+        check(ev.gen == 3, "event generation");
+        check(int'(ev.bit_phase) == model[ev.chan].bit_phase,
+              $sformatf("bit phase of channel %0d: %0d, truth %0d", ev.chan, ev.bit_phase, model[ev.chan].bit_phase));
+        check(done[ev.chan] == 0, "one declaration per channel");
+        done[ev.chan] = s + 1;
+      end
+    end
+    for (int c = 0; c < 8; c++) begin
+      $display("bit sync chan %0d phase %0d declared in second %0d", c, model[c].bit_phase, done[c]);
+      check(done[c] != 0, $sformatf("bit sync of channel %0d within 12 s", c));
+      check(flags[c].bit_sync == (done[c] != 0), "bit sync flag");
+    end
+  endtask
+
+  // Secondary sync from every offset of the L5 pilot code
+  task automatic test_sec_sync();
+    int declared[N];
+    for (int c = 0; c < 20; c++) begin
+      setup(c, KindL5Pilot, 35.0, 5);
+      model[c].true_offset = c;
+      model[c].bank_offset = 0;
+      start(c, 5, 1'b1);
+      declared[c] = 0;
+    end
+    for (int c = 20; c < 24; c++) begin
+      setup(c, KindL5Data, 40.0, 5);
+      model[c].true_offset = (3 * (c - 20) + 1) % 10;
+      model[c].bank_offset = 0;
+      model[c].bit_phase = model[c].true_offset == 0 ? 0 : 10 - model[c].true_offset;
+      start(c, 5, 1'b1);
+      declared[c] = 0;
+    end
+    for (int s = 0; s < 40; s++) begin
+      run_ms(100, 1'b0);
+      while (sync_seen.size() > 0) begin
+        sync_event_t ev;
+        ev = sync_seen.pop_front();
+        check(ev.gen == 5, "event generation");
+        if (ev.kind == SyncSecDeclare) begin
+          check(declared[ev.chan] == 0, "one declaration per channel");
+          declared[ev.chan] = 100 * (s + 1);
+        end
+        if (ev.kind == SyncBit) begin
+          int truth;
+          truth = (10 - model[ev.chan].true_offset % 10) % 10;
+          check(ev.chan >= 20, "bit sync only on the L5 data channels");
+          check(int'(ev.bit_phase) == truth,
+                $sformatf("bit phase of L5 data channel %0d: %0d, truth %0d", ev.chan, ev.bit_phase, truth));
+        end
+      end
+    end
+    repeat (20) @(posedge clk);
+    for (int c = 0; c < 24; c++) begin
+      $display("sec sync chan %0d true offset %0d bank offset %0d declared at %0d ms", c, model[c].true_offset,
+               model[c].bank_offset % model[c].sec_len, declared[c]);
+      check(declared[c] != 0, $sformatf("secondary sync of channel %0d", c));
+      check((model[c].bank_offset % model[c].sec_len) == model[c].true_offset,
+            $sformatf("bank offset of channel %0d after the search", c));
+      check(flags[c].sec_sync, "secondary sync flag");
+      if (c >= 20) check(flags[c].bit_sync, "bit sync follows secondary sync on L5 data");
+    end
+  endtask
+
+  // Mode machine: start, pull-in, lock, loss, re-entry, lost; host channels stay idle
+  function automatic string mode_name(chan_mode_e m);
+    return m.name();
+  endfunction
+
+  int mode_cursor = 0;
+
+  // Waits for the next mode event of a channel, which must carry the given state
+  task automatic expect_mode(int chan, chan_mode_e mode, int within_ms);
+    int t;
+    bit seen;
+    t = 0;
+    seen = 1'b0;
+    while (!seen && t <= within_ms) begin
+      while (mode_cursor < mode_seen.size() && !seen) begin
+        if (mode_seen[mode_cursor].chan == chan) begin
+          check(mode_seen[mode_cursor].mode == mode,
+                $sformatf("channel %0d enters %s, expected %s", chan, mode_name(mode_seen[mode_cursor].mode),
+                          mode_name(mode)));
+          seen = 1'b1;
+        end
+        mode_cursor++;
+      end
+      if (!seen) begin
+        run_ms(1, 1'b1);
+        t++;
+      end
+    end
+    check(seen, $sformatf("channel %0d enters %s within %0d ms", chan, mode_name(mode), within_ms));
+    $display("mode %s after %0d ms, C/N0 %.2f", mode_name(mode), t, cn0_of(chan));
+  endtask
+
+  task automatic test_modes();
+    int rdata;
+    reg_write(32'h06000, 32'h13F);
+    setup(0, KindGps, 40.0, 7);
+    start(0, 7, 1'b1);
+    setup(1, KindGps, 40.0, 2);
+    start(1, 2, 1'b0);
+    check(flags[0].mode == ChanModePullIn, "adaptive start enters PullIn");
+    check(flags[1].mode == ChanModeIdle, "host start stays Idle");
+
+    // Pull-in waits for the settled C/N0 meter and the pull-in time
+    expect_mode(0, ChanModePllStart, 400);
+    check(flags[0].cn0 >= 10'd496, "PLL entered above the start threshold");
+    expect_mode(0, ChanModeAdaptive, 100);
+    check(flags[0].phase_lock, "phase lock claimed in Adaptive");
+
+    // Loss of phase lock: 100 Hz of residual frequency
+    model[0].phase_step = 2.0 * Pi * 0.1;
+    expect_mode(0, ChanModeFallback, 200);
+
+    // Re-entry gated on C/N0, then lock again once the loop has pulled the phase in
+    model[0].phase_step = 0.0;
+    model[0].phase = 0.1;
+    expect_mode(0, ChanModeAdaptive, 200);
+    run_ms(100, 1'b1);
+    check(flags[0].mode == ChanModeAdaptive && flags[0].phase_lock, "re-entry holds phase lock");
+
+    // Signal gone: Lost after the low time
+    // The meter follows the fall within its time constant, so the channel can
+    // re-enter and time out again before it is lost
+    model[0].cn0 = 10.0;
+    begin
+      int t;
+      t = 0;
+      while (flags[0].mode != ChanModeLost && t < 8000) begin
+        run_ms(1, 1'b1);
+        t++;
+      end
+      repeat (40) @(posedge clk);
+      $display("lost after %0d ms, C/N0 %.2f", t, cn0_of(0));
+      check(flags[0].mode == ChanModeLost, "lost within 8 s of the signal loss");
+    end
+    while (mode_cursor < mode_seen.size()) begin
+      check(mode_seen[mode_cursor].mode inside {ChanModeAdaptive, ChanModeFallback, ChanModeLost},
+            "only Adaptive, Fallback and Lost after the loss");
+      mode_cursor++;
+    end
+    run_ms(20, 1'b1);
+    check(flags[0].mode == ChanModeLost, "Lost is final");
+
+    check(mode_seen[$].mode == ChanModeLost, "last mode event is Lost");
+    foreach (mode_seen[i]) check(mode_seen[i].chan == 0 && mode_seen[i].gen == 7, "mode events of channel 0 only");
+    check(mode_pulses > 0 && lock_pulses > 0, "interrupt pulses");
+
+    // Gain status: adaptive channel only, restart once
+    begin
+      int restarts;
+      restarts = 0;
+      foreach (status_seen[i]) begin
+        check(status_seen[i].chan == 0, "gain status only for the adaptive channel");
+        if (status_seen[i].restart) restarts++;
+      end
+      check(restarts == 1, "restart set in exactly the first status");
+      check(status_seen[0].restart && status_seen[0].mode == ChanModePullIn, "first status is the PullIn restart");
+    end
+
+    // Events of channel 0
+    reg_read(32'h3000C, rdata);
+    check(rdata[0] && rdata[1] && rdata[6] && rdata[7], $sformatf("LOCK_EVENTS 0x%03x", rdata));
+    reg_write(32'h3000C, rdata);
+    reg_read(32'h3000C, rdata);
+    check(rdata == 0, "LOCK_EVENTS cleared by writing ones");
+
+    // A restart clears the state
+    command(CmdStart, 0, 8);
+    model[0].gen = 8;
+    @(posedge clk);
+    check(flags[0].mode == ChanModePullIn && !flags[0].phase_lock && flags[0].cn0 == 0, "restart clears the row");
+  endtask
+
+  // Detectors: false lock at 180 degrees per interval and a cycle slip
+  task automatic test_detectors();
+    int rdata, locktime;
+    reg_write(32'h06000, 32'h03F);
+    setup(4, KindL5Pilot, 45.0, 9);
+    model[4].bank_offset = model[4].true_offset;
+    start(4, 9, 1'b0);
+    run_ms(100, 1'b1);
+    check(flags[4].phase_lock, "phase lock at 45 dB-Hz");
+    check(!flags[4].false_lock, "no false lock while locked");
+    reg_read(32'h30408, locktime);
+    check(locktime > 50, $sformatf("lock time counts, %0d epochs", locktime));
+
+    // Half a cycle of phase in three steps: the slip restarts the lock time
+    model[4].phase_step = Pi / 3.0;
+    run_ms(3, 1'b1);
+    model[4].phase_step = 0.0;
+    run_ms(2, 1'b1);
+    repeat (40) @(posedge clk);
+    reg_read(32'h3040C, rdata);
+    check(rdata[3], "cycle slip event");
+    reg_read(32'h30408, rdata);
+    check(rdata < 10, $sformatf("lock time restarted, %0d epochs", rdata));
+
+    // 180 degrees per interval: the PLD still claims lock, the FLL output reads 90 degrees
+    model[4].phase_step = Pi;
+    model[4].freq = 0.25;
+    run_ms(60, 1'b1);
+    check(flags[4].phase_lock, "phase lock claimed at the 180-degree false lock");
+    check(flags[4].false_lock, "false lock flagged");
+    reg_read(32'h3040C, rdata);
+    check(rdata[2], "false lock event");
+    model[4].phase_step = 0.0;
+    model[4].freq = 0.0;
+    run_ms(60, 1'b1);
+    check(!flags[4].false_lock, "false lock cleared with the FLL corrected");
+  endtask
+
+  // Registers: reset values, write and read back, errors
+  task automatic test_regs();
+    int rdata;
+    int resets[14] = '{32'h0, 32'h0100_000A, 32'h8000, 32'h4000, 32'h1003, 32'h3_1000, 32'h2000, 32'h1030,
+                       32'h001E_0064, 32'h01A0_01F0, 32'h140, 75, 500, 1000};
+    bit err;
+    for (int i = 0; i < 14; i++) begin
+      reg_read(32'h06000 + 4 * i, rdata);
+      check(rdata == resets[i], $sformatf("reset value of 0x%02x: 0x%08x", 4 * i, rdata));
+    end
+    reg_write(32'h06004, 32'h0040_000F);
+    reg_read(32'h06004, rdata);
+    check(rdata == 32'h0040_000A, $sformatf("leak shift clamps to 10: 0x%08x", rdata));
+    reg_write(32'h06020, 32'h0005_0000);
+    reg_read(32'h06020, rdata);
+    check(rdata == 32'h0005_0001, "window 0 reads as 1");
+    reg_access(1'b0, 32'h06038, 0, rdata, err);
+    check(err, "unmapped global offset answers an error");
+    reg_access(1'b1, 32'h33F04, 1, rdata, err);
+    check(err, "LOCK_STATE is read only");
+    reg_access(1'b0, 32'h33F10, 0, rdata, err);
+    check(err, "unmapped channel offset answers an error");
+    reg_write(32'h33F00, 2);
+    reg_read(32'h33F00, rdata);
+    check(rdata == 2, "LOCK_CFG");
+    reg_read(32'h33F08, rdata);
+    check(rdata == 0, "LOCK_TIME of a stopped channel");
+    reg_read(32'h33F04, rdata);
+    check(rdata == 0, "LOCK_STATE of a stopped channel");
+  endtask
+
+  // Reset in mid-traffic, then an access in the first cycle after it
+  task automatic test_reset();
+    int rdata;
+    setup(2, KindGps, 35.0, 4);
+    start(2, 4, 1'b1);
+    fork
+      run_ms(300, 1'b1);
+      begin
+        repeat (2000 + $urandom_range(0, 50)) @(posedge clk);
+        rst_n <= 1'b0;
+        @(posedge clk);
+        check(!sync_valid && !mode_valid && !gain_valid, "no output valid in reset");
+        rst_n <= 1'b1;
+      end
+    join
+    reg_read(32'h30204, rdata);
+    check(rdata == 0, "channel state cleared by reset");
+    check(flags[2] == '0, "flags cleared by reset");
+  endtask
+
+  initial begin
+    string test;
+    rst_n = 1'b0;
+    epoch_valid = 1'b0;
+    itv_valid = 1'b0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    epoch_obs = '0;
+    itv_obs = '0;
+    adaptive = '0;
+    sync_ready = 1'b1;
+    reg_req = '0;
+    if (!$value$plusargs("TEST=%s", test)) test = "regs";
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Backpressure on the sync queue in every test
+    fork
+      forever begin
+        @(posedge clk);
+        sync_ready <= ($urandom_range(0, 3) != 0);
+      end
+    join_none
+
+    case (test)
+      "cn0": test_cn0(1'b0);
+      "cn0_presync": test_cn0(1'b1);
+      "bit_sync": test_bit_sync();
+      "sec_sync": test_sec_sync();
+      "modes": test_modes();
+      "detectors": test_detectors();
+      "regs": test_regs();
+      "reset": test_reset();
+      default: check(1'b0, {"unknown test ", test});
+    endcase
+
+    if (errors == 0) $display("TEST PASSED checks=%0d", checks);
+    else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (60_000_000) @(posedge clk);
+    $display("TEST FAILED watchdog");
+    $fatal(1, "watchdog");
+  end
+
+endmodule
