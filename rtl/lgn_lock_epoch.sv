@@ -150,9 +150,9 @@ module lgn_lock_epoch
   /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic current(item_t item);
+  function automatic logic current(item_t item, chan_state_t [NumChannels-1:0] state);
     chan_state_t st;
-    st = state_i[item.chan[AddrW-1:0]];
+    st = state[item.chan[AddrW-1:0]];
     return st.running && (st.gen == item.gen);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -177,7 +177,7 @@ module lgn_lock_epoch
     };
   end
 
-  assign valid0 = issue && current(item0);
+  assign valid0 = issue && current(item0, state_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= '0;
@@ -209,7 +209,7 @@ module lgn_lock_epoch
   cplx_acc_t prompt_prev;
   cplx_acc_t prompt1_q, half1_q;
 
-  assign prompt_we  = valid_q[0] && current(item_q[1]);
+  assign prompt_we  = valid_q[0] && current(item_q[1], state_i);
   assign prompt_req = valid0 || prompt_we;
 
   always_ff @(posedge clk_i) begin
@@ -280,7 +280,7 @@ module lgn_lock_epoch
   logic [NumChannels-1:0] fresh_q;
   logic fresh5_q;
 
-  assign row_we  = valid_q[6] && current(item_q[7]);
+  assign row_we  = valid_q[6] && current(item_q[7], state_i);
   assign row_req = valid_q[3] || row_we;
 
   lgn_ram_sp #(
@@ -382,7 +382,7 @@ module lgn_lock_epoch
     logic [SecCountW-1:0] mismatches_next;
     logic [HistW-1:0] bin_count[HistBins];
     logic signed [Cn0TermW-1:0] cons_wiped, signal_term;
-    logic [BitPeriodW-1:0] start_count;
+    logic [BitPeriodW-1:0] start_count, bin;
 
     it = item_q[6];
     st = state_i[it.chan[AddrW-1:0]];
@@ -425,11 +425,12 @@ module lgn_lock_epoch
 
     // Bit-sync histogram
     for (int unsigned b = 0; b < HistBins; b++) bin_count[b] = row6_q.overlay[b*HistW+:HistW];
+    bin = (count6 < BitPeriodW'(HistBins)) ? count6 : '0;
     if (hist_mode6 && consec6_q && change6_q) begin
-      if (bin_count[count6] == '1) begin
+      if (bin_count[bin] == '1) begin
         for (int unsigned b = 0; b < HistBins; b++) bin_count[b] = bin_count[b] >> 1;
       end
-      bin_count[count6] = bin_count[count6] + HistW'(1'b1);
+      bin_count[bin] = bin_count[bin] + HistW'(1'b1);
     end
     if (hist_mode6) begin
       for (int unsigned b = 0; b < HistBins; b++) row6_d.overlay[b*HistW+:HistW] = bin_count[b];
@@ -587,7 +588,7 @@ module lgn_lock_epoch
 
   logic bit_push10;
 
-  assign bit_push10 = valid_q[9] && row_ok10_q && current(item_q[10]) &&
+  assign bit_push10 = valid_q[9] && row_ok10_q && current(item_q[10], state_i) &&
                       (bit_follow10_q || (hist10_q && sync_room_i >= RoomW'(3'd4)));
 
   // Sync events: secondary on grid 3, bit on grid 2

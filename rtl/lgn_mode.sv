@@ -121,9 +121,9 @@ module lgn_mode
   logic valid0;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic current(item_t item);
+  function automatic logic current(item_t item, chan_state_t [NumChannels-1:0] state);
     chan_state_t st;
-    st = state_i[item.chan[AddrW-1:0]];
+    st = state[item.chan[AddrW-1:0]];
     return st.running && (st.gen == item.gen);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -136,7 +136,7 @@ module lgn_mode
           freq: hold_q.freq,
           epoch_len: epoch_len_i[hold_q.chan[AddrW-1:0]]
       };
-  assign valid0 = issue && current(item0);
+  assign valid0 = issue && current(item0, state_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= '0;
@@ -247,7 +247,7 @@ module lgn_mode
   logic fresh9_q;
 
   assign row_read = valid_q[7];
-  assign row_we = valid_q[10] && current(item_q[11]);
+  assign row_we = valid_q[10] && current(item_q[11], state_i);
   assign time_read = time_pending_q && (grid_i == 2'd0);
   assign row_req = row_read || row_we || time_read;
 

@@ -1,0 +1,203 @@
+Lock and quality unit
+=====================
+
+The lock unit (``lgn_lock``) watches the loop engine's two observation
+streams and keeps a row of state per channel. It has two pipelines of the
+same shape. The epoch pipeline (``lgn_lock_epoch``) takes one item per dump
+and handles C/N0, bit sync and the secondary-code search. The interval
+pipeline (``lgn_mode``) takes one item per closed interval and handles the
+phase-lock, false-lock and cycle-slip detectors and the mode machine. The
+wrapper holds everything that must be seen for all channels at once (flags,
+mode, C/N0, generation, sticky events), the sync event queue and the
+registers (``lgn_lock_regs``). What is seen at the ports is specified in
+:doc:`/interface`, section "Lock and quality".
+
+Service grid
+------------
+
+Both streams arrive at most once every four cycles and without
+backpressure. A free-running two-bit counter gives a four-cycle grid, and
+each pipeline holds an arriving item in one register until its grid cycle,
+which is cycle 0 for epochs and cycle 2 for intervals. An item therefore
+waits at most three cycles, and the next item of the same stream never
+arrives before the held one has left, so one register is enough. An
+assertion checks this.
+
+Every stage of a pipeline is then on a fixed grid cycle, which settles all
+port sharing by construction:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Grid cycle
+     - Epoch pipeline
+     - Interval pipeline
+   * - 0
+     - prompt RAM read, row RAM read
+     - ``LOCK_TIME`` register read
+   * - 1
+     - prompt RAM write, results to the wrapper
+     - row RAM write, results to the wrapper
+   * - 2
+     - bit sync event, gain status out
+     - row RAM read, mode event out
+   * - 3
+     - row RAM write, secondary event
+     - transition gain status out
+
+Read-modify-write and same-channel hazards
+------------------------------------------
+
+Each RAM is read in one grid cycle and written three cycles later, in the
+same grid period. The next item of the stream, of any channel, is read four
+cycles after the previous read, so it always sees the row that its
+predecessor wrote, and no forwarding or stall is needed, even for two items
+of one channel on successive grid periods. The cost is that each update has
+two cycles between the RAM output and the write data. The first registers
+the row with the shifts of the leaky sums, the timer sums and the
+continuity checks, and the second does the one add per field and the
+decisions. All arithmetic that depends only on the observation (products,
+squares, the epoch count modulo ``Pb``, normalization and the threshold
+products) is done before the read.
+
+Flags that decide the next item, such as ``bit sync`` or ``phase lock``,
+are written into the wrapper's flops one cycle after the row write and are
+read by the next item of the channel three cycles later. Secondary sync is
+also kept in the epoch row, because the next epoch needs it in the update
+cycle itself.
+
+A start or stop marks the channel's rows fresh in both pipelines, in the
+cycle of the command. A read of a fresh row gives an all-zero row, and the
+first write clears the mark. Every write, flag update and event is gated
+on the channel's generation and running bit at that moment, so work of an
+older generation is dropped wherever it is in flight, and no RAM content
+is used after reset.
+
+Epoch pipeline
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - issue on grid 0, previous prompt read, epoch count bits 15 to 12
+   * - 1
+     - prompt write, second half ``p - h`` and ``2h - p``, count bits 11 to 8
+   * - 2
+     - six products (consecutive, half, noise), count bits 7 to 4
+   * - 3
+     - sums of products, rounding to 1/1,024 and saturation, count bits 3 to 0
+   * - 4
+     - row read
+   * - 5
+     - row, leak shifts, wrap and continuity checks
+   * - 6
+     - leaky sums, histogram count, secondary search step and decisions
+   * - 7
+     - row write, secondary event, C/N0 logarithm starts
+   * - 8, 9
+     - largest and second-largest bin over 20 bins
+   * - 10
+     - bit-sync decision and event
+   * - 13
+     - C/N0 and flags to the wrapper
+
+The epoch count modulo ``Pb`` is a restoring remainder of the 16-bit epoch
+field, four bits per stage. Each channel keeps ``(wraps x 65536) mod Pb``
+in its row and adds ``65536 mod Pb`` (a constant table) whenever the epoch
+field is lower than the previous one. A loss of dumps therefore leaves the
+count right, and only the pairs that straddle the gap are left out.
+
+The C/N0 logarithm (``lgn_lock_cn0``) takes six cycles: signs, leading
+ones, a 64-entry mantissa table for both sums, their difference, the
+scale by ``160 log10(2) / 256`` as a 15-bit constant multiply, and the
+offsets with rounding and clamping. The mantissa table and the tables of
+``65536 mod Pb`` and of the bit-edge bias are computed at elaboration by
+constant functions with integer arithmetic only (repeated squaring for the
+logarithm), so the RTL carries no generated file.
+
+The histogram and the secondary search share 160 bits of the row, because
+a component uses one or the other. The row is 291 bits wide, so the row RAM
+is two ``fakeram7_64x256`` columns. The previous prompt (48 bits) is in a
+separate 64-entry flop RAM, read and written in the first two stages, so the
+consecutive product is ready before the row is read.
+
+Sync events go into an eight-entry queue. A decision that produces an event
+is taken only when at least four entries are free. At most two decisions
+fall into one grid period (the secondary decision of one item in stage 6
+and the bit decision of the item ahead in stage 10), and together they push
+at most three events in the next four cycles, so the queue cannot overflow.
+A decision that finds the queue too full is not taken and is tried again at
+the channel's next epoch.
+
+Interval pipeline
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - issue on grid 2, magnitudes
+   * - 1
+     - larger magnitude and its leading one
+   * - 2
+     - normalization of ``I`` and ``Q`` to 16 bits
+   * - 3
+     - squares
+   * - 4
+     - ``x = I^2 - Q^2`` and ``y = I^2 + Q^2``
+   * - 5, 6
+     - ``t_on y`` and ``t_off y``, split at bit 16 of ``y``
+   * - 7
+     - detector inputs ``x - t y / 65536``
+   * - 8
+     - row read
+   * - 9
+     - row, leak shifts, timer sums, phase jump
+   * - 10
+     - leaky sums, lock decision, false lock, slip, mode machine
+   * - 11
+     - row write, results to the wrapper
+
+We filter ``x - t y`` rather than ``x`` and ``y`` separately, so that the
+comparison with the threshold needs no multiply of the filter state and
+each detector is one leaky sum whose sign is the decision. The prompt is
+normalized per interval, so the sums stay bounded whatever ``T`` and the
+signal level are, and a change of ``T`` does not upset them.
+
+The mode machine reads the channel's mode, phase lock and C/N0 from the
+wrapper and keeps its time in state, low time, lock time and a "locked
+since entry" bit in the row. Its decisions follow the table of the
+interface section, one transition at most per interval. Only channels
+started with ``adaptive_i`` set run it. Lost is final until the next start
+or stop.
+
+Outputs
+-------
+
+The wrapper sends a gain status for every epoch result of an adaptive
+channel (grid 2) and one for every transition (grid 3). It sends mode events
+in the cycle after the transition is written. The lock flags go to the lock
+status word as flops, with C/N0 forced to 0 while it is not valid.
+``lock_event_o`` and ``mode_change_o`` are registered pulses, high in each
+cycle in which an enabled event was recorded (two events of one cycle give
+one pulse, and the sticky bits keep both).
+
+Verification
+------------
+
+The unit testbench (``dv/lock/tb_lock.sv``, list ``dv/tests/lock.list``)
+drives ``lgn_lock`` alone from a correlation-domain signal model with
+Gaussian noise. Expected values come from the model's truth (C/N0 in dB-Hz,
+bit edges, secondary code offsets) and from the rules of the interface
+section, not from the RTL. It covers C/N0 after 1 s on GPS C/A, E1-B,
+E1-C and the L5 pilot and data components at 25 to 45 dB-Hz, before and
+after secondary sync, bit sync at 25 dB-Hz with lost stretches of dumps,
+the secondary search from every offset of the L5 pilot code and of the L5
+data code with the bit sync that follows, the detectors, the mode sequence
+from a start through loss, re-entry and Lost, the registers, and a reset in
+mid-traffic.
