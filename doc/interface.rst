@@ -177,5 +177,6 @@ them, answers SLVERR on read and write and changes nothing.
 .. include:: interface/channel.rst
 .. include:: interface/dump_stream.rst
 .. include:: interface/tracking.rst
+.. include:: interface/gain.rst
 .. include:: interface/records.rst
 .. include:: interface/planned.rst

@@ -2,6 +2,9 @@
 rtl/lgn_pkg.sv
 rtl/lgn_discrim_pkg.sv
 rtl/lgn_track_pkg.sv
+rtl/lgn_gain_pkg.sv
+rtl/lgn_gain_table_pkg.sv
+rtl/lgn_gain_ucode_pkg.sv
 rtl/macros/fakeram_model.sv
 rtl/macros/fakeram7_64x256.sv
 rtl/lgn_ram_macro.sv
@@ -14,4 +17,9 @@ rtl/lgn_epoch_sum.sv
 rtl/lgn_estimator.sv
 rtl/lgn_loop_engine.sv
 rtl/lgn_track_regs.sv
+rtl/lgn_gain_fpu.sv
+rtl/lgn_gain_quant.sv
+rtl/lgn_gain_seq.sv
+rtl/lgn_gain_regs.sv
+rtl/lgn_gain.sv
 rtl/lgn_tracking.sv

@@ -376,4 +376,68 @@
 #define LGN_TAP_DATA_HALF              10u
 #define LGN_TAP_PILOT_HALF             11u
 
+/* Gain unit, global block, offsets from LGN_REGION_GAIN */
+#define LGN_GAIN_CTRL                  0x000u
+#define LGN_GAIN_CTRL_ENABLE           (1u << 0)
+#define LGN_GAIN_CTRL_OSC_HIGH         (1u << 1)
+#define LGN_GAIN_CTRL_PLL_STATES_MASK  0x00000030u
+#define LGN_GAIN_CTRL_PLL_STATES_SHIFT 4
+#define LGN_GAIN_CTRL_START_FLL_MASK   0x00000300u
+#define LGN_GAIN_CTRL_START_FLL_SHIFT  8
+#define LGN_GAIN_CTRL_FALLBACK_FLL_MASK  0x00003000u
+#define LGN_GAIN_CTRL_FALLBACK_FLL_SHIFT 12
+#define LGN_GAIN_CN0_STEP              0x004u
+#define LGN_GAIN_K                     0x008u
+#define LGN_GAIN_JERK                  0x00Cu
+#define LGN_GAIN_QA_FLOOR              0x010u
+#define LGN_GAIN_ROW_HYST              0x014u
+#define LGN_GAIN_KF_TOL                0x018u
+#define LGN_GAIN_KF_LIMIT              0x01Cu
+#define LGN_GAIN_PULLIN_BW             0x020u
+#define LGN_GAIN_START_BN              0x024u
+#define LGN_GAIN_DLL_PROP              0x028u
+#define LGN_GAIN_DLL_INT               0x02Cu
+#define LGN_GAIN_ROW_BOUND(i)          (0x040u + 4u * ((i) - 1u))
+#define LGN_GAIN_BUSY_CYCLES           0x060u
+#define LGN_GAIN_SOLVE_COUNT           0x064u
+#define LGN_GAIN_DROP_COUNT            0x068u
+#define LGN_GAIN_LIMIT_COUNT           0x06Cu
+#define LGN_GAIN_COEF(r, w)            (0x100u + 0x20u * (r) + 4u * (w))
+#define LGN_GAIN_COEF_B1_PIF           0u
+#define LGN_GAIN_COEF_MU1_PIF          1u
+#define LGN_GAIN_COEF_B1_KF            2u
+#define LGN_GAIN_COEF_MU1_KF           3u
+#define LGN_GAIN_COEF_B2               4u
+#define LGN_GAIN_COEF_E2               5u
+#define LGN_GAIN_COEF_B3               6u
+#define LGN_GAIN_COEF_E3               7u
+#define LGN_GAIN_REAL(m, e)            ((((unsigned)(e) & 0xFFu) << 16) | ((unsigned)(m) & 0xFFFFu))
+
+/* Gain unit, channel block, offsets from LGN_GAIN_CH_BASE(c) */
+#define LGN_GAIN_CH_BASE(c)            (LGN_REGION_GAIN_CHANNEL + LGN_CHANNEL_STRIDE * (c))
+#define LGN_GAIN_CH_CFG                0x00u
+#define LGN_GAIN_CH_CFG_HOST           (1u << 0)
+#define LGN_GAIN_CH_CFG_KALMAN         (1u << 1)
+#define LGN_GAIN_CH_CFG_EPOCH_MS_MASK  0x00000F00u
+#define LGN_GAIN_CH_CFG_EPOCH_MS_SHIFT 8
+#define LGN_GAIN_CH_STATUS             0x04u
+#define LGN_GAIN_CH_STATUS_T_MASK      0x000000FFu
+#define LGN_GAIN_CH_STATUS_MODE_MASK   0x00000700u
+#define LGN_GAIN_CH_STATUS_MODE_SHIFT  8
+#define LGN_GAIN_CH_STATUS_LEVEL_MASK  0x00007000u
+#define LGN_GAIN_CH_STATUS_LEVEL_SHIFT 12
+#define LGN_GAIN_CH_STATUS_REQUEST     (1u << 16)
+#define LGN_GAIN_CH_STATUS_IN_FLIGHT   (1u << 17)
+#define LGN_GAIN_CH_STATUS_COV_VALID   (1u << 18)
+#define LGN_GAIN_CH_STATUS_JERK_HELD   (1u << 19)
+#define LGN_GAIN_CH_STATUS_ACTIVE      (1u << 20)
+#define LGN_GAIN_CH_STATUS_GEN_MASK    0x0F000000u
+#define LGN_GAIN_CH_STATUS_GEN_SHIFT   24
+#define LGN_GAIN_CH_BN                 0x08u
+#define LGN_GAIN_CH_FLAGS              0x0Cu
+#define LGN_GAIN_CH_FLAGS_LIMIT        (1u << 0)
+#define LGN_GAIN_CH_FLAGS_DROPPED      (1u << 1)
+#define LGN_GAIN_CH_ITER               0x10u
+#define LGN_GAIN_CH_QA                 0x14u
+
 #endif

@@ -1,0 +1,477 @@
+Gain unit
+---------
+
+The gain unit retunes every channel's coherent interval ``T`` and loop
+gains from the channel's C/N0 estimate, mode state and dynamics. It takes a
+status word from the lock unit after every lock update, the channel
+commands and the aided jerk, and it sends gain sets to the pending slots of
+tracking. The slot rules of :doc:`/interface/tracking` then decide whether
+and when a set is taken. One shared datapath serves all channels from a
+request queue. The host fixed-gain operation stays available, for all
+channels while the unit is disabled and for single channels through an
+override bit.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 18 48
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1, 1
+     - Clock and asynchronous active-low reset
+   * - ``status_valid_i``, ``status_i``
+     - in
+     - 1, ``gain_status_t``
+     - Channel status from the lock unit, taken in the cycle it is valid, at
+       most one every four cycles
+   * - ``cmd_valid_i``, ``cmd_i``
+     - in
+     - 1, ``chan_cmd_t``
+     - Channel commands, taken in the cycle they are valid, possibly every
+       cycle
+   * - ``jerk_valid_i``, ``jerk_i``
+     - in
+     - 1, ``aid_jerk_t``
+     - Aided line-of-sight jerk of one channel, taken in the cycle it is
+       valid
+   * - ``result_valid_o``, ``result_o``, ``result_ready_i``
+     - out, out, in
+     - 1, ``gain_result_t``, 1
+     - Gain set for a pending slot. A result transfers when valid and ready
+       are both high. ``result_o`` is stable while valid is high and ready
+       low.
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - Register bus for the regions 0x05000 and 0x50000 + 0x100 c. Every
+       access answers within 64 cycles.
+   * - ``limit_o``
+     - out
+     - 1
+     - One-cycle pulse when a Kalman solve stops at its iteration limit
+       (interrupt source ``IrqGainLimit``)
+
+While ``rst_ni`` is low ``result_valid_o``, ``limit_o`` and the register
+response are low, and the inputs are ignored.
+
+Number formats
+~~~~~~~~~~~~~~
+
+Registers use four formats besides plain integers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Name
+     - Bits
+     - Value
+   * - real
+     - [15:0] ``m`` unsigned, [23:16] ``e`` signed
+     - ``m 2^e``. For example 0.1 is ``m`` = 52,429 and ``e`` = -19
+       (0x00ED_CCCD).
+   * - slope
+     - [15:0] signed
+     - LSB 2^-12
+   * - log
+     - [15:0] signed
+     - a base-2 logarithm, LSB 2^-8
+   * - gain
+     - [15:0] ``m``, [21:16] ``x``
+     - ``G = m 2^-(16 + x)``, the gain register format of tracking
+   * - Hz
+     - [15:0] unsigned
+     - LSB 2^-8 Hz, also the format of ``gain_result_t.bn``
+
+``cn0`` in ``gain_status_t`` has an LSB of 1/16 dB-Hz and the jerk an LSB of
+2^-8 m/s^3.
+
+Requests
+~~~~~~~~
+
+Each channel has one request flag. A trigger sets it, and triggers that
+arrive while it is set merge into it. The datapath serves flagged channels
+in round-robin order from the channel after the last one served, clears the
+flag when it starts the solve, and reads the channel's state at that moment.
+A trigger during the solve sets the flag again, so a channel has at most
+one solve in flight and one request waiting.
+
+A channel is active from its ``CmdStart`` until its ``CmdStop``, both of
+which set its generation to ``cmd_i.gen``. Triggers only apply to active
+channels, only while ``GAIN_CTRL.enable`` is set and the channel's
+``GAIN_CHAN_CFG.host`` bit is clear. They are:
+
+* ``CmdStart`` (a start or a handover). It also clears the channel's state:
+  mode pull-in, current ``T`` of one epoch, no C/N0 of the last set, no
+  q_a level, no covariance and no aided jerk. The band is taken from
+  ``cmd_i.track.band``.
+* A status word of the channel's generation, when ``restart`` is set (which
+  clears the state as a start does, keeping the band), when its mode,
+  ``synced`` or ``period`` differ from the previous status word, or when
+  ``|cn0 - cn0_set| > GAIN_CN0_STEP``, where ``cn0_set`` is the ``cn0`` of
+  the solve that produced the channel's last set. Without a last set every
+  status word triggers.
+* An aided jerk of the channel while its mode is adaptive or fallback. A
+  solve that was triggered only by jerks sends no set when the q_a level it
+  finds equals the channel's current level.
+* A write to the channel's ``GAIN_CHAN_CFG``.
+
+Status words of another generation are ignored. ``CmdStop`` clears the
+flag. A status word in mode idle stores the mode and clears the flag, and a
+solve that starts in idle ends without a set. The mode of a solve is the
+mode of the latest status word, or pull-in after a start when no status
+word has arrived since.
+
+Arithmetic
+~~~~~~~~~~
+
+This section gives the sets in real arithmetic. ``E`` is the epoch length
+from ``GAIN_CHAN_CFG`` in seconds, ``lambda`` is 0.190293673 m on L1 and
+0.254828049 m on L5, ``Ts = 1/48e6`` s, and ``c = 10^(cn0/160)`` is C/N0 in
+Hz. The unit works in the base-2 log domain, with
+``l = log2 c = cn0 log2(10) / 160``.
+
+**q_a and its level.** ``T_prev`` is the ``T`` of the channel's last set
+(one epoch after a start). The jerk ``j`` is the channel's last aided jerk
+when the status has ``aid_on`` set and one has arrived since the start,
+else ``GAIN_JERK``. With ``k`` being ``GAIN_K`` clamped to [0.5, 1],
+
+``q_a = max(k^2 j^2 T_prev E, GAIN_QA_FLOOR)`` in m^2/s^5.
+
+The level is 0 to 5, with boundaries ``B1 < ... < B5`` (``GAIN_ROW_BOUND``,
+log2 of q_a) and the hysteresis ``h`` (``GAIN_ROW_HYST``, log2 of the
+factor). With ``n(y)`` the number of boundaries ``Bi <= y`` and
+``y = log2 q_a``: without a current level the level is ``n(y)``. Otherwise
+it rises to ``n(y - h)`` when that is above the current level, falls to
+``n(y + h)`` when that is below it, and stays otherwise. The coefficient
+row is ``2 level + GAIN_CTRL.osc``.
+
+**Interval.** With ``b1`` and ``mu1`` from the PIF or the Kalman columns
+of the row, as the gain method is,
+``log2 T_s = log2 b1 - mu1 l`` and ``t = T_s / E``. The requested ``T`` is
+``floor(t)`` clamped to 1 to 200. It is then fitted to the tracked
+component's period ``P`` (``period`` of the status, read as 1 when below
+2):
+
+* with ``P > 1`` and ``synced`` clear, ``T`` = 1;
+* with ``P = 1``, ``T`` is the requested value;
+* with a request ``r >= P``, ``T = P floor(r / P)``;
+* with a request ``r < P``, ``T`` is the largest divisor of ``P`` that is
+  not above ``r``.
+
+A channel that wants more than one epoch before sync therefore gets one
+epoch. Its sync flag then changes, which triggers a new solve, and the
+longer set waits in the pending slot for the next boundary where it may
+start.
+
+**Bandwidths.** ``log2 BN = log2 b2 + e2 l`` for the PLL (Table III of
+"Generalized GNSS Signal Carrier Tracking, Part II", with the positive
+exponent of its equation (2)), and ``log2 BW = log2 b3 + e3 l`` for the
+two-state FLL (its Table V). The one-state FLL bandwidth comes from the
+closed form of its Appendix A. With ``Th = E/2``,
+``sigma2 = (1 + 1/(2 Th c)) / (Th c) / (4 pi^2 Th^2)`` (Hz^2) and
+``b = q_a E^3 / (lambda^2 sigma2)``:
+
+``s1 = sqrt(b^2 + 16 b)``, ``s2 = sqrt(4 + s1)``,
+``s3 = sqrt(max(0, 8 - s1 + (2 b + 16) / s2))``,
+``alpha = 1 + s2/2 - s3/2`` and ``BW = alpha / (4 E)``.
+
+**PIF gains.** For a loop with bandwidth ``B`` at interval ``Ti``, the
+product is clamped, ``x = min(max(B Ti, 2^-10), 2^-2.5)``, and the loop is
+designed for ``Bd = C(log2 x) x / Ti``, where ``C`` is the correction of the
+loop form. ``C`` is the linear interpolation of the table in
+``dv/gain/pif_table.csv`` (61 rows at log2 x = -10, -9.875, ..., -2.5, one
+column per form). The table puts the discrete loop's noise bandwidth at
+1.02 ``x / Ti``, inside the 3% window. The gains then follow the
+continuous formulas of :doc:`/tracking/loop` with ``Bd`` in place of
+``BN`` or ``BW``, and with the FLL half spacing ``tau = Ti / 2``. The set's
+``bn`` is the clamped ``x / Ti`` of its PLL (or of its FLL in FLL-only
+sets).
+
+**Kalman gains.** For ``n`` = 1 to 3 PLL states the state is phase,
+frequency and rate in cycles, Hz and Hz/s at ``Ti = T E``. ``A`` and ``Q``
+are the top-left ``n`` by ``n`` blocks of
+
+``A3 = [[1, Ti, Ti^2/2], [0, 1, Ti], [0, 0, 1]]`` and
+``Q3 = (q_a / lambda^2) [[Ti^5/20, Ti^4/8, Ti^3/6], [Ti^4/8, Ti^3/3, Ti^2/2], [Ti^3/6, Ti^2/2, Ti]]``,
+
+and ``R = (1 + 1/(2 Ti c)) / (2 Ti c) / (4 pi^2)`` in cycles^2. An
+iteration computes ``M = A P A' + Q``, ``s = M11 + R``,
+``K = M[:, 1] / s`` and ``P = M - K M[1, :]``. ``P`` starts from the
+channel's stored covariance when it is valid and has ``n`` states (warm
+start), otherwise from zero. The solve stops after iteration ``i >= 2``
+when ``|K_j - K'_j| <= GAIN_KF_TOL |K_j|`` for every ``j``, with ``K'`` of
+iteration ``i - 1``, or after ``GAIN_KF_LIMIT`` iterations. Stopping at the
+limit keeps the last ``K``, sets the channel's limit flag and pulses
+``limit_o``. The last ``P`` is stored for the next solve. The register
+gains are ``Gc = K1 Ts / Ti``, ``Gf = K2 Ts`` and ``Gr = K3 Ts^2`` (those
+beyond ``n`` zero), and the set's ``bn`` is zero.
+
+**Gain words.** A gain ``G > 0`` is sent as
+``x = min(63, max(0, ceil(-log2 G) - 1))`` and
+``m = min(65535, round(G 2^(16 + x)))``, and ``G = 0`` as zero. The DLL
+words are copied from ``GAIN_DLL_PROP`` and ``GAIN_DLL_INT``.
+
+Sets by mode
+~~~~~~~~~~~~
+
+Every set carries the channel and generation of the solve and the mode of
+the solve in ``gain_result_t.mode``. All but the lost set have the loop
+enable set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 12 62
+
+   * - Mode
+     - ``T``
+     - Loop mode
+     - Loops
+   * - pull-in
+     - 1
+     - FLL-only
+     - Two-state FLL at ``GAIN_PULLIN_BW``. PLL states 0.
+   * - PLL start-up
+     - 1
+     - FLL-assisted PLL
+     - Three-state PIF PLL at ``GAIN_START_BN``, and an FLL of
+       ``GAIN_CTRL.start_fll`` states (0 to 2) at ``GAIN_PULLIN_BW``.
+   * - adaptive
+     - fitted ``T``
+     - FLL-assisted PLL
+     - PLL of ``GAIN_CTRL.pll_states`` states, PIF at ``BN`` or Kalman as
+       ``GAIN_CHAN_CFG.kalman`` selects. FLL states 0.
+   * - fallback
+     - 1
+     - FLL-only
+     - FLL of ``GAIN_CTRL.fallback_fll`` states, one-state at the Appendix A
+       bandwidth or two-state at ``BW``. PLL states 0.
+   * - lost
+     - 1
+     - FLL-only
+     - The open-loop set: loop enable clear, PLL and FLL states 0, every
+       gain zero, ``bn`` zero
+
+Re-entry from fallback is the adaptive row, so it uses ``T`` and ``BN`` for
+the current C/N0. The frequency state is kept by the loop engine on every
+change of set. Gains of loops that a set does not use are zero.
+
+Results, generations and restarts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A solve reads the channel's generation and mode when it starts and
+carries them to its result. When it finishes, the result is sent only if the
+channel's generation and mode are still the same and the channel is still
+active. A command in the cycle of that check counts as later, and the
+pending slot drops such a set by its generation. Otherwise it is dropped, the channel's dropped flag is set and
+``GAIN_DROP_COUNT`` counts it. Its covariance is then not stored either. A
+restart or a stop during a solve therefore never lands a set of the old
+generation, and the trigger that came with the restart has already queued
+the new solve. After a dropped solve the channel's ``T``, ``cn0_set`` and
+level stay as they were before it.
+
+Results leave in the order solves finish. A result waits at ``result_o``
+until it is taken. The datapath goes on with the next solve meanwhile, and
+it waits before sending a second result.
+
+Numbers and budget
+~~~~~~~~~~~~~~~~~~
+
+The datapath works in floating point with a 24-bit mantissa. Gains of PIF
+and FLL sets, ``bn`` and the Appendix A bandwidth are within 2^-10 of the
+real values above, relative, and ``bn`` within one LSB more. Kalman gains
+are within 4 ``GAIN_KF_TOL`` + 2^-10, relative. ``T`` and the level are
+exact, except where ``t`` is within 2^-12 relative of a whole number or
+``y`` within 2^-10 of a boundary, where either neighbour may result.
+
+A solve takes a few hundred cycles plus, for a Kalman set, about 120 cycles
+per iteration. Requests from all 64 channels at once, with warm covariances,
+finish within one epoch (384,000 cycles). ``GAIN_BUSY_CYCLES`` holds the
+length of the last period in which the unit was busy.
+
+Registers, global block 0x05000
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Counters are 16 bits, saturate, and are cleared by writing any value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 6 12 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``GAIN_CTRL``
+     - RW
+     - 0
+     - [0] ``enable``, [1] ``osc`` (0 low, 1 high oscillator quality), [5:4]
+       ``pll_states`` (0 reads as 3), [9:8] ``start_fll`` (0 to 2), [13:12]
+       ``fallback_fll`` (1 or 2, 0 and 3 read as 2)
+   * - 0x004
+     - ``GAIN_CN0_STEP``
+     - RW
+     - 8
+     - [9:0] C/N0 step, LSB 1/16 dB-Hz
+   * - 0x008
+     - ``GAIN_K``
+     - RW
+     - 1.0
+     - real, ``k``
+   * - 0x00C
+     - ``GAIN_JERK``
+     - RW
+     - 0
+     - [15:0] jerk, LSB 2^-8 m/s^3
+   * - 0x010
+     - ``GAIN_QA_FLOOR``
+     - RW
+     - 0.01
+     - real, m^2/s^5. A value below 2^-24 is used as 2^-24.
+   * - 0x014
+     - ``GAIN_ROW_HYST``
+     - RW
+     - 0.5
+     - log, ``h`` (0 to 127)
+   * - 0x018
+     - ``GAIN_KF_TOL``
+     - RW
+     - 2^-10
+     - real
+   * - 0x01C
+     - ``GAIN_KF_LIMIT``
+     - RW
+     - 64
+     - [9:0] iteration limit (values below 2 act as 2)
+   * - 0x020
+     - ``GAIN_PULLIN_BW``
+     - RW
+     - 10 Hz
+     - Hz
+   * - 0x024
+     - ``GAIN_START_BN``
+     - RW
+     - 50 Hz
+     - Hz
+   * - 0x028
+     - ``GAIN_DLL_PROP``
+     - RW
+     - 0
+     - gain, ``Dp`` of every set
+   * - 0x02C
+     - ``GAIN_DLL_INT``
+     - RW
+     - 0
+     - gain, ``Di`` of every set
+   * - 0x040 + 4 (i - 1)
+     - ``GAIN_ROW_BOUND`` i = 1 to 5
+     - RW
+     - see text
+     - log, ``Bi``
+   * - 0x060
+     - ``GAIN_BUSY_CYCLES``
+     - RO
+     - 0
+     - [23:0] cycles of the last busy period, saturating
+   * - 0x064
+     - ``GAIN_SOLVE_COUNT``
+     - RW
+     - 0
+     - solves finished
+   * - 0x068
+     - ``GAIN_DROP_COUNT``
+     - RW
+     - 0
+     - results dropped
+   * - 0x06C
+     - ``GAIN_LIMIT_COUNT``
+     - RW
+     - 0
+     - solves stopped at the limit
+   * - 0x100 + 0x20 r + 4 w
+     - ``GAIN_COEF`` r = 0 to 11, w = 0 to 7
+     - RW
+     - 0
+     - Coefficient row ``r``: w = 0 ``b1`` PIF (real), 1 ``mu1`` PIF
+       (slope), 2 ``b1`` Kalman (real), 3 ``mu1`` Kalman (slope), 4 ``b2``
+       (real), 5 ``e2`` (slope), 6 ``b3`` (real), 7 ``e3`` (slope)
+
+The boundaries reset to the base-2 logarithms of 0.0316, 0.316, 3.16, 31.6
+and 316 (-1276, -425, 425, 1276 and 2126 in LSBs), halfway between the
+q_a values 0, 0.1, 1, 10, 100 and 1000 of the tables on a log scale. The
+unit is busy while a request flag is set, a solve runs or a result waits.
+A busy period counts from the cycle the unit leaves idle to the cycle it
+returns to idle. A real of zero has a logarithm of -2^9, so a zero
+coefficient gives one epoch and the smallest bandwidth.
+
+Registers, channel block 0x50000 + 0x100 c
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 6 8 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``GAIN_CHAN_CFG``
+     - RW
+     - 0
+     - [0] ``host`` (the host programs this channel's sets), [1] ``kalman``
+       (Kalman gains in adaptive mode), [11:8] epoch length in ms (0 reads
+       as 1)
+   * - 0x04
+     - ``GAIN_CHAN_STATUS``
+     - RO
+     - 0
+     - [7:0] ``T`` of the last set, [10:8] mode of the last set, [14:12]
+       level, [16] request flag, [17] solve in flight, [18] covariance
+       valid, [19] aided jerk held, [20] active, [27:24] generation
+   * - 0x08
+     - ``GAIN_CHAN_BN``
+     - RO
+     - 0
+     - Hz, ``bn`` of the last set
+   * - 0x0C
+     - ``GAIN_CHAN_FLAGS``
+     - W1C
+     - 0
+     - Sticky: [0] iteration limit, [1] result dropped
+   * - 0x10
+     - ``GAIN_CHAN_ITER``
+     - RO
+     - 0
+     - [9:0] iterations of the last Kalman solve
+   * - 0x14
+     - ``GAIN_CHAN_QA``
+     - RO
+     - 0
+     - real, q_a of the last solve (mantissa truncated to 16 bits)
+
+A write to a RO register and any access to an unassigned offset, or to a
+channel at or above ``NumChannels``, answer with an error.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+* A status word, a jerk and a command in the same cycle for one channel:
+  the command is applied last, so a start clears what the others set and
+  queues its own request.
+* A register write to ``GAIN_CTRL`` or a coefficient during a solve: the
+  solve reads each register when its step uses it, so it may mix old and
+  new values. Software changes them while the unit is disabled or accepts
+  one mixed set, which the next trigger replaces.
+* Clearing ``enable`` stops new solves. A solve in flight finishes and its
+  result is sent.

@@ -1,0 +1,249 @@
+#!/usr/bin/env python3
+"""Writes rtl/lgn_gain_table_pkg.sv and dv/gain/pif_table.csv.
+
+The PIF correction of each loop form is the factor on the design bandwidth
+that puts the discrete closed loop's noise bandwidth at AIM times the target.
+The loop is the loop engine's interval update with the 80-sample apply delay,
+as dv/tracking/check_bandwidth.py simulates it, reduced to its one-interval
+linear map so that the bandwidth follows from a Lyapunov sum.
+"""
+
+import math
+import sys
+
+import numpy as np
+from scipy.linalg import solve_discrete_lyapunov
+
+SAMPLE_RATE = 48.0e6
+SAMPLE_PERIOD = 1.0 / SAMPLE_RATE
+UPDATE_DELAY = 80
+INTERVAL = 1.0e-3
+AIM = 1.02
+X_FIRST = -10.0
+X_STEP = 0.125
+X_COUNT = 61
+FORMS = ["pll1", "pll2", "pll3", "fll1", "fll2"]
+UNUSED = {"pll1": [2, 3, 4, 6, 8], "pll2": [2, 4, 6, 8], "pll3": [], "fll1": [0, 2, 4, 6, 8], "fll2": [0]}
+CORR_FRAC = 15
+MATH_ENTRIES = 64
+MATH_FRAC = 24
+
+
+def prefix1(n):
+    return n * (n - 1) / 2.0
+
+
+def prefix2(n):
+    return n * (n - 1) * (n - 2) / 6.0
+
+
+def piece_sum(psi0, f0, rate, i0, i1):
+    return (i1 - i0) * psi0 + f0 * (prefix1(i1) - prefix1(i0)) + rate * (prefix2(i1) - prefix2(i0))
+
+
+def mean_over(samples, psi, f_old, r_old, f_new, r_new, first, stop):
+    apply = UPDATE_DELAY - 1
+    psi_apply = psi + apply * f_old + r_old * apply * (apply - 1) / 2.0
+    total = 0.0
+    if first < apply:
+        total += piece_sum(psi, f_old, r_old, first, min(stop, apply))
+    if stop > apply:
+        a = max(first, apply)
+        total += piece_sum(psi_apply, f_new, r_new, a - apply, stop - apply)
+    return total / (stop - first)
+
+
+def gains(form, bn, ti):
+    ts = SAMPLE_PERIOD
+    g = dict(gc=0.0, gf=0.0, gr=0.0, hf=0.0, hr=0.0)
+    if form == "pll3":
+        w0 = bn / 0.7845
+        g.update(gc=2.4 * w0 * ts, gf=1.1 * w0 * w0 * ti * ts, gr=w0 ** 3 * ti * ts * ts)
+    elif form == "pll2":
+        w0 = bn / 0.53
+        g.update(gc=1.414 * w0 * ts, gf=w0 * w0 * ti * ts)
+    elif form == "pll1":
+        g.update(gc=4.0 * bn * ts)
+    elif form == "fll2":
+        wf = bn / 0.53
+        tau = ti / 2.0
+        g.update(hf=1.414 * wf * ti * ts / tau, hr=wf * wf * ti * ts * ts / tau)
+    else:
+        wf = 4.0 * bn
+        g.update(hf=wf * ti * ts / (ti / 2.0))
+    return g
+
+
+def step(form, g, x, u, samples):
+    """One interval. x: psi, nco_f, nco_r, f, r, p, rate_word, new_f, new_r."""
+    psi, nco_f, nco_r, f, r, p, rate_word, new_f, new_r = x
+    pll = form.startswith("pll")
+    states = int(form[-1])
+    apply = UPDATE_DELAY - 1
+    psi_apply = psi + apply * nco_f + nco_r * apply * (apply - 1) / 2.0
+    rest = samples - apply
+    psi_end = psi_apply + rest * new_f + new_r * rest * (rest - 1) / 2.0
+    f_end = new_f + rest * new_r
+    if pll:
+        a = mean_over(samples, psi, nco_f, nco_r, new_f, new_r, 0, samples)
+        theta = -a + u
+        nu = 0.0
+        y = a
+    else:
+        half = samples // 2
+        e1 = -mean_over(samples, psi, nco_f, nco_r, new_f, new_r, 0, half)
+        e2 = -mean_over(samples, psi, nco_f, nco_r, new_f, new_r, half, samples)
+        nu = (e2 - e1) + u * (INTERVAL / 2.0) * SAMPLE_RATE
+        theta = 0.0
+        y = (psi_end - psi) / samples * SAMPLE_RATE
+        psi_end = 0.0
+        psi = 0.0
+    nco_r = new_r
+    nco_f = f_end
+    f_minus = f + rate_word * samples
+    if pll:
+        delta = g["gf"] * theta if states >= 2 else 0.0
+        r = r + (g["gr"] * theta if states >= 3 else 0.0)
+    else:
+        delta = g["hf"] * nu
+        r = r + (g["hr"] * nu if states >= 2 else 0.0)
+    f = f_minus + delta
+    eps = theta + UPDATE_DELAY * (delta - p)
+    p = g["gc"] * eps if pll else 0.0
+    rate_word = r
+    return [psi_end, nco_f, nco_r, f, r, p, rate_word, f + p, r], y
+
+
+def bandwidth(form, bn, ti):
+    samples = int(round(ti * SAMPLE_RATE))
+    g = gains(form, bn, ti)
+    n = 9
+    zero, y_d = step(form, g, [0.0] * n, 1.0, samples)
+    m = np.zeros((n, n))
+    c = np.zeros(n)
+    for i in range(n):
+        e = [0.0] * n
+        e[i] = 1.0
+        col, yi = step(form, g, e, 0.0, samples)
+        m[:, i] = col
+        c[i] = yi
+    b = np.array(zero)
+    # Unexcited states sit at an eigenvalue of one, so they are left out
+    keep = [i for i in range(n) if i not in UNUSED[form]]
+    m = m[np.ix_(keep, keep)]
+    b = b[keep]
+    c = c[keep]
+    if np.max(np.abs(np.linalg.eigvals(m))) >= 1.0:
+        return None
+    dc = y_d + c @ np.linalg.solve(np.eye(len(b)) - m, b)
+    w = solve_discrete_lyapunov(m, np.outer(b, b))
+    energy = y_d * y_d + c @ w @ c
+    return float(energy / (dc * dc) / (2.0 * ti))
+
+
+def correction(form, bnt):
+    bn = bnt / INTERVAL
+    scale = 1.0
+    for _ in range(12):
+        measured = bandwidth(form, bn * scale, INTERVAL)
+        if measured is None:
+            return None
+        scale *= AIM * bn / measured
+    measured = bandwidth(form, bn * scale, INTERVAL)
+    if measured is None or abs(measured / (AIM * bn) - 1.0) > 1e-4:
+        return None
+    return scale
+
+
+TS = 1.0 / 48.0e6
+CONSTANTS = [
+    ("Zero", 0.0), ("One", 1.0), ("Half", 0.5), ("Two", 2.0), ("OneHalf", 1.5), ("Four", 4.0),
+    ("Eight", 8.0), ("Sixteen", 16.0), ("Quarter", 0.25), ("Milli", 1.0e-3),
+    ("Log10Per160", math.log2(10.0) / 160.0), ("FloorMin", 2.0 ** -24), ("BntMin", 2.0 ** X_FIRST),
+    ("BntMax", 2.0 ** (X_FIRST + (X_COUNT - 1) * X_STEP)), ("InvPll3", 1.0 / 0.7845),
+    ("InvPll2", 1.0 / 0.53), ("Gc3", 2.4 * TS), ("Gf3", 1.1 * TS), ("TsSquared", TS * TS),
+    ("Gc2", 1.414 * TS), ("Ts", TS), ("Gc1", 4.0 * TS), ("Hf2", 2.828 * TS), ("Hr2", 2.0 * TS * TS),
+    ("Hf1", 8.0 * TS), ("FourPiSquared", 4.0 * math.pi ** 2), ("InvFourPiSquared", 1.0 / (4.0 * math.pi ** 2)),
+    ("Sixth", 1.0 / 6.0), ("Third", 1.0 / 3.0), ("Eighth", 0.125), ("Twentieth", 0.05),
+]
+WAVELENGTHS = [("WaveInv2L1", 299792458.0 / 1575.42e6), ("WaveInv2L5", 299792458.0 / 1176.45e6)]
+FLOAT_EXP_W = 10
+
+
+def float_word(value):
+    """Datapath float {sign, expo, mant} with a normalized 24-bit mantissa."""
+    if value == 0.0:
+        return 0
+    sign = 1 if value < 0 else 0
+    mag = abs(value)
+    expo = math.floor(math.log2(mag)) - 23
+    mant = round(mag / 2.0 ** expo)
+    if mant >= 2 ** 24:
+        mant //= 2
+        expo += 1
+    return (sign << 34) | ((expo & (2 ** FLOAT_EXP_W - 1)) << 24) | mant
+
+
+def sv_rom(name, width, values):
+    lines = [f"  localparam logic [{len(values) - 1}:0][{width - 1}:0] {name} = {{"]
+    body = [f"    {width}'d{v}" for v in reversed(values)]
+    lines.append(",\n".join(body))
+    lines.append("  };")
+    return "\n".join(lines)
+
+
+def main():
+    table = []
+    for k in range(X_COUNT):
+        x = X_FIRST + k * X_STEP
+        row = [correction(form, 2.0 ** x) for form in FORMS]
+        if any(v is None for v in row):
+            print(f"no correction at log2(BN T) = {x}", file=sys.stderr)
+            return 1
+        table.append(row)
+
+    with open("dv/gain/pif_table.csv", "w") as out:
+        out.write("# Generated by dv/gain/make_gain_tables.py: PIF bandwidth correction over log2(BN T)\n")
+        out.write("log2_bnt," + ",".join(FORMS) + "\n")
+        for k, row in enumerate(table):
+            words = [round(v * 2 ** CORR_FRAC) / 2 ** CORR_FRAC for v in row]
+            out.write(f"{X_FIRST + k * X_STEP}," + ",".join(f"{w:.8f}" for w in words) + "\n")
+
+    log_values = [round(math.log2(1.0 + i / MATH_ENTRIES) * 2 ** MATH_FRAC) for i in range(MATH_ENTRIES + 1)]
+    exp_values = [round(2.0 ** (i / MATH_ENTRIES) * 2 ** (MATH_FRAC - 1)) for i in range(MATH_ENTRIES + 1)]
+    rcp_values = [round(2 ** 24 / (1.0 + i / MATH_ENTRIES)) for i in range(MATH_ENTRIES + 1)]
+    rsq_even = [round(2 ** 24 / math.sqrt(1.0 + i / MATH_ENTRIES)) for i in range(MATH_ENTRIES + 1)]
+    rsq_odd = [round(2 ** 24 / math.sqrt(2.0 * (1.0 + i / MATH_ENTRIES))) for i in range(MATH_ENTRIES + 1)]
+    with open("rtl/lgn_gain_table_pkg.sv", "w") as out:
+        out.write("// Generated by dv/gain/make_gain_tables.py, do not edit\n")
+        out.write("package lgn_gain_table_pkg;\n\n")
+        out.write(f"  localparam int unsigned CorrEntries = {X_COUNT};\n")
+        out.write(f"  localparam int unsigned CorrFrac = {CORR_FRAC};\n")
+        out.write("\n")
+        out.write(f"  // PIF correction, entry k at log2(BN T) = {X_FIRST} + k/{int(1 / X_STEP)}\n")
+        for f, form in enumerate(FORMS):
+            words = [round(row[f] * 2 ** CORR_FRAC) for row in table]
+            name = "Corr" + form[:3].capitalize() + form[3]
+            out.write(sv_rom(name, 16, words) + "\n\n")
+        out.write("  // log2(1 + i/64), LSB 2^-24\n")
+        out.write(sv_rom("Log2Table", 25, log_values) + "\n\n")
+        out.write("  // 2^(i/64), LSB 2^-23\n")
+        out.write(sv_rom("Exp2Table", 25, exp_values) + "\n\n")
+        out.write("  // 1/(1 + i/64), LSB 2^-24\n")
+        out.write(sv_rom("RcpTable", 25, rcp_values) + "\n\n")
+        out.write("  // 1/sqrt(1 + i/64) and 1/sqrt(2 (1 + i/64)), LSB 2^-24\n")
+        out.write(sv_rom("RsqEvenTable", 25, rsq_even) + "\n\n")
+        out.write(sv_rom("RsqOddTable", 25, rsq_odd) + "\n\n")
+        out.write("  // Constants of the micro-program, floats {sign, expo[9:0], mant[23:0]}\n")
+        for i, (name, value) in enumerate(CONSTANTS):
+            out.write(f"  localparam int unsigned Const{name} = {i};  // {value:.9g}\n")
+        out.write("\n" + sv_rom("ConstTable", 35, [float_word(v) for _, v in CONSTANTS]) + "\n\n")
+        out.write("  // 1/lambda^2 of the bands in 1/m^2\n")
+        for name, wave in WAVELENGTHS:
+            out.write(f"  localparam logic [34:0] {name} = 35'd{float_word(1.0 / wave ** 2)};  // {1.0 / wave ** 2:.9g}\n")
+        out.write("\nendpackage\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

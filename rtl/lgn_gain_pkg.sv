@@ -1,0 +1,259 @@
+// Types, number formats and micro-operations of the gain unit
+package lgn_gain_pkg;
+
+  import lgn_pkg::*;
+  import lgn_track_pkg::*;
+
+  // Floating point of the datapath: value = mant 2^expo, mant normalized to
+  // bit 23 or zero
+  localparam int unsigned MantW = 24;
+  localparam int unsigned ExpW = 10;
+  localparam int signed ExpMax = 2 ** (ExpW - 1) - 1;
+  localparam int signed ExpMin = -(2 ** (ExpW - 1));
+
+  typedef struct packed {
+    logic sign;
+    logic signed [ExpW-1:0] expo;
+    logic [MantW-1:0] mant;
+  } gfloat_t;
+
+  localparam int unsigned FloatW = $bits(gfloat_t);
+  localparam gfloat_t FloatZero = '{sign: 1'b0, expo: '0, mant: '0};
+
+  // Register file and operand space
+  localparam int unsigned NumRegs = 48;
+  localparam int unsigned OperandW = 7;
+  localparam int unsigned ConstBase = 64;
+
+  // Result sinks beyond the register file
+  localparam logic [OperandW-1:0] SinkGc = 7'd64;
+  localparam logic [OperandW-1:0] SinkGf = 7'd65;
+  localparam logic [OperandW-1:0] SinkGr = 7'd66;
+  localparam logic [OperandW-1:0] SinkHf = 7'd67;
+  localparam logic [OperandW-1:0] SinkHr = 7'd68;
+  localparam logic [OperandW-1:0] SinkBn = 7'd72;
+  localparam logic [OperandW-1:0] SinkQa = 7'd73;
+  localparam logic [OperandW-1:0] SinkTreq = 7'd74;
+  localparam logic [OperandW-1:0] SinkLevel = 7'd75;
+  localparam logic [OperandW-1:0] SinkFlag = 7'd76;
+
+  // Register formats of the host
+  localparam int unsigned RealMantW = 16;
+  localparam int unsigned RealExpW = 8;
+  localparam int unsigned SlopeFrac = 12;
+  localparam int unsigned HzFrac = 8;
+  localparam int unsigned LogW = 16;
+  localparam int unsigned HzW = 16;
+  localparam int unsigned IterW = 10;
+  localparam int unsigned LevelW = 3;
+  localparam int unsigned NumLevels = 6;
+  localparam int unsigned NumBounds = NumLevels - 1;
+  localparam int unsigned NumRows = 2 * NumLevels;
+  localparam int unsigned CoefWords = 8;
+  localparam int unsigned EpochMsW = 4;
+  localparam int unsigned MaxInterval = 200;
+  localparam int unsigned GainWordW = GainMantW + GainExpW;
+
+  typedef logic [RealExpW+RealMantW-1:0] real_word_t;
+
+  // Micro-operations. The first group runs in the arithmetic pipeline and
+  // writes a register or a sink, the second runs in the sequencer.
+  typedef logic [4:0] op_t;
+  localparam op_t UopFma = 5'd0;
+  localparam op_t UopLog = 5'd1;
+  localparam op_t UopExp = 5'd2;
+  localparam op_t UopRcpSeed = 5'd3;
+  localparam op_t UopRsqSeed = 5'd4;
+  localparam op_t UopCorr = 5'd5;
+  localparam op_t UopMax = 5'd6;
+  localparam op_t UopMin = 5'd7;
+  localparam op_t UopCmpLe = 5'd8;
+  localparam op_t UopToInt = 5'd9;
+  localparam op_t UopToLog = 5'd10;
+  localparam op_t UopToGain = 5'd11;
+  localparam op_t UopToHz = 5'd12;
+  localparam op_t UopToReal = 5'd13;
+  localparam op_t UopLoad = 5'd14;
+  localparam op_t UopBranch = 5'd16;
+  localparam op_t UopCall = 5'd17;
+  localparam op_t UopRet = 5'd18;
+  localparam op_t UopQuant = 5'd19;
+  localparam op_t UopLevel = 5'd20;
+  localparam op_t UopForm = 5'd21;
+  localparam op_t UopFlagInit = 5'd22;
+  localparam op_t UopIter = 5'd23;
+  localparam op_t UopKfEnd = 5'd24;
+  localparam op_t UopEmit = 5'd25;
+  localparam op_t UopEnd = 5'd26;
+
+  // Branch conditions
+  typedef logic [4:0] cond_t;
+  localparam cond_t CondAlways = 5'd0;
+  localparam cond_t CondQuiet = 5'd1;
+  localparam cond_t CondPullIn = 5'd2;
+  localparam cond_t CondStart = 5'd3;
+  localparam cond_t CondFallback = 5'd4;
+  localparam cond_t CondKalman = 5'd5;
+  localparam cond_t CondFallbackFll1 = 5'd6;
+  localparam cond_t CondStartFll0 = 5'd7;
+  localparam cond_t CondStates1 = 5'd8;
+  localparam cond_t CondStates2 = 5'd9;
+  localparam cond_t CondWarm = 5'd10;
+  localparam cond_t CondDone = 5'd11;
+  localparam cond_t CondSameLevel = 5'd12;
+  localparam cond_t CondAssist = 5'd13;
+  localparam cond_t CondFormPll1 = 5'd14;
+  localparam cond_t CondFormPll2 = 5'd15;
+  localparam cond_t CondFormFll1 = 5'd16;
+  localparam cond_t CondFormFll2 = 5'd17;
+  localparam cond_t CondLost = 5'd18;
+
+  // Loop forms of the PIF correction table
+  typedef logic [2:0] form_t;
+  localparam form_t FormPll1 = 3'd0;
+  localparam form_t FormPll2 = 3'd1;
+  localparam form_t FormPll3 = 3'd2;
+  localparam form_t FormFll1 = 3'd3;
+  localparam form_t FormFll2 = 3'd4;
+
+  // Form operand of UopForm
+  localparam logic [8:0] FormFromStates = 9'd5;
+  localparam logic [8:0] FormFromStartFll = 9'd6;
+  localparam logic [8:0] FormFromFallback = 9'd7;
+
+  // Parameters that UopLoad reads
+  typedef logic [4:0] param_t;
+  localparam param_t ParCn0 = 5'd0;
+  localparam param_t ParEpochMs = 5'd1;
+  localparam param_t ParJerk = 5'd2;
+  localparam param_t ParK = 5'd3;
+  localparam param_t ParTPrev = 5'd4;
+  localparam param_t ParFloor = 5'd5;
+  localparam param_t ParB1 = 5'd6;
+  localparam param_t ParMu1 = 5'd7;
+  localparam param_t ParB2 = 5'd8;
+  localparam param_t ParE2 = 5'd9;
+  localparam param_t ParB3 = 5'd10;
+  localparam param_t ParE3 = 5'd11;
+  localparam param_t ParTNew = 5'd12;
+  localparam param_t ParStartBn = 5'd13;
+  localparam param_t ParPullInBw = 5'd14;
+  localparam param_t ParWaveInv2 = 5'd15;
+  localparam param_t ParTol = 5'd16;
+  localparam param_t ParCov0 = 5'd17;
+  localparam param_t ParCov1 = 5'd18;
+  localparam param_t ParCov2 = 5'd19;
+  localparam param_t ParCov3 = 5'd20;
+  localparam param_t ParCov4 = 5'd21;
+  localparam param_t ParCov5 = 5'd22;
+
+  typedef struct packed {
+    op_t op;
+    logic [OperandW-1:0] dst;
+    logic [OperandW-1:0] a;
+    logic [OperandW-1:0] b;
+    logic [OperandW-1:0] c;
+    logic neg_p;
+    logic neg_c;
+    logic invert;
+    cond_t cond;
+    logic [8:0] imm;
+  } uop_t;
+
+  // Channel state that a solve starts from
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    chan_mode_e mode;
+    logic [Cn0W-1:0] cn0;
+    logic synced;
+    logic [PeriodW-1:0] period;
+    band_e band;
+    logic [EpochMsW-1:0] epoch_ms;
+    logic kalman;
+    logic jerk_only;
+    logic [IntervalW-1:0] t_prev;
+    logic [JerkW-1:0] jerk;
+    logic level_valid;
+    logic [LevelW-1:0] level;
+    logic warm;
+  } solve_ctx_t;
+
+  // Outcome of a solve for the channel state
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    chan_mode_e mode;
+    logic [Cn0W-1:0] cn0;
+    logic [IntervalW-1:0] t;
+    logic level_valid;
+    logic [LevelW-1:0] level;
+    logic kalman;
+    logic [1:0] states;
+    logic limit;
+    logic [IterW-1:0] iterations;
+    logic [HzW-1:0] bn;
+    real_word_t qa;
+  } solve_done_t;
+
+  // Global registers as the datapath sees them
+  typedef struct packed {
+    logic enable;
+    logic osc;
+    logic [1:0] pll_states;
+    logic [1:0] start_fll;
+    logic [1:0] fallback_fll;
+    logic [Cn0W-1:0] cn0_step;
+    real_word_t k;
+    logic [JerkW-1:0] jerk;
+    real_word_t floor;
+    logic [LogW-1:0] hyst;
+    real_word_t tol;
+    logic [IterW-1:0] limit;
+    logic [HzW-1:0] pullin_bw;
+    logic [HzW-1:0] start_bn;
+    gain_t dll_prop;
+    gain_t dll_int;
+    logic [NumBounds-1:0][LogW-1:0] bounds;
+  } gain_cfg_t;
+
+  typedef logic [NumRows-1:0][CoefWords-1:0][RealExpW+RealMantW-1:0] coef_table_t;
+
+  // Per-channel registers read through the register block
+  typedef struct packed {
+    logic [IntervalW-1:0] t;
+    chan_mode_e mode;
+    logic [LevelW-1:0] level;
+    logic requested;
+    logic in_flight;
+    logic cov_valid;
+    logic jerk_held;
+    logic active;
+    gen_t gen;
+    logic [HzW-1:0] bn;
+    logic limit_flag;
+    logic drop_flag;
+    logic [IterW-1:0] iterations;
+    real_word_t qa;
+  } chan_view_t;
+
+  // Covariance of one channel, six floats of the upper triangle
+  localparam int unsigned CovW = 6 * FloatW;
+
+  // Helpers
+
+  // Unsigned-magnitude comparison a < b of two normalized floats
+  function automatic logic float_less(gfloat_t a, gfloat_t b);
+    logic a_zero, b_zero, mag_less, mag_equal;
+    a_zero = a.mant == '0;
+    b_zero = b.mant == '0;
+    if (a_zero && b_zero) return 1'b0;
+    if (a_zero) return !b.sign;
+    if (b_zero) return a.sign;
+    if (a.sign != b.sign) return a.sign;
+    mag_less = (a.expo < b.expo) || ((a.expo == b.expo) && (a.mant < b.mant));
+    mag_equal = (a.expo == b.expo) && (a.mant == b.mant);
+    return a.sign ? !(mag_less || mag_equal) : mag_less;
+  endfunction
+
+endpackage

@@ -1,0 +1,355 @@
+// Gain unit registers: the global block with its coefficient table and
+// counters, and the per-channel configuration, status and flags.
+`include "lgn_assert.svh"
+
+module lgn_gain_regs
+  import lgn_pkg::*;
+  import lgn_track_pkg::*;
+  import lgn_gain_pkg::*;
+#(
+    parameter int unsigned NumChannels = 64,
+    localparam int unsigned AddrW = $clog2(NumChannels)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  reg_req_t reg_req_i,
+    output reg_rsp_t reg_rsp_o,
+
+    output gain_cfg_t   cfg_o,
+    output coef_table_t coef_o,
+
+    output logic [NumChannels-1:0] host_o,
+    output logic [NumChannels-1:0] kalman_o,
+    output logic [NumChannels-1:0][EpochMsW-1:0] epoch_ms_o,
+
+    output logic cfg_write_o,
+    output logic [AddrW-1:0] view_chan_o,
+    input chan_view_t view_i,
+    output logic flag_clear_o,
+    output logic [1:0] flag_clear_bits_o,
+
+    input logic solve_count_i,
+    input logic drop_count_i,
+    input logic limit_count_i,
+    input logic [23:0] busy_cycles_i
+);
+
+  localparam int unsigned CountW = 16;
+
+  // Global offsets
+  localparam logic [11:0] OffCtrl = 12'h000;
+  localparam logic [11:0] OffCn0Step = 12'h004;
+  localparam logic [11:0] OffK = 12'h008;
+  localparam logic [11:0] OffJerk = 12'h00C;
+  localparam logic [11:0] OffFloor = 12'h010;
+  localparam logic [11:0] OffHyst = 12'h014;
+  localparam logic [11:0] OffTol = 12'h018;
+  localparam logic [11:0] OffLimit = 12'h01C;
+  localparam logic [11:0] OffPullInBw = 12'h020;
+  localparam logic [11:0] OffStartBn = 12'h024;
+  localparam logic [11:0] OffDllProp = 12'h028;
+  localparam logic [11:0] OffDllInt = 12'h02C;
+  localparam logic [11:0] OffBoundFirst = 12'h040;
+  localparam logic [11:0] OffBoundLast = 12'h050;
+  localparam logic [11:0] OffBusy = 12'h060;
+  localparam logic [11:0] OffSolveCount = 12'h064;
+  localparam logic [11:0] OffDropCount = 12'h068;
+  localparam logic [11:0] OffLimitCount = 12'h06C;
+  localparam logic [11:0] OffCoefFirst = 12'h100;
+  localparam logic [11:0] OffCoefLast = 12'h17C;
+
+  // Channel offsets
+  localparam logic [7:0] OffChanCfg = 8'h00;
+  localparam logic [7:0] OffChanStatus = 8'h04;
+  localparam logic [7:0] OffChanBn = 8'h08;
+  localparam logic [7:0] OffChanFlags = 8'h0C;
+  localparam logic [7:0] OffChanIter = 8'h10;
+  localparam logic [7:0] OffChanQa = 8'h14;
+
+  // Reset values: k = 1.0, floor = 0.01, tolerance 2^-10, bandwidths 10 and 50 Hz
+  localparam real_word_t KReset = 24'hF1_8000;
+  localparam real_word_t FloorReset = 24'hEA_A3D7;
+  localparam real_word_t TolReset = 24'hE8_4000;
+  localparam logic [HzW-1:0] PullInReset = 16'h0A00;
+  localparam logic [HzW-1:0] StartBnReset = 16'h3200;
+  localparam logic [LogW-1:0] HystReset = 16'h0080;
+  localparam logic [IterW-1:0] LimitReset = 10'd64;
+  localparam logic [Cn0W-1:0] StepReset = 10'd8;
+  localparam logic [NumBounds-1:0][LogW-1:0] BoundReset = {
+    16'sd2126, 16'sd1276, 16'sd425, -16'sd425, -16'sd1276
+  };
+
+  // State
+  reg_rsp_t rsp_q;
+  logic enable_q, osc_q;
+  logic [1:0] pll_states_q, start_fll_q, fallback_fll_q;
+  logic [Cn0W-1:0] cn0_step_q;
+  real_word_t k_q, floor_q, tol_q;
+  logic [JerkW-1:0] jerk_q;
+  logic [LogW-1:0] hyst_q;
+  logic [IterW-1:0] limit_q;
+  logic [HzW-1:0] pullin_q, start_bn_q;
+  gain_t dll_prop_q, dll_int_q;
+  logic [NumBounds-1:0][LogW-1:0] bounds_q;
+  coef_table_t coef_q;
+  logic [CountW-1:0] solve_count_q, drop_count_q, limit_count_q;
+  logic [NumChannels-1:0] host_q, kalman_q;
+  logic [NumChannels-1:0][EpochMsW-1:0] epoch_ms_q;
+
+  // Decode
+  logic is_global, is_channel, chan_ok, access;
+  logic [11:0] global_off;
+  logic [7:0] chan_off;
+  chan_t chan;
+  logic [AddrW-1:0] chan_index;
+  logic [2:0] bound_index;
+  logic [3:0] coef_row;
+  logic [2:0] coef_word;
+
+  assign is_global = reg_req_i.addr[RegAddrW-1:12] == RegionGain[RegAddrW-1:12];
+  assign is_channel = reg_req_i.addr[RegAddrW-1:14] == RegionGainChannel[RegAddrW-1:14];
+  assign chan = reg_req_i.addr[13:8];
+  assign chan_ok = 32'(chan) < NumChannels;
+  assign chan_index = chan[AddrW-1:0];
+  assign global_off = reg_req_i.addr[11:0];
+  assign chan_off = reg_req_i.addr[7:0];
+  assign access = reg_req_i.valid && !rsp_q.ready;
+  assign bound_index = 3'(global_off[4:2]);
+  assign coef_row = global_off[8:5] - 4'd8;
+  assign coef_word = global_off[4:2];
+  assign view_chan_o = chan_index;
+
+  function automatic logic [RegDataW-1:0] gain_word(gain_t gain);
+    return RegDataW'({gain.expo, gain.mant});
+  endfunction
+
+  // Read data and errors
+  logic [RegDataW-1:0] rdata;
+  logic error, read_only;
+
+  always_comb begin
+    rdata = '0;
+    error = 1'b0;
+    read_only = 1'b0;
+    if (is_global) begin
+      if (global_off == OffCtrl) begin
+        rdata = RegDataW'({fallback_fll_q, 2'd0, start_fll_q, 2'd0, pll_states_q, 2'd0, osc_q,
+                           enable_q});
+      end else if (global_off == OffCn0Step) begin
+        rdata = RegDataW'(cn0_step_q);
+      end else if (global_off == OffK) begin
+        rdata = RegDataW'(k_q);
+      end else if (global_off == OffJerk) begin
+        rdata = RegDataW'(jerk_q);
+      end else if (global_off == OffFloor) begin
+        rdata = RegDataW'(floor_q);
+      end else if (global_off == OffHyst) begin
+        rdata = RegDataW'(hyst_q);
+      end else if (global_off == OffTol) begin
+        rdata = RegDataW'(tol_q);
+      end else if (global_off == OffLimit) begin
+        rdata = RegDataW'(limit_q);
+      end else if (global_off == OffPullInBw) begin
+        rdata = RegDataW'(pullin_q);
+      end else if (global_off == OffStartBn) begin
+        rdata = RegDataW'(start_bn_q);
+      end else if (global_off == OffDllProp) begin
+        rdata = gain_word(dll_prop_q);
+      end else if (global_off == OffDllInt) begin
+        rdata = gain_word(dll_int_q);
+      end else if (global_off >= OffBoundFirst && global_off <= OffBoundLast &&
+                   global_off[1:0] == '0) begin
+        rdata = RegDataW'(bounds_q[bound_index]);
+      end else if (global_off == OffBusy) begin
+        rdata = RegDataW'(busy_cycles_i);
+        read_only = 1'b1;
+      end else if (global_off == OffSolveCount) begin
+        rdata = RegDataW'(solve_count_q);
+      end else if (global_off == OffDropCount) begin
+        rdata = RegDataW'(drop_count_q);
+      end else if (global_off == OffLimitCount) begin
+        rdata = RegDataW'(limit_count_q);
+      end else if (global_off >= OffCoefFirst && global_off <= OffCoefLast &&
+                   global_off[1:0] == '0) begin
+        rdata = RegDataW'(coef_q[coef_row][coef_word]);
+      end else begin
+        error = 1'b1;
+      end
+    end else if (is_channel && chan_ok) begin
+      case (chan_off)
+        OffChanCfg: begin
+          rdata = RegDataW'({epoch_ms_q[chan_index], 6'd0, kalman_q[chan_index],
+                             host_q[chan_index]});
+        end
+        OffChanStatus: begin
+          rdata = {4'd0, view_i.gen, 3'd0, view_i.active, view_i.jerk_held, view_i.cov_valid,
+                   view_i.in_flight, view_i.requested, 1'b0, view_i.level, 1'b0, view_i.mode,
+                   view_i.t};
+          read_only = 1'b1;
+        end
+        OffChanBn: begin
+          rdata = RegDataW'(view_i.bn);
+          read_only = 1'b1;
+        end
+        OffChanFlags: rdata = RegDataW'({view_i.drop_flag, view_i.limit_flag});
+        OffChanIter: begin
+          rdata = RegDataW'(view_i.iterations);
+          read_only = 1'b1;
+        end
+        OffChanQa: begin
+          rdata = RegDataW'(view_i.qa);
+          read_only = 1'b1;
+        end
+        default: error = 1'b1;
+      endcase
+    end else begin
+      error = 1'b1;
+    end
+    if (read_only && reg_req_i.write) error = 1'b1;
+    if (error || reg_req_i.write) rdata = '0;
+  end
+
+  logic write;
+  assign write = access && reg_req_i.write && !error;
+
+  // Global registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      osc_q <= 1'b0;
+      pll_states_q <= '0;
+      start_fll_q <= '0;
+      fallback_fll_q <= '0;
+      cn0_step_q <= StepReset;
+      k_q <= KReset;
+      jerk_q <= '0;
+      floor_q <= FloorReset;
+      hyst_q <= HystReset;
+      tol_q <= TolReset;
+      limit_q <= LimitReset;
+      pullin_q <= PullInReset;
+      start_bn_q <= StartBnReset;
+      dll_prop_q <= '0;
+      dll_int_q <= '0;
+      bounds_q <= BoundReset;
+      coef_q <= '0;
+    end else if (write && is_global) begin
+      case (global_off)
+        OffCtrl: begin
+          enable_q <= reg_req_i.wdata[0];
+          osc_q <= reg_req_i.wdata[1];
+          pll_states_q <= reg_req_i.wdata[5:4];
+          start_fll_q <= reg_req_i.wdata[9:8];
+          fallback_fll_q <= reg_req_i.wdata[13:12];
+        end
+        OffCn0Step: cn0_step_q <= reg_req_i.wdata[Cn0W-1:0];
+        OffK: k_q <= reg_req_i.wdata[23:0];
+        OffJerk: jerk_q <= reg_req_i.wdata[JerkW-1:0];
+        OffFloor: floor_q <= reg_req_i.wdata[23:0];
+        OffHyst: hyst_q <= reg_req_i.wdata[LogW-1:0];
+        OffTol: tol_q <= reg_req_i.wdata[23:0];
+        OffLimit: limit_q <= reg_req_i.wdata[IterW-1:0];
+        OffPullInBw: pullin_q <= reg_req_i.wdata[HzW-1:0];
+        OffStartBn: start_bn_q <= reg_req_i.wdata[HzW-1:0];
+        OffDllProp: dll_prop_q <= '{mant: reg_req_i.wdata[15:0], expo: reg_req_i.wdata[21:16]};
+        OffDllInt: dll_int_q <= '{mant: reg_req_i.wdata[15:0], expo: reg_req_i.wdata[21:16]};
+        default: begin
+          if (global_off >= OffBoundFirst && global_off <= OffBoundLast) begin
+            bounds_q[bound_index] <= reg_req_i.wdata[LogW-1:0];
+          end
+          if (global_off >= OffCoefFirst && global_off <= OffCoefLast) begin
+            coef_q[coef_row][coef_word] <= reg_req_i.wdata[23:0];
+          end
+        end
+      endcase
+    end
+  end
+
+  // Counters
+  function automatic logic [CountW-1:0] bump(logic [CountW-1:0] count, logic step);
+    return (step && count != '1) ? count + 1'b1 : count;
+  endfunction
+
+  logic clear_solve, clear_drop, clear_limit;
+  assign clear_solve = write && is_global && global_off == OffSolveCount;
+  assign clear_drop = write && is_global && global_off == OffDropCount;
+  assign clear_limit = write && is_global && global_off == OffLimitCount;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solve_count_q <= '0;
+      drop_count_q <= '0;
+      limit_count_q <= '0;
+    end else begin
+      solve_count_q <= clear_solve ? '0 : bump(solve_count_q, solve_count_i);
+      drop_count_q <= clear_drop ? '0 : bump(drop_count_q, drop_count_i);
+      limit_count_q <= clear_limit ? '0 : bump(limit_count_q, limit_count_i);
+    end
+  end
+
+  // Channel configuration
+  logic chan_write;
+  assign chan_write = write && is_channel && chan_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_q <= '0;
+      kalman_q <= '0;
+      epoch_ms_q <= '0;
+    end else if (chan_write && chan_off == OffChanCfg) begin
+      host_q[chan_index] <= reg_req_i.wdata[0];
+      kalman_q[chan_index] <= reg_req_i.wdata[1];
+      epoch_ms_q[chan_index] <= reg_req_i.wdata[11:8];
+    end
+  end
+
+  assign cfg_write_o = chan_write && chan_off == OffChanCfg;
+  assign flag_clear_o = chan_write && chan_off == OffChanFlags;
+  assign flag_clear_bits_o = reg_req_i.wdata[1:0];
+
+  // Response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else if (access) begin
+      rsp_q <= '{ready: 1'b1, error: error, rdata: rdata};
+    end else begin
+      rsp_q <= '0;
+    end
+  end
+
+  assign reg_rsp_o = rsp_q;
+
+  // Outputs, with the documented readings of the zero codes
+  always_comb begin
+    cfg_o = '0;
+    cfg_o.enable = enable_q;
+    cfg_o.osc = osc_q;
+    cfg_o.pll_states = (pll_states_q == 2'd0) ? 2'd3 : pll_states_q;
+    cfg_o.start_fll = (start_fll_q == 2'd3) ? 2'd2 : start_fll_q;
+    cfg_o.fallback_fll = (fallback_fll_q == 2'd1) ? 2'd1 : 2'd2;
+    cfg_o.cn0_step = cn0_step_q;
+    cfg_o.k = k_q;
+    cfg_o.jerk = jerk_q;
+    cfg_o.floor = floor_q;
+    cfg_o.hyst = hyst_q;
+    cfg_o.tol = tol_q;
+    cfg_o.limit = (limit_q < IterW'(2'd2)) ? IterW'(2'd2) : limit_q;
+    cfg_o.pullin_bw = pullin_q;
+    cfg_o.start_bn = start_bn_q;
+    cfg_o.dll_prop = dll_prop_q;
+    cfg_o.dll_int = dll_int_q;
+    cfg_o.bounds = bounds_q;
+  end
+
+  assign coef_o = coef_q;
+  assign host_o = host_q;
+  assign kalman_o = kalman_q;
+  assign epoch_ms_o = epoch_ms_q;
+
+  `LGN_ASSERT(a_one_response, rsp_q.ready |=> !rsp_q.ready)
+  `LGN_ASSERT(a_response_requested, rsp_q.ready |-> $past(reg_req_i.valid))
+  `LGN_ASSERT_KNOWN(a_rsp_known, rsp_q)
+
+endmodule

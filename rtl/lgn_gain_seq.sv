@@ -1,0 +1,540 @@
+// Micro-sequencer of the gain unit. It runs the micro-program for one solve
+// at a time, issuing at most one operation per cycle in program order. A
+// busy bit per register holds back an operation until its operands have
+// been written, and control operations wait for the sinks they read.
+`include "lgn_assert.svh"
+
+module lgn_gain_seq
+  import lgn_pkg::*;
+  import lgn_track_pkg::*;
+  import lgn_gain_pkg::*;
+  import lgn_gain_table_pkg::*;
+  import lgn_gain_ucode_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic       start_i,
+    input  solve_ctx_t ctx_i,
+    output logic       idle_o,
+
+    input gain_cfg_t   cfg_i,
+    input coef_table_t coef_i,
+
+    input  logic [CovW-1:0] cov_rdata_i,
+    output logic            cov_we_o,
+    output logic [CovW-1:0] cov_wdata_o,
+
+    output logic        emit_valid_o,
+    output gain_set_t   emit_set_o,
+    output solve_done_t emit_info_o,
+    input  logic        emit_ready_i,
+    input  logic        emit_keep_i,
+
+    output logic done_o,
+    output logic limit_o
+);
+
+  localparam int unsigned InflightW = 4;
+  localparam int unsigned NumGains = 5;
+
+  // Solve state
+  logic busy_q;
+  solve_ctx_t ctx_q;
+  logic [1:0] states_q;
+
+  // Fetch
+  logic [PcW-1:0] pc_q, instr_pc_q;
+  uop_t instr_q;
+  logic instr_valid_q;
+  logic [1:0][PcW-1:0] stack_q;
+  logic [1:0] depth_q;
+
+  // Register file and sinks
+  gfloat_t [NumRegs-1:0] regs_q;
+  logic [NumRegs-1:0] reg_busy_q;
+  logic [NumGains-1:0][GainWordW-1:0] gains_q;
+  logic [HzW-1:0] bn_q;
+  real_word_t qa_q;
+  logic [IntervalW-1:0] treq_q, t_new_q;
+  logic treq_busy_q;
+  logic [LogW-1:0] level_word_q;
+  logic level_busy_q;
+  logic flag_q;
+  logic [InflightW-1:0] flag_count_q, inflight_q;
+
+  // Sequencer flags
+  form_t form_q;
+  logic [1:0] fll_states_q;
+  logic level_valid_q, level_same_q;
+  logic [LevelW-1:0] level_q;
+  logic [IterW-1:0] iter_q;
+  logic limit_q, kalman_done_q, quant_wait_q;
+
+  // FPU
+  logic fpu_valid;
+  gfloat_t fpu_a, fpu_b, fpu_c;
+  logic wb_valid;
+  logic [OperandW-1:0] wb_dst;
+  gfloat_t wb_value;
+  logic [31:0] wb_word;
+
+  // Quantizer
+  logic quant_start, quant_done;
+  logic [IntervalW-1:0] quant_interval;
+
+  localparam int unsigned NumConstants = $size(ConstTable);
+
+  // Operand and parameter reads
+  function automatic gfloat_t operand(logic [OperandW-1:0] index);
+    if (32'(index) < NumRegs) return regs_q[index[5:0]];
+    if (32'(index) >= ConstBase && 32'(index) - ConstBase < NumConstants) begin
+      return gfloat_t'(ConstTable[index-OperandW'(ConstBase)]);
+    end
+    return FloatZero;
+  endfunction
+
+  function automatic gfloat_t raw_int(logic [MantW-1:0] value, logic signed [ExpW-1:0] scale);
+    return '{sign: 1'b0, expo: scale, mant: value};
+  endfunction
+
+  function automatic gfloat_t raw_real(real_word_t word);
+    return '{sign: 1'b0, expo: ExpW'($signed(word[23:16])), mant: MantW'(word[15:0])};
+  endfunction
+
+  function automatic gfloat_t raw_slope(logic [15:0] word);
+    logic [16:0] magnitude;
+    magnitude = word[15] ? 17'h0 - {word[15], word} : {1'b0, word};
+    return '{sign: word[15], expo: -ExpW'(SlopeFrac), mant: MantW'(magnitude)};
+  endfunction
+
+  logic [3:0] row;
+  assign row = {level_q, cfg_i.osc};
+
+  function automatic gfloat_t parameter_value(param_t param);
+    logic kalman;
+    kalman = ctx_q.kalman;
+    case (param)
+      ParCn0: return raw_int(MantW'(ctx_q.cn0), '0);
+      ParEpochMs: return raw_int(MantW'(ctx_q.epoch_ms), '0);
+      ParJerk: return raw_int(MantW'(ctx_q.jerk), -ExpW'(8));
+      ParK: return raw_real(cfg_i.k);
+      ParTPrev: return raw_int(MantW'(ctx_q.t_prev), '0);
+      ParFloor: return raw_real(cfg_i.floor);
+      ParB1: return raw_real(coef_i[row][kalman ? 2 : 0]);
+      ParMu1: return raw_slope(coef_i[row][kalman ? 3 : 1][15:0]);
+      ParB2: return raw_real(coef_i[row][4]);
+      ParE2: return raw_slope(coef_i[row][5][15:0]);
+      ParB3: return raw_real(coef_i[row][6]);
+      ParE3: return raw_slope(coef_i[row][7][15:0]);
+      ParTNew: return raw_int(MantW'(t_new_q), '0);
+      ParStartBn: return raw_int(MantW'(cfg_i.start_bn), -ExpW'(HzFrac));
+      ParPullInBw: return raw_int(MantW'(cfg_i.pullin_bw), -ExpW'(HzFrac));
+      ParWaveInv2: return gfloat_t'((ctx_q.band == BandL5) ? WaveInv2L5 : WaveInv2L1);
+      ParTol: return raw_real(cfg_i.tol);
+      ParCov0: return gfloat_t'(cov_rdata_i[0*FloatW+:FloatW]);
+      ParCov1: return gfloat_t'(cov_rdata_i[1*FloatW+:FloatW]);
+      ParCov2: return gfloat_t'(cov_rdata_i[2*FloatW+:FloatW]);
+      ParCov3: return gfloat_t'(cov_rdata_i[3*FloatW+:FloatW]);
+      ParCov4: return gfloat_t'(cov_rdata_i[4*FloatW+:FloatW]);
+      ParCov5: return gfloat_t'(cov_rdata_i[5*FloatW+:FloatW]);
+      default: return FloatZero;
+    endcase
+  endfunction
+
+  // Hazards
+  function automatic logic reg_busy(logic [OperandW-1:0] index);
+    return 32'(index) < NumRegs && reg_busy_q[index[5:0]];
+  endfunction
+
+  logic is_arith, reads_b, reads_c, arith_ready, sink_busy;
+
+  assign is_arith = instr_q.op < UopBranch;
+  assign reads_b = instr_q.op inside {UopFma, UopMax, UopMin, UopCmpLe};
+  assign reads_c = instr_q.op == UopFma;
+  assign sink_busy = (instr_q.dst == SinkTreq && treq_busy_q) ||
+                     (instr_q.dst == SinkLevel && level_busy_q);
+  assign arith_ready = !(instr_q.op != UopLoad && reg_busy(instr_q.a)) &&
+                       !(reads_b && reg_busy(instr_q.b)) && !(reads_c && reg_busy(instr_q.c)) &&
+                       !reg_busy(instr_q.dst) && !sink_busy;
+
+  // Branch conditions
+  function automatic logic condition(cond_t cond);
+    case (cond)
+      CondAlways: return 1'b1;
+      CondQuiet: return ctx_q.mode == ChanModeIdle;
+      CondLost: return ctx_q.mode == ChanModeLost;
+      CondPullIn: return ctx_q.mode == ChanModePullIn;
+      CondStart: return ctx_q.mode == ChanModePllStart;
+      CondFallback: return ctx_q.mode == ChanModeFallback;
+      CondKalman: return ctx_q.kalman;
+      CondFallbackFll1: return cfg_i.fallback_fll == 2'd1;
+      CondStartFll0: return cfg_i.start_fll == 2'd0;
+      CondStates1: return states_q == 2'd1;
+      CondStates2: return states_q == 2'd2;
+      CondWarm: return ctx_q.warm;
+      CondDone: return flag_q || iter_q >= cfg_i.limit;
+      CondSameLevel: return level_same_q;
+      CondAssist:
+      return ctx_q.mode == ChanModePllStart && (form_q == FormFll1 || form_q == FormFll2);
+      CondFormPll1: return form_q == FormPll1;
+      CondFormPll2: return form_q == FormPll2;
+      CondFormFll1: return form_q == FormFll1;
+      CondFormFll2: return form_q == FormFll2;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Level with hysteresis
+  function automatic logic [LevelW-1:0] level_count(logic signed [LogW+1:0] y);
+    logic [LevelW-1:0] count;
+    count = '0;
+    for (int unsigned i = 0; i < NumBounds; i++) begin
+      if ((LogW + 2)'($signed(cfg_i.bounds[i])) <= y) count = count + 1'b1;
+    end
+    return count;
+  endfunction
+
+  logic [LevelW-1:0] level_new;
+
+  always_comb begin
+    logic signed [LogW+1:0] y, hyst;
+    logic [LevelW-1:0] up, down;
+    y = (LogW + 2)'($signed(level_word_q));
+    hyst = $signed({2'b00, cfg_i.hyst});
+    up = level_count(y - hyst);
+    down = level_count(y + hyst);
+    if (!ctx_q.level_valid) level_new = level_count(y);
+    else if (up > ctx_q.level) level_new = up;
+    else if (down < ctx_q.level) level_new = down;
+    else level_new = ctx_q.level;
+  end
+
+  // Issue
+  logic ready, advance, jump, finish;
+  logic [PcW-1:0] target;
+
+  always_comb begin
+    ready = 1'b0;
+    jump = 1'b0;
+    finish = 1'b0;
+    target = '0;
+    quant_start = 1'b0;
+    emit_valid_o = 1'b0;
+    if (busy_q && instr_valid_q) begin
+      if (is_arith) begin
+        ready = arith_ready;
+      end else begin
+        case (instr_q.op)
+          UopBranch: begin
+            ready = !(instr_q.cond == CondDone && flag_count_q != '0);
+            jump = condition(instr_q.cond) ^ instr_q.invert;
+            target = instr_q.imm;
+          end
+          UopCall: begin
+            ready = 1'b1;
+            jump = 1'b1;
+            target = instr_q.imm;
+          end
+          UopRet: begin
+            ready = 1'b1;
+            jump = 1'b1;
+            target = stack_q[0];
+          end
+          UopQuant: begin
+            quant_start = !treq_busy_q && !quant_wait_q;
+            ready = quant_wait_q && quant_done;
+          end
+          UopLevel: ready = !level_busy_q;
+          UopFlagInit, UopKfEnd: ready = flag_count_q == '0;
+          UopEmit: begin
+            emit_valid_o = inflight_q == '0;
+            ready = emit_valid_o && emit_ready_i;
+            finish = ready;
+          end
+          UopEnd: begin
+            ready = inflight_q == '0;
+            finish = ready;
+          end
+          default: ready = 1'b1;
+        endcase
+      end
+    end
+    advance = ready;
+    jump = jump && ready;
+  end
+
+  assign fpu_valid = advance && is_arith;
+  assign fpu_a = (instr_q.op == UopLoad) ? parameter_value(param_t'(instr_q.imm[4:0])) :
+                                           operand(instr_q.a);
+  assign fpu_b = operand(instr_q.b);
+  assign fpu_c = operand(instr_q.c);
+
+  lgn_gain_fpu u_fpu (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (fpu_valid),
+      .in_op_i    (instr_q.op),
+      .in_dst_i   (instr_q.dst),
+      .in_a_i     (fpu_a),
+      .in_b_i     (fpu_b),
+      .in_c_i     (fpu_c),
+      .in_neg_p_i (instr_q.neg_p),
+      .in_neg_c_i (instr_q.neg_c),
+      .in_form_i  (form_q),
+      .out_valid_o(wb_valid),
+      .out_dst_o  (wb_dst),
+      .out_value_o(wb_value),
+      .out_word_o (wb_word)
+  );
+
+  lgn_gain_quant u_quant (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (quant_start),
+      .request_i (treq_q),
+      .period_i  (ctx_q.period),
+      .synced_i  (ctx_q.synced),
+      .done_o    (quant_done),
+      .interval_o(quant_interval)
+  );
+
+  // Sequencer state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      ctx_q <= '0;
+      states_q <= 2'd3;
+      pc_q <= '0;
+      instr_pc_q <= '0;
+      instr_q <= '0;
+      instr_valid_q <= 1'b0;
+      stack_q <= '0;
+      depth_q <= '0;
+      form_q <= FormPll3;
+      fll_states_q <= '0;
+      level_valid_q <= 1'b0;
+      level_same_q <= 1'b0;
+      level_q <= '0;
+      iter_q <= '0;
+      limit_q <= 1'b0;
+      kalman_done_q <= 1'b0;
+      quant_wait_q <= 1'b0;
+      t_new_q <= IntervalW'(1);
+    end else if (start_i && !busy_q) begin
+      busy_q <= 1'b1;
+      ctx_q <= ctx_i;
+      states_q <= cfg_i.pll_states;
+      pc_q <= LabEntry;
+      instr_valid_q <= 1'b0;
+      depth_q <= '0;
+      form_q <= FormPll3;
+      fll_states_q <= '0;
+      level_valid_q <= 1'b0;
+      level_same_q <= 1'b0;
+      level_q <= '0;
+      iter_q <= '0;
+      limit_q <= 1'b0;
+      kalman_done_q <= 1'b0;
+      quant_wait_q <= 1'b0;
+      t_new_q <= IntervalW'(1);
+    end else if (busy_q) begin
+      // Fetch
+      if (jump) begin
+        pc_q <= target;
+        instr_valid_q <= 1'b0;
+      end else if (!instr_valid_q || advance) begin
+        instr_q <= ucode(pc_q);
+        instr_pc_q <= pc_q;
+        pc_q <= pc_q + 1'b1;
+        instr_valid_q <= 1'b1;
+      end
+
+      // Control operations
+      if (quant_start) quant_wait_q <= 1'b1;
+      if (advance) begin
+        case (instr_q.op)
+          UopCall: begin
+            stack_q <= {stack_q[0], pc_q};
+            depth_q <= depth_q + 1'b1;
+          end
+          UopRet: begin
+            stack_q <= {stack_q[1], stack_q[1]};
+            depth_q <= depth_q - 1'b1;
+          end
+          UopQuant: begin
+            quant_wait_q <= 1'b0;
+            t_new_q <= quant_interval;
+          end
+          UopLevel: begin
+            level_valid_q <= 1'b1;
+            level_q <= level_new;
+            level_same_q <= ctx_q.jerk_only && ctx_q.level_valid && level_new == ctx_q.level;
+          end
+          UopForm: begin
+            case (instr_q.imm)
+              FormFromStates: form_q <= form_t'(3'(states_q) - 3'd1);
+              FormFromStartFll: form_q <= (cfg_i.start_fll == 2'd1) ? FormFll1 : FormFll2;
+              FormFromFallback: form_q <= (cfg_i.fallback_fll == 2'd1) ? FormFll1 : FormFll2;
+              default: form_q <= form_t'(instr_q.imm[2:0]);
+            endcase
+            if (instr_q.imm == FormFromStartFll) begin
+              fll_states_q <= (cfg_i.start_fll == 2'd1) ? 2'd1 : 2'd2;
+            end else if (instr_q.imm == 9'(FormFll1)) begin
+              fll_states_q <= 2'd1;
+            end else if (instr_q.imm == 9'(FormFll2)) begin
+              fll_states_q <= 2'd2;
+            end
+          end
+          UopIter: iter_q <= iter_q + 1'b1;
+          UopKfEnd: begin
+            kalman_done_q <= 1'b1;
+            limit_q <= !flag_q;
+          end
+          default: ;
+        endcase
+      end
+      if (finish) busy_q <= 1'b0;
+    end
+  end
+
+  // Register file, sinks and hazard bits
+  logic [NumRegs-1:0] reg_set, reg_clear;
+
+  always_comb begin
+    reg_set = '0;
+    reg_clear = '0;
+    if (fpu_valid && 32'(instr_q.dst) < NumRegs) reg_set[instr_q.dst[5:0]] = 1'b1;
+    if (wb_valid && 32'(wb_dst) < NumRegs) reg_clear[wb_dst[5:0]] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      regs_q <= '0;
+      reg_busy_q <= '0;
+      gains_q <= '0;
+      bn_q <= '0;
+      qa_q <= '0;
+      treq_q <= IntervalW'(1);
+      treq_busy_q <= 1'b0;
+      level_word_q <= '0;
+      level_busy_q <= 1'b0;
+      flag_q <= 1'b0;
+      flag_count_q <= '0;
+      inflight_q <= '0;
+    end else begin
+      reg_busy_q <= (reg_busy_q & ~reg_clear) | reg_set;
+      inflight_q <= inflight_q + InflightW'(fpu_valid) - InflightW'(wb_valid);
+      flag_count_q <= flag_count_q + InflightW'(fpu_valid && instr_q.op == UopCmpLe) -
+                      InflightW'(wb_valid && wb_dst == SinkFlag);
+      if (fpu_valid && instr_q.dst == SinkTreq) treq_busy_q <= 1'b1;
+      if (fpu_valid && instr_q.dst == SinkLevel) level_busy_q <= 1'b1;
+
+      if (start_i && !busy_q) begin
+        gains_q <= '0;
+        bn_q <= '0;
+        qa_q <= '0;
+        flag_q <= 1'b0;
+      end
+      if (advance && instr_q.op == UopFlagInit) flag_q <= iter_q != '0;
+
+      if (wb_valid) begin
+        if (32'(wb_dst) < NumRegs) begin
+          regs_q[wb_dst[5:0]] <= wb_value;
+        end else begin
+          case (wb_dst)
+            SinkGc, SinkGf, SinkGr, SinkHf, SinkHr: begin
+              gains_q[wb_dst-SinkGc] <= wb_word[GainWordW-1:0];
+            end
+            SinkBn: bn_q <= wb_word[HzW-1:0];
+            SinkQa: qa_q <= wb_word[23:0];
+            SinkTreq: begin
+              treq_q <= wb_word[IntervalW-1:0];
+              treq_busy_q <= 1'b0;
+            end
+            SinkLevel: begin
+              level_word_q <= wb_word[LogW-1:0];
+              level_busy_q <= 1'b0;
+            end
+            SinkFlag: flag_q <= flag_q && wb_word[0];
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // Outcome
+  function automatic gain_t gain_of(logic [GainWordW-1:0] word);
+    return '{mant: word[GainMantW-1:0], expo: word[GainWordW-1:GainMantW]};
+  endfunction
+
+  logic fll_only;
+  assign fll_only = ctx_q.mode == ChanModePullIn || ctx_q.mode == ChanModeFallback;
+
+  always_comb begin
+    emit_set_o = '0;
+    if (ctx_q.mode == ChanModeLost) begin
+      emit_set_o = OpenLoopSet;
+    end else begin
+      emit_set_o.t = t_new_q;
+      emit_set_o.mode = fll_only ? ModeFll : ModePll;
+      emit_set_o.pll_states = fll_only ? 2'd0 :
+                              (ctx_q.mode == ChanModePllStart) ? 2'd3 : states_q;
+      emit_set_o.fll_states = fll_states_q;
+      emit_set_o.enable = 1'b1;
+      emit_set_o.gc = gain_of(gains_q[0]);
+      emit_set_o.gf = gain_of(gains_q[1]);
+      emit_set_o.gr = gain_of(gains_q[2]);
+      emit_set_o.hf = gain_of(gains_q[3]);
+      emit_set_o.hr = gain_of(gains_q[4]);
+    end
+
+    emit_info_o = '0;
+    emit_info_o.chan = ctx_q.chan;
+    emit_info_o.gen = ctx_q.gen;
+    emit_info_o.mode = ctx_q.mode;
+    emit_info_o.cn0 = ctx_q.cn0;
+    emit_info_o.t = t_new_q;
+    emit_info_o.level_valid = level_valid_q;
+    emit_info_o.level = level_q;
+    emit_info_o.kalman = kalman_done_q;
+    emit_info_o.states = states_q;
+    emit_info_o.limit = limit_q;
+    emit_info_o.iterations = iter_q;
+    emit_info_o.bn = bn_q;
+    emit_info_o.qa = qa_q;
+  end
+
+  assign cov_we_o = emit_valid_o && emit_ready_i && emit_keep_i && kalman_done_q;
+  assign cov_wdata_o = {
+    regs_q[RegP33[5:0]],
+    regs_q[RegP23[5:0]],
+    regs_q[RegP22[5:0]],
+    regs_q[RegP13[5:0]],
+    regs_q[RegP12[5:0]],
+    regs_q[RegP11[5:0]]
+  };
+
+  assign idle_o = !busy_q;
+  assign done_o = busy_q && finish;
+  assign limit_o = busy_q && advance && instr_q.op == UopKfEnd && !flag_q;
+
+  // Fields of the configuration that other units of the gain block use
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.enable, cfg_i.cn0_step, cfg_i.jerk, cfg_i.dll_prop, cfg_i.dll_int,
+                        wb_word[31:24]};
+  logic unused_coef;
+  assign unused_coef = ^{coef_i[0][1][23:16], coef_i[0][3][23:16], coef_i[0][5][23:16],
+                         coef_i[0][7][23:16]};
+
+  `LGN_ASSERT_NEVER(a_inflight_overflow, inflight_q == '1 && fpu_valid)
+  `LGN_ASSERT_NEVER(a_wb_without_issue, wb_valid && inflight_q == '0)
+  `LGN_ASSERT_NEVER(a_issue_idle, fpu_valid && !busy_q)
+  `LGN_ASSERT_NEVER(a_stack_overflow, advance && instr_q.op == UopCall && depth_q == 2'd2)
+  `LGN_ASSERT_NEVER(a_stack_underflow, advance && instr_q.op == UopRet && depth_q == 2'd0)
+  `LGN_ASSERT(a_pc_in_program, busy_q && instr_valid_q |-> 32'(instr_pc_q) < ProgramLength)
+  `LGN_ASSERT_KNOWN(a_idle_known, idle_o)
+  `LGN_ASSERT_KNOWN(a_done_known, done_o)
+
+endmodule
