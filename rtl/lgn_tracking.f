@@ -2,6 +2,10 @@
 rtl/lgn_pkg.sv
 rtl/lgn_discrim_pkg.sv
 rtl/lgn_track_pkg.sv
+rtl/lgn_lock_pkg.sv
+rtl/lgn_gain_pkg.sv
+rtl/lgn_gain_table_pkg.sv
+rtl/lgn_gain_ucode_pkg.sv
 rtl/macros/fakeram_model.sv
 rtl/macros/fakeram7_64x256.sv
 rtl/lgn_ram_macro.sv
@@ -17,4 +21,14 @@ rtl/lgn_loop_starts.sv
 rtl/lgn_loop_engine.sv
 rtl/lgn_track_regs.sv
 rtl/lgn_track_sync.sv
+rtl/lgn_gain_fpu.sv
+rtl/lgn_gain_quant.sv
+rtl/lgn_gain_seq.sv
+rtl/lgn_gain_regs.sv
+rtl/lgn_gain.sv
+rtl/lgn_lock_cn0.sv
+rtl/lgn_lock_epoch.sv
+rtl/lgn_mode.sv
+rtl/lgn_lock_regs.sv
+rtl/lgn_lock.sv
 rtl/lgn_tracking.sv

@@ -1,6 +1,8 @@
-// Tracking loops: loop engine, its registers and the sync state from the lock
-// unit. Register accesses are passed to one unit by region, and the regions
-// of units not in this build answer SLVERR in the cycle after the access.
+// Tracking loops: loop engine, its registers, the lock and quality unit and the
+// gain unit. The loop engine sends epoch and interval observations to the lock
+// unit, which returns sync and mode events and feeds the gain unit, whose sets
+// land in the loop engine's pending slots. Register accesses are passed to one
+// unit by region.
 `include "lgn_assert.svh"
 
 module lgn_tracking
@@ -46,8 +48,8 @@ module lgn_tracking
   } reg_unit_e;
 
   reg_unit_e reg_unit;
-  reg_req_t track_req;
-  reg_rsp_t track_rsp, absent_rsp_q;
+  reg_req_t track_req, gain_req, lock_req;
+  reg_rsp_t track_rsp, gain_rsp, lock_rsp, absent_rsp_q;
   logic absent_valid;
 
   always_comb begin
@@ -64,16 +66,25 @@ module lgn_tracking
     end
     track_req = reg_req_i;
     track_req.valid = reg_req_i.valid && (reg_unit == UnitTrack);
-    absent_valid = reg_req_i.valid && (reg_unit != UnitTrack);
+    gain_req = reg_req_i;
+    gain_req.valid = reg_req_i.valid && (reg_unit == UnitGain);
+    lock_req = reg_req_i;
+    lock_req.valid = reg_req_i.valid && (reg_unit == UnitLock);
+    absent_valid = reg_req_i.valid && (reg_unit == UnitNone);
   end
 
-  // The gain and lock units are not in this build
+  // Addresses outside the six regions
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) absent_rsp_q <= '0;
     else absent_rsp_q <= '{ready: absent_valid && !absent_rsp_q.ready, error: 1'b1, rdata: '0};
   end
 
-  assign reg_rsp_o = track_rsp.ready ? track_rsp : absent_rsp_q;
+  always_comb begin
+    reg_rsp_o = absent_rsp_q;
+    if (track_rsp.ready) reg_rsp_o = track_rsp;
+    if (gain_rsp.ready) reg_rsp_o = gain_rsp;
+    if (lock_rsp.ready) reg_rsp_o = lock_rsp;
+  end
 
   // Commands seen by the registers and the sync state
   logic cmd_known, cmd_start;
@@ -101,7 +112,7 @@ module lgn_tracking
   logic epoch_valid, itv_valid;
   epoch_obs_t epoch_obs;
   interval_obs_t itv_obs;
-  logic corr_take;
+  logic corr_take, loop_mode_change;
   logic [AddrW-1:0] corr_chan;
   sec_correction_t data_corr, pilot_corr;
 
@@ -142,23 +153,71 @@ module lgn_tracking
       .data_corr_i     (data_corr),
       .pilot_corr_i    (pilot_corr),
       .stale_dump_o    (stale_dump_o),
-      .mode_change_o   (mode_change_o)
+      .mode_change_o   (loop_mode_change)
+  );
+
+  // Lock and quality
+  logic sync_valid, sync_ready, mode_valid, gain_status_valid, lock_mode_change;
+  sync_event_t sync_event;
+  mode_event_t mode_event;
+  gain_status_t gain_status;
+  lock_flags_t [NumChannels-1:0] lock_flags;
+
+  lgn_lock #(
+      .NumChannels(NumChannels)
+  ) u_lock (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .epoch_valid_i      (epoch_valid),
+      .epoch_obs_i        (epoch_obs),
+      .itv_valid_i        (itv_valid),
+      .itv_obs_i          (itv_obs),
+      .cmd_valid_i        (cmd_valid_i),
+      .cmd_i              (cmd_i),
+      .adaptive_i         (adaptive),
+      .sync_valid_o       (sync_valid),
+      .sync_o             (sync_event),
+      .sync_ready_i       (sync_ready),
+      .mode_valid_o       (mode_valid),
+      .mode_o             (mode_event),
+      .gain_status_valid_o(gain_status_valid),
+      .gain_status_o      (gain_status),
+      .lock_flags_o       (lock_flags),
+      .reg_req_i          (lock_req),
+      .reg_rsp_o          (lock_rsp),
+      .lock_event_o       (lock_event_o),
+      .mode_change_o      (lock_mode_change)
+  );
+
+  assign mode_change_o = loop_mode_change || lock_mode_change;
+
+  // Gain unit
+  logic result_valid, result_ready;
+  gain_result_t result;
+
+  lgn_gain #(
+      .NumChannels(NumChannels)
+  ) u_gain (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .status_valid_i(gain_status_valid),
+      .status_i      (gain_status),
+      .cmd_valid_i   (cmd_valid_i),
+      .cmd_i         (cmd_i),
+      .jerk_valid_i  (aid_jerk_valid_i),
+      .jerk_i        (aid_jerk_i),
+      .result_valid_o(result_valid),
+      .result_o      (result),
+      .result_ready_i(result_ready),
+      .reg_req_i     (gain_req),
+      .reg_rsp_o     (gain_rsp),
+      .limit_o       (gain_limit_o)
   );
 
   // Sync, mode-machine state and corrections from the lock unit
-  logic sync_valid, sync_ready, mode_valid;
-  sync_event_t sync_event;
-  mode_event_t mode_event;
   logic [NumChannels-1:0] lock_bit_sync;
   logic [NumChannels-1:0][BitPeriodW-1:0] lock_bit_phase;
   chan_mode_e [NumChannels-1:0] mode_state;
-  lock_flags_t [NumChannels-1:0] lock_flags;
-
-  assign sync_valid = 1'b0;
-  assign sync_event = '0;
-  assign mode_valid = 1'b0;
-  assign mode_event = '0;
-  assign lock_flags = '0;
 
   lgn_track_sync #(
       .NumChannels(NumChannels)
@@ -187,11 +246,6 @@ module lgn_tracking
   );
 
   // Registers
-  logic result_valid, result_ready;
-  gain_result_t result;
-
-  assign result_valid = 1'b0;
-  assign result = '0;
 
   lgn_track_regs #(
       .NumChannels(NumChannels)
@@ -231,8 +285,6 @@ module lgn_tracking
       .lock_status_o   (lock_status_o)
   );
 
-  assign gain_limit_o = 1'b0;
-  assign lock_event_o = 1'b0;
 
   // Register answer bound
 `ifndef SYNTHESIS
@@ -247,7 +299,8 @@ module lgn_tracking
 
   // Assertions
   `LGN_ASSERT(a_reg_answer_bound, reg_wait_q < RegAnswerCycles)
-  `LGN_ASSERT_NEVER(a_reg_two_answers, track_rsp.ready && absent_rsp_q.ready)
+  `LGN_ASSERT(a_reg_one_answer,
+              $onehot0({track_rsp.ready, gain_rsp.ready, lock_rsp.ready, absent_rsp_q.ready}))
   `LGN_ASSERT_KNOWN(a_update_valid_known, update_valid_o)
   `LGN_ASSERT(a_update_rate,
               update_valid_o |=> !update_valid_o ##1 !update_valid_o ##1 !update_valid_o)

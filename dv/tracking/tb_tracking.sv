@@ -26,6 +26,11 @@ module tb_tracking;
   localparam logic [RegAddrW-1:0] GainEventsOffset = 20'h0C;
   localparam logic [RegAddrW-1:0] LockStatusOffset = 20'h10;
 
+  // Lock status bits that the loop model predicts. Phase lock, false lock,
+  // the mode-machine state and C/N0 come from the lock unit, which the model
+  // does not cover.
+  localparam logic [LockStatusW-1:0] LoopStatusBits = 32'h00F8_FFF9;
+
   // DUT ports
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -625,7 +630,7 @@ module tb_tracking;
 
     // Lock status once the previous epoch has left the loop engine
     if (!awaiting_update(c) && cycle - last_dump_cycle[c] > 100 && sent_epochs[c] > 1) begin
-      check(lock_status[c] == model[c].lock_word(),
+      check((lock_status[c] & LoopStatusBits) == model[c].lock_word(),
             $sformatf("channel %0d lock status 0x%04x, model 0x%04x", c, lock_status[c],
                       model[c].lock_word()));
     end
@@ -1151,7 +1156,7 @@ module tb_tracking;
       check(value == model[c].status_word(),
             $sformatf("channel %0d TRACK_STATUS 0x%08x, model 0x%08x", c, value, model[c].status_word()));
       reg_read(chan_addr(c, LockStatusOffset), value);
-      check(value[15:0] == model[c].lock_word() && value[15:0] == lock_status[c],
+      check((value & LoopStatusBits) == model[c].lock_word() && value == lock_status[c],
             $sformatf("channel %0d LOCK_STATUS 0x%04x, port 0x%04x, model 0x%04x", c, value[15:0],
                       lock_status[c], model[c].lock_word()));
       takes_model += model[c].takes;
