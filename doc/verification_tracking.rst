@@ -263,6 +263,22 @@ noise-free where the table says so, else at the C/N0 given.
      - Model, 300-cycle budget
      - Every start taken, one update per interval
      - Pass. 192 updates, worst 88 cycles
+   * - ``tracking_adaptive``
+     - GPS C/A in adaptive operation at 45 dB-Hz, 3 Hz off, gain unit on
+       with a 15 Hz PLL row, 3,000 epochs, one dump every 320 cycles
+     - Plant truth, register reads
+     - A gain-unit set taken, mode machine in PllStart or Adaptive, bit sync
+       and bit phase from the lock unit, C/N0 within 3 dB, mean frequency
+       error of the last 100 epochs within 2 Hz
+     - Pass. Adaptive, 44.75 dB-Hz, bit phase 13, -0.048 Hz
+   * - ``tracking_adaptive_pilot``
+     - L5 pilot in adaptive operation at 45 dB-Hz with its secondary code
+       7 chips off, gain unit asking for T = 20 ms, 4,000 epochs
+     - Plant truth, register reads
+     - Secondary sync declared by the lock unit, corrections carried by the
+       updates into the plant's bank, T = 20 active, mean frequency error
+       within 2 Hz
+     - Pass. 8 corrections, T = 20, -0.041 Hz
    * - ``tracking_reentry``
      - GPS C/A re-entering the PLL at T = 40 ms (per-bit wipe-off) with
        25 Hz error after bit sync, 45 dB-Hz
@@ -287,12 +303,19 @@ noise-free where the table says so, else at the C/N0 given.
 Not covered yet
 ---------------
 
-The aiding rate (the dumps do not carry it yet), secondary corrections, the
-lock and quality unit, the gain unit and the C/N0 target are not run. No
-planted-fault (mutant) runs have been made against these tests yet.
+The aiding rate (the dumps do not carry it yet) and the C/N0 target are not
+run. The adaptive tests check the lock and gain units only through the
+plant's truth and the registers, with no model of either unit, and they run
+one channel each. No planted-fault (mutant) runs have been made against
+these tests yet.
 
 Notes on the setups
 -------------------
+
+A channel in adaptive operation is not predicted by the loop model. The
+testbench runs it from the plant alone and offers its next dump only 320
+cycles after the last one, so every update has reached the plant's bank
+before the next epoch, as the compressed-time plant needs.
 
 The plant's aiding follows the rule planned for the bank: the total
 frequency is kept on the switching sample, and ``aid_freq`` carries the term

@@ -16,9 +16,9 @@ the host programs the loop gains as fixed gain sets and gives bit sync and
 its phase in ``TRACK_CFG``. In adaptive operation the gain unit computes the
 gain sets and the lock and quality unit declares bit and secondary sync and
 runs the mode machine. Both units sit inside tracking, beside the loop
-engine, and are specified in their own sections. Until they are part of the
-build, the streams from them are idle and their register regions answer
-SLVERR, so an adaptive channel keeps its open-loop start set.
+engine, and are specified in :doc:`/interface/gain` and
+:doc:`/interface/lock`. This section gives the streams between them and the
+loop engine as the loop engine sees them.
 
 Ports
 ~~~~~
@@ -49,7 +49,7 @@ Ports
      - in
      - 1, ``aid_jerk_t``
      - Aided jerk of one channel, passed to the gain unit. The core drives
-       the valid low until the aiding unit is built.
+       the valid low, because the aiding unit is not built yet.
    * - ``update_valid_o``, ``update_o``
      - out
      - 1, ``nco_update_t``
@@ -70,19 +70,16 @@ Ports
    * - ``mode_change_o``
      - out
      - 1
-     - One-cycle pulse when a channel's active loop mode changes, or when
-       the mode machine changes a channel's state
+     - One-cycle pulse when a channel's active loop mode changes, or the
+       lock unit's mode-change pulse
    * - ``gain_limit_o``
      - out
      - 1
-     - One-cycle pulse when a Riccati solve reaches its iteration limit
+     - The gain unit's iteration-limit pulse
    * - ``lock_event_o``
      - out
      - 1
-     - One-cycle pulse for a lock event of the lock and quality unit
-
-``gain_limit_o`` and the mode-machine and lock-event pulses stay low until
-the gain and lock units are part of the build.
+     - The lock unit's lock-event pulse
 
 Dump input
 ~~~~~~~~~~
@@ -301,8 +298,9 @@ Lock status word
    * - 31:24
      - C/N0 in steps of 0.25 dB-Hz, from the lock unit
 
-Bits 1, 2, 18:16 and 31:24 read zero while the lock unit is not part of the
-build.
+Bits 1, 2, 18:16 and 31:24 are the lock unit's own flags
+(``lock_flags_t``) and follow its rules, also for a channel in host
+operation.
 
 Registers, global block 0x04000
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -435,9 +433,8 @@ Register regions
 Tracking passes each access to one of its units by address: 0x04000 and
 0x20000 + 0x100 c to the tracking registers above, 0x05000 and 0x50000 +
 0x100 c to the gain unit, and 0x06000 and 0x30000 + 0x100 c to the lock
-unit. Every unit answers within 64 cycles (``RegAnswerCycles``). A region
-whose unit is not part of the build answers SLVERR in the cycle after the
-access.
+unit. Every unit answers within 64 cycles (``RegAnswerCycles``). An address
+outside the six regions answers SLVERR in the cycle after the access.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

@@ -117,6 +117,13 @@ module tb_tracking;
   longint burst_last_cycle = 0;
   int update_mismatches = 0;
   int gain_limit_pulses = 0;
+
+  // Channels run by the gain and lock units, checked against the plant's truth
+  // instead of the loop model
+  bit free_run[NumChannels];
+  int free_updates[NumChannels];
+  int free_corrections = 0;
+  bit trace_adaptive = 0;
   int trace_chan = -1;
   int channel_count = NumChannels;
   bit scheduler_paused = 0;
@@ -492,6 +499,13 @@ module tb_tracking;
       return;
     end
 
+    if (free_run[c]) begin
+      if (got.gen == generation[c]) free_updates[c]++;
+      if (got.data_corr.valid || got.pilot_corr.valid) free_corrections++;
+      plant[c].take_update(got);
+      return;
+    end
+
     // Updates of an old generation may leave only before the command
     if (int'(got.gen) != int'(generation[c])) begin
       // The command and an update of the old generation may cross on the same clock edge
@@ -528,7 +542,7 @@ module tb_tracking;
                     entry.pred.apply_index));
     check(got.aid_on == entry.aid_on, $sformatf("channel %0d aid_on %0d", c, got.aid_on));
     check(!got.data_corr.valid && !got.pilot_corr.valid,
-          $sformatf("channel %0d secondary correction without a lock unit", c));
+          $sformatf("channel %0d secondary correction in host operation", c));
 
     // Discriminator outputs are known to one LSB, so try each within that window
     near_integers(entry.pred.phase_real, -16384, 16383, thetas);
@@ -611,6 +625,8 @@ module tb_tracking;
 
   function automatic bit eligible(int c);
     if (!plant[c].running || sent_epochs[c] >= target_epochs[c]) return 0;
+    // A free-running channel waits out the update budget after each dump
+    if (free_run[c]) return cycle - last_dump_cycle[c] > UpdateBudget + 20;
     if (awaiting_update(c)) begin
       if (cycle - last_dump_cycle[c] <= UpdateBudget + 20) return 0;
       check(0, $sformatf("channel %0d update missing %0d cycles after its dump", c,
@@ -627,6 +643,14 @@ module tb_tracking;
     pending_check_t entry;
     bit closes;
     bit pushed = 0;
+
+    if (free_run[c]) begin
+      next_dump = plant[c].make_dump();
+      if (!next_dump.partial) freq_trace[c].push_back(plant[c].last_freq_error * SampleRate);
+      offer_dump(next_dump, last_dump_cycle[c]);
+      sent_epochs[c]++;
+      return;
+    end
 
     // Lock status once the previous epoch has left the loop engine
     if (!awaiting_update(c) && cycle - last_dump_cycle[c] > 100 && sent_epochs[c] > 1) begin
@@ -1430,6 +1454,107 @@ module tb_tracking;
   endtask
 
   // Gain sets of every test, written out and checked for noise bandwidth
+  // A GPS C/A channel in adaptive operation: the gain unit's pull-in and
+  // start-up sets, the lock unit's C/N0, bit sync and mode machine, all
+  // judged by the plant's truth
+  task automatic test_adaptive();
+    localparam logic [RegAddrW-1:0] GainCtrlAddr = RegionGain + 20'h000;
+    localparam logic [RegAddrW-1:0] LockStateAddr = RegionLockChannel + 20'h004;
+    int c = 0;
+    int phase_expected, mode, cn0_quarters;
+    real freq_error;
+    logic [31:0] value;
+    free_run[c] = 1;
+    configure(c, SignalGpsCa);
+    plant[c].bit_offset = 7;
+    plant[c].set_cn0(45.0, 1);
+    plant[c].traj = new(0.0, 1500.0, 0.0, 0.0);
+    // Gain unit on: PLL of three states, FLL of two states in pull-in and fallback
+    reg_write(GainCtrlAddr, 32'h0000_2231);
+    // Coefficient row 0 (no jerk, low-quality oscillator): T of one epoch,
+    // PLL at 15 Hz and FLL at 5 Hz whatever the C/N0
+    reg_write(RegionGain + 20'h110, 32'h00F4_F000);
+    reg_write(RegionGain + 20'h118, 32'h00F3_A000);
+    reg_write(chan_addr(c, TrackCfgOffset), {11'd0, 5'd20, 3'd0, 1'b1, 12'd0});
+    start_channel(c, 10000, 3.0, 0, 0);
+    for (int k = 0; k < 30; k++) begin
+      run_epochs(c, 100);
+      run_plant();
+      if (trace_adaptive)
+        $display("adaptive: epoch %0d lock status 0x%08x error %0.3f Hz", 100 * (k + 1),
+                 lock_status[c], freq_trace[c][freq_trace[c].size() - 1]);
+    end
+    freq_error = 0.0;
+    for (int k = freq_trace[c].size() - 100; k < freq_trace[c].size(); k++)
+      freq_error += freq_trace[c][k] / 100.0;
+    reg_read(chan_addr(c, GainEventsOffset), value);
+    check(value[0], $sformatf("no gain-unit set taken, GAIN_EVENTS 0x%0x", value));
+    reg_read(chan_addr(c, LockStatusOffset), value);
+    check(value == lock_status[c], "LOCK_STATUS read and port differ");
+    mode = int'(value[18:16]);
+    cn0_quarters = int'(value[31:24]);
+    check(value[0], "loop not enabled in adaptive operation");
+    check(mode == 2 || mode == 3, $sformatf("mode machine in state %0d", mode));
+    check(value[3], "no bit sync from the lock unit");
+    check(cn0_quarters >= 42 * 4 && cn0_quarters <= 48 * 4,
+          $sformatf("C/N0 %0.2f dB-Hz for 45 dB-Hz", real'(cn0_quarters) / 4.0));
+    phase_expected = (20 - plant[c].bit_offset % 20) % 20;
+    reg_read(LockStateAddr + RegAddrW'(c * 256), value);
+    check(int'(value[28:24]) == phase_expected,
+          $sformatf("bit phase %0d, plant %0d", value[28:24], phase_expected));
+    check(free_updates[c] > 1000, $sformatf("%0d updates", free_updates[c]));
+    check(freq_error < 2.0 && freq_error > -2.0,
+          $sformatf("mean frequency error %0.3f Hz over the last 100 epochs", freq_error));
+    check(free_corrections == 0, "secondary correction on a channel without a secondary code");
+    $display("adaptive: mode %0d, C/N0 %0.2f dB-Hz, bit phase %0d, %0d updates, mean error %0.3f Hz",
+             mode, real'(cn0_quarters) / 4.0, value[28:24], free_updates[c], freq_error);
+  endtask
+
+  // An L5 pilot in adaptive operation: the lock unit's secondary-code search
+  // slips the bank's index through the NCO updates until it declares sync,
+  // after which the gain unit's 20 ms interval is taken
+  task automatic test_adaptive_pilot();
+    localparam logic [RegAddrW-1:0] GainCtrlAddr = RegionGain + 20'h000;
+    localparam logic [RegAddrW-1:0] LockStateAddr = RegionLockChannel + 20'h004;
+    int c = 3;
+    logic [31:0] value;
+    real freq_error;
+    watchdog_cycles = 4000000;
+    free_run[c] = 1;
+    configure(c, SignalL5);
+    plant[c].set_cn0(45.0, 1);
+    plant[c].traj = new(0.0, -900.0, 0.0, 0.0);
+    reg_write(GainCtrlAddr, 32'h0000_2231);
+    // Row 0: T of 20 ms, PLL at 15 Hz and FLL at 5 Hz whatever the C/N0
+    reg_write(RegionGain + 20'h100, 32'h00EB_A3D7);
+    reg_write(RegionGain + 20'h110, 32'h00F4_F000);
+    reg_write(RegionGain + 20'h118, 32'h00F3_A000);
+    reg_write(chan_addr(c, TrackCfgOffset), {11'd0, 5'd10, 3'd0, 1'b1, 11'd0, 1'b1});
+    start_channel(c, 10000, 2.0, 0, 7);
+    for (int k = 0; k < 40; k++) begin
+      run_epochs(c, 100);
+      run_plant();
+      if (trace_adaptive)
+        $display("adaptive_pilot: epoch %0d lock status 0x%08x error %0.3f Hz corrections %0d",
+                 100 * (k + 1), lock_status[c], freq_trace[c][freq_trace[c].size() - 1],
+                 free_corrections);
+    end
+    freq_error = 0.0;
+    for (int k = freq_trace[c].size() - 100; k < freq_trace[c].size(); k++)
+      freq_error += freq_trace[c][k] / 100.0;
+    reg_read(LockStateAddr + RegAddrW'(c * 256), value);
+    check(value[19], $sformatf("no secondary sync from the lock unit, LOCK_STATE 0x%08x", value));
+    check(free_corrections > 0, "no secondary correction reached an update");
+    check(plant[c].pilot_sync, "the plant never saw a correction");
+    value = lock_status[c];
+    check(value[4] && value[7], $sformatf("pilot not synchronized in the lock status 0x%08x", value));
+    check(int'(value[15:8]) == 20, $sformatf("active T %0d, expected 20", value[15:8]));
+    check(freq_error < 2.0 && freq_error > -2.0,
+          $sformatf("mean frequency error %0.3f Hz over the last 100 epochs", freq_error));
+    $display("adaptive_pilot: lock status 0x%08x, %0d corrections, %0d updates, mean error %0.3f Hz",
+             value, free_corrections, free_updates[c], freq_error);
+  endtask
+
   task automatic test_bandwidth();
     string tests[$] = '{"loop_forms", "jerk_1ms", "jerk_1ms_host", "jerk_20ms", "false_lock",
                         "fll_pullin", "t_change", "restart", "throughput", "reentry", "lost_epochs",
@@ -1479,6 +1604,7 @@ module tb_tracking;
 
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
+    trace_adaptive = $test$plusargs("TRACE_ADAPTIVE");
     void'($value$plusargs("GAINFILE=%s", gain_file));
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
     void'($value$plusargs("TRACE=%d", trace_chan));
@@ -1523,6 +1649,8 @@ module tb_tracking;
       "aiding": test_aiding();
       "bandwidth": test_bandwidth();
       "jitter_30dbhz": test_jitter();
+      "adaptive": test_adaptive();
+      "adaptive_pilot": test_adaptive_pilot();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
 
