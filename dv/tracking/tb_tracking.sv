@@ -1454,11 +1454,38 @@ module tb_tracking;
   endtask
 
   // Gain sets of every test, written out and checked for noise bandwidth
+  // Gain unit on, with coefficient row 0 (no jerk, low-quality oscillator)
+  // giving the interval word and a 15 Hz PLL and 5 Hz FLL whatever the C/N0.
+  // The PLL has three states and the FLL two in pull-in and fallback.
+  task automatic enable_gain_unit(logic [31:0] interval_word);
+    reg_write(RegionGain + 20'h000, 32'h0000_2231);
+    reg_write(RegionGain + 20'h100, interval_word);
+    reg_write(RegionGain + 20'h110, 32'h00F4_F000);
+    reg_write(RegionGain + 20'h118, 32'h00F3_A000);
+  endtask
+
+  // Runs a free-running channel in steps of 100 epochs
+  task automatic run_free(int c, int steps);
+    for (int k = 0; k < steps; k++) begin
+      run_epochs(c, 100);
+      run_plant();
+      if (trace_adaptive)
+        $display("%s: epoch %0d lock status 0x%08x error %0.3f Hz corrections %0d", test_name,
+                 100 * (k + 1), lock_status[c], freq_trace[c][freq_trace[c].size() - 1],
+                 free_corrections);
+    end
+  endtask
+
+  function automatic real recent_error(int c);
+    real sum = 0.0;
+    for (int k = freq_trace[c].size() - 100; k < freq_trace[c].size(); k++) sum += freq_trace[c][k];
+    return sum / 100.0;
+  endfunction
+
   // A GPS C/A channel in adaptive operation: the gain unit's pull-in and
   // start-up sets, the lock unit's C/N0, bit sync and mode machine, all
   // judged by the plant's truth
   task automatic test_adaptive();
-    localparam logic [RegAddrW-1:0] GainCtrlAddr = RegionGain + 20'h000;
     localparam logic [RegAddrW-1:0] LockStateAddr = RegionLockChannel + 20'h004;
     int c = 0;
     int phase_expected, mode, cn0_quarters;
@@ -1469,24 +1496,12 @@ module tb_tracking;
     plant[c].bit_offset = 7;
     plant[c].set_cn0(45.0, 1);
     plant[c].traj = new(0.0, 1500.0, 0.0, 0.0);
-    // Gain unit on: PLL of three states, FLL of two states in pull-in and fallback
-    reg_write(GainCtrlAddr, 32'h0000_2231);
-    // Coefficient row 0 (no jerk, low-quality oscillator): T of one epoch,
-    // PLL at 15 Hz and FLL at 5 Hz whatever the C/N0
-    reg_write(RegionGain + 20'h110, 32'h00F4_F000);
-    reg_write(RegionGain + 20'h118, 32'h00F3_A000);
+    // A zero interval coefficient gives one epoch
+    enable_gain_unit(32'h0);
     reg_write(chan_addr(c, TrackCfgOffset), {11'd0, 5'd20, 3'd0, 1'b1, 12'd0});
     start_channel(c, 10000, 3.0, 0, 0);
-    for (int k = 0; k < 30; k++) begin
-      run_epochs(c, 100);
-      run_plant();
-      if (trace_adaptive)
-        $display("adaptive: epoch %0d lock status 0x%08x error %0.3f Hz", 100 * (k + 1),
-                 lock_status[c], freq_trace[c][freq_trace[c].size() - 1]);
-    end
-    freq_error = 0.0;
-    for (int k = freq_trace[c].size() - 100; k < freq_trace[c].size(); k++)
-      freq_error += freq_trace[c][k] / 100.0;
+    run_free(c, 30);
+    freq_error = recent_error(c);
     reg_read(chan_addr(c, GainEventsOffset), value);
     check(value[0], $sformatf("no gain-unit set taken, GAIN_EVENTS 0x%0x", value));
     reg_read(chan_addr(c, LockStatusOffset), value);
@@ -1514,7 +1529,6 @@ module tb_tracking;
   // slips the bank's index through the NCO updates until it declares sync,
   // after which the gain unit's 20 ms interval is taken
   task automatic test_adaptive_pilot();
-    localparam logic [RegAddrW-1:0] GainCtrlAddr = RegionGain + 20'h000;
     localparam logic [RegAddrW-1:0] LockStateAddr = RegionLockChannel + 20'h004;
     int c = 3;
     logic [31:0] value;
@@ -1524,24 +1538,12 @@ module tb_tracking;
     configure(c, SignalL5);
     plant[c].set_cn0(45.0, 1);
     plant[c].traj = new(0.0, -900.0, 0.0, 0.0);
-    reg_write(GainCtrlAddr, 32'h0000_2231);
-    // Row 0: T of 20 ms, PLL at 15 Hz and FLL at 5 Hz whatever the C/N0
-    reg_write(RegionGain + 20'h100, 32'h00EB_A3D7);
-    reg_write(RegionGain + 20'h110, 32'h00F4_F000);
-    reg_write(RegionGain + 20'h118, 32'h00F3_A000);
+    // An interval coefficient of 0.02 s
+    enable_gain_unit(32'h00EB_A3D7);
     reg_write(chan_addr(c, TrackCfgOffset), {11'd0, 5'd10, 3'd0, 1'b1, 11'd0, 1'b1});
     start_channel(c, 10000, 2.0, 0, 7);
-    for (int k = 0; k < 40; k++) begin
-      run_epochs(c, 100);
-      run_plant();
-      if (trace_adaptive)
-        $display("adaptive_pilot: epoch %0d lock status 0x%08x error %0.3f Hz corrections %0d",
-                 100 * (k + 1), lock_status[c], freq_trace[c][freq_trace[c].size() - 1],
-                 free_corrections);
-    end
-    freq_error = 0.0;
-    for (int k = freq_trace[c].size() - 100; k < freq_trace[c].size(); k++)
-      freq_error += freq_trace[c][k] / 100.0;
+    run_free(c, 40);
+    freq_error = recent_error(c);
     reg_read(LockStateAddr + RegAddrW'(c * 256), value);
     check(value[19], $sformatf("no secondary sync from the lock unit, LOCK_STATE 0x%08x", value));
     check(free_corrections > 0, "no secondary correction reached an update");
