@@ -79,7 +79,7 @@ First review
        waits in the channel's pending slot with the generation and
        mode-machine state it was made for, and the loop engine takes it only
        at a boundary where its T may start and while both still match.
-     - ``loop_tchange``, ``loop_restart_set`` and ``tracking_restart`` for the fixed gain sets. The gain-unit path is not covered until the gain unit is in the build
+     - ``loop_tchange``, ``loop_restart_set`` and ``tracking_restart`` for the fixed gain sets. ``tracking_adaptive`` and ``tracking_adaptive_pilot`` run the gain-unit path but do not check its drops yet
    * - R9
      - Enabling aiding stepped the NCO by the whole Doppler until the next
        update.

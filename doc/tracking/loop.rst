@@ -171,6 +171,26 @@ which can be the dump that showed the loss, and sums again from the epoch
 after it. That epoch is also a boundary. The estimator is not told, and
 the next interval's sample count covers the gap.
 
+Lock and gain units
+-------------------
+
+The loop engine shows the lock unit every epoch and every interval it
+handles. An epoch observation leaves in the cycle after a dump enters the
+sum part, with the tracked component's raw prompt and half prompt as the
+bank dumped them, so the lock unit does its own wipe-off. An interval
+observation leaves with the discriminator result, and the interval's prompt
+sum waits for it in the same FIFO as the interval's gain set.
+
+A channel in adaptive operation takes its bit sync and bit phase from the
+lock unit's ``SyncBit`` instead of ``TRACK_CFG``, and a pending set must carry
+the mode-machine state that the lock unit last reported for the channel.
+Secondary corrections wait per channel and component in flops. The
+estimator reads them in its last stage and clears them when it sends the
+update, so a correction always rides on the first update after its event.
+For example, a slip requested while an update of the channel is in its last
+stage goes out one interval later, and two slips before an update go out as
+one correction of amount 2.
+
 Estimator
 ---------
 
