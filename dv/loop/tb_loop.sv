@@ -1125,6 +1125,26 @@ module tb_loop;
       reg_access(1'b0, chan_reg(c, 0), 32'h0, value);
       check(value == 32'h0014_0010, $sformatf("TRACK_CFG read %0d: %h", k, value));
     end
+    // Adaptive operation: GAIN_LOAD refused, the bit reads back
+    reg_write(chan_reg(c, 0), 32'h0014_1010);
+    reg_read(chan_reg(c, 0), value);
+    check(value == 32'h0014_1010, $sformatf("TRACK_CFG with ADAPTIVE %h", value));
+    expect_error = 1'b1;
+    reg_write(chan_reg(c, 4), 32'h9);
+    expect_error = 1'b0;
+    reg_read(chan_reg(c, 8), value);
+    check(value[16] == 1'b0, "GAIN_LOAD of an adaptive channel left a set pending");
+    reg_write(chan_reg(c, 0), 32'h0014_0010);
+    // The gain and lock regions answer from their own units, other
+    // addresses with SLVERR
+    reg_read(20'h05004, value);
+    check(value == 32'h8, $sformatf("GAIN_CN0_STEP through tracking %h", value));
+    reg_read(20'h06024, value);
+    check(value == 32'h01A0_01F0, $sformatf("MODE_CN0 through tracking %h", value));
+    expect_error = 1'b1;
+    reg_read(20'h07000, value);
+    reg_write(20'h0F000, 32'h1);
+    expect_error = 1'b0;
   endtask
 
   // Test: commands on consecutive cycles, with a restart and a stop of
