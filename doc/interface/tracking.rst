@@ -180,8 +180,8 @@ two ways:
   replaces any set still pending. A ``GAIN_LOAD`` write to an adaptive
   channel answers SLVERR and writes nothing.
 
-A gain-unit result for a channel in host operation, or whose generation is
-not the channel's, is dropped on arrival and sets ``GAIN_EVENTS[4]``. Host
+A gain-unit result for a channel in host operation or not running, or whose
+generation is not the channel's, is dropped on arrival and sets ``GAIN_EVENTS[4]``. Host
 loads and gain-unit results share one alignment checker. A ``GAIN_LOAD``
 write answers after the check (at most 40 cycles), and a host load is served
 before a gain-unit result that waits in the same cycle.
@@ -222,7 +222,8 @@ cycle after the dump transferred. It holds the channel and generation, the
 dump's ``epoch`` and ``index``, the tracked component (``pilot``), that
 component's prompt and first-half prompt as dumped (no wipe-off), its
 ``comp_dump_t`` fields, its secondary length from the start row (``sec_len``)
-and the bit period ``Pb`` of ``TRACK_CFG`` (``bit_period``, 0 read as 1),
+and the bit period field of ``TRACK_CFG`` as written (``bit_period``, where
+0 means 1),
 and the dump's ``aid_on``. A dump with ``partial`` set or of an old
 generation gives no observation.
 
@@ -231,7 +232,7 @@ that a running channel closes, whether its loop is enabled or not, when the
 discriminator result arrives. It holds the channel and generation, the
 interval's ``T`` and loop mode, the discriminator phase and frequency
 outputs and the interval's prompt sum ``S.P``. It leaves one cycle after the
-discriminator result, 65 cycles after the interval's last dump
+discriminator result, 77 cycles after the interval's last dump
 transferred.
 
 Channel commands go to the lock and gain units in the cycle they arrive.
