@@ -309,24 +309,24 @@ module lgn_core
   lgn_tracking #(
       .NumChannels(NumChannels)
   ) u_tracking (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .dump_valid_i  (dump_valid),
-      .dump_i        (dump),
-      .dump_ready_o  (dump_ready),
-      .cmd_valid_i   (cmd_valid),
-      .cmd_i         (cmd),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .dump_valid_i    (dump_valid),
+      .dump_i          (dump),
+      .dump_ready_o    (dump_ready),
+      .cmd_valid_i     (cmd_valid),
+      .cmd_i           (cmd),
       .aid_jerk_valid_i(1'b0),
       .aid_jerk_i      ('0),
-      .update_valid_o(update_valid),
-      .update_o      (update),
-      .lock_status_o (lock_status),
-      .reg_req_i     (unit_req[PortTracking]),
-      .reg_rsp_o     (unit_rsp[PortTracking]),
-      .stale_dump_o  (stale_dump),
-      .mode_change_o (mode_change),
-      .gain_limit_o  (gain_limit),
-      .lock_event_o  (lock_event)
+      .update_valid_o  (update_valid),
+      .update_o        (update),
+      .lock_status_o   (lock_status),
+      .reg_req_i       (unit_req[PortTracking]),
+      .reg_rsp_o       (unit_rsp[PortTracking]),
+      .stale_dump_o    (stale_dump),
+      .mode_change_o   (mode_change),
+      .gain_limit_o    (gain_limit),
+      .lock_event_o    (lock_event)
   );
 
   lgn_meas #(

@@ -48,7 +48,7 @@ module lgn_epoch_sum
     output logic mode_change_o,
     output logic stale_dump_o,
 
-    output logic        epoch_valid_o,
+    output logic       epoch_valid_o,
     output epoch_obs_t epoch_obs_o,
 
     output logic        discrim_valid_o,
@@ -112,9 +112,8 @@ module lgn_epoch_sum
 
 
   // Eight steps of the remainder of an epoch count by the bit period
-  function automatic logic [BitPeriodW-1:0] rem_steps(logic [BitPeriodW-1:0] rem,
-                                                     logic [7:0] bits,
-                                                     logic [BitPeriodW-1:0] divisor);
+  function automatic logic [BitPeriodW-1:0] rem_steps(logic [BitPeriodW-1:0] rem, logic [7:0] bits,
+                                                      logic [BitPeriodW-1:0] divisor);
     logic [BitPeriodW:0] shifted;
     rem_steps = rem;
     for (int b = 7; b >= 0; b--) begin
@@ -124,9 +123,8 @@ module lgn_epoch_sum
     end
   endfunction
 
-  function automatic logic [BitPeriodW-1:0] mod_add(logic [BitPeriodW-1:0] a,
-                                                   logic [BitPeriodW-1:0] b,
-                                                   logic [BitPeriodW-1:0] divisor);
+  function automatic logic [BitPeriodW-1:0] mod_add(
+      logic [BitPeriodW-1:0] a, logic [BitPeriodW-1:0] b, logic [BitPeriodW-1:0] divisor);
     logic [BitPeriodW:0] sum;
     sum = (BitPeriodW + 1)'(a) + (BitPeriodW + 1)'(b);
     if (sum >= (BitPeriodW + 1)'(divisor)) sum = sum - (BitPeriodW + 1)'(divisor);
@@ -279,9 +277,11 @@ module lgn_epoch_sum
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
       item2_q <= item1_q;
-      item2_q.remainder <= rem_steps(item1_q.remainder, item1_q.epoch[7:0], bit_period(item1_q.tcfg.bit_period));
+      item2_q.remainder <= rem_steps(
+          item1_q.remainder, item1_q.epoch[7:0], bit_period(item1_q.tcfg.bit_period)
+      );
       taps2_q <= taps1_d;
-      row2_q  <= row_rdata;
+      row2_q <= row_rdata;
       pend2_q <= pend_rdata_i;
     end
   end
@@ -312,8 +312,8 @@ module lgn_epoch_sum
     period_b = bit_period(item2_q.tcfg.bit_period);
     gap = !row2_q.fresh && (item2_q.epoch != row2_q.epoch_next);
     wrapped = !row2_q.fresh && (item2_q.epoch < row2_q.epoch_next - EpochW'(1'b1));
-    offset_b = wrapped ? mod_add(row2_q.wrap_offset, wrap_step(period_b), period_b)
-                       : row2_q.wrap_offset;
+    offset_b = wrapped ? mod_add(row2_q.wrap_offset, wrap_step(period_b), period_b) :
+        row2_q.wrap_offset;
     count_b = mod_add(item2_q.remainder, offset_b, period_b);
     phased_b = count_b - item2_q.tcfg.bit_phase + ((count_b >= item2_q.tcfg.bit_phase) ? '0 : period_b);
 
@@ -352,7 +352,8 @@ module lgn_epoch_sum
     if (pend_seen) begin
       if (pend2_q.gen != item2_q.gen) drop = DropGen;
       else if (item2_q.tcfg.adaptive ? (pend2_q.cmode != item2_q.tcfg.mode_state)
-                                      : (pend2_q.set.mode != item2_q.tcfg.mode)) drop = DropMode;
+                                      : (pend2_q.set.mode != item2_q.tcfg.mode))
+        drop = DropMode;
       else if (pend2_q.set.t == '0) drop = DropT;
       else if ((item2_q.start || !sync) && (pend2_q.set.t != IntervalW'(1'b1))) drop = DropT;
       else if (!item2_q.start && sync && !pend2_q.aligned) drop = DropT;
@@ -428,7 +429,7 @@ module lgn_epoch_sum
 
   // Cycle 3: bit wipe-off and the second half, with the set the interval ran with
   interval_t item3_q;
-  sum_row_t row3_q;
+  sum_row_t  row3_q;
   sum_ctrl_t ctrl3_q;
 
   always_ff @(posedge clk_i) begin
@@ -441,7 +442,7 @@ module lgn_epoch_sum
           aid_freq: item2_q.aid_freq,
           set: row2_q.set
       };
-      row3_q  <= row3_d;
+      row3_q <= row3_d;
       ctrl3_q <= ctrl3_d;
     end
   end
@@ -496,8 +497,8 @@ module lgn_epoch_sum
   );
 
   // Context RAM port: reads in grid cycle 0, writes in grid cycle 3
-  assign row_we = fll_row_we;
-  assign row_req = (item_fire && !start_fire) || row_we;
+  assign row_we   = fll_row_we;
+  assign row_req  = (item_fire && !start_fire) || row_we;
   assign row_addr = row_we ? fll_row_addr : item_chan[AddrW-1:0];
 
   lgn_ram_sp #(
@@ -536,8 +537,9 @@ module lgn_epoch_sum
   `LGN_ASSERT(a_one_per_four, item_fire |-> valid_q[3:1] == '0)
   `LGN_ASSERT_NEVER(a_port_clash, (item_fire && !start_fire) && row_we)
   `LGN_ASSERT(a_write_slot, row_we |-> slot_q == 2'd3)
-  `LGN_ASSERT(a_write_carried,
-              row_we |-> valid_q[11] && row_addr == chan_q[11][AddrW-1:0] && row_wdata.gen == gen_q[11])
+  `LGN_ASSERT(
+      a_write_carried,
+      row_we |-> valid_q[11] && row_addr == chan_q[11][AddrW-1:0] && row_wdata.gen == gen_q[11])
   `LGN_ASSERT(
       a_no_rmw_overlap,
       dump_use |-> !(valid_q[4] && chan_q[4] == item_chan) && !(valid_q[8] && chan_q[8] == item_chan))

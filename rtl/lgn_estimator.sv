@@ -30,10 +30,10 @@ module lgn_estimator
     input gen_t [NumChannels-1:0] gen_i,
     input logic [NumChannels-1:0] running_i,
 
-    output logic            corr_take_o,
-    output logic [AddrW-1:0] corr_chan_o,
-    input  sec_correction_t data_corr_i,
-    input  sec_correction_t pilot_corr_i,
+    output logic                        corr_take_o,
+    output logic            [AddrW-1:0] corr_chan_o,
+    input  sec_correction_t             data_corr_i,
+    input  sec_correction_t             pilot_corr_i,
 
     output logic        update_valid_o,
     output nco_update_t update_o

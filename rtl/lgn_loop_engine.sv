@@ -52,10 +52,10 @@ module lgn_loop_engine
     output logic          itv_valid_o,
     output interval_obs_t itv_obs_o,
 
-    output logic             corr_take_o,
-    output logic [AddrW-1:0] corr_chan_o,
-    input  sec_correction_t  data_corr_i,
-    input  sec_correction_t  pilot_corr_i,
+    output logic                        corr_take_o,
+    output logic            [AddrW-1:0] corr_chan_o,
+    input  sec_correction_t             data_corr_i,
+    input  sec_correction_t             pilot_corr_i,
 
     output logic stale_dump_o,
     output logic mode_change_o
@@ -158,7 +158,7 @@ module lgn_loop_engine
       .out_o  (disc_out)
   );
 
-  assign side_in = '{interval: sum_interval, prompt: '{i: sum_out.ip, q: sum_out.qp}};
+  assign side_in   = '{interval: sum_interval, prompt: '{i: sum_out.ip, q: sum_out.qp}};
   assign side_head = side_out.interval;
 
   lgn_fifo #(
@@ -206,7 +206,7 @@ module lgn_loop_engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       itv_valid_q <= 1'b0;
-      itv_obs_q <= '0;
+      itv_obs_q   <= '0;
     end else begin
       itv_valid_q <= disc_valid && running_q[side_head.chan[AddrW-1:0]] &&
           (gen_q[side_head.chan[AddrW-1:0]] == side_head.gen);
@@ -225,7 +225,7 @@ module lgn_loop_engine
   end
 
   assign itv_valid_o = itv_valid_q;
-  assign itv_obs_o = itv_obs_q;
+  assign itv_obs_o   = itv_obs_q;
 
   // Assertions
   `LGN_ASSERT(a_itv_rate, itv_valid_o |=> !itv_valid_o ##1 !itv_valid_o ##1 !itv_valid_o)
@@ -236,8 +236,8 @@ module lgn_loop_engine
   `LGN_ASSERT(a_side_ready, disc_valid |-> !side_empty)
   `LGN_ASSERT(a_tag_matches,
               disc_valid |-> disc_out.tag == DiscrimTagW'({side_head.gen, side_head.chan}))
-  `LGN_ASSERT(a_init_before_interval,
-              disc_valid && gen_q[side_head.chan[AddrW-1:0]] == side_head.gen
-              |-> !init_pending[side_head.chan[AddrW-1:0]])
+  `LGN_ASSERT(
+      a_init_before_interval,
+      disc_valid && gen_q[side_head.chan[AddrW-1:0]] == side_head.gen |-> !init_pending[side_head.chan[AddrW-1:0]])
 
 endmodule

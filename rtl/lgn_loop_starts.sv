@@ -182,9 +182,9 @@ module lgn_loop_starts
   `LGN_ASSERT_KNOWN(a_cmd_valid_known, cmd_valid_i)
   `LGN_ASSERT(a_cmd_known, cmd_valid_i |-> !$isunknown(cmd_i))
   `LGN_ASSERT(a_start_current, start_valid_o |-> running_q[sum_head_q])
-  `LGN_ASSERT(a_init_current,
-              init_valid_o |-> running_q[init_head_q.chan[AddrW-1:0]] &&
-                               init_head_q.row.gen == gen_q[init_head_q.chan[AddrW-1:0]])
+  `LGN_ASSERT(
+      a_init_current,
+      init_valid_o |-> running_q[init_head_q.chan[AddrW-1:0]] && init_head_q.row.gen == gen_q[init_head_q.chan[AddrW-1:0]])
   `LGN_ASSERT(a_pending_running, ((sum_pending_q | init_pending_q) & ~running_q) == '0)
   `LGN_COVER(c_all_pending, &sum_pending_q)
 

@@ -24,9 +24,9 @@ module lgn_sum_fll
     input gen_t [NumChannels-1:0] gen_i,
     input logic [NumChannels-1:0] running_i,
 
-    output logic             row_we_o,
-    output logic [AddrW-1:0] row_addr_o,
-    output sum_row_t         row_wdata_o,
+    output logic                 row_we_o,
+    output logic     [AddrW-1:0] row_addr_o,
+    output sum_row_t             row_wdata_o,
 
     output logic        discrim_valid_o,
     output discrim_in_t discrim_o,
@@ -187,7 +187,7 @@ module lgn_sum_fll
 
   // Cycle 5: round and saturate the halves
   interval_t item5_q;
-  sum_row_t row5_q;
+  sum_row_t  row5_q;
   sum_ctrl_t ctrl5_q;
   cplx_pre_t pre1_q, pre2_q;
 
@@ -212,7 +212,7 @@ module lgn_sum_fll
 
   // Cycle 6: partial products
   interval_t item6_q;
-  sum_row_t row6_q;
+  sum_row_t  row6_q;
   sum_ctrl_t ctrl6_q;
   cplx_scaled_t scaled1_q, scaled2_q;
 
@@ -235,7 +235,7 @@ module lgn_sum_fll
 
   // Cycle 7: products, zero outside a segment end
   interval_t item7_q;
-  sum_row_t row7_q;
+  sum_row_t  row7_q;
   sum_ctrl_t ctrl7_q;
   partial_t part_ii_q, part_qq_q, part_iq_q, part_qi_q;
 
@@ -260,7 +260,7 @@ module lgn_sum_fll
 
   // Cycle 8: cross and dot, carry-save and lower half
   interval_t item8_q;
-  sum_row_t row8_q;
+  sum_row_t  row8_q;
   sum_ctrl_t ctrl8_q;
   logic signed [ProdW-1:0] prod_ii_q, prod_qq_q, prod_iq_q, prod_qi_q;
 
@@ -291,7 +291,7 @@ module lgn_sum_fll
 
   // Cycle 9: upper half
   interval_t item9_q;
-  sum_row_t row9_q;
+  sum_row_t  row9_q;
   sum_ctrl_t ctrl9_q;
   acc_part_t cross_part_q, dot_part_q;
 

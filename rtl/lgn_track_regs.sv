@@ -430,7 +430,7 @@ module lgn_track_regs
   end
 
   assign start_row_o = start_row_q;
-  assign reg_rsp_o = rsp_q;
+  assign reg_rsp_o   = rsp_q;
 
   // Lock status words
   always_comb begin

@@ -31,10 +31,10 @@ module lgn_track_sync
     input logic         [NumChannels-1:0] adaptive_i,
     input track_start_t [NumChannels-1:0] start_row_i,
 
-    input  logic             corr_take_i,
-    input  logic [AddrW-1:0] corr_chan_i,
-    output sec_correction_t  data_corr_o,
-    output sec_correction_t  pilot_corr_o,
+    input  logic                        corr_take_i,
+    input  logic            [AddrW-1:0] corr_chan_i,
+    output sec_correction_t             data_corr_o,
+    output sec_correction_t             pilot_corr_o,
 
     output logic [NumChannels-1:0] bit_sync_o,
     output logic [NumChannels-1:0][BitPeriodW-1:0] bit_phase_o,
@@ -105,10 +105,10 @@ module lgn_track_sync
     end
   end
 
-  assign data_corr_o = corr_q[corr_chan_i][0];
+  assign data_corr_o  = corr_q[corr_chan_i][0];
   assign pilot_corr_o = corr_q[corr_chan_i][1];
-  assign bit_sync_o = bit_sync_q;
-  assign bit_phase_o = bit_phase_q;
+  assign bit_sync_o   = bit_sync_q;
+  assign bit_phase_o  = bit_phase_q;
   assign mode_state_o = mode_state_q;
 
   // Assertions
@@ -118,8 +118,8 @@ module lgn_track_sync
   `LGN_ASSERT(a_mode_known, mode_valid_i |-> !$isunknown(mode_i))
   `LGN_ASSERT(a_sync_kind,
               sync_valid_i |-> sync_i.kind inside {SyncBit, SyncSecSlip, SyncSecDeclare})
-  `LGN_ASSERT(a_amount_below_length,
-              sync_ok && sync_i.kind == SyncSecSlip && corr_len >= SecLenW'(2'd2)
-              |-> SecLenW'(corr_next.amount) < corr_len)
+  `LGN_ASSERT(
+      a_amount_below_length,
+      sync_ok && sync_i.kind == SyncSecSlip && corr_len >= SecLenW'(2'd2) |-> SecLenW'(corr_next.amount) < corr_len)
 
 endmodule

@@ -299,8 +299,8 @@ module lgn_tracking
 
   // Assertions
   `LGN_ASSERT(a_reg_answer_bound, reg_wait_q < RegAnswerCycles)
-  `LGN_ASSERT(a_reg_one_answer,
-              $onehot0({track_rsp.ready, gain_rsp.ready, lock_rsp.ready, absent_rsp_q.ready}))
+  `LGN_ASSERT(a_reg_one_answer, $onehot0({track_rsp.ready, gain_rsp.ready, lock_rsp.ready,
+                                          absent_rsp_q.ready}))
   `LGN_ASSERT_KNOWN(a_update_valid_known, update_valid_o)
   `LGN_ASSERT(a_update_rate,
               update_valid_o |=> !update_valid_o ##1 !update_valid_o ##1 !update_valid_o)

@@ -79,24 +79,24 @@ module tb_loop;
   lgn_tracking #(
       .NumChannels(N)
   ) dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .dump_valid_i  (dump_valid),
-      .dump_i        (dump),
-      .dump_ready_o  (dump_ready),
-      .cmd_valid_i   (cmd_valid),
-      .cmd_i         (cmd),
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .dump_valid_i    (dump_valid),
+      .dump_i          (dump),
+      .dump_ready_o    (dump_ready),
+      .cmd_valid_i     (cmd_valid),
+      .cmd_i           (cmd),
       .aid_jerk_valid_i(1'b0),
-      .aid_jerk_i    ('0),
-      .update_valid_o(update_valid),
-      .update_o      (update),
-      .lock_status_o (lock_status),
-      .reg_req_i     (reg_req),
-      .reg_rsp_o     (reg_rsp),
-      .stale_dump_o  (stale_dump),
-      .mode_change_o (mode_change),
-      .gain_limit_o  (gain_limit),
-      .lock_event_o  (lock_event)
+      .aid_jerk_i      ('0),
+      .update_valid_o  (update_valid),
+      .update_o        (update),
+      .lock_status_o   (lock_status),
+      .reg_req_i       (reg_req),
+      .reg_rsp_o       (reg_rsp),
+      .stale_dump_o    (stale_dump),
+      .mode_change_o   (mode_change),
+      .gain_limit_o    (gain_limit),
+      .lock_event_o    (lock_event)
   );
 
   // Scoreboard
@@ -728,7 +728,9 @@ module tb_loop;
 
   // Configuration fields that a start carries to tracking
   function automatic track_start_t start_fields(int c);
-    return '{band: cfg[c].band, data_sec_len: cfg[c].data.sec_len, pilot_sec_len: cfg[c].pilot.sec_len};
+    return
+    '{band: cfg[c].band, data_sec_len: cfg[c].data.sec_len, pilot_sec_len: cfg[c].pilot.sec_len}
+    ;
   endfunction
 
   task automatic send_cmd(chan_op_e op, int c, int gen, longint start_index, longint carr_freq,
@@ -1196,8 +1198,8 @@ module tb_loop;
     load_set(5, make_set(1, 1, 1'b1, 18.0, 10.0, 1.0), 2);
     for (int round = 0; round < 3; round++) begin
       for (int c = 0; c < N; c++) begin
-        dump_queue.push_back(make_dump(c, (c == 5) ? 2 : 1, 48000 * (round + 1) + c, round, 1'b0,
-                                       4_000_000));
+        dump_queue.push_back(make_dump(
+                             c, (c == 5) ? 2 : 1, 48000 * (round + 1) + c, round, 1'b0, 4_000_000));
       end
       wait_dumps_taken();
       idle(MaxLatency + 20);
