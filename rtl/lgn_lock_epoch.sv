@@ -45,7 +45,7 @@ module lgn_lock_epoch
   localparam int unsigned Stages = 14;
   localparam logic signed [Cn0TermW-1:0] TermMax = {1'b0, {(Cn0TermW - 1) {1'b1}}};
   localparam logic signed [Cn0TermW-1:0] TermMin = signed'({1'b1, {(Cn0TermW - 1) {1'b0}}});
-  localparam int unsigned WaitLimit = 64;
+  localparam int unsigned WaitW = 6;
 
   // Search state, kept in the overlay of the histogram
   typedef struct packed {
@@ -53,7 +53,7 @@ module lgn_lock_epoch
     logic [SecCountW-1:0] mismatches;
     logic [PeriodW-1:0] slips;
     logic waiting;
-    logic [5:0] wait_count;
+    logic [WaitW-1:0] wait_count;
     logic [SecIndexW-1:0] last_index;
     logic last_chip;
   } sec_search_t;
@@ -442,17 +442,14 @@ module lgn_lock_epoch
       skip = !it.pilot && (it.sec_index == '0);
       window_next = {1'b0, search.window} + (SecCountW + 1)'(1'b1);
       mismatches_next = search.mismatches + SecCountW'(change6_q != chip_change);
+      // The wait count is read only while waiting, and a slip restarts it
       if (!pair_ok) begin
         search.window = '0;
         search.mismatches = '0;
         search.waiting = 1'b0;
-        search.wait_count = '0;
       end else if (!skip && search.waiting) begin
-        search.wait_count = search.wait_count + 6'd1;
-        if (search.wait_count == 6'(WaitLimit - 1)) begin
-          search.waiting = 1'b0;
-          search.wait_count = '0;
-        end
+        search.wait_count = search.wait_count + 1'b1;
+        if (search.wait_count == '0) search.waiting = 1'b0;
       end else if (!skip && window_next < (SecCountW + 1)'(cfg_i.sec_window)) begin
         search.window = SecCountW'(window_next);
         search.mismatches = mismatches_next;
@@ -690,7 +687,7 @@ module lgn_lock_epoch
   `LGN_ASSERT_NEVER(a_hold_overflow, obs_valid_i && hold_valid_q && !issue)
   `LGN_ASSERT(a_issue_grid, valid0 |-> grid_i == 2'd0)
   `LGN_ASSERT(a_write_grid, row_we |-> grid_i == 2'd3)
-  `LGN_ASSERT(a_cn0_aligned, valid_q[12] |-> cn0_valid)
+  `LGN_ASSERT(a_cn0_aligned, valid_q[12] == cn0_valid)
   `LGN_ASSERT_NEVER(a_push_clash, sec_push7 && bit_push10)
   `LGN_ASSERT(a_sec_len_index, valid_q[6] && item_q[7].sec_len >= PeriodW'(2'd2)
                                |-> PeriodW'(item_q[7].sec_index) < item_q[7].sec_len)

@@ -44,6 +44,8 @@ module tb_lock;
     int epoch;
     int skip_at;
     int skip_len;
+    int lose_slips;
+    int declare_epoch;
   } chan_model_t;
 
   logic clk, rst_n;
@@ -141,12 +143,19 @@ module tb_lock;
     end
   end
 
-  // Slips of the model's bank, applied two epochs after the event
+  // Slips of the model's bank, applied two epochs after the event unless the
+  // model is told to lose them
   always @(posedge clk) begin
     if (rst_n && sync_valid && sync_ready && sync_ev.kind == SyncSecSlip) begin
-      model[sync_ev.chan].slip_pending++;
-      model[sync_ev.chan].slip_epoch = model[sync_ev.chan].epoch + 2;
+      if (model[sync_ev.chan].lose_slips > 0) begin
+        model[sync_ev.chan].lose_slips--;
+      end else begin
+        model[sync_ev.chan].slip_pending++;
+        model[sync_ev.chan].slip_epoch = model[sync_ev.chan].epoch + 2;
+      end
     end
+    if (rst_n && sync_valid && sync_ready && sync_ev.kind == SyncSecDeclare)
+      model[sync_ev.chan].declare_epoch = model[sync_ev.chan].epoch;
   end
 
   // Bus helpers
@@ -365,6 +374,13 @@ module tb_lock;
     end
     run_ms(1000, 1'b0);
     repeat (40) @(posedge clk);
+    begin
+      int declares[N];
+      foreach (declares[c]) declares[c] = 0;
+      foreach (sync_seen[i]) if (sync_seen[i].kind == SyncSecDeclare) declares[sync_seen[i].chan]++;
+      for (int c = 0; c < chan; c++)
+        check(declares[c] == int'(flags[c].sec_sync), $sformatf("one declaration event per synchronized channel (%0d)", c));
+    end
     for (int c = 0; c < chan; c++) begin
       real err;
       err = cn0_of(c) - model[c].cn0;
@@ -374,6 +390,62 @@ module tb_lock;
                                                model[c].kind, model[c].cn0, err));
       if (model[c].sec_len >= 2 && (presync || model[c].cn0 >= 30.0))
         check(flags[c].sec_sync == !presync, $sformatf("secondary sync state of channel %0d", c));
+    end
+  endtask
+
+  // Spread of the C/N0 estimate after 1 s: 20 independent channels for each
+  // kind and level, secondary sync held off, so that the pilots and the L5
+  // data component use the half products throughout
+  task automatic test_cn0_stats();
+    real levels[5] = '{25.0, 30.0, 35.0, 40.0, 45.0};
+    kind_e kinds[5] = '{KindGps, KindE1Data, KindE1Pilot, KindL5Pilot, KindL5Data};
+    real sum[5][5], sum2[5][5], worst[5][5];
+    int hits[5][5];
+    int rounds = 10;
+    reg_write(32'h06020, 32'h001E_03FF);
+    foreach (sum[k, l]) begin
+      sum[k][l] = 0.0;
+      sum2[k][l] = 0.0;
+      worst[k][l] = 0.0;
+      hits[k][l] = 0;
+    end
+    for (int r = 0; r < rounds; r++) begin
+      int chan;
+      chan = 0;
+      for (int k = 0; k < 5; k++) begin
+        for (int l = 0; l < 5; l++) begin
+          for (int copy = 0; copy < 2; copy++) begin
+            setup(chan, kinds[k], levels[l], r + 1);
+            start(chan, r + 1, 1'b0);
+            chan++;
+          end
+        end
+      end
+      run_ms(1000, 1'b0);
+      repeat (40) @(posedge clk);
+      for (int c = 0; c < chan; c++) begin
+        int k, l;
+        real err;
+        k = c / 10;
+        l = (c / 2) % 5;
+        err = cn0_of(c) - model[c].cn0;
+        sum[k][l] += err;
+        sum2[k][l] += err * err;
+        if (err > worst[k][l] || -err > worst[k][l]) worst[k][l] = (err > 0.0) ? err : -err;
+        if (err < 1.0 && err > -1.0) hits[k][l]++;
+      end
+    end
+    for (int k = 0; k < 5; k++) begin
+      for (int l = 0; l < 5; l++) begin
+        real n, mean, rms;
+        n = real'(2 * rounds);
+        mean = sum[k][l] / n;
+        rms = $sqrt(sum2[k][l] / n);
+        $display("cn0 stats kind %0d at %.0f dB-Hz: mean %+.2f dB, rms %.2f dB, worst %.2f dB, %0d of %0d within 1 dB",
+                 kinds[k], levels[l], mean, rms, worst[k][l], hits[k][l], 2 * rounds);
+        check(hits[k][l] == 2 * rounds, $sformatf("every estimate within 1 dB, kind %0d at %.0f dB-Hz", kinds[k],
+                                                    levels[l]));
+      end
     end
   endtask
 
@@ -452,11 +524,37 @@ module tb_lock;
       $display("sec sync chan %0d true offset %0d bank offset %0d declared at %0d ms", c, model[c].true_offset,
                model[c].bank_offset % model[c].sec_len, declared[c]);
       check(declared[c] != 0, $sformatf("secondary sync of channel %0d", c));
+      // Each offset costs one window and the few epochs until the slip lands
+      if (c < 20)
+        check(declared[c] <= 100 * ((model[c].true_offset + 1) * 105 / 100) + 200,
+              $sformatf("channel %0d declared after %0d ms, later than its %0d windows allow", c, declared[c],
+                        model[c].true_offset + 1));
       check((model[c].bank_offset % model[c].sec_len) == model[c].true_offset,
             $sformatf("bank offset of channel %0d after the search", c));
       check(flags[c].sec_sync, "secondary sync flag");
       if (c >= 20) check(flags[c].bit_sync, "bit sync follows secondary sync on L5 data");
     end
+  endtask
+
+  // A lost slip: the search waits 64 pairs for the index jump, then goes on.
+  // Offset 1 at 45 dB-Hz with the first slip lost takes three windows and
+  // one wait, 3W + 64 counted pairs. The first epoch, the model's two-epoch
+  // slip delay, the pair at the jump and the few epochs between a decision
+  // and its event on the port add less than 12 epochs.
+  task automatic test_sec_wait();
+    int expected;
+    setup(0, KindL5Pilot, 45.0, 6);
+    model[0].true_offset = 1;
+    model[0].bank_offset = 0;
+    model[0].lose_slips = 1;
+    start(0, 6, 1'b0);
+    run_ms(600, 1'b0);
+    expected = 3 * 100 + 64;
+    $display("declared at epoch %0d, expected %0d", model[0].declare_epoch, expected);
+    check(flags[0].sec_sync, "secondary sync after a lost slip");
+    check(model[0].declare_epoch >= expected && model[0].declare_epoch < expected + 12,
+          $sformatf("declaration at epoch %0d, expected %0d to %0d", model[0].declare_epoch, expected, expected + 11));
+    check((model[0].bank_offset % 20) == 1, "bank offset after the search");
   endtask
 
   // Mode machine: start, pull-in, lock, loss, re-entry, lost; host channels stay idle
@@ -688,8 +786,10 @@ module tb_lock;
     case (test)
       "cn0": test_cn0(1'b0);
       "cn0_presync": test_cn0(1'b1);
+      "cn0_stats": test_cn0_stats();
       "bit_sync": test_bit_sync();
       "sec_sync": test_sec_sync();
+      "sec_wait": test_sec_wait();
       "modes": test_modes();
       "detectors": test_detectors();
       "regs": test_regs();
