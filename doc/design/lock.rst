@@ -201,3 +201,62 @@ the secondary search from every offset of the L5 pilot code and of the L5
 data code with the bit sync that follows, the detectors, the mode sequence
 from a start through loss, re-entry and Lost, the registers, and a reset in
 mid-traffic.
+
+C/N0 spread
+~~~~~~~~~~~
+
+``lock_cn0_stats`` (run by ``make test-sim``) starts 20 independent
+channels of each kind and level, with secondary sync held off so that the
+pilots and the L5 data component use the half products for the whole
+second, and compares each estimate after 1 s with the model's truth. Each
+cell gives the RMS error in dB and how many of the 20 estimates were within
+1 dB. The GPS C/A channels use the consecutive products with the bit-edge
+bias term.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - 25 dB-Hz
+     - 30 dB-Hz
+     - 35 dB-Hz
+     - 40 dB-Hz
+     - 45 dB-Hz
+   * - GPS C/A
+     - 0.50, 18
+     - 0.38, 20
+     - 0.22, 20
+     - 0.16, 20
+     - 0.16, 20
+   * - E1-B
+     - 0.50, 20
+     - 0.37, 20
+     - 0.39, 20
+     - 0.30, 20
+     - 0.30, 20
+   * - E1-C, no secondary sync
+     - 0.64, 17
+     - 0.36, 20
+     - 0.33, 20
+     - 0.33, 20
+     - 0.23, 20
+   * - L5 pilot, no secondary sync
+     - 0.83, 14
+     - 0.46, 19
+     - 0.24, 20
+     - 0.13, 20
+     - 0.15, 20
+   * - L5 data, no secondary sync
+     - 0.72, 15
+     - 0.40, 20
+     - 0.17, 20
+     - 0.17, 20
+     - 0.17, 20
+
+The mean error is within 0.35 dB in every cell. The target of 1 dB after 1 s
+is therefore met on average but missed by single estimates at 25 dB-Hz on
+every kind but E1-B, and once at 30 dB-Hz on the L5 pilot. This is the
+spread of the estimators themselves: with about 900 epochs of effective
+weight, the half product at 25 dB-Hz on 1 ms epochs has an RMS error near
+0.7 dB whatever the implementation. ``lock_cn0`` and ``lock_cn0_presync``
+check one estimate per cell and so fail on some seeds.

@@ -199,7 +199,8 @@ reaches ``W`` (``SEC_SYNC``):
 * otherwise the unit sends ``SyncSecSlip``, which moves the bank's index by
   one at the next NCO update, and waits. The window restarts, and no pair
   counts until the index jump of the slip is seen (a pair whose index is
-  not the previous plus one) or 64 pairs have passed while waiting.
+  not the previous plus one) or 64 pairs, skipped ones not counted, have
+  passed while waiting.
 
 After ``sec_len`` slips without a declaration every offset has been tried,
 ``LOCK_EVENTS[8]`` is set and the search goes on. The search therefore

@@ -441,7 +441,7 @@ module tb_lock;
         n = real'(2 * rounds);
         mean = sum[k][l] / n;
         rms = $sqrt(sum2[k][l] / n);
-        $display("cn0 stats kind %0d at %.0f dB-Hz: mean %+.2f dB, rms %.2f dB, worst %.2f dB, %0d of %0d within 1 dB",
+        $display("cn0 stats kind %0d at %.0f dB-Hz: mean %.2f dB, rms %.2f dB, worst %.2f dB, %0d of %0d within 1 dB",
                  kinds[k], levels[l], mean, rms, worst[k][l], hits[k][l], 2 * rounds);
         check(hits[k][l] == 2 * rounds, $sformatf("every estimate within 1 dB, kind %0d at %.0f dB-Hz", kinds[k],
                                                     levels[l]));
@@ -749,8 +749,11 @@ module tb_lock;
         repeat (2000 + $urandom_range(0, 50)) @(posedge clk);
         rst_n <= 1'b0;
         @(posedge clk);
-        check(!sync_valid && !mode_valid && !gain_valid, "no output valid in reset");
+        check(!sync_valid && !mode_valid && !gain_valid && !reg_rsp.ready, "no output valid in reset");
         rst_n <= 1'b1;
+        @(posedge clk);
+        reg_read(32'h06004, rdata);
+        check(rdata == 32'h0100_000A, "register access in the first cycle after reset");
       end
     join
     reg_read(32'h30204, rdata);
