@@ -223,40 +223,40 @@ bias term.
      - 40 dB-Hz
      - 45 dB-Hz
    * - GPS C/A
-     - 0.50, 18
-     - 0.38, 20
-     - 0.22, 20
-     - 0.16, 20
+     - 0.50, 19
+     - 0.27, 20
+     - 0.19, 20
+     - 0.15, 20
      - 0.16, 20
    * - E1-B
-     - 0.50, 20
-     - 0.37, 20
-     - 0.39, 20
-     - 0.30, 20
-     - 0.30, 20
-   * - E1-C, no secondary sync
-     - 0.64, 17
-     - 0.36, 20
-     - 0.33, 20
-     - 0.33, 20
-     - 0.23, 20
-   * - L5 pilot, no secondary sync
-     - 0.83, 14
-     - 0.46, 19
-     - 0.24, 20
-     - 0.13, 20
-     - 0.15, 20
-   * - L5 data, no secondary sync
-     - 0.72, 15
+     - 0.66, 18
      - 0.40, 20
+     - 0.28, 20
+     - 0.24, 20
+     - 0.24, 20
+   * - E1-C, no secondary sync
+     - 0.87, 14
+     - 0.42, 20
+     - 0.23, 20
+     - 0.33, 20
+     - 0.24, 20
+   * - L5 pilot, no secondary sync
+     - 0.76, 16
+     - 0.28, 20
+     - 0.25, 20
+     - 0.14, 20
      - 0.17, 20
-     - 0.17, 20
+   * - L5 data, no secondary sync
+     - 0.74, 18
+     - 0.39, 20
+     - 0.25, 20
+     - 0.14, 20
      - 0.17, 20
 
-The mean error is within 0.35 dB in every cell. The target of 1 dB after 1 s
+The mean error is within 0.3 dB in every cell. The target of 1 dB after 1 s
 is therefore met on average but missed by single estimates at 25 dB-Hz on
-every kind but E1-B, and once at 30 dB-Hz on the L5 pilot. This is the
-spread of the estimators themselves: with about 900 epochs of effective
-weight, the half product at 25 dB-Hz on 1 ms epochs has an RMS error near
-0.7 dB whatever the implementation. ``lock_cn0`` and ``lock_cn0_presync``
-check one estimate per cell and so fail on some seeds.
+every kind (in 1 to 6 of 20 channels), and met by all 20 channels from
+30 dB-Hz on. This is the spread of the estimators themselves: with about 900
+epochs of effective weight, the half product at 25 dB-Hz on 1 ms epochs has
+an RMS error near 0.7 dB whatever the implementation. ``lock_cn0`` and
+``lock_cn0_presync`` check one estimate per cell and so fail on some seeds.

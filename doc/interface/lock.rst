@@ -228,11 +228,13 @@ Qn^2`` the unit keeps two leaky sums with the shift ``b`` of ``PLD_CFG``:
 Phase lock is claimed when ``D_on > 0`` and at least ``NL`` intervals have
 been seen since the start, and is lost when ``D_off < 0``. The detector
 thus compares the filtered ``IP^2 - QP^2`` with a threshold times the
-filtered ``IP^2 + QP^2``. The defaults follow the rule of thumb of the
+filtered ``IP^2 + QP^2``. Its ratio is close to ``cos(2 phi)``, reduced by
+the noise of the interval. The defaults follow the rule of thumb of the
 FLL-assisted-PLL paper (section "Rule-of-thumb PLL analysis"), where a
-1-sigma phase jitter of 15 degrees is the PLL threshold. The ratio is close
-to ``cos(2 phi)`` scaled by the interval's SNR, and lock is claimed at 0.5
-and lost at 0.25.
+1-sigma phase jitter of 15 degrees is the PLL threshold. For the start-up
+loop (``T`` = 1 ms, ``BN`` = 50 Hz) that threshold lies at 30.3 dB-Hz, where
+the ratio of the normalized prompts reads about 0.30, so lock is claimed
+above 0.30 and lost below 0.20 (about 2 dB lower).
 
 The false-lock detector keeps ``F = F + nu - (F >>> Cf)`` of the
 discriminator frequency output ``nu`` (LSB ``2^-16`` cycle per half
@@ -340,23 +342,23 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
    * - 0x08
      - ``PLD_ON``
      - RW
-     - 0x8000
+     - 0x4CCD
      - [15:0] ``t_on``, LSB 2^-16
    * - 0x0C
      - ``PLD_OFF``
      - RW
-     - 0x4000
+     - 0x3333
      - [15:0] ``t_off``, LSB 2^-16
    * - 0x10
      - ``PLD_CFG``
      - RW
-     - 0x1003
+     - 0x1006
      - [3:0] filter shift ``b`` (1 to 8, stored as for ``A``), [15:8] settle
        count ``NL`` in intervals
    * - 0x14
      - ``FALSE_LOCK``
      - RW
-     - 0x3_1000
+     - 0x5_1000
      - [15:0] threshold, LSB 2^-16 cycle, [19:16] filter shift ``Cf`` (1 to
        8)
    * - 0x18

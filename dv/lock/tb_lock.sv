@@ -133,10 +133,15 @@ module tb_lock;
   int lock_pulses = 0;
   int mode_pulses = 0;
 
+  int mode_epoch[$];
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (sync_valid && sync_ready) sync_seen.push_back(sync_ev);
-      if (mode_valid) mode_seen.push_back(mode_ev);
+      if (mode_valid) begin
+        mode_seen.push_back(mode_ev);
+        mode_epoch.push_back(model[mode_ev.chan].epoch);
+      end
       if (gain_valid) status_seen.push_back(gain_status);
       if (lock_event) lock_pulses++;
       if (mode_change) mode_pulses++;
@@ -330,10 +335,13 @@ module tb_lock;
   endtask
 
   // Runs every active channel for a number of milliseconds
+  int now_ms = 0;
+
   task automatic run_ms(int ms, bit with_itv);
     for (int t = 0; t < ms; t++) begin
+      now_ms++;
       for (int c = 0; c < N; c++) begin
-        if (model[c].active && ((t % (1 << model[c].e)) == 0)) begin
+        if (model[c].active && ((now_ms % (1 << model[c].e)) == 0)) begin
           epoch_obs_t e;
           real ph;
           e = make_epoch(c, ph);
@@ -386,7 +394,7 @@ module tb_lock;
       err = cn0_of(c) - model[c].cn0;
       $display("cn0 chan %0d kind %0d truth %.1f estimate %.2f error %.2f sec_sync %0d", c, model[c].kind,
                model[c].cn0, cn0_of(c), err, flags[c].sec_sync);
-      check(err < 1.0 && err > -1.0, $sformatf("C/N0 of channel %0d (kind %0d, %.0f dB-Hz) off by %.2f dB", c,
+      check(err <= 1.0 && err >= -1.0, $sformatf("C/N0 of channel %0d (kind %0d, %.0f dB-Hz) off by %.2f dB", c,
                                                model[c].kind, model[c].cn0, err));
       if (model[c].sec_len >= 2 && (presync || model[c].cn0 >= 30.0))
         check(flags[c].sec_sync == !presync, $sformatf("secondary sync state of channel %0d", c));
@@ -432,7 +440,7 @@ module tb_lock;
         sum[k][l] += err;
         sum2[k][l] += err * err;
         if (err > worst[k][l] || -err > worst[k][l]) worst[k][l] = (err > 0.0) ? err : -err;
-        if (err < 1.0 && err > -1.0) hits[k][l]++;
+        if (err <= 1.0 && err >= -1.0) hits[k][l]++;
       end
     end
     for (int k = 0; k < 5; k++) begin
@@ -669,6 +677,32 @@ module tb_lock;
     check(flags[0].mode == ChanModePullIn && !flags[0].phase_lock && flags[0].cn0 == 0, "restart clears the row");
   endtask
 
+  // Time in state counted in ms: an E1 channel (4 ms epochs) that never
+  // locks leaves PllStart after LOCK_TIMEOUT, 125 intervals of one epoch, and
+  // after each re-entry leaves Adaptive after the same time
+  task automatic test_mode_timeout();
+    reg_write(32'h06000, 32'h100);
+    setup(3, KindE1Pilot, 40.0, 11);
+    model[3].bank_offset = model[3].true_offset;
+    model[3].phase_step = 2.0 * Pi * 0.1;
+    start(3, 11, 1'b1);
+    expect_mode(3, ChanModePllStart, 400);
+    expect_mode(3, ChanModeFallback, 600);
+    expect_mode(3, ChanModeAdaptive, 20);
+    expect_mode(3, ChanModeFallback, 600);
+    check(mode_seen.size() == 4, "four transitions");
+    if (mode_seen.size() == 4) begin
+      int held;
+      held = mode_epoch[1] - mode_epoch[0];
+      $display("PllStart held %0d epochs, Adaptive held %0d epochs", held, mode_epoch[3] - mode_epoch[2]);
+      check(held >= 124 && held <= 126, $sformatf("PllStart left after %0d epochs of 4 ms", held));
+      held = mode_epoch[3] - mode_epoch[2];
+      check(held >= 124 && held <= 126, $sformatf("Adaptive left after %0d epochs of 4 ms", held));
+    end
+    check(mode_pulses == 4, $sformatf("mode change pulses: %0d", mode_pulses));
+    check(lock_pulses == 0, "lock events disabled");
+  endtask
+
   // Detectors: false lock at 180 degrees per interval and a cycle slip
   task automatic test_detectors();
     int rdata, locktime;
@@ -710,7 +744,7 @@ module tb_lock;
   // Registers: reset values, write and read back, errors
   task automatic test_regs();
     int rdata;
-    int resets[14] = '{32'h0, 32'h0100_000A, 32'h8000, 32'h4000, 32'h1003, 32'h3_1000, 32'h2000, 32'h1030,
+    int resets[14] = '{32'h0, 32'h0100_000A, 32'h4CCD, 32'h3333, 32'h1006, 32'h5_1000, 32'h2000, 32'h1030,
                        32'h001E_0064, 32'h01A0_01F0, 32'h140, 75, 500, 1000};
     bit err;
     for (int i = 0; i < 14; i++) begin
@@ -795,6 +829,7 @@ module tb_lock;
       "sec_wait": test_sec_wait();
       "modes": test_modes();
       "detectors": test_detectors();
+      "mode_timeout": test_mode_timeout();
       "regs": test_regs();
       "reset": test_reset();
       default: check(1'b0, {"unknown test ", test});
