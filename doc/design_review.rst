@@ -44,7 +44,7 @@ First review
      - high
      - NCO updates and a host command carry a secondary-index correction
        applied at a known sample, and dumps carry index, bit and sync flag.
-     - ``bank_sec_correct`` and ``top_sec_correct`` cover the correction path. The sync search of the lock unit is not built yet
+     - ``bank_sec_correct`` and ``top_sec_correct`` cover the correction path. ``lock_sec_sync`` and ``lock_sec_wait`` cover the search of the lock unit alone, from every offset of the L5 codes
    * - R4
      - T and q_a drive each other, so a channel near a row boundary
        alternates T every interval.
@@ -89,7 +89,7 @@ First review
      - medium
      - Start-up values apply only after a start or handover. Re-entry uses
        T_opt and BN_opt for the current C/N0 and its threshold.
-     - Not covered: the mode machine is not built yet. ``tracking_reentry`` covers a re-entry with host-given gains
+     - ``lock_modes`` and ``lock_mode_timeout`` cover the mode machine alone (re-entry gated on ``REENTRY_CN0``, sync kept). ``tracking_reentry`` covers a re-entry with host-given gains
    * - R11
      - The jerk target and the 3% bandwidth check cannot both hold at
        BN T = 0.36.
@@ -102,7 +102,7 @@ First review
        within 1 s.
      - high
      - An estimator that needs no bit sync (see also S1).
-     - Not covered: the C/N0 estimator is not built yet
+     - ``lock_cn0``, ``lock_cn0_presync`` and ``lock_cn0_stats`` on the lock unit alone. The target is missed by single estimates at 25 dB-Hz (see the known issues)
    * - R13
      - 64 aligned dump records arrive at twice the bus rate and a small
        buffer dropped about 22 of them each epoch.
@@ -143,7 +143,7 @@ Second review
      - high
      - Where a symbol lasts one epoch, or before secondary sync, the
        estimator multiplies the two half-epoch prompts of one epoch.
-     - Not covered: the C/N0 estimator is not built yet. The rule is in the specification
+     - ``lock_cn0``, ``lock_cn0_presync`` and ``lock_cn0_stats`` on the lock unit alone. The target is missed by single estimates at 25 dB-Hz (see the known issues). The rule is in the specification
    * - S2
      - GPS C/A at T = 40 ms with a 25 Hz error: each bit is wiped by its own
        sign, the two halves of T become equal and the FLL reads zero, so
