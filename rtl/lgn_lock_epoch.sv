@@ -125,22 +125,23 @@ module lgn_lock_epoch
   localparam bias_table_t BiasTable = make_bias_table();
 
   // Input hold until grid cycle 0
-  logic hold_valid_q, issue;
+  logic issue;
   /* verilator lint_off UNUSEDSIGNAL */
   epoch_obs_t hold_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign issue = hold_valid_q && (grid_i == 2'd0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) hold_valid_q <= 1'b0;
-    else if (obs_valid_i) hold_valid_q <= 1'b1;
-    else if (issue) hold_valid_q <= 1'b0;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (obs_valid_i) hold_q <= obs_i;
-  end
+  lgn_lock_hold #(
+      .Width($bits(epoch_obs_t)),
+      .Grid (2'd0)
+  ) u_hold (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .grid_i (grid_i),
+      .valid_i(obs_valid_i),
+      .data_i (obs_i),
+      .issue_o(issue),
+      .data_o (hold_q)
+  );
 
   // Stage valids; an item is dropped once its generation is no longer the channel's
   // The later stages use only part of the item
@@ -149,13 +150,9 @@ module lgn_lock_epoch
   item_t item_q[1:Stages-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic current(item_t item, chan_state_t [NumChannels-1:0] state);
-    chan_state_t st;
-    st = state[item.chan[AddrW-1:0]];
-    return st.running && (st.gen == item.gen);
+  function automatic logic current(chan_t chan, gen_t gen, chan_state_t [NumChannels-1:0] state);
+    return gen_current(state[chan[AddrW-1:0]], gen);
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   item_t item0;
   logic valid0;
@@ -177,7 +174,7 @@ module lgn_lock_epoch
     };
   end
 
-  assign valid0 = issue && current(item0, state_i);
+  assign valid0 = issue && current(item0.chan, item0.gen, state_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= '0;
@@ -209,7 +206,7 @@ module lgn_lock_epoch
   cplx_acc_t prompt_prev;
   cplx_acc_t prompt1_q, half1_q;
 
-  assign prompt_we  = valid_q[0] && current(item_q[1], state_i);
+  assign prompt_we  = valid_q[0] && current(item_q[1].chan, item_q[1].gen, state_i);
   assign prompt_req = valid0 || prompt_we;
 
   always_ff @(posedge clk_i) begin
@@ -280,7 +277,7 @@ module lgn_lock_epoch
   logic [NumChannels-1:0] fresh_q;
   logic fresh5_q;
 
-  assign row_we  = valid_q[6] && current(item_q[7], state_i);
+  assign row_we  = valid_q[6] && current(item_q[7].chan, item_q[7].gen, state_i);
   assign row_req = valid_q[3] || row_we;
 
   lgn_ram_sp #(
@@ -585,7 +582,7 @@ module lgn_lock_epoch
 
   logic bit_push10;
 
-  assign bit_push10 = valid_q[9] && row_ok10_q && current(item_q[10], state_i) &&
+  assign bit_push10 = valid_q[9] && row_ok10_q && current(item_q[10].chan, item_q[10].gen, state_i) &&
                       (bit_follow10_q || (hist10_q && sync_room_i >= RoomW'(3'd4)));
 
   // Sync events: secondary on grid 3, bit on grid 2
@@ -684,7 +681,6 @@ module lgn_lock_epoch
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Assertions
-  `LGN_ASSERT_NEVER(a_hold_overflow, obs_valid_i && hold_valid_q && !issue)
   `LGN_ASSERT(a_issue_grid, valid0 |-> grid_i == 2'd0)
   `LGN_ASSERT(a_write_grid, row_we |-> grid_i == 2'd3)
   `LGN_ASSERT(a_cn0_aligned, valid_q[12] == cn0_valid)

@@ -95,6 +95,13 @@ package lgn_lock_pkg;
     chan_mode_e mode;
   } itv_result_t;
 
+  // An item is current while its channel runs in the item's generation
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic gen_current(chan_state_t st, gen_t gen);
+    return st.running && (st.gen == gen);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Constant tables, computed at elaboration with integer arithmetic only
 
   // round(2^16 log2(num / den)) for 1 <= num / den <= 2, by repeated squaring

@@ -93,22 +93,23 @@ module lgn_mode
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Input hold until grid cycle 2
-  logic hold_valid_q, issue;
+  logic issue;
   /* verilator lint_off UNUSEDSIGNAL */
   interval_obs_t hold_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign issue = hold_valid_q && (grid_i == 2'd2);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) hold_valid_q <= 1'b0;
-    else if (obs_valid_i) hold_valid_q <= 1'b1;
-    else if (issue) hold_valid_q <= 1'b0;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (obs_valid_i) hold_q <= obs_i;
-  end
+  lgn_lock_hold #(
+      .Width($bits(interval_obs_t)),
+      .Grid (2'd2)
+  ) u_hold (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .grid_i (grid_i),
+      .valid_i(obs_valid_i),
+      .data_i (obs_i),
+      .issue_o(issue),
+      .data_o (hold_q)
+  );
 
   // Stage valids; an item is dropped once its generation is no longer the channel's
   // The later stages use only part of the item
@@ -120,13 +121,9 @@ module lgn_mode
   item_t item0;
   logic valid0;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic current(item_t item, chan_state_t [NumChannels-1:0] state);
-    chan_state_t st;
-    st = state[item.chan[AddrW-1:0]];
-    return st.running && (st.gen == item.gen);
+  function automatic logic current(chan_t chan, gen_t gen, chan_state_t [NumChannels-1:0] state);
+    return gen_current(state[chan[AddrW-1:0]], gen);
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign item0 = '{
           chan: hold_q.chan,
@@ -136,7 +133,7 @@ module lgn_mode
           freq: hold_q.freq,
           epoch_len: epoch_len_i[hold_q.chan[AddrW-1:0]]
       };
-  assign valid0 = issue && current(item0, state_i);
+  assign valid0 = issue && current(item0.chan, item0.gen, state_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= '0;
@@ -247,7 +244,7 @@ module lgn_mode
   logic fresh9_q;
 
   assign row_read = valid_q[7];
-  assign row_we = valid_q[10] && current(item_q[11], state_i);
+  assign row_we = valid_q[10] && current(item_q[11].chan, item_q[11].gen, state_i);
   assign time_read = time_pending_q && (grid_i == 2'd0);
   assign row_req = row_read || row_we || time_read;
 
@@ -436,7 +433,6 @@ module lgn_mode
   assign result_o = result11_q;
 
   // Assertions
-  `LGN_ASSERT_NEVER(a_hold_overflow, obs_valid_i && hold_valid_q && !issue)
   `LGN_ASSERT(a_issue_grid, valid0 |-> grid_i == 2'd2)
   `LGN_ASSERT(a_write_grid, row_we |-> grid_i == 2'd1)
   `LGN_ASSERT_NEVER(a_time_clash, time_read && (row_read || row_we))
