@@ -17,7 +17,8 @@ Service grid
 
 Both streams arrive at most once every four cycles and without
 backpressure. A free-running two-bit counter gives a four-cycle grid, and
-each pipeline holds an arriving item in one register until its grid cycle,
+each pipeline holds an arriving item in one register (``lgn_lock_hold``)
+until its grid cycle,
 which is cycle 0 for epochs and cycle 2 for intervals. An item therefore
 waits at most three cycles, and the next item of the same stream never
 arrives before the held one has left, so one register is enough. An
