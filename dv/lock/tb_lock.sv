@@ -490,6 +490,35 @@ module tb_lock;
     end
   endtask
 
+  // Bit sync across a wrap of the 16-bit epoch field: the channels start
+  // 1,000 epochs before the wrap and declare after it, at 40 dB-Hz
+  task automatic test_epoch_wrap();
+    int done[N];
+    for (int c = 0; c < 6; c++) begin
+      setup(c, KindGps, 40.0, 2);
+      model[c].epoch = 65536 - 1000 + 7 * c;
+      model[c].bit_phase = (3 * c + 5) % 20;
+      start(c, 2, 1'b0);
+      done[c] = 0;
+    end
+    for (int s = 0; s < 6; s++) begin
+      run_ms(500, 1'b0);
+      while (sync_seen.size() > 0) begin
+        sync_event_t ev;
+        ev = sync_seen.pop_front();
+        check(ev.kind == SyncBit, "bit sync events only");
+        check(int'(ev.bit_phase) == model[ev.chan].bit_phase,
+              $sformatf("bit phase of channel %0d after the wrap: %0d, truth %0d", ev.chan, ev.bit_phase,
+                        model[ev.chan].bit_phase));
+        done[ev.chan] = model[ev.chan].epoch;
+      end
+    end
+    for (int c = 0; c < 6; c++) begin
+      $display("wrap chan %0d declared at epoch %0d", c, done[c]);
+      check(done[c] > 65536, $sformatf("channel %0d declared after the wrap", c));
+    end
+  endtask
+
   // Secondary sync from every offset of the L5 pilot code
   task automatic test_sec_sync();
     int declared[N];
@@ -793,6 +822,21 @@ module tb_lock;
     reg_read(32'h30204, rdata);
     check(rdata == 0, "channel state cleared by reset");
     check(flags[2] == '0, "flags cleared by reset");
+
+    // Observations of an older generation after a restart change nothing
+    start(2, 5, 1'b1);
+    model[2].gen = 4;
+    status_seen.delete();
+    run_ms(400, 1'b1);
+    repeat (40) @(posedge clk);
+    check(flags[2].cn0 == 0 && flags[2].mode == ChanModePullIn && !flags[2].phase_lock,
+          "stale observations dropped");
+    check(status_seen.size() == 0, "no gain status for stale observations");
+    model[2].gen = 5;
+    run_ms(400, 1'b1);
+    repeat (40) @(posedge clk);
+    check(flags[2].cn0 != 0 && status_seen.size() > 0 && status_seen[0].gen == 5 && status_seen[0].restart,
+          "current generation taken after the stale ones");
   endtask
 
   initial begin
@@ -827,6 +871,7 @@ module tb_lock;
       "bit_sync": test_bit_sync();
       "sec_sync": test_sec_sync();
       "sec_wait": test_sec_wait();
+      "epoch_wrap": test_epoch_wrap();
       "modes": test_modes();
       "detectors": test_detectors();
       "mode_timeout": test_mode_timeout();
