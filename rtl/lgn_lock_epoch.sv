@@ -374,7 +374,7 @@ module lgn_lock_epoch
     chan_state_t st;
     sec_search_t search;
     logic [BitPeriodW-1:0] wrap_next;
-    logic use_cons, edge_pair, chip_change, pair_ok, skip;
+    logic use_cons, edge_pair, chip_change, pair_ok, skip, search_on;
     logic [SecCountW:0] window_next;
     logic [SecCountW-1:0] mismatches_next;
     logic [HistW-1:0] bin_count[HistBins];
@@ -387,6 +387,7 @@ module lgn_lock_epoch
     row6_d = row6_q;
     pair_ok = 1'b0;
     skip = 1'b0;
+    search_on = st.cn0_valid && (st.cn0 >= cfg_i.sec_cn0);
     window_next = '0;
     mismatches_next = '0;
     start_count = '0;
@@ -439,8 +440,9 @@ module lgn_lock_epoch
       skip = !it.pilot && (it.sec_index == '0);
       window_next = {1'b0, search.window} + (SecCountW + 1)'(1'b1);
       mismatches_next = search.mismatches + SecCountW'(change6_q != chip_change);
-      // The wait count is read only while waiting, and a slip restarts it
-      if (!pair_ok) begin
+      // The wait count is read only while waiting, and a slip restarts it.
+      // Below SEC_CN0 the sign decisions are too noisy, so no pair counts.
+      if (!pair_ok || !search_on) begin
         search.window = '0;
         search.mismatches = '0;
         search.waiting = 1'b0;

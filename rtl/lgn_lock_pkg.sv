@@ -44,6 +44,7 @@ package lgn_lock_pkg;
     logic [HistW-1:0] bit_margin;
     logic [SecCountW-1:0] sec_window;
     logic [SecCountW-1:0] sec_mismatch;
+    logic [Cn0W-1:0] sec_cn0;
     logic [Cn0W-1:0] pll_cn0;
     logic [Cn0W-1:0] reentry_cn0;
     logic [Cn0W-1:0] lost_cn0;

@@ -48,6 +48,7 @@ module lgn_lock_regs
   localparam logic [11:0] OffPullinTime = 12'h02C;
   localparam logic [11:0] OffLockTimeout = 12'h030;
   localparam logic [11:0] OffLostTime = 12'h034;
+  localparam logic [11:0] OffSecCn0 = 12'h038;
   localparam logic [7:0] OffLockCfg = 8'h00;
   localparam logic [7:0] OffLockState = 8'h04;
   localparam logic [7:0] OffLockTime = 8'h08;
@@ -68,6 +69,7 @@ module lgn_lock_regs
       bit_margin: HistW'(5'd16),
       sec_window: SecCountW'(7'd100),
       sec_mismatch: SecCountW'(5'd30),
+      sec_cn0: Cn0W'(9'd448),
       pll_cn0: Cn0W'(9'd496),
       reentry_cn0: Cn0W'(9'd416),
       lost_cn0: Cn0W'(9'd320),
@@ -126,6 +128,7 @@ module lgn_lock_regs
         OffPullinTime: rdata = RegDataW'(cfg_q.pullin_ms);
         OffLockTimeout: rdata = RegDataW'(cfg_q.timeout_ms);
         OffLostTime: rdata = RegDataW'(cfg_q.lost_ms);
+        OffSecCn0: rdata = RegDataW'(cfg_q.sec_cn0);
         default: error = 1'b1;
       endcase
     end else if (is_channel && chan_ok) begin
@@ -215,6 +218,7 @@ module lgn_lock_regs
               OffPullinTime: cfg_q.pullin_ms <= reg_req_i.wdata[15:0];
               OffLockTimeout: cfg_q.timeout_ms <= reg_req_i.wdata[15:0];
               OffLostTime: cfg_q.lost_ms <= reg_req_i.wdata[15:0];
+              OffSecCn0: cfg_q.sec_cn0 <= reg_req_i.wdata[9:0];
               default: ;
             endcase
           end else if (chan_off == OffLockCfg) begin

@@ -182,13 +182,16 @@ Secondary sync
 ~~~~~~~~~~~~~~
 
 The search runs on a tracked component with ``sec_len`` of 2 or more until
-secondary sync is declared. It compares, epoch by epoch, the sign change of
+secondary sync is declared, while C/N0 is valid and at least ``SEC_CN0``.
+Below that the sign decisions are too noisy for the default window (about
+one in three is wrong at 25 dB-Hz on 1 ms epochs), and no pair counts. It compares, epoch by epoch, the sign change of
 the raw prompts ``Re(p_k conj(p_j)) < 0`` with the change of the dump's
 secondary chip ``sec_chip_k xor sec_chip_j``. A pair counts only when
 epoch ``j = k - 1`` was seen and the dump's ``sec_index`` is the previous
 index plus one modulo ``sec_len``. On a data component a pair with
 ``sec_index = 0`` is skipped, because a data bit can change there. A pair
-that does not count, other than a skipped one, restarts the window.
+that does not count, other than a skipped one, restarts the window, and so
+does an epoch with C/N0 below ``SEC_CN0``.
 
 Each counted pair adds one to the window count and, when sign change and
 chip change differ, one to the mismatch count. When the window count
@@ -401,6 +404,11 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
      - RW
      - 1000
      - [15:0] ``LOST_TIME``
+   * - 0x38
+     - ``SEC_CN0``
+     - RW
+     - 0x1C0
+     - [9:0] ``SEC_CN0`` (28 dB-Hz)
 
 The default ``PULLIN_TIME`` is three time constants of a first-order FLL at
 the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). Other offsets answer
