@@ -392,8 +392,10 @@ module lgn_mode
           ChanModeAdaptive: begin
             if (!lock_new && (row10_q.held || mode_time10_q >= cfg_i.timeout_ms)) next = ChanModeFallback;
           end
+          // Re-entry waits for the FLL to settle, as after pull-in
           ChanModeFallback: begin
-            if (st.cn0_valid && st.cn0 >= cfg_i.reentry_cn0) next = ChanModeAdaptive;
+            if (st.cn0_valid && st.cn0 >= cfg_i.reentry_cn0 && mode_time10_q >= cfg_i.pullin_ms)
+              next = ChanModeAdaptive;
           end
           ChanModeIdle, ChanModeLost: next = st.mode;
           default: next = st.mode;

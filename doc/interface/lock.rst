@@ -285,7 +285,8 @@ detector update, in this order:
        once the time in state reaches ``LOCK_TIMEOUT``
      - Fallback
    * - Fallback
-     - C/N0 valid and at least ``REENTRY_CN0``
+     - C/N0 valid and at least ``REENTRY_CN0``, and the time in state at
+       least ``PULLIN_TIME``
      - Adaptive
 
 PullIn runs FLL-only at one epoch with the pull-in bandwidth, PllStart
@@ -295,7 +296,9 @@ the adaptive PLL/FLL paper), Adaptive the gain unit's ``T_opt`` and
 state kept. The start-up values are used only after a start. A re-entry
 from Fallback goes straight to Adaptive, keeps bit and secondary sync, and
 is gated on ``REENTRY_CN0``, which the host sets to the PLL threshold of the
-``T_opt`` and ``BN_opt`` configuration. Every transition restarts the time in
+``T_opt`` and ``BN_opt`` configuration. Like the first entry to the PLL, it
+also waits ``PULLIN_TIME`` in Fallback, so that the FLL has settled the
+frequency again before the PLL is tried. Every transition restarts the time in
 state, sets ``LOCK_EVENTS[6]`` (and ``[7]`` for Lost), sends a mode event and
 a gain status, and pulses ``mode_change_o`` when enabled.
 
@@ -411,7 +414,8 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
      - [9:0] ``SEC_CN0`` (28 dB-Hz)
 
 The default ``PULLIN_TIME`` is three time constants of a first-order FLL at
-the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). Other offsets answer
+the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). It applies to the time
+in PullIn and in Fallback. Other offsets answer
 SLVERR.
 
 Registers, channel blocks 0x30000 + 0x100 c

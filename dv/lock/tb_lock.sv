@@ -712,8 +712,9 @@ module tb_lock;
   endtask
 
   // Time in state counted in ms: an E1 channel (4 ms epochs) that never
-  // locks leaves PllStart after LOCK_TIMEOUT, 125 intervals of one epoch, and
-  // after each re-entry leaves Adaptive after the same time
+  // locks leaves PllStart after LOCK_TIMEOUT, 125 intervals of one epoch,
+  // re-enters after PULLIN_TIME in Fallback and leaves Adaptive again after
+  // LOCK_TIMEOUT
   task automatic test_mode_timeout();
     reg_write(32'h06000, 32'h100);
     setup(3, KindE1Pilot, 40.0, 11);
@@ -722,7 +723,7 @@ module tb_lock;
     start(3, 11, 1'b1);
     expect_mode(3, ChanModePllStart, 400);
     expect_mode(3, ChanModeFallback, 600);
-    expect_mode(3, ChanModeAdaptive, 20);
+    expect_mode(3, ChanModeAdaptive, 100);
     expect_mode(3, ChanModeFallback, 600);
     check(mode_seen.size() >= 4, "four transitions");
     if (mode_seen.size() >= 4) begin
@@ -732,6 +733,9 @@ module tb_lock;
       check(held >= 124 && held <= 126, $sformatf("PllStart left after %0d epochs of 4 ms", held));
       held = mode_epoch[3] - mode_epoch[2];
       check(held >= 124 && held <= 126, $sformatf("Adaptive left after %0d epochs of 4 ms", held));
+      // PULLIN_TIME of 75 ms is 19 intervals of 4 ms
+      held = mode_epoch[2] - mode_epoch[1];
+      check(held >= 18 && held <= 20, $sformatf("Fallback re-entered after %0d epochs of 4 ms", held));
     end
     check(mode_pulses == 4, $sformatf("mode change pulses: %0d", mode_pulses));
     check(lock_pulses == 0, "lock events disabled");
