@@ -508,61 +508,31 @@ module lgn_lock_epoch
   assign sec_push7 = row_we && (sec_declare7_q || sec_slip7_q);
 
   // Stages 8 and 9: largest and second largest bin
-  typedef struct packed {
-    logic [HistW-1:0] top;
-    logic [BitPeriodW-1:0] index;
-    logic [HistW-1:0] second;
-  } peak_t;
-
-  function automatic peak_t merge(peak_t low, peak_t high);
-    peak_t result;
-    if (high.top > low.top) begin
-      result.top = high.top;
-      result.index = high.index;
-      result.second = (low.top > high.second) ? low.top : high.second;
-    end else begin
-      result.top = low.top;
-      result.index = low.index;
-      result.second = (high.top > low.second) ? high.top : low.second;
-    end
-    return result;
-  endfunction
-
-  localparam int unsigned Level2 = (HistBins + 3) / 4;
-
-  peak_t peak8_q[Level2];
-  peak_t peak9_q;
   logic hist8_q, hist9_q, hist10_q;
   logic bit_follow8_q, bit_follow9_q, bit_follow10_q;
   logic [BitPeriodW-1:0] follow_phase8_q, follow_phase9_q, bit_phase10_q;
   logic row_ok8_q, row_ok9_q, row_ok10_q;
+  logic [HistW-1:0] peak_top, peak_second;
+  logic [BitPeriodW-1:0] peak_index;
+
+  lgn_lock_peak u_peak (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (valid_q[6]),
+      .bins_i  (row7_q.overlay),
+      .top_o   (peak_top),
+      .index_o (peak_index),
+      .second_o(peak_second)
+  );
 
   always_ff @(posedge clk_i) begin
     if (valid_q[6]) begin
-      for (int unsigned g = 0; g < Level2; g++) begin
-        peak_t leaf[4];
-        for (int unsigned k = 0; k < 4; k++) begin
-          int unsigned b;
-          b = 4 * g + k;
-          leaf[k].top = (b < HistBins) ? row7_q.overlay[(b%HistBins)*HistW+:HistW] : '0;
-          leaf[k].index = BitPeriodW'(b);
-          leaf[k].second = '0;
-        end
-        peak8_q[g] <= merge(merge(leaf[0], leaf[1]), merge(leaf[2], leaf[3]));
-      end
       hist8_q <= hist7_q;
       bit_follow8_q <= bit_follow7_q;
       follow_phase8_q <= follow_phase7_q;
       row_ok8_q <= row_we;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
     if (valid_q[7]) begin
-      peak_t acc;
-      acc = peak8_q[0];
-      for (int unsigned g = 1; g < Level2; g++) acc = merge(acc, peak8_q[g]);
-      peak9_q <= acc;
       hist9_q <= hist8_q;
       bit_follow9_q <= bit_follow8_q;
       follow_phase9_q <= follow_phase8_q;
@@ -574,11 +544,10 @@ module lgn_lock_epoch
 
   always_ff @(posedge clk_i) begin
     if (valid_q[8]) begin
-      hist10_q <= hist9_q && (peak9_q.top >= cfg_i.bit_count) &&
-                  ((peak9_q.top - peak9_q.second) >= cfg_i.bit_margin);
+      hist10_q <= hist9_q && (peak_top >= cfg_i.bit_count) && ((peak_top - peak_second) >= cfg_i.bit_margin);
       bit_follow10_q <= bit_follow9_q;
       row_ok10_q <= row_ok9_q;
-      bit_phase10_q <= bit_follow9_q ? follow_phase9_q : peak9_q.index;
+      bit_phase10_q <= bit_follow9_q ? follow_phase9_q : peak_index;
     end
   end
 

@@ -99,7 +99,7 @@ Epoch pipeline
    * - 7
      - row write, secondary event, C/N0 logarithm starts
    * - 8, 9
-     - largest and second-largest bin over 20 bins
+     - largest and second-largest bin over 20 bins (``lgn_lock_peak``)
    * - 10
      - bit-sync decision and event
    * - 13

@@ -8,6 +8,7 @@ rtl/lgn_ram_macro.sv
 rtl/lgn_ram_sp.sv
 rtl/lgn_fifo.sv
 rtl/lgn_lock_hold.sv
+rtl/lgn_lock_peak.sv
 rtl/lgn_lock_cn0.sv
 rtl/lgn_lock_epoch.sv
 rtl/lgn_mode.sv
