@@ -96,8 +96,8 @@ The unit serves each stream on a four-cycle grid and holds one item of
 each stream while it waits for its grid cycle. Flags, C/N0 and sticky
 events reflect an observation at most 24 cycles after it arrived, and the
 events it causes leave within 26 cycles while ``sync_ready_i`` is high. Two
-observations of one channel may follow each other on successive grid
-cycles.
+observations of one channel may follow each other in successive grid
+periods.
 
 C/N0 estimate
 ~~~~~~~~~~~~~
@@ -182,11 +182,12 @@ Secondary sync
 ~~~~~~~~~~~~~~
 
 The search runs on a tracked component with ``sec_len`` of 2 or more until
-secondary sync is declared, while C/N0 is valid and at least ``SEC_CN0``.
-Below that the sign decisions are too noisy for the default window (about
-one in three is wrong at 25 dB-Hz on 1 ms epochs), and no pair counts. It compares, epoch by epoch, the sign change of
+secondary sync is declared. It compares, epoch by epoch, the sign change of
 the raw prompts ``Re(p_k conj(p_j)) < 0`` with the change of the dump's
-secondary chip ``sec_chip_k xor sec_chip_j``. A pair counts only when
+secondary chip ``sec_chip_k xor sec_chip_j``. It runs only while C/N0 is
+valid and at least ``SEC_CN0``, because below that the sign decisions are
+too noisy for the default window (about one in three is wrong at 25 dB-Hz
+on 1 ms epochs). A pair counts only when
 epoch ``j = k - 1`` was seen and the dump's ``sec_index`` is the previous
 index plus one modulo ``sec_len``. On a data component a pair with
 ``sec_index = 0`` is skipped, because a data bit can change there. A pair
