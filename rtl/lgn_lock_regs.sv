@@ -64,7 +64,7 @@ module lgn_lock_regs
       pld_settle: 8'd16,
       false_thr: 16'h1000,
       false_shift: 4'd5,
-      slip_thr: 16'h2000,
+      slip_thr: 16'h3333,
       bit_count: HistW'(6'd48),
       bit_margin: HistW'(5'd16),
       sec_window: SecCountW'(7'd100),

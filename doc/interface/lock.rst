@@ -371,8 +371,10 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
    * - 0x18
      - ``SLIP_THR``
      - RW
-     - 0x2000
-     - [15:0] phase jump threshold, LSB 2^-16 cycle
+     - 0x3333
+     - [15:0] phase jump threshold, LSB 2^-16 cycle (72 degrees, about three
+       times the spread of the difference of two phase outputs at 25 dB-Hz
+       and ``T`` = 20 ms)
    * - 0x1C
      - ``BIT_SYNC``
      - RW

@@ -782,7 +782,7 @@ module tb_lock;
   // Registers: reset values, write and read back, errors
   task automatic test_regs();
     int rdata;
-    int resets[15] = '{32'h0, 32'h0100_000A, 32'h4CCD, 32'h3333, 32'h1006, 32'h5_1000, 32'h2000, 32'h1030,
+    int resets[15] = '{32'h0, 32'h0100_000A, 32'h4CCD, 32'h3333, 32'h1006, 32'h5_1000, 32'h3333, 32'h1030,
                        32'h001E_0064, 32'h01A0_01F0, 32'h140, 75, 500, 1000, 448};
     bit err;
     for (int i = 0; i < 15; i++) begin
