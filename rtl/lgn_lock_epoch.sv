@@ -653,6 +653,7 @@ module lgn_lock_epoch
 
   // Assertions
   `LGN_ASSERT(a_issue_grid, valid0 |-> grid_i == 2'd0)
+  `LGN_ASSERT(a_row_alone, valid_q[3] |-> !valid_q[4] && !valid_q[5] && !valid_q[6])
   `LGN_ASSERT(a_write_grid, row_we |-> grid_i == 2'd3)
   `LGN_ASSERT(a_cn0_aligned, valid_q[12] == cn0_valid)
   `LGN_ASSERT_NEVER(a_push_clash, sec_push7 && bit_push10)

@@ -436,6 +436,7 @@ module lgn_mode
 
   // Assertions
   `LGN_ASSERT(a_issue_grid, valid0 |-> grid_i == 2'd2)
+  `LGN_ASSERT(a_row_alone, valid_q[7] |-> !valid_q[8] && !valid_q[9] && !valid_q[10])
   `LGN_ASSERT(a_write_grid, row_we |-> grid_i == 2'd1)
   `LGN_ASSERT_NEVER(a_time_clash, time_read && (row_read || row_we))
   `LGN_ASSERT_NEVER(a_time_overrun, time_req_i && time_pending_q)

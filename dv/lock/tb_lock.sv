@@ -832,6 +832,29 @@ module tb_lock;
     check(rdata == 0, "channel state cleared by reset");
     check(flags[2] == '0, "flags cleared by reset");
 
+    // Commands in every cycle, a start and a stop of one channel among them
+    cmd <= '0;
+    for (int c = 10; c < 20; c++) begin
+      cmd.op <= (c == 15) ? CmdStop : CmdStart;
+      cmd.chan <= ChanW'((c == 15) ? 14 : c);
+      cmd.gen <= GenW'(c % 16);
+      cmd_valid <= 1'b1;
+      adaptive[c] = (c % 2 == 0);
+      @(posedge clk);
+    end
+    cmd_valid <= 1'b0;
+    @(posedge clk);
+    for (int c = 10; c < 20; c++) begin
+      if (c == 14) check(flags[c].mode == ChanModeIdle, "stopped in the cycle after its start");
+      else if (c != 15)
+        check(flags[c].mode == ((c % 2 == 0) ? ChanModePullIn : ChanModeIdle),
+              $sformatf("start of channel %0d in a run of commands", c));
+    end
+    reg_read(32'h30E04, rdata);
+    check(rdata[31] == 1'b0, "channel 14 not running after the stop");
+    reg_read(32'h30D04, rdata);
+    check(rdata[31] == 1'b1, "channel 13 running");
+
     // Observations of an older generation after a restart change nothing
     start(2, 5, 1'b1);
     model[2].gen = 4;
