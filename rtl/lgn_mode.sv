@@ -348,7 +348,7 @@ module lgn_mode
   always_comb begin
     item_t it;
     chan_state_t st;
-    logic lock_new, slip, false_new, low, changed;
+    logic lock_new, slip, false_new, low, changed, fresh_pll;
     logic signed [FreqW-1:0] freq_mean;
     logic [FreqW-1:0] freq_abs;
     chan_mode_e next;
@@ -356,6 +356,7 @@ module lgn_mode
     it = item_q[10];
     st = state_i[it.chan[AddrW-1:0]];
     row10_d = row10_q;
+    fresh_pll = 1'b0;
 
     // Leaky sums
     row10_d.lock_on = row10_q.lock_on + DetW'(on10_q) - on_leak10_q;
@@ -405,6 +406,19 @@ module lgn_mode
       row10_d.low_time = low ? low_time10_q : '0;
       row10_d.mode_time = changed ? '0 : mode_time10_q;
       row10_d.held = changed ? lock_new : (row10_q.held || lock_new);
+
+      // A lock seen under the FLL alone says nothing about the PLL, so the
+      // detector starts again when a PLL state is entered from one
+      fresh_pll = changed && (next == ChanModePllStart || (st.mode == ChanModeFallback && next == ChanModeAdaptive));
+      if (fresh_pll) begin
+        row10_d.lock_on = '0;
+        row10_d.lock_off = '0;
+        row10_d.settle = '0;
+        row10_d.lock_time = '0;
+        row10_d.held = 1'b0;
+        lock_new = 1'b0;
+        false_new = 1'b0;
+      end
     end else begin
       changed = 1'b0;
     end

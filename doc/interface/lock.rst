@@ -290,6 +290,13 @@ detector update, in this order:
        least ``PULLIN_TIME``
      - Adaptive
 
+A transition into PllStart, and a re-entry from Fallback into Adaptive,
+restarts the phase-lock detector: ``D_on``, ``D_off``, the interval count of
+``NL``, the lock time and the phase lock flag are cleared with the
+transition, and false lock with them. A lock seen while only the FLL runs
+says nothing about the PLL, so phase lock must then be claimed again under
+the PLL, after at least ``NL`` intervals.
+
 PullIn runs FLL-only at one epoch with the pull-in bandwidth, PllStart
 the FLL-assisted PLL at ``T`` = 1 ms and ``BN`` = 50 Hz (the start-up values of
 the adaptive PLL/FLL paper), Adaptive the gain unit's ``T_opt`` and

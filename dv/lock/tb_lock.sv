@@ -646,6 +646,8 @@ module tb_lock;
     check(flags[0].cn0 >= 10'd496, "PLL entered above the start threshold");
     expect_mode(0, ChanModeAdaptive, 100);
     check(flags[0].phase_lock, "phase lock claimed in Adaptive");
+    check(mode_epoch[1] - mode_epoch[0] >= 16, $sformatf("lock claimed afresh in PllStart after %0d intervals",
+                                                          mode_epoch[1] - mode_epoch[0]));
 
     // Loss of phase lock: 100 Hz of residual frequency
     model[0].phase_step = 2.0 * Pi * 0.1;
