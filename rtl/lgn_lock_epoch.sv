@@ -150,8 +150,8 @@ module lgn_lock_epoch
   item_t item_q[1:Stages-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic current(chan_t chan, gen_t gen, chan_state_t [NumChannels-1:0] state);
-    return gen_current(state[chan[AddrW-1:0]], gen);
+  function automatic logic current(logic [AddrW-1:0] chan, gen_t gen, chan_state_t [NumChannels-1:0] state);
+    return gen_current(state[chan], gen);
   endfunction
 
   item_t item0;
@@ -174,7 +174,7 @@ module lgn_lock_epoch
     };
   end
 
-  assign valid0 = issue && current(item0.chan, item0.gen, state_i);
+  assign valid0 = issue && current(item0.chan[AddrW-1:0], item0.gen, state_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= '0;
@@ -206,7 +206,7 @@ module lgn_lock_epoch
   cplx_acc_t prompt_prev;
   cplx_acc_t prompt1_q, half1_q;
 
-  assign prompt_we  = valid_q[0] && current(item_q[1].chan, item_q[1].gen, state_i);
+  assign prompt_we  = valid_q[0] && current(item_q[1].chan[AddrW-1:0], item_q[1].gen, state_i);
   assign prompt_req = valid0 || prompt_we;
 
   always_ff @(posedge clk_i) begin
@@ -277,7 +277,7 @@ module lgn_lock_epoch
   logic [NumChannels-1:0] fresh_q;
   logic fresh5_q;
 
-  assign row_we  = valid_q[6] && current(item_q[7].chan, item_q[7].gen, state_i);
+  assign row_we  = valid_q[6] && current(item_q[7].chan[AddrW-1:0], item_q[7].gen, state_i);
   assign row_req = valid_q[3] || row_we;
 
   lgn_ram_sp #(
@@ -553,7 +553,7 @@ module lgn_lock_epoch
 
   logic bit_push10;
 
-  assign bit_push10 = valid_q[9] && row_ok10_q && current(item_q[10].chan, item_q[10].gen, state_i) &&
+  assign bit_push10 = valid_q[9] && row_ok10_q && current(item_q[10].chan[AddrW-1:0], item_q[10].gen, state_i) &&
                       (bit_follow10_q || (hist10_q && sync_room_i >= RoomW'(3'd4)));
 
   // Sync events: secondary on grid 3, bit on grid 2

@@ -121,8 +121,8 @@ module lgn_mode
   item_t item0;
   logic valid0;
 
-  function automatic logic current(chan_t chan, gen_t gen, chan_state_t [NumChannels-1:0] state);
-    return gen_current(state[chan[AddrW-1:0]], gen);
+  function automatic logic current(logic [AddrW-1:0] chan, gen_t gen, chan_state_t [NumChannels-1:0] state);
+    return gen_current(state[chan], gen);
   endfunction
 
   assign item0 = '{
@@ -133,7 +133,7 @@ module lgn_mode
           freq: hold_q.freq,
           epoch_len: epoch_len_i[hold_q.chan[AddrW-1:0]]
       };
-  assign valid0 = issue && current(item0.chan, item0.gen, state_i);
+  assign valid0 = issue && current(item0.chan[AddrW-1:0], item0.gen, state_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= '0;
@@ -244,7 +244,7 @@ module lgn_mode
   logic fresh9_q;
 
   assign row_read = valid_q[7];
-  assign row_we = valid_q[10] && current(item_q[11].chan, item_q[11].gen, state_i);
+  assign row_we = valid_q[10] && current(item_q[11].chan[AddrW-1:0], item_q[11].gen, state_i);
   assign time_read = time_pending_q && (grid_i == 2'd0);
   assign row_req = row_read || row_we || time_read;
 
