@@ -195,13 +195,40 @@ The unit testbench (``dv/lock/tb_lock.sv``, list ``dv/tests/lock.list``)
 drives ``lgn_lock`` alone from a correlation-domain signal model with
 Gaussian noise. Expected values come from the model's truth (C/N0 in dB-Hz,
 bit edges, secondary code offsets) and from the rules of the interface
-section, not from the RTL. It covers C/N0 after 1 s on GPS C/A, E1-B,
-E1-C and the L5 pilot and data components at 25 to 45 dB-Hz, before and
-after secondary sync, bit sync at 25 dB-Hz with lost stretches of dumps,
-the secondary search from every offset of the L5 pilot code and of the L5
-data code with the bit sync that follows, the detectors, the mode sequence
-from a start through loss, re-entry and Lost, the registers, and a reset in
-mid-traffic.
+section, not from the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``lock_regs``
+     - Reset values, write and read back, clamped fields, errors
+   * - ``lock_reset``
+     - Reset in mid-traffic, an access in the first cycle after it, commands
+       in every cycle, observations of an older generation dropped
+   * - ``lock_cn0``, ``lock_cn0_presync``
+     - C/N0 after 1 s on GPS C/A, E1-B, E1-C, L5 pilot and L5 data at 25 to
+       45 dB-Hz, with and without secondary sync, one channel per cell
+   * - ``lock_cn0_stats``
+     - The same cells with 20 channels each, without secondary sync
+   * - ``lock_bit_sync``
+     - Bit sync at 25 dB-Hz at eight phases, with lost stretches of dumps
+   * - ``lock_epoch_wrap``
+     - Bit sync across the wrap of the 16-bit epoch field
+   * - ``lock_sec_sync``
+     - The search from every offset of the L5 pilot code within its bound,
+       and on the L5 data code with the bit sync that follows
+   * - ``lock_sec_wait``
+     - The 64-pair wait after a slip that never lands
+   * - ``lock_modes``
+     - Start, pull-in, lock, loss, re-entry and Lost of an adaptive channel,
+       a host channel left alone, events, gain status and ``restart``
+   * - ``lock_mode_timeout``
+     - Time in state in ms on 4 ms epochs: lock timeout and the settle time
+       in Fallback
+   * - ``lock_detectors``
+     - Lock time, a cycle slip and the 180-degree false lock
 
 C/N0 spread
 ~~~~~~~~~~~
