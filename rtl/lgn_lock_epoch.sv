@@ -45,7 +45,7 @@ module lgn_lock_epoch
   localparam int unsigned Stages = 14;
   localparam logic signed [Cn0TermW-1:0] TermMax = {1'b0, {(Cn0TermW - 1) {1'b1}}};
   localparam logic signed [Cn0TermW-1:0] TermMin = signed'({1'b1, {(Cn0TermW - 1) {1'b0}}});
-  localparam int unsigned WaitLimit = 64;
+  localparam int unsigned WaitW = 6;
 
   // Search state, kept in the overlay of the histogram
   typedef struct packed {
@@ -53,7 +53,7 @@ module lgn_lock_epoch
     logic [SecCountW-1:0] mismatches;
     logic [PeriodW-1:0] slips;
     logic waiting;
-    logic [5:0] wait_count;
+    logic [WaitW-1:0] wait_count;
     logic [SecIndexW-1:0] last_index;
     logic last_chip;
   } sec_search_t;
@@ -125,22 +125,23 @@ module lgn_lock_epoch
   localparam bias_table_t BiasTable = make_bias_table();
 
   // Input hold until grid cycle 0
-  logic hold_valid_q, issue;
+  logic issue;
   /* verilator lint_off UNUSEDSIGNAL */
   epoch_obs_t hold_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign issue = hold_valid_q && (grid_i == 2'd0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) hold_valid_q <= 1'b0;
-    else if (obs_valid_i) hold_valid_q <= 1'b1;
-    else if (issue) hold_valid_q <= 1'b0;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (obs_valid_i) hold_q <= obs_i;
-  end
+  lgn_lock_hold #(
+      .Width($bits(epoch_obs_t)),
+      .Grid (2'd0)
+  ) u_hold (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .grid_i (grid_i),
+      .valid_i(obs_valid_i),
+      .data_i (obs_i),
+      .issue_o(issue),
+      .data_o (hold_q)
+  );
 
   // Stage valids; an item is dropped once its generation is no longer the channel's
   // The later stages use only part of the item
@@ -149,13 +150,9 @@ module lgn_lock_epoch
   item_t item_q[1:Stages-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic current(item_t item, chan_state_t [NumChannels-1:0] state);
-    chan_state_t st;
-    st = state[item.chan[AddrW-1:0]];
-    return st.running && (st.gen == item.gen);
+  function automatic logic current(logic [AddrW-1:0] chan, gen_t gen, chan_state_t [NumChannels-1:0] state);
+    return gen_current(state[chan], gen);
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   item_t item0;
   logic valid0;
@@ -177,7 +174,7 @@ module lgn_lock_epoch
     };
   end
 
-  assign valid0 = issue && current(item0, state_i);
+  assign valid0 = issue && current(item0.chan[AddrW-1:0], item0.gen, state_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= '0;
@@ -209,7 +206,7 @@ module lgn_lock_epoch
   cplx_acc_t prompt_prev;
   cplx_acc_t prompt1_q, half1_q;
 
-  assign prompt_we  = valid_q[0] && current(item_q[1], state_i);
+  assign prompt_we  = valid_q[0] && current(item_q[1].chan[AddrW-1:0], item_q[1].gen, state_i);
   assign prompt_req = valid0 || prompt_we;
 
   always_ff @(posedge clk_i) begin
@@ -280,7 +277,7 @@ module lgn_lock_epoch
   logic [NumChannels-1:0] fresh_q;
   logic fresh5_q;
 
-  assign row_we  = valid_q[6] && current(item_q[7], state_i);
+  assign row_we  = valid_q[6] && current(item_q[7].chan[AddrW-1:0], item_q[7].gen, state_i);
   assign row_req = valid_q[3] || row_we;
 
   lgn_ram_sp #(
@@ -377,7 +374,7 @@ module lgn_lock_epoch
     chan_state_t st;
     sec_search_t search;
     logic [BitPeriodW-1:0] wrap_next;
-    logic use_cons, edge_pair, chip_change, pair_ok, skip;
+    logic use_cons, edge_pair, chip_change, pair_ok, skip, search_on;
     logic [SecCountW:0] window_next;
     logic [SecCountW-1:0] mismatches_next;
     logic [HistW-1:0] bin_count[HistBins];
@@ -390,6 +387,7 @@ module lgn_lock_epoch
     row6_d = row6_q;
     pair_ok = 1'b0;
     skip = 1'b0;
+    search_on = st.cn0_valid && (st.cn0 >= cfg_i.sec_cn0);
     window_next = '0;
     mismatches_next = '0;
     start_count = '0;
@@ -442,17 +440,15 @@ module lgn_lock_epoch
       skip = !it.pilot && (it.sec_index == '0);
       window_next = {1'b0, search.window} + (SecCountW + 1)'(1'b1);
       mismatches_next = search.mismatches + SecCountW'(change6_q != chip_change);
-      if (!pair_ok) begin
+      // The wait count is read only while waiting, and a slip restarts it.
+      // Below SEC_CN0 the sign decisions are too noisy, so no pair counts.
+      if (!pair_ok || !search_on) begin
         search.window = '0;
         search.mismatches = '0;
         search.waiting = 1'b0;
-        search.wait_count = '0;
       end else if (!skip && search.waiting) begin
-        search.wait_count = search.wait_count + 6'd1;
-        if (search.wait_count == 6'(WaitLimit - 1)) begin
-          search.waiting = 1'b0;
-          search.wait_count = '0;
-        end
+        search.wait_count = search.wait_count + 1'b1;
+        if (search.wait_count == '0) search.waiting = 1'b0;
       end else if (!skip && window_next < (SecCountW + 1)'(cfg_i.sec_window)) begin
         search.window = SecCountW'(window_next);
         search.mismatches = mismatches_next;
@@ -512,61 +508,31 @@ module lgn_lock_epoch
   assign sec_push7 = row_we && (sec_declare7_q || sec_slip7_q);
 
   // Stages 8 and 9: largest and second largest bin
-  typedef struct packed {
-    logic [HistW-1:0] top;
-    logic [BitPeriodW-1:0] index;
-    logic [HistW-1:0] second;
-  } peak_t;
-
-  function automatic peak_t merge(peak_t low, peak_t high);
-    peak_t result;
-    if (high.top > low.top) begin
-      result.top = high.top;
-      result.index = high.index;
-      result.second = (low.top > high.second) ? low.top : high.second;
-    end else begin
-      result.top = low.top;
-      result.index = low.index;
-      result.second = (high.top > low.second) ? high.top : low.second;
-    end
-    return result;
-  endfunction
-
-  localparam int unsigned Level2 = (HistBins + 3) / 4;
-
-  peak_t peak8_q[Level2];
-  peak_t peak9_q;
   logic hist8_q, hist9_q, hist10_q;
   logic bit_follow8_q, bit_follow9_q, bit_follow10_q;
   logic [BitPeriodW-1:0] follow_phase8_q, follow_phase9_q, bit_phase10_q;
   logic row_ok8_q, row_ok9_q, row_ok10_q;
+  logic [HistW-1:0] peak_top, peak_second;
+  logic [BitPeriodW-1:0] peak_index;
+
+  lgn_lock_peak u_peak (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (valid_q[6]),
+      .bins_i  (row7_q.overlay),
+      .top_o   (peak_top),
+      .index_o (peak_index),
+      .second_o(peak_second)
+  );
 
   always_ff @(posedge clk_i) begin
     if (valid_q[6]) begin
-      for (int unsigned g = 0; g < Level2; g++) begin
-        peak_t leaf[4];
-        for (int unsigned k = 0; k < 4; k++) begin
-          int unsigned b;
-          b = 4 * g + k;
-          leaf[k].top = (b < HistBins) ? row7_q.overlay[(b%HistBins)*HistW+:HistW] : '0;
-          leaf[k].index = BitPeriodW'(b);
-          leaf[k].second = '0;
-        end
-        peak8_q[g] <= merge(merge(leaf[0], leaf[1]), merge(leaf[2], leaf[3]));
-      end
       hist8_q <= hist7_q;
       bit_follow8_q <= bit_follow7_q;
       follow_phase8_q <= follow_phase7_q;
       row_ok8_q <= row_we;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
     if (valid_q[7]) begin
-      peak_t acc;
-      acc = peak8_q[0];
-      for (int unsigned g = 1; g < Level2; g++) acc = merge(acc, peak8_q[g]);
-      peak9_q <= acc;
       hist9_q <= hist8_q;
       bit_follow9_q <= bit_follow8_q;
       follow_phase9_q <= follow_phase8_q;
@@ -578,17 +544,16 @@ module lgn_lock_epoch
 
   always_ff @(posedge clk_i) begin
     if (valid_q[8]) begin
-      hist10_q <= hist9_q && (peak9_q.top >= cfg_i.bit_count) &&
-                  ((peak9_q.top - peak9_q.second) >= cfg_i.bit_margin);
+      hist10_q <= hist9_q && (peak_top >= cfg_i.bit_count) && ((peak_top - peak_second) >= cfg_i.bit_margin);
       bit_follow10_q <= bit_follow9_q;
       row_ok10_q <= row_ok9_q;
-      bit_phase10_q <= bit_follow9_q ? follow_phase9_q : peak9_q.index;
+      bit_phase10_q <= bit_follow9_q ? follow_phase9_q : peak_index;
     end
   end
 
   logic bit_push10;
 
-  assign bit_push10 = valid_q[9] && row_ok10_q && current(item_q[10], state_i) &&
+  assign bit_push10 = valid_q[9] && row_ok10_q && current(item_q[10].chan[AddrW-1:0], item_q[10].gen, state_i) &&
                       (bit_follow10_q || (hist10_q && sync_room_i >= RoomW'(3'd4)));
 
   // Sync events: secondary on grid 3, bit on grid 2
@@ -687,10 +652,10 @@ module lgn_lock_epoch
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Assertions
-  `LGN_ASSERT_NEVER(a_hold_overflow, obs_valid_i && hold_valid_q && !issue)
   `LGN_ASSERT(a_issue_grid, valid0 |-> grid_i == 2'd0)
+  `LGN_ASSERT(a_row_alone, valid_q[3] |-> !valid_q[4] && !valid_q[5] && !valid_q[6])
   `LGN_ASSERT(a_write_grid, row_we |-> grid_i == 2'd3)
-  `LGN_ASSERT(a_cn0_aligned, valid_q[12] |-> cn0_valid)
+  `LGN_ASSERT(a_cn0_aligned, valid_q[12] == cn0_valid)
   `LGN_ASSERT_NEVER(a_push_clash, sec_push7 && bit_push10)
   `LGN_ASSERT(a_sec_len_index, valid_q[6] && item_q[7].sec_len >= PeriodW'(2'd2)
                                |-> PeriodW'(item_q[7].sec_index) < item_q[7].sec_len)

@@ -44,6 +44,7 @@ package lgn_lock_pkg;
     logic [HistW-1:0] bit_margin;
     logic [SecCountW-1:0] sec_window;
     logic [SecCountW-1:0] sec_mismatch;
+    logic [Cn0W-1:0] sec_cn0;
     logic [Cn0W-1:0] pll_cn0;
     logic [Cn0W-1:0] reentry_cn0;
     logic [Cn0W-1:0] lost_cn0;
@@ -94,6 +95,13 @@ package lgn_lock_pkg;
     logic mode_change;
     chan_mode_e mode;
   } itv_result_t;
+
+  // An item is current while its channel runs in the item's generation
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic gen_current(chan_state_t st, gen_t gen);
+    return st.running && (st.gen == gen);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Constant tables, computed at elaboration with integer arithmetic only
 

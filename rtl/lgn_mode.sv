@@ -93,22 +93,23 @@ module lgn_mode
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Input hold until grid cycle 2
-  logic hold_valid_q, issue;
+  logic issue;
   /* verilator lint_off UNUSEDSIGNAL */
   interval_obs_t hold_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign issue = hold_valid_q && (grid_i == 2'd2);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) hold_valid_q <= 1'b0;
-    else if (obs_valid_i) hold_valid_q <= 1'b1;
-    else if (issue) hold_valid_q <= 1'b0;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (obs_valid_i) hold_q <= obs_i;
-  end
+  lgn_lock_hold #(
+      .Width($bits(interval_obs_t)),
+      .Grid (2'd2)
+  ) u_hold (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .grid_i (grid_i),
+      .valid_i(obs_valid_i),
+      .data_i (obs_i),
+      .issue_o(issue),
+      .data_o (hold_q)
+  );
 
   // Stage valids; an item is dropped once its generation is no longer the channel's
   // The later stages use only part of the item
@@ -120,13 +121,9 @@ module lgn_mode
   item_t item0;
   logic valid0;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic current(item_t item, chan_state_t [NumChannels-1:0] state);
-    chan_state_t st;
-    st = state[item.chan[AddrW-1:0]];
-    return st.running && (st.gen == item.gen);
+  function automatic logic current(logic [AddrW-1:0] chan, gen_t gen, chan_state_t [NumChannels-1:0] state);
+    return gen_current(state[chan], gen);
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign item0 = '{
           chan: hold_q.chan,
@@ -136,7 +133,7 @@ module lgn_mode
           freq: hold_q.freq,
           epoch_len: epoch_len_i[hold_q.chan[AddrW-1:0]]
       };
-  assign valid0 = issue && current(item0, state_i);
+  assign valid0 = issue && current(item0.chan[AddrW-1:0], item0.gen, state_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= '0;
@@ -247,7 +244,7 @@ module lgn_mode
   logic fresh9_q;
 
   assign row_read = valid_q[7];
-  assign row_we = valid_q[10] && current(item_q[11], state_i);
+  assign row_we = valid_q[10] && current(item_q[11].chan[AddrW-1:0], item_q[11].gen, state_i);
   assign time_read = time_pending_q && (grid_i == 2'd0);
   assign row_req = row_read || row_we || time_read;
 
@@ -351,7 +348,7 @@ module lgn_mode
   always_comb begin
     item_t it;
     chan_state_t st;
-    logic lock_new, slip, false_new, low, changed;
+    logic lock_new, slip, false_new, low, changed, fresh_pll;
     logic signed [FreqW-1:0] freq_mean;
     logic [FreqW-1:0] freq_abs;
     chan_mode_e next;
@@ -359,6 +356,7 @@ module lgn_mode
     it = item_q[10];
     st = state_i[it.chan[AddrW-1:0]];
     row10_d = row10_q;
+    fresh_pll = 1'b0;
 
     // Leaky sums
     row10_d.lock_on = row10_q.lock_on + DetW'(on10_q) - on_leak10_q;
@@ -395,8 +393,10 @@ module lgn_mode
           ChanModeAdaptive: begin
             if (!lock_new && (row10_q.held || mode_time10_q >= cfg_i.timeout_ms)) next = ChanModeFallback;
           end
+          // Re-entry waits for the FLL to settle, as after pull-in
           ChanModeFallback: begin
-            if (st.cn0_valid && st.cn0 >= cfg_i.reentry_cn0) next = ChanModeAdaptive;
+            if (st.cn0_valid && st.cn0 >= cfg_i.reentry_cn0 && mode_time10_q >= cfg_i.pullin_ms)
+              next = ChanModeAdaptive;
           end
           ChanModeIdle, ChanModeLost: next = st.mode;
           default: next = st.mode;
@@ -406,6 +406,19 @@ module lgn_mode
       row10_d.low_time = low ? low_time10_q : '0;
       row10_d.mode_time = changed ? '0 : mode_time10_q;
       row10_d.held = changed ? lock_new : (row10_q.held || lock_new);
+
+      // A lock seen under the FLL alone says nothing about the PLL, so the
+      // detector starts again when a PLL state is entered from one
+      fresh_pll = changed && (next == ChanModePllStart || (st.mode == ChanModeFallback && next == ChanModeAdaptive));
+      if (fresh_pll) begin
+        row10_d.lock_on = '0;
+        row10_d.lock_off = '0;
+        row10_d.settle = '0;
+        row10_d.lock_time = '0;
+        row10_d.held = 1'b0;
+        lock_new = 1'b0;
+        false_new = 1'b0;
+      end
     end else begin
       changed = 1'b0;
     end
@@ -436,8 +449,8 @@ module lgn_mode
   assign result_o = result11_q;
 
   // Assertions
-  `LGN_ASSERT_NEVER(a_hold_overflow, obs_valid_i && hold_valid_q && !issue)
   `LGN_ASSERT(a_issue_grid, valid0 |-> grid_i == 2'd2)
+  `LGN_ASSERT(a_row_alone, valid_q[7] |-> !valid_q[8] && !valid_q[9] && !valid_q[10])
   `LGN_ASSERT(a_write_grid, row_we |-> grid_i == 2'd1)
   `LGN_ASSERT_NEVER(a_time_clash, time_read && (row_read || row_we))
   `LGN_ASSERT_NEVER(a_time_overrun, time_req_i && time_pending_q)

@@ -17,7 +17,8 @@ Service grid
 
 Both streams arrive at most once every four cycles and without
 backpressure. A free-running two-bit counter gives a four-cycle grid, and
-each pipeline holds an arriving item in one register until its grid cycle,
+each pipeline holds an arriving item in one register (``lgn_lock_hold``)
+until its grid cycle,
 which is cycle 0 for epochs and cycle 2 for intervals. An item therefore
 waits at most three cycles, and the next item of the same stream never
 arrives before the held one has left, so one register is enough. An
@@ -98,7 +99,7 @@ Epoch pipeline
    * - 7
      - row write, secondary event, C/N0 logarithm starts
    * - 8, 9
-     - largest and second-largest bin over 20 bins
+     - largest and second-largest bin over 20 bins (``lgn_lock_peak``)
    * - 10
      - bit-sync decision and event
    * - 13
@@ -194,10 +195,96 @@ The unit testbench (``dv/lock/tb_lock.sv``, list ``dv/tests/lock.list``)
 drives ``lgn_lock`` alone from a correlation-domain signal model with
 Gaussian noise. Expected values come from the model's truth (C/N0 in dB-Hz,
 bit edges, secondary code offsets) and from the rules of the interface
-section, not from the RTL. It covers C/N0 after 1 s on GPS C/A, E1-B,
-E1-C and the L5 pilot and data components at 25 to 45 dB-Hz, before and
-after secondary sync, bit sync at 25 dB-Hz with lost stretches of dumps,
-the secondary search from every offset of the L5 pilot code and of the L5
-data code with the bit sync that follows, the detectors, the mode sequence
-from a start through loss, re-entry and Lost, the registers, and a reset in
-mid-traffic.
+section, not from the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``lock_regs``
+     - Reset values, write and read back, clamped fields, errors
+   * - ``lock_reset``
+     - Reset in mid-traffic, an access in the first cycle after it, commands
+       in every cycle, observations of an older generation dropped
+   * - ``lock_cn0``, ``lock_cn0_presync``
+     - C/N0 after 1 s on GPS C/A, E1-B, E1-C, L5 pilot and L5 data at 25 to
+       45 dB-Hz, with and without secondary sync, one channel per cell
+   * - ``lock_cn0_stats``
+     - The same cells with 20 channels each, without secondary sync
+   * - ``lock_bit_sync``
+     - Bit sync at 25 dB-Hz at eight phases, with lost stretches of dumps
+   * - ``lock_epoch_wrap``
+     - Bit sync across the wrap of the 16-bit epoch field
+   * - ``lock_sec_sync``
+     - The search from every offset of the L5 pilot code within its bound,
+       and on the L5 data code with the bit sync that follows
+   * - ``lock_sec_wait``
+     - The 64-pair wait after a slip that never lands
+   * - ``lock_modes``
+     - Start, pull-in, lock, loss, re-entry and Lost of an adaptive channel,
+       a host channel left alone, events, gain status and ``restart``
+   * - ``lock_mode_timeout``
+     - Time in state in ms on 4 ms epochs: lock timeout and the settle time
+       in Fallback
+   * - ``lock_detectors``
+     - Lock time, a cycle slip and the 180-degree false lock
+
+C/N0 spread
+~~~~~~~~~~~
+
+``lock_cn0_stats`` (run by ``make test-sim``) starts 20 independent
+channels of each kind and level, with secondary sync held off so that the
+pilots and the L5 data component use the half products for the whole
+second, and compares each estimate after 1 s with the model's truth. Each
+cell gives the RMS error in dB and how many of the 20 estimates were within
+1 dB. The GPS C/A channels use the consecutive products with the bit-edge
+bias term.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - 25 dB-Hz
+     - 30 dB-Hz
+     - 35 dB-Hz
+     - 40 dB-Hz
+     - 45 dB-Hz
+   * - GPS C/A
+     - 0.50, 19
+     - 0.27, 20
+     - 0.19, 20
+     - 0.15, 20
+     - 0.16, 20
+   * - E1-B
+     - 0.66, 18
+     - 0.40, 20
+     - 0.28, 20
+     - 0.24, 20
+     - 0.24, 20
+   * - E1-C, no secondary sync
+     - 0.87, 14
+     - 0.42, 20
+     - 0.23, 20
+     - 0.33, 20
+     - 0.24, 20
+   * - L5 pilot, no secondary sync
+     - 0.76, 16
+     - 0.28, 20
+     - 0.25, 20
+     - 0.14, 20
+     - 0.17, 20
+   * - L5 data, no secondary sync
+     - 0.74, 18
+     - 0.39, 20
+     - 0.25, 20
+     - 0.14, 20
+     - 0.17, 20
+
+The mean error is within 0.3 dB in every cell. The target of 1 dB after 1 s
+is therefore met on average but missed by single estimates at 25 dB-Hz on
+every kind (in 1 to 6 of 20 channels), and met by all 20 channels from
+30 dB-Hz on. This is the spread of the estimators themselves: with about 900
+epochs of effective weight, the half product at 25 dB-Hz on 1 ms epochs has
+an RMS error near 0.7 dB whatever the implementation. ``lock_cn0`` and
+``lock_cn0_presync`` check one estimate per cell and so fail on some seeds.

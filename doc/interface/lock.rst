@@ -96,8 +96,8 @@ The unit serves each stream on a four-cycle grid and holds one item of
 each stream while it waits for its grid cycle. Flags, C/N0 and sticky
 events reflect an observation at most 24 cycles after it arrived, and the
 events it causes leave within 26 cycles while ``sync_ready_i`` is high. Two
-observations of one channel may follow each other on successive grid
-cycles.
+observations of one channel may follow each other in successive grid
+periods.
 
 C/N0 estimate
 ~~~~~~~~~~~~~
@@ -184,11 +184,15 @@ Secondary sync
 The search runs on a tracked component with ``sec_len`` of 2 or more until
 secondary sync is declared. It compares, epoch by epoch, the sign change of
 the raw prompts ``Re(p_k conj(p_j)) < 0`` with the change of the dump's
-secondary chip ``sec_chip_k xor sec_chip_j``. A pair counts only when
+secondary chip ``sec_chip_k xor sec_chip_j``. It runs only while C/N0 is
+valid and at least ``SEC_CN0``, because below that the sign decisions are
+too noisy for the default window (about one in three is wrong at 25 dB-Hz
+on 1 ms epochs). A pair counts only when
 epoch ``j = k - 1`` was seen and the dump's ``sec_index`` is the previous
 index plus one modulo ``sec_len``. On a data component a pair with
 ``sec_index = 0`` is skipped, because a data bit can change there. A pair
-that does not count, other than a skipped one, restarts the window.
+that does not count, other than a skipped one, restarts the window, and so
+does an epoch with C/N0 below ``SEC_CN0``.
 
 Each counted pair adds one to the window count and, when sign change and
 chip change differ, one to the mismatch count. When the window count
@@ -199,7 +203,8 @@ reaches ``W`` (``SEC_SYNC``):
 * otherwise the unit sends ``SyncSecSlip``, which moves the bank's index by
   one at the next NCO update, and waits. The window restarts, and no pair
   counts until the index jump of the slip is seen (a pair whose index is
-  not the previous plus one) or 64 epochs have passed.
+  not the previous plus one) or 64 pairs, skipped ones not counted, have
+  passed while waiting.
 
 After ``sec_len`` slips without a declaration every offset has been tried,
 ``LOCK_EVENTS[8]`` is set and the search goes on. The search therefore
@@ -227,11 +232,13 @@ Qn^2`` the unit keeps two leaky sums with the shift ``b`` of ``PLD_CFG``:
 Phase lock is claimed when ``D_on > 0`` and at least ``NL`` intervals have
 been seen since the start, and is lost when ``D_off < 0``. The detector
 thus compares the filtered ``IP^2 - QP^2`` with a threshold times the
-filtered ``IP^2 + QP^2``. The defaults follow the rule of thumb of the
+filtered ``IP^2 + QP^2``. Its ratio is close to ``cos(2 phi)``, reduced by
+the noise of the interval. The defaults follow the rule of thumb of the
 FLL-assisted-PLL paper (section "Rule-of-thumb PLL analysis"), where a
-1-sigma phase jitter of 15 degrees is the PLL threshold. The ratio is close
-to ``cos(2 phi)`` scaled by the interval's SNR, and lock is claimed at 0.5
-and lost at 0.25.
+1-sigma phase jitter of 15 degrees is the PLL threshold. For the start-up
+loop (``T`` = 1 ms, ``BN`` = 50 Hz) that threshold lies at 30.3 dB-Hz, where
+the ratio of the normalized prompts reads about 0.30, so lock is claimed
+above 0.30 and lost below 0.20 (about 2 dB lower).
 
 The false-lock detector keeps ``F = F + nu - (F >>> Cf)`` of the
 discriminator frequency output ``nu`` (LSB ``2^-16`` cycle per half
@@ -279,8 +286,16 @@ detector update, in this order:
        once the time in state reaches ``LOCK_TIMEOUT``
      - Fallback
    * - Fallback
-     - C/N0 valid and at least ``REENTRY_CN0``
+     - C/N0 valid and at least ``REENTRY_CN0``, and the time in state at
+       least ``PULLIN_TIME``
      - Adaptive
+
+A transition into PllStart, and a re-entry from Fallback into Adaptive,
+restarts the phase-lock detector: ``D_on``, ``D_off``, the interval count of
+``NL``, the lock time and the phase lock flag are cleared with the
+transition, and false lock with them. A lock seen while only the FLL runs
+says nothing about the PLL, so phase lock must then be claimed again under
+the PLL, after at least ``NL`` intervals.
 
 PullIn runs FLL-only at one epoch with the pull-in bandwidth, PllStart
 the FLL-assisted PLL at ``T`` = 1 ms and ``BN`` = 50 Hz (the start-up values of
@@ -289,7 +304,9 @@ the adaptive PLL/FLL paper), Adaptive the gain unit's ``T_opt`` and
 state kept. The start-up values are used only after a start. A re-entry
 from Fallback goes straight to Adaptive, keeps bit and secondary sync, and
 is gated on ``REENTRY_CN0``, which the host sets to the PLL threshold of the
-``T_opt`` and ``BN_opt`` configuration. Every transition restarts the time in
+``T_opt`` and ``BN_opt`` configuration. Like the first entry to the PLL, it
+also waits ``PULLIN_TIME`` in Fallback, so that the FLL has settled the
+frequency again before the PLL is tried. Every transition restarts the time in
 state, sets ``LOCK_EVENTS[6]`` (and ``[7]`` for Lost), sends a mode event and
 a gain status, and pulses ``mode_change_o`` when enabled.
 
@@ -339,30 +356,32 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
    * - 0x08
      - ``PLD_ON``
      - RW
-     - 0x8000
+     - 0x4CCD
      - [15:0] ``t_on``, LSB 2^-16
    * - 0x0C
      - ``PLD_OFF``
      - RW
-     - 0x4000
+     - 0x3333
      - [15:0] ``t_off``, LSB 2^-16
    * - 0x10
      - ``PLD_CFG``
      - RW
-     - 0x1003
+     - 0x1006
      - [3:0] filter shift ``b`` (1 to 8, stored as for ``A``), [15:8] settle
        count ``NL`` in intervals
    * - 0x14
      - ``FALSE_LOCK``
      - RW
-     - 0x3_1000
+     - 0x5_1000
      - [15:0] threshold, LSB 2^-16 cycle, [19:16] filter shift ``Cf`` (1 to
        8)
    * - 0x18
      - ``SLIP_THR``
      - RW
-     - 0x2000
-     - [15:0] phase jump threshold, LSB 2^-16 cycle
+     - 0x3333
+     - [15:0] phase jump threshold, LSB 2^-16 cycle (72 degrees, about three
+       times the spread of the difference of two phase outputs at 25 dB-Hz
+       and ``T`` = 20 ms)
    * - 0x1C
      - ``BIT_SYNC``
      - RW
@@ -398,9 +417,15 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
      - RW
      - 1000
      - [15:0] ``LOST_TIME``
+   * - 0x38
+     - ``SEC_CN0``
+     - RW
+     - 0x1C0
+     - [9:0] ``SEC_CN0`` (28 dB-Hz)
 
 The default ``PULLIN_TIME`` is three time constants of a first-order FLL at
-the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). Other offsets answer
+the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). It applies to the time
+in PullIn and in Fallback. Other offsets answer
 SLVERR.
 
 Registers, channel blocks 0x30000 + 0x100 c

@@ -44,6 +44,8 @@ module tb_lock;
     int epoch;
     int skip_at;
     int skip_len;
+    int lose_slips;
+    int declare_epoch;
   } chan_model_t;
 
   logic clk, rst_n;
@@ -131,22 +133,34 @@ module tb_lock;
   int lock_pulses = 0;
   int mode_pulses = 0;
 
+  int mode_epoch[$];
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (sync_valid && sync_ready) sync_seen.push_back(sync_ev);
-      if (mode_valid) mode_seen.push_back(mode_ev);
+      if (mode_valid) begin
+        mode_seen.push_back(mode_ev);
+        mode_epoch.push_back(model[mode_ev.chan].epoch);
+      end
       if (gain_valid) status_seen.push_back(gain_status);
       if (lock_event) lock_pulses++;
       if (mode_change) mode_pulses++;
     end
   end
 
-  // Slips of the model's bank, applied two epochs after the event
+  // Slips of the model's bank, applied two epochs after the event unless the
+  // model is told to lose them
   always @(posedge clk) begin
     if (rst_n && sync_valid && sync_ready && sync_ev.kind == SyncSecSlip) begin
-      model[sync_ev.chan].slip_pending++;
-      model[sync_ev.chan].slip_epoch = model[sync_ev.chan].epoch + 2;
+      if (model[sync_ev.chan].lose_slips > 0) begin
+        model[sync_ev.chan].lose_slips--;
+      end else begin
+        model[sync_ev.chan].slip_pending++;
+        model[sync_ev.chan].slip_epoch = model[sync_ev.chan].epoch + 2;
+      end
     end
+    if (rst_n && sync_valid && sync_ready && sync_ev.kind == SyncSecDeclare)
+      model[sync_ev.chan].declare_epoch = model[sync_ev.chan].epoch;
   end
 
   // Bus helpers
@@ -321,10 +335,13 @@ module tb_lock;
   endtask
 
   // Runs every active channel for a number of milliseconds
+  int now_ms = 0;
+
   task automatic run_ms(int ms, bit with_itv);
     for (int t = 0; t < ms; t++) begin
+      now_ms++;
       for (int c = 0; c < N; c++) begin
-        if (model[c].active && ((t % (1 << model[c].e)) == 0)) begin
+        if (model[c].active && ((now_ms % (1 << model[c].e)) == 0)) begin
           epoch_obs_t e;
           real ph;
           e = make_epoch(c, ph);
@@ -365,15 +382,81 @@ module tb_lock;
     end
     run_ms(1000, 1'b0);
     repeat (40) @(posedge clk);
+    begin
+      int declares[N];
+      foreach (declares[c]) declares[c] = 0;
+      foreach (sync_seen[i]) if (sync_seen[i].kind == SyncSecDeclare) declares[sync_seen[i].chan]++;
+      for (int c = 0; c < chan; c++)
+        check(declares[c] == int'(flags[c].sec_sync), $sformatf("one declaration event per synchronized channel (%0d)", c));
+    end
     for (int c = 0; c < chan; c++) begin
       real err;
       err = cn0_of(c) - model[c].cn0;
       $display("cn0 chan %0d kind %0d truth %.1f estimate %.2f error %.2f sec_sync %0d", c, model[c].kind,
                model[c].cn0, cn0_of(c), err, flags[c].sec_sync);
-      check(err < 1.0 && err > -1.0, $sformatf("C/N0 of channel %0d (kind %0d, %.0f dB-Hz) off by %.2f dB", c,
+      check(err <= 1.0 && err >= -1.0, $sformatf("C/N0 of channel %0d (kind %0d, %.0f dB-Hz) off by %.2f dB", c,
                                                model[c].kind, model[c].cn0, err));
-      if (model[c].sec_len >= 2 && (presync || model[c].cn0 >= 30.0))
+      // The search runs from 28 dB-Hz (SEC_CN0)
+      if (model[c].sec_len >= 2 && (presync || model[c].cn0 >= 35.0))
         check(flags[c].sec_sync == !presync, $sformatf("secondary sync state of channel %0d", c));
+      if (model[c].sec_len >= 2 && model[c].cn0 < 26.0)
+        check(!flags[c].sec_sync, $sformatf("no secondary search at 25 dB-Hz, channel %0d", c));
+    end
+  endtask
+
+  // Spread of the C/N0 estimate after 1 s: 20 independent channels for each
+  // kind and level, secondary sync held off, so that the pilots and the L5
+  // data component use the half products throughout
+  task automatic test_cn0_stats();
+    real levels[5] = '{25.0, 30.0, 35.0, 40.0, 45.0};
+    kind_e kinds[5] = '{KindGps, KindE1Data, KindE1Pilot, KindL5Pilot, KindL5Data};
+    real sum[5][5], sum2[5][5], worst[5][5];
+    int hits[5][5];
+    int rounds = 10;
+    reg_write(32'h06020, 32'h001E_03FF);
+    foreach (sum[k, l]) begin
+      sum[k][l] = 0.0;
+      sum2[k][l] = 0.0;
+      worst[k][l] = 0.0;
+      hits[k][l] = 0;
+    end
+    for (int r = 0; r < rounds; r++) begin
+      int chan;
+      chan = 0;
+      for (int k = 0; k < 5; k++) begin
+        for (int l = 0; l < 5; l++) begin
+          for (int copy = 0; copy < 2; copy++) begin
+            setup(chan, kinds[k], levels[l], r + 1);
+            start(chan, r + 1, 1'b0);
+            chan++;
+          end
+        end
+      end
+      run_ms(1000, 1'b0);
+      repeat (40) @(posedge clk);
+      for (int c = 0; c < chan; c++) begin
+        int k, l;
+        real err;
+        k = c / 10;
+        l = (c / 2) % 5;
+        err = cn0_of(c) - model[c].cn0;
+        sum[k][l] += err;
+        sum2[k][l] += err * err;
+        if (err > worst[k][l] || -err > worst[k][l]) worst[k][l] = (err > 0.0) ? err : -err;
+        if (err <= 1.0 && err >= -1.0) hits[k][l]++;
+      end
+    end
+    for (int k = 0; k < 5; k++) begin
+      for (int l = 0; l < 5; l++) begin
+        real n, mean, rms;
+        n = real'(2 * rounds);
+        mean = sum[k][l] / n;
+        rms = $sqrt(sum2[k][l] / n);
+        $display("cn0 stats kind %0d at %.0f dB-Hz: mean %.2f dB, rms %.2f dB, worst %.2f dB, %0d of %0d within 1 dB",
+                 kinds[k], levels[l], mean, rms, worst[k][l], hits[k][l], 2 * rounds);
+        check(hits[k][l] == 2 * rounds, $sformatf("every estimate within 1 dB, kind %0d at %.0f dB-Hz", kinds[k],
+                                                    levels[l]));
+      end
     end
   endtask
 
@@ -407,6 +490,35 @@ module tb_lock;
       $display("bit sync chan %0d phase %0d declared in second %0d", c, model[c].bit_phase, done[c]);
       check(done[c] != 0, $sformatf("bit sync of channel %0d within 12 s", c));
       check(flags[c].bit_sync == (done[c] != 0), "bit sync flag");
+    end
+  endtask
+
+  // Bit sync across a wrap of the 16-bit epoch field: the channels start
+  // 1,000 epochs before the wrap and declare after it, at 40 dB-Hz
+  task automatic test_epoch_wrap();
+    int done[N];
+    for (int c = 0; c < 6; c++) begin
+      setup(c, KindGps, 40.0, 2);
+      model[c].epoch = 65536 - 1000 + 7 * c;
+      model[c].bit_phase = (3 * c + 5) % 20;
+      start(c, 2, 1'b0);
+      done[c] = 0;
+    end
+    for (int s = 0; s < 6; s++) begin
+      run_ms(500, 1'b0);
+      while (sync_seen.size() > 0) begin
+        sync_event_t ev;
+        ev = sync_seen.pop_front();
+        check(ev.kind == SyncBit, "bit sync events only");
+        check(int'(ev.bit_phase) == model[ev.chan].bit_phase,
+              $sformatf("bit phase of channel %0d after the wrap: %0d, truth %0d", ev.chan, ev.bit_phase,
+                        model[ev.chan].bit_phase));
+        done[ev.chan] = model[ev.chan].epoch;
+      end
+    end
+    for (int c = 0; c < 6; c++) begin
+      $display("wrap chan %0d declared at epoch %0d", c, done[c]);
+      check(done[c] > 65536, $sformatf("channel %0d declared after the wrap", c));
     end
   endtask
 
@@ -452,11 +564,39 @@ module tb_lock;
       $display("sec sync chan %0d true offset %0d bank offset %0d declared at %0d ms", c, model[c].true_offset,
                model[c].bank_offset % model[c].sec_len, declared[c]);
       check(declared[c] != 0, $sformatf("secondary sync of channel %0d", c));
+      // The search starts once C/N0 is valid (256 ms), and each offset costs
+      // one window and the few epochs until the slip lands
+      if (c < 20)
+        check(declared[c] <= 256 + 100 * ((model[c].true_offset + 1) * 105 / 100) + 200,
+              $sformatf("channel %0d declared after %0d ms, later than its %0d windows allow", c, declared[c],
+                        model[c].true_offset + 1));
       check((model[c].bank_offset % model[c].sec_len) == model[c].true_offset,
             $sformatf("bank offset of channel %0d after the search", c));
       check(flags[c].sec_sync, "secondary sync flag");
       if (c >= 20) check(flags[c].bit_sync, "bit sync follows secondary sync on L5 data");
     end
+  endtask
+
+  // A lost slip: the search waits 64 pairs for the index jump, then goes on.
+  // Offset 1 at 45 dB-Hz with the first slip lost takes three windows and
+  // one wait, 3W + 64 counted pairs, after the NS = 256 epochs before C/N0
+  // is valid. The model's two-epoch slip delay, the pair at the jump and the
+  // few epochs between a decision and its event on the port add less than
+  // 12 epochs.
+  task automatic test_sec_wait();
+    int expected;
+    setup(0, KindL5Pilot, 45.0, 6);
+    model[0].true_offset = 1;
+    model[0].bank_offset = 0;
+    model[0].lose_slips = 1;
+    start(0, 6, 1'b0);
+    run_ms(800, 1'b0);
+    expected = 256 + 3 * 100 + 64;
+    $display("declared at epoch %0d, expected %0d", model[0].declare_epoch, expected);
+    check(flags[0].sec_sync, "secondary sync after a lost slip");
+    check(model[0].declare_epoch >= expected && model[0].declare_epoch < expected + 12,
+          $sformatf("declaration at epoch %0d, expected %0d to %0d", model[0].declare_epoch, expected, expected + 11));
+    check((model[0].bank_offset % 20) == 1, "bank offset after the search");
   endtask
 
   // Mode machine: start, pull-in, lock, loss, re-entry, lost; host channels stay idle
@@ -506,6 +646,8 @@ module tb_lock;
     check(flags[0].cn0 >= 10'd496, "PLL entered above the start threshold");
     expect_mode(0, ChanModeAdaptive, 100);
     check(flags[0].phase_lock, "phase lock claimed in Adaptive");
+    check(mode_epoch[1] - mode_epoch[0] >= 16, $sformatf("lock claimed afresh in PllStart after %0d intervals",
+                                                          mode_epoch[1] - mode_epoch[0]));
 
     // Loss of phase lock: 100 Hz of residual frequency
     model[0].phase_step = 2.0 * Pi * 0.1;
@@ -571,6 +713,36 @@ module tb_lock;
     check(flags[0].mode == ChanModePullIn && !flags[0].phase_lock && flags[0].cn0 == 0, "restart clears the row");
   endtask
 
+  // Time in state counted in ms: an E1 channel (4 ms epochs) that never
+  // locks leaves PllStart after LOCK_TIMEOUT, 125 intervals of one epoch,
+  // re-enters after PULLIN_TIME in Fallback and leaves Adaptive again after
+  // LOCK_TIMEOUT
+  task automatic test_mode_timeout();
+    reg_write(32'h06000, 32'h100);
+    setup(3, KindE1Pilot, 40.0, 11);
+    model[3].bank_offset = model[3].true_offset;
+    model[3].phase_step = 2.0 * Pi * 0.1;
+    start(3, 11, 1'b1);
+    expect_mode(3, ChanModePllStart, 400);
+    expect_mode(3, ChanModeFallback, 600);
+    expect_mode(3, ChanModeAdaptive, 100);
+    expect_mode(3, ChanModeFallback, 600);
+    check(mode_seen.size() >= 4, "four transitions");
+    if (mode_seen.size() >= 4) begin
+      int held;
+      held = mode_epoch[1] - mode_epoch[0];
+      $display("PllStart held %0d epochs, Adaptive held %0d epochs", held, mode_epoch[3] - mode_epoch[2]);
+      check(held >= 124 && held <= 126, $sformatf("PllStart left after %0d epochs of 4 ms", held));
+      held = mode_epoch[3] - mode_epoch[2];
+      check(held >= 124 && held <= 126, $sformatf("Adaptive left after %0d epochs of 4 ms", held));
+      // PULLIN_TIME of 75 ms is 19 intervals of 4 ms
+      held = mode_epoch[2] - mode_epoch[1];
+      check(held >= 18 && held <= 20, $sformatf("Fallback re-entered after %0d epochs of 4 ms", held));
+    end
+    check(mode_pulses == 4, $sformatf("mode change pulses: %0d", mode_pulses));
+    check(lock_pulses == 0, "lock events disabled");
+  endtask
+
   // Detectors: false lock at 180 degrees per interval and a cycle slip
   task automatic test_detectors();
     int rdata, locktime;
@@ -612,10 +784,10 @@ module tb_lock;
   // Registers: reset values, write and read back, errors
   task automatic test_regs();
     int rdata;
-    int resets[14] = '{32'h0, 32'h0100_000A, 32'h8000, 32'h4000, 32'h1003, 32'h3_1000, 32'h2000, 32'h1030,
-                       32'h001E_0064, 32'h01A0_01F0, 32'h140, 75, 500, 1000};
+    int resets[15] = '{32'h0, 32'h0100_000A, 32'h4CCD, 32'h3333, 32'h1006, 32'h5_1000, 32'h3333, 32'h1030,
+                       32'h001E_0064, 32'h01A0_01F0, 32'h140, 75, 500, 1000, 448};
     bit err;
-    for (int i = 0; i < 14; i++) begin
+    for (int i = 0; i < 15; i++) begin
       reg_read(32'h06000 + 4 * i, rdata);
       check(rdata == resets[i], $sformatf("reset value of 0x%02x: 0x%08x", 4 * i, rdata));
     end
@@ -625,7 +797,7 @@ module tb_lock;
     reg_write(32'h06020, 32'h0005_0000);
     reg_read(32'h06020, rdata);
     check(rdata == 32'h0005_0001, "window 0 reads as 1");
-    reg_access(1'b0, 32'h06038, 0, rdata, err);
+    reg_access(1'b0, 32'h0603C, 0, rdata, err);
     check(err, "unmapped global offset answers an error");
     reg_access(1'b1, 32'h33F04, 1, rdata, err);
     check(err, "LOCK_STATE is read only");
@@ -651,13 +823,54 @@ module tb_lock;
         repeat (2000 + $urandom_range(0, 50)) @(posedge clk);
         rst_n <= 1'b0;
         @(posedge clk);
-        check(!sync_valid && !mode_valid && !gain_valid, "no output valid in reset");
+        check(!sync_valid && !mode_valid && !gain_valid && !reg_rsp.ready, "no output valid in reset");
         rst_n <= 1'b1;
+        @(posedge clk);
+        reg_read(32'h06004, rdata);
+        check(rdata == 32'h0100_000A, "register access in the first cycle after reset");
       end
     join
     reg_read(32'h30204, rdata);
     check(rdata == 0, "channel state cleared by reset");
     check(flags[2] == '0, "flags cleared by reset");
+
+    // Commands in every cycle, a start and a stop of one channel among them
+    cmd <= '0;
+    for (int c = 10; c < 20; c++) begin
+      cmd.op <= (c == 15) ? CmdStop : CmdStart;
+      cmd.chan <= ChanW'((c == 15) ? 14 : c);
+      cmd.gen <= GenW'(c % 16);
+      cmd_valid <= 1'b1;
+      adaptive[c] = (c % 2 == 0);
+      @(posedge clk);
+    end
+    cmd_valid <= 1'b0;
+    @(posedge clk);
+    for (int c = 10; c < 20; c++) begin
+      if (c == 14) check(flags[c].mode == ChanModeIdle, "stopped in the cycle after its start");
+      else if (c != 15)
+        check(flags[c].mode == ((c % 2 == 0) ? ChanModePullIn : ChanModeIdle),
+              $sformatf("start of channel %0d in a run of commands", c));
+    end
+    reg_read(32'h30E04, rdata);
+    check(rdata[31] == 1'b0, "channel 14 not running after the stop");
+    reg_read(32'h30D04, rdata);
+    check(rdata[31] == 1'b1, "channel 13 running");
+
+    // Observations of an older generation after a restart change nothing
+    start(2, 5, 1'b1);
+    model[2].gen = 4;
+    status_seen.delete();
+    run_ms(400, 1'b1);
+    repeat (40) @(posedge clk);
+    check(flags[2].cn0 == 0 && flags[2].mode == ChanModePullIn && !flags[2].phase_lock,
+          "stale observations dropped");
+    check(status_seen.size() == 0, "no gain status for stale observations");
+    model[2].gen = 5;
+    run_ms(400, 1'b1);
+    repeat (40) @(posedge clk);
+    check(flags[2].cn0 != 0 && status_seen.size() > 0 && status_seen[0].gen == 5 && status_seen[0].restart,
+          "current generation taken after the stale ones");
   endtask
 
   initial begin
@@ -688,10 +901,14 @@ module tb_lock;
     case (test)
       "cn0": test_cn0(1'b0);
       "cn0_presync": test_cn0(1'b1);
+      "cn0_stats": test_cn0_stats();
       "bit_sync": test_bit_sync();
       "sec_sync": test_sec_sync();
+      "sec_wait": test_sec_wait();
+      "epoch_wrap": test_epoch_wrap();
       "modes": test_modes();
       "detectors": test_detectors();
+      "mode_timeout": test_mode_timeout();
       "regs": test_regs();
       "reset": test_reset();
       default: check(1'b0, {"unknown test ", test});
