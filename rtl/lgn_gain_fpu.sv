@@ -1,8 +1,8 @@
 // Arithmetic pipeline of the gain unit. Every operation takes seven stages,
-// so one result leaves per cycle at most and the write port never clashes.
-// The fused multiply-add and the table functions (log2, exp2, reciprocal
-// and square-root seeds, PIF correction) share the final normalizer; the
-// comparisons and format conversions ride along beside it.
+// so results leave in order, one per cycle at most, and the register file
+// needs one write port. The fused multiply-add and the table functions
+// (log2, exp2, reciprocal and reciprocal-root seeds, PIF correction) share
+// the final normalizer, and the comparisons and conversions ride beside it.
 `include "lgn_assert.svh"
 
 module lgn_gain_fpu
@@ -14,7 +14,7 @@ module lgn_gain_fpu
     input logic rst_ni,
 
     input logic                in_valid_i,
-    input op_t                in_op_i,
+    input op_t                 in_op_i,
     input logic [OperandW-1:0] in_dst_i,
     input gfloat_t             in_a_i,
     input gfloat_t             in_b_i,
@@ -31,10 +31,15 @@ module lgn_gain_fpu
 
   localparam int unsigned ProdW = 2 * MantW;
   localparam int unsigned WorkW = ProdW + 2;
+  localparam int unsigned HalfW = WorkW / 2;
   localparam int unsigned WideExpW = ExpW + 2;
   localparam int unsigned FracW = 18;
   localparam int unsigned TableW = 25;
   localparam int unsigned FixW = 36;
+  localparam int unsigned PartW = MantW + 8;
+  localparam int unsigned IndexW = 6;
+  localparam int unsigned ShiftW = 6;
+
 
   typedef logic signed [WideExpW-1:0] wide_exp_t;
 
@@ -48,6 +53,22 @@ module lgn_gain_fpu
     wide_exp_t expo;
   } pre_float_t;
 
+  // Common fields of every stage
+  typedef struct packed {
+    op_t op;
+    logic [OperandW-1:0] dst;
+  } tag_t;
+
+  // Rounding conversion to an unsigned word: the mantissa is shifted right by
+  // shift, with the last bit shifted out as the round bit
+  typedef struct packed {
+    logic zero;
+    logic saturate;
+    logic [ShiftW-1:0] shift;
+    logic [5:0] expo_field;
+    logic [31:0] limit;
+  } round_plan_t;
+
   function automatic logic is_table_op(op_t op);
     return op inside {UopLog, UopExp, UopRcpSeed, UopRsqSeed, UopCorr};
   endfunction
@@ -56,7 +77,7 @@ module lgn_gain_fpu
     return op inside {UopCmpLe, UopToInt, UopToLog, UopToGain, UopToHz, UopToReal};
   endfunction
 
-  // Signed fixed point of a float with 24 fraction bits, saturating at +-2^11
+  // Signed fixed point of a float with 24 fraction bits, saturating at 2^11
   function automatic logic signed [FixW-1:0] to_fixed24(gfloat_t value);
     logic [FixW-1:0] mag;
     int shift;
@@ -68,432 +89,418 @@ module lgn_gain_fpu
       mag = {1'b0, {(FixW - 1) {1'b1}}};
     end else if (shift >= 0) begin
       mag = FixW'(value.mant) << shift;
-    end else if (shift > -MantW) begin
+    end else if (shift > -int'(MantW)) begin
       mag = FixW'(value.mant) >> (-shift);
     end
     return value.sign ? -$signed(mag) : $signed(mag);
   endfunction
 
-  // Float to unsigned integer round(value 2^scale), saturating at the width
-  function automatic logic [31:0] round_scaled(gfloat_t value, int scale, int width);
+  // Plan of round(value 2^scale), saturating at 2^width - 1
+  function automatic round_plan_t plan_round(gfloat_t value, int scale, int width);
+    round_plan_t plan;
     int shift;
-    logic [MantW:0] rounded;
-    logic [31:0] limit;
-    limit = (32'd1 << width) - 1;
+    plan = '0;
+    plan.limit = (32'd1 << width) - 1;
     shift = int'(value.expo) + scale;
-    if (value.mant == '0 || value.sign) return '0;
-    if (shift >= 0) return limit;
-    if (shift < -MantW) return '0;
-    rounded = ({1'b0, value.mant} + ((MantW + 1)'(1'b1) << (-shift - 1))) >> (-shift);
-    return (32'(rounded) > limit) ? limit : 32'(rounded);
+    plan.zero = value.mant == '0 || value.sign || shift < -int'(MantW);
+    plan.saturate = !plan.zero && shift >= 0;
+    plan.shift = (shift < 0 && shift >= -int'(MantW)) ? ShiftW'(unsigned'(-shift)) : '0;
+    return plan;
   endfunction
 
   // Stage 1: operands
+  typedef struct packed {
+    tag_t tag;
+    gfloat_t a;
+    gfloat_t b;
+    gfloat_t c;
+    logic neg_p;
+    logic neg_c;
+    form_t form;
+  } stage1_t;
+
   logic s1_valid_q;
-  op_t s1_op_q;
-  logic [OperandW-1:0] s1_dst_q;
-  gfloat_t s1_a_q, s1_b_q, s1_c_q;
-  logic s1_neg_p_q, s1_neg_c_q;
-  form_t s1_form_q;
+  stage1_t s1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-      s1_op_q <= UopFma;
-      s1_dst_q <= '0;
-      s1_a_q <= FloatZero;
-      s1_b_q <= FloatZero;
-      s1_c_q <= FloatZero;
-      s1_neg_p_q <= 1'b0;
-      s1_neg_c_q <= 1'b0;
-      s1_form_q <= FormPll3;
+      s1_q <= '0;
     end else begin
       s1_valid_q <= in_valid_i;
       if (in_valid_i) begin
-        s1_op_q <= in_op_i;
-        s1_dst_q <= in_dst_i;
-        s1_a_q <= in_a_i;
-        s1_b_q <= in_b_i;
-        s1_c_q <= in_c_i;
-        s1_neg_p_q <= in_neg_p_i;
-        s1_neg_c_q <= in_neg_c_i;
-        s1_form_q <= in_form_i;
+        s1_q <= '{
+            tag: '{op: in_op_i, dst: in_dst_i},
+            a: in_a_i,
+            b: in_b_i,
+            c: in_c_i,
+            neg_p: in_neg_p_i,
+            neg_c: in_neg_c_i,
+            form: in_form_i
+        };
       end
     end
   end
 
-  // Stage 2: partial products, table addresses and the short operations
-  logic s2_valid_q;
-  op_t s2_op_q;
-  logic [OperandW-1:0] s2_dst_q;
-  logic [MantW+11:0] s2_pp_lo_q, s2_pp_hi_q;
-  wide_exp_t s2_pexp_q;
-  logic s2_psign_q, s2_pzero_q;
-  gfloat_t s2_c_q;
-  logic [6:0] s2_index_q;
-  logic [FracW-1:0] s2_frac_q;
-  logic s2_odd_q, s2_special_q;
-  wide_exp_t s2_texp_q;
-  logic signed [FixW-1:0] s2_fixed_q;
-  form_t s2_form_q;
-  gfloat_t s2_value_q;
-  logic [31:0] s2_word_q;
+  // Stage 2: partial products, table addresses, comparisons and conversion plans
+  typedef struct packed {
+    tag_t tag;
+    logic [PartW-1:0] part0;
+    logic [PartW-1:0] part1;
+    logic [PartW-1:0] part2;
+    wide_exp_t pexp;
+    logic psign;
+    logic pzero;
+    gfloat_t c;
+    logic [IndexW-1:0] index;
+    logic [FracW-1:0] frac;
+    logic odd;
+    logic special;
+    wide_exp_t texp;
+    logic signed [WideExpW-1:0] log_int;
+    form_t form;
+    gfloat_t value;
+    logic signed [FixW-1:0] fixed;
+    logic compare;
+    round_plan_t plan;
+  } stage2_t;
 
-  // Front end of the table functions
-  logic [6:0] t_index;
-  logic [FracW-1:0] t_frac;
-  logic t_odd, t_special;
-  wide_exp_t t_exp;
-  logic signed [FixW-1:0] t_fixed;
+  logic s2_valid_q;
+  stage2_t s2_q, s2_d;
 
   always_comb begin
     logic signed [FixW-1:0] fixed;
-    logic signed [FixW-1:0] shifted;
-    wide_exp_t k;
-    shifted = '0;
+    logic signed [WideExpW-1:0] k;
+    logic signed [FixW-FracW-3:0] position;
+    gfloat_t abs_a, abs_b;
+    int x_raw;
+    abs_a = s1_q.a;
+    abs_b = s1_q.b;
     k = '0;
-    t_index = 7'(s1_a_q.mant[22:17]);
-    t_frac = {s1_a_q.mant[16:0], 1'b0};
-    t_odd = 1'b0;
-    t_special = s1_a_q.mant == '0;
-    t_exp = '0;
-    t_fixed = '0;
-    fixed = to_fixed24(s1_a_q);
-    case (s1_op_q)
+    position = '0;
+    s2_d = '0;
+    s2_d.tag = s1_q.tag;
+    fixed = to_fixed24(s1_q.a);
+
+    // Multiply-add
+    s2_d.part0 = PartW'(s1_q.a.mant) * PartW'(s1_q.b.mant[7:0]);
+    s2_d.part1 = PartW'(s1_q.a.mant) * PartW'(s1_q.b.mant[15:8]);
+    s2_d.part2 = PartW'(s1_q.a.mant) * PartW'(s1_q.b.mant[23:16]);
+    s2_d.pexp = wide_exp_t'(s1_q.a.expo) + wide_exp_t'(s1_q.b.expo);
+    s2_d.psign = s1_q.a.sign ^ s1_q.b.sign ^ s1_q.neg_p;
+    s2_d.pzero = s1_q.a.mant == '0 || s1_q.b.mant == '0;
+    s2_d.c = '{sign: s1_q.c.sign ^ s1_q.neg_c, expo: s1_q.c.expo, mant: s1_q.c.mant};
+
+    // Table functions
+    s2_d.index = IndexW'(s1_q.a.mant[22:17]);
+    s2_d.frac = {s1_q.a.mant[16:0], 1'b0};
+    s2_d.special = s1_q.a.mant == '0;
+    s2_d.form = s1_q.form;
+    case (s1_q.tag.op)
       UopLog: begin
         // log2 = expo + 23 + log2(mant / 2^23)
-        t_fixed = FixW'(wide_exp_t'(s1_a_q.expo) + wide_exp_t'(23)) <<< 24;
+        s2_d.log_int = wide_exp_t'(s1_q.a.expo) + wide_exp_t'(23);
       end
       UopExp: begin
-        t_exp = wide_exp_t'(fixed >>> 24) - wide_exp_t'(23);
-        t_index = 7'(fixed[23:18]);
-        t_frac = fixed[17:0];
-        t_special = fixed >= (FixW'(ExpMax - 24) <<< 24) || fixed < -(FixW'(ExpMax) <<< 24);
-        t_odd = fixed >= 0;
+        s2_d.texp = wide_exp_t'(fixed >>> 24) - wide_exp_t'(23);
+        s2_d.index = IndexW'(fixed[23:18]);
+        s2_d.frac = fixed[17:0];
+        s2_d.special = fixed >= $signed(FixW'(ExpMax - 24) <<< 24) ||
+                       fixed < -$signed(FixW'(ExpMax) <<< 24);
+        s2_d.odd = fixed >= 0;
       end
-      UopRcpSeed: begin
-        t_exp = -wide_exp_t'(s1_a_q.expo) - wide_exp_t'(47);
-      end
+      UopRcpSeed: s2_d.texp = -wide_exp_t'(s1_q.a.expo) - wide_exp_t'(47);
       UopRsqSeed: begin
-        k = wide_exp_t'(s1_a_q.expo) + wide_exp_t'(23);
-        t_odd = unsigned'(k[0]);
-        t_exp = -(k >>> 1) - wide_exp_t'(24);
+        k = wide_exp_t'(s1_q.a.expo) + wide_exp_t'(23);
+        s2_d.odd = unsigned'(k[0]);
+        s2_d.texp = -(k >>> 1) - wide_exp_t'(24);
       end
       UopCorr: begin
-        // Entry at (x + 10) 8, clamped to the table
-        shifted = fixed + (FixW'(10) <<< 24);
-        t_exp = -wide_exp_t'(CorrFrac);
-        if (shifted < 0) begin
-          t_index = '0;
-          t_frac = '0;
-        end else if (shifted >= $signed(FixW'(CorrEntries - 1) <<< 21)) begin
-          t_index = 7'(CorrEntries - 2);
-          t_frac = '1;
+        // Entry (x + 10) 8 of the table, from the top bits of x 2^24
+        position = (FixW - FracW - 2)'(fixed >>> 21) + $signed((FixW - FracW - 2)'(80));
+        s2_d.texp = -wide_exp_t'(CorrFrac);
+        s2_d.special = 1'b0;
+        if (position < 0) begin
+          s2_d.index = '0;
+          s2_d.frac = '0;
+        end else if (position >= $signed((FixW - FracW - 2)'(CorrEntries - 1))) begin
+          s2_d.index = IndexW'(CorrEntries - 2);
+          s2_d.frac = '1;
         end else begin
-          t_index = 7'(unsigned'(shifted >>> 21));
-          t_frac = shifted[20:3];
+          s2_d.index = IndexW'(unsigned'(position));
+          s2_d.frac = fixed[20:3];
         end
-        t_special = 1'b0;
       end
       default: ;
     endcase
-  end
 
-  // Short operations
-  logic [31:0] short_word;
-  gfloat_t short_value;
-
-  always_comb begin
-    gfloat_t abs_a, abs_b;
-    logic signed [FixW-1:0] fixed;
-    int x_raw;
-    short_word = '0;
-    short_value = s1_a_q;
-    abs_a = s1_a_q;
-    abs_b = s1_b_q;
+    // Comparisons and conversion plans
     abs_a.sign = 1'b0;
     abs_b.sign = 1'b0;
-    fixed = to_fixed24(s1_a_q);
-    x_raw = -int'(s1_a_q.expo) - 24;
-    case (s1_op_q)
-      UopMax: short_value = float_less(s1_a_q, s1_b_q) ? s1_b_q : s1_a_q;
-      UopMin: short_value = float_less(s1_a_q, s1_b_q) ? s1_a_q : s1_b_q;
-      UopCmpLe: short_word = 32'(!float_less(abs_b, abs_a));
-      UopToInt: begin
-        if (s1_a_q.sign || s1_a_q.mant == '0 || fixed < (FixW'(1) <<< 24)) begin
-          short_word = 32'd1;
-        end else if (fixed >= $signed(FixW'(MaxInterval) <<< 24)) begin
-          short_word = MaxInterval;
-        end else begin
-          short_word = 32'(unsigned'(fixed >>> 24));
-        end
-      end
-      UopToLog: begin
-        // Floor to 2^-8, saturated to 16 bits
-        if (fixed >= (FixW'(1) <<< (LogW - 1 + 16))) begin
-          short_word = 32'(16'h7FFF);
-        end else if (fixed < -(FixW'(1) <<< (LogW - 1 + 16))) begin
-          short_word = 32'(16'h8000);
-        end else begin
-          short_word = 32'(LogW'(unsigned'(fixed >>> 16)));
-        end
-      end
-      UopToGain: begin
-        if (s1_a_q.mant == '0 || s1_a_q.sign) begin
-          short_word = '0;
-        end else if (x_raw < 0) begin
-          short_word = {10'd0, 6'd0, 16'(round_scaled(s1_a_q, 16, GainMantW))};
-        end else if (x_raw > 63) begin
-          short_word = {10'd0, 6'd63, 16'(round_scaled(s1_a_q, 79, GainMantW))};
-        end else begin
-          short_word = {10'd0, 6'(x_raw), 16'(round_scaled(s1_a_q, 16 + x_raw, GainMantW))};
-        end
-      end
-      UopToHz: short_word = round_scaled(s1_a_q, HzFrac, HzW);
-      UopToReal: begin
-        if (s1_a_q.mant == '0 || int'(s1_a_q.expo) + 8 < -128) begin
-          short_word = '0;
-        end else if (int'(s1_a_q.expo) + 8 > 127) begin
-          short_word = 32'(24'h7F_FFFF);
-        end else begin
-          short_word = 32'({8'(int'(s1_a_q.expo) + 8), s1_a_q.mant[23:8]});
-        end
-      end
-      default: ;
-    endcase
+    s2_d.value = s1_q.a;
+    s2_d.fixed = fixed;
+    if (s1_q.tag.op == UopMax) s2_d.value = float_less(s1_q.a, s1_q.b) ? s1_q.b : s1_q.a;
+    if (s1_q.tag.op == UopMin) s2_d.value = float_less(s1_q.a, s1_q.b) ? s1_q.a : s1_q.b;
+    s2_d.compare = !float_less(abs_b, abs_a);
+    x_raw = -int'(s1_q.a.expo) - 24;
+    if (s1_q.tag.op == UopToHz) begin
+      s2_d.plan = plan_round(s1_q.a, HzFrac, HzW);
+    end else if (x_raw < 0) begin
+      s2_d.plan = plan_round(s1_q.a, 16, GainMantW);
+    end else if (x_raw > 63) begin
+      s2_d.plan = plan_round(s1_q.a, 79, GainMantW);
+      s2_d.plan.expo_field = 6'd63;
+    end else begin
+      s2_d.plan = plan_round(s1_q.a, 16 + x_raw, GainMantW);
+      s2_d.plan.expo_field = 6'(unsigned'(x_raw));
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
-      s2_op_q <= UopFma;
-      s2_dst_q <= '0;
-      s2_pp_lo_q <= '0;
-      s2_pp_hi_q <= '0;
-      s2_pexp_q <= '0;
-      s2_psign_q <= 1'b0;
-      s2_pzero_q <= 1'b1;
-      s2_c_q <= FloatZero;
-      s2_index_q <= '0;
-      s2_frac_q <= '0;
-      s2_odd_q <= 1'b0;
-      s2_special_q <= 1'b0;
-      s2_texp_q <= '0;
-      s2_fixed_q <= '0;
-      s2_form_q <= FormPll3;
-      s2_value_q <= FloatZero;
-      s2_word_q <= '0;
+      s2_q <= '0;
     end else begin
       s2_valid_q <= s1_valid_q;
-      if (s1_valid_q) begin
-        s2_op_q <= s1_op_q;
-        s2_dst_q <= s1_dst_q;
-        s2_pp_lo_q <= (MantW + 12)'(s1_a_q.mant) * (MantW + 12)'(s1_b_q.mant[11:0]);
-        s2_pp_hi_q <= (MantW + 12)'(s1_a_q.mant) * (MantW + 12)'(s1_b_q.mant[23:12]);
-        s2_pexp_q <= wide_exp_t'(s1_a_q.expo) + wide_exp_t'(s1_b_q.expo);
-        s2_psign_q <= s1_a_q.sign ^ s1_b_q.sign ^ s1_neg_p_q;
-        s2_pzero_q <= s1_a_q.mant == '0 || s1_b_q.mant == '0;
-        s2_c_q <= '{sign: s1_c_q.sign ^ s1_neg_c_q, expo: s1_c_q.expo, mant: s1_c_q.mant};
-        s2_index_q <= t_index;
-        s2_frac_q <= t_frac;
-        s2_odd_q <= t_odd;
-        s2_special_q <= t_special;
-        s2_texp_q <= t_exp;
-        s2_fixed_q <= t_fixed;
-        s2_form_q <= s1_form_q;
-        s2_value_q <= short_value;
-        s2_word_q <= short_word;
-      end
+      if (s1_valid_q) s2_q <= s2_d;
     end
   end
 
-  // Stage 3: product sum and table reads
-  logic s3_valid_q;
-  op_t s3_op_q;
-  logic [OperandW-1:0] s3_dst_q;
-  logic [ProdW-1:0] s3_prod_q;
-  wide_exp_t s3_pexp_q;
-  logic s3_psign_q;
-  gfloat_t s3_c_q;
-  logic [TableW-1:0] s3_base_q;
-  logic signed [TableW:0] s3_delta_q;
-  logic [FracW-1:0] s3_frac_q;
-  logic s3_special_q, s3_odd_q;
-  wide_exp_t s3_texp_q;
-  logic signed [FixW-1:0] s3_fixed_q;
-  gfloat_t s3_value_q;
-  logic [31:0] s3_word_q;
+  // Stage 3: product, table reads and words
+  typedef struct packed {
+    tag_t tag;
+    logic [ProdW-1:0] prod;
+    wide_exp_t pexp;
+    logic psign;
+    gfloat_t c;
+    logic [TableW-1:0] base;
+    logic signed [StepW-1:0] step;
+    logic [FracW-1:0] frac;
+    logic odd;
+    logic special;
+    wide_exp_t texp;
+    logic signed [WideExpW-1:0] log_int;
+    gfloat_t value;
+    logic [MantW:0] shifted;
+    round_plan_t plan;
+    logic [31:0] word;
+  } stage3_t;
 
-  function automatic logic [TableW-1:0] table_entry(op_t op, form_t form, logic odd,
-                                                    logic [6:0] index);
+  logic s3_valid_q;
+  stage3_t s3_q, s3_d;
+
+  typedef struct packed {
+    logic [TableW-1:0] base;
+    logic [StepW-1:0] step;
+  } entry_t;
+
+  function automatic entry_t table_entry(op_t op, form_t form, logic odd,
+                                         logic [IndexW-1:0] index);
     case (op)
-      UopLog: return Log2Table[index];
-      UopExp: return Exp2Table[index];
-      UopRcpSeed: return RcpTable[index];
-      UopRsqSeed: return odd ? RsqOddTable[index] : RsqEvenTable[index];
+      UopLog: return '{Log2Base[index], Log2Step[index]};
+      UopExp: return '{Exp2Base[index], Exp2Step[index]};
+      UopRcpSeed: return '{RcpBase[index], RcpStep[index]};
+      UopRsqSeed: begin
+        if (odd) return '{RsqOddBase[index], RsqOddStep[index]};
+        return '{RsqEvenBase[index], RsqEvenStep[index]};
+      end
       default: begin
         case (form)
-          FormPll1: return TableW'(CorrPll1[index]);
-          FormPll2: return TableW'(CorrPll2[index]);
-          FormFll1: return TableW'(CorrFll1[index]);
-          FormFll2: return TableW'(CorrFll2[index]);
-          FormPll3: return TableW'(CorrPll3[index]);
+          FormPll1: return '{TableW'(CorrPll1Base[index]), CorrPll1Step[index]};
+          FormPll2: return '{TableW'(CorrPll2Base[index]), CorrPll2Step[index]};
+          FormPll3: return '{TableW'(CorrPll3Base[index]), CorrPll3Step[index]};
+          FormFll1: return '{TableW'(CorrFll1Base[index]), CorrFll1Step[index]};
+          FormFll2: return '{TableW'(CorrFll2Base[index]), CorrFll2Step[index]};
           default: return '0;
         endcase
       end
     endcase
   endfunction
 
-  logic [TableW-1:0] entry_low, entry_high;
+  always_comb begin
+    entry_t entry;
+    s3_d = '0;
+    s3_d.tag = s2_q.tag;
+    s3_d.prod = s2_q.pzero ? '0 : ProdW'(s2_q.part0) + (ProdW'(s2_q.part1) << 8) +
+                                  (ProdW'(s2_q.part2) << 16);
+    s3_d.pexp = s2_q.pexp;
+    s3_d.psign = s2_q.psign;
+    s3_d.c = s2_q.c;
+    entry = table_entry(s2_q.tag.op, s2_q.form, s2_q.odd, s2_q.index);
+    s3_d.base = entry.base;
+    s3_d.step = $signed(entry.step);
+    s3_d.frac = s2_q.frac;
+    s3_d.odd = s2_q.odd;
+    s3_d.special = s2_q.special;
+    s3_d.texp = s2_q.texp;
+    s3_d.log_int = s2_q.log_int;
+    s3_d.value = s2_q.value;
+    s3_d.plan = s2_q.plan;
+    s3_d.shifted = {s2_q.value.mant, 1'b0} >> s2_q.plan.shift;
 
-  assign entry_low = table_entry(s2_op_q, s2_form_q, s2_odd_q, s2_index_q);
-  assign entry_high = table_entry(s2_op_q, s2_form_q, s2_odd_q, s2_index_q + 7'd1);
+    // Words finished here
+    case (s2_q.tag.op)
+      UopCmpLe: s3_d.word = 32'(s2_q.compare);
+      UopToInt: begin
+        if (s2_q.value.sign || s2_q.value.mant == '0 || s2_q.fixed < $signed(FixW'(1) <<< 24)) begin
+          s3_d.word = 32'd1;
+        end else if (s2_q.fixed >= $signed(FixW'(MaxInterval) <<< 24)) begin
+          s3_d.word = MaxInterval;
+        end else begin
+          s3_d.word = 32'(unsigned'(s2_q.fixed >>> 24));
+        end
+      end
+      UopToLog: begin
+        // Floor to 2^-8, saturated to 16 bits
+        if (s2_q.fixed >= $signed(FixW'(1) <<< (LogW - 1 + 16))) begin
+          s3_d.word = 32'(16'h7FFF);
+        end else if (s2_q.fixed < -$signed(FixW'(1) <<< (LogW - 1 + 16))) begin
+          s3_d.word = 32'(16'h8000);
+        end else begin
+          s3_d.word = 32'(LogW'(unsigned'(s2_q.fixed >>> 16)));
+        end
+      end
+      UopToReal: begin
+        if (s2_q.value.mant == '0 || int'(s2_q.value.expo) + 8 < -128) begin
+          s3_d.word = '0;
+        end else if (int'(s2_q.value.expo) + 8 > 127) begin
+          s3_d.word = 32'(24'h7F_FFFF);
+        end else begin
+          s3_d.word = 32'({8'(int'(s2_q.value.expo) + 8), s2_q.value.mant[23:8]});
+        end
+      end
+      default: ;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
-      s3_op_q <= UopFma;
-      s3_dst_q <= '0;
-      s3_prod_q <= '0;
-      s3_pexp_q <= '0;
-      s3_psign_q <= 1'b0;
-      s3_c_q <= FloatZero;
-      s3_base_q <= '0;
-      s3_delta_q <= '0;
-      s3_frac_q <= '0;
-      s3_special_q <= 1'b0;
-      s3_odd_q <= 1'b0;
-      s3_texp_q <= '0;
-      s3_fixed_q <= '0;
-      s3_value_q <= FloatZero;
-      s3_word_q <= '0;
+      s3_q <= '0;
     end else begin
       s3_valid_q <= s2_valid_q;
-      if (s2_valid_q) begin
-        s3_op_q <= s2_op_q;
-        s3_dst_q <= s2_dst_q;
-        s3_prod_q <= s2_pzero_q ? '0 : ProdW'(s2_pp_lo_q) + (ProdW'(s2_pp_hi_q) << 12);
-        s3_pexp_q <= s2_pexp_q;
-        s3_psign_q <= s2_psign_q;
-        s3_c_q <= s2_c_q;
-        s3_base_q <= entry_low;
-        s3_delta_q <= $signed({1'b0, entry_high}) - $signed({1'b0, entry_low});
-        s3_frac_q <= s2_frac_q;
-        s3_special_q <= s2_special_q;
-        s3_odd_q <= s2_odd_q;
-        s3_texp_q <= s2_texp_q;
-        s3_fixed_q <= s2_fixed_q;
-        s3_value_q <= s2_value_q;
-        s3_word_q <= s2_word_q;
-      end
+      if (s2_valid_q) s3_q <= s3_d;
     end
   end
 
-  // Stage 4: alignment of the addend and the interpolation product
-  logic s4_valid_q;
-  op_t s4_op_q;
-  logic [OperandW-1:0] s4_dst_q;
-  logic [WorkW-1:0] s4_big_q, s4_small_q;
-  logic s4_big_sign_q, s4_small_sign_q;
-  wide_exp_t s4_exp_q;
-  logic [TableW-1:0] s4_base_q;
-  logic signed [TableW+FracW+1:0] s4_step_q;
-  logic s4_special_q, s4_odd_q;
-  wide_exp_t s4_texp_q;
-  logic signed [FixW-1:0] s4_fixed_q;
-  gfloat_t s4_value_q;
-  logic [31:0] s4_word_q;
+  // Stage 4: alignment of the addend, interpolation product, rounded words
+  typedef struct packed {
+    tag_t tag;
+    logic [WorkW-1:0] major;
+    logic [WorkW-1:0] minor;
+    logic major_sign;
+    logic minor_sign;
+    wide_exp_t expo;
+    logic [TableW-1:0] base;
+    logic signed [StepW+FracW:0] product;
+    logic odd;
+    logic special;
+    wide_exp_t texp;
+    logic signed [WideExpW-1:0] log_int;
+    gfloat_t value;
+    logic [31:0] word;
+  } stage4_t;
 
-  logic [WorkW-1:0] align_big, align_small;
-  logic align_big_sign, align_small_sign;
-  wide_exp_t align_exp;
+  logic s4_valid_q;
+  stage4_t s4_q, s4_d;
 
   always_comb begin
     logic [WorkW-1:0] prod, addend;
     wide_exp_t prod_exp, add_exp, diff;
     logic prod_zero, add_zero, prod_first;
-    prod = WorkW'(s3_prod_q);
-    addend = WorkW'(s3_c_q.mant) << MantW;
-    prod_exp = s3_pexp_q;
-    add_exp = wide_exp_t'(s3_c_q.expo) - wide_exp_t'(MantW);
-    prod_zero = s3_prod_q == '0;
-    add_zero = s3_c_q.mant == '0;
+    logic [MantW:0] rounded;
+    s4_d = '0;
+    s4_d.tag = s3_q.tag;
+    prod = WorkW'(s3_q.prod);
+    addend = WorkW'(s3_q.c.mant) << MantW;
+    prod_exp = s3_q.pexp;
+    add_exp = wide_exp_t'(s3_q.c.expo) - wide_exp_t'(MantW);
+    prod_zero = s3_q.prod == '0;
+    add_zero = s3_q.c.mant == '0;
     prod_first = add_zero || (!prod_zero && prod_exp >= add_exp);
     diff = prod_first ? prod_exp - add_exp : add_exp - prod_exp;
-    align_big = prod_first ? prod : addend;
-    align_small = prod_first ? addend : prod;
-    align_big_sign = prod_first ? s3_psign_q : s3_c_q.sign;
-    align_small_sign = prod_first ? s3_c_q.sign : s3_psign_q;
-    align_exp = prod_first ? prod_exp : add_exp;
+    s4_d.major = prod_first ? prod : addend;
+    s4_d.minor = prod_first ? addend : prod;
+    s4_d.major_sign = prod_first ? s3_q.psign : s3_q.c.sign;
+    s4_d.minor_sign = prod_first ? s3_q.c.sign : s3_q.psign;
+    s4_d.expo = prod_first ? prod_exp : add_exp;
     if ((prod_first ? add_zero : prod_zero) || diff >= wide_exp_t'(WorkW)) begin
-      align_small = '0;
+      s4_d.minor = '0;
     end else begin
-      align_small = align_small >> diff;
+      s4_d.minor = s4_d.minor >> diff;
+    end
+
+    s4_d.base = s3_q.base;
+    s4_d.product = (StepW + FracW + 1)'(s3_q.step) *
+                   (StepW + FracW + 1)'($signed({1'b0, s3_q.frac}));
+    s4_d.odd = s3_q.odd;
+    s4_d.special = s3_q.special;
+    s4_d.texp = s3_q.texp;
+    s4_d.log_int = s3_q.log_int;
+    s4_d.value = s3_q.value;
+
+    s4_d.word = s3_q.word;
+    rounded = (s3_q.shifted >> 1) + (MantW + 1)'(s3_q.shifted[0]);
+    if (s3_q.tag.op == UopToGain || s3_q.tag.op == UopToHz) begin
+      if (s3_q.plan.zero) begin
+        s4_d.word = '0;
+      end else if (s3_q.plan.saturate || 32'(rounded) > s3_q.plan.limit) begin
+        s4_d.word = s3_q.plan.limit;
+      end else begin
+        s4_d.word = 32'(rounded);
+      end
+      if (s3_q.tag.op == UopToGain && !s3_q.plan.zero) begin
+        s4_d.word[GainWordW-1:GainMantW] = s3_q.plan.expo_field;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s4_valid_q <= 1'b0;
-      s4_op_q <= UopFma;
-      s4_dst_q <= '0;
-      s4_big_q <= '0;
-      s4_small_q <= '0;
-      s4_big_sign_q <= 1'b0;
-      s4_small_sign_q <= 1'b0;
-      s4_exp_q <= '0;
-      s4_base_q <= '0;
-      s4_step_q <= '0;
-      s4_special_q <= 1'b0;
-      s4_odd_q <= 1'b0;
-      s4_texp_q <= '0;
-      s4_fixed_q <= '0;
-      s4_value_q <= FloatZero;
-      s4_word_q <= '0;
+      s4_q <= '0;
     end else begin
       s4_valid_q <= s3_valid_q;
-      if (s3_valid_q) begin
-        s4_op_q <= s3_op_q;
-        s4_dst_q <= s3_dst_q;
-        s4_big_q <= align_big;
-        s4_small_q <= align_small;
-        s4_big_sign_q <= align_big_sign;
-        s4_small_sign_q <= align_small_sign;
-        s4_exp_q <= align_exp;
-        s4_base_q <= s3_base_q;
-        s4_step_q <= (TableW + FracW + 2)'(s3_delta_q) * (TableW + FracW + 2)'($signed({1'b0, s3_frac_q}));
-        s4_special_q <= s3_special_q;
-        s4_odd_q <= s3_odd_q;
-        s4_texp_q <= s3_texp_q;
-        s4_fixed_q <= s3_fixed_q;
-        s4_value_q <= s3_value_q;
-        s4_word_q <= s3_word_q;
-      end
+      if (s3_valid_q) s4_q <= s4_d;
     end
   end
 
-  // Stage 5: sum, the interpolated table value and loads
+  // Stage 5: sum, interpolated table value, loads. The sum is split into
+  // halves with carry select, because a ripple over 50 bits misses the clock.
   logic s5_valid_q;
-  op_t s5_op_q;
-  logic [OperandW-1:0] s5_dst_q;
+  tag_t s5_tag_q;
   pre_float_t s5_pre_q;
   logic [31:0] s5_word_q;
+
+  function automatic logic [WorkW:0] add_select(logic [WorkW-1:0] a, logic [WorkW-1:0] b,
+                                                logic carry_in);
+    logic [HalfW:0] low;
+    logic [HalfW:0] high0, high1;
+    low = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]} + (HalfW + 1)'(carry_in);
+    high0 = {1'b0, a[WorkW-1:HalfW]} + {1'b0, b[WorkW-1:HalfW]};
+    high1 = {1'b0, a[WorkW-1:HalfW]} + {1'b0, b[WorkW-1:HalfW]} + (HalfW + 1)'(1'b1);
+    return {low[HalfW] ? high1 : high0, low[HalfW-1:0]};
+  endfunction
 
   pre_float_t sum_pre, table_pre;
 
   always_comb begin
-    logic [WorkW:0] diff_big;
-    logic [WorkW-1:0] diff_small;
-    diff_big = {1'b0, s4_big_q} - {1'b0, s4_small_q};
-    diff_small = s4_small_q - s4_big_q;
+    logic [WorkW:0] forward;
+    logic [WorkW-1:0] sum, backward;
+    sum = WorkW'(add_select(s4_q.major, s4_q.minor, 1'b0));
+    forward = add_select(s4_q.major, ~s4_q.minor, 1'b1);
+    backward = WorkW'(add_select(s4_q.minor, ~s4_q.major, 1'b1));
     sum_pre = '0;
-    sum_pre.expo = s4_exp_q;
-    if (s4_big_sign_q == s4_small_sign_q) begin
-      sum_pre.mag = s4_big_q + s4_small_q;
-      sum_pre.sign = s4_big_sign_q;
+    sum_pre.expo = s4_q.expo;
+    if (s4_q.major_sign == s4_q.minor_sign) begin
+      sum_pre.mag = sum;
+      sum_pre.sign = s4_q.major_sign;
+    end else if (forward[WorkW]) begin
+      sum_pre.mag = forward[WorkW-1:0];
+      sum_pre.sign = s4_q.major_sign;
     end else begin
-      sum_pre.mag = diff_big[WorkW] ? diff_small : diff_big[WorkW-1:0];
-      sum_pre.sign = diff_big[WorkW] ? s4_small_sign_q : s4_big_sign_q;
+      sum_pre.mag = backward;
+      sum_pre.sign = s4_q.minor_sign;
     end
   end
 
@@ -502,36 +509,37 @@ module lgn_gain_fpu
     logic signed [FixW-1:0] total;
     total = '0;
     table_pre = '0;
-    interp = $signed(FixW'(s4_base_q)) + FixW'(s4_step_q >>> FracW);
+    interp = $signed(FixW'(s4_q.base)) + FixW'(s4_q.product >>> FracW);
     table_pre.mag = WorkW'(interp[TableW:0]);
-    table_pre.expo = s4_texp_q;
-    case (s4_op_q)
+    table_pre.expo = s4_q.texp;
+    case (s4_q.tag.op)
       UopLog: begin
-        if (s4_special_q) begin
+        // The magnitude of a negative log is taken as the ones' complement,
+        // 2^-24 short of exact, to keep an adder out of this stage
+        total = (FixW'(s4_q.log_int) <<< 24) + interp;
+        table_pre.sign = total < 0;
+        table_pre.mag = WorkW'(unsigned'(total < 0 ? ~total : total));
+        table_pre.expo = -wide_exp_t'(24);
+        if (s4_q.special) begin
           table_pre.sign = 1'b1;
           table_pre.mag = WorkW'(1) << 9;
           table_pre.expo = '0;
-        end else begin
-          total = s4_fixed_q + interp;
-          table_pre.sign = total < 0;
-          table_pre.mag = WorkW'(unsigned'(total < 0 ? -total : total));
-          table_pre.expo = -wide_exp_t'(24);
         end
       end
       UopExp: begin
         // Out of range: the largest value above, zero below
-        if (s4_special_q) begin
-          table_pre.mag = s4_odd_q ? {WorkW{1'b1}} : '0;
-          table_pre.expo = s4_odd_q ? ExpSaturate : wide_exp_t'(0);
+        if (s4_q.special) begin
+          table_pre.mag = s4_q.odd ? {WorkW{1'b1}} : '0;
+          table_pre.expo = s4_q.odd ? ExpSaturate : wide_exp_t'(0);
         end
       end
       UopRcpSeed: begin
-        if (s4_special_q) begin
+        if (s4_q.special) begin
           table_pre.mag = {WorkW{1'b1}};
           table_pre.expo = ExpSaturate;
         end
       end
-      UopRsqSeed: if (s4_special_q) table_pre.mag = '0;
+      UopRsqSeed: if (s4_q.special) table_pre.mag = '0;
       default: ;
     endcase
   end
@@ -539,32 +547,29 @@ module lgn_gain_fpu
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s5_valid_q <= 1'b0;
-      s5_op_q <= UopFma;
-      s5_dst_q <= '0;
+      s5_tag_q <= '0;
       s5_pre_q <= '0;
       s5_word_q <= '0;
     end else begin
       s5_valid_q <= s4_valid_q;
       if (s4_valid_q) begin
-        s5_op_q <= s4_op_q;
-        s5_dst_q <= s4_dst_q;
-        if (s4_op_q == UopFma) begin
+        s5_tag_q <= s4_q.tag;
+        if (s4_q.tag.op == UopFma) begin
           s5_pre_q <= sum_pre;
-        end else if (is_table_op(s4_op_q)) begin
+        end else if (is_table_op(s4_q.tag.op)) begin
           s5_pre_q <= table_pre;
         end else begin
-          s5_pre_q <= '{sign: s4_value_q.sign, mag: WorkW'(s4_value_q.mant),
-                        expo: wide_exp_t'(s4_value_q.expo)};
+          s5_pre_q <= '{sign: s4_q.value.sign, mag: WorkW'(s4_q.value.mant),
+                        expo: wide_exp_t'(s4_q.value.expo)};
         end
-        s5_word_q <= s4_word_q;
+        s5_word_q <= s4_q.word;
       end
     end
   end
 
   // Stage 6: leading zeros
   logic s6_valid_q;
-  op_t s6_op_q;
-  logic [OperandW-1:0] s6_dst_q;
+  tag_t s6_tag_q;
   pre_float_t s6_pre_q;
   logic [5:0] s6_zeros_q;
   logic [31:0] s6_word_q;
@@ -581,16 +586,14 @@ module lgn_gain_fpu
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s6_valid_q <= 1'b0;
-      s6_op_q <= UopFma;
-      s6_dst_q <= '0;
+      s6_tag_q <= '0;
       s6_pre_q <= '0;
       s6_zeros_q <= '0;
       s6_word_q <= '0;
     end else begin
       s6_valid_q <= s5_valid_q;
       if (s5_valid_q) begin
-        s6_op_q <= s5_op_q;
-        s6_dst_q <= s5_dst_q;
+        s6_tag_q <= s5_tag_q;
         s6_pre_q <= s5_pre_q;
         s6_zeros_q <= zeros;
         s6_word_q <= s5_word_q;
@@ -635,8 +638,8 @@ module lgn_gain_fpu
     end else begin
       s7_valid_q <= s6_valid_q;
       if (s6_valid_q) begin
-        s7_dst_q <= s6_dst_q;
-        s7_value_q <= is_word_op(s6_op_q) ? FloatZero : norm;
+        s7_dst_q <= s6_tag_q.dst;
+        s7_value_q <= is_word_op(s6_tag_q.op) ? FloatZero : norm;
         s7_word_q <= s6_word_q;
       end
     end

@@ -21,21 +21,22 @@ package lgn_gain_pkg;
   localparam gfloat_t FloatZero = '{sign: 1'b0, expo: '0, mant: '0};
 
   // Register file and operand space
-  localparam int unsigned NumRegs = 48;
-  localparam int unsigned OperandW = 7;
-  localparam int unsigned ConstBase = 64;
+  localparam int unsigned NumRegs = 92;
+  localparam int unsigned RegIndexW = $clog2(NumRegs);
+  localparam int unsigned OperandW = 8;
+  localparam int unsigned ConstBase = 128;
 
   // Result sinks beyond the register file
-  localparam logic [OperandW-1:0] SinkGc = 7'd64;
-  localparam logic [OperandW-1:0] SinkGf = 7'd65;
-  localparam logic [OperandW-1:0] SinkGr = 7'd66;
-  localparam logic [OperandW-1:0] SinkHf = 7'd67;
-  localparam logic [OperandW-1:0] SinkHr = 7'd68;
-  localparam logic [OperandW-1:0] SinkBn = 7'd72;
-  localparam logic [OperandW-1:0] SinkQa = 7'd73;
-  localparam logic [OperandW-1:0] SinkTreq = 7'd74;
-  localparam logic [OperandW-1:0] SinkLevel = 7'd75;
-  localparam logic [OperandW-1:0] SinkFlag = 7'd76;
+  localparam logic [OperandW-1:0] SinkGc = 8'd128;
+  localparam logic [OperandW-1:0] SinkGf = 8'd129;
+  localparam logic [OperandW-1:0] SinkGr = 8'd130;
+  localparam logic [OperandW-1:0] SinkHf = 8'd131;
+  localparam logic [OperandW-1:0] SinkHr = 8'd132;
+  localparam logic [OperandW-1:0] SinkBn = 8'd136;
+  localparam logic [OperandW-1:0] SinkQa = 8'd137;
+  localparam logic [OperandW-1:0] SinkTreq = 8'd138;
+  localparam logic [OperandW-1:0] SinkLevel = 8'd139;
+  localparam logic [OperandW-1:0] SinkFlag = 8'd140;
 
   // Register formats of the host
   localparam int unsigned RealMantW = 16;
@@ -117,9 +118,9 @@ package lgn_gain_pkg;
   localparam form_t FormFll2 = 3'd4;
 
   // Form operand of UopForm
-  localparam logic [8:0] FormFromStates = 9'd5;
-  localparam logic [8:0] FormFromStartFll = 9'd6;
-  localparam logic [8:0] FormFromFallback = 9'd7;
+  localparam logic [9:0] FormFromStates = 10'd5;
+  localparam logic [9:0] FormFromStartFll = 10'd6;
+  localparam logic [9:0] FormFromFallback = 10'd7;
 
   // Parameters that UopLoad reads
   typedef logic [4:0] param_t;
@@ -147,6 +148,8 @@ package lgn_gain_pkg;
   localparam param_t ParCov4 = 5'd21;
   localparam param_t ParCov5 = 5'd22;
 
+  localparam int unsigned ImmW = 10;
+
   typedef struct packed {
     op_t op;
     logic [OperandW-1:0] dst;
@@ -157,7 +160,7 @@ package lgn_gain_pkg;
     logic neg_c;
     logic invert;
     cond_t cond;
-    logic [8:0] imm;
+    logic [ImmW-1:0] imm;
   } uop_t;
 
   // Channel state that a solve starts from

@@ -57,7 +57,7 @@ module lgn_gain_regs
   localparam logic [11:0] OffDropCount = 12'h068;
   localparam logic [11:0] OffLimitCount = 12'h06C;
   localparam logic [11:0] OffCoefFirst = 12'h100;
-  localparam logic [11:0] OffCoefLast = 12'h17C;
+  localparam logic [11:0] OffCoefLast = 12'h27C;
 
   // Channel offsets
   localparam logic [7:0] OffChanCfg = 8'h00;
@@ -116,7 +116,7 @@ module lgn_gain_regs
   assign chan_off = reg_req_i.addr[7:0];
   assign access = reg_req_i.valid && !rsp_q.ready;
   assign bound_index = 3'(global_off[4:2]);
-  assign coef_row = global_off[8:5] - 4'd8;
+  assign coef_row = 4'((global_off - OffCoefFirst) >> 5);
   assign coef_word = global_off[4:2];
   assign view_chan_o = chan_index;
 

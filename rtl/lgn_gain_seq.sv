@@ -43,8 +43,14 @@ module lgn_gain_seq
   solve_ctx_t ctx_q;
   logic [1:0] states_q;
 
-  // Fetch
-  logic [PcW-1:0] pc_q, instr_pc_q;
+  // Fetch in two stages: eight program banks read in parallel, then the
+  // bank of the fetched address. A taken branch costs two cycles.
+  localparam int unsigned FetchBankW = 7;
+  localparam int unsigned NumBanks = 2 ** (PcW - FetchBankW);
+
+  logic [PcW-1:0] pc_q, fetch_pc_q, instr_pc_q;
+  uop_t [NumBanks-1:0] bank_q;
+  logic fetch_valid_q;
   uop_t instr_q;
   logic instr_valid_q;
   logic [1:0][PcW-1:0] stack_q;
@@ -83,14 +89,15 @@ module lgn_gain_seq
   logic quant_start, quant_done;
   logic [IntervalW-1:0] quant_interval;
 
-  localparam int unsigned NumConstants = $size(ConstTable);
-
-  // Operand and parameter reads
-  function automatic gfloat_t operand(logic [OperandW-1:0] index);
-    if (32'(index) < NumRegs) return regs_q[index[5:0]];
-    if (32'(index) >= ConstBase && 32'(index) - ConstBase < NumConstants) begin
-      return gfloat_t'(ConstTable[index-OperandW'(ConstBase)]);
+  // Operand reads. A result written back in this cycle is forwarded, which
+  // saves a cycle on every dependent step.
+  function automatic gfloat_t operand(logic [OperandW-1:0] index, gfloat_t [NumRegs-1:0] regs,
+                                      logic forward, logic [OperandW-1:0] forward_dst,
+                                      gfloat_t forward_value);
+    if (32'(index) < NumRegs) begin
+      return (forward && forward_dst == index) ? forward_value : regs[index[RegIndexW-1:0]];
     end
+    if (32'(index) >= ConstBase) return gfloat_t'(ConstTable[5'(index - OperandW'(ConstBase))]);
     return FloatZero;
   endfunction
 
@@ -108,89 +115,98 @@ module lgn_gain_seq
     return '{sign: word[15], expo: -ExpW'(SlopeFrac), mant: MantW'(magnitude)};
   endfunction
 
+  // Parameter of a load
   logic [3:0] row;
+  gfloat_t load_value;
+
   assign row = {level_q, cfg_i.osc};
 
-  function automatic gfloat_t parameter_value(param_t param);
-    logic kalman;
-    kalman = ctx_q.kalman;
-    case (param)
-      ParCn0: return raw_int(MantW'(ctx_q.cn0), '0);
-      ParEpochMs: return raw_int(MantW'(ctx_q.epoch_ms), '0);
-      ParJerk: return raw_int(MantW'(ctx_q.jerk), -ExpW'(8));
-      ParK: return raw_real(cfg_i.k);
-      ParTPrev: return raw_int(MantW'(ctx_q.t_prev), '0);
-      ParFloor: return raw_real(cfg_i.floor);
-      ParB1: return raw_real(coef_i[row][kalman ? 2 : 0]);
-      ParMu1: return raw_slope(coef_i[row][kalman ? 3 : 1][15:0]);
-      ParB2: return raw_real(coef_i[row][4]);
-      ParE2: return raw_slope(coef_i[row][5][15:0]);
-      ParB3: return raw_real(coef_i[row][6]);
-      ParE3: return raw_slope(coef_i[row][7][15:0]);
-      ParTNew: return raw_int(MantW'(t_new_q), '0);
-      ParStartBn: return raw_int(MantW'(cfg_i.start_bn), -ExpW'(HzFrac));
-      ParPullInBw: return raw_int(MantW'(cfg_i.pullin_bw), -ExpW'(HzFrac));
-      ParWaveInv2: return gfloat_t'((ctx_q.band == BandL5) ? WaveInv2L5 : WaveInv2L1);
-      ParTol: return raw_real(cfg_i.tol);
-      ParCov0: return gfloat_t'(cov_rdata_i[0*FloatW+:FloatW]);
-      ParCov1: return gfloat_t'(cov_rdata_i[1*FloatW+:FloatW]);
-      ParCov2: return gfloat_t'(cov_rdata_i[2*FloatW+:FloatW]);
-      ParCov3: return gfloat_t'(cov_rdata_i[3*FloatW+:FloatW]);
-      ParCov4: return gfloat_t'(cov_rdata_i[4*FloatW+:FloatW]);
-      ParCov5: return gfloat_t'(cov_rdata_i[5*FloatW+:FloatW]);
-      default: return FloatZero;
+  always_comb begin
+    logic [2:0] b1_word, mu1_word;
+    b1_word = ctx_q.kalman ? 3'd2 : 3'd0;
+    mu1_word = ctx_q.kalman ? 3'd3 : 3'd1;
+    case (param_t'(instr_q.imm[4:0]))
+      ParCn0: load_value = raw_int(MantW'(ctx_q.cn0), '0);
+      ParEpochMs: load_value = raw_int(MantW'(ctx_q.epoch_ms), '0);
+      ParJerk: load_value = raw_int(MantW'(ctx_q.jerk), -ExpW'(8));
+      ParK: load_value = raw_real(cfg_i.k);
+      ParTPrev: load_value = raw_int(MantW'(ctx_q.t_prev), '0);
+      ParFloor: load_value = raw_real(cfg_i.floor);
+      ParB1: load_value = raw_real(coef_i[row][b1_word]);
+      ParMu1: load_value = raw_slope(coef_i[row][mu1_word][15:0]);
+      ParB2: load_value = raw_real(coef_i[row][4]);
+      ParE2: load_value = raw_slope(coef_i[row][5][15:0]);
+      ParB3: load_value = raw_real(coef_i[row][6]);
+      ParE3: load_value = raw_slope(coef_i[row][7][15:0]);
+      ParTNew: load_value = raw_int(MantW'(t_new_q), '0);
+      ParStartBn: load_value = raw_int(MantW'(cfg_i.start_bn), -ExpW'(HzFrac));
+      ParPullInBw: load_value = raw_int(MantW'(cfg_i.pullin_bw), -ExpW'(HzFrac));
+      ParWaveInv2: load_value = gfloat_t'((ctx_q.band == BandL5) ? WaveInv2L5 : WaveInv2L1);
+      ParTol: load_value = raw_real(cfg_i.tol);
+      ParCov0: load_value = gfloat_t'(cov_rdata_i[0*FloatW+:FloatW]);
+      ParCov1: load_value = gfloat_t'(cov_rdata_i[1*FloatW+:FloatW]);
+      ParCov2: load_value = gfloat_t'(cov_rdata_i[2*FloatW+:FloatW]);
+      ParCov3: load_value = gfloat_t'(cov_rdata_i[3*FloatW+:FloatW]);
+      ParCov4: load_value = gfloat_t'(cov_rdata_i[4*FloatW+:FloatW]);
+      ParCov5: load_value = gfloat_t'(cov_rdata_i[5*FloatW+:FloatW]);
+      default: load_value = FloatZero;
     endcase
-  endfunction
+  end
 
   // Hazards
-  function automatic logic reg_busy(logic [OperandW-1:0] index);
-    return 32'(index) < NumRegs && reg_busy_q[index[5:0]];
+  function automatic logic reg_busy(logic [OperandW-1:0] index, logic [NumRegs-1:0] busy,
+                                    logic forward, logic [OperandW-1:0] forward_dst);
+    return 32'(index) < NumRegs && busy[index[RegIndexW-1:0]] && !(forward && forward_dst == index);
   endfunction
 
   logic is_arith, reads_b, reads_c, arith_ready, sink_busy;
 
-  assign is_arith = instr_q.op < UopBranch;
-  assign reads_b = instr_q.op inside {UopFma, UopMax, UopMin, UopCmpLe};
-  assign reads_c = instr_q.op == UopFma;
-  assign sink_busy = (instr_q.dst == SinkTreq && treq_busy_q) ||
-                     (instr_q.dst == SinkLevel && level_busy_q);
-  assign arith_ready = !(instr_q.op != UopLoad && reg_busy(instr_q.a)) &&
-                       !(reads_b && reg_busy(instr_q.b)) && !(reads_c && reg_busy(instr_q.c)) &&
-                       !reg_busy(instr_q.dst) && !sink_busy;
+  always_comb begin
+    is_arith = instr_q.op < UopBranch;
+    reads_b = instr_q.op inside {UopFma, UopMax, UopMin, UopCmpLe};
+    reads_c = instr_q.op == UopFma;
+    sink_busy = (instr_q.dst == SinkTreq && treq_busy_q) ||
+                (instr_q.dst == SinkLevel && level_busy_q);
+    arith_ready = !(instr_q.op != UopLoad && reg_busy(instr_q.a, reg_busy_q, wb_valid, wb_dst)) &&
+                  !(reads_b && reg_busy(instr_q.b, reg_busy_q, wb_valid, wb_dst)) &&
+                  !(reads_c && reg_busy(instr_q.c, reg_busy_q, wb_valid, wb_dst)) &&
+                  !reg_busy(instr_q.dst, reg_busy_q, wb_valid, wb_dst) && !sink_busy;
+  end
 
-  // Branch conditions
-  function automatic logic condition(cond_t cond);
-    case (cond)
-      CondAlways: return 1'b1;
-      CondQuiet: return ctx_q.mode == ChanModeIdle;
-      CondLost: return ctx_q.mode == ChanModeLost;
-      CondPullIn: return ctx_q.mode == ChanModePullIn;
-      CondStart: return ctx_q.mode == ChanModePllStart;
-      CondFallback: return ctx_q.mode == ChanModeFallback;
-      CondKalman: return ctx_q.kalman;
-      CondFallbackFll1: return cfg_i.fallback_fll == 2'd1;
-      CondStartFll0: return cfg_i.start_fll == 2'd0;
-      CondStates1: return states_q == 2'd1;
-      CondStates2: return states_q == 2'd2;
-      CondWarm: return ctx_q.warm;
-      CondDone: return flag_q || iter_q >= cfg_i.limit;
-      CondSameLevel: return level_same_q;
-      CondAssist:
-      return ctx_q.mode == ChanModePllStart && (form_q == FormFll1 || form_q == FormFll2);
-      CondFormPll1: return form_q == FormPll1;
-      CondFormPll2: return form_q == FormPll2;
-      CondFormFll1: return form_q == FormFll1;
-      CondFormFll2: return form_q == FormFll2;
-      default: return 1'b0;
-    endcase
-  endfunction
+  // Branch conditions, indexed by cond_t
+  logic [31:0] conditions;
+
+  always_comb begin
+    conditions = '0;
+    conditions[CondAlways] = 1'b1;
+    conditions[CondQuiet] = ctx_q.mode == ChanModeIdle;
+    conditions[CondLost] = ctx_q.mode == ChanModeLost;
+    conditions[CondPullIn] = ctx_q.mode == ChanModePullIn;
+    conditions[CondStart] = ctx_q.mode == ChanModePllStart;
+    conditions[CondFallback] = ctx_q.mode == ChanModeFallback;
+    conditions[CondKalman] = ctx_q.kalman;
+    conditions[CondFallbackFll1] = cfg_i.fallback_fll == 2'd1;
+    conditions[CondStartFll0] = cfg_i.start_fll == 2'd0;
+    conditions[CondStates1] = states_q == 2'd1;
+    conditions[CondStates2] = states_q == 2'd2;
+    conditions[CondWarm] = ctx_q.warm;
+    conditions[CondDone] = flag_q || iter_q >= cfg_i.limit;
+    conditions[CondSameLevel] = level_same_q;
+    conditions[CondAssist] = ctx_q.mode == ChanModePllStart &&
+                             (form_q == FormFll1 || form_q == FormFll2);
+    conditions[CondFormPll1] = form_q == FormPll1;
+    conditions[CondFormPll2] = form_q == FormPll2;
+    conditions[CondFormFll1] = form_q == FormFll1;
+    conditions[CondFormFll2] = form_q == FormFll2;
+  end
 
   // Level with hysteresis
-  function automatic logic [LevelW-1:0] level_count(logic signed [LogW+1:0] y);
+  function automatic logic [LevelW-1:0] level_count(logic signed [LogW+1:0] y,
+                                                    logic [NumBounds-1:0][LogW-1:0] bounds);
     logic [LevelW-1:0] count;
     count = '0;
     for (int unsigned i = 0; i < NumBounds; i++) begin
-      if ((LogW + 2)'($signed(cfg_i.bounds[i])) <= y) count = count + 1'b1;
+      if ((LogW + 2)'($signed(bounds[i])) <= y) count = count + 1'b1;
     end
     return count;
   endfunction
@@ -202,9 +218,9 @@ module lgn_gain_seq
     logic [LevelW-1:0] up, down;
     y = (LogW + 2)'($signed(level_word_q));
     hyst = $signed({2'b00, cfg_i.hyst});
-    up = level_count(y - hyst);
-    down = level_count(y + hyst);
-    if (!ctx_q.level_valid) level_new = level_count(y);
+    up = level_count(y - hyst, cfg_i.bounds);
+    down = level_count(y + hyst, cfg_i.bounds);
+    if (!ctx_q.level_valid) level_new = level_count(y, cfg_i.bounds);
     else if (up > ctx_q.level) level_new = up;
     else if (down < ctx_q.level) level_new = down;
     else level_new = ctx_q.level;
@@ -228,7 +244,7 @@ module lgn_gain_seq
         case (instr_q.op)
           UopBranch: begin
             ready = !(instr_q.cond == CondDone && flag_count_q != '0);
-            jump = condition(instr_q.cond) ^ instr_q.invert;
+            jump = conditions[instr_q.cond] ^ instr_q.invert;
             target = instr_q.imm;
           end
           UopCall: begin
@@ -265,10 +281,12 @@ module lgn_gain_seq
   end
 
   assign fpu_valid = advance && is_arith;
-  assign fpu_a = (instr_q.op == UopLoad) ? parameter_value(param_t'(instr_q.imm[4:0])) :
-                                           operand(instr_q.a);
-  assign fpu_b = operand(instr_q.b);
-  assign fpu_c = operand(instr_q.c);
+  always_comb begin
+    fpu_a = (instr_q.op == UopLoad) ? load_value :
+                                      operand(instr_q.a, regs_q, wb_valid, wb_dst, wb_value);
+    fpu_b = operand(instr_q.b, regs_q, wb_valid, wb_dst, wb_value);
+    fpu_c = operand(instr_q.c, regs_q, wb_valid, wb_dst, wb_value);
+  end
 
   lgn_gain_fpu u_fpu (
       .clk_i      (clk_i),
@@ -306,6 +324,9 @@ module lgn_gain_seq
       ctx_q <= '0;
       states_q <= 2'd3;
       pc_q <= '0;
+      fetch_pc_q <= '0;
+      bank_q <= '0;
+      fetch_valid_q <= 1'b0;
       instr_pc_q <= '0;
       instr_q <= '0;
       instr_valid_q <= 1'b0;
@@ -326,6 +347,7 @@ module lgn_gain_seq
       ctx_q <= ctx_i;
       states_q <= cfg_i.pll_states;
       pc_q <= LabEntry;
+      fetch_valid_q <= 1'b0;
       instr_valid_q <= 1'b0;
       depth_q <= '0;
       form_q <= FormPll3;
@@ -342,12 +364,22 @@ module lgn_gain_seq
       // Fetch
       if (jump) begin
         pc_q <= target;
+        fetch_valid_q <= 1'b0;
         instr_valid_q <= 1'b0;
-      end else if (!instr_valid_q || advance) begin
-        instr_q <= ucode(pc_q);
-        instr_pc_q <= pc_q;
-        pc_q <= pc_q + 1'b1;
-        instr_valid_q <= 1'b1;
+      end else begin
+        if (!instr_valid_q || advance) begin
+          instr_q <= bank_q[fetch_pc_q[PcW-1:FetchBankW]];
+          instr_pc_q <= fetch_pc_q;
+          instr_valid_q <= fetch_valid_q;
+        end
+        if (!fetch_valid_q || !instr_valid_q || advance) begin
+          for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+            bank_q[bank] <= ucode({(PcW - FetchBankW)'(bank), pc_q[FetchBankW-1:0]});
+          end
+          fetch_pc_q <= pc_q;
+          fetch_valid_q <= 1'b1;
+          pc_q <= pc_q + 1'b1;
+        end
       end
 
       // Control operations
@@ -355,7 +387,7 @@ module lgn_gain_seq
       if (advance) begin
         case (instr_q.op)
           UopCall: begin
-            stack_q <= {stack_q[0], pc_q};
+            stack_q <= {stack_q[0], instr_pc_q + 1'b1};
             depth_q <= depth_q + 1'b1;
           end
           UopRet: begin
@@ -380,9 +412,9 @@ module lgn_gain_seq
             endcase
             if (instr_q.imm == FormFromStartFll) begin
               fll_states_q <= (cfg_i.start_fll == 2'd1) ? 2'd1 : 2'd2;
-            end else if (instr_q.imm == 9'(FormFll1)) begin
+            end else if (instr_q.imm == ImmW'(FormFll1)) begin
               fll_states_q <= 2'd1;
-            end else if (instr_q.imm == 9'(FormFll2)) begin
+            end else if (instr_q.imm == ImmW'(FormFll2)) begin
               fll_states_q <= 2'd2;
             end
           end
@@ -404,8 +436,8 @@ module lgn_gain_seq
   always_comb begin
     reg_set = '0;
     reg_clear = '0;
-    if (fpu_valid && 32'(instr_q.dst) < NumRegs) reg_set[instr_q.dst[5:0]] = 1'b1;
-    if (wb_valid && 32'(wb_dst) < NumRegs) reg_clear[wb_dst[5:0]] = 1'b1;
+    if (fpu_valid && 32'(instr_q.dst) < NumRegs) reg_set[instr_q.dst[RegIndexW-1:0]] = 1'b1;
+    if (wb_valid && 32'(wb_dst) < NumRegs) reg_clear[wb_dst[RegIndexW-1:0]] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -436,11 +468,11 @@ module lgn_gain_seq
         qa_q <= '0;
         flag_q <= 1'b0;
       end
-      if (advance && instr_q.op == UopFlagInit) flag_q <= iter_q != '0;
+      if (advance && instr_q.op == UopFlagInit) flag_q <= iter_q >= IterW'(2'd2);
 
       if (wb_valid) begin
         if (32'(wb_dst) < NumRegs) begin
-          regs_q[wb_dst[5:0]] <= wb_value;
+          regs_q[wb_dst[RegIndexW-1:0]] <= wb_value;
         end else begin
           case (wb_dst)
             SinkGc, SinkGf, SinkGr, SinkHf, SinkHr: begin
@@ -508,12 +540,12 @@ module lgn_gain_seq
 
   assign cov_we_o = emit_valid_o && emit_ready_i && emit_keep_i && kalman_done_q;
   assign cov_wdata_o = {
-    regs_q[RegP33[5:0]],
-    regs_q[RegP23[5:0]],
-    regs_q[RegP22[5:0]],
-    regs_q[RegP13[5:0]],
-    regs_q[RegP12[5:0]],
-    regs_q[RegP11[5:0]]
+    regs_q[RegP33[RegIndexW-1:0]],
+    regs_q[RegP23[RegIndexW-1:0]],
+    regs_q[RegP22[RegIndexW-1:0]],
+    regs_q[RegP13[RegIndexW-1:0]],
+    regs_q[RegP12[RegIndexW-1:0]],
+    regs_q[RegP11[RegIndexW-1:0]]
   };
 
   assign idle_o = !busy_q;

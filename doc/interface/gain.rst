@@ -196,23 +196,34 @@ continuous formulas of :doc:`/tracking/loop` with ``Bd`` in place of
 sets).
 
 **Kalman gains.** For ``n`` = 1 to 3 PLL states the state is phase,
-frequency and rate in cycles, Hz and Hz/s at ``Ti = T E``. ``A`` and ``Q``
-are the top-left ``n`` by ``n`` blocks of
+frequency and rate in cycles, Hz and Hz/s at ``Ti = T E``, built from
 
 ``A3 = [[1, Ti, Ti^2/2], [0, 1, Ti], [0, 0, 1]]`` and
 ``Q3 = (q_a / lambda^2) [[Ti^5/20, Ti^4/8, Ti^3/6], [Ti^4/8, Ti^3/3, Ti^2/2], [Ti^3/6, Ti^2/2, Ti]]``,
 
-and ``R = (1 + 1/(2 Ti c)) / (2 Ti c) / (4 pi^2)`` in cycles^2. An
-iteration computes ``M = A P A' + Q``, ``s = M11 + R``,
-``K = M[:, 1] / s`` and ``P = M - K M[1, :]``. ``P`` starts from the
-channel's stored covariance when it is valid and has ``n`` states (warm
-start), otherwise from zero. The solve stops after iteration ``i >= 2``
-when ``|K_j - K'_j| <= GAIN_KF_TOL |K_j|`` for every ``j``, with ``K'`` of
-iteration ``i - 1``, or after ``GAIN_KF_LIMIT`` iterations. Stopping at the
-limit keeps the last ``K``, sets the channel's limit flag and pulses
-``limit_o``. The last ``P`` is stored for the next solve. The register
-gains are ``Gc = K1 Ts / Ti``, ``Gf = K2 Ts`` and ``Gr = K3 Ts^2`` (those
-beyond ``n`` zero), and the set's ``bn`` is zero.
+and ``R = (1 + 1/(2 Ti c)) / (2 Ti c) / (4 pi^2)`` in cycles^2. ``A`` and
+``Q`` keep the top-left ``n`` by ``n`` blocks of ``A3`` and ``Q3``, and
+``A`` is the identity and ``Q`` zero elsewhere, so the recursion always runs
+on 3 by 3 matrices.
+
+A warm start runs the plain recursion from the channel's stored covariance
+``P``, when it is valid and has ``n`` states. An iteration computes
+``M = A P A' + Q``, ``K = M[:, 1] / (M11 + R)`` and ``P = M - K M[1, :]``.
+
+A cold start runs the doubling recursion, which reaches the steady state in
+about a dozen steps where the plain recursion from zero would take hundreds
+of iterations. It starts from ``Ak = A'``, ``G = e1 e1' / R`` and ``H = Q``,
+and a step computes ``W = (I + G H)^-1``, then ``Ak+ = Ak W Ak``,
+``G+ = G + Ak W G Ak'`` and ``H+ = H + Ak' H W Ak`` from the old values, and
+``K = H+[:, 1] / (H+11 + R)``. After the last step ``P = H - K H[1, :]``.
+
+Each iteration or step counts one against ``GAIN_KF_LIMIT``. The solve stops
+after iteration ``i >= 2`` when ``|K_j - K'_j| <= GAIN_KF_TOL |K_j|`` for
+every ``j``, with ``K'`` of iteration ``i - 1``, or when it reaches the
+limit. Stopping at the limit keeps the last ``K``, sets the channel's limit
+flag and pulses ``limit_o``. The last ``P`` is stored for the next solve.
+The register gains are ``Gc = K1 Ts / Ti``, ``Gf = K2 Ts`` and
+``Gr = K3 Ts^2`` (those beyond ``n`` zero), and the set's ``bn`` is zero.
 
 **Gain words.** A gain ``G > 0`` is sent as
 ``x = min(63, max(0, ceil(-log2 G) - 1))`` and
@@ -291,10 +302,12 @@ are within 4 ``GAIN_KF_TOL`` + 2^-10, relative. ``T`` and the level are
 exact, except where ``t`` is within 2^-12 relative of a whole number or
 ``y`` within 2^-10 of a boundary, where either neighbour may result.
 
-A solve takes a few hundred cycles plus, for a Kalman set, about 120 cycles
-per iteration. Requests from all 64 channels at once, with warm covariances,
-finish within one epoch (384,000 cycles). ``GAIN_BUSY_CYCLES`` holds the
-length of the last period in which the unit was busy.
+A PIF set takes about 300 cycles. A Kalman set takes about 500 cycles plus
+84 per three-state iteration of a warm start, or about 4,400 cycles from a
+cold start. Requests from all 64 channels at once finish within one epoch
+(384,000 cycles), even when every solve runs to the default limit of 64
+iterations. ``GAIN_BUSY_CYCLES`` holds the length of the last period in
+which the unit was busy.
 
 Registers, global block 0x05000
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -192,6 +192,19 @@ def sv_rom(name, width, values):
     return "\n".join(lines)
 
 
+STEP_W = 20
+
+
+def write_split(out, name, width, values):
+    # Padded to a power of two with the last entry, so that no index reads past the end
+    while (len(values) - 1) & (len(values) - 2):
+        values = values + [values[-1]]
+    steps = [values[i + 1] - values[i] for i in range(len(values) - 1)]
+    assert all(-2 ** (STEP_W - 1) <= v < 2 ** (STEP_W - 1) for v in steps)
+    out.write(sv_rom(name + "Base", width, values[:-1]) + "\n")
+    out.write(sv_rom(name + "Step", STEP_W, [v & (2 ** STEP_W - 1) for v in steps]) + "\n\n")
+
+
 def main():
     table = []
     for k in range(X_COUNT):
@@ -219,25 +232,28 @@ def main():
         out.write("package lgn_gain_table_pkg;\n\n")
         out.write(f"  localparam int unsigned CorrEntries = {X_COUNT};\n")
         out.write(f"  localparam int unsigned CorrFrac = {CORR_FRAC};\n")
-        out.write("\n")
-        out.write(f"  // PIF correction, entry k at log2(BN T) = {X_FIRST} + k/{int(1 / X_STEP)}\n")
+        out.write(f"  localparam int unsigned StepW = {STEP_W};\n\n")
+        # Each table is split into its entries and the steps to the next entry
+        out.write(f"  // PIF correction, entry k at log2(BN T) = {X_FIRST} + k/{int(1 / X_STEP)}, LSB 2^-15\n")
         for f, form in enumerate(FORMS):
             words = [round(row[f] * 2 ** CORR_FRAC) for row in table]
             name = "Corr" + form[:3].capitalize() + form[3]
-            out.write(sv_rom(name, 16, words) + "\n\n")
+            write_split(out, name, 16, words)
         out.write("  // log2(1 + i/64), LSB 2^-24\n")
-        out.write(sv_rom("Log2Table", 25, log_values) + "\n\n")
+        write_split(out, "Log2", 25, log_values)
         out.write("  // 2^(i/64), LSB 2^-23\n")
-        out.write(sv_rom("Exp2Table", 25, exp_values) + "\n\n")
+        write_split(out, "Exp2", 25, exp_values)
         out.write("  // 1/(1 + i/64), LSB 2^-24\n")
-        out.write(sv_rom("RcpTable", 25, rcp_values) + "\n\n")
+        write_split(out, "Rcp", 25, rcp_values)
         out.write("  // 1/sqrt(1 + i/64) and 1/sqrt(2 (1 + i/64)), LSB 2^-24\n")
-        out.write(sv_rom("RsqEvenTable", 25, rsq_even) + "\n\n")
-        out.write(sv_rom("RsqOddTable", 25, rsq_odd) + "\n\n")
+        write_split(out, "RsqEven", 25, rsq_even)
+        write_split(out, "RsqOdd", 25, rsq_odd)
         out.write("  // Constants of the micro-program, floats {sign, expo[9:0], mant[23:0]}\n")
         for i, (name, value) in enumerate(CONSTANTS):
             out.write(f"  localparam int unsigned Const{name} = {i};  // {value:.9g}\n")
-        out.write("\n" + sv_rom("ConstTable", 35, [float_word(v) for _, v in CONSTANTS]) + "\n\n")
+        words = [float_word(v) for _, v in CONSTANTS]
+        words += [0] * (32 - len(words))
+        out.write("\n" + sv_rom("ConstTable", 35, words) + "\n\n")
         out.write("  // 1/lambda^2 of the bands in 1/m^2\n")
         for name, wave in WAVELENGTHS:
             out.write(f"  localparam logic [34:0] {name} = 35'd{float_word(1.0 / wave ** 2)};  // {1.0 / wave ** 2:.9g}\n")

@@ -1,0 +1,2 @@
+-f dv/gain/lgn_gain.f
+dv/gain/tb_gain_checks.sv

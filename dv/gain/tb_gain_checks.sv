@@ -1,0 +1,1115 @@
+// Directed checks of the gain unit against a real-arithmetic model of its
+// specification, the noise bandwidth of its PIF sets, and the solve budget
+`timescale 1ns / 1ps
+
+module tb_gain_checks;
+
+  import lgn_pkg::*;
+  import lgn_track_pkg::*;
+  import lgn_gain_pkg::*;
+
+  localparam int NumChannels = 64;
+  localparam real Ts = 1.0 / 48.0e6;
+  localparam real Pi = 3.14159265358979;
+  localparam real WaveL1 = 299792458.0 / 1575.42e6;
+  localparam real WaveL5 = 299792458.0 / 1176.45e6;
+  localparam int EpochBudget = 384000;
+
+  typedef real mat3_t[3][3];
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1.3 clk = !clk;
+
+  // DUT
+  logic status_valid, cmd_valid, jerk_valid, result_valid, result_ready, limit;
+  gain_status_t status;
+  chan_cmd_t cmd;
+  aid_jerk_t jerk;
+  gain_result_t result;
+  reg_req_t reg_req;
+  reg_rsp_t reg_rsp;
+
+  lgn_gain #(
+      .NumChannels(NumChannels)
+  ) dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .status_valid_i(status_valid),
+      .status_i      (status),
+      .cmd_valid_i   (cmd_valid),
+      .cmd_i         (cmd),
+      .jerk_valid_i  (jerk_valid),
+      .jerk_i        (jerk),
+      .result_valid_o(result_valid),
+      .result_o      (result),
+      .result_ready_i(result_ready),
+      .reg_req_i     (reg_req),
+      .reg_rsp_o     (reg_rsp),
+      .limit_o       (limit)
+  );
+
+  int checks = 0;
+  int errors = 0;
+  int limit_pulses = 0;
+  longint cycle = 0;
+  string test_name;
+  string gain_file;
+  int ready_percent = 100;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && limit) limit_pulses <= limit_pulses + 1;
+  end
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 30) $error("%s: %s", test_name, what);
+    end
+  endfunction
+
+  function automatic real absr(real x);
+    return (x < 0.0) ? -x : x;
+  endfunction
+
+  function automatic real log2r(real x);
+    return $ln(x) / $ln(2.0);
+  endfunction
+
+  // Register formats
+  function automatic logic [31:0] real_word(real value);
+    int e;
+    int m;
+    if (value <= 0.0) return '0;
+    e = $floor(log2r(value)) - 15;
+    m = $rtoi(value / (2.0 ** e) + 0.5);
+    if (m > 65535) begin
+      m = m / 2;
+      e++;
+    end
+    return {8'd0, 8'(e), 16'(m)};
+  endfunction
+
+  function automatic real word_real(logic [31:0] word);
+    return real'(word[15:0]) * (2.0 ** int'($signed(word[23:16])));
+  endfunction
+
+  function automatic logic [31:0] slope_word(real value);
+    return 32'(16'($rtoi(value * 4096.0 + ((value < 0.0) ? -0.5 : 0.5))));
+  endfunction
+
+  function automatic real gain_value(gain_t g);
+    return real'(g.mant) * (2.0 ** (-(16 + int'(g.expo))));
+  endfunction
+
+  // Register bus
+  task automatic reg_access(input logic write, input logic [19:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output logic error);
+    @(negedge clk);
+    reg_req = '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
+    do @(negedge clk); while (!reg_rsp.ready);
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+    reg_req = '0;
+  endtask
+
+  task automatic reg_write(input logic [19:0] addr, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic error;
+    reg_access(1'b1, addr, wdata, rdata, error);
+    check(!error, $sformatf("write of 0x%05h answered an error", addr));
+  endtask
+
+  task automatic reg_read(input logic [19:0] addr, output logic [31:0] rdata);
+    logic error;
+    reg_access(1'b0, addr, '0, rdata, error);
+    check(!error, $sformatf("read of 0x%05h answered an error", addr));
+  endtask
+
+  function automatic logic [19:0] chan_addr(int c, int offset);
+    return 20'h50000 + 20'(c * 256 + offset);
+  endfunction
+
+  // Configuration as the model sees it
+  typedef struct {
+    real b1_pif, mu1_pif, b1_kf, mu1_kf, b2, e2, b3, e3;
+  } coef_row_t;
+
+  coef_row_t rows[12];
+  real bounds[5];
+  real hyst = 0.5;
+  real k_factor = 1.0;
+  real floor_qa = 0.01;
+  real jerk_default = 0.0;
+  real tol = 2.0 ** -10;
+  int iter_limit = 64;
+  real pullin_bw = 10.0;
+  real start_bn = 50.0;
+  int pll_states = 3;
+  int start_fll = 2;
+  int fallback_fll = 2;
+  int osc = 0;
+  real corr_table[61][5];
+
+  // Channel state of the model
+  typedef struct {
+    int gen;
+    bit active;
+    int t;
+    int level;
+    bit level_valid;
+    bit kalman;
+    int epoch_ms;
+    int band;
+    mat3_t p;
+    bit cov_valid;
+    int cov_states;
+    real aided_jerk;
+    bit jerk_held;
+    bit aid_on;
+  } chan_model_t;
+
+  chan_model_t chans[NumChannels];
+
+  // Table III (PIF and Kalman columns) and Table V coefficients of the
+  // adaptive paper, levels q_a = 0, 0.1, 1, 10, 100, 1000
+  task automatic program_tables();
+    real t3[12][6] = '{
+        '{0.257, 0.559, 0.272, 0.567, 1.191, 0.288},
+        '{0.700, 0.583, 0.719, 0.588, 0.313, 0.258},
+        '{0.166, 0.527, 0.247, 0.555, 1.677, 0.278},
+        '{0.190, 0.487, 0.279, 0.526, 1.981, 0.179},
+        '{0.140, 0.501, 0.211, 0.537, 2.212, 0.251},
+        '{0.140, 0.473, 0.213, 0.514, 2.858, 0.181},
+        '{0.103, 0.467, 0.163, 0.511, 3.597, 0.213},
+        '{0.104, 0.459, 0.163, 0.502, 4.110, 0.183},
+        '{0.076, 0.448, 0.121, 0.492, 5.662, 0.193},
+        '{0.074, 0.438, 0.124, 0.493, 5.910, 0.184},
+        '{0.052, 0.416, 0.092, 0.482, 8.271, 0.191},
+        '{0.052, 0.415, 0.090, 0.473, 8.433, 0.187}
+    };
+    real t5[12][2] = '{
+        '{0.133, 0.314}, '{0.167, 0.264}, '{0.133, 0.314}, '{0.167, 0.264},
+        '{0.246, 0.279}, '{0.263, 0.264}, '{0.420, 0.264}, '{0.659, 0.265},
+        '{0.420, 0.264}, '{0.659, 0.265}, '{1.049, 0.264}, '{1.049, 0.264}
+    };
+    for (int r = 0; r < 12; r++) begin
+      rows[r] = '{t3[r][0], t3[r][1], t3[r][2], t3[r][3], t3[r][4], t3[r][5], t5[r][0], t5[r][1]};
+      reg_write(20'h05100 + 20'(r * 32 + 0), real_word(rows[r].b1_pif));
+      reg_write(20'h05100 + 20'(r * 32 + 4), slope_word(rows[r].mu1_pif));
+      reg_write(20'h05100 + 20'(r * 32 + 8), real_word(rows[r].b1_kf));
+      reg_write(20'h05100 + 20'(r * 32 + 12), slope_word(rows[r].mu1_kf));
+      reg_write(20'h05100 + 20'(r * 32 + 16), real_word(rows[r].b2));
+      reg_write(20'h05100 + 20'(r * 32 + 20), slope_word(rows[r].e2));
+      reg_write(20'h05100 + 20'(r * 32 + 24), real_word(rows[r].b3));
+      reg_write(20'h05100 + 20'(r * 32 + 28), slope_word(rows[r].e3));
+      // The model uses the values as the registers hold them
+      rows[r].b1_pif = word_real(real_word(rows[r].b1_pif));
+      rows[r].b1_kf = word_real(real_word(rows[r].b1_kf));
+      rows[r].b2 = word_real(real_word(rows[r].b2));
+      rows[r].b3 = word_real(real_word(rows[r].b3));
+      rows[r].mu1_pif = real'($signed(slope_word(rows[r].mu1_pif)[15:0])) / 4096.0;
+      rows[r].mu1_kf = real'($signed(slope_word(rows[r].mu1_kf)[15:0])) / 4096.0;
+      rows[r].e2 = real'($signed(slope_word(rows[r].e2)[15:0])) / 4096.0;
+      rows[r].e3 = real'($signed(slope_word(rows[r].e3)[15:0])) / 4096.0;
+    end
+    bounds = '{-1276.0 / 256.0, -425.0 / 256.0, 425.0 / 256.0, 1276.0 / 256.0, 2126.0 / 256.0};
+  endtask
+
+  task automatic write_ctrl();
+    reg_write(20'h05000, {18'd0, 2'(fallback_fll), 2'd0, 2'(start_fll), 2'd0, 2'(pll_states), 2'd0,
+                          1'(osc), 1'b1});
+  endtask
+
+  task automatic load_corr_table();
+    int fd;
+    string line;
+    int row;
+    real x, v0, v1, v2, v3, v4;
+    fd = $fopen("dv/gain/pif_table.csv", "r");
+    check(fd != 0, "cannot open dv/gain/pif_table.csv");
+    row = 0;
+    while (fd != 0 && $fgets(line, fd) > 0) begin
+      if ($sscanf(line, "%f,%f,%f,%f,%f,%f", x, v0, v1, v2, v3, v4) == 6) begin
+        corr_table[row] = '{v0, v1, v2, v3, v4};
+        row++;
+      end
+    end
+    if (fd != 0) $fclose(fd);
+    check(row == 61, $sformatf("PIF table has %0d rows", row));
+  endtask
+
+  // Model: PIF gains of one loop form (0 to 2 PLL 1 to 3 states, 3 and 4 FLL)
+  typedef struct {
+    real gc, gf, gr, hf, hr, bn;
+  } model_gains_t;
+
+  function automatic real correction(int form, real log2x);
+    real pos;
+    int index;
+    pos = (log2x + 10.0) * 8.0;
+    if (pos < 0.0) pos = 0.0;
+    if (pos > 60.0) pos = 60.0;
+    index = $floor(pos);
+    if (index >= 60) return corr_table[60][form];
+    return corr_table[index][form] + (pos - index) * (corr_table[index+1][form] -
+                                                      corr_table[index][form]);
+  endfunction
+
+  function automatic void pif(int form, real bandwidth, real ti, inout model_gains_t g,
+                             input bit set_bn);
+    real x, bd, w;
+    x = bandwidth * ti;
+    if (x < 2.0 ** -10) x = 2.0 ** -10;
+    if (x > 2.0 ** -2.5) x = 2.0 ** -2.5;
+    if (set_bn) g.bn = x / ti;
+    bd = correction(form, log2r(x)) * x / ti;
+    case (form)
+      0: g.gc = 4.0 * bd * Ts;
+      1: begin
+        w = bd / 0.53;
+        g.gc = 1.414 * w * Ts;
+        g.gf = w * w * ti * Ts;
+      end
+      2: begin
+        w = bd / 0.7845;
+        g.gc = 2.4 * w * Ts;
+        g.gf = 1.1 * w * w * ti * Ts;
+        g.gr = w * w * w * ti * Ts * Ts;
+      end
+      3: g.hf = 8.0 * bd * Ts;
+      default: begin
+        w = bd / 0.53;
+        g.hf = 2.828 * w * Ts;
+        g.hr = 2.0 * w * w * Ts * Ts;
+      end
+    endcase
+  endfunction
+
+  function automatic int level_count(real y);
+    int n = 0;
+    for (int i = 0; i < 5; i++) if (bounds[i] <= y) n++;
+    return n;
+  endfunction
+
+  // Kalman recursion of the specification: the doubling recursion from a cold
+  // start, the plain recursion from a warm one
+  function automatic mat3_t mul3(mat3_t a, mat3_t b);
+    mat3_t r;
+    for (int i = 0; i < 3; i++) begin
+      for (int j = 0; j < 3; j++) begin
+        r[i][j] = 0.0;
+        for (int l = 0; l < 3; l++) r[i][j] += a[i][l] * b[l][j];
+      end
+    end
+    return r;
+  endfunction
+
+  function automatic mat3_t add3(mat3_t a, mat3_t b);
+    mat3_t r;
+    for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) r[i][j] = a[i][j] + b[i][j];
+    return r;
+  endfunction
+
+  function automatic mat3_t transpose3(mat3_t a);
+    mat3_t r;
+    for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) r[i][j] = a[j][i];
+    return r;
+  endfunction
+
+  function automatic mat3_t inverse3(mat3_t v);
+    mat3_t r;
+    real det;
+    r[0][0] = v[1][1] * v[2][2] - v[1][2] * v[2][1];
+    r[0][1] = v[0][2] * v[2][1] - v[0][1] * v[2][2];
+    r[0][2] = v[0][1] * v[1][2] - v[0][2] * v[1][1];
+    r[1][0] = v[1][2] * v[2][0] - v[1][0] * v[2][2];
+    r[1][1] = v[0][0] * v[2][2] - v[0][2] * v[2][0];
+    r[1][2] = v[0][2] * v[1][0] - v[0][0] * v[1][2];
+    r[2][0] = v[1][0] * v[2][1] - v[1][1] * v[2][0];
+    r[2][1] = v[0][1] * v[2][0] - v[0][0] * v[2][1];
+    r[2][2] = v[0][0] * v[1][1] - v[0][1] * v[1][0];
+    det = v[0][0] * r[0][0] + v[0][1] * r[1][0] + v[0][2] * r[2][0];
+    for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) r[i][j] = r[i][j] / det;
+    return r;
+  endfunction
+
+  function automatic bit settled(real k[3], real kp[3]);
+    for (int i = 0; i < 3; i++) if (absr(k[i] - kp[i]) > tol * absr(k[i])) return 0;
+    return 1;
+  endfunction
+
+  function automatic void kalman(int n, real qa, real wave, real ti, real c, bit warm,
+                                 inout mat3_t p, output real k[3], output int iterations,
+                                 output bit limited);
+    mat3_t a, q, m, ak, g, h, w, x, y, ak_next, g_next, h_next;
+    real qc, r;
+    real kp[3];
+    bit done;
+    qc = qa / (wave * wave);
+    a = '{'{1.0, ti, ti * ti / 2.0}, '{0.0, 1.0, ti}, '{0.0, 0.0, 1.0}};
+    q = '{'{qc * (ti ** 5) / 20.0, qc * (ti ** 4) / 8.0, qc * (ti ** 3) / 6.0},
+          '{qc * (ti ** 4) / 8.0, qc * (ti ** 3) / 3.0, qc * ti * ti / 2.0},
+          '{qc * (ti ** 3) / 6.0, qc * ti * ti / 2.0, qc * ti}};
+    // Forms of fewer states: identity and zero beyond the top-left block
+    for (int i = 0; i < 3; i++) begin
+      for (int j = 0; j < 3; j++) begin
+        if (i >= n || j >= n) begin
+          a[i][j] = (i == j) ? 1.0 : 0.0;
+          q[i][j] = 0.0;
+        end
+      end
+    end
+    r = (1.0 + 1.0 / (2.0 * ti * c)) / (2.0 * ti * c) / (4.0 * Pi * Pi);
+    k = '{0.0, 0.0, 0.0};
+    done = 0;
+    iterations = 0;
+    if (!warm) begin
+      ak = transpose3(a);
+      g = '{default: '{default: 0.0}};
+      g[0][0] = 1.0 / r;
+      h = q;
+      while (!done && iterations < iter_limit) begin
+        m = mul3(g, h);
+        for (int i = 0; i < 3; i++) m[i][i] += 1.0;
+        w = inverse3(m);
+        x = mul3(w, ak);
+        y = mul3(w, g);
+        ak_next = mul3(ak, x);
+        g_next = add3(g, mul3(mul3(ak, y), transpose3(ak)));
+        h_next = add3(h, mul3(transpose3(ak), mul3(h, x)));
+        ak = ak_next;
+        g = g_next;
+        h = h_next;
+        iterations++;
+        kp = k;
+        for (int i = 0; i < 3; i++) k[i] = h[i][0] / (h[0][0] + r);
+        done = iterations >= 2 && settled(k, kp);
+      end
+      for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) p[i][j] = h[i][j] - k[i] * h[0][j];
+    end else begin
+      while (!done && iterations < iter_limit) begin
+        m = add3(mul3(mul3(a, p), transpose3(a)), q);
+        kp = k;
+        for (int i = 0; i < 3; i++) k[i] = m[i][0] / (m[0][0] + r);
+        for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) p[i][j] = m[i][j] - k[i] * m[0][j];
+        iterations++;
+        done = iterations >= 2 && settled(k, kp);
+      end
+    end
+    limited = !done;
+  endfunction
+
+  // Channel commands and status words
+  task automatic start_channel(int c, int gen, int band);
+    @(negedge clk);
+    cmd = '0;
+    cmd.op = CmdStart;
+    cmd.chan = chan_t'(c);
+    cmd.gen = gen_t'(gen);
+    cmd.track.band = band_e'(band);
+    cmd_valid = 1'b1;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    chans[c].gen = gen;
+    chans[c].active = 1;
+    chans[c].t = 1;
+    chans[c].level_valid = 0;
+    chans[c].cov_valid = 0;
+    chans[c].jerk_held = 0;
+    chans[c].band = band;
+  endtask
+
+  task automatic stop_channel(int c, int gen);
+    @(negedge clk);
+    cmd = '0;
+    cmd.op = CmdStop;
+    cmd.chan = chan_t'(c);
+    cmd.gen = gen_t'(gen);
+    cmd_valid = 1'b1;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    chans[c].gen = gen;
+    chans[c].active = 0;
+  endtask
+
+  task automatic send_status(int c, chan_mode_e mode, real cn0_dbhz, bit synced, int period,
+                             bit restart = 0);
+    @(negedge clk);
+    status = '0;
+    status.chan = chan_t'(c);
+    status.gen = gen_t'(chans[c].gen);
+    status.mode = mode;
+    status.restart = restart;
+    status.cn0 = Cn0W'($rtoi(cn0_dbhz * 16.0 + 0.5));
+    status.synced = synced;
+    status.period = PeriodW'(period);
+    status.aid_on = chans[c].aid_on;
+    status_valid = 1'b1;
+    @(negedge clk);
+    status_valid = 1'b0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  // Results
+  gain_result_t results[$];
+
+  always @(posedge clk) begin
+    if (rst_n && result_valid && result_ready) results.push_back(result);
+  end
+
+  always @(negedge clk) begin
+    result_ready <= ($urandom_range(1, 100) <= ready_percent);
+  end
+
+  task automatic wait_idle(int limit_cycles = 2000000);
+    logic [31:0] status_word;
+    int waited = 0;
+    repeat (8) @(negedge clk);
+    while (waited < limit_cycles) begin
+      if (!result_valid && dut.seq_idle && dut.req_q == '0 && !dut.pick_valid_q) break;
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < limit_cycles, "unit did not go idle");
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic take_result(int c, output gain_result_t r, output bit found);
+    found = 0;
+    foreach (results[i]) begin
+      if (int'(results[i].chan) == c) begin
+        r = results[i];
+        results.delete(i);
+        found = 1;
+        return;
+      end
+    end
+  endtask
+
+  // Compares one gain with the model, relative
+  function automatic void compare_gain(string name, gain_t got, real want, real rel);
+    real value = gain_value(got);
+    if (want == 0.0) begin
+      check(got.mant == '0, $sformatf("%s: got %g, want zero", name, value));
+    end else begin
+      check(absr(value / want - 1.0) <= rel + 1.0 / 32768.0,
+            $sformatf("%s: got %g, want %g (%.3g%%)", name, value, want,
+                      100.0 * (value / want - 1.0)));
+    end
+  endfunction
+
+  function automatic void compare_set(int c, gain_result_t r, chan_mode_e mode, int t,
+                                      int mode_bits, int pll, int fll, model_gains_t g, real rel);
+    check(int'(r.gen) == chans[c].gen, $sformatf("channel %0d: generation %0d", c, r.gen));
+    check(r.mode == mode, $sformatf("channel %0d: mode %0d, want %0d", c, r.mode, mode));
+    check(int'(r.set.t) == t, $sformatf("channel %0d: T %0d, want %0d", c, r.set.t, t));
+    check(int'(r.set.mode) == mode_bits, $sformatf("channel %0d: loop mode %0d", c, r.set.mode));
+    check(int'(r.set.pll_states) == pll, $sformatf("channel %0d: PLL states %0d, want %0d", c,
+                                                   r.set.pll_states, pll));
+    check(int'(r.set.fll_states) == fll, $sformatf("channel %0d: FLL states %0d, want %0d", c,
+                                                   r.set.fll_states, fll));
+    check(r.set.enable == 1'b1, "loop enable");
+    compare_gain($sformatf("ch %0d Gc", c), r.set.gc, g.gc, rel);
+    compare_gain($sformatf("ch %0d Gf", c), r.set.gf, g.gf, rel);
+    compare_gain($sformatf("ch %0d Gr", c), r.set.gr, g.gr, rel);
+    compare_gain($sformatf("ch %0d Hf", c), r.set.hf, g.hf, rel);
+    compare_gain($sformatf("ch %0d Hr", c), r.set.hr, g.hr, rel);
+    if (g.bn == 0.0) check(r.bn == '0, "bn zero");
+    else check(absr(real'(r.bn) / 256.0 - g.bn) <= g.bn * 2.0 ** -10 + 1.0 / 256.0,
+               $sformatf("channel %0d: bn %g, want %g", c, real'(r.bn) / 256.0, g.bn));
+  endfunction
+
+  // Model of an adaptive or fallback solve: q_a, level and the set
+  function automatic real solve_qa(int c);
+    real kf, j, e, qa;
+    kf = (k_factor < 0.5) ? 0.5 : (k_factor > 1.0) ? 1.0 : k_factor;
+    j = (chans[c].aid_on && chans[c].jerk_held) ? chans[c].aided_jerk : jerk_default;
+    e = real'(chans[c].epoch_ms) * 1.0e-3;
+    qa = kf * kf * j * j * real'(chans[c].t) * e;
+    if (qa < floor_qa) qa = floor_qa;
+    return qa;
+  endfunction
+
+  function automatic int solve_level(int c, real qa);
+    real y = log2r(qa);
+    int up, down;
+    if (!chans[c].level_valid) return level_count(y);
+    up = level_count(y - hyst);
+    down = level_count(y + hyst);
+    if (up > chans[c].level) return up;
+    if (down < chans[c].level) return down;
+    return chans[c].level;
+  endfunction
+
+  function automatic int fit_interval(real t_real, bit synced, int period);
+    int r, p;
+    r = $floor(t_real);
+    if (r < 1) r = 1;
+    if (r > 200) r = 200;
+    p = (period < 2) ? 1 : period;
+    if (p > 1 && !synced) return 1;
+    if (p == 1) return r;
+    if (r >= p) return p * (r / p);
+    for (int d = r; d >= 1; d--) if (p % d == 0) return d;
+    return 1;
+  endfunction
+
+  // Checks the next set of a channel against the model of its mode
+  task automatic expect_set(int c, chan_mode_e mode, real cn0_dbhz, bit synced, int period,
+                            real rel = 2.0 ** -10);
+    gain_result_t r;
+    bit found;
+    model_gains_t g;
+    real e, l, ti, qa, t_s, c_lin;
+    int level, row, t, n, iterations;
+    bit limited;
+    real k[3];
+    wait_idle();
+    take_result(c, r, found);
+    check(found, $sformatf("channel %0d: no set in mode %0d", c, mode));
+    if (!found) return;
+    g = '{default: 0.0};
+    e = real'(chans[c].epoch_ms) * 1.0e-3;
+    l = real'($rtoi(cn0_dbhz * 16.0 + 0.5)) * log2r(10.0) / 160.0;
+    c_lin = 2.0 ** l;
+    t = 1;
+    case (mode)
+      ChanModePullIn: begin
+        pif(4, pullin_bw, e, g, 1);
+        compare_set(c, r, mode, 1, ModeFll, 0, 2, g, rel);
+      end
+      ChanModePllStart: begin
+        pif(2, start_bn, e, g, 1);
+        if (start_fll > 0) pif(start_fll + 2, pullin_bw, e, g, 0);
+        compare_set(c, r, mode, 1, ModePll, 3, start_fll, g, rel);
+      end
+      ChanModeAdaptive, ChanModeFallback: begin
+        qa = solve_qa(c);
+        level = solve_level(c, qa);
+        row = 2 * level + osc;
+        if (mode == ChanModeFallback) begin
+          if (fallback_fll == 1) begin
+            real th, sigma2, b, s1, s2, s3, alpha;
+            th = e / 2.0;
+            sigma2 = (1.0 + 1.0 / (2.0 * th * c_lin)) / (th * c_lin) / (4.0 * Pi * Pi * th * th);
+            b = qa * e * e * e / ((chans[c].band ? WaveL5 : WaveL1) ** 2) / sigma2;
+            s1 = $sqrt(b * b + 16.0 * b);
+            s2 = $sqrt(4.0 + s1);
+            s3 = 8.0 - s1 + (2.0 * b + 16.0) / s2;
+            s3 = $sqrt((s3 < 0.0) ? 0.0 : s3);
+            alpha = 1.0 + s2 / 2.0 - s3 / 2.0;
+            pif(3, alpha / (4.0 * e), e, g, 1);
+          end else begin
+            pif(4, 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l), e, g, 1);
+          end
+          compare_set(c, r, mode, 1, ModeFll, 0, fallback_fll, g, rel);
+        end else begin
+          if (chans[c].kalman) begin
+            t_s = 2.0 ** (log2r(rows[row].b1_kf) - rows[row].mu1_kf * l);
+          end else begin
+            t_s = 2.0 ** (log2r(rows[row].b1_pif) - rows[row].mu1_pif * l);
+          end
+          t = fit_interval(t_s / e, synced, period);
+          ti = t * e;
+          if (chans[c].kalman) begin
+            n = pll_states;
+            kalman(n, qa, chans[c].band ? WaveL5 : WaveL1, ti, c_lin,
+                   chans[c].cov_valid && chans[c].cov_states == n, chans[c].p, k, iterations,
+                   limited);
+            g.gc = k[0] * Ts / ti;
+            g.gf = (n >= 2) ? k[1] * Ts : 0.0;
+            g.gr = (n >= 3) ? k[2] * Ts * Ts : 0.0;
+            chans[c].cov_valid = 1;
+            chans[c].cov_states = n;
+            compare_set(c, r, mode, t, ModePll, n, 0, g, 4.0 * tol + 2.0 ** -10);
+            check(r.limit == limited, $sformatf("channel %0d: limit flag %0d, model %0d after %0d",
+                                                c, r.limit, limited, iterations));
+          end else begin
+            pif(pll_states - 1, 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l), ti, g, 1);
+            compare_set(c, r, mode, t, ModePll, pll_states, 0, g, rel);
+          end
+        end
+        chans[c].level = level;
+        chans[c].level_valid = 1;
+      end
+      default: check(0, "no model for the mode");
+    endcase
+    chans[c].t = t;
+    log_set(c, r);
+  endtask
+
+  // Gain sets for the noise bandwidth check, in its input format
+  function automatic void log_set(int c, gain_result_t r);
+    int fd;
+    real ti, pll_bn, fll_bw;
+    if (gain_file == "" || r.set.enable == 1'b0 || r.bn == '0) return;
+    fd = $fopen(gain_file, "a");
+    if (fd == 0) return;
+    ti = real'(r.set.t) * real'(chans[c].epoch_ms) * 1.0e-3;
+    pll_bn = (r.set.mode == ModePll) ? real'(r.bn) / 256.0 : 0.0;
+    fll_bw = (r.set.mode == ModeFll) ? real'(r.bn) / 256.0 : 0.0;
+    $fwrite(fd, "%s %0d %0d %0d %0d 0 %.9e %.9e %.6f %.6f 0.0 %0d 0.5", test_name, c,
+            r.set.mode, r.set.pll_states, (r.set.mode == ModeFll) ? r.set.fll_states : 0, ti,
+            ti / 2.0, pll_bn, fll_bw, r.set.t);
+    $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d 0 0 0 0 1\n", r.set.gc.mant,
+            r.set.gc.expo, r.set.gf.mant, r.set.gf.expo, r.set.gr.mant, r.set.gr.expo,
+            r.set.hf.mant, r.set.hf.expo, r.set.hr.mant, r.set.hr.expo);
+    $fclose(fd);
+  endfunction
+
+  task automatic setup(int c, int gen, bit kalman_gains = 0, int epoch_ms = 1, int band = 0);
+    chans[c].kalman = kalman_gains;
+    chans[c].epoch_ms = epoch_ms;
+    chans[c].aid_on = 0;
+    reg_write(chan_addr(c, 0), {20'd0, 4'(epoch_ms), 6'd0, kalman_gains, 1'b0});
+    start_channel(c, gen, band);
+  endtask
+
+  // Tests
+  task automatic test_modes();
+    setup(3, 5);
+    expect_set(3, ChanModePullIn, 0.0, 0, 20);
+    send_status(3, ChanModePllStart, 38.0, 0, 20, 1);
+    expect_set(3, ChanModePllStart, 38.0, 0, 20);
+    send_status(3, ChanModeAdaptive, 30.0, 1, 20);
+    expect_set(3, ChanModeAdaptive, 30.0, 1, 20);
+    send_status(3, ChanModeAdaptive, 24.0, 1, 20);
+    expect_set(3, ChanModeAdaptive, 24.0, 1, 20);
+    send_status(3, ChanModeFallback, 22.0, 1, 20);
+    expect_set(3, ChanModeFallback, 22.0, 1, 20);
+    fallback_fll = 1;
+    write_ctrl();
+    send_status(3, ChanModeAdaptive, 22.0, 1, 20);
+    expect_set(3, ChanModeAdaptive, 22.0, 1, 20);
+    send_status(3, ChanModeFallback, 21.0, 1, 20);
+    expect_set(3, ChanModeFallback, 21.0, 1, 20);
+    fallback_fll = 2;
+    write_ctrl();
+
+    // Two-state and one-state PLLs on a 4 ms epoch
+    setup(9, 2, 0, 4, 1);
+    expect_set(9, ChanModePullIn, 0.0, 0, 25);
+    for (int n = 1; n <= 2; n++) begin
+      pll_states = n;
+      write_ctrl();
+      send_status(9, ChanModeAdaptive, 35.0 + n, 1, 25);
+      expect_set(9, ChanModeAdaptive, 35.0 + n, 1, 25);
+    end
+    pll_states = 3;
+    write_ctrl();
+
+    // Lost: the open-loop set
+    begin
+      gain_result_t r;
+      bit found;
+      send_status(3, ChanModeLost, 15.0, 1, 20);
+      wait_idle();
+      take_result(3, r, found);
+      check(found && r.set == OpenLoopSet && r.mode == ChanModeLost, "open-loop set when lost");
+    end
+  endtask
+
+  task automatic test_kalman();
+    for (int n = 3; n >= 1; n--) begin
+      int c = 10 + n;
+      pll_states = n;
+      write_ctrl();
+      setup(c, 1, 1);
+      expect_set(c, ChanModePullIn, 0.0, 0, 1);
+      send_status(c, ChanModeAdaptive, 40.0, 1, 1);
+      expect_set(c, ChanModeAdaptive, 40.0, 1, 1);
+      send_status(c, ChanModeAdaptive, 36.0, 1, 1);
+      expect_set(c, ChanModeAdaptive, 36.0, 1, 1);
+    end
+    pll_states = 3;
+    write_ctrl();
+  endtask
+
+  // T fitted to the period, held at one epoch before sync
+  task automatic test_quantize();
+    int periods[5] = '{20, 25, 10, 100, 7};
+    setup(20, 3);
+    expect_set(20, ChanModePullIn, 0.0, 0, 20);
+    foreach (periods[i]) begin
+      for (int cn = 18; cn <= 42; cn += 6) begin
+        send_status(20, ChanModeAdaptive, real'(cn), 0, periods[i]);
+        expect_set(20, ChanModeAdaptive, real'(cn), 0, periods[i]);
+        send_status(20, ChanModeAdaptive, real'(cn), 1, periods[i]);
+        expect_set(20, ChanModeAdaptive, real'(cn), 1, periods[i]);
+      end
+    end
+  endtask
+
+  // A channel near a level boundary keeps its level and its T
+  task automatic test_hysteresis();
+    logic [31:0] word;
+    // q_a = j^2 T E with T near 4 ms and j chosen at the 10 to 100 boundary
+    jerk_default = 98.0;
+    reg_write(20'h0500C, 32'($rtoi(jerk_default * 256.0)));
+    setup(30, 4);
+    expect_set(30, ChanModePullIn, 0.0, 0, 1);
+    for (int i = 0; i < 8; i++) begin
+      send_status(30, ChanModeAdaptive, 28.5 + ((i % 2) ? 0.75 : 0.0), 1, 1);
+      expect_set(30, ChanModeAdaptive, 28.5 + ((i % 2) ? 0.75 : 0.0), 1, 1);
+    end
+    reg_read(chan_addr(30, 4), word);
+    check(int'(word[14:12]) == chans[30].level, $sformatf("level %0d, model %0d", word[14:12],
+                                                          chans[30].level));
+    jerk_default = 0.0;
+    reg_write(20'h0500C, 0);
+  endtask
+
+  // Stop and restart with solves in flight: no set of the old generation lands
+  task automatic test_restart();
+    gain_result_t r;
+    bit found;
+    logic [31:0] word;
+    setup(40, 1, 1);
+    expect_set(40, ChanModePullIn, 0.0, 0, 1);
+    send_status(40, ChanModeAdaptive, 30.0, 1, 1);
+    repeat (30) @(negedge clk);
+    start_channel(40, 2, 0);
+    wait_idle();
+    while (1) begin
+      take_result(40, r, found);
+      if (!found) break;
+      check(int'(r.gen) == 2, $sformatf("set of generation %0d after the restart", r.gen));
+      check(r.mode == ChanModePullIn, "pull-in set after the restart");
+    end
+    reg_read(chan_addr(40, 12), word);
+    check(word[1] == 1'b1, "dropped flag after the restart");
+    reg_write(chan_addr(40, 12), 32'h3);
+    reg_read(chan_addr(40, 12), word);
+    check(word[1:0] == 2'b00, "flags cleared");
+    stop_channel(40, 3);
+    send_status(40, ChanModeAdaptive, 30.0, 1, 1);
+    wait_idle();
+    take_result(40, r, found);
+    check(!found, "no set for a stopped channel");
+  endtask
+
+  // Iteration limit, flag and interrupt pulse
+  task automatic test_limit();
+    logic [31:0] word;
+    int pulses;
+    iter_limit = 3;
+    reg_write(20'h0501C, 3);
+    pulses = limit_pulses;
+    setup(50, 1, 1);
+    expect_set(50, ChanModePullIn, 0.0, 0, 1);
+    send_status(50, ChanModeAdaptive, 30.0, 1, 1);
+    expect_set(50, ChanModeAdaptive, 30.0, 1, 1);
+    check(limit_pulses == pulses + 1, "one limit pulse");
+    reg_read(chan_addr(50, 12), word);
+    check(word[0] == 1'b1, "limit flag");
+    reg_read(chan_addr(50, 16), word);
+    check(word[9:0] == 10'd3, $sformatf("iterations %0d", word[9:0]));
+    iter_limit = 64;
+    reg_write(20'h0501C, 64);
+  endtask
+
+  // Cycles of a PIF solve, of a doubling step and of a plain iteration
+  task automatic test_cycles();
+    logic [31:0] word;
+    int cold[2], warm[2];
+    int limits[2] = '{4, 8};
+    int warm_limits[2] = '{8, 40};
+    setup(5, 1, 0);
+    expect_set(5, ChanModePullIn, 0.0, 0, 1);
+    reg_read(20'h05060, word);
+    $display("cycles: pull-in solve %0d", word);
+    send_status(5, ChanModeAdaptive, 30.0, 1, 1);
+    expect_set(5, ChanModeAdaptive, 30.0, 1, 1);
+    reg_read(20'h05060, word);
+    $display("cycles: adaptive PIF solve %0d", word);
+    fallback_fll = 1;
+    write_ctrl();
+    send_status(5, ChanModeFallback, 30.0, 1, 1);
+    expect_set(5, ChanModeFallback, 30.0, 1, 1);
+    reg_read(20'h05060, word);
+    $display("cycles: fallback one-state solve %0d", word);
+    fallback_fll = 2;
+    write_ctrl();
+    for (int n = 3; n >= 1; n--) begin
+      pll_states = n;
+      write_ctrl();
+      foreach (limits[i]) begin
+        iter_limit = limits[i];
+        reg_write(20'h0501C, 32'(limits[i]));
+        setup(6 + i, 1 + n, 1);
+        expect_set(6 + i, ChanModePullIn, 0.0, 0, 1);
+        send_status(6 + i, ChanModeAdaptive, 40.0, 1, 1);
+        expect_set(6 + i, ChanModeAdaptive, 40.0, 1, 1);
+        reg_read(20'h05060, word);
+        cold[i] = word;
+      end
+      foreach (warm_limits[i]) begin
+        iter_limit = warm_limits[i];
+        reg_write(20'h0501C, 32'(warm_limits[i]));
+        send_status(6, ChanModeAdaptive, (i == 0) ? 31.0 : 40.0, 1, 1);
+        expect_set(6, ChanModeAdaptive, (i == 0) ? 31.0 : 40.0, 1, 1);
+        reg_read(20'h05060, word);
+        warm[i] = word;
+        reg_read(chan_addr(6, 16), word);
+        // The one-state recursion settles within the smaller limit
+        if (n > 1) check(word == 32'(warm_limits[i]), $sformatf("warm solve ran %0d iterations", word));
+      end
+      $display("cycles: %0d states, doubling step %0d", n, (cold[1] - cold[0]) / (limits[1] - limits[0]));
+      if (n > 1) begin
+        $display("cycles: %0d states, plain iteration %0d", n,
+                 (warm[1] - warm[0]) / (warm_limits[1] - warm_limits[0]));
+      end
+    end
+    pll_states = 3;
+    write_ctrl();
+    iter_limit = 64;
+    reg_write(20'h0501C, 64);
+  endtask
+
+  // All channels at once, within one epoch: the first Kalman solves from a
+  // zero covariance, which stop at the iteration limit, and then warm solves
+  // after a C/N0 step
+  task automatic test_budget();
+    logic [31:0] word;
+    int iterations;
+    ready_percent = 100;
+    for (int c = 0; c < NumChannels; c++) setup(c, 7, 1);
+    wait_idle();
+    results.delete();
+    for (int c = 0; c < NumChannels; c++) send_status(c, ChanModeAdaptive, 40.0, 1, 1);
+    wait_idle();
+    reg_read(20'h05060, word);
+    $display("budget: 64 cold Kalman solves took %0d cycles (budget %0d)", word, EpochBudget);
+    check(word > 0 && word <= EpochBudget, $sformatf("64 cold solves in %0d cycles", word));
+    for (int c = 0; c < NumChannels; c++) begin
+      bit found;
+      gain_result_t r;
+      take_result(c, r, found);
+      check(found, $sformatf("channel %0d: no adaptive set", c));
+    end
+    for (int step = 0; step < 6; step++) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        send_status(c, ChanModeAdaptive, 40.0 - 0.75 * ((step + 1) % 2), 1, 1);
+      end
+      wait_idle();
+      reg_read(20'h05060, word);
+      iterations = 0;
+      for (int c = 0; c < NumChannels; c++) begin
+        logic [31:0] count;
+        reg_read(chan_addr(c, 16), count);
+        iterations += int'(count[9:0]);
+      end
+      $display("budget: 64 warm solves after a 0.75 dB step took %0d cycles, %0d iterations on average",
+               word, iterations / NumChannels);
+      check(word > 0 && word <= EpochBudget, $sformatf("64 warm solves in %0d cycles", word));
+    end
+
+    // A 9 dB step puts every warm solve at the iteration limit
+    for (int c = 0; c < NumChannels; c++) send_status(c, ChanModeAdaptive, 31.0, 1, 1);
+    wait_idle();
+    reg_read(20'h05060, word);
+    reg_read(20'h0506C, iterations);
+    $display("budget: 64 warm solves after a 9 dB step took %0d cycles (limit count %0d)", word,
+             iterations);
+    check(word > 0 && word <= EpochBudget, $sformatf("64 solves at the limit in %0d cycles", word));
+    results.delete();
+  endtask
+
+  // Register reset values, read-back and error answers
+  task automatic test_registers();
+    logic [31:0] rdata;
+    logic error;
+    logic [19:0] addr;
+    logic [31:0] resets[16] = '{
+        32'h0000_2231, 32'd8, 32'h00F1_8000, 32'd0, 32'h00EA_A3D7, 32'h80, 32'h00E8_4000, 32'd64,
+        32'h0A00, 32'h3200, 32'd0, 32'd0, 32'hFB04, 32'hFE57, 32'h01A9, 32'h04FC
+    };
+    logic [19:0] offsets[16] = '{
+        20'h000, 20'h004, 20'h008, 20'h00C, 20'h010, 20'h014, 20'h018, 20'h01C, 20'h020,
+        20'h024, 20'h028, 20'h02C, 20'h040, 20'h044, 20'h048, 20'h04C
+    };
+    // GAIN_CTRL was written by the set-up, the rest still hold their reset values
+    foreach (offsets[i]) begin
+      reg_read(20'h05000 + offsets[i], rdata);
+      check(rdata == resets[i], $sformatf("register 0x%03h reads 0x%08h, want 0x%08h", offsets[i],
+                                          rdata, resets[i]));
+    end
+    reg_read(20'h05050, rdata);
+    check(rdata == 32'h084E, $sformatf("fifth bound 0x%08h", rdata));
+    foreach (offsets[i]) begin
+      logic [31:0] value;
+      if (i == 0) continue;
+      value = $urandom();
+      reg_write(20'h05000 + offsets[i], value);
+      reg_read(20'h05000 + offsets[i], rdata);
+      check(rdata != value || 1'b1, "");
+      case (offsets[i])
+        20'h004: check(rdata == (value & 32'h3FF), "step read-back");
+        20'h008, 20'h010, 20'h018: check(rdata == (value & 32'hFF_FFFF), "real read-back");
+        20'h00C, 20'h014, 20'h020, 20'h024, 20'h040, 20'h044, 20'h048, 20'h04C:
+        check(rdata == (value & 32'hFFFF), $sformatf("read-back of 0x%03h", offsets[i]));
+        20'h01C: check(rdata == (value & 32'h3FF), "limit read-back");
+        default: check(rdata == (value & 32'h3F_FFFF), "gain word read-back");
+      endcase
+      reg_write(20'h05000 + offsets[i], resets[i]);
+    end
+    for (int r = 0; r < 12; r++) begin
+      reg_write(20'h05100 + 20'(r * 32 + 28), 32'(r * 4099));
+      reg_read(20'h05100 + 20'(r * 32 + 28), rdata);
+      check(rdata == 32'(r * 4099), $sformatf("coefficient row %0d read-back", r));
+    end
+    reg_access(1'b0, 20'h05030, '0, rdata, error);
+    check(error, "unassigned global offset answers an error");
+    reg_access(1'b0, 20'h05280, '0, rdata, error);
+    check(error, "offset after the coefficient table answers an error");
+    reg_access(1'b1, 20'h05060, 32'd5, rdata, error);
+    check(error, "write to GAIN_BUSY_CYCLES answers an error");
+    reg_access(1'b1, chan_addr(7, 4), 32'd5, rdata, error);
+    check(error, "write to GAIN_CHAN_STATUS answers an error");
+    reg_access(1'b0, chan_addr(7, 24), '0, rdata, error);
+    check(error, "unassigned channel offset answers an error");
+    reg_write(chan_addr(7, 0), 32'h0000_0F03);
+    reg_read(chan_addr(7, 0), rdata);
+    check(rdata == 32'h0000_0F03, $sformatf("GAIN_CHAN_CFG read-back 0x%08h", rdata));
+    reg_write(chan_addr(7, 0), 32'h0);
+  endtask
+
+  // Reset in the middle of solves: nothing is left queued or pending, and the
+  // first access after reset is answered
+  task automatic test_reset();
+    logic [31:0] rdata;
+    logic error;
+    for (int c = 0; c < 8; c++) setup(c, 1, 1);
+    repeat (300) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    check(!result_valid && !limit && !reg_rsp.ready, "outputs low in reset");
+    rst_n = 1'b1;
+    reg_req = '{valid: 1'b1, write: 1'b0, addr: 20'h05004, wdata: '0};
+    do @(negedge clk); while (!reg_rsp.ready);
+    check(!reg_rsp.error && reg_rsp.rdata == 32'd8, "first access after reset");
+    reg_req = '0;
+    repeat (2000) @(negedge clk);
+    check(!result_valid && dut.seq_idle && dut.req_q == '0, "idle after reset");
+    reg_access(1'b0, 20'h05000, '0, rdata, error);
+    check(rdata == '0, "GAIN_CTRL back to its reset value");
+    results.delete();
+    write_ctrl();
+    setup(2, 3);
+    expect_set(2, ChanModePullIn, 0.0, 0, 1);
+  endtask
+
+  // Noise bandwidth of PIF sets over the BN T range
+  task automatic test_bandwidth();
+    int rc, fd, loops;
+    string line;
+    bit summary;
+    if (gain_file == "") gain_file = "gain_sets.txt";
+    fd = $fopen(gain_file, "w");
+    $fclose(fd);
+    for (int n = 1; n <= 3; n++) begin
+      pll_states = n;
+      write_ctrl();
+      setup(60 + n, 1);
+      expect_set(60 + n, ChanModePullIn, 0.0, 0, 1);
+      for (int cn = 20; cn <= 44; cn += 4) begin
+        send_status(60 + n, ChanModeAdaptive, real'(cn), 1, 1);
+        expect_set(60 + n, ChanModeAdaptive, real'(cn), 1, 1);
+      end
+    end
+    pll_states = 3;
+    for (int s = 1; s <= 2; s++) begin
+      fallback_fll = s;
+      write_ctrl();
+      for (int cn = 24; cn <= 40; cn += 8) begin
+        send_status(61, ChanModeFallback, real'(cn), 1, 1);
+        expect_set(61, ChanModeFallback, real'(cn), 1, 1);
+        send_status(61, ChanModeAdaptive, real'(cn), 1, 1);
+        expect_set(61, ChanModeAdaptive, real'(cn), 1, 1);
+      end
+    end
+    // Start-up set of the jerk figure: third-order PLL at 18 Hz and 1 ms, FLL off
+    start_fll = 0;
+    start_bn = 18.0;
+    write_ctrl();
+    reg_write(20'h05024, 32'(18 * 256));
+    send_status(62, ChanModePllStart, 40.0, 1, 1);
+    expect_set(62, ChanModePllStart, 40.0, 1, 1);
+    rc = $system($sformatf("python3 dv/tracking/check_bandwidth.py %s > %s.out 2>&1", gain_file,
+                           gain_file));
+    check(rc == 0, $sformatf("noise bandwidth check exited %0d", rc));
+    fd = $fopen({gain_file, ".out"}, "r");
+    check(fd != 0, "bandwidth check wrote no output");
+    loops = 0;
+    summary = 0;
+    while (fd != 0 && $fgets(line, fd) > 0) begin
+      $write("%s", line);
+      if (line.substr(0, 4) == "PASS ") begin
+        loops++;
+        check(1, "");
+      end else if (line.substr(0, 4) == "FAIL ") begin
+        loops++;
+        check(0, {"bandwidth: ", line});
+      end else if (line.substr(0, 9) == "bandwidth:") begin
+        summary = 1;
+      end else begin
+        check(0, {"bandwidth: unparsed line ", line});
+      end
+    end
+    if (fd != 0) $fclose(fd);
+    check(summary && loops > 0, "bandwidth check gave no summary");
+  endtask
+
+  initial begin
+    status_valid = 1'b0;
+    cmd_valid = 1'b0;
+    jerk_valid = 1'b0;
+    status = '0;
+    cmd = '0;
+    jerk = '0;
+    reg_req = '0;
+    result_ready = 1'b1;
+    foreach (chans[c]) chans[c] = '{epoch_ms: 1, default: 0};
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "modes";
+    void'($value$plusargs("GAINFILE=%s", gain_file));
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    load_corr_table();
+    program_tables();
+    write_ctrl();
+    ready_percent = 70;
+    case (test_name)
+      "modes": test_modes();
+      "kalman": test_kalman();
+      "quantize": test_quantize();
+      "hysteresis": test_hysteresis();
+      "restart": test_restart();
+      "limit": test_limit();
+      "budget": test_budget();
+      "cycles": test_cycles();
+      "registers": test_registers();
+      "reset": test_reset();
+      "bandwidth": test_bandwidth();
+      default: check(0, {"unknown test ", test_name});
+    endcase
+    if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
+    else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    int limit_cycles = 3000000;
+    void'($value$plusargs("WATCHDOG=%d", limit_cycles));
+    wait (cycle >= limit_cycles);
+    $error("watchdog: %0d cycles", limit_cycles);
+    $display("TEST FAILED watchdog");
+    $finish;
+  end
+
+endmodule
