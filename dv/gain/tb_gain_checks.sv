@@ -94,7 +94,9 @@ module tb_gain_checks;
   endfunction
 
   function automatic real word_real(logic [31:0] word);
-    return real'(word[15:0]) * (2.0 ** int'($signed(word[23:16])));
+    int expo;
+    expo = int'($signed(word[23:16]));
+    return real'(word[15:0]) * (2.0 ** expo);
   endfunction
 
   function automatic logic [31:0] slope_word(real value);
@@ -102,7 +104,9 @@ module tb_gain_checks;
   endfunction
 
   function automatic real gain_value(gain_t g);
-    return real'(g.mant) * (2.0 ** (-(16 + int'(g.expo))));
+    int expo;
+    expo = -(16 + int'(g.expo));
+    return real'(g.mant) * (2.0 ** expo);
   endfunction
 
   // Register bus

@@ -61,7 +61,9 @@ module tb_gain_math;
 
   function automatic real to_real(gfloat_t f);
     real mag;
-    mag = real'(f.mant) * (2.0 ** int'(f.expo));
+    int expo;
+    expo = int'(f.expo);
+    mag = real'(f.mant) * (2.0 ** expo);
     return f.sign ? -mag : mag;
   endfunction
 
