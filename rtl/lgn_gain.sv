@@ -460,6 +460,8 @@ module lgn_gain
     view.drop_flag = drop_flag_q[view_chan];
     view.iterations = iter_q[view_chan];
     view.qa = qa_q[view_chan];
+    view.synced = synced_q[view_chan];
+    view.period = period_q[view_chan];
   end
 
   // Command fields and the tracked component that the gain unit has no use for

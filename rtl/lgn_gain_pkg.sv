@@ -238,6 +238,8 @@ package lgn_gain_pkg;
     logic drop_flag;
     logic [IterW-1:0] iterations;
     real_word_t qa;
+    logic synced;
+    logic [PeriodW-1:0] period;
   } chan_view_t;
 
   // Covariance of one channel, six floats of the upper triangle

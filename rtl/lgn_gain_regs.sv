@@ -66,6 +66,7 @@ module lgn_gain_regs
   localparam logic [7:0] OffChanFlags = 8'h0C;
   localparam logic [7:0] OffChanIter = 8'h10;
   localparam logic [7:0] OffChanQa = 8'h14;
+  localparam logic [7:0] OffChanSync = 8'h18;
 
   // Reset values: k = 1.0, floor = 0.01, tolerance 2^-10, bandwidths 10 and 50 Hz
   localparam real_word_t KReset = 24'hF1_8000;
@@ -199,6 +200,10 @@ module lgn_gain_regs
         end
         OffChanQa: begin
           rdata = RegDataW'(view_i.qa);
+          read_only = 1'b1;
+        end
+        OffChanSync: begin
+          rdata = RegDataW'({view_i.synced, 5'd0, view_i.period});
           read_only = 1'b1;
         end
         default: error = 1'b1;

@@ -439,5 +439,8 @@
 #define LGN_GAIN_CH_FLAGS_DROPPED      (1u << 1)
 #define LGN_GAIN_CH_ITER               0x10u
 #define LGN_GAIN_CH_QA                 0x14u
+#define LGN_GAIN_CH_SYNC               0x18u
+#define LGN_GAIN_CH_SYNC_PERIOD_MASK   0x000007FFu
+#define LGN_GAIN_CH_SYNC_SYNCED        (1u << 16)
 
 #endif

@@ -472,6 +472,12 @@ Registers, channel block 0x50000 + 0x100 c
      - RO
      - 0
      - real, q_a of the last solve (mantissa truncated to 16 bits)
+   * - 0x18
+     - ``GAIN_CHAN_SYNC``
+     - RO
+     - 0
+     - [10:0] ``period`` and [16] ``synced`` of the channel's last status
+       word, both cleared by a start or a stop
 
 A write to a RO register and any access to an unassigned offset, or to a
 channel at or above ``NumChannels``, answer with an error.

@@ -706,6 +706,28 @@ module tb_gain_checks;
     pll_states = 3;
     write_ctrl();
 
+    // A Kalman channel whose first q_a lies just above a level boundary, within
+    // the hysteresis: q_a = 61.3^2 1 ms = 3.76, log2 1.91, boundary 1.66
+    jerk_default = real'($rtoi(61.3 * 256.0)) / 256.0;
+    reg_write(20'h0500C, 32'($rtoi(61.3 * 256.0)));
+    setup(21, 2, 1);
+    expect_set(21, ChanModePullIn, 0.0, 0, 1);
+    send_status(21, ChanModePllStart, 38.0, 1, 1, 1);
+    expect_set(21, ChanModePllStart, 38.0, 1, 1);
+    send_status(21, ChanModeAdaptive, 35.0, 1, 1);
+    expect_set(21, ChanModeAdaptive, 35.0, 1, 1);
+    send_status(21, ChanModeAdaptive, 33.0, 1, 1);
+    expect_set(21, ChanModeAdaptive, 33.0, 1, 1);
+    setup(22, 2, 0);
+    expect_set(22, ChanModePullIn, 0.0, 0, 1);
+    send_status(22, ChanModePllStart, 38.0, 1, 1, 1);
+    expect_set(22, ChanModePllStart, 38.0, 1, 1);
+    send_status(22, ChanModeAdaptive, 35.0, 1, 1);
+    expect_set(22, ChanModeAdaptive, 35.0, 1, 1);
+    check(chans[22].level == 3, $sformatf("model level %0d, want 3", chans[22].level));
+    jerk_default = 0.0;
+    reg_write(20'h0500C, 0);
+
     // Lost: the open-loop set
     begin
       gain_result_t r;
@@ -784,6 +806,13 @@ module tb_gain_checks;
       check(int'(r.gen) == 2, $sformatf("set of generation %0d after the restart", r.gen));
       check(r.mode == ChanModePullIn, "pull-in set after the restart");
     end
+    reg_read(chan_addr(63, 24), word);
+    check(word == '0, $sformatf("sync state 0x%08h of a channel never started", word));
+    reg_read(chan_addr(40, 24), word);
+    check(word == '0, $sformatf("sync state 0x%08h after the restart", word));
+    send_status(40, ChanModePullIn, 30.0, 1, 20);
+    reg_read(chan_addr(40, 24), word);
+    check(word == 32'h0001_0014, $sformatf("sync state 0x%08h after a status", word));
     reg_read(chan_addr(40, 12), word);
     check(word[1] == 1'b1, "dropped flag after the restart");
     reg_write(chan_addr(40, 12), 32'h3);
@@ -974,7 +1003,7 @@ module tb_gain_checks;
     check(error, "write to GAIN_BUSY_CYCLES answers an error");
     reg_access(1'b1, chan_addr(7, 4), 32'd5, rdata, error);
     check(error, "write to GAIN_CHAN_STATUS answers an error");
-    reg_access(1'b0, chan_addr(7, 24), '0, rdata, error);
+    reg_access(1'b0, chan_addr(7, 28), '0, rdata, error);
     check(error, "unassigned channel offset answers an error");
     reg_write(chan_addr(7, 0), 32'h0000_0F03);
     reg_read(chan_addr(7, 0), rdata);
