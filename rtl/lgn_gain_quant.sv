@@ -37,8 +37,13 @@ module lgn_gain_quant
   logic [RemW:0] shifted;
   logic [RemW-1:0] rem_next;
   logic last_step;
+  logic dividend_msb;
+  logic [RemW-1:0] dividend_left;
 
-  assign shifted = {rem_q, dividend_q[RemW-1-32'(step_q)]};
+  assign dividend_left = dividend_q << step_q;
+  assign dividend_msb = dividend_left[RemW-1];
+
+  assign shifted = {rem_q, dividend_msb};
   assign rem_next = (shifted >= {1'b0, divisor_q}) ? RemW'(shifted - {1'b0, divisor_q}) :
                                                      RemW'(shifted);
   assign last_step = step_q == StepW'(RemW - 1);

@@ -129,6 +129,21 @@ module lgn_gain_regs
   logic [RegDataW-1:0] rdata;
   logic error, read_only;
 
+  // Table words of the address, as muxes that never index past the tables
+  logic [LogW-1:0] bound_word;
+  real_word_t coef_word_value;
+
+  always_comb begin
+    bound_word = '0;
+    coef_word_value = '0;
+    for (int unsigned i = 0; i < NumBounds; i++) begin
+      if (32'(bound_index) == i) bound_word = bounds_q[i];
+    end
+    for (int unsigned r = 0; r < NumRows; r++) begin
+      if (32'(coef_row) == r) coef_word_value = coef_q[r][coef_word];
+    end
+  end
+
   always_comb begin
     rdata = '0;
     error = 1'b0;
@@ -161,7 +176,7 @@ module lgn_gain_regs
         rdata = gain_word(dll_int_q);
       end else if (global_off >= OffBoundFirst && global_off <= OffBoundLast &&
                    global_off[1:0] == '0) begin
-        rdata = RegDataW'(bounds_q[bound_index]);
+        rdata = RegDataW'(bound_word);
       end else if (global_off == OffBusy) begin
         rdata = RegDataW'(busy_cycles_i);
         read_only = 1'b1;
@@ -173,7 +188,7 @@ module lgn_gain_regs
         rdata = RegDataW'(limit_count_q);
       end else if (global_off >= OffCoefFirst && global_off <= OffCoefLast &&
                    global_off[1:0] == '0) begin
-        rdata = RegDataW'(coef_q[coef_row][coef_word]);
+        rdata = RegDataW'(coef_word_value);
       end else begin
         error = 1'b1;
       end
@@ -260,11 +275,16 @@ module lgn_gain_regs
         OffDllProp: dll_prop_q <= '{mant: reg_req_i.wdata[15:0], expo: reg_req_i.wdata[21:16]};
         OffDllInt: dll_int_q <= '{mant: reg_req_i.wdata[15:0], expo: reg_req_i.wdata[21:16]};
         default: begin
-          if (global_off >= OffBoundFirst && global_off <= OffBoundLast) begin
-            bounds_q[bound_index] <= reg_req_i.wdata[LogW-1:0];
+          for (int unsigned i = 0; i < NumBounds; i++) begin
+            if (global_off >= OffBoundFirst && global_off <= OffBoundLast &&
+                32'(bound_index) == i) begin
+              bounds_q[i] <= reg_req_i.wdata[LogW-1:0];
+            end
           end
-          if (global_off >= OffCoefFirst && global_off <= OffCoefLast) begin
-            coef_q[coef_row][coef_word] <= reg_req_i.wdata[23:0];
+          for (int unsigned r = 0; r < NumRows; r++) begin
+            if (global_off >= OffCoefFirst && global_off <= OffCoefLast && 32'(coef_row) == r) begin
+              coef_q[r][coef_word] <= reg_req_i.wdata[23:0];
+            end
           end
         end
       endcase

@@ -121,6 +121,15 @@ module lgn_gain_seq
 
   assign row = {level_q, cfg_i.osc};
 
+  logic [CoefWords-1:0][RealExpW+RealMantW-1:0] coef_row;
+
+  always_comb begin
+    coef_row = '0;
+    for (int unsigned r = 0; r < NumRows; r++) begin
+      if (32'(row) == r) coef_row = coef_i[r];
+    end
+  end
+
   always_comb begin
     logic [2:0] b1_word, mu1_word;
     b1_word = ctx_q.kalman ? 3'd2 : 3'd0;
@@ -132,12 +141,12 @@ module lgn_gain_seq
       ParK: load_value = raw_real(cfg_i.k);
       ParTPrev: load_value = raw_int(MantW'(ctx_q.t_prev), '0);
       ParFloor: load_value = raw_real(cfg_i.floor);
-      ParB1: load_value = raw_real(coef_i[row][b1_word]);
-      ParMu1: load_value = raw_slope(coef_i[row][mu1_word][15:0]);
-      ParB2: load_value = raw_real(coef_i[row][4]);
-      ParE2: load_value = raw_slope(coef_i[row][5][15:0]);
-      ParB3: load_value = raw_real(coef_i[row][6]);
-      ParE3: load_value = raw_slope(coef_i[row][7][15:0]);
+      ParB1: load_value = raw_real(coef_row[b1_word]);
+      ParMu1: load_value = raw_slope(coef_row[mu1_word][15:0]);
+      ParB2: load_value = raw_real(coef_row[4]);
+      ParE2: load_value = raw_slope(coef_row[5][15:0]);
+      ParB3: load_value = raw_real(coef_row[6]);
+      ParE3: load_value = raw_slope(coef_row[7][15:0]);
       ParTNew: load_value = raw_int(MantW'(t_new_q), '0);
       ParStartBn: load_value = raw_int(MantW'(cfg_i.start_bn), -ExpW'(HzFrac));
       ParPullInBw: load_value = raw_int(MantW'(cfg_i.pullin_bw), -ExpW'(HzFrac));

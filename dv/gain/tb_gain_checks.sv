@@ -770,21 +770,55 @@ module tb_gain_checks;
     end
   endtask
 
-  // A channel near a level boundary keeps its level and its T
+  // Review case R4: 28.5 dB-Hz under 98 m/s^3 sits at the q_a boundary
+  // between 10 and 100 (T of 4 and 5 ms), so without hysteresis every solve
+  // flips the level and T. With it the channel keeps one level and one T.
   task automatic test_hysteresis();
     logic [31:0] word;
-    // q_a = j^2 T E with T near 4 ms and j chosen at the 10 to 100 boundary
+    int first_t, first_level;
     jerk_default = 98.0;
     reg_write(20'h0500C, 32'($rtoi(jerk_default * 256.0)));
     setup(30, 4);
     expect_set(30, ChanModePullIn, 0.0, 0, 1);
     for (int i = 0; i < 8; i++) begin
-      send_status(30, ChanModeAdaptive, 28.5 + ((i % 2) ? 0.75 : 0.0), 1, 1);
-      expect_set(30, ChanModeAdaptive, 28.5 + ((i % 2) ? 0.75 : 0.0), 1, 1);
+      real cn0 = 28.5 + ((i % 2) ? 0.75 : 0.0);
+      send_status(30, ChanModeAdaptive, cn0, 1, 1);
+      expect_set(30, ChanModeAdaptive, cn0, 1, 1);
+      reg_read(chan_addr(30, 4), word);
+      check(int'(word[14:12]) == chans[30].level, $sformatf("level %0d, model %0d", word[14:12],
+                                                            chans[30].level));
+      $display("hysteresis: C/N0 %0.2f dB-Hz, T %0d, level %0d", cn0, word[7:0], word[14:12]);
+      if (i == 1) begin
+        first_t = int'(word[7:0]);
+        first_level = int'(word[14:12]);
+      end else if (i > 1) begin
+        check(int'(word[7:0]) == first_t && int'(word[14:12]) == first_level,
+              $sformatf("solve %0d: T %0d level %0d after T %0d level %0d", i, word[7:0],
+                        word[14:12], first_t, first_level));
+      end
     end
-    reg_read(chan_addr(30, 4), word);
-    check(int'(word[14:12]) == chans[30].level, $sformatf("level %0d, model %0d", word[14:12],
-                                                          chans[30].level));
+
+    // The same channel without hysteresis flips between the levels
+    begin
+      int flips = 0;
+      int last_level = -1;
+      hyst = 0.0;
+      reg_write(20'h05014, 0);
+      setup(31, 4);
+      expect_set(31, ChanModePullIn, 0.0, 0, 1);
+      for (int i = 0; i < 8; i++) begin
+        real cn0 = 28.5 + ((i % 2) ? 0.75 : 0.0);
+        send_status(31, ChanModeAdaptive, cn0, 1, 1);
+        expect_set(31, ChanModeAdaptive, cn0, 1, 1);
+        reg_read(chan_addr(31, 4), word);
+        if (i > 1 && int'(word[14:12]) != last_level) flips++;
+        last_level = int'(word[14:12]);
+      end
+      $display("hysteresis: %0d level changes without hysteresis", flips);
+      check(flips > 0, "the case sits on a level boundary");
+      hyst = 0.5;
+      reg_write(20'h05014, 32'h80);
+    end
     jerk_default = 0.0;
     reg_write(20'h0500C, 0);
   endtask
