@@ -11,6 +11,7 @@ Lourdes-GNSS documentation
    design/infra
    design/host
    design/lock
+   design/gain
    verification
    verification_tracking
    verification_planned

@@ -57,6 +57,7 @@ module lgn_epoch_sum
 );
 
   localparam int unsigned ShiftW = ScaleShiftW;
+  localparam int unsigned HalfW = SumHalfW;
   localparam int unsigned ScaleBase = 6;
 
   typedef struct packed {

@@ -57,7 +57,7 @@ module lgn_gain_regs
   localparam logic [11:0] OffDropCount = 12'h068;
   localparam logic [11:0] OffLimitCount = 12'h06C;
   localparam logic [11:0] OffCoefFirst = 12'h100;
-  localparam logic [11:0] OffCoefLast = 12'h17C;
+  localparam logic [11:0] OffCoefLast = 12'h27C;
 
   // Channel offsets
   localparam logic [7:0] OffChanCfg = 8'h00;
@@ -66,6 +66,7 @@ module lgn_gain_regs
   localparam logic [7:0] OffChanFlags = 8'h0C;
   localparam logic [7:0] OffChanIter = 8'h10;
   localparam logic [7:0] OffChanQa = 8'h14;
+  localparam logic [7:0] OffChanSync = 8'h18;
 
   // Reset values: k = 1.0, floor = 0.01, tolerance 2^-10, bandwidths 10 and 50 Hz
   localparam real_word_t KReset = 24'hF1_8000;
@@ -116,7 +117,7 @@ module lgn_gain_regs
   assign chan_off = reg_req_i.addr[7:0];
   assign access = reg_req_i.valid && !rsp_q.ready;
   assign bound_index = 3'(global_off[4:2]);
-  assign coef_row = global_off[8:5] - 4'd8;
+  assign coef_row = 4'((global_off - OffCoefFirst) >> 5);
   assign coef_word = global_off[4:2];
   assign view_chan_o = chan_index;
 
@@ -127,6 +128,21 @@ module lgn_gain_regs
   // Read data and errors
   logic [RegDataW-1:0] rdata;
   logic error, read_only;
+
+  // Table words of the address, as muxes that never index past the tables
+  logic [LogW-1:0] bound_word;
+  real_word_t coef_word_value;
+
+  always_comb begin
+    bound_word = '0;
+    coef_word_value = '0;
+    for (int unsigned i = 0; i < NumBounds; i++) begin
+      if (32'(bound_index) == i) bound_word = bounds_q[i];
+    end
+    for (int unsigned r = 0; r < NumRows; r++) begin
+      if (32'(coef_row) == r) coef_word_value = coef_q[r][coef_word];
+    end
+  end
 
   always_comb begin
     rdata = '0;
@@ -160,7 +176,7 @@ module lgn_gain_regs
         rdata = gain_word(dll_int_q);
       end else if (global_off >= OffBoundFirst && global_off <= OffBoundLast &&
                    global_off[1:0] == '0) begin
-        rdata = RegDataW'(bounds_q[bound_index]);
+        rdata = RegDataW'(bound_word);
       end else if (global_off == OffBusy) begin
         rdata = RegDataW'(busy_cycles_i);
         read_only = 1'b1;
@@ -172,7 +188,7 @@ module lgn_gain_regs
         rdata = RegDataW'(limit_count_q);
       end else if (global_off >= OffCoefFirst && global_off <= OffCoefLast &&
                    global_off[1:0] == '0) begin
-        rdata = RegDataW'(coef_q[coef_row][coef_word]);
+        rdata = RegDataW'(coef_word_value);
       end else begin
         error = 1'b1;
       end
@@ -199,6 +215,10 @@ module lgn_gain_regs
         end
         OffChanQa: begin
           rdata = RegDataW'(view_i.qa);
+          read_only = 1'b1;
+        end
+        OffChanSync: begin
+          rdata = RegDataW'({view_i.synced, 5'd0, view_i.period});
           read_only = 1'b1;
         end
         default: error = 1'b1;
@@ -255,11 +275,16 @@ module lgn_gain_regs
         OffDllProp: dll_prop_q <= '{mant: reg_req_i.wdata[15:0], expo: reg_req_i.wdata[21:16]};
         OffDllInt: dll_int_q <= '{mant: reg_req_i.wdata[15:0], expo: reg_req_i.wdata[21:16]};
         default: begin
-          if (global_off >= OffBoundFirst && global_off <= OffBoundLast) begin
-            bounds_q[bound_index] <= reg_req_i.wdata[LogW-1:0];
+          for (int unsigned i = 0; i < NumBounds; i++) begin
+            if (global_off >= OffBoundFirst && global_off <= OffBoundLast &&
+                32'(bound_index) == i) begin
+              bounds_q[i] <= reg_req_i.wdata[LogW-1:0];
+            end
           end
-          if (global_off >= OffCoefFirst && global_off <= OffCoefLast) begin
-            coef_q[coef_row][coef_word] <= reg_req_i.wdata[23:0];
+          for (int unsigned r = 0; r < NumRows; r++) begin
+            if (global_off >= OffCoefFirst && global_off <= OffCoefLast && 32'(coef_row) == r) begin
+              coef_q[r][coef_word] <= reg_req_i.wdata[23:0];
+            end
           end
         end
       endcase

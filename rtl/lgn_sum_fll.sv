@@ -34,6 +34,7 @@ module lgn_sum_fll
 );
 
   localparam int unsigned ShiftW = ScaleShiftW;
+  localparam int unsigned HalfW = SumHalfW;
   localparam int unsigned ScaledW = 18;
   localparam int unsigned FllShiftW = 4;
   localparam int unsigned ProdW = 2 * ScaledW;

@@ -116,12 +116,12 @@ package lgn_track_pkg;
   } est_row_t;
 
   // Sum pipeline between its decision and FLL stages
-  localparam int unsigned HalfW = SumW + 1;
+  localparam int unsigned SumHalfW = SumW + 1;
   localparam int unsigned ScaleShiftW = 5;
 
   typedef struct packed {
-    logic signed [HalfW-1:0] i;
-    logic signed [HalfW-1:0] q;
+    logic signed [SumHalfW-1:0] i;
+    logic signed [SumHalfW-1:0] q;
   } cplx_half_t;
 
   typedef struct packed {

@@ -26,6 +26,8 @@ rtl/lgn_gain_quant.sv
 rtl/lgn_gain_seq.sv
 rtl/lgn_gain_regs.sv
 rtl/lgn_gain.sv
+rtl/lgn_lock_hold.sv
+rtl/lgn_lock_peak.sv
 rtl/lgn_lock_cn0.sv
 rtl/lgn_lock_epoch.sv
 rtl/lgn_mode.sv
