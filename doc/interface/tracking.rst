@@ -85,11 +85,12 @@ Dump input
 ~~~~~~~~~~
 
 ``dump_ready_o`` is high in at most one cycle of every four, so the sustained
-rate is one dump per four cycles. It stays low while a start waits to enter
-the loop engine, and while the offered dump belongs to a channel that
-entered the loop engine four or eight cycles earlier. The second case only
-arises when one channel dumps twice within a few cycles, which normal
-operation never does.
+rate is one dump per four cycles. A start that waits for the loop engine
+takes the grid cycle before a dump, so with 64 starts pending a dump can
+wait up to 260 cycles. ``dump_ready_o`` also stays low while the offered
+dump belongs to a channel that entered the loop engine four or eight cycles
+earlier. That only arises when one channel dumps twice within a few cycles,
+which normal operation never does.
 
 A transferred dump is dropped at the input and ``stale_dump_o`` pulses
 (counted in ``STALE_DUMP_COUNT``) when its generation differs from the
