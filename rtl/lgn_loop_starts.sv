@@ -178,7 +178,26 @@ module lgn_loop_starts
   assign init_pending_o = init_pending_q;
   assign init_o = init_head_q;
 
+  // Age of every pending start, for the entry bound
+`ifndef SYNTHESIS
+  int unsigned age_q[NumChannels];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '{default: 0};
+    end else begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        if (!sum_pending_q[c] || (cmd_known && cmd_chan == AddrW'(c))) age_q[c] <= 0;
+        else age_q[c] <= age_q[c] + 1;
+      end
+    end
+  end
+`endif
+
   // Assertions
+  for (genvar c = 0; c < NumChannels; c++) begin : g_age
+    `LGN_ASSERT(a_start_enters, age_q[c] < 4 * NumChannels + 8)
+  end
   `LGN_ASSERT_KNOWN(a_cmd_valid_known, cmd_valid_i)
   `LGN_ASSERT(a_cmd_known, cmd_valid_i |-> !$isunknown(cmd_i))
   `LGN_ASSERT(a_start_current, start_valid_o |-> running_q[sum_head_q])

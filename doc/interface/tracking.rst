@@ -87,7 +87,7 @@ Dump input
 ``dump_ready_o`` is high in at most one cycle of every four, so the sustained
 rate is one dump per four cycles. A start that waits for the loop engine
 takes the grid cycle before a dump, so with 64 starts pending a dump can
-wait up to 260 cycles. ``dump_ready_o`` also stays low while the offered
+wait up to 264 cycles. ``dump_ready_o`` also stays low while the offered
 dump belongs to a channel that entered the loop engine four or eight cycles
 earlier. That only arises when one channel dumps twice within a few cycles,
 which normal operation never does.
@@ -155,8 +155,9 @@ A second start of a channel whose start is still pending replaces the
 first, values and generation, so only the last one enters the loop engine.
 A ``CmdStop`` sets the channel's generation to ``cmd_i.gen``, marks it not
 running and cancels a pending start. ``CmdSecCorrect`` is ignored by
-tracking. With 64 starts pending the last one enters within 260 cycles of
-its command.
+tracking. A pending start enters the loop engine within ``4 N + 8``
+cycles of the last command of its channel, where ``N`` is the channel count
+(264 cycles for 64 channels), and an assertion holds it to that.
 
 Work in flight for an old generation (sums, pending writes, updates) is
 dropped by the generation check. The check in tracking is made a few cycles
