@@ -627,6 +627,10 @@ module tb_top;
     host.read_ok(RegionChannel + 20'(c * 'h100) + 20'hA0, status);
   endtask
 
+  // Lock status bits that the tests predict. Phase and false lock, the mode
+  // state and C/N0 come from the lock unit, which no model here covers.
+  localparam logic [31:0] LoopStatusBits = 32'h00F8_FFF9;
+
   `include "top_tests.svh"
   `include "top_record_tests.svh"
   `include "top_loop_tests.svh"

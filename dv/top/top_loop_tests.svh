@@ -140,10 +140,13 @@ function automatic void check_loop_meas_record(longint unsigned slot, int lock_w
   expected[3] = {16'd0, 48'(state.theta)};
   expected[4] = 64'(longint'(state.cycles));
   expected[5] = 64'(state.freq);
-  ok = 1;
-  for (int w = 0; w < 6; w++) ok &= word[w] == expected[w];
+  // The lock unit's flags in the lock status word (phase and false lock, mode
+  // state, C/N0) are not part of this model
+  ok = (word[0] & {LoopStatusBits, 32'hFFFF_FFFF}) == (expected[0] & {LoopStatusBits, 32'hFFFF_FFFF});
+  for (int w = 1; w < 6; w++) ok &= word[w] == expected[w];
   for (int w = 6; w < 16; w++) ok &= word[w] == 0;
-  if (lock_word < 0) ok &= word[0][47:32] == 16'h0101 || word[0][47:32] == 16'h0121;
+  if (lock_word < 0) ok &= (word[0][47:32] & 16'hFFF9) == 16'h0101 ||
+                           (word[0][47:32] & 16'hFFF9) == 16'h0121;
   results.check(ok, $sformatf("measurement record of sample %0d at slot 0x%0h", n, slot));
   if (!ok)
     for (int w = 0; w < 6; w++)
@@ -325,7 +328,7 @@ task automatic test_closed_loop();
       value[7:0] == 1 && value[9:8] == 1 && value[12] && !value[16] &&
                     value[23:20] == generation[LoopChan] && value[24],
       $sformatf("TRACK_STATUS 0x%08h, expected T 1, mode 1, loop on, running", value));
-  host.read_expect(RegionTrackChannel + 20'(LoopChan * 'h100) + 20'h10, 32'h0121, 32'hFFFF);
+  host.read_expect(RegionTrackChannel + 20'(LoopChan * 'h100) + 20'h10, 32'h0121, LoopStatusBits);
 
   // every update in time
   host.read_expect(20'h048, 0, 32'hFFFF);

@@ -951,7 +951,7 @@ task automatic test_reg_random();
       20'h3F000,
       20'h40002,
       20'h4FFF1,
-      20'h50000,
+      20'h54000,
       20'hFFFFC
   };
   read_only = '{
@@ -1222,7 +1222,7 @@ task automatic test_loop_updates();
     host.read_ok(RegionTrackChannel + 20'(c * 'h100) + 20'h08, status);
     results.check(status[12] == 1 && status[24] == 1 && status[7:0] == 1, $sformatf(
                   "chan %0d: TRACK_STATUS 0x%08h, expected loop on, running, T 1", c, status));
-    host.read_expect(RegionTrackChannel + 20'(c * 'h100) + 20'h10, 32'h0101, 32'hFFFF);
+    host.read_expect(RegionTrackChannel + 20'(c * 'h100) + 20'h10, 32'h0101, LoopStatusBits);
   end
   for (int c = 0; c < NumChannels; c++) check_dump_count(c, 5);
   results.check(updates_seen >= 64 * 5, $sformatf("only %0d updates", updates_seen));
