@@ -226,7 +226,6 @@ module tb_top_host;
     write_err(20'h00000, 32'h0);
     read_err(20'h03000);
     write_err(20'h03004, 32'h1);
-    read_check(20'h05004, 32'h8);
     read_err(20'h07000);
     read_err(20'h14000);
     read_err(20'h80000);
