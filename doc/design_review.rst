@@ -149,7 +149,7 @@ Code review
      - Tracking takes a command every cycle. A start sets per-channel
        pending bits and keeps its values in a per-channel store, and
        round-robin pickers hand the starts to the sum and estimator rows.
-     - ``tracking_command_burst`` and ``loop_cmd_burst`` (commands on consecutive cycles)
+     - ``tracking_command_burst`` and ``loop_cmd_burst`` (commands on consecutive cycles), with an assertion that every pending start enters within 4 N + 8 cycles
    * - C2
      - ``lgn_epoch_sum`` held about 720 lines of logic, past the split rule.
      - low
@@ -177,9 +177,10 @@ Code review
        unit had a bound on its answer.
      - medium
      - Tracking passes each region to its own unit, a region whose unit is
-       not in the build answers SLVERR in the next cycle, and an assertion
-       holds every answer within 64 cycles.
-     - The answer-bound assertion runs in every tracking, loop and top-level test
+       not in the build and every address outside the six regions answer
+       SLVERR in the next cycle, and an assertion holds every answer within
+       64 cycles.
+     - ``loop_regs`` (gain and lock registers read through tracking, SLVERR elsewhere). The answer-bound assertion runs in every tracking, loop and top-level test
 
 Second review
 -------------
