@@ -176,10 +176,9 @@ Code review
      - The gain and lock regions reached the tracking registers, and no
        unit had a bound on its answer.
      - medium
-     - Tracking passes each region to its own unit, a region whose unit is
-       not in the build and every address outside the six regions answer
-       SLVERR in the next cycle, and an assertion holds every answer within
-       64 cycles.
+     - Tracking passes each region to its own unit, an address outside the
+       six regions answers SLVERR in the next cycle, and an assertion holds
+       every answer within 64 cycles.
      - ``loop_regs`` (gain and lock registers read through tracking, SLVERR elsewhere). The answer-bound assertion runs in every tracking, loop and top-level test
 
 Second review
