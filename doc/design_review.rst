@@ -44,7 +44,7 @@ First review
      - high
      - NCO updates and a host command carry a secondary-index correction
        applied at a known sample, and dumps carry index, bit and sync flag.
-     - ``bank_sec_correct`` and ``top_sec_correct`` cover the correction path. ``lock_sec_sync`` and ``lock_sec_wait`` cover the search of the lock unit alone, from every offset of the L5 codes
+     - ``bank_sec_correct`` and ``top_sec_correct`` cover the correction path. ``lock_sec_sync`` and ``lock_sec_wait`` cover the search of the lock unit alone, from every offset of the L5 codes. Inside tracking, ``tracking_adaptive_pilot`` runs the search through the updates to the bank and then T = 20, and ``tracking_sec_sync`` starts it from every offset of the 20-chip L5 pilot code (it fails at some offsets, see the known issues)
    * - R4
      - T and q_a drive each other, so a channel near a row boundary
        alternates T every interval.
@@ -79,7 +79,7 @@ First review
        waits in the channel's pending slot with the generation and
        mode-machine state it was made for, and the loop engine takes it only
        at a boundary where its T may start and while both still match.
-     - ``loop_tchange``, ``loop_restart_set`` and ``tracking_restart`` for the fixed gain sets. ``tracking_adaptive`` and ``tracking_adaptive_pilot`` run the gain-unit path but do not check its drops yet
+     - ``loop_tchange``, ``loop_restart_set`` and ``tracking_restart`` for the fixed gain sets. ``gain_restart`` covers a restart, a stop and a restart status during a solve on the gain unit alone, and ``tracking_restart_solve`` a restart during a Kalman solve inside tracking. ``tracking_adaptive`` and ``tracking_adaptive_pilot`` run the gain-unit path without checking its drops
    * - R9
      - Enabling aiding stepped the NCO by the whole Doppler until the next
        update.
@@ -92,7 +92,7 @@ First review
      - medium
      - Start-up values apply only after a start or handover. Re-entry uses
        T_opt and BN_opt for the current C/N0 and its threshold.
-     - ``lock_modes`` and ``lock_mode_timeout`` cover the mode machine alone (re-entry gated on ``REENTRY_CN0``, sync kept). ``tracking_reentry`` covers a re-entry with host-given gains
+     - ``lock_modes`` and ``lock_mode_timeout`` cover the mode machine alone (re-entry gated on ``REENTRY_CN0``, sync kept). ``tracking_reentry`` covers a re-entry with host-given gains, and ``tracking_cn0_dip`` the dip and recovery inside tracking (it fails, see the known issues)
    * - R11
      - The jerk target and the 3% bandwidth check cannot both hold at
        BN T = 0.36.
@@ -105,7 +105,7 @@ First review
        within 1 s.
      - high
      - An estimator that needs no bit sync (see also S1).
-     - ``lock_cn0``, ``lock_cn0_presync`` and ``lock_cn0_stats`` on the lock unit alone. The target is missed by single estimates at 25 dB-Hz (see the known issues)
+     - ``lock_cn0``, ``lock_cn0_presync`` and ``lock_cn0_stats`` on the lock unit alone. The target is missed by single estimates at 25 dB-Hz (see the known issues). Inside tracking, ``tracking_cn0_target`` runs five signals from 25 to 45 dB-Hz, and two 25 dB-Hz figures miss
    * - R13
      - 64 aligned dump records arrive at twice the bus rate and a small
        buffer dropped about 22 of them each epoch.
