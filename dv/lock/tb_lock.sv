@@ -46,6 +46,7 @@ module tb_lock;
     int skip_len;
     int lose_slips;
     int declare_epoch;
+    int stray_phase;
   } chan_model_t;
 
   logic clk, rst_n;
@@ -209,6 +210,7 @@ module tb_lock;
     m.bit_phase = $urandom_range(0, 19);
     m.symbol = 1;
     m.skip_at = -1;
+    m.stray_phase = -1;
     code = "";
     case (kind)
       KindGps: begin
@@ -258,6 +260,7 @@ module tb_lock;
     if (!m.pilot) begin
       if (m.pb <= 1) m.symbol = ($urandom_range(0, 1) == 1) ? 1 : -1;
       else if ((k % m.pb) == (m.bit_phase % m.pb)) m.symbol = ($urandom_range(0, 1) == 1) ? 1 : -1;
+      else if (m.stray_phase >= 0 && (k % m.pb) == m.stray_phase && $urandom_range(0, 63) == 0) m.symbol = -m.symbol;
     end
     true_chip = 0;
     bank_index = 0;
@@ -520,6 +523,37 @@ module tb_lock;
       $display("wrap chan %0d declared at epoch %0d", c, done[c]);
       check(done[c] > 65536, $sformatf("channel %0d declared after the wrap", c));
     end
+  endtask
+
+  // Histogram halving: a few stray sign changes at another phase keep the
+  // margin below 255, so nothing is declared while the true bin climbs past
+  // 255 (about 10,200 epochs at one change in 40) and the bins halve. After
+  // 12,000 epochs the margin is lowered to 100, which the halved true bin
+  // (about 128 or more) meets at once, whereas a bin that had wrapped
+  // instead of halving would hold about 45.
+  task automatic test_bit_halving();
+    int done, written;
+    done = 0;
+    reg_write(32'h0601C, 32'hFF01);
+    setup(0, KindGps, 45.0, 1);
+    model[0].bit_phase = 11;
+    model[0].stray_phase = 4;
+    start(0, 1, 1'b0);
+    run_ms(12000, 1'b0);
+    check(sync_seen.size() == 0, "no declaration with a margin out of reach");
+    written = model[0].epoch;
+    reg_write(32'h0601C, 32'h6401);
+    for (int s = 0; s < 10 && done == 0; s++) begin
+      run_ms(20, 1'b0);
+      while (sync_seen.size() > 0) begin
+        sync_event_t ev;
+        ev = sync_seen.pop_front();
+        check(ev.kind == SyncBit && int'(ev.bit_phase) == 11, $sformatf("bit phase %0d after halving", ev.bit_phase));
+        done = model[0].epoch;
+      end
+    end
+    $display("halving: margin lowered at epoch %0d, declared by epoch %0d", written, done);
+    check(done != 0 && done - written <= 200, "declared within 200 epochs of the lower margin");
   endtask
 
   // Secondary sync from every offset of the L5 pilot code
@@ -791,6 +825,21 @@ module tb_lock;
       reg_read(32'h06000 + 4 * i, rdata);
       check(rdata == resets[i], $sformatf("reset value of 0x%02x: 0x%08x", 4 * i, rdata));
     end
+    // All ones into every global register reads back its fields, with the
+    // filter shifts clamped
+    begin
+      int ones[15] = '{32'h13F, 32'h0FFF_000A, 32'hFFFF, 32'hFFFF, 32'hFF08, 32'h8_FFFF, 32'hFFFF, 32'hFFFF,
+                       32'h03FF_03FF, 32'h03FF_03FF, 32'h3FF, 32'hFFFF, 32'hFFFF, 32'hFFFF, 32'h3FF};
+      for (int i = 0; i < 15; i++) begin
+        reg_write(32'h06000 + 4 * i, 32'hFFFF_FFFF);
+        reg_read(32'h06000 + 4 * i, rdata);
+        check(rdata == ones[i], $sformatf("fields of 0x%02x: 0x%08x, expected 0x%08x", 4 * i, rdata, ones[i]));
+        reg_write(32'h06000 + 4 * i, resets[i]);
+      end
+    end
+    reg_write(32'h06010, 32'h1000);
+    reg_read(32'h06010, rdata);
+    check(rdata == 32'h1001, "a filter shift of 0 stores 1");
     reg_write(32'h06004, 32'h0040_000F);
     reg_read(32'h06004, rdata);
     check(rdata == 32'h0040_000A, $sformatf("leak shift clamps to 10: 0x%08x", rdata));
@@ -906,6 +955,7 @@ module tb_lock;
       "sec_sync": test_sec_sync();
       "sec_wait": test_sec_wait();
       "epoch_wrap": test_epoch_wrap();
+      "bit_halving": test_bit_halving();
       "modes": test_modes();
       "detectors": test_detectors();
       "mode_timeout": test_mode_timeout();
