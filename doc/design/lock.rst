@@ -203,7 +203,8 @@ section, not from the RTL.
    * - Test
      - What it checks
    * - ``lock_regs``
-     - Reset values, write and read back, clamped fields, errors
+     - Reset values, the fields of every global register, clamped fields,
+       errors
    * - ``lock_reset``
      - Reset in mid-traffic, an access in the first cycle after it, commands
        in every cycle, observations of an older generation dropped
@@ -216,6 +217,8 @@ section, not from the RTL.
      - Bit sync at 25 dB-Hz at eight phases, with lost stretches of dumps
    * - ``lock_epoch_wrap``
      - Bit sync across the wrap of the 16-bit epoch field
+   * - ``lock_bit_halving``
+     - The halving of the bins at 255, seen through a margin lowered later
    * - ``lock_sec_sync``
      - The search from every offset of the L5 pilot code within its bound,
        and on the L5 data code with the bit sync that follows
