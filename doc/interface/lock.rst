@@ -63,11 +63,12 @@ Ports
    * - ``lock_event_o``
      - out
      - 1
-     - One-cycle pulse per enabled lock event (``IrqLockEvent``)
+     - High for one cycle after each cycle in which an enabled lock event is
+       recorded (``IrqLockEvent``)
    * - ``mode_change_o``
      - out
      - 1
-     - One-cycle pulse per enabled mode-machine transition
+     - High for one cycle after each enabled mode-machine transition
        (``IrqModeChange``)
 
 Channel rows and commands
@@ -82,6 +83,12 @@ and stays ``ChanModeIdle`` otherwise. No mode event is sent for a start. A
 ``CmdStop`` sets the generation, clears running and clears the same state,
 with the mode ``ChanModeIdle``. ``CmdSecCorrect`` is ignored. Commands take
 effect in the cycle they arrive, every cycle if need be.
+
+A reset stops every channel, sets its mode to ``ChanModeIdle`` and clears
+its flags and events, empties the sync queue and sets the registers to
+their reset values. No output is valid and no register access is answered
+while reset is asserted. The state RAMs are not reset, and a row is used
+again only after a start has marked it fresh.
 
 An observation is used only when its channel is running and its generation
 equals the channel's, both when it enters and when each of its results is
