@@ -232,6 +232,8 @@ section, not from the RTL.
        in Fallback
    * - ``lock_detectors``
      - Lock time, a cycle slip and the 180-degree false lock
+   * - ``lock_latency``
+     - One gain status per epoch, at most 26 cycles after the observation
 
 C/N0 spread
 ~~~~~~~~~~~

@@ -317,6 +317,11 @@ frequency again before the PLL is tried. Every transition restarts the time in
 state, sets ``LOCK_EVENTS[6]`` (and ``[7]`` for Lost), sends a mode event and
 a gain status, and pulses ``mode_change_o`` when enabled.
 
+The C/N0 meter averages over about ``2^A`` ms, so after a sudden loss of the
+signal it takes some seconds to fall below ``LOST_CN0``, and ``LOST_TIME``
+counts from then. For example, a channel at 40 dB-Hz whose signal drops to
+10 dB-Hz reads below 20 dB-Hz after about 3.5 s and is lost about 1 s later.
+
 Lost is final for the generation. The gain unit then installs the open-loop
 set, so the loop stops sending updates and the NCO holds its frequency. The
 host sees the interrupt, reads ``LOCK_STATE`` and stops the channel through

@@ -525,6 +525,51 @@ module tb_lock;
     end
   endtask
 
+  // Latency: every epoch of an adaptive channel gives one gain status, at
+  // most 26 cycles after the observation, whatever the grid phase it meets
+  task automatic test_latency();
+    longint sent[$];
+    int worst, count;
+    worst = 0;
+    count = 0;
+    setup(5, KindGps, 40.0, 3);
+    start(5, 3, 1'b1);
+    status_seen.delete();
+    for (int k = 0; k < 400; k++) begin
+      epoch_obs_t e;
+      real ph;
+      e = make_epoch(5, ph);
+      epoch_obs <= e;
+      epoch_valid <= 1'b1;
+      @(posedge clk);
+      sent.push_back(cycle);
+      epoch_valid <= 1'b0;
+      repeat (3 + $urandom_range(0, 5)) begin
+        @(posedge clk);
+        while (status_seen.size() > 0) begin
+          int lat;
+          void'(status_seen.pop_front());
+          lat = int'(cycle - sent.pop_front());
+          if (lat > worst) worst = lat;
+          count++;
+        end
+      end
+    end
+    repeat (40) begin
+      @(posedge clk);
+      while (status_seen.size() > 0) begin
+        int lat;
+        void'(status_seen.pop_front());
+        lat = int'(cycle - sent.pop_front());
+        if (lat > worst) worst = lat;
+        count++;
+      end
+    end
+    $display("latency: %0d statuses, worst %0d cycles", count, worst);
+    check(count == 400, $sformatf("one gain status per epoch: %0d", count));
+    check(worst <= 26, $sformatf("worst latency %0d cycles", worst));
+  endtask
+
   // Histogram halving: a few stray sign changes at another phase keep the
   // margin below 255, so nothing is declared while the true bin climbs past
   // 255 (about 10,200 epochs at one change in 40) and the bins halve. After
@@ -956,6 +1001,7 @@ module tb_lock;
       "sec_wait": test_sec_wait();
       "epoch_wrap": test_epoch_wrap();
       "bit_halving": test_bit_halving();
+      "latency": test_latency();
       "modes": test_modes();
       "detectors": test_detectors();
       "mode_timeout": test_mode_timeout();
