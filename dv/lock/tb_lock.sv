@@ -535,15 +535,17 @@ module tb_lock;
     setup(5, KindGps, 40.0, 3);
     start(5, 3, 1'b1);
     status_seen.delete();
-    for (int k = 0; k < 400; k++) begin
-      epoch_obs_t e;
-      real ph;
-      e = make_epoch(5, ph);
-      epoch_obs <= e;
-      epoch_valid <= 1'b1;
-      @(posedge clk);
-      sent.push_back(cycle);
-      epoch_valid <= 1'b0;
+    for (int k = 0; k < 440; k++) begin
+      if (k < 400) begin
+        epoch_obs_t e;
+        real ph;
+        e = make_epoch(5, ph);
+        epoch_obs <= e;
+        epoch_valid <= 1'b1;
+        @(posedge clk);
+        sent.push_back(cycle);
+        epoch_valid <= 1'b0;
+      end
       repeat (3 + $urandom_range(0, 5)) begin
         @(posedge clk);
         while (status_seen.size() > 0) begin
@@ -553,16 +555,6 @@ module tb_lock;
           if (lat > worst) worst = lat;
           count++;
         end
-      end
-    end
-    repeat (40) begin
-      @(posedge clk);
-      while (status_seen.size() > 0) begin
-        int lat;
-        void'(status_seen.pop_front());
-        lat = int'(cycle - sent.pop_front());
-        if (lat > worst) worst = lat;
-        count++;
       end
     end
     $display("latency: %0d statuses, worst %0d cycles", count, worst);
