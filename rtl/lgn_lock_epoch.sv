@@ -143,8 +143,8 @@ module lgn_lock_epoch
       .data_o (hold_q)
   );
 
-  // Stage valids; an item is dropped once its generation is no longer the channel's
-  // The later stages use only part of the item
+  // Stage valids and items. An item is dropped once its generation is no
+  // longer the channel's, and the later stages use only part of it.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [Stages-1:0] valid_q;
   item_t item_q[1:Stages-1];
