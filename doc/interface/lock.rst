@@ -220,8 +220,9 @@ marks its dumps synchronized at the first slip, so ``sec sync`` of the unit,
 not the dump flag, tells that the search has ended.
 
 Sync events wait in an eight-entry queue. A declaration or slip is taken
-only when the queue has room for it, and is otherwise retried at the
-channel's next epoch, so nothing is lost while ``sync_ready_i`` is low.
+only when at least four entries are free, and is otherwise retried at the
+channel's next epoch (the pair that found the queue full does not count),
+so nothing is lost while ``sync_ready_i`` is low.
 
 Phase lock, false lock and cycle slips
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
