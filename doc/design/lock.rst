@@ -222,6 +222,9 @@ section, not from the RTL.
    * - ``lock_sec_sync``
      - The search from every offset of the L5 pilot code within its bound,
        and on the L5 data code with the bit sync that follows
+   * - ``lock_sec_sync_stall``
+     - The same search with ``sync_ready_i`` high in one cycle of 600, so
+       that the queue fills and decisions wait
    * - ``lock_sec_wait``
      - The 64-pair wait after a slip that never lands
    * - ``lock_modes``

@@ -133,6 +133,9 @@ module tb_lock;
   gain_status_t status_seen[$];
   int lock_pulses = 0;
   int mode_pulses = 0;
+  bit queue_high = 1'b0;
+
+  always @(posedge clk) if (rst_n && dut.sync_count > 4) queue_high <= 1'b1;
 
   int mode_epoch[$];
 
@@ -594,7 +597,7 @@ module tb_lock;
   endtask
 
   // Secondary sync from every offset of the L5 pilot code
-  task automatic test_sec_sync();
+  task automatic test_sec_sync(bit stalled);
     int declared[N];
     for (int c = 0; c < 20; c++) begin
       setup(c, KindL5Pilot, 35.0, 5);
@@ -637,7 +640,7 @@ module tb_lock;
       check(declared[c] != 0, $sformatf("secondary sync of channel %0d", c));
       // The search starts once C/N0 is valid (256 ms), and each offset costs
       // one window and the few epochs until the slip lands
-      if (c < 20)
+      if (c < 20 && !stalled)
         check(declared[c] <= 256 + 100 * ((model[c].true_offset + 1) * 105 / 100) + 200,
               $sformatf("channel %0d declared after %0d ms, later than its %0d windows allow", c, declared[c],
                         model[c].true_offset + 1));
@@ -976,11 +979,12 @@ module tb_lock;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // Backpressure on the sync queue in every test
+    // Backpressure on the sync queue in every test, heavy in one
     fork
       forever begin
         @(posedge clk);
-        sync_ready <= ($urandom_range(0, 3) != 0);
+        if (test == "sec_sync_stall") sync_ready <= ($urandom_range(0, 599) == 0);
+        else sync_ready <= ($urandom_range(0, 3) != 0);
       end
     join_none
 
@@ -989,7 +993,11 @@ module tb_lock;
       "cn0_presync": test_cn0(1'b1);
       "cn0_stats": test_cn0_stats();
       "bit_sync": test_bit_sync();
-      "sec_sync": test_sec_sync();
+      "sec_sync": test_sec_sync(1'b0);
+      "sec_sync_stall": begin
+        test_sec_sync(1'b1);
+        check(queue_high, "the sync queue filled so far that decisions waited");
+      end
       "sec_wait": test_sec_wait();
       "epoch_wrap": test_epoch_wrap();
       "bit_halving": test_bit_halving();
