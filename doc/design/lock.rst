@@ -203,7 +203,8 @@ section, not from the RTL.
    * - Test
      - What it checks
    * - ``lock_regs``
-     - Reset values, write and read back, clamped fields, errors
+     - Reset values, the fields of every global register, clamped fields,
+       errors
    * - ``lock_reset``
      - Reset in mid-traffic, an access in the first cycle after it, commands
        in every cycle, observations of an older generation dropped
@@ -216,9 +217,14 @@ section, not from the RTL.
      - Bit sync at 25 dB-Hz at eight phases, with lost stretches of dumps
    * - ``lock_epoch_wrap``
      - Bit sync across the wrap of the 16-bit epoch field
+   * - ``lock_bit_halving``
+     - The halving of the bins at 255, seen through a margin lowered later
    * - ``lock_sec_sync``
      - The search from every offset of the L5 pilot code within its bound,
        and on the L5 data code with the bit sync that follows
+   * - ``lock_sec_sync_stall``
+     - The same search with ``sync_ready_i`` high in one cycle of 600, so
+       that the queue fills and decisions wait
    * - ``lock_sec_wait``
      - The 64-pair wait after a slip that never lands
    * - ``lock_modes``
@@ -229,6 +235,8 @@ section, not from the RTL.
        in Fallback
    * - ``lock_detectors``
      - Lock time, a cycle slip and the 180-degree false lock
+   * - ``lock_latency``
+     - One gain status per epoch, at most 26 cycles after the observation
 
 C/N0 spread
 ~~~~~~~~~~~

@@ -63,11 +63,12 @@ Ports
    * - ``lock_event_o``
      - out
      - 1
-     - One-cycle pulse per enabled lock event (``IrqLockEvent``)
+     - High for one cycle after each cycle in which an enabled lock event is
+       recorded (``IrqLockEvent``)
    * - ``mode_change_o``
      - out
      - 1
-     - One-cycle pulse per enabled mode-machine transition
+     - High for one cycle after each enabled mode-machine transition
        (``IrqModeChange``)
 
 Channel rows and commands
@@ -82,6 +83,12 @@ and stays ``ChanModeIdle`` otherwise. No mode event is sent for a start. A
 ``CmdStop`` sets the generation, clears running and clears the same state,
 with the mode ``ChanModeIdle``. ``CmdSecCorrect`` is ignored. Commands take
 effect in the cycle they arrive, every cycle if need be.
+
+A reset stops every channel, sets its mode to ``ChanModeIdle`` and clears
+its flags and events, empties the sync queue and sets the registers to
+their reset values. No output is valid and no register access is answered
+while reset is asserted. The state RAMs are not reset, and a row is used
+again only after a start has marked it fresh.
 
 An observation is used only when its channel is running and its generation
 equals the channel's, both when it enters and when each of its results is
@@ -213,8 +220,9 @@ marks its dumps synchronized at the first slip, so ``sec sync`` of the unit,
 not the dump flag, tells that the search has ended.
 
 Sync events wait in an eight-entry queue. A declaration or slip is taken
-only when the queue has room for it, and is otherwise retried at the
-channel's next epoch, so nothing is lost while ``sync_ready_i`` is low.
+only when at least four entries are free, and is otherwise retried at the
+channel's next epoch (the pair that found the queue full does not count),
+so nothing is lost while ``sync_ready_i`` is low.
 
 Phase lock, false lock and cycle slips
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -309,6 +317,11 @@ also waits ``PULLIN_TIME`` in Fallback, so that the FLL has settled the
 frequency again before the PLL is tried. Every transition restarts the time in
 state, sets ``LOCK_EVENTS[6]`` (and ``[7]`` for Lost), sends a mode event and
 a gain status, and pulses ``mode_change_o`` when enabled.
+
+The C/N0 meter averages over about ``2^A`` ms, so after a sudden loss of the
+signal it takes some seconds to fall below ``LOST_CN0``, and ``LOST_TIME``
+counts from then. For example, a channel at 40 dB-Hz whose signal drops to
+10 dB-Hz reads below 20 dB-Hz after about 3.5 s and is lost about 1 s later.
 
 Lost is final for the generation. The gain unit then installs the open-loop
 set, so the loop stops sending updates and the NCO holds its frequency. The

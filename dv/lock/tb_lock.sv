@@ -46,6 +46,7 @@ module tb_lock;
     int skip_len;
     int lose_slips;
     int declare_epoch;
+    int stray_phase;
   } chan_model_t;
 
   logic clk, rst_n;
@@ -132,6 +133,9 @@ module tb_lock;
   gain_status_t status_seen[$];
   int lock_pulses = 0;
   int mode_pulses = 0;
+  bit queue_high = 1'b0;
+
+  always @(posedge clk) if (rst_n && dut.sync_count > 4) queue_high <= 1'b1;
 
   int mode_epoch[$];
 
@@ -209,6 +213,7 @@ module tb_lock;
     m.bit_phase = $urandom_range(0, 19);
     m.symbol = 1;
     m.skip_at = -1;
+    m.stray_phase = -1;
     code = "";
     case (kind)
       KindGps: begin
@@ -258,6 +263,7 @@ module tb_lock;
     if (!m.pilot) begin
       if (m.pb <= 1) m.symbol = ($urandom_range(0, 1) == 1) ? 1 : -1;
       else if ((k % m.pb) == (m.bit_phase % m.pb)) m.symbol = ($urandom_range(0, 1) == 1) ? 1 : -1;
+      else if (m.stray_phase >= 0 && (k % m.pb) == m.stray_phase && $urandom_range(0, 63) == 0) m.symbol = -m.symbol;
     end
     true_chip = 0;
     bank_index = 0;
@@ -522,8 +528,76 @@ module tb_lock;
     end
   endtask
 
+  // Latency: every epoch of an adaptive channel gives one gain status, at
+  // most 26 cycles after the observation, whatever the grid phase it meets
+  task automatic test_latency();
+    longint sent[$];
+    int worst, count;
+    worst = 0;
+    count = 0;
+    setup(5, KindGps, 40.0, 3);
+    start(5, 3, 1'b1);
+    status_seen.delete();
+    for (int k = 0; k < 440; k++) begin
+      if (k < 400) begin
+        epoch_obs_t e;
+        real ph;
+        e = make_epoch(5, ph);
+        epoch_obs <= e;
+        epoch_valid <= 1'b1;
+        @(posedge clk);
+        sent.push_back(cycle);
+        epoch_valid <= 1'b0;
+      end
+      repeat (3 + $urandom_range(0, 5)) begin
+        @(posedge clk);
+        while (status_seen.size() > 0) begin
+          int lat;
+          void'(status_seen.pop_front());
+          lat = int'(cycle - sent.pop_front());
+          if (lat > worst) worst = lat;
+          count++;
+        end
+      end
+    end
+    $display("latency: %0d statuses, worst %0d cycles", count, worst);
+    check(count == 400, $sformatf("one gain status per epoch: %0d", count));
+    check(worst <= 26, $sformatf("worst latency %0d cycles", worst));
+  endtask
+
+  // Histogram halving: a few stray sign changes at another phase keep the
+  // margin below 255, so nothing is declared while the true bin climbs past
+  // 255 (about 10,200 epochs at one change in 40) and the bins halve. After
+  // 12,000 epochs the margin is lowered to 100, which the halved true bin
+  // (about 128 or more) meets at once, whereas a bin that had wrapped
+  // instead of halving would hold about 45.
+  task automatic test_bit_halving();
+    int done, written;
+    done = 0;
+    reg_write(32'h0601C, 32'hFF01);
+    setup(0, KindGps, 45.0, 1);
+    model[0].bit_phase = 11;
+    model[0].stray_phase = 4;
+    start(0, 1, 1'b0);
+    run_ms(12000, 1'b0);
+    check(sync_seen.size() == 0, "no declaration with a margin out of reach");
+    written = model[0].epoch;
+    reg_write(32'h0601C, 32'h6401);
+    for (int s = 0; s < 10 && done == 0; s++) begin
+      run_ms(20, 1'b0);
+      while (sync_seen.size() > 0) begin
+        sync_event_t ev;
+        ev = sync_seen.pop_front();
+        check(ev.kind == SyncBit && int'(ev.bit_phase) == 11, $sformatf("bit phase %0d after halving", ev.bit_phase));
+        done = model[0].epoch;
+      end
+    end
+    $display("halving: margin lowered at epoch %0d, declared by epoch %0d", written, done);
+    check(done != 0 && done - written <= 200, "declared within 200 epochs of the lower margin");
+  endtask
+
   // Secondary sync from every offset of the L5 pilot code
-  task automatic test_sec_sync();
+  task automatic test_sec_sync(bit stalled);
     int declared[N];
     for (int c = 0; c < 20; c++) begin
       setup(c, KindL5Pilot, 35.0, 5);
@@ -566,7 +640,7 @@ module tb_lock;
       check(declared[c] != 0, $sformatf("secondary sync of channel %0d", c));
       // The search starts once C/N0 is valid (256 ms), and each offset costs
       // one window and the few epochs until the slip lands
-      if (c < 20)
+      if (c < 20 && !stalled)
         check(declared[c] <= 256 + 100 * ((model[c].true_offset + 1) * 105 / 100) + 200,
               $sformatf("channel %0d declared after %0d ms, later than its %0d windows allow", c, declared[c],
                         model[c].true_offset + 1));
@@ -791,6 +865,21 @@ module tb_lock;
       reg_read(32'h06000 + 4 * i, rdata);
       check(rdata == resets[i], $sformatf("reset value of 0x%02x: 0x%08x", 4 * i, rdata));
     end
+    // All ones into every global register reads back its fields, with the
+    // filter shifts clamped
+    begin
+      int ones[15] = '{32'h13F, 32'h0FFF_000A, 32'hFFFF, 32'hFFFF, 32'hFF08, 32'h8_FFFF, 32'hFFFF, 32'hFFFF,
+                       32'h03FF_03FF, 32'h03FF_03FF, 32'h3FF, 32'hFFFF, 32'hFFFF, 32'hFFFF, 32'h3FF};
+      for (int i = 0; i < 15; i++) begin
+        reg_write(32'h06000 + 4 * i, 32'hFFFF_FFFF);
+        reg_read(32'h06000 + 4 * i, rdata);
+        check(rdata == ones[i], $sformatf("fields of 0x%02x: 0x%08x, expected 0x%08x", 4 * i, rdata, ones[i]));
+        reg_write(32'h06000 + 4 * i, resets[i]);
+      end
+    end
+    reg_write(32'h06010, 32'h1000);
+    reg_read(32'h06010, rdata);
+    check(rdata == 32'h1001, "a filter shift of 0 stores 1");
     reg_write(32'h06004, 32'h0040_000F);
     reg_read(32'h06004, rdata);
     check(rdata == 32'h0040_000A, $sformatf("leak shift clamps to 10: 0x%08x", rdata));
@@ -890,11 +979,12 @@ module tb_lock;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // Backpressure on the sync queue in every test
+    // Backpressure on the sync queue in every test, heavy in one
     fork
       forever begin
         @(posedge clk);
-        sync_ready <= ($urandom_range(0, 3) != 0);
+        if (test == "sec_sync_stall") sync_ready <= ($urandom_range(0, 599) == 0);
+        else sync_ready <= ($urandom_range(0, 3) != 0);
       end
     join_none
 
@@ -903,9 +993,15 @@ module tb_lock;
       "cn0_presync": test_cn0(1'b1);
       "cn0_stats": test_cn0_stats();
       "bit_sync": test_bit_sync();
-      "sec_sync": test_sec_sync();
+      "sec_sync": test_sec_sync(1'b0);
+      "sec_sync_stall": begin
+        test_sec_sync(1'b1);
+        check(queue_high, "the sync queue filled so far that decisions waited");
+      end
       "sec_wait": test_sec_wait();
       "epoch_wrap": test_epoch_wrap();
+      "bit_halving": test_bit_halving();
+      "latency": test_latency();
       "modes": test_modes();
       "detectors": test_detectors();
       "mode_timeout": test_mode_timeout();
