@@ -313,6 +313,9 @@ module lgn_gain
         logic enabled;
         enabled = cfg.enable && !host[c];
 
+        // A channel under host control, or a disabled unit, keeps no request
+        if (!enabled) req_q[c] <= 1'b0;
+
         // Dispatch
         if (start && 32'(pick_q) == c) begin
           req_q[c] <= 1'b0;

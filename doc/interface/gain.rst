@@ -466,12 +466,13 @@ Registers, channel block 0x50000 + 0x100 c
      - ``GAIN_CHAN_ITER``
      - RO
      - 0
-     - [9:0] iterations of the last Kalman solve
+     - [9:0] iterations of the last Kalman set sent
    * - 0x14
      - ``GAIN_CHAN_QA``
      - RO
      - 0
-     - real, q_a of the last solve (mantissa truncated to 16 bits)
+     - real, q_a of the last adaptive or fallback set sent (mantissa
+       truncated to 16 bits)
    * - 0x18
      - ``GAIN_CHAN_SYNC``
      - RO
@@ -492,5 +493,7 @@ Requests that meet
   solve reads each register when its step uses it, so it may mix old and
   new values. Software changes them while the unit is disabled or accepts
   one mixed set, which the next trigger replaces.
-* Clearing ``enable`` stops new solves. A solve in flight finishes and its
-  result is sent.
+* Clearing ``enable``, or setting a channel's ``host`` bit, clears the
+  request flags of the channels concerned and stops new solves for them. A
+  solve in flight finishes and its result is sent, so software waits until ``GAIN_CHAN_STATUS`` shows no solve in flight
+  before it loads a host set.

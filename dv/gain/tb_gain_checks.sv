@@ -857,6 +857,23 @@ module tb_gain_checks;
     wait_idle();
     take_result(40, r, found);
     check(!found, "no set for a stopped channel");
+
+    // The host bit drops a waiting request: channel 41 waits behind a cold
+    // Kalman solve of channel 40 and gets its host bit before its turn
+    setup(40, 4, 1);
+    setup(41, 1, 0);
+    wait_idle();
+    results.delete();
+    send_status(40, ChanModeAdaptive, 40.0, 1, 1);
+    send_status(41, ChanModeAdaptive, 40.0, 1, 1);
+    reg_write(chan_addr(41, 0), 32'h0000_0101);
+    wait_idle();
+    take_result(41, r, found);
+    check(!found, "no set for a channel under host control");
+    reg_read(chan_addr(41, 4), word);
+    check(word[16] == 1'b0, "no request flag under host control");
+    take_result(40, r, found);
+    check(found, "the other channel's set");
   endtask
 
   // Iteration limit, flag and interrupt pulse
