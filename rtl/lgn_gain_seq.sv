@@ -383,7 +383,7 @@ module lgn_gain_seq
         end
         if (!fetch_valid_q || !instr_valid_q || advance) begin
           for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-            bank_q[bank] <= ucode({(PcW - FetchBankW)'(bank), pc_q[FetchBankW-1:0]});
+            bank_q[bank] <= Program[{(PcW - FetchBankW)'(bank), pc_q[FetchBankW-1:0]}];
           end
           fetch_pc_q <= pc_q;
           fetch_valid_q <= 1'b1;

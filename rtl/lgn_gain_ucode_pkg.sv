@@ -896,4 +896,15 @@ package lgn_gain_ucode_pkg;
     endcase
   endfunction
 
+  // The program as a constant table, built once at elaboration
+  typedef uop_t [2**PcW-1:0] program_t;
+
+  function automatic program_t build_program();
+    program_t table_rows;
+    for (int unsigned pc = 0; pc < 2 ** PcW; pc++) table_rows[pc] = ucode(PcW'(pc));
+    return table_rows;
+  endfunction
+
+  localparam program_t Program = build_program();
+
 endpackage

@@ -71,20 +71,14 @@ module tb_gain_checks;
     end
   endfunction
 
-  function automatic real absr(real x);
-    return (x < 0.0) ? -x : x;
-  endfunction
-
-  function automatic real log2r(real x);
-    return $ln(x) / $ln(2.0);
-  endfunction
-
   // Register formats
   function automatic logic [31:0] real_word(real value);
     int e;
     int m;
     if (value <= 0.0) return '0;
-    e = $floor(log2r(value)) - 15;
+    e = 0;
+    while (value / (2.0 ** e) >= 65536.0) e++;
+    while (value / (2.0 ** e) < 32768.0) e--;
     m = $rtoi(value / (2.0 ** e) + 0.5);
     if (m > 65535) begin
       m = m / 2;
@@ -137,28 +131,14 @@ module tb_gain_checks;
     return 20'h50000 + 20'(c * 256 + offset);
   endfunction
 
-  // Configuration as the model sees it
   typedef struct {
     real b1_pif, mu1_pif, b1_kf, mu1_kf, b2, e2, b3, e3;
   } coef_row_t;
 
-  coef_row_t rows[12];
-  real bounds[5];
-  real hyst = 0.5;
-  real k_factor = 1.0;
-  real floor_qa = 0.01;
-  real jerk_default = 0.0;
-  real tol = 2.0 ** -10;
-  int iter_limit = 64;
-  real pullin_bw = 10.0;
-  real start_bn = 50.0;
-  int pll_states = 3;
-  int start_fll = 2;
-  int fallback_fll = 2;
-  int osc = 0;
-  real corr_table[61][5];
+  typedef struct {
+    real gc, gf, gr, hf, hr, bn;
+  } model_gains_t;
 
-  // Channel state of the model
   typedef struct {
     int gen;
     bit active;
@@ -176,7 +156,329 @@ module tb_gain_checks;
     bit aid_on;
   } chan_model_t;
 
-  chan_model_t chans[NumChannels];
+  // Expected set of one solve
+  typedef struct {
+    bit known;
+    int t;
+    int mode_bits;
+    int pll;
+    int fll;
+    model_gains_t g;
+    real rel;
+    bit kalman;
+    bit limited;
+    int iterations;
+  } expected_t;
+
+  // Real-arithmetic model of the specification, in a class of static
+  // methods so that the simulators keep one copy of it
+  class gain_model;
+
+    static function automatic real absr(real x);
+      return (x < 0.0) ? -x : x;
+    endfunction
+
+    static function automatic real log2r(real x);
+      return $ln(x) / $ln(2.0);
+    endfunction
+
+    // Configuration as the model sees it
+
+    static coef_row_t rows[12];
+    static real bounds[5];
+    static real hyst = 0.5;
+    static real k_factor = 1.0;
+    static real floor_qa = 0.01;
+    static real jerk_default = 0.0;
+    static real tol = 2.0 ** -10;
+    static int iter_limit = 64;
+    static real pullin_bw = 10.0;
+    static real start_bn = 50.0;
+    static int pll_states = 3;
+    static int start_fll = 2;
+    static int fallback_fll = 2;
+    static int osc = 0;
+    static real corr_table[61][5];
+
+    // Channel state of the model
+
+    static chan_model_t chans[NumChannels];
+
+    // Model: PIF gains of one loop form (0 to 2 PLL 1 to 3 states, 3 and 4 FLL)
+
+    static function automatic real correction(int form, real log2x);
+      real pos;
+      int index;
+      pos = (log2x + 10.0) * 8.0;
+      if (pos < 0.0) pos = 0.0;
+      if (pos > 60.0) pos = 60.0;
+      index = $floor(pos);
+      if (index >= 60) return corr_table[60][form];
+      return corr_table[index][form] + (pos - index) * (corr_table[index+1][form] -
+                                                        corr_table[index][form]);
+    endfunction
+
+    static function automatic void pif(int form, real bandwidth, real ti, inout model_gains_t g,
+                               input bit set_bn);
+      real x, bd, w;
+      x = bandwidth * ti;
+      if (x < 2.0 ** -10) x = 2.0 ** -10;
+      if (x > 2.0 ** -2.5) x = 2.0 ** -2.5;
+      if (set_bn) g.bn = x / ti;
+      bd = correction(form, log2r(x)) * x / ti;
+      case (form)
+        0: g.gc = 4.0 * bd * Ts;
+        1: begin
+          w = bd / 0.53;
+          g.gc = 1.414 * w * Ts;
+          g.gf = w * w * ti * Ts;
+        end
+        2: begin
+          w = bd / 0.7845;
+          g.gc = 2.4 * w * Ts;
+          g.gf = 1.1 * w * w * ti * Ts;
+          g.gr = w * w * w * ti * Ts * Ts;
+        end
+        3: g.hf = 8.0 * bd * Ts;
+        default: begin
+          w = bd / 0.53;
+          g.hf = 2.828 * w * Ts;
+          g.hr = 2.0 * w * w * Ts * Ts;
+        end
+      endcase
+    endfunction
+
+    static function automatic int level_count(real y);
+      int n = 0;
+      for (int i = 0; i < 5; i++) if (bounds[i] <= y) n++;
+      return n;
+    endfunction
+
+    // Kalman recursion of the specification: the doubling recursion from a cold
+    // start, the plain recursion from a warm one
+    static function automatic mat3_t mul3(mat3_t a, mat3_t b);
+      mat3_t r;
+      for (int i = 0; i < 3; i++) begin
+        for (int j = 0; j < 3; j++) begin
+          r[i][j] = 0.0;
+          for (int l = 0; l < 3; l++) r[i][j] += a[i][l] * b[l][j];
+        end
+      end
+      return r;
+    endfunction
+
+    static function automatic mat3_t add3(mat3_t a, mat3_t b);
+      mat3_t r;
+      for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) r[i][j] = a[i][j] + b[i][j];
+      return r;
+    endfunction
+
+    static function automatic mat3_t transpose3(mat3_t a);
+      mat3_t r;
+      for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) r[i][j] = a[j][i];
+      return r;
+    endfunction
+
+    static function automatic mat3_t inverse3(mat3_t v);
+      mat3_t r;
+      real det;
+      r[0][0] = v[1][1] * v[2][2] - v[1][2] * v[2][1];
+      r[0][1] = v[0][2] * v[2][1] - v[0][1] * v[2][2];
+      r[0][2] = v[0][1] * v[1][2] - v[0][2] * v[1][1];
+      r[1][0] = v[1][2] * v[2][0] - v[1][0] * v[2][2];
+      r[1][1] = v[0][0] * v[2][2] - v[0][2] * v[2][0];
+      r[1][2] = v[0][2] * v[1][0] - v[0][0] * v[1][2];
+      r[2][0] = v[1][0] * v[2][1] - v[1][1] * v[2][0];
+      r[2][1] = v[0][1] * v[2][0] - v[0][0] * v[2][1];
+      r[2][2] = v[0][0] * v[1][1] - v[0][1] * v[1][0];
+      det = v[0][0] * r[0][0] + v[0][1] * r[1][0] + v[0][2] * r[2][0];
+      for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) r[i][j] = r[i][j] / det;
+      return r;
+    endfunction
+
+    static function automatic bit settled(real k[3], real kp[3]);
+      for (int i = 0; i < 3; i++) if (absr(k[i] - kp[i]) > tol * absr(k[i])) return 0;
+      return 1;
+    endfunction
+
+    static function automatic void kalman(int n, real qa, real wave, real ti, real c, bit warm,
+                                   inout mat3_t p, output real k[3], output int iterations,
+                                   output bit limited);
+      mat3_t a, q, m, ak, g, h, w, x, y, ak_next, g_next, h_next;
+      real qc, r;
+      real kp[3];
+      bit done;
+      qc = qa / (wave * wave);
+      a = '{'{1.0, ti, ti * ti / 2.0}, '{0.0, 1.0, ti}, '{0.0, 0.0, 1.0}};
+      q = '{'{qc * (ti ** 5) / 20.0, qc * (ti ** 4) / 8.0, qc * (ti ** 3) / 6.0},
+            '{qc * (ti ** 4) / 8.0, qc * (ti ** 3) / 3.0, qc * ti * ti / 2.0},
+            '{qc * (ti ** 3) / 6.0, qc * ti * ti / 2.0, qc * ti}};
+      // Forms of fewer states: identity and zero beyond the top-left block
+      for (int i = 0; i < 3; i++) begin
+        for (int j = 0; j < 3; j++) begin
+          if (i >= n || j >= n) begin
+            a[i][j] = (i == j) ? 1.0 : 0.0;
+            q[i][j] = 0.0;
+          end
+        end
+      end
+      r = (1.0 + 1.0 / (2.0 * ti * c)) / (2.0 * ti * c) / (4.0 * Pi * Pi);
+      k = '{0.0, 0.0, 0.0};
+      done = 0;
+      iterations = 0;
+      if (!warm) begin
+        ak = transpose3(a);
+        g = '{default: '{default: 0.0}};
+        g[0][0] = 1.0 / r;
+        h = q;
+        while (!done && iterations < iter_limit) begin
+          m = mul3(g, h);
+          for (int i = 0; i < 3; i++) m[i][i] += 1.0;
+          w = inverse3(m);
+          x = mul3(w, ak);
+          y = mul3(w, g);
+          ak_next = mul3(ak, x);
+          g_next = add3(g, mul3(mul3(ak, y), transpose3(ak)));
+          h_next = add3(h, mul3(transpose3(ak), mul3(h, x)));
+          ak = ak_next;
+          g = g_next;
+          h = h_next;
+          iterations++;
+          kp = k;
+          for (int i = 0; i < 3; i++) k[i] = h[i][0] / (h[0][0] + r);
+          done = iterations >= 2 && settled(k, kp);
+        end
+        for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) p[i][j] = h[i][j] - k[i] * h[0][j];
+      end else begin
+        while (!done && iterations < iter_limit) begin
+          m = add3(mul3(mul3(a, p), transpose3(a)), q);
+          kp = k;
+          for (int i = 0; i < 3; i++) k[i] = m[i][0] / (m[0][0] + r);
+          for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) p[i][j] = m[i][j] - k[i] * m[0][j];
+          iterations++;
+          done = iterations >= 2 && settled(k, kp);
+        end
+      end
+      limited = !done;
+    endfunction
+
+    // Model of an adaptive or fallback solve: q_a, level and the set
+    static function automatic real solve_qa(int c);
+      real kf, j, e, qa;
+      kf = (k_factor < 0.5) ? 0.5 : (k_factor > 1.0) ? 1.0 : k_factor;
+      j = (chans[c].aid_on && chans[c].jerk_held) ? chans[c].aided_jerk : jerk_default;
+      e = real'(chans[c].epoch_ms) * 1.0e-3;
+      qa = kf * kf * j * j * real'(chans[c].t) * e;
+      if (qa < floor_qa) qa = floor_qa;
+      return qa;
+    endfunction
+
+    static function automatic int solve_level(int c, real qa);
+      real y = log2r(qa);
+      int up, down;
+      if (!chans[c].level_valid) return level_count(y);
+      up = level_count(y - hyst);
+      down = level_count(y + hyst);
+      if (up > chans[c].level) return up;
+      if (down < chans[c].level) return down;
+      return chans[c].level;
+    endfunction
+
+    static function automatic int fit_interval(real t_real, bit synced, int period);
+      int r, p;
+      r = $floor(t_real);
+      if (r < 1) r = 1;
+      if (r > 200) r = 200;
+      p = (period < 2) ? 1 : period;
+      if (p > 1 && !synced) return 1;
+      if (p == 1) return r;
+      if (r >= p) return p * (r / p);
+      for (int d = r; d >= 1; d--) if (p % d == 0) return d;
+      return 1;
+    endfunction
+
+    // The set that the specification gives for a solve, and the channel state
+    // after it
+    static function automatic expected_t predict(int c, chan_mode_e mode, real cn0_dbhz,
+                                                 bit synced, int period, real rel);
+      expected_t x;
+      real e, l, ti, qa, t_s, c_lin;
+      int level, row, n;
+      real k[3];
+      x = '{rel: rel, t: 1, known: 1, g: '{default: 0.0}, default: 0};
+      e = real'(chans[c].epoch_ms) * 1.0e-3;
+      l = real'($rtoi(cn0_dbhz * 16.0 + 0.5)) * log2r(10.0) / 160.0;
+      c_lin = 2.0 ** l;
+      case (mode)
+        ChanModePullIn: begin
+          pif(4, pullin_bw, e, x.g, 1);
+          x.mode_bits = ModeFll;
+          x.fll = 2;
+        end
+        ChanModePllStart: begin
+          pif(2, start_bn, e, x.g, 1);
+          if (start_fll > 0) pif(start_fll + 2, pullin_bw, e, x.g, 0);
+          x.mode_bits = ModePll;
+          x.pll = 3;
+          x.fll = start_fll;
+        end
+        ChanModeAdaptive, ChanModeFallback: begin
+          qa = solve_qa(c);
+          level = solve_level(c, qa);
+          row = 2 * level + osc;
+          if (mode == ChanModeFallback) begin
+            if (fallback_fll == 1) begin
+              real th, sigma2, b, s1, s2, s3, alpha;
+              th = e / 2.0;
+              sigma2 = (1.0 + 1.0 / (2.0 * th * c_lin)) / (th * c_lin) / (4.0 * Pi * Pi * th * th);
+              b = qa * e * e * e / ((chans[c].band ? WaveL5 : WaveL1) ** 2) / sigma2;
+              s1 = $sqrt(b * b + 16.0 * b);
+              s2 = $sqrt(4.0 + s1);
+              s3 = 8.0 - s1 + (2.0 * b + 16.0) / s2;
+              s3 = $sqrt((s3 < 0.0) ? 0.0 : s3);
+              alpha = 1.0 + s2 / 2.0 - s3 / 2.0;
+              pif(3, alpha / (4.0 * e), e, x.g, 1);
+            end else begin
+              pif(4, 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l), e, x.g, 1);
+            end
+            x.mode_bits = ModeFll;
+            x.fll = fallback_fll;
+          end else begin
+            if (chans[c].kalman) begin
+              t_s = 2.0 ** (log2r(rows[row].b1_kf) - rows[row].mu1_kf * l);
+            end else begin
+              t_s = 2.0 ** (log2r(rows[row].b1_pif) - rows[row].mu1_pif * l);
+            end
+            x.t = fit_interval(t_s / e, synced, period);
+            ti = x.t * e;
+            x.mode_bits = ModePll;
+            x.pll = pll_states;
+            if (chans[c].kalman) begin
+              n = pll_states;
+              kalman(n, qa, chans[c].band ? WaveL5 : WaveL1, ti, c_lin,
+                     chans[c].cov_valid && chans[c].cov_states == n, chans[c].p, k, x.iterations,
+                     x.limited);
+              x.g.gc = k[0] * Ts / ti;
+              x.g.gf = (n >= 2) ? k[1] * Ts : 0.0;
+              x.g.gr = (n >= 3) ? k[2] * Ts * Ts : 0.0;
+              x.kalman = 1;
+              x.rel = 4.0 * tol + 2.0 ** -10;
+              chans[c].cov_valid = 1;
+              chans[c].cov_states = n;
+            end else begin
+              pif(pll_states - 1, 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l), ti, x.g, 1);
+            end
+          end
+          chans[c].level = level;
+          chans[c].level_valid = 1;
+        end
+        default: x.known = 0;
+      endcase
+      chans[c].t = x.t;
+      return x;
+    endfunction
+
+  endclass
 
   // Table III (PIF and Kalman columns) and Table V coefficients of the
   // adaptive paper, levels q_a = 0, 0.1, 1, 10, 100, 1000
@@ -201,31 +503,31 @@ module tb_gain_checks;
         '{0.420, 0.264}, '{0.659, 0.265}, '{1.049, 0.264}, '{1.049, 0.264}
     };
     for (int r = 0; r < 12; r++) begin
-      rows[r] = '{t3[r][0], t3[r][1], t3[r][2], t3[r][3], t3[r][4], t3[r][5], t5[r][0], t5[r][1]};
-      reg_write(20'h05100 + 20'(r * 32 + 0), real_word(rows[r].b1_pif));
-      reg_write(20'h05100 + 20'(r * 32 + 4), slope_word(rows[r].mu1_pif));
-      reg_write(20'h05100 + 20'(r * 32 + 8), real_word(rows[r].b1_kf));
-      reg_write(20'h05100 + 20'(r * 32 + 12), slope_word(rows[r].mu1_kf));
-      reg_write(20'h05100 + 20'(r * 32 + 16), real_word(rows[r].b2));
-      reg_write(20'h05100 + 20'(r * 32 + 20), slope_word(rows[r].e2));
-      reg_write(20'h05100 + 20'(r * 32 + 24), real_word(rows[r].b3));
-      reg_write(20'h05100 + 20'(r * 32 + 28), slope_word(rows[r].e3));
+      gain_model::rows[r] = '{t3[r][0], t3[r][1], t3[r][2], t3[r][3], t3[r][4], t3[r][5], t5[r][0], t5[r][1]};
+      reg_write(20'h05100 + 20'(r * 32 + 0), real_word(gain_model::rows[r].b1_pif));
+      reg_write(20'h05100 + 20'(r * 32 + 4), slope_word(gain_model::rows[r].mu1_pif));
+      reg_write(20'h05100 + 20'(r * 32 + 8), real_word(gain_model::rows[r].b1_kf));
+      reg_write(20'h05100 + 20'(r * 32 + 12), slope_word(gain_model::rows[r].mu1_kf));
+      reg_write(20'h05100 + 20'(r * 32 + 16), real_word(gain_model::rows[r].b2));
+      reg_write(20'h05100 + 20'(r * 32 + 20), slope_word(gain_model::rows[r].e2));
+      reg_write(20'h05100 + 20'(r * 32 + 24), real_word(gain_model::rows[r].b3));
+      reg_write(20'h05100 + 20'(r * 32 + 28), slope_word(gain_model::rows[r].e3));
       // The model uses the values as the registers hold them
-      rows[r].b1_pif = word_real(real_word(rows[r].b1_pif));
-      rows[r].b1_kf = word_real(real_word(rows[r].b1_kf));
-      rows[r].b2 = word_real(real_word(rows[r].b2));
-      rows[r].b3 = word_real(real_word(rows[r].b3));
-      rows[r].mu1_pif = real'($signed(slope_word(rows[r].mu1_pif)[15:0])) / 4096.0;
-      rows[r].mu1_kf = real'($signed(slope_word(rows[r].mu1_kf)[15:0])) / 4096.0;
-      rows[r].e2 = real'($signed(slope_word(rows[r].e2)[15:0])) / 4096.0;
-      rows[r].e3 = real'($signed(slope_word(rows[r].e3)[15:0])) / 4096.0;
+      gain_model::rows[r].b1_pif = word_real(real_word(gain_model::rows[r].b1_pif));
+      gain_model::rows[r].b1_kf = word_real(real_word(gain_model::rows[r].b1_kf));
+      gain_model::rows[r].b2 = word_real(real_word(gain_model::rows[r].b2));
+      gain_model::rows[r].b3 = word_real(real_word(gain_model::rows[r].b3));
+      gain_model::rows[r].mu1_pif = real'($signed(slope_word(gain_model::rows[r].mu1_pif)[15:0])) / 4096.0;
+      gain_model::rows[r].mu1_kf = real'($signed(slope_word(gain_model::rows[r].mu1_kf)[15:0])) / 4096.0;
+      gain_model::rows[r].e2 = real'($signed(slope_word(gain_model::rows[r].e2)[15:0])) / 4096.0;
+      gain_model::rows[r].e3 = real'($signed(slope_word(gain_model::rows[r].e3)[15:0])) / 4096.0;
     end
-    bounds = '{-1276.0 / 256.0, -425.0 / 256.0, 425.0 / 256.0, 1276.0 / 256.0, 2126.0 / 256.0};
+    gain_model::bounds = '{-1276.0 / 256.0, -425.0 / 256.0, 425.0 / 256.0, 1276.0 / 256.0, 2126.0 / 256.0};
   endtask
 
   task automatic write_ctrl();
-    reg_write(20'h05000, {18'd0, 2'(fallback_fll), 2'd0, 2'(start_fll), 2'd0, 2'(pll_states), 2'd0,
-                          1'(osc), 1'b1});
+    reg_write(20'h05000, {18'd0, 2'(gain_model::fallback_fll), 2'd0, 2'(gain_model::start_fll), 2'd0, 2'(gain_model::pll_states), 2'd0,
+                          1'(gain_model::osc), 1'b1});
   endtask
 
   task automatic load_corr_table();
@@ -238,174 +540,13 @@ module tb_gain_checks;
     row = 0;
     while (fd != 0 && $fgets(line, fd) > 0) begin
       if ($sscanf(line, "%f,%f,%f,%f,%f,%f", x, v0, v1, v2, v3, v4) == 6) begin
-        corr_table[row] = '{v0, v1, v2, v3, v4};
+        gain_model::corr_table[row] = '{v0, v1, v2, v3, v4};
         row++;
       end
     end
     if (fd != 0) $fclose(fd);
-    check(row == 61, $sformatf("PIF table has %0d rows", row));
+    check(row == 61, $sformatf("PIF table has %0d gain_model::rows", row));
   endtask
-
-  // Model: PIF gains of one loop form (0 to 2 PLL 1 to 3 states, 3 and 4 FLL)
-  typedef struct {
-    real gc, gf, gr, hf, hr, bn;
-  } model_gains_t;
-
-  function automatic real correction(int form, real log2x);
-    real pos;
-    int index;
-    pos = (log2x + 10.0) * 8.0;
-    if (pos < 0.0) pos = 0.0;
-    if (pos > 60.0) pos = 60.0;
-    index = $floor(pos);
-    if (index >= 60) return corr_table[60][form];
-    return corr_table[index][form] + (pos - index) * (corr_table[index+1][form] -
-                                                      corr_table[index][form]);
-  endfunction
-
-  function automatic void pif(int form, real bandwidth, real ti, inout model_gains_t g,
-                             input bit set_bn);
-    real x, bd, w;
-    x = bandwidth * ti;
-    if (x < 2.0 ** -10) x = 2.0 ** -10;
-    if (x > 2.0 ** -2.5) x = 2.0 ** -2.5;
-    if (set_bn) g.bn = x / ti;
-    bd = correction(form, log2r(x)) * x / ti;
-    case (form)
-      0: g.gc = 4.0 * bd * Ts;
-      1: begin
-        w = bd / 0.53;
-        g.gc = 1.414 * w * Ts;
-        g.gf = w * w * ti * Ts;
-      end
-      2: begin
-        w = bd / 0.7845;
-        g.gc = 2.4 * w * Ts;
-        g.gf = 1.1 * w * w * ti * Ts;
-        g.gr = w * w * w * ti * Ts * Ts;
-      end
-      3: g.hf = 8.0 * bd * Ts;
-      default: begin
-        w = bd / 0.53;
-        g.hf = 2.828 * w * Ts;
-        g.hr = 2.0 * w * w * Ts * Ts;
-      end
-    endcase
-  endfunction
-
-  function automatic int level_count(real y);
-    int n = 0;
-    for (int i = 0; i < 5; i++) if (bounds[i] <= y) n++;
-    return n;
-  endfunction
-
-  // Kalman recursion of the specification: the doubling recursion from a cold
-  // start, the plain recursion from a warm one
-  function automatic mat3_t mul3(mat3_t a, mat3_t b);
-    mat3_t r;
-    for (int i = 0; i < 3; i++) begin
-      for (int j = 0; j < 3; j++) begin
-        r[i][j] = 0.0;
-        for (int l = 0; l < 3; l++) r[i][j] += a[i][l] * b[l][j];
-      end
-    end
-    return r;
-  endfunction
-
-  function automatic mat3_t add3(mat3_t a, mat3_t b);
-    mat3_t r;
-    for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) r[i][j] = a[i][j] + b[i][j];
-    return r;
-  endfunction
-
-  function automatic mat3_t transpose3(mat3_t a);
-    mat3_t r;
-    for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) r[i][j] = a[j][i];
-    return r;
-  endfunction
-
-  function automatic mat3_t inverse3(mat3_t v);
-    mat3_t r;
-    real det;
-    r[0][0] = v[1][1] * v[2][2] - v[1][2] * v[2][1];
-    r[0][1] = v[0][2] * v[2][1] - v[0][1] * v[2][2];
-    r[0][2] = v[0][1] * v[1][2] - v[0][2] * v[1][1];
-    r[1][0] = v[1][2] * v[2][0] - v[1][0] * v[2][2];
-    r[1][1] = v[0][0] * v[2][2] - v[0][2] * v[2][0];
-    r[1][2] = v[0][2] * v[1][0] - v[0][0] * v[1][2];
-    r[2][0] = v[1][0] * v[2][1] - v[1][1] * v[2][0];
-    r[2][1] = v[0][1] * v[2][0] - v[0][0] * v[2][1];
-    r[2][2] = v[0][0] * v[1][1] - v[0][1] * v[1][0];
-    det = v[0][0] * r[0][0] + v[0][1] * r[1][0] + v[0][2] * r[2][0];
-    for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) r[i][j] = r[i][j] / det;
-    return r;
-  endfunction
-
-  function automatic bit settled(real k[3], real kp[3]);
-    for (int i = 0; i < 3; i++) if (absr(k[i] - kp[i]) > tol * absr(k[i])) return 0;
-    return 1;
-  endfunction
-
-  function automatic void kalman(int n, real qa, real wave, real ti, real c, bit warm,
-                                 inout mat3_t p, output real k[3], output int iterations,
-                                 output bit limited);
-    mat3_t a, q, m, ak, g, h, w, x, y, ak_next, g_next, h_next;
-    real qc, r;
-    real kp[3];
-    bit done;
-    qc = qa / (wave * wave);
-    a = '{'{1.0, ti, ti * ti / 2.0}, '{0.0, 1.0, ti}, '{0.0, 0.0, 1.0}};
-    q = '{'{qc * (ti ** 5) / 20.0, qc * (ti ** 4) / 8.0, qc * (ti ** 3) / 6.0},
-          '{qc * (ti ** 4) / 8.0, qc * (ti ** 3) / 3.0, qc * ti * ti / 2.0},
-          '{qc * (ti ** 3) / 6.0, qc * ti * ti / 2.0, qc * ti}};
-    // Forms of fewer states: identity and zero beyond the top-left block
-    for (int i = 0; i < 3; i++) begin
-      for (int j = 0; j < 3; j++) begin
-        if (i >= n || j >= n) begin
-          a[i][j] = (i == j) ? 1.0 : 0.0;
-          q[i][j] = 0.0;
-        end
-      end
-    end
-    r = (1.0 + 1.0 / (2.0 * ti * c)) / (2.0 * ti * c) / (4.0 * Pi * Pi);
-    k = '{0.0, 0.0, 0.0};
-    done = 0;
-    iterations = 0;
-    if (!warm) begin
-      ak = transpose3(a);
-      g = '{default: '{default: 0.0}};
-      g[0][0] = 1.0 / r;
-      h = q;
-      while (!done && iterations < iter_limit) begin
-        m = mul3(g, h);
-        for (int i = 0; i < 3; i++) m[i][i] += 1.0;
-        w = inverse3(m);
-        x = mul3(w, ak);
-        y = mul3(w, g);
-        ak_next = mul3(ak, x);
-        g_next = add3(g, mul3(mul3(ak, y), transpose3(ak)));
-        h_next = add3(h, mul3(transpose3(ak), mul3(h, x)));
-        ak = ak_next;
-        g = g_next;
-        h = h_next;
-        iterations++;
-        kp = k;
-        for (int i = 0; i < 3; i++) k[i] = h[i][0] / (h[0][0] + r);
-        done = iterations >= 2 && settled(k, kp);
-      end
-      for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) p[i][j] = h[i][j] - k[i] * h[0][j];
-    end else begin
-      while (!done && iterations < iter_limit) begin
-        m = add3(mul3(mul3(a, p), transpose3(a)), q);
-        kp = k;
-        for (int i = 0; i < 3; i++) k[i] = m[i][0] / (m[0][0] + r);
-        for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) p[i][j] = m[i][j] - k[i] * m[0][j];
-        iterations++;
-        done = iterations >= 2 && settled(k, kp);
-      end
-    end
-    limited = !done;
-  endfunction
 
   // Channel commands and status words
   task automatic start_channel(int c, int gen, int band);
@@ -418,13 +559,13 @@ module tb_gain_checks;
     cmd_valid = 1'b1;
     @(negedge clk);
     cmd_valid = 1'b0;
-    chans[c].gen = gen;
-    chans[c].active = 1;
-    chans[c].t = 1;
-    chans[c].level_valid = 0;
-    chans[c].cov_valid = 0;
-    chans[c].jerk_held = 0;
-    chans[c].band = band;
+    gain_model::chans[c].gen = gen;
+    gain_model::chans[c].active = 1;
+    gain_model::chans[c].t = 1;
+    gain_model::chans[c].level_valid = 0;
+    gain_model::chans[c].cov_valid = 0;
+    gain_model::chans[c].jerk_held = 0;
+    gain_model::chans[c].band = band;
   endtask
 
   task automatic stop_channel(int c, int gen);
@@ -436,8 +577,8 @@ module tb_gain_checks;
     cmd_valid = 1'b1;
     @(negedge clk);
     cmd_valid = 1'b0;
-    chans[c].gen = gen;
-    chans[c].active = 0;
+    gain_model::chans[c].gen = gen;
+    gain_model::chans[c].active = 0;
   endtask
 
   task automatic send_status(int c, chan_mode_e mode, real cn0_dbhz, bit synced, int period,
@@ -445,13 +586,13 @@ module tb_gain_checks;
     @(negedge clk);
     status = '0;
     status.chan = chan_t'(c);
-    status.gen = gen_t'(chans[c].gen);
+    status.gen = gen_t'(gain_model::chans[c].gen);
     status.mode = mode;
     status.restart = restart;
     status.cn0 = Cn0W'($rtoi(cn0_dbhz * 16.0 + 0.5));
     status.synced = synced;
     status.period = PeriodW'(period);
-    status.aid_on = chans[c].aid_on;
+    status.aid_on = gain_model::chans[c].aid_on;
     status_valid = 1'b1;
     @(negedge clk);
     status_valid = 1'b0;
@@ -500,7 +641,7 @@ module tb_gain_checks;
     if (want == 0.0) begin
       check(got.mant == '0, $sformatf("%s: got %g, want zero", name, value));
     end else begin
-      check(absr(value / want - 1.0) <= rel + 1.0 / 32768.0,
+      check(gain_model::absr(value / want - 1.0) <= rel + 1.0 / 32768.0,
             $sformatf("%s: got %g, want %g (%.3g%%)", name, value, want,
                       100.0 * (value / want - 1.0)));
     end
@@ -508,7 +649,7 @@ module tb_gain_checks;
 
   function automatic void compare_set(int c, gain_result_t r, chan_mode_e mode, int t,
                                       int mode_bits, int pll, int fll, model_gains_t g, real rel);
-    check(int'(r.gen) == chans[c].gen, $sformatf("channel %0d: generation %0d", c, r.gen));
+    check(int'(r.gen) == gain_model::chans[c].gen, $sformatf("channel %0d: generation %0d", c, r.gen));
     check(r.mode == mode, $sformatf("channel %0d: mode %0d, want %0d", c, r.mode, mode));
     check(int'(r.set.t) == t, $sformatf("channel %0d: T %0d, want %0d", c, r.set.t, t));
     check(int'(r.set.mode) == mode_bits, $sformatf("channel %0d: loop mode %0d", c, r.set.mode));
@@ -523,43 +664,8 @@ module tb_gain_checks;
     compare_gain($sformatf("ch %0d Hf", c), r.set.hf, g.hf, rel);
     compare_gain($sformatf("ch %0d Hr", c), r.set.hr, g.hr, rel);
     if (g.bn == 0.0) check(r.bn == '0, "bn zero");
-    else check(absr(real'(r.bn) / 256.0 - g.bn) <= g.bn * 2.0 ** -10 + 1.0 / 256.0,
+    else check(gain_model::absr(real'(r.bn) / 256.0 - g.bn) <= g.bn * 2.0 ** -10 + 1.0 / 256.0,
                $sformatf("channel %0d: bn %g, want %g", c, real'(r.bn) / 256.0, g.bn));
-  endfunction
-
-  // Model of an adaptive or fallback solve: q_a, level and the set
-  function automatic real solve_qa(int c);
-    real kf, j, e, qa;
-    kf = (k_factor < 0.5) ? 0.5 : (k_factor > 1.0) ? 1.0 : k_factor;
-    j = (chans[c].aid_on && chans[c].jerk_held) ? chans[c].aided_jerk : jerk_default;
-    e = real'(chans[c].epoch_ms) * 1.0e-3;
-    qa = kf * kf * j * j * real'(chans[c].t) * e;
-    if (qa < floor_qa) qa = floor_qa;
-    return qa;
-  endfunction
-
-  function automatic int solve_level(int c, real qa);
-    real y = log2r(qa);
-    int up, down;
-    if (!chans[c].level_valid) return level_count(y);
-    up = level_count(y - hyst);
-    down = level_count(y + hyst);
-    if (up > chans[c].level) return up;
-    if (down < chans[c].level) return down;
-    return chans[c].level;
-  endfunction
-
-  function automatic int fit_interval(real t_real, bit synced, int period);
-    int r, p;
-    r = $floor(t_real);
-    if (r < 1) r = 1;
-    if (r > 200) r = 200;
-    p = (period < 2) ? 1 : period;
-    if (p > 1 && !synced) return 1;
-    if (p == 1) return r;
-    if (r >= p) return p * (r / p);
-    for (int d = r; d >= 1; d--) if (p % d == 0) return d;
-    return 1;
   endfunction
 
   // Checks the next set of a channel against the model of its mode
@@ -567,82 +673,18 @@ module tb_gain_checks;
                             real rel = 2.0 ** -10);
     gain_result_t r;
     bit found;
-    model_gains_t g;
-    real e, l, ti, qa, t_s, c_lin;
-    int level, row, t, n, iterations;
-    bit limited;
-    real k[3];
+    expected_t x;
     wait_idle();
     take_result(c, r, found);
     check(found, $sformatf("channel %0d: no set in mode %0d", c, mode));
     if (!found) return;
-    g = '{default: 0.0};
-    e = real'(chans[c].epoch_ms) * 1.0e-3;
-    l = real'($rtoi(cn0_dbhz * 16.0 + 0.5)) * log2r(10.0) / 160.0;
-    c_lin = 2.0 ** l;
-    t = 1;
-    case (mode)
-      ChanModePullIn: begin
-        pif(4, pullin_bw, e, g, 1);
-        compare_set(c, r, mode, 1, ModeFll, 0, 2, g, rel);
-      end
-      ChanModePllStart: begin
-        pif(2, start_bn, e, g, 1);
-        if (start_fll > 0) pif(start_fll + 2, pullin_bw, e, g, 0);
-        compare_set(c, r, mode, 1, ModePll, 3, start_fll, g, rel);
-      end
-      ChanModeAdaptive, ChanModeFallback: begin
-        qa = solve_qa(c);
-        level = solve_level(c, qa);
-        row = 2 * level + osc;
-        if (mode == ChanModeFallback) begin
-          if (fallback_fll == 1) begin
-            real th, sigma2, b, s1, s2, s3, alpha;
-            th = e / 2.0;
-            sigma2 = (1.0 + 1.0 / (2.0 * th * c_lin)) / (th * c_lin) / (4.0 * Pi * Pi * th * th);
-            b = qa * e * e * e / ((chans[c].band ? WaveL5 : WaveL1) ** 2) / sigma2;
-            s1 = $sqrt(b * b + 16.0 * b);
-            s2 = $sqrt(4.0 + s1);
-            s3 = 8.0 - s1 + (2.0 * b + 16.0) / s2;
-            s3 = $sqrt((s3 < 0.0) ? 0.0 : s3);
-            alpha = 1.0 + s2 / 2.0 - s3 / 2.0;
-            pif(3, alpha / (4.0 * e), e, g, 1);
-          end else begin
-            pif(4, 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l), e, g, 1);
-          end
-          compare_set(c, r, mode, 1, ModeFll, 0, fallback_fll, g, rel);
-        end else begin
-          if (chans[c].kalman) begin
-            t_s = 2.0 ** (log2r(rows[row].b1_kf) - rows[row].mu1_kf * l);
-          end else begin
-            t_s = 2.0 ** (log2r(rows[row].b1_pif) - rows[row].mu1_pif * l);
-          end
-          t = fit_interval(t_s / e, synced, period);
-          ti = t * e;
-          if (chans[c].kalman) begin
-            n = pll_states;
-            kalman(n, qa, chans[c].band ? WaveL5 : WaveL1, ti, c_lin,
-                   chans[c].cov_valid && chans[c].cov_states == n, chans[c].p, k, iterations,
-                   limited);
-            g.gc = k[0] * Ts / ti;
-            g.gf = (n >= 2) ? k[1] * Ts : 0.0;
-            g.gr = (n >= 3) ? k[2] * Ts * Ts : 0.0;
-            chans[c].cov_valid = 1;
-            chans[c].cov_states = n;
-            compare_set(c, r, mode, t, ModePll, n, 0, g, 4.0 * tol + 2.0 ** -10);
-            check(r.limit == limited, $sformatf("channel %0d: limit flag %0d, model %0d after %0d",
-                                                c, r.limit, limited, iterations));
-          end else begin
-            pif(pll_states - 1, 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l), ti, g, 1);
-            compare_set(c, r, mode, t, ModePll, pll_states, 0, g, rel);
-          end
-        end
-        chans[c].level = level;
-        chans[c].level_valid = 1;
-      end
-      default: check(0, "no model for the mode");
-    endcase
-    chans[c].t = t;
+    x = gain_model::predict(c, mode, cn0_dbhz, synced, period, rel);
+    check(x.known, "no model for the mode");
+    compare_set(c, r, mode, x.t, x.mode_bits, x.pll, x.fll, x.g, x.rel);
+    if (x.kalman) begin
+      check(r.limit == x.limited, $sformatf("channel %0d: limit flag %0d, model %0d after %0d", c,
+                                            r.limit, x.limited, x.iterations));
+    end
     log_set(c, r);
   endtask
 
@@ -653,7 +695,7 @@ module tb_gain_checks;
     if (gain_file == "" || r.set.enable == 1'b0 || r.bn == '0) return;
     fd = $fopen(gain_file, "a");
     if (fd == 0) return;
-    ti = real'(r.set.t) * real'(chans[c].epoch_ms) * 1.0e-3;
+    ti = real'(r.set.t) * real'(gain_model::chans[c].epoch_ms) * 1.0e-3;
     pll_bn = (r.set.mode == ModePll) ? real'(r.bn) / 256.0 : 0.0;
     fll_bw = (r.set.mode == ModeFll) ? real'(r.bn) / 256.0 : 0.0;
     $fwrite(fd, "%s %0d %0d %0d %0d 0 %.9e %.9e %.6f %.6f 0.0 %0d 0.5", test_name, c,
@@ -666,9 +708,9 @@ module tb_gain_checks;
   endfunction
 
   task automatic setup(int c, int gen, bit kalman_gains = 0, int epoch_ms = 1, int band = 0);
-    chans[c].kalman = kalman_gains;
-    chans[c].epoch_ms = epoch_ms;
-    chans[c].aid_on = 0;
+    gain_model::chans[c].kalman = kalman_gains;
+    gain_model::chans[c].epoch_ms = epoch_ms;
+    gain_model::chans[c].aid_on = 0;
     reg_write(chan_addr(c, 0), {20'd0, 4'(epoch_ms), 6'd0, kalman_gains, 1'b0});
     start_channel(c, gen, band);
   endtask
@@ -685,30 +727,30 @@ module tb_gain_checks;
     expect_set(3, ChanModeAdaptive, 24.0, 1, 20);
     send_status(3, ChanModeFallback, 22.0, 1, 20);
     expect_set(3, ChanModeFallback, 22.0, 1, 20);
-    fallback_fll = 1;
+    gain_model::fallback_fll = 1;
     write_ctrl();
     send_status(3, ChanModeAdaptive, 22.0, 1, 20);
     expect_set(3, ChanModeAdaptive, 22.0, 1, 20);
     send_status(3, ChanModeFallback, 21.0, 1, 20);
     expect_set(3, ChanModeFallback, 21.0, 1, 20);
-    fallback_fll = 2;
+    gain_model::fallback_fll = 2;
     write_ctrl();
 
     // Two-state and one-state PLLs on a 4 ms epoch
     setup(9, 2, 0, 4, 1);
     expect_set(9, ChanModePullIn, 0.0, 0, 25);
     for (int n = 1; n <= 2; n++) begin
-      pll_states = n;
+      gain_model::pll_states = n;
       write_ctrl();
       send_status(9, ChanModeAdaptive, 35.0 + n, 1, 25);
       expect_set(9, ChanModeAdaptive, 35.0 + n, 1, 25);
     end
-    pll_states = 3;
+    gain_model::pll_states = 3;
     write_ctrl();
 
     // A Kalman channel whose first q_a lies just above a level boundary, within
     // the hysteresis: q_a = 61.3^2 1 ms = 3.76, log2 1.91, boundary 1.66
-    jerk_default = real'($rtoi(61.3 * 256.0)) / 256.0;
+    gain_model::jerk_default = real'($rtoi(61.3 * 256.0)) / 256.0;
     reg_write(20'h0500C, 32'($rtoi(61.3 * 256.0)));
     setup(21, 2, 1);
     expect_set(21, ChanModePullIn, 0.0, 0, 1);
@@ -724,8 +766,8 @@ module tb_gain_checks;
     expect_set(22, ChanModePllStart, 38.0, 1, 1);
     send_status(22, ChanModeAdaptive, 35.0, 1, 1);
     expect_set(22, ChanModeAdaptive, 35.0, 1, 1);
-    check(chans[22].level == 3, $sformatf("model level %0d, want 3", chans[22].level));
-    jerk_default = 0.0;
+    check(gain_model::chans[22].level == 3, $sformatf("model level %0d, want 3", gain_model::chans[22].level));
+    gain_model::jerk_default = 0.0;
     reg_write(20'h0500C, 0);
 
     // Lost: the open-loop set
@@ -742,7 +784,7 @@ module tb_gain_checks;
   task automatic test_kalman();
     for (int n = 3; n >= 1; n--) begin
       int c = 10 + n;
-      pll_states = n;
+      gain_model::pll_states = n;
       write_ctrl();
       setup(c, 1, 1);
       expect_set(c, ChanModePullIn, 0.0, 0, 1);
@@ -751,7 +793,7 @@ module tb_gain_checks;
       send_status(c, ChanModeAdaptive, 36.0, 1, 1);
       expect_set(c, ChanModeAdaptive, 36.0, 1, 1);
     end
-    pll_states = 3;
+    gain_model::pll_states = 3;
     write_ctrl();
   endtask
 
@@ -776,8 +818,8 @@ module tb_gain_checks;
   task automatic test_hysteresis();
     logic [31:0] word;
     int first_t, first_level;
-    jerk_default = 98.0;
-    reg_write(20'h0500C, 32'($rtoi(jerk_default * 256.0)));
+    gain_model::jerk_default = 98.0;
+    reg_write(20'h0500C, 32'($rtoi(gain_model::jerk_default * 256.0)));
     setup(30, 4);
     expect_set(30, ChanModePullIn, 0.0, 0, 1);
     for (int i = 0; i < 8; i++) begin
@@ -785,8 +827,8 @@ module tb_gain_checks;
       send_status(30, ChanModeAdaptive, cn0, 1, 1);
       expect_set(30, ChanModeAdaptive, cn0, 1, 1);
       reg_read(chan_addr(30, 4), word);
-      check(int'(word[14:12]) == chans[30].level, $sformatf("level %0d, model %0d", word[14:12],
-                                                            chans[30].level));
+      check(int'(word[14:12]) == gain_model::chans[30].level, $sformatf("level %0d, model %0d", word[14:12],
+                                                            gain_model::chans[30].level));
       $display("hysteresis: C/N0 %0.2f dB-Hz, T %0d, level %0d", cn0, word[7:0], word[14:12]);
       if (i == 1) begin
         first_t = int'(word[7:0]);
@@ -802,7 +844,7 @@ module tb_gain_checks;
     begin
       int flips = 0;
       int last_level = -1;
-      hyst = 0.0;
+      gain_model::hyst = 0.0;
       reg_write(20'h05014, 0);
       setup(31, 4);
       expect_set(31, ChanModePullIn, 0.0, 0, 1);
@@ -816,10 +858,10 @@ module tb_gain_checks;
       end
       $display("hysteresis: %0d level changes without hysteresis", flips);
       check(flips > 0, "the case sits on a level boundary");
-      hyst = 0.5;
+      gain_model::hyst = 0.5;
       reg_write(20'h05014, 32'h80);
     end
-    jerk_default = 0.0;
+    gain_model::jerk_default = 0.0;
     reg_write(20'h0500C, 0);
   endtask
 
@@ -880,7 +922,7 @@ module tb_gain_checks;
   task automatic test_limit();
     logic [31:0] word;
     int pulses;
-    iter_limit = 3;
+    gain_model::iter_limit = 3;
     reg_write(20'h0501C, 3);
     pulses = limit_pulses;
     setup(50, 1, 1);
@@ -892,7 +934,7 @@ module tb_gain_checks;
     check(word[0] == 1'b1, "limit flag");
     reg_read(chan_addr(50, 16), word);
     check(word[9:0] == 10'd3, $sformatf("iterations %0d", word[9:0]));
-    iter_limit = 64;
+    gain_model::iter_limit = 64;
     reg_write(20'h0501C, 64);
   endtask
 
@@ -910,19 +952,19 @@ module tb_gain_checks;
     expect_set(5, ChanModeAdaptive, 30.0, 1, 1);
     reg_read(20'h05060, word);
     $display("cycles: adaptive PIF solve %0d", word);
-    fallback_fll = 1;
+    gain_model::fallback_fll = 1;
     write_ctrl();
     send_status(5, ChanModeFallback, 30.0, 1, 1);
     expect_set(5, ChanModeFallback, 30.0, 1, 1);
     reg_read(20'h05060, word);
     $display("cycles: fallback one-state solve %0d", word);
-    fallback_fll = 2;
+    gain_model::fallback_fll = 2;
     write_ctrl();
     for (int n = 3; n >= 1; n--) begin
-      pll_states = n;
+      gain_model::pll_states = n;
       write_ctrl();
       foreach (limits[i]) begin
-        iter_limit = limits[i];
+        gain_model::iter_limit = limits[i];
         reg_write(20'h0501C, 32'(limits[i]));
         setup(6 + i, 1 + n, 1);
         expect_set(6 + i, ChanModePullIn, 0.0, 0, 1);
@@ -932,7 +974,7 @@ module tb_gain_checks;
         cold[i] = word;
       end
       foreach (warm_limits[i]) begin
-        iter_limit = warm_limits[i];
+        gain_model::iter_limit = warm_limits[i];
         reg_write(20'h0501C, 32'(warm_limits[i]));
         send_status(6, ChanModeAdaptive, (i == 0) ? 31.0 : 40.0, 1, 1);
         expect_set(6, ChanModeAdaptive, (i == 0) ? 31.0 : 40.0, 1, 1);
@@ -948,9 +990,9 @@ module tb_gain_checks;
                  (warm[1] - warm[0]) / (warm_limits[1] - warm_limits[0]));
       end
     end
-    pll_states = 3;
+    gain_model::pll_states = 3;
     write_ctrl();
-    iter_limit = 64;
+    gain_model::iter_limit = 64;
     reg_write(20'h0501C, 64);
   endtask
 
@@ -1096,7 +1138,7 @@ module tb_gain_checks;
     fd = $fopen(gain_file, "w");
     $fclose(fd);
     for (int n = 1; n <= 3; n++) begin
-      pll_states = n;
+      gain_model::pll_states = n;
       write_ctrl();
       setup(60 + n, 1);
       expect_set(60 + n, ChanModePullIn, 0.0, 0, 1);
@@ -1105,9 +1147,9 @@ module tb_gain_checks;
         expect_set(60 + n, ChanModeAdaptive, real'(cn), 1, 1);
       end
     end
-    pll_states = 3;
+    gain_model::pll_states = 3;
     for (int s = 1; s <= 2; s++) begin
-      fallback_fll = s;
+      gain_model::fallback_fll = s;
       write_ctrl();
       for (int cn = 24; cn <= 40; cn += 8) begin
         send_status(61, ChanModeFallback, real'(cn), 1, 1);
@@ -1117,8 +1159,8 @@ module tb_gain_checks;
       end
     end
     // Start-up set of the jerk figure: third-order PLL at 18 Hz and 1 ms, FLL off
-    start_fll = 0;
-    start_bn = 18.0;
+    gain_model::start_fll = 0;
+    gain_model::start_bn = 18.0;
     write_ctrl();
     reg_write(20'h05024, 32'(18 * 256));
     send_status(62, ChanModePllStart, 40.0, 1, 1);
@@ -1157,7 +1199,7 @@ module tb_gain_checks;
     jerk = '0;
     reg_req = '0;
     result_ready = 1'b1;
-    foreach (chans[c]) chans[c] = '{epoch_ms: 1, default: 0};
+    foreach (gain_model::chans[c]) gain_model::chans[c] = '{epoch_ms: 1, default: 0};
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "modes";
     void'($value$plusargs("GAINFILE=%s", gain_file));
     repeat (4) @(negedge clk);
