@@ -565,9 +565,6 @@ module lgn_gain_seq
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.enable, cfg_i.cn0_step, cfg_i.jerk, cfg_i.dll_prop, cfg_i.dll_int,
                         wb_word[31:24]};
-  logic unused_coef;
-  assign unused_coef = ^{coef_i[0][1][23:16], coef_i[0][3][23:16], coef_i[0][5][23:16],
-                         coef_i[0][7][23:16]};
 
   `LGN_ASSERT_NEVER(a_inflight_overflow, inflight_q == '1 && fpu_valid)
   `LGN_ASSERT_NEVER(a_wb_without_issue, wb_valid && inflight_q == '0)
