@@ -148,9 +148,20 @@ module lgn_gain
   logic [AddrW-1:0] pick_q, last_q;
   logic seq_idle, start, pick_found;
   logic [AddrW-1:0] pick_next;
-  logic [AddrW-1:0] cfg_chan;
+  // A configuration write triggers one cycle later, when its host bit is in
+  // place
+  logic cfg_write_q;
+  logic [AddrW-1:0] cfg_chan_q;
 
-  assign cfg_chan = view_chan;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_write_q <= 1'b0;
+      cfg_chan_q <= '0;
+    end else begin
+      cfg_write_q <= cfg_write;
+      if (cfg_write) cfg_chan_q <= view_chan;
+    end
+  end
 
   always_comb begin
     logic [AddrW-1:0] index;
@@ -362,7 +373,7 @@ module lgn_gain
         end
 
         // Configuration write
-        if (cfg_write && 32'(cfg_chan) == c && active_q[c] && enabled &&
+        if (cfg_write_q && 32'(cfg_chan_q) == c && active_q[c] && enabled &&
             !quiet_mode(mode_q[c])) begin
           req_q[c] <= 1'b1;
           jerk_only_q[c] <= 1'b0;
@@ -393,7 +404,7 @@ module lgn_gain
         if (seq_limit && 32'(emit_info.chan) == c) limit_flag_q[c] <= 1'b1;
 
         // Flags
-        if (flag_clear && 32'(cfg_chan) == c) begin
+        if (flag_clear && 32'(view_chan) == c) begin
           if (flag_clear_bits[0]) limit_flag_q[c] <= 1'b0;
           if (flag_clear_bits[1]) drop_flag_q[c] <= 1'b0;
         end

@@ -121,7 +121,8 @@ channels, only while ``GAIN_CTRL.enable`` is set and the channel's
 * An aided jerk of the channel while its mode is adaptive or fallback. A
   solve that was triggered only by jerks sends no set when the q_a level it
   finds equals the channel's current level.
-* A write to the channel's ``GAIN_CHAN_CFG``.
+* A write to the channel's ``GAIN_CHAN_CFG`` that leaves the ``host`` bit
+  clear.
 
 Status words of another generation are ignored. ``CmdStop`` clears the
 flag. A status word in mode idle stores the mode and clears the flag, and a
@@ -151,7 +152,8 @@ factor). With ``n(y)`` the number of boundaries ``Bi <= y`` and
 ``y = log2 q_a``: without a current level the level is ``n(y)``. Otherwise
 it rises to ``n(y - h)`` when that is above the current level, falls to
 ``n(y + h)`` when that is below it, and stays otherwise. The coefficient
-row is ``2 level + GAIN_CTRL.osc``.
+row is ``2 level + GAIN_CTRL.osc``. Only adaptive and fallback sets that are
+sent change the channel's level, and a start or restart clears it.
 
 **Interval.** With ``b1`` and ``mu1`` from the PIF or the Kalman columns
 of the row, as the gain method is,

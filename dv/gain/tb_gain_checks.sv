@@ -916,6 +916,12 @@ module tb_gain_checks;
     check(word[16] == 1'b0, "no request flag under host control");
     take_result(40, r, found);
     check(found, "the other channel's set");
+
+    // Clearing the host bit of an active channel queues a solve
+    reg_write(chan_addr(41, 0), 32'h0000_0100);
+    wait_idle();
+    take_result(41, r, found);
+    check(found && r.mode == ChanModeAdaptive, "a set after the host bit is cleared");
   endtask
 
   // Iteration limit, flag and interrupt pulse
