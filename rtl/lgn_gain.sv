@@ -164,14 +164,15 @@ module lgn_gain
   end
 
   always_comb begin
-    logic [AddrW-1:0] index;
+    int unsigned index;
     pick_found = 1'b0;
     pick_next = '0;
     for (int unsigned step = NumChannels; step >= 1; step--) begin
-      index = AddrW'(32'(last_q) + step);
-      if (32'(index) < NumChannels && req_q[index]) begin
+      index = 32'(last_q) + step;
+      if (index >= NumChannels) index = index - NumChannels;
+      if (req_q[AddrW'(index)]) begin
         pick_found = 1'b1;
-        pick_next = index;
+        pick_next = AddrW'(index);
       end
     end
   end

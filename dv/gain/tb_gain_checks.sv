@@ -2,13 +2,14 @@
 // specification, the noise bandwidth of its PIF sets, and the solve budget
 `timescale 1ns / 1ps
 
-module tb_gain_checks;
+module tb_gain_checks #(
+    parameter int NumChannels = 64
+);
 
   import lgn_pkg::*;
   import lgn_track_pkg::*;
   import lgn_gain_pkg::*;
 
-  localparam int NumChannels = 64;
   localparam real Ts = 1.0 / 48.0e6;
   localparam real Pi = 3.14159265358979;
   localparam real WaveL1 = 299792458.0 / 1575.42e6;
@@ -1015,7 +1016,8 @@ module tb_gain_checks;
     for (int c = 0; c < NumChannels; c++) send_status(c, ChanModeAdaptive, 40.0, 1, 1);
     wait_idle();
     reg_read(20'h05060, word);
-    $display("budget: 64 cold Kalman solves took %0d cycles (budget %0d)", word, EpochBudget);
+    $display("budget: %0d cold Kalman solves took %0d cycles (budget %0d)", NumChannels, word,
+             EpochBudget);
     check(word > 0 && word <= EpochBudget, $sformatf("64 cold solves in %0d cycles", word));
     for (int c = 0; c < NumChannels; c++) begin
       bit found;
@@ -1035,8 +1037,8 @@ module tb_gain_checks;
         reg_read(chan_addr(c, 16), count);
         iterations += int'(count[9:0]);
       end
-      $display("budget: 64 warm solves after a 0.75 dB step took %0d cycles, %0d iterations on average",
-               word, iterations / NumChannels);
+      $display("budget: %0d warm solves after a 0.75 dB step took %0d cycles, %0d iterations on average",
+               NumChannels, word, iterations / NumChannels);
       check(word > 0 && word <= EpochBudget, $sformatf("64 warm solves in %0d cycles", word));
     end
 
@@ -1045,7 +1047,8 @@ module tb_gain_checks;
     wait_idle();
     reg_read(20'h05060, word);
     reg_read(20'h0506C, iterations);
-    $display("budget: 64 warm solves after a 9 dB step took %0d cycles (limit count %0d)", word,
+    $display("budget: %0d warm solves after a 9 dB step took %0d cycles (limit count %0d)",
+             NumChannels, word,
              iterations);
     check(word > 0 && word <= EpochBudget, $sformatf("64 solves at the limit in %0d cycles", word));
     results.delete();
