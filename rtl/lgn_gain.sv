@@ -101,7 +101,7 @@ module lgn_gain
 
   // Channel state
   logic [NumChannels-1:0] active_q, seen_q, synced_q, aid_on_q, set_valid_q;
-  logic [NumChannels-1:0] level_valid_q, cov_valid_q, jerk_held_q, req_q, jerk_only_q;
+  logic [NumChannels-1:0] level_valid_q, cov_valid_q, jerk_held_q, req_q, row_check_q;
   logic [NumChannels-1:0] limit_flag_q, drop_flag_q;
   gen_t [NumChannels-1:0] gen_q;
   band_e [NumChannels-1:0] band_q;
@@ -204,7 +204,7 @@ module lgn_gain
     ctx.band = band_q[pick_q];
     ctx.epoch_ms = (epoch_ms[pick_q] == '0) ? EpochMsW'(1) : epoch_ms[pick_q];
     ctx.kalman = kalman[pick_q];
-    ctx.jerk_only = jerk_only_q[pick_q];
+    ctx.row_check = row_check_q[pick_q];
     ctx.t_prev = t_cur_q[pick_q];
     ctx.jerk = (aid_on_q[pick_q] && jerk_held_q[pick_q]) ? aided_jerk_q[pick_q] : cfg.jerk;
     ctx.level_valid = level_valid_q[pick_q];
@@ -230,7 +230,7 @@ module lgn_gain
   );
 
   // Datapath
-  logic emit_valid, emit_accept, emit_keep, seq_done, seq_limit;
+  logic emit_valid, emit_accept, emit_keep, seq_done, seq_limit, t_moved;
   gain_set_t emit_set;
   solve_done_t emit_info;
   logic [NumChannels-1:0] in_flight_q;
@@ -258,6 +258,8 @@ module lgn_gain
   );
 
   assign emit_chan = emit_info.chan[AddrW-1:0];
+  assign t_moved = emit_accept && emit_keep && emit_info.mode == ChanModeAdaptive &&
+                   emit_info.t != t_cur_q[emit_chan];
   assign emit_accept = emit_valid && (!result_valid_q || result_ready_i);
   assign emit_keep = active_q[emit_chan] && gen_q[emit_chan] == emit_info.gen &&
                      (seen_q[emit_chan] ? mode_q[emit_chan] : ChanModePullIn) == emit_info.mode;
@@ -302,7 +304,7 @@ module lgn_gain
       cov_valid_q <= '0;
       jerk_held_q <= '0;
       req_q <= '0;
-      jerk_only_q <= '0;
+      row_check_q <= '0;
       limit_flag_q <= '0;
       drop_flag_q <= '0;
       in_flight_q <= '0;
@@ -331,10 +333,18 @@ module lgn_gain
         // Dispatch
         if (start && 32'(pick_q) == c) begin
           req_q[c] <= 1'b0;
-          jerk_only_q[c] <= 1'b0;
+          row_check_q[c] <= 1'b0;
           in_flight_q[c] <= 1'b1;
         end
         if (seq_done && 32'(emit_info.chan) == c) in_flight_q[c] <= 1'b0;
+
+        // A new T moves q_a, so the level is checked again. The check sends a
+        // set only if the level moves, and any other trigger turns it into a
+        // full solve.
+        if (t_moved && 32'(emit_chan) == c && enabled) begin
+          req_q[c] <= 1'b1;
+          if (!req_q[c]) row_check_q[c] <= 1'b1;
+        end
 
         // Status word
         if (status_ok && 32'(status_chan) == c) begin
@@ -355,7 +365,7 @@ module lgn_gain
             req_q[c] <= 1'b0;
           end else if (status_trigger && enabled) begin
             req_q[c] <= 1'b1;
-            jerk_only_q[c] <= 1'b0;
+            row_check_q[c] <= 1'b0;
           end
         end
 
@@ -368,7 +378,7 @@ module lgn_gain
             req_q[c] <= 1'b1;
             if ((!req_q[c] || (start && 32'(pick_q) == c)) &&
                 !(status_ok && 32'(status_chan) == c && status_trigger)) begin
-              jerk_only_q[c] <= 1'b1;
+              row_check_q[c] <= 1'b1;
             end
           end
         end
@@ -377,7 +387,7 @@ module lgn_gain
         if (cfg_write_q && 32'(cfg_chan_q) == c && active_q[c] && enabled &&
             !quiet_mode(mode_q[c])) begin
           req_q[c] <= 1'b1;
-          jerk_only_q[c] <= 1'b0;
+          row_check_q[c] <= 1'b0;
         end
 
         // Solve outcome
@@ -421,7 +431,7 @@ module lgn_gain
           synced_q[c] <= 1'b0;
           period_q[c] <= '0;
           t_cur_q[c] <= IntervalW'(1);
-          jerk_only_q[c] <= 1'b0;
+          row_check_q[c] <= 1'b0;
           if (cmd_i.op == CmdStart) begin
             active_q[c] <= 1'b1;
             band_q[c] <= cmd_i.track.band;

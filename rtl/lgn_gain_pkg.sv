@@ -174,7 +174,7 @@ package lgn_gain_pkg;
     band_e band;
     logic [EpochMsW-1:0] epoch_ms;
     logic kalman;
-    logic jerk_only;
+    logic row_check;
     logic [IntervalW-1:0] t_prev;
     logic [JerkW-1:0] jerk;
     logic level_valid;

@@ -410,7 +410,7 @@ module lgn_gain_seq
           UopLevel: begin
             level_valid_q <= 1'b1;
             level_q <= level_new;
-            level_same_q <= ctx_q.jerk_only && ctx_q.level_valid && level_new == ctx_q.level;
+            level_same_q <= ctx_q.row_check && ctx_q.level_valid && level_new == ctx_q.level;
           end
           UopForm: begin
             case (instr_q.imm)

@@ -118,9 +118,14 @@ channels, only while ``GAIN_CTRL.enable`` is set and the channel's
   ``|cn0 - cn0_set| > GAIN_CN0_STEP``, where ``cn0_set`` is the ``cn0`` of
   the solve that produced the channel's last set. Without a last set every
   status word triggers.
-* An aided jerk of the channel while its mode is adaptive or fallback. A
-  solve that was triggered only by jerks sends no set when the q_a level it
-  finds equals the channel's current level.
+* An aided jerk of the channel while its mode is adaptive or fallback.
+* An adaptive set that is sent with a ``T`` other than the channel's
+  previous ``T``, because q_a follows ``T``.
+
+A solve that only jerks or a change of ``T`` triggered is a level check. It
+sends no set when the q_a level it finds equals the channel's current level,
+and otherwise runs as a full solve. Any other trigger before it starts makes
+it a full solve.
 * A write to the channel's ``GAIN_CHAN_CFG`` that leaves the ``host`` bit
   clear.
 

@@ -398,6 +398,11 @@ module tb_gain_checks #(
       return 1;
     endfunction
 
+    // Whether the level check after a change of T moves the level
+    static function automatic bit level_moves(int c);
+      return solve_level(c, solve_qa(c)) != chans[c].level;
+    endfunction
+
     // The set that the specification gives for a solve, and the channel state
     // after it
     static function automatic expected_t predict(int c, chan_mode_e mode, real cn0_dbhz,
@@ -669,24 +674,39 @@ module tb_gain_checks #(
                $sformatf("channel %0d: bn %g, want %g", c, real'(r.bn) / 256.0, g.bn));
   endfunction
 
-  // Checks the next set of a channel against the model of its mode
+  // Checks the next set of a channel against the model of its mode. An
+  // adaptive set that changes T queues a level check, which sends a further
+  // set only when the level moves.
   task automatic expect_set(int c, chan_mode_e mode, real cn0_dbhz, bit synced, int period,
                             real rel = 2.0 ** -10);
     gain_result_t r;
-    bit found;
+    bit found, again;
     expected_t x;
-    wait_idle();
-    take_result(c, r, found);
-    check(found, $sformatf("channel %0d: no set in mode %0d", c, mode));
-    if (!found) return;
-    x = gain_model::predict(c, mode, cn0_dbhz, synced, period, rel);
-    check(x.known, "no model for the mode");
-    compare_set(c, r, mode, x.t, x.mode_bits, x.pll, x.fll, x.g, x.rel);
-    if (x.kalman) begin
-      check(r.limit == x.limited, $sformatf("channel %0d: limit flag %0d, model %0d after %0d", c,
-                                            r.limit, x.limited, x.iterations));
-    end
-    log_set(c, r);
+    int t_before;
+    do begin
+      again = 0;
+      t_before = gain_model::chans[c].t;
+      wait_idle();
+      take_result(c, r, found);
+      check(found, $sformatf("channel %0d: no set in mode %0d", c, mode));
+      if (!found) return;
+      x = gain_model::predict(c, mode, cn0_dbhz, synced, period, rel);
+      check(x.known, "no model for the mode");
+      compare_set(c, r, mode, x.t, x.mode_bits, x.pll, x.fll, x.g, x.rel);
+      if (x.kalman) begin
+        check(r.limit == x.limited, $sformatf("channel %0d: limit flag %0d, model %0d after %0d",
+                                              c, r.limit, x.limited, x.iterations));
+      end
+      log_set(c, r);
+      if (mode == ChanModeAdaptive && x.t != t_before) begin
+        again = gain_model::level_moves(c);
+        if (!again) begin
+          wait_idle();
+          take_result(c, r, found);
+          check(!found, $sformatf("channel %0d: a set from a level check that kept the level", c));
+        end
+      end
+    end while (again);
   endtask
 
   // Gain sets for the noise bandwidth check, in its input format
@@ -841,26 +861,34 @@ module tb_gain_checks #(
       end
     end
 
-    // The same channel without hysteresis flips between the levels
+    // Without hysteresis, at 29.25 dB-Hz every new T moves the level back, so
+    // the channel keeps asking with T alternating until the hysteresis returns
     begin
-      int flips = 0;
-      int last_level = -1;
+      int sets = 0;
+      int changes = 0;
+      int last_t = 0;
+      gain_result_t r;
+      bit found;
       gain_model::hyst = 0.0;
       reg_write(20'h05014, 0);
       setup(31, 4);
       expect_set(31, ChanModePullIn, 0.0, 0, 1);
-      for (int i = 0; i < 8; i++) begin
-        real cn0 = 28.5 + ((i % 2) ? 0.75 : 0.0);
-        send_status(31, ChanModeAdaptive, cn0, 1, 1);
-        expect_set(31, ChanModeAdaptive, cn0, 1, 1);
-        reg_read(chan_addr(31, 4), word);
-        if (i > 1 && int'(word[14:12]) != last_level) flips++;
-        last_level = int'(word[14:12]);
+      send_status(31, ChanModeAdaptive, 29.25, 1, 1);
+      repeat (40000) @(negedge clk);
+      forever begin
+        take_result(31, r, found);
+        if (!found) break;
+        sets++;
+        if (sets > 1 && int'(r.set.t) != last_t) changes++;
+        last_t = int'(r.set.t);
       end
-      $display("hysteresis: %0d level changes without hysteresis", flips);
-      check(flips > 0, "the case sits on a level boundary");
+      $display("hysteresis: without it, %0d sets and %0d changes of T in 40,000 cycles", sets,
+               changes);
+      check(sets >= 4 && changes >= 3, "the case cycles without hysteresis");
       gain_model::hyst = 0.5;
       reg_write(20'h05014, 32'h80);
+      wait_idle();
+      results.delete();
     end
     gain_model::jerk_default = 0.0;
     reg_write(20'h0500C, 0);
