@@ -498,6 +498,9 @@ module lgn_gain
   `LGN_ASSERT_NEVER(a_start_busy, start && !seq_idle)
   `LGN_ASSERT_NEVER(a_emit_not_running, emit_valid && seq_idle)
   `LGN_ASSERT_NEVER(a_two_in_flight, $countones(in_flight_q) > 1)
+  `LGN_ASSERT_NEVER(a_request_inactive, |(req_q & ~active_q))
+  `LGN_ASSERT(a_sent_generation, emit_accept && emit_keep |-> emit_info.gen == gen_q[emit_chan])
+  `LGN_ASSERT_NEVER(a_in_flight_idle, seq_idle && |in_flight_q)
   `LGN_ASSERT_KNOWN(a_result_valid_known, result_valid_o)
   `LGN_ASSERT_KNOWN(a_limit_known, limit_o)
 
