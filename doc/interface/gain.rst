@@ -64,7 +64,7 @@ response are low, and the inputs are ignored.
 Number formats
 ~~~~~~~~~~~~~~
 
-Registers use four formats besides plain integers:
+Registers use five formats besides plain integers:
 
 .. list-table::
    :header-rows: 1
@@ -121,13 +121,13 @@ channels, only while ``GAIN_CTRL.enable`` is set and the channel's
 * An aided jerk of the channel while its mode is adaptive or fallback.
 * An adaptive set that is sent with a ``T`` other than the channel's
   previous ``T``, because q_a follows ``T``.
+* A write to the channel's ``GAIN_CHAN_CFG`` that leaves the ``host`` bit
+  clear.
 
 A solve that only jerks or a change of ``T`` triggered is a level check. It
 sends no set when the q_a level it finds equals the channel's current level,
 and otherwise runs as a full solve. Any other trigger before it starts makes
 it a full solve.
-* A write to the channel's ``GAIN_CHAN_CFG`` that leaves the ``host`` bit
-  clear.
 
 Status words of another generation are ignored. ``CmdStop`` clears the
 flag. A status word in mode idle stores the mode and clears the flag, and a
@@ -144,8 +144,9 @@ from ``GAIN_CHAN_CFG`` in seconds, ``lambda`` is 0.190293673 m on L1 and
 Hz. The unit works in the base-2 log domain, with
 ``l = log2 c = cn0 log2(10) / 160``.
 
-**q_a and its level.** ``T_prev`` is the ``T`` of the channel's last set
-(one epoch after a start). The jerk ``j`` is the channel's last aided jerk
+**q_a and its level.** ``T_prev`` is the ``T`` of the last set the unit sent
+for the channel (one epoch after a start). The unit does not see whether the
+pending slot took that set. The jerk ``j`` is the channel's last aided jerk
 when the status has ``aid_on`` set and one has arrived since the start,
 else ``GAIN_JERK``. With ``k`` being ``GAIN_K`` clamped to [0.5, 1],
 
