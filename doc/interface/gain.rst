@@ -59,7 +59,11 @@ Ports
        (interrupt source ``IrqGainLimit``)
 
 While ``rst_ni`` is low ``result_valid_o``, ``limit_o`` and the register
-response are low, and the inputs are ignored.
+response are low, and the inputs are ignored. A reset ends a solve in flight
+and drops a result that waits. After it every channel is inactive, with no
+request, level or covariance, and the registers hold their reset values. The
+covariance RAM is not cleared, and a covariance is only read after a set of
+the channel's current generation has written it.
 
 Number formats
 ~~~~~~~~~~~~~~
