@@ -1202,6 +1202,22 @@ module tb_gain_checks #(
     reg_write(20'h05024, 32'(18 * 256));
     send_status(62, ChanModePllStart, 40.0, 1, 1);
     expect_set(62, ChanModePllStart, 40.0, 1, 1);
+    // Start-up sets at the top of the BN T range, on 1 ms and 4 ms epochs,
+    // the last one past the clamp at 2^-2.5
+    begin
+      real start_bns[4] = '{90.0, 40.0, 30.0, 60.0};
+      int epochs[4] = '{1, 4, 4, 4};
+      gain_model::start_fll = 2;
+      write_ctrl();
+      foreach (start_bns[i]) begin
+        gain_model::start_bn = start_bns[i];
+        reg_write(20'h05024, 32'($rtoi(start_bns[i] * 256.0)));
+        setup(50 + i, 1, 0, epochs[i]);
+        expect_set(50 + i, ChanModePullIn, 0.0, 0, 1);
+        send_status(50 + i, ChanModePllStart, 40.0, 1, 1, 1);
+        expect_set(50 + i, ChanModePllStart, 40.0, 1, 1);
+      end
+    end
     rc = $system($sformatf("python3 dv/tracking/check_bandwidth.py %s > %s.out 2>&1", gain_file,
                            gain_file));
     check(rc == 0, $sformatf("noise bandwidth check exited %0d", rc));
