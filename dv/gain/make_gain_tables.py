@@ -5,7 +5,10 @@ The PIF correction of each loop form is the factor on the design bandwidth
 that puts the discrete closed loop's noise bandwidth at AIM times the target.
 The loop is the loop engine's interval update with the 80-sample apply delay,
 as dv/tracking/check_bandwidth.py simulates it, reduced to its one-interval
-linear map so that the bandwidth follows from a Lyapunov sum.
+linear map so that the bandwidth follows from a Lyapunov sum. The function
+tables (log2, exp2, reciprocal and reciprocal root) and the float constants
+of the micro-program are written to the same package. Needs NumPy and SciPy,
+and is run from the repository root.
 """
 
 import math
