@@ -75,7 +75,7 @@ module lgn_gain
   );
 
   // Input stage. A start or stop in the cycle an input is captured drops that
-  // input, so the command acts last as specified.
+  // input, so the command acts after it.
   logic status_valid_q, jerk_valid_q;
   gain_status_t status_q;
   aid_jerk_t jerk_q;
@@ -369,8 +369,8 @@ module lgn_gain
           end
         end
 
-        // Aided jerk. It marks the request as jerk-only when nothing else is
-        // waiting or arriving for the channel.
+        // Aided jerk. It makes the request a level check when nothing else
+        // is waiting or arriving for the channel.
         if (jerk_ok && 32'(jerk_chan) == c) begin
           aided_jerk_q[c] <= jerk_q.jerk;
           jerk_held_q[c] <= 1'b1;
