@@ -75,7 +75,7 @@ module lgn_gain
   );
 
   // Input stage. A start or stop in the cycle an input is captured drops that
-  // input, so the command acts last as specified.
+  // input, so the command acts after it.
   logic status_valid_q, jerk_valid_q;
   gain_status_t status_q;
   aid_jerk_t jerk_q;
@@ -101,7 +101,7 @@ module lgn_gain
 
   // Channel state
   logic [NumChannels-1:0] active_q, seen_q, synced_q, aid_on_q, set_valid_q;
-  logic [NumChannels-1:0] level_valid_q, cov_valid_q, jerk_held_q, req_q, jerk_only_q;
+  logic [NumChannels-1:0] level_valid_q, cov_valid_q, jerk_held_q, req_q, row_check_q;
   logic [NumChannels-1:0] limit_flag_q, drop_flag_q;
   gen_t [NumChannels-1:0] gen_q;
   band_e [NumChannels-1:0] band_q;
@@ -148,19 +148,31 @@ module lgn_gain
   logic [AddrW-1:0] pick_q, last_q;
   logic seq_idle, start, pick_found;
   logic [AddrW-1:0] pick_next;
-  logic [AddrW-1:0] cfg_chan;
+  // A configuration write triggers one cycle later, when its host bit is in
+  // place
+  logic cfg_write_q;
+  logic [AddrW-1:0] cfg_chan_q;
 
-  assign cfg_chan = view_chan;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_write_q <= 1'b0;
+      cfg_chan_q <= '0;
+    end else begin
+      cfg_write_q <= cfg_write;
+      if (cfg_write) cfg_chan_q <= view_chan;
+    end
+  end
 
   always_comb begin
-    logic [AddrW-1:0] index;
+    int unsigned index;
     pick_found = 1'b0;
     pick_next = '0;
     for (int unsigned step = NumChannels; step >= 1; step--) begin
-      index = AddrW'(32'(last_q) + step);
-      if (32'(index) < NumChannels && req_q[index]) begin
+      index = 32'(last_q) + step;
+      if (index >= NumChannels) index = index - NumChannels;
+      if (req_q[AddrW'(index)]) begin
         pick_found = 1'b1;
-        pick_next = index;
+        pick_next = AddrW'(index);
       end
     end
   end
@@ -192,7 +204,7 @@ module lgn_gain
     ctx.band = band_q[pick_q];
     ctx.epoch_ms = (epoch_ms[pick_q] == '0) ? EpochMsW'(1) : epoch_ms[pick_q];
     ctx.kalman = kalman[pick_q];
-    ctx.jerk_only = jerk_only_q[pick_q];
+    ctx.row_check = row_check_q[pick_q];
     ctx.t_prev = t_cur_q[pick_q];
     ctx.jerk = (aid_on_q[pick_q] && jerk_held_q[pick_q]) ? aided_jerk_q[pick_q] : cfg.jerk;
     ctx.level_valid = level_valid_q[pick_q];
@@ -218,7 +230,7 @@ module lgn_gain
   );
 
   // Datapath
-  logic emit_valid, emit_accept, emit_keep, seq_done, seq_limit;
+  logic emit_valid, emit_accept, emit_keep, seq_done, seq_limit, t_moved;
   gain_set_t emit_set;
   solve_done_t emit_info;
   logic [NumChannels-1:0] in_flight_q;
@@ -246,6 +258,8 @@ module lgn_gain
   );
 
   assign emit_chan = emit_info.chan[AddrW-1:0];
+  assign t_moved = emit_accept && emit_keep && emit_info.mode == ChanModeAdaptive &&
+                   emit_info.t != t_cur_q[emit_chan];
   assign emit_accept = emit_valid && (!result_valid_q || result_ready_i);
   assign emit_keep = active_q[emit_chan] && gen_q[emit_chan] == emit_info.gen &&
                      (seen_q[emit_chan] ? mode_q[emit_chan] : ChanModePullIn) == emit_info.mode;
@@ -290,7 +304,7 @@ module lgn_gain
       cov_valid_q <= '0;
       jerk_held_q <= '0;
       req_q <= '0;
-      jerk_only_q <= '0;
+      row_check_q <= '0;
       limit_flag_q <= '0;
       drop_flag_q <= '0;
       in_flight_q <= '0;
@@ -313,13 +327,24 @@ module lgn_gain
         logic enabled;
         enabled = cfg.enable && !host[c];
 
+        // A channel under host control, or a disabled unit, keeps no request
+        if (!enabled) req_q[c] <= 1'b0;
+
         // Dispatch
         if (start && 32'(pick_q) == c) begin
           req_q[c] <= 1'b0;
-          jerk_only_q[c] <= 1'b0;
+          row_check_q[c] <= 1'b0;
           in_flight_q[c] <= 1'b1;
         end
         if (seq_done && 32'(emit_info.chan) == c) in_flight_q[c] <= 1'b0;
+
+        // A new T moves q_a, so the level is checked again. The check sends a
+        // set only if the level moves, and any other trigger turns it into a
+        // full solve.
+        if (t_moved && 32'(emit_chan) == c && enabled) begin
+          req_q[c] <= 1'b1;
+          if (!req_q[c]) row_check_q[c] <= 1'b1;
+        end
 
         // Status word
         if (status_ok && 32'(status_chan) == c) begin
@@ -340,12 +365,12 @@ module lgn_gain
             req_q[c] <= 1'b0;
           end else if (status_trigger && enabled) begin
             req_q[c] <= 1'b1;
-            jerk_only_q[c] <= 1'b0;
+            row_check_q[c] <= 1'b0;
           end
         end
 
-        // Aided jerk. It marks the request as jerk-only when nothing else is
-        // waiting or arriving for the channel.
+        // Aided jerk. It makes the request a level check when nothing else
+        // is waiting or arriving for the channel.
         if (jerk_ok && 32'(jerk_chan) == c) begin
           aided_jerk_q[c] <= jerk_q.jerk;
           jerk_held_q[c] <= 1'b1;
@@ -353,16 +378,16 @@ module lgn_gain
             req_q[c] <= 1'b1;
             if ((!req_q[c] || (start && 32'(pick_q) == c)) &&
                 !(status_ok && 32'(status_chan) == c && status_trigger)) begin
-              jerk_only_q[c] <= 1'b1;
+              row_check_q[c] <= 1'b1;
             end
           end
         end
 
         // Configuration write
-        if (cfg_write && 32'(cfg_chan) == c && active_q[c] && enabled &&
+        if (cfg_write_q && 32'(cfg_chan_q) == c && active_q[c] && enabled &&
             !quiet_mode(mode_q[c])) begin
           req_q[c] <= 1'b1;
-          jerk_only_q[c] <= 1'b0;
+          row_check_q[c] <= 1'b0;
         end
 
         // Solve outcome
@@ -390,7 +415,7 @@ module lgn_gain
         if (seq_limit && 32'(emit_info.chan) == c) limit_flag_q[c] <= 1'b1;
 
         // Flags
-        if (flag_clear && 32'(cfg_chan) == c) begin
+        if (flag_clear && 32'(view_chan) == c) begin
           if (flag_clear_bits[0]) limit_flag_q[c] <= 1'b0;
           if (flag_clear_bits[1]) drop_flag_q[c] <= 1'b0;
         end
@@ -406,7 +431,7 @@ module lgn_gain
           synced_q[c] <= 1'b0;
           period_q[c] <= '0;
           t_cur_q[c] <= IntervalW'(1);
-          jerk_only_q[c] <= 1'b0;
+          row_check_q[c] <= 1'b0;
           if (cmd_i.op == CmdStart) begin
             active_q[c] <= 1'b1;
             band_q[c] <= cmd_i.track.band;
@@ -473,6 +498,9 @@ module lgn_gain
   `LGN_ASSERT_NEVER(a_start_busy, start && !seq_idle)
   `LGN_ASSERT_NEVER(a_emit_not_running, emit_valid && seq_idle)
   `LGN_ASSERT_NEVER(a_two_in_flight, $countones(in_flight_q) > 1)
+  `LGN_ASSERT_NEVER(a_request_inactive, |(req_q & ~active_q))
+  `LGN_ASSERT(a_sent_generation, emit_accept && emit_keep |-> emit_info.gen == gen_q[emit_chan])
+  `LGN_ASSERT_NEVER(a_in_flight_idle, seq_idle && |in_flight_q)
   `LGN_ASSERT_KNOWN(a_result_valid_known, result_valid_o)
   `LGN_ASSERT_KNOWN(a_limit_known, limit_o)
 

@@ -383,7 +383,7 @@ module lgn_gain_seq
         end
         if (!fetch_valid_q || !instr_valid_q || advance) begin
           for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-            bank_q[bank] <= ucode({(PcW - FetchBankW)'(bank), pc_q[FetchBankW-1:0]});
+            bank_q[bank] <= Program[{(PcW - FetchBankW)'(bank), pc_q[FetchBankW-1:0]}];
           end
           fetch_pc_q <= pc_q;
           fetch_valid_q <= 1'b1;
@@ -410,7 +410,7 @@ module lgn_gain_seq
           UopLevel: begin
             level_valid_q <= 1'b1;
             level_q <= level_new;
-            level_same_q <= ctx_q.jerk_only && ctx_q.level_valid && level_new == ctx_q.level;
+            level_same_q <= ctx_q.row_check && ctx_q.level_valid && level_new == ctx_q.level;
           end
           UopForm: begin
             case (instr_q.imm)
@@ -565,9 +565,6 @@ module lgn_gain_seq
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.enable, cfg_i.cn0_step, cfg_i.jerk, cfg_i.dll_prop, cfg_i.dll_int,
                         wb_word[31:24]};
-  logic unused_coef;
-  assign unused_coef = ^{coef_i[0][1][23:16], coef_i[0][3][23:16], coef_i[0][5][23:16],
-                         coef_i[0][7][23:16]};
 
   `LGN_ASSERT_NEVER(a_inflight_overflow, inflight_q == '1 && fpu_valid)
   `LGN_ASSERT_NEVER(a_wb_without_issue, wb_valid && inflight_q == '0)

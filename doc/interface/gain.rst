@@ -59,12 +59,16 @@ Ports
        (interrupt source ``IrqGainLimit``)
 
 While ``rst_ni`` is low ``result_valid_o``, ``limit_o`` and the register
-response are low, and the inputs are ignored.
+response are low, and the inputs are ignored. A reset ends a solve in flight
+and drops a result that waits. After it every channel is inactive, with no
+request, level or covariance, and the registers hold their reset values. The
+covariance RAM is not cleared, and a covariance is only read after a set of
+the channel's current generation has written it.
 
 Number formats
 ~~~~~~~~~~~~~~
 
-Registers use four formats besides plain integers:
+Registers use five formats besides plain integers:
 
 .. list-table::
    :header-rows: 1
@@ -118,10 +122,16 @@ channels, only while ``GAIN_CTRL.enable`` is set and the channel's
   ``|cn0 - cn0_set| > GAIN_CN0_STEP``, where ``cn0_set`` is the ``cn0`` of
   the solve that produced the channel's last set. Without a last set every
   status word triggers.
-* An aided jerk of the channel while its mode is adaptive or fallback. A
-  solve that was triggered only by jerks sends no set when the q_a level it
-  finds equals the channel's current level.
-* A write to the channel's ``GAIN_CHAN_CFG``.
+* An aided jerk of the channel while its mode is adaptive or fallback.
+* An adaptive set that is sent with a ``T`` other than the channel's
+  previous ``T``, because q_a follows ``T``.
+* A write to the channel's ``GAIN_CHAN_CFG`` that leaves the ``host`` bit
+  clear.
+
+A solve that only jerks or a change of ``T`` triggered is a level check. It
+sends no set when the q_a level it finds equals the channel's current level,
+and otherwise runs as a full solve. Any other trigger before it starts makes
+it a full solve.
 
 Status words of another generation are ignored. ``CmdStop`` clears the
 flag. A status word in mode idle stores the mode and clears the flag, and a
@@ -138,8 +148,9 @@ from ``GAIN_CHAN_CFG`` in seconds, ``lambda`` is 0.190293673 m on L1 and
 Hz. The unit works in the base-2 log domain, with
 ``l = log2 c = cn0 log2(10) / 160``.
 
-**q_a and its level.** ``T_prev`` is the ``T`` of the channel's last set
-(one epoch after a start). The jerk ``j`` is the channel's last aided jerk
+**q_a and its level.** ``T_prev`` is the ``T`` of the last set the unit sent
+for the channel (one epoch after a start). The unit does not see whether the
+pending slot took that set. The jerk ``j`` is the channel's last aided jerk
 when the status has ``aid_on`` set and one has arrived since the start,
 else ``GAIN_JERK``. With ``k`` being ``GAIN_K`` clamped to [0.5, 1],
 
@@ -151,7 +162,8 @@ factor). With ``n(y)`` the number of boundaries ``Bi <= y`` and
 ``y = log2 q_a``: without a current level the level is ``n(y)``. Otherwise
 it rises to ``n(y - h)`` when that is above the current level, falls to
 ``n(y + h)`` when that is below it, and stays otherwise. The coefficient
-row is ``2 level + GAIN_CTRL.osc``.
+row is ``2 level + GAIN_CTRL.osc``. Only adaptive and fallback sets that are
+sent change the channel's level, and a start or restart clears it.
 
 **Interval.** With ``b1`` and ``mu1`` from the PIF or the Kalman columns
 of the row, as the gain method is,
@@ -466,12 +478,13 @@ Registers, channel block 0x50000 + 0x100 c
      - ``GAIN_CHAN_ITER``
      - RO
      - 0
-     - [9:0] iterations of the last Kalman solve
+     - [9:0] iterations of the last Kalman set sent
    * - 0x14
      - ``GAIN_CHAN_QA``
      - RO
      - 0
-     - real, q_a of the last solve (mantissa truncated to 16 bits)
+     - real, q_a of the last adaptive or fallback set sent (mantissa
+       truncated to 16 bits)
    * - 0x18
      - ``GAIN_CHAN_SYNC``
      - RO
@@ -492,5 +505,7 @@ Requests that meet
   solve reads each register when its step uses it, so it may mix old and
   new values. Software changes them while the unit is disabled or accepts
   one mixed set, which the next trigger replaces.
-* Clearing ``enable`` stops new solves. A solve in flight finishes and its
-  result is sent.
+* Clearing ``enable``, or setting a channel's ``host`` bit, clears the
+  request flags of the channels concerned and stops new solves for them. A
+  solve in flight finishes and its result is sent, so software waits until ``GAIN_CHAN_STATUS`` shows no solve in flight
+  before it loads a host set.
