@@ -1557,6 +1557,40 @@ module tb_tracking;
              value, free_corrections, free_updates[c], freq_error);
   endtask
 
+  // The L5 data component in adaptive operation: the secondary search runs on
+  // the data channel's 10-chip code, its corrections ride in data_corr, and
+  // bit sync follows the secondary sync, after which a 20 ms interval is taken
+  task automatic test_adaptive_data();
+    localparam logic [RegAddrW-1:0] LockStateAddr = RegionLockChannel + 20'h004;
+    int c = 5;
+    logic [31:0] value;
+    real freq_error;
+    watchdog_cycles = 4000000;
+    free_run[c] = 1;
+    configure(c, SignalL5);
+    // The symbols start with the secondary code, three epochs into the plant's count
+    plant[c].bit_offset = 3;
+    plant[c].set_cn0(45.0, 1);
+    plant[c].traj = new(0.0, 700.0, 0.0, 0.0);
+    // An interval coefficient of 0.02 s
+    enable_gain_unit(32'h00EB_A3D7);
+    reg_write(chan_addr(c, TrackCfgOffset), {11'd0, 5'd10, 3'd0, 1'b1, 12'd0});
+    start_channel(c, 10000, 2.0, 3, 0);
+    run_free(c, 40);
+    freq_error = recent_error(c);
+    reg_read(LockStateAddr + RegAddrW'(c * 256), value);
+    check(value[19] && value[18], $sformatf("no secondary and bit sync, LOCK_STATE 0x%08x", value));
+    check(free_corrections > 0, "no secondary correction reached an update");
+    check(plant[c].data_sync, "the plant never saw a data correction");
+    value = lock_status[c];
+    check(value[3] && !value[7], $sformatf("data bit sync not in use, lock status 0x%08x", value));
+    check(int'(value[15:8]) == 20, $sformatf("active T %0d, expected 20", value[15:8]));
+    check(freq_error < 2.0 && freq_error > -2.0,
+          $sformatf("mean frequency error %0.3f Hz over the last 100 epochs", freq_error));
+    $display("adaptive_data: lock status 0x%08x, %0d corrections, %0d updates, mean error %0.3f Hz",
+             value, free_corrections, free_updates[c], freq_error);
+  endtask
+
   task automatic test_bandwidth();
     string tests[$] = '{"loop_forms", "jerk_1ms", "jerk_1ms_host", "jerk_20ms", "false_lock",
                         "fll_pullin", "t_change", "restart", "throughput", "reentry", "lost_epochs",
@@ -1653,6 +1687,7 @@ module tb_tracking;
       "jitter_30dbhz": test_jitter();
       "adaptive": test_adaptive();
       "adaptive_pilot": test_adaptive_pilot();
+      "adaptive_data": test_adaptive_data();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
 
