@@ -91,6 +91,105 @@ package lgn_bank_pkg;
     sec_correction_t pilot_corr;
   } pending_update_t;
 
+  // Configuration words, in the layout of the channel registers
+  localparam int unsigned MinCodeLen = 8;
+  localparam int unsigned MaxSpacing = 16;
+
+  function automatic logic spacing_valid(logic [SpacingW-1:0] early,
+                                         logic [SpacingW-1:0] very_early);
+    return early != '0 && early <= very_early && very_early <= SpacingW'(MaxSpacing);
+  endfunction
+
+  function automatic comp_cfg_t comp_word_write(comp_cfg_t comp, int unsigned word,
+                                                logic [RegDataW-1:0] data);
+    comp_cfg_t next = comp;
+    case (word)
+      0: begin
+        next.src = code_src_e'(data[1:0]);
+        next.boc = data[4];
+        next.lfsr.stages_a = data[20:16];
+        next.lfsr.stages_b = data[28:24];
+      end
+      1: begin
+        next.lfsr.taps_a = data[15:0];
+        next.lfsr.taps_b = data[31:16];
+      end
+      2: begin
+        next.lfsr.init_a = data[15:0];
+        next.lfsr.init_b = data[31:16];
+      end
+      3: next.lfsr.short_len_a = data[ChipW-1:0];
+      4: next.mem_base = data[CramAddrW-1:0];
+      5: begin
+        next.sec_base = data[CramAddrW-1:0];
+        next.sec_len  = data[16+:SecLenW];
+      end
+      default: ;
+    endcase
+    return next;
+  endfunction
+
+  function automatic logic [RegDataW-1:0] comp_word_read(comp_cfg_t comp, int unsigned word);
+    logic [RegDataW-1:0] data = '0;
+    case (word)
+      0: begin
+        data[1:0]   = comp.src;
+        data[4]     = comp.boc;
+        data[20:16] = comp.lfsr.stages_a;
+        data[28:24] = comp.lfsr.stages_b;
+      end
+      1: data = {comp.lfsr.taps_b, comp.lfsr.taps_a};
+      2: data = {comp.lfsr.init_b, comp.lfsr.init_a};
+      3: data[ChipW-1:0] = comp.lfsr.short_len_a;
+      4: data[CramAddrW-1:0] = comp.mem_base;
+      5: begin
+        data[CramAddrW-1:0] = comp.sec_base;
+        data[16+:SecLenW]   = comp.sec_len;
+      end
+      default: ;
+    endcase
+    return data;
+  endfunction
+
+  function automatic chan_cfg_t cfg_word_write(chan_cfg_t cfg, cfg_word_e word,
+                                               logic [RegDataW-1:0] data);
+    chan_cfg_t next = cfg;
+    if (word == CfgWordMain) begin
+      next.band = band_e'(data[1:0]);
+      next.dump_record_en = data[4];
+      next.early_spacing = data[8+:SpacingW];
+      next.very_early_spacing = data[16+:SpacingW];
+    end else if (word == CfgWordCodeLen) begin
+      next.code_len = data[ChipW-1:0];
+    end else if (word == CfgWordCodeRatio) begin
+      next.code_ratio = data[CodeRatioW-1:0];
+    end else if (word >= CfgWordPilotCfg) begin
+      next.pilot = comp_word_write(cfg.pilot, 32'(word - CfgWordPilotCfg), data);
+    end else if (word >= CfgWordDataCfg && word < CfgWordPilotCfg) begin
+      next.data = comp_word_write(cfg.data, 32'(word - CfgWordDataCfg), data);
+    end
+    return next;
+  endfunction
+
+  function automatic logic [RegDataW-1:0] cfg_word_read(chan_cfg_t cfg, cfg_word_e word);
+    logic [RegDataW-1:0] data = '0;
+    if (word == CfgWordMain) begin
+      data[1:0] = cfg.band;
+      data[4] = cfg.dump_record_en;
+      data[8+:SpacingW] = cfg.early_spacing;
+      data[16+:SpacingW] = cfg.very_early_spacing;
+    end else if (word == CfgWordCodeLen) begin
+      data[ChipW-1:0] = cfg.code_len;
+    end else if (word == CfgWordCodeRatio) begin
+      data[CodeRatioW-1:0] = cfg.code_ratio;
+    end else if (word >= CfgWordPilotCfg) begin
+      data = comp_word_read(cfg.pilot, 32'(word - CfgWordPilotCfg));
+    end else begin
+      data = comp_word_read(cfg.data, 32'(word - CfgWordDataCfg));
+    end
+    return data;
+  endfunction
+
   // Sum of an index and an amount below SEC_LEN, modulo SEC_LEN
   function automatic logic [SecIndexW-1:0] mod_add(logic [SecIndexW-1:0] a, logic [SecIndexW-1:0] b,
                                                    logic [SecLenW-1:0] len);

@@ -1,15 +1,18 @@
-// Per-channel registers and channel commands. Every channel keeps its configuration,
-// start parameters and correction amounts in flops. An access first registers the
-// channel's record and live status, then checks the access, writes the record back
-// whole and issues any command, so commands leave in the order their writes complete.
-// We count generations here and treat a channel as idle only when its status shows the
-// idle state with the last generation issued, which keeps configuration writes out
-// until the bank has taken a start.
+// Per-channel registers and channel commands. A channel's configuration lives in the bank
+// that runs it, and we reach it one word at a time over the configuration port. Start
+// parameters, correction amounts and the few configuration fields that a start sends to
+// tracking stay here in flops. An access registers the channel's record and live status,
+// waits for the bank's answer when it reads a configuration word, then checks the access,
+// writes the record or the word back and issues any command, so commands leave in the
+// order their writes complete. We count generations here and treat a channel as idle only
+// when its status shows the idle state with the last generation issued, which keeps
+// configuration writes out until the bank has taken a start.
 `include "lgn_assert.svh"
 
 module lgn_chan_ctrl
   import lgn_pkg::*;
   import lgn_host_pkg::*;
+  import lgn_bank_pkg::*;
 #(
     parameter int unsigned NumChannels = 64
 ) (
@@ -19,7 +22,9 @@ module lgn_chan_ctrl
     input  reg_req_t reg_req_i,
     output reg_rsp_t reg_rsp_o,
 
-    output chan_cfg_t [NumChannels-1:0] cfg_o,
+    output cfg_req_t cfg_req_o,
+    input  cfg_rsp_t cfg_rsp_i,
+
     output logic cmd_valid_o,
     output chan_cmd_t cmd_o,
     input chan_status_t [NumChannels-1:0] status_i
@@ -29,11 +34,9 @@ module lgn_chan_ctrl
   localparam logic [7:0] OffCfg = 8'h00;
   localparam logic [7:0] OffCodeLen = 8'h04;
   localparam logic [7:0] OffCodeRatio = 8'h08;
+  localparam logic [7:0] OffData = 8'h20;
+  localparam logic [7:0] OffPilot = 8'h40;
   localparam logic [7:0] OffCompCfg = 8'h00;
-  localparam logic [7:0] OffCompTaps = 8'h04;
-  localparam logic [7:0] OffCompInit = 8'h08;
-  localparam logic [7:0] OffCompShort = 8'h0C;
-  localparam logic [7:0] OffCompMem = 8'h10;
   localparam logic [7:0] OffCompSec = 8'h14;
   localparam logic [7:0] OffCompStart = 8'h18;
   localparam logic [7:0] OffCompStart2 = 8'h1C;
@@ -72,6 +75,7 @@ module lgn_chan_ctrl
   // Access pipeline
   logic busy_q;
   logic select_q;
+  logic wait_q;
   logic execute_q;
   logic follow_q;
   logic write_q;
@@ -86,6 +90,10 @@ module lgn_chan_ctrl
   status_snap_t live_q;
   status_snap_t snap_q;
   reg_rsp_t rsp_q;
+  cfg_req_t cfg_req_q;
+  logic cfg_pending_q;
+  logic cfg_waiting;
+  logic [RegDataW-1:0] cfg_word_q;
   logic accept;
   logic accept_ok;
   logic [IndexW-1:0] chan_index;
@@ -96,6 +104,8 @@ module lgn_chan_ctrl
   logic access_error;
   logic [RegDataW-1:0] read_data;
   logic is_config;
+  logic in_bank;
+  logic cfg_write;
   logic channel_idle;
   logic cmd_start;
   logic cmd_stop;
@@ -106,37 +116,17 @@ module lgn_chan_ctrl
   chan_cmd_t cmd_q;
   chan_cmd_t follow_cmd_q;
 
-  function automatic logic spacing_valid(logic [SpacingW-1:0] early, logic [SpacingW-1:0] very_early);
-    return early != '0 && early <= very_early && very_early <= 5'd16;
+  // Configuration words held by the bank: CFG, CODE_LEN, CODE_RATIO and the first six
+  // words of each component block
+  function automatic logic bank_word(logic [7:0] offset);
+    return offset <= OffCodeRatio || (offset >= OffData && offset < OffCompStart + OffData) ||
+        (offset >= OffPilot && offset < OffCompStart + OffPilot);
   endfunction
 
-  function automatic comp_cfg_t write_comp(comp_cfg_t comp, logic [7:0] word,
-                                           logic [RegDataW-1:0] wdata);
-    comp_cfg_t next = comp;
-    case (word)
-      OffCompCfg: begin
-        next.src = code_src_e'(wdata[1:0]);
-        next.boc = wdata[4];
-        next.lfsr.stages_a = wdata[20:16];
-        next.lfsr.stages_b = wdata[28:24];
-      end
-      OffCompTaps: begin
-        next.lfsr.taps_a = wdata[15:0];
-        next.lfsr.taps_b = wdata[31:16];
-      end
-      OffCompInit: begin
-        next.lfsr.init_a = wdata[15:0];
-        next.lfsr.init_b = wdata[31:16];
-      end
-      OffCompShort: next.lfsr.short_len_a = wdata[ChipW-1:0];
-      OffCompMem: next.mem_base = wdata[CramAddrW-1:0];
-      OffCompSec: begin
-        next.sec_base = wdata[CramAddrW-1:0];
-        next.sec_len  = wdata[16+:SecLenW];
-      end
-      default: ;
-    endcase
-    return next;
+  function automatic cfg_word_e config_word(logic [7:0] offset);
+    if (offset >= OffPilot) return cfg_word_e'(4'(CfgWordPilotCfg) + 4'((offset - OffPilot) >> 2));
+    if (offset >= OffData) return cfg_word_e'(4'(CfgWordDataCfg) + 4'((offset - OffData) >> 2));
+    return cfg_word_e'(offset[5:2]);
   endfunction
 
   function automatic comp_start_t write_comp_start(comp_start_t comp, logic [7:0] word,
@@ -156,30 +146,15 @@ module lgn_chan_ctrl
     return next;
   endfunction
 
-  function automatic logic [RegDataW-1:0] read_comp(comp_cfg_t comp, comp_start_t start,
-                                                    logic [7:0] word);
+  function automatic logic [RegDataW-1:0] read_comp_start(comp_start_t start, logic [7:0] word);
     logic [RegDataW-1:0] data = '0;
     case (word)
-      OffCompCfg: begin
-        data[1:0]   = comp.src;
-        data[4]     = comp.boc;
-        data[20:16] = comp.lfsr.stages_a;
-        data[28:24] = comp.lfsr.stages_b;
-      end
-      OffCompTaps:  data = {comp.lfsr.taps_b, comp.lfsr.taps_a};
-      OffCompInit:  data = {comp.lfsr.init_b, comp.lfsr.init_a};
-      OffCompShort: data[ChipW-1:0] = comp.lfsr.short_len_a;
-      OffCompMem:   data[CramAddrW-1:0] = comp.mem_base;
-      OffCompSec: begin
-        data[CramAddrW-1:0] = comp.sec_base;
-        data[16+:SecLenW]   = comp.sec_len;
-      end
       OffCompStart: data = {start.state_b, start.state_a};
       OffCompStart2: begin
         data[ChipW-1:0]     = start.count_a;
         data[16+:SecIndexW] = start.sec_index;
       end
-      default:      ;
+      default: ;
     endcase
     return data;
   endfunction
@@ -209,6 +184,7 @@ module lgn_chan_ctrl
     if (!rst_ni) begin
       busy_q <= 1'b0;
       select_q <= 1'b0;
+      wait_q <= 1'b0;
       execute_q <= 1'b0;
       follow_q <= 1'b0;
       write_q <= 1'b0;
@@ -218,7 +194,8 @@ module lgn_chan_ctrl
       chan_ok_q <= 1'b0;
     end else begin
       select_q  <= accept;
-      execute_q <= select_q;
+      wait_q    <= (select_q || wait_q) && cfg_waiting;
+      execute_q <= (select_q || wait_q) && !cfg_waiting;
       follow_q  <= execute_q && issue_now && cmd_sec && (cmd_start || cmd_stop);
       if (accept) begin
         busy_q <= 1'b1;
@@ -231,6 +208,38 @@ module lgn_chan_ctrl
       if (rsp_q.ready) busy_q <= 1'b0;
     end
   end
+
+  // Configuration port. A configuration word is read while the record is selected, and a
+  // checked write goes out from the execute stage.
+  assign cfg_waiting = cfg_pending_q && !cfg_rsp_i.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_req_q <= '0;
+      cfg_pending_q <= 1'b0;
+      cfg_word_q <= '0;
+    end else begin
+      cfg_req_q.valid <= 1'b0;
+      if (accept && accept_ok && bank_word(reg_req_i.addr[7:0])) begin
+        cfg_req_q <= '{
+            valid: 1'b1,
+            write: 1'b0,
+            chan: reg_req_i.addr[8+:ChanW],
+            word: config_word(reg_req_i.addr[7:0]),
+            wdata: '0
+        };
+        cfg_pending_q <= 1'b1;
+      end else if (cfg_write) begin
+        cfg_req_q <= '{valid: 1'b1, write: 1'b1, chan: chan_q, word: config_word(offset_q), wdata: wdata_q};
+      end
+      if (cfg_pending_q && cfg_rsp_i.valid) begin
+        cfg_pending_q <= 1'b0;
+        cfg_word_q <= cfg_rsp_i.rdata;
+      end
+    end
+  end
+
+  assign cfg_req_o = cfg_req_q;
 
   // Select the channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -258,6 +267,7 @@ module lgn_chan_ctrl
 
   // Check, write and command
   assign is_config = (offset_q < OffStartIndexLo);
+  assign in_bank = bank_word(offset_q);
   assign channel_idle = (live_state_q == ChanIdle) && (live_gen_q == sel_q.gen);
   assign cmd_start = wdata_q[CmdBitStart];
   assign cmd_stop = wdata_q[CmdBitStop];
@@ -270,34 +280,27 @@ module lgn_chan_ctrl
 
     if (offset_q[1:0] != 2'b00) begin
       access_error = 1'b1;
-    end else if (offset_q >= OffCompCfg + 8'h20 && offset_q <= OffCompStart2 + 8'h20) begin
-      read_data = read_comp(sel_q.cfg.data, sel_q.start.data, offset_q - 8'h20);
-      rec_new.cfg.data = write_comp(sel_q.cfg.data, offset_q - 8'h20, wdata_q);
-      rec_new.start.data = write_comp_start(sel_q.start.data, offset_q - 8'h20, wdata_q);
-    end else if (offset_q >= OffCompCfg + 8'h40 && offset_q <= OffCompStart2 + 8'h40) begin
-      read_data = read_comp(sel_q.cfg.pilot, sel_q.start.pilot, offset_q - 8'h40);
-      rec_new.cfg.pilot = write_comp(sel_q.cfg.pilot, offset_q - 8'h40, wdata_q);
-      rec_new.start.pilot = write_comp_start(sel_q.start.pilot, offset_q - 8'h40, wdata_q);
-    end else begin
+    end else if (in_bank) begin
+      // Fields of a written word that a start needs. Refused values never reach them.
+      read_data = cfg_word_q;
       case (offset_q)
         OffCfg: begin
-          read_data[1:0] = sel_q.cfg.band;
-          read_data[4] = sel_q.cfg.dump_record_en;
-          read_data[8+:SpacingW] = sel_q.cfg.early_spacing;
-          read_data[16+:SpacingW] = sel_q.cfg.very_early_spacing;
-          rec_new.cfg.band = band_e'(wdata_q[1:0]);
-          rec_new.cfg.dump_record_en = wdata_q[4];
-          rec_new.cfg.early_spacing = wdata_q[8+:SpacingW];
-          rec_new.cfg.very_early_spacing = wdata_q[16+:SpacingW];
+          rec_new.track.band = band_e'(wdata_q[1:0]);
+          rec_new.cfg_written = 1'b1;
         end
-        OffCodeLen: begin
-          read_data[ChipW-1:0] = sel_q.cfg.code_len;
-          rec_new.cfg.code_len = wdata_q[ChipW-1:0];
-        end
-        OffCodeRatio: begin
-          read_data[CodeRatioW-1:0] = sel_q.cfg.code_ratio;
-          rec_new.cfg.code_ratio = wdata_q[CodeRatioW-1:0];
-        end
+        OffCodeLen: rec_new.code_len_written = 1'b1;
+        OffCompSec + OffData: rec_new.track.data_sec_len = wdata_q[16+:SecLenW];
+        OffCompSec + OffPilot: rec_new.track.pilot_sec_len = wdata_q[16+:SecLenW];
+        default: ;
+      endcase
+    end else if (offset_q >= OffCompStart + OffData && offset_q <= OffCompStart2 + OffData) begin
+      read_data = read_comp_start(sel_q.start.data, offset_q - OffData);
+      rec_new.start.data = write_comp_start(sel_q.start.data, offset_q - OffData, wdata_q);
+    end else if (offset_q >= OffCompStart + OffPilot && offset_q <= OffCompStart2 + OffPilot) begin
+      read_data = read_comp_start(sel_q.start.pilot, offset_q - OffPilot);
+      rec_new.start.pilot = write_comp_start(sel_q.start.pilot, offset_q - OffPilot, wdata_q);
+    end else begin
+      case (offset_q)
         OffStartIndexLo: begin
           read_data = sel_q.start.start_index[31:0];
           rec_new.start.start_index[31:0] = wdata_q;
@@ -394,9 +397,17 @@ module lgn_chan_ctrl
         !spacing_valid(wdata_q[8+:SpacingW], wdata_q[16+:SpacingW])) begin
       access_error = 1'b1;
     end
-    if (write_q && offset_q == OffCodeLen && wdata_q[ChipW-1:0] < ChipW'(4'd8)) access_error = 1'b1;
-    if (write_q && (offset_q == OffCompCfg + 8'h20 || offset_q == OffCompCfg + 8'h40) &&
+    if (write_q && offset_q == OffCodeLen && wdata_q[ChipW-1:0] < ChipW'(MinCodeLen)) begin
+      access_error = 1'b1;
+    end
+    if (write_q && (offset_q == OffCompCfg + OffData || offset_q == OffCompCfg + OffPilot) &&
         wdata_q[1:0] == 2'd3) begin
+      access_error = 1'b1;
+    end
+
+    // A start needs CFG and CODE_LEN written with values in their ranges
+    if (write_q && offset_q == OffCommand && cmd_start &&
+        !(sel_q.cfg_written && sel_q.code_len_written)) begin
       access_error = 1'b1;
     end
 
@@ -407,6 +418,7 @@ module lgn_chan_ctrl
   end
 
   assign write_back = execute_q && write_q && !access_error;
+  assign cfg_write  = write_back && in_bank;
   assign issue_now  = write_back && (offset_q == OffCommand) && (cmd_start || cmd_stop || cmd_sec);
 
   // Start or stop first, then a correction written with it
@@ -424,11 +436,7 @@ module lgn_chan_ctrl
       cmd_now.code_frac = sel_q.start.code_frac;
       cmd_now.data = sel_q.start.data;
       cmd_now.pilot = sel_q.start.pilot;
-      cmd_now.track = '{
-          band: sel_q.cfg.band,
-          data_sec_len: sel_q.cfg.data.sec_len,
-          pilot_sec_len: sel_q.cfg.pilot.sec_len
-      };
+      cmd_now.track = sel_q.track;
     end else begin
       cmd_now = sec_command(
         chan_q,
@@ -477,10 +485,6 @@ module lgn_chan_ctrl
     end
   end
 
-  always_comb begin
-    for (int unsigned c = 0; c < NumChannels; c++) cfg_o[c] = regs_q[c].cfg;
-  end
-
   // Status snapshot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -513,8 +517,10 @@ module lgn_chan_ctrl
   `LGN_ASSERT_KNOWN(a_req_valid_known, reg_req_i.valid)
   `LGN_ASSERT_STABLE(a_req_stable, reg_req_i.valid, reg_rsp_o.ready, reg_req_i)
   `LGN_ASSERT(a_rsp_requested, reg_rsp_o.ready |-> reg_req_i.valid && busy_q)
-  `LGN_ASSERT(a_one_stage, $onehot0({select_q, execute_q, follow_q}))
-  `LGN_ASSERT(a_stage_busy, (select_q || execute_q || follow_q) |-> busy_q)
+  `LGN_ASSERT(a_one_stage, $onehot0({select_q, wait_q, execute_q, follow_q}))
+  `LGN_ASSERT(a_stage_busy, (select_q || wait_q || execute_q || follow_q) |-> busy_q)
+  `LGN_ASSERT(a_cfg_answer_expected, cfg_rsp_i.valid |-> cfg_pending_q)
+  `LGN_ASSERT(a_cfg_write_idle, cfg_req_o.valid && cfg_req_o.write |-> !cfg_pending_q)
   `LGN_ASSERT(a_cmd_pulse, cmd_valid_o |=> !cmd_valid_o || $past(follow_q))
   `LGN_ASSERT(a_cmd_chan, cmd_valid_o |-> (32'(cmd_o.chan) < NumChannels))
 

@@ -88,8 +88,11 @@ module lgn_core
   logic meas_latch;
 
   // Channel control and broadcasts
-  chan_cfg_t [NumChannels-1:0] cfg;
-  chan_cfg_t [PadChannels-1:0] cfg_pad;
+  cfg_req_t cfg_req;
+  cfg_rsp_t cfg_rsp;
+  cfg_rsp_t [NumBanks-1:0] bank_cfg_rsp;
+  chan_cfg_t [NumChannels-1:0] track_cfg;
+  logic [NumChannels-1:0][SecLenW-1:0] track_sec_len_q;
   logic cmd_valid;
   chan_cmd_t cmd;
   logic update_valid;
@@ -101,6 +104,7 @@ module lgn_core
   logic [NumBanks-1:0][SlotW-1:0] bank_slot_q;
   logic [NumBanks-1:0] bank_slot_valid_q;
   logic [NumBanks-1:0] bank_latch_q;
+  cfg_req_t [NumBanks-1:0] bank_cfg_req_q;
   logic [NumBanks-1:0] bank_cmd_valid_q;
   chan_cmd_t [NumBanks-1:0] bank_cmd_q;
   logic [NumBanks-1:0] bank_update_valid_q;
@@ -137,8 +141,6 @@ module lgn_core
   logic gain_limit;
 
   // Measurements
-  logic [NumChannels-1:0] record_en;
-  logic [NumChannels-1:0][SpacingW-1:0] spacing;
   logic [NumIrq-1:0] meas_irq;
 
   // Host
@@ -201,6 +203,7 @@ module lgn_core
       bank_slot_q <= '0;
       bank_slot_valid_q <= '0;
       bank_latch_q <= '0;
+      bank_cfg_req_q <= '0;
       bank_cmd_valid_q <= '0;
       bank_cmd_q <= '0;
       bank_update_valid_q <= '0;
@@ -211,6 +214,7 @@ module lgn_core
         bank_slot_q[k] <= slot;
         bank_slot_valid_q[k] <= slot_valid;
         bank_latch_q[k] <= meas_latch;
+        bank_cfg_req_q[k] <= cfg_req;
         bank_cmd_valid_q[k] <= cmd_valid;
         bank_update_valid_q[k] <= update_valid;
         if (cmd_valid) bank_cmd_q[k] <= cmd;
@@ -222,14 +226,8 @@ module lgn_core
   // Channel arrays padded to whole banks
   always_comb begin
     for (int unsigned c = 0; c < PadChannels; c++) begin
-      if (c < NumChannels) begin
-        cfg_pad[c] = cfg[c];
-        lock_status_pad[c] = lock_status[c];
-        spacing[c] = cfg[c].very_early_spacing;
-      end else begin
-        cfg_pad[c] = '0;
-        lock_status_pad[c] = '0;
-      end
+      if (c < NumChannels) lock_status_pad[c] = lock_status[c];
+      else lock_status_pad[c] = '0;
     end
   end
 
@@ -243,7 +241,8 @@ module lgn_core
         .bus_i         (bank_bus_q[k]),
         .slot_i        (bank_slot_q[k]),
         .slot_valid_i  (bank_slot_valid_q[k]),
-        .cfg_i         (cfg_pad[k*SlotsPerBank+:SlotsPerBank]),
+        .cfg_req_i     (bank_cfg_req_q[k]),
+        .cfg_rsp_o     (bank_cfg_rsp[k]),
         .band_if_i     (band_if),
         .cmd_valid_i   (bank_cmd_valid_q[k]),
         .cmd_i         (bank_cmd_q[k]),
@@ -285,8 +284,10 @@ module lgn_core
       .reg_rsp_o    (unit_rsp[PortCodeRam])
   );
 
+  // Only the bank of the channel answers a configuration read, the others give zero
   always_comb begin
-    for (int unsigned c = 0; c < NumChannels; c++) record_en[c] = cfg[c].dump_record_en;
+    cfg_rsp = '0;
+    for (int unsigned k = 0; k < NumBanks; k++) cfg_rsp = cfg_rsp | bank_cfg_rsp[k];
   end
 
   lgn_dump_arb #(
@@ -297,13 +298,30 @@ module lgn_core
       .rst_ni      (rst_n),
       .dump_valid_i(bank_dump_valid),
       .dump_i      (bank_dump),
-      .record_en_i (record_en),
       .dump_valid_o(dump_valid),
       .dump_o      (dump),
       .dump_ready_i(dump_ready),
       .rec_valid_o (rec_valid),
       .overflow_o  (dump_overflow)
   );
+
+  // Tracking reads only the pilot secondary length of each channel, which a start carries
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      track_sec_len_q <= '0;
+    end else if (cmd_valid && cmd.op == CmdStart) begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        if (cmd.chan == ChanW'(c)) track_sec_len_q[c] <= cmd.track.pilot_sec_len;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      track_cfg[c] = '0;
+      track_cfg[c].pilot.sec_len = track_sec_len_q[c];
+    end
+  end
 
   lgn_tracking #(
       .NumChannels(NumChannels)
@@ -315,7 +333,7 @@ module lgn_core
       .dump_ready_o  (dump_ready),
       .cmd_valid_i   (cmd_valid),
       .cmd_i         (cmd),
-      .cfg_i         (cfg),
+      .cfg_i         (track_cfg),
       .update_valid_o(update_valid),
       .update_o      (update),
       .lock_status_o (lock_status),
@@ -336,7 +354,6 @@ module lgn_core
       .slot_valid_i   (slot_valid),
       .meas_latch_o   (meas_latch),
       .shadow_i       (shadow_pad[NumChannels-1:0]),
-      .spacing_i      (spacing),
       .rec_valid_i    (rec_valid),
       .dump_i         (dump),
       .reg_req_i      (unit_req[PortMeasDma]),
@@ -369,7 +386,8 @@ module lgn_core
       .rst_ni     (rst_n),
       .reg_req_i  (unit_req[PortChannel]),
       .reg_rsp_o  (unit_rsp[PortChannel]),
-      .cfg_o      (cfg),
+      .cfg_req_o  (cfg_req),
+      .cfg_rsp_i  (cfg_rsp),
       .cmd_valid_o(cmd_valid),
       .cmd_o      (cmd),
       .status_i   (status_pad[NumChannels-1:0])

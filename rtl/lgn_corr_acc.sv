@@ -27,6 +27,7 @@ module lgn_corr_acc
     input sample_index_t               index_i,
     input logic          [ EpochW-1:0] epoch_i,
     input logic                        partial_i,
+    input logic                        record_en_i,
     input comp_dump_t    [        1:0] sec_i,
 
     output logic        dump_valid_o,
@@ -92,6 +93,7 @@ module lgn_corr_acc
       dump_q.index <= index_i;
       dump_q.epoch <= epoch_i;
       dump_q.partial <= partial_i;
+      dump_q.record_en <= record_en_i;
       dump_q.data <= sec_i[0];
       dump_q.pilot <= sec_i[1];
       dump_q.aid_on <= 1'b0;

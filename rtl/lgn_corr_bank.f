@@ -5,6 +5,7 @@ rtl/lgn_wipe_table.sv
 rtl/lgn_nco.sv
 rtl/lgn_code_gen.sv
 rtl/lgn_replica.sv
+rtl/lgn_bank_cfg.sv
 rtl/lgn_bank_fetch.sv
 rtl/lgn_bank_pending.sv
 rtl/lgn_corr_acc.sv

@@ -18,8 +18,9 @@ module lgn_corr_bank
     input logic        [SlotW-1:0] slot_i,
     input logic                    slot_valid_i,
 
-    input chan_cfg_t [SlotsPerBank-1:0]                cfg_i,
-    input logic      [    MaxBands-1:0][CarrFreqW-1:0] band_if_i,
+    input  cfg_req_t                                cfg_req_i,
+    output cfg_rsp_t                                cfg_rsp_o,
+    input  logic     [MaxBands-1:0][CarrFreqW-1:0] band_if_i,
 
     input logic        cmd_valid_i,
     input chan_cmd_t   cmd_i,
@@ -84,6 +85,20 @@ module lgn_corr_bank
     if (update_valid_i) update_q <= update_i;
   end
 
+  // Channel configuration, written by channel control while the channel is idle
+
+  chan_cfg_t [Slots-1:0] cfg;
+
+  lgn_bank_cfg #(
+      .BankIndex(BankIndex)
+  ) u_cfg (
+      .clk_i,
+      .rst_ni,
+      .cfg_req_i,
+      .cfg_rsp_o,
+      .cfg_o    (cfg)
+  );
+
   // Channel context
 
   chan_ctx_t [Slots-1:0] ctx_q;
@@ -113,12 +128,13 @@ module lgn_corr_bank
   logic s0_valid;
   iq4_t s0_sample;
 
-  assign s0_cfg = cfg_i[slot_q];
+  assign s0_cfg = cfg[slot_q];
   assign s0_valid = slot_valid_q && bus_q.valid && ctx_q[slot_q].state != ChanIdle;
   assign s0_sample = bus_q.band[s0_cfg.band[0]];
 
   logic s1_valid_q, s1_meas_q;
   logic [SlotW-1:0] s1_slot_q;
+  chan_cfg_t s1_cfg_q;
   sample_index_t s1_index_q;
   iq4_t s1_sample_q;
 
@@ -134,6 +150,7 @@ module lgn_corr_bank
 
   always_ff @(posedge clk_i) begin
     s1_slot_q   <= slot_q;
+    s1_cfg_q    <= s0_cfg;
     s1_index_q  <= bus_q.index;
     s1_sample_q <= s0_sample;
   end
@@ -184,7 +201,6 @@ module lgn_corr_bank
   // Each stage reads the fields it needs from whole records
   /* verilator lint_off UNUSEDSIGNAL */
   chan_ctx_t s1_ctx;
-  chan_cfg_t s1_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   comp_cfg_t [NumComps-1:0] s1_comp_cfg;
   logic s1_armed, s1_running, s1_ready, s1_start, s1_start_late, s1_active;
@@ -226,8 +242,7 @@ module lgn_corr_bank
   );
 
   assign s1_ctx = ctx_q[s1_slot_q];
-  assign s1_cfg = cfg_i[s1_slot_q];
-  assign s1_comp_cfg = {s1_cfg.pilot, s1_cfg.data};
+  assign s1_comp_cfg = {s1_cfg_q.pilot, s1_cfg_q.data};
   assign s1_armed = s1_ctx.state == ChanArmed;
   assign s1_running = s1_ctx.state == ChanRunning;
 
@@ -260,7 +275,7 @@ module lgn_corr_bank
         .rst_ni,
         .valid_i       (s1_valid_q && s1_active),
         .cfg_i         (s1_comp_cfg[c]),
-        .code_len_i    (s1_cfg.code_len),
+        .code_len_i    (s1_cfg_q.code_len),
         .state_i       (code_q[s1_slot_q][c]),
         .chip_i        (s1_ctx.nco.chip),
         .chip_next_i   (chip_next),
@@ -284,13 +299,13 @@ module lgn_corr_bank
       .stored_i            (s1_ctx.replica),
       .cur_bit_i           (cur_bit),
       .next_bit_i          (next_bit),
-      .boc_i               ({s1_cfg.pilot.boc, s1_cfg.data.boc}),
+      .boc_i               ({s1_cfg_q.pilot.boc, s1_cfg_q.data.boc}),
       .chip_i              (s1_ctx.nco.chip),
       .chip_next_i         (chip_next),
-      .code_len_i          (s1_cfg.code_len),
+      .code_len_i          (s1_cfg_q.code_len),
       .eighth_i            (s1_ctx.nco.phi[CodeFracW-1-:3]),
-      .early_spacing_i     (s1_cfg.early_spacing),
-      .very_early_spacing_i(s1_cfg.very_early_spacing),
+      .early_spacing_i     (s1_cfg_q.early_spacing),
+      .very_early_spacing_i(s1_cfg_q.very_early_spacing),
       .live_o              (live_entry),
       .ahead_o             (ahead_entry),
       .tap_o               (tap_entry),
@@ -335,6 +350,9 @@ module lgn_corr_bank
   logic s2_valid_q, s2_meas_q, s2_active_q, s2_start_q, s2_start_late_q;
   logic s2_due_q, s2_update_late_q, s2_hold_q;
   logic [SlotW-1:0] s2_slot_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  chan_cfg_t s2_cfg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   sample_index_t s2_index_q;
   logic signed [CarrFreqW-1:0] s2_apply_freq_q;
   logic signed [CarrRateW-1:0] s2_apply_rate_q;
@@ -360,6 +378,7 @@ module lgn_corr_bank
 
   always_ff @(posedge clk_i) begin
     s2_slot_q <= s1_slot_q;
+    s2_cfg_q <= s1_cfg_q;
     s2_index_q <= s1_index_q;
     s2_active_q <= s1_active;
     s2_start_q <= s1_start;
@@ -392,14 +411,12 @@ module lgn_corr_bank
   // Each stage reads the fields it needs from whole records
   /* verilator lint_off UNUSEDSIGNAL */
   chan_ctx_t s2_ctx;
-  chan_cfg_t s2_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   comp_cfg_t [NumComps-1:0] s2_comp_cfg;
   logic s2_cross;
 
   assign s2_ctx = ctx_q[s2_slot_q];
-  assign s2_cfg = cfg_i[s2_slot_q];
-  assign s2_comp_cfg = {s2_cfg.pilot, s2_cfg.data};
+  assign s2_comp_cfg = {s2_cfg_q.pilot, s2_cfg_q.data};
   assign nco_hold = s2_hold_q;
   assign nco_apply = s2_due_q;
   assign apply_freq = s2_apply_freq_q;
@@ -453,14 +470,14 @@ module lgn_corr_bank
 
   always_comb begin
     for (int unsigned t = 0; t < TapsPerComp; t++) begin
-      tap_sign[32'(TapDataVe)+t].on = s2_cfg.data.src != SrcOff;
+      tap_sign[32'(TapDataVe)+t].on = s2_cfg_q.data.src != SrcOff;
       tap_sign[32'(TapDataVe)+t].negate = s2_tap_q[t].data;
-      tap_sign[32'(TapPilotVe)+t].on = s2_cfg.pilot.src != SrcOff;
+      tap_sign[32'(TapPilotVe)+t].on = s2_cfg_q.pilot.src != SrcOff;
       tap_sign[32'(TapPilotVe)+t].negate = s2_tap_q[t].pilot;
     end
-    tap_sign[TapDataHalf].on = s2_cfg.data.src != SrcOff && s2_tap_q[2].first_half;
+    tap_sign[TapDataHalf].on = s2_cfg_q.data.src != SrcOff && s2_tap_q[2].first_half;
     tap_sign[TapDataHalf].negate = s2_tap_q[2].data;
-    tap_sign[TapPilotHalf].on = s2_cfg.pilot.src != SrcOff && s2_tap_q[2].first_half;
+    tap_sign[TapPilotHalf].on = s2_cfg_q.pilot.src != SrcOff && s2_tap_q[2].first_half;
     tap_sign[TapPilotHalf].negate = s2_tap_q[2].pilot;
   end
 
@@ -474,6 +491,7 @@ module lgn_corr_bank
     end else if (s2_meas_q) begin
       shadow_q[s2_slot_q].running <= s2_valid_q && s2_active_q;
       shadow_q[s2_slot_q].gen <= s2_ctx.gen;
+      shadow_q[s2_slot_q].very_early_spacing <= s2_cfg_q.very_early_spacing;
       shadow_q[s2_slot_q].epoch <= s2_ctx.nco.ve_epoch;
       shadow_q[s2_slot_q].chip <= s2_ctx.nco.chip;
       shadow_q[s2_slot_q].code_frac <= s2_ctx.nco.phi;
@@ -492,7 +510,8 @@ module lgn_corr_bank
   sample_index_t s3_index_q;
   chan_ctx_t s3_ctx_next_q;
   logic [EpochW-1:0] s3_epoch_q;
-  logic s3_partial_q;
+  logic s3_partial_q, s3_record_en_q;
+  logic [NumComps-1:0] s3_sec_on_q;
   gen_t s3_gen_q;
   comp_dump_t [NumComps-1:0] s3_sec_dump_q;
   logic [NumComps-1:0] s3_sec_changed_q;
@@ -522,9 +541,11 @@ module lgn_corr_bank
     s3_ctx_next_q <= ctx_next;
     s3_epoch_q <= s2_ctx.epoch;
     s3_partial_q <= s2_ctx.partial;
+    s3_record_en_q <= s2_cfg_q.dump_record_en;
     s3_gen_q <= s2_ctx.gen;
     for (int unsigned c = 0; c < NumComps; c++) begin
       s3_sec_dump_q[c].sec_index <= s2_ctx.sec[c].index;
+      s3_sec_on_q[c] <= s2_comp_cfg[c].sec_len > SecLenW'(1'b1);
       s3_sec_dump_q[c].sec_chip <= sec_bit_q[s2_slot_q][c] && s2_comp_cfg[c].sec_len > SecLenW'(1'b1);
       s3_sec_dump_q[c].sec_sync <= s2_ctx.sec[c].sync;
       s3_code_next_q[c] <= s2_code_next_q[c];
@@ -559,6 +580,7 @@ module lgn_corr_bank
       .index_i     (s3_index_q),
       .epoch_i     (s3_epoch_q),
       .partial_i   (s3_partial_q),
+      .record_en_i (s3_record_en_q),
       .sec_i       (s3_sec_dump_q),
       .dump_valid_o,
       .dump_o
@@ -574,7 +596,7 @@ module lgn_corr_bank
   logic [ChipW+2:0] start_pos;
   logic [ChipW+2:0] very_early_pos;
 
-  assign cmd_cfg = cfg_i[cmd_slot];
+  assign cmd_cfg = cfg[cmd_slot];
   assign cmd_comp_cfg = {cmd_cfg.pilot, cmd_cfg.data};
   assign cmd_comp = {cmd_q.pilot, cmd_q.data};
   assign start_pos = {cmd_q.chip, cmd_q.code_frac[CodeFracW-1-:3]};
@@ -668,7 +690,7 @@ module lgn_corr_bank
   lgn_bank_fetch u_fetch (
       .clk_i,
       .rst_ni,
-      .cfg_i,
+      .cfg_i        (cfg),
       .kill_i       (kill),
       .start_i      (cmd_start),
       .cmd_slot_i   (cmd_slot),
@@ -779,8 +801,7 @@ module lgn_corr_bank
 
   always_comb begin
     for (int unsigned c = 0; c < NumComps; c++) begin
-      sec_missing[c] = (c == 0 ? cfg_i[s3_slot_q].data.sec_len : cfg_i[s3_slot_q].pilot.sec_len)
-                           > SecLenW'(1'b1) && !have_q[s3_slot_q][c][FetchSec];
+      sec_missing[c] = s3_sec_on_q[c] && !have_q[s3_slot_q][c][FetchSec];
     end
   end
 

@@ -19,8 +19,6 @@ module lgn_dump_arb
     input logic        [NumBanks-1:0] dump_valid_i,
     input epoch_dump_t [NumBanks-1:0] dump_i,
 
-    input logic [NumChannels-1:0] record_en_i,
-
     // Tracking stream
     output logic        dump_valid_o,
     output epoch_dump_t dump_o,
@@ -47,7 +45,11 @@ module lgn_dump_arb
   epoch_dump_t [NumBanks-1:0] fifo_head;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_fifo
-    logic [NumSlices*SliceW-1:0] push_wide, head_wide;
+    logic [NumSlices*SliceW-1:0] push_wide;
+    // Equal slices can round the dump up by a bit that is never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [NumSlices*SliceW-1:0] head_wide;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [NumSlices-1:0] empty, full, overflow;
     logic [NumSlices*CountW-1:0] count;
 
@@ -140,13 +142,9 @@ module lgn_dump_arb
 
   assign dump_valid_o = valid_q;
   assign dump_o = dump_q;
-  logic [MaxChannels-1:0] record_en;
-  always_comb begin
-    record_en = '0;
-    record_en[NumChannels-1:0] = record_en_i;
-  end
 
-  assign rec_valid_o = transfer && record_en[dump_q.chan];
+  // The dump carries its channel's record enable
+  assign rec_valid_o = transfer && dump_q.record_en;
 
   // Overflow pulses, one per dropped dump. Drops of several banks in one
   // cycle are reported in successive cycles. The backlog saturates like the

@@ -56,9 +56,13 @@ package lgn_host_pkg;
     comp_start_t pilot;
   } chan_start_t;
 
-  // Register record of one channel
+  // Register record of one channel kept by channel control. Its configuration lives in
+  // the bank that runs it. Channel control keeps only what a start sends to tracking and
+  // whether CFG and CODE_LEN have been written, which a start needs.
   typedef struct packed {
-    chan_cfg_t cfg;
+    track_start_t track;
+    logic cfg_written;
+    logic code_len_written;
     chan_start_t start;
     logic [SecIndexW-1:0] sec_data;
     logic [SecIndexW-1:0] sec_pilot;

@@ -20,8 +20,6 @@ module lgn_meas
     input  logic                                         slot_valid_i,
     output logic                                         meas_latch_o,
     input  meas_shadow_t [NumChannels-1:0]               shadow_i,
-    // Very-early spacing D from each channel's configuration
-    input  logic         [NumChannels-1:0][SpacingW-1:0] spacing_i,
     input  logic                                         rec_valid_i,
     input  epoch_dump_t                                  dump_i,
 
@@ -103,7 +101,6 @@ module lgn_meas
       .meas_start_i  (meas_start),
       .meas_index_i  (meas_index),
       .shadow_i      (shadow_i),
-      .spacing_i     (spacing_i),
       .rec_valid_i   (rec_valid_i),
       .dump_i        (dump_i),
       .req_valid_o   (req_valid),

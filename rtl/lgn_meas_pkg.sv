@@ -80,7 +80,7 @@ package lgn_meas_pkg;
 
   // Measurement record, little-endian 64-bit words
   function automatic record_t build_meas_record(meas_shadow_t shadow, chan_t chan,
-                                                logic [SpacingW-1:0] spacing, sample_index_t index);
+                                                sample_index_t index);
     record_t record;
     logic unused_running;
     unused_running = shadow.running;
@@ -88,7 +88,7 @@ package lgn_meas_pkg;
     record[7:0] = KindMeas;
     record[13:8] = chan;
     record[19:16] = shadow.gen;
-    record[28:24] = spacing;
+    record[28:24] = shadow.very_early_spacing;
     record[63:32] = shadow.lock_status;
     record[64+:64] = index;
     record[128+:16] = shadow.epoch;
@@ -103,6 +103,8 @@ package lgn_meas_pkg;
   // Dump record, little-endian 64-bit words
   function automatic record_t build_dump_record(epoch_dump_t dump);
     record_t record;
+    logic unused_record_en;
+    unused_record_en = dump.record_en;
     record = '0;
     record[7:0] = KindDump;
     record[13:8] = dump.chan;

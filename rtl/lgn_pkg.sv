@@ -118,6 +118,38 @@ package lgn_pkg;
     comp_cfg_t pilot;
   } chan_cfg_t;
 
+  // Configuration port from channel control to the banks, one register word at a time
+  typedef enum logic [3:0] {
+    CfgWordMain = 4'd0,
+    CfgWordCodeLen = 4'd1,
+    CfgWordCodeRatio = 4'd2,
+    CfgWordDataCfg = 4'd3,
+    CfgWordDataTaps = 4'd4,
+    CfgWordDataInit = 4'd5,
+    CfgWordDataShort = 4'd6,
+    CfgWordDataMem = 4'd7,
+    CfgWordDataSec = 4'd8,
+    CfgWordPilotCfg = 4'd9,
+    CfgWordPilotTaps = 4'd10,
+    CfgWordPilotInit = 4'd11,
+    CfgWordPilotShort = 4'd12,
+    CfgWordPilotMem = 4'd13,
+    CfgWordPilotSec = 4'd14
+  } cfg_word_e;
+
+  typedef struct packed {
+    logic valid;
+    logic write;
+    chan_t chan;
+    cfg_word_e word;
+    logic [RegDataW-1:0] wdata;
+  } cfg_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [RegDataW-1:0] rdata;
+  } cfg_rsp_t;
+
   // Channel commands from channel control to the banks and to tracking
   typedef struct packed {
     logic valid;
@@ -194,6 +226,7 @@ package lgn_pkg;
     sample_index_t index;
     logic [EpochW-1:0] epoch;
     logic partial;
+    logic record_en;
     comp_dump_t data;
     comp_dump_t pilot;
     logic aid_on;
@@ -265,6 +298,7 @@ package lgn_pkg;
   typedef struct packed {
     logic running;
     gen_t gen;
+    logic [SpacingW-1:0] very_early_spacing;
     logic [EpochW-1:0] epoch;
     logic [ChipW-1:0] chip;
     logic [CodeFracW-1:0] code_frac;

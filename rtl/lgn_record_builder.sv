@@ -19,7 +19,6 @@ module lgn_record_builder
     input  logic                                          meas_start_i,
     input  sample_index_t                                 meas_index_i,
     input  meas_shadow_t  [NumChannels-1:0]               shadow_i,
-    input  logic          [NumChannels-1:0][SpacingW-1:0] spacing_i,
     input  logic                                          rec_valid_i,
     input  epoch_dump_t                                   dump_i,
     output logic                                          req_valid_o,
@@ -47,11 +46,9 @@ module lgn_record_builder
   logic [DelayW-1:0] delay_q;
   chan_t chan_q;
   sample_index_t walk_index_q;
-  logic [NumChannels-1:0][SpacingW-1:0] spacing_q;
   logic cand_valid_q;
   meas_shadow_t cand_q;
   chan_t cand_chan_q;
-  logic [SpacingW-1:0] cand_spacing_q;
   sample_index_t cand_index_q;
   logic walk_pending, cand_load, walk_restart;
 
@@ -92,11 +89,9 @@ module lgn_record_builder
       delay_q <= '0;
       chan_q <= '0;
       walk_index_q <= '0;
-      spacing_q <= '0;
       cand_valid_q <= 1'b0;
       cand_q <= '0;
       cand_chan_q <= '0;
-      cand_spacing_q <= '0;
       cand_index_q <= '0;
     end else begin
       if (!run_i) begin
@@ -112,7 +107,6 @@ module lgn_record_builder
         walk_open_q <= 1'b0;
         walk_taken_q <= 1'b0;
         cand_valid_q <= 1'b0;
-        spacing_q <= spacing_i;
       end else begin
         // Shadow settling delay
         if (waiting_q) begin
@@ -132,7 +126,6 @@ module lgn_record_builder
           cand_valid_q <= 1'b1;
           cand_q <= shadow_i[chan_q];
           cand_chan_q <= chan_q;
-          cand_spacing_q <= spacing_q[chan_q];
           cand_index_q <= walk_index_q;
           chan_q <= chan_q + 1'b1;
           if (chan_q == ChanW'(NumChannels - 1)) walk_active_q <= 1'b0;
@@ -157,7 +150,7 @@ module lgn_record_builder
   assign req_meas = meas_req;
 
   // Beat stream
-  assign cand_record = build_meas_record(cand_q, cand_chan_q, cand_spacing_q, cand_index_q);
+  assign cand_record = build_meas_record(cand_q, cand_chan_q, cand_index_q);
   assign beat_valid_o = cur_meas_q || (cur_dump_q && line_valid_q);
   assign beat_data_o = cur_meas_q ? cand_record[{beat_q, {BeatShift{1'b0}}}+:AxiDataW] :
                                     ram_rdata[{beat_q[WordSelW-1:0], {BeatShift{1'b0}}}+:AxiDataW];

@@ -23,3 +23,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_core.sv" -match "*s_axis_aid_t*"
 // and its grant and read-valid outputs have no reader.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_core.sv" -match "*acq_gnt*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_core.sv" -match "*acq_rvalid*"
+
+// Dumps carry their channel's record enable for the dump arbiter. Tracking has
+// no use for it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_epoch_sum.sv" -match "*'dump_i'*"

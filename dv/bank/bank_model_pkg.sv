@@ -341,6 +341,7 @@ package bank_model_pkg;
       if (meas) begin
         last_shadow.running = 1;
         last_shadow.gen = gen;
+        last_shadow.very_early_spacing = cfg.very_early_spacing;
         last_shadow.epoch = EpochW'(ve_epoch);
         last_shadow.chip = ChipW'(chip);
         last_shadow.code_frac = phi;
@@ -481,6 +482,7 @@ package bank_model_pkg;
         dump.index = index;
         dump.epoch = EpochW'(e_now);
         dump.partial = first_dump && start_partial;
+        dump.record_en = cfg.dump_record_en;
         dump.data.sec_index = SecIndexW'(sec_index[0]);
         dump.data.sec_chip = sec_bit(0);
         dump.data.sec_sync = sec_sync[0];

@@ -6,7 +6,8 @@ module tb_corr_bank;
 
   localparam int unsigned BankIndex = 1;
   localparam int unsigned CramLatency = 3;
-  localparam longint FirstBusCycle = 20;
+  // The configuration of all eight channels is written and read back before the first sample
+  localparam longint FirstBusCycle = 300;
   localparam longint WatchdogMargin = 2000;
   localparam int AllSent = -2;
   localparam int AnyCount = -1;
@@ -23,6 +24,8 @@ module tb_corr_bank;
   logic [SlotW-1:0] slot;
   logic slot_valid;
   chan_cfg_t [SlotsPerBank-1:0] cfg;
+  cfg_req_t cfg_req;
+  cfg_rsp_t cfg_rsp;
   logic [MaxBands-1:0][CarrFreqW-1:0] band_if;
   logic cmd_valid;
   chan_cmd_t cmd;
@@ -47,7 +50,8 @@ module tb_corr_bank;
       .bus_i         (bus),
       .slot_i        (slot),
       .slot_valid_i  (slot_valid),
-      .cfg_i         (cfg),
+      .cfg_req_i     (cfg_req),
+      .cfg_rsp_o     (cfg_rsp),
       .band_if_i     (band_if),
       .cmd_valid_i   (cmd_valid),
       .cmd_i         (cmd),
@@ -128,7 +132,14 @@ module tb_corr_bank;
     nco_update_t update;
   } action_t;
 
+  typedef struct {
+    cfg_req_t req;
+    logic [31:0] expected;
+  } cfg_access_t;
+
   pass_t passes[$];
+  cfg_access_t cfg_accesses[$];
+  logic [31:0] cfg_expected[$];
   logic [SlotsPerBank-1:0][LockStatusW-1:0] lock_history[longint];
   cmd_event_t cmd_events[$];
   update_event_t update_events[$];
@@ -220,6 +231,8 @@ module tb_corr_bank;
     c.early_spacing = SpacingW'(d_early);
     c.very_early_spacing = SpacingW'(d_very);
     c.code_ratio = CodeRatioW'(ratio);
+    // Dump records on for odd early spacings, so that dumps show both values
+    c.dump_record_en = d_early[0];
     c.data = data;
     c.pilot = pilot;
     return c;
@@ -281,6 +294,64 @@ module tb_corr_bank;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Configuration words in the layout of the channel registers
+  function automatic logic [31:0] comp_word(comp_cfg_t c, int w);
+    case (w)
+      0: return {3'd0, c.lfsr.stages_b, 3'd0, c.lfsr.stages_a, 11'd0, c.boc, 2'd0, c.src};
+      1: return {c.lfsr.taps_b, c.lfsr.taps_a};
+      2: return {c.lfsr.init_b, c.lfsr.init_a};
+      3: return 32'(c.lfsr.short_len_a);
+      4: return 32'(c.mem_base);
+      default: return {5'd0, c.sec_len, 2'd0, c.sec_base};
+    endcase
+  endfunction
+
+  function automatic logic [31:0] config_word(chan_cfg_t c, int w);
+    case (w)
+      0: return {11'd0, c.very_early_spacing, 3'd0, c.early_spacing, 3'd0, c.dump_record_en, 2'd0,
+                 c.band};
+      1: return 32'(c.code_len);
+      2: return 32'(c.code_ratio);
+      default: return (w < 9) ? comp_word(c.data, w - 3) : comp_word(c.pilot, w - 9);
+    endcase
+  endfunction
+
+  // Writes every word of every channel, a word to a channel of another bank that must
+  // not land, and reads all of them back
+  function automatic void queue_config();
+    cfg_access_t a;
+    for (int s = 0; s < SlotsPerBank; s++) begin
+      for (int w = 0; w < 15; w++) begin
+        a.req = '{
+            valid: 1'b1,
+            write: 1'b1,
+            chan: chan_t'(BankIndex * SlotsPerBank + s),
+            word: cfg_word_e'(w),
+            wdata: config_word(cfg[s], w)
+        };
+        a.expected = '0;
+        cfg_accesses.push_back(a);
+      end
+    end
+    a.req = '{valid: 1'b1, write: 1'b1, chan: chan_t'(2), word: CfgWordCodeLen, wdata: '1};
+    cfg_accesses.push_back(a);
+    a.req.write = 1'b0;
+    cfg_accesses.push_back(a);
+    for (int s = 0; s < SlotsPerBank; s++) begin
+      for (int w = 0; w < 15; w++) begin
+        a.req = '{
+            valid: 1'b1,
+            write: 1'b0,
+            chan: chan_t'(BankIndex * SlotsPerBank + s),
+            word: cfg_word_e'(w),
+            wdata: '0
+        };
+        a.expected = config_word(cfg[s], w);
+        cfg_accesses.push_back(a);
+      end
+    end
+  endfunction
 
   // Scenarios
 
@@ -668,6 +739,7 @@ module tb_corr_bank;
     check(got.epoch == exp.epoch, $sformatf("%s: epoch %0d, expected %0d", tag, got.epoch, exp.epoch
           ));
     check(got.partial == exp.partial, $sformatf("%s: partial %0d", tag, got.partial));
+    check(got.record_en == exp.record_en, $sformatf("%s: record enable %0d", tag, got.record_en));
     check(got.data == exp.data, $sformatf(
           "%s: data secondary %h, expected %h", tag, got.data, exp.data));
     check(got.pilot == exp.pilot, $sformatf(
@@ -751,6 +823,19 @@ module tb_corr_bank;
     bit dump_expected;
     epoch_dump_t exp_dump;
     bit exp_late, exp_start_late;
+
+    // Configuration reads of the last cycle
+    if (cfg_rsp.valid) begin
+      logic [31:0] expected;
+      check(cfg_expected.size() > 0, "configuration answer without a read");
+      if (cfg_expected.size() > 0) begin
+        expected = cfg_expected.pop_front();
+        check(cfg_rsp.rdata == expected, $sformatf(
+              "configuration word %h, expected %h", cfg_rsp.rdata, expected));
+      end
+    end else begin
+      check(cfg_rsp.rdata == '0, "configuration answer data without valid");
+    end
 
     // Commands and updates registered by the bank in the last cycle
     while (cmd_events.size() > 0 && cmd_events[0].at == cycle - 1) begin
@@ -837,6 +922,17 @@ module tb_corr_bank;
     cmd_valid = 1'b0;
     update_valid = 1'b0;
     cram_gnt = 1'b0;
+
+    // Configuration port, one access per cycle; a read answers in the next cycle
+    cfg_req = '0;
+    if (cfg_accesses.size() > 0) begin
+      cfg_access_t a;
+      a = cfg_accesses.pop_front();
+      cfg_req = a.req;
+      if (!a.req.write && a.req.chan[ChanW-1:SlotW] == BankW'(BankIndex)) begin
+        cfg_expected.push_back(a.expected);
+      end
+    end
     cram_rvalid = 1'b0;
 
     // Sample bus
@@ -940,8 +1036,10 @@ module tb_corr_bank;
     cram_gnt = 1'b0;
     cram_rvalid = 1'b0;
     cram_rdata = '0;
+    cfg_req = '0;
     watchdog_cycles = 0;
     setup_test();
+    queue_config();
     watchdog_cycles = cycle_of(index_base + run_samples, 0) + WatchdogMargin;
 
     repeat (3) @(negedge clk);
@@ -994,6 +1092,7 @@ module tb_corr_bank;
                dumps_seen, updates_sent, late_pulses, stale_pulses, start_late_pulses);
     end
     check(dumps_seen > 0, "no dumps");
+    check(cfg_accesses.size() == 0 && cfg_expected.size() == 0, "configuration reads unanswered");
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
     $finish;

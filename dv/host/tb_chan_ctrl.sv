@@ -1,4 +1,5 @@
-// Unit testbench of lgn_chan_ctrl: register bus master, bank status model and command checker
+// Unit testbench of lgn_chan_ctrl: register bus master, bank status model, the banks'
+// configuration stores and command checker
 `timescale 1ns / 1ps
 
 module tb_chan_ctrl;
@@ -14,6 +15,9 @@ module tb_chan_ctrl;
   reg_req_t req;
   reg_rsp_t rsp;
   chan_cfg_t [NumChannels-1:0] cfg;
+  cfg_req_t cfg_req, cfg_req_q;
+  cfg_rsp_t cfg_rsp;
+  cfg_rsp_t [NumChannels/8-1:0] bank_rsp;
   logic cmd_valid;
   chan_cmd_t cmd;
   chan_status_t [NumChannels-1:0] status;
@@ -27,11 +31,32 @@ module tb_chan_ctrl;
       .rst_ni(rst_n),
       .reg_req_i(req),
       .reg_rsp_o(rsp),
-      .cfg_o(cfg),
+      .cfg_req_o(cfg_req),
+      .cfg_rsp_i(cfg_rsp),
       .cmd_valid_o(cmd_valid),
       .cmd_o(cmd),
       .status_i(status)
   );
+
+  // Configuration stores of the banks, behind the register stage of the core
+  always_ff @(posedge clk) cfg_req_q <= rst_n ? cfg_req : '0;
+
+  for (genvar k = 0; k < NumChannels / 8; k++) begin : g_bank
+    lgn_bank_cfg #(
+        .BankIndex(k)
+    ) u_bank_cfg (
+        .clk_i    (clk),
+        .rst_ni   (rst_n),
+        .cfg_req_i(cfg_req_q),
+        .cfg_rsp_o(bank_rsp[k]),
+        .cfg_o    (cfg[k*8+:8])
+    );
+  end
+
+  always_comb begin
+    cfg_rsp = '0;
+    for (int k = 0; k < NumChannels / 8; k++) cfg_rsp = cfg_rsp | bank_rsp[k];
+  end
 
   int checks = 0;
   int errors = 0;
@@ -237,28 +262,31 @@ module tb_chan_ctrl;
 
   // Configuration outputs against the register model
   task automatic check_cfg(int c);
-    chan_cfg_t x = cfg[c];
+    chan_cfg_t x;
     logic [31:0] r[64];
+    // A checked write reaches the bank two cycles after its answer
+    repeat (3) @(posedge clk);
+    x = cfg[c];
     for (int i = 0; i < 64; i++) r[i] = model_reg[c][i];
     check(
         x.band == r[0][1:0] && x.dump_record_en == r[0][4] && x.early_spacing == r[0][12:8] &&
               x.very_early_spacing == r[0][20:16],
-        $sformatf("cfg_o CFG ch %0d", c));
+        $sformatf("bank CFG ch %0d", c));
     check(x.code_len == r[1][13:0] && x.code_ratio == r[2][23:0], $sformatf(
-          "cfg_o CODE_LEN/RATIO ch %0d", c));
+          "bank CODE_LEN/RATIO ch %0d", c));
     for (int comp = 0; comp < 2; comp++) begin
       comp_cfg_t y = comp ? x.pilot : x.data;
       int b = comp ? 16 : 8;
       check(
           y.src == r[b][1:0] && y.boc == r[b][4] && y.lfsr.stages_a == r[b][20:16] &&
                 y.lfsr.stages_b == r[b][28:24],
-          $sformatf("cfg_o COMP_CFG ch %0d comp %0d", c, comp));
+          $sformatf("bank COMP_CFG ch %0d comp %0d", c, comp));
       check({y.lfsr.taps_b, y.lfsr.taps_a} == r[b+1] && {y.lfsr.init_b, y.lfsr.init_a} == r[b+2],
-            $sformatf("cfg_o taps/init ch %0d comp %0d", c, comp));
+            $sformatf("bank taps/init ch %0d comp %0d", c, comp));
       check(
           y.lfsr.short_len_a == r[b+3][13:0] && y.mem_base == r[b+4][13:0] &&
                 y.sec_base == r[b+5][13:0] && y.sec_len == r[b+5][26:16],
-          $sformatf("cfg_o short/mem/sec ch %0d comp %0d", c, comp));
+          $sformatf("bank short/mem/sec ch %0d comp %0d", c, comp));
     end
   endtask
 
@@ -275,11 +303,32 @@ module tb_chan_ctrl;
     return s;
   endfunction
 
+  // A start needs CFG and CODE_LEN written with values in range
+  function automatic bit startable(int c);
+    return spacings_in_range(model_reg[c][0][12:8], model_reg[c][0][20:16]) &&
+        model_reg[c][1][13:0] >= 14'd8;
+  endfunction
+
+  int refused_starts = 0;
+  bit last_refused = 0;
+
   task automatic command(int c, logic [31:0] bits);
     chan_cmd_t e;
     logic error;
     logic [31:0] rdata;
+    bit refuse;
     expect_cmds.delete();
+    refuse = bits[0] && !startable(c);
+    last_refused = refuse;
+    if (refuse) begin
+      access (1'b1, c, 8'h88, bits, error, rdata);
+      check(error, $sformatf("ch %0d START without a valid CFG and CODE_LEN answered OK", c));
+      @(negedge clk);
+      check(seen_cmds.size() == 0, $sformatf("ch %0d refused START gave a command", c));
+      seen_cmds.delete();
+      refused_starts++;
+      return;
+    end
     if (bits[0] || bits[1]) begin
       model_gen[c] = model_gen[c] + 1'b1;
       e = '0;
@@ -294,6 +343,11 @@ module tb_chan_ctrl;
       e.code_frac = {model_reg[c][8'h84>>2][15:0], model_reg[c][8'h80>>2]};
       e.data = comp_start_of(c, 0);
       e.pilot = comp_start_of(c, 1);
+      if (bits[0]) begin
+        e.track.band = band_e'(model_reg[c][0][1:0]);
+        e.track.data_sec_len = model_reg[c][8'h34>>2][26:16];
+        e.track.pilot_sec_len = model_reg[c][8'h54>>2][26:16];
+      end
       expect_cmds.push_back(e);
     end
     if (bits[8] || bits[9]) begin
@@ -375,6 +429,39 @@ module tb_chan_ctrl;
     endcase
   endfunction
 
+  // Valid CFG and CODE_LEN on every channel but each ninth, which keeps its reset values
+  task automatic configure_channels();
+    for (int c = 0; c < NumChannels; c++) begin
+      if (c % 9 == 4) continue;
+      write_reg(c, 8'h00, {11'd0, 5'($urandom_range(8, 16)), 3'd0, 5'($urandom_range(1, 8)), 3'd0,
+                           1'($urandom_range(0, 1)), 3'd0, 1'($urandom_range(0, 1))}, 1'b0);
+      write_reg(c, 8'h04, 32'($urandom_range(8, 16383)), 1'b0);
+      write_reg(c, 8'h34, $urandom(), 1'b0);
+      write_reg(c, 8'h54, $urandom(), 1'b0);
+    end
+  endtask
+
+  // Starts of channels whose CFG or CODE_LEN holds its reset value or was never written
+  // validly are refused and leave the generation alone
+  task automatic test_start_refused();
+    for (int c = 0; c < 16; c++) begin
+      int n = c % 4;
+      // 0: nothing written, 1: CFG only, 2: CODE_LEN only, 3: both
+      if (n == 1 || n == 3) write_reg(c, 8'h00, 32'h0008_0400, 1'b0);
+      if (n == 2 || n == 3) write_reg(c, 8'h04, 32'd1023, 1'b0);
+      // Refused values leave the reset values in place
+      write_reg(c, 8'h00, 32'h0000_0000, 1'b1);
+      write_reg(c, 8'h04, 32'd7, 1'b1);
+      command(c, 32'h1);
+      command(c, 32'h3);
+      command(c, 32'h301);
+      // A stop needs no configuration
+      command(c, 32'h2);
+      command(c, 32'h1);
+    end
+    check(refused_starts == 12 * 4, $sformatf("%0d starts refused, expected 48", refused_starts));
+  endtask
+
   // Tests
   task automatic test_regs();
     for (int n = 0; n < 3000; n++) begin
@@ -402,6 +489,7 @@ module tb_chan_ctrl;
   endtask
 
   task automatic test_lock();
+    configure_channels();
     min_bank_delay = 12;
     max_bank_delay = 30;
     for (int n = 0; n < 400; n++) begin
@@ -413,8 +501,8 @@ module tb_chan_ctrl;
         command(c, bits);
         // A configuration write straight after a start or stop, before the bank takes it
         if ($urandom_range(0, 1) && is_rw(offset) && offset[1:0] == 0) begin
-          write_reg(c, offset, $urandom(), is_config(offset) && (bits[1:0] != 0 || !channel_idle(c
-                    )));
+          write_reg(c, offset, $urandom(), is_config(offset) &&
+                    ((bits[1:0] != 0 && !last_refused) || !channel_idle(c)));
         end
       end else if (r < 8 && is_rw(offset) && offset[1:0] == 0) begin
         bit refuse = is_config(offset) && !channel_idle(c);
@@ -429,6 +517,7 @@ module tb_chan_ctrl;
   endtask
 
   task automatic test_commands();
+    configure_channels();
     for (int n = 0; n < 1500; n++) begin
       int c = $urandom_range(0, NumChannels - 1);
       if ($urandom_range(0, 2) == 0) begin
@@ -449,6 +538,7 @@ module tb_chan_ctrl;
   endtask
 
   task automatic test_status();
+    configure_channels();
     for (int n = 0; n < 600; n++) begin
       int   c = $urandom_range(0, NumChannels - 1);
       logic error;
@@ -528,6 +618,7 @@ module tb_chan_ctrl;
       "lock": test_lock();
       "commands": test_commands();
       "status": test_status();
+      "start_refused": test_start_refused();
       default: $fatal(1, "unknown test %s", name);
     endcase
     repeat (10) @(posedge clk);

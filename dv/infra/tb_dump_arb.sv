@@ -32,7 +32,6 @@ module tb_dump_arb;
       .rst_ni(rst_n),
       .dump_valid_i(push),
       .dump_i(push_dump),
-      .record_en_i(record_en),
       .dump_valid_o(dump_valid),
       .dump_o(dump),
       .dump_ready_i(dump_ready),
@@ -67,6 +66,7 @@ module tb_dump_arb;
     value = epoch_dump_t'(bits);
     value.chan = ChanW'(bank * 8 + $urandom_range(7));
     value.index = 64'(serial);
+    value.record_en = record_en[value.chan];
     return value;
   endfunction
 
@@ -137,7 +137,7 @@ module tb_dump_arb;
              model_dump.index
              ));
       transfer = model_valid && dump_ready;
-      expected_record = transfer && record_en[model_dump.chan];
+      expected_record = transfer && model_dump.record_en;
       if (rec_valid !== expected_record)
         fail($sformatf("rec_valid %b, expected %b", rec_valid, expected_record));
       if (overflow !== model_overflow)

@@ -56,6 +56,7 @@ package meas_tb_pkg;
     meas_shadow_t shadow;
     shadow.running = ($urandom_range(99) < running_pct);
     shadow.gen = 4'($urandom);
+    shadow.very_early_spacing = 5'($urandom_range(16, 1));
     shadow.epoch = 16'($urandom);
     shadow.chip = 14'($urandom_range(16383));
     shadow.code_frac = {16'($urandom), 32'($urandom)};

@@ -37,7 +37,6 @@ module tb_meas;
   logic slot_valid;
   logic meas_latch;
   meas_shadow_t [NumChannels-1:0] shadow;
-  logic [NumChannels-1:0][SpacingW-1:0] spacing;
   logic rec_valid;
   epoch_dump_t dump;
   reg_req_t reg_req;
@@ -70,7 +69,6 @@ module tb_meas;
       .slot_valid_i   (slot_valid),
       .meas_latch_o   (meas_latch),
       .shadow_i       (shadow),
-      .spacing_i      (spacing),
       .rec_valid_i    (rec_valid),
       .dump_i         (dump),
       .reg_req_i      (reg_req),
@@ -175,7 +173,6 @@ module tb_meas;
   int expected_ring_drops = 0;
   int shadow_countdown = -1;
   longint unsigned latch_index = 0;
-  logic [NumChannels-1:0][SpacingW-1:0] latch_spacing;
   rec_t meas_expect[$];
   rec_t dump_expect[$];
   // Measurement count of each expected measurement record, and the count seen when each dump
@@ -194,10 +191,7 @@ module tb_meas;
         if (meas_latch) begin
           meas_seen++;
           latch_index = bus.index;
-          latch_spacing = spacing;
           shadow_countdown = 8;
-          // New spacing right after the latch, which the record must not see
-          for (int c = 0; c < NumChannels; c++) spacing[c] <= 5'($urandom_range(16, 1));
         end
       end else if (slot_valid) begin
         check(meas_latch == latch_expect, "latch not held with its sample");
@@ -211,7 +205,7 @@ module tb_meas;
           shadow[c] <= next;
           if (next.running) begin
             if (kept < keep_limit) begin
-              meas_expect.push_back(expect_meas(next, c, latch_spacing[c], latch_index));
+              meas_expect.push_back(expect_meas(next, c, next.very_early_spacing, latch_index));
               meas_ordinal.push_back(meas_seen);
             end else begin
               expected_ring_drops++;
@@ -490,8 +484,7 @@ module tb_meas;
     rec_valid = 1'b0;
     dump = '0;
     for (int c = 0; c < NumChannels; c++) begin
-      shadow[c]  = '0;
-      spacing[c] = 5'($urandom_range(16, 1));
+      shadow[c] = '0;
     end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
