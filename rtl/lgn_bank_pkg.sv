@@ -35,9 +35,12 @@ package lgn_bank_pkg;
     logic [ChipW-1:0] count;
   } code_state_t;
 
+  // A host correction waits here for the next prompt epoch boundary
   typedef struct packed {
     logic [SecIndexW-1:0] index;
     logic sync;
+    logic host_valid;
+    logic [SecIndexW-1:0] host_amount;
   } sec_state_t;
 
   // Carrier and code NCO state

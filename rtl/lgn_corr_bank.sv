@@ -328,11 +328,13 @@ module lgn_corr_bank
   assign wiped_i = WipedW'(s1_sample_q.i * wipe_cos) + WipedW'(s1_sample_q.q * wipe_sin);
   assign wiped_q = WipedW'(s1_sample_q.q * wipe_cos) - WipedW'(s1_sample_q.i * wipe_sin);
 
-  // Secondary index: increment and corrections, modulo SEC_LEN. Both sums of the
-  // corrections are formed here and stage 2 picks one, to keep the update decision off
-  // this path.
-  logic [NumComps-1:0][SecIndexW-1:0] sec_inc, sec_corr_host, sec_corr_both;
-  logic [NumComps-1:0] sec_corr_upd;
+  // Secondary index: increment and corrections, modulo SEC_LEN. A host correction waits
+  // in the context for the next prompt epoch boundary, so that the index never changes
+  // within an epoch too late for its secondary bit to be read before the dump. The sums
+  // of the corrections are formed here and stage 2 picks one, to keep the update decision
+  // off this path.
+  logic [NumComps-1:0][SecIndexW-1:0] sec_inc, sec_corr_host, sec_corr_upd, sec_corr_both;
+  logic [NumComps-1:0] sec_host_valid, sec_upd_valid;
   sec_correction_t [NumComps-1:0] s1_upd_corr;
 
   assign s1_upd_corr = {s1_pend.pilot_corr, s1_pend.data_corr};
@@ -340,10 +342,13 @@ module lgn_corr_bank
   always_comb begin
     for (int unsigned c = 0; c < NumComps; c++) begin
       sec_inc[c] = mod_add(s1_ctx.sec[c].index, SecIndexW'(1), s1_comp_cfg[c].sec_len);
-      sec_corr_host[c] = s1_host_corr[c].valid ? s1_host_corr[c].amount : '0;
-      sec_corr_both[c] = mod_add(sec_corr_host[c], s1_upd_corr[c].valid ? s1_upd_corr[c].amount :
-                                 '0, s1_comp_cfg[c].sec_len);
-      sec_corr_upd[c] = s1_upd_corr[c].valid;
+      sec_host_valid[c] = s1_host_corr[c].valid || s1_ctx.sec[c].host_valid;
+      if (s1_host_corr[c].valid) sec_corr_host[c] = s1_host_corr[c].amount;
+      else if (s1_ctx.sec[c].host_valid) sec_corr_host[c] = s1_ctx.sec[c].host_amount;
+      else sec_corr_host[c] = '0;
+      sec_upd_valid[c] = s1_upd_corr[c].valid;
+      sec_corr_upd[c] = s1_upd_corr[c].valid ? s1_upd_corr[c].amount : '0;
+      sec_corr_both[c] = mod_add(sec_corr_host[c], sec_corr_upd[c], s1_comp_cfg[c].sec_len);
     end
   end
 
@@ -363,8 +368,9 @@ module lgn_corr_bank
   logic signed [WipedW-1:0] s2_wiped_i_q, s2_wiped_q_q;
   code_state_t [NumComps-1:0] s2_code_next_q;
   logic [NumComps-1:0] s2_word_advance_q;
-  logic [NumComps-1:0][SecIndexW-1:0] s2_sec_inc_q, s2_sec_corr_host_q, s2_sec_corr_both_q;
-  logic [NumComps-1:0] s2_sec_corr_host_valid_q, s2_sec_corr_upd_q;
+  logic [NumComps-1:0][SecIndexW-1:0] s2_sec_inc_q, s2_sec_corr_host_q, s2_sec_corr_upd_q;
+  logic [NumComps-1:0][SecIndexW-1:0] s2_sec_corr_both_q;
+  logic [NumComps-1:0] s2_sec_host_valid_q, s2_sec_upd_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -400,10 +406,10 @@ module lgn_corr_bank
     s2_word_advance_q <= word_advance;
     s2_sec_inc_q <= sec_inc;
     s2_sec_corr_host_q <= sec_corr_host;
-    s2_sec_corr_both_q <= sec_corr_both;
     s2_sec_corr_upd_q <= sec_corr_upd;
-    for (int unsigned c = 0; c < NumComps; c++)
-    s2_sec_corr_host_valid_q[c] <= s1_host_corr[c].valid;
+    s2_sec_corr_both_q <= sec_corr_both;
+    s2_sec_host_valid_q <= sec_host_valid;
+    s2_sec_upd_valid_q <= sec_upd_valid;
   end
 
   // Stage 2: epoch crossing, replica shift, secondary index and tap signs
@@ -428,6 +434,7 @@ module lgn_corr_bank
 
   chan_ctx_t ctx_next;
   logic [NumComps-1:0] sec_changed;
+  logic [NumComps-1:0][SecIndexW-1:0] sec_at_cross, sec_in_epoch;
 
   always_comb begin
     ctx_next = s2_ctx;
@@ -447,19 +454,22 @@ module lgn_corr_bank
       ctx_next.partial = 1'b0;
     end
 
+    // Both outcomes are formed beside each other, so that the late crossing only selects
     for (int unsigned c = 0; c < NumComps; c++) begin
       logic apply_update_corr;
-      apply_update_corr = s2_due_q && s2_sec_corr_upd_q[c];
+      apply_update_corr = s2_due_q && s2_sec_upd_valid_q[c];
+      sec_at_cross[c] = mod_add(s2_sec_inc_q[c], apply_update_corr ? s2_sec_corr_both_q[c] :
+                                s2_sec_corr_host_q[c], s2_comp_cfg[c].sec_len);
+      sec_in_epoch[c] = mod_add(s2_ctx.sec[c].index, apply_update_corr ? s2_sec_corr_upd_q[c] : '0,
+                                s2_comp_cfg[c].sec_len);
       if (s2_comp_cfg[c].sec_len > SecLenW'(1'b1)) begin
-        ctx_next.sec[c].index = mod_add(
-          s2_cross ? s2_sec_inc_q[c] : s2_ctx.sec[c].index,
-          apply_update_corr ? s2_sec_corr_both_q[c] : s2_sec_corr_host_q[c],
-          s2_comp_cfg[c].sec_len
-        );
+        ctx_next.sec[c].index = s2_cross ? sec_at_cross[c] : sec_in_epoch[c];
       end else begin
         ctx_next.sec[c].index = '0;
       end
-      if (s2_sec_corr_host_valid_q[c] || apply_update_corr) ctx_next.sec[c].sync = 1'b1;
+      ctx_next.sec[c].host_valid = s2_sec_host_valid_q[c] && !s2_cross;
+      ctx_next.sec[c].host_amount = s2_sec_corr_host_q[c];
+      if ((s2_sec_host_valid_q[c] && s2_cross) || apply_update_corr) ctx_next.sec[c].sync = 1'b1;
       sec_changed[c] = s2_comp_cfg[c].sec_len > SecLenW'(1'b1)
                     && ctx_next.sec[c].index != s2_ctx.sec[c].index;
     end

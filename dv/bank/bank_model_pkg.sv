@@ -123,6 +123,9 @@ package bank_model_pkg;
 
     pending_t pending[$];
     host_corr_t host_corr[$];
+    // Host corrections taken by a pass wait for the next prompt epoch boundary
+    bit deferred_valid[2];
+    int deferred_amount[2];
 
     // Results
     epoch_dump_t dumps[$];
@@ -135,6 +138,7 @@ package bank_model_pkg;
     bit last_pass_dumped;
     bit last_pass_late_update;
     bit last_pass_late_start;
+    bit last_pass_host_taken;
     bit last_pass_processed;
     meas_shadow_t last_shadow;
     bit last_shadow_valid;
@@ -222,6 +226,8 @@ package bank_model_pkg;
       last_kill = at;
       pending.delete();
       host_corr.delete();
+      deferred_valid[0] = 0;
+      deferred_valid[1] = 0;
       gen = cmd.gen;
       if (cmd.op == CmdStop) begin
         state = 0;
@@ -305,6 +311,7 @@ package bank_model_pkg;
 
       last_pass_dumped = 0;
       last_pass_late_update = 0;
+      last_pass_host_taken = 0;
       last_pass_late_start = 0;
       last_pass_processed = 0;
       last_shadow_valid = 0;
@@ -452,6 +459,7 @@ package bank_model_pkg;
       // A later host correction replaces an earlier one of the same component
       host_valid[0] = 0;
       host_valid[1] = 0;
+      if (cand >= 0) last_pass_host_taken = 1;
       for (int i = 0; i <= cand; i++) begin
         host_corr_t hc;
         hc = host_corr.pop_front();
@@ -464,8 +472,8 @@ package bank_model_pkg;
       end
       for (int c = 0; c < 2; c++) begin
         if (host_valid[c]) begin
-          corr_valid[c] = 1;
-          corr[c] += host_amount[c];
+          deferred_valid[c]  = 1;
+          deferred_amount[c] = host_amount[c];
         end
       end
 
@@ -500,6 +508,11 @@ package bank_model_pkg;
         first_dump = 0;
         for (int c = 0; c < 2; c++) begin
           if (sec_len(c) >= 2) sec_index[c] = (sec_index[c] + 1) % sec_len(c);
+          if (deferred_valid[c]) begin
+            corr_valid[c] = 1;
+            corr[c] += deferred_amount[c];
+            deferred_valid[c] = 0;
+          end
         end
       end
       for (int c = 0; c < 2; c++) begin

@@ -157,6 +157,14 @@ module tb_corr_bank;
   int loop_send_after = 20;
   bit loop_corrections = 0;
 
+  // Samples on which host corrections were taken, and the last samples of epochs
+  localparam int EdgeSamples = 80;
+  bit edge_corrections = 0;
+  int cram_grant_wait = 0;
+  int cram_waited = 0;
+  longint host_taken[$];
+  longint epoch_ends[$];
+
   function automatic void check(bit ok, string what);
     checks++;
     if (!ok) begin
@@ -676,6 +684,39 @@ module tb_corr_bank;
         run_samples = 400;
       end
 
+      "sec_correct_edge": begin
+        // One eighth-chip per sample, so the 20-chip epochs of a channel started at chip 0
+        // on sample 200 end on samples 363 + 160 k. A host correction lands on each of the
+        // last 80 samples of an epoch, one per epoch, alternating data and pilot, with
+        // secondary codes of 100 bits so that corrections move to other code RAM words.
+        cfg[5] = chan_config(BandL1, 20, 2, 4, 0, mem_comp(40, 0, 900, 100),
+                             mem_comp(60, 1, 910, 100));
+        schedule_cmd(cycle_of(20, 5), start_cmd(5, 1, 200, if_l1, 0, 0.125, 0, 0.0, 11, 47));
+        for (int k = 0; k < EdgeSamples; k++) begin
+          chan_cmd_t c;
+          longint target;
+          target = 363 + 160 * (k + 1) - k;
+          c = '0;
+          c.op = CmdSecCorrect;
+          c.chan = chan_t'(BankIndex * SlotsPerBank + 5);
+          c.gen = gen_t'(1);
+          if (k % 2 == 0) begin
+            c.data_corr.valid = 1'b1;
+            c.data_corr.amount = SecIndexW'(1 + (37 * k) % 99);
+          end else begin
+            c.pilot_corr.valid = 1'b1;
+            c.pilot_corr.amount = SecIndexW'(1 + (53 * k) % 99);
+          end
+          // Seen first by the pass of the target sample
+          schedule_cmd(cycle_of(target, 5) - 1, c);
+        end
+        // Each code RAM read waits 100 cycles for its grant, as on a loaded code RAM
+        cram_grant_wait = 100;
+        edge_corrections = 1;
+        min_dumps = 80;
+        run_samples = 363 + 160 * (EdgeSamples + 2);
+      end
+
       "index_carry": begin
         // Sample indices cross 2^32, with an update applied on 2^32 exactly
         index_base = 64'h0000_0000_FFFF_FC00;
@@ -888,6 +929,8 @@ module tb_corr_bank;
         exp_dump = m.dumps.pop_front();
         if (closed_loop[p.slot]) loop_update(p.slot, exp_dump);
       end
+      if (m.last_pass_host_taken) host_taken.push_back(longint'(p.index));
+      if (m.last_pass_dumped) epoch_ends.push_back(longint'(p.index));
       exp_late = m.last_pass_late_update;
       exp_start_late = m.last_pass_late_start;
     end
@@ -998,8 +1041,11 @@ module tb_corr_bank;
       end
     end
 
-    // Code RAM: random grant delay, fixed latency
-    if (cram_req && $urandom_range(0, 2) == 0) begin
+    // Code RAM: random grant delay, or a fixed one of a loaded code RAM, and fixed latency
+    if (cram_req) cram_waited++;
+    if (cram_req && (cram_grant_wait == 0 ? $urandom_range(0, 2) == 0 : cram_waited > cram_grant_wait))
+    begin
+      cram_waited = 0;
       response_t r;
       cram_gnt = 1'b1;
       r.cycle = cycle + longint'(CramLatency);
@@ -1092,6 +1138,22 @@ module tb_corr_bank;
                dumps_seen, updates_sent, late_pulses, stale_pulses, start_late_pulses);
     end
     check(dumps_seen > 0, "no dumps");
+    if (edge_corrections) begin
+      int hits[EdgeSamples];
+      foreach (hits[k]) hits[k] = 0;
+      foreach (host_taken[i]) begin
+        foreach (epoch_ends[j]) begin
+          if (epoch_ends[j] >= host_taken[i]) begin
+            if (epoch_ends[j] - host_taken[i] < EdgeSamples) hits[epoch_ends[j]-host_taken[i]]++;
+            break;
+          end
+        end
+      end
+      foreach (hits[k]) begin
+        check(hits[k] == 1, $sformatf("%0d host corrections taken %0d samples before an epoch end",
+                                      hits[k], k));
+      end
+    end
     check(cfg_accesses.size() == 0 && cfg_expected.size() == 0, "configuration reads unanswered");
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);

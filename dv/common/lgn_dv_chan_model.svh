@@ -291,6 +291,9 @@ class lgn_chan_model;
   bit                              sec_bits                       [          2] [];
   int unsigned                     sec_index                      [          2];
   bit                              sec_sync                       [          2];
+  // Host corrections wait for the next prompt epoch boundary
+  bit                              host_pending                   [          2];
+  int unsigned                     host_amount                    [          2];
 
   longint                          acc_i                          [    NumTaps];
   longint                          acc_q                          [    NumTaps];
@@ -367,6 +370,7 @@ class lgn_chan_model;
     armed = 1;
     running = 0;
     pending = null;
+    host_pending = '{0, 0};
   endfunction
 
   function void stop(gen_t new_gen);
@@ -374,6 +378,7 @@ class lgn_chan_model;
     armed = 0;
     running = 0;
     pending = null;
+    host_pending = '{0, 0};
   endfunction
 
   function void load_codes();
@@ -464,6 +469,13 @@ class lgn_chan_model;
     code_word = u.code_freq;
     if (u.data_corr.valid) correct(0, u.data_corr.amount);
     if (u.pilot_corr.valid) correct(1, u.pilot_corr.amount);
+  endfunction
+
+  // A host correction seen by the processing of a sample is added at the first prompt epoch
+  // boundary from that sample on
+  function void host_correct(int c, int unsigned amount);
+    host_pending[c] = 1;
+    host_amount[c]  = amount;
   endfunction
 
   function void correct(int c, int unsigned amount);
@@ -582,8 +594,13 @@ class lgn_chan_model;
     x.defined = x.dump.partial ? '0 : defined;
     expected.push_back(x);
     first_dump = 0;
-    foreach (sec_index[c])
-    if (setup.comp[c].sec_len >= 2) sec_index[c] = (sec_index[c] + 1) % setup.comp[c].sec_len;
+    foreach (sec_index[c]) begin
+      if (setup.comp[c].sec_len >= 2) sec_index[c] = (sec_index[c] + 1) % setup.comp[c].sec_len;
+      if (host_pending[c]) begin
+        correct(c, host_amount[c]);
+        host_pending[c] = 0;
+      end
+    end
     clear_acc();
   endfunction
 endclass

@@ -206,8 +206,8 @@ module tb_top;
         lgn_model_action action;
         action = model_actions.pop_front();
         if (action.correct != 0) begin
-          if (action.correct[0]) models[action.chan].correct(0, action.amount_data);
-          if (action.correct[1]) models[action.chan].correct(1, action.amount_pilot);
+          if (action.correct[0]) models[action.chan].host_correct(0, action.amount_data);
+          if (action.correct[1]) models[action.chan].host_correct(1, action.amount_pilot);
         end else if (action.stop) models[action.chan].stop(action.gen);
         else models[action.chan].arm(action.setup, action.gen);
       end

@@ -1612,8 +1612,8 @@ endtask
 // With a command on the core's command stream in cycle t, the bank takes it in t + 1 and
 // drops the passes it reads from t - 1 to t + 2, which read the bus slots shown from
 // t - 3 to t. A start or stop therefore ends processing before the first sample shown
-// from t - 3 on. A correction is seen by the pass of the first sample shown from t + 1 on
-// and, like the correction of an update taken in that pass, counts from the next sample.
+// from t - 3 on. A host correction is seen by the pass of the first sample shown from
+// t + 1 on, the sample before `applied`, and is added at the first epoch boundary from there.
 task automatic command_landing(output longint halted, output longint applied);
   longint t;
   wait (watch_cmd_cycle.size() > 0);
@@ -1693,12 +1693,12 @@ task automatic test_cmd_epoch_edge();
   host.max_delay = 0;
   foreach (edge_hits[k, j]) edge_hits[k][j] = 0;
 
-  // 8-chip memory codes; secondary codes of all ones, because the bit reported after a
-  // late host correction may be that of the old index
+  // 8-chip memory codes with the L5 secondary codes, so that a dump whose secondary bit
+  // is not that of its index fails
   data  = lgn_memory_codes::make("ed", 8, 0, rng);
   pilot = lgn_memory_codes::make("ep", 8, 1, rng);
-  data.set_secondary(10, 10'h3FF);
-  pilot.set_secondary(20, 20'hF_FFFF);
+  data.set_secondary(10, 10'b0000110101);
+  pilot.set_secondary(20, 20'b00000100110101001110);
   load_code(data, 'h700);
   load_code(pilot, 'h702);
   load_secondary(data, 'h704);
@@ -1721,7 +1721,7 @@ task automatic test_cmd_epoch_edge();
     mark = edge_end(start, 1) - 60;
     expected_cmds.push_back(correct_cmd(c));
     edge_write(c, 32'h100, mark, 0, halted, applied);
-    model_action_at(c, applied, 0, null, 2'b01, EdgeAmountData, EdgeAmountPilot);
+    model_action_at(c, applied - 1, 0, null, 2'b01, EdgeAmountData, EdgeAmountPilot);
     lead_halt  = halted - mark;
     lead_apply = applied - mark;
     $display("commands halt %0d and apply %0d samples after the wait", lead_halt, lead_apply);
@@ -1733,7 +1733,7 @@ task automatic test_cmd_epoch_edge();
     epoch_end = edge_end(start, 2 + k);
     expected_cmds.push_back(correct_cmd(c));
     edge_write(c, 32'h300, epoch_end + k - 1, lead_apply, halted, applied);
-    model_action_at(c, applied, 0, null, 2'b11, EdgeAmountData, EdgeAmountPilot);
+    model_action_at(c, applied - 1, 0, null, 2'b11, EdgeAmountData, EdgeAmountPilot);
     edge_record(0, applied, epoch_end);
   end
 
