@@ -225,12 +225,11 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        components, four starts while running and four stops, each set
        landing on the sample before the last of an epoch, the last, the
        first of the next epoch and the one after. The test checks every
-       dump (a stop after the last sample keeps that epoch's dump, a
-       correction on the last sample is reported in that epoch's dump),
-       STATUS state and generation after each start and stop, the commands,
-       and that each of the twelve commands landed where it was aimed. The
-       secondary codes are all ones, because a late host correction may
-       report the bit of the old index
+       dump (a stop after the last sample keeps that epoch's dump, a host
+       correction is added at the next epoch boundary), STATUS state and
+       generation after each start and stop, the commands, and that each of
+       the twelve commands landed where it was aimed. The secondary codes
+       are the L5 codes, so a dump whose bit is not that of its index fails
      - reference model, specification
    * - ``top_sec_correct``
      - ``SEC_CORRECT`` commands on the data, the pilot and both, in

@@ -173,6 +173,7 @@
 #define LGN_CH_HI16_MASK               0x0000FFFFu
 
 /* Commands and corrections */
+/* START answers SLVERR until CFG and CODE_LEN have been written */
 #define LGN_CH_COMMAND                 0x88u
 #define LGN_CH_COMMAND_START           (1u << 0)
 #define LGN_CH_COMMAND_STOP            (1u << 1)

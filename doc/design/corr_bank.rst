@@ -18,6 +18,8 @@ The bank is built from these modules:
      - Contents
    * - ``lgn_corr_bank``
      - Context, pass control, replica shift, commands, shadows and status
+   * - ``lgn_bank_cfg``
+     - Configuration of the eight channels and the configuration port
    * - ``lgn_nco``
      - Carrier and code NCO arithmetic of a pass, including the
        carrier-to-code aiding product
@@ -36,8 +38,20 @@ The bank is built from these modules:
    * - ``lgn_bank_fetch``
      - Code RAM requests and responses
    * - ``lgn_bank_pkg``
-     - Context records, the replica fill at a start and the modulo add of
-       the secondary index
+     - Context records, the register layout of the configuration words, the
+       replica fill at a start and the modulo add of the secondary index
+
+Configuration
+-------------
+
+Each bank keeps the configuration of its eight channels in flops, 311 bits
+per channel, in the layout of ``chan_cfg_t``. Channel control writes and
+reads it one register word at a time, and writes a channel only while it is
+idle, so no pass of the channel is in flight when a word changes. A pass
+reads its channel's configuration once, in stage 0 beside the NCO state,
+and carries it down the pipeline in the stage registers, so the later
+stages read a register rather than a slot multiplexer. The command, the
+code RAM requests and the configuration port read the store directly.
 
 Pass pipeline
 -------------
@@ -152,8 +166,8 @@ Context
    * - Replica entries
      - 128
      - 32 entries of 4 bits
-   * - Secondary index and sync flag
-     - 22
+   * - Secondary index, sync flag and a waiting host correction
+     - 44
      - Both components
    * - Code frequency of the next sample ``fc``
      - 48
@@ -178,7 +192,11 @@ Context
      - 24
      - Need, busy, discard and loaded, per component and kind
 
-That is about 1,580 bits per channel and 12,600 per bank. The pipeline
+   * - Configuration
+     - 311
+     - Written only while the channel is idle
+
+That is about 1,910 bits per channel and 15,300 per bank. The pipeline
 registers, the measurement shadows and the request path come on top.
 
 Commands and starts
@@ -202,9 +220,12 @@ the port no later than the cycle before the bus shows the channel's slot
 of sample ``START_INDEX - 1``. A start that misses this starts one sample
 later, or when its words have arrived, and is flagged late.
 
-A ``SEC_CORRECT`` command is held per component and added on the next
-pass of the running channel, together with an update correction of the
-same pass.
+A ``SEC_CORRECT`` command is held per component in ``lgn_bank_pending``
+until the next pass of the running channel, which moves it into the
+context. The context keeps it until the pass that crosses a prompt epoch
+boundary, which adds it together with the increment and any update
+correction of the same pass. The secondary word of the new index is then
+read during the following epoch, like after any increment.
 
 NCO updates
 -----------
@@ -258,8 +279,9 @@ A refill that has not arrived when its word is needed, and a dump whose
 secondary word has not arrived, would make the bank use an old word. Both
 are checked by assertions. The first cannot happen within the demand
 above. The second needs the secondary index to be set at least about 530
-cycles before the end of the epoch, which the loop's corrections at ``n_e +
-80`` meet for any primary code.
+cycles before the end of the epoch. Host corrections wait for the epoch
+boundary, so they always leave a whole epoch, and the loop's corrections at
+``n_e + 80`` meet it for any primary code.
 
 Unit test
 ---------
@@ -320,6 +342,10 @@ appear. The tests are listed in ``dv/tests/bank.list`` and
    * - ``bank_sec_correct``
      - ``SEC_CORRECT`` commands, also in the same sample as an update
        correction
+   * - ``bank_sec_correct_edge``
+     - A ``SEC_CORRECT`` taken on each of the last 80 samples of an epoch,
+       one per epoch, with 100-bit secondary codes and every code RAM read
+       granted after 100 cycles, as on a loaded code RAM
    * - ``bank_saturation``
      - Constant input on all-zero and all-one codes, so that taps saturate
        in both directions

@@ -102,15 +102,37 @@ The aiding, handover and acquisition bits have no source yet and stay zero.
 Channel control
 ---------------
 
-Each channel keeps its configuration, start parameters and correction
-amounts in flops, and ``cfg_o`` drives the configuration straight to the
-banks and to tracking. An access takes three cycles. In the first, the
-channel's register record and its live status from the bank are registered.
-In the second, the access is checked and applied: the record is written back
-whole, and a ``COMMAND`` write issues its command. The answer follows in the
-third cycle. A ``COMMAND`` write that starts or stops the channel and also
-asks for a secondary correction issues the start or stop first and the
-correction one cycle later, and is answered after both.
+A channel's configuration (``CFG``, ``CODE_LEN``, ``CODE_RATIO`` and the
+first six words of each component block) lives in the bank that runs the
+channel. Channel control reaches it over the configuration port, one
+register word per access (``cfg_req_t`` and ``cfg_rsp_t``). The core gives
+every bank its own register stage for the request, like the command
+broadcast, and ORs the answers, because only the bank of the channel answers
+and the others give zero. A bank answers a read in the cycle after it sees
+it, and applies a write on the same edge.
+
+Channel control keeps the rest of the channel registers in flops: the start
+parameters, the correction amounts and the generation. It also keeps, per
+channel, the three configuration fields that a start sends to tracking in
+``chan_cmd_t.track`` (band and both secondary lengths) and one flag each for
+``CFG`` and ``CODE_LEN``, which tell whether the register has been written
+since reset. It updates them from the configuration writes it accepts, and
+refused writes change nothing, so a set flag means that the register holds
+a value in its range. That is 26 bits per channel.
+
+An access to a register that channel control holds takes three cycles. In
+the first, the channel's register record and its live status from the bank
+are registered. In the second, the access is checked and applied: the record
+is written back whole, and a ``COMMAND`` write issues its command. The
+answer follows in the third cycle. An access to a configuration word also
+reads that word from the bank in its first cycle and waits for the answer,
+five cycles in all, and a write that passes the checks goes out to the bank
+in its last cycle. The next access cannot be taken before the answer, so it
+always sees the word written. A ``COMMAND`` write that starts or stops the
+channel and also asks for a secondary correction issues the start or stop
+first and the correction one cycle later, and is answered after both. A
+``START`` of a channel whose ``CFG`` or ``CODE_LEN`` has not been written is
+refused with SLVERR and issues nothing.
 
 We count the generation of every channel here. Every start and stop
 increments it, and the command carries the new value. A correction command
@@ -126,9 +148,8 @@ and keeps the snapshot fields for the reads of 0xA4 to 0xBC. There is one
 snapshot for all channels, so those reads return the snapshot of the
 channel whose ``STATUS`` was read last.
 
-A correction command has no fields of its own in ``chan_cmd_t``. Its amounts
-travel in ``data.sec_index`` and ``pilot.sec_index``, and its per-component
-apply flags in bit 0 of ``data.state_a`` and ``pilot.state_a``.
+A correction command carries its amounts and per-component apply flags in
+``data_corr`` and ``pilot_corr`` of ``chan_cmd_t``.
 
 Core
 ----
@@ -163,6 +184,8 @@ reference (``u_core`` in ``lgn_gnss_top``):
      - Sample bus (``sample_bus_t``) before the bank copies
    * - ``cmd_valid``, ``cmd``
      - Channel commands from channel control
+   * - ``cfg_req``, ``cfg_rsp``
+     - Configuration port of channel control, before the bank copies
    * - ``dump_valid``, ``dump_ready``, ``dump``
      - Epoch dump stream from the dump arbiter to tracking
    * - ``update_valid``, ``update``

@@ -191,20 +191,26 @@ every prompt epoch boundary. ``SEC_INDEX`` and every correction amount must
 be below ``SEC_LEN``, otherwise the index is undefined until it wraps. The bank does
 not apply the secondary code to the accumulators. It reports, in each
 dump, the index and the code bit of the epoch just finished, which the loop
-wipes off. A correction (from an NCO update or the host's ``SEC_CORRECT``
-command) adds its amount to the index modulo ``SEC_LEN`` at the sample it
-is applied and sets the component's sync flag, also when ``SEC_LEN`` is
-below 2. A host command is applied at the sample after the one whose pass
-is the first to see it (the pass in cycle ``t + 2`` or later of the
-``COMMAND`` rules in the channel registers), in the same way as an update
-that reaches the bank in the pass of sample ``m - 1`` is applied at sample
-``m``. A correction applied on the last sample of an epoch is reported in
-that epoch's dump. The secondary bit is read from the code RAM after each
-index change, so a host correction within the last 70 samples of an epoch
-can leave that epoch's dump with the bit of the previous index. A
-correction carried by an NCO update, applied at ``n_e + 80``, is always far
-enough from the end of the epoch. A start clears the flag. With
-``SEC_LEN`` below 2 the index stays zero and the bit is zero.
+wipes off. A correction adds its amount to the index modulo ``SEC_LEN`` and
+sets the component's sync flag, also when ``SEC_LEN`` is below 2.
+
+A correction carried by an NCO update is applied at the update's sample
+``m``, with the rest of the update (normally ``n_e + 80``). A correction
+applied on the last sample of an epoch is reported in that epoch's dump.
+
+A host ``SEC_CORRECT`` command is taken by the first pass of the running
+channel that sees it (the pass in cycle ``t + 2`` or later of the
+``COMMAND`` rules in the channel registers), and is added at the first
+prompt epoch boundary from that pass on, together with the increment. The
+index therefore never changes inside an epoch because of a host command,
+and the secondary bit of the new index is read while the next epoch runs.
+For example, with epochs ending on samples 363 and 523, a command taken by
+the pass of sample 300 or of sample 363 leaves the dump of sample 363 with
+the old index and its bit, and sample 364 has the old index plus 1 plus the
+amount. A later command for the same component before the boundary
+replaces the earlier one. A start clears the flag and any waiting host
+correction. With ``SEC_LEN`` below 2 the index stays zero and the bit is
+zero.
 
 Epochs and dumps
 ~~~~~~~~~~~~~~~~
@@ -247,6 +253,9 @@ after sample ``n`` therefore never loses that dump. The dump carries:
      - 1
      - Set on the first dump after a start when its epoch did not begin at
        the start sample
+   * - ``record_en``
+     - 1
+     - ``DUMP_RECORD_EN`` of the channel's ``CFG``, for the dump arbiter
    * - ``data``, ``pilot``
      - 12 each
      - Secondary index (10), secondary bit (1) and sync flag (1) of the

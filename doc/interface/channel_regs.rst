@@ -9,9 +9,12 @@ Band values 2 and 3 and code source 3 are reserved, and a write of them
 answers SLVERR and changes nothing. So does a ``CFG`` write whose spacings
 break 1 <= d <= D <= 16, and a ``CODE_LEN`` write below 8. The reset values
 of ``CFG`` and ``CODE_LEN`` lie outside these ranges, so both must be
-written before the channel is started. Start parameters (0x60 to 0x84) can be
-written at any time and are copied
-into the channel when ``START`` is written. All reset to zero.
+written before the channel is started. A ``COMMAND`` write with the start bit
+set for a channel whose ``CFG`` or ``CODE_LEN`` still holds its reset value
+answers SLVERR and changes nothing (no command, no new generation), also
+when it sets the stop or correction bits. Start parameters (0x60 to 0x84)
+can be written at any time and are copied into the channel when ``START`` is
+written. All reset to zero.
 
 .. list-table::
    :header-rows: 1
@@ -142,8 +145,9 @@ Requests that meet
   are executed in the order their writes complete on the register bus, so a
   stop written after a start always leaves the channel idle, whatever the
   start index.
-* A ``SEC_CORRECT`` command and an NCO update correction for the same
-  channel in the same sample are both applied, the host's first.
+* A ``SEC_CORRECT`` command waits in the bank for the channel's next prompt
+  epoch boundary (see the secondary codes of the channel interface). An NCO
+  update correction applied on that boundary is added with it.
 * A snapshot taken by ``STATUS`` is consistent, because all its fields belong
   to the same sample. There is one snapshot for all channels, so reads of
   0xA4 to 0xBC of any channel return the snapshot of the channel whose

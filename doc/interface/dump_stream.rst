@@ -32,8 +32,9 @@ between banks beyond the round robin.
 Record copy
 ~~~~~~~~~~~
 
-``rec_valid_o`` is high in the cycle of a transfer when the record enable
-of the dump's channel (``record_en_i[dump_o.chan]``) is set in that cycle.
+``rec_valid_o`` is high in the cycle of a transfer when the dump's
+``record_en`` bit is set. The bank copies that bit from the channel's
+``CFG`` when it makes the dump.
 The record builder reads ``dump_o`` during the four cycles ``t`` to
 ``t + 3``.
 
