@@ -25,7 +25,7 @@ module lgn_bank_cfg
   cfg_rsp_t rsp_q;
 
   assign select = cfg_req_i.valid && cfg_req_i.chan[ChanW-1:SlotW] == BankW'(BankIndex);
-  assign slot = cfg_req_i.chan[SlotW-1:0];
+  assign slot   = cfg_req_i.chan[SlotW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

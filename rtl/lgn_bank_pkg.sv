@@ -94,6 +94,63 @@ package lgn_bank_pkg;
     sec_correction_t pilot_corr;
   } pending_update_t;
 
+  // Pass registers between stages 1 and 2, and between stages 2 and 3. The valid bits
+  // are kept apart, because they alone are reset.
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    chan_cfg_t cfg;
+    sample_index_t index;
+    logic active;
+    logic start;
+    logic start_late;
+    logic hold;
+    logic due;
+    logic update_late;
+    logic signed [CarrFreqW-1:0] apply_freq;
+    logic signed [CarrRateW-1:0] apply_rate;
+    logic [CodeFreqW-1:0] apply_code_freq;
+    replica_entry_t live;
+    replica_entry_t ahead;
+    logic cross1;
+    logic cross2;
+    replica_entry_t [TapsPerComp-1:0] tap;
+    logic signed [WipedW-1:0] wiped_i;
+    logic signed [WipedW-1:0] wiped_q;
+    code_state_t [1:0] code_next;
+    logic [1:0] word_advance;
+    logic [1:0][SecIndexW-1:0] sec_inc;
+    logic [1:0][SecIndexW-1:0] sec_corr_host;
+    logic [1:0][SecIndexW-1:0] sec_corr_upd;
+    logic [1:0][SecIndexW-1:0] sec_corr_both;
+    logic [1:0] sec_host_valid;
+    logic [1:0] sec_upd_valid;
+  } stage2_t;
+
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    sample_index_t index;
+    logic active;
+    logic epoch_cross;
+    logic advance;
+    logic start;
+    logic start_late;
+    logic due;
+    logic update_late;
+    chan_ctx_t ctx_next;
+    logic [EpochW-1:0] epoch;
+    logic partial;
+    logic record_en;
+    logic [1:0] sec_on;
+    gen_t gen;
+    comp_dump_t [1:0] sec_dump;
+    logic [1:0] sec_changed;
+    code_state_t [1:0] code_next;
+    logic [1:0] refill;
+    tap_sign_t [NumTaps-1:0] tap_sign;
+    logic signed [WipedW-1:0] wiped_i;
+    logic signed [WipedW-1:0] wiped_q;
+  } stage3_t;
+
   // Configuration words, in the layout of the channel registers
   localparam int unsigned MinCodeLen = 8;
   localparam int unsigned MaxSpacing = 16;

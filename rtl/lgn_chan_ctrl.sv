@@ -154,7 +154,7 @@ module lgn_chan_ctrl
         data[ChipW-1:0]     = start.count_a;
         data[16+:SecIndexW] = start.sec_index;
       end
-      default: ;
+      default:      ;
     endcase
     return data;
   endfunction
@@ -230,7 +230,13 @@ module lgn_chan_ctrl
         };
         cfg_pending_q <= 1'b1;
       end else if (cfg_write) begin
-        cfg_req_q <= '{valid: 1'b1, write: 1'b1, chan: chan_q, word: config_word(offset_q), wdata: wdata_q};
+        cfg_req_q <= '{
+            valid: 1'b1,
+            write: 1'b1,
+            chan: chan_q,
+            word: config_word(offset_q),
+            wdata: wdata_q
+        };
       end
       if (cfg_pending_q && cfg_rsp_i.valid) begin
         cfg_pending_q <= 1'b0;
@@ -285,7 +291,7 @@ module lgn_chan_ctrl
       read_data = cfg_word_q;
       case (offset_q)
         OffCfg: begin
-          rec_new.track.band = band_e'(wdata_q[1:0]);
+          rec_new.track.band  = band_e'(wdata_q[1:0]);
           rec_new.cfg_written = 1'b1;
         end
         OffCodeLen: rec_new.code_len_written = 1'b1;
@@ -393,8 +399,9 @@ module lgn_chan_ctrl
     // Reserved band and code source encodings, and values outside the
     // spacing and code length ranges
     if (write_q && offset_q == OffCfg && wdata_q[1]) access_error = 1'b1;
-    if (write_q && offset_q == OffCfg &&
-        !spacing_valid(wdata_q[8+:SpacingW], wdata_q[16+:SpacingW])) begin
+    if (write_q && offset_q == OffCfg && !spacing_valid(
+            wdata_q[8+:SpacingW], wdata_q[16+:SpacingW]
+        )) begin
       access_error = 1'b1;
     end
     if (write_q && offset_q == OffCodeLen && wdata_q[ChipW-1:0] < ChipW'(MinCodeLen)) begin

@@ -8,5 +8,7 @@ rtl/lgn_replica.sv
 rtl/lgn_bank_cfg.sv
 rtl/lgn_bank_fetch.sv
 rtl/lgn_bank_pending.sv
+rtl/lgn_bank_stage1.sv
+rtl/lgn_bank_stage2.sv
 rtl/lgn_corr_acc.sv
 rtl/lgn_corr_bank.sv

@@ -18,8 +18,8 @@ module lgn_corr_bank
     input logic        [SlotW-1:0] slot_i,
     input logic                    slot_valid_i,
 
-    input  cfg_req_t                                cfg_req_i,
-    output cfg_rsp_t                                cfg_rsp_o,
+    input  cfg_req_t                               cfg_req_i,
+    output cfg_rsp_t                               cfg_rsp_o,
     input  logic     [MaxBands-1:0][CarrFreqW-1:0] band_if_i,
 
     input logic        cmd_valid_i,
@@ -96,7 +96,7 @@ module lgn_corr_bank
       .rst_ni,
       .cfg_req_i,
       .cfg_rsp_o,
-      .cfg_o    (cfg)
+      .cfg_o(cfg)
   );
 
   // Channel context
@@ -198,13 +198,7 @@ module lgn_corr_bank
 
   // Stage 1: start and update decisions, code bits, taps and wipe-off
 
-  // Each stage reads the fields it needs from whole records
-  /* verilator lint_off UNUSEDSIGNAL */
-  chan_ctx_t s1_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  comp_cfg_t [NumComps-1:0] s1_comp_cfg;
-  logic s1_armed, s1_running, s1_ready, s1_start, s1_start_late, s1_active;
-  logic s1_due, s1_update_late;
+  logic s1_active, s1_due;
   pending_update_t s1_pend;
   logic s1_pend_valid, update_stale;
   sec_correction_t [NumComps-1:0] s1_host_corr;
@@ -241,337 +235,69 @@ module lgn_corr_bank
       .stale_o          (update_stale)
   );
 
-  assign s1_ctx = ctx_q[s1_slot_q];
-  assign s1_comp_cfg = {s1_cfg_q.pilot, s1_cfg_q.data};
-  assign s1_armed = s1_ctx.state == ChanArmed;
-  assign s1_running = s1_ctx.state == ChanRunning;
+  logic s2_valid, s2_meas;
+  stage2_t s2;
 
-  always_comb begin
-    s1_ready = 1'b1;
-    for (int unsigned c = 0; c < NumComps; c++) begin
-      if (s1_comp_cfg[c].src == SrcMemory && !(have_q[s1_slot_q][c][FetchCur]
-                                               && have_q[s1_slot_q][c][FetchNext])) begin
-        s1_ready = 1'b0;
-      end
-      if (s1_comp_cfg[c].sec_len > SecLenW'(1'b1) && !have_q[s1_slot_q][c][FetchSec]) begin
-        s1_ready = 1'b0;
-      end
-    end
-  end
-
-  assign s1_start = s1_armed && s1_ctx.primed && s1_ready && s1_index_q >= s1_ctx.start_index;
-  assign s1_start_late = s1_index_q != s1_ctx.start_index;
-  assign s1_active = s1_running || s1_start;
-  assign s1_due = s1_pend_valid && s1_active && s1_pend.pass_index <= s1_index_q;
-  assign s1_update_late = s1_pend.pass_index != s1_index_q;
-
-  // Code generators
-  logic [NumComps-1:0] cur_bit, next_bit, word_advance;
-  code_state_t [NumComps-1:0] code_next;
-
-  for (genvar c = 0; c < NumComps; c++) begin : g_code
-    lgn_code_gen u_code_gen (
-        .clk_i,
-        .rst_ni,
-        .valid_i       (s1_valid_q && s1_active),
-        .cfg_i         (s1_comp_cfg[c]),
-        .code_len_i    (s1_cfg_q.code_len),
-        .state_i       (code_q[s1_slot_q][c]),
-        .chip_i        (s1_ctx.nco.chip),
-        .chip_next_i   (chip_next),
-        .chip_wrap_i   (chip_wrap),
-        .cur_bit_o     (cur_bit[c]),
-        .next_bit_o    (next_bit[c]),
-        .next_state_o  (code_next[c]),
-        .word_advance_o(word_advance[c])
-    );
-  end
-
-  // Replica entries and taps
-  replica_entry_t live_entry, ahead_entry;
-  replica_entry_t [TapsPerComp-1:0] tap_entry;
-  logic [1:0] cross_epoch;
-
-  lgn_replica u_replica (
+  lgn_bank_stage1 u_stage1 (
       .clk_i,
       .rst_ni,
-      .valid_i             (s1_valid_q && s1_active),
-      .stored_i            (s1_ctx.replica),
-      .cur_bit_i           (cur_bit),
-      .next_bit_i          (next_bit),
-      .boc_i               ({s1_cfg_q.pilot.boc, s1_cfg_q.data.boc}),
-      .chip_i              (s1_ctx.nco.chip),
-      .chip_next_i         (chip_next),
-      .code_len_i          (s1_cfg_q.code_len),
-      .eighth_i            (s1_ctx.nco.phi[CodeFracW-1-:3]),
-      .early_spacing_i     (s1_cfg_q.early_spacing),
-      .very_early_spacing_i(s1_cfg_q.very_early_spacing),
-      .live_o              (live_entry),
-      .ahead_o             (ahead_entry),
-      .tap_o               (tap_entry),
-      .cross_epoch_o       (cross_epoch)
+      .kill_i      (kill),
+      .kill_slot_i (cmd_slot),
+      .valid_i     (s1_valid_q),
+      .meas_i      (s1_meas_q),
+      .slot_i      (s1_slot_q),
+      .cfg_i       (s1_cfg_q),
+      .index_i     (s1_index_q),
+      .sample_i    (s1_sample_q),
+      .ctx_i       (ctx_q[s1_slot_q]),
+      .code_i      (code_q[s1_slot_q]),
+      .have_i      (have_q[s1_slot_q]),
+      .pend_valid_i(s1_pend_valid),
+      .pend_i      (s1_pend),
+      .host_corr_i (s1_host_corr),
+      .active_o    (s1_active),
+      .due_o       (s1_due),
+      .chip_next_i (chip_next),
+      .chip_wrap_i (chip_wrap),
+      .s2_valid_o  (s2_valid),
+      .s2_meas_o   (s2_meas),
+      .s2_o        (s2)
   );
-
-  // Wipe-off
-  logic signed [3:0] wipe_cos, wipe_sin;
-  logic signed [WipedW-1:0] wiped_i, wiped_q;
-
-  lgn_wipe_table u_wipe_table (
-      .clk_i,
-      .rst_ni,
-      .valid_i(s1_valid_q && s1_active),
-      .index_i(s1_ctx.nco.theta[CarrPhaseW-1-:WipeIndexW]),
-      .cos_o  (wipe_cos),
-      .sin_o  (wipe_sin)
-  );
-
-  assign wiped_i = WipedW'(s1_sample_q.i * wipe_cos) + WipedW'(s1_sample_q.q * wipe_sin);
-  assign wiped_q = WipedW'(s1_sample_q.q * wipe_cos) - WipedW'(s1_sample_q.i * wipe_sin);
-
-  // Secondary index: increment and corrections, modulo SEC_LEN. A host correction waits
-  // in the context for the next prompt epoch boundary, so that the index never changes
-  // within an epoch too late for its secondary bit to be read before the dump. The sums
-  // of the corrections are formed here and stage 2 picks one, to keep the update decision
-  // off this path.
-  logic [NumComps-1:0][SecIndexW-1:0] sec_inc, sec_corr_host, sec_corr_upd, sec_corr_both;
-  logic [NumComps-1:0] sec_host_valid, sec_upd_valid;
-  sec_correction_t [NumComps-1:0] s1_upd_corr;
-
-  assign s1_upd_corr = {s1_pend.pilot_corr, s1_pend.data_corr};
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumComps; c++) begin
-      sec_inc[c] = mod_add(s1_ctx.sec[c].index, SecIndexW'(1), s1_comp_cfg[c].sec_len);
-      sec_host_valid[c] = s1_host_corr[c].valid || s1_ctx.sec[c].host_valid;
-      if (s1_host_corr[c].valid) sec_corr_host[c] = s1_host_corr[c].amount;
-      else if (s1_ctx.sec[c].host_valid) sec_corr_host[c] = s1_ctx.sec[c].host_amount;
-      else sec_corr_host[c] = '0;
-      sec_upd_valid[c] = s1_upd_corr[c].valid;
-      sec_corr_upd[c] = s1_upd_corr[c].valid ? s1_upd_corr[c].amount : '0;
-      sec_corr_both[c] = mod_add(sec_corr_host[c], sec_corr_upd[c], s1_comp_cfg[c].sec_len);
-    end
-  end
-
-  logic s2_valid_q, s2_meas_q, s2_active_q, s2_start_q, s2_start_late_q;
-  logic s2_due_q, s2_update_late_q, s2_hold_q;
-  logic [SlotW-1:0] s2_slot_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  chan_cfg_t s2_cfg_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  sample_index_t s2_index_q;
-  logic signed [CarrFreqW-1:0] s2_apply_freq_q;
-  logic signed [CarrRateW-1:0] s2_apply_rate_q;
-  logic [CodeFreqW-1:0] s2_apply_code_freq_q;
-  replica_entry_t s2_live_q, s2_ahead_q;
-  logic s2_cross1_q, s2_cross2_q;
-  replica_entry_t [TapsPerComp-1:0] s2_tap_q;
-  logic signed [WipedW-1:0] s2_wiped_i_q, s2_wiped_q_q;
-  code_state_t [NumComps-1:0] s2_code_next_q;
-  logic [NumComps-1:0] s2_word_advance_q;
-  logic [NumComps-1:0][SecIndexW-1:0] s2_sec_inc_q, s2_sec_corr_host_q, s2_sec_corr_upd_q;
-  logic [NumComps-1:0][SecIndexW-1:0] s2_sec_corr_both_q;
-  logic [NumComps-1:0] s2_sec_host_valid_q, s2_sec_upd_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-      s2_meas_q  <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q && !(kill && cmd_slot == s1_slot_q);
-      s2_meas_q  <= s1_meas_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s2_slot_q <= s1_slot_q;
-    s2_cfg_q <= s1_cfg_q;
-    s2_index_q <= s1_index_q;
-    s2_active_q <= s1_active;
-    s2_start_q <= s1_start;
-    s2_start_late_q <= s1_start_late;
-    s2_hold_q <= !s1_active;
-    s2_due_q <= s1_due;
-    s2_update_late_q <= s1_update_late;
-    s2_apply_freq_q <= s1_pend.carr_freq;
-    s2_apply_rate_q <= s1_pend.carr_rate;
-    s2_apply_code_freq_q <= s1_pend.code_freq;
-    s2_live_q <= live_entry;
-    s2_ahead_q <= ahead_entry;
-    s2_cross1_q <= cross_epoch[0];
-    s2_cross2_q <= cross_epoch[1];
-    s2_tap_q <= tap_entry;
-    s2_wiped_i_q <= wiped_i;
-    s2_wiped_q_q <= wiped_q;
-    s2_code_next_q <= code_next;
-    s2_word_advance_q <= word_advance;
-    s2_sec_inc_q <= sec_inc;
-    s2_sec_corr_host_q <= sec_corr_host;
-    s2_sec_corr_upd_q <= sec_corr_upd;
-    s2_sec_corr_both_q <= sec_corr_both;
-    s2_sec_host_valid_q <= sec_host_valid;
-    s2_sec_upd_valid_q <= sec_upd_valid;
-  end
 
   // Stage 2: epoch crossing, replica shift, secondary index and tap signs
 
-  // Each stage reads the fields it needs from whole records
-  /* verilator lint_off UNUSEDSIGNAL */
-  chan_ctx_t s2_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  comp_cfg_t [NumComps-1:0] s2_comp_cfg;
-  logic s2_cross;
+  logic s3_valid;
+  stage3_t s3;
 
-  assign s2_ctx = ctx_q[s2_slot_q];
-  assign s2_comp_cfg = {s2_cfg_q.pilot, s2_cfg_q.data};
-  assign nco_hold = s2_hold_q;
-  assign nco_apply = s2_due_q;
-  assign apply_freq = s2_apply_freq_q;
-  assign apply_rate = s2_apply_rate_q;
-  assign apply_code_freq = s2_apply_code_freq_q;
+  assign nco_hold = s2.hold;
+  assign nco_apply = s2.due;
+  assign apply_freq = s2.apply_freq;
+  assign apply_rate = s2.apply_rate;
+  assign apply_code_freq = s2.apply_code_freq;
 
-  // The prompt passes positions P + 1 and P + 2 of this sample's step
-  assign s2_cross = s2_active_q && ((steps != '0 && s2_cross1_q) || (steps == 2'd2 && s2_cross2_q));
-
-  chan_ctx_t ctx_next;
-  logic [NumComps-1:0] sec_changed;
-  logic [NumComps-1:0][SecIndexW-1:0] sec_at_cross, sec_in_epoch;
-
-  always_comb begin
-    ctx_next = s2_ctx;
-    ctx_next.state = ChanRunning;
-    if (s2_start_q) ctx_next.start_late = s2_start_late_q;
-
-    if (steps == 2'd1) begin
-      ctx_next.replica = replica_store_t'({s2_ctx.replica[ReplicaStoreLen-2:0], s2_live_q});
-    end else if (steps == 2'd2) begin
-      ctx_next.replica = replica_store_t'({
-        s2_ctx.replica[ReplicaStoreLen-3:0], s2_live_q, s2_ahead_q
-      });
-    end
-
-    if (s2_cross) begin
-      ctx_next.epoch   = s2_ctx.epoch + 1'b1;
-      ctx_next.partial = 1'b0;
-    end
-
-    // Both outcomes are formed beside each other, so that the late crossing only selects
-    for (int unsigned c = 0; c < NumComps; c++) begin
-      logic apply_update_corr;
-      apply_update_corr = s2_due_q && s2_sec_upd_valid_q[c];
-      sec_at_cross[c] = mod_add(s2_sec_inc_q[c], apply_update_corr ? s2_sec_corr_both_q[c] :
-                                s2_sec_corr_host_q[c], s2_comp_cfg[c].sec_len);
-      sec_in_epoch[c] = mod_add(s2_ctx.sec[c].index, apply_update_corr ? s2_sec_corr_upd_q[c] : '0,
-                                s2_comp_cfg[c].sec_len);
-      if (s2_comp_cfg[c].sec_len > SecLenW'(1'b1)) begin
-        ctx_next.sec[c].index = s2_cross ? sec_at_cross[c] : sec_in_epoch[c];
-      end else begin
-        ctx_next.sec[c].index = '0;
-      end
-      ctx_next.sec[c].host_valid = s2_sec_host_valid_q[c] && !s2_cross;
-      ctx_next.sec[c].host_amount = s2_sec_corr_host_q[c];
-      if ((s2_sec_host_valid_q[c] && s2_cross) || apply_update_corr) ctx_next.sec[c].sync = 1'b1;
-      sec_changed[c] = s2_comp_cfg[c].sec_len > SecLenW'(1'b1)
-                    && ctx_next.sec[c].index != s2_ctx.sec[c].index;
-    end
-  end
-
-  // Tap signs in dump order
-  tap_sign_t [NumTaps-1:0] tap_sign;
-
-  always_comb begin
-    for (int unsigned t = 0; t < TapsPerComp; t++) begin
-      tap_sign[32'(TapDataVe)+t].on = s2_cfg_q.data.src != SrcOff;
-      tap_sign[32'(TapDataVe)+t].negate = s2_tap_q[t].data;
-      tap_sign[32'(TapPilotVe)+t].on = s2_cfg_q.pilot.src != SrcOff;
-      tap_sign[32'(TapPilotVe)+t].negate = s2_tap_q[t].pilot;
-    end
-    tap_sign[TapDataHalf].on = s2_cfg_q.data.src != SrcOff && s2_tap_q[2].first_half;
-    tap_sign[TapDataHalf].negate = s2_tap_q[2].data;
-    tap_sign[TapPilotHalf].on = s2_cfg_q.pilot.src != SrcOff && s2_tap_q[2].first_half;
-    tap_sign[TapPilotHalf].negate = s2_tap_q[2].pilot;
-  end
-
-  // Measurement shadows take the state used for this sample. Every slot is latched,
-  // so an idle channel or one whose pass a command discarded shows as not running.
-  meas_shadow_t [Slots-1:0] shadow_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shadow_q <= '0;
-    end else if (s2_meas_q) begin
-      shadow_q[s2_slot_q].running <= s2_valid_q && s2_active_q;
-      shadow_q[s2_slot_q].gen <= s2_ctx.gen;
-      shadow_q[s2_slot_q].very_early_spacing <= s2_cfg_q.very_early_spacing;
-      shadow_q[s2_slot_q].epoch <= s2_ctx.nco.ve_epoch;
-      shadow_q[s2_slot_q].chip <= s2_ctx.nco.chip;
-      shadow_q[s2_slot_q].code_frac <= s2_ctx.nco.phi;
-      shadow_q[s2_slot_q].carr_cycles <= s2_ctx.nco.cycles;
-      shadow_q[s2_slot_q].carr_phase <= s2_ctx.nco.theta;
-      shadow_q[s2_slot_q].carr_freq <= $signed(s2_ctx.nco.freq[FreqExtW-1:CarrFreqExtW]);
-      shadow_q[s2_slot_q].lock_status <= lock_status_i[s2_slot_q];
-    end
-  end
-
-  assign shadow_o = shadow_q;
-
-  logic s3_valid_q, s3_active_q, s3_cross_q, s3_start_q, s3_start_late_q;
-  logic s3_due_q, s3_update_late_q, s3_advance_q;
-  logic [SlotW-1:0] s3_slot_q;
-  sample_index_t s3_index_q;
-  chan_ctx_t s3_ctx_next_q;
-  logic [EpochW-1:0] s3_epoch_q;
-  logic s3_partial_q, s3_record_en_q;
-  logic [NumComps-1:0] s3_sec_on_q;
-  gen_t s3_gen_q;
-  comp_dump_t [NumComps-1:0] s3_sec_dump_q;
-  logic [NumComps-1:0] s3_sec_changed_q;
-  code_state_t [NumComps-1:0] s3_code_next_q;
-  logic [NumComps-1:0] s3_refill_q;
-  tap_sign_t [NumTaps-1:0] s3_tap_sign_q;
-  logic signed [WipedW-1:0] s3_wiped_i_q, s3_wiped_q_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_valid_q && !(kill && cmd_slot == s2_slot_q);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s3_slot_q <= s2_slot_q;
-    s3_index_q <= s2_index_q;
-    s3_active_q <= s2_active_q;
-    s3_cross_q <= s2_cross;
-    s3_advance_q <= chip_advance;
-    s3_start_q <= s2_start_q;
-    s3_start_late_q <= s2_start_late_q;
-    s3_due_q <= s2_due_q;
-    s3_update_late_q <= s2_update_late_q;
-    s3_ctx_next_q <= ctx_next;
-    s3_epoch_q <= s2_ctx.epoch;
-    s3_partial_q <= s2_ctx.partial;
-    s3_record_en_q <= s2_cfg_q.dump_record_en;
-    s3_gen_q <= s2_ctx.gen;
-    for (int unsigned c = 0; c < NumComps; c++) begin
-      s3_sec_dump_q[c].sec_index <= s2_ctx.sec[c].index;
-      s3_sec_on_q[c] <= s2_comp_cfg[c].sec_len > SecLenW'(1'b1);
-      s3_sec_dump_q[c].sec_chip <= sec_bit_q[s2_slot_q][c] && s2_comp_cfg[c].sec_len > SecLenW'(1'b1);
-      s3_sec_dump_q[c].sec_sync <= s2_ctx.sec[c].sync;
-      s3_code_next_q[c] <= s2_code_next_q[c];
-      s3_refill_q[c] <= chip_advance && s2_word_advance_q[c];
-    end
-    s3_sec_changed_q <= sec_changed;
-    s3_tap_sign_q <= tap_sign;
-    s3_wiped_i_q <= s2_wiped_i_q;
-    s3_wiped_q_q <= s2_wiped_q_q;
-  end
+  lgn_bank_stage2 u_stage2 (
+      .clk_i,
+      .rst_ni,
+      .kill_i        (kill),
+      .kill_slot_i   (cmd_slot),
+      .valid_i       (s2_valid),
+      .meas_i        (s2_meas),
+      .s2_i          (s2),
+      .ctx_i         (ctx_q[s2.slot]),
+      .sec_bit_i     (sec_bit_q[s2.slot]),
+      .steps_i       (steps),
+      .chip_advance_i(chip_advance),
+      .lock_status_i,
+      .shadow_o,
+      .s3_valid_o    (s3_valid),
+      .s3_o          (s3)
+  );
 
   // Stage 3: write back, accumulate and dump
 
   logic commit;
 
-  assign commit = s3_valid_q && s3_active_q && !(kill && cmd_slot == s3_slot_q);
+  assign commit = s3_valid && s3.active && !(kill && cmd_slot == s3.slot);
 
   lgn_corr_acc #(
       .BankIndex(BankIndex)
@@ -581,17 +307,17 @@ module lgn_corr_bank
       .clear_i     (cmd_start),
       .clear_slot_i(cmd_slot),
       .commit_i    (commit),
-      .slot_i      (s3_slot_q),
-      .cross_i     (s3_cross_q),
-      .tap_sign_i  (s3_tap_sign_q),
-      .wiped_i_i   (s3_wiped_i_q),
-      .wiped_q_i   (s3_wiped_q_q),
-      .gen_i       (s3_gen_q),
-      .index_i     (s3_index_q),
-      .epoch_i     (s3_epoch_q),
-      .partial_i   (s3_partial_q),
-      .record_en_i (s3_record_en_q),
-      .sec_i       (s3_sec_dump_q),
+      .slot_i      (s3.slot),
+      .cross_i     (s3.epoch_cross),
+      .tap_sign_i  (s3.tap_sign),
+      .wiped_i_i   (s3.wiped_i),
+      .wiped_q_i   (s3.wiped_q),
+      .gen_i       (s3.gen),
+      .index_i     (s3.index),
+      .epoch_i     (s3.epoch),
+      .partial_i   (s3.partial),
+      .record_en_i (s3.record_en),
+      .sec_i       (s3.sec_dump),
       .dump_valid_o,
       .dump_o
   );
@@ -642,8 +368,8 @@ module lgn_corr_bank
         ctx_q[step_slot].primed <= 1'b1;
       end
       if (commit) begin
-        ctx_q[s3_slot_q] <= s3_ctx_next_q;
-        ctx_q[s3_slot_q].nco <= nco_next;
+        ctx_q[s3.slot] <= s3.ctx_next;
+        ctx_q[s3.slot].nco <= nco_next;
       end
       if (cmd_start) begin
         ctx_q[cmd_slot] <= start_ctx;
@@ -705,9 +431,9 @@ module lgn_corr_bank
       .start_i      (cmd_start),
       .cmd_slot_i   (cmd_slot),
       .commit_i     (commit),
-      .commit_slot_i(s3_slot_q),
-      .refill_i     (s3_refill_q),
-      .sec_changed_i(s3_sec_changed_q),
+      .commit_slot_i(s3.slot),
+      .refill_i     (s3.refill),
+      .sec_changed_i(s3.sec_changed),
       .chip_i       (chip_now),
       .next_index_i (next_index),
       .sec_index_i  (sec_index_now),
@@ -737,10 +463,10 @@ module lgn_corr_bank
     end
     // The next word is written by the code RAM alone, so a refill that lands during
     // the pass is kept
-    if (commit && s3_advance_q) begin
+    if (commit && s3.advance) begin
       for (int unsigned c = 0; c < NumComps; c++) begin
-        code_q[s3_slot_q][c].cur   <= s3_code_next_q[c].cur;
-        code_q[s3_slot_q][c].count <= s3_code_next_q[c].count;
+        code_q[s3.slot][c].cur   <= s3.code_next[c].cur;
+        code_q[s3.slot][c].count <= s3.code_next[c].count;
       end
     end
     if (cmd_start) begin
@@ -773,9 +499,9 @@ module lgn_corr_bank
       update_stale_q <= 1'b0;
       start_late_q   <= 1'b0;
     end else begin
-      update_late_q  <= commit && s3_due_q && s3_update_late_q;
+      update_late_q  <= commit && s3.due && s3.update_late;
       update_stale_q <= update_stale;
-      start_late_q   <= commit && s3_start_q && s3_start_late_q;
+      start_late_q   <= commit && s3.start && s3.start_late;
     end
   end
 
@@ -786,11 +512,10 @@ module lgn_corr_bank
   // Checks
 
   `LGN_ASSERT_KNOWN(SlotKnownA, slot_valid_q ? slot_q : '0)
-  `LGN_ASSERT_KNOWN(PassKnownA, {s1_valid_q, s2_valid_q, s3_valid_q, commit})
+  `LGN_ASSERT_KNOWN(PassKnownA, {s1_valid_q, s2_valid, s3_valid, commit})
   `LGN_ASSERT_KNOWN(CommandKnownA, {cmd_valid_q, update_valid_q})
   `LGN_ASSERT_KNOWN(StateKnownA, {ctx_q[0].state, ctx_q[1].state, ctx_q[2].state, ctx_q[3].state,
                                   ctx_q[4].state, ctx_q[5].state, ctx_q[6].state, ctx_q[7].state})
-  `LGN_ASSERT_KNOWN(DecisionKnownA, s1_valid_q ? {s1_start, s1_due, s1_active} : '0)
 
   // The write-back slot is the slot read three cycles earlier, the code frequency slot
   // the one read seven cycles earlier
@@ -801,23 +526,22 @@ module lgn_corr_bank
     for (int unsigned k = 1; k < 7; k++) read_slot_q[k] <= read_slot_q[k-1];
   end
 
-  `LGN_ASSERT(WriteBackSlotA, commit |-> s3_slot_q == read_slot_q[2])
+  `LGN_ASSERT(WriteBackSlotA, commit |-> s3.slot == read_slot_q[2])
   `LGN_ASSERT(CodeStepSlotA, step_valid |-> step_slot == read_slot_q[6])
-  `LGN_ASSERT(StepsBoundA, s2_valid_q && s2_active_q |-> steps <= 2'd2)
-  `LGN_ASSERT(RefillInTimeA, commit && s3_refill_q[0] |-> have_q[s3_slot_q][0][FetchNext])
-  `LGN_ASSERT(RefillInTimePilotA, commit && s3_refill_q[1] |-> have_q[s3_slot_q][1][FetchNext])
+  `LGN_ASSERT(RefillInTimeA, commit && s3.refill[0] |-> have_q[s3.slot][0][FetchNext])
+  `LGN_ASSERT(RefillInTimePilotA, commit && s3.refill[1] |-> have_q[s3.slot][1][FetchNext])
   // A dump reports the secondary bit fetched for the index it carries
   logic [NumComps-1:0] sec_missing;
 
   always_comb begin
     for (int unsigned c = 0; c < NumComps; c++) begin
-      sec_missing[c] = s3_sec_on_q[c] && !have_q[s3_slot_q][c][FetchSec];
+      sec_missing[c] = s3.sec_on[c] && !have_q[s3.slot][c][FetchSec];
     end
   end
 
-  `LGN_ASSERT(SecondaryInTimeA, commit && s3_cross_q |-> sec_missing == '0)
+  `LGN_ASSERT(SecondaryInTimeA, commit && s3.epoch_cross |-> sec_missing == '0)
   `LGN_COVER(DumpC, dump_valid_o)
-  `LGN_COVER(TwoStepsC, s2_valid_q && steps == 2'd2)
+  `LGN_COVER(TwoStepsC, s2_valid && steps == 2'd2)
   `LGN_COVER(UpdateLateC, update_late_o)
 
 endmodule

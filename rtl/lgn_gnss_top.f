@@ -24,6 +24,8 @@ rtl/lgn_code_gen.sv
 rtl/lgn_replica.sv
 rtl/lgn_corr_acc.sv
 rtl/lgn_bank_pending.sv
+rtl/lgn_bank_stage1.sv
+rtl/lgn_bank_stage2.sv
 rtl/lgn_bank_cfg.sv
 rtl/lgn_bank_fetch.sv
 rtl/lgn_corr_bank.sv

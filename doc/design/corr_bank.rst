@@ -17,7 +17,14 @@ The bank is built from these modules:
    * - Module
      - Contents
    * - ``lgn_corr_bank``
-     - Context, pass control, replica shift, commands, shadows and status
+     - Context, stage 0, write-back, commands, code generator state and
+       status
+   * - ``lgn_bank_stage1``
+     - Stage 1: start and update decisions, code generators, replica taps,
+       wipe-off and the sums of the secondary index
+   * - ``lgn_bank_stage2``
+     - Stage 2: epoch crossing, replica shift, secondary index, tap signs
+       and the measurement shadows
    * - ``lgn_bank_cfg``
      - Configuration of the eight channels and the configuration port
    * - ``lgn_nco``
@@ -38,8 +45,9 @@ The bank is built from these modules:
    * - ``lgn_bank_fetch``
      - Code RAM requests and responses
    * - ``lgn_bank_pkg``
-     - Context records, the register layout of the configuration words, the
-       replica fill at a start and the modulo add of the secondary index
+     - Context records, the pass registers between the stages, the register
+       layout of the configuration words, the replica fill at a start and
+       the modulo add of the secondary index
 
 Configuration
 -------------
