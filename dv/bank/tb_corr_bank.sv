@@ -1043,10 +1043,10 @@ module tb_corr_bank;
 
     // Code RAM: random grant delay, or a fixed one of a loaded code RAM, and fixed latency
     if (cram_req) cram_waited++;
-    if (cram_req && (cram_grant_wait == 0 ? $urandom_range(0, 2) == 0 : cram_waited > cram_grant_wait))
-    begin
-      cram_waited = 0;
+    if (cram_req && (cram_grant_wait == 0 ? $urandom_range(0, 2) == 0
+                                          : cram_waited > cram_grant_wait)) begin
       response_t r;
+      cram_waited = 0;
       cram_gnt = 1'b1;
       r.cycle = cycle + longint'(CramLatency);
       r.data.data = cram_mem[cram_read.addr];
