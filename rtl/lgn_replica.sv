@@ -82,13 +82,11 @@ module lgn_replica
                                                       : ahead_o.epoch_start;
   end
 
-  // Checks. The reset spacings of zero pass, because a START is not refused before CFG is
-  // written.
+  // Checks
   `LGN_ASSERT(
       SpacingA,
-      valid_i |-> {early_spacing_i, very_early_spacing_i} == '0
-                  || (early_spacing_i >= SpacingW'(1'b1) && very_early_spacing_i >= early_spacing_i
-                      && very_early_spacing_i <= 5'd16))
+      valid_i |-> early_spacing_i >= SpacingW'(1'b1)
+                  && very_early_spacing_i >= early_spacing_i && very_early_spacing_i <= 5'd16)
   `LGN_ASSERT(CodeLenA, valid_i |-> code_len_i >= ChipW'(4'd8))
   `LGN_ASSERT_KNOWN(TapsKnownA, valid_i ? {live_o, ahead_o, tap_o, cross_epoch_o} : '0)
 
