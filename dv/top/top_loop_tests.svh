@@ -369,7 +369,7 @@ endtask
 task automatic run_loop_test(string name, output bit handled);
   handled = 1;
   case (name)
-    "top_closed_loop": test_closed_loop();
+    "top_closed_loop": fork test_closed_loop(); join
     default: handled = 0;
   endcase
 endtask

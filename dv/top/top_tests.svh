@@ -1281,32 +1281,34 @@ task automatic test_saturation();
   end
 endtask
 
+// Every test runs in a process of its own, so that the Verilator model gets one C++
+// function per test instead of one function holding all of them
 task automatic run_test(string name);
   case (name)
-    "top_open_loop": test_open_loop();
-    "top_64_channels": test_64_channels();
-    "top_start_chip": test_start_chip();
-    "top_stop_restart": test_stop_restart();
-    "top_cram_write": test_cram_write();
-    "top_strobe_timing": test_strobe_timing();
-    "top_blank_dc": test_blank_dc();
-    "top_start_late": test_start_late();
-    "top_sec_correct": test_sec_correct();
-    "top_dump_records": test_dump_records();
-    "top_loop_updates": test_loop_updates();
-    "top_saturation": test_saturation();
-    "top_ring_full": test_ring_full();
-    "top_cram_stress": test_cram_stress();
-    "top_chan_random": test_chan_random();
-    "top_agc": test_agc();
-    "top_dma_disable": test_dma_disable();
-    "top_meas_overrun": test_meas_overrun();
-    "top_dma_error": test_dma_error();
-    "top_dma_decerr": test_dma_error(AxiDecErr);
-    "top_reset": test_reset();
-    "top_reg_random": test_reg_random();
-    "top_mem_start_late": test_mem_start_late();
-    "top_cmd_epoch_edge": test_cmd_epoch_edge();
+    "top_open_loop": fork test_open_loop(); join
+    "top_64_channels": fork test_64_channels(); join
+    "top_start_chip": fork test_start_chip(); join
+    "top_stop_restart": fork test_stop_restart(); join
+    "top_cram_write": fork test_cram_write(); join
+    "top_strobe_timing": fork test_strobe_timing(); join
+    "top_blank_dc": fork test_blank_dc(); join
+    "top_start_late": fork test_start_late(); join
+    "top_sec_correct": fork test_sec_correct(); join
+    "top_dump_records": fork test_dump_records(); join
+    "top_loop_updates": fork test_loop_updates(); join
+    "top_saturation": fork test_saturation(); join
+    "top_ring_full": fork test_ring_full(); join
+    "top_cram_stress": fork test_cram_stress(); join
+    "top_chan_random": fork test_chan_random(); join
+    "top_agc": fork test_agc(); join
+    "top_dma_disable": fork test_dma_disable(); join
+    "top_meas_overrun": fork test_meas_overrun(); join
+    "top_dma_error": fork test_dma_error(); join
+    "top_dma_decerr": fork test_dma_error(AxiDecErr); join
+    "top_reset": fork test_reset(); join
+    "top_reg_random": fork test_reg_random(); join
+    "top_mem_start_late": fork test_mem_start_late(); join
+    "top_cmd_epoch_edge": fork test_cmd_epoch_edge(); join
     default: results.fail($sformatf("no test named %s", name));
   endcase
 endtask
