@@ -25,19 +25,23 @@ if [ -n "$only" ]; then
 fi
 [ -s "$rows" ] || { echo "no tests selected"; exit 1; }
 
-# Verilator model of one testbench, built once per run
+# Verilator model of one testbench, built once per run. Long functions of the model are
+# split and spread over many C++ files, which compile in parallel on JOBS cores. The C++
+# compiler options are Verilator's defaults for every model.
 build_model() {
   local build=$1 flist=$2 top=$3
   local key; key=$(echo "$flist-$top" | tr '/.' '__')
   ( flock 9
     if [ ! -f "$build/vl_$key.done" ]; then
       rm -f "$build/vl_$key/V$top"
-      verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+      verilator --binary --timing --assert -j "$VL_JOBS" -Wno-fatal -Wno-lint -Wno-style \
+        --output-split 20000 --output-split-cfuncs 5000 \
         -f "$flist" --top-module "$top" -Mdir "$build/vl_$key" > "$build/vl_$key.log" 2>&1
       touch "$build/vl_$key.done"
     fi ) 9> "$build/vl_$key.lock"
 }
 export -f build_model
+export VL_JOBS=$jobs
 
 run_one() {
   local sim=$1 build=$2 name=$3 flist=$4 top=$5; shift 5
