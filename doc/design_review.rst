@@ -179,3 +179,78 @@ Second review
      - high
      - A mixer at the programmed L1 IF ahead of the resampler.
      - Not covered: the acquisition engine is not built yet. The rule is in the specification
+
+Code review
+-----------
+
+A read of the landed RTL and testbench found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - C1
+     - Channel control held the configuration of all 64 channels in flops
+       and sent it whole to the eight banks, which multiplexed it again by
+       slot in every stage, and to tracking. With the start parameters that
+       was about 45,000 bits, and channel control alone synthesized to
+       about 174,000 cells (``make synth``). The bus crossed the chip and
+       ruled out a
+       unit-by-unit layout.
+     - medium
+     - Each bank keeps its channels' configuration (``lgn_bank_cfg``),
+       written and read back by channel control one register word at a
+       time over a configuration port. A pass reads it once and carries it
+       down the pipeline. Dumps carry the record enable and measurement
+       shadows the very-early spacing. Channel control keeps per channel
+       only the fields a start sends to tracking.
+     - Every bank test writes and reads back the configuration over the
+       port, ``chan_regs``, ``chan_lock``, the top-level list
+   * - C3
+     - A host ``SEC_CORRECT`` within the last 70 samples of an epoch left
+       that epoch's dump with the secondary bit of the old index, because
+       the word of the new index had not been read by the dump.
+     - high
+     - The bank keeps a host correction in the context and adds it at the
+       next prompt epoch boundary, with the increment, so the word of the
+       new index has a whole epoch to arrive.
+     - ``bank_sec_correct_edge`` (a correction on each of the last 80
+       samples, with a slow code RAM, fails on the previous RTL),
+       ``top_cmd_epoch_edge``
+   * - C4
+     - A ``START`` of a channel whose ``CFG`` or ``CODE_LEN`` still held its
+       reset value was accepted, and the channel then ran with spacings or
+       a code length outside the specification.
+     - medium
+     - Channel control keeps a written flag for ``CFG`` and ``CODE_LEN`` and
+       refuses such a ``START`` with SLVERR. It issues no command and keeps
+       the generation.
+     - ``chan_start_refused``
+   * - C6
+     - ``lgn_corr_bank`` had about 660 lines of logic, past the limit of
+       about 600, and grows with every feature.
+     - low
+     - Stages 1 and 2 of the pass are modules of their own
+       (``lgn_bank_stage1``, ``lgn_bank_stage2``), with packed pass
+       registers between them. ``lgn_corr_bank`` keeps 450 lines of logic.
+     - The bank, host and top-level lists give the same checks before and
+       after the split
+   * - C7
+     - CI ran past its ten-minute aim, because the Verilator build of the
+       top-level testbench spent over ten minutes in one C++ compile on
+       one core. Every test task was inlined into one function of about
+       69,000 lines.
+     - medium
+     - Every top-level test runs in a process of its own, so it becomes a
+       function of its own, and the test runner has Verilator split long
+       model functions over many C++ files that compile on all test jobs.
+       The C++ compiler options are unchanged. Built alone with ``time``,
+       the model took 13 min 58 s (726 s of CPU, four jobs) before and
+       3 min 30 s (258 s of CPU, two jobs) after, on a shared machine.
+     - ``make test-verilator`` (top, bank and host lists pass)
+
