@@ -354,6 +354,9 @@ appear. The tests are listed in ``dv/tests/bank.list`` and
      - A ``SEC_CORRECT`` taken on each of the last 80 samples of an epoch,
        one per epoch, with 100-bit secondary codes and every code RAM read
        granted after 100 cycles, as on a loaded code RAM
+   * - ``bank_sec_len_one``
+     - Memory codes with secondary lengths of one, which read no secondary
+       word, and host corrections that only set the sync flag
    * - ``bank_saturation``
      - Constant input on all-zero and all-one codes, so that taps saturate
        in both directions

@@ -717,6 +717,25 @@ module tb_corr_bank;
         run_samples = 363 + 160 * (EdgeSamples + 2);
       end
 
+      "sec_len_one": begin
+        // Secondary lengths of one, the shortest that reads no secondary word, with host
+        // corrections that only set the sync flag
+        cfg[2] = chan_config(BandL1, 70, 2, 4, 697235, mem_comp(400, 0, 820, 1),
+                             mem_comp(450, 1, 830, 1));
+        schedule_cmd(cycle_of(2, 2), start_cmd(2, 4, 40, if_l1 + 0.0002, 0, 0.12, 0, 0.0, 0, 0));
+        begin
+          chan_cmd_t c;
+          c = '0;
+          c.op = CmdSecCorrect;
+          c.chan = chan_t'(BankIndex * SlotsPerBank + 2);
+          c.data_corr.valid = 1'b1;
+          schedule_cmd(cycle_of(900, 5), c);
+          c.pilot_corr.valid = 1'b1;
+          schedule_cmd(cycle_of(1500, 1), c);
+        end
+        run_samples = 2200;
+      end
+
       "index_carry": begin
         // Sample indices cross 2^32, with an update applied on 2^32 exactly
         index_base = 64'h0000_0000_FFFF_FC00;
