@@ -208,7 +208,11 @@ A read of the landed RTL and testbench found the faults below.
        time over a configuration port. A pass reads it once and carries it
        down the pipeline. Dumps carry the record enable and measurement
        shadows the very-early spacing. Channel control keeps per channel
-       only the fields a start sends to tracking.
+       the start parameters and the fields a start sends to tracking. The
+       configuration bits moved rather than went away, and the pass
+       registers add about 2,000, so the full build is not smaller:
+       1,064,866 cells, 282,243 of them registers, against 1,056,647 and
+       276,880 before (``make synth``).
      - Every bank test writes and reads back the configuration over the
        port, ``chan_regs``, ``chan_lock``, the top-level list
    * - C3
