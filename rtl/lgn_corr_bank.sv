@@ -18,8 +18,9 @@ module lgn_corr_bank
     input logic        [SlotW-1:0] slot_i,
     input logic                    slot_valid_i,
 
-    input chan_cfg_t [SlotsPerBank-1:0]                cfg_i,
-    input logic      [    MaxBands-1:0][CarrFreqW-1:0] band_if_i,
+    input  cfg_req_t                               cfg_req_i,
+    output cfg_rsp_t                               cfg_rsp_o,
+    input  logic     [MaxBands-1:0][CarrFreqW-1:0] band_if_i,
 
     input logic        cmd_valid_i,
     input chan_cmd_t   cmd_i,
@@ -84,6 +85,20 @@ module lgn_corr_bank
     if (update_valid_i) update_q <= update_i;
   end
 
+  // Channel configuration, written by channel control while the channel is idle
+
+  chan_cfg_t [Slots-1:0] cfg;
+
+  lgn_bank_cfg #(
+      .BankIndex(BankIndex)
+  ) u_cfg (
+      .clk_i,
+      .rst_ni,
+      .cfg_req_i,
+      .cfg_rsp_o,
+      .cfg_o(cfg)
+  );
+
   // Channel context
 
   chan_ctx_t [Slots-1:0] ctx_q;
@@ -113,12 +128,13 @@ module lgn_corr_bank
   logic s0_valid;
   iq4_t s0_sample;
 
-  assign s0_cfg = cfg_i[slot_q];
+  assign s0_cfg = cfg[slot_q];
   assign s0_valid = slot_valid_q && bus_q.valid && ctx_q[slot_q].state != ChanIdle;
   assign s0_sample = bus_q.band[s0_cfg.band[0]];
 
   logic s1_valid_q, s1_meas_q;
   logic [SlotW-1:0] s1_slot_q;
+  chan_cfg_t s1_cfg_q;
   sample_index_t s1_index_q;
   iq4_t s1_sample_q;
 
@@ -134,6 +150,7 @@ module lgn_corr_bank
 
   always_ff @(posedge clk_i) begin
     s1_slot_q   <= slot_q;
+    s1_cfg_q    <= s0_cfg;
     s1_index_q  <= bus_q.index;
     s1_sample_q <= s0_sample;
   end
@@ -181,14 +198,7 @@ module lgn_corr_bank
 
   // Stage 1: start and update decisions, code bits, taps and wipe-off
 
-  // Each stage reads the fields it needs from whole records
-  /* verilator lint_off UNUSEDSIGNAL */
-  chan_ctx_t s1_ctx;
-  chan_cfg_t s1_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  comp_cfg_t [NumComps-1:0] s1_comp_cfg;
-  logic s1_armed, s1_running, s1_ready, s1_start, s1_start_late, s1_active;
-  logic s1_due, s1_update_late;
+  logic s1_active, s1_due;
   pending_update_t s1_pend;
   logic s1_pend_valid, update_stale;
   sec_correction_t [NumComps-1:0] s1_host_corr;
@@ -225,322 +235,69 @@ module lgn_corr_bank
       .stale_o          (update_stale)
   );
 
-  assign s1_ctx = ctx_q[s1_slot_q];
-  assign s1_cfg = cfg_i[s1_slot_q];
-  assign s1_comp_cfg = {s1_cfg.pilot, s1_cfg.data};
-  assign s1_armed = s1_ctx.state == ChanArmed;
-  assign s1_running = s1_ctx.state == ChanRunning;
+  logic s2_valid, s2_meas;
+  stage2_t s2;
 
-  always_comb begin
-    s1_ready = 1'b1;
-    for (int unsigned c = 0; c < NumComps; c++) begin
-      if (s1_comp_cfg[c].src == SrcMemory && !(have_q[s1_slot_q][c][FetchCur]
-                                               && have_q[s1_slot_q][c][FetchNext])) begin
-        s1_ready = 1'b0;
-      end
-      if (s1_comp_cfg[c].sec_len > SecLenW'(1'b1) && !have_q[s1_slot_q][c][FetchSec]) begin
-        s1_ready = 1'b0;
-      end
-    end
-  end
-
-  assign s1_start = s1_armed && s1_ctx.primed && s1_ready && s1_index_q >= s1_ctx.start_index;
-  assign s1_start_late = s1_index_q != s1_ctx.start_index;
-  assign s1_active = s1_running || s1_start;
-  assign s1_due = s1_pend_valid && s1_active && s1_pend.pass_index <= s1_index_q;
-  assign s1_update_late = s1_pend.pass_index != s1_index_q;
-
-  // Code generators
-  logic [NumComps-1:0] cur_bit, next_bit, word_advance;
-  code_state_t [NumComps-1:0] code_next;
-
-  for (genvar c = 0; c < NumComps; c++) begin : g_code
-    lgn_code_gen u_code_gen (
-        .clk_i,
-        .rst_ni,
-        .valid_i       (s1_valid_q && s1_active),
-        .cfg_i         (s1_comp_cfg[c]),
-        .code_len_i    (s1_cfg.code_len),
-        .state_i       (code_q[s1_slot_q][c]),
-        .chip_i        (s1_ctx.nco.chip),
-        .chip_next_i   (chip_next),
-        .chip_wrap_i   (chip_wrap),
-        .cur_bit_o     (cur_bit[c]),
-        .next_bit_o    (next_bit[c]),
-        .next_state_o  (code_next[c]),
-        .word_advance_o(word_advance[c])
-    );
-  end
-
-  // Replica entries and taps
-  replica_entry_t live_entry, ahead_entry;
-  replica_entry_t [TapsPerComp-1:0] tap_entry;
-  logic [1:0] cross_epoch;
-
-  lgn_replica u_replica (
+  lgn_bank_stage1 u_stage1 (
       .clk_i,
       .rst_ni,
-      .valid_i             (s1_valid_q && s1_active),
-      .stored_i            (s1_ctx.replica),
-      .cur_bit_i           (cur_bit),
-      .next_bit_i          (next_bit),
-      .boc_i               ({s1_cfg.pilot.boc, s1_cfg.data.boc}),
-      .chip_i              (s1_ctx.nco.chip),
-      .chip_next_i         (chip_next),
-      .code_len_i          (s1_cfg.code_len),
-      .eighth_i            (s1_ctx.nco.phi[CodeFracW-1-:3]),
-      .early_spacing_i     (s1_cfg.early_spacing),
-      .very_early_spacing_i(s1_cfg.very_early_spacing),
-      .live_o              (live_entry),
-      .ahead_o             (ahead_entry),
-      .tap_o               (tap_entry),
-      .cross_epoch_o       (cross_epoch)
+      .kill_i      (kill),
+      .kill_slot_i (cmd_slot),
+      .valid_i     (s1_valid_q),
+      .meas_i      (s1_meas_q),
+      .slot_i      (s1_slot_q),
+      .cfg_i       (s1_cfg_q),
+      .index_i     (s1_index_q),
+      .sample_i    (s1_sample_q),
+      .ctx_i       (ctx_q[s1_slot_q]),
+      .code_i      (code_q[s1_slot_q]),
+      .have_i      (have_q[s1_slot_q]),
+      .pend_valid_i(s1_pend_valid),
+      .pend_i      (s1_pend),
+      .host_corr_i (s1_host_corr),
+      .active_o    (s1_active),
+      .due_o       (s1_due),
+      .chip_next_i (chip_next),
+      .chip_wrap_i (chip_wrap),
+      .s2_valid_o  (s2_valid),
+      .s2_meas_o   (s2_meas),
+      .s2_o        (s2)
   );
-
-  // Wipe-off
-  logic signed [3:0] wipe_cos, wipe_sin;
-  logic signed [WipedW-1:0] wiped_i, wiped_q;
-
-  lgn_wipe_table u_wipe_table (
-      .clk_i,
-      .rst_ni,
-      .valid_i(s1_valid_q && s1_active),
-      .index_i(s1_ctx.nco.theta[CarrPhaseW-1-:WipeIndexW]),
-      .cos_o  (wipe_cos),
-      .sin_o  (wipe_sin)
-  );
-
-  assign wiped_i = WipedW'(s1_sample_q.i * wipe_cos) + WipedW'(s1_sample_q.q * wipe_sin);
-  assign wiped_q = WipedW'(s1_sample_q.q * wipe_cos) - WipedW'(s1_sample_q.i * wipe_sin);
-
-  // Secondary index: increment and corrections, modulo SEC_LEN. Both sums of the
-  // corrections are formed here and stage 2 picks one, to keep the update decision off
-  // this path.
-  logic [NumComps-1:0][SecIndexW-1:0] sec_inc, sec_corr_host, sec_corr_both;
-  logic [NumComps-1:0] sec_corr_upd;
-  sec_correction_t [NumComps-1:0] s1_upd_corr;
-
-  assign s1_upd_corr = {s1_pend.pilot_corr, s1_pend.data_corr};
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumComps; c++) begin
-      sec_inc[c] = mod_add(s1_ctx.sec[c].index, SecIndexW'(1), s1_comp_cfg[c].sec_len);
-      sec_corr_host[c] = s1_host_corr[c].valid ? s1_host_corr[c].amount : '0;
-      sec_corr_both[c] = mod_add(sec_corr_host[c], s1_upd_corr[c].valid ? s1_upd_corr[c].amount :
-                                 '0, s1_comp_cfg[c].sec_len);
-      sec_corr_upd[c] = s1_upd_corr[c].valid;
-    end
-  end
-
-  logic s2_valid_q, s2_meas_q, s2_active_q, s2_start_q, s2_start_late_q;
-  logic s2_due_q, s2_update_late_q, s2_hold_q;
-  logic [SlotW-1:0] s2_slot_q;
-  sample_index_t s2_index_q;
-  logic signed [CarrFreqW-1:0] s2_apply_freq_q;
-  logic signed [CarrRateW-1:0] s2_apply_rate_q;
-  logic [CodeFreqW-1:0] s2_apply_code_freq_q;
-  replica_entry_t s2_live_q, s2_ahead_q;
-  logic s2_cross1_q, s2_cross2_q;
-  replica_entry_t [TapsPerComp-1:0] s2_tap_q;
-  logic signed [WipedW-1:0] s2_wiped_i_q, s2_wiped_q_q;
-  code_state_t [NumComps-1:0] s2_code_next_q;
-  logic [NumComps-1:0] s2_word_advance_q;
-  logic [NumComps-1:0][SecIndexW-1:0] s2_sec_inc_q, s2_sec_corr_host_q, s2_sec_corr_both_q;
-  logic [NumComps-1:0] s2_sec_corr_host_valid_q, s2_sec_corr_upd_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-      s2_meas_q  <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q && !(kill && cmd_slot == s1_slot_q);
-      s2_meas_q  <= s1_meas_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s2_slot_q <= s1_slot_q;
-    s2_index_q <= s1_index_q;
-    s2_active_q <= s1_active;
-    s2_start_q <= s1_start;
-    s2_start_late_q <= s1_start_late;
-    s2_hold_q <= !s1_active;
-    s2_due_q <= s1_due;
-    s2_update_late_q <= s1_update_late;
-    s2_apply_freq_q <= s1_pend.carr_freq;
-    s2_apply_rate_q <= s1_pend.carr_rate;
-    s2_apply_code_freq_q <= s1_pend.code_freq;
-    s2_live_q <= live_entry;
-    s2_ahead_q <= ahead_entry;
-    s2_cross1_q <= cross_epoch[0];
-    s2_cross2_q <= cross_epoch[1];
-    s2_tap_q <= tap_entry;
-    s2_wiped_i_q <= wiped_i;
-    s2_wiped_q_q <= wiped_q;
-    s2_code_next_q <= code_next;
-    s2_word_advance_q <= word_advance;
-    s2_sec_inc_q <= sec_inc;
-    s2_sec_corr_host_q <= sec_corr_host;
-    s2_sec_corr_both_q <= sec_corr_both;
-    s2_sec_corr_upd_q <= sec_corr_upd;
-    for (int unsigned c = 0; c < NumComps; c++)
-    s2_sec_corr_host_valid_q[c] <= s1_host_corr[c].valid;
-  end
 
   // Stage 2: epoch crossing, replica shift, secondary index and tap signs
 
-  // Each stage reads the fields it needs from whole records
-  /* verilator lint_off UNUSEDSIGNAL */
-  chan_ctx_t s2_ctx;
-  chan_cfg_t s2_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  comp_cfg_t [NumComps-1:0] s2_comp_cfg;
-  logic s2_cross;
+  logic s3_valid;
+  stage3_t s3;
 
-  assign s2_ctx = ctx_q[s2_slot_q];
-  assign s2_cfg = cfg_i[s2_slot_q];
-  assign s2_comp_cfg = {s2_cfg.pilot, s2_cfg.data};
-  assign nco_hold = s2_hold_q;
-  assign nco_apply = s2_due_q;
-  assign apply_freq = s2_apply_freq_q;
-  assign apply_rate = s2_apply_rate_q;
-  assign apply_code_freq = s2_apply_code_freq_q;
+  assign nco_hold = s2.hold;
+  assign nco_apply = s2.due;
+  assign apply_freq = s2.apply_freq;
+  assign apply_rate = s2.apply_rate;
+  assign apply_code_freq = s2.apply_code_freq;
 
-  // The prompt passes positions P + 1 and P + 2 of this sample's step
-  assign s2_cross = s2_active_q && ((steps != '0 && s2_cross1_q) || (steps == 2'd2 && s2_cross2_q));
-
-  chan_ctx_t ctx_next;
-  logic [NumComps-1:0] sec_changed;
-
-  always_comb begin
-    ctx_next = s2_ctx;
-    ctx_next.state = ChanRunning;
-    if (s2_start_q) ctx_next.start_late = s2_start_late_q;
-
-    if (steps == 2'd1) begin
-      ctx_next.replica = replica_store_t'({s2_ctx.replica[ReplicaStoreLen-2:0], s2_live_q});
-    end else if (steps == 2'd2) begin
-      ctx_next.replica = replica_store_t'({
-        s2_ctx.replica[ReplicaStoreLen-3:0], s2_live_q, s2_ahead_q
-      });
-    end
-
-    if (s2_cross) begin
-      ctx_next.epoch   = s2_ctx.epoch + 1'b1;
-      ctx_next.partial = 1'b0;
-    end
-
-    for (int unsigned c = 0; c < NumComps; c++) begin
-      logic apply_update_corr;
-      apply_update_corr = s2_due_q && s2_sec_corr_upd_q[c];
-      if (s2_comp_cfg[c].sec_len > SecLenW'(1'b1)) begin
-        ctx_next.sec[c].index = mod_add(
-          s2_cross ? s2_sec_inc_q[c] : s2_ctx.sec[c].index,
-          apply_update_corr ? s2_sec_corr_both_q[c] : s2_sec_corr_host_q[c],
-          s2_comp_cfg[c].sec_len
-        );
-      end else begin
-        ctx_next.sec[c].index = '0;
-      end
-      if (s2_sec_corr_host_valid_q[c] || apply_update_corr) ctx_next.sec[c].sync = 1'b1;
-      sec_changed[c] = s2_comp_cfg[c].sec_len > SecLenW'(1'b1)
-                    && ctx_next.sec[c].index != s2_ctx.sec[c].index;
-    end
-  end
-
-  // Tap signs in dump order
-  tap_sign_t [NumTaps-1:0] tap_sign;
-
-  always_comb begin
-    for (int unsigned t = 0; t < TapsPerComp; t++) begin
-      tap_sign[32'(TapDataVe)+t].on = s2_cfg.data.src != SrcOff;
-      tap_sign[32'(TapDataVe)+t].negate = s2_tap_q[t].data;
-      tap_sign[32'(TapPilotVe)+t].on = s2_cfg.pilot.src != SrcOff;
-      tap_sign[32'(TapPilotVe)+t].negate = s2_tap_q[t].pilot;
-    end
-    tap_sign[TapDataHalf].on = s2_cfg.data.src != SrcOff && s2_tap_q[2].first_half;
-    tap_sign[TapDataHalf].negate = s2_tap_q[2].data;
-    tap_sign[TapPilotHalf].on = s2_cfg.pilot.src != SrcOff && s2_tap_q[2].first_half;
-    tap_sign[TapPilotHalf].negate = s2_tap_q[2].pilot;
-  end
-
-  // Measurement shadows take the state used for this sample. Every slot is latched,
-  // so an idle channel or one whose pass a command discarded shows as not running.
-  meas_shadow_t [Slots-1:0] shadow_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shadow_q <= '0;
-    end else if (s2_meas_q) begin
-      shadow_q[s2_slot_q].running <= s2_valid_q && s2_active_q;
-      shadow_q[s2_slot_q].gen <= s2_ctx.gen;
-      shadow_q[s2_slot_q].epoch <= s2_ctx.nco.ve_epoch;
-      shadow_q[s2_slot_q].chip <= s2_ctx.nco.chip;
-      shadow_q[s2_slot_q].code_frac <= s2_ctx.nco.phi;
-      shadow_q[s2_slot_q].carr_cycles <= s2_ctx.nco.cycles;
-      shadow_q[s2_slot_q].carr_phase <= s2_ctx.nco.theta;
-      shadow_q[s2_slot_q].carr_freq <= $signed(s2_ctx.nco.freq[FreqExtW-1:CarrFreqExtW]);
-      shadow_q[s2_slot_q].lock_status <= lock_status_i[s2_slot_q];
-    end
-  end
-
-  assign shadow_o = shadow_q;
-
-  logic s3_valid_q, s3_active_q, s3_cross_q, s3_start_q, s3_start_late_q;
-  logic s3_due_q, s3_update_late_q, s3_advance_q;
-  logic [SlotW-1:0] s3_slot_q;
-  sample_index_t s3_index_q;
-  chan_ctx_t s3_ctx_next_q;
-  logic [EpochW-1:0] s3_epoch_q;
-  logic s3_partial_q;
-  gen_t s3_gen_q;
-  comp_dump_t [NumComps-1:0] s3_sec_dump_q;
-  logic [NumComps-1:0] s3_sec_changed_q;
-  code_state_t [NumComps-1:0] s3_code_next_q;
-  logic [NumComps-1:0] s3_refill_q;
-  tap_sign_t [NumTaps-1:0] s3_tap_sign_q;
-  logic signed [WipedW-1:0] s3_wiped_i_q, s3_wiped_q_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_valid_q && !(kill && cmd_slot == s2_slot_q);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s3_slot_q <= s2_slot_q;
-    s3_index_q <= s2_index_q;
-    s3_active_q <= s2_active_q;
-    s3_cross_q <= s2_cross;
-    s3_advance_q <= chip_advance;
-    s3_start_q <= s2_start_q;
-    s3_start_late_q <= s2_start_late_q;
-    s3_due_q <= s2_due_q;
-    s3_update_late_q <= s2_update_late_q;
-    s3_ctx_next_q <= ctx_next;
-    s3_epoch_q <= s2_ctx.epoch;
-    s3_partial_q <= s2_ctx.partial;
-    s3_gen_q <= s2_ctx.gen;
-    for (int unsigned c = 0; c < NumComps; c++) begin
-      s3_sec_dump_q[c].sec_index <= s2_ctx.sec[c].index;
-      s3_sec_dump_q[c].sec_chip <= sec_bit_q[s2_slot_q][c] && s2_comp_cfg[c].sec_len > SecLenW'(1'b1);
-      s3_sec_dump_q[c].sec_sync <= s2_ctx.sec[c].sync;
-      s3_code_next_q[c] <= s2_code_next_q[c];
-      s3_refill_q[c] <= chip_advance && s2_word_advance_q[c];
-    end
-    s3_sec_changed_q <= sec_changed;
-    s3_tap_sign_q <= tap_sign;
-    s3_wiped_i_q <= s2_wiped_i_q;
-    s3_wiped_q_q <= s2_wiped_q_q;
-  end
+  lgn_bank_stage2 u_stage2 (
+      .clk_i,
+      .rst_ni,
+      .kill_i        (kill),
+      .kill_slot_i   (cmd_slot),
+      .valid_i       (s2_valid),
+      .meas_i        (s2_meas),
+      .s2_i          (s2),
+      .ctx_i         (ctx_q[s2.slot]),
+      .sec_bit_i     (sec_bit_q[s2.slot]),
+      .steps_i       (steps),
+      .chip_advance_i(chip_advance),
+      .lock_status_i,
+      .shadow_o,
+      .s3_valid_o    (s3_valid),
+      .s3_o          (s3)
+  );
 
   // Stage 3: write back, accumulate and dump
 
   logic commit;
 
-  assign commit = s3_valid_q && s3_active_q && !(kill && cmd_slot == s3_slot_q);
+  assign commit = s3_valid && s3.active && !(kill && cmd_slot == s3.slot);
 
   lgn_corr_acc #(
       .BankIndex(BankIndex)
@@ -550,16 +307,17 @@ module lgn_corr_bank
       .clear_i     (cmd_start),
       .clear_slot_i(cmd_slot),
       .commit_i    (commit),
-      .slot_i      (s3_slot_q),
-      .cross_i     (s3_cross_q),
-      .tap_sign_i  (s3_tap_sign_q),
-      .wiped_i_i   (s3_wiped_i_q),
-      .wiped_q_i   (s3_wiped_q_q),
-      .gen_i       (s3_gen_q),
-      .index_i     (s3_index_q),
-      .epoch_i     (s3_epoch_q),
-      .partial_i   (s3_partial_q),
-      .sec_i       (s3_sec_dump_q),
+      .slot_i      (s3.slot),
+      .cross_i     (s3.epoch_cross),
+      .tap_sign_i  (s3.tap_sign),
+      .wiped_i_i   (s3.wiped_i),
+      .wiped_q_i   (s3.wiped_q),
+      .gen_i       (s3.gen),
+      .index_i     (s3.index),
+      .epoch_i     (s3.epoch),
+      .partial_i   (s3.partial),
+      .record_en_i (s3.record_en),
+      .sec_i       (s3.sec_dump),
       .dump_valid_o,
       .dump_o
   );
@@ -574,7 +332,7 @@ module lgn_corr_bank
   logic [ChipW+2:0] start_pos;
   logic [ChipW+2:0] very_early_pos;
 
-  assign cmd_cfg = cfg_i[cmd_slot];
+  assign cmd_cfg = cfg[cmd_slot];
   assign cmd_comp_cfg = {cmd_cfg.pilot, cmd_cfg.data};
   assign cmd_comp = {cmd_q.pilot, cmd_q.data};
   assign start_pos = {cmd_q.chip, cmd_q.code_frac[CodeFracW-1-:3]};
@@ -610,8 +368,8 @@ module lgn_corr_bank
         ctx_q[step_slot].primed <= 1'b1;
       end
       if (commit) begin
-        ctx_q[s3_slot_q] <= s3_ctx_next_q;
-        ctx_q[s3_slot_q].nco <= nco_next;
+        ctx_q[s3.slot] <= s3.ctx_next;
+        ctx_q[s3.slot].nco <= nco_next;
       end
       if (cmd_start) begin
         ctx_q[cmd_slot] <= start_ctx;
@@ -668,14 +426,14 @@ module lgn_corr_bank
   lgn_bank_fetch u_fetch (
       .clk_i,
       .rst_ni,
-      .cfg_i,
+      .cfg_i        (cfg),
       .kill_i       (kill),
       .start_i      (cmd_start),
       .cmd_slot_i   (cmd_slot),
       .commit_i     (commit),
-      .commit_slot_i(s3_slot_q),
-      .refill_i     (s3_refill_q),
-      .sec_changed_i(s3_sec_changed_q),
+      .commit_slot_i(s3.slot),
+      .refill_i     (s3.refill),
+      .sec_changed_i(s3.sec_changed),
       .chip_i       (chip_now),
       .next_index_i (next_index),
       .sec_index_i  (sec_index_now),
@@ -705,10 +463,10 @@ module lgn_corr_bank
     end
     // The next word is written by the code RAM alone, so a refill that lands during
     // the pass is kept
-    if (commit && s3_advance_q) begin
+    if (commit && s3.advance) begin
       for (int unsigned c = 0; c < NumComps; c++) begin
-        code_q[s3_slot_q][c].cur   <= s3_code_next_q[c].cur;
-        code_q[s3_slot_q][c].count <= s3_code_next_q[c].count;
+        code_q[s3.slot][c].cur   <= s3.code_next[c].cur;
+        code_q[s3.slot][c].count <= s3.code_next[c].count;
       end
     end
     if (cmd_start) begin
@@ -741,9 +499,9 @@ module lgn_corr_bank
       update_stale_q <= 1'b0;
       start_late_q   <= 1'b0;
     end else begin
-      update_late_q  <= commit && s3_due_q && s3_update_late_q;
+      update_late_q  <= commit && s3.due && s3.update_late;
       update_stale_q <= update_stale;
-      start_late_q   <= commit && s3_start_q && s3_start_late_q;
+      start_late_q   <= commit && s3.start && s3.start_late;
     end
   end
 
@@ -754,11 +512,10 @@ module lgn_corr_bank
   // Checks
 
   `LGN_ASSERT_KNOWN(SlotKnownA, slot_valid_q ? slot_q : '0)
-  `LGN_ASSERT_KNOWN(PassKnownA, {s1_valid_q, s2_valid_q, s3_valid_q, commit})
+  `LGN_ASSERT_KNOWN(PassKnownA, {s1_valid_q, s2_valid, s3_valid, commit})
   `LGN_ASSERT_KNOWN(CommandKnownA, {cmd_valid_q, update_valid_q})
   `LGN_ASSERT_KNOWN(StateKnownA, {ctx_q[0].state, ctx_q[1].state, ctx_q[2].state, ctx_q[3].state,
                                   ctx_q[4].state, ctx_q[5].state, ctx_q[6].state, ctx_q[7].state})
-  `LGN_ASSERT_KNOWN(DecisionKnownA, s1_valid_q ? {s1_start, s1_due, s1_active} : '0)
 
   // The write-back slot is the slot read three cycles earlier, the code frequency slot
   // the one read seven cycles earlier
@@ -769,24 +526,22 @@ module lgn_corr_bank
     for (int unsigned k = 1; k < 7; k++) read_slot_q[k] <= read_slot_q[k-1];
   end
 
-  `LGN_ASSERT(WriteBackSlotA, commit |-> s3_slot_q == read_slot_q[2])
+  `LGN_ASSERT(WriteBackSlotA, commit |-> s3.slot == read_slot_q[2])
   `LGN_ASSERT(CodeStepSlotA, step_valid |-> step_slot == read_slot_q[6])
-  `LGN_ASSERT(StepsBoundA, s2_valid_q && s2_active_q |-> steps <= 2'd2)
-  `LGN_ASSERT(RefillInTimeA, commit && s3_refill_q[0] |-> have_q[s3_slot_q][0][FetchNext])
-  `LGN_ASSERT(RefillInTimePilotA, commit && s3_refill_q[1] |-> have_q[s3_slot_q][1][FetchNext])
+  `LGN_ASSERT(RefillInTimeA, commit && s3.refill[0] |-> have_q[s3.slot][0][FetchNext])
+  `LGN_ASSERT(RefillInTimePilotA, commit && s3.refill[1] |-> have_q[s3.slot][1][FetchNext])
   // A dump reports the secondary bit fetched for the index it carries
   logic [NumComps-1:0] sec_missing;
 
   always_comb begin
     for (int unsigned c = 0; c < NumComps; c++) begin
-      sec_missing[c] = (c == 0 ? cfg_i[s3_slot_q].data.sec_len : cfg_i[s3_slot_q].pilot.sec_len)
-                           > SecLenW'(1'b1) && !have_q[s3_slot_q][c][FetchSec];
+      sec_missing[c] = s3.sec_on[c] && !have_q[s3.slot][c][FetchSec];
     end
   end
 
-  `LGN_ASSERT(SecondaryInTimeA, commit && s3_cross_q |-> sec_missing == '0)
+  `LGN_ASSERT(SecondaryInTimeA, commit && s3.epoch_cross |-> sec_missing == '0)
   `LGN_COVER(DumpC, dump_valid_o)
-  `LGN_COVER(TwoStepsC, s2_valid_q && steps == 2'd2)
+  `LGN_COVER(TwoStepsC, s2_valid && steps == 2'd2)
   `LGN_COVER(UpdateLateC, update_late_o)
 
 endmodule

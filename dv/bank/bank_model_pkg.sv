@@ -123,6 +123,9 @@ package bank_model_pkg;
 
     pending_t pending[$];
     host_corr_t host_corr[$];
+    // Host corrections taken by a pass wait for the next prompt epoch boundary
+    bit deferred_valid[2];
+    int deferred_amount[2];
 
     // Results
     epoch_dump_t dumps[$];
@@ -135,6 +138,7 @@ package bank_model_pkg;
     bit last_pass_dumped;
     bit last_pass_late_update;
     bit last_pass_late_start;
+    bit last_pass_host_taken;
     bit last_pass_processed;
     meas_shadow_t last_shadow;
     bit last_shadow_valid;
@@ -222,6 +226,8 @@ package bank_model_pkg;
       last_kill = at;
       pending.delete();
       host_corr.delete();
+      deferred_valid[0] = 0;
+      deferred_valid[1] = 0;
       gen = cmd.gen;
       if (cmd.op == CmdStop) begin
         state = 0;
@@ -305,6 +311,7 @@ package bank_model_pkg;
 
       last_pass_dumped = 0;
       last_pass_late_update = 0;
+      last_pass_host_taken = 0;
       last_pass_late_start = 0;
       last_pass_processed = 0;
       last_shadow_valid = 0;
@@ -341,6 +348,7 @@ package bank_model_pkg;
       if (meas) begin
         last_shadow.running = 1;
         last_shadow.gen = gen;
+        last_shadow.very_early_spacing = cfg.very_early_spacing;
         last_shadow.epoch = EpochW'(ve_epoch);
         last_shadow.chip = ChipW'(chip);
         last_shadow.code_frac = phi;
@@ -451,6 +459,7 @@ package bank_model_pkg;
       // A later host correction replaces an earlier one of the same component
       host_valid[0] = 0;
       host_valid[1] = 0;
+      if (cand >= 0) last_pass_host_taken = 1;
       for (int i = 0; i <= cand; i++) begin
         host_corr_t hc;
         hc = host_corr.pop_front();
@@ -463,8 +472,8 @@ package bank_model_pkg;
       end
       for (int c = 0; c < 2; c++) begin
         if (host_valid[c]) begin
-          corr_valid[c] = 1;
-          corr[c] += host_amount[c];
+          deferred_valid[c]  = 1;
+          deferred_amount[c] = host_amount[c];
         end
       end
 
@@ -481,6 +490,7 @@ package bank_model_pkg;
         dump.index = index;
         dump.epoch = EpochW'(e_now);
         dump.partial = first_dump && start_partial;
+        dump.record_en = cfg.dump_record_en;
         dump.data.sec_index = SecIndexW'(sec_index[0]);
         dump.data.sec_chip = sec_bit(0);
         dump.data.sec_sync = sec_sync[0];
@@ -498,6 +508,11 @@ package bank_model_pkg;
         first_dump = 0;
         for (int c = 0; c < 2; c++) begin
           if (sec_len(c) >= 2) sec_index[c] = (sec_index[c] + 1) % sec_len(c);
+          if (deferred_valid[c]) begin
+            corr_valid[c] = 1;
+            corr[c] += deferred_amount[c];
+            deferred_valid[c] = 0;
+          end
         end
       end
       for (int c = 0; c < 2; c++) begin

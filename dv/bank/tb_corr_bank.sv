@@ -6,7 +6,8 @@ module tb_corr_bank;
 
   localparam int unsigned BankIndex = 1;
   localparam int unsigned CramLatency = 3;
-  localparam longint FirstBusCycle = 20;
+  // The configuration of all eight channels is written and read back before the first sample
+  localparam longint FirstBusCycle = 300;
   localparam longint WatchdogMargin = 2000;
   localparam int AllSent = -2;
   localparam int AnyCount = -1;
@@ -23,6 +24,8 @@ module tb_corr_bank;
   logic [SlotW-1:0] slot;
   logic slot_valid;
   chan_cfg_t [SlotsPerBank-1:0] cfg;
+  cfg_req_t cfg_req;
+  cfg_rsp_t cfg_rsp;
   logic [MaxBands-1:0][CarrFreqW-1:0] band_if;
   logic cmd_valid;
   chan_cmd_t cmd;
@@ -47,7 +50,8 @@ module tb_corr_bank;
       .bus_i         (bus),
       .slot_i        (slot),
       .slot_valid_i  (slot_valid),
-      .cfg_i         (cfg),
+      .cfg_req_i     (cfg_req),
+      .cfg_rsp_o     (cfg_rsp),
       .band_if_i     (band_if),
       .cmd_valid_i   (cmd_valid),
       .cmd_i         (cmd),
@@ -128,7 +132,14 @@ module tb_corr_bank;
     nco_update_t update;
   } action_t;
 
+  typedef struct {
+    cfg_req_t req;
+    logic [31:0] expected;
+  } cfg_access_t;
+
   pass_t passes[$];
+  cfg_access_t cfg_accesses[$];
+  logic [31:0] cfg_expected[$];
   logic [SlotsPerBank-1:0][LockStatusW-1:0] lock_history[longint];
   cmd_event_t cmd_events[$];
   update_event_t update_events[$];
@@ -145,6 +156,14 @@ module tb_corr_bank;
   int loop_delay = 80;
   int loop_send_after = 20;
   bit loop_corrections = 0;
+
+  // Samples on which host corrections were taken, and the last samples of epochs
+  localparam int EdgeSamples = 80;
+  bit edge_corrections = 0;
+  int cram_grant_wait = 0;
+  int cram_waited = 0;
+  longint host_taken[$];
+  longint epoch_ends[$];
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -220,6 +239,8 @@ module tb_corr_bank;
     c.early_spacing = SpacingW'(d_early);
     c.very_early_spacing = SpacingW'(d_very);
     c.code_ratio = CodeRatioW'(ratio);
+    // Dump records on for odd early spacings, so that dumps show both values
+    c.dump_record_en = d_early[0];
     c.data = data;
     c.pilot = pilot;
     return c;
@@ -281,6 +302,64 @@ module tb_corr_bank;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Configuration words in the layout of the channel registers
+  function automatic logic [31:0] comp_word(comp_cfg_t c, int w);
+    case (w)
+      0: return {3'd0, c.lfsr.stages_b, 3'd0, c.lfsr.stages_a, 11'd0, c.boc, 2'd0, c.src};
+      1: return {c.lfsr.taps_b, c.lfsr.taps_a};
+      2: return {c.lfsr.init_b, c.lfsr.init_a};
+      3: return 32'(c.lfsr.short_len_a);
+      4: return 32'(c.mem_base);
+      default: return {5'd0, c.sec_len, 2'd0, c.sec_base};
+    endcase
+  endfunction
+
+  function automatic logic [31:0] config_word(chan_cfg_t c, int w);
+    case (w)
+      0: return {11'd0, c.very_early_spacing, 3'd0, c.early_spacing, 3'd0, c.dump_record_en, 2'd0,
+                 c.band};
+      1: return 32'(c.code_len);
+      2: return 32'(c.code_ratio);
+      default: return (w < 9) ? comp_word(c.data, w - 3) : comp_word(c.pilot, w - 9);
+    endcase
+  endfunction
+
+  // Writes every word of every channel, a word to a channel of another bank that must
+  // not land, and reads all of them back
+  function automatic void queue_config();
+    cfg_access_t a;
+    for (int s = 0; s < SlotsPerBank; s++) begin
+      for (int w = 0; w < 15; w++) begin
+        a.req = '{
+            valid: 1'b1,
+            write: 1'b1,
+            chan: chan_t'(BankIndex * SlotsPerBank + s),
+            word: cfg_word_e'(w),
+            wdata: config_word(cfg[s], w)
+        };
+        a.expected = '0;
+        cfg_accesses.push_back(a);
+      end
+    end
+    a.req = '{valid: 1'b1, write: 1'b1, chan: chan_t'(2), word: CfgWordCodeLen, wdata: '1};
+    cfg_accesses.push_back(a);
+    a.req.write = 1'b0;
+    cfg_accesses.push_back(a);
+    for (int s = 0; s < SlotsPerBank; s++) begin
+      for (int w = 0; w < 15; w++) begin
+        a.req = '{
+            valid: 1'b1,
+            write: 1'b0,
+            chan: chan_t'(BankIndex * SlotsPerBank + s),
+            word: cfg_word_e'(w),
+            wdata: '0
+        };
+        a.expected = config_word(cfg[s], w);
+        cfg_accesses.push_back(a);
+      end
+    end
+  endfunction
 
   // Scenarios
 
@@ -605,6 +684,58 @@ module tb_corr_bank;
         run_samples = 400;
       end
 
+      "sec_correct_edge": begin
+        // One eighth-chip per sample, so the 20-chip epochs of a channel started at chip 0
+        // on sample 200 end on samples 363 + 160 k. A host correction lands on each of the
+        // last 80 samples of an epoch, one per epoch, alternating data and pilot, with
+        // secondary codes of 100 bits so that corrections move to other code RAM words.
+        cfg[5] = chan_config(BandL1, 20, 2, 4, 0, mem_comp(40, 0, 900, 100),
+                             mem_comp(60, 1, 910, 100));
+        schedule_cmd(cycle_of(20, 5), start_cmd(5, 1, 200, if_l1, 0, 0.125, 0, 0.0, 11, 47));
+        for (int k = 0; k < EdgeSamples; k++) begin
+          chan_cmd_t c;
+          longint target;
+          target = 363 + 160 * (k + 1) - k;
+          c = '0;
+          c.op = CmdSecCorrect;
+          c.chan = chan_t'(BankIndex * SlotsPerBank + 5);
+          c.gen = gen_t'(1);
+          if (k % 2 == 0) begin
+            c.data_corr.valid = 1'b1;
+            c.data_corr.amount = SecIndexW'(1 + (37 * k) % 99);
+          end else begin
+            c.pilot_corr.valid = 1'b1;
+            c.pilot_corr.amount = SecIndexW'(1 + (53 * k) % 99);
+          end
+          // Seen first by the pass of the target sample
+          schedule_cmd(cycle_of(target, 5) - 1, c);
+        end
+        // Each code RAM read waits 100 cycles for its grant, as on a loaded code RAM
+        cram_grant_wait = 100;
+        edge_corrections = 1;
+        min_dumps = 80;
+        run_samples = 363 + 160 * (EdgeSamples + 2);
+      end
+
+      "sec_len_one": begin
+        // Secondary lengths of one, the shortest that reads no secondary word, with host
+        // corrections that only set the sync flag
+        cfg[2] = chan_config(BandL1, 70, 2, 4, 697235, mem_comp(400, 0, 820, 1),
+                             mem_comp(450, 1, 830, 1));
+        schedule_cmd(cycle_of(2, 2), start_cmd(2, 4, 40, if_l1 + 0.0002, 0, 0.12, 0, 0.0, 0, 0));
+        begin
+          chan_cmd_t c;
+          c = '0;
+          c.op = CmdSecCorrect;
+          c.chan = chan_t'(BankIndex * SlotsPerBank + 2);
+          c.data_corr.valid = 1'b1;
+          schedule_cmd(cycle_of(900, 5), c);
+          c.pilot_corr.valid = 1'b1;
+          schedule_cmd(cycle_of(1500, 1), c);
+        end
+        run_samples = 2200;
+      end
+
       "index_carry": begin
         // Sample indices cross 2^32, with an update applied on 2^32 exactly
         index_base = 64'h0000_0000_FFFF_FC00;
@@ -668,6 +799,7 @@ module tb_corr_bank;
     check(got.epoch == exp.epoch, $sformatf("%s: epoch %0d, expected %0d", tag, got.epoch, exp.epoch
           ));
     check(got.partial == exp.partial, $sformatf("%s: partial %0d", tag, got.partial));
+    check(got.record_en == exp.record_en, $sformatf("%s: record enable %0d", tag, got.record_en));
     check(got.data == exp.data, $sformatf(
           "%s: data secondary %h, expected %h", tag, got.data, exp.data));
     check(got.pilot == exp.pilot, $sformatf(
@@ -752,6 +884,19 @@ module tb_corr_bank;
     epoch_dump_t exp_dump;
     bit exp_late, exp_start_late;
 
+    // Configuration reads of the last cycle
+    if (cfg_rsp.valid) begin
+      logic [31:0] expected;
+      check(cfg_expected.size() > 0, "configuration answer without a read");
+      if (cfg_expected.size() > 0) begin
+        expected = cfg_expected.pop_front();
+        check(cfg_rsp.rdata == expected, $sformatf(
+              "configuration word %h, expected %h", cfg_rsp.rdata, expected));
+      end
+    end else begin
+      check(cfg_rsp.rdata == '0, "configuration answer data without valid");
+    end
+
     // Commands and updates registered by the bank in the last cycle
     while (cmd_events.size() > 0 && cmd_events[0].at == cycle - 1) begin
       cmd_event_t e;
@@ -803,6 +948,8 @@ module tb_corr_bank;
         exp_dump = m.dumps.pop_front();
         if (closed_loop[p.slot]) loop_update(p.slot, exp_dump);
       end
+      if (m.last_pass_host_taken) host_taken.push_back(longint'(p.index));
+      if (m.last_pass_dumped) epoch_ends.push_back(longint'(p.index));
       exp_late = m.last_pass_late_update;
       exp_start_late = m.last_pass_late_start;
     end
@@ -837,6 +984,17 @@ module tb_corr_bank;
     cmd_valid = 1'b0;
     update_valid = 1'b0;
     cram_gnt = 1'b0;
+
+    // Configuration port, one access per cycle; a read answers in the next cycle
+    cfg_req = '0;
+    if (cfg_accesses.size() > 0) begin
+      cfg_access_t a;
+      a = cfg_accesses.pop_front();
+      cfg_req = a.req;
+      if (!a.req.write && a.req.chan[ChanW-1:SlotW] == BankW'(BankIndex)) begin
+        cfg_expected.push_back(a.expected);
+      end
+    end
     cram_rvalid = 1'b0;
 
     // Sample bus
@@ -902,9 +1060,12 @@ module tb_corr_bank;
       end
     end
 
-    // Code RAM: random grant delay, fixed latency
-    if (cram_req && $urandom_range(0, 2) == 0) begin
+    // Code RAM: random grant delay, or a fixed one of a loaded code RAM, and fixed latency
+    if (cram_req) cram_waited++;
+    if (cram_req && (cram_grant_wait == 0 ? $urandom_range(0, 2) == 0
+                                          : cram_waited > cram_grant_wait)) begin
       response_t r;
+      cram_waited = 0;
       cram_gnt = 1'b1;
       r.cycle = cycle + longint'(CramLatency);
       r.data.data = cram_mem[cram_read.addr];
@@ -940,8 +1101,10 @@ module tb_corr_bank;
     cram_gnt = 1'b0;
     cram_rvalid = 1'b0;
     cram_rdata = '0;
+    cfg_req = '0;
     watchdog_cycles = 0;
     setup_test();
+    queue_config();
     watchdog_cycles = cycle_of(index_base + run_samples, 0) + WatchdogMargin;
 
     repeat (3) @(negedge clk);
@@ -994,6 +1157,23 @@ module tb_corr_bank;
                dumps_seen, updates_sent, late_pulses, stale_pulses, start_late_pulses);
     end
     check(dumps_seen > 0, "no dumps");
+    if (edge_corrections) begin
+      int hits[EdgeSamples];
+      foreach (hits[k]) hits[k] = 0;
+      foreach (host_taken[i]) begin
+        foreach (epoch_ends[j]) begin
+          if (epoch_ends[j] >= host_taken[i]) begin
+            if (epoch_ends[j] - host_taken[i] < EdgeSamples) hits[epoch_ends[j]-host_taken[i]]++;
+            break;
+          end
+        end
+      end
+      foreach (hits[k]) begin
+        check(hits[k] == 1, $sformatf("%0d host corrections taken %0d samples before an epoch end",
+                                      hits[k], k));
+      end
+    end
+    check(cfg_accesses.size() == 0 && cfg_expected.size() == 0, "configuration reads unanswered");
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
     $finish;

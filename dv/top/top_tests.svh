@@ -1281,32 +1281,34 @@ task automatic test_saturation();
   end
 endtask
 
+// Every test runs in a process of its own, so that the Verilator model gets one C++
+// function per test instead of one function holding all of them
 task automatic run_test(string name);
   case (name)
-    "top_open_loop": test_open_loop();
-    "top_64_channels": test_64_channels();
-    "top_start_chip": test_start_chip();
-    "top_stop_restart": test_stop_restart();
-    "top_cram_write": test_cram_write();
-    "top_strobe_timing": test_strobe_timing();
-    "top_blank_dc": test_blank_dc();
-    "top_start_late": test_start_late();
-    "top_sec_correct": test_sec_correct();
-    "top_dump_records": test_dump_records();
-    "top_loop_updates": test_loop_updates();
-    "top_saturation": test_saturation();
-    "top_ring_full": test_ring_full();
-    "top_cram_stress": test_cram_stress();
-    "top_chan_random": test_chan_random();
-    "top_agc": test_agc();
-    "top_dma_disable": test_dma_disable();
-    "top_meas_overrun": test_meas_overrun();
-    "top_dma_error": test_dma_error();
-    "top_dma_decerr": test_dma_error(AxiDecErr);
-    "top_reset": test_reset();
-    "top_reg_random": test_reg_random();
-    "top_mem_start_late": test_mem_start_late();
-    "top_cmd_epoch_edge": test_cmd_epoch_edge();
+    "top_open_loop": fork test_open_loop(); join
+    "top_64_channels": fork test_64_channels(); join
+    "top_start_chip": fork test_start_chip(); join
+    "top_stop_restart": fork test_stop_restart(); join
+    "top_cram_write": fork test_cram_write(); join
+    "top_strobe_timing": fork test_strobe_timing(); join
+    "top_blank_dc": fork test_blank_dc(); join
+    "top_start_late": fork test_start_late(); join
+    "top_sec_correct": fork test_sec_correct(); join
+    "top_dump_records": fork test_dump_records(); join
+    "top_loop_updates": fork test_loop_updates(); join
+    "top_saturation": fork test_saturation(); join
+    "top_ring_full": fork test_ring_full(); join
+    "top_cram_stress": fork test_cram_stress(); join
+    "top_chan_random": fork test_chan_random(); join
+    "top_agc": fork test_agc(); join
+    "top_dma_disable": fork test_dma_disable(); join
+    "top_meas_overrun": fork test_meas_overrun(); join
+    "top_dma_error": fork test_dma_error(); join
+    "top_dma_decerr": fork test_dma_error(AxiDecErr); join
+    "top_reset": fork test_reset(); join
+    "top_reg_random": fork test_reg_random(); join
+    "top_mem_start_late": fork test_mem_start_late(); join
+    "top_cmd_epoch_edge": fork test_cmd_epoch_edge(); join
     default: results.fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -1612,8 +1614,8 @@ endtask
 // With a command on the core's command stream in cycle t, the bank takes it in t + 1 and
 // drops the passes it reads from t - 1 to t + 2, which read the bus slots shown from
 // t - 3 to t. A start or stop therefore ends processing before the first sample shown
-// from t - 3 on. A correction is seen by the pass of the first sample shown from t + 1 on
-// and, like the correction of an update taken in that pass, counts from the next sample.
+// from t - 3 on. A host correction is seen by the pass of the first sample shown from
+// t + 1 on, the sample before `applied`, and is added at the first epoch boundary from there.
 task automatic command_landing(output longint halted, output longint applied);
   longint t;
   wait (watch_cmd_cycle.size() > 0);
@@ -1693,12 +1695,12 @@ task automatic test_cmd_epoch_edge();
   host.max_delay = 0;
   foreach (edge_hits[k, j]) edge_hits[k][j] = 0;
 
-  // 8-chip memory codes; secondary codes of all ones, because the bit reported after a
-  // late host correction may be that of the old index
+  // 8-chip memory codes with the L5 secondary codes, so that a dump whose secondary bit
+  // is not that of its index fails
   data  = lgn_memory_codes::make("ed", 8, 0, rng);
   pilot = lgn_memory_codes::make("ep", 8, 1, rng);
-  data.set_secondary(10, 10'h3FF);
-  pilot.set_secondary(20, 20'hF_FFFF);
+  data.set_secondary(10, 10'b0000110101);
+  pilot.set_secondary(20, 20'b00000100110101001110);
   load_code(data, 'h700);
   load_code(pilot, 'h702);
   load_secondary(data, 'h704);
@@ -1721,7 +1723,7 @@ task automatic test_cmd_epoch_edge();
     mark = edge_end(start, 1) - 60;
     expected_cmds.push_back(correct_cmd(c));
     edge_write(c, 32'h100, mark, 0, halted, applied);
-    model_action_at(c, applied, 0, null, 2'b01, EdgeAmountData, EdgeAmountPilot);
+    model_action_at(c, applied - 1, 0, null, 2'b01, EdgeAmountData, EdgeAmountPilot);
     lead_halt  = halted - mark;
     lead_apply = applied - mark;
     $display("commands halt %0d and apply %0d samples after the wait", lead_halt, lead_apply);
@@ -1733,7 +1735,7 @@ task automatic test_cmd_epoch_edge();
     epoch_end = edge_end(start, 2 + k);
     expected_cmds.push_back(correct_cmd(c));
     edge_write(c, 32'h300, epoch_end + k - 1, lead_apply, halted, applied);
-    model_action_at(c, applied, 0, null, 2'b11, EdgeAmountData, EdgeAmountPilot);
+    model_action_at(c, applied - 1, 0, null, 2'b11, EdgeAmountData, EdgeAmountPilot);
     edge_record(0, applied, epoch_end);
   end
 
