@@ -100,7 +100,7 @@ module lgn_gain
   end
 
   // Channel state
-  logic [NumChannels-1:0] active_q, seen_q, synced_q, aid_on_q, set_valid_q;
+  logic [NumChannels-1:0] active_q, seen_q, pilot_q, synced_q, aid_on_q, set_valid_q;
   logic [NumChannels-1:0] level_valid_q, cov_valid_q, jerk_held_q, req_q, row_check_q;
   logic [NumChannels-1:0] limit_flag_q, drop_flag_q;
   gen_t [NumChannels-1:0] gen_q;
@@ -199,6 +199,7 @@ module lgn_gain
     ctx.gen = gen_q[pick_q];
     ctx.mode = seen_q[pick_q] ? mode_q[pick_q] : ChanModePullIn;
     ctx.cn0 = cn0_q[pick_q];
+    ctx.pilot = pilot_q[pick_q];
     ctx.synced = synced_q[pick_q];
     ctx.period = period_q[pick_q];
     ctx.band = band_q[pick_q];
@@ -297,6 +298,7 @@ module lgn_gain
     if (!rst_ni) begin
       active_q <= '0;
       seen_q <= '0;
+      pilot_q <= '0;
       synced_q <= '0;
       aid_on_q <= '0;
       set_valid_q <= '0;
@@ -350,6 +352,7 @@ module lgn_gain
         if (status_ok && 32'(status_chan) == c) begin
           seen_q[c] <= 1'b1;
           mode_q[c] <= status_q.mode;
+          pilot_q[c] <= status_q.pilot;
           synced_q[c] <= status_q.synced;
           period_q[c] <= status_q.period;
           cn0_q[c] <= status_q.cn0;
@@ -489,9 +492,9 @@ module lgn_gain
     view.period = period_q[view_chan];
   end
 
-  // Command fields and the tracked component that the gain unit has no use for
+  // Command fields that the gain unit has no use for
   logic unused_inputs;
-  assign unused_inputs = ^{cmd_i, status_q.pilot};
+  assign unused_inputs = ^{cmd_i};
 
   `LGN_ASSERT_STABLE(a_result_stable, result_valid_o, result_ready_i, result_o)
   `LGN_ASSERT_NEVER(a_ram_port_clash, start && cov_we)

@@ -108,6 +108,8 @@ package lgn_gain_pkg;
   localparam cond_t CondFormFll1 = 5'd16;
   localparam cond_t CondFormFll2 = 5'd17;
   localparam cond_t CondLost = 5'd18;
+  localparam cond_t CondAdaptFll0 = 5'd19;
+  localparam cond_t CondSegmented = 5'd20;
 
   // Loop forms of the PIF correction table
   typedef logic [2:0] form_t;
@@ -121,6 +123,7 @@ package lgn_gain_pkg;
   localparam logic [9:0] FormFromStates = 10'd5;
   localparam logic [9:0] FormFromStartFll = 10'd6;
   localparam logic [9:0] FormFromFallback = 10'd7;
+  localparam logic [9:0] FormFromAdaptFll = 10'd8;
 
   // Parameters that UopLoad reads
   typedef logic [4:0] param_t;
@@ -147,6 +150,7 @@ package lgn_gain_pkg;
   localparam param_t ParCov3 = 5'd20;
   localparam param_t ParCov4 = 5'd21;
   localparam param_t ParCov5 = 5'd22;
+  localparam param_t ParPeriod = 5'd23;
 
   localparam int unsigned ImmW = 10;
 
@@ -169,6 +173,7 @@ package lgn_gain_pkg;
     gen_t gen;
     chan_mode_e mode;
     logic [Cn0W-1:0] cn0;
+    logic pilot;
     logic synced;
     logic [PeriodW-1:0] period;
     band_e band;
@@ -206,6 +211,7 @@ package lgn_gain_pkg;
     logic [1:0] pll_states;
     logic [1:0] start_fll;
     logic [1:0] fallback_fll;
+    logic [1:0] adaptive_fll;
     logic [Cn0W-1:0] cn0_step;
     real_word_t k;
     logic [JerkW-1:0] jerk;

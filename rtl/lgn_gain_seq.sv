@@ -158,6 +158,7 @@ module lgn_gain_seq
       ParCov3: load_value = gfloat_t'(cov_rdata_i[3*FloatW+:FloatW]);
       ParCov4: load_value = gfloat_t'(cov_rdata_i[4*FloatW+:FloatW]);
       ParCov5: load_value = gfloat_t'(cov_rdata_i[5*FloatW+:FloatW]);
+      ParPeriod: load_value = raw_int(MantW'(ctx_q.period), '0);
       default: load_value = FloatZero;
     endcase
   end
@@ -201,8 +202,12 @@ module lgn_gain_seq
     conditions[CondWarm] = ctx_q.warm;
     conditions[CondDone] = flag_q || iter_q >= cfg_i.limit;
     conditions[CondSameLevel] = level_same_q;
-    conditions[CondAssist] = ctx_q.mode == ChanModePllStart &&
+    conditions[CondAssist] = (ctx_q.mode == ChanModePllStart || ctx_q.mode == ChanModeAdaptive) &&
                              (form_q == FormFll1 || form_q == FormFll2);
+    conditions[CondAdaptFll0] = cfg_i.adaptive_fll == 2'd0;
+    // Per-bit wipe-off: the FLL halves then span one bit, not the interval
+    conditions[CondSegmented] = !ctx_q.pilot && ctx_q.synced && ctx_q.period > PeriodW'(1'b1) &&
+                                PeriodW'(t_new_q) > ctx_q.period;
     conditions[CondFormPll1] = form_q == FormPll1;
     conditions[CondFormPll2] = form_q == FormPll2;
     conditions[CondFormFll1] = form_q == FormFll1;
@@ -417,10 +422,13 @@ module lgn_gain_seq
               FormFromStates: form_q <= form_t'(3'(states_q) - 3'd1);
               FormFromStartFll: form_q <= (cfg_i.start_fll == 2'd1) ? FormFll1 : FormFll2;
               FormFromFallback: form_q <= (cfg_i.fallback_fll == 2'd1) ? FormFll1 : FormFll2;
+              FormFromAdaptFll: form_q <= (cfg_i.adaptive_fll == 2'd1) ? FormFll1 : FormFll2;
               default: form_q <= form_t'(instr_q.imm[2:0]);
             endcase
             if (instr_q.imm == FormFromStartFll) begin
               fll_states_q <= (cfg_i.start_fll == 2'd1) ? 2'd1 : 2'd2;
+            end else if (instr_q.imm == FormFromAdaptFll) begin
+              fll_states_q <= (cfg_i.adaptive_fll == 2'd1) ? 2'd1 : 2'd2;
             end else if (instr_q.imm == ImmW'(FormFll1)) begin
               fll_states_q <= 2'd1;
             end else if (instr_q.imm == ImmW'(FormFll2)) begin

@@ -1363,17 +1363,17 @@ package lgn_gain_table_pkg;
   localparam int unsigned ConstGc2 = 19;  // 2.94583333e-08
   localparam int unsigned ConstTs = 20;  // 2.08333333e-08
   localparam int unsigned ConstGc1 = 21;  // 8.33333333e-08
-  localparam int unsigned ConstHf2 = 22;  // 5.89166667e-08
-  localparam int unsigned ConstHr2 = 23;  // 8.68055556e-16
-  localparam int unsigned ConstHf1 = 24;  // 1.66666667e-07
-  localparam int unsigned ConstFourPiSquared = 25;  // 39.4784176
-  localparam int unsigned ConstInvFourPiSquared = 26;  // 0.0253302959
-  localparam int unsigned ConstSixth = 27;  // 0.166666667
-  localparam int unsigned ConstThird = 28;  // 0.333333333
-  localparam int unsigned ConstEighth = 29;  // 0.125
-  localparam int unsigned ConstTwentieth = 30;  // 0.05
+  localparam int unsigned ConstFourPiSquared = 22;  // 39.4784176
+  localparam int unsigned ConstInvFourPiSquared = 23;  // 0.0253302959
+  localparam int unsigned ConstSixth = 24;  // 0.166666667
+  localparam int unsigned ConstThird = 25;  // 0.333333333
+  localparam int unsigned ConstEighth = 26;  // 0.125
+  localparam int unsigned ConstTwentieth = 27;  // 0.05
 
   localparam logic [31:0][34:0] ConstTable = {
+    35'd0,
+    35'd0,
+    35'd0,
     35'd0,
     35'd16723528909,
     35'd16752050176,
@@ -1381,9 +1381,6 @@ package lgn_gain_table_pkg;
     35'd16754846379,
     35'd16706929019,
     35'd16888228326,
-    35'd16419845372,
-    35'd15954752306,
-    35'd16391146383,
     35'd16403068156,
     35'd16369513724,
     35'd16374369167,

@@ -203,7 +203,9 @@ loop form. ``C`` is the linear interpolation of the table in
 column per form). The table puts the discrete loop's noise bandwidth at
 1.02 ``x / Ti``, inside the 3% window. The gains then follow the
 continuous formulas of :doc:`/tracking/loop` with ``Bd`` in place of
-``BN`` or ``BW``, and with the FLL half spacing ``tau = Ti / 2``. The set's
+``BN`` or ``BW``. The FLL half spacing is ``tau = L E / 2`` with the FLL
+segment ``L``: the period ``P`` when the status has ``pilot`` clear and
+``synced`` set and ``T > P`` (per-bit wipe-off), and ``T`` otherwise. The set's
 ``bn`` is the clamped ``x / Ti`` of its PLL (or of its FLL in FLL-only
 sets).
 
@@ -270,7 +272,8 @@ enable set.
      - fitted ``T``
      - FLL-assisted PLL
      - PLL of ``GAIN_CTRL.pll_states`` states, PIF at ``BN`` or Kalman as
-       ``GAIN_CHAN_CFG.kalman`` selects. FLL states 0.
+       ``GAIN_CHAN_CFG.kalman`` selects, and an FLL assist of
+       ``GAIN_CTRL.adaptive_fll`` states (0 to 2) at ``BW``.
    * - fallback
      - 1
      - FLL-only
@@ -340,8 +343,9 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - RW
      - 0
      - [0] ``enable``, [1] ``osc`` (0 low, 1 high oscillator quality), [5:4]
-       ``pll_states`` (0 reads as 3), [9:8] ``start_fll`` (0 to 2), [13:12]
-       ``fallback_fll`` (1 or 2, 0 and 3 read as 2)
+       ``pll_states`` (0 reads as 3), [9:8] ``start_fll`` (0 to 2, 3 reads as 2), [13:12]
+       ``fallback_fll`` (1 or 2, 0 and 3 read as 2), [17:16]
+       ``adaptive_fll`` (0 to 2, 3 reads as 2)
    * - 0x004
      - ``GAIN_CN0_STEP``
      - RW

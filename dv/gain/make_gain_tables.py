@@ -165,8 +165,7 @@ CONSTANTS = [
     ("Log10Per160", math.log2(10.0) / 160.0), ("FloorMin", 2.0 ** -24), ("BntMin", 2.0 ** X_FIRST),
     ("BntMax", 2.0 ** (X_FIRST + (X_COUNT - 1) * X_STEP)), ("InvPll3", 1.0 / 0.7845),
     ("InvPll2", 1.0 / 0.53), ("Gc3", 2.4 * TS), ("Gf3", 1.1 * TS), ("TsSquared", TS * TS),
-    ("Gc2", 1.414 * TS), ("Ts", TS), ("Gc1", 4.0 * TS), ("Hf2", 2.828 * TS), ("Hr2", 2.0 * TS * TS),
-    ("Hf1", 8.0 * TS), ("FourPiSquared", 4.0 * math.pi ** 2), ("InvFourPiSquared", 1.0 / (4.0 * math.pi ** 2)),
+    ("Gc2", 1.414 * TS), ("Ts", TS), ("Gc1", 4.0 * TS), ("FourPiSquared", 4.0 * math.pi ** 2), ("InvFourPiSquared", 1.0 / (4.0 * math.pi ** 2)),
     ("Sixth", 1.0 / 6.0), ("Third", 1.0 / 3.0), ("Eighth", 0.125), ("Twentieth", 0.05),
 ]
 WAVELENGTHS = [("WaveInv2L1", 299792458.0 / 1575.42e6), ("WaveInv2L5", 299792458.0 / 1176.45e6)]

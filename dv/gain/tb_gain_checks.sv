@@ -137,7 +137,7 @@ module tb_gain_checks #(
   } coef_row_t;
 
   typedef struct {
-    real gc, gf, gr, hf, hr, bn;
+    real gc, gf, gr, hf, hr, bn, fbw;
   } model_gains_t;
 
   typedef struct {
@@ -155,6 +155,7 @@ module tb_gain_checks #(
     real aided_jerk;
     bit jerk_held;
     bit aid_on;
+    bit pilot;
   } chan_model_t;
 
   // Expected set of one solve
@@ -169,6 +170,7 @@ module tb_gain_checks #(
     bit kalman;
     bit limited;
     int iterations;
+    real spacing;
   } expected_t;
 
   // Real-arithmetic model of the specification, in a class of static
@@ -198,6 +200,7 @@ module tb_gain_checks #(
     static int pll_states = 3;
     static int start_fll = 2;
     static int fallback_fll = 2;
+    static int adaptive_fll = 0;
     static int osc = 0;
     static real corr_table[61][5];
 
@@ -220,12 +223,13 @@ module tb_gain_checks #(
     endfunction
 
     static function automatic void pif(int form, real bandwidth, real ti, inout model_gains_t g,
-                               input bit set_bn);
+                                       input bit set_bn, input real ratio = 2.0);
       real x, bd, w;
       x = bandwidth * ti;
       if (x < 2.0 ** -10) x = 2.0 ** -10;
       if (x > 2.0 ** -2.5) x = 2.0 ** -2.5;
       if (set_bn) g.bn = x / ti;
+      if (form >= 3) g.fbw = x / ti;
       bd = correction(form, log2r(x)) * x / ti;
       case (form)
         0: g.gc = 4.0 * bd * Ts;
@@ -240,11 +244,11 @@ module tb_gain_checks #(
           g.gf = 1.1 * w * w * ti * Ts;
           g.gr = w * w * w * ti * Ts * Ts;
         end
-        3: g.hf = 8.0 * bd * Ts;
+        3: g.hf = 4.0 * bd * Ts * ratio;
         default: begin
           w = bd / 0.53;
-          g.hf = 2.828 * w * Ts;
-          g.hr = 2.0 * w * w * Ts * Ts;
+          g.hf = 1.414 * w * Ts * ratio;
+          g.hr = w * w * Ts * Ts * ratio;
         end
       endcase
     endfunction
@@ -411,8 +415,9 @@ module tb_gain_checks #(
       real e, l, ti, qa, t_s, c_lin;
       int level, row, n;
       real k[3];
-      x = '{rel: rel, t: 1, known: 1, g: '{default: 0.0}, default: 0};
+      x = '{rel: rel, t: 1, known: 1, g: '{default: 0.0}, spacing: 0.0, default: 0};
       e = real'(chans[c].epoch_ms) * 1.0e-3;
+      x.spacing = e / 2.0;
       l = real'($rtoi(cn0_dbhz * 16.0 + 0.5)) * log2r(10.0) / 160.0;
       c_lin = 2.0 ** l;
       case (mode)
@@ -474,6 +479,15 @@ module tb_gain_checks #(
             end else begin
               pif(pll_states - 1, 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l), ti, x.g, 1);
             end
+            // FLL assist, whose halves span one bit under per-bit wipe-off
+            if (adaptive_fll > 0) begin
+              int segment;
+              segment = (!chans[c].pilot && synced && period > 1 && x.t > period) ? period : x.t;
+              x.spacing = real'(segment) * e / 2.0;
+              pif(adaptive_fll + 2, 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l), ti, x.g, 0,
+                  ti / x.spacing);
+              x.fll = adaptive_fll;
+            end
           end
           chans[c].level = level;
           chans[c].level_valid = 1;
@@ -532,7 +546,8 @@ module tb_gain_checks #(
   endtask
 
   task automatic write_ctrl();
-    reg_write(20'h05000, {18'd0, 2'(gain_model::fallback_fll), 2'd0, 2'(gain_model::start_fll), 2'd0, 2'(gain_model::pll_states), 2'd0,
+    reg_write(20'h05000, {14'd0, 2'(gain_model::adaptive_fll), 2'd0, 2'(gain_model::fallback_fll),
+                          2'd0, 2'(gain_model::start_fll), 2'd0, 2'(gain_model::pll_states), 2'd0,
                           1'(gain_model::osc), 1'b1});
   endtask
 
@@ -599,6 +614,7 @@ module tb_gain_checks #(
     status.synced = synced;
     status.period = PeriodW'(period);
     status.aid_on = gain_model::chans[c].aid_on;
+    status.pilot = gain_model::chans[c].pilot;
     status_valid = 1'b1;
     @(negedge clk);
     status_valid = 1'b0;
@@ -697,7 +713,7 @@ module tb_gain_checks #(
         check(r.limit == x.limited, $sformatf("channel %0d: limit flag %0d, model %0d after %0d",
                                               c, r.limit, x.limited, x.iterations));
       end
-      log_set(c, r);
+      log_set(c, r, x);
       if (mode == ChanModeAdaptive && x.t != t_before) begin
         again = gain_model::level_moves(c);
         if (!again) begin
@@ -710,18 +726,17 @@ module tb_gain_checks #(
   endtask
 
   // Gain sets for the noise bandwidth check, in its input format
-  function automatic void log_set(int c, gain_result_t r);
+  function automatic void log_set(int c, gain_result_t r, expected_t x);
     int fd;
-    real ti, pll_bn, fll_bw;
-    if (gain_file == "" || r.set.enable == 1'b0 || r.bn == '0) return;
+    real ti, pll_bn;
+    if (gain_file == "" || r.set.enable == 1'b0) return;
     fd = $fopen(gain_file, "a");
     if (fd == 0) return;
     ti = real'(r.set.t) * real'(gain_model::chans[c].epoch_ms) * 1.0e-3;
     pll_bn = (r.set.mode == ModePll) ? real'(r.bn) / 256.0 : 0.0;
-    fll_bw = (r.set.mode == ModeFll) ? real'(r.bn) / 256.0 : 0.0;
     $fwrite(fd, "%s %0d %0d %0d %0d 0 %.9e %.9e %.6f %.6f 0.0 %0d 0.5", test_name, c,
-            r.set.mode, r.set.pll_states, (r.set.mode == ModeFll) ? r.set.fll_states : 0, ti,
-            ti / 2.0, pll_bn, fll_bw, r.set.t);
+            r.set.mode, r.set.pll_states, r.set.fll_states, ti, x.spacing, pll_bn, x.g.fbw,
+            r.set.t);
     $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d 0 0 0 0 1\n", r.set.gc.mant,
             r.set.gc.expo, r.set.gf.mant, r.set.gf.expo, r.set.gr.mant, r.set.gr.expo,
             r.set.hf.mant, r.set.hf.expo, r.set.hr.mant, r.set.hr.expo);
@@ -1218,6 +1233,21 @@ module tb_gain_checks #(
         expect_set(50 + i, ChanModePllStart, 40.0, 1, 1);
       end
     end
+    // Adaptive sets with an FLL assist: a data channel with 20-epoch bits,
+    // where T above 20 splits the FLL halves per bit, and a pilot channel
+    for (int states = 1; states <= 2; states++) begin
+      gain_model::adaptive_fll = states;
+      write_ctrl();
+      setup(56 + states, 1, 0);
+      gain_model::chans[56 + states].pilot = states == 2;
+      expect_set(56 + states, ChanModePullIn, 0.0, 0, 20);
+      for (int cn = 8; cn <= 40; cn += 4) begin
+        send_status(56 + states, ChanModeAdaptive, real'(cn), 1, 20);
+        expect_set(56 + states, ChanModeAdaptive, real'(cn), 1, 20);
+      end
+    end
+    gain_model::adaptive_fll = 0;
+    write_ctrl();
     rc = $system($sformatf("python3 dv/tracking/check_bandwidth.py %s > %s.out 2>&1", gain_file,
                            gain_file));
     check(rc == 0, $sformatf("noise bandwidth check exited %0d", rc));
