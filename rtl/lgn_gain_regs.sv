@@ -75,7 +75,7 @@ module lgn_gain_regs
   localparam logic [HzW-1:0] PullInReset = 16'h0A00;
   localparam logic [HzW-1:0] StartBnReset = 16'h3200;
   localparam logic [LogW-1:0] HystReset = 16'h0080;
-  localparam logic [IterW-1:0] LimitReset = 10'd64;
+  localparam logic [IterW-1:0] LimitReset = 10'd48;
   localparam logic [Cn0W-1:0] StepReset = 10'd8;
   localparam logic [NumBounds-1:0][LogW-1:0] BoundReset = {
     16'sd2126, 16'sd1276, 16'sd425, -16'sd425, -16'sd1276

@@ -320,7 +320,7 @@ exact, except where ``t`` is within 2^-12 relative of a whole number or
 A PIF set takes about 300 cycles. A Kalman set takes about 500 cycles plus
 84 per three-state iteration of a warm start, or about 4,400 cycles from a
 cold start. Requests from all 64 channels at once finish within one epoch
-(384,000 cycles), even when every solve runs to the default limit of 64
+(384,000 cycles), even when every solve runs to the default limit of 48
 iterations. ``GAIN_BUSY_CYCLES`` holds the length of the last period in
 which the unit was busy.
 
@@ -379,7 +379,7 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
    * - 0x01C
      - ``GAIN_KF_LIMIT``
      - RW
-     - 64
+     - 48
      - [9:0] iteration limit (values below 2 act as 2)
    * - 0x020
      - ``GAIN_PULLIN_BW``

@@ -194,7 +194,7 @@ module tb_gain_checks #(
     static real floor_qa = 0.01;
     static real jerk_default = 0.0;
     static real tol = 2.0 ** -10;
-    static int iter_limit = 64;
+    static int iter_limit = 48;
     static real pullin_bw = 10.0;
     static real start_bn = 50.0;
     static int pll_states = 3;
@@ -984,8 +984,8 @@ module tb_gain_checks #(
     check(word[0] == 1'b1, "limit flag");
     reg_read(chan_addr(50, 16), word);
     check(word[9:0] == 10'd3, $sformatf("iterations %0d", word[9:0]));
-    gain_model::iter_limit = 64;
-    reg_write(20'h0501C, 64);
+    gain_model::iter_limit = 48;
+    reg_write(20'h0501C, 48);
   endtask
 
   // Cycles of a PIF solve, of a doubling step and of a plain iteration
@@ -1042,8 +1042,8 @@ module tb_gain_checks #(
     end
     gain_model::pll_states = 3;
     write_ctrl();
-    gain_model::iter_limit = 64;
-    reg_write(20'h0501C, 64);
+    gain_model::iter_limit = 48;
+    reg_write(20'h0501C, 48);
   endtask
 
   // All channels at once, within one epoch: the first Kalman solves from a
@@ -1053,6 +1053,9 @@ module tb_gain_checks #(
     logic [31:0] word;
     int iterations;
     ready_percent = 100;
+    // With the FLL assist on, the most work a solve can carry
+    gain_model::adaptive_fll = 2;
+    write_ctrl();
     for (int c = 0; c < NumChannels; c++) setup(c, 7, 1);
     wait_idle();
     results.delete();
@@ -1061,7 +1064,7 @@ module tb_gain_checks #(
     reg_read(20'h05060, word);
     $display("budget: %0d cold Kalman solves took %0d cycles (budget %0d)", NumChannels, word,
              EpochBudget);
-    check(word > 0 && word <= EpochBudget, $sformatf("64 cold solves in %0d cycles", word));
+    check(word > 0 && word <= EpochBudget, $sformatf("cold solves in %0d cycles", word));
     for (int c = 0; c < NumChannels; c++) begin
       bit found;
       gain_result_t r;
@@ -1082,7 +1085,7 @@ module tb_gain_checks #(
       end
       $display("budget: %0d warm solves after a 0.75 dB step took %0d cycles, %0d iterations on average",
                NumChannels, word, iterations / NumChannels);
-      check(word > 0 && word <= EpochBudget, $sformatf("64 warm solves in %0d cycles", word));
+      check(word > 0 && word <= EpochBudget, $sformatf("warm solves in %0d cycles", word));
     end
 
     // A 9 dB step puts every warm solve at the iteration limit
@@ -1093,7 +1096,9 @@ module tb_gain_checks #(
     $display("budget: %0d warm solves after a 9 dB step took %0d cycles (limit count %0d)",
              NumChannels, word,
              iterations);
-    check(word > 0 && word <= EpochBudget, $sformatf("64 solves at the limit in %0d cycles", word));
+    check(word > 0 && word <= EpochBudget, $sformatf("solves at the limit in %0d cycles", word));
+    gain_model::adaptive_fll = 0;
+    write_ctrl();
     results.delete();
   endtask
 
@@ -1103,7 +1108,7 @@ module tb_gain_checks #(
     logic error;
     logic [19:0] addr;
     logic [31:0] resets[16] = '{
-        32'h0000_2231, 32'd8, 32'h00F1_8000, 32'd0, 32'h00EA_A3D7, 32'h80, 32'h00E8_4000, 32'd64,
+        32'h0000_2231, 32'd8, 32'h00F1_8000, 32'd0, 32'h00EA_A3D7, 32'h80, 32'h00E8_4000, 32'd48,
         32'h0A00, 32'h3200, 32'd0, 32'd0, 32'hFB04, 32'hFE57, 32'h01A9, 32'h04FC
     };
     logic [19:0] offsets[16] = '{
