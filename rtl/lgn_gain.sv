@@ -259,8 +259,10 @@ module lgn_gain
   );
 
   assign emit_chan = emit_info.chan[AddrW-1:0];
+  // A set from a level check asks for no further check, which bounds the
+  // chain when the hysteresis is set to zero
   assign t_moved = emit_accept && emit_keep && emit_info.mode == ChanModeAdaptive &&
-                   emit_info.t != t_cur_q[emit_chan];
+                   !emit_info.row_check && emit_info.t != t_cur_q[emit_chan];
   assign emit_accept = emit_valid && (!result_valid_q || result_ready_i);
   assign emit_keep = active_q[emit_chan] && gen_q[emit_chan] == emit_info.gen &&
                      (seen_q[emit_chan] ? mode_q[emit_chan] : ChanModePullIn) == emit_info.mode;

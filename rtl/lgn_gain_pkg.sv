@@ -192,6 +192,7 @@ package lgn_gain_pkg;
     chan_t chan;
     gen_t gen;
     chan_mode_e mode;
+    logic row_check;
     logic [Cn0W-1:0] cn0;
     logic [IntervalW-1:0] t;
     logic level_valid;

@@ -543,6 +543,7 @@ module lgn_gain_seq
     emit_info_o.chan = ctx_q.chan;
     emit_info_o.gen = ctx_q.gen;
     emit_info_o.mode = ctx_q.mode;
+    emit_info_o.row_check = ctx_q.row_check;
     emit_info_o.cn0 = ctx_q.cn0;
     emit_info_o.t = t_new_q;
     emit_info_o.level_valid = level_valid_q;

@@ -131,7 +131,9 @@ channels, only while ``GAIN_CTRL.enable`` is set and the channel's
 A solve that only jerks or a change of ``T`` triggered is a level check. It
 sends no set when the q_a level it finds equals the channel's current level,
 and otherwise runs as a full solve. Any other trigger before it starts makes
-it a full solve.
+it a full solve. A set that a level check produced queues no further level
+check, so a change of ``T`` leads to at most one more set until the next
+trigger of another kind.
 
 Status words of another generation are ignored. ``CmdStop`` clears the
 flag. A status word in mode idle stores the mode and clears the flag, and a

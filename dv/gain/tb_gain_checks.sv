@@ -624,8 +624,13 @@ module tb_gain_checks #(
   // Results
   gain_result_t results[$];
 
+  int sent[NumChannels];
+
   always @(posedge clk) begin
-    if (rst_n && result_valid && result_ready) results.push_back(result);
+    if (rst_n && result_valid && result_ready) begin
+      results.push_back(result);
+      sent[result.chan] <= sent[result.chan] + 1;
+    end
   end
 
   always @(negedge clk) begin
@@ -692,13 +697,14 @@ module tb_gain_checks #(
 
   // Checks the next set of a channel against the model of its mode. An
   // adaptive set that changes T queues a level check, which sends a further
-  // set only when the level moves.
+  // set only when the level moves, and a set from a level check queues none.
   task automatic expect_set(int c, chan_mode_e mode, real cn0_dbhz, bit synced, int period,
                             real rel = 2.0 ** -10);
     gain_result_t r;
-    bit found, again;
+    bit found, again, from_check;
     expected_t x;
     int t_before;
+    from_check = 0;
     do begin
       again = 0;
       t_before = gain_model::chans[c].t;
@@ -714,8 +720,9 @@ module tb_gain_checks #(
                                               c, r.limit, x.limited, x.iterations));
       end
       log_set(c, r, x);
-      if (mode == ChanModeAdaptive && x.t != t_before) begin
+      if (mode == ChanModeAdaptive && x.t != t_before && !from_check) begin
         again = gain_model::level_moves(c);
+        from_check = 1;
         if (!again) begin
           wait_idle();
           take_result(c, r, found);
@@ -853,11 +860,12 @@ module tb_gain_checks #(
   // flips the level and T. With it the channel keeps one level and one T.
   task automatic test_hysteresis();
     logic [31:0] word;
-    int first_t, first_level;
+    int first_t, first_level, first_sets;
     gain_model::jerk_default = 98.0;
     reg_write(20'h0500C, 32'($rtoi(gain_model::jerk_default * 256.0)));
     setup(30, 4);
     expect_set(30, ChanModePullIn, 0.0, 0, 1);
+    first_sets = sent[30];
     for (int i = 0; i < 8; i++) begin
       real cn0 = 28.5 + ((i % 2) ? 0.75 : 0.0);
       send_status(30, ChanModeAdaptive, cn0, 1, 1);
@@ -876,33 +884,28 @@ module tb_gain_checks #(
       end
     end
 
-    // Without hysteresis, at 29.25 dB-Hz every new T moves the level back, so
-    // the channel keeps asking with T alternating until the hysteresis returns
+    check(sent[30] - first_sets == 8, $sformatf("%0d sets for 8 triggers with hysteresis",
+                                                sent[30] - first_sets));
+
+    // Without hysteresis, near 29.5 dB-Hz every new T moves the level back,
+    // so each trigger costs two sets, while a level check asks for no second
+    // check and the chain stops
     begin
-      int sets = 0;
-      int changes = 0;
-      int last_t = 0;
-      gain_result_t r;
-      bit found;
+      int first;
       gain_model::hyst = 0.0;
       reg_write(20'h05014, 0);
       setup(31, 4);
       expect_set(31, ChanModePullIn, 0.0, 0, 1);
-      send_status(31, ChanModeAdaptive, 29.25, 1, 1);
-      repeat (40000) @(negedge clk);
-      forever begin
-        take_result(31, r, found);
-        if (!found) break;
-        sets++;
-        if (sets > 1 && int'(r.set.t) != last_t) changes++;
-        last_t = int'(r.set.t);
+      first = sent[31];
+      for (int i = 0; i < 6; i++) begin
+        real cn0 = 29.25 + ((i % 2) ? 0.625 : 0.0);
+        send_status(31, ChanModeAdaptive, cn0, 1, 1);
+        expect_set(31, ChanModeAdaptive, cn0, 1, 1);
       end
-      $display("hysteresis: without it, %0d sets and %0d changes of T in 40,000 cycles", sets,
-               changes);
-      check(sets >= 4 && changes >= 3, "the case cycles without hysteresis");
+      $display("hysteresis: without it, %0d sets for 6 triggers", sent[31] - first);
+      check(sent[31] - first >= 11, "the case flips the level on every trigger without hysteresis");
       gain_model::hyst = 0.5;
       reg_write(20'h05014, 32'h80);
-      wait_idle();
       results.delete();
     end
     gain_model::jerk_default = 0.0;
