@@ -158,7 +158,7 @@ module lgn_gain_seq
       ParCov3: load_value = gfloat_t'(cov_rdata_i[3*FloatW+:FloatW]);
       ParCov4: load_value = gfloat_t'(cov_rdata_i[4*FloatW+:FloatW]);
       ParCov5: load_value = gfloat_t'(cov_rdata_i[5*FloatW+:FloatW]);
-      ParPeriod: load_value = raw_int(MantW'(ctx_q.period), '0);
+      ParPeriod: load_value = raw_int((ctx_q.period == '0) ? MantW'(1) : MantW'(ctx_q.period), '0);
       default: load_value = FloatZero;
     endcase
   end
@@ -206,8 +206,9 @@ module lgn_gain_seq
                              (form_q == FormFll1 || form_q == FormFll2);
     conditions[CondAdaptFll0] = cfg_i.adaptive_fll == 2'd0;
     // Per-bit wipe-off: the FLL halves then span one bit, not the interval
-    conditions[CondSegmented] = !ctx_q.pilot && ctx_q.synced && ctx_q.period > PeriodW'(1'b1) &&
-                                PeriodW'(t_new_q) > ctx_q.period;
+    conditions[CondSegmented] = !ctx_q.pilot && ctx_q.synced &&
+                                PeriodW'(t_new_q) > ((ctx_q.period == '0) ? PeriodW'(1'b1) :
+                                                                             ctx_q.period);
     conditions[CondFormPll1] = form_q == FormPll1;
     conditions[CondFormPll2] = form_q == FormPll2;
     conditions[CondFormFll1] = form_q == FormFll1;

@@ -482,7 +482,8 @@ module tb_gain_checks #(
             // FLL assist, whose halves span one bit under per-bit wipe-off
             if (adaptive_fll > 0) begin
               int segment;
-              segment = (!chans[c].pilot && synced && period > 1 && x.t > period) ? period : x.t;
+              segment = (!chans[c].pilot && synced && x.t > ((period < 2) ? 1 : period)) ?
+                        ((period < 2) ? 1 : period) : x.t;
               x.spacing = real'(segment) * e / 2.0;
               pif(adaptive_fll + 2, 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l), ti, x.g, 0,
                   ti / x.spacing);
@@ -1253,6 +1254,14 @@ module tb_gain_checks #(
         send_status(56 + states, ChanModeAdaptive, real'(cn), 1, 20);
         expect_set(56 + states, ChanModeAdaptive, real'(cn), 1, 20);
       end
+    end
+    // A data channel with one-epoch symbols: past sync every epoch is its own
+    // FLL segment
+    setup(59, 1, 0);
+    expect_set(59, ChanModePullIn, 0.0, 0, 1);
+    for (int cn = 8; cn <= 40; cn += 8) begin
+      send_status(59, ChanModeAdaptive, real'(cn), 1, 1);
+      expect_set(59, ChanModeAdaptive, real'(cn), 1, 1);
     end
     gain_model::adaptive_fll = 0;
     write_ctrl();
