@@ -131,7 +131,9 @@ channels, only while ``GAIN_CTRL.enable`` is set and the channel's
 A solve that only jerks or a change of ``T`` triggered is a level check. It
 sends no set when the q_a level it finds equals the channel's current level,
 and otherwise runs as a full solve. Any other trigger before it starts makes
-it a full solve.
+it a full solve. A set that a level check produced queues no further level
+check, so a change of ``T`` leads to at most one more set until the next
+trigger of another kind.
 
 Status words of another generation are ignored. ``CmdStop`` clears the
 flag. A status word in mode idle stores the mode and clears the flag, and a
@@ -203,7 +205,9 @@ loop form. ``C`` is the linear interpolation of the table in
 column per form). The table puts the discrete loop's noise bandwidth at
 1.02 ``x / Ti``, inside the 3% window. The gains then follow the
 continuous formulas of :doc:`/tracking/loop` with ``Bd`` in place of
-``BN`` or ``BW``, and with the FLL half spacing ``tau = Ti / 2``. The set's
+``BN`` or ``BW``. The FLL half spacing is ``tau = L E / 2`` with the FLL
+segment ``L``: the period ``P`` when the status has ``pilot`` clear and
+``synced`` set and ``T > P`` (per-bit wipe-off), and ``T`` otherwise. The set's
 ``bn`` is the clamped ``x / Ti`` of its PLL (or of its FLL in FLL-only
 sets).
 
@@ -270,7 +274,8 @@ enable set.
      - fitted ``T``
      - FLL-assisted PLL
      - PLL of ``GAIN_CTRL.pll_states`` states, PIF at ``BN`` or Kalman as
-       ``GAIN_CHAN_CFG.kalman`` selects. FLL states 0.
+       ``GAIN_CHAN_CFG.kalman`` selects, and an FLL assist of
+       ``GAIN_CTRL.adaptive_fll`` states (0 to 2) at ``BW``.
    * - fallback
      - 1
      - FLL-only
@@ -317,7 +322,7 @@ exact, except where ``t`` is within 2^-12 relative of a whole number or
 A PIF set takes about 300 cycles. A Kalman set takes about 500 cycles plus
 84 per three-state iteration of a warm start, or about 4,400 cycles from a
 cold start. Requests from all 64 channels at once finish within one epoch
-(384,000 cycles), even when every solve runs to the default limit of 64
+(384,000 cycles), even when every solve runs to the default limit of 48
 iterations. ``GAIN_BUSY_CYCLES`` holds the length of the last period in
 which the unit was busy.
 
@@ -340,8 +345,9 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - RW
      - 0
      - [0] ``enable``, [1] ``osc`` (0 low, 1 high oscillator quality), [5:4]
-       ``pll_states`` (0 reads as 3), [9:8] ``start_fll`` (0 to 2), [13:12]
-       ``fallback_fll`` (1 or 2, 0 and 3 read as 2)
+       ``pll_states`` (0 reads as 3), [9:8] ``start_fll`` (0 to 2, 3 reads as 2), [13:12]
+       ``fallback_fll`` (1 or 2, 0 and 3 read as 2), [17:16]
+       ``adaptive_fll`` (0 to 2, 3 reads as 2)
    * - 0x004
      - ``GAIN_CN0_STEP``
      - RW
@@ -375,7 +381,7 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
    * - 0x01C
      - ``GAIN_KF_LIMIT``
      - RW
-     - 64
+     - 48
      - [9:0] iteration limit (values below 2 act as 2)
    * - 0x020
      - ``GAIN_PULLIN_BW``

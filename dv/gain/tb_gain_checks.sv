@@ -137,7 +137,7 @@ module tb_gain_checks #(
   } coef_row_t;
 
   typedef struct {
-    real gc, gf, gr, hf, hr, bn;
+    real gc, gf, gr, hf, hr, bn, fbw;
   } model_gains_t;
 
   typedef struct {
@@ -155,6 +155,7 @@ module tb_gain_checks #(
     real aided_jerk;
     bit jerk_held;
     bit aid_on;
+    bit pilot;
   } chan_model_t;
 
   // Expected set of one solve
@@ -169,6 +170,7 @@ module tb_gain_checks #(
     bit kalman;
     bit limited;
     int iterations;
+    real spacing;
   } expected_t;
 
   // Real-arithmetic model of the specification, in a class of static
@@ -192,12 +194,13 @@ module tb_gain_checks #(
     static real floor_qa = 0.01;
     static real jerk_default = 0.0;
     static real tol = 2.0 ** -10;
-    static int iter_limit = 64;
+    static int iter_limit = 48;
     static real pullin_bw = 10.0;
     static real start_bn = 50.0;
     static int pll_states = 3;
     static int start_fll = 2;
     static int fallback_fll = 2;
+    static int adaptive_fll = 0;
     static int osc = 0;
     static real corr_table[61][5];
 
@@ -220,12 +223,13 @@ module tb_gain_checks #(
     endfunction
 
     static function automatic void pif(int form, real bandwidth, real ti, inout model_gains_t g,
-                               input bit set_bn);
+                                       input bit set_bn, input real ratio = 2.0);
       real x, bd, w;
       x = bandwidth * ti;
       if (x < 2.0 ** -10) x = 2.0 ** -10;
       if (x > 2.0 ** -2.5) x = 2.0 ** -2.5;
       if (set_bn) g.bn = x / ti;
+      if (form >= 3) g.fbw = x / ti;
       bd = correction(form, log2r(x)) * x / ti;
       case (form)
         0: g.gc = 4.0 * bd * Ts;
@@ -240,11 +244,11 @@ module tb_gain_checks #(
           g.gf = 1.1 * w * w * ti * Ts;
           g.gr = w * w * w * ti * Ts * Ts;
         end
-        3: g.hf = 8.0 * bd * Ts;
+        3: g.hf = 4.0 * bd * Ts * ratio;
         default: begin
           w = bd / 0.53;
-          g.hf = 2.828 * w * Ts;
-          g.hr = 2.0 * w * w * Ts * Ts;
+          g.hf = 1.414 * w * Ts * ratio;
+          g.hr = w * w * Ts * Ts * ratio;
         end
       endcase
     endfunction
@@ -411,8 +415,9 @@ module tb_gain_checks #(
       real e, l, ti, qa, t_s, c_lin;
       int level, row, n;
       real k[3];
-      x = '{rel: rel, t: 1, known: 1, g: '{default: 0.0}, default: 0};
+      x = '{rel: rel, t: 1, known: 1, g: '{default: 0.0}, spacing: 0.0, default: 0};
       e = real'(chans[c].epoch_ms) * 1.0e-3;
+      x.spacing = e / 2.0;
       l = real'($rtoi(cn0_dbhz * 16.0 + 0.5)) * log2r(10.0) / 160.0;
       c_lin = 2.0 ** l;
       case (mode)
@@ -474,6 +479,16 @@ module tb_gain_checks #(
             end else begin
               pif(pll_states - 1, 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l), ti, x.g, 1);
             end
+            // FLL assist, whose halves span one bit under per-bit wipe-off
+            if (adaptive_fll > 0) begin
+              int segment;
+              segment = (!chans[c].pilot && synced && x.t > ((period < 2) ? 1 : period)) ?
+                        ((period < 2) ? 1 : period) : x.t;
+              x.spacing = real'(segment) * e / 2.0;
+              pif(adaptive_fll + 2, 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l), ti, x.g, 0,
+                  ti / x.spacing);
+              x.fll = adaptive_fll;
+            end
           end
           chans[c].level = level;
           chans[c].level_valid = 1;
@@ -532,7 +547,8 @@ module tb_gain_checks #(
   endtask
 
   task automatic write_ctrl();
-    reg_write(20'h05000, {18'd0, 2'(gain_model::fallback_fll), 2'd0, 2'(gain_model::start_fll), 2'd0, 2'(gain_model::pll_states), 2'd0,
+    reg_write(20'h05000, {14'd0, 2'(gain_model::adaptive_fll), 2'd0, 2'(gain_model::fallback_fll),
+                          2'd0, 2'(gain_model::start_fll), 2'd0, 2'(gain_model::pll_states), 2'd0,
                           1'(gain_model::osc), 1'b1});
   endtask
 
@@ -599,6 +615,7 @@ module tb_gain_checks #(
     status.synced = synced;
     status.period = PeriodW'(period);
     status.aid_on = gain_model::chans[c].aid_on;
+    status.pilot = gain_model::chans[c].pilot;
     status_valid = 1'b1;
     @(negedge clk);
     status_valid = 1'b0;
@@ -608,8 +625,13 @@ module tb_gain_checks #(
   // Results
   gain_result_t results[$];
 
+  int sent[NumChannels];
+
   always @(posedge clk) begin
-    if (rst_n && result_valid && result_ready) results.push_back(result);
+    if (rst_n && result_valid && result_ready) begin
+      results.push_back(result);
+      sent[result.chan] <= sent[result.chan] + 1;
+    end
   end
 
   always @(negedge clk) begin
@@ -676,13 +698,14 @@ module tb_gain_checks #(
 
   // Checks the next set of a channel against the model of its mode. An
   // adaptive set that changes T queues a level check, which sends a further
-  // set only when the level moves.
+  // set only when the level moves, and a set from a level check queues none.
   task automatic expect_set(int c, chan_mode_e mode, real cn0_dbhz, bit synced, int period,
                             real rel = 2.0 ** -10);
     gain_result_t r;
-    bit found, again;
+    bit found, again, from_check;
     expected_t x;
     int t_before;
+    from_check = 0;
     do begin
       again = 0;
       t_before = gain_model::chans[c].t;
@@ -697,9 +720,10 @@ module tb_gain_checks #(
         check(r.limit == x.limited, $sformatf("channel %0d: limit flag %0d, model %0d after %0d",
                                               c, r.limit, x.limited, x.iterations));
       end
-      log_set(c, r);
-      if (mode == ChanModeAdaptive && x.t != t_before) begin
+      log_set(c, r, x);
+      if (mode == ChanModeAdaptive && x.t != t_before && !from_check) begin
         again = gain_model::level_moves(c);
+        from_check = 1;
         if (!again) begin
           wait_idle();
           take_result(c, r, found);
@@ -710,18 +734,17 @@ module tb_gain_checks #(
   endtask
 
   // Gain sets for the noise bandwidth check, in its input format
-  function automatic void log_set(int c, gain_result_t r);
+  function automatic void log_set(int c, gain_result_t r, expected_t x);
     int fd;
-    real ti, pll_bn, fll_bw;
-    if (gain_file == "" || r.set.enable == 1'b0 || r.bn == '0) return;
+    real ti, pll_bn;
+    if (gain_file == "" || r.set.enable == 1'b0) return;
     fd = $fopen(gain_file, "a");
     if (fd == 0) return;
     ti = real'(r.set.t) * real'(gain_model::chans[c].epoch_ms) * 1.0e-3;
     pll_bn = (r.set.mode == ModePll) ? real'(r.bn) / 256.0 : 0.0;
-    fll_bw = (r.set.mode == ModeFll) ? real'(r.bn) / 256.0 : 0.0;
     $fwrite(fd, "%s %0d %0d %0d %0d 0 %.9e %.9e %.6f %.6f 0.0 %0d 0.5", test_name, c,
-            r.set.mode, r.set.pll_states, (r.set.mode == ModeFll) ? r.set.fll_states : 0, ti,
-            ti / 2.0, pll_bn, fll_bw, r.set.t);
+            r.set.mode, r.set.pll_states, r.set.fll_states, ti, x.spacing, pll_bn, x.g.fbw,
+            r.set.t);
     $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d 0 0 0 0 1\n", r.set.gc.mant,
             r.set.gc.expo, r.set.gf.mant, r.set.gf.expo, r.set.gr.mant, r.set.gr.expo,
             r.set.hf.mant, r.set.hf.expo, r.set.hr.mant, r.set.hr.expo);
@@ -838,11 +861,12 @@ module tb_gain_checks #(
   // flips the level and T. With it the channel keeps one level and one T.
   task automatic test_hysteresis();
     logic [31:0] word;
-    int first_t, first_level;
+    int first_t, first_level, first_sets;
     gain_model::jerk_default = 98.0;
     reg_write(20'h0500C, 32'($rtoi(gain_model::jerk_default * 256.0)));
     setup(30, 4);
     expect_set(30, ChanModePullIn, 0.0, 0, 1);
+    first_sets = sent[30];
     for (int i = 0; i < 8; i++) begin
       real cn0 = 28.5 + ((i % 2) ? 0.75 : 0.0);
       send_status(30, ChanModeAdaptive, cn0, 1, 1);
@@ -861,33 +885,28 @@ module tb_gain_checks #(
       end
     end
 
-    // Without hysteresis, at 29.25 dB-Hz every new T moves the level back, so
-    // the channel keeps asking with T alternating until the hysteresis returns
+    check(sent[30] - first_sets == 8, $sformatf("%0d sets for 8 triggers with hysteresis",
+                                                sent[30] - first_sets));
+
+    // Without hysteresis, near 29.5 dB-Hz every new T moves the level back,
+    // so each trigger costs two sets, while a level check asks for no second
+    // check and the chain stops
     begin
-      int sets = 0;
-      int changes = 0;
-      int last_t = 0;
-      gain_result_t r;
-      bit found;
+      int first;
       gain_model::hyst = 0.0;
       reg_write(20'h05014, 0);
       setup(31, 4);
       expect_set(31, ChanModePullIn, 0.0, 0, 1);
-      send_status(31, ChanModeAdaptive, 29.25, 1, 1);
-      repeat (40000) @(negedge clk);
-      forever begin
-        take_result(31, r, found);
-        if (!found) break;
-        sets++;
-        if (sets > 1 && int'(r.set.t) != last_t) changes++;
-        last_t = int'(r.set.t);
+      first = sent[31];
+      for (int i = 0; i < 6; i++) begin
+        real cn0 = 29.25 + ((i % 2) ? 0.625 : 0.0);
+        send_status(31, ChanModeAdaptive, cn0, 1, 1);
+        expect_set(31, ChanModeAdaptive, cn0, 1, 1);
       end
-      $display("hysteresis: without it, %0d sets and %0d changes of T in 40,000 cycles", sets,
-               changes);
-      check(sets >= 4 && changes >= 3, "the case cycles without hysteresis");
+      $display("hysteresis: without it, %0d sets for 6 triggers", sent[31] - first);
+      check(sent[31] - first >= 11, "the case flips the level on every trigger without hysteresis");
       gain_model::hyst = 0.5;
       reg_write(20'h05014, 32'h80);
-      wait_idle();
       results.delete();
     end
     gain_model::jerk_default = 0.0;
@@ -969,8 +988,8 @@ module tb_gain_checks #(
     check(word[0] == 1'b1, "limit flag");
     reg_read(chan_addr(50, 16), word);
     check(word[9:0] == 10'd3, $sformatf("iterations %0d", word[9:0]));
-    gain_model::iter_limit = 64;
-    reg_write(20'h0501C, 64);
+    gain_model::iter_limit = 48;
+    reg_write(20'h0501C, 48);
   endtask
 
   // Cycles of a PIF solve, of a doubling step and of a plain iteration
@@ -1027,8 +1046,8 @@ module tb_gain_checks #(
     end
     gain_model::pll_states = 3;
     write_ctrl();
-    gain_model::iter_limit = 64;
-    reg_write(20'h0501C, 64);
+    gain_model::iter_limit = 48;
+    reg_write(20'h0501C, 48);
   endtask
 
   // All channels at once, within one epoch: the first Kalman solves from a
@@ -1038,6 +1057,9 @@ module tb_gain_checks #(
     logic [31:0] word;
     int iterations;
     ready_percent = 100;
+    // With the FLL assist on, the most work a solve can carry
+    gain_model::adaptive_fll = 2;
+    write_ctrl();
     for (int c = 0; c < NumChannels; c++) setup(c, 7, 1);
     wait_idle();
     results.delete();
@@ -1046,7 +1068,7 @@ module tb_gain_checks #(
     reg_read(20'h05060, word);
     $display("budget: %0d cold Kalman solves took %0d cycles (budget %0d)", NumChannels, word,
              EpochBudget);
-    check(word > 0 && word <= EpochBudget, $sformatf("64 cold solves in %0d cycles", word));
+    check(word > 0 && word <= EpochBudget, $sformatf("cold solves in %0d cycles", word));
     for (int c = 0; c < NumChannels; c++) begin
       bit found;
       gain_result_t r;
@@ -1067,7 +1089,7 @@ module tb_gain_checks #(
       end
       $display("budget: %0d warm solves after a 0.75 dB step took %0d cycles, %0d iterations on average",
                NumChannels, word, iterations / NumChannels);
-      check(word > 0 && word <= EpochBudget, $sformatf("64 warm solves in %0d cycles", word));
+      check(word > 0 && word <= EpochBudget, $sformatf("warm solves in %0d cycles", word));
     end
 
     // A 9 dB step puts every warm solve at the iteration limit
@@ -1078,7 +1100,9 @@ module tb_gain_checks #(
     $display("budget: %0d warm solves after a 9 dB step took %0d cycles (limit count %0d)",
              NumChannels, word,
              iterations);
-    check(word > 0 && word <= EpochBudget, $sformatf("64 solves at the limit in %0d cycles", word));
+    check(word > 0 && word <= EpochBudget, $sformatf("solves at the limit in %0d cycles", word));
+    gain_model::adaptive_fll = 0;
+    write_ctrl();
     results.delete();
   endtask
 
@@ -1088,7 +1112,7 @@ module tb_gain_checks #(
     logic error;
     logic [19:0] addr;
     logic [31:0] resets[16] = '{
-        32'h0000_2231, 32'd8, 32'h00F1_8000, 32'd0, 32'h00EA_A3D7, 32'h80, 32'h00E8_4000, 32'd64,
+        32'h0000_2231, 32'd8, 32'h00F1_8000, 32'd0, 32'h00EA_A3D7, 32'h80, 32'h00E8_4000, 32'd48,
         32'h0A00, 32'h3200, 32'd0, 32'd0, 32'hFB04, 32'hFE57, 32'h01A9, 32'h04FC
     };
     logic [19:0] offsets[16] = '{
@@ -1218,6 +1242,29 @@ module tb_gain_checks #(
         expect_set(50 + i, ChanModePllStart, 40.0, 1, 1);
       end
     end
+    // Adaptive sets with an FLL assist: a data channel with 20-epoch bits,
+    // where T above 20 splits the FLL halves per bit, and a pilot channel
+    for (int states = 1; states <= 2; states++) begin
+      gain_model::adaptive_fll = states;
+      write_ctrl();
+      setup(56 + states, 1, 0);
+      gain_model::chans[56 + states].pilot = states == 2;
+      expect_set(56 + states, ChanModePullIn, 0.0, 0, 20);
+      for (int cn = 8; cn <= 40; cn += 4) begin
+        send_status(56 + states, ChanModeAdaptive, real'(cn), 1, 20);
+        expect_set(56 + states, ChanModeAdaptive, real'(cn), 1, 20);
+      end
+    end
+    // A data channel with one-epoch symbols: past sync every epoch is its own
+    // FLL segment
+    setup(59, 1, 0);
+    expect_set(59, ChanModePullIn, 0.0, 0, 1);
+    for (int cn = 8; cn <= 40; cn += 8) begin
+      send_status(59, ChanModeAdaptive, real'(cn), 1, 1);
+      expect_set(59, ChanModeAdaptive, real'(cn), 1, 1);
+    end
+    gain_model::adaptive_fll = 0;
+    write_ctrl();
     rc = $system($sformatf("python3 dv/tracking/check_bandwidth.py %s > %s.out 2>&1", gain_file,
                            gain_file));
     check(rc == 0, $sformatf("noise bandwidth check exited %0d", rc));
