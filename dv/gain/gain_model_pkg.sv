@@ -1,0 +1,631 @@
+// Real-arithmetic reference model of the gain unit
+package gain_model_pkg;
+
+  import lgn_pkg::*;
+  import lgn_track_pkg::*;
+
+  localparam real SamplePeriod = 1.0 / 48.0e6;
+  localparam real Pi = 3.14159265358979323846;
+  localparam real LambdaL1 = 0.190293673;
+  localparam real LambdaL5 = 0.254828049;
+  localparam int NumRows = 12;
+  localparam int TableRows = 61;
+
+  // Loop forms, in the column order of the correction table
+  typedef enum int {
+    FormPll1 = 0,
+    FormPll2 = 1,
+    FormPll3 = 2,
+    FormFll1 = 3,
+    FormFll2 = 4
+  } loop_form_e;
+
+  // Register number formats
+  function automatic real log2r(real value);
+    return $ln(value) / $ln(2.0);
+  endfunction
+
+  function automatic real real_value(logic [31:0] word);
+    int exponent = int'($signed(word[23:16]));
+    return real'(word[15:0]) * (2.0 ** exponent);
+  endfunction
+
+  // Largest mantissa that holds the value, so the word is exact for a power of two
+  function automatic logic [31:0] real_word(real value);
+    int exponent;
+    real scaled;
+    longint mantissa;
+    if (value <= 0.0) return '0;
+    exponent = $rtoi($floor(log2r(value))) - 15;
+    scaled = value / (2.0 ** exponent);
+    mantissa = longint'($floor(scaled + 0.5));
+    if (mantissa > 65535) begin
+      exponent++;
+      mantissa = longint'($floor(value / (2.0 ** exponent) + 0.5));
+    end
+    return {8'd0, 8'(exponent), 16'(mantissa)};
+  endfunction
+
+  function automatic real slope_value(logic [31:0] word);
+    return real'($signed(word[15:0])) / 4096.0;
+  endfunction
+
+  function automatic logic [31:0] slope_word(real value);
+    return {16'd0, 16'($rtoi($floor(value * 4096.0 + 0.5)))};
+  endfunction
+
+  function automatic real log_value(logic [31:0] word);
+    return real'($signed(word[15:0])) / 256.0;
+  endfunction
+
+  function automatic logic [31:0] log_word(real value);
+    return {16'd0, 16'($rtoi($floor(value * 256.0 + 0.5)))};
+  endfunction
+
+  function automatic real hz_value(logic [31:0] word);
+    return real'(word[15:0]) / 256.0;
+  endfunction
+
+  function automatic logic [31:0] hz_word(real value);
+    return {16'd0, 16'($rtoi($floor(value * 256.0 + 0.5)))};
+  endfunction
+
+  function automatic real gain_real(gain_t g);
+    return real'(g.mant) * (2.0 ** (-(16 + int'(g.expo))));
+  endfunction
+
+  // Base-2 logarithm of a programmed real, with the unit's value for zero
+  function automatic real real_log2(logic [31:0] word);
+    real value = real_value(word);
+    if (value <= 0.0) return -512.0;
+    return log2r(value);
+  endfunction
+
+  // Expected content of one result
+  typedef struct {
+    bit send;
+    int chan;
+    int gen;
+    int mode;
+    int t_low;
+    int t_high;
+    int loop_mode;
+    int pll_states;
+    int fll_states;
+    real gc;
+    real gf;
+    real gr;
+    real hf;
+    real hr;
+    logic [31:0] dp;
+    logic [31:0] di;
+    real bn;
+    real fll_bn;
+    bit kalman;
+    bit limit;
+    bit limit_sure;
+    int iterations;
+    real qa;
+    int level;
+    int level_alt;
+    real cn0;
+    real p[3][3];
+    int cov_n;
+  } gain_expect_t;
+
+  // Channel state as the specification keeps it
+  typedef struct {
+    bit active;
+    int gen;
+    int band;
+    int mode;
+    bit has_status;
+    int last_mode;
+    bit last_synced;
+    int last_period;
+    bit last_aid_on;
+    int last_cn0;
+    int t_prev;
+    bit has_set;
+    int cn0_set;
+    bit has_level;
+    int level;
+    bit cov_valid;
+    int cov_n;
+    real p[3][3];
+    bit jerk_held;
+    int jerk;
+    real qa_last;
+    bit host;
+    bit kalman;
+    int epoch_ms;
+  } gain_chan_t;
+
+  class gain_model;
+    // Registers
+    bit enable;
+    bit osc;
+    int pll_states;
+    int start_fll;
+    int fallback_fll;
+    int cn0_step;
+    logic [31:0] k_word;
+    int jerk_reg;
+    logic [31:0] qa_floor_word;
+    logic [31:0] hyst_word;
+    logic [31:0] tol_word;
+    int kf_limit;
+    logic [31:0] pullin_word;
+    logic [31:0] start_bn_word;
+    logic [31:0] dll_prop;
+    logic [31:0] dll_int;
+    logic [31:0] bound_word[1:5];
+    logic [31:0] coef[NumRows][8];
+    real table_c[TableRows][5];
+    bit table_loaded;
+
+    gain_chan_t chan[];
+
+    function new(int channels);
+      chan = new[channels];
+      foreach (chan[c]) begin
+        chan[c] = '{default: 0};
+        chan[c].t_prev = 1;
+        chan[c].epoch_ms = 1;
+      end
+      reset_registers();
+    endfunction
+
+    function void reset_registers();
+      enable = 0;
+      osc = 0;
+      pll_states = 3;
+      start_fll = 0;
+      fallback_fll = 2;
+      cn0_step = 8;
+      k_word = real_word(1.0);
+      jerk_reg = 0;
+      qa_floor_word = real_word(0.01);
+      hyst_word = log_word(0.5);
+      tol_word = real_word(2.0 ** -10);
+      kf_limit = 64;
+      pullin_word = hz_word(10.0);
+      start_bn_word = hz_word(50.0);
+      dll_prop = '0;
+      dll_int = '0;
+      bound_word[1] = 32'(16'(-1276));
+      bound_word[2] = 32'(16'(-425));
+      bound_word[3] = 32'd425;
+      bound_word[4] = 32'd1276;
+      bound_word[5] = 32'd2126;
+      foreach (coef[r, w]) coef[r][w] = '0;
+    endfunction
+
+    // Correction table: 61 rows of log2 x followed by one value per loop form
+    function bit load_table(string path);
+      int fd = $fopen(path, "r");
+      string line;
+      int row = 0;
+      if (fd == 0) return 0;
+      while (!$feof(fd) && row < TableRows) begin
+        real lx, c0, c1, c2, c3, c4;
+        line = "";
+        void'($fgets(line, fd));
+        if (line.len() == 0) continue;
+        if (line[0] == "#" || (line[0] >= "a" && line[0] <= "z") || (line[0] >= "A" && line[0] <= "Z")) continue;
+        if ($sscanf(line, "%f,%f,%f,%f,%f,%f", lx, c0, c1, c2, c3, c4) != 6) continue;
+        table_c[row][0] = c0;
+        table_c[row][1] = c1;
+        table_c[row][2] = c2;
+        table_c[row][3] = c3;
+        table_c[row][4] = c4;
+        row++;
+      end
+      $fclose(fd);
+      table_loaded = (row == TableRows);
+      return table_loaded;
+    endfunction
+
+    // Register writes mirrored from the testbench
+    function void write_ctrl(logic [31:0] word);
+      enable = word[0];
+      osc = word[1];
+      pll_states = (word[5:4] == 0) ? 3 : int'(word[5:4]);
+      start_fll = (word[9:8] > 2) ? 2 : int'(word[9:8]);
+      fallback_fll = (word[13:12] == 1) ? 1 : 2;
+    endfunction
+
+    function void write_chan_cfg(int c, logic [31:0] word);
+      chan[c].host = word[0];
+      chan[c].kalman = word[1];
+      chan[c].epoch_ms = (word[11:8] == 0) ? 1 : int'(word[11:8]);
+    endfunction
+
+    // Correction of one form at log2 x, by linear interpolation
+    function real correction(loop_form_e form, real lx);
+      real position = (lx + 10.0) * 8.0;
+      int index = $rtoi($floor(position));
+      real frac;
+      if (index < 0) index = 0;
+      if (index > TableRows - 2) index = TableRows - 2;
+      frac = position - real'(index);
+      return table_c[index][form] + frac * (table_c[index + 1][form] - table_c[index][form]);
+    endfunction
+
+    // PIF gains of one loop. Returns the clamped bandwidth x / Ti.
+    function real pif(loop_form_e form, real bandwidth, real ti, ref gain_expect_t e);
+      real x = bandwidth * ti;
+      real low = 2.0 ** -10;
+      real high = 2.0 ** -2.5;
+      real bd, w;
+      real tau = ti / 2.0;
+      if (x < low) x = low;
+      if (x > high) x = high;
+      bd = correction(form, log2r(x)) * x / ti;
+      case (form)
+        FormPll3: begin
+          w = bd / 0.7845;
+          e.gc = 2.4 * w * SamplePeriod;
+          e.gf = 1.1 * w * w * ti * SamplePeriod;
+          e.gr = w * w * w * ti * SamplePeriod * SamplePeriod;
+        end
+        FormPll2: begin
+          w = bd / 0.53;
+          e.gc = 1.414 * w * SamplePeriod;
+          e.gf = w * w * ti * SamplePeriod;
+        end
+        FormPll1: begin
+          w = 4.0 * bd;
+          e.gc = w * SamplePeriod;
+        end
+        FormFll2: begin
+          w = bd / 0.53;
+          e.hf = 1.414 * w * ti * SamplePeriod / tau;
+          e.hr = w * w * ti * SamplePeriod * SamplePeriod / tau;
+        end
+        default: begin
+          w = 4.0 * bd;
+          e.hf = w * ti * SamplePeriod / tau;
+        end
+      endcase
+      return x / ti;
+    endfunction
+
+    function real lambda(int c);
+      return (chan[c].band == int'(BandL5)) ? LambdaL5 : LambdaL1;
+    endfunction
+
+    // Appendix A bandwidth of the one-state FLL
+    function real appendix_bw(int c, real qa, real cn0_hz);
+      real epoch = real'(chan[c].epoch_ms) * 1.0e-3;
+      real th = epoch / 2.0;
+      real sigma2 = (1.0 + 1.0 / (2.0 * th * cn0_hz)) / (th * cn0_hz) / (4.0 * Pi * Pi * th * th);
+      real b = qa * epoch * epoch * epoch / (lambda(c) * lambda(c) * sigma2);
+      real s1 = $sqrt(b * b + 16.0 * b);
+      real s2 = $sqrt(4.0 + s1);
+      real inner = 8.0 - s1 + (2.0 * b + 16.0) / s2;
+      real s3 = $sqrt((inner > 0.0) ? inner : 0.0);
+      real alpha = 1.0 + s2 / 2.0 - s3 / 2.0;
+      return alpha / (4.0 * epoch);
+    endfunction
+
+    // Number of boundaries at or below y
+    function int count_bounds(real y);
+      int n = 0;
+      for (int i = 1; i <= 5; i++) if (log_value(bound_word[i]) <= y) n++;
+      return n;
+    endfunction
+
+    // Level with hysteresis. alt differs from level when y is within 2^-10 of a decision point.
+    function void find_level(int c, real y, output int level, output int alt);
+      real h = log_value(hyst_word);
+      real slack = 2.0 ** -10;
+      int up_low, up_high, down_low, down_high;
+      if (!chan[c].has_level) begin
+        level = count_bounds(y);
+        alt = (count_bounds(y - slack) != level) ? count_bounds(y - slack) : count_bounds(y + slack);
+        return;
+      end
+      level = chan[c].level;
+      alt = level;
+      up_low = count_bounds(y - h - slack);
+      up_high = count_bounds(y - h + slack);
+      down_low = count_bounds(y + h - slack);
+      down_high = count_bounds(y + h + slack);
+      if (count_bounds(y - h) > level) level = count_bounds(y - h);
+      else if (count_bounds(y + h) < level) level = count_bounds(y + h);
+      if (up_low != up_high && up_high > chan[c].level) alt = (level == up_high) ? ((up_low > chan[c].level) ? up_low : chan[c].level) : up_high;
+      if (down_low != down_high && down_low < chan[c].level) alt = (level == down_low) ? ((down_high < chan[c].level) ? down_high : chan[c].level) : down_low;
+    endfunction
+
+    // q_a of a solve
+    function real find_qa(int c);
+      real k = real_value(k_word);
+      real floor_value = real_value(qa_floor_word);
+      real jerk;
+      real qa;
+      real epoch = real'(chan[c].epoch_ms) * 1.0e-3;
+      if (k < 0.5) k = 0.5;
+      if (k > 1.0) k = 1.0;
+      if (floor_value < 2.0 ** -24) floor_value = 2.0 ** -24;
+      jerk = (chan[c].last_aid_on && chan[c].jerk_held) ? real'(chan[c].jerk) : real'(jerk_reg);
+      jerk = jerk / 256.0;
+      qa = k * k * jerk * jerk * real'(chan[c].t_prev) * epoch;
+      return (qa > floor_value) ? qa : floor_value;
+    endfunction
+
+    // Interval fitted to the period
+    static function int fit_t(int request, int period, bit synced);
+      int p = (period < 2) ? 1 : period;
+      if (p > 1 && !synced) return 1;
+      if (p == 1) return request;
+      if (request >= p) return p * (request / p);
+      for (int d = request; d >= 1; d--) if (p % d == 0) return d;
+      return 1;
+    endfunction
+
+    static function int clamp_t(real t);
+      real whole = $floor(t);
+      if (whole < 1.0) return 1;
+      if (whole > 200.0) return 200;
+      return $rtoi(whole);
+    endfunction
+
+    // Steady-state Kalman gain by the Riccati recursion of the specification
+    function void riccati(int c, int n, real ti, real qa, real cn0_hz, ref gain_expect_t e);
+      real a[3][3];
+      real q[3][3];
+      real p[3][3];
+      real m[3][3];
+      real kg[3];
+      real kprev[3];
+      real tol = real_value(tol_word);
+      int limit = (kf_limit == 0) ? 2 : kf_limit;
+      real scale = qa / (lambda(c) * lambda(c));
+      real r = (1.0 + 1.0 / (2.0 * ti * cn0_hz)) / (2.0 * ti * cn0_hz) / (4.0 * Pi * Pi);
+      bit converged = 0;
+      int iterations = 0;
+      int first_converged = 0;
+      real ti2 = ti * ti;
+      a = '{'{1.0, ti, ti2 / 2.0}, '{0.0, 1.0, ti}, '{0.0, 0.0, 1.0}};
+      q = '{'{scale * ti2 * ti2 * ti / 20.0, scale * ti2 * ti2 / 8.0, scale * ti2 * ti / 6.0},
+            '{scale * ti2 * ti2 / 8.0, scale * ti2 * ti / 3.0, scale * ti2 / 2.0},
+            '{scale * ti2 * ti / 6.0, scale * ti2 / 2.0, scale * ti}};
+      for (int i = 0; i < 3; i++) begin
+        kg[i] = 0.0;
+        kprev[i] = 0.0;
+        for (int j = 0; j < 3; j++) p[i][j] = (chan[c].cov_valid && chan[c].cov_n == n) ? chan[c].p[i][j] : 0.0;
+      end
+      while (iterations < limit && !converged) begin
+        real s;
+        iterations++;
+        for (int i = 0; i < n; i++)
+          for (int j = 0; j < n; j++) begin
+            real sum = q[i][j];
+            for (int u = 0; u < n; u++)
+              for (int v = 0; v < n; v++) sum += a[i][u] * p[u][v] * a[j][v];
+            m[i][j] = sum;
+          end
+        s = m[0][0] + r;
+        for (int i = 0; i < n; i++) kg[i] = m[i][0] / s;
+        for (int i = 0; i < n; i++)
+          for (int j = 0; j < n; j++) p[i][j] = m[i][j] - kg[i] * m[0][j];
+        if (iterations >= 2) begin
+          converged = 1;
+          for (int i = 0; i < n; i++) begin
+            real diff = kg[i] - kprev[i];
+            real mag = (kg[i] < 0.0) ? -kg[i] : kg[i];
+            if (diff < 0.0) diff = -diff;
+            if (diff > tol * mag) converged = 0;
+          end
+        end
+        for (int i = 0; i < n; i++) kprev[i] = kg[i];
+      end
+      e.iterations = iterations;
+      e.limit = !converged;
+      // The unit rounds to 24 bits, so a stop within a few iterations of the limit may go
+      // either way. The flag is only compared where the model is far from that edge.
+      e.limit_sure = 1;
+      if (converged && iterations + 4 >= limit) e.limit_sure = 0;
+      if (!converged) begin
+        int more = 0;
+        real probe[3][3] = p;
+        real kp[3] = kg;
+        bit done = 0;
+        while (more < 4 && !done) begin
+          real s2;
+          real kn[3];
+          more++;
+          for (int i = 0; i < n; i++)
+            for (int j = 0; j < n; j++) begin
+              real sum = q[i][j];
+              for (int u = 0; u < n; u++)
+                for (int v = 0; v < n; v++) sum += a[i][u] * probe[u][v] * a[j][v];
+              m[i][j] = sum;
+            end
+          s2 = m[0][0] + r;
+          for (int i = 0; i < n; i++) kn[i] = m[i][0] / s2;
+          for (int i = 0; i < n; i++)
+            for (int j = 0; j < n; j++) probe[i][j] = m[i][j] - kn[i] * m[0][j];
+          done = 1;
+          for (int i = 0; i < n; i++) begin
+            real diff = kn[i] - kp[i];
+            real mag = (kn[i] < 0.0) ? -kn[i] : kn[i];
+            if (diff < 0.0) diff = -diff;
+            if (diff > tol * mag) done = 0;
+          end
+          kp = kn;
+        end
+        if (done) e.limit_sure = 0;
+      end
+      e.gc = kg[0] * SamplePeriod / ti;
+      e.gf = (n >= 2) ? kg[1] * SamplePeriod : 0.0;
+      e.gr = (n >= 3) ? kg[2] * SamplePeriod * SamplePeriod : 0.0;
+      e.cov_n = n;
+      for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) e.p[i][j] = p[i][j];
+    endfunction
+
+    // The result of a solve that starts now on channel c
+    // A forced T or level replaces the model's where the specification lets either neighbour
+    // result.
+    function automatic gain_expect_t predict(int c, int force_t = 0, int force_level = -1);
+      gain_expect_t e;
+      real epoch = real'(chan[c].epoch_ms) * 1.0e-3;
+      real cn0 = real'(chan[c].last_cn0);
+      real l = cn0 * log2r(10.0) / 160.0;
+      real cn0_hz = 10.0 ** (cn0 / 160.0);
+      int row;
+      e = '{default: 0};
+      e.chan = c;
+      e.gen = chan[c].gen;
+      e.mode = chan[c].mode;
+      e.dp = dll_prop;
+      e.di = dll_int;
+      e.cn0 = cn0;
+      e.limit_sure = 1;
+      e.send = chan[c].active && !(chan[c].mode == int'(ChanModeIdle) || chan[c].mode == int'(ChanModeLost));
+      e.qa = find_qa(c);
+      find_level(c, log2r(e.qa), e.level, e.level_alt);
+      if (force_level >= 0) e.level = force_level;
+      row = 2 * e.level + int'(osc);
+      e.t_low = 1;
+      e.t_high = 1;
+      case (chan[c].mode)
+        int'(ChanModePullIn): begin
+          e.loop_mode = int'(ModeFll);
+          e.fll_states = 2;
+          e.bn = pif(FormFll2, hz_value(pullin_word), epoch, e);
+          e.fll_bn = e.bn;
+        end
+        int'(ChanModePllStart): begin
+          e.loop_mode = int'(ModePll);
+          e.pll_states = 3;
+          e.fll_states = start_fll;
+          e.bn = pif(FormPll3, hz_value(start_bn_word), epoch, e);
+          if (start_fll == 2) e.fll_bn = pif(FormFll2, hz_value(pullin_word), epoch, e);
+          if (start_fll == 1) e.fll_bn = pif(FormFll1, hz_value(pullin_word), epoch, e);
+        end
+        int'(ChanModeAdaptive): begin
+          bit kalman = chan[c].kalman;
+          real lb1 = real_log2(coef[row][kalman ? 2 : 0]);
+          real mu1 = slope_value(coef[row][kalman ? 3 : 1]);
+          real t = (2.0 ** (lb1 - mu1 * l)) / epoch;
+          real ti;
+          int n = pll_states;
+          int request_low = clamp_t(t * (1.0 - 2.0 ** -12));
+          int request_high = clamp_t(t * (1.0 + 2.0 ** -12));
+          e.t_low = fit_t(request_low, chan[c].last_period, chan[c].last_synced);
+          e.t_high = fit_t(request_high, chan[c].last_period, chan[c].last_synced);
+          if (force_t > 0) begin
+            e.t_low = force_t;
+            e.t_high = force_t;
+          end
+          e.loop_mode = int'(ModePll);
+          e.pll_states = n;
+          e.fll_states = 0;
+          e.kalman = kalman;
+          ti = real'(e.t_low) * epoch;
+          if (kalman) begin
+            riccati(c, n, ti, e.qa, cn0_hz, e);
+            e.bn = 0.0;
+          end else begin
+            real bn = 2.0 ** (real_log2(coef[row][4]) + slope_value(coef[row][5]) * l);
+            loop_form_e form = (n == 1) ? FormPll1 : (n == 2) ? FormPll2 : FormPll3;
+            e.bn = pif(form, bn, ti, e);
+          end
+        end
+        int'(ChanModeFallback): begin
+          e.loop_mode = int'(ModeFll);
+          e.fll_states = fallback_fll;
+          if (fallback_fll == 1) begin
+            e.bn = pif(FormFll1, appendix_bw(c, e.qa, cn0_hz), epoch, e);
+          end else begin
+            real bw = 2.0 ** (real_log2(coef[row][6]) + slope_value(coef[row][7]) * l);
+            e.bn = pif(FormFll2, bw, epoch, e);
+          end
+          e.fll_bn = e.bn;
+        end
+        default: e.send = 0;
+      endcase
+      return e;
+    endfunction
+
+    // State after a result was sent
+    function void commit(gain_expect_t e, int t_seen, int level_seen);
+      int c = e.chan;
+      chan[c].t_prev = t_seen;
+      chan[c].qa_last = e.qa;
+      chan[c].has_set = 1;
+      chan[c].cn0_set = $rtoi(e.cn0);
+      chan[c].has_level = 1;
+      chan[c].level = level_seen;
+      if (e.kalman) begin
+        chan[c].cov_valid = 1;
+        chan[c].cov_n = e.cov_n;
+        for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) chan[c].p[i][j] = e.p[i][j];
+      end
+    endfunction
+
+    // Start or handover
+    function void start(chan_cmd_t cmd);
+      int c = int'(cmd.chan);
+      chan[c].active = 1;
+      chan[c].gen = int'(cmd.gen);
+      chan[c].band = int'(cmd.track.band);
+      clear_state(c);
+    endfunction
+
+    function void clear_state(int c);
+      chan[c].mode = int'(ChanModePullIn);
+      chan[c].t_prev = 1;
+      chan[c].has_set = 0;
+      chan[c].has_level = 0;
+      chan[c].cov_valid = 0;
+      chan[c].jerk_held = 0;
+      chan[c].has_status = 0;
+    endfunction
+
+    function void stop(chan_cmd_t cmd);
+      int c = int'(cmd.chan);
+      chan[c].active = 0;
+      chan[c].gen = int'(cmd.gen);
+    endfunction
+
+    function bit may_trigger(int c);
+      return enable && chan[c].active && !chan[c].host;
+    endfunction
+
+    // A status word: stores it and tells whether it triggers a solve
+    function bit status(gain_status_t s);
+      int c = int'(s.chan);
+      bit trigger;
+      int diff;
+      if (!chan[c].active || int'(s.gen) != chan[c].gen) return 0;
+      if (s.restart) clear_state(c);
+      diff = int'(s.cn0) - chan[c].cn0_set;
+      if (diff < 0) diff = -diff;
+      trigger = s.restart || !chan[c].has_set || !chan[c].has_status
+             || int'(s.mode) != chan[c].last_mode || s.synced != chan[c].last_synced
+             || int'(s.period) != chan[c].last_period || diff > cn0_step;
+      chan[c].has_status = 1;
+      chan[c].mode = int'(s.mode);
+      chan[c].last_mode = int'(s.mode);
+      chan[c].last_synced = s.synced;
+      chan[c].last_period = int'(s.period);
+      chan[c].last_aid_on = s.aid_on;
+      chan[c].last_cn0 = int'(s.cn0);
+      if (s.mode == ChanModeIdle || s.mode == ChanModeLost) return 0;
+      return trigger && may_trigger(c);
+    endfunction
+
+    // An aided jerk: tells whether it triggers a solve
+    function bit jerk(aid_jerk_t j);
+      int c = int'(j.chan);
+      if (!chan[c].active) return 0;
+      chan[c].jerk_held = 1;
+      chan[c].jerk = int'(j.jerk);
+      return may_trigger(c) && (chan[c].mode == int'(ChanModeAdaptive) || chan[c].mode == int'(ChanModeFallback));
+    endfunction
+  endclass
+
+endpackage
