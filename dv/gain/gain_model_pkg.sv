@@ -81,6 +81,59 @@ package gain_model_pkg;
     return log2r(value);
   endfunction
 
+  // 3 by 3 matrices of the Riccati recursion
+  typedef real mat_t[3][3];
+
+  function automatic mat_t mat_zero();
+    mat_t m;
+    foreach (m[i, j]) m[i][j] = 0.0;
+    return m;
+  endfunction
+
+  function automatic mat_t mat_identity();
+    mat_t m = mat_zero();
+    for (int i = 0; i < 3; i++) m[i][i] = 1.0;
+    return m;
+  endfunction
+
+  function automatic mat_t mat_add(mat_t x, mat_t y);
+    mat_t m;
+    foreach (m[i, j]) m[i][j] = x[i][j] + y[i][j];
+    return m;
+  endfunction
+
+  function automatic mat_t mat_mul(mat_t x, mat_t y);
+    mat_t m;
+    foreach (m[i, j]) begin
+      m[i][j] = 0.0;
+      for (int k = 0; k < 3; k++) m[i][j] += x[i][k] * y[k][j];
+    end
+    return m;
+  endfunction
+
+  function automatic mat_t mat_transpose(mat_t x);
+    mat_t m;
+    foreach (m[i, j]) m[i][j] = x[j][i];
+    return m;
+  endfunction
+
+  function automatic mat_t mat_inverse(mat_t x);
+    mat_t m;
+    real det;
+    m[0][0] = x[1][1] * x[2][2] - x[1][2] * x[2][1];
+    m[0][1] = x[0][2] * x[2][1] - x[0][1] * x[2][2];
+    m[0][2] = x[0][1] * x[1][2] - x[0][2] * x[1][1];
+    m[1][0] = x[1][2] * x[2][0] - x[1][0] * x[2][2];
+    m[1][1] = x[0][0] * x[2][2] - x[0][2] * x[2][0];
+    m[1][2] = x[0][2] * x[1][0] - x[0][0] * x[1][2];
+    m[2][0] = x[1][0] * x[2][1] - x[1][1] * x[2][0];
+    m[2][1] = x[0][1] * x[2][0] - x[0][0] * x[2][1];
+    m[2][2] = x[0][0] * x[1][1] - x[0][1] * x[1][0];
+    det = x[0][0] * m[0][0] + x[0][1] * m[1][0] + x[0][2] * m[2][0];
+    foreach (m[i, j]) m[i][j] = m[i][j] / det;
+    return m;
+  endfunction
+
   // Expected content of one result
   typedef struct {
     bit send;
@@ -109,8 +162,10 @@ package gain_model_pkg;
     int level;
     int level_alt;
     real cn0;
-    real p[3][3];
+    mat_t p;
     int cov_n;
+    bit warm;
+    bit enable;
   } gain_expect_t;
 
   // Channel state as the specification keeps it
@@ -132,7 +187,7 @@ package gain_model_pkg;
     int level;
     bit cov_valid;
     int cov_n;
-    real p[3][3];
+    mat_t p;
     bit jerk_held;
     int jerk;
     real qa_last;
@@ -371,101 +426,87 @@ package gain_model_pkg;
       return $rtoi(whole);
     endfunction
 
-    // Steady-state Kalman gain by the Riccati recursion of the specification
+    // Steady-state Kalman gain: the plain recursion from a stored covariance, else doubling.
+    // The recursion runs four steps past the stop, only to tell whether a unit that rounds to
+    // 24 bits might stop on the other side of the limit.
     function void riccati(int c, int n, real ti, real qa, real cn0_hz, ref gain_expect_t e);
-      real a[3][3];
-      real q[3][3];
-      real p[3][3];
-      real m[3][3];
+      mat_t a, q, p, ak, g, h, m;
       real kg[3];
       real kprev[3];
+      real k_stop[3];
+      mat_t p_stop;
       real tol = real_value(tol_word);
       int limit = (kf_limit == 0) ? 2 : kf_limit;
       real scale = qa / (lambda(c) * lambda(c));
       real r = (1.0 + 1.0 / (2.0 * ti * cn0_hz)) / (2.0 * ti * cn0_hz) / (4.0 * Pi * Pi);
-      bit converged = 0;
-      int iterations = 0;
-      int first_converged = 0;
       real ti2 = ti * ti;
-      a = '{'{1.0, ti, ti2 / 2.0}, '{0.0, 1.0, ti}, '{0.0, 0.0, 1.0}};
-      q = '{'{scale * ti2 * ti2 * ti / 20.0, scale * ti2 * ti2 / 8.0, scale * ti2 * ti / 6.0},
-            '{scale * ti2 * ti2 / 8.0, scale * ti2 * ti / 3.0, scale * ti2 / 2.0},
-            '{scale * ti2 * ti / 6.0, scale * ti2 / 2.0, scale * ti}};
+      real q3[3][3];
+      bit warm = chan[c].cov_valid && chan[c].cov_n == n;
+      int converged_at = 0;
+      q3 = '{'{ti2 * ti2 * ti / 20.0, ti2 * ti2 / 8.0, ti2 * ti / 6.0},
+             '{ti2 * ti2 / 8.0, ti2 * ti / 3.0, ti2 / 2.0},
+             '{ti2 * ti / 6.0, ti2 / 2.0, ti}};
+      a = mat_identity();
+      q = mat_zero();
+      if (n >= 2) a[0][1] = ti;
+      if (n >= 3) begin
+        a[0][2] = ti2 / 2.0;
+        a[1][2] = ti;
+      end
+      for (int i = 0; i < n; i++) for (int j = 0; j < n; j++) q[i][j] = scale * q3[i][j];
+      p = warm ? chan[c].p : mat_zero();
+      ak = mat_transpose(a);
+      g = mat_zero();
+      g[0][0] = 1.0 / r;
+      h = q;
       for (int i = 0; i < 3; i++) begin
         kg[i] = 0.0;
         kprev[i] = 0.0;
-        for (int j = 0; j < 3; j++) p[i][j] = (chan[c].cov_valid && chan[c].cov_n == n) ? chan[c].p[i][j] : 0.0;
+        k_stop[i] = 0.0;
       end
-      while (iterations < limit && !converged) begin
-        real s;
-        iterations++;
-        for (int i = 0; i < n; i++)
-          for (int j = 0; j < n; j++) begin
-            real sum = q[i][j];
-            for (int u = 0; u < n; u++)
-              for (int v = 0; v < n; v++) sum += a[i][u] * p[u][v] * a[j][v];
-            m[i][j] = sum;
-          end
-        s = m[0][0] + r;
-        for (int i = 0; i < n; i++) kg[i] = m[i][0] / s;
-        for (int i = 0; i < n; i++)
-          for (int j = 0; j < n; j++) p[i][j] = m[i][j] - kg[i] * m[0][j];
-        if (iterations >= 2) begin
-          converged = 1;
-          for (int i = 0; i < n; i++) begin
-            real diff = kg[i] - kprev[i];
-            real mag = (kg[i] < 0.0) ? -kg[i] : kg[i];
-            if (diff < 0.0) diff = -diff;
-            if (diff > tol * mag) converged = 0;
-          end
+      p_stop = mat_zero();
+      for (int iteration = 1; iteration <= limit + 4; iteration++) begin
+        bit close = (iteration >= 2);
+        if (warm) begin
+          m = mat_add(mat_mul(mat_mul(a, p), mat_transpose(a)), q);
+          for (int i = 0; i < 3; i++) kg[i] = m[i][0] / (m[0][0] + r);
+          for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) p[i][j] = m[i][j] - kg[i] * m[0][j];
+        end else begin
+          mat_t w = mat_inverse(mat_add(mat_identity(), mat_mul(g, h)));
+          mat_t ak_next = mat_mul(mat_mul(ak, w), ak);
+          mat_t g_next = mat_add(g, mat_mul(mat_mul(mat_mul(ak, w), g), mat_transpose(ak)));
+          mat_t h_next = mat_add(h, mat_mul(mat_mul(mat_mul(mat_transpose(ak), h), w), ak));
+          ak = ak_next;
+          g = g_next;
+          h = h_next;
+          for (int i = 0; i < 3; i++) kg[i] = h[i][0] / (h[0][0] + r);
+          for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) p[i][j] = h[i][j] - kg[i] * h[0][j];
         end
-        for (int i = 0; i < n; i++) kprev[i] = kg[i];
-      end
-      e.iterations = iterations;
-      e.limit = !converged;
-      // The unit rounds to 24 bits, so a stop within a few iterations of the limit may go
-      // either way. The flag is only compared where the model is far from that edge.
-      e.limit_sure = 1;
-      if (converged && iterations + 4 >= limit) e.limit_sure = 0;
-      if (!converged) begin
-        int more = 0;
-        real probe[3][3] = p;
-        real kp[3] = kg;
-        bit done = 0;
-        while (more < 4 && !done) begin
-          real s2;
-          real kn[3];
-          more++;
-          for (int i = 0; i < n; i++)
-            for (int j = 0; j < n; j++) begin
-              real sum = q[i][j];
-              for (int u = 0; u < n; u++)
-                for (int v = 0; v < n; v++) sum += a[i][u] * probe[u][v] * a[j][v];
-              m[i][j] = sum;
-            end
-          s2 = m[0][0] + r;
-          for (int i = 0; i < n; i++) kn[i] = m[i][0] / s2;
-          for (int i = 0; i < n; i++)
-            for (int j = 0; j < n; j++) probe[i][j] = m[i][j] - kn[i] * m[0][j];
-          done = 1;
-          for (int i = 0; i < n; i++) begin
-            real diff = kn[i] - kp[i];
-            real mag = (kn[i] < 0.0) ? -kn[i] : kn[i];
-            if (diff < 0.0) diff = -diff;
-            if (diff > tol * mag) done = 0;
-          end
-          kp = kn;
+        for (int i = 0; i < 3; i++) begin
+          real diff = kg[i] - kprev[i];
+          real mag = (kg[i] < 0.0) ? -kg[i] : kg[i];
+          if (diff < 0.0) diff = -diff;
+          if (diff > tol * mag) close = 0;
+          kprev[i] = kg[i];
         end
-        if (done) e.limit_sure = 0;
+        if (iteration <= limit && converged_at == 0) begin
+          k_stop = kg;
+          p_stop = p;
+        end
+        if (close && converged_at == 0) converged_at = iteration;
+        if (converged_at != 0 && iteration >= limit) break;
       end
-      e.gc = kg[0] * SamplePeriod / ti;
-      e.gf = (n >= 2) ? kg[1] * SamplePeriod : 0.0;
-      e.gr = (n >= 3) ? kg[2] * SamplePeriod * SamplePeriod : 0.0;
+      e.limit = (converged_at == 0 || converged_at > limit);
+      e.iterations = e.limit ? limit : converged_at;
+      e.limit_sure = (converged_at == 0) || (converged_at + 2 <= limit);
+      e.gc = k_stop[0] * SamplePeriod / ti;
+      e.gf = (n >= 2) ? k_stop[1] * SamplePeriod : 0.0;
+      e.gr = (n >= 3) ? k_stop[2] * SamplePeriod * SamplePeriod : 0.0;
       e.cov_n = n;
-      for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) e.p[i][j] = p[i][j];
+      e.p = p_stop;
+      e.warm = warm;
     endfunction
 
-    // The result of a solve that starts now on channel c
     // A forced T or level replaces the model's where the specification lets either neighbour
     // result.
     function automatic gain_expect_t predict(int c, int force_t = 0, int force_level = -1);
@@ -483,7 +524,8 @@ package gain_model_pkg;
       e.di = dll_int;
       e.cn0 = cn0;
       e.limit_sure = 1;
-      e.send = chan[c].active && !(chan[c].mode == int'(ChanModeIdle) || chan[c].mode == int'(ChanModeLost));
+      e.send = chan[c].active && chan[c].mode != int'(ChanModeIdle);
+      e.enable = 1;
       e.qa = find_qa(c);
       find_level(c, log2r(e.qa), e.level, e.level_alt);
       if (force_level >= 0) e.level = force_level;
@@ -545,6 +587,12 @@ package gain_model_pkg;
           end
           e.fll_bn = e.bn;
         end
+        int'(ChanModeLost): begin
+          e.enable = 0;
+          e.loop_mode = int'(ModeFll);
+          e.dp = '0;
+          e.di = '0;
+        end
         default: e.send = 0;
       endcase
       return e;
@@ -562,7 +610,7 @@ package gain_model_pkg;
       if (e.kalman) begin
         chan[c].cov_valid = 1;
         chan[c].cov_n = e.cov_n;
-        for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) chan[c].p[i][j] = e.p[i][j];
+        chan[c].p = e.p;
       end
     endfunction
 
@@ -614,7 +662,7 @@ package gain_model_pkg;
       chan[c].last_period = int'(s.period);
       chan[c].last_aid_on = s.aid_on;
       chan[c].last_cn0 = int'(s.cn0);
-      if (s.mode == ChanModeIdle || s.mode == ChanModeLost) return 0;
+      if (s.mode == ChanModeIdle) return 0;
       return trigger && may_trigger(c);
     endfunction
 

@@ -85,6 +85,8 @@ module tb_gain;
   gain_expect_t expected[NumChannels][$];
   gen_t generation[NumChannels];
   int old_gen_allowed[NumChannels];
+  longint cmd_cycle[NumChannels];
+  longint valid_since = 0;
   int results_seen = 0;
   int results_stale = 0;
   int limit_pulses = 0;
@@ -131,6 +133,7 @@ module tb_gain;
         check(result_valid === 1'b1 && result === held_result,
               "result changed or fell while waiting for ready");
       end
+      if (result_valid && !held_valid) valid_since = cycle;
       held_valid <= result_valid && !result_ready;
       held_result <= result;
       if (limit_pulse === 1'b1) limit_pulses++;
@@ -252,7 +255,7 @@ module tb_gain;
     if (int'(r.set.mode) != e.loop_mode) begin ok = 0; why = {why, " loop mode"}; end
     if (int'(r.set.pll_states) != e.pll_states) begin ok = 0; why = {why, $sformatf(" pll states %0d", r.set.pll_states)}; end
     if (int'(r.set.fll_states) != e.fll_states) begin ok = 0; why = {why, $sformatf(" fll states %0d", r.set.fll_states)}; end
-    if (r.set.enable !== 1'b1) begin ok = 0; why = {why, " enable"}; end
+    if (r.set.enable !== e.enable) begin ok = 0; why = {why, " enable"}; end
     if (r.set.dp != e.dp[21:0] || r.set.di != e.di[21:0]) begin ok = 0; why = {why, " dll words"}; end
     begin
       gain_t got[5] = '{r.set.gc, r.set.gf, r.set.gr, r.set.hf, r.set.hr};
@@ -294,8 +297,10 @@ module tb_gain;
       check(0, $sformatf("result for channel %0d", c));
       return;
     end
-    if (old_gen_allowed[c] > 0 && int'(r.gen) != int'(generation[c])) begin
-      old_gen_allowed[c]--;
+    // A result that passed its generation check in the cycle of a command, or that was
+    // already waiting at the output, may carry the old generation.
+    if (int'(r.gen) != int'(generation[c]) && (old_gen_allowed[c] > 0 || valid_since <= cmd_cycle[c] + 3)) begin
+      if (old_gen_allowed[c] > 0) old_gen_allowed[c]--;
       results_stale++;
       check(1, "");
       return;
@@ -411,6 +416,8 @@ module tb_gain;
       cmd <= command;
       cmd_valid <= 1'b1;
       generation[c] = gen_t'(gen);
+      cmd_cycle[c] = cycle;
+      if (result_valid && int'(result.chan) == c) old_gen_allowed[c]++;
       expected[c].delete();
       if (op == CmdStart) begin
         model.start(command);
@@ -507,6 +514,7 @@ module tb_gain;
     for (int c = 0; c < NumChannels; c++) begin
       generation[c] = '0;
       old_gen_allowed[c] = 0;
+      cmd_cycle[c] = -100;
     end
     if (!model.load_table(table_file)) begin
       check(0, $sformatf("cannot read the correction table %s", table_file));
