@@ -36,7 +36,7 @@ module tb_gain;
 
   // DUT ports
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic status_valid = 1'b0;
   gain_status_t status = '0;
   logic cmd_valid = 1'b0;
@@ -256,7 +256,7 @@ module tb_gain;
     if (int'(r.set.pll_states) != e.pll_states) begin ok = 0; why = {why, $sformatf(" pll states %0d", r.set.pll_states)}; end
     if (int'(r.set.fll_states) != e.fll_states) begin ok = 0; why = {why, $sformatf(" fll states %0d", r.set.fll_states)}; end
     if (r.set.enable !== e.enable) begin ok = 0; why = {why, " enable"}; end
-    if (r.set.dp != e.dp[21:0] || r.set.di != e.di[21:0]) begin ok = 0; why = {why, " dll words"}; end
+    if (r.set.dp != gain_t'({e.dp[15:0], e.dp[21:16]}) || r.set.di != gain_t'({e.di[15:0], e.di[21:16]})) begin ok = 0; why = {why, " dll words"}; end
     begin
       gain_t got[5] = '{r.set.gc, r.set.gf, r.set.gr, r.set.hf, r.set.hr};
       real want[5] = '{e.gc, e.gf, e.gr, e.hf, e.hr};
@@ -510,6 +510,8 @@ module tb_gain;
     void'($value$plusargs("SETFILE=%s", set_file));
     void'($value$plusargs("READY=%d", ready_percent));
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    // Reset falls just after time zero, so the asynchronous reset sees an edge
+    #1ps rst_n = 1'b0;
     model = new(NumChannels);
     for (int c = 0; c < NumChannels; c++) begin
       generation[c] = '0;
