@@ -11,6 +11,32 @@ package gain_model_pkg;
   localparam int NumRows = 12;
   localparam int TableRows = 61;
 
+  // Register map of the gain unit
+  localparam logic [RegAddrW-1:0] CtrlAddr = RegionGain + 20'h000;
+  localparam logic [RegAddrW-1:0] Cn0StepAddr = RegionGain + 20'h004;
+  localparam logic [RegAddrW-1:0] KAddr = RegionGain + 20'h008;
+  localparam logic [RegAddrW-1:0] JerkAddr = RegionGain + 20'h00C;
+  localparam logic [RegAddrW-1:0] QaFloorAddr = RegionGain + 20'h010;
+  localparam logic [RegAddrW-1:0] HystAddr = RegionGain + 20'h014;
+  localparam logic [RegAddrW-1:0] TolAddr = RegionGain + 20'h018;
+  localparam logic [RegAddrW-1:0] LimitAddr = RegionGain + 20'h01C;
+  localparam logic [RegAddrW-1:0] PullinAddr = RegionGain + 20'h020;
+  localparam logic [RegAddrW-1:0] StartBnAddr = RegionGain + 20'h024;
+  localparam logic [RegAddrW-1:0] DllPropAddr = RegionGain + 20'h028;
+  localparam logic [RegAddrW-1:0] DllIntAddr = RegionGain + 20'h02C;
+  localparam logic [RegAddrW-1:0] BoundAddr = RegionGain + 20'h040;
+  localparam logic [RegAddrW-1:0] BusyAddr = RegionGain + 20'h060;
+  localparam logic [RegAddrW-1:0] SolveCountAddr = RegionGain + 20'h064;
+  localparam logic [RegAddrW-1:0] DropCountAddr = RegionGain + 20'h068;
+  localparam logic [RegAddrW-1:0] LimitCountAddr = RegionGain + 20'h06C;
+  localparam logic [RegAddrW-1:0] CoefAddr = RegionGain + 20'h100;
+  localparam logic [RegAddrW-1:0] ChanCfgOffset = 20'h00;
+  localparam logic [RegAddrW-1:0] ChanStatusOffset = 20'h04;
+  localparam logic [RegAddrW-1:0] ChanBnOffset = 20'h08;
+  localparam logic [RegAddrW-1:0] ChanFlagsOffset = 20'h0C;
+  localparam logic [RegAddrW-1:0] ChanIterOffset = 20'h10;
+  localparam logic [RegAddrW-1:0] ChanQaOffset = 20'h14;
+
   // Loop forms, in the column order of the correction table
   typedef enum int {
     FormPll1 = 0,
@@ -79,6 +105,30 @@ package gain_model_pkg;
     real value = real_value(word);
     if (value <= 0.0) return -512.0;
     return log2r(value);
+  endfunction
+
+  // Coefficient words of the Table III and Table V rows (row 2 level + osc, word w)
+  function automatic logic [31:0] table_word(int r, int w);
+    real pif_b1[12] = '{0.257, 0.700, 0.166, 0.190, 0.140, 0.140, 0.103, 0.104, 0.076, 0.074, 0.052, 0.052};
+    real pif_mu1[12] = '{0.559, 0.583, 0.527, 0.487, 0.501, 0.473, 0.467, 0.459, 0.448, 0.438, 0.416, 0.415};
+    real kf_b1[12] = '{0.272, 0.719, 0.247, 0.279, 0.211, 0.213, 0.163, 0.163, 0.121, 0.124, 0.092, 0.090};
+    real kf_mu1[12] = '{0.567, 0.588, 0.555, 0.526, 0.537, 0.514, 0.511, 0.502, 0.492, 0.493, 0.482, 0.473};
+    real b2[12] = '{1.191, 0.313, 1.677, 1.981, 2.212, 2.858, 3.597, 4.110, 5.662, 5.910, 8.271, 8.433};
+    real mu2[12] = '{0.288, 0.258, 0.278, 0.179, 0.251, 0.181, 0.213, 0.183, 0.193, 0.184, 0.191, 0.187};
+    // Table V has no q_a = 0 or 100 rows and no high-quality 1000 row. Those rows repeat the
+    // row of the next lower q_a that it has (0.1 for 0).
+    real b3[12] = '{0.133, 0.167, 0.133, 0.167, 0.246, 0.263, 0.420, 0.659, 0.420, 0.659, 1.049, 1.049};
+    real mu3[12] = '{0.314, 0.264, 0.314, 0.264, 0.279, 0.264, 0.264, 0.265, 0.264, 0.265, 0.264, 0.264};
+    case (w)
+      0: return real_word(pif_b1[r]);
+      1: return slope_word(pif_mu1[r]);
+      2: return real_word(kf_b1[r]);
+      3: return slope_word(kf_mu1[r]);
+      4: return real_word(b2[r]);
+      5: return slope_word(mu2[r]);
+      6: return real_word(b3[r]);
+      default: return slope_word(mu3[r]);
+    endcase
   endfunction
 
   // 3 by 3 matrices of the Riccati recursion
@@ -294,6 +344,37 @@ package gain_model_pkg;
       chan[c].host = word[0];
       chan[c].kalman = word[1];
       chan[c].epoch_ms = (word[11:8] == 0) ? 1 : int'(word[11:8]);
+    endfunction
+
+    // A register write. Returns the channel of a GAIN_CHAN_CFG write, which is a trigger, else -1.
+    function int write_register(logic [RegAddrW-1:0] addr, logic [31:0] wdata);
+      if (addr >= RegionGainChannel) begin
+        int c = int'((addr - RegionGainChannel) >> 8);
+        if ((addr & 20'hFF) == ChanCfgOffset && c < chan.size()) begin
+          write_chan_cfg(c, wdata);
+          return c;
+        end
+        return -1;
+      end
+      case (addr)
+        CtrlAddr: write_ctrl(wdata);
+        Cn0StepAddr: cn0_step = int'(wdata[9:0]);
+        KAddr: k_word = wdata;
+        JerkAddr: jerk_reg = int'(wdata[15:0]);
+        QaFloorAddr: qa_floor_word = wdata;
+        HystAddr: hyst_word = wdata;
+        TolAddr: tol_word = wdata;
+        LimitAddr: kf_limit = int'(wdata[9:0]);
+        PullinAddr: pullin_word = wdata;
+        StartBnAddr: start_bn_word = wdata;
+        DllPropAddr: dll_prop = wdata;
+        DllIntAddr: dll_int = wdata;
+        default: begin
+          if (addr >= BoundAddr && addr < BoundAddr + 20) bound_word[int'((addr - BoundAddr) >> 2) + 1] = wdata;
+          if (addr >= CoefAddr && addr < CoefAddr + 20'h180) coef[int'((addr - CoefAddr) >> 5)][int'(((addr - CoefAddr) >> 2) & 7)] = wdata;
+        end
+      endcase
+      return -1;
     endfunction
 
     // Correction of one form at log2 x, by linear interpolation

@@ -8,32 +8,6 @@ module tb_gain;
   localparam int NumChannels = 64;
   localparam int EpochCycles = 384000;
 
-  // Register map of the gain unit
-  localparam logic [RegAddrW-1:0] CtrlAddr = RegionGain + 20'h000;
-  localparam logic [RegAddrW-1:0] Cn0StepAddr = RegionGain + 20'h004;
-  localparam logic [RegAddrW-1:0] KAddr = RegionGain + 20'h008;
-  localparam logic [RegAddrW-1:0] JerkAddr = RegionGain + 20'h00C;
-  localparam logic [RegAddrW-1:0] QaFloorAddr = RegionGain + 20'h010;
-  localparam logic [RegAddrW-1:0] HystAddr = RegionGain + 20'h014;
-  localparam logic [RegAddrW-1:0] TolAddr = RegionGain + 20'h018;
-  localparam logic [RegAddrW-1:0] LimitAddr = RegionGain + 20'h01C;
-  localparam logic [RegAddrW-1:0] PullinAddr = RegionGain + 20'h020;
-  localparam logic [RegAddrW-1:0] StartBnAddr = RegionGain + 20'h024;
-  localparam logic [RegAddrW-1:0] DllPropAddr = RegionGain + 20'h028;
-  localparam logic [RegAddrW-1:0] DllIntAddr = RegionGain + 20'h02C;
-  localparam logic [RegAddrW-1:0] BoundAddr = RegionGain + 20'h040;
-  localparam logic [RegAddrW-1:0] BusyAddr = RegionGain + 20'h060;
-  localparam logic [RegAddrW-1:0] SolveCountAddr = RegionGain + 20'h064;
-  localparam logic [RegAddrW-1:0] DropCountAddr = RegionGain + 20'h068;
-  localparam logic [RegAddrW-1:0] LimitCountAddr = RegionGain + 20'h06C;
-  localparam logic [RegAddrW-1:0] CoefAddr = RegionGain + 20'h100;
-  localparam logic [RegAddrW-1:0] ChanCfgOffset = 20'h00;
-  localparam logic [RegAddrW-1:0] ChanStatusOffset = 20'h04;
-  localparam logic [RegAddrW-1:0] ChanBnOffset = 20'h08;
-  localparam logic [RegAddrW-1:0] ChanFlagsOffset = 20'h0C;
-  localparam logic [RegAddrW-1:0] ChanIterOffset = 20'h10;
-  localparam logic [RegAddrW-1:0] ChanQaOffset = 20'h14;
-
   // DUT ports
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -190,32 +164,8 @@ module tb_gain;
   endtask
 
   function automatic void mirror_write(logic [RegAddrW-1:0] addr, logic [31:0] wdata);
-    if (addr >= RegionGainChannel) begin
-      int c = int'((addr - RegionGainChannel) >> 8);
-      if ((addr & 20'hFF) == ChanCfgOffset && c < NumChannels) begin
-        model.write_chan_cfg(c, wdata);
-        if (model.may_trigger(c)) push_expected(c);
-      end
-      return;
-    end
-    case (addr)
-      CtrlAddr: model.write_ctrl(wdata);
-      Cn0StepAddr: model.cn0_step = int'(wdata[9:0]);
-      KAddr: model.k_word = wdata;
-      JerkAddr: model.jerk_reg = int'(wdata[15:0]);
-      QaFloorAddr: model.qa_floor_word = wdata;
-      HystAddr: model.hyst_word = wdata;
-      TolAddr: model.tol_word = wdata;
-      LimitAddr: model.kf_limit = int'(wdata[9:0]);
-      PullinAddr: model.pullin_word = wdata;
-      StartBnAddr: model.start_bn_word = wdata;
-      DllPropAddr: model.dll_prop = wdata;
-      DllIntAddr: model.dll_int = wdata;
-      default: begin
-        if (addr >= BoundAddr && addr < BoundAddr + 20) model.bound_word[int'((addr - BoundAddr) >> 2) + 1] = wdata;
-        if (addr >= CoefAddr && addr < CoefAddr + 20'h180) model.coef[int'((addr - CoefAddr) >> 5)][int'(((addr - CoefAddr) >> 2) & 7)] = wdata;
-      end
-    endcase
+    int c = model.write_register(addr, wdata);
+    if (c >= 0 && model.may_trigger(c)) push_expected(c);
   endfunction
 
   // Expected results
@@ -458,27 +408,8 @@ module tb_gain;
 
   // Table III and Table V rows, programmed as the specification states them
   task automatic program_tables();
-    real pif_b1[12] = '{0.257, 0.700, 0.166, 0.190, 0.140, 0.140, 0.103, 0.104, 0.076, 0.074, 0.052, 0.052};
-    real pif_mu1[12] = '{0.559, 0.583, 0.527, 0.487, 0.501, 0.473, 0.467, 0.459, 0.448, 0.438, 0.416, 0.415};
-    real kf_b1[12] = '{0.272, 0.719, 0.247, 0.279, 0.211, 0.213, 0.163, 0.163, 0.121, 0.124, 0.092, 0.090};
-    real kf_mu1[12] = '{0.567, 0.588, 0.555, 0.526, 0.537, 0.514, 0.511, 0.502, 0.492, 0.493, 0.482, 0.473};
-    real b2[12] = '{1.191, 0.313, 1.677, 1.981, 2.212, 2.858, 3.597, 4.110, 5.662, 5.910, 8.271, 8.433};
-    real mu2[12] = '{0.288, 0.258, 0.278, 0.179, 0.251, 0.181, 0.213, 0.183, 0.193, 0.184, 0.191, 0.187};
-    // Table V has no q_a = 0 or 100 rows and no high-quality 1000 row. Those rows repeat the
-    // next row that it has below them (0.1 for 0).
-    real b3[12] = '{0.133, 0.167, 0.133, 0.167, 0.246, 0.263, 0.420, 0.659, 0.420, 0.659, 1.049, 1.049};
-    real mu3[12] = '{0.314, 0.264, 0.314, 0.264, 0.279, 0.264, 0.264, 0.265, 0.264, 0.265, 0.264, 0.264};
-    for (int r = 0; r < 12; r++) begin
-      logic [RegAddrW-1:0] base = CoefAddr + RegAddrW'(r * 32);
-      reg_write(base + 0, real_word(pif_b1[r]));
-      reg_write(base + 4, slope_word(pif_mu1[r]));
-      reg_write(base + 8, real_word(kf_b1[r]));
-      reg_write(base + 12, slope_word(kf_mu1[r]));
-      reg_write(base + 16, real_word(b2[r]));
-      reg_write(base + 20, slope_word(mu2[r]));
-      reg_write(base + 24, real_word(b3[r]));
-      reg_write(base + 28, slope_word(mu3[r]));
-    end
+    for (int r = 0; r < NumRows; r++)
+      for (int w = 0; w < 8; w++) reg_write(CoefAddr + RegAddrW'(r * 32 + w * 4), table_word(r, w));
   endtask
 
   // One row of chosen coefficients on every row, for the interval tests

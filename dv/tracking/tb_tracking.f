@@ -18,4 +18,6 @@ rtl/lgn_track_regs.sv
 rtl/lgn_tracking.sv
 dv/tracking/trk_plant_pkg.sv
 dv/tracking/trk_model_pkg.sv
+dv/gain/gain_model_pkg.sv
+dv/tracking/trk_probe_pkg.sv
 dv/tracking/tb_tracking.sv

@@ -478,6 +478,10 @@ module tb_tracking;
       check(0, $sformatf("update for channel %0d", c));
       return;
     end
+    if (adaptive_run) begin
+      adaptive_update(got, at_cycle);
+      return;
+    end
 
     // Updates of an old generation may leave only before the command
     if (int'(got.gen) != int'(generation[c])) begin
@@ -597,6 +601,7 @@ module tb_tracking;
   // Sending epochs
 
   function automatic bit eligible(int c);
+    if (adaptive_run) return adaptive_eligible(c);
     if (!plant[c].running || sent_epochs[c] >= target_epochs[c]) return 0;
     if (awaiting_update(c)) begin
       if (cycle - last_dump_cycle[c] <= UpdateBudget + 20) return 0;
@@ -614,6 +619,11 @@ module tb_tracking;
     pending_check_t entry;
     bit closes;
     bit pushed = 0;
+
+    if (adaptive_run) begin
+      adaptive_epoch(c);
+      return;
+    end
 
     // Lock status once the previous epoch has left the loop engine
     if (!awaiting_update(c) && cycle - last_dump_cycle[c] > 100 && sent_epochs[c] > 1) begin
@@ -1464,6 +1474,8 @@ module tb_tracking;
     end
   endtask
 
+  `include "tb_tracking_adaptive.svh"
+
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("GAINFILE=%s", gain_file));
@@ -1510,7 +1522,11 @@ module tb_tracking;
       "aiding": test_aiding();
       "bandwidth": test_bandwidth();
       "jitter_30dbhz": test_jitter();
-      default: check(0, $sformatf("unknown test %s", test_name));
+      default: begin
+        bit known;
+        run_adaptive_test(test_name, known);
+        check(known, $sformatf("unknown test %s", test_name));
+      end
     endcase
 
     repeat (20) @(posedge clk);

@@ -1,0 +1,288 @@
+// Adaptive operation of tb_tracking: the gain and lock units close the loop, included in the
+// module. The plant runs without the loop model here, because the gain sets come from the gain
+// unit. A channel's next dump waits until its update has had time to land (the loop engine
+// takes 88 cycles) and until any gain solve that its last status asked for has returned.
+
+
+  localparam int AdaptiveGap = 120;
+  localparam int GainHoldLimit = 20000;
+
+  // Lock unit registers
+  localparam logic [RegAddrW-1:0] LockIrqEnAddr = RegionLock + 20'h00;
+  localparam logic [RegAddrW-1:0] Cn0CfgAddr = RegionLock + 20'h04;
+  localparam logic [RegAddrW-1:0] BitSyncAddr = RegionLock + 20'h1C;
+  localparam logic [RegAddrW-1:0] SecSyncAddr = RegionLock + 20'h20;
+  localparam logic [RegAddrW-1:0] ModeCn0Addr = RegionLock + 20'h24;
+  localparam logic [RegAddrW-1:0] LostCn0Addr = RegionLock + 20'h28;
+  localparam logic [RegAddrW-1:0] LockTimeoutAddr = RegionLock + 20'h30;
+  localparam logic [RegAddrW-1:0] LostTimeAddr = RegionLock + 20'h34;
+  localparam logic [RegAddrW-1:0] LockCfgOffset = 20'h00;
+  localparam logic [RegAddrW-1:0] LockStateOffset = 20'h04;
+  localparam logic [RegAddrW-1:0] LockEventsOffset = 20'h0C;
+
+  // Lock status word fields
+  function automatic int status_mode(logic [31:0] word);
+    return int'(word[18:16]);
+  endfunction
+
+  function automatic int status_t(logic [31:0] word);
+    return int'(word[15:8]);
+  endfunction
+
+  bit adaptive_run = 0;
+  gain_model_pkg::gain_model gmodel;
+  gain_model_pkg::gain_expect_t gain_pending[NumChannels];
+  bit tracks_pilot[NumChannels];
+  bit gain_hold[NumChannels];
+  longint gain_hold_since[NumChannels];
+  int gain_hold_timeouts = 0;
+  int unit_sets = 0;
+  int adaptive_updates = 0;
+  int freq_steps = 0;
+  real worst_freq_step = 0.0;
+  real freq_step_limit = 100.0;
+  bit have_update[NumChannels];
+  longint last_update_freq[NumChannels];
+  int adaptive_straddles = 0;
+  int adaptive_intervals = 0;
+  int last_end_epoch[NumChannels];
+
+  // Per-epoch record of the lock status word, and the mode machine's states in order
+  logic [31:0] status_trace[NumChannels][$];
+  int mode_sequence[NumChannels][$];
+  int mode_epoch[NumChannels][$];
+  int sync_count[NumChannels];
+
+  function automatic logic [RegAddrW-1:0] lock_addr(int c, logic [RegAddrW-1:0] offset);
+    return RegionLockChannel + RegAddrW'(c * 256) + offset;
+  endfunction
+
+  function automatic logic [RegAddrW-1:0] gain_chan_addr(int c, logic [RegAddrW-1:0] offset);
+    return RegionGainChannel + RegAddrW'(c * 256) + offset;
+  endfunction
+
+  // Gain registers go to the model that decides which status words ask for a solve
+  task automatic gain_write(logic [RegAddrW-1:0] addr, logic [31:0] wdata);
+    reg_write(addr, wdata);
+    void'(gmodel.write_register(addr, wdata));
+  endtask
+
+  // Sets of the gain unit, in the line format of check_bandwidth.py. Kalman sets have no BN.
+  function automatic void log_unit_set(int c, lgn_track_pkg::gain_result_t r, gain_model_pkg::gain_expect_t e);
+    int fd;
+    real ti = real'(r.set.t) * plant[c].epoch_seconds();
+    real bn = real'(r.bn) / 256.0;
+    bit pll = (r.set.mode == lgn_track_pkg::ModePll);
+    if (gain_file == "" || !r.set.enable || r.bn == 0) return;
+    fd = $fopen(gain_file, "a");
+    if (fd == 0) return;
+    $fwrite(fd, "unit_%s %0d %0d %0d %0d 0 %.9e %.9e %.6f %.6f 0 %0d 1", test_name, c,
+            r.set.mode, r.set.pll_states, r.set.fll_states, ti, ti / 2.0, pll ? bn : 0.0,
+            (r.set.fll_states == 0) ? 0.0 : pll ? e.fll_bn : bn, r.set.t);
+    $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d 0 0 0 0 1\n",
+            r.set.gc.mant, r.set.gc.expo, r.set.gf.mant, r.set.gf.expo, r.set.gr.mant,
+            r.set.gr.expo, r.set.hf.mant, r.set.hf.expo, r.set.hr.mant, r.set.hr.expo);
+    $fclose(fd);
+    unit_sets++;
+  endfunction
+
+  // Probe events
+  always @(posedge clk) begin
+    if (adaptive_run) begin
+      while (trk_probe_pkg::statuses.size() > 0) begin
+        lgn_track_pkg::gain_status_t s = trk_probe_pkg::statuses.pop_front().status;
+        int c = int'(s.chan);
+        if (gmodel.status(s)) begin
+          gain_pending[c] = gmodel.predict(c);
+          gain_hold[c] = gain_pending[c].send;
+          gain_hold_since[c] = cycle;
+        end else if (s.mode == lgn_track_pkg::ChanModeIdle) begin
+          gain_hold[c] = 0;
+        end
+      end
+      while (trk_probe_pkg::results.size() > 0) begin
+        lgn_track_pkg::gain_result_t r = trk_probe_pkg::results.pop_front().result;
+        int c = int'(r.chan);
+        if (r.gen == generation[c]) begin
+          gmodel.commit(gain_pending[c], int'(r.set.t), gain_pending[c].level);
+          log_unit_set(c, r, gain_pending[c]);
+          gain_hold[c] = 0;
+        end
+      end
+      while (trk_probe_pkg::modes.size() > 0) begin
+        lgn_track_pkg::mode_event_t m = trk_probe_pkg::modes.pop_front().event_word;
+        int c = int'(m.chan);
+        if (m.gen == generation[c]) begin
+          mode_sequence[c].push_back(int'(m.mode));
+          mode_epoch[c].push_back(sent_epochs[c]);
+        end
+      end
+      while (trk_probe_pkg::syncs.size() > 0) begin
+        lgn_track_pkg::sync_event_t s = trk_probe_pkg::syncs.pop_front().event_word;
+        if (s.gen == generation[int'(s.chan)]) sync_count[int'(s.chan)]++;
+      end
+    end
+  end
+
+  function automatic bit adaptive_eligible(int c);
+    if (!plant[c].running || sent_epochs[c] >= target_epochs[c]) return 0;
+    if (cycle - last_dump_cycle[c] < AdaptiveGap) return 0;
+    if (gain_hold[c]) begin
+      if (cycle - gain_hold_since[c] < GainHoldLimit) return 0;
+      gain_hold_timeouts++;
+      gain_hold[c] = 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic adaptive_epoch(int c);
+    epoch_dump_t next_dump = plant[c].make_dump();
+    if (!next_dump.partial) begin
+      phase_trace[c].push_back(plant[c].last_phase_error);
+      freq_trace[c].push_back(plant[c].last_freq_error * SampleRate);
+      epoch_of_end[c][longint'(next_dump.index)] = int'(next_dump.epoch);
+      status_trace[c].push_back(lock_status[c]);
+    end
+    offer_dump(next_dump, last_dump_cycle[c]);
+    sent_epochs[c]++;
+  endtask
+
+  // Updates go to the plant. The frequency of consecutive updates must not jump, and no
+  // interval of a data channel may straddle a bit edge once the loop has bit sync.
+  function automatic void adaptive_update(nco_update_t got, longint at_cycle);
+    int c = int'(got.chan);
+    longint n_e = longint'(got.apply_index) - UpdateDelay;
+    if (int'(got.gen) != int'(generation[c])) begin
+      check(at_cycle <= cmd_cycle[c] + 1, $sformatf("channel %0d update of an old generation at cycle %0d", c, at_cycle));
+      return;
+    end
+    adaptive_updates++;
+    if (have_update[c]) begin
+      real step = real'(longint'(got.carr_freq) - last_update_freq[c]) / Two48 * SampleRate;
+      if (step < 0.0) step = -step;
+      if (step > worst_freq_step) worst_freq_step = step;
+      if (step > freq_step_limit) begin
+        freq_steps++;
+        $error("channel %0d NCO frequency steps by %0.2f Hz between two updates", c, step);
+      end
+    end
+    have_update[c] = 1;
+    last_update_freq[c] = longint'(got.carr_freq);
+    if (epoch_of_end[c].exists(n_e)) begin
+      int last = epoch_of_end[c][n_e];
+      int first = last_end_epoch[c] + 1;
+      int start_index = first - plant_first_epoch(c);
+      if (!tracks_pilot[c] && last_end_epoch[c] >= 0 && start_index >= 0
+          && start_index < status_trace[c].size() && status_trace[c][start_index][3] && last > first) begin
+        bit ok = 1;
+        int length = last - first + 1;
+        for (int e = first + 1; e <= last; e++)
+          if (plant[c].is_bit_edge(e) && !(length % plant[c].epochs_per_bit == 0 && plant[c].is_bit_edge(first))) ok = 0;
+        adaptive_intervals++;
+        if (!ok) begin
+          adaptive_straddles++;
+          $error("channel %0d interval of epochs %0d to %0d straddles a bit edge after bit sync", c, first, last);
+        end
+      end
+      last_end_epoch[c] = last;
+    end
+    plant[c].take_update(got);
+  endfunction
+
+  // Epoch number of the first entry of a channel's traces
+  function automatic int plant_first_epoch(int c);
+    return 0;
+  endfunction
+
+  // Setup
+
+  task automatic adaptive_init();
+    adaptive_run = 1;
+    gmodel = new(NumChannels);
+    check(trk_probe_pkg::gain_bound && trk_probe_pkg::lock_bound, "the gain and lock unit probes are bound");
+    for (int c = 0; c < NumChannels; c++) begin
+      gain_hold[c] = 0;
+      have_update[c] = 0;
+      last_end_epoch[c] = -1;
+      sync_count[c] = 0;
+    end
+    for (int r = 0; r < gain_model_pkg::NumRows; r++)
+      for (int w = 0; w < 8; w++)
+        gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32 + w * 4), gain_model_pkg::table_word(r, w));
+    gain_write(gain_model_pkg::CtrlAddr, 32'h2001);
+  endtask
+
+  // Starts a channel in adaptive operation
+  task automatic adaptive_start(int c, signal_kind_e kind, real cn0, bit noise, real offset_hz,
+                                bit pilot, int bit_period, int pilot_sec_offset = 0,
+                                bit pilot_synced = 0, bit kalman = 0);
+    int epoch_ms;
+    configure(c, kind);
+    plant[c].set_cn0(cn0, noise);
+    tracks_pilot[c] = pilot;
+    epoch_ms = (kind == SignalE1) ? 4 : 1;
+    reg_write(chan_addr(c, TrackCfgOffset), {11'd0, 5'(bit_period), 3'd0, 1'b1, 7'd0, pilot});
+    reg_write(lock_addr(c, LockCfgOffset), (kind == SignalE1) ? 32'd2 : 32'd0);
+    gain_write(gain_chan_addr(c, 20'h00), {20'd0, 4'(epoch_ms), 6'd0, kalman, 1'b0});
+    start_channel(c, 4000 + 97 * c, offset_hz, 0, pilot_sec_offset);
+    gmodel.start(start_cmd[c]);
+    gain_pending[c] = gmodel.predict(c);
+    gain_hold[c] = gain_pending[c].send;
+    gain_hold_since[c] = cycle;
+    if (pilot_synced) plant[c].pilot_sync = 1;
+    status_trace[c].delete();
+    mode_sequence[c].delete();
+    mode_epoch[c].delete();
+    mode_sequence[c].push_back(int'(lgn_track_pkg::ChanModePullIn));
+    mode_epoch[c].push_back(0);
+    have_update[c] = 0;
+    last_end_epoch[c] = -1;
+  endtask
+
+  task automatic read_lock_state(int c, output real cn0, output bit valid, output logic [31:0] word);
+    reg_read(lock_addr(c, LockStateOffset), word);
+    cn0 = real'(word[9:0]) / 16.0;
+    valid = word[10];
+  endtask
+
+  function automatic string mode_name(int m);
+    case (m)
+      0: return "idle";
+      1: return "pull-in";
+      2: return "PLL start";
+      3: return "adaptive";
+      4: return "fallback";
+      5: return "lost";
+      default: return "?";
+    endcase
+  endfunction
+
+  function automatic string sequence_text(int c);
+    string text = "";
+    foreach (mode_sequence[c][k])
+      text = {text, (k == 0) ? "" : " > ", $sformatf("%s@%0d", mode_name(mode_sequence[c][k]), mode_epoch[c][k])};
+    return text;
+  endfunction
+
+  function automatic bit visited(int c, lgn_track_pkg::chan_mode_e m);
+    foreach (mode_sequence[c][k]) if (mode_sequence[c][k] == int'(m)) return 1;
+    return 0;
+  endfunction
+
+  // Epochs of a trace in which the lock status word had a given field
+  function automatic int first_epoch_with(int c, int bit_index);
+    foreach (status_trace[c][k]) if (status_trace[c][k][bit_index]) return k;
+    return -1;
+  endfunction
+
+  // Figures at the end of every adaptive test
+  task automatic adaptive_report();
+    $display("adaptive %s: %0d updates, %0d gain sets from the unit logged, worst frequency step %0.3f Hz between updates, %0d steps over %0.1f Hz",
+             test_name, adaptive_updates, unit_sets, worst_freq_step, freq_steps, freq_step_limit);
+    $display("adaptive %s: %0d intervals after bit sync, %0d straddled an edge, %0d gain holds timed out",
+             test_name, adaptive_intervals, adaptive_straddles, gain_hold_timeouts);
+    check(freq_steps == 0, "no NCO frequency step between updates");
+    check(adaptive_straddles == 0, "no interval straddles a bit edge after bit sync");
+  endtask
+
+  `include "tb_tracking_adaptive_tests.svh"

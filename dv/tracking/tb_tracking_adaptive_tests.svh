@@ -1,0 +1,371 @@
+// Tests of tb_tracking in adaptive operation, included in the module
+
+  // Runs every started channel to its target and waits for the last updates and gain sets
+  task automatic adaptive_run_to(int epochs[$]);
+    foreach (epochs[c]) if (epochs[c] > 0) run_epochs(c, epochs[c]);
+    @(posedge clk);
+    while (plant_busy()) @(posedge clk);
+    repeat (AdaptiveGap + 200) @(posedge clk);
+  endtask
+
+  task automatic run_all(int channels, int epochs);
+    int list[$];
+    for (int c = 0; c < channels; c++) list.push_back(epochs);
+    adaptive_run_to(list);
+  endtask
+
+  // C/N0 target: five signals at 25 to 45 dB-Hz, read after one second
+  task automatic test_cn0_target();
+    real levels[5] = '{25.0, 30.0, 35.0, 40.0, 45.0};
+    string names[5] = '{"GPS C/A", "E1 data", "E1 pilot, no secondary sync", "E1 pilot, secondary sync", "L5 pilot"};
+    int epochs[$];
+    real worst = 0.0;
+    adaptive_init();
+    for (int kind = 0; kind < 5; kind++) begin
+      for (int level = 0; level < 5; level++) begin
+        int c = 5 * kind + level;
+        case (kind)
+          0: adaptive_start(c, SignalGpsCa, levels[level], 1, 0.0, 0, 20);
+          1: adaptive_start(c, SignalE1, levels[level], 1, 0.0, 0, 1);
+          2: adaptive_start(c, SignalE1, levels[level], 1, 0.0, 1, 1, 7);
+          3: adaptive_start(c, SignalE1, levels[level], 1, 0.0, 1, 1, 0, 1);
+          default: adaptive_start(c, SignalL5, levels[level], 1, 0.0, 1, 1, 0, 1);
+        endcase
+        plant[c].bit_offset = 3 * c;
+        epochs.push_back((kind >= 1 && kind <= 3) ? 250 : 1000);
+      end
+    end
+    adaptive_run_to(epochs);
+    for (int kind = 0; kind < 5; kind++) begin
+      for (int level = 0; level < 5; level++) begin
+        int c = 5 * kind + level;
+        real cn0;
+        bit valid;
+        logic [31:0] word;
+        real error_db;
+        read_lock_state(c, cn0, valid, word);
+        error_db = cn0 - levels[level];
+        if ((error_db < 0.0 ? -error_db : error_db) > worst) worst = (error_db < 0.0) ? -error_db : error_db;
+        $display("cn0_target: %-28s truth %4.1f dB-Hz: estimate %6.3f dB-Hz after 1 s (%s, error %+0.3f dB)",
+                 names[kind], levels[level], cn0, valid ? "valid" : "NOT VALID", error_db);
+        check(valid, $sformatf("%s at %0.1f dB-Hz: C/N0 not valid after 1 s", names[kind], levels[level]));
+        check(error_db <= 1.0 && error_db >= -1.0,
+              $sformatf("%s at %0.1f dB-Hz: estimate %0.3f dB-Hz", names[kind], levels[level], cn0));
+      end
+    end
+    $display("cn0_target: worst error %0.3f dB", worst);
+    adaptive_report();
+  endtask
+
+  // Start of a strong channel: pull-in, FLL-assisted PLL at start-up values, adaptive
+  task automatic test_mode_sequence();
+    int want[3] = '{1, 2, 3};
+    adaptive_init();
+    adaptive_start(0, SignalGpsCa, 40.0, 1, 5.0, 0, 20);
+    adaptive_start(1, SignalE1, 40.0, 1, 3.0, 1, 1, 4);
+    adaptive_start(2, SignalL5, 40.0, 1, 5.0, 1, 1, 9);
+    begin
+      int epochs[$] = '{3000, 750, 3000};
+      adaptive_run_to(epochs);
+    end
+    for (int c = 0; c < 3; c++) begin
+      bit ok = (mode_sequence[c].size() == 3);
+      logic [31:0] last = status_trace[c][$];
+      for (int k = 0; k < 3 && k < mode_sequence[c].size(); k++) if (mode_sequence[c][k] != want[k]) ok = 0;
+      $display("mode_sequence: channel %0d: %s; final T %0d, phase lock %0d, bit sync %0d, |df| %0.3f Hz over the last 100 epochs",
+               c, sequence_text(c), status_t(last), last[1], last[3], final_freq_error(c, 100));
+      check(ok, $sformatf("channel %0d mode sequence %s", c, sequence_text(c)));
+      check(mode_sequence[c].size() < 2 || mode_epoch[c][1] * ((c == 1) ? 4 : 1) >= 75,
+            $sformatf("channel %0d left pull-in before 75 ms", c));
+      check(status_mode(last) == 3 && last[1], $sformatf("channel %0d not adaptive and phase locked at the end", c));
+      check(final_freq_error(c, 100) < 2.0, $sformatf("channel %0d ends %0.3f Hz off", c, final_freq_error(c, 100)));
+    end
+    adaptive_report();
+  endtask
+
+  // Bit sync by histogram at 25 dB-Hz, at four bit phases
+  task automatic test_bit_sync_25();
+    int offsets[4] = '{0, 7, 13, 19};
+    adaptive_init();
+    for (int c = 0; c < 4; c++) begin
+      adaptive_start(c, SignalGpsCa, 25.0, 1, 0.0, 0, 20);
+      plant[c].bit_offset = offsets[c];
+    end
+    run_all(4, 8000);
+    for (int c = 0; c < 4; c++) begin
+      real cn0;
+      bit valid;
+      logic [31:0] word;
+      int want = (20 - offsets[c] % 20) % 20;
+      int found = first_epoch_with(c, 3);
+      read_lock_state(c, cn0, valid, word);
+      $display("bit_sync_25: channel %0d, bit offset %0d: bit sync %0d at epoch %0d (%0.2f s), phase %0d (truth %0d)",
+               c, offsets[c], word[18], found, real'(found) / 1000.0, word[28:24], want);
+      check(word[18] && int'(word[28:24]) == want, $sformatf("channel %0d bit sync %0d phase %0d, truth %0d", c, word[18], word[28:24], want));
+    end
+    adaptive_report();
+  endtask
+
+  // Secondary sync of the 20-chip L5 pilot code from every initial offset
+  task automatic test_sec_sync();
+    int bound;
+    adaptive_init();
+    for (int c = 0; c < 20; c++) adaptive_start(c, SignalL5, 45.0, 1, 0.0, 1, 1, c);
+    // The search visits every offset within sec_len (W + 66) epochs, with W = 100 by default
+    bound = 20 * (100 + 66);
+    run_all(20, bound + 40);
+    for (int c = 0; c < 20; c++) begin
+      real cn0;
+      bit valid;
+      logic [31:0] word;
+      int aligned = (plant[c].pilot_sec_index == (plant[c].next_epoch + plant[c].pilot_sec_true_offset) % 20);
+      read_lock_state(c, cn0, valid, word);
+      $display("sec_sync: offset %2d: secondary sync %0d after %0d sync events, bank index aligned %0d",
+               c, word[19], sync_count[c], aligned);
+      check(word[19] && aligned, $sformatf("offset %0d: secondary sync %0d, aligned %0d within %0d epochs", c, word[19], aligned, bound));
+    end
+    adaptive_report();
+  endtask
+
+  // C/N0 falls through the PLL threshold for 0.7 s and recovers: fallback, then re-entry
+  // straight to adaptive with bit sync kept
+  task automatic test_cn0_dip();
+    int first_adaptive = -1;
+    bit start_again = 0;
+    logic [31:0] word;
+    real cn0;
+    bit valid;
+    adaptive_init();
+    adaptive_start(0, SignalGpsCa, 40.0, 1, 2.0, 0, 20);
+    run_all(1, 3000);
+    plant[0].set_cn0(15.0, 1);
+    run_all(1, 700);
+    plant[0].set_cn0(30.0, 1);
+    run_all(1, 4000);
+    foreach (mode_sequence[0][k]) begin
+      if (mode_sequence[0][k] == 3 && first_adaptive < 0) first_adaptive = k;
+      if (first_adaptive >= 0 && k > first_adaptive && mode_sequence[0][k] == 2) start_again = 1;
+    end
+    read_lock_state(0, cn0, valid, word);
+    $display("cn0_dip: %s; final C/N0 %0.2f dB-Hz, T %0d, |df| %0.3f Hz", sequence_text(0), cn0,
+             status_t(status_trace[0][$]), final_freq_error(0, 200));
+    check(visited(0, lgn_track_pkg::ChanModeFallback), "the dip drops the channel to fallback");
+    check(mode_sequence[0][$] == 3, "the channel re-enters adaptive");
+    check(!start_again, "re-entry does not pass through the start-up values");
+    check(!visited(0, lgn_track_pkg::ChanModeLost), "a 0.7 s dip does not lose the channel");
+    check(word[18], "bit sync kept through the dip");
+    check(final_freq_error(0, 200) < 2.0, "locked again after the dip");
+    adaptive_report();
+  endtask
+
+  // C/N0 below the lost threshold for longer than LOST_TIME: lost, open loop, then stopped
+  task automatic test_lost_stop();
+    logic [31:0] word;
+    real cn0;
+    bit valid;
+    int updates_at_lost;
+    adaptive_init();
+    adaptive_start(0, SignalGpsCa, 40.0, 1, 2.0, 0, 20);
+    run_all(1, 2000);
+    plant[0].set_cn0(10.0, 1);
+    run_all(1, 1500);
+    updates_at_lost = adaptive_updates;
+    run_all(1, 500);
+    reg_read(lock_addr(0, LockEventsOffset), word);
+    $display("lost_stop: %s; LOCK_EVENTS 0x%03x, %0d updates in the last 500 epochs", sequence_text(0), word[8:0],
+             adaptive_updates - updates_at_lost);
+    check(mode_sequence[0][$] == 5, "the channel ends lost");
+    check(word[7], "LOCK_EVENTS lost bit set");
+    check(adaptive_updates == updates_at_lost, "no update once the open-loop set is active");
+    check(status_trace[0][$][0] == 1'b0, "loop disabled in the lock status word");
+    stop_channel(0);
+    repeat (40) @(posedge clk);
+    reg_read(lock_addr(0, LockStateOffset), word);
+    check(!word[31] && word[22:20] == 3'd0, $sformatf("stopped channel reads LOCK_STATE 0x%08x", word));
+    reg_read(chan_addr(0, TrackStatusOffset), word);
+    check(!word[24], "tracking shows the channel stopped");
+    adaptive_report();
+  endtask
+
+  // T stays at one epoch until bit sync is declared, then moves up. Thresholds are lowered so
+  // that a 28 dB-Hz channel reaches the adaptive state before its bit sync.
+  task automatic weak_run(string label, real cn0_first, real cn0_last, int epochs);
+    int early_t = 0;
+    int max_t = 1;
+    int sync_epoch;
+    reg_write(ModeCn0Addr, {6'd0, 10'(24 * 16), 6'd0, 10'(24 * 16)});
+    adaptive_start(0, SignalGpsCa, cn0_first, 1, 1.0, 0, 20);
+    plant[0].bit_offset = 11;
+    for (int part = 0; part < 4; part++) begin
+      plant[0].set_cn0(cn0_first + (cn0_last - cn0_first) * real'(part) / 3.0, 1);
+      run_all(1, epochs / 4);
+    end
+    sync_epoch = first_epoch_with(0, 3);
+    foreach (status_trace[0][k]) begin
+      if (!status_trace[0][k][3] && status_t(status_trace[0][k]) > 1) early_t++;
+      if (status_t(status_trace[0][k]) > max_t) max_t = status_t(status_trace[0][k]);
+    end
+    $display("%s: %s; bit sync at epoch %0d, largest T %0d, %0d epochs with T above 1 before bit sync",
+             label, sequence_text(0), sync_epoch, max_t, early_t);
+    check(early_t == 0, "T stays at one epoch before bit sync");
+    check(sync_epoch >= 0 && max_t > 1, "T moves above one epoch once bit sync allows it");
+  endtask
+
+  task automatic test_t_before_bit_sync();
+    adaptive_init();
+    weak_run("t_before_bit_sync", 28.0, 28.0, 8000);
+    adaptive_report();
+  endtask
+
+  task automatic test_weak_adaptive();
+    adaptive_init();
+    weak_run("weak_adaptive", 30.0, 25.0, 12000);
+    adaptive_report();
+  endtask
+
+  // A 515 Hz/s frequency ramp from the start
+  task automatic test_ramp_515();
+    adaptive_init();
+    adaptive_start(0, SignalGpsCa, 40.0, 1, 0.0, 0, 20);
+    plant[0].traj = new(0.0, 300.0, 515.0, 0.0);
+    adaptive_start(1, SignalGpsCa, 40.0, 1, 0.0, 0, 20);
+    plant[1].traj = new(0.0, -200.0, -515.0, 0.0);
+    run_all(2, 4000);
+    for (int c = 0; c < 2; c++) begin
+      $display("ramp_515: channel %0d: %s; mean |df| %0.3f Hz and rms phase %0.2f deg over the last 500 epochs",
+               c, sequence_text(c), final_freq_error(c, 500), rms_phase_deg(c, 3500, 3999));
+      check(mode_sequence[c][$] == 3 && !visited(c, lgn_track_pkg::ChanModeLost), $sformatf("channel %0d adaptive at the end of the ramp", c));
+      check(final_freq_error(c, 500) < 2.0, $sformatf("channel %0d follows the ramp", c));
+    end
+    adaptive_report();
+  endtask
+
+  // Boost dynamics on a strong signal: 98 m/s^3 from the start, q_a from GAIN_JERK
+  task automatic test_boost();
+    adaptive_init();
+    gain_write(gain_model_pkg::JerkAddr, 98 * 256);
+    adaptive_start(0, SignalGpsCa, 45.0, 1, 0.0, 0, 20);
+    plant[0].traj = new(0.0, 500.0, 0.0, 98.0 / L1Wavelength);
+    run_all(1, 4000);
+    $display("boost: %s; final T %0d, rms phase %0.2f deg and mean |df| %0.3f Hz over the last 1000 epochs",
+             sequence_text(0), status_t(status_trace[0][$]), rms_phase_deg(0, 3000, 3999), final_freq_error(0, 1000));
+    check(mode_sequence[0][$] == 3 && !visited(0, lgn_track_pkg::ChanModeFallback), "the boost channel stays adaptive");
+    check(rms_phase_deg(0, 3000, 3999) < 15.0, "phase locked under boost dynamics");
+    adaptive_report();
+  endtask
+
+  // Restart while the gain unit solves for the channel
+  task automatic test_restart_solve();
+    logic [31:0] word;
+    int old_gen;
+    adaptive_init();
+    adaptive_start(0, SignalGpsCa, 40.0, 1, 2.0, 0, 20, 0, 0, 1);
+    run_all(1, 1500);
+    check(mode_sequence[0][$] == 3, "channel adaptive before the restart");
+    // A C/N0 step asks for a Kalman solve. The restart follows as soon as it is in flight.
+    plant[0].set_cn0(33.0, 1);
+    old_gen = int'(generation[0]);
+    fork
+      run_all(1, 200);
+      begin
+        do reg_read(gain_chan_addr(0, 20'h04), word);
+        while (!word[17]);
+        scheduler_paused = 1;
+        adaptive_start(0, SignalGpsCa, 40.0, 1, 2.0, 0, 20, 0, 0, 1);
+        scheduler_paused = 0;
+      end
+    join
+    run_all(1, 300);
+    reg_read(chan_addr(0, TrackStatusOffset), word);
+    $display("restart_solve: generation %0d to %0d, %s; TRACK_STATUS 0x%08x", old_gen, generation[0], sequence_text(0), word);
+    check(status_t(status_trace[0][0]) == 1 && status_mode(status_trace[0][0]) <= 1,
+          "the restarted channel starts at one epoch in pull-in");
+    check(int'(word[23:20]) == int'(generation[0]) && word[24], "running with the new generation");
+    adaptive_report();
+  endtask
+
+  // Jerk target with the gain unit's own set: 3-state PIF at BN = 18 Hz and T = 1 ms
+  task automatic test_jerk_gain();
+    int adaptive_from;
+    real error_deg;
+    adaptive_init();
+    for (int r = 0; r < gain_model_pkg::NumRows; r++) begin
+      gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32), 0);
+      gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32 + 16), gain_model_pkg::real_word(18.0));
+      gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32 + 20), 0);
+    end
+    adaptive_start(0, SignalGpsCa, 45.0, 0, 0.0, 0, 20);
+    plant[0].amplitude = 20.0;
+    plant[0].noise_on = 0;
+    plant[0].fixed_bits = 1;
+    plant[0].traj = new(0.0, 500.0, 0.0, 98.0 / L1Wavelength);
+    run_all(1, 2500);
+    adaptive_from = (mode_sequence[0][$] == 3) ? mode_epoch[0][$] : 2500;
+    error_deg = mean_phase_deg(0, 2200, 2499);
+    $display("jerk_gain: %s; gain unit set BN 18 Hz, T %0d: steady-state phase error %0.2f deg (target 15.35 deg within 10%%)",
+             sequence_text(0), status_t(status_trace[0][$]), error_deg);
+    check(adaptive_from <= 1500, "adaptive at least 1000 epochs before the measurement");
+    error_deg = (error_deg < 0.0) ? -error_deg : error_deg;
+    check(error_deg > 0.9 * 15.35 && error_deg < 1.1 * 15.35, $sformatf("jerk error %0.2f deg outside 13.82 to 16.89 deg", error_deg));
+    adaptive_report();
+  endtask
+
+  // Noise bandwidth of every PIF set that the gain unit produced, over three loop setups
+  task automatic test_gain_bandwidth();
+    logic [31:0] ctrl[3] = '{32'h2231, 32'h1121, 32'h2011};
+    int rc;
+    int fd;
+    string line;
+    int loops = 0;
+    bit summary = 0;
+    if (gain_file == "") gain_file = "tracking_unit_sets.txt";
+    fd = $fopen(gain_file, "w");
+    $fclose(fd);
+    adaptive_init();
+    foreach (ctrl[k]) begin
+      gain_write(gain_model_pkg::CtrlAddr, ctrl[k]);
+      for (int c = 0; c < 4; c++) adaptive_start(c, (c == 3) ? SignalE1 : SignalGpsCa, 27.0 + 6.0 * real'(c), 1, 2.0, c == 3, (c == 3) ? 1 : 20);
+      run_all(4, 2500);
+      plant[0].set_cn0(12.0, 1);
+      run_all(4, 400);
+      plant[0].set_cn0(30.0, 1);
+      run_all(4, 1500);
+      for (int c = 0; c < 4; c++) stop_channel(c);
+    end
+    rc = $system($sformatf("python3 dv/tracking/check_bandwidth.py %s > %s.out 2>&1", gain_file, gain_file));
+    check(rc == 0, $sformatf("noise bandwidth check of the unit's sets exited %0d", rc));
+    fd = $fopen({gain_file, ".out"}, "r");
+    check(fd != 0, "bandwidth check wrote no output");
+    while (fd != 0 && $fgets(line, fd) > 0) begin
+      $write("%s", line);
+      if (line.substr(0, 4) == "PASS ") loops++;
+      else if (line.substr(0, 4) == "FAIL ") check(0, {"bandwidth: ", line});
+      else if (line.substr(0, 9) == "bandwidth:") summary = 1;
+      else if (line.substr(0, 5) != "REPORT") check(0, {"bandwidth: unparsed line ", line});
+    end
+    if (fd != 0) $fclose(fd);
+    check(summary && loops > 0, $sformatf("bandwidth check: %0d loops within 3%%, summary %0d", loops, summary));
+    $display("gain_bandwidth: %0d sets of the gain unit, %0d loops within 3%% of their BN", unit_sets, loops);
+    adaptive_report();
+  endtask
+
+  // Tests of adaptive operation, by name; returns 0 for a name it does not know
+  task automatic run_adaptive_test(string name, output bit known);
+    known = 1;
+    case (name)
+      "cn0_target": test_cn0_target();
+      "mode_sequence": test_mode_sequence();
+      "bit_sync_25": test_bit_sync_25();
+      "sec_sync": test_sec_sync();
+      "cn0_dip": test_cn0_dip();
+      "lost_stop": test_lost_stop();
+      "t_before_bit_sync": test_t_before_bit_sync();
+      "weak_adaptive": test_weak_adaptive();
+      "ramp_515": test_ramp_515();
+      "boost": test_boost();
+      "restart_solve": test_restart_solve();
+      "jerk_gain": test_jerk_gain();
+      "gain_bandwidth": test_gain_bandwidth();
+      default: known = 0;
+    endcase
+  endtask

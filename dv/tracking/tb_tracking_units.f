@@ -1,0 +1,2 @@
+-f dv/tracking/tb_tracking.f
+dv/tracking/trk_unit_probes.sv
