@@ -1532,7 +1532,7 @@ module tb_tracking;
     repeat (20) @(posedge clk);
     for (int c = 0; c < channel_count; c++)
       check(plant[c].late_updates == 0, $sformatf("channel %0d: %0d updates applied late", c, plant[c].late_updates));
-    check(gain_limit_pulses == 0, $sformatf("gain_limit_o high in %0d cycles without a gain unit", gain_limit_pulses));
+    check(adaptive_run || gain_limit_pulses == 0, $sformatf("gain_limit_o high in %0d cycles without a gain unit", gain_limit_pulses));
     $display("tracking %s: %0d updates checked, %0d mismatched, worst latency %0d cycles, %0d cycles",
              test_name, updates_seen, update_mismatches, worst_latency, cycle);
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);

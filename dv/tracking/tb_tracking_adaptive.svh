@@ -37,6 +37,7 @@
   longint gain_hold_since[NumChannels];
   int gain_hold_timeouts = 0;
   int unit_sets = 0;
+  bit set_logged[string];
   int adaptive_updates = 0;
   int freq_steps = 0;
   real worst_freq_step = 0.0;
@@ -73,7 +74,13 @@
     real ti = real'(r.set.t) * plant[c].epoch_seconds();
     real bn = real'(r.bn) / 256.0;
     bit pll = (r.set.mode == lgn_track_pkg::ModePll);
+    string key;
     if (gain_file == "" || !r.set.enable || r.bn == 0) return;
+    // Sets that repeat (every pull-in set, say) are checked once
+    key = $sformatf("%0d %0d %0d %0d %0d %0d %0d %0d", r.set.t, r.set.mode, r.set.pll_states, r.set.fll_states,
+                    r.set.gc, r.set.gf, r.set.hf, r.bn);
+    if (set_logged.exists(key)) return;
+    set_logged[key] = 1;
     fd = $fopen(gain_file, "a");
     if (fd == 0) return;
     $fwrite(fd, "unit_%s %0d %0d %0d %0d 0 %.9e %.9e %.6f %.6f 0 %0d 1", test_name, c,
@@ -221,7 +228,7 @@
     plant[c].set_cn0(cn0, noise);
     tracks_pilot[c] = pilot;
     epoch_ms = (kind == SignalE1) ? 4 : 1;
-    reg_write(chan_addr(c, TrackCfgOffset), {11'd0, 5'(bit_period), 3'd0, 1'b1, 7'd0, pilot});
+    reg_write(chan_addr(c, TrackCfgOffset), (32'(bit_period) << 16) | (32'd1 << 12) | 32'(pilot));
     reg_write(lock_addr(c, LockCfgOffset), (kind == SignalE1) ? 32'd2 : 32'd0);
     gain_write(gain_chan_addr(c, 20'h00), {20'd0, 4'(epoch_ms), 6'd0, kalman, 1'b0});
     start_channel(c, 4000 + 97 * c, offset_hz, 0, pilot_sec_offset);
@@ -235,6 +242,26 @@
     mode_epoch[c].delete();
     mode_sequence[c].push_back(int'(lgn_track_pkg::ChanModePullIn));
     mode_epoch[c].push_back(0);
+    have_update[c] = 0;
+    last_end_epoch[c] = -1;
+  endtask
+
+  // Starts a channel in host operation with a fixed 3-state PLL at 5 Hz, T = 1
+  task automatic host_start(int c, signal_kind_e kind, real cn0, bit pilot, int bit_period,
+                            int pilot_sec_offset = 0, bit pilot_synced = 0);
+    loop_design_t plan;
+    configure(c, kind);
+    plant[c].set_cn0(cn0, 1);
+    tracks_pilot[c] = pilot;
+    plan = test_plans::host_design(1, plant[c].epoch_seconds(), 1, 3, 5.0, 0, 0.0, 1);
+    reg_write(chan_addr(c, TrackCfgOffset), (32'(bit_period) << 16) | (32'd1 << 4) | 32'(pilot));
+    reg_write(lock_addr(c, LockCfgOffset), (kind == SignalE1) ? 32'd2 : 32'd0);
+    load_design(c, plan, next_generation(c, 1));
+    start_channel(c, 4000 + 97 * c, 0.0, 0, pilot_sec_offset);
+    if (pilot_synced) plant[c].pilot_sync = 1;
+    status_trace[c].delete();
+    mode_sequence[c].delete();
+    mode_epoch[c].delete();
     have_update[c] = 0;
     last_end_epoch[c] = -1;
   endtask
@@ -275,8 +302,20 @@
     return -1;
   endfunction
 
+  // Registers of a channel, for the log
+  task automatic show_channel(int c);
+    logic [31:0] track_status, events, gain_status, lock_state;
+    reg_read(chan_addr(c, TrackStatusOffset), track_status);
+    reg_read(chan_addr(c, GainEventsOffset), events);
+    reg_read(gain_chan_addr(c, 20'h04), gain_status);
+    reg_read(lock_addr(c, LockStateOffset), lock_state);
+    $display("channel %0d: TRACK_STATUS 0x%08x GAIN_EVENTS 0x%02x GAIN_CHAN_STATUS 0x%08x LOCK_STATE 0x%08x lock status word 0x%08x",
+             c, track_status, events[4:0], gain_status, lock_state, lock_status[c]);
+  endtask
+
   // Figures at the end of every adaptive test
   task automatic adaptive_report();
+    for (int c = 0; c < NumChannels; c++) if (status_trace[c].size() > 0) show_channel(c);
     $display("adaptive %s: %0d updates, %0d gain sets from the unit logged, worst frequency step %0.3f Hz between updates, %0d steps over %0.1f Hz",
              test_name, adaptive_updates, unit_sets, worst_freq_step, freq_steps, freq_step_limit);
     $display("adaptive %s: %0d intervals after bit sync, %0d straddled an edge, %0d gain holds timed out",

@@ -14,7 +14,9 @@
     adaptive_run_to(list);
   endtask
 
-  // C/N0 target: five signals at 25 to 45 dB-Hz, read after one second
+  // C/N0 target: five signals at 25 to 45 dB-Hz, read after one second. The channels run in
+  // host operation with a fixed 5 Hz PLL, so that the figure is the estimator's and not the
+  // mode machine's.
   task automatic test_cn0_target();
     real levels[5] = '{25.0, 30.0, 35.0, 40.0, 45.0};
     string names[5] = '{"GPS C/A", "E1 data", "E1 pilot, no secondary sync", "E1 pilot, secondary sync", "L5 pilot"};
@@ -25,11 +27,11 @@
       for (int level = 0; level < 5; level++) begin
         int c = 5 * kind + level;
         case (kind)
-          0: adaptive_start(c, SignalGpsCa, levels[level], 1, 0.0, 0, 20);
-          1: adaptive_start(c, SignalE1, levels[level], 1, 0.0, 0, 1);
-          2: adaptive_start(c, SignalE1, levels[level], 1, 0.0, 1, 1, 7);
-          3: adaptive_start(c, SignalE1, levels[level], 1, 0.0, 1, 1, 0, 1);
-          default: adaptive_start(c, SignalL5, levels[level], 1, 0.0, 1, 1, 0, 1);
+          0: host_start(c, SignalGpsCa, levels[level], 0, 20);
+          1: host_start(c, SignalE1, levels[level], 0, 1);
+          2: host_start(c, SignalE1, levels[level], 1, 1, 7);
+          3: host_start(c, SignalE1, levels[level], 1, 1, 0, 1);
+          default: host_start(c, SignalL5, levels[level], 1, 1, 0, 1);
         endcase
         plant[c].bit_offset = 3 * c;
         epochs.push_back((kind >= 1 && kind <= 3) ? 250 : 1000);
@@ -83,12 +85,13 @@
     adaptive_report();
   endtask
 
-  // Bit sync by histogram at 25 dB-Hz, at four bit phases
+  // Bit sync by histogram at 25 dB-Hz, at four bit phases, read from the lock unit's own
+  // state. The channels run a fixed 5 Hz PLL in host operation.
   task automatic test_bit_sync_25();
     int offsets[4] = '{0, 7, 13, 19};
     adaptive_init();
     for (int c = 0; c < 4; c++) begin
-      adaptive_start(c, SignalGpsCa, 25.0, 1, 0.0, 0, 20);
+      host_start(c, SignalGpsCa, 25.0, 0, 20);
       plant[c].bit_offset = offsets[c];
     end
     run_all(4, 8000);
@@ -97,10 +100,9 @@
       bit valid;
       logic [31:0] word;
       int want = (20 - offsets[c] % 20) % 20;
-      int found = first_epoch_with(c, 3);
       read_lock_state(c, cn0, valid, word);
-      $display("bit_sync_25: channel %0d, bit offset %0d: bit sync %0d at epoch %0d (%0.2f s), phase %0d (truth %0d)",
-               c, offsets[c], word[18], found, real'(found) / 1000.0, word[28:24], want);
+      $display("bit_sync_25: channel %0d, bit offset %0d: bit sync %0d after %0.1f s, phase %0d (truth %0d)",
+               c, offsets[c], word[18], real'(phase_trace[c].size()) / 1000.0, word[28:24], want);
       check(word[18] && int'(word[28:24]) == want, $sformatf("channel %0d bit sync %0d phase %0d, truth %0d", c, word[18], word[28:24], want));
     end
     adaptive_report();
@@ -298,13 +300,14 @@
     plant[0].amplitude = 20.0;
     plant[0].noise_on = 0;
     plant[0].fixed_bits = 1;
-    plant[0].traj = new(0.0, 500.0, 0.0, 98.0 / L1Wavelength);
+    plant[0].traj = new(0.0, 500.0, 0.0, 0.0);
+    plant[0].traj.add_jerk(1.0, 98.0 / L1Wavelength);
     run_all(1, 2500);
     adaptive_from = (mode_sequence[0][$] == 3) ? mode_epoch[0][$] : 2500;
     error_deg = mean_phase_deg(0, 2200, 2499);
     $display("jerk_gain: %s; gain unit set BN 18 Hz, T %0d: steady-state phase error %0.2f deg (target 15.35 deg within 10%%)",
              sequence_text(0), status_t(status_trace[0][$]), error_deg);
-    check(adaptive_from <= 1500, "adaptive at least 1000 epochs before the measurement");
+    check(adaptive_from <= 1000, "adaptive before the jerk starts");
     error_deg = (error_deg < 0.0) ? -error_deg : error_deg;
     check(error_deg > 0.9 * 15.35 && error_deg < 1.1 * 15.35, $sformatf("jerk error %0.2f deg outside 13.82 to 16.89 deg", error_deg));
     adaptive_report();
@@ -325,11 +328,11 @@
     foreach (ctrl[k]) begin
       gain_write(gain_model_pkg::CtrlAddr, ctrl[k]);
       for (int c = 0; c < 4; c++) adaptive_start(c, (c == 3) ? SignalE1 : SignalGpsCa, 27.0 + 6.0 * real'(c), 1, 2.0, c == 3, (c == 3) ? 1 : 20);
-      run_all(4, 2500);
-      plant[0].set_cn0(12.0, 1);
-      run_all(4, 400);
-      plant[0].set_cn0(30.0, 1);
       run_all(4, 1500);
+      plant[0].set_cn0(12.0, 1);
+      run_all(4, 300);
+      plant[0].set_cn0(30.0, 1);
+      run_all(4, 700);
       for (int c = 0; c < 4; c++) stop_channel(c);
     end
     rc = $system($sformatf("python3 dv/tracking/check_bandwidth.py %s > %s.out 2>&1", gain_file, gain_file));
