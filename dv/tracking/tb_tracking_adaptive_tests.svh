@@ -48,7 +48,7 @@
         read_lock_state(c, cn0, valid, word);
         error_db = cn0 - levels[level];
         if ((error_db < 0.0 ? -error_db : error_db) > worst) worst = (error_db < 0.0) ? -error_db : error_db;
-        $display("cn0_target: %-28s truth %4.1f dB-Hz: estimate %6.3f dB-Hz after 1 s (%s, error %+0.3f dB)",
+        $display("cn0_target: %-28s truth %4.1f dB-Hz: estimate %6.3f dB-Hz after 1 s (%s, error %0.3f dB)",
                  names[kind], levels[level], cn0, valid ? "valid" : "NOT VALID", error_db);
         check(valid, $sformatf("%s at %0.1f dB-Hz: C/N0 not valid after 1 s", names[kind], levels[level]));
         check(error_db <= 1.0 && error_db >= -1.0,
