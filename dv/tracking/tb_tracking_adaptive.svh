@@ -38,6 +38,7 @@
   int gain_hold_timeouts = 0;
   int unit_sets = 0;
   bit set_logged[string];
+  int form_logged[string];
   int adaptive_updates = 0;
   int freq_steps = 0;
   real worst_freq_step = 0.0;
@@ -81,6 +82,11 @@
                     r.set.gc, r.set.gf, r.set.hf, r.bn);
     if (set_logged.exists(key)) return;
     set_logged[key] = 1;
+    // At most four sets of each form and T, which keeps the script to about a minute
+    key = $sformatf("%0d %0d %0d %0d", r.set.t, r.set.mode, r.set.pll_states, r.set.fll_states);
+    if (!form_logged.exists(key)) form_logged[key] = 0;
+    if (form_logged[key] >= 4) return;
+    form_logged[key]++;
     fd = $fopen(gain_file, "a");
     if (fd == 0) return;
     $fwrite(fd, "unit_%s %0d %0d %0d %0d 0 %.9e %.9e %.6f %.6f 0 %0d 1", test_name, c,

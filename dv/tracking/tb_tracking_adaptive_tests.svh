@@ -352,6 +352,34 @@
     adaptive_report();
   endtask
 
+  // A 25 Hz step (1/(2T) at T = 20 ms) on a channel in the adaptive state at T = 20 invites the
+  // 180-degree false lock of the two-quadrant discriminator. The FLL must pull the channel back,
+  // through the fallback state of the mode machine, since adaptive sets carry no FLL.
+  task automatic test_false_lock_mode();
+    int step_epoch;
+    int false_epochs = 0;
+    adaptive_init();
+    for (int r = 0; r < gain_model_pkg::NumRows; r++) begin
+      gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32), gain_model_pkg::real_word(0.0205));
+      gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32 + 4), 0);
+      gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32 + 16), gain_model_pkg::real_word(5.0));
+      gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32 + 20), 0);
+    end
+    adaptive_start(0, SignalGpsCa, 45.0, 1, 0.0, 0, 20);
+    plant[0].bit_offset = 0;
+    run_all(1, 4000);
+    step_epoch = phase_trace[0].size();
+    plant[0].traj.add_step(plant[0].sample_time(plant[0].next_first), 25.0);
+    run_all(1, 6000);
+    foreach (status_trace[0][k]) if (k >= step_epoch && status_trace[0][k][2]) false_epochs++;
+    $display("false_lock_mode: %s; T before the step %0d, %0d epochs flagged as false lock after it, mean |df| %0.3f Hz over the last 500 epochs",
+             sequence_text(0), status_t(status_trace[0][step_epoch - 1]), false_epochs, final_freq_error(0, 500));
+    check(status_t(status_trace[0][step_epoch - 1]) == 20, "the channel runs T = 20 before the step");
+    check(final_freq_error(0, 500) < 1.0, "the false lock is corrected");
+    check(mode_sequence[0][$] == 3, "the channel ends adaptive");
+    adaptive_report();
+  endtask
+
   // Tests of adaptive operation, by name; returns 0 for a name it does not know
   task automatic run_adaptive_test(string name, output bit known);
     known = 1;
@@ -369,6 +397,7 @@
       "restart_solve": test_restart_solve();
       "jerk_gain": test_jerk_gain();
       "gain_bandwidth": test_gain_bandwidth();
+      "false_lock_mode": test_false_lock_mode();
       default: known = 0;
     endcase
   endtask
