@@ -683,11 +683,14 @@ package gain_model_pkg;
     function void commit(gain_expect_t e, int t_seen, int level_seen);
       int c = e.chan;
       chan[c].t_prev = t_seen;
-      chan[c].qa_last = e.qa;
+      if (e.mode == int'(ChanModeAdaptive) || e.mode == int'(ChanModeFallback)) chan[c].qa_last = e.qa;
       chan[c].has_set = 1;
       chan[c].cn0_set = $rtoi(e.cn0);
-      chan[c].has_level = 1;
-      chan[c].level = level_seen;
+      // Only adaptive and fallback sets use a row, and only they move the channel's level
+      if (e.mode == int'(ChanModeAdaptive) || e.mode == int'(ChanModeFallback)) begin
+        chan[c].has_level = 1;
+        chan[c].level = level_seen;
+      end
       if (e.kalman) begin
         chan[c].cov_valid = 1;
         chan[c].cov_n = e.cov_n;

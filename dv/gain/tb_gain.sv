@@ -54,6 +54,7 @@ module tb_gain;
   longint cycle = 0;
   longint watchdog_cycles = 20000000;
   int ready_percent = 100;
+  int trace_chan = -1;
 
   gain_model model;
   gain_expect_t expected[NumChannels][$];
@@ -165,6 +166,7 @@ module tb_gain;
 
   function automatic void mirror_write(logic [RegAddrW-1:0] addr, logic [31:0] wdata);
     int c = model.write_register(addr, wdata);
+    if (c >= 0 && trace_chan == c) $display("trace: cycle %0d GAIN_CHAN_CFG 0x%08x", cycle, wdata);
     if (c >= 0 && model.may_trigger(c)) push_expected(c);
   endfunction
 
@@ -188,8 +190,11 @@ module tb_gain;
   function automatic bit gain_close(gain_t got, real want, real tolerance, output real error_value);
     real value = gain_real(got);
     error_value = 0.0;
+    real floor_step = 2.0 ** -80;
     if (want == 0.0) return value == 0.0;
     error_value = relative(value, want);
+    // Below 2^-64 the exponent is capped at 63, so the mantissa loses bits
+    if (want < 2.0 ** -64) return (value - want <= tolerance * want + floor_step) && (want - value <= tolerance * want + floor_step);
     return error_value <= tolerance + 2.0 ** -15;
   endfunction
 
@@ -243,6 +248,9 @@ module tb_gain;
     bit ok;
     results_seen++;
     last_result_cycle = cycle;
+    if (trace_chan == c)
+      $display("trace: cycle %0d result gen %0d mode %0d T %0d loop %0d/%0d/%0d", cycle, r.gen, r.mode, r.set.t,
+               r.set.mode, r.set.pll_states, r.set.fll_states);
     if (c >= NumChannels) begin
       check(0, $sformatf("result for channel %0d", c));
       return;
@@ -333,6 +341,9 @@ module tb_gain;
     last_status_cycle = cycle;
     @(negedge clk);
     status_valid <= 1'b0;
+    if (trace_chan == c)
+      $display("trace: cycle %0d status gen %0d mode %0d cn0 %0d synced %0d period %0d aid %0d restart %0d", cycle,
+               word.gen, word.mode, word.cn0, word.synced, word.period, word.aid_on, word.restart);
     if (model.status(word)) push_expected(c);
     status_lock.put(1);
   endtask
@@ -346,10 +357,10 @@ module tb_gain;
     jerk_valid <= 1'b1;
     @(negedge clk);
     jerk_valid <= 1'b0;
+    if (trace_chan == c) $display("trace: cycle %0d jerk %0d", cycle, word.jerk);
     if (model.jerk(word)) begin
       gain_expect_t e = model.predict(c);
-      if (model.chan[c].has_level && e.level == model.chan[c].level) model.chan[c].qa_last = e.qa;
-      else if (e.send) expected[c].push_back(e);
+      if (!(model.chan[c].has_level && e.level == model.chan[c].level) && e.send) expected[c].push_back(e);
     end
   endtask
 
@@ -367,6 +378,7 @@ module tb_gain;
       cmd_valid <= 1'b1;
       generation[c] = gen_t'(gen);
       cmd_cycle[c] = cycle;
+      if (trace_chan == c) $display("trace: cycle %0d command %0d gen %0d band %0d", cycle, op, gen, band);
       if (result_valid && int'(result.chan) == c) old_gen_allowed[c]++;
       expected[c].delete();
       if (op == CmdStart) begin
@@ -395,7 +407,7 @@ module tb_gain;
     do begin
       reg_read(chan_addr(c, ChanStatusOffset), word);
       if (cycle - start > limit_cycles) begin
-        check(0, $sformatf("channel %0d stays busy", c));
+        check(0, $sformatf("channel %0d stays busy, GAIN_CHAN_STATUS 0x%08x", c, word));
         break;
       end
     end while (word[16] || word[17]);
@@ -441,6 +453,7 @@ module tb_gain;
     void'($value$plusargs("SETFILE=%s", set_file));
     void'($value$plusargs("READY=%d", ready_percent));
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    void'($value$plusargs("TRACE=%d", trace_chan));
     // Reset falls just after time zero, so the asynchronous reset sees an edge
     #1ps rst_n = 1'b0;
     model = new(NumChannels);

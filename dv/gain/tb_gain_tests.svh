@@ -115,7 +115,8 @@
     expect_error(0, RegionGain + 20'h070);
     expect_error(1, RegionGain + 20'h0FC);
     expect_error(0, RegionGain + 20'h280);
-    expect_error(0, chan_addr(5, 20'h18));
+    expect_error(1, chan_addr(5, 20'h18));
+    expect_error(0, chan_addr(5, 20'h1C));
     expect_error(1, chan_addr(5, 20'hFC));
     expect_error(0, chan_addr(NumChannels, ChanCfgOffset));
     expect_error(1, chan_addr(NumChannels, ChanCfgOffset));
@@ -312,7 +313,7 @@
       send_cmd(CmdStart, 3, int'(generation[3]) + 1, BandL1);
       settle(3);
       for (int step = 0; step < 12; step++) begin
-        send_status(3, ChanModeAdaptive, 28.5 + 0.0625 * real'(step % 2), 1, 20);
+        send_status(3, ChanModeAdaptive, 28.5 + 0.0625 * real'(step % 2), 1, 1);
         settle(3);
         check_chan_status(3);
         read_level(3, level, t);
@@ -324,22 +325,28 @@
       else check(changes >= 8, "without hysteresis T alternates, as the model predicts");
     end
 
-    // The same with the Table III rows at 28.5 dB-Hz and 98 m/s^3
+    // The same with the Table III rows at 28.5 dB-Hz and 98 m/s^3, where a T of 4 epochs puts
+    // q_a in level 4 and that row's T of 2 epochs puts it back in level 3
     program_tables();
     reg_write(JerkAddr, {16'd0, 16'(98 * 256)});
-    send_cmd(CmdStart, 4, 1, BandL1);
-    settle(4);
-    held = 0;
-    for (int step = 0; step < 12; step++) begin
-      send_status(4, ChanModeAdaptive, 28.5 + 0.0625 * real'(step % 2), 1, 20);
+    for (int hyst = 1; hyst >= 0; hyst--) begin
+      reg_write(HystAddr, log_word(hyst ? 0.5 : 0.0));
+      send_cmd(CmdStart, 4, int'(generation[4]) + 1, BandL1);
       settle(4);
-      read_level(4, level, t);
-      if (step == 2) first_t = t;
-      if (step > 2 && t == first_t) held++;
-      check_chan_status(4);
+      held = 0;
+      for (int step = 0; step < 12; step++) begin
+        send_status(4, ChanModeAdaptive, 28.5 + 0.0625 * real'(step % 2), 1, 20);
+        settle(4);
+        read_level(4, level, t);
+        if (step == 2) first_t = t;
+        if (step > 2 && t == first_t) held++;
+        check_chan_status(4);
+      end
+      $display("gain qa_rows: 28.5 dB-Hz, 98 m/s^3, hysteresis %0.1f: T = %0d epochs held for %0d of 9 sets",
+               hyst ? 0.5 : 0.0, first_t, held);
+      if (hyst) check(held == 9, "T holds at 28.5 dB-Hz under 98 m/s^3 with hysteresis");
     end
-    $display("gain qa_rows: 28.5 dB-Hz, 98 m/s^3: T = %0d epochs held for %0d of 9 sets", first_t, held);
-    check(held == 9, "T holds at 28.5 dB-Hz under 98 m/s^3");
+    reg_write(HystAddr, log_word(0.5));
   endtask
 
   // Kalman forms, warm start and the iteration limit
@@ -387,27 +394,28 @@
     end
 
     // Iteration limit of 3, and 0 read as 2
-    reg_read(LimitCountAddr, word);
-    limit_before = int'(word[15:0]);
     for (int limit = 0; limit <= 3; limit += 3) begin
-      int pulses_before = limit_pulses;
+      int pulses_before;
       reg_write(LimitAddr, limit);
       reg_write(chan_addr(40, ChanCfgOffset), chan_cfg_word(0, 1, 1));
       send_cmd(CmdStart, 40, int'(generation[40]) + 1, BandL1);
       settle(40);
+      reg_read(LimitCountAddr, word);
+      limit_before = int'(word[15:0]);
+      pulses_before = limit_pulses;
       send_status(40, ChanModeAdaptive, 33.0, 1, 20);
       settle(40);
       check(limit_pulses == pulses_before + 1, "one limit_o pulse for a solve stopped at the limit");
       reg_read(chan_addr(40, ChanIterOffset), word);
       check(int'(word[9:0]) == ((limit == 0) ? 2 : limit), $sformatf("limit %0d: %0d iterations", limit, word[9:0]));
+      reg_read(LimitCountAddr, word);
+      check(int'(word[15:0]) == limit_before + 1, $sformatf("GAIN_LIMIT_COUNT counts %0d", int'(word[15:0]) - limit_before));
       reg_read(chan_addr(40, ChanFlagsOffset), word);
       check(word[0], "iteration limit flag set");
       reg_write(chan_addr(40, ChanFlagsOffset), 32'h1);
       reg_read(chan_addr(40, ChanFlagsOffset), word);
       check(!word[0], "iteration limit flag cleared by a write of one");
     end
-    reg_read(LimitCountAddr, word);
-    check(int'(word[15:0]) == limit_before + 2, $sformatf("GAIN_LIMIT_COUNT counts %0d", int'(word[15:0]) - limit_before));
     reg_write(LimitAddr, 64);
   endtask
 
