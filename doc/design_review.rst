@@ -51,7 +51,7 @@ First review
      - medium
      - A row changes only when q_a passes the boundary by a programmable
        hysteresis factor.
-     - Not covered: the gain unit is not built yet
+     - ``gain_qa_rows``: at 28.5 dB-Hz under 98 m/s^3 with the Table III rows, T holds at 4 epochs with the default hysteresis and alternates between 4 and 2 without it, and a built boundary case does the same
    * - R5
      - A dump record did not fit in 64 bytes with its sample index.
      - medium
@@ -115,7 +115,7 @@ First review
      - medium
      - Warm start, a C/N0 change threshold, all 64 requests within one
        epoch, and the plant holds a channel's next epoch for its gain set.
-     - Not covered: the gain unit is not built yet
+     - ``gain_budget`` times 64 simultaneous requests against one epoch (cold and warm Kalman sets, PIF sets). The adaptive tracking tests hold a channel's next epoch until its requested set has landed
    * - R15
      - A write-back of an old generation overwrote the initial context of a
        restarted channel.
@@ -143,7 +143,7 @@ Second review
      - high
      - Where a symbol lasts one epoch, or before secondary sync, the
        estimator multiplies the two half-epoch prompts of one epoch.
-     - Not covered: the C/N0 estimator is not built yet. The rule is in the specification
+     - ``tracking_cn0_target`` runs the half product on E1 data, the E1 pilot before secondary sync and the L5 pilot inside tracking (two 25 dB-Hz figures miss, see the known issues)
    * - S2
      - GPS C/A at T = 40 ms with a 25 Hz error: each bit is wiped by its own
        sign, the two halves of T become equal and the FLL reads zero, so
@@ -172,7 +172,7 @@ Second review
        and a later rate error leaves a 20 degree standing phase error.
      - medium
      - q_a is clamped to a programmable nonzero minimum.
-     - Not covered: the gain unit is not built yet. The rule is in the specification
+     - ``gain_qa_rows`` (q_a at the floor with zero jerk, and a floor below 2^-24 used as 2^-24)
    * - S6
      - With a nonzero L1 IF the acquisition resampler attenuates or cancels
        the carrier before the snapshot.

@@ -4,7 +4,6 @@
 // takes 88 cycles) and until any gain solve that its last status asked for has returned.
 
 
-  localparam int AdaptiveGap = 120;
   localparam int GainHoldLimit = 20000;
 
   // Lock unit registers
@@ -30,6 +29,7 @@
   endfunction
 
   bit adaptive_run = 0;
+  int adaptive_gap = 120;
   gain_model_pkg::gain_model gmodel;
   gain_model_pkg::gain_expect_t gain_pending[NumChannels];
   bit tracks_pilot[NumChannels];
@@ -139,7 +139,7 @@
 
   function automatic bit adaptive_eligible(int c);
     if (!plant[c].running || sent_epochs[c] >= target_epochs[c]) return 0;
-    if (cycle - last_dump_cycle[c] < AdaptiveGap) return 0;
+    if (cycle - last_dump_cycle[c] < adaptive_gap) return 0;
     if (gain_hold[c]) begin
       if (cycle - gain_hold_since[c] < GainHoldLimit) return 0;
       gain_hold_timeouts++;
@@ -211,6 +211,7 @@
 
   task automatic adaptive_init();
     adaptive_run = 1;
+    void'($value$plusargs("ADAPTIVE_GAP=%d", adaptive_gap));
     gmodel = new(NumChannels);
     check(trk_probe_pkg::gain_bound && trk_probe_pkg::lock_bound, "the gain and lock unit probes are bound");
     for (int c = 0; c < NumChannels; c++) begin

@@ -5,7 +5,7 @@
     foreach (epochs[c]) if (epochs[c] > 0) run_epochs(c, epochs[c]);
     @(posedge clk);
     while (plant_busy()) @(posedge clk);
-    repeat (AdaptiveGap + 200) @(posedge clk);
+    repeat (adaptive_gap + 200) @(posedge clk);
   endtask
 
   task automatic run_all(int channels, int epochs);
