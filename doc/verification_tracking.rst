@@ -328,3 +328,228 @@ difference of the two phase errors (0.0029 deg), which is about half the
 RTL's phase discriminator LSB of 2^-16 cycle. The PLL runs without FLL assist, because in a
 trial run at 30 dB-Hz the frequency noise of a 2 Hz assist with 10 ms half
 spacing raised the jitter of both loops far beyond that of the PLL alone.
+
+Gain unit testbench
+-------------------
+
+A gain set that is wrong by a few percent still closes a loop, so the
+tracking tests would not notice it. The gain unit therefore has a testbench
+of its own (``dv/gain/tb_gain.sv``, tests in ``dv/tests/gain.list``) that
+drives ``lgn_gain`` alone: status words at most one every four cycles,
+channel commands (also on consecutive cycles), aided jerks, register
+accesses and a result ready with backpressure. Every result is compared with
+a real-arithmetic model (``dv/gain/gain_model_pkg.sv``) written from the
+gain unit section of :doc:`interface`.
+
+The model keeps each channel's state as the specification does (generation,
+mode, band, the last status word, ``T`` and ``cn0`` of the last set, q_a
+level, covariance and aided jerk) and decides for every status word, jerk,
+command and ``GAIN_CHAN_CFG`` write whether it asks for a solve. The
+testbench keeps at most one request outstanding per channel, so the state
+that a solve reads is known without modelling the round-robin order. The
+arithmetic runs in double precision: the power laws in the log domain with
+the Table III and Table V rows, ``T`` fitted to the period, PIF gains with
+the correction table ``dv/gain/pif_table.csv`` (which is part of the
+specification), Kalman gains by the plain recursion from a stored covariance
+or by the doubling recursion from a cold start with the same stopping rule,
+the Appendix A bandwidth and q_a with its floor and hysteresis. Table V has
+no rows for q_a of 0 and 100 or for the high-quality oscillator at 1000, so
+those rows repeat the next lower row that it has.
+
+The tolerances follow from the number formats of the specification, never
+from a run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Tolerance
+   * - PIF and FLL gains
+     - 2^-10 relative, plus half an LSB of a mantissa of at least 2^15
+       (2^-15). Below 2^-64 the exponent is capped at 63, so 2^-80 absolute
+       is added there.
+   * - Kalman gains
+     - 4 ``GAIN_KF_TOL`` + 2^-10 relative, plus the same word rounding
+   * - ``bn``
+     - 2^-10 relative plus one LSB (2^-8 Hz)
+   * - ``T`` and level
+     - Exact, except that either neighbour is accepted where ``t`` is within
+       2^-12 of a whole number or log2 q_a within 2^-10 of a decision point
+   * - Limit flag
+     - Exact where the model stops two or more iterations away from the
+       limit, otherwise not compared
+   * - Mode, loop mode, PLL and FLL states, enable, DLL words, generation
+     - Exact
+
+The model moves the q_a level only with adaptive and fallback sets, which
+is the reading of the unit's ``GAIN_CHAN_QA``. The specification does not
+say it for the other sets yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 44
+
+   * - Test
+     - What it runs
+     - Result
+   * - ``gain_regs``
+     - Reset values, read-back of every RW field, errors for RO writes,
+       unassigned offsets and channel 64, counters cleared by a write, and a
+       reset in the middle of the test followed by an access
+     - Pass
+   * - ``gain_modes``
+     - 40 channels through pull-in, PLL start-up, adaptive and fallback at
+       C/N0 25 to 45 dB-Hz, every PLL form as PIF and Kalman, one- and
+       two-state FLLs, L1 and L5, 1 and 4 ms epochs, both oscillator rows,
+       result ready 80% of cycles
+     - Pass. 1,840 sets, worst 1.2e-4 (PIF) and 1.8e-4 (Kalman) relative
+   * - ``gain_interval``
+     - ``T`` from 1 to 200 epochs and the clamps, fitted to periods 1, 2,
+       4, 10, 20 and 25, synchronized or not, 0.25 dB steps, zero and large
+       coefficients and the low clamp of BN T
+     - Pass. 3,312 sets, every ``T`` from 1 to 200 reached
+   * - ``gain_qa_rows``
+     - q_a at the floor and below 2^-24, the register jerk swept up and down
+       through every row with and without hysteresis, k clamped to 0.5 and
+       1, the aided jerk, a built boundary case, and 28.5 dB-Hz under
+       98 m/s^3 with the Table III rows
+     - Pass. With the default hysteresis T holds at 4 epochs. Without it T
+       alternates between 4 and 2 epochs every set, as the model predicts
+   * - ``gain_kalman``
+     - 1, 2 and 3 states from cold and warm starts on 24 channels, the
+       iteration limit at 3 and at 0 (read as 2), ``limit_o``, the flags and
+       ``GAIN_LIMIT_COUNT``
+     - Pass. 8 doubling steps from a cold start, 35 to 64 iterations for a
+       warm one
+   * - ``gain_restart``
+     - A restart, a stop and a restart status while a solve is in flight, a
+       finished result that waits at the output when the restart comes, a
+       status, jerk and start of one channel in the same cycle, and bursts
+       of starts and stops on consecutive cycles
+     - Pass. 4 results dropped, one waiting result left with its old
+       generation
+   * - ``gain_budget``
+     - All 64 channels ask at once, Kalman sets cold and then warm, then PIF
+       sets, against one epoch (384,000 cycles)
+     - Pass. 238,979 cycles cold, 197,371 warm, 19,075 PIF.
+       ``GAIN_BUSY_CYCLES`` reads 197,369
+   * - ``gain_random``
+     - 32 channels in four rounds of random statuses, jerks, restarts,
+       register settings and host bits, result ready 60% of cycles
+     - Fails (known issue): clearing ``GAIN_CHAN_CFG.host`` of an active
+       channel queues no solve
+
+The figures were measured with ``make test-sim`` against gain ``bf0dc45``.
+Gain ``21dfd0e``, which tracking ``acc6b5a`` holds, gives the same figures
+and also sends sets to channels under host control in ``gain_random``. The gain
+testbench runs in the simulator only, because its Verilator build did not
+finish in 25 minutes. Each run takes 1 to 20 s.
+
+Adaptive operation
+------------------
+
+The tests of adaptive operation run ``lgn_tracking`` with the gain and lock
+units in the loop, from ``dv/tracking/tb_tracking_units.f``, which binds
+probes into both units (``trk_unit_probes.sv``). The probes hand the gain
+unit's status words and results and the lock unit's mode and sync events to
+the testbench through ``trk_probe_pkg``. The loop model is not used, because
+the gain sets come from the unit, so these tests judge the plant's truth,
+the lock status word of every epoch and the registers.
+
+The plant offers a channel's next dump 120 cycles after the previous one
+(``+ADAPTIVE_GAP``), after its update has landed. When the gain model says
+that the channel's last status word asked for a solve, the next dump also
+waits for the result, as the one-epoch budget of the gain unit guarantees in
+silicon. Two checks run on every update: consecutive NCO frequency words of
+a channel never differ by more than 100 Hz, and once the lock status word
+shows bit sync no interval of a data channel straddles a bit edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - What it runs
+     - Result
+   * - ``tracking_cn0_target``
+     - GPS C/A, E1 data, E1 pilot before and after secondary sync and L5
+       pilot at 25, 30, 35, 40 and 45 dB-Hz, host operation with a fixed
+       5 Hz PLL, ``LOCK_STATE`` read after 1 s of signal
+     - Fails (known issue). 23 of 25 within 1 dB. E1 pilot before sync at
+       25 dB-Hz reads 23.31 (-1.69 dB) and L5 pilot at 25 dB-Hz 23.88
+       (-1.13 dB). GPS C/A is within 0.25 dB at every level
+   * - ``tracking_bit_sync_25``
+     - GPS C/A at 25 dB-Hz with bit phases 0, 7, 13 and 19, fixed 5 Hz PLL,
+       8 s
+     - Pass. Every bit phase correct
+   * - ``tracking_mode_sequence``
+     - GPS C/A, E1 pilot and L5 pilot at 40 dB-Hz from a start 3 to 5 Hz off,
+       register defaults
+     - Fails (known issue). GPS C/A goes pull-in, PLL start, adaptive. The
+       E1 and L5 pilots cycle between adaptive and fallback and end 63 and
+       551 Hz off
+   * - ``tracking_sec_sync``
+     - L5 pilot at 45 dB-Hz from each of the 20 initial offsets, within the
+       bound of 20 (W + 66) epochs
+     - Fails (known issue). 19 offsets synchronized, offset 10 aligned but
+       not declared
+   * - ``tracking_cn0_dip``
+     - GPS C/A at 40 dB-Hz, 0.7 s at 15 dB-Hz, then 30 dB-Hz
+     - Fails (known issue). The channel cycles between adaptive and
+       fallback before the dip already
+   * - ``tracking_lost_stop``
+     - GPS C/A at 40 dB-Hz, then 10 dB-Hz for 2 s, then a stop
+     - Fails (known issue). The channel does not reach the lost state
+       within 2 s, it cycles between adaptive and fallback
+   * - ``tracking_t_before_bit_sync``
+     - GPS C/A at 28 dB-Hz with ``PLL_CN0`` and ``REENTRY_CN0`` at 24 dB-Hz,
+       so that the gain unit asks for T above one epoch before bit sync
+     - Fails (known issue). T never rose above one epoch before bit sync
+       (checked), but the channel went to fallback and lost, so T never
+       rose at all
+   * - ``tracking_weak_adaptive``
+     - The same with C/N0 falling from 30 to 25 dB-Hz over 12 s
+     - Fails (known issue), as ``tracking_t_before_bit_sync``
+   * - ``tracking_ramp_515``
+     - GPS C/A at 40 dB-Hz under +515 and -515 Hz/s from the start
+     - Fails (known issue). One channel ends within 1.6 Hz, the other
+       cycles and ends 19 Hz off
+   * - ``tracking_boost``
+     - GPS C/A at 45 dB-Hz under 98 m/s^3 from the start, q_a from
+       ``GAIN_JERK``
+     - Fails (known issue). 4.0 deg rms and 1.6 Hz at the end, but one
+       fallback on the way
+   * - ``tracking_restart_solve``
+     - A restart while a Kalman solve of the channel is in flight
+     - Fails (known issue) on its precondition: the channel was in fallback,
+       not adaptive, before the restart. After the restart it starts at one
+       epoch in pull-in with the new generation
+   * - ``tracking_jerk_gain``
+     - 3-state PLL at BN = 18 Hz and T = 1 ms from the gain unit's own set,
+       98 m/s^3 from 1 s, noise off
+     - Pass. 16.08 deg (13.82 to 16.89 deg)
+   * - ``tracking_gain_bandwidth``
+     - Noise bandwidth of the PIF sets that the unit produced in three loop
+       setups, each with a dip to fallback (at most four sets of each form
+       and T)
+     - Pass. 25 loops, +1.9% to +2.1% of their BN
+   * - ``tracking_false_lock_mode``
+     - GPS C/A at 45 dB-Hz at T = 20 ms in the adaptive state, then a 25 Hz
+       step
+     - Pass. Ends 0.053 Hz off
+
+These figures were measured with ``make test-sim`` on tracking ``acc6b5a``,
+which holds gain ``21dfd0e`` and lock ``ffa4c61``. Each test takes 10 to 45 s in the
+simulator, and ``tracking_gain_bandwidth`` about a minute with its script.
+The adaptive tests run in the simulator only.
+
+Most failures share one cause, which is reported for the mode machine:
+fallback returns to adaptive as soon as C/N0 allows it, before the FLL has
+pulled the frequency in, and the PLL start state is left at its first
+interval because the lock detector still holds the state it built up during
+pull-in. The default pull-in set (a two-state FLL at 10 Hz on half-epoch
+samples) leaves about 20 Hz rms of frequency noise at 40 dB-Hz, so PLL
+start-up often begins 10 to 30 Hz off.
+
+The 30 dB-Hz jitter target with the gain unit's own set is not run yet.
