@@ -443,8 +443,8 @@ say it for the other sets yet.
 The figures were measured with ``make test-sim`` against gain ``bf0dc45``.
 Gain ``21dfd0e``, which tracking ``acc6b5a`` holds, gives the same figures
 and also sends sets to channels under host control in ``gain_random``. The gain
-testbench runs in the simulator only, because its Verilator build did not
-finish in 25 minutes. Each run takes 1 to 20 s.
+testbench runs in the simulator only, because its Verilator build had not
+finished after 15 minutes, when it was stopped. Each run takes 1 to 20 s.
 
 Adaptive operation
 ------------------
