@@ -437,12 +437,10 @@ say it for the other sets yet.
    * - ``gain_random``
      - 32 channels in four rounds of random statuses, jerks, restarts,
        register settings and host bits, result ready 60% of cycles
-     - Fails (known issue): clearing ``GAIN_CHAN_CFG.host`` of an active
-       channel queues no solve
+     - Pass. 911 sets
 
-The figures were measured with ``make test-sim`` against gain ``bf0dc45``.
-Gain ``21dfd0e``, which tracking ``acc6b5a`` holds, gives the same figures
-and also sends sets to channels under host control in ``gain_random``. The gain
+The figures were measured with ``make test-sim`` against gain ``be36835``,
+merged with tracking ``acc6b5a`` and lock ``67233fa``. The gain
 testbench runs in the simulator only, because its Verilator build had not
 finished after 15 minutes, when it was stopped. Each run takes 1 to 20 s.
 
@@ -539,17 +537,18 @@ shows bit sync no interval of a data channel straddles a bit edge.
        step
      - Pass. Ends 0.053 Hz off
 
-These figures were measured with ``make test-sim`` on tracking ``acc6b5a``,
-which holds gain ``21dfd0e`` and lock ``ffa4c61``. Each test takes 10 to 45 s in the
+These figures were measured with ``make test-sim`` on the same merge
+(tracking ``acc6b5a``, gain ``be36835``, lock ``67233fa``). Each test takes 10 to 45 s in the
 simulator, and ``tracking_gain_bandwidth`` about a minute with its script.
 The adaptive tests run in the simulator only.
 
-Most failures share one cause, which is reported for the mode machine:
-fallback returns to adaptive as soon as C/N0 allows it, before the FLL has
-pulled the frequency in, and the PLL start state is left at its first
-interval because the lock detector still holds the state it built up during
-pull-in. The default pull-in set (a two-state FLL at 10 Hz on half-epoch
-samples) leaves about 20 Hz rms of frequency noise at 40 dB-Hz, so PLL
-start-up often begins 10 to 30 Hz off.
+Most failures share one cause: channels that reach the adaptive state lose
+phase lock again and cycle between adaptive and fallback, and a weak channel
+ends lost. The default pull-in set (a two-state FLL at 10 Hz on half-epoch
+samples) leaves about 20 Hz rms of frequency noise and a rate state of a few
+hundred Hz/s at 40 dB-Hz, and the PLL start-up and adaptive sets inherit
+that rate state. In the L5 trace of ``tracking_mode_sequence`` the rate
+state is 400 Hz/s when the adaptive state is entered and 340 Hz/s fifty
+epochs later, when a 25 Hz frequency jump drops phase lock.
 
 The 30 dB-Hz jitter target with the gain unit's own set is not run yet.
