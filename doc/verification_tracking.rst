@@ -437,7 +437,7 @@ say it for the other sets yet.
    * - ``gain_random``
      - 32 channels in four rounds of random statuses, jerks, restarts,
        register settings and host bits, result ready 60% of cycles
-     - Pass. 911 sets
+     - Pass. 913 sets
 
 The figures were measured with ``make test-sim`` against gain ``be36835``,
 merged with tracking ``acc6b5a`` and lock ``67233fa``. The gain
@@ -536,6 +536,13 @@ shows bit sync no interval of a data channel straddles a bit edge.
      - GPS C/A at 45 dB-Hz at T = 20 ms in the adaptive state, then a 25 Hz
        step
      - Pass. Ends 0.053 Hz off
+   * - ``tracking_jitter_gain``
+     - The 30 dB-Hz jitter run of ``tracking_jitter_30dbhz`` on a set that
+       the gain unit made for a helper channel (3-state PIF, T = 20 ms, BN
+       asked at 10 Hz and clamped by BN T to 8.84 Hz), loaded by the host,
+       against the floating-point loop on the model's real gains for the
+       same set
+     - Pass. 5.7178 deg against 5.7181 deg, a difference of -0.0003 deg
 
 These figures were measured with ``make test-sim`` on the same merge
 (tracking ``acc6b5a``, gain ``be36835``, lock ``67233fa``). Each test takes 10 to 45 s in the
@@ -551,4 +558,3 @@ that rate state. In the L5 trace of ``tracking_mode_sequence`` the rate
 state is 400 Hz/s when the adaptive state is entered and 340 Hz/s fifty
 epochs later, when a 25 Hz frequency jump drops phase lock.
 
-The 30 dB-Hz jitter target with the gain unit's own set is not run yet.

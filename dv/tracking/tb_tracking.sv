@@ -1350,6 +1350,11 @@ module tb_tracking;
 
   // 1-sigma phase jitter of a 3-state PLL at 30 dB-Hz, the RTL loop against the
   // floating-point loop on the same noise
+  // The jitter test can run on a set that the gain unit made, with the model's real gains
+  bit jitter_from_unit = 0;
+  gain_set_t jitter_set;
+  gain_values_t jitter_values;
+
   task automatic test_jitter();
     localparam int Channels = 16;
     localparam int SettleEpochs = 1000;
@@ -1371,7 +1376,8 @@ module tb_tracking;
       plant[c].traj = new(phase0, doppler, ramp, 0.0);
       write_track_cfg(c, 0, 1, 1, 20, (20 - offset) % 20);
       start_channel(c, 6000 + 53 * c, 0.5, 0, 0);
-      load_design(c, d, int'(generation[c]));
+      if (jitter_from_unit) load_gains(c, jitter_set, int'(generation[c]));
+      else load_design(c, d, int'(generation[c]));
       run_epochs(c, jitter_epochs);
 
       float_plant[c] = new(c, PlantSeed);
@@ -1383,6 +1389,7 @@ module tb_tracking;
       float_loop[c] = new();
       float_loop[c].start(start_cmd[c]);
       float_loop[c].load(d);
+      if (jitter_from_unit) float_loop[c].gains = jitter_values;
       float_phase[c].delete();
       run_float(c, jitter_epochs);
     end

@@ -49,6 +49,12 @@
   int adaptive_intervals = 0;
   int last_end_epoch[NumChannels];
 
+  // A set of the gain unit kept for a later host load
+  int capture_chan = -1;
+  int capture_t = 0;
+  bit captured = 0;
+  lgn_track_pkg::gain_result_t captured_result;
+
   // Per-epoch record of the lock status word, and the mode machine's states in order
   logic [31:0] status_trace[NumChannels][$];
   int mode_sequence[NumChannels][$];
@@ -120,6 +126,10 @@
           gmodel.commit(gain_pending[c], int'(r.set.t), gain_pending[c].level);
           log_unit_set(c, r, gain_pending[c]);
           gain_hold[c] = 0;
+          if (c == capture_chan && int'(r.set.t) == capture_t && r.mode == lgn_track_pkg::ChanModeAdaptive && !captured) begin
+            captured = 1;
+            captured_result = r;
+          end
         end
       end
       while (trk_probe_pkg::modes.size() > 0) begin
@@ -213,6 +223,7 @@
     adaptive_run = 1;
     void'($value$plusargs("ADAPTIVE_GAP=%d", adaptive_gap));
     gmodel = new(NumChannels);
+    check(gmodel.load_table("dv/gain/pif_table.csv"), "the gain model reads the correction table");
     check(trk_probe_pkg::gain_bound && trk_probe_pkg::lock_bound, "the gain and lock unit probes are bound");
     for (int c = 0; c < NumChannels; c++) begin
       gain_hold[c] = 0;

@@ -380,6 +380,69 @@
     adaptive_report();
   endtask
 
+  // The 30 dB-Hz jitter target on a set from the gain unit. A helper channel at 45 dB-Hz brings
+  // the unit to a 3-state PIF set at T = 20 ms and BN = 10 Hz. The jitter channels then run that
+  // set in host operation, and the floating-point loop runs the model's real gains for it.
+  function automatic gain_t unit_gain(lgn_track_pkg::gain_t g);
+    gain_t value;
+    value.mantissa = int'(g.mant);
+    value.exponent = int'(g.expo);
+    return value;
+  endfunction
+
+  task automatic test_jitter_gain();
+    loop_design_t d = test_plans::test_plan("jitter_30dbhz", 0, assist_states, assist_bw);
+    gain_values_t planned = trk_gain_design::design_values(d);
+    int helper = 20;
+    adaptive_init();
+    for (int r = 0; r < gain_model_pkg::NumRows; r++) begin
+      gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32), gain_model_pkg::real_word(0.0205));
+      gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32 + 4), 0);
+      gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32 + 16), gain_model_pkg::real_word(10.0));
+      gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32 + 20), 0);
+    end
+    gain_write(gain_model_pkg::DllPropAddr, gain_word(gain_from_real(planned.dp)));
+    gain_write(gain_model_pkg::DllIntAddr, gain_word(gain_from_real(planned.di)));
+    capture_chan = helper;
+    capture_t = 20;
+    adaptive_start(helper, SignalGpsCa, 45.0, 1, 0.0, 0, 20);
+    run_epochs(helper, 4000);
+    @(posedge clk);
+    while (plant_busy() && !captured) @(posedge clk);
+    check(captured, "the gain unit made a T = 20 set for the helper channel");
+    stop_channel(helper);
+    target_epochs[helper] = sent_epochs[helper];
+    gain_write(gain_model_pkg::CtrlAddr, 0);
+    repeat (2000) @(posedge clk);
+    adaptive_run = 0;
+    if (!captured) return;
+
+    jitter_set = open_loop_set();
+    jitter_set.t = int'(captured_result.set.t);
+    jitter_set.mode = int'(captured_result.set.mode);
+    jitter_set.pll_states = int'(captured_result.set.pll_states);
+    jitter_set.fll_states = int'(captured_result.set.fll_states);
+    jitter_set.enable = captured_result.set.enable;
+    jitter_set.gc = unit_gain(captured_result.set.gc);
+    jitter_set.gf = unit_gain(captured_result.set.gf);
+    jitter_set.gr = unit_gain(captured_result.set.gr);
+    jitter_set.dp = unit_gain(captured_result.set.dp);
+    jitter_set.di = unit_gain(captured_result.set.di);
+    // Real gains of the same set, from the gain model: 3-state PIF at 10 Hz and 20 ms
+    begin
+      gain_model_pkg::gain_expect_t ideal = '{default: 0};
+      void'(gmodel.pif(gain_model_pkg::FormPll3, 10.0, 20.0 * plant[helper].epoch_seconds(), ideal));
+      jitter_values = '{gc: ideal.gc, gf: ideal.gf, gr: ideal.gr, hf: 0.0, hr: 0.0, dp: planned.dp,
+                        di: planned.di};
+    end
+    $display("jitter_gain: gain unit set T %0d, BN %0.3f Hz, Gc %g, Gf %g, Gr %g (model %g, %g, %g)",
+             captured_result.set.t, real'(captured_result.bn) / 256.0, gain_value(jitter_set.gc),
+             gain_value(jitter_set.gf), gain_value(jitter_set.gr), jitter_values.gc, jitter_values.gf,
+             jitter_values.gr);
+    jitter_from_unit = 1;
+    test_jitter();
+  endtask
+
   // Tests of adaptive operation, by name; returns 0 for a name it does not know
   task automatic run_adaptive_test(string name, output bit known);
     known = 1;
@@ -398,6 +461,7 @@
       "jerk_gain": test_jerk_gain();
       "gain_bandwidth": test_gain_bandwidth();
       "false_lock_mode": test_false_lock_mode();
+      "jitter_gain": test_jitter_gain();
       default: known = 0;
     endcase
   endtask
