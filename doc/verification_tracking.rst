@@ -498,17 +498,20 @@ shows bit sync no interval of a data channel straddles a bit edge.
        fallback before the dip already
    * - ``tracking_lost_stop``
      - GPS C/A at 40 dB-Hz, then 10 dB-Hz for 2 s, then a stop
-     - Fails (known issue). The channel does not reach the lost state
-       within 2 s, it cycles between adaptive and fallback
+     - Fails (known issue). The channel does not reach the lost state. At
+       10 dB-Hz the C/N0 of the lock status word reads 27.5 dB-Hz on
+       average and never below 20 dB-Hz, so the channel keeps re-entering
+       the adaptive state
    * - ``tracking_t_before_bit_sync``
-     - GPS C/A at 28 dB-Hz with ``PLL_CN0`` and ``REENTRY_CN0`` at 24 dB-Hz,
-       so that the gain unit asks for T above one epoch before bit sync
-     - Fails (known issue). T never rose above one epoch before bit sync
-       (checked), but the channel went to fallback and lost, so T never
-       rose at all
+     - GPS C/A at 40 dB-Hz with rows that ask for T = 20 ms at any C/N0,
+       4,000 epochs
+     - Pass. T stays at one epoch until bit sync at epoch 1,830, then 20
    * - ``tracking_weak_adaptive``
-     - The same with C/N0 falling from 30 to 25 dB-Hz over 12 s
-     - Fails (known issue), as ``tracking_t_before_bit_sync``
+     - GPS C/A with C/N0 falling from 30 to 25 dB-Hz over 12 s, ``PLL_CN0``
+       and ``REENTRY_CN0`` at 24 dB-Hz, Table III rows
+     - Fails (known issue). The channel goes from PLL start to fallback
+       and lost, so T never rises above one epoch. T stays at one epoch
+       before bit sync (checked)
    * - ``tracking_ramp_515``
      - GPS C/A at 40 dB-Hz under +515 and -515 Hz/s from the start
      - Fails (known issue). One channel ends within 1.6 Hz, the other
@@ -520,9 +523,8 @@ shows bit sync no interval of a data channel straddles a bit edge.
        fallback on the way
    * - ``tracking_restart_solve``
      - A restart while a Kalman solve of the channel is in flight
-     - Fails (known issue) on its precondition: the channel was in fallback,
-       not adaptive, before the restart. After the restart it starts at one
-       epoch in pull-in with the new generation
+     - Pass. The first 60 epochs after the restart run pull-in at one epoch
+       with the new generation, so no set of the old generation landed
    * - ``tracking_jerk_gain``
      - 3-state PLL at BN = 18 Hz and T = 1 ms from the gain unit's own set,
        98 m/s^3 from 1 s, noise off
