@@ -679,9 +679,11 @@ package gain_model_pkg;
       return e;
     endfunction
 
-    // State after a result was sent
-    function void commit(gain_expect_t e, int t_seen, int level_seen);
+    // State after a result was sent. Returns 1 when the set asks for a level check, which an
+    // adaptive set does when its T differs from the previous one, because q_a follows T.
+    function bit commit(gain_expect_t e, int t_seen, int level_seen);
       int c = e.chan;
+      bit check_level = (e.mode == int'(ChanModeAdaptive)) && (t_seen != chan[c].t_prev);
       chan[c].t_prev = t_seen;
       if (e.mode == int'(ChanModeAdaptive) || e.mode == int'(ChanModeFallback)) chan[c].qa_last = e.qa;
       chan[c].has_set = 1;
@@ -696,6 +698,13 @@ package gain_model_pkg;
         chan[c].cov_n = e.cov_n;
         chan[c].p = e.p;
       end
+      return check_level;
+    endfunction
+
+    // A level check sends a full set only when the level it finds differs from the channel's
+    function bit level_moves(int c, output gain_expect_t e);
+      e = predict(c);
+      return e.send && !(chan[c].has_level && e.level == chan[c].level);
     endfunction
 
     // Start or handover

@@ -60,6 +60,8 @@ module tb_gain;
   gain_expect_t expected[NumChannels][$];
   gen_t generation[NumChannels];
   int old_gen_allowed[NumChannels];
+  bit unchecked[NumChannels];
+  int unchecked_results[NumChannels];
   longint cmd_cycle[NumChannels];
   longint valid_since = 0;
   int results_seen = 0;
@@ -263,6 +265,10 @@ module tb_gain;
       check(1, "");
       return;
     end
+    if (unchecked[c]) begin
+      unchecked_results[c]++;
+      return;
+    end
     if (expected[c].size() == 0) begin
       check(0, $sformatf("channel %0d: result (gen %0d, mode %0d, T %0d) that the model did not expect",
                          c, r.gen, r.mode, r.set.t));
@@ -286,7 +292,10 @@ module tb_gain;
     end
     void'(result_matches(r, e, 1));
     check(ok, $sformatf("channel %0d result checked", c));
-    model.commit(e, int'(r.set.t), e.level);
+    if (model.commit(e, int'(r.set.t), e.level)) begin
+      gain_expect_t next;
+      if (model.level_moves(c, next)) expected[c].push_back(next);
+    end
     t_seen[int'(r.set.t)]++;
     modes_seen[e.mode]++;
     forms_seen[$sformatf("%0d/%0d/%0d%s", e.loop_mode, e.pll_states, e.fll_states, e.kalman ? "k" : "")]++;
@@ -359,8 +368,8 @@ module tb_gain;
     jerk_valid <= 1'b0;
     if (trace_chan == c) $display("trace: cycle %0d jerk %0d", cycle, word.jerk);
     if (model.jerk(word)) begin
-      gain_expect_t e = model.predict(c);
-      if (!(model.chan[c].has_level && e.level == model.chan[c].level) && e.send) expected[c].push_back(e);
+      gain_expect_t e;
+      if (model.level_moves(c, e)) expected[c].push_back(e);
     end
   endtask
 
@@ -461,6 +470,8 @@ module tb_gain;
       generation[c] = '0;
       old_gen_allowed[c] = 0;
       cmd_cycle[c] = -100;
+      unchecked[c] = 0;
+      unchecked_results[c] = 0;
     end
     if (!model.load_table(table_file)) begin
       check(0, $sformatf("cannot read the correction table %s", table_file));

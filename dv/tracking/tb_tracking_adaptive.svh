@@ -123,9 +123,13 @@
         lgn_track_pkg::gain_result_t r = trk_probe_pkg::results.pop_front().result;
         int c = int'(r.chan);
         if (r.gen == generation[c]) begin
-          gmodel.commit(gain_pending[c], int'(r.set.t), gain_pending[c].level);
+          bit check_level = gmodel.commit(gain_pending[c], int'(r.set.t), gain_pending[c].level);
           log_unit_set(c, r, gain_pending[c]);
           gain_hold[c] = 0;
+          if (check_level && gmodel.level_moves(c, gain_pending[c])) begin
+            gain_hold[c] = 1;
+            gain_hold_since[c] = cycle;
+          end
           if (c == capture_chan && int'(r.set.t) == capture_t && r.mode == lgn_track_pkg::ChanModeAdaptive && !captured) begin
             captured = 1;
             captured_result = r;
