@@ -411,11 +411,12 @@ say it for the other sets yet.
      - Pass. 3,312 sets, every ``T`` from 1 to 200 reached
    * - ``gain_qa_rows``
      - q_a at the floor and below 2^-24, the register jerk swept up and down
-       through every row with and without hysteresis, k clamped to 0.5 and
-       1, the aided jerk, a built boundary case, and 28.5 dB-Hz under
-       98 m/s^3 with the Table III rows
-     - Pass. With the default hysteresis T holds at 4 epochs. Without it T
-       alternates between 4 and 2 epochs every set, as the model predicts
+       through every row on L1 and L5, k clamped to 0.5 and 1, the aided
+       jerk, a built boundary case, and 28.5 dB-Hz under 98 m/s^3 with the
+       Table III rows, with and without hysteresis
+     - Pass. With the default hysteresis T holds at 4 epochs. Without it a
+       status word gives 2 sets (T 4 and 2), the second from the level check
+       that a change of T asks for
    * - ``gain_kalman``
      - 1, 2 and 3 states from cold and warm starts on 24 channels, the
        iteration limit at 3 and at 0 (read as 2), ``limit_o``, the flags and
@@ -432,15 +433,16 @@ say it for the other sets yet.
    * - ``gain_budget``
      - All 64 channels ask at once, Kalman sets cold and then warm, then PIF
        sets, against one epoch (384,000 cycles)
-     - Pass. 238,979 cycles cold, 197,371 warm, 19,075 PIF.
-       ``GAIN_BUSY_CYCLES`` reads 197,369
+     - Pass. 238,979 cycles cold, 197,371 warm, 19,075 PIF, each to the last
+       set. ``GAIN_BUSY_CYCLES`` reads 244,992 for the warm burst, which
+       includes the level checks after the last set
    * - ``gain_random``
      - 32 channels in four rounds of random statuses, jerks, restarts,
        register settings and host bits, result ready 60% of cycles
-     - Pass. 913 sets
+     - Pass. 937 sets
 
-The figures were measured with ``make test-sim`` against gain ``be36835``,
-merged with tracking ``acc6b5a`` and lock ``67233fa``. The gain
+The figures were measured with ``make test-sim`` against gain ``c487e39``,
+merged with tracking ``981df1f`` and lock ``d9bac50``. The gain
 testbench runs in the simulator only, because its Verilator build had not
 finished after 15 minutes, when it was stopped. Each run takes 1 to 20 s.
 
@@ -533,7 +535,7 @@ shows bit sync no interval of a data channel straddles a bit edge.
      - Noise bandwidth of the PIF sets that the unit produced in three loop
        setups, each with a dip to fallback (at most four sets of each form
        and T)
-     - Pass. 25 loops, +1.9% to +2.1% of their BN
+     - Pass. 25 loops, +1.95% to +2.04% of their BN
    * - ``tracking_false_lock_mode``
      - GPS C/A at 45 dB-Hz at T = 20 ms in the adaptive state, then a 25 Hz
        step
@@ -547,7 +549,7 @@ shows bit sync no interval of a data channel straddles a bit edge.
      - Pass. 5.7178 deg against 5.7181 deg, a difference of -0.0003 deg
 
 These figures were measured with ``make test-sim`` on the same merge
-(tracking ``acc6b5a``, gain ``be36835``, lock ``67233fa``). Each test takes 10 to 45 s in the
+(tracking ``981df1f``, gain ``c487e39``, lock ``d9bac50``). Each test takes 10 to 45 s in the
 simulator, and ``tracking_gain_bandwidth`` about a minute with its script.
 The adaptive tests run in the simulator only.
 
