@@ -382,9 +382,10 @@ from a run:
    * - Mode, loop mode, PLL and FLL states, enable, DLL words, generation
      - Exact
 
-The model moves the q_a level only with adaptive and fallback sets, which
-is the reading of the unit's ``GAIN_CHAN_QA``. The specification does not
-say it for the other sets yet.
+As the specification states, only adaptive and fallback sets move the q_a
+level, and an adaptive set whose T differs from the previous one asks for a
+level check, which sends a further set only when the level moves. The model
+expects that set from the result that caused it.
 
 .. list-table::
    :header-rows: 1
