@@ -216,6 +216,7 @@ package gain_model_pkg;
     int cov_n;
     bit warm;
     bit enable;
+    bit from_check;
   } gain_expect_t;
 
   // Channel state as the specification keeps it
@@ -680,10 +681,11 @@ package gain_model_pkg;
     endfunction
 
     // State after a result was sent. Returns 1 when the set asks for a level check, which an
-    // adaptive set does when its T differs from the previous one, because q_a follows T.
+    // adaptive set does when its T differs from the previous one, because q_a follows T. A set
+    // that a level check produced asks for none.
     function bit commit(gain_expect_t e, int t_seen, int level_seen);
       int c = e.chan;
-      bit check_level = (e.mode == int'(ChanModeAdaptive)) && (t_seen != chan[c].t_prev);
+      bit check_level = (e.mode == int'(ChanModeAdaptive)) && (t_seen != chan[c].t_prev) && !e.from_check;
       chan[c].t_prev = t_seen;
       if (e.mode == int'(ChanModeAdaptive) || e.mode == int'(ChanModeFallback)) chan[c].qa_last = e.qa;
       chan[c].has_set = 1;
@@ -704,6 +706,7 @@ package gain_model_pkg;
     // A level check sends a full set only when the level it finds differs from the channel's
     function bit level_moves(int c, output gain_expect_t e);
       e = predict(c);
+      e.from_check = 1;
       return e.send && !(chan[c].has_level && e.level == chan[c].level);
     endfunction
 

@@ -160,7 +160,7 @@
     adaptive_report();
   endtask
 
-  // C/N0 below the lost threshold for longer than LOST_TIME: lost, open loop, then stopped
+  // C/N0 at 10 dB-Hz for 6 s: lost, open loop, then stopped
   task automatic test_lost_stop();
     logic [31:0] word;
     real cn0;
@@ -169,21 +169,23 @@
     adaptive_init();
     adaptive_start(0, SignalGpsCa, 40.0, 1, 2.0, 0, 20);
     run_all(1, 2000);
+    // The meter averages over about 2^A epochs, so it reads below LOST_CN0 some seconds after
+    // the drop, and LOST_TIME counts from then
     plant[0].set_cn0(10.0, 1);
-    run_all(1, 1500);
+    run_all(1, 5500);
     updates_at_lost = adaptive_updates;
     run_all(1, 500);
     begin
       real sum = 0.0, top = 0.0;
       int n = 0, high = 0;
-      for (int k = 2200; k < status_trace[0].size(); k++) begin
+      for (int k = 5000; k < status_trace[0].size(); k++) begin
         real cn0 = real'(status_trace[0][k][31:24]) / 4.0;
         sum += cn0;
         n++;
         if (cn0 > top) top = cn0;
         if (cn0 >= 20.0) high++;
       end
-      $display("lost_stop: C/N0 of the lock status word at 10 dB-Hz: mean %0.2f dB-Hz, largest %0.2f dB-Hz, %0d of %0d epochs at 20 dB-Hz or more",
+      $display("lost_stop: C/N0 of the lock status word 3 to 5 s after the drop to 10 dB-Hz: mean %0.2f dB-Hz, largest %0.2f dB-Hz, %0d of %0d epochs at 20 dB-Hz or more",
                sum / real'(n), top, high, n);
     end
     reg_read(lock_addr(0, LockEventsOffset), word);
