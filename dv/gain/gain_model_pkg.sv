@@ -230,6 +230,7 @@ package gain_model_pkg;
     bit last_synced;
     int last_period;
     bit last_aid_on;
+    bit last_pilot;
     int last_cn0;
     int t_prev;
     bit has_set;
@@ -254,6 +255,7 @@ package gain_model_pkg;
     int pll_states;
     int start_fll;
     int fallback_fll;
+    int adaptive_fll;
     int cn0_step;
     logic [31:0] k_word;
     int jerk_reg;
@@ -288,13 +290,14 @@ package gain_model_pkg;
       pll_states = 3;
       start_fll = 0;
       fallback_fll = 2;
+      adaptive_fll = 0;
       cn0_step = 8;
       k_word = real_word(1.0);
       jerk_reg = 0;
       qa_floor_word = real_word(0.01);
       hyst_word = log_word(0.5);
       tol_word = real_word(2.0 ** -10);
-      kf_limit = 64;
+      kf_limit = 48;
       pullin_word = hz_word(10.0);
       start_bn_word = hz_word(50.0);
       dll_prop = '0;
@@ -339,6 +342,7 @@ package gain_model_pkg;
       pll_states = (word[5:4] == 0) ? 3 : int'(word[5:4]);
       start_fll = (word[9:8] > 2) ? 2 : int'(word[9:8]);
       fallback_fll = (word[13:12] == 1) ? 1 : 2;
+      adaptive_fll = (word[17:16] > 2) ? 2 : int'(word[17:16]);
     endfunction
 
     function void write_chan_cfg(int c, logic [31:0] word);
@@ -390,12 +394,13 @@ package gain_model_pkg;
     endfunction
 
     // PIF gains of one loop. Returns the clamped bandwidth x / Ti.
-    function real pif(loop_form_e form, real bandwidth, real ti, ref gain_expect_t e);
+    // tau is the FLL half spacing, half the interval unless given
+    function real pif(loop_form_e form, real bandwidth, real ti, ref gain_expect_t e, input real tau = 0.0);
       real x = bandwidth * ti;
       real low = 2.0 ** -10;
       real high = 2.0 ** -2.5;
       real bd, w;
-      real tau = ti / 2.0;
+      if (tau <= 0.0) tau = ti / 2.0;
       if (x < low) x = low;
       if (x > high) x = high;
       bd = correction(form, log2r(x)) * x / ti;
@@ -518,7 +523,7 @@ package gain_model_pkg;
       real k_stop[3];
       mat_t p_stop;
       real tol = real_value(tol_word);
-      int limit = (kf_limit == 0) ? 2 : kf_limit;
+      int limit = (kf_limit < 2) ? 2 : kf_limit;
       real scale = qa / (lambda(c) * lambda(c));
       real r = (1.0 + 1.0 / (2.0 * ti * cn0_hz)) / (2.0 * ti * cn0_hz) / (4.0 * Pi * Pi);
       real ti2 = ti * ti;
@@ -646,7 +651,7 @@ package gain_model_pkg;
           end
           e.loop_mode = int'(ModePll);
           e.pll_states = n;
-          e.fll_states = 0;
+          e.fll_states = adaptive_fll;
           e.kalman = kalman;
           ti = real'(e.t_low) * epoch;
           if (kalman) begin
@@ -656,6 +661,13 @@ package gain_model_pkg;
             real bn = 2.0 ** (real_log2(coef[row][4]) + slope_value(coef[row][5]) * l);
             loop_form_e form = (n == 1) ? FormPll1 : (n == 2) ? FormPll2 : FormPll3;
             e.bn = pif(form, bn, ti, e);
+          end
+          // FLL assist at the Table V bandwidth, with halves of the bit under per-bit wipe-off
+          if (adaptive_fll > 0) begin
+            real bw = 2.0 ** (real_log2(coef[row][6]) + slope_value(coef[row][7]) * l);
+            int period = (chan[c].last_period < 2) ? 1 : chan[c].last_period;
+            int segment = (!chan[c].last_pilot && chan[c].last_synced && e.t_low > period) ? period : e.t_low;
+            e.fll_bn = pif((adaptive_fll == 1) ? FormFll1 : FormFll2, bw, ti, e, real'(segment) * epoch / 2.0);
           end
         end
         int'(ChanModeFallback): begin
@@ -757,6 +769,7 @@ package gain_model_pkg;
       chan[c].last_synced = s.synced;
       chan[c].last_period = int'(s.period);
       chan[c].last_aid_on = s.aid_on;
+      chan[c].last_pilot = s.pilot;
       chan[c].last_cn0 = int'(s.cn0);
       if (s.mode == ChanModeIdle) return 0;
       return trigger && may_trigger(c);

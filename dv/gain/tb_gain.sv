@@ -444,8 +444,8 @@ module tb_gain;
   endtask
 
   function automatic logic [31:0] ctrl_word(bit enable, bit osc, int pll_states, int start_fll,
-                                            int fallback_fll);
-    return {18'd0, 2'(fallback_fll), 2'd0, 2'(start_fll), 2'd0, 2'(pll_states), 2'd0, osc, enable};
+                                            int fallback_fll, int adaptive_fll = 0);
+    return {14'd0, 2'(adaptive_fll), 2'd0, 2'(fallback_fll), 2'd0, 2'(start_fll), 2'd0, 2'(pll_states), 2'd0, osc, enable};
   endfunction
 
   function automatic logic [31:0] chan_cfg_word(bit host, bit kalman, int epoch_ms);

@@ -5,7 +5,7 @@
     logic [31:0] word;
     int bounds[5] = '{-1276, -425, 425, 1276, 2126};
     reg_read(CtrlAddr, word);
-    check((word & 32'h3333) == 0, $sformatf("GAIN_CTRL resets to 0x%08x", word));
+    check((word & 32'h3_3333) == 0, $sformatf("GAIN_CTRL resets to 0x%08x", word));
     reg_read(Cn0StepAddr, word);
     check(word[9:0] == 10'd8, $sformatf("GAIN_CN0_STEP resets to %0d", word[9:0]));
     reg_read(KAddr, word);
@@ -19,7 +19,7 @@
     reg_read(TolAddr, word);
     check(real_value(word) == 2.0 ** -10, $sformatf("GAIN_KF_TOL resets to %g", real_value(word)));
     reg_read(LimitAddr, word);
-    check(word[9:0] == 10'd64, $sformatf("GAIN_KF_LIMIT resets to %0d", word[9:0]));
+    check(word[9:0] == 10'd48, $sformatf("GAIN_KF_LIMIT resets to %0d", word[9:0]));
     reg_read(PullinAddr, word);
     check(word[15:0] == 16'd2560, $sformatf("GAIN_PULLIN_BW resets to %0d", word[15:0]));
     reg_read(StartBnAddr, word);
@@ -63,7 +63,7 @@
   endtask
 
   task automatic test_regs();
-    logic [31:0] masks[16] = '{32'h3333, 32'h3FF, 32'hFF_FFFF, 32'hFFFF, 32'hFF_FFFF, 32'h7FFF,
+    logic [31:0] masks[16] = '{32'h3_3333, 32'h3FF, 32'hFF_FFFF, 32'hFFFF, 32'hFF_FFFF, 32'h7FFF,
                                32'hFF_FFFF, 32'h3FF, 32'hFFFF, 32'hFFFF, 32'h3F_FFFF,
                                32'h3F_FFFF, 0, 0, 0, 0};
     logic [31:0] written[16];
@@ -173,11 +173,11 @@
     reg_write(DllIntAddr, {10'd0, 6'd33, 16'd50000});
     reg_write(CtrlAddr, ctrl_word(1, 0, 3, 2, 2));
     mode_round(0, 10, 4'b1010);
-    reg_write(CtrlAddr, ctrl_word(1, 1, 2, 1, 1));
+    reg_write(CtrlAddr, ctrl_word(1, 1, 2, 1, 1, 2));
     mode_round(10, 10, 4'b0110);
-    reg_write(CtrlAddr, ctrl_word(1, 0, 1, 0, 2));
+    reg_write(CtrlAddr, ctrl_word(1, 0, 1, 0, 2, 1));
     mode_round(20, 10, 4'b1100);
-    reg_write(CtrlAddr, ctrl_word(1, 1, 0, 3, 0));
+    reg_write(CtrlAddr, ctrl_word(1, 1, 0, 3, 0, 3));
     mode_round(30, 10, 4'b0011);
   endtask
 
@@ -595,7 +595,7 @@
     program_tables();
     reg_write(DllPropAddr, {10'd0, 6'd21, 16'd33333});
     for (int round = 0; round < 4; round++) begin
-      reg_write(CtrlAddr, ctrl_word(1, $urandom_range(1), $urandom_range(3), $urandom_range(2), $urandom_range(3)));
+      reg_write(CtrlAddr, ctrl_word(1, $urandom_range(1), $urandom_range(3), $urandom_range(3), $urandom_range(3), $urandom_range(3)));
       reg_write(Cn0StepAddr, $urandom_range(16));
       reg_write(JerkAddr, $urandom_range(65535));
       reg_write(KAddr, real_word(0.5 + 0.5 * real'($urandom_range(100)) / 100.0));
