@@ -402,9 +402,12 @@ expects that set from the result that caused it.
    * - ``gain_modes``
      - 40 channels through pull-in, PLL start-up, adaptive and fallback at
        C/N0 25 to 45 dB-Hz, every PLL form as PIF and Kalman, one- and
-       two-state FLLs, L1 and L5, 1 and 4 ms epochs, both oscillator rows,
-       result ready 80% of cycles
-     - Pass. 1,840 sets, worst 1.2e-4 (PIF) and 1.8e-4 (Kalman) relative
+       two-state FLLs, the adaptive FLL assist, L1 and L5, 1 and 4 ms
+       epochs, both oscillator rows, result ready 80% of cycles
+     - Fails (known issue): the adaptive FLL assist gains are smaller than
+       the model's by T/P where the half spacing should follow the bit.
+       Without the assist (gain ``c487e39``) the test passed with 1,840
+       sets, worst 1.2e-4 (PIF) and 1.8e-4 (Kalman) relative
    * - ``gain_interval``
      - ``T`` from 1 to 200 epochs and the clamps, fitted to periods 1, 2,
        4, 10, 20 and 25, synchronized or not, 0.25 dB steps, zero and large
@@ -440,10 +443,11 @@ expects that set from the result that caused it.
    * - ``gain_random``
      - 32 channels in four rounds of random statuses, jerks, restarts,
        register settings and host bits, result ready 60% of cycles
-     - Pass. 937 sets
+     - Fails (known issue), as ``gain_modes``. Without the assist (gain
+       ``c487e39``) it passed with 937 sets
 
-The figures were measured with ``make test-sim`` against gain ``c487e39``,
-merged with tracking ``981df1f`` and lock ``d9bac50``. The gain
+The figures were measured with ``make test-sim`` against gain ``8d292d0``,
+merged with tracking ``bd5222d`` and lock ``d9bac50``. The gain
 testbench runs in the simulator only, because its Verilator build had not
 finished after 15 minutes, when it was stopped. Each run takes 1 to 20 s.
 
@@ -500,11 +504,11 @@ shows bit sync no interval of a data channel straddles a bit edge.
      - Fails (known issue). The channel cycles between adaptive and
        fallback before the dip already
    * - ``tracking_lost_stop``
-     - GPS C/A at 40 dB-Hz, then 10 dB-Hz for 2 s, then a stop
-     - Fails (known issue). The channel does not reach the lost state. At
-       10 dB-Hz the C/N0 of the lock status word reads 27.5 dB-Hz on
-       average and never below 20 dB-Hz, so the channel keeps re-entering
-       the adaptive state
+     - GPS C/A at 40 dB-Hz, then 10 dB-Hz for 6 s, then a stop. The meter
+       averages over about 2^A epochs, so it falls below ``LOST_CN0`` some
+       seconds after the drop
+     - Pass. Lost, no update in the last 500 epochs, loop disabled in the
+       lock status word, LOCK_STATE cleared by the stop
    * - ``tracking_t_before_bit_sync``
      - GPS C/A at 40 dB-Hz with rows that ask for T = 20 ms at any C/N0,
        4,000 epochs
@@ -550,7 +554,7 @@ shows bit sync no interval of a data channel straddles a bit edge.
      - Pass. 5.7178 deg against 5.7181 deg, a difference of -0.0003 deg
 
 These figures were measured with ``make test-sim`` on the same merge
-(tracking ``981df1f``, gain ``c487e39``, lock ``d9bac50``). Each test takes 10 to 45 s in the
+(tracking ``bd5222d``, gain ``8d292d0``, lock ``d9bac50``). Each test takes 10 to 45 s in the
 simulator, and ``tracking_gain_bandwidth`` about a minute with its script.
 The adaptive tests run in the simulator only.
 
