@@ -425,8 +425,8 @@ expects that set from the result that caused it.
      - 1, 2 and 3 states from cold and warm starts on 24 channels, the
        iteration limit at 3 and at 0 (read as 2), ``limit_o``, the flags and
        ``GAIN_LIMIT_COUNT``
-     - Pass. 8 doubling steps from a cold start, 35 to 64 iterations for a
-       warm one
+     - Pass. 8 doubling steps from a cold start, 2 to 48 iterations for a
+       warm one (the default limit is now 48)
    * - ``gain_restart``
      - A restart, a stop and a restart status while a solve is in flight, a
        finished result that waits at the output when the restart comes, a
@@ -437,8 +437,8 @@ expects that set from the result that caused it.
    * - ``gain_budget``
      - All 64 channels ask at once, Kalman sets cold and then warm, then PIF
        sets, against one epoch (384,000 cycles)
-     - Pass. 238,979 cycles cold, 197,371 warm, 19,075 PIF, each to the last
-       set. ``GAIN_BUSY_CYCLES`` reads 244,992 for the warm burst, which
+     - Pass. 239,043 cycles cold, 197,435 warm, 19,267 PIF, each to the last
+       set. ``GAIN_BUSY_CYCLES`` reads 245,120 for the warm burst, which
        includes the level checks after the last set
    * - ``gain_random``
      - 32 channels in four rounds of random statuses, jerks, restarts,
