@@ -425,7 +425,7 @@ expects that set from the result that caused it.
      - 1, 2 and 3 states from cold and warm starts on 24 channels, the
        iteration limit at 3 and at 0 (read as 2), ``limit_o``, the flags and
        ``GAIN_LIMIT_COUNT``
-     - Pass. 8 to 16 doubling steps from a cold start, 2 to 48 iterations for a
+     - Pass. 8 to 23 doubling steps from a cold start, 2 to 48 iterations for a
        warm one (the default limit is now 48)
    * - ``gain_restart``
      - A restart, a stop and a restart status while a solve is in flight, a
