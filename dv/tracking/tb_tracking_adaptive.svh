@@ -1,7 +1,4 @@
-// Adaptive operation of tb_tracking: the gain and lock units close the loop, included in the
-// module. The plant runs without the loop model here, because the gain sets come from the gain
-// unit. A channel's next dump waits until its update has had time to land (the loop engine
-// takes 88 cycles) and until any gain solve that its last status asked for has returned.
+// Adaptive operation of tb_tracking, included in the module
 
 
   localparam int GainHoldLimit = 20000;
@@ -151,6 +148,9 @@
     end
   end
 
+  // The loop model is not used here, because the gain sets come from the gain unit. A channel's
+  // next dump waits until its update has had time to land (the loop engine takes 88 cycles) and
+  // until any gain solve that its last status asked for has returned.
   function automatic bit adaptive_eligible(int c);
     if (!plant[c].running || sent_epochs[c] >= target_epochs[c]) return 0;
     if (cycle - last_dump_cycle[c] < adaptive_gap) return 0;
