@@ -1,6 +1,5 @@
 // Adaptive operation of tb_tracking, included in the module
 
-
   localparam int GainHoldLimit = 20000;
 
   // Lock unit registers
