@@ -404,10 +404,7 @@ expects that set from the result that caused it.
        C/N0 25 to 45 dB-Hz, every PLL form as PIF and Kalman, one- and
        two-state FLLs, the adaptive FLL assist, L1 and L5, 1 and 4 ms
        epochs, both oscillator rows, result ready 80% of cycles
-     - Fails (known issue): the adaptive FLL assist gains are smaller than
-       the model's by T/P where the half spacing should follow the bit.
-       Without the assist (gain ``c487e39``) the test passed with 1,840
-       sets, worst 1.2e-4 (PIF) and 1.8e-4 (Kalman) relative
+     - Pass. 1,840 sets, worst 1.2e-4 (PIF) and 1.8e-4 (Kalman) relative
    * - ``gain_interval``
      - ``T`` from 1 to 200 epochs and the clamps, fitted to periods 1, 2,
        4, 10, 20 and 25, synchronized or not, 0.25 dB steps, zero and large
@@ -443,10 +440,9 @@ expects that set from the result that caused it.
    * - ``gain_random``
      - 32 channels in four rounds of random statuses, jerks, restarts,
        register settings and host bits, result ready 60% of cycles
-     - Fails (known issue), as ``gain_modes``. Without the assist (gain
-       ``c487e39``) it passed with 937 sets
+     - Pass. 981 sets
 
-The figures were measured with ``make test-sim`` against gain ``8d292d0``,
+The figures were measured with ``make test-sim`` against gain ``94bfe21``,
 merged with tracking ``bd5222d`` and lock ``d9bac50``. The gain
 testbench runs in the simulator only, because its Verilator build had not
 finished after 15 minutes, when it was stopped. Each run takes 1 to 20 s.
