@@ -550,7 +550,7 @@ shows bit sync no interval of a data channel straddles a bit edge.
      - Pass. 5.7178 deg against 5.7181 deg, a difference of -0.0003 deg
 
 These figures were measured with ``make test-sim`` on the same merge
-(tracking ``bd5222d``, gain ``8d292d0``, lock ``d9bac50``). Each test takes 10 to 45 s in the
+(tracking ``bd5222d``, gain ``94bfe21``, lock ``d9bac50``). Each test takes 10 to 45 s in the
 simulator, and ``tracking_gain_bandwidth`` about a minute with its script.
 The adaptive tests run in the simulator only.
 
