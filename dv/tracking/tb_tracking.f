@@ -2,4 +2,6 @@
 +incdir+dv/tracking
 dv/tracking/trk_plant_pkg.sv
 dv/tracking/trk_model_pkg.sv
+dv/gain/gain_model_pkg.sv
+dv/tracking/trk_probe_pkg.sv
 dv/tracking/tb_tracking.sv

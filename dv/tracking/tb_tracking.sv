@@ -498,6 +498,10 @@ module tb_tracking;
       check(0, $sformatf("update for channel %0d", c));
       return;
     end
+    if (adaptive_run) begin
+      adaptive_update(got, at_cycle);
+      return;
+    end
 
     if (free_run[c]) begin
       if (got.gen == generation[c]) free_updates[c]++;
@@ -624,6 +628,7 @@ module tb_tracking;
   // Sending epochs
 
   function automatic bit eligible(int c);
+    if (adaptive_run) return adaptive_eligible(c);
     if (!plant[c].running || sent_epochs[c] >= target_epochs[c]) return 0;
     // A free-running channel waits out the update budget after each dump
     if (free_run[c]) return cycle - last_dump_cycle[c] > UpdateBudget + 20;
@@ -643,6 +648,11 @@ module tb_tracking;
     pending_check_t entry;
     bit closes;
     bit pushed = 0;
+
+    if (adaptive_run) begin
+      adaptive_epoch(c);
+      return;
+    end
 
     if (free_run[c]) begin
       next_dump = plant[c].make_dump();
@@ -1377,6 +1387,11 @@ module tb_tracking;
 
   // 1-sigma phase jitter of a 3-state PLL at 30 dB-Hz, the RTL loop against the
   // floating-point loop on the same noise
+  // The jitter test can run on a set that the gain unit made, with the model's real gains
+  bit jitter_from_unit = 0;
+  gain_set_t jitter_set;
+  gain_values_t jitter_values;
+
   task automatic test_jitter();
     localparam int Channels = 16;
     localparam int SettleEpochs = 1000;
@@ -1398,7 +1413,8 @@ module tb_tracking;
       plant[c].traj = new(phase0, doppler, ramp, 0.0);
       write_track_cfg(c, 0, 1, 1, 20, (20 - offset) % 20);
       start_channel(c, 6000 + 53 * c, 0.5, 0, 0);
-      load_design(c, d, int'(generation[c]));
+      if (jitter_from_unit) load_gains(c, jitter_set, int'(generation[c]));
+      else load_design(c, d, int'(generation[c]));
       run_epochs(c, jitter_epochs);
 
       float_plant[c] = new(c, PlantSeed);
@@ -1410,6 +1426,7 @@ module tb_tracking;
       float_loop[c] = new();
       float_loop[c].start(start_cmd[c]);
       float_loop[c].load(d);
+      if (jitter_from_unit) float_loop[c].gains = jitter_values;
       float_phase[c].delete();
       run_float(c, jitter_epochs);
     end
@@ -1638,6 +1655,8 @@ module tb_tracking;
     end
   endtask
 
+  `include "tb_tracking_adaptive.svh"
+
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
     trace_adaptive = $test$plusargs("TRACE_ADAPTIVE");
@@ -1688,13 +1707,17 @@ module tb_tracking;
       "adaptive": test_adaptive();
       "adaptive_pilot": test_adaptive_pilot();
       "adaptive_data": test_adaptive_data();
-      default: check(0, $sformatf("unknown test %s", test_name));
+      default: begin
+        bit known;
+        run_adaptive_test(test_name, known);
+        check(known, $sformatf("unknown test %s", test_name));
+      end
     endcase
 
     repeat (20) @(posedge clk);
     for (int c = 0; c < channel_count; c++)
       check(plant[c].late_updates == 0, $sformatf("channel %0d: %0d updates applied late", c, plant[c].late_updates));
-    check(gain_limit_pulses == 0, $sformatf("gain_limit_o high in %0d cycles without a gain unit", gain_limit_pulses));
+    check(adaptive_run || gain_limit_pulses == 0, $sformatf("gain_limit_o high in %0d cycles without a gain unit", gain_limit_pulses));
     $display("tracking %s: %0d updates checked, %0d mismatched, worst latency %0d cycles, %0d cycles",
              test_name, updates_seen, update_mismatches, worst_latency, cycle);
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
