@@ -296,11 +296,22 @@ noise-free where the table says so, else at the C/N0 given.
      - Plant truth, model
      - End within 1 Hz of the truth
      - Pass. 0.11 Hz, worst phase 15.3 deg over the last 400 epochs
+   * - ``tracking_l5_data_host``
+     - L5 data component in host operation at 45 dB-Hz, its 10-chip
+       secondary code wiped per epoch, bit sync, T = 1 and then T = 20 ms
+       with per-bit wipe-off (PLL 5 Hz, FLL 2 Hz at a 5 ms half spacing),
+       2,240 epochs in batches of 97 whose first dump is offered 4 cycles
+       after the channel's previous one
+     - Model for every update, bit edges, plant truth
+     - Updates exact, no straddle, at least 10 offers held off, mean
+       absolute frequency error of the last 200 epochs within 2 Hz
+     - Pass. 396 updates exact, 96 intervals, none straddled, 18 offers
+       held off, 0.135 Hz
    * - ``tracking_bandwidth``
      - Noise bandwidth of every gain set the tests program
      - ``check_bandwidth.py``
      - 3% of the set's BN
-     - Pass. 64 loops, +2.00% to +2.30%, the unscaled jerk sets are
+     - Pass. 70 loops, +2.00% to +2.30%, the unscaled jerk sets are
        reported (+3.75% at T = 1 ms, +287% at T = 20 ms)
    * - ``tracking_jitter_30dbhz``
      - 1-sigma phase jitter at 30 dB-Hz with 16 channels of GPS C/A and bit

@@ -1,4 +1,11 @@
 // lgn_tracking driven by the correlation-domain plant and checked against the loop model
+
+// Keep the timescale. Without it the simulator's default unit rounds the #10ps
+// sampling delays to zero. offer_dump then reads dump_ready_o before its own
+// dump_valid has settled, takes a dump that the loop engine holds off as sent,
+// and the dump is lost.
+`timescale 1ns / 1ps
+
 module tb_tracking;
 
   import lgn_pkg::*;
@@ -142,6 +149,8 @@ module tb_tracking;
   int epoch_of_end[NumChannels][longint];
   bit drop_epoch[NumChannels][int];
   int dropped_dumps = 0;
+  int held_offers = 0;
+  longint offer_cycle = 0;
 
   // Floating-point loops on their own copies of the plant
   trk_channel_plant float_plant[NumChannels];
@@ -197,6 +206,7 @@ module tb_tracking;
     dump <= offered;
     dump_valid <= 1'b1;
     #10ps;
+    offer_cycle = cycle;
     while (!dump_ready) begin
       @(negedge clk);
       #10ps;
@@ -351,6 +361,10 @@ module tb_tracking;
           return host_design(t, 1.0e-3, 1, 3, (t >= 20) ? 5.0 : 10.0, 2, 2.0, (t > 20) ? 20 : t);
         end
         "reentry": return host_design(40, 1.0e-3, 1, 3, 5.0, 2, 2.0, 20);
+        "l5_data_host": begin
+          if (k == 0) return host_design(1, 1.0e-3, 1, 3, 12.0, 2, 4.0, 1);
+          return host_design(20, 1.0e-3, 1, 3, 5.0, 2, 2.0, 10);
+        end
         "jitter_30dbhz": return host_design(20, 1.0e-3, 1, 3, 10.0, 0, 0.0, 20);
       "lost_epochs": begin
         if (k == 0) return test_plan("loop_forms", 2, assist_states, assist_bw);
@@ -364,7 +378,7 @@ module tb_tracking;
     static function automatic int test_plan_count(string test);
       case (test)
         "loop_forms": return 6;
-        "jerk_20ms", "false_lock", "fll_pullin": return 2;
+        "jerk_20ms", "false_lock", "fll_pullin", "l5_data_host": return 2;
       "lost_epochs": return 3;
         "t_change": return 7;
         default: return 1;
@@ -687,7 +701,13 @@ module tb_tracking;
       end
     end
 
-    offer_dump(next_dump, last_dump_cycle[c]);
+    // Offers met while the channel's previous dump is 4 or 8 cycles into the loop engine
+    begin
+      longint previous = last_dump_cycle[c];
+      offer_dump(next_dump, last_dump_cycle[c]);
+      if (sent_epochs[c] > 0 && (offer_cycle - previous == 4 || offer_cycle - previous == 8))
+        held_offers++;
+    end
     if (trace_chan == c)
       $display("trace: cycle %0d dump channel %0d generation %0d epoch %0d index %0d closes %0d",
                cycle, c, next_dump.gen, next_dump.epoch, next_dump.index, closes);
@@ -1098,6 +1118,46 @@ module tb_tracking;
       check(ferr < 1.0, $sformatf("T = 40 ms loop ends %0.3f Hz off", ferr));
       check(model[0].takes == 1, "T = 40 set was not taken");
     end
+  endtask
+
+  // The L5 data component in host operation, its 10-chip secondary code wiped
+  // per epoch, bit sync at T = 1 and then T = 20 with per-bit wipe-off. The
+  // batches of 97 epochs end inside an interval, so the first dump of the next
+  // batch is offered a few cycles after the last one and must wait for the
+  // loop engine.
+  task automatic test_l5_data_host();
+    int c = 5;
+    real freq_error;
+    int mismatches_before = update_mismatches;
+    configure(c, SignalL5);
+    plant[c].set_cn0(45.0, 1);
+    plant[c].traj = new(0.0, 700.0, 0.0, 0.0);
+    write_track_cfg(c, 0, 1, 1, 10, 0);
+    load_design(c, test_plans::test_plan("l5_data_host", 0, assist_states, assist_bw),
+                next_generation(c, 1));
+    start_channel(c, 10000, 2.0, 0, 0);
+    run_epochs(c, 300);
+    run_plant();
+    settle(c);
+    load_design(c, test_plans::test_plan("l5_data_host", 1, assist_states, assist_bw),
+                int'(generation[c]));
+    held_offers = 0;
+    for (int k = 0; k < 20; k++) begin
+      run_epochs(c, 97);
+      run_plant();
+    end
+    freq_error = final_freq_error(c, 200);
+    $display("l5_data_host: %0d held offers, %0d intervals checked, %0d straddled, final |df| %0.3f Hz",
+             held_offers, intervals_checked, straddles, freq_error);
+    check(held_offers >= 10, $sformatf("only %0d dumps offered while the previous one was in flight",
+                                       held_offers));
+    check(update_mismatches == mismatches_before, "updates differ from the model");
+    check(model[c].takes == 2, $sformatf("%0d gain sets taken, expected 2", model[c].takes));
+    check(int'(lock_status[c][15:8]) == 20, $sformatf("active T %0d, expected 20", lock_status[c][15:8]));
+    check(intervals_checked > 90 && straddles == 0,
+          $sformatf("%0d intervals checked against bit edges, %0d straddled", intervals_checked,
+                    straddles));
+    check(freq_error < 2.0, $sformatf("T = 20 ms loop ends %0.3f Hz off", freq_error));
   endtask
 
   // Dumps lost before tracking, at every position of the interval
@@ -1594,7 +1654,7 @@ module tb_tracking;
   task automatic test_bandwidth();
     string tests[$] = '{"loop_forms", "jerk_1ms", "jerk_1ms_host", "jerk_20ms", "false_lock",
                         "fll_pullin", "t_change", "restart", "throughput", "reentry", "lost_epochs",
-                        "jitter_30dbhz"};
+                        "jitter_30dbhz", "l5_data_host"};
     int rc;
     int fd;
     if (gain_file == "") gain_file = "tracking_gain_sets.txt";
@@ -1679,6 +1739,7 @@ module tb_tracking;
       "throughput": test_throughput(64, 40, 8);
       "command_burst": test_throughput(64, 4, 0);
       "reentry": test_reentry();
+      "l5_data_host": test_l5_data_host();
       "lost_epochs": test_lost_epochs();
       "registers": test_registers();
       "random_mix": test_random_mix();
