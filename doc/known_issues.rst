@@ -68,10 +68,29 @@ Failing tests
   assertion. The tracking interface now requires starts at least four
   cycles apart, and channel control issues at most one command per register
   access, so the block never sees such a burst. The test is kept as written.
+* ``test:tracking_adaptive_data`` ends 25.9 Hz off, and the cause is not
+  in the data component's path. On this channel's plant noise the PllStart
+  set claims phase lock after 16 intervals with about -0.1 cycle of phase
+  error, and the Adaptive set at T = 1 ms (PLL alone) loses it twice within
+  about 20 intervals. It returns from Fallback the second time about 15 Hz
+  off, the PLL alone never claims lock while the error grows to 25 to
+  40 Hz, and the mode machine stays in Adaptive because it leaves only
+  after a claimed lock is lost or at ``LOCK_TIMEOUT``. Bit sync then brings
+  the T = 20 set in at about 45 Hz error. That set has no FLL assist, and
+  the loop stays near a multiple of 1/(2T) = 25 Hz with phase lock
+  claimed, while the discriminator's frequency output reads 43 to 64 Hz. Without plant noise
+  the test passes (0.000 Hz), and so it does on the noise of channels 3
+  and 7. On channels 9 and 11 it fails as well.
 
 Weaknesses
 ----------
 
+* In adaptive operation a channel that takes the Adaptive set with a
+  frequency error beyond that PLL's pull-in is not brought back. The
+  Adaptive sets have no FLL assist (the gain unit's mode table gives them
+  FLL states 0), and the mode machine has no exit on false lock. ``tracking_adaptive_pilot`` passes on the noise of its own
+  channel, but the same test on channels 7 and 9 (a probe, not in CI)
+  ended 10.1 Hz and 59.6 Hz off.
 * The epoch dump FIFOs are flops, eight banks of eight dumps of 724 bits
   (about 47,000 registers), as the architecture asks. A shared RAM would be
   far smaller but needs staging for up to eight pushes per cycle.

@@ -278,7 +278,7 @@ noise-free where the table says so, else at the C/N0 given.
      - Secondary sync declared by the lock unit, corrections carried by the
        updates into the plant's bank, T = 20 active, mean frequency error
        within 2 Hz
-     - Pass. 8 corrections, T = 20, -0.041 Hz
+     - Pass. 8 corrections, T = 20, -0.046 Hz
    * - ``tracking_adaptive_data``
      - L5 data component in adaptive operation at 45 dB-Hz, its 10-chip
        secondary code 3 chips off and the symbols starting with it, gain
@@ -286,10 +286,8 @@ noise-free where the table says so, else at the C/N0 given.
      - Plant truth, register reads
      - Secondary and bit sync from the lock unit, corrections in
        ``data_corr``, T = 20 active, mean frequency error within 2 Hz
-     - Fails (known issue). Sync, corrections and T = 20 arrive, then the
-       loop drifts tens of hertz away. The same drift appears in host
-       operation at T = 10 or 20 on this signal, on the RTL before the
-       lock and gain units as well
+     - Fails (known issue). Sync, corrections and T = 20 arrive, but the
+       T = 20 set is taken about 45 Hz off and the loop ends 25.9 Hz off
    * - ``tracking_reentry``
      - GPS C/A re-entering the PLL at T = 40 ms (per-bit wipe-off) with
        25 Hz error after bit sync, 45 dB-Hz
