@@ -278,7 +278,7 @@ noise-free where the table says so, else at the C/N0 given.
      - Secondary sync declared by the lock unit, corrections carried by the
        updates into the plant's bank, T = 20 active, mean frequency error
        within 2 Hz
-     - Pass. 8 corrections, T = 20, -0.041 Hz
+     - Pass. 8 corrections, T = 20, -0.046 Hz
    * - ``tracking_adaptive_data``
      - L5 data component in adaptive operation at 45 dB-Hz, its 10-chip
        secondary code 3 chips off and the symbols starting with it, gain
@@ -286,21 +286,30 @@ noise-free where the table says so, else at the C/N0 given.
      - Plant truth, register reads
      - Secondary and bit sync from the lock unit, corrections in
        ``data_corr``, T = 20 active, mean frequency error within 2 Hz
-     - Fails (known issue). Sync, corrections and T = 20 arrive, then the
-       loop drifts tens of hertz away. The same drift appears in host
-       operation at T = 10 or 20 on this signal, on the RTL before the
-       lock and gain units as well
+     - Fails (known issue). Sync, corrections and T = 20 arrive, but the
+       T = 20 set is taken about 45 Hz off and the loop ends 25.9 Hz off
    * - ``tracking_reentry``
      - GPS C/A re-entering the PLL at T = 40 ms (per-bit wipe-off) with
        25 Hz error after bit sync, 45 dB-Hz
      - Plant truth, model
      - End within 1 Hz of the truth
      - Pass. 0.11 Hz, worst phase 15.3 deg over the last 400 epochs
+   * - ``tracking_l5_data_host``
+     - L5 data component in host operation at 45 dB-Hz, its 10-chip
+       secondary code wiped per epoch, bit sync, T = 1 and then T = 20 ms
+       with per-bit wipe-off (PLL 5 Hz, FLL 2 Hz at a 5 ms half spacing),
+       2,240 epochs in batches of 97 whose first dump is offered 4 cycles
+       after the channel's previous one
+     - Model for every update, bit edges, plant truth
+     - Updates exact, no straddle, at least 10 offers held off, mean
+       absolute frequency error of the last 200 epochs within 2 Hz
+     - Pass. 396 updates exact, 96 intervals, none straddled, 18 offers
+       held off, 0.135 Hz
    * - ``tracking_bandwidth``
      - Noise bandwidth of every gain set the tests program
      - ``check_bandwidth.py``
      - 3% of the set's BN
-     - Pass. 64 loops, +2.00% to +2.30%, the unscaled jerk sets are
+     - Pass. 70 loops, +2.00% to +2.30%, the unscaled jerk sets are
        reported (+3.75% at T = 1 ms, +287% at T = 20 ms)
    * - ``tracking_jitter_30dbhz``
      - 1-sigma phase jitter at 30 dB-Hz with 16 channels of GPS C/A and bit
