@@ -322,6 +322,7 @@ module lgn_lock_epoch
   // Stage 5: row, shifted sums and continuity
   epoch_row_t row5;
   logic [3:0] leak5;
+  logic grow5;
   logic signed [Cn0SumW-1:0] signal_leak6_q, noise_leak6_q;
   logic consec6_q, wrapped6_q, index_next6_q;
   epoch_row_t row6_q;
@@ -331,10 +332,13 @@ module lgn_lock_epoch
 
   assign row5 = fresh5_q ? '0 : row_rdata;
 
+  // Plain sums for the first 2^a epochs, leaky after. Leaking from zero
+  // would weight the early epochs less and leave about 930 of 1,000 at 1 s.
   always_comb begin
     logic [4:0] shift;
     shift = {1'b0, cfg_i.cn0_shift} - {3'd0, item_q[5].epoch_len};
     leak5 = (shift[4] || shift == '0) ? 4'd1 : shift[3:0];
+    grow5 = (row5.count >> leak5) == '0;
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -346,8 +350,8 @@ module lgn_lock_epoch
       next_index = {1'b0, search.last_index} + (SecIndexW + 1)'(1'b1);
       if (next_index >= item_q[5].sec_len) next_index = '0;
       row6_q <= row5;
-      signal_leak6_q <= row5.signal >>> leak5;
-      noise_leak6_q <= row5.noise >>> leak5;
+      signal_leak6_q <= grow5 ? '0 : row5.signal >>> leak5;
+      noise_leak6_q <= grow5 ? '0 : row5.noise >>> leak5;
       consec6_q <= row5.seen && (item_q[5].epoch == row5.last_epoch + EpochW'(1'b1));
       wrapped6_q <= row5.seen && (item_q[5].epoch < row5.last_epoch);
       index_next6_q <= (item_q[5].sec_index == SecIndexW'(next_index));

@@ -128,11 +128,15 @@ signal term ``x_s`` is:
   whose secondary code is not yet synchronized (E1-C, L5 pilot).
 
 Both terms are divided by 1,024 with rounding, ``round(x / 1024) = floor((x
-+ 512) / 1024)``, saturated to 38-bit signed values and added into two leaky
-sums, ``S = S + x_s - (S >>> a)`` and ``N = N + x_n - (N >>> a)``, with ``a =
-A - E`` (``A`` from ``CN0_CFG``, ``E`` the channel's epoch length code from
-``LOCK_CFG``, and ``a`` at least 1). Both sums start at zero, so their ratio
-is unbiased from the first epoch. The estimate in dB-Hz is
++ 512) / 1024)``, saturated to 38-bit signed values and added into two sums
+``S`` and ``N``, with ``a = A - E`` (``A`` from ``CN0_CFG``, ``E`` the
+channel's epoch length code from ``LOCK_CFG``, and ``a`` at least 1). Both
+sums start at zero. For the first ``2^a`` epochs that the channel sees in
+the generation they only grow, ``S = S + x_s`` and ``N = N + x_n``, and from
+then on they leak, ``S = S + x_s - (S >>> a)`` and ``N = N + x_n - (N >>>
+a)``. The epochs of that first stretch therefore have equal weight, and the
+ratio is unbiased from the first epoch. With the default ``A = 10`` the sums
+are plain sums over the first 1,024 ms. The estimate in dB-Hz is
 
 ``C/N0 = 10 log10(S / N) + 30 - 10 log10(2^E) + B``
 
