@@ -259,40 +259,97 @@ bias term.
      - 40 dB-Hz
      - 45 dB-Hz
    * - GPS C/A
-     - 0.50, 19
-     - 0.27, 20
-     - 0.19, 20
-     - 0.15, 20
-     - 0.16, 20
+     - 0.37, 20
+     - 0.26, 20
+     - 0.20, 20
+     - 0.20, 20
+     - 0.12, 20
    * - E1-B
-     - 0.66, 18
-     - 0.40, 20
-     - 0.28, 20
-     - 0.24, 20
-     - 0.24, 20
-   * - E1-C, no secondary sync
-     - 0.87, 14
+     - 0.63, 18
      - 0.42, 20
-     - 0.23, 20
-     - 0.33, 20
-     - 0.24, 20
+     - 0.29, 20
+     - 0.32, 20
+     - 0.32, 20
+   * - E1-C, no secondary sync
+     - 0.59, 18
+     - 0.45, 19
+     - 0.25, 20
+     - 0.32, 20
+     - 0.27, 20
    * - L5 pilot, no secondary sync
-     - 0.76, 16
-     - 0.28, 20
-     - 0.25, 20
+     - 0.84, 15
+     - 0.44, 19
+     - 0.19, 20
+     - 0.11, 20
      - 0.14, 20
-     - 0.17, 20
    * - L5 data, no secondary sync
-     - 0.74, 18
-     - 0.39, 20
-     - 0.25, 20
-     - 0.14, 20
-     - 0.17, 20
+     - 0.68, 16
+     - 0.36, 20
+     - 0.26, 20
+     - 0.19, 20
+     - 0.13, 20
 
-The mean error is within 0.3 dB in every cell. The target of 1 dB after 1 s
-is therefore met on average but missed by single estimates at 25 dB-Hz on
-every kind (in 1 to 6 of 20 channels), and met by all 20 channels from
-30 dB-Hz on. This is the spread of the estimators themselves: with about 900
-epochs of effective weight, the half product at 25 dB-Hz on 1 ms epochs has
-an RMS error near 0.7 dB whatever the implementation. ``lock_cn0`` and
-``lock_cn0_presync`` check one estimate per cell and so fail on some seeds.
+The mean error is within 0.25 dB in every cell. The target of 1 dB after
+1 s is met on average, but it is missed by single estimates at 25 dB-Hz on
+every kind except GPS C/A (in 2 to 5 of 20 channels) and at 30 dB-Hz on
+E1-C and the L5 pilot (one channel each, 1.06 dB off). Before the sums were
+made to grow over their first ``2^a`` epochs, the same seeds gave 0.70,
+0.70, 0.96 and 0.77 dB at 25 dB-Hz on E1-B, E1-C, the L5 pilot and L5 data,
+and 0.37 dB on GPS C/A. At 30 dB-Hz the worst L5 pilot estimate went from
+1.00 to 1.06 dB, and E1-C missed in one channel before and after.
+``lock_cn0`` and ``lock_cn0_presync``
+check one estimate per cell and pass at the seed of ``make test-sim``, but
+they can fail on other seeds.
+
+Where the spread comes from
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/lock/cn0_spread.py`` gives the spread to first order. With ``R`` the
+signal-to-noise ratio of one epoch (0.32 at 25 dB-Hz on 1 ms, 1.26 on 4 ms)
+and ``M`` the effective number of epochs in the sums, the relative variance
+of ``S / N`` is ``((2R + 1) + (1 + R)^2) / (R^2 M)`` for the half product
+and ``((2R + 0.5) + R^2) / (R^2 M)`` for the consecutive product. The first
+part comes from the signal sum (signal times noise, then noise times noise),
+the second from the noise sum. The half product is ``|p|^2 - |h - g|^2``, so
+the noise sum enters twice and carries half of the variance at 25 dB-Hz.
+Adjacent consecutive products share one prompt, which doubles their signal
+times noise part.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind at 25 dB-Hz
+     - Leaky from zero (``M``)
+     - Growing, then leaky (``M``)
+     - Bound
+   * - GPS C/A, consecutive product
+     - 0.50 dB (927)
+     - 0.48 dB (1,000)
+     -
+   * - E1-B or E1-C, half product
+     - 0.66 dB (232)
+     - 0.64 dB (250)
+     - 0.56 dB
+   * - L5 pilot or data, half product
+     - 0.83 dB (927)
+     - 0.80 dB (1,000)
+     - 0.77 dB
+
+A leaky sum that starts at zero weights the early epochs less and so holds
+about 930 epochs of 1,000 at 1 s. The sums therefore grow without a leak for
+their first ``2^a`` epochs, which gains the last 7 % of variance that the
+second can give. The log table adds at most 0.07 dB and about 0.03 dB RMS,
+and the known mean of the noise-times-noise products is already zero, so
+neither is worth changing.
+
+The bound is the Cramer-Rao bound for any unbiased estimator that sees only
+``|p|^2`` and ``|h - g|^2`` of each epoch, which is all that an estimator
+without bit sync, secondary sync or a carrier phase held across epochs can
+use on a component whose sign may change every epoch. Even at the bound an
+estimate at 25 dB-Hz is more than 1 dB off in about 1 in 14 channels on E1
+and 1 in 5 on L5, so no such estimator meets the target there for every
+channel. The estimator is within 0.03 dB of the bound on L5 and 0.08 dB on E1.
+Closing that gap needs the spread of ``|p|^2`` as well as its mean, that is
+sums of ``|p|^4`` and a square root. A gain beyond the bound needs a carrier
+phase that stays put over many epochs, which a channel under the FLL does
+not give, so we did not build either.
