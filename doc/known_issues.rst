@@ -46,17 +46,19 @@ Targets
    * - Target
      - State
    * - C/N0 within 1 dB from 25 to 45 dB-Hz after 1 s
-     - Missed at 25 dB-Hz after two attempts on the lock unit alone
-       (``lock_cn0_stats``, ``make test-sim``). The RMS errors are 0.37 dB
-       (GPS C/A), 0.63 dB (E1-B), 0.59 dB (E1-C), 0.84 dB (L5 pilot) and
-       0.68 dB (L5 data), with 15 to 18 of 20 channels within 1 dB on all but
-       GPS C/A. At 30 dB-Hz one E1-C and one L5 pilot channel of 20 are
-       1.06 dB off. The half product used without secondary sync is within
-       0.08 dB of the Cramer-Rao bound of its inputs, which is itself 0.56 dB
-       (E1) and 0.77 dB (L5) at 25 dB-Hz, so no estimator of that kind
-       meets the target there in every channel while the sign can change
-       every epoch (E1-B, and the pilots and L5 data before secondary sync).
-       The issue is closed as a miss
+     - Missed after two attempts on the lock unit alone
+       (``lock_cn0_stats``, ``make test-sim``). At 25 dB-Hz the RMS errors
+       are 0.37 dB (GPS C/A), 0.63 dB (E1-B), 0.59 dB (E1-C), 0.84 dB (L5
+       pilot) and 0.68 dB (L5 data), with 15 to 18 of 20 channels within
+       1 dB on all but GPS C/A. At 30 dB-Hz one E1-C and one L5 pilot
+       channel of 20 are 1.06 dB off. With the noise of
+       ``make test-verilator`` GPS C/A misses too (0.53 dB, 18 of 20). The
+       half product used without secondary sync is within 0.08 dB of the
+       Cramer-Rao bound of its inputs, which is itself 0.56 dB (E1) and
+       0.77 dB (L5) at 25 dB-Hz, so no estimator of that kind meets the
+       target there in every channel while the sign can change every epoch
+       (E1-B, and the pilots and L5 data before secondary sync). The issue
+       is closed as a miss
    * - 1-sigma phase jitter at 30 dB-Hz within 0.5 degrees of the
        floating-point model
      - Met with a 3-state PLL at T = 20 ms and BN = 10 Hz. The RTL loop
@@ -76,7 +78,11 @@ Failing tests
 * ``test:lock_cn0_stats`` requires every one of 20 estimates per kind and
   level to be within 1 dB after 1 s, and fails at 25 dB-Hz (and in one
   channel of E1-C and of the L5 pilot at 30 dB-Hz), as given under Targets.
-
+* ``test:lock_cn0`` and ``test:lock_cn0_presync`` check one estimate per
+  signal kind and level against the same 1 dB. Both pass in
+  ``make test-sim``. In ``make test-verilator``, whose random sequence
+  differs, the L5 data estimate at 25 dB-Hz is off by -2.25 dB and -1.06 dB.
+  That is the spread given under Targets.
 * ``test:tracking_command_burst`` drives 64 start commands on consecutive
   cycles into ``lgn_tracking``, which trips the loop engine's start-overflow
   assertion. The tracking interface now requires starts at least four

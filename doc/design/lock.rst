@@ -291,15 +291,21 @@ bias term.
 
 The mean error is within 0.25 dB in every cell. The target of 1 dB after
 1 s is met on average, but it is missed by single estimates at 25 dB-Hz on
-every kind except GPS C/A (in 2 to 5 of 20 channels) and at 30 dB-Hz on
-E1-C and the L5 pilot (one channel each, 1.06 dB off). Before the sums were
+E1-B, E1-C, the L5 pilot and L5 data (in 2 to 5 of 20 channels) and at
+30 dB-Hz on E1-C and the L5 pilot (one channel each, 1.06 dB off). GPS C/A
+meets it in this run but not in every run (see below). Before the sums were
 made to grow over their first ``2^a`` epochs, the same seeds gave 0.70,
 0.70, 0.96 and 0.77 dB at 25 dB-Hz on E1-B, E1-C, the L5 pilot and L5 data,
 and 0.37 dB on GPS C/A. At 30 dB-Hz the worst L5 pilot estimate went from
 1.00 to 1.06 dB, and E1-C missed in one channel before and after.
-``lock_cn0`` and ``lock_cn0_presync``
-check one estimate per cell and pass at the seed of ``make test-sim``, but
-they can fail on other seeds.
+
+The Verilator run of the same tests (``make test-verilator``) draws other
+noise. There ``lock_cn0_stats`` stops at its first failed cell, GPS C/A at
+25 dB-Hz with 0.53 dB RMS and 18 of 20 within 1 dB. ``lock_cn0`` and
+``lock_cn0_presync`` check one estimate per cell. They pass in
+``make test-sim``, and in the Verilator run the L5 data estimate at
+25 dB-Hz is off by -2.25 dB and -1.06 dB. Before the change to the sums it
+was off by -2.06 dB in ``lock_cn0``, and ``lock_cn0_presync`` passed.
 
 Where the spread comes from
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
