@@ -102,7 +102,7 @@ First review
        within 1 s.
      - high
      - An estimator that needs no bit sync (see also S1).
-     - ``lock_cn0``, ``lock_cn0_presync`` and ``lock_cn0_stats`` on the lock unit alone. The target is missed by single estimates at 25 dB-Hz (see the known issues)
+     - ``lock_cn0``, ``lock_cn0_presync`` and ``lock_cn0_stats`` on the lock unit alone. The target is missed by single estimates at 25 dB-Hz and in single channels at 30 dB-Hz, and where the sign can change every epoch no estimator without secondary sync meets it at 25 dB-Hz in every channel (see the known issues)
    * - R13
      - 64 aligned dump records arrive at twice the bus rate and a small
        buffer dropped about 22 of them each epoch.
@@ -143,7 +143,7 @@ Second review
      - high
      - Where a symbol lasts one epoch, or before secondary sync, the
        estimator multiplies the two half-epoch prompts of one epoch.
-     - ``lock_cn0``, ``lock_cn0_presync`` and ``lock_cn0_stats`` on the lock unit alone. The target is missed by single estimates at 25 dB-Hz (see the known issues). The rule is in the specification
+     - ``lock_cn0``, ``lock_cn0_presync`` and ``lock_cn0_stats`` on the lock unit alone. The target is missed by single estimates at 25 dB-Hz and in single channels at 30 dB-Hz, and where the sign can change every epoch no estimator without secondary sync meets it at 25 dB-Hz in every channel (see the known issues). The rule is in the specification
    * - S2
      - GPS C/A at T = 40 ms with a 25 Hz error: each bit is wiped by its own
        sign, the two halves of T become equal and the FLL reads zero, so
