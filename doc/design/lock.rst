@@ -331,7 +331,7 @@ times noise part.
    * - GPS C/A, consecutive product
      - 0.50 dB (927)
      - 0.48 dB (1,000)
-     -
+     - not worked out
    * - E1-B or E1-C, half product
      - 0.66 dB (232)
      - 0.64 dB (250)
@@ -344,7 +344,7 @@ times noise part.
 A leaky sum that starts at zero weights the early epochs less and so holds
 about 930 epochs of 1,000 at 1 s. The sums therefore grow without a leak for
 their first ``2^a`` epochs, which gains the last 7 % of variance that the
-second can give. The log table adds at most 0.07 dB and about 0.03 dB RMS,
+second can give. The log table adds at most about 0.08 dB and 0.03 dB RMS,
 and the known mean of the noise-times-noise products is already zero, so
 neither is worth changing.
 
@@ -354,7 +354,7 @@ without bit sync, secondary sync or a carrier phase held across epochs can
 use on a component whose sign may change every epoch. Even at the bound an
 estimate at 25 dB-Hz is more than 1 dB off in about 1 in 14 channels on E1
 and 1 in 5 on L5, so no such estimator meets the target there for every
-channel. The estimator is within 0.03 dB of the bound on L5 and 0.08 dB on E1.
+channel. Ours is within 0.03 dB of the bound on L5 and 0.08 dB on E1.
 Closing that gap needs the spread of ``|p|^2`` as well as its mean, that is
 sums of ``|p|^4`` and a square root. A gain beyond the bound needs a carrier
 phase that stays put over many epochs, which a channel under the FLL does
