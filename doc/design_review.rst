@@ -105,7 +105,7 @@ First review
        within 1 s.
      - high
      - An estimator that needs no bit sync (see also S1).
-     - ``lock_cn0``, ``lock_cn0_presync`` and ``lock_cn0_stats`` on the lock unit alone. The target is missed by single estimates at 25 dB-Hz (see the known issues). Inside tracking, ``tracking_cn0_target`` runs five signals from 25 to 45 dB-Hz, and two 25 dB-Hz figures miss
+     - ``lock_cn0``, ``lock_cn0_presync`` and ``lock_cn0_stats`` on the lock unit alone. The target is missed by single estimates at 25 dB-Hz and in single channels at 30 dB-Hz, and where the sign can change every epoch no estimator without secondary sync meets it at 25 dB-Hz in every channel (see the known issues). Inside tracking, ``tracking_cn0_target`` runs five signals from 25 to 45 dB-Hz, and two 25 dB-Hz figures miss
    * - R13
      - 64 aligned dump records arrive at twice the bus rate and a small
        buffer dropped about 22 of them each epoch.
