@@ -139,7 +139,7 @@ Register map
      - `Measurements and DMA`_
    * - Acquisition
      - 0x03000
-     - not built yet, answers SLVERR
+     - `Acquisition engine`_
    * - Tracking, global
      - 0x04000
      - `Tracking`_
@@ -174,6 +174,7 @@ them, answers SLVERR on read and write and changes nothing.
 .. include:: interface/global.rst
 .. include:: interface/input_cond.rst
 .. include:: interface/code_ram.rst
+.. include:: interface/acq.rst
 .. include:: interface/channel.rst
 .. include:: interface/dump_stream.rst
 .. include:: interface/tracking.rst

@@ -173,11 +173,56 @@ module lgn_core
     end
   end
 
-  // The acquisition region is refused in the register block of a build without it
-  if (!HasAcq) begin : g_no_acq
+  // Acquisition engine on the L1 samples of the sample bus. The region is
+  // refused in the register block of a build without it.
+  logic acq_done;
+  logic acq_req;
+  cram_read_t acq_read;
+
+  if (HasAcq) begin : g_acq
+    logic feed_valid_q;
+    iq4_t feed_sample_q;
+    sample_index_t feed_index_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        feed_valid_q <= 1'b0;
+        feed_sample_q <= '0;
+        feed_index_q <= '0;
+      end else begin
+        feed_valid_q <= slot_valid && slot == '0;
+        if (slot_valid && slot == '0) begin
+          feed_sample_q <= sample_bus.band[BandL1];
+          feed_index_q  <= sample_bus.index;
+        end
+      end
+    end
+
+    lgn_acq u_acq (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .sample_valid_i(feed_valid_q),
+        .sample_i      (feed_sample_q),
+        .sample_index_i(feed_index_q),
+        .if_l1_i       ($signed(band_if[BandL1])),
+        .reg_req_i     (unit_req[PortAcq]),
+        .reg_rsp_o     (unit_rsp[PortAcq]),
+        .cram_req_o    (acq_req),
+        .cram_read_o   (acq_read),
+        .cram_gnt_i    (acq_gnt),
+        .cram_rvalid_i (acq_rvalid),
+        .cram_rdata_i  (cram_rdata),
+        .done_o        (acq_done)
+    );
+  end else begin : g_no_acq
     reg_req_t unused_acq_req;
+    logic unused_acq_port;
     assign unused_acq_req = unit_req[PortAcq];
+    assign unused_acq_port = acq_gnt ^ acq_rvalid;
     assign unit_rsp[PortAcq] = '0;
+    assign acq_req = 1'b0;
+    assign acq_read = '0;
+    assign acq_done = 1'b0;
   end
 
   lgn_sample_bus #(
@@ -266,7 +311,6 @@ module lgn_core
     );
   end
 
-  // The acquisition engine is not built, so its code RAM port stays idle
   lgn_code_ram #(
       .NumBanks(NumBanks)
   ) u_code_ram (
@@ -277,8 +321,8 @@ module lgn_core
       .bank_gnt_o   (cram_gnt),
       .bank_rvalid_o(cram_rvalid),
       .bank_rdata_o (cram_rdata),
-      .acq_req_i    (1'b0),
-      .acq_read_i   ('0),
+      .acq_req_i    (acq_req),
+      .acq_read_i   (acq_read),
       .acq_gnt_o    (acq_gnt),
       .acq_rvalid_o (acq_rvalid),
       .reg_req_i    (unit_req[PortCodeRam]),
@@ -384,6 +428,7 @@ module lgn_core
     irq_event_d[IrqStartLate] = |start_late;
     for (int unsigned i = IrqMeasRecord; i <= IrqDumpRecordDrop; i++) irq_event_d[i] = meas_irq[i];
     irq_event_d[IrqModeChange] = mode_change;
+    irq_event_d[IrqAcqDone] = acq_done;
     irq_event_d[IrqGainLimit] = gain_limit;
 
     count_inc_d = '0;

@@ -5,6 +5,7 @@ rtl/lgn_bank_pkg.sv
 rtl/lgn_meas_pkg.sv
 rtl/lgn_discrim_pkg.sv
 rtl/lgn_track_pkg.sv
+rtl/lgn_acq_pkg.sv
 rtl/macros/fakeram_model.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x256.sv
@@ -39,6 +40,14 @@ rtl/lgn_timebase.sv
 rtl/lgn_record_builder.sv
 rtl/lgn_dma_ring.sv
 rtl/lgn_meas.sv
+rtl/lgn_acq_regs.sv
+rtl/lgn_acq_capture.sv
+rtl/lgn_acq_replica.sv
+rtl/lgn_acq_search.sv
+rtl/lgn_acq_lanes.sv
+rtl/lgn_acq_power.sv
+rtl/lgn_acq_peak.sv
+rtl/lgn_acq.sv
 rtl/lgn_regs_axil.sv
 rtl/lgn_chan_ctrl.sv
 rtl/lgn_core.sv

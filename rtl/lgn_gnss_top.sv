@@ -71,7 +71,7 @@ module lgn_gnss_top
       .HasDma     (1'b1),
       .HasAiding  (1'b1),
       .HasNotch   (1'b1),
-      .HasAcq     (1'b0)
+      .HasAcq     (1'b1)
   ) u_core (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),

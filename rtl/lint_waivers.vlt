@@ -19,7 +19,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_regs_axil.sv" -match "*s_axil_arprot
 // so the records on it are never read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_core.sv" -match "*s_axis_aid_t*"
 
-// The acquisition engine is not built yet, so its code RAM port never requests
-// and its grant and read-valid outputs have no reader.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_core.sv" -match "*acq_gnt*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_core.sv" -match "*acq_rvalid*"

@@ -1,0 +1,113 @@
+// The 512 correlation lanes and their broadcast tree. Every lane adds the
+// wiped sample times its replica bit into a complex coherent sum, copies the
+// sum into its dump register at the end of an interval, and holds one
+// noncoherent sum of the ring. The replica shift register, the dump chain and
+// the ring all move towards lane 0, where the squarer reads them. Each tree
+// level registers a copy of the controls for at most eight loads, so a control
+// bit reaches a lane through two levels of eight copies.
+`include "lgn_assert.svh"
+
+module lgn_acq_lanes
+  import lgn_acq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input lane_ctl_t root_i,
+    input logic      sr_in_i,
+
+    output logic signed [CohAccW-1:0] dump_head_i_o,
+    output logic signed [CohAccW-1:0] dump_head_q_o,
+    output logic        [    NcW-1:0] ring_head_o,
+    input  logic        [    NcW-1:0] ring_tail_i
+);
+
+  // Broadcast tree
+  lane_ctl_t [NumBranches-1:0] branch_q;
+  lane_ctl_t [  NumGroups-1:0] group_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      branch_q <= '0;
+      group_q  <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NumBranches; k++) branch_q[k] <= root_i;
+      for (int unsigned g = 0; g < NumGroups; g++) group_q[g] <= branch_q[g/TreeFanout];
+    end
+  end
+
+  // Lane state
+  logic [NumLanes-1:0] sr_q, block0_q, next_q;
+  logic signed [CohAccW-1:0] acc_i_q[NumLanes];
+  logic signed [CohAccW-1:0] acc_q_q[NumLanes];
+  logic signed [CohAccW-1:0] dump_i_q[NumLanes];
+  logic signed [CohAccW-1:0] dump_q_q[NumLanes];
+  logic [NcW-1:0] ring_q[NumLanes];
+
+  for (genvar k = 0; k < NumLanes; k++) begin : g_lane
+    lane_ctl_t ctl;
+    logic sr_shift_in;
+    logic signed [CohAccW-1:0] base_i, base_q, sum_i, sum_q;
+    logic signed [CohAccW-1:0] dump_next_i, dump_next_q;
+    logic [NcW-1:0] ring_next;
+
+    assign ctl = group_q[k/GroupLanes];
+
+    // Neighbours towards the tail
+    if (k == NumLanes - 1) begin : g_tail
+      assign sr_shift_in = sr_in_i;
+      assign dump_next_i = dump_i_q[k];
+      assign dump_next_q = dump_q_q[k];
+      assign ring_next = ring_tail_i;
+    end else begin : g_inner
+      assign sr_shift_in = sr_q[k+1];
+      assign dump_next_i = dump_i_q[k+1];
+      assign dump_next_q = dump_q_q[k+1];
+      assign ring_next = ring_q[k+1];
+    end
+
+    // Replica shift register and its two saved copies
+    always_ff @(posedge clk_i) begin
+      if (ctl.load_next) sr_q[k] <= next_q[k];
+      else if (ctl.load_block0) sr_q[k] <= block0_q[k];
+      else sr_q[k] <= sr_shift_in;
+      if (ctl.save_next) next_q[k] <= sr_q[k];
+      if (ctl.save_block0) block0_q[k] <= sr_q[k];
+    end
+
+    // Coherent sums, with the replica bit selecting add or subtract
+    assign base_i = ctl.first ? CohAccW'(0) : acc_i_q[k];
+    assign base_q = ctl.first ? CohAccW'(0) : acc_q_q[k];
+    assign sum_i  = sr_q[k] ? base_i - CohAccW'(ctl.wiped_i) : base_i + CohAccW'(ctl.wiped_i);
+    assign sum_q  = sr_q[k] ? base_q - CohAccW'(ctl.wiped_q) : base_q + CohAccW'(ctl.wiped_q);
+
+    always_ff @(posedge clk_i) begin
+      if (ctl.valid) begin
+        acc_i_q[k] <= sum_i;
+        acc_q_q[k] <= sum_q;
+      end
+      if (ctl.valid && ctl.last) begin
+        dump_i_q[k] <= sum_i;
+        dump_q_q[k] <= sum_q;
+      end else if (ctl.dump_shift) begin
+        dump_i_q[k] <= dump_next_i;
+        dump_q_q[k] <= dump_next_q;
+      end
+      if (ctl.ring_shift) ring_q[k] <= ring_next;
+    end
+  end
+
+  assign dump_head_i_o = dump_i_q[0];
+  assign dump_head_q_o = dump_q_q[0];
+  assign ring_head_o   = ring_q[0];
+
+  // Assertions
+  `LGN_ASSERT_NEVER(a_dump_collision, group_q[0].last && group_q[0].dump_shift)
+  `LGN_ASSERT_NEVER(a_load_both, root_i.load_next && root_i.load_block0)
+  `LGN_ASSERT(a_groups_agree, group_q[0] == group_q[NumGroups-1])
+  `LGN_ASSERT(a_wiped_range,
+              root_i.valid |-> root_i.wiped_i >= -8'sd112 && root_i.wiped_i <= 8'sd112
+              && root_i.wiped_q >= -8'sd112 && root_i.wiped_q <= 8'sd112)
+  `LGN_ASSERT_KNOWN(a_root_known, {root_i.valid, root_i.dump_shift, root_i.ring_shift})
+
+endmodule
