@@ -104,7 +104,7 @@ module lgn_acq_lanes
   // Assertions
   `LGN_ASSERT_NEVER(a_dump_collision, group_q[0].last && group_q[0].dump_shift)
   `LGN_ASSERT_NEVER(a_load_both, root_i.load_next && root_i.load_block0)
-  `LGN_ASSERT(a_groups_agree, group_q[0] == group_q[NumGroups-1])
+  `LGN_ASSERT(a_groups_agree, group_q[0] === group_q[NumGroups-1])
   `LGN_ASSERT(a_wiped_range,
               root_i.valid |-> root_i.wiped_i >= -8'sd112 && root_i.wiped_i <= 8'sd112
               && root_i.wiped_q >= -8'sd112 && root_i.wiped_q <= 8'sd112)
