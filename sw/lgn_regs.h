@@ -106,6 +106,75 @@
 #define LGN_IC_DC_EST_I            0x50u
 #define LGN_IC_DC_EST_Q            0x54u
 
+/* Acquisition engine, offsets from LGN_REGION_ACQ */
+#define LGN_ACQ_CTRL                   0x000u
+#define LGN_ACQ_CTRL_CAPTURE           (1u << 0)
+#define LGN_ACQ_CTRL_SEARCH            (1u << 1)
+#define LGN_ACQ_CTRL_ABORT             (1u << 2)
+#define LGN_ACQ_STATUS                 0x004u
+#define LGN_ACQ_STATUS_STATE_MASK      0x00000003u
+#define LGN_ACQ_STATUS_STATE_IDLE      0u
+#define LGN_ACQ_STATUS_STATE_CAPTURE   1u
+#define LGN_ACQ_STATUS_STATE_SEARCH    2u
+#define LGN_ACQ_STATUS_DONE            (1u << 4)
+#define LGN_ACQ_STATUS_PASS            (1u << 5)
+#define LGN_ACQ_STATUS_SNAP_VALID      (1u << 6)
+#define LGN_ACQ_STATUS_ABORTED         (1u << 7)
+#define LGN_ACQ_CAP_LEN                0x008u
+#define LGN_ACQ_CAP_LEN_MASK           0x00003FFFu
+#define LGN_ACQ_CAP_LEN_MAX            10240u
+#define LGN_ACQ_CAP_LEN_20MS           10230u
+#define LGN_ACQ_RATE                   0x00Cu
+#define LGN_ACQ_RATE_MIN               0x08000000u
+#define LGN_ACQ_RATE_48MSPS            183072981u
+#define LGN_ACQ_CAP_SHIFT              0x010u
+#define LGN_ACQ_CAP_SHIFT_MASK         0x0000000Fu
+#define LGN_ACQ_CAP_INDEX_LO           0x014u
+#define LGN_ACQ_CAP_INDEX_HI           0x018u
+#define LGN_ACQ_SNAP_ADDR              0x01Cu
+#define LGN_ACQ_SNAP_ADDR_MASK         0x00003FFFu
+#define LGN_ACQ_SNAP_DATA              0x020u
+#define LGN_ACQ_CODE_LEN               0x030u
+#define LGN_ACQ_CODE_LEN_MASK          0x00003FFFu
+#define LGN_ACQ_CODE_CFG               0x034u
+#define LGN_ACQ_CODE_CFG_SRC_MASK      0x00000003u
+#define LGN_ACQ_CODE_CFG_SRC_LFSR      1u
+#define LGN_ACQ_CODE_CFG_SRC_MEMORY    2u
+#define LGN_ACQ_CODE_CFG_BOC           (1u << 4)
+#define LGN_ACQ_CODE_CFG_STAGES_A_MASK 0x001F0000u
+#define LGN_ACQ_CODE_CFG_STAGES_A_SHIFT 16
+#define LGN_ACQ_CODE_CFG_STAGES_B_MASK 0x1F000000u
+#define LGN_ACQ_CODE_CFG_STAGES_B_SHIFT 24
+#define LGN_ACQ_CODE_TAPS              0x038u
+#define LGN_ACQ_CODE_INIT              0x03Cu
+#define LGN_ACQ_CODE_SHORT             0x040u
+#define LGN_ACQ_CODE_SHORT_MASK        0x00003FFFu
+#define LGN_ACQ_CODE_MEM               0x044u
+#define LGN_ACQ_CODE_MEM_MASK          0x00003FFFu
+#define LGN_ACQ_COH_LEN                0x050u
+#define LGN_ACQ_COH_LEN_MASK           0x0000FFFFu
+#define LGN_ACQ_NC_COUNT               0x054u
+#define LGN_ACQ_NC_COUNT_MASK          0x000000FFu
+#define LGN_ACQ_DOPP_START             0x058u
+#define LGN_ACQ_DOPP_STEP              0x05Cu
+#define LGN_ACQ_DOPP_COUNT             0x060u
+#define LGN_ACQ_DOPP_COUNT_MASK        0x000000FFu
+#define LGN_ACQ_SQ_SHIFT               0x064u
+#define LGN_ACQ_SQ_SHIFT_MASK          0x0000000Fu
+#define LGN_ACQ_RATIO                  0x068u
+#define LGN_ACQ_RATIO_MASK             0x000000FFu
+#define LGN_ACQ_PEAK                   0x080u
+#define LGN_ACQ_PEAK_CELL              0x084u
+#define LGN_ACQ_CELL_MASK              0x00007FFFu
+#define LGN_ACQ_PEAK_BIN               0x088u
+#define LGN_ACQ_PEAK_BIN_MASK          0x000000FFu
+#define LGN_ACQ_PEAK_FREQ              0x08Cu
+#define LGN_ACQ_SECOND                 0x090u
+#define LGN_ACQ_SECOND_CELL            0x094u
+#define LGN_ACQ_SEARCH_CYCLES          0x098u
+#define LGN_ACQ_LANE_DATA              0x09Cu
+#define LGN_ACQ_LANES                  512u
+
 /* Channel registers, offsets from LGN_CH_BASE(c) */
 #define LGN_CH_CFG                     0x00u
 #define LGN_CH_CFG_BAND_MASK           0x00000003u

@@ -301,17 +301,22 @@ Search timing
 ~~~~~~~~~~~~~
 
 Passes run back to back, one snapshot sample per cycle, so a search takes
-``B Q K C`` cycles plus a fixed part: 512 cycles in which the replica is
-loaded before the first pass, the code RAM reads of the first two words of
-a memory code, and the processing of the last pass. ``SEARCH_CYCLES``
-counts from the cycle after the command is accepted (or after the capture
-ends) to the cycle in which ``DONE`` is set, and the fixed part is at most
-1,200 cycles. The full GPS C/A search above is ``21 x 4 x 10 x 2,046 =
-1,718,640`` cycles plus the fixed part.
+``B Q K C`` cycles plus a fixed part. The fixed part holds the 512 cycles in
+which the replica is loaded before the first pass and the 512 cycles in which
+the sums of the last interval leave the lanes. ``SEARCH_CYCLES`` counts the
+cycles from the one after the ``CTRL`` write is accepted (or after the
+capture's last word is written) up to the cycle before ``DONE`` reads as set.
+For an LFSR code it is exactly ``B Q K C + 1,039``. A memory code first reads
+its first two code RAM words, which adds 6 cycles when the code RAM grants
+each read at once and the arbitration wait otherwise. The full GPS C/A
+search above therefore takes ``21 x 4 x 10 x 2,046 + 1,039 = 1,719,679``
+cycles, or 4.48 ms at 384 MHz.
 
 A memory code is read through the acquisition port of the code RAM, one
 word every 64 cycles, sharing the port with the correlator banks and the
-host window as the code RAM section describes.
+host window as the code RAM section describes. The engine keeps one read
+ahead, so a word must be granted within 32 cycles of its request, which the
+round-robin arbitration always meets.
 
 Abort and reset
 ~~~~~~~~~~~~~~~
@@ -319,7 +324,8 @@ Abort and reset
 ``ABORT`` is the soft reset of the engine. It stops a capture or a search
 within a few cycles and returns the engine to idle with ``ABORTED`` set and
 ``DONE`` clear, without the ``ACQ_DONE`` interrupt. An aborted capture
-leaves ``SNAP_VALID`` clear and the snapshot undefined. An aborted search
+leaves ``SNAP_VALID`` clear, the snapshot undefined and ``CAP_INDEX`` at the
+index of its own first sample, if one had arrived. An aborted search
 leaves the snapshot, ``SNAP_VALID``, ``CAP_INDEX`` and every result
 register as they were before it. The configuration is kept. ``ABORT``
 while idle changes nothing. A new command is accepted in the first cycle

@@ -147,7 +147,7 @@ it. An event in the same cycle as the clearing write leaves the bit set.
      - Handover refused because its source was not tracking
    * - 13
      - ``ACQ_DONE``
-     - Acquisition search finished
+     - Acquisition capture or search finished
    * - 14
      - ``GAIN_LIMIT``
      - Gain computation reached its iteration limit

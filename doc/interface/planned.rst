@@ -1,8 +1,8 @@
 Rules for units not built yet
 -----------------------------
 
-The acquisition engine, the notch filters, the gain unit, the lock and
-quality unit and the aiding port are not in the RTL yet. The rules below are
+The notch filters, the gain unit, the lock and quality unit and the aiding
+port are not in the RTL yet. The rules below are
 part of the specification already, because they settle cases found in the
 plan, and their tests are listed in the test plan as not yet runnable.
 
@@ -42,13 +42,3 @@ recursion. With a reported jerk of zero the rate variance would otherwise
 have no source, the third Kalman gain would decay towards zero, and a later
 error in the aided rate (5 Hz/s) would leave a standing phase error of about
 20 degrees at 5 Hz.
-
-Acquisition at a nonzero L1 IF
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The acquisition engine mixes the conditioned L1 stream with an NCO at the
-programmed L1 IF (``IF_L1``) before its accumulate-and-dump resampler, so
-the snapshot is stored at baseband and the search NCO covers only the
-Doppler range. The resampler sums 48 Msps down to 2.046 Msps and has nulls at
-multiples of 2.046 MHz, so an IF left in the stream would be attenuated (3.7
-dB at 1 MHz) or cancelled (at 2.046 or 4.092 MHz).
