@@ -74,6 +74,8 @@ module lgn_acq_search
   assign last_of_bin = block_q == last_block_q;
   assign final_pass = last_of_bin && bin_q == last_bin_q;
 
+  // The pass counters are zero whenever the sequencer is idle, because the
+  // last pass of a search and an abort both return them there.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SeqIdle;
@@ -90,11 +92,6 @@ module lgn_acq_search
       freq_q <= '0;
     end else if (abort_i) begin
       state_q <= SeqIdle;
-    end else if (start_i) begin
-      state_q <= SeqFetch;
-      cfg_q <= cfg_i;
-      last_block_q <= BlockW'(({cfg_i.code_len, 1'b0} - 1'b1) >> LaneW);
-      last_bin_q <= cfg_i.dopp_count - 1'b1;
       prime_q <= '0;
       pos_q <= '0;
       interval_q <= '0;
@@ -102,6 +99,11 @@ module lgn_acq_search
       block_q <= '0;
       bin_q <= '0;
       theta_q <= '0;
+    end else if (start_i) begin
+      state_q <= SeqFetch;
+      cfg_q <= cfg_i;
+      last_block_q <= BlockW'(({cfg_i.code_len, 1'b0} - 1'b1) >> LaneW);
+      last_bin_q <= cfg_i.dopp_count - 1'b1;
       freq_q <= $unsigned(cfg_i.dopp_start);
     end else begin
       case (state_q)
@@ -119,7 +121,7 @@ module lgn_acq_search
           if (pass_end) begin
             if (last_of_bin) begin
               block_q <= '0;
-              bin_q <= bin_q + 1'b1;
+              bin_q <= final_pass ? '0 : bin_q + 1'b1;
               freq_q <= freq_q + $unsigned(cfg_q.dopp_step);
             end else begin
               block_q <= block_q + 1'b1;
@@ -296,6 +298,8 @@ module lgn_acq_search
   `LGN_ASSERT_NEVER(a_shift_overlap, last && shift_q.shift)
   `LGN_ASSERT_NEVER(a_rotate_busy, rotate_i && state_q != SeqIdle)
   `LGN_ASSERT(a_sample_range, run |-> 32'(sample_q) < MaxCohLen)
+  `LGN_ASSERT(a_idle_counters,
+              state_q == SeqIdle |-> {prime_q, pos_q, interval_q, sample_q, block_q, bin_q, theta_q} == '0)
   `LGN_ASSERT_KNOWN(a_state_known, state_q)
   `LGN_COVER(c_bin_change, pass_end && last_of_bin && !final_pass)
 
