@@ -97,7 +97,11 @@ module lgn_acq_peak
     second_d = second_in;
     if (new_peak) begin
       peak_d = current;
-      second_d = early_new[low];
+      case (low)
+        2'd1: second_d = early_new[1];
+        2'd2: second_d = early_new[2];
+        default: second_d = early_new[0];
+      endcase
     end else if (far && (!second_in.have || in_q.value > second_in.value)) begin
       second_d = current;
     end

@@ -66,7 +66,7 @@ module lgn_acq_replica
   lgn_code_gen u_code_gen (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .valid_i       (running_q),
+      .valid_i       (step_i),
       .cfg_i         (cfg_i.code),
       .code_len_i    (cfg_i.code_len),
       .state_i       (state_q.code),
