@@ -1,5 +1,5 @@
 // The 512 correlation lanes and their broadcast tree. Every lane adds the
-// wiped sample times its replica bit into a complex coherent sum, copies the
+// wiped sample times its replica bit into a complex coherent sum, moves the
 // sum into its dump register at the end of an interval, and holds one
 // noncoherent sum of the ring. The replica shift register, the dump chain and
 // the ring all move towards lane 0, where the squarer reads them. Each tree
@@ -47,7 +47,7 @@ module lgn_acq_lanes
   for (genvar k = 0; k < NumLanes; k++) begin : g_lane
     lane_ctl_t ctl;
     logic sr_shift_in;
-    logic signed [CohAccW-1:0] base_i, base_q, sum_i, sum_q;
+    logic signed [CohAccW-1:0] sum_i, sum_q;
     logic signed [CohAccW-1:0] dump_next_i, dump_next_q;
     logic [NcW-1:0] ring_next;
 
@@ -75,16 +75,16 @@ module lgn_acq_lanes
       if (ctl.save_block0) block0_q[k] <= sr_q[k];
     end
 
-    // Coherent sums, with the replica bit selecting add or subtract
-    assign base_i = ctl.first ? CohAccW'(0) : acc_i_q[k];
-    assign base_q = ctl.first ? CohAccW'(0) : acc_q_q[k];
-    assign sum_i  = sr_q[k] ? base_i - CohAccW'(ctl.wiped_i) : base_i + CohAccW'(ctl.wiped_i);
-    assign sum_q  = sr_q[k] ? base_q - CohAccW'(ctl.wiped_q) : base_q + CohAccW'(ctl.wiped_q);
+    // Coherent sums, with the replica bit selecting add or subtract. The last
+    // sample of an interval leaves a zero sum behind, so that the control
+    // reaches only the register inputs and not the adder.
+    assign sum_i = sr_q[k] ? acc_i_q[k] - CohAccW'(ctl.wiped_i) : acc_i_q[k] + CohAccW'(ctl.wiped_i);
+    assign sum_q = sr_q[k] ? acc_q_q[k] - CohAccW'(ctl.wiped_q) : acc_q_q[k] + CohAccW'(ctl.wiped_q);
 
     always_ff @(posedge clk_i) begin
       if (ctl.valid) begin
-        acc_i_q[k] <= sum_i;
-        acc_q_q[k] <= sum_q;
+        acc_i_q[k] <= ctl.last ? CohAccW'(0) : sum_i;
+        acc_q_q[k] <= ctl.last ? CohAccW'(0) : sum_q;
       end
       if (ctl.valid && ctl.last) begin
         dump_i_q[k] <= sum_i;

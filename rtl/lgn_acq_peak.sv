@@ -130,6 +130,9 @@ module lgn_acq_peak
   cand_t best_peak_q, best_second_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [BinW-1:0] bin_q, best_bin_q;
+  logic bin_wins;
+
+  assign bin_wins = !have_best_q || peak_q.value > best_peak_q.value;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,7 +154,7 @@ module lgn_acq_peak
       final_q <= in_q.valid && in_q.final_cell;
       bin_q <= in_q.bin;
       fold_done_q <= fold_q && final_q;
-      if (fold_q && (!have_best_q || peak_q.value > best_peak_q.value)) begin
+      if (fold_q && bin_wins) begin
         have_best_q <= 1'b1;
         best_peak_q <= peak_q;
         best_second_q <= second_q;
@@ -160,9 +163,23 @@ module lgn_acq_peak
     end
   end
 
-  // Ratio test and the bin frequency
+  // Frequency of the bin being searched, stepped at every bin end
+  logic signed [DoppW-1:0] bin_freq_q, best_freq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bin_freq_q  <= '0;
+      best_freq_q <= '0;
+    end else if (clear_i) begin
+      bin_freq_q <= cfg_i.dopp_start;
+    end else if (fold_q) begin
+      bin_freq_q <= bin_freq_q + cfg_i.dopp_step;
+      if (bin_wins) best_freq_q <= bin_freq_q;
+    end
+  end
+
+  // Ratio test
   logic [NcW+RatioW-1:0] scaled_second_q;
-  logic signed [DoppW-1:0] freq_q;
   logic ratio_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -171,20 +188,18 @@ module lgn_acq_peak
       done_o <= 1'b0;
       result_o <= '0;
       scaled_second_q <= '0;
-      freq_q <= '0;
     end else if (clear_i) begin
       ratio_valid_q <= 1'b0;
       done_o <= 1'b0;
     end else begin
       ratio_valid_q <= fold_done_q;
       scaled_second_q <= (NcW + RatioW)'(best_second_q.value) * (NcW + RatioW)'(cfg_i.ratio);
-      freq_q <= cfg_i.dopp_start + $signed(DoppW'(best_bin_q)) * cfg_i.dopp_step;
       done_o <= ratio_valid_q;
       if (ratio_valid_q) begin
         result_o.peak <= best_peak_q.value;
         result_o.peak_cell <= best_peak_q.position;
         result_o.peak_bin <= best_bin_q;
-        result_o.peak_freq <= freq_q;
+        result_o.peak_freq <= best_freq_q;
         result_o.second <= best_second_q.value;
         result_o.second_cell <= best_second_q.position;
         result_o.pass <= (NcW + RatioW)'({best_peak_q.value, 4'd0}) > scaled_second_q;

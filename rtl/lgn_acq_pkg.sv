@@ -106,7 +106,6 @@ package lgn_acq_pkg;
   // Lane controls that travel with each sample through the broadcast tree
   typedef struct packed {
     logic valid;
-    logic first;
     logic last;
     logic dump_shift;
     logic ring_shift;

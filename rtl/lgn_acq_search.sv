@@ -65,10 +65,9 @@ module lgn_acq_search
   logic [BinW-1:0] bin_q;
   logic [DoppW-1:0] theta_q, freq_q;
 
-  logic run, first, last, pass_end, final_pass, last_of_bin;
+  logic run, clear, last, pass_end, final_pass, last_of_bin;
 
   assign run = state_q == SeqRun;
-  assign first = run && pos_q == '0;
   assign last = run && pos_q == cfg_q.coh_len - 1'b1;
   assign pass_end = last && interval_q == cfg_q.nc_count - 1'b1;
   assign last_of_bin = block_q == last_block_q;
@@ -206,15 +205,19 @@ module lgn_acq_search
 
   // Sample stage: word select and table lookup
   lane_ctl_t s0_flags, s1_flags_q, s2_flags_q;
+  logic s1_clear_q, s2_clear_q;
   logic [1:0] s1_lane_q;
   logic [WipeIndexW-1:0] s1_index_q;
   iq4_t s1_sample, s2_sample_q;
   logic signed [3:0] s1_cos, s1_sin, s2_cos_q, s2_sin_q;
 
+  // The first priming cycle ends an empty interval in every lane, which
+  // zeroes the coherent sums that an abort or reset left behind.
+  assign clear = state_q == SeqPrime && prime_q == '0;
+
   assign s0_flags = '{
-          valid: run,
-          first: first,
-          last: last,
+          valid: run || clear,
+          last: last || clear,
           dump_shift: shift_q.shift,
           ring_shift: ring_root.shift,
           save_block0: save0,
@@ -229,9 +232,13 @@ module lgn_acq_search
     if (!rst_ni) begin
       s1_flags_q <= '0;
       s2_flags_q <= '0;
+      s1_clear_q <= 1'b0;
+      s2_clear_q <= 1'b0;
     end else begin
       s1_flags_q <= abort_i ? '0 : s0_flags;
       s2_flags_q <= abort_i ? '0 : s1_flags_q;
+      s1_clear_q <= clear && !abort_i;
+      s2_clear_q <= s1_clear_q && !abort_i;
     end
   end
 
@@ -262,10 +269,15 @@ module lgn_acq_search
       root_q <= '0;
     end else begin
       root_q <= abort_i ? '0 : s2_flags_q;
-      root_q.wiped_i <= WipedW'(s2_sample_q.i) * WipedW'(s2_cos_q)
-          + WipedW'(s2_sample_q.q) * WipedW'(s2_sin_q);
-      root_q.wiped_q <= WipedW'(s2_sample_q.q) * WipedW'(s2_cos_q)
-          - WipedW'(s2_sample_q.i) * WipedW'(s2_sin_q);
+      if (s2_clear_q) begin
+        root_q.wiped_i <= '0;
+        root_q.wiped_q <= '0;
+      end else begin
+        root_q.wiped_i <= WipedW'(s2_sample_q.i) * WipedW'(s2_cos_q)
+            + WipedW'(s2_sample_q.q) * WipedW'(s2_sin_q);
+        root_q.wiped_q <= WipedW'(s2_sample_q.q) * WipedW'(s2_cos_q)
+            - WipedW'(s2_sample_q.i) * WipedW'(s2_sin_q);
+      end
     end
   end
 
