@@ -5,10 +5,6 @@ TEST_LISTS ?= dv/tests/top.list $(filter-out dv/tests/top.list,$(sort $(wildcard
 VL_LISTS ?= dv/tests/top.vlist $(filter-out dv/tests/top.vlist,$(sort $(wildcard dv/tests/*.vlist)))
 
 TEST_SIM = tools/run_tests.sh poppy $(BUILD)/poppy $(JOBS) $(TEST_LISTS)
-
-# Tests too long for the CI run, in the four-state simulator only
-LONG_LISTS ?= $(sort $(wildcard dv/tests/long/*.list))
-TEST_LONG = tools/run_tests.sh poppy $(BUILD)/poppy-long $(JOBS) $(LONG_LISTS)
 TEST_VERILATOR = tools/run_tests.sh verilator $(BUILD)/verilator $(JOBS) $(VL_LISTS)
 
 ELAB = gatesyn lint --top $(FULL_TOP) --rules chip --no-latches -f $(FULL_F)
