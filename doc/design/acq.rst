@@ -68,8 +68,8 @@ cycles from the issue of a sample in the sequencer (cycle ``u``):
    * - Cycle
      - Work
    * - ``u``
-     - Counters, flags of the sample (first and last of an interval, save
-       and restore of the replica), snapshot read when the sample is the
+     - Counters, flags of the sample (last of an interval, save and
+       restore of the replica), snapshot read when the sample is the
        first of its word, Doppler phase, replica bit from the generator
    * - ``u + 1``
      - Sample select from the read word, table lookup
@@ -83,7 +83,7 @@ cycles from the issue of a sample in the sequencer (cycle ``u``):
      - The lanes add the sample. The replica bit of cycle ``u`` enters the
        shift register, through a five-stage delay line
 
-Every lane control (valid, first, last, dump shift, ring shift, save and
+Every lane control (valid, last, dump shift, ring shift, save and
 restore) travels with the sample through the same registers, so every load
 of the 512-lane broadcast sits behind its own register and no lane ever
 sees a control out of step with its data. A group register drives eight
@@ -123,9 +123,13 @@ three replica bits, 131 flops in all and 67,072 for the 512 lanes. The
 coherent width follows from the input: a wiped sample is at most 112 in
 magnitude (a 4-bit sample times a table value of at most 7, on two
 products), and an interval is at most 40,960 samples, so a sum stays below
-4,587,520, inside 24 signed bits. The lanes need no reset, because the
-first sample of an interval replaces the sum rather than adding to it, and
-the first interval of a pass replaces the ring value in the same way.
+4,587,520, inside 24 signed bits. The lanes need no reset. The last
+sample of an interval leaves a zero sum behind, and the first cycle of the
+priming at the start of a search ends an empty interval in every lane, which
+clears whatever an abort or a reset left there. The first interval of a
+pass replaces the ring value instead of adding to it. Keeping the
+interval's end at the register inputs, behind the adder, keeps the
+high-fanout control off the adder path.
 
 At the end of an interval every lane copies its sum into its dump register.
 The dump registers then shift one lane per cycle towards lane 0 for 512
@@ -161,6 +165,17 @@ arrives, and the bin result competes with the best bin in the next cycle.
 
 The ratio test multiplies the second peak by the 8-bit ratio and compares
 it with sixteen times the peak, so no division is needed.
+
+Timing and size
+---------------
+
+``make synth`` of the full build with the engine met 384 MHz at the slow
+corner with no failing endpoint. The worst slack in the engine was +114.6 ps,
+on the lane adders from the replica bit to the dump register, and the
+estimate of the layout met the clock with 4 ps to spare. The full build had
+1,348,989 cells, 347,321 of them registers, and an area of 273,877 µm². That
+is about 292,000 cells and 70,000 registers more than the figures the README
+gives for the build without the engine.
 
 Budget
 ------
