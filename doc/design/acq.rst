@@ -173,9 +173,7 @@ Timing and size
 corner with no failing endpoint. The worst slack in the engine was +114.6 ps,
 on the lane adders from the replica bit to the dump register, and the
 estimate of the layout met the clock with 4 ps to spare. The full build had
-1,348,989 cells, 347,321 of them registers, and an area of 273,877 µm². That
-is about 292,000 cells and 70,000 registers more than the figures the README
-gives for the build without the engine.
+1,348,989 cells, 347,321 of them registers, and an area of 273,877 µm².
 
 Budget
 ------
