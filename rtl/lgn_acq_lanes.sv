@@ -44,56 +44,67 @@ module lgn_acq_lanes
   logic signed [CohAccW-1:0] dump_q_q[NumLanes];
   logic [NcW-1:0] ring_q[NumLanes];
 
-  for (genvar k = 0; k < NumLanes; k++) begin : g_lane
-    lane_ctl_t ctl;
-    logic sr_shift_in;
-    logic signed [CohAccW-1:0] sum_i, sum_q;
-    logic signed [CohAccW-1:0] dump_next_i, dump_next_q;
-    logic [NcW-1:0] ring_next;
+  // Each lane takes from its neighbour towards the tail. The lanes are loops
+  // rather than generate blocks, so that the second simulator keeps them as
+  // loops in its model instead of 512 copies of the code.
+  logic [NumLanes-1:0] sr_next;
+  logic signed [CohAccW-1:0] dump_next_i[NumLanes];
+  logic signed [CohAccW-1:0] dump_next_q[NumLanes];
+  logic [NcW-1:0] ring_next[NumLanes];
+  logic signed [CohAccW-1:0] sum_i[NumLanes];
+  logic signed [CohAccW-1:0] sum_q[NumLanes];
 
-    assign ctl = group_q[k/GroupLanes];
-
-    // Neighbours towards the tail
-    if (k == NumLanes - 1) begin : g_tail
-      assign sr_shift_in = sr_in_i;
-      assign dump_next_i = dump_i_q[k];
-      assign dump_next_q = dump_q_q[k];
-      assign ring_next = ring_tail_i;
-    end else begin : g_inner
-      assign sr_shift_in = sr_q[k+1];
-      assign dump_next_i = dump_i_q[k+1];
-      assign dump_next_q = dump_q_q[k+1];
-      assign ring_next = ring_q[k+1];
+  always_comb begin
+    for (int unsigned k = 0; k < NumLanes - 1; k++) begin
+      sr_next[k] = sr_q[k+1];
+      dump_next_i[k] = dump_i_q[k+1];
+      dump_next_q[k] = dump_q_q[k+1];
+      ring_next[k] = ring_q[k+1];
     end
+    sr_next[NumLanes-1] = sr_in_i;
+    dump_next_i[NumLanes-1] = dump_i_q[NumLanes-1];
+    dump_next_q[NumLanes-1] = dump_q_q[NumLanes-1];
+    ring_next[NumLanes-1] = ring_tail_i;
+  end
 
-    // Replica shift register and its two saved copies
-    always_ff @(posedge clk_i) begin
-      if (ctl.load_next) sr_q[k] <= next_q[k];
-      else if (ctl.load_block0) sr_q[k] <= block0_q[k];
-      else sr_q[k] <= sr_shift_in;
-      if (ctl.save_next) next_q[k] <= sr_q[k];
-      if (ctl.save_block0) block0_q[k] <= sr_q[k];
+  // Coherent sums, with the replica bit selecting add or subtract. The last
+  // sample of an interval leaves a zero sum behind, so that the control
+  // reaches only the register inputs and not the adder.
+  always_comb begin
+    for (int unsigned k = 0; k < NumLanes; k++) begin
+      sum_i[k] = sr_q[k] ? acc_i_q[k] - CohAccW'(group_q[k/GroupLanes].wiped_i)
+                         : acc_i_q[k] + CohAccW'(group_q[k/GroupLanes].wiped_i);
+      sum_q[k] = sr_q[k] ? acc_q_q[k] - CohAccW'(group_q[k/GroupLanes].wiped_q)
+                         : acc_q_q[k] + CohAccW'(group_q[k/GroupLanes].wiped_q);
     end
+  end
 
-    // Coherent sums, with the replica bit selecting add or subtract. The last
-    // sample of an interval leaves a zero sum behind, so that the control
-    // reaches only the register inputs and not the adder.
-    assign sum_i = sr_q[k] ? acc_i_q[k] - CohAccW'(ctl.wiped_i) : acc_i_q[k] + CohAccW'(ctl.wiped_i);
-    assign sum_q = sr_q[k] ? acc_q_q[k] - CohAccW'(ctl.wiped_q) : acc_q_q[k] + CohAccW'(ctl.wiped_q);
+  // Replica shift register and its two saved copies
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < NumLanes; k++) begin
+      if (group_q[k/GroupLanes].load_next) sr_q[k] <= next_q[k];
+      else if (group_q[k/GroupLanes].load_block0) sr_q[k] <= block0_q[k];
+      else sr_q[k] <= sr_next[k];
+      if (group_q[k/GroupLanes].save_next) next_q[k] <= sr_q[k];
+      if (group_q[k/GroupLanes].save_block0) block0_q[k] <= sr_q[k];
+    end
+  end
 
-    always_ff @(posedge clk_i) begin
-      if (ctl.valid) begin
-        acc_i_q[k] <= ctl.last ? CohAccW'(0) : sum_i;
-        acc_q_q[k] <= ctl.last ? CohAccW'(0) : sum_q;
+  // Coherent sums, dump chain and ring
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < NumLanes; k++) begin
+      if (group_q[k/GroupLanes].valid) begin
+        acc_i_q[k] <= group_q[k/GroupLanes].last ? CohAccW'(0) : sum_i[k];
+        acc_q_q[k] <= group_q[k/GroupLanes].last ? CohAccW'(0) : sum_q[k];
       end
-      if (ctl.valid && ctl.last) begin
-        dump_i_q[k] <= sum_i;
-        dump_q_q[k] <= sum_q;
-      end else if (ctl.dump_shift) begin
-        dump_i_q[k] <= dump_next_i;
-        dump_q_q[k] <= dump_next_q;
+      if (group_q[k/GroupLanes].valid && group_q[k/GroupLanes].last) begin
+        dump_i_q[k] <= sum_i[k];
+        dump_q_q[k] <= sum_q[k];
+      end else if (group_q[k/GroupLanes].dump_shift) begin
+        dump_i_q[k] <= dump_next_i[k];
+        dump_q_q[k] <= dump_next_q[k];
       end
-      if (ctl.ring_shift) ring_q[k] <= ring_next;
+      if (group_q[k/GroupLanes].ring_shift) ring_q[k] <= ring_next[k];
     end
   end
 
