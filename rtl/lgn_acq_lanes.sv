@@ -2,9 +2,9 @@
 // wiped sample times its replica bit into a complex coherent sum, moves the
 // sum into its dump register at the end of an interval, and holds one
 // noncoherent sum of the ring. The replica shift register, the dump chain and
-// the ring all move towards lane 0, where the squarer reads them. Each tree
-// level registers a copy of the controls for at most eight loads, so a control
-// bit reaches a lane through two levels of eight copies.
+// the ring all move towards lane 0, where the squarer reads the last two. Every
+// register of the tree drives eight registers of the next level or eight
+// lanes, so the broadcast reaches a lane through two levels of copies.
 `include "lgn_assert.svh"
 
 module lgn_acq_lanes

@@ -136,8 +136,8 @@ module lgn_acq_search
 
   assign busy_o = state_q != SeqIdle;
 
-  // Replica generator control. The generator starts half a block ahead of
-  // the first sample, and a pass ends by restoring the position saved for the
+  // Replica generator control. The generator runs one block (512 half chips)
+  // ahead of lane 0, and a pass ends by restoring the position saved for the
   // pass that follows it.
   logic save0, save1, load0, load1;
 
