@@ -22,7 +22,9 @@ Registers
 The region starts at 0x03000. Configuration registers can be written only
 while the engine is idle. A write during a capture or a search, or of a
 value outside the listed range, answers SLVERR and changes nothing. Reads
-are answered in every state.
+are answered in every state. The answer comes in the first cycle after the
+engine takes the access, in the third for ``SNAP_DATA`` and in the ninth for
+``LANE_DATA``.
 
 .. list-table::
    :header-rows: 1
