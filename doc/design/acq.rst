@@ -169,8 +169,9 @@ it with sixteen times the peak, so no division is needed.
 Timing and size
 ---------------
 
-``make synth`` of the full build with the engine met 384 MHz at the slow
-corner with no failing endpoint. The worst slack in the engine was +114.6 ps,
+``make synth`` of the full build with the engine, run on the RTL of commit
+a436df1 (the lanes were then generate blocks of the same logic as today's
+loops), met 384 MHz at the slow corner with no failing endpoint. The worst slack in the engine was +114.6 ps,
 on the lane adders from the replica bit to the dump register, and the
 estimate of the layout met the clock with 4 ps to spare. The full build had
 1,348,989 cells, 347,321 of them registers, and an area of 273,877 µm².
