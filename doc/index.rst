@@ -12,6 +12,7 @@ Lourdes-GNSS documentation
    design/host
    design/lock
    design/gain
+   design/acq
    verification
    verification_tracking
    verification_planned

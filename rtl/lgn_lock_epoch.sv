@@ -350,8 +350,13 @@ module lgn_lock_epoch
       next_index = {1'b0, search.last_index} + (SecIndexW + 1)'(1'b1);
       if (next_index >= item_q[5].sec_len) next_index = '0;
       row6_q <= row5;
-      signal_leak6_q <= grow5 ? '0 : row5.signal >>> leak5;
-      noise_leak6_q <= grow5 ? '0 : row5.noise >>> leak5;
+      if (grow5) begin
+        signal_leak6_q <= '0;
+        noise_leak6_q  <= '0;
+      end else begin
+        signal_leak6_q <= row5.signal >>> leak5;
+        noise_leak6_q  <= row5.noise >>> leak5;
+      end
       consec6_q <= row5.seen && (item_q[5].epoch == row5.last_epoch + EpochW'(1'b1));
       wrapped6_q <= row5.seen && (item_q[5].epoch < row5.last_epoch);
       index_next6_q <= (item_q[5].sec_index == SecIndexW'(next_index));
