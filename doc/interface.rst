@@ -171,6 +171,12 @@ Register map
 Every address outside the regions, and every unassigned address inside
 them, answers SLVERR on read and write and changes nothing.
 
+The register slave hands one access at a time to the unit that owns its
+region, and every unit answers within 64 cycles of the request. So an
+access that has left the slave's input slots is answered on B or R at most
+65 cycles later, or later only while the master holds ``bready`` or
+``rready`` low for an earlier response.
+
 .. include:: interface/global.rst
 .. include:: interface/input_cond.rst
 .. include:: interface/code_ram.rst
@@ -178,4 +184,5 @@ them, answers SLVERR on read and write and changes nothing.
 .. include:: interface/dump_stream.rst
 .. include:: interface/tracking.rst
 .. include:: interface/records.rst
+.. include:: interface/compact.rst
 .. include:: interface/planned.rst

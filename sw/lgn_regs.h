@@ -106,6 +106,25 @@
 #define LGN_IC_DC_EST_I            0x50u
 #define LGN_IC_DC_EST_Q            0x54u
 
+/* Notch filters (full build), offsets from the input-conditioning block */
+#define LGN_NOTCH_BASE(k)          (0x100u + 0x20u * (k))
+#define LGN_NOTCH_CTRL             0x00u
+#define LGN_NOTCH_CTRL_EN          (1u << 0)
+#define LGN_NOTCH_CTRL_POLE_SHIFT  4
+#define LGN_NOTCH_CTRL_STEP_SHIFT  8
+#define LGN_NOTCH_CTRL_AVG_SHIFT   12
+#define LGN_NOTCH_CTRL_FIELD_MASK  0xFu
+#define LGN_NOTCH_CTRL_RESET       0x00008660u
+#define LGN_NOTCH_THRESH           0x04u
+#define LGN_NOTCH_THRESH_MASK      0x003FFFFFu
+#define LGN_NOTCH_STATUS           0x08u
+#define LGN_NOTCH_STATUS_LOCK      (1u << 0)
+#define LGN_NOTCH_STATUS_EVENT     (1u << 1)
+#define LGN_NOTCH_FREQ             0x0Cu
+#define LGN_NOTCH_FREQ_LSB_HZ(fs)  ((fs) / 1048576.0)
+#define LGN_NOTCH_POWER            0x10u
+#define LGN_NOTCH_ZERO             0x14u
+
 /* Channel registers, offsets from LGN_CH_BASE(c) */
 #define LGN_CH_CFG                     0x00u
 #define LGN_CH_CFG_BAND_MASK           0x00000003u

@@ -2,13 +2,14 @@ Input conditioning
 ------------------
 
 Each band has its own conditioning chain. The raw 4-bit sample taken on the
-strobe passes DC removal, pulse blanking, the place of the notch filters and
-re-quantization by a programmable gain, and leaves as a 4-bit sample for the
-sample bus. AGC statistics are gathered from the raw sample beside the
-chain. The chain is pipelined with one step per cycle, so a sample leaves
-exactly six cycles after its strobe: if the strobe is high in cycle ``s``,
-the conditioned sample is valid in cycle ``s + 6``, within the same sample
-period. Every strobe gives exactly one output, whatever the strobe spacing.
+strobe passes DC removal, pulse blanking, the two notch filters (full build
+only) and re-quantization by a programmable gain, and leaves as a 4-bit
+sample for the sample bus. AGC statistics are gathered from the raw sample
+beside the chain. The chain is pipelined, so a sample leaves a fixed number
+of cycles after its strobe: if the strobe is high in cycle ``s``, the
+conditioned sample is valid in cycle ``s + 11`` in the full build and
+``s + 6`` in the compact build, which has no notch filters. Every strobe
+gives exactly one output, whatever the strobe spacing.
 
 After reset every enable is off and the gain is unity, so the chain passes
 the raw sample through unchanged.
@@ -56,8 +57,9 @@ nothing is blanked. A blanked sample has ``dI = dQ = 0`` and increments
 ``BLANK_COUNT``. The window power is always taken from the samples before
 blanking.
 
-The notch filters will sit between blanking and re-quantization. Until they
-are built this place passes the samples on unchanged and adds no latency.
+The notch filters sit between blanking and re-quantization and are
+described in `Notch filters`_. While both are unlocked they pass ``d`` on
+unchanged.
 
 Re-quantization multiplies by ``G`` = ``GAIN`` (LSB 1/16) and rounds half
 up: ``y = clamp((d * G + 128) >>> 8, -8, 7)``. ``G = 16`` gives back the raw
@@ -163,7 +165,7 @@ Fields not listed read as zero.
      - ``dc`` of ``I`` and ``Q``, sign-extended, LSB 2^-16
 
 An access is answered in the cycle after the request, with ``rsp.ready``
-high for one cycle.
+high for one cycle. This holds for the notch filter registers too.
 
 Register writes and reset in traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -177,7 +179,8 @@ earlier.
 
 The steps that count are timed from the strobe in cycle ``s``. The AGC
 statistics take the sample in cycle ``s + 1`` and blanking counts it in
-cycle ``s + 4``. So after a clear of ``BLANK_COUNT`` with ``r <= s + 4``
+cycle ``s + 4``. Re-quantization takes the gain in cycle ``s + 5``, or
+``s + 10`` with the notch filters. So after a clear of ``BLANK_COUNT`` with ``r <= s + 4``
 the count includes sample ``s`` if it is blanked (it then reads 1), while a
 clear with ``r > s + 4`` comes after that sample. A write to
 ``AGC_WINDOW`` or ``AGC_THRESH`` with ``r = s + 1`` restarts the window in
@@ -186,4 +189,7 @@ place of counting sample ``s``, which is then counted in neither window.
 Reset clears every register to its reset value and all state (DC
 estimates, window power, hold-off, counters and the AGC registers). Samples
 in the chain are lost and give no output. The first strobe after reset
-gives an output six cycles later.
+gives an output 11 cycles later (6 in the compact build). The notch filters
+return to their reset state as well.
+
+.. include:: notch.rst
