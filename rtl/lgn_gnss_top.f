@@ -39,6 +39,7 @@ rtl/lgn_timebase.sv
 rtl/lgn_record_builder.sv
 rtl/lgn_dma_ring.sv
 rtl/lgn_meas.sv
+rtl/lgn_regs_global.sv
 rtl/lgn_regs_axil.sv
 rtl/lgn_chan_ctrl.sv
 rtl/lgn_core.sv

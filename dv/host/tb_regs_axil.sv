@@ -69,8 +69,8 @@ module tb_regs_axil #(
   logic global_write_seen;
   logic [11:0] global_offset_seen;
 
-  assign global_write_seen  = dut.global_write;
-  assign global_offset_seen = dut.offset;
+  assign global_write_seen  = dut.u_global.global_write;
+  assign global_offset_seen = dut.u_global.offset;
 
   always_comb begin
     irq_event = irq_drive;
@@ -522,7 +522,8 @@ module tb_regs_axil #(
           a.wdata = unit_req[p].write ? unit_req[p].wdata : '0;
           unit_log.push_back(a);
           unit_busy[p] <= 1'b1;
-          unit_wait[p] = $urandom_range(0, 5);
+          // A few answers come at the answer bound, RegAnswerCycles after the request
+          unit_wait[p] = ($urandom_range(0, 49) == 0) ? RegAnswerCycles - 1 : $urandom_range(0, 5);
         end
         if (unit_wait[p] == 0) begin
           unit_rsp[p].ready <= 1'b1;

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/lgn_pkg.sv
 rtl/lgn_host_pkg.sv
+rtl/lgn_regs_global.sv
 rtl/lgn_regs_axil.sv
 dv/host/tb_regs_axil.sv
 dv/host/tb_regs_axil_compact.sv
