@@ -80,6 +80,7 @@ module lgn_core
 
   // Sample path
   logic [NumBands-1:0] cond_valid;
+  logic [MaxBands-1:0] notch_event;
   iq4_t [MaxBands-1:0] cond_sample;
   sample_bus_t sample_bus;
   logic [SlotW-1:0] slot;
@@ -156,19 +157,23 @@ module lgn_core
   // Input conditioning, one per band
   for (genvar b = 0; b < MaxBands; b++) begin : g_band
     if (b < NumBands) begin : g_cond
-      lgn_input_cond u_input_cond (
-          .clk_i    (clk_i),
-          .rst_ni   (rst_n),
-          .strobe_i (sample_strobe_i),
-          .raw_i    (sample_i[b]),
-          .valid_o  (cond_valid[b]),
-          .sample_o (cond_sample[b]),
-          .reg_req_i(unit_req[PortInputCondL1+b]),
-          .reg_rsp_o(unit_rsp[PortInputCondL1+b])
+      lgn_input_cond #(
+          .HasNotch(HasNotch)
+      ) u_input_cond (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_n),
+          .strobe_i     (sample_strobe_i),
+          .raw_i        (sample_i[b]),
+          .valid_o      (cond_valid[b]),
+          .sample_o     (cond_sample[b]),
+          .notch_event_o(notch_event[b]),
+          .reg_req_i    (unit_req[PortInputCondL1+b]),
+          .reg_rsp_o    (unit_rsp[PortInputCondL1+b])
       );
     end else begin : g_absent
       // The region of a band that is not built is refused in the register block
       assign cond_sample[b] = '0;
+      assign notch_event[b] = 1'b0;
       assign unit_rsp[PortInputCondL1+b] = '0;
     end
   end
@@ -385,6 +390,7 @@ module lgn_core
     for (int unsigned i = IrqMeasRecord; i <= IrqDumpRecordDrop; i++) irq_event_d[i] = meas_irq[i];
     irq_event_d[IrqModeChange] = mode_change;
     irq_event_d[IrqGainLimit] = gain_limit;
+    irq_event_d[IrqNotch] = |notch_event;
 
     count_inc_d = '0;
     count_inc_d[CountSampleTiming] = CountIncW'(timing_error);

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/lgn_pkg.sv
+rtl/lgn_notch_pkg.sv
 rtl/lgn_host_pkg.sv
 rtl/lgn_bank_pkg.sv
 rtl/lgn_meas_pkg.sv
@@ -15,6 +16,8 @@ rtl/lgn_ram_macro.sv
 rtl/lgn_ram_sp.sv
 rtl/lgn_fifo.sv
 rtl/lgn_rst_sync.sv
+rtl/lgn_notch.sv
+rtl/lgn_notch_pair.sv
 rtl/lgn_input_cond.sv
 rtl/lgn_sample_bus.sv
 rtl/lgn_code_ram.sv

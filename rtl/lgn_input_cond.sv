@@ -1,12 +1,16 @@
 // Input conditioning of one band. Each raw sample passes DC removal, pulse
-// blanking, the notch filter place and re-quantization by the gain, one
-// pipeline step per cycle, and leaves six cycles after its strobe. AGC
-// statistics are taken from the raw sample beside the chain.
+// blanking, the two notch filters (where built) and re-quantization by the
+// gain, and leaves six cycles after its strobe, or eleven with the notch
+// filters. AGC statistics are taken from the raw sample beside the chain.
 `include "lgn_assert.svh"
 
 module lgn_input_cond
   import lgn_pkg::*;
-(
+  import lgn_notch_pkg::*;
+#(
+    parameter bit HasNotch = 1'b1,
+    localparam int unsigned Latency = HasNotch ? 11 : 6
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -15,6 +19,8 @@ module lgn_input_cond
 
     output logic valid_o,
     output iq4_t sample_o,
+
+    output logic notch_event_o,
 
     input  reg_req_t reg_req_i,
     output reg_rsp_t reg_rsp_o
@@ -250,11 +256,46 @@ module lgn_input_cond
     end
   end
 
-  // Notch filters (pass-through until they are built)
+  // Notch filters
+  logic notch_valid;
   diff_t notch_out_i, notch_out_q;
+  logic notch_access;
+  logic notch_error;
+  logic [RegDataW-1:0] notch_rdata;
 
-  assign notch_out_i = blank_out_i_q;
-  assign notch_out_q = blank_out_q_q;
+  assign notch_access = access && (offset >= NotchBase) &&
+      (offset < NotchBase + 11'(NotchFilters) * NotchStride);
+
+  if (HasNotch) begin : g_notch
+    notch_sample_t notch_in, notch_out;
+
+    assign notch_in = '{re: blank_out_i_q, im: blank_out_q_q};
+    assign notch_out_i = notch_out.re;
+    assign notch_out_q = notch_out.im;
+
+    lgn_notch_pair u_notch_pair (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (v5_q),
+        .x_i      (notch_in),
+        .valid_o  (notch_valid),
+        .out_o    (notch_out),
+        .event_o  (notch_event_o),
+        .access_i (notch_access),
+        .write_i  (reg_req_i.write),
+        .offset_i (offset[5:0]),
+        .wdata_i  (reg_req_i.wdata),
+        .error_o  (notch_error),
+        .rdata_o  (notch_rdata)
+    );
+  end else begin : g_no_notch
+    assign notch_valid = v5_q;
+    assign notch_out_i = blank_out_i_q;
+    assign notch_out_q = blank_out_q_q;
+    assign notch_event_o = 1'b0;
+    assign notch_error = 1'b1;
+    assign notch_rdata = '0;
+  end
 
   // Re-quantization by the gain (S5)
   localparam int unsigned ProdW = DiffW + GainW + 1;
@@ -274,11 +315,11 @@ module lgn_input_cond
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= 1'b0;
-    else valid_q <= v5_q;
+    else valid_q <= notch_valid;
   end
 
   always_ff @(posedge clk_i) begin
-    if (v5_q) begin
+    if (notch_valid) begin
       sample_q.i <= requantize(notch_out_i, gain_q);
       sample_q.q <= requantize(notch_out_q, gain_q);
     end
@@ -378,6 +419,9 @@ module lgn_input_cond
           default: begin
             if (offset >= OffAgcHist && offset < OffAgcHist + 11'(4 * AgcBins)) begin
               rsp_q.error <= reg_req_i.write;
+            end else if (notch_access) begin
+              rsp_q.error <= notch_error;
+              rsp_q.rdata <= notch_rdata;
             end else begin
               rsp_q.error <= 1'b1;
             end
@@ -404,7 +448,7 @@ module lgn_input_cond
   assign reg_rsp_o = rsp_q;
 
   // Assertions
-  `LGN_ASSERT(a_latency, strobe_i |-> ##6 valid_o)
+  `LGN_ASSERT(a_latency, strobe_i |-> ##Latency valid_o)
   `LGN_ASSERT(a_dc_range, dc_i_q >= DcMin && dc_i_q <= DcMax && dc_q_q >= DcMin && dc_q_q <= DcMax)
   `LGN_ASSERT(a_pow_sum, pow_sum_q <= PowSumW'(PowWindow << (PowW - 1)))
   `LGN_ASSERT(a_rsp_one_cycle, reg_rsp_o.ready |=> !reg_rsp_o.ready)

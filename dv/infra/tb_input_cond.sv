@@ -4,7 +4,10 @@
 module tb_input_cond;
   import lgn_pkg::*;
 
-  localparam int unsigned Latency = 6;
+  // The notch filters are built and disabled, so they pass the samples on five
+  // cycles later, and the gain step then comes after a write in the strobe's period
+  localparam bit HasNotch = 1'b1;
+  localparam int unsigned Latency = HasNotch ? 11 : 6;
   localparam logic [RegAddrW-1:0] Base = 20'h01000;
 
   logic clk = 0;
@@ -18,13 +21,16 @@ module tb_input_cond;
   reg_req_t req = '0;
   reg_rsp_t rsp;
 
-  lgn_input_cond u_dut (
+  lgn_input_cond #(
+      .HasNotch(HasNotch)
+  ) u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
       .strobe_i(strobe),
       .raw_i(raw),
       .valid_o(valid),
       .sample_o(sample),
+      .notch_event_o(),
       .reg_req_i(req),
       .reg_rsp_o(rsp)
   );
@@ -225,6 +231,7 @@ module tb_input_cond;
 
   task automatic sample_and_write(iq4_t value, logic [10:0] offset, logic [31:0] wdata);
     logic [31:0] unused;
+    if (HasNotch && offset == 11'h008) gain = wdata[7:0];
     strobe_sample(value);
     reg_access(1, offset, wdata, 0, unused);
     finish_period(2);
