@@ -296,8 +296,8 @@ module lgn_notch
   localparam int unsigned AngleW = 24;
   localparam int unsigned RotW = ZeroW + 2;
 
-  // atan(2^-i) / (2 pi), LSB 2^-24 cycle
-  localparam logic [AngleW-1:0] AtanTable[Iterations] = '{
+  // atan(2^-i) / (2 pi), LSB 2^-24 cycle, for every value of the iteration count
+  localparam logic [AngleW-1:0] AtanTable[2**IterW] = '{
       24'd2097152,
       24'd1238021,
       24'd654136,
@@ -317,7 +317,19 @@ module lgn_notch
       24'd41,
       24'd20,
       24'd10,
-      24'd5
+      24'd5,
+      24'd3,
+      24'd1,
+      24'd1,
+      24'd0,
+      24'd0,
+      24'd0,
+      24'd0,
+      24'd0,
+      24'd0,
+      24'd0,
+      24'd0,
+      24'd0
   };
 
   logic rotating_q, origin_q;
