@@ -4,6 +4,18 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 FULL_F := rtl/lgn_gnss_top.f
 FULL_TOP := lgn_gnss_top
+COMPACT_F := rtl/lgn_gnss_compact_top.f
+COMPACT_TOP := lgn_gnss_compact_top
+
+# make synth TOP=compact synthesizes the compact build
+TOP ?= full
+ifeq ($(TOP),compact)
+SYNTH_TOP := $(COMPACT_TOP)
+SYNTH_F := $(COMPACT_F)
+else
+SYNTH_TOP := $(FULL_TOP)
+SYNTH_F := $(FULL_F)
+endif
 
 include tools/flow.mk
 
@@ -17,15 +29,18 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module $(FULL_TOP) -f $(FULL_F) rtl/lint_waivers.vlt
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module $(COMPACT_TOP) -f $(COMPACT_F) rtl/lint_waivers.vlt
 
 # slang waivers: the packages also serve builds and units that leave some of
 # their constants and types unused; unused_* variables are the deliberate sinks of unused
 # bits; the AXI protection inputs are ignored by design and the aiding port is
-# inactive until the aiding unit is built.
-SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-but-set-variable -Wno-unused-port
+# inactive until the aiding unit is built; each top leaves open the core's output
+# ports that belong to the other build.
+SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-but-set-variable -Wno-unused-port -Wno-empty-output-connection
 
 lint-slang:
 	slang --top $(FULL_TOP) -f $(FULL_F) -Weverything $(SLANG_WAIVERS) -Werror --error-limit=50
+	slang --top $(COMPACT_TOP) -f $(COMPACT_F) -Weverything $(SLANG_WAIVERS) -Werror --error-limit=50
 
 # Both simulators at once, so the four-state runs overlap the long Verilator
 # build of the top-level testbench

@@ -2,7 +2,8 @@
 // every band go onto the sample bus, which feeds the correlator banks and the
 // measurement timebase, and bank dumps pass through the dump arbiter into tracking,
 // whose NCO updates go back to the banks. The host reaches every unit through the
-// AXI4-Lite register block, and channel control turns its writes into channel commands.
+// register slave (AXI4-Lite or APB), and channel control turns its writes into
+// channel commands.
 // Each bank gets its own registered copy of the sample bus and of the command and
 // update broadcasts, to keep those wide nets short.
 `include "lgn_assert.svh"
@@ -17,6 +18,8 @@ module lgn_core
     parameter bit HasAiding = 1'b1,
     parameter bit HasNotch = 1'b1,
     parameter bit HasAcq = 1'b0,
+    // Registers on an APB slave in place of AXI4-Lite
+    parameter bit HostApb = 1'b0,
     localparam int unsigned NumBanks = (NumChannels + SlotsPerBank - 1) / SlotsPerBank
 ) (
     input logic clk_i,
@@ -44,6 +47,17 @@ module lgn_core
     output logic [           1:0] s_axil_rresp_o,
     output logic                  s_axil_rvalid_o,
     input  logic                  s_axil_rready_i,
+
+    input  logic [  RegAddrW-1:0] s_apb_paddr_i,
+    input  logic                  s_apb_psel_i,
+    input  logic                  s_apb_penable_i,
+    input  logic                  s_apb_pwrite_i,
+    input  logic [  RegDataW-1:0] s_apb_pwdata_i,
+    input  logic [RegDataW/8-1:0] s_apb_pstrb_i,
+    input  logic [           2:0] s_apb_pprot_i,
+    output logic                  s_apb_pready_o,
+    output logic [  RegDataW-1:0] s_apb_prdata_o,
+    output logic                  s_apb_pslverr_o,
 
     output logic [  AxiIdW-1:0] m_axi_awid_o,
     output logic [AxiAddrW-1:0] m_axi_awaddr_o,
@@ -172,6 +186,9 @@ module lgn_core
       );
     end else begin : g_absent
       // The region of a band that is not built is refused in the register block
+      reg_req_t unused_cond_req;
+
+      assign unused_cond_req = unit_req[PortInputCondL1+b];
       assign cond_sample[b] = '0;
       assign notch_event[b] = 1'b0;
       assign unit_rsp[PortInputCondL1+b] = '0;
@@ -332,7 +349,8 @@ module lgn_core
   );
 
   lgn_meas #(
-      .NumChannels(NumChannels)
+      .NumChannels(NumChannels),
+      .HasDma     (HasDma)
   ) u_meas (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -388,6 +406,7 @@ module lgn_core
     irq_event_d[IrqUpdateLate] = |update_late;
     irq_event_d[IrqStartLate] = |start_late;
     for (int unsigned i = IrqMeasRecord; i <= IrqDumpRecordDrop; i++) irq_event_d[i] = meas_irq[i];
+    irq_event_d[IrqRecordFifo] = meas_irq[IrqRecordFifo];
     irq_event_d[IrqModeChange] = mode_change;
     irq_event_d[IrqGainLimit] = gain_limit;
     irq_event_d[IrqNotch] = |notch_event;
@@ -412,43 +431,99 @@ module lgn_core
     end
   end
 
-  lgn_regs_axil #(
-      .NumChannels(NumChannels),
-      .NumBands   (NumBands),
-      .HasDma     (HasDma),
-      .HasAiding  (HasAiding),
-      .HasNotch   (HasNotch),
-      .HasAcq     (HasAcq)
-  ) u_regs_axil (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .s_axil_awaddr_i (s_axil_awaddr_i),
-      .s_axil_awprot_i (s_axil_awprot_i),
-      .s_axil_awvalid_i(s_axil_awvalid_i),
-      .s_axil_awready_o(s_axil_awready_o),
-      .s_axil_wdata_i  (s_axil_wdata_i),
-      .s_axil_wstrb_i  (s_axil_wstrb_i),
-      .s_axil_wvalid_i (s_axil_wvalid_i),
-      .s_axil_wready_o (s_axil_wready_o),
-      .s_axil_bresp_o  (s_axil_bresp_o),
-      .s_axil_bvalid_o (s_axil_bvalid_o),
-      .s_axil_bready_i (s_axil_bready_i),
-      .s_axil_araddr_i (s_axil_araddr_i),
-      .s_axil_arprot_i (s_axil_arprot_i),
-      .s_axil_arvalid_i(s_axil_arvalid_i),
-      .s_axil_arready_o(s_axil_arready_o),
-      .s_axil_rdata_o  (s_axil_rdata_o),
-      .s_axil_rresp_o  (s_axil_rresp_o),
-      .s_axil_rvalid_o (s_axil_rvalid_o),
-      .s_axil_rready_i (s_axil_rready_i),
-      .unit_req_o      (unit_req),
-      .unit_rsp_i      (unit_rsp),
-      .irq_event_i     (irq_event_q),
-      .count_inc_i     (count_inc_q),
-      .irq_o           (irq_o),
-      .sample_index_i  (sample_bus.index),
-      .band_if_o       (band_if)
-  );
+  // Register slave
+  if (HostApb) begin : g_apb
+    lgn_regs_apb #(
+        .NumChannels(NumChannels),
+        .NumBands   (NumBands),
+        .HasDma     (HasDma),
+        .HasAiding  (HasAiding),
+        .HasNotch   (HasNotch),
+        .HasAcq     (HasAcq)
+    ) u_regs_apb (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .s_apb_paddr_i  (s_apb_paddr_i),
+        .s_apb_psel_i   (s_apb_psel_i),
+        .s_apb_penable_i(s_apb_penable_i),
+        .s_apb_pwrite_i (s_apb_pwrite_i),
+        .s_apb_pwdata_i (s_apb_pwdata_i),
+        .s_apb_pstrb_i  (s_apb_pstrb_i),
+        .s_apb_pprot_i  (s_apb_pprot_i),
+        .s_apb_pready_o (s_apb_pready_o),
+        .s_apb_prdata_o (s_apb_prdata_o),
+        .s_apb_pslverr_o(s_apb_pslverr_o),
+        .unit_req_o     (unit_req),
+        .unit_rsp_i     (unit_rsp),
+        .irq_event_i    (irq_event_q),
+        .count_inc_i    (count_inc_q),
+        .irq_o          (irq_o),
+        .sample_index_i (sample_bus.index),
+        .band_if_o      (band_if)
+    );
+
+    // The AXI4-Lite port of the other build is left without a slave
+    logic unused_axil;
+
+    assign unused_axil = ^{s_axil_awaddr_i, s_axil_awprot_i, s_axil_awvalid_i, s_axil_wdata_i,
+                           s_axil_wstrb_i, s_axil_wvalid_i, s_axil_bready_i, s_axil_araddr_i,
+                           s_axil_arprot_i, s_axil_arvalid_i, s_axil_rready_i};
+    assign s_axil_awready_o = 1'b0;
+    assign s_axil_wready_o = 1'b0;
+    assign s_axil_bresp_o = '0;
+    assign s_axil_bvalid_o = 1'b0;
+    assign s_axil_arready_o = 1'b0;
+    assign s_axil_rdata_o = '0;
+    assign s_axil_rresp_o = '0;
+    assign s_axil_rvalid_o = 1'b0;
+  end else begin : g_axil
+    lgn_regs_axil #(
+        .NumChannels(NumChannels),
+        .NumBands   (NumBands),
+        .HasDma     (HasDma),
+        .HasAiding  (HasAiding),
+        .HasNotch   (HasNotch),
+        .HasAcq     (HasAcq)
+    ) u_regs_axil (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .s_axil_awaddr_i (s_axil_awaddr_i),
+        .s_axil_awprot_i (s_axil_awprot_i),
+        .s_axil_awvalid_i(s_axil_awvalid_i),
+        .s_axil_awready_o(s_axil_awready_o),
+        .s_axil_wdata_i  (s_axil_wdata_i),
+        .s_axil_wstrb_i  (s_axil_wstrb_i),
+        .s_axil_wvalid_i (s_axil_wvalid_i),
+        .s_axil_wready_o (s_axil_wready_o),
+        .s_axil_bresp_o  (s_axil_bresp_o),
+        .s_axil_bvalid_o (s_axil_bvalid_o),
+        .s_axil_bready_i (s_axil_bready_i),
+        .s_axil_araddr_i (s_axil_araddr_i),
+        .s_axil_arprot_i (s_axil_arprot_i),
+        .s_axil_arvalid_i(s_axil_arvalid_i),
+        .s_axil_arready_o(s_axil_arready_o),
+        .s_axil_rdata_o  (s_axil_rdata_o),
+        .s_axil_rresp_o  (s_axil_rresp_o),
+        .s_axil_rvalid_o (s_axil_rvalid_o),
+        .s_axil_rready_i (s_axil_rready_i),
+        .unit_req_o      (unit_req),
+        .unit_rsp_i      (unit_rsp),
+        .irq_event_i     (irq_event_q),
+        .count_inc_i     (count_inc_q),
+        .irq_o           (irq_o),
+        .sample_index_i  (sample_bus.index),
+        .band_if_o       (band_if)
+    );
+
+    // The APB port of the other build is left without a slave
+    logic unused_apb;
+
+    assign unused_apb = ^{s_apb_paddr_i, s_apb_psel_i, s_apb_penable_i, s_apb_pwrite_i,
+                          s_apb_pwdata_i, s_apb_pstrb_i, s_apb_pprot_i};
+    assign s_apb_pready_o = 1'b0;
+    assign s_apb_prdata_o = '0;
+    assign s_apb_pslverr_o = 1'b0;
+  end
 
   // The aiding unit is not built: its stream is refused and its records ignored
   assign s_axis_aid_tready_o = 1'b0;

@@ -71,7 +71,8 @@ module lgn_gnss_top
       .HasDma     (1'b1),
       .HasAiding  (1'b1),
       .HasNotch   (1'b1),
-      .HasAcq     (1'b0)
+      .HasAcq     (1'b0),
+      .HostApb    (1'b0)
   ) u_core (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -96,6 +97,16 @@ module lgn_gnss_top
       .s_axil_rresp_o     (s_axil_rresp_o),
       .s_axil_rvalid_o    (s_axil_rvalid_o),
       .s_axil_rready_i    (s_axil_rready_i),
+      .s_apb_paddr_i      ('0),
+      .s_apb_psel_i       (1'b0),
+      .s_apb_penable_i    (1'b0),
+      .s_apb_pwrite_i     (1'b0),
+      .s_apb_pwdata_i     ('0),
+      .s_apb_pstrb_i      ('0),
+      .s_apb_pprot_i      ('0),
+      .s_apb_pready_o     (),
+      .s_apb_prdata_o     (),
+      .s_apb_pslverr_o    (),
       .m_axi_awid_o       (m_axi_awid_o),
       .m_axi_awaddr_o     (m_axi_awaddr_o),
       .m_axi_awlen_o      (m_axi_awlen_o),

@@ -9,4 +9,5 @@ rtl/lgn_ram_sp.sv
 rtl/lgn_timebase.sv
 rtl/lgn_record_builder.sv
 rtl/lgn_dma_ring.sv
+rtl/lgn_record_fifo.sv
 rtl/lgn_meas.sv

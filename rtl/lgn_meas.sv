@@ -1,5 +1,5 @@
 // Measurement, record and DMA unit: the timebase, the record builder, the
-// ring writer and the registers of region 0x02000.
+// ring writer or (without DMA) the record FIFO, and the registers of region 0x02000.
 `include "lgn_assert.svh"
 
 module lgn_meas
@@ -7,6 +7,8 @@ module lgn_meas
   import lgn_meas_pkg::*;
 #(
     parameter int unsigned NumChannels = 64,
+    // The ring writer on AXI4, or the record FIFO read through the registers
+    parameter bit          HasDma      = 1'b1,
     // Period floor in samples, smaller register writes are raised to it
     parameter int unsigned MinPeriod   = 48000,
     // Cycles from the load of a measurement sample to the first shadow read
@@ -77,6 +79,9 @@ module lgn_meas
   logic [DumpRecW:0] buffer_count;
   logic meas_record, threshold, dma_error, ring_overrun;
   logic [NumIrq-1:0] irq_event_q;
+  reg_req_t fifo_req;
+  reg_rsp_t fifo_rsp;
+  logic fifo_overrun, fifo_offset, ring_offset;
 
   lgn_timebase u_timebase (
       .clk_i       (clk_i),
@@ -126,46 +131,94 @@ module lgn_meas
   assign ring_cfg.threshold = threshold_q;
   assign ring_cfg.read_ptr = read_ptr_q;
 
-  lgn_dma_ring u_ring (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cfg_i          (ring_cfg),
-      .error_clear_i  (error_clear),
-      .clear_ptr_i    (clear_ptr),
-      .status_o       (ring_status),
-      .run_o          (run),
-      .req_valid_i    (req_valid),
-      .take_o         (take),
-      .drop_o         (drop),
-      .beat_valid_i   (beat_valid),
-      .beat_data_i    (beat_data),
-      .beat_last_i    (beat_last),
-      .beat_ready_o   (beat_ready),
-      .builder_busy_i (builder_busy),
-      .walk_done_i    (walk_done),
-      .m_axi_awid_o   (m_axi_awid_o),
-      .m_axi_awaddr_o (m_axi_awaddr_o),
-      .m_axi_awlen_o  (m_axi_awlen_o),
-      .m_axi_awsize_o (m_axi_awsize_o),
-      .m_axi_awburst_o(m_axi_awburst_o),
-      .m_axi_awcache_o(m_axi_awcache_o),
-      .m_axi_awprot_o (m_axi_awprot_o),
-      .m_axi_awvalid_o(m_axi_awvalid_o),
-      .m_axi_awready_i(m_axi_awready_i),
-      .m_axi_wdata_o  (m_axi_wdata_o),
-      .m_axi_wstrb_o  (m_axi_wstrb_o),
-      .m_axi_wlast_o  (m_axi_wlast_o),
-      .m_axi_wvalid_o (m_axi_wvalid_o),
-      .m_axi_wready_i (m_axi_wready_i),
-      .m_axi_bid_i    (m_axi_bid_i),
-      .m_axi_bresp_i  (m_axi_bresp_i),
-      .m_axi_bvalid_i (m_axi_bvalid_i),
-      .m_axi_bready_o (m_axi_bready_o),
-      .meas_record_o  (meas_record),
-      .threshold_o    (threshold),
-      .dma_error_o    (dma_error),
-      .ring_overrun_o (ring_overrun)
-  );
+  if (HasDma) begin : g_ring
+    lgn_dma_ring u_ring (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .cfg_i          (ring_cfg),
+        .error_clear_i  (error_clear),
+        .clear_ptr_i    (clear_ptr),
+        .status_o       (ring_status),
+        .run_o          (run),
+        .req_valid_i    (req_valid),
+        .take_o         (take),
+        .drop_o         (drop),
+        .beat_valid_i   (beat_valid),
+        .beat_data_i    (beat_data),
+        .beat_last_i    (beat_last),
+        .beat_ready_o   (beat_ready),
+        .builder_busy_i (builder_busy),
+        .walk_done_i    (walk_done),
+        .m_axi_awid_o   (m_axi_awid_o),
+        .m_axi_awaddr_o (m_axi_awaddr_o),
+        .m_axi_awlen_o  (m_axi_awlen_o),
+        .m_axi_awsize_o (m_axi_awsize_o),
+        .m_axi_awburst_o(m_axi_awburst_o),
+        .m_axi_awcache_o(m_axi_awcache_o),
+        .m_axi_awprot_o (m_axi_awprot_o),
+        .m_axi_awvalid_o(m_axi_awvalid_o),
+        .m_axi_awready_i(m_axi_awready_i),
+        .m_axi_wdata_o  (m_axi_wdata_o),
+        .m_axi_wstrb_o  (m_axi_wstrb_o),
+        .m_axi_wlast_o  (m_axi_wlast_o),
+        .m_axi_wvalid_o (m_axi_wvalid_o),
+        .m_axi_wready_i (m_axi_wready_i),
+        .m_axi_bid_i    (m_axi_bid_i),
+        .m_axi_bresp_i  (m_axi_bresp_i),
+        .m_axi_bvalid_i (m_axi_bvalid_i),
+        .m_axi_bready_o (m_axi_bready_o),
+        .meas_record_o  (meas_record),
+        .threshold_o    (threshold),
+        .dma_error_o    (dma_error),
+        .ring_overrun_o (ring_overrun)
+    );
+
+    logic unused_fifo_req;
+
+    assign unused_fifo_req = ^fifo_req;
+    assign fifo_rsp = '0;
+    assign fifo_overrun = 1'b0;
+  end else begin : g_fifo
+    lgn_record_fifo u_fifo (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .run_o        (run),
+        .req_valid_i  (req_valid),
+        .take_o       (take),
+        .drop_o       (drop),
+        .beat_valid_i (beat_valid),
+        .beat_data_i  (beat_data),
+        .beat_last_i  (beat_last),
+        .beat_ready_o (beat_ready),
+        .reg_req_i    (fifo_req),
+        .reg_rsp_o    (fifo_rsp),
+        .meas_record_o(meas_record),
+        .overrun_o    (fifo_overrun)
+    );
+
+    // No AXI4 master: the ring registers are refused and the ring status stays idle
+    logic unused_ring;
+
+    assign unused_ring = ^{ring_cfg, error_clear, clear_ptr, builder_busy, walk_done, m_axi_awready_i,
+                           m_axi_wready_i, m_axi_bid_i, m_axi_bresp_i, m_axi_bvalid_i};
+    assign ring_status = '0;
+    assign threshold = 1'b0;
+    assign dma_error = 1'b0;
+    assign ring_overrun = 1'b0;
+    assign m_axi_awid_o = '0;
+    assign m_axi_awaddr_o = '0;
+    assign m_axi_awlen_o = '0;
+    assign m_axi_awsize_o = '0;
+    assign m_axi_awburst_o = '0;
+    assign m_axi_awcache_o = '0;
+    assign m_axi_awprot_o = '0;
+    assign m_axi_awvalid_o = 1'b0;
+    assign m_axi_wdata_o = '0;
+    assign m_axi_wstrb_o = '0;
+    assign m_axi_wlast_o = 1'b0;
+    assign m_axi_wvalid_o = 1'b0;
+    assign m_axi_bready_o = 1'b0;
+  end
 
   // The timebase needs only the index of the bus sample
   logic unused_bands;
@@ -178,7 +231,15 @@ module lgn_meas
   logic ring_idle;
   logic read_ptr_forward;
 
-  assign accept = reg_req_i.valid && !rsp_q.ready;
+  // The FIFO answers its own offsets, and a build without DMA refuses the ring's
+  assign fifo_offset = (reg_req_i.addr[11:4] == RegFifoCtrl[11:4]);
+  assign ring_offset = (reg_req_i.addr[11:0] >= RegDmaCtrl) && (reg_req_i.addr[11:0] <= RegRingDropCount);
+  assign accept = reg_req_i.valid && !rsp_q.ready && !(fifo_offset && !HasDma);
+
+  always_comb begin
+    fifo_req = reg_req_i;
+    fifo_req.valid = reg_req_i.valid && fifo_offset && !HasDma;
+  end
   assign do_write = accept && reg_req_i.write && !write_error;
   assign offset = reg_req_i.addr[11:0];
   assign wdata = reg_req_i.wdata;
@@ -204,6 +265,7 @@ module lgn_meas
       write_error = (wdata[RecordOffsetW-1:0] != '0) || (wdata >= ring_size_q) || !read_ptr_forward;
       default: write_error = 1'b1;
     endcase
+    if (!HasDma && ring_offset) write_error = 1'b1;
   end
 
   // Read mux
@@ -234,6 +296,7 @@ module lgn_meas
       RegDumpDropCount: rdata = 32'(dump_drop_count_q);
       default: read_error = 1'b1;
     endcase
+    if (!HasDma && ring_offset) read_error = 1'b1;
   end
 
   assign error_clear = do_write && (offset == RegDmaCtrl) && wdata[0];
@@ -298,7 +361,11 @@ module lgn_meas
     end
   end
 
-  assign reg_rsp_o = rsp_q;
+  assign reg_rsp_o = '{
+          ready: rsp_q.ready || fifo_rsp.ready,
+          error: rsp_q.error || fifo_rsp.error,
+          rdata: rsp_q.rdata | fifo_rsp.rdata
+      };
 
   // Event pulses
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -312,13 +379,14 @@ module lgn_meas
       irq_event_q[IrqRingOverrun] <= ring_overrun;
       irq_event_q[IrqMeasOverrun] <= meas_overrun;
       irq_event_q[IrqDumpRecordDrop] <= dump_drop;
+      irq_event_q[IrqRecordFifo] <= fifo_overrun;
     end
   end
 
   assign irq_event_o = irq_event_q;
 
   `LGN_ASSERT(a_rsp_one_cycle, rsp_q.ready |=> !rsp_q.ready)
-  `LGN_ASSERT(a_req_held, reg_req_i.valid && !rsp_q.ready |=> reg_req_i.valid)
+  `LGN_ASSERT(a_req_held, reg_req_i.valid && !reg_rsp_o.ready |=> reg_req_i.valid)
   `LGN_ASSERT_KNOWN(a_rsp_known, rsp_q.ready)
   `LGN_ASSERT(a_read_ptr_in_ring, read_ptr_q < ring_size_q)
 

@@ -48,6 +48,13 @@ package lgn_meas_pkg;
   localparam logic [11:0] RegMeasOverrunCount = 12'h044;
   localparam logic [11:0] RegDumpDropCount = 12'h048;
 
+  // Record FIFO of the compact build
+  localparam int unsigned FifoRecords = 64;
+  localparam logic [11:0] RegFifoCtrl = 12'h080;
+  localparam logic [11:0] RegFifoStatus = 12'h084;
+  localparam logic [11:0] RegFifoData = 12'h088;
+  localparam logic [11:0] RegFifoDropCount = 12'h08C;
+
   typedef logic [RingPtrW-1:0] ring_ptr_t;
   typedef logic [RecordBits-1:0] record_t;
 

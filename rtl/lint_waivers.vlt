@@ -23,3 +23,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_core.sv" -match "*s_axis_aid_t*"
 // and its grant and read-valid outputs have no reader.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_core.sv" -match "*acq_gnt*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_core.sv" -match "*acq_rvalid*"
+
+// The core has the register, record and aiding ports of both builds. Each top
+// leaves the outputs of the other build's ports open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lgn_gnss_top.sv"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lgn_gnss_compact_top.sv"
+
+// The APB protection bits carry no meaning for this block, as on AXI4-Lite.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lgn_regs_apb.sv" -match "*s_apb_pprot_i*"

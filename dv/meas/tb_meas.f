@@ -9,6 +9,7 @@ rtl/lgn_ram_sp.sv
 rtl/lgn_timebase.sv
 rtl/lgn_record_builder.sv
 rtl/lgn_dma_ring.sv
+rtl/lgn_record_fifo.sv
 rtl/lgn_meas.sv
 dv/meas/meas_tb_pkg.sv
 dv/meas/meas_axi_mem.sv

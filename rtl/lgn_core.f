@@ -1,0 +1,50 @@
++incdir+rtl
+rtl/lgn_pkg.sv
+rtl/lgn_notch_pkg.sv
+rtl/lgn_host_pkg.sv
+rtl/lgn_bank_pkg.sv
+rtl/lgn_meas_pkg.sv
+rtl/lgn_discrim_pkg.sv
+rtl/lgn_track_pkg.sv
+rtl/macros/fakeram_model.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram7_64x256.sv
+rtl/lgn_ram_macro.sv
+rtl/lgn_ram_sp.sv
+rtl/lgn_fifo.sv
+rtl/lgn_rst_sync.sv
+rtl/lgn_notch.sv
+rtl/lgn_notch_pair.sv
+rtl/lgn_input_cond.sv
+rtl/lgn_sample_bus.sv
+rtl/lgn_code_ram.sv
+rtl/lgn_wipe_table.sv
+rtl/lgn_nco.sv
+rtl/lgn_code_gen.sv
+rtl/lgn_replica.sv
+rtl/lgn_corr_acc.sv
+rtl/lgn_bank_pending.sv
+rtl/lgn_bank_fetch.sv
+rtl/lgn_corr_bank.sv
+rtl/lgn_dump_arb.sv
+rtl/lgn_cordic_vec.sv
+rtl/lgn_divider.sv
+rtl/lgn_discrim.sv
+rtl/lgn_epoch_sum.sv
+rtl/lgn_estimator.sv
+rtl/lgn_loop_engine.sv
+rtl/lgn_track_regs.sv
+rtl/lgn_tracking.sv
+rtl/lgn_timebase.sv
+rtl/lgn_record_builder.sv
+rtl/lgn_dma_ring.sv
+rtl/lgn_record_fifo.sv
+rtl/lgn_meas.sv
+rtl/lgn_regs_global.sv
+rtl/lgn_regs_axil.sv
+rtl/lgn_regs_apb.sv
+rtl/lgn_chan_ctrl.sv
+rtl/lgn_core.sv

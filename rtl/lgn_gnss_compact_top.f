@@ -1,0 +1,2 @@
+-f rtl/lgn_core.f
+rtl/lgn_gnss_compact_top.sv
