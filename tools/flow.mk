@@ -7,9 +7,11 @@ VL_LISTS ?= dv/tests/top.vlist $(filter-out dv/tests/top.vlist,$(sort $(wildcard
 TEST_SIM = tools/run_tests.sh poppy $(BUILD)/poppy $(JOBS) $(TEST_LISTS)
 TEST_VERILATOR = tools/run_tests.sh verilator $(BUILD)/verilator $(JOBS) $(VL_LISTS)
 
-ELAB = gatesyn lint --top $(FULL_TOP) --rules chip --no-latches -f $(FULL_F)
+# Both builds, each from its own top and file list
+elab_build = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
+ELAB = $(call elab_build,$(FULL_TOP),$(FULL_F)) && $(call elab_build,$(COMPACT_TOP),$(COMPACT_F))
 
-SYNTH = tools/synth.sh $(BUILD)/synth
+SYNTH = tools/synth.sh $(BUILD)/synth-$(SYNTH_TOP) $(SYNTH_TOP) $(SYNTH_F)
 # Unit netlists against the RTL, outside CI
 EQCHECK = tools/eqcheck.sh $(BUILD)/eqcheck
 

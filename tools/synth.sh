@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Synthesizes the full top and prints the worst slack per unit.
+# Synthesizes a top (the full one by default) and prints the worst slack per unit.
 # Usage: synth.sh OUTDIR [TOP FILELIST]
 set -euo pipefail
 out=$1; top=${2:-lgn_gnss_top}; flist=${3:-rtl/lgn_gnss_top.f}
