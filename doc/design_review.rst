@@ -179,3 +179,27 @@ Second review
      - high
      - A mixer at the programmed L1 IF ahead of the resampler.
      - Not covered: the acquisition engine is not built yet. The rule is in the specification
+
+Code review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - C5
+     - A register access to a unit that never raises ``rsp.ready`` holds the
+       AXI4-Lite slave, and every later access, forever.
+     - high
+     - Every unit must answer within 64 cycles of its request, as the
+       interface specification states. The shared register sequencer and
+       each bus slave (AXI4-Lite and APB) carry a concurrent assertion on
+       that bound.
+     - ``regs_random`` (some unit answers come exactly at the bound; a run
+       with answers one cycle late was seen to fail both assertions) and
+       every test with a register access
