@@ -122,9 +122,19 @@ module tb_notch;
     reg_write(filter, NotchOffCtrl, {16'd0, 4'(avg), 4'(step), 4'(pole), 3'd0, enable});
   endtask
 
-  // Stimulus sample: tones, noise, rounding and the range of the blanked sample
+  // Stimulus sample: tones, noise, rounding and the range of the blanked sample,
+  // or a fixed value when one is set
+  bit fixed_next = 0;
+  int fixed_re, fixed_im;
+
   function automatic void make_sample(output int x_re, output int x_im);
     real re, im;
+    if (fixed_next) begin
+      fixed_next = 0;
+      x_re = fixed_re;
+      x_im = fixed_im;
+      return;
+    end
     re = NoiseSigma * rng.gauss() / $sqrt(2.0);
     im = NoiseSigma * rng.gauss() / $sqrt(2.0);
     foreach (tone_amp[t]) begin
@@ -270,11 +280,33 @@ module tb_notch;
     foreach (amplitudes[t]) tone_phase.push_back(rng.uniform());
   endtask
 
+  // Disable and enable both filters; a disabled filter and one that has taken a
+  // single sample since its enable read a zero state
   task automatic restart_filters();
+    logic [31:0] value;
     configure(0, 0);
     configure(1, 0);
+    repeat (40) @(negedge clk);
+    for (int f = 0; f < 2; f++) begin
+      reg_read(f, NotchOffFreq, value);
+      check(value == 0, $sformatf("filter %0d disabled: FREQ 0x%08h", f, value));
+      reg_read(f, NotchOffZero, value);
+      check(value == 0, $sformatf("filter %0d disabled: ZERO 0x%08h", f, value));
+      reg_read(f, NotchOffPower, value);
+      check(value == 0, $sformatf("filter %0d disabled: POWER 0x%08h", f, value));
+    end
     configure(0, 1);
     configure(1, 1);
+    fixed_next = 1;
+    fixed_re = 8;
+    fixed_im = -5;
+    drive();
+    repeat (Spacing) @(negedge clk);
+    for (int f = 0; f < 2; f++) begin
+      reg_read(f, NotchOffZero, value);
+      check(value == 0 && model.filter[f].z_re == 0.0 && model.filter[f].z_im == 0.0, $sformatf(
+            "filter %0d one sample after enable: ZERO 0x%08h", f, value));
+    end
   endtask
 
   // Tests
@@ -368,6 +400,7 @@ module tb_notch;
     model = new();
     repeat (4) @(negedge clk);
     rst_n = 1;
+    check_first_cycle();
     reg_read(0, NotchOffCtrl, value);
     check(value == 32'h8660, $sformatf("CTRL after reset 0x%08h", value));
     reg_read(0, NotchOffThresh, value);
@@ -416,6 +449,24 @@ module tb_notch;
     check_outputs("registers");
   endtask
 
+  // Register reads in the first cycle after reset see the reset values
+  task automatic check_first_cycle();
+    logic [4:0] offsets[6] = '{NotchOffCtrl, NotchOffThresh, NotchOffStatus, NotchOffFreq,
+                               NotchOffPower, NotchOffZero};
+    logic [31:0] expected[6] = '{32'h8660, 32'd1024, 32'h0, 32'h0, 32'h0, 32'h0};
+    access = 1;
+    write  = 0;
+    for (int f = 0; f < 2; f++) begin
+      foreach (offsets[k]) begin
+        offset = {f[0], offsets[k]};
+        #0.1;
+        check(rdata == expected[k] && !reg_error, $sformatf(
+              "first cycle after reset: filter %0d offset 0x%02h reads 0x%08h", f, offsets[k], rdata));
+      end
+    end
+    access = 0;
+  endtask
+
   string test_name;
 
   initial begin
@@ -424,6 +475,7 @@ module tb_notch;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "offsets";
     repeat (3) @(negedge clk);
     rst_n = 1;
+    check_first_cycle();
     repeat (2) @(negedge clk);
     case (test_name)
       "offsets": test_offsets();
