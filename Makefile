@@ -7,11 +7,15 @@ FULL_TOP := lgn_gnss_top
 COMPACT_F := rtl/lgn_gnss_compact_top.f
 COMPACT_TOP := lgn_gnss_compact_top
 
-# make synth TOP=compact synthesizes the compact build
+# make synth TOP=compact synthesizes the compact build, TOP=notch the notch
+# filter pair of one band on its own
 TOP ?= full
 ifeq ($(TOP),compact)
 SYNTH_TOP := $(COMPACT_TOP)
 SYNTH_F := $(COMPACT_F)
+else ifeq ($(TOP),notch)
+SYNTH_TOP := lgn_notch_pair
+SYNTH_F := rtl/lgn_notch.f
 else
 SYNTH_TOP := $(FULL_TOP)
 SYNTH_F := $(FULL_F)

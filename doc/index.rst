@@ -10,6 +10,7 @@ Lourdes-GNSS documentation
    design/corr_bank
    design/infra
    design/host
+   design/notch
    verification
    verification_tracking
    verification_planned

@@ -1,12 +1,15 @@
 Host interface and core integration
 ===================================
 
-The host reaches the block through one AXI4-Lite slave, ``lgn_regs_axil``.
-It holds the global registers itself and passes every other access to the
+The host reaches the block through one register slave, ``lgn_regs_axil``
+(AXI4-Lite) in the full build and ``lgn_regs_apb`` in the compact build.
+Both are thin front ends around one register sequencer, ``lgn_regs_global``,
+which holds the global registers itself and passes every other access to the
 unit that owns the region, over a simple register bus (``reg_req_t`` and
 ``reg_rsp_t``). Channel registers and channel commands live in
 ``lgn_chan_ctrl``. ``lgn_core`` wires all units together and is shared by
-the full and compact tops, and ``lgn_gnss_top`` is the full build.
+the full and compact tops, ``lgn_gnss_top`` is the full build and
+``lgn_gnss_compact_top`` the compact one.
 
 AXI4-Lite slave
 ---------------
@@ -54,8 +57,11 @@ channel count and any write whose ``WSTRB`` is not all ones are answered
 with SLVERR without a register bus access. A unit sees the full 20-bit
 address and decodes its own offsets. The request stays valid until the unit
 answers with ``rsp.ready`` for one cycle, so a unit may take any number of
-cycles. A unit must not take the same request twice, which it avoids by
-ignoring ``valid`` in the cycle in which its ``rsp.ready`` is high.
+cycles up to the answer bound of 64 (``RegAnswerCycles``). A unit must not
+take the same request twice, which it avoids by ignoring ``valid`` in the
+cycle in which its ``rsp.ready`` is high. The sequencer and both slaves
+assert the bound, so a unit that never answers stops the simulation rather
+than hanging the bus silently.
 
 A global register read gives ``RVALID`` two cycles after the ``AR``
 handshake, and a global write gives ``BVALID`` two cycles after the later of
@@ -63,6 +69,18 @@ the ``AW`` and ``W`` handshakes. A unit access adds the unit's own latency.
 The ready outputs rise at the first clock edge after reset is released, so
 an access presented in the first cycle after reset is taken one cycle
 later.
+
+APB slave
+---------
+
+The APB slave hands an access to the sequencer in the first cycle with
+``psel`` high and no access open, without waiting for ``penable``. That
+saves a cycle, and it also takes an access whose setup cycle fell in reset,
+because the master then holds ``psel`` and ``penable`` until ``pready``. The
+answer is registered, so ``pready`` rises two cycles after the setup cycle
+for a global register and one cycle later for each cycle that a unit takes
+beyond the first. The access closes in the cycle with ``psel``, ``penable``
+and ``pready`` high.
 
 Interrupts and counters
 -----------------------
@@ -96,6 +114,10 @@ same cycle.
      - ``irq_event_o`` of the measurement unit
    * - ``MODE_CHANGE``, ``GAIN_LIMIT``
      - ``mode_change_o`` and ``gain_limit_o`` of tracking
+   * - ``NOTCH``
+     - ``notch_event_o`` of input conditioning, either band
+   * - ``RECORD_FIFO``
+     - ``irq_event_o`` of the measurement unit (compact build)
 
 The aiding, handover and acquisition bits have no source yet and stay zero.
 
@@ -134,7 +156,7 @@ Core
 ----
 
 ``lgn_core`` takes the parameters ``NumChannels``, ``NumBands``, ``HasDma``,
-``HasAiding``, ``HasNotch`` and ``HasAcq``, and builds
+``HasAiding``, ``HasNotch``, ``HasAcq`` and ``HostApb``, and builds
 ``ceil(NumChannels / 8)`` banks. Channel arrays are padded with idle
 channels to whole banks. The reset input passes through ``lgn_rst_sync``,
 and every unit runs on the synchronized reset.

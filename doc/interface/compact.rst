@@ -159,11 +159,11 @@ measurement records ahead of dump records. While ``FIFO_CTRL.EN`` is set,
 each record is stored in the FIFO if it holds fewer than 64 records, and
 otherwise it is dropped, ``FIFO_DROP_COUNT`` increments, ``OVERRUN`` is set
 and the ``RECORD_FIFO`` interrupt source (bit 17) is raised. A record in the
-FIFO is never overwritten. While ``EN`` is clear the record builder offers
-nothing, so measurement records are lost as in a stopped DMA (measurement
-overrun) and dump records wait in the dump buffer until it fills. Clearing
-``EN`` lets a record that has started entering the FIFO finish, and keeps
-the records already held readable.
+FIFO is never overwritten. While ``EN`` is clear the record builder is
+stopped as it is while the DMA is disabled in the full build: no
+measurement walk runs and no dump record is buffered. Clearing ``EN`` lets a
+record that has started entering the FIFO finish, and keeps the records
+already held readable.
 
 The host reads a record as 32 words from ``FIFO_DATA``, word ``w`` being
 bytes ``4w`` to ``4w + 3`` of the record (record bits ``[32w+31:32w]``), the

@@ -1,0 +1,93 @@
+Notch filters and the compact build
+===================================
+
+Notch filter schedule
+---------------------
+
+Each band of the full build has an ``lgn_notch_pair``, two ``lgn_notch``
+filters and their registers, between blanking and re-quantization in
+``lgn_input_cond``. A filter's arithmetic is the one given in the interface
+specification. We spread the work of a sample over eight steps, one per
+cycle, so that a filter needs only four multipliers (up to 24 x 24 bits),
+which every step selects its operands for. The recursion through ``z`` and
+``s`` closes within the eight cycles of a sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Step
+     - Multipliers
+     - Adders and state
+   * - 0
+     - ``z * s`` (four products)
+     -
+   * - 1
+     - ``|s|^2`` (two products)
+     - ``p`` from step 0
+   * - 2
+     -
+     - ``t``, ``a`` and ``y``, from ``p`` and the sample, which arrives here
+   * - 3
+     - ``y * conj(s)`` (four products)
+     - ``s = a``, ``P_s`` update
+   * - 4
+     - ``|t|^2`` (two products)
+     - LMS step from ``g`` and ``floor(log2(P_s))``
+   * - 5
+     -
+     - candidate zero ``c``
+   * - 6
+     - ``|c|^2`` (two products)
+     - ``P_t`` update
+   * - 7
+     -
+     - ``z = c`` if ``|c| <= 1``, lock and event
+
+The second filter runs one cycle behind the first, so its step 2 takes the
+first filter's notch output as soon as it is registered. The output of the
+pair is formed two cycles later from the delayed sample and the tone
+estimates of the locked filters, which adds five cycles to the
+conditioning chain. Because a filter's steps are busy for eight cycles, a
+sample that arrives less than eight cycles after the one before passes the
+pair unchanged. This only happens with a strobe timing error.
+
+A serial CORDIC beside each filter turns the current ``z`` into the
+frequency report. It runs 20 iterations, one per cycle, on a snapshot of
+``z``, and starts again as soon as it has finished, so the report is never
+more than about 22 cycles old.
+
+We check the magnitude of the candidate zero rather than clamping each
+component, because a zero of magnitude up to the square root of two would
+move the pole outside the unit circle. Refusing a step that would leave the
+unit circle keeps the AR part stable without a divider.
+
+Synthesis of one pair on its own (``make synth TOP=notch``) gives 17,927
+cells, 1,651 of them registers, and meets 384 MHz at the ASAP7 slow corner
+with 120.7 ps of setup slack. The worst paths go through the operand
+selection into the multipliers.
+
+Compact build
+-------------
+
+``lgn_gnss_compact_top`` sets the core's parameters for 24 channels, one
+band, no notch filters, no aiding, no DMA and the APB slave. The core
+builds each optional part in a generate branch, so a build without a part
+has none of its logic, and the core ports of the other build are driven as
+constants and left open at the top.
+
+Without DMA, ``lgn_meas`` builds ``lgn_record_fifo`` in place of
+``lgn_dma_ring``. The FIFO takes the same offer, take and drop handshake and
+beat stream from the record builder as the ring writer. It gathers four
+64-bit beats into a 256-bit line and writes the line to its RAM (64 records
+of four lines, one ``fakeram7_256x256`` behind ``lgn_ram_sp``) in the next
+cycle, so a record is stored in about 17 cycles and takes the RAM one cycle
+in four. The host reads the head record a word at a time through
+``FIFO_DATA``. A line register is refilled from the RAM every eight words,
+in a cycle without a line write, so a read waits at most three cycles for
+its word. The FIFO answers its own register offsets, and the rest of region
+0x02000 is answered by ``lgn_meas``, which refuses the ring registers in
+this build.
+
+Both builds read one file list of the core, ``rtl/lgn_core.f``, and each
+top adds its own top file.
