@@ -20,7 +20,7 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd -P)
 
 # The RAM macros stay black boxes, compared at their pins
-grep -v '/macros/' rtl/lgn_gnss_top.f > "$out/sources.f"
+grep -v '/macros/' rtl/lgn_core.f > "$out/sources.f"
 
 prove_unit() {
   local unit=${1%%:*}

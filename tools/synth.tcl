@@ -16,20 +16,26 @@ set macro_libs [glob $libdir/fakeram7_2048x39.lib $libdir/fakeram7_64x256.lib $l
 
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$cell_libs {*}$macro_libs
 
-# Sources of the file list, with its include folders
+# Sources of the file list, with its include folders and the lists it names with -f
 set sources {}
 set includes {}
-set fh [open $filelist]
-foreach line [split [read $fh] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} continue
-  if {[string match "+incdir+*" $line]} {
-    lappend includes [string range $line 8 end]
-  } elseif {![string match "*/macros/*" $line]} {
-    lappend sources $line
+proc read_filelist {path} {
+  global sources includes
+  set fh [open $path]
+  foreach line [split [read $fh] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} continue
+    if {[string match "+incdir+*" $line]} {
+      lappend includes [string range $line 8 end]
+    } elseif {[string match "-f *" $line]} {
+      read_filelist [string trim [string range $line 3 end]]
+    } elseif {![string match "*/macros/*" $line]} {
+      lappend sources $line
+    }
   }
+  close $fh
 }
-close $fh
+read_filelist $filelist
 set include_args {}
 foreach dir $includes { lappend include_args -include $dir }
 set_design_rules -same_polarity -no_loops
