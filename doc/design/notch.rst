@@ -91,3 +91,9 @@ this build.
 
 Both builds read one file list of the core, ``rtl/lgn_core.f``, and each
 top adds its own top file.
+
+Synthesis of the compact top (``make synth TOP=compact``) gives 486,699
+cells, 130,716 of them registers, and 119,935 um2, and meets 384 MHz at the
+ASAP7 slow corner with 114.8 ps of setup slack, the worst path being in the
+epoch sums of the tracking datapath. The figure comes before place and
+route, like that of the full build.
