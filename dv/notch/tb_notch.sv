@@ -2,6 +2,7 @@
 // offsets and powers, two tones, a tone below the threshold, a tone that jumps,
 // close samples and a reset in mid-track
 module tb_notch;
+  timeunit 1ns; timeprecision 1ps;
   import lgn_pkg::*;
   import lgn_notch_pkg::*;
   import lgn_dv_pkg::*;

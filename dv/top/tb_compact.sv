@@ -2,6 +2,7 @@
 // after reset and a reset in mid-access, and records through the FIFO under a slow
 // reader until it overruns
 module tb_compact;
+  timeunit 1ns; timeprecision 1ps;
   import lgn_pkg::*;
   import lgn_dv_pkg::*;
 
