@@ -471,11 +471,88 @@ signal's. ``UPDATE_LATE_COUNT`` and the ``UPDATE_LATE`` status bit must stay
 zero, and every update must reach the update stream less than 640 cycles
 (80 samples) after the last sample of its epoch.
 
+Notch filter unit tests
+-----------------------
+
+The notch filter pair of one band has its own testbench
+(``dv/notch/tb_notch.sv``, lists ``dv/tests/notch.list`` and
+``notch.vlist``). It drives ``lgn_notch_pair`` with blanked samples every
+eighth cycle, made of Gaussian noise (sigma 32 in units of ``d``, that is two
+raw LSB), tones and rounding, and runs the same samples through a model of
+the specification's arithmetic in real numbers (``dv/notch/notch_model.svh``).
+The model has no rounding or truncation, so the output is compared with a
+tolerance: the rms difference must stay below 8 LSB, and a sample that the
+model passes unchanged must come out unchanged in at least 99.5% of cases
+(the two can lock a few samples apart). The frequency report must be within
+100 LSB (4.6 kHz) of the model's zero and the model's zero within 256 LSB of
+the tone, and the output power over the last 2,000 samples of a locked
+phase must be below twice the noise power. Every test reads all registers
+in the first cycle after reset, and every restart of the filters checks the
+zero state of a disabled filter and of one that has taken one sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - What it checks
+     - Against
+   * - ``notch_offsets``
+     - Tones of amplitude 100, 60, 40 and 128 at 0.01, -0.07, 0.23 and
+       -0.31 cycles/sample, one at a time: the first filter locks, the second
+       does not, the tone is removed
+     - model, tone frequency
+   * - ``notch_two_tones``
+     - Tones of amplitude 100 and 50 at once: the first filter takes the
+       stronger, the second the other, both are removed
+     - model, tone frequencies
+   * - ``notch_below``
+     - A tone of amplitude 16 (power 256, a quarter of the threshold): no
+       lock, no event, every output equal to its input
+     - model, specification
+   * - ``notch_jump``
+     - A locked tone that jumps from 0.05 to -0.12 cycles/sample: the filter
+       follows, with the same number of lock and loss events as the model
+     - model, tone frequency
+   * - ``notch_close``
+     - Samples 3 to 7 cycles after the one before, 200 times while locked:
+       each passes unchanged and leaves the state alone
+     - model, specification
+   * - ``notch_reset``
+     - Reset in the middle of a sample's steps while locked: reset values of
+       every register, a disabled pass, then lock again
+     - model, specification
+   * - ``notch_registers``
+     - Read-only and unassigned offsets refused, threshold width, ``EVENT``
+       set by a lock and cleared only by writing one, ``NOTCH_ZERO`` while
+       locked
+     - specification
+
+Compact build smoke tests
+-------------------------
+
+``dv/top/tb_compact.sv`` (lists ``dv/tests/compact.list`` and
+``compact.vlist``) drives ``lgn_gnss_compact_top`` through its APB port with
+noise-only samples. ``compact_regs`` reads the identification and build
+words, checks ``pslverr`` on every refused region (L5, notch filters, DMA
+registers, aiding, channel 24, unmapped addresses), on writes to read-only
+registers and on partial strobes, takes an access whose setup cycle falls in
+reset in the first cycle after reset, and resets the block during an access.
+``compact_fifo`` runs one open-loop channel on a 64-chip code with dump
+records and a measurement every 48,000 samples, reads records through
+``FIFO_DATA`` more slowly than they come, then stops reading until the FIFO
+overruns, and finally reads back every record held. Each record is checked
+for its kind, channel, word position and sample index (measurement indices
+from the timebase settings, dump indices one code period apart), and the
+overrun flag, drop count and ``RECORD_FIFO`` interrupt are checked. The
+top-level tests of the compact build written from the specification
+(closed loops, reset in mid-traffic with records in flight) are separate.
+
 Not covered at the top level
 ----------------------------
 
 These parts of the specification have no top-level test yet: aiding and
-the aiding port, acquisition and the notch filters (not built), dump FIFO
+the aiding port, acquisition (not built), the notch filters, dump FIFO
 overflow after a restart close to an epoch end, counter saturation, events
 that meet a clearing write, start and stop commands that meet an epoch end,
 and the compact build. Tracking arithmetic is checked by the tracking unit
