@@ -39,15 +39,21 @@ module lgn_regs_apb
     output logic          [   MaxBands-1:0][CarrFreqW-1:0] band_if_o
 );
 
-  logic open_q, write_q;
+  logic open_q, write_q, abandoned_q;
   logic pready_q, pslverr_q;
   logic [RegDataW-1:0] prdata_q;
-  logic start, finish;
+  logic start, finish, drop_answer, close_abandoned;
   logic busy, done, done_error;
   logic [RegDataW-1:0] done_rdata;
 
   assign start  = s_apb_psel_i && !open_q;
   assign finish = s_apb_psel_i && s_apb_penable_i && pready_q;
+
+  // A master that drops psel before the end of the access phase has given the access
+  // up, for example in its own reset. We let the sequencer finish it and throw the
+  // answer away, so that a later access does not get it.
+  assign drop_answer = abandoned_q || !s_apb_psel_i;
+  assign close_abandoned = open_q && drop_answer && (done || pready_q);
 
   lgn_regs_global #(
       .NumChannels(NumChannels),
@@ -81,6 +87,7 @@ module lgn_regs_apb
     if (!rst_ni) begin
       open_q <= 1'b0;
       write_q <= 1'b0;
+      abandoned_q <= 1'b0;
       pready_q <= 1'b0;
       pslverr_q <= 1'b0;
       prdata_q <= '0;
@@ -89,16 +96,19 @@ module lgn_regs_apb
         open_q  <= 1'b1;
         write_q <= s_apb_pwrite_i;
       end
-      if (done) begin
+      if (done && !drop_answer) begin
         pready_q <= 1'b1;
         pslverr_q <= done_error;
         prdata_q <= write_q ? '0 : done_rdata;
       end
-      if (finish) begin
+      if (finish || close_abandoned) begin
         open_q <= 1'b0;
+        abandoned_q <= 1'b0;
         pready_q <= 1'b0;
         pslverr_q <= 1'b0;
         prdata_q <= '0;
+      end else if (open_q && !s_apb_psel_i) begin
+        abandoned_q <= 1'b1;
       end
     end
   end
@@ -112,7 +122,7 @@ module lgn_regs_apb
   `LGN_ASSERT(a_access_held, s_apb_psel_i && s_apb_penable_i && !s_apb_pready_o |=> s_apb_psel_i &&
               s_apb_penable_i && $stable({s_apb_paddr_i, s_apb_pwrite_i, s_apb_pwdata_i, s_apb_pstrb_i}))
   `LGN_ASSERT(a_enable_after_setup, s_apb_penable_i |-> s_apb_psel_i)
-  `LGN_ASSERT(a_ready_in_access, s_apb_pready_o |-> open_q && !busy)
+  `LGN_ASSERT(a_ready_in_access, s_apb_pready_o |-> open_q && !busy && !abandoned_q)
   `LGN_ASSERT_NEVER(a_start_busy, start && busy)
 
 `ifndef SYNTHESIS

@@ -85,7 +85,12 @@ states), except that a unit may take longer (the code RAM window and the
 record FIFO data register, for example), up to the bound below. ``prdata``
 is zero on writes and on errors. The transfer ends in the cycle where
 ``psel``, ``penable`` and ``pready`` are all high, and the next access can
-start with the following cycle.
+start with the following cycle. The master must hold ``psel`` and
+``penable`` until then, as APB requires. A master that drops ``psel`` early
+anyway (in its own reset, for example) gets no ``pready`` for that access:
+the slave lets the unit finish it, discards the answer, and takes the next
+access once the unit has answered. A write given up this way may or may
+not have taken effect.
 
 ``pslverr`` is set, and nothing changes, for the same cases that answer
 SLVERR on AXI4-Lite in the full build: an address outside every region or

@@ -171,6 +171,27 @@ module tb_compact;
     read_expect(RegionAid, 32'h0, 1);
     read_expect(20'hFFFFC, 32'h0, 1);
 
+    // A master that gives up a slow access (a channel register) gets nothing from it,
+    // and its next access gets its own answer. The slave's check of the master's
+    // protocol is off for this part only.
+    $assertoff(0, u_dut.u_core.g_apb.u_regs_apb);
+    @(negedge clk);
+    psel = 1;
+    penable = 0;
+    pwrite = 0;
+    paddr = RegionChannel + 20'h04;
+    @(negedge clk);
+    penable = 1;
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+    repeat (6) begin
+      @(negedge clk);
+      results.check(!pready, "pready for an access the master gave up");
+    end
+    $asserton(0, u_dut.u_core.g_apb.u_regs_apb);
+    read_expect(RegionGlobal + 20'h000, 32'h4C47_4E53);
+
     // Reset during an access: no pready for it, and a new access works after reset
     @(negedge clk);
     psel = 1;
