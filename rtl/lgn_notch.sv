@@ -55,8 +55,10 @@ module lgn_notch
   endfunction
 
   function automatic logic signed [NotchSampleW-1:0] sat_sample(logic signed [ToneW:0] value);
-    if (value > (ToneW + 1)'(2 ** (NotchSampleW - 1) - 1)) return NotchSampleW'(2 ** (NotchSampleW - 1) - 1);
-    if (value < -(ToneW + 1)'(2 ** (NotchSampleW - 1))) return NotchSampleW'(-(2 ** (NotchSampleW - 1)));
+    if (value > (ToneW + 1)'(2 ** (NotchSampleW - 1) - 1))
+      return NotchSampleW'(2 ** (NotchSampleW - 1) - 1);
+    if (value < -(ToneW + 1)'(2 ** (NotchSampleW - 1)))
+      return NotchSampleW'(-(2 ** (NotchSampleW - 1)));
     return NotchSampleW'(value);
   endfunction
 
@@ -99,7 +101,7 @@ module lgn_notch
 
   // Step results
   logic signed [ArProdW-1:0] p_re_q, p_im_q;
-  notch_tone_t tone_q;
+  notch_tone_t   tone_q;
   notch_sample_t y_q;
   ar_t a_re_q, a_im_q;
   logic [ArPowerW-1:0] ar_square_q;
@@ -117,7 +119,12 @@ module lgn_notch
       mul_b[k] = '0;
     end
     if (start_i) begin
-      mul_a = '{operand_t'(zero_re_q), operand_t'(zero_im_q), operand_t'(zero_re_q), operand_t'(zero_im_q)};
+      mul_a = '{
+          operand_t'(zero_re_q),
+          operand_t'(zero_im_q),
+          operand_t'(zero_re_q),
+          operand_t'(zero_im_q)
+      };
       mul_b = '{operand_t'(ar_re_q), operand_t'(ar_im_q), operand_t'(ar_im_q), operand_t'(ar_re_q)};
     end else if (step_q[1]) begin
       mul_a[0] = operand_t'(ar_re_q);

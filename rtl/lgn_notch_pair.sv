@@ -76,7 +76,7 @@ module lgn_notch_pair
 
   assign unused_wdata = ^wdata_i[RegDataW-1:TonePowerW];
   assign filter_index = offset_i[5];
-  assign reg_offset = offset_i[4:0];
+  assign reg_offset   = offset_i[4:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,7 +172,8 @@ module lgn_notch_pair
   localparam int unsigned SumW = ToneW + 2;
 
   function automatic logic signed [NotchSampleW-1:0] sat_out(logic signed [SumW-1:0] value);
-    if (value > SumW'(2 ** (NotchSampleW - 1) - 1)) return NotchSampleW'(2 ** (NotchSampleW - 1) - 1);
+    if (value > SumW'(2 ** (NotchSampleW - 1) - 1))
+      return NotchSampleW'(2 ** (NotchSampleW - 1) - 1);
     if (value < -SumW'(2 ** (NotchSampleW - 1))) return NotchSampleW'(-(2 ** (NotchSampleW - 1)));
     return NotchSampleW'(value);
   endfunction

@@ -46,7 +46,7 @@ module lgn_record_fifo
   logic [DropCountW-1:0] drop_count_q;
 
   // Record slots
-  logic [RecordSlotW:0] count_q;
+  logic [ RecordSlotW:0] count_q;
   logic [RecordSlotW-1:0] write_slot_q, read_slot_q;
   logic writing_q, writing_meas_q;
   logic [BeatW-1:0] beat_q;
@@ -102,7 +102,8 @@ module lgn_record_fifo
       end
       if (push) begin
         beat_q <= beat_q + 1'b1;
-        if (beat_q[WordSelW-1:0] != '1) gather_q[{beat_q[WordSelW-1:0], BeatZeros}+:AxiDataW] <= beat_data_i;
+        if (beat_q[WordSelW-1:0] != '1)
+          gather_q[{beat_q[WordSelW-1:0], BeatZeros}+:AxiDataW] <= beat_data_i;
         if (beat_q == '0) writing_meas_q <= (beat_data_i[7:0] == KindMeas);
         if (beat_q[WordSelW-1:0] == '1) begin
           line_pending_q <= 1'b1;
@@ -140,7 +141,7 @@ module lgn_record_fifo
     end else begin
       fetch_q <= fetch;
       if (fetch_q) begin
-        read_line_q <= ram_rdata;
+        read_line_q  <= ram_rdata;
         line_valid_q <= 1'b1;
       end
       if (word_done) begin

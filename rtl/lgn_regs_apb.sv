@@ -46,7 +46,7 @@ module lgn_regs_apb
   logic busy, done, done_error;
   logic [RegDataW-1:0] done_rdata;
 
-  assign start  = s_apb_psel_i && !open_q;
+  assign start = s_apb_psel_i && !open_q;
   assign finish = s_apb_psel_i && s_apb_penable_i && pready_q;
 
   // A master that drops psel before the end of the access phase has given the access
@@ -97,9 +97,9 @@ module lgn_regs_apb
         write_q <= s_apb_pwrite_i;
       end
       if (done && !drop_answer) begin
-        pready_q <= 1'b1;
+        pready_q  <= 1'b1;
         pslverr_q <= done_error;
-        prdata_q <= write_q ? '0 : done_rdata;
+        prdata_q  <= write_q ? '0 : done_rdata;
       end
       if (finish || close_abandoned) begin
         open_q <= 1'b0;
@@ -119,8 +119,10 @@ module lgn_regs_apb
 
   // Protocol checks
   `LGN_ASSERT_KNOWN(a_psel_known, s_apb_psel_i)
-  `LGN_ASSERT(a_access_held, s_apb_psel_i && s_apb_penable_i && !s_apb_pready_o |=> s_apb_psel_i &&
-              s_apb_penable_i && $stable({s_apb_paddr_i, s_apb_pwrite_i, s_apb_pwdata_i, s_apb_pstrb_i}))
+  `LGN_ASSERT(
+      a_access_held,
+      s_apb_psel_i && s_apb_penable_i && !s_apb_pready_o |=> s_apb_psel_i && s_apb_penable_i && $stable
+      ({s_apb_paddr_i, s_apb_pwrite_i, s_apb_pwdata_i, s_apb_pstrb_i}))
   `LGN_ASSERT(a_enable_after_setup, s_apb_penable_i |-> s_apb_psel_i)
   `LGN_ASSERT(a_ready_in_access, s_apb_pready_o |-> open_q && !busy && !abandoned_q)
   `LGN_ASSERT_NEVER(a_start_busy, start && busy)

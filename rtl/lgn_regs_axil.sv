@@ -183,13 +183,13 @@ module lgn_regs_axil
   end
 
   assign s_axil_awready_o = aw_ready_q;
-  assign s_axil_wready_o = w_ready_q;
+  assign s_axil_wready_o  = w_ready_q;
   assign s_axil_arready_o = ar_ready_q;
-  assign s_axil_bvalid_o = bvalid_q;
-  assign s_axil_bresp_o = bresp_q;
-  assign s_axil_rvalid_o = rvalid_q;
-  assign s_axil_rresp_o = rresp_q;
-  assign s_axil_rdata_o = rdata_q;
+  assign s_axil_bvalid_o  = bvalid_q;
+  assign s_axil_bresp_o   = bresp_q;
+  assign s_axil_rvalid_o  = rvalid_q;
+  assign s_axil_rresp_o   = rresp_q;
+  assign s_axil_rdata_o   = rdata_q;
 
   // Protocol checks
   `LGN_ASSERT_STABLE(a_aw_stable, s_axil_awvalid_i, s_axil_awready_o, s_axil_awaddr_i)

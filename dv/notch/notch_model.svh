@@ -1,12 +1,12 @@
 // Real-arithmetic model of one notch filter and of the cascaded pair
 
 class notch_filter_model;
-  bit  enable;
-  int  pole, step, avg;
+  bit enable;
+  int pole, step, avg;
   real thresh;
 
   real z_re, z_im, s_re, s_im, ar_power, tone_power;
-  bit  lock;
+  bit lock;
   real tone_re, tone_im;
 
   function new();
@@ -89,7 +89,7 @@ class notch_pair_model;
 
   // A sample that the pair takes; returns the output of the pair
   function void take(real x_re, real x_im, output real out_re, output real out_im);
-    bit  lock_before[2];
+    bit lock_before[2];
     real y_re[2], y_im[2];
     foreach (filter[k]) lock_before[k] = filter[k].lock;
     filter[0].step_sample(x_re, x_im, y_re[0], y_im[0]);

@@ -85,15 +85,16 @@ module tb_notch;
   endtask
 
   // Register access, answered in the same cycle
-  task automatic reg_write(int filter, logic [4:0] reg_offset, logic [31:0] data, bit expect_error = 0);
+  task automatic reg_write(int filter, logic [4:0] reg_offset, logic [31:0] data,
+                           bit expect_error = 0);
     @(negedge clk);
     access = 1;
     write  = 1;
     offset = {filter[0], reg_offset};
     wdata  = data;
     #1;
-    check(reg_error == expect_error, $sformatf("write of filter %0d offset 0x%0h: error %0b", filter,
-                                               reg_offset, reg_error));
+    check(reg_error == expect_error, $sformatf(
+          "write of filter %0d offset 0x%0h: error %0b", filter, reg_offset, reg_error));
     @(negedge clk);
     access = 0;
     write  = 0;
@@ -106,7 +107,8 @@ module tb_notch;
     offset = {filter[0], reg_offset};
     #1;
     data = rdata;
-    check(!reg_error, $sformatf("read of filter %0d offset 0x%0h answered an error", filter, reg_offset));
+    check(!reg_error, $sformatf(
+          "read of filter %0d offset 0x%0h answered an error", filter, reg_offset));
     @(negedge clk);
     access = 0;
   endtask
@@ -186,16 +188,21 @@ module tb_notch;
       end else begin
         out_re = expect_re.pop_front();
         out_im = expect_im.pop_front();
-        exact = expect_exact.pop_front();
+        exact  = expect_exact.pop_front();
         compared++;
-        if (magnitude(real'(out.re) - out_re) > OutTolerance || magnitude(real'(out.im) - out_im) > OutTolerance)
+        if (magnitude(
+                real'(out.re) - out_re
+            ) > OutTolerance || magnitude(
+                real'(out.im) - out_im
+            ) > OutTolerance)
           mismatched++;
         if (window_open) begin
           window_count++;
           window_power += real'(out.re) ** 2 + real'(out.im) ** 2;
         end
         diff_square += (real'(out.re) - out_re) ** 2 + (real'(out.im) - out_im) ** 2;
-        if (magnitude(real'(out.re) - out_re) > diff_max) diff_max = magnitude(real'(out.re) - out_re);
+        if (magnitude(real'(out.re) - out_re) > diff_max)
+          diff_max = magnitude(real'(out.re) - out_re);
         if (exact && (real'(out.re) != out_re || real'(out.im) != out_im)) begin
           exact_missed++;
           exact_total++;
@@ -207,16 +214,20 @@ module tb_notch;
   // Output against the model, at most MismatchShare of the samples off
   task automatic check_outputs(string phase);
     repeat (Latency + 2) @(negedge clk);
-    check(expect_re.size() == 0, $sformatf("%s: %0d samples without output", phase, expect_re.size()));
-    check(compared > 0 && $sqrt(diff_square / real'(compared)) <= RmsTolerance, $sformatf(
-          "%s: output differs from the model by %.2f rms", phase, $sqrt(
-          diff_square / real'(compared))));
+    check(expect_re.size() == 0, $sformatf("%s: %0d samples without output", phase, expect_re.size()
+          ));
+    check(
+        compared > 0 && $sqrt(diff_square / real'(compared)) <= RmsTolerance, $sformatf(
+        "%s: output differs from the model by %.2f rms", phase, $sqrt(diff_square / real'(compared))
+        ));
     check(real'(exact_missed) <= ExactShare * real'(compared), $sformatf(
           "%s: %0d samples changed where the model passes them", phase, exact_missed));
     if (window_count > 0) begin
       check(window_power / real'(window_count) <= 2.0 * NoiseSigma * NoiseSigma, $sformatf(
-            "%s: output power %.0f, the tones are not removed", phase,
-            window_power / real'(window_count)));
+            "%s: output power %.0f, the tones are not removed",
+            phase,
+            window_power / real'(window_count)
+            ));
     end
     $display("%s: %0d of %0d outputs off the model by more than %.0f, rms %.2f, max %.1f", phase,
              mismatched, compared, OutTolerance, $sqrt(diff_square / real'(compared)), diff_max);
@@ -254,28 +265,34 @@ module tb_notch;
     int reported, model_freq;
     reg_read(filter, NotchOffStatus, status);
     reg_read(filter, NotchOffFreq, freq);
-    reported = $signed(freq);
+    reported   = $signed(freq);
     model_freq = freq_lsb(model.filter[filter].freq());
     check(model.filter[filter].lock == expect_lock, $sformatf(
-          "%s: model filter %0d lock %0b, the scenario needs %0b", phase, filter,
-          model.filter[filter].lock, expect_lock));
-    check(status[0] == model.filter[filter].lock, $sformatf("%s: filter %0d lock %0b, model %0b",
-                                                           phase, filter, status[0],
-                                                           model.filter[filter].lock));
-    check(freq[31:20] == {12{freq[19]}}, $sformatf("%s: FREQ 0x%08h not sign-extended", phase, freq));
+          "%s: model filter %0d lock %0b, the scenario needs %0b",
+          phase,
+          filter,
+          model.filter[filter].lock,
+          expect_lock
+          ));
+    check(status[0] == model.filter[filter].lock, $sformatf(
+          "%s: filter %0d lock %0b, model %0b", phase, filter, status[0], model.filter[filter].lock
+          ));
+    check(freq[31:20] == {12{freq[19]}}, $sformatf("%s: FREQ 0x%08h not sign-extended", phase, freq
+          ));
     if (expect_lock) begin
       check(magnitude(wrap_diff(reported, model_freq)) <= FreqTolerance, $sformatf(
             "%s: filter %0d FREQ %0d, model %0d", phase, filter, reported, model_freq));
-      check(magnitude(wrap_diff(model_freq, freq_lsb(true_freq))) <= ToneTolerance, $sformatf(
-            "%s: model filter %0d at %0d, tone at %0d", phase, filter, model_freq, freq_lsb(
-            true_freq)));
+      check(
+          magnitude(wrap_diff(model_freq, freq_lsb(true_freq))) <= ToneTolerance, $sformatf(
+          "%s: model filter %0d at %0d, tone at %0d", phase, filter, model_freq, freq_lsb(true_freq)
+          ));
     end
-    $display("%s: filter %0d lock %0b FREQ %0d model %0d tone %0d", phase, filter, status[0], reported,
-             model_freq, freq_lsb(true_freq));
+    $display("%s: filter %0d lock %0b FREQ %0d model %0d tone %0d", phase, filter, status[0],
+             reported, model_freq, freq_lsb(true_freq));
   endtask
 
   task automatic set_tones(real amplitudes[$], real freqs[$]);
-    tone_amp = amplitudes;
+    tone_amp  = amplitudes;
     tone_freq = freqs;
     tone_phase.delete();
     foreach (amplitudes[t]) tone_phase.push_back(rng.uniform());
@@ -299,8 +316,8 @@ module tb_notch;
     configure(0, 1);
     configure(1, 1);
     fixed_next = 1;
-    fixed_re = 8;
-    fixed_im = -5;
+    fixed_re   = 8;
+    fixed_im   = -5;
     drive();
     repeat (Spacing) @(negedge clk);
     for (int f = 0; f < 2; f++) begin
@@ -357,15 +374,17 @@ module tb_notch;
     run(6000);
     check_filter(0, "before the jump", 1, 0.05);
     events_before = dut_events;
-    tone_freq[0] = -0.12;
+    tone_freq[0]  = -0.12;
     run(6000);
     window_open = 1;
     run(2000);
     check_outputs("jump");
     check_filter(0, "after the jump", 1, -0.12);
     check(dut_events - events_before == model.events[0] + model.events[1] - 1, $sformatf(
-          "jump: %0d lock events after the jump, model %0d", dut_events - events_before,
-          model.events[0] + model.events[1] - 1));
+          "jump: %0d lock events after the jump, model %0d",
+          dut_events - events_before,
+          model.events[0] + model.events[1] - 1
+          ));
   endtask
 
   // Close samples pass unchanged and leave the state alone
@@ -452,8 +471,14 @@ module tb_notch;
 
   // Register reads in the first cycle after reset see the reset values
   task automatic check_first_cycle();
-    logic [4:0] offsets[6] = '{NotchOffCtrl, NotchOffThresh, NotchOffStatus, NotchOffFreq,
-                               NotchOffPower, NotchOffZero};
+    logic [4:0] offsets[6] = '{
+        NotchOffCtrl,
+        NotchOffThresh,
+        NotchOffStatus,
+        NotchOffFreq,
+        NotchOffPower,
+        NotchOffZero
+    };
     logic [31:0] expected[6] = '{32'h8660, 32'd1024, 32'h0, 32'h0, 32'h0, 32'h0};
     access = 1;
     write  = 0;
@@ -462,7 +487,8 @@ module tb_notch;
         offset = {f[0], offsets[k]};
         #0.1;
         check(rdata == expected[k] && !reg_error, $sformatf(
-              "first cycle after reset: filter %0d offset 0x%02h reads 0x%08h", f, offsets[k], rdata));
+              "first cycle after reset: filter %0d offset 0x%02h reads 0x%08h", f, offsets[k], rdata
+              ));
       end
     end
     access = 0;
@@ -472,7 +498,7 @@ module tb_notch;
 
   initial begin
     model = new();
-    rng = new(64'h5EED_0001);
+    rng   = new(64'h5EED_0001);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "offsets";
     repeat (3) @(negedge clk);
     rst_n = 1;

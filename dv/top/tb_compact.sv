@@ -25,7 +25,7 @@ module tb_compact;
   logic [RegAddrW-1:0] paddr = '0;
   logic psel = 0, penable = 0, pwrite = 0;
   logic [31:0] pwdata = '0;
-  logic [3:0] pstrb = '1;
+  logic [ 3:0] pstrb = '1;
   logic pready, pslverr, irq;
   logic [31:0] prdata;
 
@@ -57,8 +57,8 @@ module tb_compact;
   always @(posedge clk) begin
     if (cycle % 8 == 0) begin
       strobe <= 1'b1;
-      l1_i <= 4'(lgn_band_front_end::quantize(2.0 * rng.gauss()));
-      l1_q <= 4'(lgn_band_front_end::quantize(2.0 * rng.gauss()));
+      l1_i   <= 4'(lgn_band_front_end::quantize(2.0 * rng.gauss()));
+      l1_q   <= 4'(lgn_band_front_end::quantize(2.0 * rng.gauss()));
     end else begin
       strobe <= 1'b0;
     end
@@ -77,7 +77,7 @@ module tb_compact;
     pstrb = strb;
     @(negedge clk);
     penable = 1;
-    waits = 0;
+    waits   = 0;
     while (!pready) begin
       @(negedge clk);
       waits++;
@@ -99,7 +99,8 @@ module tb_compact;
     logic error;
     apb(1, addr, data, strb, rdata, error);
     results.check(error == expect_error, $sformatf(
-                  "write 0x%05h strb %b: pslverr %0b, expected %0b", addr, strb, error, expect_error));
+                  "write 0x%05h strb %b: pslverr %0b, expected %0b", addr, strb, error, expect_error
+                  ));
     results.check(rdata == 0, $sformatf("write 0x%05h returned prdata 0x%08h", addr, rdata));
   endtask
 
@@ -108,8 +109,8 @@ module tb_compact;
     logic [31:0] rdata;
     logic error;
     apb(0, addr, '0, '1, rdata, error);
-    results.check(error == expect_error, $sformatf("read 0x%05h: pslverr %0b, expected %0b", addr,
-                                                   error, expect_error));
+    results.check(error == expect_error, $sformatf(
+                  "read 0x%05h: pslverr %0b, expected %0b", addr, error, expect_error));
     results.check((rdata & mask) == (expected & mask), $sformatf(
                   "read 0x%05h: 0x%08h, expected 0x%08h", addr, rdata, expected));
   endtask
@@ -201,7 +202,7 @@ module tb_compact;
     pwdata = 32'h5;
     @(negedge clk);
     penable = 1;
-    rst_n = 0;
+    rst_n   = 0;
     repeat (4) begin
       @(negedge clk);
       results.check(!pready, "pready high in reset");
@@ -241,7 +242,8 @@ module tb_compact;
     longint index;
     foreach (words[w]) begin
       read_value(FifoStatus, status);
-      results.check(status[12:8] == 5'(w), $sformatf("FIFO_STATUS.WORD %0d before word %0d", status[12:8], w));
+      results.check(status[12:8] == 5'(w), $sformatf(
+                    "FIFO_STATUS.WORD %0d before word %0d", status[12:8], w));
       read_value(FifoData, words[w]);
     end
     index = {words[3], words[2]};
@@ -254,8 +256,8 @@ module tb_compact;
       last_dump_index = index;
       dumps_read++;
     end else if (words[0][7:0] == 8'h01) begin
-      results.check(index == next_meas_index, $sformatf("measurement at %0d, expected %0d", index,
-                                                        next_meas_index));
+      results.check(index == next_meas_index, $sformatf(
+                    "measurement at %0d, expected %0d", index, next_meas_index));
       next_meas_index = index + MeasPeriod;
       meas_read++;
     end else begin
@@ -283,7 +285,8 @@ module tb_compact;
       repeat (24000) @(negedge clk);
       read_value(FifoStatus, status);
     end while (!status[16]);
-    results.check(status[6:0] == 7'(FifoRecords), $sformatf("%0d records held at overrun", status[6:0]));
+    results.check(status[6:0] == 7'(FifoRecords), $sformatf(
+                  "%0d records held at overrun", status[6:0]));
     read_value(FifoDropCount, value);
     results.check(value >= 1, "no drop counted at overrun");
     read_value(RegionGlobal + 20'h010, value);
@@ -298,8 +301,8 @@ module tb_compact;
     for (int k = 0; k < int'(status[6:0]); k++) read_record();
     read_expect(FifoStatus, 32'h0, 0, 32'h0000_1F7F);
     read_expect(FifoData, 32'h0, 1);
-    results.check(dumps_read > 60 && meas_read >= 1, $sformatf("%0d dump and %0d measurement records",
-                                                              dumps_read, meas_read));
+    results.check(dumps_read > 60 && meas_read >= 1, $sformatf(
+                  "%0d dump and %0d measurement records", dumps_read, meas_read));
     $display("records read: %0d dump, %0d measurement", dumps_read, meas_read);
   endtask
 
@@ -309,8 +312,8 @@ module tb_compact;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
     release_reset();
     case (test_name)
-      "regs": test_regs();
-      "fifo": test_fifo();
+      "regs":  test_regs();
+      "fifo":  test_fifo();
       default: results.fail($sformatf("unknown test %s", test_name));
     endcase
     results.report();
