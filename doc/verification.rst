@@ -486,7 +486,11 @@ model passes unchanged must come out unchanged in at least 99.5% of cases
 (the two can lock a few samples apart). The frequency report must be within
 100 LSB (4.6 kHz) of the model's zero and the model's zero within 256 LSB of
 the tone, and the output power over the last 2,000 samples of a locked
-phase must be below twice the noise power. Every test reads all registers
+phase must be below twice the noise power. The tests run with the reset
+``K = M = 8`` unless the table says otherwise. With that narrower, slower
+notch the jump and close-sample cases drift further from the model (more
+lock chatter near the threshold, and a larger output difference after each
+skipped sample), so those two run with ``K = M = 6``. Every test reads all registers
 in the first cycle after reset, and every restart of the filters checks the
 zero state of a disabled filter and of one that has taken one sample.
 
@@ -499,8 +503,9 @@ zero state of a disabled filter and of one that has taken one sample.
      - Against
    * - ``notch_offsets``
      - Tones of amplitude 100, 60, 40 and 128 at 0.01, -0.07, 0.23 and
-       -0.31 cycles/sample, one at a time: the first filter locks, the second
-       does not, the tone is removed
+       -0.31 cycles/sample, one at a time, alternately with ``K = M = 6``
+       and the reset ``K = M = 8``: the first filter locks, the second does
+       not, the tone is removed
      - model, tone frequency
    * - ``notch_two_tones``
      - Tones of amplitude 100 and 50 at once: the first filter takes the
@@ -511,12 +516,13 @@ zero state of a disabled filter and of one that has taken one sample.
        lock, no event, every output equal to its input
      - model, specification
    * - ``notch_jump``
-     - A locked tone that jumps from 0.05 to -0.12 cycles/sample: the filter
-       follows, with the same number of lock and loss events as the model
+     - A locked tone that jumps from 0.05 to -0.12 cycles/sample
+       (``K = M = 6``): the filter follows, with the same number of lock and
+       loss events as the model
      - model, tone frequency
    * - ``notch_close``
-     - Samples 3 to 7 cycles after the one before, 200 times while locked:
-       each passes unchanged and leaves the state alone
+     - Samples 3 to 7 cycles after the one before, 200 times while locked
+       (``K = M = 6``): each passes unchanged and leaves the state alone
      - model, specification
    * - ``notch_reset``
      - Reset in the middle of a sample's steps while locked: reset values of

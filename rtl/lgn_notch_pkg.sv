@@ -27,9 +27,9 @@ package lgn_notch_pkg;
   localparam logic [4:0] NotchOffPower = 5'h10;
   localparam logic [4:0] NotchOffZero = 5'h14;
 
-  // Reset values: K = 6, M = 6, L = 8 and a threshold of 2 raw LSB amplitude
-  localparam logic [NotchShiftW-1:0] PoleReset = 4'd6;
-  localparam logic [NotchShiftW-1:0] StepReset = 4'd6;
+  // Reset values: K = 8, M = 8, L = 8 and a threshold of 2 raw LSB amplitude
+  localparam logic [NotchShiftW-1:0] PoleReset = 4'd8;
+  localparam logic [NotchShiftW-1:0] StepReset = 4'd8;
   localparam logic [NotchShiftW-1:0] AvgReset = 4'd8;
   localparam logic [TonePowerW-1:0] ThreshReset = TonePowerW'(1024);
 

@@ -51,9 +51,9 @@ q^-1)``, with ``q^-1`` the one-sample delay. For a tone of amplitude ``A``
 fs)`` with a magnitude just below one and ``P_t`` settles near ``A^2``. So
 ``THRESH`` is the power of the weakest tone that should be removed, LSB
 1/256 of a raw LSB squared. For example, a tone of 2 raw LSB amplitude gives
-``P_t`` near 1,024. The notch is about ``fs 2^-K / pi`` wide at 3 dB (240 kHz
-for ``K = 6``), ``2^M`` sets the adaptation time in samples, and ``2^L`` the
-averaging time of the power estimates.
+``P_t`` near 1,024. The notch is about ``fs 2^-K / pi`` wide at 3 dB (60 kHz
+for the reset value ``K = 8``), ``2^M`` sets the adaptation time in samples,
+and ``2^L`` the averaging time of the power estimates.
 
 The second filter takes ``x2 = y1``, the notch output of the first filter,
 whether the first filter is locked or not, so the two filters settle on
@@ -117,7 +117,7 @@ these offsets answer SLVERR.
    * - 0x00
      - ``NOTCH_CTRL``
      - RW
-     - 0x8660
+     - 0x8880
      - [0] ``EN``, [7:4] ``POLE`` ``K``, [11:8] ``STEP`` ``M``, [15:12]
        ``AVG`` ``L``
    * - 0x04

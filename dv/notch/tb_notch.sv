@@ -113,7 +113,7 @@ module tb_notch;
     access = 0;
   endtask
 
-  task automatic configure(int filter, bit enable, int pole = 6, int step = 6, int avg = 8,
+  task automatic configure(int filter, bit enable, int pole = 8, int step = 8, int avg = 8,
                            int thresh = 1024);
     model.filter[filter].enable = enable;
     model.filter[filter].pole = pole;
@@ -300,7 +300,7 @@ module tb_notch;
 
   // Disable and enable both filters; a disabled filter and one that has taken a
   // single sample since its enable read a zero state
-  task automatic restart_filters();
+  task automatic restart_filters(int pole = 8, int step = 8);
     logic [31:0] value;
     configure(0, 0);
     configure(1, 0);
@@ -313,8 +313,8 @@ module tb_notch;
       reg_read(f, NotchOffPower, value);
       check(value == 0, $sformatf("filter %0d disabled: POWER 0x%08h", f, value));
     end
-    configure(0, 1);
-    configure(1, 1);
+    configure(0, 1, pole, step);
+    configure(1, 1, pole, step);
     fixed_next = 1;
     fixed_re   = 8;
     fixed_im   = -5;
@@ -333,9 +333,11 @@ module tb_notch;
     real freqs[4] = '{0.01, -0.07, 0.23, -0.31};
     for (int k = 0; k < 4; k++) begin
       string phase;
-      phase = $sformatf("tone %.0f at %.3f", amplitudes[k], freqs[k]);
+      // Half of the tones with the reset pole and step, half with a wider, faster notch
+      phase = $sformatf("tone %.0f at %.3f, K = M = %0d", amplitudes[k], freqs[k],
+                        (k % 2 == 0) ? 6 : 8);
       set_tones('{amplitudes[k]}, '{freqs[k]});
-      restart_filters();
+      restart_filters((k % 2 == 0) ? 6 : 8, (k % 2 == 0) ? 6 : 8);
       run(4000);
       window_open = 1;
       run(2000);
@@ -370,7 +372,9 @@ module tb_notch;
   task automatic test_jump();
     int events_before;
     set_tones('{100.0}, '{0.05});
-    restart_filters();
+    // The event count is compared exactly, which the wider, faster notch keeps
+    // clear of threshold chatter
+    restart_filters(6, 6);
     run(6000);
     check_filter(0, "before the jump", 1, 0.05);
     events_before = dut_events;
@@ -390,7 +394,7 @@ module tb_notch;
   // Close samples pass unchanged and leave the state alone
   task automatic test_close();
     set_tones('{100.0}, '{-0.04});
-    restart_filters();
+    restart_filters(6, 6);
     run(4000);
     for (int k = 0; k < 200; k++) begin
       drive();
@@ -422,7 +426,7 @@ module tb_notch;
     rst_n = 1;
     check_first_cycle();
     reg_read(0, NotchOffCtrl, value);
-    check(value == 32'h8660, $sformatf("CTRL after reset 0x%08h", value));
+    check(value == 32'h8880, $sformatf("CTRL after reset 0x%08h", value));
     reg_read(0, NotchOffThresh, value);
     check(value == 32'd1024, $sformatf("THRESH after reset %0d", value));
     for (int f = 0; f < 2; f++) begin
@@ -479,7 +483,7 @@ module tb_notch;
         NotchOffPower,
         NotchOffZero
     };
-    logic [31:0] expected[6] = '{32'h8660, 32'd1024, 32'h0, 32'h0, 32'h0, 32'h0};
+    logic [31:0] expected[6] = '{32'h8880, 32'd1024, 32'h0, 32'h0, 32'h0, 32'h0};
     access = 1;
     write  = 0;
     for (int f = 0; f < 2; f++) begin
