@@ -554,6 +554,19 @@ overrun flag, drop count and ``RECORD_FIFO`` interrupt are checked. The
 top-level tests of the compact build written from the specification
 (closed loops, reset in mid-traffic with records in flight) are separate.
 
+``record_fifo`` (``dv/meas/tb_record_fifo.sv``, in the same lists) drives
+``lgn_record_fifo`` alone. A model of the record builder offers random
+records, a quarter of them measurement records, and streams each taken
+record with random gaps between beats. The reader reads at a random pace,
+slower than the records come until 20 of them have been dropped, then
+drains the FIFO while records still trickle in. Every record read must
+equal the oldest record taken, word by word, and ``COUNT``, ``OVERRUN``,
+``FIFO_DROP_COUNT`` and the overrun and measurement-record events must
+match the records taken and dropped. The test also clears ``EN`` while a
+record is coming in (the record completes and stays readable), resets the
+FIFO with a record streaming in and another half read, and checks the
+empty, refused and reset cases of the registers.
+
 Not covered at the top level
 ----------------------------
 
