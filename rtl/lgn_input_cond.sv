@@ -448,7 +448,18 @@ module lgn_input_cond
   assign reg_rsp_o = rsp_q;
 
   // Assertions
-  `LGN_ASSERT(a_latency, strobe_i |-> ##Latency valid_o)
+`ifndef SYNTHESIS
+  // A strobe in the cycle where reset ends finds the chain still in reset, while the
+  // assertion's disable already sees reset released, so strobes count from one cycle later
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+`endif
+
+  `LGN_ASSERT(a_latency, strobe_i && live_q |-> ##Latency valid_o)
   `LGN_ASSERT(a_dc_range, dc_i_q >= DcMin && dc_i_q <= DcMax && dc_q_q >= DcMin && dc_q_q <= DcMax)
   `LGN_ASSERT(a_pow_sum, pow_sum_q <= PowSumW'(PowWindow << (PowW - 1)))
   `LGN_ASSERT(a_rsp_one_cycle, reg_rsp_o.ready |=> !reg_rsp_o.ready)

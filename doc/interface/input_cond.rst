@@ -189,7 +189,9 @@ place of counting sample ``s``, which is then counted in neither window.
 Reset clears every register to its reset value and all state (DC
 estimates, window power, hold-off, counters and the AGC registers). Samples
 in the chain are lost and give no output. The first strobe after reset
-gives an output 11 cycles later (6 in the compact build). The notch filters
-return to their reset state as well.
+gives an output 11 cycles later (6 in the compact build). A strobe at the
+clock edge on which the internal reset is released is lost, because the
+chain is still in reset at that edge. The notch filters return to their
+reset state as well.
 
 .. include:: notch.rst

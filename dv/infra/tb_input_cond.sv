@@ -517,6 +517,25 @@ module tb_input_cond;
       finish_period(0);
     end
 
+    // Reset released at the clock edge of a strobe, as the core's reset synchronizer
+    // releases it: the chain is still in reset at that edge, so the strobe is lost
+    repeat (10) @(negedge clk);
+    rst_n = 0;
+    due_q.delete();
+    model_reset();
+    repeat (3) @(negedge clk);
+    strobe = 1;
+    raw = noise(3, 2, 2);
+    @(posedge clk);
+    rst_n <= 1;
+    @(negedge clk);
+    strobe = 0;
+    repeat (6) @(negedge clk);
+    for (int n = 0; n < 20; n++) begin
+      strobe_sample(noise(3, 2, 2));
+      finish_period(0);
+    end
+
     repeat (10) @(negedge clk);
     checks++;
     if (due_q.size() != 0) fail($sformatf("%0d outputs never came", due_q.size()));
