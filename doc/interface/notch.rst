@@ -73,15 +73,15 @@ starts from that zero state.
 Frequency report
 ^^^^^^^^^^^^^^^^
 
-``NOTCH_FREQ`` holds ``arg(z) / 2 pi`` in cycles per sample, LSB 2^-20, as
-a 20-bit signed value (45.78 Hz at 48 Msps). A tone at ``f`` Hz reads
-``round(f * 2^20 / fs)`` once the filter has settled. The report is taken
-from a snapshot of ``z`` at least once every 64 cycles. While ``|z|`` is at
-least 1/64 it is within 8 LSB of ``arg(z) / 2 pi`` for the snapshot, and it
-reads 0 while ``z`` is 0. Because each report is a single snapshot, it
-carries the jitter of ``z`` itself, which grows as the tone comes closer to
-the noise and shrinks with a larger ``STEP``. Software that wants a steadier
-figure averages several reads.
+``NOTCH_FREQ`` holds ``arg(z) / 2 pi`` in cycles per sample, LSB 2^-20, as a
+20-bit signed value (45.78 Hz at 48 Msps). A tone at ``f`` Hz in the sampled
+band (IF included) reads about ``round(f * 2^20 / fs)`` once the filter has
+settled. The report is taken from a snapshot of ``z`` at least once every 64
+cycles. While ``|z|`` is at least 1/64 it is within 8 LSB of ``arg(z) / 2
+pi`` for the snapshot, and it reads 0 while ``z`` is 0. Because each report
+is a single snapshot, it carries the jitter of ``z`` itself, which grows as
+the tone comes closer to the noise and shrinks with a larger ``STEP``.
+Software that wants a steadier figure averages several reads.
 
 Timing
 ^^^^^^
