@@ -129,58 +129,6 @@ First review
        a later restart replaces it and a stop cancels it.
      - ``loop_restart`` (every cycle 0 to 79 after a dump), ``tracking_restart`` and ``loop_cmd_burst`` (a restart and a stop of channels whose starts still wait)
 
-Code review
------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 35 8 30 22
-
-   * - Row
-     - Failing case
-     - Severity
-     - Fix
-     - Covering test
-   * - C1
-     - 64 start commands in a burst overflowed the loop engine's start
-       queue, and stops of lost channels and handover restarts can meet
-       host commands at any rate.
-     - high
-     - Tracking takes a command every cycle. A start sets per-channel
-       pending bits and keeps its values in a per-channel store, and
-       round-robin pickers hand the starts to the sum and estimator rows.
-     - ``tracking_command_burst`` and ``loop_cmd_burst`` (commands on consecutive cycles), with an assertion that every pending start enters within 4 N + 8 cycles
-   * - C2
-     - ``lgn_epoch_sum`` held about 720 lines of logic, past the split rule.
-     - low
-     - The FLL stages (halves, products, cross and dot, discriminator
-       request) are a module of their own, ``lgn_sum_fll``, with no change
-       of behaviour.
-     - Every tracking and loop test unchanged. The equivalence proof of the ``lgn_epoch_sum`` netlist passes
-   * - C3
-     - Tracking read every channel's configuration as one vector from
-       channel control.
-     - medium
-     - A start carries the band and the two secondary lengths, which
-       tracking keeps in its own per-channel rows.
-     - Every tracking test (the testbenches drive no configuration)
-   * - C4
-     - The bit count was stepped by the epoch difference of consecutive
-       dumps, so a loss of a bit period or more of dumps shifted the bit
-       edges for good.
-     - high
-     - The count is the remainder of each dump's epoch field, extended past
-       its wrap, by the bit period.
-     - ``loop_gap_long`` (losses of 20, 25 and 47 epochs and a wrap of the epoch field)
-   * - C5
-     - The gain and lock regions reached the tracking registers, and no
-       unit had a bound on its answer.
-     - medium
-     - Tracking passes each region to its own unit, an address outside the
-       six regions answers SLVERR in the next cycle, and an assertion holds
-       every answer within 64 cycles.
-     - ``loop_regs`` (gain and lock registers read through tracking, SLVERR elsewhere). The answer-bound assertion runs in every tracking, loop and top-level test
-
 Second review
 -------------
 
@@ -259,8 +207,7 @@ A read of the landed RTL and testbench found the faults below.
        slot in every stage, and to tracking. With the start parameters that
        was about 45,000 bits, and channel control alone synthesized to
        about 174,000 cells (``make synth``). The bus crossed the chip and
-       ruled out a
-       unit-by-unit layout.
+       ruled out a unit-by-unit layout.
      - medium
      - Each bank keeps its channels' configuration (``lgn_bank_cfg``),
        written and read back by channel control one register word at a
@@ -271,9 +218,19 @@ A read of the landed RTL and testbench found the faults below.
        configuration bits moved rather than went away, and the pass
        registers add about 2,000, so the full build is not smaller:
        1,064,866 cells, 282,243 of them registers, against 1,056,647 and
-       276,880 before (``make synth``).
+       276,880 before (``make synth``). Tracking keeps the band and the two secondary lengths that a start
+       carries in its own per-channel rows.
      - Every bank test writes and reads back the configuration over the
-       port, ``chan_regs``, ``chan_lock``, the top-level list
+       port, ``chan_regs``, ``chan_lock``, the top-level list, and every tracking test
+   * - C2
+     - 64 start commands in a burst overflowed the loop engine's start
+       queue, and stops of lost channels and handover restarts can meet
+       host commands at any rate.
+     - high
+     - Tracking takes a command every cycle. A start sets per-channel
+       pending bits and keeps its values in a per-channel store, and
+       round-robin pickers hand the starts to the sum and estimator rows.
+     - ``tracking_command_burst`` and ``loop_cmd_burst`` (commands on consecutive cycles), with an assertion that every pending start enters within 4 N + 8 cycles
    * - C3
      - A host ``SEC_CORRECT`` within the last 70 samples of an epoch left
        that epoch's dump with the secondary bit of the old index, because
@@ -294,15 +251,29 @@ A read of the landed RTL and testbench found the faults below.
        refuses such a ``START`` with SLVERR. It issues no command and keeps
        the generation.
      - ``chan_start_refused``
+   * - C5
+     - A register access to a unit that never raises ``rsp.ready`` holds the
+       AXI4-Lite slave, and every later access, forever.
+     - high
+     - Every unit must answer within 64 cycles of its request, as the
+       interface specification states. The shared register sequencer and
+       each bus slave (AXI4-Lite and APB) carry a concurrent assertion on
+       that bound. Tracking passes each of its six regions to its own unit, and an
+       address outside them answers SLVERR in the next cycle.
+     - ``regs_random`` (some unit answers come exactly at the bound; a run
+       with answers one cycle late was seen to fail both assertions) and
+       every test with a register access, and ``loop_regs``
    * - C6
-     - ``lgn_corr_bank`` had about 660 lines of logic, past the limit of
-       about 600, and grows with every feature.
+     - ``lgn_epoch_sum`` had about 720 lines of logic and ``lgn_corr_bank``
+       about 660, past the limit of about 600, and both grow with every
+       feature.
      - low
      - Stages 1 and 2 of the pass are modules of their own
        (``lgn_bank_stage1``, ``lgn_bank_stage2``), with packed pass
-       registers between them. ``lgn_corr_bank`` keeps 450 lines of logic.
+       registers between them. ``lgn_corr_bank`` keeps 450 lines of logic. The FLL stages of the epoch sums are ``lgn_sum_fll``.
      - The bank, host and top-level lists give the same checks before and
-       after the split
+       after the split. The tracking and loop lists are unchanged, and the equivalence
+       proof of the ``lgn_epoch_sum`` netlist passes
    * - C7
      - CI ran past its ten-minute aim, because the Verilator build of the
        top-level testbench spent over ten minutes in one C++ compile on
@@ -316,4 +287,11 @@ A read of the landed RTL and testbench found the faults below.
        the model took 13 min 58 s (726 s of CPU, four jobs) before and
        3 min 30 s (258 s of CPU, two jobs) after, on a shared machine.
      - ``make test-verilator`` (top, bank and host lists pass)
-
+   * - C8
+     - The bit count was stepped by the epoch difference of consecutive
+       dumps, so a loss of a bit period or more of dumps shifted the bit
+       edges for good.
+     - high
+     - The count is the remainder of each dump's epoch field, extended past
+       its wrap, by the bit period.
+     - ``loop_gap_long`` (losses of 20, 25 and 47 epochs and a wrap of the epoch field)

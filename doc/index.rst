@@ -13,6 +13,7 @@ Lourdes-GNSS documentation
    design/lock
    design/gain
    design/acq
+   design/notch
    verification
    verification_tracking
    verification_planned

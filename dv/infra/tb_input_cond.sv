@@ -4,7 +4,10 @@
 module tb_input_cond;
   import lgn_pkg::*;
 
-  localparam int unsigned Latency = 6;
+  // The notch filters are built and disabled, so they pass the samples on five
+  // cycles later, and the gain step then comes after a write in the strobe's period
+  localparam bit HasNotch = 1'b1;
+  localparam int unsigned Latency = HasNotch ? 11 : 6;
   localparam logic [RegAddrW-1:0] Base = 20'h01000;
 
   logic clk = 0;
@@ -18,13 +21,16 @@ module tb_input_cond;
   reg_req_t req = '0;
   reg_rsp_t rsp;
 
-  lgn_input_cond u_dut (
+  lgn_input_cond #(
+      .HasNotch(HasNotch)
+  ) u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
       .strobe_i(strobe),
       .raw_i(raw),
       .valid_o(valid),
       .sample_o(sample),
+      .notch_event_o(),
       .reg_req_i(req),
       .reg_rsp_o(rsp)
   );
@@ -225,6 +231,7 @@ module tb_input_cond;
 
   task automatic sample_and_write(iq4_t value, logic [10:0] offset, logic [31:0] wdata);
     logic [31:0] unused;
+    if (HasNotch && offset == 11'h008) gain = wdata[7:0];
     strobe_sample(value);
     reg_access(1, offset, wdata, 0, unused);
     finish_period(2);
@@ -506,6 +513,25 @@ module tb_input_cond;
     sample_and_check(noise(3, 2, 2), 11'h028);
     sample_and_write(noise(3, 2, 2), 11'h000, 1);
     for (int n = 0; n < 300; n++) begin
+      strobe_sample(noise(3, 2, 2));
+      finish_period(0);
+    end
+
+    // Reset released at the clock edge of a strobe, as the core's reset synchronizer
+    // releases it: the chain is still in reset at that edge, so the strobe is lost
+    repeat (10) @(negedge clk);
+    rst_n = 0;
+    due_q.delete();
+    model_reset();
+    repeat (3) @(negedge clk);
+    strobe = 1;
+    raw = noise(3, 2, 2);
+    @(posedge clk);
+    rst_n <= 1;
+    @(negedge clk);
+    strobe = 0;
+    repeat (6) @(negedge clk);
+    for (int n = 0; n < 20; n++) begin
       strobe_sample(noise(3, 2, 2));
       finish_period(0);
     end
