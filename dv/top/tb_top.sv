@@ -630,6 +630,7 @@ module tb_top;
   `include "top_tests.svh"
   `include "top_record_tests.svh"
   `include "top_loop_tests.svh"
+  `include "top_review_tests.svh"
 
   initial begin
     string test;
@@ -671,6 +672,7 @@ module tb_top;
     join_none
     $display("running %s", test);
     run_loop_test(test, handled);
+    if (!handled) run_review_test(test, handled);
     if (!handled) run_test(test);
     drain_and_finish();
   end
