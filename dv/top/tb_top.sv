@@ -109,6 +109,49 @@ module tb_top;
     $fatal(1, "watchdog: %0d cycles without the test finishing", watchdog_cycles);
   end
 
+  // Register answer bound, counted from the accepted request to RVALID or BVALID
+  int unsigned read_wait;
+  int unsigned write_wait;
+  bit read_open;
+  bit aw_taken;
+  bit w_taken;
+  int unsigned answer_wait_max;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_open <= 0;
+      aw_taken <= 0;
+      w_taken <= 0;
+      read_wait <= 0;
+      write_wait <= 0;
+    end else begin
+      if (axil.arvalid && axil.arready) begin
+        read_open <= 1;
+        read_wait <= 0;
+      end else if (axil.rvalid) read_open <= 0;
+      else if (read_open) read_wait <= read_wait + 1;
+
+      if (axil.bvalid) begin
+        aw_taken <= 0;
+        w_taken <= 0;
+        write_wait <= 0;
+      end else begin
+        if (axil.awvalid && axil.awready) aw_taken <= 1;
+        if (axil.wvalid && axil.wready) w_taken <= 1;
+        if (aw_taken && w_taken) write_wait <= write_wait + 1;
+      end
+      if (read_open && read_wait > answer_wait_max) answer_wait_max <= read_wait;
+      if (write_wait > answer_wait_max) answer_wait_max <= write_wait;
+    end
+  end
+
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_open && read_wait >= RegAnswerCycles))
+  else $error("read not answered %0d cycles after its address", RegAnswerCycles);
+  a_write_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_wait >= RegAnswerCycles))
+  else $error("write not answered %0d cycles after its address and data", RegAnswerCycles);
+
   // Environment
   lgn_checker results;
   lgn_rng rng;
@@ -492,6 +535,7 @@ module tb_top;
     end
     $display("dumps seen %0d, updates seen %0d, commands %0d, host writes %0d, reads %0d",
              dumps_total, updates_seen, cmds_seen, host.writes, host.reads);
+    $display("longest register answer after the request was taken: %0d cycles", answer_wait_max);
     results.report();
     $finish;
   endtask
@@ -654,6 +698,7 @@ module tb_top;
     check_stale = 1;
     expect_updates = 0;
     update_latency_max = 0;
+    answer_wait_max = 0;
     expected_stale = 0;
     cmds_seen = 0;
     strobes_on = 0;
