@@ -190,6 +190,7 @@ task automatic capture_case(real if_hz, real doppler_hz, int unsigned words, str
   longint taken;
   real chip_at_first;
   int unsigned expected_cell, distance;
+  bit full;
   code = lgn_ca_codes::make(9, 127);
   source = new();
   source.noise_sigma = 1.0;
@@ -220,8 +221,9 @@ task automatic capture_case(real if_hz, real doppler_hz, int unsigned words, str
   read_reg(AcqRegCapIndex + 4, high);
   first = longint'({high, low});
   model.capture_start(c, longint'(if_l1));
-  for (longint m = first; m < hist_i.size(); m++)
-  if (model.capture_step(hist_i[int'(m)], hist_q[int'(m)])) break;
+  full = 0;
+  for (longint m = first; m < hist_i.size() && !full; m++)
+  full = model.capture_step(hist_i[int'(m)], hist_q[int'(m)]);
   results.check(model.snap_valid, $sformatf(
                 "%s: %0d input samples from %0d do not fill the snapshot",
                 what,

@@ -1,6 +1,7 @@
 -f rtl/lgn_gnss_top.f
 +incdir+dv/common
 +incdir+dv/acq
+dv/common/lgn_dv_clock.sv
 dv/common/lgn_axil_if.sv
 dv/common/lgn_axi_if.sv
 dv/common/lgn_dv_pkg.sv

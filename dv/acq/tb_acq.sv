@@ -38,29 +38,11 @@ module tb_acq;
       .done_o        (done)
   );
 
-  // Clock, cycle count and watchdog
   longint cycle;
-  longint watchdog_cycles;
-
-  initial begin
-    clk = 0;
-    forever #1 clk = ~clk;
-  end
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-    end
-  end
-
-  initial begin
-    if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 4_000_000;
-    wait (cycle >= watchdog_cycles);
-    $display("TEST FAILED");
-    $fatal(1, "watchdog: %0d cycles without the test finishing", watchdog_cycles);
-  end
+  lgn_dv_clock #(.DefaultWatchdog(4_000_000)) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   lgn_checker results;
   lgn_rng rng;

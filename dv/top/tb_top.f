@@ -4,4 +4,6 @@
 dv/common/lgn_axil_if.sv
 dv/common/lgn_axi_if.sv
 dv/common/lgn_dv_pkg.sv
+dv/acq/lgn_dv_acq_pkg.sv
+dv/acq/lgn_acq_grid.c
 dv/top/tb_top.sv

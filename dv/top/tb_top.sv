@@ -2,6 +2,7 @@
 module tb_top;
   import lgn_pkg::*;
   import lgn_dv_pkg::*;
+  import lgn_dv_acq_pkg::*;
 
   localparam int unsigned NumChannels = 64;
 
@@ -195,6 +196,12 @@ module tb_top;
   int swap_comp;
   bit swap_chips[];
 
+  // Conditioned L1 samples kept for the acquisition model from sample index acq_cond_first
+  bit acq_record;
+  longint acq_cond_first;
+  int acq_cond_i[$];
+  int acq_cond_q[$];
+
   // Strobe, front end and model feed
   bit strobes_on;
   int strobe_shift;  // added once to the next strobe interval
@@ -245,6 +252,10 @@ module tb_top;
       for (int b = 0; b < LgnNumBands; b++)
       conditioning[b].step(front_end.hist_i[b][model_count], front_end.hist_q[b][model_count],
                            in_i[b], in_q[b]);
+      if (acq_record) begin
+        acq_cond_i.push_back(int'(in_i[0]));
+        acq_cond_q.push_back(int'(in_q[0]));
+      end
       while (model_actions.size() > 0 && model_actions[0].index <= model_count - index_offset) begin
         lgn_model_action action;
         action = model_actions.pop_front();
@@ -675,6 +686,7 @@ module tb_top;
   `include "top_record_tests.svh"
   `include "top_loop_tests.svh"
   `include "top_review_tests.svh"
+  `include "top_acq_tests.svh"
 
   initial begin
     string test;
@@ -709,6 +721,7 @@ module tb_top;
     held_valid = 0;
     swap_chan = -1;
     candidate_chan = -1;
+    acq_record = 0;
     rst_n = 0;
     host.idle();
     memory.run();
@@ -718,6 +731,7 @@ module tb_top;
     $display("running %s", test);
     run_loop_test(test, handled);
     if (!handled) run_review_test(test, handled);
+    if (!handled) run_acq_test(test, handled);
     if (!handled) run_test(test);
     drain_and_finish();
   end
