@@ -1,4 +1,4 @@
-// Tests of the compact build, included in tb_compact
+// Tests of the compact build, included in tb_compact_build
 
 localparam int CodeChips = 63;
 localparam int MeasPeriod = 48000;

@@ -7,4 +7,4 @@ dv/common/lgn_axi_if.sv
 dv/compact/lgn_apb_if.sv
 dv/common/lgn_dv_pkg.sv
 dv/compact/lgn_dv_compact_pkg.sv
-dv/compact/tb_compact.sv
+dv/compact/tb_compact_build.sv

@@ -1,5 +1,5 @@
 // Testbench of the compact build, lgn_gnss_compact_top
-module tb_compact;
+module tb_compact_build;
   import lgn_pkg::*;
   import lgn_dv_pkg::*;
   import lgn_dv_compact_pkg::*;
