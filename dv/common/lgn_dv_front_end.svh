@@ -83,10 +83,36 @@ class lgn_signal;
   endfunction
 endclass
 
+// A CW tone, fixed or swept linearly from freq_cps towards sweep_to_cps
 class lgn_cw_tone;
   real freq_cps;
   real amplitude;
   real phase;
+  real rate_cps;  // frequency change per sample, zero for a fixed tone
+  real sweep_to_cps;
+
+  function new();
+    rate_cps = 0.0;
+    sweep_to_cps = 0.0;
+  endfunction
+
+  function void sweep(real from_cps, real to_cps, real hz_per_s);
+    freq_cps = from_cps;
+    sweep_to_cps = to_cps;
+    rate_cps = ((to_cps >= from_cps) ? hz_per_s : -hz_per_s) / (LgnSampleRate * LgnSampleRate);
+  endfunction
+
+  function void advance();
+    phase += freq_cps;
+    phase -= $floor(phase);
+    if (rate_cps != 0.0) begin
+      freq_cps += rate_cps;
+      if ((rate_cps > 0.0) ? (freq_cps >= sweep_to_cps) : (freq_cps <= sweep_to_cps)) begin
+        freq_cps = sweep_to_cps;
+        rate_cps = 0.0;
+      end
+    end
+  endfunction
 endclass
 
 class lgn_band_front_end;
@@ -140,8 +166,7 @@ class lgn_band_front_end;
     foreach (tones[t]) begin
       re += tones[t].amplitude * $cos(2.0 * LgnPi * tones[t].phase);
       im += tones[t].amplitude * $sin(2.0 * LgnPi * tones[t].phase);
-      tones[t].phase += tones[t].freq_cps;
-      tones[t].phase -= $floor(tones[t].phase);
+      tones[t].advance();
     end
     if (in_pulse(k)) begin
       re += pulse_amplitude;
