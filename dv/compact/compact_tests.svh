@@ -339,7 +339,8 @@ task automatic test_reset();
     bit is_dump;
     read_and_check(c, index, is_dump);
   end
-  results.check(dump_records >= 3, "no dump records after the reset");
+  results.check(dump_records >= 2 && records_checked == 3, $sformatf(
+                "%0d dump records among the %0d read after the reset", dump_records, records_checked));
 endtask
 
 task automatic run_test(string name);

@@ -687,6 +687,7 @@ module tb_top;
   `include "top_loop_tests.svh"
   `include "top_review_tests.svh"
   `include "top_acq_tests.svh"
+  `include "top_notch_tests.svh"
 
   initial begin
     string test;
@@ -732,6 +733,7 @@ module tb_top;
     run_loop_test(test, handled);
     if (!handled) run_review_test(test, handled);
     if (!handled) run_acq_test(test, handled);
+    if (!handled) run_notch_test(test, handled);
     if (!handled) run_test(test);
     drain_and_finish();
   end
