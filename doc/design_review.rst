@@ -108,7 +108,7 @@ First review
        buffer dropped about 22 of them each epoch.
      - medium
      - A 64-record, 256-bit-wide buffer RAM and eight outstanding bursts.
-     - ``meas_dump_burst`` (64 dump records in 256 cycles with memory stalled)
+     - ``meas_dump_burst`` (64 dump records in 256 cycles with memory stalled), ``compact_records`` (the compact record FIFO filled to 64 records, then overrun with the drops counted)
    * - R14
      - Cold Riccati solves for 64 channels take over a million cycles, and
        the compressed-time plant hid it.
@@ -178,4 +178,4 @@ Second review
        the carrier before the snapshot.
      - high
      - A mixer at the programmed L1 IF ahead of the resampler.
-     - Not covered: the acquisition engine is not built yet. The rule is in the specification
+     - ``top_acq_if0``, ``top_acq_if1m`` and ``top_acq_if2m`` (C/A satellite at an IF of 0, 1 MHz and 2.046 MHz, found within half a chip and one bin), ``acq_capture``

@@ -317,6 +317,177 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        addresses, on writes to read-only registers and on reserved or
        out-of-range channel configuration values
      - shadow register model
+   * - ``top_start_unconfigured``
+     - ``START`` while ``CFG``, ``CODE_LEN`` or both still hold their reset
+       values answers SLVERR, issues no command and leaves the channel
+       idle. The channel then starts normally once both are written, and a
+       reset brings the refusal back
+     - specification
+   * - ``top_acq_if0``
+     - A GPS C/A satellite (1023 chips, 45 dB-Hz) at an L1 IF of zero.
+       Capture of the full 20 ms snapshot and a search of all of it (21
+       bins would not fit the run time, so 9 bins of 500 Hz, ``C`` = 2,046,
+       ``K`` = 20). Every snapshot word read back, every result register,
+       ``STATUS``, ``SEARCH_CYCLES``, ``ACQ_DONE`` and ``irq_o``, and the
+       peak within half a chip and one bin of the signal
+     - acquisition model on the conditioned samples, front-end signal
+   * - ``top_acq_if1m``, ``top_acq_if2m``
+     - As ``top_acq_if0`` at an L1 IF of 1 MHz and of 2.046 MHz (a null of
+       the resampler), with an 8 ms capture and ``K`` = 4
+     - acquisition model, front-end signal
+   * - ``top_acq_memory``
+     - An E1-like 1024-chip memory code with BOC(1,1) read from the code
+       RAM, 4 ms capture, five bins
+     - acquisition model, front-end signal
+   * - ``top_acq_no_signal``
+     - Noise alone: the results equal the model and the ratio test fails
+     - acquisition model
+   * - ``top_acq_track``
+     - A 63-chip C/A style signal is acquired, the host starts a channel
+       from ``PEAK_CELL`` and ``PEAK_FREQ`` alone, and the gain sets of
+       ``top_closed_loop`` take it to phase lock. Every dump, and the phase
+       error and prompt energy in I over 60 epochs after the PLL settles
+     - acquisition and reference models, front-end signal
+   * - ``top_notch_sweep``
+     - ``top_closed_loop`` without the ramp, then, once the PLL holds, the
+       first L1 notch filter on and a CW tone of 3 LSB swept from 100 kHz
+       below to 100 kHz above the carrier. Filter lock through the sweep,
+       the ``NOTCH`` event, phase error and prompt energy in I with the
+       bounds of ``top_closed_loop``, and every measurement record's carrier
+       count and frequency against the signal. Dump values are compared
+       header only from the filter enable, because the model has no notch
+     - reference model (headers, NCO state), front-end signal
+   * - ``top_notch_sweep_off``
+     - The same sweep with the filters off, to show what the filters buy.
+       It is expected to fail
+     - front-end signal
+
+Every top-level test also asserts that the block answers each AXI4-Lite
+request within 64 cycles of taking its address (and, for a write, its
+data), and prints the longest answer it saw.
+
+The ``top_acq`` tests take the conditioned L1 samples from the
+conditioning model from ``CAP_INDEX`` on, run the capture arithmetic of
+the acquisition section on them and compare the snapshot word by word
+before they compare the search results.
+
+Acquisition engine tests
+------------------------
+
+The acquisition engine has its own testbench (``dv/acq/tb_acq.sv``, list
+``dv/tests/acq.list``). It drives the conditioned sample input, the
+register bus and the code RAM port, which grants after a random wait of up
+to nine cycles and answers three cycles after the grant. Most tests load
+the snapshot through ``SNAP_DATA`` with samples made up at two samples per
+chip, so that a search of any size starts at once.
+
+The reference model (``dv/acq/lgn_dv_acq_pkg.sv``) implements the capture,
+the replica, the peak and second-peak rules and the ratio test as the
+specification states them. The noncoherent sums of every cell of every bin
+are computed cell by cell in C (``dv/acq/lgn_acq_grid.c``, called through
+DPI), because the full GPS C/A grid is 880 million multiplications. All
+results are exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - What it checks
+     - Against
+   * - ``acq_lanes``
+     - All 512 ``LANE_DATA`` values after searches of 510 and 512 cells
+       (lanes past ``N`` read cell ``c mod N``), the read after lane 511,
+       ``SQ_SHIFT``
+     - acquisition model
+   * - ``acq_bins``
+     - Eleven bins with a signal on the edge between two of them, a second
+       signal in another bin, a negative step, a frequency word that wraps
+       and 21 bins
+     - acquisition model
+   * - ``acq_wrap``
+     - The second-peak rule at the code wrap: a copy two cells from the
+       peak across the wrap (excluded) stands above a copy three cells away
+       (the second peak), for peaks at cells 0, 1, N-2 and N-1
+     - acquisition model
+   * - ``acq_ratio``
+     - ``RATIO`` one below and at the smallest failing threshold
+       ``ceil(16 PEAK / SECOND)``, and a snapshot of zeros (cell 0, cell 3,
+       no pass)
+     - acquisition model, specification example
+   * - ``acq_memory``
+     - Memory codes with and without BOC(1,1), a 240-chip code (``L mod 32``
+       of 16) and one in the last words of the code RAM
+     - acquisition model
+   * - ``acq_capture``
+     - Capture and search in one command at an IF of 0, 1 MHz and 2.046 MHz:
+       ``CAP_INDEX``, every snapshot word, the results, and the peak within
+       half a chip of the signal
+     - acquisition model on the driven samples
+   * - ``acq_abort``
+     - ``ABORT`` in a search (results, ``SNAP_VALID`` and configuration
+       kept, no ``done``), in a capture (snapshot invalid, ``SEARCH``
+       refused) and while idle, SLVERR for writes, ``SNAP_DATA`` and
+       ``LANE_DATA`` during a search, a search in the first cycle after an
+       abort's answer, and a reset in a search (every register at its reset
+       value)
+     - acquisition model, specification
+   * - ``acq_errors``
+     - Every out-of-range write and refused command of the register table,
+       and the accepted edges (``C K = 4 CAP_LEN``, ``L mod 32`` of 16)
+     - specification, acquisition model
+   * - ``acq_back_to_back``
+     - Four searches back to back with LFSR and memory codes and changing
+       bins, ``C``, ``K`` and ``SQ_SHIFT``
+     - acquisition model
+   * - ``acq_full_ca``
+     - The full GPS C/A search of 2,046 cells, 21 bins and ten 1 ms sums,
+       with its ``SEARCH_CYCLES``
+     - acquisition model, specification budget
+
+Every search also checks ``SEARCH_CYCLES`` against ``B Q K C`` plus at
+most 1,200 cycles, one ``done`` pulse per finished command, and that each
+register access is answered within 64 cycles.
+
+Compact build tests
+-------------------
+
+``dv/compact/tb_compact_build.sv`` drives ``lgn_gnss_compact_top`` through
+an APB4 master with random gaps between accesses (list
+``dv/tests/compact_top.list``). It checks on every access that ``pready``
+rises within 66 cycles of the setup cycle and that ``prdata`` is zero on
+writes and on errors. Records read from ``FIFO_DATA`` are compared with
+the channel reference model (every field of a dump record, and all of a
+measurement record but its lock status word).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - What it checks
+     - Against
+   * - ``compact_apb``
+     - ``ID``, ``VERSION``, ``BUILD``, the answer in exactly two cycles for
+       the global block and three for input conditioning, read-back,
+       ``pslverr`` for partial strobes, read-only and unmapped addresses, L5
+       conditioning, notch offsets, DMA registers, the aiding region,
+       channels 24 to 63, and ``FIFO_DATA`` while empty, and 300 random
+       reads
+     - specification
+   * - ``compact_records``
+     - One channel with dump and measurement records. A reader that keeps
+       up, ``FIFO_STATUS.WORD`` inside a record, then a reader that stops
+       until the FIFO holds 64 records and overruns: ``OVERRUN``,
+       ``FIFO_DROP_COUNT``, the ``RECORD_FIFO`` interrupt, the 64 stored
+       records in order, and a gap after them of exactly the dropped count
+     - reference model, specification
+   * - ``compact_reset``
+     - Reset in mid-traffic with records and APB accesses in flight, a read
+       whose setup cycle falls in reset (answered after it), an access in
+       the next cycle, the reset values of the FIFO registers, and records
+       again after a new set-up
+     - specification, reference model
 
 Measurement unit tests
 ----------------------

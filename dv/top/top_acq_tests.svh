@@ -192,6 +192,120 @@ task automatic test_acq_no_signal();
   results.check(!acq_model.result.pass, "the ratio test passes on noise alone");
 endtask
 
+// Short C/A-style code acquired, then a channel started from the result alone, with the
+// gain sets of the closed-loop test, pulls in and holds phase lock
+task automatic test_acq_track();
+  lgn_code code;
+  lgn_signal s;
+  lgn_acq_config c;
+  lgn_chan_setup setup;
+  longint first, start, handover, locked_from;
+  real epoch_len, ti, ts, w0, fll_pull, fll_assist, dll;
+  real chip_rate, chip, doppler, phase_sum, phase_max, quad_sum, inphase_sum;
+  int unsigned phase_count, quad_count;
+
+  bring_up();
+  expect_updates = 1;
+  epoch_len = epoch_samples(0, LoopCodeChips);
+  ti = epoch_len / LgnSampleRate;
+  ts = 1.0 / LgnSampleRate;
+  code = lgn_ca_codes::make(5, LoopCodeChips);
+  s = add_signal("g05", 0, code, null, LoopDoppler, 17.3, LoopCn0);
+  s.bit_epochs = 20;
+  s.data_bits = new[50];
+  foreach (s.data_bits[k]) s.data_bits[k] = rng.coin(0.5);
+  loop_first_raw = front_end.count;
+  loop_phase0 = s.carrier_phase;
+  loop_freq0 = s.carrier_cps;
+  loop_rate = 0.0;
+  wait_samples(300);
+
+  c = new();
+  c.use_lfsr(code.lfsr);
+  c.code_len = LoopCodeChips;
+  c.cap_len = 512;
+  c.coh_len = 1024;
+  c.nc_count = 2;
+  c.center_bins(11, 250.0);
+  acq_run(c, first);
+  acq_check_truth(c, s, LoopDoppler, first);
+
+  // start parameters from PEAK_CELL and PEAK_FREQ only, prompt at the acquired code phase
+  doppler = c.bin_hz(acq_model.result.peak_bin);
+  chip_rate = (lgn_band_info::chip_hz[0] + doppler * lgn_band_info::chip_hz[0] /
+               lgn_band_info::carrier_hz[0]) / LgnSampleRate;
+  start = future_index(3000);
+  chip = real'(acq_model.result.peak_cell) / 2.0 + real'(start - first) * chip_rate + 1.0;
+  chip = chip - real'(LoopCodeChips) * $floor(chip / real'(LoopCodeChips));
+  setup = new(LoopChan);
+  setup.band = 0;
+  setup.code_len = LoopCodeChips;
+  setup.early = 4;
+  setup.very_early = 8;
+  setup.code_ratio = lgn_band_info::code_ratio(0);
+  setup.start_index = start;
+  setup.carr_freq = lgn_band_info::word48(IfL1 + doppler / LgnSampleRate);
+  setup.code_freq = lgn_band_info::word48(lgn_band_info::chip_hz[0] / LgnSampleRate);
+  setup.chip = $unsigned(int'($floor(chip)));
+  setup.code_frac = longint'($floor((chip - $floor(chip)) * 281474976710656.0));
+  lgn_scenario::set_comp(setup.comp[0], code, 0, 0);
+  setup.compute_start_states();
+  $display("channel started at chip %0.3f and %0.1f Hz from the acquisition result", chip,
+           doppler);
+
+  fll_pull = 4.0 * LoopPullInBw * ti * ts / (ti / 2.0);
+  dll = 2.0 * (4.0 * LoopDllBn) * 0.5 * ts;
+  configure(setup);
+  load_gain_set(LoopChan, 32'h0101_1001, 0.0, 0.0, 0.0, fll_pull, 0.0, dll,
+                generation[LoopChan] + 1);
+  loop_watch = 1;
+  start_channel(setup);
+  wait_index(start + longint'(LoopPullInEpochs * epoch_len));
+  w0 = LoopPllBn / 0.7845;
+  fll_assist = 4.0 * LoopAssistBw * ti * ts / (ti / 2.0);
+  host.write_ok(RegionTrackChannel + 20'(LoopChan * 'h100) + 20'h00, 32'h10);
+  load_gain_set(LoopChan, 32'h0101_3101, 2.4 * w0 * ts, 1.1 * w0 * w0 * ti * ts,
+                w0 * w0 * w0 * ti * ts * ts, fll_assist, 0.0, dll, generation[LoopChan]);
+  handover = raw_count - index_offset;
+  locked_from = handover + longint'(LoopSettleEpochs * epoch_len);
+
+  // phase against the signal and prompt energy in I once the PLL has settled
+  phase_sum = 0.0;
+  phase_max = 0.0;
+  phase_count = 0;
+  while (raw_count - index_offset < locked_from + longint'(60.0 * epoch_len)) begin
+    longint n;
+    real error;
+    wait_samples(LoopPhaseStride);
+    n = model_count - index_offset;
+    if (n < locked_from) continue;
+    error = 360.0 * half_cycle_error(
+        true_phase(n) - nco_phase(models[LoopChan].cycles, models[LoopChan].theta));
+    phase_sum += error * error;
+    if (magnitude(error) > phase_max) phase_max = magnitude(error);
+    phase_count++;
+  end
+  $display("PLL after acquisition: phase error rms %0.2f deg, largest %0.2f deg", $sqrt(
+           phase_sum / real'(phase_count)), phase_max);
+  results.check(phase_count > 200 && $sqrt(phase_sum / real'(phase_count)) < LoopPhaseRmsBound,
+                $sformatf("rms phase error %0.2f deg after acquisition",
+                          $sqrt(phase_sum / real'(phase_count))));
+  results.check(phase_max < LoopPhaseMaxBound, $sformatf(
+                "phase error reached %0.2f deg after acquisition", phase_max));
+  quad_sum = 0.0;
+  inphase_sum = 0.0;
+  quad_count = 0;
+  foreach (loop_prompt_index[k])
+  if (loop_prompt_index[k] >= locked_from) begin
+    quad_sum += magnitude(loop_prompt_q[k]);
+    inphase_sum += magnitude(loop_prompt_i[k]);
+    quad_count++;
+  end
+  results.check(quad_count > 40 && quad_sum < LoopQuadratureBound * inphase_sum, $sformatf(
+                "prompt |Q| / |I| %0.3f over %0d dumps after acquisition", quad_sum / inphase_sum,
+                quad_count));
+endtask
+
 task automatic run_acq_test(string name, output bit handled);
   handled = 1;
   if (acq_model == null) acq_model = new();
@@ -201,6 +315,7 @@ task automatic run_acq_test(string name, output bit handled);
     "top_acq_if2m": test_acq_ca(2.046e6, 880.0, 4092, 4);
     "top_acq_memory": test_acq_memory();
     "top_acq_no_signal": test_acq_no_signal();
+    "top_acq_track": test_acq_track();
     default: handled = 0;
   endcase
 endtask
