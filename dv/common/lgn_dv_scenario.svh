@@ -82,3 +82,14 @@ class lgn_scenario;
     return c;
   endfunction
 endclass
+
+// Register form of a loop gain G = m 2^-(16 + x)
+function automatic logic [31:0] gain_word(real gain);
+  int x;
+  int m;
+  x = int'($ceil(-$ln(gain) / $ln(2.0))) - 1;
+  if (x < 0) x = 0;
+  m = int'($floor(gain * $pow(2.0, 16 + x) + 0.5));
+  if (m > 65535) m = 65535;
+  return {10'd0, 6'(x), 16'(m)};
+endfunction

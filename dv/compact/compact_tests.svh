@@ -3,6 +3,10 @@
 localparam int CodeChips = 63;
 localparam int MeasPeriod = 48000;
 
+function automatic real magnitude(real x);
+  return (x < 0.0) ? -x : x;
+endfunction
+
 function automatic real epoch_samples(int unsigned chips);
   return real'(chips) * LgnSampleRate / lgn_band_info::chip_hz[0];
 endfunction
@@ -343,11 +347,141 @@ task automatic test_reset();
                 "%0d dump records among the %0d read after the reset", dump_records, records_checked));
 endtask
 
+// One channel closes its loops with host gain sets, a 1-state FLL for pull-in and then the
+// FLL-assisted 3-state PLL, and is followed through the records in the FIFO
+localparam int LoopChan = 9;
+localparam real LoopCn0 = 58.0;
+localparam real LoopDoppler = 1200.0;
+localparam real LoopStartError = -80.0;
+localparam int LoopPullInEpochs = 49;
+localparam int LoopSettleEpochs = 120;
+localparam int LoopEpochs = 290;
+localparam real LoopQuadratureBound = 0.25;
+localparam real LoopRecordFreqBound = 300.0;
+localparam real LoopCycleBound = 0.125;
+
+task automatic gain_set(logic [31:0] cfg, real gc, real gf, real gr, real hf, real dp);
+  host.write_ok(RegionTrackGlobal + 20'h000, cfg);
+  host.write_ok(RegionTrackGlobal + 20'h004, (gc > 0.0) ? gain_word(gc) : 0);
+  host.write_ok(RegionTrackGlobal + 20'h008, (gf > 0.0) ? gain_word(gf) : 0);
+  host.write_ok(RegionTrackGlobal + 20'h00C, (gr > 0.0) ? gain_word(gr) : 0);
+  host.write_ok(RegionTrackGlobal + 20'h010, (hf > 0.0) ? gain_word(hf) : 0);
+  host.write_ok(RegionTrackGlobal + 20'h014, 0);
+  host.write_ok(RegionTrackGlobal + 20'h018, (dp > 0.0) ? gain_word(dp) : 0);
+  host.write_ok(RegionTrackGlobal + 20'h01C, 0);
+endtask
+
+task automatic test_closed_loop();
+  lgn_code code;
+  lgn_signal s;
+  lgn_chan_setup setup;
+  longint start, handover, locked_from, first_raw;
+  real epoch_len, ti, ts, w0, phase0, freq0, cycle_offset;
+  real quad_sum, inphase_sum;
+  int unsigned quad_count, meas_count;
+  bit offset_set;
+  logic [31:0] value;
+
+  bring_up();
+  epoch_len = epoch_samples(CodeChips);
+  ti = epoch_len / LgnSampleRate;
+  ts = 1.0 / LgnSampleRate;
+  code = lgn_ca_codes::make(5, CodeChips);
+  s = add_signal("g05", code, LoopDoppler, 0.0, LoopCn0);
+  s.bit_epochs = 20;
+  s.data_bits = new[50];
+  foreach (s.data_bits[k]) s.data_bits[k] = rng.coin(0.5);
+  first_raw = front_end.count;
+  phase0 = s.carrier_phase;
+  freq0 = s.carrier_cps;
+  start = future_index(4000);
+  setup = lgn_scenario::follow(s, LoopChan, start, index_offset, front_end.count, if_word);
+  setup.carr_freq += lgn_band_info::word48(LoopStartError / LgnSampleRate);
+  lgn_scenario::set_comp(setup.comp[0], code, 0, 0);
+  setup.compute_start_states();
+  setup.record_en = 1;
+
+  host.write_ok(FifoCtrl, 1);
+  host.write_ok(RegionMeasDma + 20'h004, MeasPeriod);
+  host.write_ok(RegionMeasDma + 20'h008, 32'(start + 1000));
+  host.write_ok(RegionMeasDma + 20'h00C, 32'((start + 1000) >> 32));
+  gain_set(32'h0101_1001, 0.0, 0.0, 0.0, 4.0 * 250.0 * ti * ts / (ti / 2.0),
+           2.0 * (4.0 * 20.0) * 0.5 * ts);
+  host.write_ok(RegionTrackChannel + 20'(LoopChan * 'h100) + 20'h04, 32'(generation[LoopChan] + 1));
+  start_channel(setup);
+  host.write_ok(RegionMeasDma + 20'h000, 32'h1);
+
+  // records are read as they come; the FLL-assisted PLL set goes in after 49 epochs
+  handover = -1;
+  locked_from = longint'(1) << 62;
+  quad_sum = 0.0;
+  inphase_sum = 0.0;
+  quad_count = 0;
+  meas_count = 0;
+  offset_set = 0;
+  cycle_offset = 0.0;
+  while (raw_count - index_offset < start + longint'(LoopEpochs * epoch_len)) begin
+    if (handover < 0 && raw_count - index_offset >= start + longint'(LoopPullInEpochs * epoch_len))
+    begin
+      w0 = 1000.0 / 0.7845;
+      host.write_ok(RegionTrackChannel + 20'(LoopChan * 'h100) + 20'h00, 32'h10);
+      gain_set(32'h0101_3101, 2.4 * w0 * ts, 1.1 * w0 * w0 * ti * ts, w0 * w0 * w0 * ti * ts * ts,
+               4.0 * 20.0 * ti * ts / (ti / 2.0), 2.0 * (4.0 * 20.0) * 0.5 * ts);
+      host.write_ok(RegionTrackChannel + 20'(LoopChan * 'h100) + 20'h04, 32'(generation[LoopChan]));
+      handover = raw_count - index_offset;
+      locked_from = handover + longint'(LoopSettleEpochs * epoch_len);
+    end
+    host.read_ok(FifoStatus, value);
+    if (value[6:0] == 0) begin
+      wait_samples(400);
+      continue;
+    end
+    begin
+      logic [63:0] word[16];
+      longint n;
+      host.read_record(word);
+      n = longint'(word[1]);
+      if (n < locked_from) continue;
+      if (word[0][7:0] == 8'h02) begin
+        quad_sum += magnitude(real'($signed(word[3+TapDataP][63:32])));
+        inphase_sum += magnitude(real'($signed(word[3+TapDataP][31:0])));
+        quad_count++;
+      end else if (word[0][7:0] == 8'h01) begin
+        real j, truth, nco, freq_error;
+        j = real'(n + index_offset - first_raw);
+        truth = phase0 + freq0 * j;
+        nco = real'($signed(word[4])) + real'(word[3][47:0]) / 281474976710656.0;
+        freq_error = (real'($signed(word[5])) / 281474976710656.0 - freq0) * LgnSampleRate;
+        if (!offset_set) begin
+          cycle_offset = truth - nco;
+          offset_set = 1;
+        end
+        $display("measurement %0d: carrier %0.4f cycles from its first locked value, error %0.1f Hz",
+                 n, truth - nco - cycle_offset, freq_error);
+        results.check(magnitude(truth - nco - cycle_offset) < LoopCycleBound, $sformatf(
+                      "measurement %0d: carrier count off the signal by %0.4f cycles", n,
+                      truth - nco - cycle_offset));
+        results.check(magnitude(freq_error) < LoopRecordFreqBound, $sformatf(
+                      "measurement %0d: frequency off the signal by %0.1f Hz", n, freq_error));
+        meas_count++;
+      end
+    end
+  end
+  $display("locked: sum |Q| / sum |I| of the prompt %0.3f over %0d dump records, %0d measurements",
+           quad_sum / inphase_sum, quad_count, meas_count);
+  results.check(quad_count > 100 && quad_sum < LoopQuadratureBound * inphase_sum, $sformatf(
+                "prompt |Q| / |I| %0.3f over %0d dump records", quad_sum / inphase_sum, quad_count));
+  results.check(meas_count >= 4, $sformatf("%0d measurement records after lock", meas_count));
+  host.read_expect(20'h048, 0, 32'hFFFF);
+  host.read_expect(FifoDropCount, 0);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "compact_apb": test_apb();
     "compact_records": test_records();
     "compact_reset": test_reset();
+    "compact_closed_loop": test_closed_loop();
     default: results.fail($sformatf("no test named %s", name));
   endcase
 endtask

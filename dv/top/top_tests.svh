@@ -1164,16 +1164,6 @@ task automatic sec_correct(int c, logic [31:0] command);
   model_actions.push_back(action);
 endtask
 
-// Register form of a gain G = m 2^-(16 + x)
-function automatic logic [31:0] gain_word(real gain);
-  int x;
-  int m;
-  x = int'($ceil(-$ln(gain) / $ln(2.0))) - 1;
-  if (x < 0) x = 0;
-  m = int'($floor(gain * $pow(2.0, 16 + x) + 0.5));
-  if (m > 65535) m = 65535;
-  return {10'd0, 6'(x), 16'(m)};
-endfunction
 
 // 64 channels on aligned epochs with a 1-state FLL and a 1-state DLL closed: every dump
 // against the model with the updates that tracking sent, updates 80 samples after their
