@@ -7,7 +7,7 @@ FULL_TOP := lgn_gnss_top
 
 include tools/flow.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator elab mutants mutants-equiv synth eqcheck clean
+.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator test-long elab mutants mutants-equiv synth eqcheck clean
 
 all: lint test elab
 
@@ -37,6 +37,10 @@ test-sim:
 
 test-verilator:
 	$(TEST_VERILATOR)
+
+# Not part of ci: the full 20 ms acquisition at the top level
+test-long:
+	$(TEST_LONG)
 
 elab:
 	$(ELAB)

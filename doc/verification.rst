@@ -329,7 +329,9 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        bins would not fit the run time, so 9 bins of 500 Hz, ``C`` = 2,046,
        ``K`` = 20). Every snapshot word read back, every result register,
        ``STATUS``, ``SEARCH_CYCLES``, ``ACQ_DONE`` and ``irq_o``, and the
-       peak within half a chip and one bin of the signal
+       peak within half a chip and one bin of the signal. It takes about
+       four minutes, so it runs from ``dv/tests/long/top.list`` with ``make
+       test-long``, outside CI
      - acquisition model on the conditioned samples, front-end signal
    * - ``top_acq_if1m``, ``top_acq_if2m``
      - As ``top_acq_if0`` at an L1 IF of 1 MHz and of 2.046 MHz (a null of
