@@ -178,4 +178,6 @@ Second review
        the carrier before the snapshot.
      - high
      - A mixer at the programmed L1 IF ahead of the resampler.
-     - ``top_acq_if0``, ``top_acq_if1m`` and ``top_acq_if2m`` (C/A satellite at an IF of 0, 1 MHz and 2.046 MHz, found within half a chip and one bin), ``acq_capture``
+     - ``top_acq_if0``, ``top_acq_if1m`` and ``top_acq_if2m`` (a GPS C/A
+       satellite acquired at an L1 IF of 0, 1 MHz and 2.046 MHz), and
+       ``acq_capture`` (snapshot words at the same IFs against the model)
