@@ -78,10 +78,107 @@ task automatic drain_models_before_reset();
   reset_models();
 endtask
 
+// Host secondary corrections seen on each of the last 80 samples of an epoch: every dump's
+// secondary bit is the code bit of the index it reports
+localparam int SecEdgeSpan = 80;
+int sec_watch_chan = -1;
+bit sec_watch_bits[2][];
+int unsigned sec_watch_dumps;
+
+always @(posedge clk)
+  if (rst_n && sec_watch_chan >= 0 && u_dut.u_core.dump_valid && u_dut.u_core.dump_ready &&
+      u_dut.u_core.dump.chan == sec_watch_chan && !u_dut.u_core.dump.partial) begin
+    comp_dump_t comp[2];
+    comp[0] = u_dut.u_core.dump.data;
+    comp[1] = u_dut.u_core.dump.pilot;
+    sec_watch_dumps++;
+    for (int k = 0; k < 2; k++)
+    results.check(comp[k].sec_index < sec_watch_bits[k].size() &&
+                  comp[k].sec_chip == sec_watch_bits[k][comp[k].sec_index], $sformatf(
+                  "dump at %0d: %s secondary bit %0b with index %0d",
+                  u_dut.u_core.dump.index,
+                  (k == 0) ? "data" : "pilot",
+                  comp[k].sec_chip,
+                  comp[k].sec_index
+                  ));
+  end
+
+task automatic test_sec_correct_edge();
+  lgn_code data, pilot;
+  lgn_chan_setup setup;
+  longint start, halted, applied, lead_apply, seen;
+  int hits[SecEdgeSpan];
+  int c;
+  c = 50;
+  bring_up();
+  host.max_delay = 0;
+  data  = lgn_memory_codes::make("sd", 8, 0, rng);
+  pilot = lgn_memory_codes::make("sp", 8, 1, rng);
+  data.sec_length = 40;
+  data.sec = new[40];
+  foreach (data.sec[k]) data.sec[k] = rng.coin(0.5);
+  pilot.sec_length = 100;
+  pilot.sec = new[100];
+  foreach (pilot.sec[k]) pilot.sec[k] = rng.coin(0.5);
+  load_code(data, 'h710);
+  load_code(pilot, 'h712);
+  load_secondary(data, 'h714);
+  load_secondary(pilot, 'h718);
+  sec_watch_bits[0] = data.sec;
+  sec_watch_bits[1] = pilot.sec;
+  sec_watch_dumps = 0;
+  watch_chan = c;
+
+  start = future_index(300);
+  setup = edge_setup(c, start);
+  lgn_scenario::set_comp(setup.comp[0], data, 'h710, 'h714);
+  lgn_scenario::set_comp(setup.comp[1], pilot, 'h712, 'h718);
+  setup.comp[1].sec_index = 37;
+  configure(setup);
+  start_channel(setup);
+  skip_command();
+  sec_watch_chan = c;
+  host.write_ok(setup.base() + 20'h8C, {6'd0, 10'd61, 6'd0, 10'd17});
+
+  // calibration in mid-epoch
+  expected_cmds.push_back(correct_cmd(c));
+  edge_write(c, 32'h300, edge_end(start, 1) - 60, 0, halted, applied);
+  model_action_at(c, applied - 1, 0, null, 2'b11, 17, 61);
+  lead_apply = applied - 1 - (edge_end(start, 1) - 60);
+  $display("corrections are seen %0d samples after the wait", lead_apply);
+
+  // one correction per epoch, seen k samples before the epoch's last sample
+  foreach (hits[k]) hits[k] = 0;
+  for (int k = 0; k < SecEdgeSpan; k++) begin
+    longint epoch_end;
+    epoch_end = edge_end(start, 3 + k);
+    expected_cmds.push_back(correct_cmd(c));
+    edge_write(c, (k % 3 == 0) ? 32'h100 : (k % 3 == 1) ? 32'h200 : 32'h300, epoch_end - k,
+               lead_apply, halted, applied);
+    seen = applied - 1;
+    model_action_at(c, seen, 0, null, (k % 3 == 0) ? 2'b01 : (k % 3 == 1) ? 2'b10 : 2'b11, 17,
+                    61);
+    if (epoch_end - seen >= 0 && epoch_end - seen < SecEdgeSpan) hits[epoch_end-seen]++;
+  end
+  wait_index(edge_end(start, 3 + SecEdgeSpan) + 20);
+  host.max_delay = 3;
+  foreach (hits[k])
+  results.check(hits[k] == 1, $sformatf(
+                "a correction was seen %0d samples before an epoch end %0d times, expected once",
+                k,
+                hits[k]
+                ));
+  results.check(sec_watch_dumps >= SecEdgeSpan, $sformatf(
+                "%0d dumps checked for their secondary bit", sec_watch_dumps));
+  sec_watch_chan = -1;
+  check_dump_count(c, SecEdgeSpan);
+endtask
+
 task automatic run_review_test(string name, output bit handled);
   handled = 1;
   case (name)
     "top_start_unconfigured": test_start_unconfigured();
+    "top_sec_correct_edge": test_sec_correct_edge();
     default: handled = 0;
   endcase
 endtask
