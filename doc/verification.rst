@@ -323,6 +323,14 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        idle. The channel then starts normally once both are written, and a
        reset brings the refusal back
      - specification
+   * - ``top_sec_correct_edge``
+     - Host ``SEC_CORRECT`` commands on the data, the pilot or both, one per
+       epoch, landing so that each of the last 80 samples of an epoch is
+       the first to see one exactly once (8-chip memory codes, 128-sample
+       epochs, secondary codes of 40 and 100 bits). Every dump, and the
+       secondary bit of every dump against the code bit of the index it
+       reports
+     - reference model, secondary codes
    * - ``top_acq_if0``
      - A GPS C/A satellite (1023 chips, 45 dB-Hz) at an L1 IF of zero.
        Capture of the full 20 ms snapshot and a search of all of it (21
@@ -378,8 +386,9 @@ Acquisition engine tests
 
 The acquisition engine has its own testbench (``dv/acq/tb_acq.sv``, list
 ``dv/tests/acq.list``). It drives the conditioned sample input, the
-register bus and the code RAM port, which grants after a random wait of up
-to nine cycles and answers three cycles after the grant. Most tests load
+register bus and the code RAM port (``dv/tests/acq.vlist`` runs seven of
+its tests in Verilator), which grants after a random wait of up to nine
+cycles and answers three cycles after the grant. Most tests load
 the snapshot through ``SNAP_DATA`` with samples made up at two samples per
 chip, so that a search of any size starts at once.
 
@@ -455,8 +464,9 @@ Compact build tests
 -------------------
 
 ``dv/compact/tb_compact_build.sv`` drives ``lgn_gnss_compact_top`` through
-an APB4 master with random gaps between accesses (list
-``dv/tests/compact_top.list``). It checks on every access that ``pready``
+an APB4 master with random gaps between accesses (lists
+``dv/tests/compact_top.list`` and, for the first three tests,
+``compact_top.vlist``). It checks on every access that ``pready``
 rises within 66 cycles of the setup cycle and that ``prdata`` is zero on
 writes and on errors. Records read from ``FIFO_DATA`` are compared with
 the channel reference model (every field of a dump record, and all of a
