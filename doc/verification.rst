@@ -500,6 +500,13 @@ measurement record but its lock status word).
        the next cycle, the reset values of the FIFO registers, and records
        again after a new set-up
      - specification, reference model
+   * - ``compact_closed_loop``
+     - The closed-loop scenario of ``top_closed_loop`` without the ramp on
+       channel 9 of the compact build, followed only through the FIFO: the
+       prompt energy in I of every dump record and the carrier count and
+       frequency of every measurement record after the PLL settles, no late
+       update and no FIFO drop
+     - front-end signal, bounds of ``top_closed_loop``
 
 Measurement unit tests
 ----------------------
