@@ -222,8 +222,12 @@ task automatic capture_case(real if_hz, real doppler_hz, int unsigned words, str
   first = longint'({high, low});
   model.capture_start(c, longint'(if_l1));
   full = 0;
-  for (longint m = first; m < hist_i.size() && !full; m++)
-  full = model.capture_step(hist_i[int'(m)], hist_q[int'(m)]);
+  for (int m = int'(first); m < hist_i.size(); m++) begin
+    int value_i, value_q;
+    value_i = hist_i[m];
+    value_q = hist_q[m];
+    if (!full) full = model.capture_step(value_i, value_q);
+  end
   results.check(model.snap_valid, $sformatf(
                 "%s: %0d input samples from %0d do not fill the snapshot",
                 what,

@@ -67,8 +67,12 @@ task automatic acq_run(lgn_acq_config c, output longint first);
                 ));
   acq_model.capture_start(c, longint'(if_word[0]));
   full = 0;
-  for (longint n = first - acq_cond_first; n < acq_cond_i.size() && !full; n++)
-  if (n >= 0) full = acq_model.capture_step(acq_cond_i[int'(n)], acq_cond_q[int'(n)]);
+  for (int n = int'(first - acq_cond_first); n < acq_cond_i.size(); n++) begin
+    int value_i, value_q;
+    value_i = (n >= 0) ? acq_cond_i[n] : 0;
+    value_q = (n >= 0) ? acq_cond_q[n] : 0;
+    if (n >= 0 && !full) full = acq_model.capture_step(value_i, value_q);
+  end
   results.check(acq_model.snap_valid, "the samples after CAP_INDEX do not fill the snapshot");
 
   // snapshot read back word by word
