@@ -376,7 +376,8 @@ Every top-level test also asserts that the block answers each AXI4-Lite
 request within 64 cycles of taking its address (and, for a write, its
 data), and prints the longest answer it saw.
 
-The ``top_acq`` tests take the conditioned L1 samples from the
+``top_acq_memory`` and ``top_acq_no_signal`` also run in Verilator
+(``top.vlist``). The ``top_acq`` tests take the conditioned L1 samples from the
 conditioning model from ``CAP_INDEX`` on, run the capture arithmetic of
 the acquisition section on them and compare the snapshot word by word
 before they compare the search results.
