@@ -387,9 +387,8 @@ Acquisition engine tests
 
 The acquisition engine has its own testbench (``dv/acq/tb_acq.sv``, list
 ``dv/tests/acq.list``). It drives the conditioned sample input, the
-register bus and the code RAM port (``dv/tests/acq.vlist`` runs seven of
-its tests in Verilator), which grants after a random wait of up to nine
-cycles and answers three cycles after the grant. Most tests load
+register bus and the code RAM port, which grants after a random wait of up
+to nine cycles and answers three cycles after the grant. Most tests load
 the snapshot through ``SNAP_DATA`` with samples made up at two samples per
 chip, so that a search of any size starts at once.
 
@@ -456,6 +455,10 @@ results are exact.
      - The full GPS C/A search of 2,046 cells, 21 bins and ten 1 ms sums,
        with its ``SEARCH_CYCLES``
      - acquisition model, specification budget
+
+``dv/tests/acq.vlist`` holds seven of these tests for Verilator. They do
+not pass there yet (see :doc:`known_issues`), while all of them pass in the
+four-state simulator.
 
 Every search also checks ``SEARCH_CYCLES`` against ``B Q K C`` plus at
 most 1,200 cycles, one ``done`` pulse per finished command, and that each
