@@ -413,8 +413,9 @@ results are exact.
      - acquisition model
    * - ``acq_bins``
      - Eleven bins with a signal on the edge between two of them, a second
-       signal in another bin, a negative step, a frequency word that wraps
-       and 21 bins
+       signal in another bin, a negative step, a frequency word that wraps,
+       21 bins, and a 300-chip code whose 600 cells take two blocks in
+       every bin
      - acquisition model
    * - ``acq_wrap``
      - The second-peak rule at the code wrap: a copy two cells from the
@@ -431,7 +432,8 @@ results are exact.
        of 16) and one in the last words of the code RAM
      - acquisition model
    * - ``acq_capture``
-     - Capture and search in one command at an IF of 0, 1 MHz and 2.046 MHz:
+     - Capture and search in one command at an IF of 0 and 2.046 MHz, and a
+       capture alone followed by a search at 1 MHz:
        ``CAP_INDEX``, every snapshot word, the results, and the peak within
        half a chip of the signal
      - acquisition model on the driven samples
@@ -445,7 +447,8 @@ results are exact.
      - acquisition model, specification
    * - ``acq_errors``
      - Every out-of-range write and refused command of the register table,
-       and the accepted edges (``C K = 4 CAP_LEN``, ``L mod 32`` of 16)
+       the accepted edges (``C K = 4 CAP_LEN``, ``L mod 32`` of 16), and a
+       capture alone that sets ``SNAP_VALID`` for a search alone
      - specification, acquisition model
    * - ``acq_back_to_back``
      - Four searches back to back with LFSR and memory codes and changing

@@ -58,6 +58,23 @@ task automatic test_bins();
   c.center_bins(21, 500.0);
   c.nc_count = 1;
   search(c, "bins, 21 bins of 500 Hz");
+
+  // 600 cells: two blocks in every bin, so the search changes block within a bin and bin
+  // after the last block
+  code = lgn_ca_codes::make(23, 300);
+  echoes.delete();
+  echoes.push_back(echo(code, 0, 555, -500.0, 0.9));
+  echoes.push_back(echo(code, 0, 90, 500.0, 0.6));
+  synth_snapshot(model, echoes, 1.5, 4096, rng);
+  load_snapshot(1024);
+  c = lfsr_config(code, 2048, 2);
+  c.center_bins(3, 500.0);
+  search(c, "bins, two blocks per bin", 1);
+  results.check(model.result.peak_cell == 555 && model.result.peak_bin == 0, $sformatf(
+                "scenario: the model puts the peak at cell %0d bin %0d",
+                model.result.peak_cell,
+                model.result.peak_bin
+                ));
 endtask
 
 // Second peak near the code wrap: a copy two cells away is excluded, one three cells away
@@ -180,7 +197,8 @@ task automatic test_memory();
 endtask
 
 // Capture through the sample input at a nonzero IF, compared word by word
-task automatic capture_case(real if_hz, real doppler_hz, int unsigned words, string what);
+task automatic capture_case(real if_hz, real doppler_hz, int unsigned words, bit separate,
+                            string what);
   lgn_code code;
   lgn_signal s;
   lgn_acq_config c;
@@ -213,8 +231,25 @@ task automatic capture_case(real if_hz, real doppler_hz, int unsigned words, str
     write_list(writes);
   end
   program_search(c);
-  write_reg(AcqRegCtrl, AcqCmdCapture | AcqCmdSearch);
-  wait_idle(longint'(words) * 4 * 24 * 8 + c.pass_cycles() + 20000, taken);
+  if (separate) begin
+    logic [31:0] value;
+    int unsigned pulses_before;
+    pulses_before = done_pulses;
+    write_reg(AcqRegCtrl, AcqCmdCapture);
+    wait_idle(longint'(words) * 4 * 24 * 8 + 20000, taken);
+    status(value);
+    results.check(value[1:0] == 0 && value[4] && value[6] && !value[7], $sformatf(
+                  "%s: STATUS 0x%02h after a capture alone, expected done and snapshot valid",
+                  what,
+                  value[7:0]
+                  ));
+    results.check(done_pulses == pulses_before + 1, "a capture alone gave no single done pulse");
+    write_reg(AcqRegCtrl, AcqCmdSearch);
+    wait_idle(c.pass_cycles() + 20000, taken);
+  end else begin
+    write_reg(AcqRegCtrl, AcqCmdCapture | AcqCmdSearch);
+    wait_idle(longint'(words) * 4 * 24 * 8 + c.pass_cycles() + 20000, taken);
+  end
 
   // model capture from the first input sample
   read_reg(AcqRegCapIndex, low);
@@ -265,9 +300,9 @@ task automatic capture_case(real if_hz, real doppler_hz, int unsigned words, str
 endtask
 
 task automatic test_capture();
-  capture_case(0.0, 1000.0, 520, "capture at zero IF");
-  capture_case(1.0e6, -1500.0, 520, "capture at 1 MHz IF");
-  capture_case(2.046e6, 500.0, 520, "capture at 2.046 MHz IF");
+  capture_case(0.0, 1000.0, 520, 0, "capture at zero IF");
+  capture_case(1.0e6, -1500.0, 520, 1, "capture alone at 1 MHz IF, then a search");
+  capture_case(2.046e6, 500.0, 520, 0, "capture at 2.046 MHz IF");
 endtask
 
 // Aborts of a capture, of a search and while idle, a reset in a search, and a command
@@ -353,7 +388,7 @@ task automatic test_abort();
   write_reg(AcqRegCtrl, AcqCmdSearch);
   repeat (5000) @(posedge clk);
   rst_n <= 0;
-  req <= '0;
+  req = '0;
   repeat (3) @(posedge clk);
   rst_n <= 1;
   check_reset_values("after a reset in a search");
@@ -482,6 +517,33 @@ task automatic test_errors();
     cram.pack('h40, chips, 112, writes);
   end
   search(c, "C K equal to 4 CAP_LEN, L mod 32 of 16", 1);
+
+  // a capture alone leaves SNAP_VALID set, and a search alone is then taken
+  source = new();
+  source.noise_sigma = 2.0;
+  samples_on = 1;
+  write_reg(AcqRegCapLen, 256);
+  write_reg(AcqRegRate, 183072981);
+  write_reg(AcqRegCohLen, 1024);
+  write_reg(AcqRegCtrl, AcqCmdCapture);
+  status(value);
+  results.check(value[1:0] == 1 && !value[4] && !value[6], $sformatf(
+                "STATUS 0x%02h in a capture, expected state 1, DONE and SNAP_VALID clear",
+                value[7:0]));
+  begin
+    longint taken;
+    wait_idle(256 * 4 * 24 * 8 + 20000, taken);
+    status(value);
+    results.check(value[1:0] == 0 && value[4] && value[6], $sformatf(
+                  "STATUS 0x%02h after a capture alone, expected done and snapshot valid",
+                  value[7:0]));
+    samples_on = 0;
+    write_reg(AcqRegCtrl, AcqCmdSearch);
+    wait_idle(c.pass_cycles() + 20000, taken);
+    status(value);
+    results.check(value[1:0] == 0 && value[4] && value[6], $sformatf(
+                  "STATUS 0x%02h after a search of the captured snapshot", value[7:0]));
+  end
 endtask
 
 // Searches back to back with changing settings, and a capture with a search in one command

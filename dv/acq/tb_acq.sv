@@ -145,21 +145,28 @@ module tb_acq;
   int unsigned done_pulses;
   always @(posedge clk) if (rst_n && done === 1'b1) done_pulses++;
 
-  // Register bus, with the answer bound checked on every access
+  // Register bus, with the answer bound checked on every access. The master drives and
+  // samples on the falling edge with blocking writes, so the request it ends and the one it
+  // starts in the same step never race each other in either simulator. The next access may
+  // start in the cycle in which the last one was answered.
   int unsigned answer_max;
+  realtime last_fall;
+
+  always @(negedge clk) last_fall = $realtime;
 
   task automatic access(bit write, logic [RegAddrW-1:0] addr, logic [31:0] wdata,
                         output logic [31:0] rdata, output bit error);
     int unsigned waited;
-    req <= '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
+    if ($realtime != last_fall || clk !== 1'b0) @(negedge clk);
+    req = '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
     waited = 0;
     do begin
-      @(posedge clk);
+      @(negedge clk);
       waited++;
     end while (rsp.ready !== 1'b1 && waited < 1000);
     rdata = rsp.rdata;
     error = rsp.error;
-    req <= '0;
+    req   = '0;
     if (waited > answer_max) answer_max = waited;
     results.check(waited <= RegAnswerCycles, $sformatf(
                   "access to 0x%05h answered after %0d cycles", addr, waited));
@@ -202,7 +209,7 @@ module tb_acq;
   // Engine control
   task automatic reset_block();
     rst_n <= 0;
-    req <= '0;
+    req = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1;
     @(posedge clk);
