@@ -459,9 +459,8 @@ results are exact.
        with its ``SEARCH_CYCLES``
      - acquisition model, specification budget
 
-``dv/tests/acq.vlist`` holds seven of these tests for Verilator, named
-with a ``_vl`` suffix. They do not pass there yet (see :doc:`known_issues`),
-while all of them pass in the four-state simulator.
+``dv/tests/acq.vlist`` runs seven of these tests in Verilator as well,
+named with a ``_vl`` suffix.
 
 Every search also checks ``SEARCH_CYCLES`` against ``B Q K C`` plus at
 most 1,200 cycles, one ``done`` pulse per finished command, and that each
