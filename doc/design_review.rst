@@ -111,7 +111,7 @@ First review
        buffer dropped about 22 of them each epoch.
      - medium
      - A 64-record, 256-bit-wide buffer RAM and eight outstanding bursts.
-     - ``meas_dump_burst`` (64 dump records in 256 cycles with memory stalled)
+     - ``meas_dump_burst`` (64 dump records in 256 cycles with memory stalled), ``compact_records`` (the compact record FIFO filled to 64 records, then overrun with the drops counted)
    * - R14
      - Cold Riccati solves for 64 channels take over a million cycles, and
        the compressed-time plant hid it.

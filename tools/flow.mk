@@ -18,3 +18,7 @@ EQCHECK = tools/eqcheck.sh $(BUILD)/eqcheck
 MUTANTS = tools/run_mutants.sh $(BUILD)/mutants $(JOBS)
 # The equivalence proofs of the eqy rows take up to half an hour, outside CI
 MUTANTS_EQUIV = tools/run_mutants.sh $(BUILD)/mutants-equiv $(JOBS) equiv
+
+# Tests too long for the CI run
+LONG_LISTS ?= $(sort $(wildcard dv/tests/long/*.list))
+TEST_LONG = tools/run_tests.sh poppy $(BUILD)/poppy-long $(JOBS) $(LONG_LISTS)

@@ -2,6 +2,7 @@
 module tb_top;
   import lgn_pkg::*;
   import lgn_dv_pkg::*;
+  import lgn_dv_acq_pkg::*;
 
   localparam int unsigned NumChannels = 64;
 
@@ -109,6 +110,49 @@ module tb_top;
     $fatal(1, "watchdog: %0d cycles without the test finishing", watchdog_cycles);
   end
 
+  // Register answer bound, counted from the accepted request to RVALID or BVALID
+  int unsigned read_wait;
+  int unsigned write_wait;
+  bit read_open;
+  bit aw_taken;
+  bit w_taken;
+  int unsigned answer_wait_max;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_open <= 0;
+      aw_taken <= 0;
+      w_taken <= 0;
+      read_wait <= 0;
+      write_wait <= 0;
+    end else begin
+      if (axil.arvalid && axil.arready) begin
+        read_open <= 1;
+        read_wait <= 0;
+      end else if (axil.rvalid) read_open <= 0;
+      else if (read_open) read_wait <= read_wait + 1;
+
+      if (axil.bvalid) begin
+        aw_taken <= 0;
+        w_taken <= 0;
+        write_wait <= 0;
+      end else begin
+        if (axil.awvalid && axil.awready) aw_taken <= 1;
+        if (axil.wvalid && axil.wready) w_taken <= 1;
+        if (aw_taken && w_taken) write_wait <= write_wait + 1;
+      end
+      if (read_open && read_wait > answer_wait_max) answer_wait_max <= read_wait;
+      if (write_wait > answer_wait_max) answer_wait_max <= write_wait;
+    end
+  end
+
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_open && read_wait >= RegAnswerCycles))
+  else $error("read not answered %0d cycles after its address", RegAnswerCycles);
+  a_write_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_wait >= RegAnswerCycles))
+  else $error("write not answered %0d cycles after its address and data", RegAnswerCycles);
+
   // Environment
   lgn_checker results;
   lgn_rng rng;
@@ -151,6 +195,12 @@ module tb_top;
   int swap_chan;
   int swap_comp;
   bit swap_chips[];
+
+  // Conditioned L1 samples kept for the acquisition model from sample index acq_cond_first
+  bit acq_record;
+  longint acq_cond_first;
+  int acq_cond_i[$];
+  int acq_cond_q[$];
 
   // Strobe, front end and model feed
   bit strobes_on;
@@ -202,6 +252,10 @@ module tb_top;
       for (int b = 0; b < LgnNumBands; b++)
       conditioning[b].step(front_end.hist_i[b][model_count], front_end.hist_q[b][model_count],
                            in_i[b], in_q[b]);
+      if (acq_record) begin
+        acq_cond_i.push_back(int'(in_i[0]));
+        acq_cond_q.push_back(int'(in_q[0]));
+      end
       while (model_actions.size() > 0 && model_actions[0].index <= model_count - index_offset) begin
         lgn_model_action action;
         action = model_actions.pop_front();
@@ -492,6 +546,7 @@ module tb_top;
     end
     $display("dumps seen %0d, updates seen %0d, commands %0d, host writes %0d, reads %0d",
              dumps_total, updates_seen, cmds_seen, host.writes, host.reads);
+    $display("longest register answer after the request was taken: %0d cycles", answer_wait_max);
     results.report();
     $finish;
   endtask
@@ -634,6 +689,9 @@ module tb_top;
   `include "top_tests.svh"
   `include "top_record_tests.svh"
   `include "top_loop_tests.svh"
+  `include "top_review_tests.svh"
+  `include "top_acq_tests.svh"
+  `include "top_notch_tests.svh"
 
   initial begin
     string test;
@@ -657,6 +715,7 @@ module tb_top;
     check_stale = 1;
     expect_updates = 0;
     update_latency_max = 0;
+    answer_wait_max = 0;
     expected_stale = 0;
     cmds_seen = 0;
     strobes_on = 0;
@@ -667,6 +726,7 @@ module tb_top;
     held_valid = 0;
     swap_chan = -1;
     candidate_chan = -1;
+    acq_record = 0;
     rst_n = 0;
     host.idle();
     memory.run();
@@ -675,6 +735,9 @@ module tb_top;
     join_none
     $display("running %s", test);
     run_loop_test(test, handled);
+    if (!handled) run_review_test(test, handled);
+    if (!handled) run_acq_test(test, handled);
+    if (!handled) run_notch_test(test, handled);
     if (!handled) run_test(test);
     drain_and_finish();
   end
