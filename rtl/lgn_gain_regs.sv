@@ -356,7 +356,7 @@ module lgn_gain_regs
     cfg_o.pll_states = (pll_states_q == 2'd0) ? 2'd3 : pll_states_q;
     cfg_o.start_fll = (start_fll_q == 2'd3) ? 2'd2 : start_fll_q;
     cfg_o.fallback_fll = (fallback_fll_q == 2'd1) ? 2'd1 : 2'd2;
-    cfg_o.adaptive_fll = (adaptive_fll_q == 2'd3) ? 2'd2 : adaptive_fll_q;
+    cfg_o.adaptive_fll = (adaptive_fll_q == 2'd1) ? 2'd1 : 2'd2;
     cfg_o.cn0_step = cn0_step_q;
     cfg_o.k = k_q;
     cfg_o.jerk = jerk_q;

@@ -204,7 +204,9 @@ module lgn_gain_seq
     conditions[CondSameLevel] = level_same_q;
     conditions[CondAssist] = (ctx_q.mode == ChanModePllStart || ctx_q.mode == ChanModeAdaptive) &&
                              (form_q == FormFll1 || form_q == FormFll2);
-    conditions[CondAdaptFll0] = cfg_i.adaptive_fll == 2'd0;
+    // No assist in one-epoch adaptive sets. Its rate noise over such short FLL
+    // halves would pull the narrow PLL off.
+    conditions[CondAdaptFll0] = t_new_q == IntervalW'(1'b1);
     // Per-bit wipe-off: the FLL halves then span one bit, not the interval
     conditions[CondSegmented] = !ctx_q.pilot && ctx_q.synced &&
                                 PeriodW'(t_new_q) > ((ctx_q.period == '0) ? PeriodW'(1'b1) :

@@ -274,8 +274,9 @@ enable set.
      - fitted ``T``
      - FLL-assisted PLL
      - PLL of ``GAIN_CTRL.pll_states`` states, PIF at ``BN`` or Kalman as
-       ``GAIN_CHAN_CFG.kalman`` selects, and an FLL assist of
-       ``GAIN_CTRL.adaptive_fll`` states (0 to 2) at ``BW``.
+       ``GAIN_CHAN_CFG.kalman`` selects. With ``T`` above one epoch an FLL
+       assist of ``GAIN_CTRL.adaptive_fll`` states (1 or 2) at ``BW``, and
+       with ``T`` of one epoch FLL states 0.
    * - fallback
      - 1
      - FLL-only
@@ -290,6 +291,14 @@ enable set.
 Re-entry from fallback is the adaptive row, so it uses ``T`` and ``BN`` for
 the current C/N0. The frequency state is kept by the loop engine on every
 change of set. Gains of loops that a set does not use are zero.
+
+An adaptive set always has its FLL assist once ``T`` exceeds one epoch. A
+PLL alone at ``T`` = 20 ms and a few hertz of ``BN`` cannot pull back a
+frequency error of a few hertz or the rate error that the start-up loop
+leaves, and it can settle a multiple of ``1/(2T)`` off. With 1 ms epochs
+the FLL halves of a one-epoch set are 0.5 ms long, and a two-state assist
+there carries a rate noise of several hundred Hz/s at 40 dB-Hz, more than
+the adaptive PLL can hold, so that set runs the PLL alone.
 
 Results, generations and restarts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -347,7 +356,7 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - [0] ``enable``, [1] ``osc`` (0 low, 1 high oscillator quality), [5:4]
        ``pll_states`` (0 reads as 3), [9:8] ``start_fll`` (0 to 2, 3 reads as 2), [13:12]
        ``fallback_fll`` (1 or 2, 0 and 3 read as 2), [17:16]
-       ``adaptive_fll`` (0 to 2, 3 reads as 2)
+       ``adaptive_fll`` (1 or 2, 0 and 3 read as 2)
    * - 0x004
      - ``GAIN_CN0_STEP``
      - RW

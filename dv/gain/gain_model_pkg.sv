@@ -290,7 +290,7 @@ package gain_model_pkg;
       pll_states = 3;
       start_fll = 0;
       fallback_fll = 2;
-      adaptive_fll = 0;
+      adaptive_fll = 2;
       cn0_step = 8;
       k_word = real_word(1.0);
       jerk_reg = 0;
@@ -342,7 +342,7 @@ package gain_model_pkg;
       pll_states = (word[5:4] == 0) ? 3 : int'(word[5:4]);
       start_fll = (word[9:8] > 2) ? 2 : int'(word[9:8]);
       fallback_fll = (word[13:12] == 1) ? 1 : 2;
-      adaptive_fll = (word[17:16] > 2) ? 2 : int'(word[17:16]);
+      adaptive_fll = (word[17:16] == 1) ? 1 : 2;
     endfunction
 
     function void write_chan_cfg(int c, logic [31:0] word);
@@ -651,7 +651,7 @@ package gain_model_pkg;
           end
           e.loop_mode = int'(ModePll);
           e.pll_states = n;
-          e.fll_states = adaptive_fll;
+          e.fll_states = (e.t_low > 1) ? adaptive_fll : 0;
           e.kalman = kalman;
           ti = real'(e.t_low) * epoch;
           if (kalman) begin
@@ -662,8 +662,9 @@ package gain_model_pkg;
             loop_form_e form = (n == 1) ? FormPll1 : (n == 2) ? FormPll2 : FormPll3;
             e.bn = pif(form, bn, ti, e);
           end
-          // FLL assist at the Table V bandwidth, with halves of the bit under per-bit wipe-off
-          if (adaptive_fll > 0) begin
+          // FLL assist at the Table V bandwidth above one epoch, with halves of the bit under
+          // per-bit wipe-off
+          if (e.t_low > 1) begin
             real bw = 2.0 ** (real_log2(coef[row][6]) + slope_value(coef[row][7]) * l);
             int period = (chan[c].last_period < 2) ? 1 : chan[c].last_period;
             int segment = (!chan[c].last_pilot && chan[c].last_synced && e.t_low > period) ? period : e.t_low;

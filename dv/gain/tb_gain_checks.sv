@@ -479,15 +479,18 @@ module tb_gain_checks #(
             end else begin
               pif(pll_states - 1, 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l), ti, x.g, 1);
             end
-            // FLL assist, whose halves span one bit under per-bit wipe-off
-            if (adaptive_fll > 0) begin
+            // FLL assist above one epoch, whose halves span one bit under per-bit wipe-off.
+            // A field of 0 or 3 reads as two states.
+            if (x.t > 1) begin
               int segment;
+              int states;
+              states = (adaptive_fll == 1) ? 1 : 2;
               segment = (!chans[c].pilot && synced && x.t > ((period < 2) ? 1 : period)) ?
                         ((period < 2) ? 1 : period) : x.t;
               x.spacing = real'(segment) * e / 2.0;
-              pif(adaptive_fll + 2, 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l), ti, x.g, 0,
+              pif(states + 2, 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l), ti, x.g, 0,
                   ti / x.spacing);
-              x.fll = adaptive_fll;
+              x.fll = states;
             end
           end
           chans[c].level = level;
