@@ -351,6 +351,7 @@ module lgn_mode
     logic lock_new, slip, false_new, low, changed, fresh_pll;
     logic signed [FreqW-1:0] freq_mean;
     logic [FreqW-1:0] freq_abs;
+    logic [LockTimeW+2:0] lock_ms;
     chan_mode_e next;
 
     it = item_q[10];
@@ -374,6 +375,7 @@ module lgn_mode
     false_new = lock_new && (freq_abs > FreqW'(cfg_i.false_thr));
     slip = st.phase_lock && jump10_q;
     row10_d.lock_time = (slip || !lock_new) ? '0 : lock_time10_q;
+    lock_ms = (LockTimeW + 3)'(row10_d.lock_time) << it.epoch_len;
 
     // Mode machine
     low = st.cn0_valid && (st.cn0 < cfg_i.lost_cn0);
@@ -386,12 +388,17 @@ module lgn_mode
           ChanModePullIn: begin
             if (st.cn0_valid && st.cn0 >= cfg_i.pll_cn0 && mode_time10_q >= cfg_i.pullin_ms) next = ChanModePllStart;
           end
+          // The start-up PLL must hold lock long enough to settle the rate
+          // state the pull-in FLL left, or the narrower adaptive loop slips on it
           ChanModePllStart: begin
-            if (lock_new) next = ChanModeAdaptive;
+            if (lock_new && lock_ms >= (LockTimeW + 3)'(cfg_i.pullin_ms)) next = ChanModeAdaptive;
             else if (mode_time10_q >= cfg_i.timeout_ms) next = ChanModeFallback;
           end
+          // A PLL locked a multiple of 1/(2T) off claims lock, so false lock
+          // must also end Adaptive
           ChanModeAdaptive: begin
-            if (!lock_new && (row10_q.held || mode_time10_q >= cfg_i.timeout_ms)) next = ChanModeFallback;
+            if (false_new || (!lock_new && (row10_q.held || mode_time10_q >= cfg_i.timeout_ms)))
+              next = ChanModeFallback;
           end
           // Re-entry waits for the FLL to settle, as after pull-in
           ChanModeFallback: begin

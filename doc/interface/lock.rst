@@ -284,7 +284,8 @@ detector update, in this order:
        ``PULLIN_TIME``
      - PllStart
    * - PllStart
-     - phase lock claimed
+     - phase lock claimed, and the lock time in milliseconds (``LOCK_TIME``
+       times the epoch length) at least ``PULLIN_TIME``
      - Adaptive
    * - PllStart
      - time in state reaches ``LOCK_TIMEOUT``
@@ -292,6 +293,9 @@ detector update, in this order:
    * - Adaptive
      - phase lock not claimed, after it has been claimed in this state or
        once the time in state reaches ``LOCK_TIMEOUT``
+     - Fallback
+   * - Adaptive
+     - false lock set
      - Fallback
    * - Fallback
      - C/N0 valid and at least ``REENTRY_CN0``, and the time in state at
@@ -304,6 +308,18 @@ restarts the phase-lock detector: ``D_on``, ``D_off``, the interval count of
 transition, and false lock with them. A lock seen while only the FLL runs
 says nothing about the PLL, so phase lock must then be claimed again under
 the PLL, after at least ``NL`` intervals.
+
+PllStart also holds the channel until the lock has lasted ``PULLIN_TIME``.
+The pull-in FLL leaves a noisy rate state (a few hundred Hz/s at 40 dB-Hz
+with the 10 Hz pull-in bandwidth), and the start-up PLL needs that long to
+absorb it. Handed over earlier, the rate error drives the narrower adaptive
+PLL through a cycle slip and into Fallback. A slip or a lost claim restarts
+the lock time and with it the hold.
+
+A PLL that settles a multiple of ``1/(2T)`` away from the signal still sees
+a steady prompt and claims phase lock, so Adaptive also ends on false lock.
+Fallback then brings the frequency back with the FLL before the PLL is
+tried again.
 
 PullIn runs FLL-only at one epoch with the pull-in bandwidth, PllStart
 the FLL-assisted PLL at ``T`` = 1 ms and ``BN`` = 50 Hz (the start-up values of
@@ -438,7 +454,7 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
 
 The default ``PULLIN_TIME`` is three time constants of a first-order FLL at
 the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). It applies to the time
-in PullIn and in Fallback. Other offsets answer
+in PullIn and in Fallback, and to the lock time in PllStart. Other offsets answer
 SLVERR.
 
 Registers, channel blocks 0x30000 + 0x100 c
