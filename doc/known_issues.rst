@@ -68,29 +68,39 @@ Failing tests
   assertion. The tracking interface now requires starts at least four
   cycles apart, and channel control issues at most one command per register
   access, so the block never sees such a burst. The test is kept as written.
-* ``test:tracking_adaptive_data`` ends 25.9 Hz off, and the cause is not
-  in the data component's path. On this channel's plant noise the PllStart
-  set claims phase lock after 16 intervals with about -0.1 cycle of phase
-  error, and the Adaptive set at T = 1 ms (PLL alone) loses it twice within
-  about 20 intervals. It returns from Fallback the second time about 15 Hz
-  off, the PLL alone never claims lock while the error grows to 25 to
-  40 Hz, and the mode machine stays in Adaptive because it leaves only
-  after a claimed lock is lost or at ``LOCK_TIMEOUT``. Bit sync then brings
-  the T = 20 set in at about 45 Hz error. That set has no FLL assist, and
-  the loop stays near a multiple of 1/(2T) = 25 Hz with phase lock
-  claimed, while the discriminator's frequency output reads 43 to 64 Hz. Without plant noise
-  the test passes (0.000 Hz), and so it does on the noise of channels 3
-  and 7. On channels 9 and 11 it fails as well.
+* ``test:tracking_ramp_515`` fails on one of its two channels (GPS C/A at
+  40 dB-Hz on a 515 Hz/s ramp). The rate state of the start-up PLL (``T`` =
+  1 ms, ``BN`` = 50 Hz) still swings by 100 to 250 Hz/s around the true
+  rate after ``PULLIN_TIME`` of lock, as a probe that printed the NCO rate
+  showed, and the one-epoch adaptive PLL (16 to 24 Hz of ``BN`` in
+  ``tracking_gain_bandwidth``) takes it over with a rate error near
+  120 Hz/s. The phase then drifts to
+  about 50 degrees, ``PLD_OFF`` ends the lock claim and the channel falls
+  back, and the re-entries that follow cycle (see the weakness on re-entry
+  below). The channel ends 2.1 Hz off with 33.6 degrees rms phase. A probe
+  with ``PLD_OFF`` at 0 passed this test but failed ``tracking_cn0_dip``, so
+  it was not taken.
+* ``test:tracking_weak_adaptive`` starts a channel at 30 dB-Hz. The pull-in
+  FLL at one epoch (0.5 ms halves, 10 Hz) is below its threshold there: in
+  the failing run it ran 174 Hz off with a rate of -1,950 Hz/s within
+  240 ms, PllStart never claimed lock, and the channel went to Fallback and
+  was lost, so ``T`` never rose. A pull-in with longer FLL halves at low
+  C/N0 is not specified.
 
 Weaknesses
 ----------
 
-* In adaptive operation a channel that takes the Adaptive set with a
-  frequency error beyond that PLL's pull-in is not brought back. The
-  Adaptive sets have no FLL assist (the gain unit's mode table gives them
-  FLL states 0), and the mode machine has no exit on false lock. ``tracking_adaptive_pilot`` passes on the noise of its own
-  channel, but the same test on channels 7 and 9 (a probe, not in CI)
-  ended 10.1 Hz and 59.6 Hz off.
+* Re-entry from Fallback is weak. The Fallback FLL runs at the adaptive
+  row's Table V bandwidth (0.24 to 2.3 Hz in ``tracking_gain_bandwidth``),
+  which does not settle in the ``PULLIN_TIME`` of 75 ms that re-entry waits,
+  so the one-epoch PLL often re-enters 10 to 35 Hz off, claims no lock and
+  falls back at ``LOCK_TIMEOUT``. ``tracking_cn0_dip`` passes, but its
+  channel cycles between Adaptive and Fallback about every 0.5 s before
+  the dip, which the test does not check.
+* ``tracking_adaptive_data`` and ``tracking_adaptive_pilot`` pass on the
+  noise of their own channels. The other seeds that failed before the FLL
+  assist and the false-lock exit (channels 9 and 11 for the data test, 7
+  and 9 for the pilot test) were not run again.
 * The epoch dump FIFOs are flops, eight banks of eight dumps of 724 bits
   (about 47,000 registers), as the architecture asks. A shared RAM would be
   far smaller but needs staging for up to eight pushes per cycle.
