@@ -11,7 +11,7 @@
  * LGN_RING_DROP_COUNT answer with an APB error.
  */
 #define LGN_COMPACT_CHANNELS           24u
-#define LGN_COMPACT_BUILD_WORD         0x00000118u
+#define LGN_COMPACT_BUILD_WORD         0x00080118u
 
 /* Record FIFO, offsets from LGN_REGION_MEAS_DMA */
 #define LGN_FIFO_CTRL                  0x080u

@@ -3,7 +3,8 @@ Compact build
 
 The compact build (``lgn_gnss_compact_top``) wraps the same core as the
 full build with 24 channels in three correlator banks and the L1/E1 band
-only. It has no notch filters and no aiding port. Its registers are reached
+only. It keeps the acquisition engine of the L1 band, and it has no notch
+filters and no aiding port. Its registers are reached
 through an APB slave, and its measurement and dump records go into a record
 FIFO of 64 records that the host reads through APB, in place of the DMA ring
 writer. Everything not described here behaves as in the full build, with
@@ -113,7 +114,7 @@ Registers
 
 The register map is the full build's map with the differences above, plus
 the record FIFO registers in the measurement block (0x02000). ``BUILD``
-reads 0x0000_0118 without acquisition (24 channels, one band, no DMA,
+reads 0x0008_0118 (24 channels, one band, the acquisition engine, no DMA,
 aiding or notch filters). The register header of the compact build is
 ``sw/lgn_regs_compact.h``.
 

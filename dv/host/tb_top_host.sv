@@ -6,7 +6,7 @@ module tb_top_host;
   import lgn_pkg::*;
 
   localparam int unsigned WatchdogCycles = 200_000;
-  localparam logic [31:0] ExpBuild = 32'h0007_0240;
+  localparam logic [31:0] ExpBuild = 32'h000F_0240;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -224,8 +224,9 @@ module tb_top_host;
     read_check(20'h00004, 32'h0001_0000);
     read_check(20'h00008, ExpBuild);
     write_err(20'h00000, 32'h0);
-    read_err(20'h03000);
-    write_err(20'h03004, 32'h1);
+    read_check(20'h03010, 32'd5);
+    write_err(20'h03014, 32'h1);
+    read_err(20'h03FFC);
     read_err(20'h07000);
     read_err(20'h14000);
     read_err(20'h80000);

@@ -147,7 +147,7 @@ module tb_compact;
   // Register map of the compact build
   task automatic test_regs();
     read_expect(RegionGlobal + 20'h000, 32'h4C47_4E53);
-    read_expect(RegionGlobal + 20'h008, 32'h0000_0118);
+    read_expect(RegionGlobal + 20'h008, 32'h0008_0118);
     write_expect(RegionGlobal + 20'h000, 32'h1, 1);
     write_expect(RegionGlobal + 20'h014, 32'h0003_FFFF, 0);
     read_expect(RegionGlobal + 20'h014, 32'h0003_FFFF);
@@ -211,7 +211,7 @@ module tb_compact;
     penable = 0;
     rst_n = 1;
     read_expect(RegionGlobal + 20'h014, 32'h0);
-    read_expect(RegionGlobal + 20'h008, 32'h0000_0118);
+    read_expect(RegionGlobal + 20'h008, 32'h0008_0118);
   endtask
 
   // A channel on a 64-chip code with dump records, so that a record comes every 3,003 samples
