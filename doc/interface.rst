@@ -145,10 +145,10 @@ Register map
      - `Tracking`_
    * - Gain unit, global
      - 0x05000
-     - not built yet, answers SLVERR
+     - `Gain unit`_
    * - Lock and mode, global
      - 0x06000
-     - not built yet, answers SLVERR
+     - `Lock and quality`_
    * - Aiding
      - 0x07000
      - not built yet, answers SLVERR
@@ -160,13 +160,13 @@ Register map
      - `Tracking`_
    * - Lock and mode, per channel
      - 0x30000 + 0x100 x channel
-     - not built yet, answers SLVERR
+     - `Lock and quality`_
    * - Code RAM window
      - 0x40000 to 0x4FFFF
      - `Code RAM`_
    * - Gain unit, per channel
      - 0x50000 + 0x100 x channel
-     - not built yet, answers SLVERR
+     - `Gain unit`_
 
 Every address outside the regions, and every unassigned address inside
 them, answers SLVERR on read and write and changes nothing.
