@@ -274,19 +274,20 @@ module lgn_input_cond
     assign notch_out_q = notch_out.im;
 
     lgn_notch_pair u_notch_pair (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .valid_i (v5_q),
-        .x_i     (notch_in),
-        .valid_o (notch_valid),
-        .out_o   (notch_out),
-        .event_o (notch_event_o),
-        .access_i(notch_access),
-        .write_i (reg_req_i.write),
-        .offset_i(offset[5:0]),
-        .wdata_i (reg_req_i.wdata),
-        .error_o (notch_error),
-        .rdata_o (notch_rdata)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .valid_next_i(v4_q),
+        .valid_i     (v5_q),
+        .x_i         (notch_in),
+        .valid_o     (notch_valid),
+        .out_o       (notch_out),
+        .event_o     (notch_event_o),
+        .access_i    (notch_access),
+        .write_i     (reg_req_i.write),
+        .offset_i    (offset[5:0]),
+        .wdata_i     (reg_req_i.wdata),
+        .error_o     (notch_error),
+        .rdata_o     (notch_rdata)
     );
   end else begin : g_no_notch
     assign notch_valid   = v5_q;

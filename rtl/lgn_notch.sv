@@ -113,38 +113,38 @@ module lgn_notch
   operand_t mul_a[4], mul_b[4];
   product_t prod_q[4];
 
+  function automatic operand_t pick(logic select, operand_t value);
+    operand_t result;
+    result = '0;
+    if (select) result = value;
+    return result;
+  endfunction
+
+  // The steps that use the multipliers are one-hot, so the operands are an AND-OR
+  // of the step flags rather than a priority chain
   always_comb begin
+    operand_t a_step0[4], b_step0[4], a_step3[4], b_step3[4];
+    a_step0 = '{
+        operand_t'(zero_re_q),
+        operand_t'(zero_im_q),
+        operand_t'(zero_re_q),
+        operand_t'(zero_im_q)
+    };
+    b_step0 = '{operand_t'(ar_re_q), operand_t'(ar_im_q), operand_t'(ar_im_q), operand_t'(ar_re_q)};
+    a_step3 = '{operand_t'(y_q.re), operand_t'(y_q.im), operand_t'(y_q.im), operand_t'(y_q.re)};
+    b_step3 = '{operand_t'(ar_re_q), operand_t'(ar_im_q), operand_t'(ar_re_q), operand_t'(ar_im_q)};
     for (int unsigned k = 0; k < 4; k++) begin
-      mul_a[k] = '0;
-      mul_b[k] = '0;
+      mul_a[k] = pick(start_i, a_step0[k]) | pick(step_q[3], a_step3[k]);
+      mul_b[k] = pick(start_i, b_step0[k]) | pick(step_q[3], b_step3[k]);
     end
-    if (start_i) begin
-      mul_a = '{
-          operand_t'(zero_re_q),
-          operand_t'(zero_im_q),
-          operand_t'(zero_re_q),
-          operand_t'(zero_im_q)
-      };
-      mul_b = '{operand_t'(ar_re_q), operand_t'(ar_im_q), operand_t'(ar_im_q), operand_t'(ar_re_q)};
-    end else if (step_q[1]) begin
-      mul_a[0] = operand_t'(ar_re_q);
-      mul_b[0] = operand_t'(ar_re_q);
-      mul_a[1] = operand_t'(ar_im_q);
-      mul_b[1] = operand_t'(ar_im_q);
-    end else if (step_q[3]) begin
-      mul_a = '{operand_t'(y_q.re), operand_t'(y_q.im), operand_t'(y_q.im), operand_t'(y_q.re)};
-      mul_b = '{operand_t'(ar_re_q), operand_t'(ar_im_q), operand_t'(ar_re_q), operand_t'(ar_im_q)};
-    end else if (step_q[4]) begin
-      mul_a[0] = operand_t'(tone_q.re);
-      mul_b[0] = operand_t'(tone_q.re);
-      mul_a[1] = operand_t'(tone_q.im);
-      mul_b[1] = operand_t'(tone_q.im);
-    end else if (step_q[6]) begin
-      mul_a[0] = operand_t'(cand_re_q);
-      mul_b[0] = operand_t'(cand_re_q);
-      mul_a[1] = operand_t'(cand_im_q);
-      mul_b[1] = operand_t'(cand_im_q);
-    end
+    mul_a[0] = mul_a[0] | pick(step_q[1], operand_t'(ar_re_q)) |
+        pick(step_q[4], operand_t'(tone_q.re)) | pick(step_q[6], operand_t'(cand_re_q));
+    mul_b[0] = mul_b[0] | pick(step_q[1], operand_t'(ar_re_q)) |
+        pick(step_q[4], operand_t'(tone_q.re)) | pick(step_q[6], operand_t'(cand_re_q));
+    mul_a[1] = mul_a[1] | pick(step_q[1], operand_t'(ar_im_q)) |
+        pick(step_q[4], operand_t'(tone_q.im)) | pick(step_q[6], operand_t'(cand_im_q));
+    mul_b[1] = mul_b[1] | pick(step_q[1], operand_t'(ar_im_q)) |
+        pick(step_q[4], operand_t'(tone_q.im)) | pick(step_q[6], operand_t'(cand_im_q));
   end
 
   always_ff @(posedge clk_i) begin
@@ -404,6 +404,7 @@ module lgn_notch
 `endif
 
   `LGN_ASSERT_NEVER(a_start_spacing, start_i && (|step_q))
+  `LGN_ASSERT(a_steps_onehot, $onehot0({step_q, start_i}))
   `LGN_ASSERT(a_zero_inside, zero_square <= (longint'(1) << (2 * ZeroFracW)))
   `LGN_ASSERT(a_event_on_change, event_q |-> lock_q != $past(lock_q))
   `LGN_ASSERT_KNOWN(a_lock_known, {lock_q, event_q})

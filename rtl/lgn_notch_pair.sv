@@ -12,6 +12,8 @@ module lgn_notch_pair
     input logic clk_i,
     input logic rst_ni,
 
+    // valid_next_i is high in the cycle before valid_i
+    input  logic          valid_next_i,
     input  logic          valid_i,
     input  notch_sample_t x_i,
     output logic          valid_o,
@@ -31,16 +33,19 @@ module lgn_notch_pair
   localparam int unsigned Spacing = 8;
   localparam int unsigned GapW = $clog2(Spacing + 1);
 
-  // Sample spacing
+  // Sample spacing, decided a cycle ahead so that the filters' step 0 starts from a flop
   logic [GapW-1:0] gap_q;
-  logic take;
-
-  assign take = valid_i && (gap_q >= GapW'(Spacing));
+  logic take_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) gap_q <= GapW'(Spacing);
-    else if (valid_i) gap_q <= GapW'(1);
-    else if (gap_q < GapW'(Spacing)) gap_q <= gap_q + 1'b1;
+    if (!rst_ni) begin
+      gap_q  <= GapW'(Spacing);
+      take_q <= 1'b0;
+    end else begin
+      if (valid_i) gap_q <= GapW'(1);
+      else if (gap_q < GapW'(Spacing)) gap_q <= gap_q + 1'b1;
+      take_q <= valid_next_i && !valid_i && (gap_q >= GapW'(Spacing - 1));
+    end
   end
 
   // Input delay line
@@ -54,7 +59,7 @@ module lgn_notch_pair
       taken_q <= '0;
     end else begin
       valid_q <= {valid_q[Latency-1:1], valid_i};
-      taken_q <= {taken_q[Latency-2:1], take};
+      taken_q <= {taken_q[Latency-2:1], take_q};
     end
   end
 
@@ -146,7 +151,7 @@ module lgn_notch_pair
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .cfg_i   (cfg_q[0]),
-      .start_i (take),
+      .start_i (take_q),
       .x_i     (x_q[2]),
       .tone_o  (tone[0]),
       .y_o     (notch_out[0]),
@@ -206,9 +211,11 @@ module lgn_notch_pair
 
   // Assertions
   `LGN_ASSERT(a_latency, valid_i |-> ##Latency valid_o)
+  `LGN_ASSERT(a_take_spacing, take_q == (valid_i && (gap_q >= GapW'(Spacing))))
+  `LGN_ASSERT(a_valid_announced, valid_i == $past(valid_next_i))
   `LGN_ASSERT_KNOWN(a_valid_known, {valid_i, valid_o, event_o})
   `LGN_ASSERT(a_out_known, valid_o |-> !$isunknown(out_o))
-  `LGN_COVER(c_close_sample, valid_i && !take)
+  `LGN_COVER(c_close_sample, valid_i && !take_q)
   `LGN_COVER(c_both_locked, &lock)
 
 endmodule

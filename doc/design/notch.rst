@@ -62,10 +62,18 @@ component, because a zero of magnitude up to the square root of two would
 move the pole outside the unit circle. Refusing a step that would leave the
 unit circle keeps the AR part stable without a divider.
 
-Synthesis of one pair on its own (``make synth TOP=notch``) gives 17,927
-cells, 1,651 of them registers, and meets 384 MHz at the ASAP7 slow corner
-with 120.7 ps of setup slack. The worst paths go through the operand
-selection into the multipliers.
+The spacing check for a sample is made a cycle ahead, from the valid flag of
+the blanking step, so that step 0 starts from a flop. The operands of the
+multipliers are an AND-OR of the one-hot step flags. Both keep the operand
+selection short, because a 24 x 24 multiply takes most of the period. In a
+synthesis of the whole full build an earlier version, whose step 0 came
+from a comparison of the gap count, missed 384 MHz by 96.5 ps on that path.
+
+Synthesis of one pair on its own (``make synth TOP=notch``) gives 17,922
+cells, 1,652 of them registers, and meets 384 MHz at the ASAP7 slow corner
+with 110.2 ps of setup slack, from the step flag through the operand
+selection into a multiplier. The full build has not been synthesized again
+since.
 
 Compact build
 -------------

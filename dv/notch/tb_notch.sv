@@ -25,7 +25,7 @@ module tb_notch;
   logic rst_n = 0;
   always #5 clk = !clk;
 
-  logic valid_in = 0;
+  logic valid_in = 0, valid_next = 0;
   notch_sample_t x_in = '0;
   logic valid_out, notch_event;
   notch_sample_t out;
@@ -36,19 +36,20 @@ module tb_notch;
   logic [RegDataW-1:0] rdata;
 
   lgn_notch_pair u_dut (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .valid_i (valid_in),
-      .x_i     (x_in),
-      .valid_o (valid_out),
-      .out_o   (out),
-      .event_o (notch_event),
-      .access_i(access),
-      .write_i (write),
-      .offset_i(offset),
-      .wdata_i (wdata),
-      .error_o (reg_error),
-      .rdata_o (rdata)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .valid_next_i(valid_next),
+      .valid_i     (valid_in),
+      .x_i         (x_in),
+      .valid_o     (valid_out),
+      .out_o       (out),
+      .event_o     (notch_event),
+      .access_i    (access),
+      .write_i     (write),
+      .offset_i    (offset),
+      .wdata_i     (wdata),
+      .error_o     (reg_error),
+      .rdata_o     (rdata)
   );
 
   notch_pair_model model;
@@ -154,9 +155,12 @@ module tb_notch;
   task automatic drive(int gap = Spacing);
     int x_re, x_im;
     real out_re, out_im;
-    repeat (gap - 2) @(negedge clk);
+    repeat (gap - 3) @(negedge clk);
+    @(negedge clk);
+    valid_next = 1;
     make_sample(x_re, x_im);
     @(negedge clk);
+    valid_next = 0;
     valid_in = 1;
     x_in = '{re: NotchSampleW'(x_re), im: NotchSampleW'(x_im)};
     if (gap >= Spacing) begin
