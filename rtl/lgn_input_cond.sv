@@ -1,6 +1,6 @@
 // Input conditioning of one band. Each raw sample passes DC removal, pulse
 // blanking, the two notch filters (where built) and re-quantization by the
-// gain, and leaves six cycles after its strobe, or eleven with the notch
+// gain, and leaves six cycles after its strobe, or fourteen with the notch
 // filters. AGC statistics are taken from the raw sample beside the chain.
 `include "lgn_assert.svh"
 
@@ -9,7 +9,7 @@ module lgn_input_cond
   import lgn_notch_pkg::*;
 #(
     parameter bit HasNotch = 1'b1,
-    localparam int unsigned Latency = HasNotch ? 11 : 6
+    localparam int unsigned Latency = HasNotch ? 14 : 6
 ) (
     input logic clk_i,
     input logic rst_ni,

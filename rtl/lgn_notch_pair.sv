@@ -29,7 +29,10 @@ module lgn_notch_pair
     output logic [RegDataW-1:0] rdata_o
 );
 
-  localparam int unsigned Latency = 5;
+  // The output is formed in stage 4 and then held back to a whole sample period, so
+  // that the sample bus keeps the same slot phase against the strobe as without filters
+  localparam int unsigned OutStage = 4;
+  localparam int unsigned Latency = 8;
   localparam int unsigned Spacing = 8;
   localparam int unsigned GapW = $clog2(Spacing + 1);
 
@@ -50,8 +53,8 @@ module lgn_notch_pair
 
   // Input delay line
   logic [Latency:1] valid_q;
-  logic [Latency-1:1] taken_q;
-  notch_sample_t x_q[Latency-1:1];
+  logic [OutStage:1] taken_q;
+  notch_sample_t x_q[OutStage:1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -59,13 +62,13 @@ module lgn_notch_pair
       taken_q <= '0;
     end else begin
       valid_q <= {valid_q[Latency-1:1], valid_i};
-      taken_q <= {taken_q[Latency-2:1], take_q};
+      taken_q <= {taken_q[OutStage-1:1], take_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
     x_q[1] <= x_i;
-    for (int unsigned k = 2; k < Latency; k++) x_q[k] <= x_q[k-1];
+    for (int unsigned k = 2; k <= OutStage; k++) x_q[k] <= x_q[k-1];
   end
 
   // Registers
@@ -184,19 +187,26 @@ module lgn_notch_pair
   endfunction
 
   notch_tone_t removed[NotchFilters];
-  notch_sample_t out_q;
+  notch_sample_t out_q[Latency:OutStage+1];
   logic event_q;
 
   always_comb begin
     for (int unsigned k = 0; k < NotchFilters; k++) begin
-      removed[k] = (taken_q[Latency-1] && lock[k]) ? tone[k] : '0;
+      removed[k] = (taken_q[OutStage] && lock[k]) ? tone[k] : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[Latency-1]) begin
-      out_q.re <= sat_out(SumW'(x_q[Latency-1].re) - SumW'(removed[0].re) - SumW'(removed[1].re));
-      out_q.im <= sat_out(SumW'(x_q[Latency-1].im) - SumW'(removed[0].im) - SumW'(removed[1].im));
+    if (valid_q[OutStage]) begin
+      out_q[OutStage+1].re <= sat_out(
+          SumW'(x_q[OutStage].re) - SumW'(removed[0].re) - SumW'(removed[1].re)
+      );
+      out_q[OutStage+1].im <= sat_out(
+          SumW'(x_q[OutStage].im) - SumW'(removed[0].im) - SumW'(removed[1].im)
+      );
+    end
+    for (int unsigned k = OutStage + 2; k <= Latency; k++) begin
+      if (valid_q[k-1]) out_q[k] <= out_q[k-1];
     end
   end
 
@@ -206,7 +216,7 @@ module lgn_notch_pair
   end
 
   assign valid_o = valid_q[Latency];
-  assign out_o   = out_q;
+  assign out_o   = out_q[Latency];
   assign event_o = event_q;
 
   // Assertions

@@ -47,8 +47,11 @@ which every step selects its operands for. The recursion through ``z`` and
 The second filter runs one cycle behind the first, so its step 2 takes the
 first filter's notch output as soon as it is registered. The output of the
 pair is formed two cycles later from the delayed sample and the tone
-estimates of the locked filters, which adds five cycles to the
-conditioning chain. Because a filter's steps are busy for eight cycles, a
+estimates of the locked filters, and is then held three more cycles, so
+that the filters add exactly one sample period (eight cycles) to the
+conditioning chain. The sample bus then keeps the slot phase against the
+strobe that it has without the filters, which the top-level tests' command
+timing relies on. Because a filter's steps are busy for eight cycles, a
 sample that arrives less than eight cycles after the one before passes the
 pair unchanged. This only happens with a strobe timing error.
 

@@ -7,7 +7,7 @@ only) and re-quantization by a programmable gain, and leaves as a 4-bit
 sample for the sample bus. AGC statistics are gathered from the raw sample
 beside the chain. The chain is pipelined, so a sample leaves a fixed number
 of cycles after its strobe: if the strobe is high in cycle ``s``, the
-conditioned sample is valid in cycle ``s + 11`` in the full build and
+conditioned sample is valid in cycle ``s + 14`` in the full build and
 ``s + 6`` in the compact build, which has no notch filters. Every strobe
 gives exactly one output, whatever the strobe spacing.
 
@@ -180,7 +180,7 @@ earlier.
 The steps that count are timed from the strobe in cycle ``s``. The AGC
 statistics take the sample in cycle ``s + 1`` and blanking counts it in
 cycle ``s + 4``. Re-quantization takes the gain in cycle ``s + 5``, or
-``s + 10`` with the notch filters. So after a clear of ``BLANK_COUNT`` with ``r <= s + 4``
+``s + 13`` with the notch filters. So after a clear of ``BLANK_COUNT`` with ``r <= s + 4``
 the count includes sample ``s`` if it is blanked (it then reads 1), while a
 clear with ``r > s + 4`` comes after that sample. A write to
 ``AGC_WINDOW`` or ``AGC_THRESH`` with ``r = s + 1`` restarts the window in
@@ -189,7 +189,7 @@ place of counting sample ``s``, which is then counted in neither window.
 Reset clears every register to its reset value and all state (DC
 estimates, window power, hold-off, counters and the AGC registers). Samples
 in the chain are lost and give no output. The first strobe after reset
-gives an output 11 cycles later (6 in the compact build). A strobe at the
+gives an output 14 cycles later (6 in the compact build). A strobe at the
 clock edge on which the internal reset is released is lost, because the
 chain is still in reset at that edge. The notch filters return to their
 reset state as well.

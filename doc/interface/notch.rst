@@ -87,7 +87,10 @@ Timing
 ^^^^^^
 
 With the notch filters built, a sample leaves the conditioning chain
-exactly 11 cycles after its strobe, in place of 6. The notch arithmetic of
+exactly 14 cycles after its strobe, in place of 6. That is one whole sample
+period more, so the sample bus and the slot count keep the same phase
+against the strobe in both builds, and a sample reaches the correlators one
+period later. The notch arithmetic of
 a sample is spread over eight cycles and shares four multipliers per filter,
 so the filters need the strobe spacing of eight cycles. A sample whose strobe
 comes less than eight cycles after the previous strobe passes both filters

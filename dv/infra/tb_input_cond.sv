@@ -4,10 +4,10 @@
 module tb_input_cond;
   import lgn_pkg::*;
 
-  // The notch filters are built and disabled, so they pass the samples on five
+  // The notch filters are built and disabled, so they pass the samples on eight
   // cycles later, and the gain step then comes after a write in the strobe's period
   localparam bit HasNotch = 1'b1;
-  localparam int unsigned Latency = HasNotch ? 11 : 6;
+  localparam int unsigned Latency = HasNotch ? 14 : 6;
   localparam logic [RegAddrW-1:0] Base = 20'h01000;
 
   logic clk = 0;

@@ -10,7 +10,7 @@ module tb_notch;
   `include "notch_model.svh"
 
   localparam int unsigned Spacing = 8;
-  localparam int unsigned Latency = 5;
+  localparam int unsigned Latency = 8;
   localparam real NoiseSigma = 32.0;
 
   // Tolerances: output against the model (rms, and samples that the model leaves
