@@ -72,9 +72,9 @@ selection short, because a 24 x 24 multiply takes most of the period. In a
 synthesis of the whole full build an earlier version, whose step 0 came
 from a comparison of the gap count, missed 384 MHz by 96.5 ps on that path.
 
-Synthesis of one pair on its own (``make synth TOP=notch``) gives 17,922
-cells, 1,652 of them registers, and meets 384 MHz at the ASAP7 slow corner
-with 110.2 ps of setup slack, from the step flag through the operand
+Synthesis of one pair on its own (``make synth TOP=notch``) gives 18,111
+cells, 1,715 of them registers, and meets 384 MHz at the ASAP7 slow corner
+with 96.5 ps of setup slack, from the step flag through the operand
 selection into a multiplier. The full build has not been synthesized again
 since.
 
