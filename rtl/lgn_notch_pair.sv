@@ -12,6 +12,8 @@ module lgn_notch_pair
     input logic clk_i,
     input logic rst_ni,
 
+    // valid_next_i is high in the cycle before valid_i
+    input  logic          valid_next_i,
     input  logic          valid_i,
     input  notch_sample_t x_i,
     output logic          valid_o,
@@ -27,26 +29,32 @@ module lgn_notch_pair
     output logic [RegDataW-1:0] rdata_o
 );
 
-  localparam int unsigned Latency = 5;
+  // The output is formed in stage 4 and then held back to a whole sample period, so
+  // that the sample bus keeps the same slot phase against the strobe as without filters
+  localparam int unsigned OutStage = 4;
+  localparam int unsigned Latency = 8;
   localparam int unsigned Spacing = 8;
   localparam int unsigned GapW = $clog2(Spacing + 1);
 
-  // Sample spacing
+  // Sample spacing, decided a cycle ahead so that the filters' step 0 starts from a flop
   logic [GapW-1:0] gap_q;
-  logic take;
-
-  assign take = valid_i && (gap_q >= GapW'(Spacing));
+  logic take_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) gap_q <= GapW'(Spacing);
-    else if (valid_i) gap_q <= GapW'(1);
-    else if (gap_q < GapW'(Spacing)) gap_q <= gap_q + 1'b1;
+    if (!rst_ni) begin
+      gap_q  <= GapW'(Spacing);
+      take_q <= 1'b0;
+    end else begin
+      if (valid_i) gap_q <= GapW'(1);
+      else if (gap_q < GapW'(Spacing)) gap_q <= gap_q + 1'b1;
+      take_q <= valid_next_i && !valid_i && (gap_q >= GapW'(Spacing - 1));
+    end
   end
 
   // Input delay line
   logic [Latency:1] valid_q;
-  logic [Latency-1:1] taken_q;
-  notch_sample_t x_q[Latency-1:1];
+  logic [OutStage:1] taken_q;
+  notch_sample_t x_q[OutStage:1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -54,13 +62,13 @@ module lgn_notch_pair
       taken_q <= '0;
     end else begin
       valid_q <= {valid_q[Latency-1:1], valid_i};
-      taken_q <= {taken_q[Latency-2:1], take};
+      taken_q <= {taken_q[OutStage-1:1], take_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
     x_q[1] <= x_i;
-    for (int unsigned k = 2; k < Latency; k++) x_q[k] <= x_q[k-1];
+    for (int unsigned k = 2; k <= OutStage; k++) x_q[k] <= x_q[k-1];
   end
 
   // Registers
@@ -146,7 +154,7 @@ module lgn_notch_pair
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .cfg_i   (cfg_q[0]),
-      .start_i (take),
+      .start_i (take_q),
       .x_i     (x_q[2]),
       .tone_o  (tone[0]),
       .y_o     (notch_out[0]),
@@ -179,19 +187,26 @@ module lgn_notch_pair
   endfunction
 
   notch_tone_t removed[NotchFilters];
-  notch_sample_t out_q;
+  notch_sample_t out_q[Latency:OutStage+1];
   logic event_q;
 
   always_comb begin
     for (int unsigned k = 0; k < NotchFilters; k++) begin
-      removed[k] = (taken_q[Latency-1] && lock[k]) ? tone[k] : '0;
+      removed[k] = (taken_q[OutStage] && lock[k]) ? tone[k] : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[Latency-1]) begin
-      out_q.re <= sat_out(SumW'(x_q[Latency-1].re) - SumW'(removed[0].re) - SumW'(removed[1].re));
-      out_q.im <= sat_out(SumW'(x_q[Latency-1].im) - SumW'(removed[0].im) - SumW'(removed[1].im));
+    if (valid_q[OutStage]) begin
+      out_q[OutStage+1].re <= sat_out(
+          SumW'(x_q[OutStage].re) - SumW'(removed[0].re) - SumW'(removed[1].re)
+      );
+      out_q[OutStage+1].im <= sat_out(
+          SumW'(x_q[OutStage].im) - SumW'(removed[0].im) - SumW'(removed[1].im)
+      );
+    end
+    for (int unsigned k = OutStage + 2; k <= Latency; k++) begin
+      if (valid_q[k-1]) out_q[k] <= out_q[k-1];
     end
   end
 
@@ -201,14 +216,16 @@ module lgn_notch_pair
   end
 
   assign valid_o = valid_q[Latency];
-  assign out_o   = out_q;
+  assign out_o   = out_q[Latency];
   assign event_o = event_q;
 
   // Assertions
   `LGN_ASSERT(a_latency, valid_i |-> ##Latency valid_o)
+  `LGN_ASSERT(a_take_spacing, take_q == (valid_i && (gap_q >= GapW'(Spacing))))
+  `LGN_ASSERT(a_valid_announced, valid_i == $past(valid_next_i))
   `LGN_ASSERT_KNOWN(a_valid_known, {valid_i, valid_o, event_o})
   `LGN_ASSERT(a_out_known, valid_o |-> !$isunknown(out_o))
-  `LGN_COVER(c_close_sample, valid_i && !take)
+  `LGN_COVER(c_close_sample, valid_i && !take_q)
   `LGN_COVER(c_both_locked, &lock)
 
 endmodule

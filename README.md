@@ -1,22 +1,31 @@
 # Lourdes-GNSS
 
-Lourdes-GNSS is a 64-channel, dual-band (L1/E1 and L5/E5a) GNSS tracking
-baseband in SystemVerilog, for one 384 MHz clock at eight times the 48 Msps
-front-end sample rate. Eight correlator banks share their hardware over the
-eight cycles of a sample, and one pipelined tracking datapath closes the
-carrier and code loops of every channel.
+Lourdes-GNSS is a 64-channel, dual-band (L1/E1 and L5/E5a) GNSS acquisition
+and tracking baseband in SystemVerilog, for one 384 MHz clock at eight times
+the 48 Msps front-end sample rate. Eight correlator banks share their
+hardware over the eight cycles of a sample, one pipelined tracking datapath
+closes the carrier and code loops of every channel, and a gain unit and a
+lock unit retune each channel's integration time and gains from its own
+C/N0 and dynamics. A 512-lane engine acquires L1 signals. A full build and a
+compact build (24 channels, L1 only, APB) come from one core.
 
 ```
- L1 I/Q -> input cond -+                                   AXI4-Lite -> registers, channel control
- L5 I/Q -> input cond -+-> sample bus (index, slots) --+
-                                                       v
-           code RAM (16K x 32) <-> 8 correlator banks (NCOs, code generators, 5 taps x data/pilot)
-                                          | epoch dumps            ^ NCO updates (at n_e + 80)
-                                          v                        |
-                             dump FIFOs -> dump arbiter -> tracking: epoch sums -> CORDIC
-                                          |                 discriminators -> loop estimator
-                                          v
-     timebase (measurement latch) -> record builder -> DMA ring writer (AXI4 master) -> irq_o
+ L1 I/Q -> input cond (DC, AGC, blanking, 2 notch filters) -+-> acquisition (mixer, resampler,
+ L5 I/Q -> input cond (DC, AGC, blanking, 2 notch filters) -+   20 ms snapshot, 512 lanes, peak test)
+                                                            v
+                     sample bus (index, slots) -> 8 correlator banks (own configuration, NCOs,
+                     code RAM (16K x 32) <------>   code generators, 5 taps x data/pilot)
+                                                     | epoch dumps            ^ NCO updates (n_e + 80)
+                                                     v                        |
+                         dump FIFOs -> dump arbiter -> tracking: epoch sums -> CORDIC discriminators
+                                                     |            -> estimator ----------------+
+                                                     |   lock unit (C/N0, lock, bit and        |
+                                                     |   secondary sync, mode machine)         |
+                                                     |   -> gain unit (T, PIF and Kalman gains)+
+                                                     v
+     timebase (measurement latch) -> record builder -> DMA ring writer (AXI4)   [full build]
+                                                     -> record FIFO (APB)      [compact build]
+     AXI4-Lite or APB -> register block, channel control (start, stop, corrections)
 ```
 
 ## Features
@@ -24,11 +33,18 @@ carrier and code loops of every channel.
 What the RTL does today:
 
 - Input conditioning per band: DC removal, AGC statistics, pulse blanking
-  with hold-off and count, re-quantization to 4-bit I/Q.
-- Sample bus with the 64-bit sample index, strobe timing check and slot
-  counter.
-- 64 channels in eight banks: 48-bit carrier NCO with a 32-bit whole-cycle
-  count, frequency rate at 0.008 Hz/s resolution, 48-bit code NCO with
+  with hold-off and count, two cascaded complex adaptive notch filters that
+  lock onto CW tones and report their frequency and lock state (full build),
+  re-quantization to 4-bit I/Q.
+- Acquisition engine on L1: an IF mixer and accumulate-and-dump resampler to
+  2.046 Msps, a snapshot of up to 20 ms (40,960 4-bit samples) behind the
+  RAM wrapper, 512 lanes behind a registered broadcast tree, programmable
+  coherent length, noncoherent count, Doppler bins and code source (LFSR or
+  code RAM, BOC(1,1), through the tracking code generator), peak and
+  cyclic second peak with a ratio test, and an `ACQ_DONE` interrupt.
+- 64 channels in eight banks, each bank holding its own channels'
+  configuration: 48-bit carrier NCO with a 32-bit whole-cycle count,
+  frequency rate at 0.008 Hz/s resolution, 48-bit code NCO with
   carrier-to-code aiding, programmable LFSR pairs of up to 16 stages with
   short cycles, memory codes from a shared 512 Kbit code RAM, BOC(1,1),
   secondary codes up to 1,024 bits, VE/E/P/L/VL taps at programmable
@@ -37,41 +53,51 @@ What the RTL does today:
   arbiter at one dump per four cycles.
 - Tracking: coherent sums over T epochs with secondary-code and data-bit
   wipe-off, half-interval FLL samples, a pipelined CORDIC and divider for
-  the phase, frequency and code discriminators, and a state-space estimator
-  in physical units (1-, 2- and 3-state PLL, 1- and 2-state FLL, FLL-only
-  and FLL-assisted PLL, carrier-aided DLL), with NCO updates at sample
-  n_e + 80. Gain sets are programmed by the host (fixed-gain mode).
+  the discriminators, and a state-space estimator in physical units (1-, 2-
+  and 3-state PLL, 1- and 2-state FLL, FLL-only and FLL-assisted PLL,
+  carrier-aided DLL), with NCO updates at sample n_e + 80 and commands taken
+  on every cycle. Each channel takes its gain sets from the host
+  (fixed-gain operation) or from the gain and lock units (adaptive
+  operation).
+- Lock and quality unit: C/N0 without bit sync, phase-lock, false-lock and
+  cycle-slip detectors, bit sync by histogram, a secondary-code search with
+  slips through the NCO update, and the per-channel mode machine (pull-in,
+  PLL start, adaptive, fallback, lost).
+- Gain unit: per-channel T and loop gains from C/N0, mode and q_a (PIF
+  gains with a bandwidth correction table, Kalman gains by warm Riccati and
+  cold doubling recursions, the one-state FLL closed form) on one shared
+  micro-sequenced datapath, with a per-channel host override.
 - Measurement latch of all channels on one sample, 128-byte measurement and
-  dump records, and an AXI4 DMA ring writer with eight outstanding bursts.
-- AXI4-Lite registers, one level interrupt, and a C register header in
-  `sw/lgn_regs.h`.
+  dump records, and an AXI4 DMA ring writer with eight outstanding bursts
+  (full build) or a 64-record FIFO read through APB (compact build).
+- AXI4-Lite (full) or APB (compact) registers, every unit answering within
+  64 cycles, one level interrupt, and C register headers in `sw/`.
 
 Not built yet, and listed in [doc/known_issues.rst](doc/known_issues.rst):
-the acquisition engine, the notch filters, the gain unit, the lock and
-quality unit with the mode machine, the aiding port (its AXI4-Stream input is
-held inactive, with `s_axis_aid_tready` low), and the compact build.
+the aiding port (its AXI4-Stream input is held inactive, with
+`s_axis_aid_tready` low) and the L1 to L5 handover.
 
 ## Layout of the repository
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | The RTL, one module per file, and the file list of the full build (`lgn_gnss_top.f`) |
-| `dv/` | Unit, tracking and top-level testbenches, models and the test lists in `dv/tests/` |
-| `doc/` | The interface specification (`interface.rst`), design notes, the test plan, the design review record and the known issues |
+| `rtl/` | The RTL, one module per file, the core's file list (`lgn_core.f`) and one per build (`lgn_gnss_top.f`, `lgn_gnss_compact_top.f`) |
+| `dv/` | Unit, tracking and top-level testbenches, models, the mutant table and the test lists in `dv/tests/` |
+| `doc/` | The interface specification (`interface.rst`), design notes, the test plans, the design review record and the known issues |
 | `syn/` | Timing constraints |
-| `sw/` | Register header |
+| `sw/` | Register headers |
 | `tools/` | Everything that names the simulator and synthesis tools, see `tools/README.rst` |
 
 ## Running
 
-The test command is `make ci`, which runs lint (Verilator and slang), the
-elaboration check, the tests in both simulators (`top_closed_loop` in the
-four-state simulator only) and the mutants of the units in CI. The
-equivalence proofs of four mutant rows run in `make mutants-equiv`, outside
-CI. `.ci/run` installs what it needs and calls it. `make synth`
-synthesizes the full top; it runs outside CI. So does `make eqcheck`, which
-synthesizes the units of the core one at a time and proves each netlist
-equivalent to its RTL (see `tools/README.rst`).
+The test command is `make ci`, which runs lint (Verilator and slang) and
+the elaboration check on both builds, the tests in both simulators and the
+mutants of the units in CI. `.ci/run` installs what it needs and calls it.
+Outside CI, `make test-long` runs `top_acq_if0`, the full 20 ms capture and
+search at the top level (about five minutes), `make mutants-equiv` proves
+the equivalence rows of the mutant table, `make synth` synthesizes the full
+top (`TOP=compact` the compact one), and `make eqcheck` proves unit netlists
+equivalent to their RTL (see `tools/README.rst`).
 
 ## Measured results
 
@@ -83,15 +109,20 @@ measured and unmeasured targets is in
 
 | Target | Limit | Measured | Where |
 | --- | --- | --- | --- |
-| Phase error of a 3rd-order PLL at BN = 18 Hz, T = 1 ms, 98 m/s³ jerk at L1 | 13.82° to 16.89° (15.35° ± 10%) | 15.60° | `tracking_jerk_1ms`, `make test` |
+| Phase error of a 3rd-order PLL at BN = 18 Hz, T = 1 ms, 98 m/s³ jerk at L1, host gain set | 13.82° to 16.89° (15.35° ± 10%) | 15.60° | `tracking_jerk_1ms`, `make test` |
+| The same with the gain unit's set | 13.82° to 16.89° | 16.07° | `tracking_jerk_gain`, `make test` |
 | The same at T = 20 ms, reported only | none | 15.35° | `tracking_jerk_20ms`, `make test` |
 | 64 channels dumping on one sample: last sample of the epoch to the NCO update at its bank | 768 cycles (2 µs) | 358 cycles (0.93 µs) | `top_loop_updates`, `make test` |
 | Update rate of the tracking datapath, 64 channels on aligned epochs | one per 4 cycles | one per 4.00 cycles, worst latency 88 cycles | `tracking_throughput`, `make test` |
-| Closed-loop noise bandwidth of every programmed gain set | within 3% of BN | +2.00% to +2.30% | `tracking_bandwidth`, `make test` |
-| One C/A channel closing its own loops (FLL, then FLL-assisted PLL) on a Doppler ramp | rms phase below 15° | 3.6° | `top_closed_loop`, `make test-sim` |
-| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis | 0 ps or more | +97.1 ps (epoch sums of the tracking datapath), no failing endpoint | `make synth` |
-| Size of the full build after synthesis | none | 1,056,647 cells, 276,880 of them registers, 209,731 µm² | `make synth` |
-| Unit netlists equivalent to their RTL (14 units, all eight correlator banks) | all proved | 21 of 21 proofs pass | `make eqcheck` |
-| Planted faults (deliberate test bugs) in six units | every row closed | 24 killed by their tests, 4 proved equivalent, 2 waived with reasons | `make mutants`, `make mutants-equiv` |
-| C/N0 within 1 dB from 25 to 45 dB-Hz after 1 s | 1 dB | not measured, the C/N0 estimator is not built | |
-| 1-sigma phase jitter at 30 dB-Hz against the floating-point model, 3-state PLL at BN = 10 Hz, T = 20 ms | 0.5° | 6.1054° against 6.1057°, difference -0.0004° | `tracking_jitter_30dbhz`, `make test` |
+| Closed-loop noise bandwidth of every host gain set | within 3% of BN | +2.00% to +2.30% | `tracking_bandwidth`, `make test` |
+| Closed-loop noise bandwidth of the gain unit's own sets | within 3% of BN | +1.95% to +2.05% | `gain_checks_bandwidth`, `tracking_gain_bandwidth`, `make test` |
+| Gain unit, all 64 channels asking at once | 384,000 cycles (one epoch) | 293,248 cycles worst case | `gain_checks_budget`, `make test` |
+| C/N0 within 1 dB from 25 to 45 dB-Hz after 1 s | 1 dB | met from 35 to 45 dB-Hz on every signal kind; missed by single estimates at 25 dB-Hz (RMS 0.37 to 0.84 dB) and by one channel of 20 on E1-C and the L5 pilot at 30 dB-Hz | `lock_cn0_stats`, `make test` |
+| 1-sigma phase jitter at 30 dB-Hz against the floating-point model, 3-state PLL at BN = 10 Hz, T = 20 ms | 0.5° | 6.1054° against 6.1057° | `tracking_jitter_30dbhz`, `make test` |
+| The same on a gain-unit set (T = 20 ms) | 0.5° | 5.7178° against 5.7181° | `tracking_jitter_gain`, `make test` |
+| One C/A channel closing its own loops (FLL, then FLL-assisted PLL) on a Doppler ramp | rms phase below 15° | 3.6° | `top_closed_loop`, `make test` |
+| CW jammer swept ±100 kHz across a tracked C/A channel, notch filters on | phase lock held | 7.0° rms, 15.6° peak (40.5° rms and a slip with the filters off) | `top_notch_sweep`, `top_notch_sweep_off`, `make test` |
+| Full GPS C/A search (2,046 cells, 21 bins, ten 1 ms sums) | about 1.7 million cycles (4.5 ms) | 1,719,679 cycles (4.48 ms) | `acq_full_ca`, `make test` |
+| GPS C/A acquired at an L1 IF of 0, 1 MHz and 2.046 MHz | half a chip, one bin | exact cell, Doppler 120 to 240 Hz off in 500 Hz bins | `top_acq_if0` (`make test-long`), `top_acq_if1m`, `top_acq_if2m` (`make test`) |
+| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | SYNTH_SLACK | `make synth` |
+| Size of the full build after synthesis | none | SYNTH_SIZE | `make synth` |
