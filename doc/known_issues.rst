@@ -9,32 +9,23 @@ and is reported, but its failure does not fail the run.
 Features not built yet
 ----------------------
 
-* The acquisition engine. Its register region answers SLVERR and its code
-  RAM port is reserved.
-* The two adaptive notch filters of input conditioning. Their place in the
-  chain is a pass-through stage.
-* The gain unit (T_opt and BN_opt power laws, PIF mapping with its
-  correction table, Riccati recursion, FLL alpha_opt, q_a from the aided
-  jerk). Gain sets are programmed by the host in the fixed-gain mode.
-* The lock and quality unit (C/N0 estimator, phase-lock, false-lock and
-  cycle-slip detectors, bit and secondary-code sync, the mode state
-  machine). Bit sync is given by a register, and mode changes are made by the
-  host loading a new gain set.
 * The aiding port. ``s_axis_aid_tready`` is held low and records are
-  ignored. The aiding term of the carrier NCO exists and stays zero.
+  ignored. The aiding term of the carrier NCO exists and stays zero, and
+  tracking's aided-jerk input is held inactive by the core, so the gain unit
+  takes q_a from its ``GAIN_JERK`` register.
 * The L1 to L5 handover.
-* The compact build (24 channels, L1 only, APB registers, record FIFO). The
-  core is parameterized for it, but the APB slave, the record FIFO and its
-  top are not written.
 * Line and branch coverage, formal proofs and the full mutant set, which
   join CI once every unit runs at the top level.
-* Place and route (``make pnr``) has not been run.
-* ``make eqcheck`` proves 14 units, each synthesized as its own top,
-  equivalent to their RTL, all eight correlator banks among them. The
-  netlist of the full top from ``make synth`` is not proved, and neither is
-  the logic of the core, the tracking unit and the top outside these units
-  (the reset synchronizer and the per-bank copies of the broadcasts, for
-  example).
+* Place and route (``make pnr``) has not been run. The acquisition engine in
+  particular has not been placed: the tail of its noncoherent ring runs from
+  lane 0 to lane 511 and needs the lanes folded in placement.
+* ``make eqcheck`` was run on each unit's own RTL before the units were
+  merged (the fourteen units of the earlier build, all eight correlator
+  banks, the epoch sums, start picker, track registers and sync of tracking,
+  and the seven units of the acquisition engine). It has not been run on the
+  merged RTL, and the gain and lock units, the notch filters and the compact
+  build's units are not in its list. The netlist of a full top is not
+  proved.
 
 Targets
 -------
@@ -46,110 +37,128 @@ Targets
    * - Target
      - State
    * - C/N0 within 1 dB from 25 to 45 dB-Hz after 1 s
-     - Missed after two attempts on the lock unit alone
-       (``lock_cn0_stats``, ``make test-sim``). At 25 dB-Hz the RMS errors
-       are 0.37 dB (GPS C/A), 0.63 dB (E1-B), 0.59 dB (E1-C), 0.84 dB (L5
-       pilot) and 0.68 dB (L5 data), with 15 to 18 of 20 channels within
-       1 dB on all but GPS C/A. At 30 dB-Hz one E1-C and one L5 pilot
-       channel of 20 are 1.06 dB off. With the noise of
-       ``make test-verilator`` GPS C/A misses too (0.53 dB, 18 of 20). The
-       half product used without secondary sync is within 0.08 dB of the
-       Cramer-Rao bound of its inputs, which is itself 0.56 dB (E1) and
-       0.77 dB (L5) at 25 dB-Hz, so no estimator of that kind meets the
-       target there in every channel while the sign can change every epoch
-       (E1-B, and the pilots and L5 data before secondary sync). The issue
-       is closed as a miss
+     - Missed after two attempts. On the lock unit alone
+       (``lock_cn0_stats``, ``make test``) every estimate from 35 to
+       45 dB-Hz is within 1 dB on GPS C/A, E1-B, E1-C, the L5 pilot and L5
+       data. At 30 dB-Hz one channel of 20 is 1.06 dB off on E1-C and on
+       the L5 pilot. At 25 dB-Hz the RMS errors are 0.37 dB (GPS C/A),
+       0.63 dB (E1-B), 0.59 dB (E1-C), 0.84 dB (L5 pilot) and 0.68 dB (L5
+       data), with 15 to 18 of 20 channels within 1 dB on all but GPS C/A.
+       Inside tracking (``tracking_cn0_target``) 23 of 25 figures are within
+       1 dB, and the E1 pilot before secondary sync (-1.63 dB) and the L5
+       pilot (-1.19 dB) at 25 dB-Hz miss. The half product used without
+       secondary sync is within 0.08 dB of the Cramer-Rao bound of its
+       inputs, which is itself 0.56 dB (E1) and 0.77 dB (L5) at 25 dB-Hz, so
+       no estimator of that kind meets the target there in every channel
+       while the sign can change every epoch (E1-B, and the pilots and L5
+       data before secondary sync). The derivation is in the lock unit's
+       design notes
    * - 1-sigma phase jitter at 30 dB-Hz within 0.5 degrees of the
        floating-point model
-     - Met with a 3-state PLL at T = 20 ms and BN = 10 Hz. The RTL loop
-       gives 6.1054 degrees and the floating-point loop 6.1057 degrees on
-       the same noise, a difference of -0.0004 degrees
-       (``tracking_jitter_30dbhz``, ``make test``)
+     - Met, with a host set (6.1054 degrees against 6.1057,
+       ``tracking_jitter_30dbhz``) and with a gain-unit set (5.7178 degrees
+       against 5.7181, ``tracking_jitter_gain``), ``make test``
    * - 384 MHz at the ASAP7 slow corner
-     - Met after synthesis with +97.1 ps of setup slack (``make synth``).
-       Place and route has not been run, so the figure leaves out real
-       wires and the clock tree, and hold has not been timed. The slack
-       moves between builds of nearly the same RTL: two earlier builds
-       gave +29.6 ps and +139.1 ps
+     - Met after synthesis of the full build with +42.5 ps of setup slack,
+       worst in the epoch pipeline of the lock unit (``make synth``). Place
+       and route has not been run, so the figure leaves out real wires and
+       the clock tree, and hold has not been timed. The slack moves between
+       builds of nearly the same RTL: earlier builds gave +97.1, +66.7 and
+       +14.9 ps, and one build with an earlier notch filter pair missed by
+       96.5 ps before that pair was pipelined further
 
 Failing tests
 -------------
 
 * ``test:lock_cn0_stats`` requires every one of 20 estimates per kind and
-  level to be within 1 dB after 1 s, and fails at 25 dB-Hz (and in one
-  channel of E1-C and of the L5 pilot at 30 dB-Hz), as given under Targets.
+  level to be within 1 dB after 1 s, and fails at 25 dB-Hz and in one
+  channel of E1-C and of the L5 pilot at 30 dB-Hz, as given under Targets.
 * ``test:lock_cn0`` and ``test:lock_cn0_presync`` check one estimate per
-  signal kind and level against the same 1 dB. Both pass in
-  ``make test-sim``. In ``make test-verilator``, whose random sequence
-  differs, the L5 data estimate at 25 dB-Hz is off by -2.25 dB and -1.06 dB.
-  That is the spread given under Targets.
-* ``test:tracking_command_burst`` drives 64 start commands on consecutive
-  cycles into ``lgn_tracking``, which trips the loop engine's start-overflow
-  assertion. The tracking interface now requires starts at least four
-  cycles apart, and channel control issues at most one command per register
-  access, so the block never sees such a burst. The test is kept as written.
-* ``test:tracking_ramp_515`` fails on one of its two channels (GPS C/A at
-  40 dB-Hz on a 515 Hz/s ramp). The rate state of the start-up PLL (``T`` =
-  1 ms, ``BN`` = 50 Hz) still swings by 100 to 250 Hz/s around the true
-  rate after ``PULLIN_TIME`` of lock, as a probe that printed the NCO rate
-  showed, and the one-epoch adaptive PLL (16 to 24 Hz of ``BN`` in
-  ``tracking_gain_bandwidth``) takes it over with a rate error near
-  120 Hz/s. The phase then drifts to
-  about 50 degrees, ``PLD_OFF`` ends the lock claim and the channel falls
-  back, and the re-entries that follow cycle (see the weakness on re-entry
-  below). The channel ends 2.1 Hz off with 33.6 degrees rms phase. A probe
-  with ``PLD_OFF`` at 0 passed this test but failed ``tracking_cn0_dip``, so
-  it was not taken.
-* ``test:tracking_weak_adaptive`` starts a channel at 30 dB-Hz. The pull-in
-  FLL at one epoch (0.5 ms halves, 10 Hz) is below its threshold there: in
-  the failing run it ran 174 Hz off with a rate of -1,950 Hz/s within
-  240 ms, PllStart never claimed lock, and the channel went to Fallback and
-  was lost, so ``T`` never rose. A pull-in with longer FLL halves at low
-  C/N0 is not specified.
+  signal kind and level against the same 1 dB. Both pass in the four-state
+  simulator. In Verilator, whose random sequence differs, the L5 data
+  estimate at 25 dB-Hz is off by -2.25 dB and -1.06 dB, within the spread
+  given under Targets.
+* ``test:tracking_cn0_target`` misses 1 dB at 25 dB-Hz where the half
+  product is used (E1 pilot before secondary sync -1.63 dB, L5 pilot
+  -1.19 dB). The other 23 figures are within 0.75 dB.
+* ``test:top_notch_sweep_off`` is the comparison run of ``top_notch_sweep``
+  with the notch filters off. The swept tone breaks phase lock (40.5 degrees
+  rms, the carrier count 1.2 cycles off), which is the outcome the run
+  reports, so its lock checks fail by design of the comparison.
+ADAPTIVE_FAILS
 
 Weaknesses
 ----------
 
-* Re-entry from Fallback is weak. The Fallback FLL runs at the adaptive
-  row's Table V bandwidth (0.24 to 2.3 Hz in ``tracking_gain_bandwidth``),
-  which does not settle in the ``PULLIN_TIME`` of 75 ms that re-entry waits,
-  so the one-epoch PLL often re-enters 10 to 35 Hz off, claims no lock and
-  falls back at ``LOCK_TIMEOUT``. ``tracking_cn0_dip`` passes, but its
-  channel cycles between Adaptive and Fallback about every 0.5 s before
-  the dip, which the test does not check.
-* ``tracking_adaptive_data`` and ``tracking_adaptive_pilot`` pass on the
-  noise of their own channels. The other seeds that failed before the FLL
-  assist and the false-lock exit (channels 9 and 11 for the data test, 7
-  and 9 for the pilot test) were not run again.
-* The epoch dump FIFOs are flops, eight banks of eight dumps of 724 bits
+ADAPTIVE_WEAK
+* Adaptive operation is tested inside tracking on the correlation-domain
+  plant with one fixed noise seed, mostly one or two channels per test. The
+  pending-set drops of adaptive operation are not checked. The continuity
+  check of those runs is a bound of 100 Hz between consecutive NCO updates,
+  not a check at each change of T or gain, and there is no separate
+  carrier-phase check. The adaptive tests run in the four-state simulator
+  only.
+* The lock unit's secondary search decides on hard sign changes and runs
+  only from ``SEC_CN0`` (28 dB-Hz). Near 30 dB-Hz on 1 ms epochs a failed
+  first window can cost a full turn of the code before it declares.
+* After a sudden loss of signal the C/N0 meter takes about 3.5 s to fall from
+  40 dB-Hz below ``LOST_CN0``, so Lost comes about 4.7 s after the loss.
+* The C/N0 noise term assumes a small residual frequency error (0.1 dB low
+  at 2.5 Hz on 4 ms epochs at 45 dB-Hz).
+* The lock unit ignores a host ``SEC_CORRECT``, so in adaptive operation a
+  host correction does not end the secondary search.
+* Bit sync on a data component with a secondary code is declared only when
+  the bit period equals the code length.
+* Warm Kalman solves of quiet channels at high C/N0 take 36 to 48
+  iterations, and some stop at the limit of 48, so the limit flag and
+  ``GAIN_LIMIT`` fire in normal operation. The next solve continues from
+  the stored covariance.
+* The gain unit computes q_a with the T of the last set it sent. A set that
+  the pending slot drops leaves that T in use until the next set.
+* A level check that moves every channel's q_a level in one epoch could
+  exceed the one-epoch budget of the gain unit. It has not been measured.
+* Channel control keeps the start parameters, correction amounts,
+  generations and start fields of 64 channels in flops (25,792 register
+  bits after synthesis). Moving the configuration into the banks did not
+  make the block smaller, because the configuration bits moved rather than
+  went away.
+* The start picker of tracking holds the start values of every channel in
+  about 10,900 flops. A RAM version was not tried.
+* Every unit must answer a register access within 64 cycles. This is
+  asserted in simulation only, and there is no time-out, so a unit that
+  broke the bound would still hold the register slave.
+* Mutant rows M58 and M59 (``lgn_record_fifo.sv``) and M66 (``lgn_notch.sv``)
+  are open. Each changes the reset value of a register that is loaded before
+  it is read, and the equivalence script refuses lines in reset branches, so
+  the ``notch`` and ``compact`` units are not in CI's mutant run.
+* ``NOTCH_FREQ`` is one snapshot of the filter's zero and carries its
+  jitter. Software should average several reads.
+* ``notch_jump`` and ``notch_close`` run with pole and step settings of 6,
+  because at the reset settings of 8 they drift further from the model.
+* The compact build's elaboration check reports reads of 24-entry
+  per-channel arrays with 5-bit channel indices (SV-276 warnings) in channel
+  control, the tracking units and the record builder. Channel numbers of 24
+  and above never reach them, because the register block refuses those
+  channels, but the netlist would give any value there.
+* The epoch dump FIFOs are flops, eight banks of eight dumps of 725 bits
   (about 47,000 registers), as the architecture asks. A shared RAM would be
   far smaller but needs staging for up to eight pushes per cycle.
-* The channel configuration registers of 64 channels are flops (about
-  45,000 bits).
+* Only the L1 instance of input conditioning is tested at unit level. The L5
+  instance is the same module at another register base.
 * The code RAM grants in the cycle of the request, so request to grant is a
   combinational path through the arbiter.
 * The macro simulation models corrupt the array on an unknown address or
   write enable, and no test drives that case.
-* Only the L1 instance of input conditioning is tested at unit level. The L5
-  instance is the same module at another register base.
 * A memory-code start that waits for its code words is tested with one
   channel whose words arrive one sample late (``top_mem_start_late``). A
   start that waits many samples, as when several banks start at once, is
   not tested.
-* A host ``SEC_CORRECT`` within the last 70 samples of an epoch can leave
-  that epoch's dump with the secondary bit of the old index. An assertion
-  reports it. Corrections carried by NCO updates are not affected.
 * Channel control counts a channel as idle only when the bank shows the idle
   state and the generation of the last command it issued. A future handover
   that changes the generation must also go through channel control.
 * The per-bank copies of the sample bus and of the command and update
   broadcasts are equivalent registers that synthesis must not merge. This
   has not been checked in the netlist.
-* A register access to a unit that never answers holds the AXI4-Lite slave
-  forever. There is no time-out.
-* The loop engine steps its bit count by the epoch difference of
-  consecutive dumps. A loss of ``Pb`` or more epochs in a row leaves the bit
-  phase wrong until the channel is restarted.
 * The estimator leaves out the change of NCO rate over the 80 samples
   between the dump and the apply sample (below 10^-3 Hz at the specified
   dynamics).
@@ -158,9 +167,6 @@ Weaknesses
   aiding rule asks for both.
 * The aiding frequency word (32 bits at 2^-48 cycles/sample) reaches only
   about 366 Hz. It must be widened when the aiding unit is built.
-* The measurement unit takes each channel's very-early spacing on its own
-  port from the configuration, because ``meas_shadow_t`` has no field for
-  it.
 * The banks must present their measurement shadows within 32 cycles of the
   measurement sample. Only the top-level record tests run the measurement
   unit against the bank RTL.
@@ -176,5 +182,6 @@ Weaknesses
   arrive at one phase of the slot count, which never puts the pass of the
   last sample of an epoch among the passes a stop discards. The other
   top-level tests keep commands 40 samples from epoch ends.
-* No test starts a channel with the reset ``CFG``, so the taps and epochs
-  that the channel interface gives for spacings of zero are not simulated.
+* ``top_acq_if0``, the full 20 ms capture and search at the top level, takes
+  about five minutes and runs only in ``make test-long``, outside CI. The
+  21-bin C/A budget is measured at unit level by ``acq_full_ca``.

@@ -70,8 +70,13 @@ What the RTL does today:
 - Measurement latch of all channels on one sample, 128-byte measurement and
   dump records, and an AXI4 DMA ring writer with eight outstanding bursts
   (full build) or a 64-record FIFO read through APB (compact build).
-- AXI4-Lite (full) or APB (compact) registers, every unit answering within
-  64 cycles, one level interrupt, and C register headers in `sw/`.
+- AXI4-Lite (full) or APB (compact) register slave over one shared
+  sequencer, every unit answering within 64 cycles, one level interrupt,
+  and C register headers in `sw/` (`lgn_regs_compact.h` for the compact
+  build).
+- Compact build `lgn_gnss_compact_top`: 24 channels in three banks, L1/E1
+  only, acquisition, no notch filters or aiding port, APB registers and a
+  64-record FIFO read through APB.
 
 Not built yet, and listed in [doc/known_issues.rst](doc/known_issues.rst):
 the aiding port (its AXI4-Stream input is held inactive, with
@@ -93,10 +98,11 @@ the aiding port (its AXI4-Stream input is held inactive, with
 The test command is `make ci`, which runs lint (Verilator and slang) and
 the elaboration check on both builds, the tests in both simulators and the
 mutants of the units in CI. `.ci/run` installs what it needs and calls it.
+`make lint` and `make elab` check both builds.
 Outside CI, `make test-long` runs `top_acq_if0`, the full 20 ms capture and
 search at the top level (about five minutes), `make mutants-equiv` proves
 the equivalence rows of the mutant table, `make synth` synthesizes the full
-top (`TOP=compact` the compact one), and `make eqcheck` proves unit netlists
+top (`TOP=compact` the compact one, `TOP=notch` one notch filter pair), and `make eqcheck` proves unit netlists
 equivalent to their RTL (see `tools/README.rst`).
 
 ## Measured results
@@ -124,5 +130,6 @@ measured and unmeasured targets is in
 | CW jammer swept ±100 kHz across a tracked C/A channel, notch filters on | phase lock held | 7.0° rms, 15.6° peak (40.5° rms and a slip with the filters off) | `top_notch_sweep`, `top_notch_sweep_off`, `make test` |
 | Full GPS C/A search (2,046 cells, 21 bins, ten 1 ms sums) | about 1.7 million cycles (4.5 ms) | 1,719,679 cycles (4.48 ms) | `acq_full_ca`, `make test` |
 | GPS C/A acquired at an L1 IF of 0, 1 MHz and 2.046 MHz | half a chip, one bin | exact cell, Doppler 120 to 240 Hz off in 500 Hz bins | `top_acq_if0` (`make test-long`), `top_acq_if1m`, `top_acq_if2m` (`make test`) |
-| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | SYNTH_SLACK | `make synth` |
-| Size of the full build after synthesis | none | SYNTH_SIZE | `make synth` |
+| Planted faults (deliberate test bugs) in the nine units whose mutants run in CI | every row closed | 47 killed by their tests, 5 proved equivalent, 2 waived with reasons | `make mutants`, `make mutants-equiv` |
+| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | +42.5 ps (epoch pipeline of the lock unit), no failing endpoint | `make synth` |
+| Size of the full build after synthesis | none | 1,608,739 cells, 402,278 of them registers, 319,832 µm² | `make synth` |
