@@ -85,12 +85,68 @@ Failing tests
   with the notch filters off. The swept tone breaks phase lock (40.5 degrees
   rms, the carrier count 1.2 cycles off), which is the outcome the run
   reports, so its lock checks fail by design of the comparison.
-ADAPTIVE_FAILS
+* ``test:tracking_ramp_515`` fails on one of its two channels (GPS C/A at
+  40 dB-Hz on a 515 Hz/s ramp). It has been seen to end 2.1 Hz off with
+  33.6 degrees rms phase. In ``make test-sim`` it passes narrowly: both
+  channels fall back within 120 ms of first entering Adaptive and then
+  cycle between Adaptive and Fallback, and channel 0 ends 1.44 Hz off
+  against the 2 Hz limit. The rate state of the start-up PLL (``T`` =
+  1 ms, ``BN`` = 50 Hz) still swings by 100 to 250 Hz/s after
+  ``PULLIN_TIME`` of lock, and the one-epoch adaptive PLL takes it over
+  with a rate error near 120 Hz/s, slips and falls back. A probe with ``PULLIN_TIME`` at 250 ms
+  (the PllStart hold) and the 10 Hz pull-in bandwidth entered Adaptive once
+  on both channels and stayed there, and ``tracking_boost`` and
+  ``tracking_jerk_gain`` then entered Adaptive once as well. The same
+  probe failed ``tracking_cn0_dip`` (see the re-entry weakness below), and
+  the Fallback wait that ``lock_modes`` and ``lock_mode_timeout`` check is
+  the same register, so the hold needs a register of its own before it can
+  be taken.
+* ``test:tracking_weak_adaptive`` starts a channel at 30 dB-Hz. The pull-in
+  FLL at one epoch (0.5 ms halves, 10 Hz) is below its threshold there.
+  With ``sigma2`` of the gain unit's one-state FLL at 30 dB-Hz (about
+  4 x 10^5 Hz^2) a 10 Hz loop updated every 1 ms carries about 90 Hz rms of
+  frequency noise. In the failing run it ran 174 Hz off with a rate of
+  -1,950 Hz/s within 240 ms, PllStart never claimed lock, and the channel
+  went to Fallback and was lost, so ``T`` never rose. Probes with a
+  pull-in bandwidth of 2 or 3 Hz passed the test, but only through
+  Fallback, because the start-up PLL at 30 dB-Hz sits at the 0.30
+  threshold of ``PLD_ON`` and never claimed lock. At 3 Hz ``tracking_boost``
+  and ``tracking_jerk_gain`` failed, because the pull-in loop no longer
+  follows their dynamics, and ``tracking_cn0_dip`` failed as well. A pull-in bandwidth that follows
+  C/N0, or a longer FLL segment at low C/N0, is not specified.
+* ``test:tracking_lost_stop`` fails in ``make test-sim``. At 10 dB-Hz the
+  C/N0 of the lock status word is at 20 dB-Hz or more in 1,680 of 2,999
+  epochs 3 to 5 s after the drop, so the low time restarts and the channel
+  is lost only at epoch 7,686. The test requires no update in its last 500
+  epochs, which start at 7,500.
+* ``test:tracking_gain_bandwidth`` fails in ``make test-sim`` on its
+  update-step check. All 22 loops that it measures are within 3% of their
+  ``BN``, but the NCO frequency of channel 2 steps by 100.93 Hz between two
+  updates, over the 100 Hz bound of the adaptive checks, and that channel
+  ends lost. The cause has not been traced.
 
 Weaknesses
 ----------
 
-ADAPTIVE_WEAK
+* Re-entry from Fallback is weak. The Fallback FLL runs at the adaptive
+  row's Table V bandwidth (0.24 to 2.3 Hz in ``tracking_gain_bandwidth``),
+  which does not settle in the ``PULLIN_TIME`` of 75 ms that re-entry waits,
+  so the one-epoch PLL often re-enters 10 to 35 Hz off, claims no lock and
+  falls back at ``LOCK_TIMEOUT``. In a probe trace at 30 dB-Hz after the
+  dip of ``tracking_cn0_dip``, the one-epoch Fallback FLL left 10 to 20 Hz
+  of wander, which the adaptive PLL at ``T`` = 5 ms did not pull in.
+  ``tracking_cn0_dip`` passes only by the end of its trace. Its channel
+  cycles between Adaptive and Fallback about every 0.5 s before the dip,
+  falls back six times in the 4 s after it, and happens to end in Adaptive
+  1.88 Hz off against the 2 Hz limit. Every probe that changed the trajectory before the dip (a Fallback
+  FLL at the pull-in bandwidth, a 3 Hz pull-in, a 250 ms PllStart hold)
+  failed it. A Fallback at the fitted ``T`` once bit sync is held would
+  cut the variance of the FLL noise at 30 dB-Hz about 40 times at
+  ``T`` = 5 ms and is the candidate fix.
+* ``tracking_adaptive_data`` and ``tracking_adaptive_pilot`` pass on the
+  noise of their own channels. The other seeds that failed before the FLL
+  assist and the false-lock exit (channels 9 and 11 for the data test, 7
+  and 9 for the pilot test) were not run again.
 * Adaptive operation is tested inside tracking on the correlation-domain
   plant with one fixed noise seed, mostly one or two channels per test. The
   pending-set drops of adaptive operation are not checked. The continuity
