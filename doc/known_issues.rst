@@ -107,6 +107,15 @@ Failing tests
   was lost, so ``T`` never rose. A pull-in with longer FLL halves at low
   C/N0 is not specified.
 
+* ``test:top_adaptive_modes`` fails on its GPS C/A channel at 45 dB-Hz.
+  After 30 ms of PullIn at 25 Hz the start-up PLL (3 states, ``BN`` =
+  50 Hz) lets the carrier phase wander from 54 up to 78 degrees off the
+  signal, through 0 and on to -27 degrees over the next 80 ms, so phase lock
+  is not claimed by epoch 112 and the channel never reaches Adaptive. A
+  50 Hz loop would hold within a few degrees at this C/N0. The E1 style
+  channel of the same run claims lock at epoch 80 and reaches Adaptive at
+  epoch 109.
+
 Weaknesses
 ----------
 

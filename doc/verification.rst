@@ -278,6 +278,23 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        measurement record, with its carrier count against the signal's
        accumulated phase
      - reference model, front-end signal, bounds from ``loop_budget.py``
+   * - ``top_adaptive_modes``
+     - A GPS C/A channel (LFSR code, data bits) and an E1 style channel
+       (1,023-chip BOC memory codes for data and pilot, 25-chip secondary
+       code on the tracked pilot, epochs of 1 ms) at 45 dB-Hz, both started
+       in adaptive operation with the gain and lock units enabled and no
+       host gain set. ``PULLIN_TIME`` is 30 ms with the pull-in FLL at
+       25 Hz (three time constants), ``CN0_CFG`` has ``A`` = 7 and ``NS`` =
+       16 ms. Records are read every 16 ms until epoch 96 has passed, so
+       the run ends at epoch 112. Each measurement record must give
+       the mode sequence PullIn, PllStart, Adaptive, with no change before
+       ``PULLIN_TIME`` and no Adaptive before twice that, phase lock and no
+       false lock in Adaptive, and the loop mode and ``T`` of each state.
+       C/N0 is checked from epoch 64 in the records and in ``LOCK_STATE`` at
+       the end. NCO words of every record are compared with the reference
+       model, and in Adaptive the carrier count and frequency with the signal,
+       using the bounds of ``top_closed_loop`` scaled to the epoch
+     - reference model, front-end signal, specification
    * - ``top_loop_updates``
      - 64 channels on aligned epochs with a host gain set (1-state FLL,
        1-state DLL, loop on) and a 25 Hz carrier error: every dump with the
@@ -665,6 +682,43 @@ which rules out a cycle slip, and its frequency within 300 Hz of the
 signal's. ``UPDATE_LATE_COUNT`` and the ``UPDATE_LATE`` status bit must stay
 zero, and every update must reach the update stream less than 640 cycles
 (80 samples) after the last sample of its epoch.
+
+Adaptive-mode test
+------------------
+
+``top_adaptive_modes`` leaves both loops to the gain unit and the mode
+machine. Unlike ``top_closed_loop`` it cannot scale the scenario to a short
+epoch, because the gain unit designs its loops for an epoch of whole
+milliseconds (``GAIN_CHAN_CFG``) at 48 MHz. On a 63-chip epoch its gains
+would close each loop 16 times too slowly, and the rate state 260 times. The codes therefore
+have their full 1,023 chips, each epoch is 48,000 samples, and the run has to
+be short in epochs: the lock unit's timers are cut instead. The E1 style
+channel uses 1,023-chip memory codes with 1 ms epochs (``LOCK_CFG`` code 0)
+for the same reason, so the 4 ms epoch of a real E1 channel is not covered.
+
+The two signals share the L1 band. Their codes cross-correlate at about
+1/1,023 in power, which at 45 dB-Hz adds up to 0.25 dB of noise to each
+channel, and the model's C/N0 leaves that out. The E1 data code is the pilot
+code multiplied chip by chip with +1, -1, +1, and so on, so that data and
+pilot cancel in each half epoch and the data symbols do not show up as noise
+in the pilot's C/N0.
+
+The model's C/N0 is that of the tracked component in the front-end model,
+with the quantizer's 1/12 LSB^2 added to the noise of each rail. It is 44.91
+dB-Hz for both channels. The specification's target is 1 dB after 1 s, with
+the meter summing 1,024 epochs. This run has 64 to 96 epochs, where the
+noise sum alone spreads by 4.34/sqrt(n) dB (one sigma), so the check uses
+the larger of 1 dB and three times that spread: 1.63 dB at epoch 64 and
+1.33 dB at epoch 96, plus one quarter-dB step for the lock status word. The
+1 dB target itself is therefore not measured here.
+
+The test fails (see :doc:`known_issues`). The E1 style channel claims phase
+lock at epoch 80 and enters Adaptive at epoch 109, where its carrier count
+holds within 0.002 cycle. The GPS C/A channel enters PllStart at epoch 30 but
+claims no lock by epoch 112, and its carrier phase wanders between -27 and
++78 degrees of the signal meanwhile. Both read C/N0 within 0.5 dB of the model
+(44.81 and 44.44 dB-Hz against 44.91 dB-Hz in ``LOCK_STATE``). The run took
+10.7 minutes in ``make test-sim``.
 
 Notch filter unit tests
 -----------------------

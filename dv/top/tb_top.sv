@@ -692,6 +692,7 @@ module tb_top;
   `include "top_review_tests.svh"
   `include "top_acq_tests.svh"
   `include "top_notch_tests.svh"
+  `include "top_adaptive_tests.svh"
 
   initial begin
     string test;
@@ -738,6 +739,7 @@ module tb_top;
     if (!handled) run_review_test(test, handled);
     if (!handled) run_acq_test(test, handled);
     if (!handled) run_notch_test(test, handled);
+    if (!handled) run_adaptive_test(test, handled);
     if (!handled) run_test(test);
     drain_and_finish();
   end
