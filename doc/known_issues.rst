@@ -114,7 +114,9 @@ Failing tests
   is not claimed by epoch 112 and the channel never reaches Adaptive. A
   50 Hz loop would hold within a few degrees at this C/N0. The E1 style
   channel of the same run claims lock at epoch 80 and reaches Adaptive at
-  epoch 109.
+  epoch 109. A probe with the reset values of ``GAIN_PULLIN_BW`` and
+  ``PULLIN_TIME`` (10 Hz, 75 ms) showed the same wander on both channels,
+  up to 48 and 54 degrees within 20 ms of entering PllStart.
 
 Weaknesses
 ----------
