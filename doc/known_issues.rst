@@ -125,6 +125,17 @@ Failing tests
   updates, over the 100 Hz bound of the adaptive checks, and that channel
   ends lost. The cause has not been traced.
 
+* ``test:top_adaptive_modes`` fails on its GPS C/A channel at 45 dB-Hz.
+  After 30 ms of PullIn at 25 Hz the start-up PLL (3 states, ``BN`` =
+  50 Hz) lets the carrier phase wander from 54 up to 78 degrees off the
+  signal, through 0 and on to -27 degrees over the next 80 ms, so phase lock
+  is not claimed by epoch 112 and the channel never reaches Adaptive. A
+  50 Hz loop would hold within a few degrees at this C/N0. The E1 style
+  channel of the same run claims lock at epoch 80 and reaches Adaptive at
+  epoch 109. A probe with the reset values of ``GAIN_PULLIN_BW`` and
+  ``PULLIN_TIME`` (10 Hz, 75 ms) showed the same wander on both channels,
+  up to 48 and 54 degrees within 20 ms of entering PllStart.
+
 Weaknesses
 ----------
 
