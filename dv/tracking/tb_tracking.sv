@@ -1747,27 +1747,27 @@ module tb_tracking;
     @(posedge clk);
 
     case (test_name)
-      "loop_forms": test_loop_forms();
-      "jerk_1ms": test_jerk(1, 1, "jerk_1ms");
-      "jerk_1ms_host": test_jerk(1, 1, "jerk_1ms_host");
-      "jerk_20ms": test_jerk(20, 0, "jerk_20ms");
-      "false_lock": test_false_lock();
-      "fll_pullin": test_fll_pullin();
-      "t_change": test_t_change();
-      "restart": test_restart();
-      "throughput": test_throughput(64, 40, 8);
-      "command_burst": test_throughput(64, 4, 0);
-      "reentry": test_reentry();
-      "l5_data_host": test_l5_data_host();
-      "lost_epochs": test_lost_epochs();
-      "registers": test_registers();
-      "random_mix": test_random_mix();
-      "aiding": test_aiding();
-      "bandwidth": test_bandwidth();
-      "jitter_30dbhz": test_jitter();
-      "adaptive": test_adaptive();
-      "adaptive_pilot": test_adaptive_pilot();
-      "adaptive_data": test_adaptive_data();
+      "loop_forms": fork test_loop_forms(); join
+      "jerk_1ms": fork test_jerk(1, 1, "jerk_1ms"); join
+      "jerk_1ms_host": fork test_jerk(1, 1, "jerk_1ms_host"); join
+      "jerk_20ms": fork test_jerk(20, 0, "jerk_20ms"); join
+      "false_lock": fork test_false_lock(); join
+      "fll_pullin": fork test_fll_pullin(); join
+      "t_change": fork test_t_change(); join
+      "restart": fork test_restart(); join
+      "throughput": fork test_throughput(64, 40, 8); join
+      "command_burst": fork test_throughput(64, 4, 0); join
+      "reentry": fork test_reentry(); join
+      "l5_data_host": fork test_l5_data_host(); join
+      "lost_epochs": fork test_lost_epochs(); join
+      "registers": fork test_registers(); join
+      "random_mix": fork test_random_mix(); join
+      "aiding": fork test_aiding(); join
+      "bandwidth": fork test_bandwidth(); join
+      "jitter_30dbhz": fork test_jitter(); join
+      "adaptive": fork test_adaptive(); join
+      "adaptive_pilot": fork test_adaptive_pilot(); join
+      "adaptive_data": fork test_adaptive_data(); join
       default: begin
         bit known;
         run_adaptive_test(test_name, known);

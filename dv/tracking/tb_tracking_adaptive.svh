@@ -102,11 +102,15 @@
   endfunction
 
   // Probe events
+  // Block variables below are static in an always block, so each is assigned
+  // apart from its declaration rather than initialized once at time zero
   always @(posedge clk) begin
     if (adaptive_run) begin
       while (trk_probe_pkg::statuses.size() > 0) begin
-        lgn_track_pkg::gain_status_t s = trk_probe_pkg::statuses.pop_front().status;
-        int c = int'(s.chan);
+        lgn_track_pkg::gain_status_t s;
+        int c;
+        s = trk_probe_pkg::statuses.pop_front().status;
+        c = int'(s.chan);
         if (gmodel.status(s)) begin
           gain_pending[c] = gmodel.predict(c);
           gain_hold[c] = gain_pending[c].send;
@@ -116,10 +120,13 @@
         end
       end
       while (trk_probe_pkg::results.size() > 0) begin
-        lgn_track_pkg::gain_result_t r = trk_probe_pkg::results.pop_front().result;
-        int c = int'(r.chan);
+        lgn_track_pkg::gain_result_t r;
+        int c;
+        r = trk_probe_pkg::results.pop_front().result;
+        c = int'(r.chan);
         if (r.gen == generation[c]) begin
-          bit check_level = gmodel.commit(gain_pending[c], int'(r.set.t), gain_pending[c].level);
+          bit check_level;
+          check_level = gmodel.commit(gain_pending[c], int'(r.set.t), gain_pending[c].level);
           log_unit_set(c, r, gain_pending[c]);
           gain_hold[c] = 0;
           if (check_level && gmodel.level_moves(c, gain_pending[c])) begin
@@ -133,15 +140,18 @@
         end
       end
       while (trk_probe_pkg::modes.size() > 0) begin
-        lgn_track_pkg::mode_event_t m = trk_probe_pkg::modes.pop_front().event_word;
-        int c = int'(m.chan);
+        lgn_track_pkg::mode_event_t m;
+        int c;
+        m = trk_probe_pkg::modes.pop_front().event_word;
+        c = int'(m.chan);
         if (m.gen == generation[c]) begin
           mode_sequence[c].push_back(int'(m.mode));
           mode_epoch[c].push_back(sent_epochs[c]);
         end
       end
       while (trk_probe_pkg::syncs.size() > 0) begin
-        lgn_track_pkg::sync_event_t s = trk_probe_pkg::syncs.pop_front().event_word;
+        lgn_track_pkg::sync_event_t s;
+        s = trk_probe_pkg::syncs.pop_front().event_word;
         if (s.gen == generation[int'(s.chan)]) sync_count[int'(s.chan)]++;
       end
     end

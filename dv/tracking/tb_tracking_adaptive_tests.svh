@@ -481,21 +481,21 @@
   task automatic run_adaptive_test(string name, output bit known);
     known = 1;
     case (name)
-      "cn0_target": test_cn0_target();
-      "mode_sequence": test_mode_sequence();
-      "bit_sync_25": test_bit_sync_25();
-      "sec_sync": test_sec_sync();
-      "cn0_dip": test_cn0_dip();
-      "lost_stop": test_lost_stop();
-      "t_before_bit_sync": test_t_before_bit_sync();
-      "weak_adaptive": test_weak_adaptive();
-      "ramp_515": test_ramp_515();
-      "boost": test_boost();
-      "restart_solve": test_restart_solve();
-      "jerk_gain": test_jerk_gain();
-      "gain_bandwidth": test_gain_bandwidth();
-      "false_lock_mode": test_false_lock_mode();
-      "jitter_gain": test_jitter_gain();
+      "cn0_target": fork test_cn0_target(); join
+      "mode_sequence": fork test_mode_sequence(); join
+      "bit_sync_25": fork test_bit_sync_25(); join
+      "sec_sync": fork test_sec_sync(); join
+      "cn0_dip": fork test_cn0_dip(); join
+      "lost_stop": fork test_lost_stop(); join
+      "t_before_bit_sync": fork test_t_before_bit_sync(); join
+      "weak_adaptive": fork test_weak_adaptive(); join
+      "ramp_515": fork test_ramp_515(); join
+      "boost": fork test_boost(); join
+      "restart_solve": fork test_restart_solve(); join
+      "jerk_gain": fork test_jerk_gain(); join
+      "gain_bandwidth": fork test_gain_bandwidth(); join
+      "false_lock_mode": fork test_false_lock_mode(); join
+      "jitter_gain": fork test_jitter_gain(); join
       default: known = 0;
     endcase
   endtask
