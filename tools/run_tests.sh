@@ -5,11 +5,12 @@
 # @RUN@ in a plusarg stands for the test's own run folder.
 # A test passes when the simulator exits 0 and the log holds
 # "TEST PASSED checks=N" with N > 0. Tests named ``test:NAME`` in
-# doc/known_issues.rst are reported but do not fail the run.
+# doc/known_issues.rst are reported but do not fail the run; ``test:SIM/NAME``
+# (SIM poppy or verilator) excuses the run in that simulator only.
 set -u
 sim=$1; build=$2; jobs=$3; shift 3
 mkdir -p "$build"
-known=$(grep -o 'test:[A-Za-z0-9_]*' doc/known_issues.rst 2>/dev/null | sed 's/test://' | sort -u)
+known=$(grep -o 'test:[A-Za-z0-9_/]*' doc/known_issues.rst 2>/dev/null | sed 's/test://' | sort -u)
 only=${TESTS:-}
 
 rows=$build/rows.txt
@@ -89,7 +90,7 @@ sort "$results"
 pass=0; fail=0; known_fail=0
 while read -r verdict name rest; do
   if [ "$verdict" = PASS ]; then pass=$((pass+1));
-  elif echo "$known" | grep -qx "$name"; then known_fail=$((known_fail+1));
+  elif echo "$known" | grep -qx -e "$name" -e "$sim/$name"; then known_fail=$((known_fail+1));
   else fail=$((fail+1)); fi
 done < "$results"
 echo "$sim: known issues failing: $known_fail"
