@@ -285,7 +285,12 @@ A read of the landed RTL and testbench found the faults below.
        model functions over many C++ files that compile on all test jobs.
        The C++ compiler options are unchanged. Built alone with ``time``,
        the model took 13 min 58 s (726 s of CPU, four jobs) before and
-       3 min 30 s (258 s of CPU, two jobs) after, on a shared machine.
+       3 min 30 s (258 s of CPU, two jobs) after, on a shared machine. The
+       tracking testbench got the same process per test, and its model
+       build fell from over 11 minutes to 1 min 20 s. A clean run of the
+       whole CI took 16 min 42 s on eight cores, with the acquisition
+       engine, gain and lock units and their tests added, so the
+       ten-minute aim is still missed.
      - ``make test-verilator`` (top, bank and host lists pass)
    * - C8
      - The bit count was stepped by the epoch difference of consecutive

@@ -98,7 +98,9 @@ the aiding port (its AXI4-Stream input is held inactive, with
 The test command is `make ci`, which runs lint (Verilator and slang) and
 the elaboration check on both builds, the tests in both simulators and the
 mutants of the units in CI. `.ci/run` installs what it needs and calls it.
-`make lint` and `make elab` check both builds.
+`make lint` and `make elab` check both builds. A clean run of `.ci/run`
+took 16 min 42 s on eight cores, past the ten-minute aim: the four-state
+run of the top-level list and the Verilator builds are the long parts.
 Outside CI, `make test-long` runs `top_acq_if0`, the full 20 ms capture and
 search at the top level (about five minutes), `make mutants-equiv` proves
 the equivalence rows of the mutant table, `make synth` synthesizes the full
