@@ -153,6 +153,8 @@ Failing tests
 Weaknesses
 ----------
 
+* A clean run of ``.ci/run`` takes 16 min 42 s on eight cores, past the
+  ten-minute aim of CI.
 * Re-entry from Fallback is weak. The Fallback FLL runs at the adaptive
   row's Table V bandwidth (0.24 to 2.3 Hz in ``tracking_gain_bandwidth``),
   which does not settle in the ``PULLIN_TIME`` of 75 ms that re-entry waits,
