@@ -820,10 +820,9 @@ Not covered at the top level
 ----------------------------
 
 These parts of the specification have no top-level test yet: aiding and
-the aiding port, acquisition (not built), the notch filters, dump FIFO
-overflow after a restart close to an epoch end, counter saturation, events
-that meet a clearing write, start and stop commands that meet an epoch end,
-and the compact build. Tracking arithmetic is checked by the tracking unit
+the aiding port, dump FIFO overflow after a restart close to an epoch end,
+counter saturation, events that meet a clearing write, and start and stop
+commands that meet an epoch end. Tracking arithmetic is checked by the tracking unit
 testbench, not here. The top-level tests take the NCO updates that tracking
 sends as given and check how the banks apply them, except
 ``top_closed_loop``, which also checks the loop's phase and frequency
