@@ -98,6 +98,7 @@ module lgn_corr_acc
       dump_q.pilot <= sec_i[1];
       dump_q.aid_on <= 1'b0;
       dump_q.aid_freq <= '0;
+      dump_q.aid_rate <= '0;
       dump_q.acc <= acc_sum;
     end
   end

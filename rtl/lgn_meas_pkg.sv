@@ -126,7 +126,8 @@ package lgn_meas_pkg;
     record[144+:10] = dump.pilot.sec_index;
     record[156] = dump.pilot.sec_chip;
     record[157] = dump.pilot.sec_sync;
-    record[160+:32] = $unsigned(dump.aid_freq);
+    record[160+:32] = $unsigned(dump.aid_rate);
+    record[960+:64] = {{(64 - AidFreqW) {dump.aid_freq[AidFreqW-1]}}, dump.aid_freq};
     for (int unsigned tap = 0; tap < NumTaps; tap++) begin
       record[(3+tap)*64+:32] = sext_acc($unsigned(dump.acc[tap].i));
       record[(3+tap)*64+32+:32] = sext_acc($unsigned(dump.acc[tap].q));

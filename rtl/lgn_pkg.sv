@@ -21,7 +21,9 @@ package lgn_pkg;
   localparam int unsigned CarrFreqW = 48;
   localparam int unsigned CarrFreqExtW = 10;
   localparam int unsigned CarrRateW = 32;
-  localparam int unsigned AidFreqW = 32;
+  localparam int unsigned AidFreqW = 40;
+  localparam int unsigned AidRateW = CarrRateW;
+  localparam int unsigned AidJerkW = 16;
   localparam int unsigned WipeIndexW = 5;
 
   // Code NCO and generator
@@ -156,11 +158,21 @@ package lgn_pkg;
     logic [SecIndexW-1:0] amount;
   } sec_correction_t;
 
-  typedef enum logic [1:0] {
-    CmdStart = 2'd0,
-    CmdStop = 2'd1,
-    CmdSecCorrect = 2'd2
+  typedef enum logic [2:0] {
+    CmdStart = 3'd0,
+    CmdStop = 3'd1,
+    CmdSecCorrect = 3'd2,
+    CmdAid = 3'd3,
+    CmdCapture = 3'd4
   } chan_op_e;
+
+  // Aiding terms of one channel at its own band: frequency in the LSB of the carrier
+  // NCO's total frequency, rate in the LSB of its rate word
+  typedef struct packed {
+    logic on;
+    logic signed [AidFreqW-1:0] freq;
+    logic signed [AidRateW-1:0] rate;
+  } aid_terms_t;
 
   typedef struct packed {
     logic [LfsrW-1:0] state_a;
@@ -191,7 +203,40 @@ package lgn_pkg;
     track_start_t track;
     sec_correction_t data_corr;
     sec_correction_t pilot_corr;
+    aid_terms_t aid;
   } chan_cmd_t;
+
+  // Aiding record from the aiding receiver to channel control, terms at L1
+  typedef struct packed {
+    chan_t chan;
+    aid_terms_t terms;
+    logic [AidJerkW-1:0] jerk;
+  } aid_req_t;
+
+  // Source channel state at the first sample of its next primary epoch, taken by its
+  // bank for a handover
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    logic running;
+    sample_index_t index;
+    logic [EpochW-1:0] epoch;
+    logic signed [CarrFreqW-1:0] carr_freq;
+    logic signed [CarrRateW-1:0] carr_rate;
+    logic [SecIndexW-1:0] data_sec_index;
+    logic data_sec_sync;
+    logic [SecIndexW-1:0] pilot_sec_index;
+    logic pilot_sec_sync;
+  } capture_t;
+
+  // Bit sync of one channel as the lock unit holds it, for a handover
+  localparam int unsigned BitPhaseW = 5;
+
+  typedef struct packed {
+    logic bit_sync;
+    logic [BitPhaseW-1:0] bit_period;
+    logic [BitPhaseW-1:0] bit_phase;
+  } sync_view_t;
 
   // Epoch dump
   typedef enum logic [3:0] {
@@ -231,6 +276,7 @@ package lgn_pkg;
     comp_dump_t pilot;
     logic aid_on;
     logic signed [AidFreqW-1:0] aid_freq;
+    logic signed [AidRateW-1:0] aid_rate;
     cplx_acc_t [NumTaps-1:0] acc;
   } epoch_dump_t;
 
@@ -284,6 +330,7 @@ package lgn_pkg;
     chan_state_e state;
     gen_t gen;
     logic start_late;
+    logic aid_on;
     logic [EpochW-1:0] epoch;
     logic [ChipW-1:0] chip;
     logic [CodeFracW-1:0] code_frac;
