@@ -11,10 +11,11 @@ package lgn_host_pkg;
     PortTracking = 3,
     PortChannel = 4,
     PortCodeRam = 5,
-    PortAcq = 6
+    PortAcq = 6,
+    PortAid = 7
   } reg_port_e;
 
-  localparam int unsigned NumRegPorts = 7;
+  localparam int unsigned NumRegPorts = 8;
 
   // Target of the access in flight
   typedef enum logic [1:0] {
@@ -56,6 +57,14 @@ package lgn_host_pkg;
     comp_start_t pilot;
   } chan_start_t;
 
+  // Handover registers of a target channel
+  typedef struct packed {
+    chan_t source;
+    logic [3:0] epoch_len;
+    logic [7:0] skip;
+    logic [31:0] offset;
+  } handover_regs_t;
+
   // Register record of one channel kept by channel control. Its configuration lives in
   // the bank that runs it. Channel control keeps only what a start sends to tracking and
   // whether CFG and CODE_LEN have been written, which a start needs.
@@ -64,6 +73,7 @@ package lgn_host_pkg;
     logic cfg_written;
     logic code_len_written;
     chan_start_t start;
+    handover_regs_t handover;
     logic [SecIndexW-1:0] sec_data;
     logic [SecIndexW-1:0] sec_pilot;
     gen_t gen;
