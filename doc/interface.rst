@@ -151,7 +151,7 @@ Register map
      - `Lock and quality`_
    * - Aiding
      - 0x07000
-     - not built yet, answers SLVERR
+     - `Aiding`_ (full build only)
    * - Channels
      - 0x10000 + 0x100 x channel
      - `Tracking channels`_
@@ -182,6 +182,7 @@ access that has left the slave's input slots is answered on B or R at most
 .. include:: interface/code_ram.rst
 .. include:: interface/acq.rst
 .. include:: interface/channel.rst
+.. include:: interface/aiding.rst
 .. include:: interface/dump_stream.rst
 .. include:: interface/tracking.rst
 .. include:: interface/lock.rst

@@ -308,4 +308,98 @@ whether it runs, and the lock status word from tracking. For a channel that
 is idle or armed at the measurement sample only the generation, the running
 flag (zero) and the lock status are defined.
 
+Handover
+~~~~~~~~
+
+A handover starts an L5 channel (the target) from an L1 channel that is
+tracking the same satellite (the source), so that the L5 channel needs no
+acquisition. L1 and L5 code epochs are aligned in time, and an LFSR code can
+only be started at chip 0, so the target starts at chip 0 on the sample at
+which the source next starts a primary epoch, plus a programmed offset. The
+host writes ``HANDOVER`` and ``HANDOVER_OFFSET`` in the target's block and
+then ``COMMAND`` with bit 2 set. One handover can be in flight in the block.
+
+The sequence is:
+
+1. Channel control checks the write. It answers SLVERR and changes nothing
+   when the target's ``CFG`` or ``CODE_LEN`` still hold their reset values
+   (as for a start), when bit 2 is written together with any other
+   ``COMMAND`` bit, or when a handover is in flight. It refuses the handover
+   when the target's band is not L5, when the source is not running (as
+   defined for aiding records: running with the generation of its last
+   command) or is outside the build, or when the source's band is not L1.
+   A refusal answers OKAY, sets ``HANDOVER_REFUSED`` in the target's
+   ``STATUS`` and the ``HANDOVER_REFUSED`` status bit (12), and leaves the
+   target untouched. The target's start registers (``CODE_FREQ``, the
+   component start words and their ``SEC_LEN``) and the two handover
+   registers are read at the write.
+2. Channel control sends ``CmdCapture`` to the source with the source's
+   generation. The source's bank answers at the first sample ``s`` after
+   the command at which the source starts a primary epoch, with ``s``, the
+   epoch count of that epoch, the total frequency ``f(s)``, the total rate,
+   and the secondary index and sync flag of each component at ``s``. If the
+   source is stopped or restarted first, the bank answers at once that it is
+   not running and the handover is refused as in step 1.
+3. Channel control reads the source's bit sync from tracking and computes
+   the target's start (below).
+4. It issues ``CmdStart`` for the target with a new generation, exactly as
+   a ``START`` does, so tracking, lock and gain see a start.
+
+The target's start parameters are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Parameter
+     - Value
+   * - Start index
+     - ``s + HANDOVER_OFFSET``
+   * - Carrier frequency
+     - ``IF_L5 + (((f(s) - IF_L1) * K + 2^29) >>> 30)``, with ``f(s) -
+       IF_L1`` in 49-bit signed arithmetic and the result taken modulo
+       2^48; ``K = 801,820,193`` as for aiding, and ``IF_L1`` and ``IF_L5``
+       as the global registers hold them when the capture arrives
+   * - Carrier rate
+     - ``(rate * K + 2^29) >>> 30`` of the source's total rate
+   * - Code word
+     - The target's own ``CODE_FREQ`` (carrier aiding of the code NCO does
+       the rest)
+   * - Chip and fraction
+     - 0 and 0
+   * - LFSR states and counts
+     - The target's own ``COMP_START`` and ``COMP_START2`` of each component
+   * - Secondary indices
+     - ``p_L5 mod SEC_LEN`` of each component, or the target's own
+       ``SEC_INDEX`` without sync (below); 0 for a component whose
+       ``SEC_LEN`` is below 2
+
+The source's epoch phase ``p`` at ``s`` is, in source epochs, the pilot
+secondary index when the pilot's sync flag is set, else the data secondary
+index when the data's sync flag is set, else ``(E - b) mod P`` when tracking
+holds bit sync for the source with period ``P`` of at least 1 and phase
+``b``, where ``E`` is the captured epoch count. Without any of these the
+target takes its own ``SEC_INDEX`` start values. With ``L`` the source's
+epoch length in L5 epochs and ``S`` the skip from ``HANDOVER``,
+``p_L5 = p L + S``. For example a GPS C/A source with bit sync (``P`` 20,
+``b`` 3) at epoch 1,000, ``L`` 1 and ``S`` 0 gives ``p = 17``, so an L5 data
+component with a 10-bit Neumann-Hoffman code starts at index 7 and an L5
+pilot component with a 20-bit code at index 17.
+
+``CmdStart`` leaves channel control at most 96 cycles after the bank's
+capture answer, so the start is never late for ``HANDOVER_OFFSET`` of 32
+samples or more. A smaller offset may give a late start, which is flagged
+with ``START_LATE`` as for a host start.
+
+A ``START`` or ``STOP`` written to the target while the handover is in
+flight cancels the handover. The host command goes ahead, and the handover
+leaves the target untouched and is not refused. A ``STOP`` written to the
+source while the handover is in flight refuses it, and a ``START`` of the
+source before the capture also refuses it, through the bank's answer.
+After a cancel or a refusal that comes while the capture is outstanding,
+the handover stays in flight until the bank has answered the capture,
+which takes at most one source epoch. ``HANDOVER_BUSY`` in the target's
+``STATUS`` shows the handover in flight, and ``HANDOVER_REFUSED`` is cleared
+by the next accepted ``START``, ``STOP`` or handover write to the target.
+
 .. include:: channel_regs.rst

@@ -13,8 +13,9 @@ written before the channel is started. A ``COMMAND`` write with the start bit
 set for a channel whose ``CFG`` or ``CODE_LEN`` still holds its reset value
 answers SLVERR and changes nothing (no command, no new generation), also
 when it sets the stop or correction bits. Start parameters (0x60 to 0x84)
-can be written at any time and are copied into the channel when ``START`` is
-written. All reset to zero.
+and the handover registers (0x90, 0x94) can be written at any time. The
+start parameters are copied into the channel when ``START`` is written, and
+both sets are read when a handover is written. All reset to zero.
 
 .. list-table::
    :header-rows: 1
@@ -98,17 +99,31 @@ written. All reset to zero.
    * - 0x88
      - ``COMMAND``
      - W1S
-     - [0] start, [1] stop, [8] apply ``SEC_CORRECT`` to data, [9] to
-       pilot; start and stop together act as a start; reads return zero
+     - [0] start, [1] stop, [2] handover, [8] apply ``SEC_CORRECT`` to
+       data, [9] to pilot; start and stop together act as a start; the
+       handover bit must be written alone; reads return zero
    * - 0x8C
      - ``SEC_CORRECT``
      - RW
      - [9:0] data amount, [25:16] pilot amount
+   * - 0x90
+     - ``HANDOVER``
+     - RW
+     - [5:0] source channel, [11:8] source epoch length in L5 epochs (1
+       for GPS C/A, 4 for Galileo E1; 0 acts as 1), [23:16] secondary skip,
+       the whole L5 epochs that ``HANDOVER_OFFSET`` spans
+   * - 0x94
+     - ``HANDOVER_OFFSET``
+     - RW
+     - Samples from the source's epoch start to the target's start, 32-bit
+       unsigned
    * - 0xA0
      - ``STATUS``
      - RO
      - [1:0] state (0 idle, 1 armed, 2 running), [7:4] generation, [8]
-       start late; reading it takes a snapshot of 0xA4 to 0xBC
+       start late, [9] handover refused, [10] aiding on, [11] handover in
+       flight with this channel as target; reading it takes a snapshot of
+       0xA4 to 0xBC
    * - 0xA4
      - ``CODE_POS``
      - RO
@@ -154,3 +169,7 @@ Requests that meet
   ``STATUS`` was read last.
 * A ``COMMAND`` write that starts or stops the channel and also sets bit 8 or
   9 issues the start or stop first and the correction in the next cycle.
+* A handover takes the command output only in cycles in which no register
+  access issues a command, so its ``CmdCapture`` and ``CmdStart`` never
+  displace a host command. Its cancel and refusal rules are given in the
+  handover section above.

@@ -138,13 +138,13 @@ it. An event in the same cycle as the clearing write leaves the bit set.
      - Dump record dropped at a full dump record buffer
    * - 10
      - ``AID_DROP``
-     - Aiding record for an idle channel dropped
+     - Aiding record dropped because its channel was not running
    * - 11
      - ``MODE_CHANGE``
      - A channel changed tracking mode
    * - 12
      - ``HANDOVER_REFUSED``
-     - Handover refused because its source was not tracking
+     - Handover refused (see the handover of the channel interface)
    * - 13
      - ``ACQ_DONE``
      - Acquisition capture or search finished
@@ -162,4 +162,5 @@ it. An event in the same cycle as the clearing write leaves the bit set.
      - ``RECORD_FIFO``
      - Record FIFO overrun (compact build)
 
-Sources of units that are not built yet never set their bit.
+Sources of units that a build does not contain never set their bit. The
+aiding counters are kept in the aiding region at 0x07000.
