@@ -6,7 +6,9 @@
 // writes the record or the word back and issues any command, so commands leave in the
 // order their writes complete. We count generations here and treat a channel as idle only
 // when its status shows the idle state with the last generation issued, which keeps
-// configuration writes out until the bank has taken a start.
+// configuration writes out until the bank has taken a start. Aiding records and the
+// handover sequencer send their commands only while no register access is in progress,
+// so they never pass a host command and always see its record written back.
 `include "lgn_assert.svh"
 
 module lgn_chan_ctrl
@@ -27,7 +29,23 @@ module lgn_chan_ctrl
 
     output logic cmd_valid_o,
     output chan_cmd_t cmd_o,
-    input chan_status_t [NumChannels-1:0] status_i
+    input chan_status_t [NumChannels-1:0] status_i,
+    input logic [MaxBands-1:0][CarrFreqW-1:0] band_if_i,
+
+    input  logic     aid_valid_i,
+    input  aid_req_t aid_i,
+    output logic     aid_ready_o,
+    output logic     aid_accept_o,
+    output logic     aid_drop_o,
+
+    output logic                    aid_jerk_valid_o,
+    output lgn_track_pkg::aid_jerk_t aid_jerk_o,
+
+    input  logic       capture_valid_i,
+    input  capture_t   capture_i,
+    output chan_t      sync_chan_o,
+    input  sync_view_t sync_view_i,
+    output logic       handover_refused_o
 );
 
   // Register offsets inside a channel block
@@ -52,6 +70,8 @@ module lgn_chan_ctrl
   localparam logic [7:0] OffCodeFracHi = 8'h84;
   localparam logic [7:0] OffCommand = 8'h88;
   localparam logic [7:0] OffSecCorrect = 8'h8C;
+  localparam logic [7:0] OffHandover = 8'h90;
+  localparam logic [7:0] OffHandoverOffset = 8'h94;
   localparam logic [7:0] OffStatus = 8'hA0;
   localparam logic [7:0] OffCodePos = 8'hA4;
   localparam logic [7:0] OffCodePhase = 8'hA8;
@@ -64,6 +84,7 @@ module lgn_chan_ctrl
   // COMMAND bits
   localparam int unsigned CmdBitStart = 0;
   localparam int unsigned CmdBitStop = 1;
+  localparam int unsigned CmdBitHandover = 2;
   localparam int unsigned CmdBitSecData = 8;
   localparam int unsigned CmdBitSecPilot = 9;
 
@@ -87,6 +108,7 @@ module lgn_chan_ctrl
   chan_state_e live_state_q;
   gen_t live_gen_q;
   logic live_start_late_q;
+  logic live_aid_on_q;
   status_snap_t live_q;
   status_snap_t snap_q;
   reg_rsp_t rsp_q;
@@ -110,11 +132,32 @@ module lgn_chan_ctrl
   logic cmd_start;
   logic cmd_stop;
   logic cmd_sec;
+  logic cmd_handover;
+  logic handover_write;
   logic issue_now;
   chan_cmd_t cmd_now;
   logic cmd_valid_q;
   chan_cmd_t cmd_q;
   chan_cmd_t follow_cmd_q;
+  logic [NumChannels-1:0] refused_q;
+
+  // Handover
+  logic handover_busy;
+  chan_t handover_target;
+  logic handover_refused;
+  chan_t source;
+  logic [IndexW-1:0] source_index;
+  logic source_running;
+  logic handover_req;
+  logic handover_gnt;
+  chan_cmd_t handover_cmd;
+
+  // Aiding records
+  chan_t aid_chan;
+  logic [IndexW-1:0] aid_index;
+  logic aid_running;
+  logic aid_take;
+  chan_cmd_t aid_cmd;
 
   // Configuration words held by the bank: CFG, CODE_LEN, CODE_RATIO and the first six
   // words of each component block
@@ -254,12 +297,14 @@ module lgn_chan_ctrl
       live_state_q <= ChanIdle;
       live_gen_q <= '0;
       live_start_late_q <= 1'b0;
+      live_aid_on_q <= 1'b0;
       live_q <= '0;
     end else if (select_q) begin
       sel_q <= regs_q[chan_index];
       live_state_q <= status_i[chan_index].state;
       live_gen_q <= status_i[chan_index].gen;
       live_start_late_q <= status_i[chan_index].start_late;
+      live_aid_on_q <= status_i[chan_index].aid_on;
       live_q.epoch <= status_i[chan_index].epoch;
       live_q.chip <= status_i[chan_index].chip;
       live_q.code_frac <= status_i[chan_index].code_frac;
@@ -278,6 +323,7 @@ module lgn_chan_ctrl
   assign cmd_start = wdata_q[CmdBitStart];
   assign cmd_stop = wdata_q[CmdBitStop];
   assign cmd_sec = wdata_q[CmdBitSecData] || wdata_q[CmdBitSecPilot];
+  assign cmd_handover = wdata_q[CmdBitHandover];
 
   always_comb begin
     rec_new = sel_q;
@@ -356,10 +402,25 @@ module lgn_chan_ctrl
           rec_new.sec_data = wdata_q[SecIndexW-1:0];
           rec_new.sec_pilot = wdata_q[16+:SecIndexW];
         end
+        OffHandover: begin
+          read_data[ChanW-1:0] = sel_q.handover.source;
+          read_data[11:8] = sel_q.handover.epoch_len;
+          read_data[23:16] = sel_q.handover.skip;
+          rec_new.handover.source = wdata_q[ChanW-1:0];
+          rec_new.handover.epoch_len = wdata_q[11:8];
+          rec_new.handover.skip = wdata_q[23:16];
+        end
+        OffHandoverOffset: begin
+          read_data = sel_q.handover.offset;
+          rec_new.handover.offset = wdata_q;
+        end
         OffStatus: begin
           read_data[1:0] = live_state_q;
           read_data[4+:GenW] = live_gen_q;
           read_data[8] = live_start_late_q;
+          read_data[9] = refused_q[chan_index];
+          read_data[10] = live_aid_on_q;
+          read_data[11] = handover_busy && (handover_target == chan_q);
           access_error = write_q;
         end
         OffCodePos: begin
@@ -413,8 +474,14 @@ module lgn_chan_ctrl
     end
 
     // A start needs CFG and CODE_LEN written with values in their ranges
-    if (write_q && offset_q == OffCommand && cmd_start &&
+    if (write_q && offset_q == OffCommand && (cmd_start || cmd_handover) &&
         !(sel_q.cfg_written && sel_q.code_len_written)) begin
+      access_error = 1'b1;
+    end
+
+    // A handover is written alone, and one at a time
+    if (write_q && offset_q == OffCommand && cmd_handover &&
+        (cmd_start || cmd_stop || cmd_sec || handover_busy)) begin
       access_error = 1'b1;
     end
 
@@ -427,6 +494,7 @@ module lgn_chan_ctrl
   assign write_back = execute_q && write_q && !access_error;
   assign cfg_write  = write_back && in_bank;
   assign issue_now  = write_back && (offset_q == OffCommand) && (cmd_start || cmd_stop || cmd_sec);
+  assign handover_write = write_back && (offset_q == OffCommand) && cmd_handover;
 
   // Start or stop first, then a correction written with it
   always_comb begin
@@ -462,9 +530,11 @@ module lgn_chan_ctrl
       cmd_q <= '0;
       follow_cmd_q <= '0;
     end else begin
-      cmd_valid_q <= issue_now || follow_q;
+      cmd_valid_q <= issue_now || follow_q || handover_gnt || (aid_take && aid_running);
       if (issue_now) cmd_q <= cmd_now;
       else if (follow_q) cmd_q <= follow_cmd_q;
+      else if (handover_gnt) cmd_q <= handover_cmd;
+      else if (aid_take && aid_running) cmd_q <= aid_cmd;
       if (execute_q) begin
         follow_cmd_q <= sec_command(
             chan_q,
@@ -481,7 +551,7 @@ module lgn_chan_ctrl
   assign cmd_valid_o = cmd_valid_q;
   assign cmd_o = cmd_q;
 
-  // Register record write-back
+  // Register record write-back, and the generation of a handover's start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < NumChannels; c++) regs_q[c] <= '0;
@@ -489,8 +559,88 @@ module lgn_chan_ctrl
       for (int unsigned c = 0; c < NumChannels; c++) begin
         if (chan_q == ChanW'(c)) regs_q[c] <= rec_new;
       end
+    end else if (handover_gnt && handover_cmd.op == CmdStart) begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        if (handover_cmd.chan == ChanW'(c)) regs_q[c].gen <= handover_cmd.gen;
+      end
     end
   end
+
+  // Handover refusals shown in STATUS until the next start, stop or handover
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        if ((issue_now && (cmd_start || cmd_stop) || handover_write) && chan_q == ChanW'(c)) begin
+          refused_q[c] <= 1'b0;
+        end
+        if (handover_refused && handover_target == ChanW'(c)) refused_q[c] <= 1'b1;
+      end
+    end
+  end
+
+  // Handover sequencer
+  assign source_index = source[IndexW-1:0];
+  assign source_running = (32'(source) < NumChannels) &&
+      (status_i[source_index].state == ChanRunning) &&
+      (status_i[source_index].gen == regs_q[source_index].gen);
+  assign handover_gnt = handover_req && !busy_q;
+
+  lgn_handover #(
+      .NumChannels(NumChannels)
+  ) u_handover (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (handover_write),
+      .target_i        (chan_q),
+      .target_regs_i   (sel_q),
+      .busy_o          (handover_busy),
+      .target_o        (handover_target),
+      .refused_o       (handover_refused),
+      .source_o        (source),
+      .source_running_i(source_running),
+      .source_band_i   (regs_q[source_index].track.band),
+      .source_gen_i    (regs_q[source_index].gen),
+      .host_cmd_i      (issue_now && (cmd_start || cmd_stop)),
+      .host_chan_i     (chan_q),
+      .host_stop_i     (cmd_stop && !cmd_start),
+      .band_if_i       (band_if_i),
+      .capture_valid_i (capture_valid_i),
+      .capture_i       (capture_i),
+      .sync_chan_o     (sync_chan_o),
+      .sync_view_i     (sync_view_i),
+      .cmd_req_o       (handover_req),
+      .cmd_o           (handover_cmd),
+      .cmd_gnt_i       (handover_gnt)
+  );
+
+  assign handover_refused_o = handover_refused;
+
+  // Aiding records, decided against the channel's state in a free cycle
+  assign aid_index = aid_chan[IndexW-1:0];
+  assign aid_running = (32'(aid_chan) < NumChannels) &&
+      (status_i[aid_index].state == ChanRunning) &&
+      (status_i[aid_index].gen == regs_q[aid_index].gen);
+
+  lgn_aid_cmd u_aid_cmd (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .aid_valid_i     (aid_valid_i),
+      .aid_i           (aid_i),
+      .aid_ready_o     (aid_ready_o),
+      .free_i          (!busy_q && !handover_req),
+      .chan_o          (aid_chan),
+      .running_i       (aid_running),
+      .band_i          (regs_q[aid_index].track.band),
+      .gen_i           (regs_q[aid_index].gen),
+      .take_o          (aid_take),
+      .cmd_o           (aid_cmd),
+      .accept_o        (aid_accept_o),
+      .drop_o          (aid_drop_o),
+      .jerk_valid_o    (aid_jerk_valid_o),
+      .jerk_o          (aid_jerk_o)
+  );
 
   // Status snapshot
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -528,7 +678,10 @@ module lgn_chan_ctrl
   `LGN_ASSERT(a_stage_busy, (select_q || wait_q || execute_q || follow_q) |-> busy_q)
   `LGN_ASSERT(a_cfg_answer_expected, cfg_rsp_i.valid |-> cfg_pending_q)
   `LGN_ASSERT(a_cfg_write_idle, cfg_req_o.valid && cfg_req_o.write |-> !cfg_pending_q)
-  `LGN_ASSERT(a_cmd_pulse, cmd_valid_o |=> !cmd_valid_o || $past(follow_q))
+  `LGN_ASSERT(a_cmd_pulse, cmd_valid_o |=> !cmd_valid_o || $past(follow_q || handover_gnt || aid_take))
   `LGN_ASSERT(a_cmd_chan, cmd_valid_o |-> (32'(cmd_o.chan) < NumChannels))
+  `LGN_ASSERT_NEVER(a_cmd_collision, (issue_now || follow_q) && (handover_gnt || aid_take))
+  `LGN_ASSERT_NEVER(a_handover_aid, handover_gnt && aid_take)
+  `LGN_ASSERT(a_jerk_with_aid, aid_jerk_valid_o |-> cmd_valid_o && cmd_o.op == CmdAid)
 
 endmodule

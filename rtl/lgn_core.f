@@ -77,5 +77,10 @@ rtl/lgn_acq.sv
 rtl/lgn_regs_global.sv
 rtl/lgn_regs_axil.sv
 rtl/lgn_regs_apb.sv
+rtl/lgn_aid_scale.sv
+rtl/lgn_serial_rem.sv
+rtl/lgn_aid_cmd.sv
+rtl/lgn_handover.sv
 rtl/lgn_chan_ctrl.sv
+rtl/lgn_aid_rx.sv
 rtl/lgn_core.sv
