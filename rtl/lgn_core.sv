@@ -130,6 +130,8 @@ module lgn_core
   logic [NumChannels-1:0][LockStatusW-1:0] lock_status;
   logic [NumBanks-1:0] bank_dump_valid;
   epoch_dump_t [NumBanks-1:0] bank_dump;
+  logic [NumBanks-1:0] bank_capture_valid;
+  capture_t [NumBanks-1:0] bank_capture;
   logic [NumBanks-1:0] update_late;
   logic [NumBanks-1:0] update_stale;
   logic [NumBanks-1:0] start_late;
@@ -302,34 +304,41 @@ module lgn_core
     lgn_corr_bank #(
         .BankIndex(k)
     ) u_corr_bank (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_n),
-        .bus_i         (bank_bus_q[k]),
-        .slot_i        (bank_slot_q[k]),
-        .slot_valid_i  (bank_slot_valid_q[k]),
-        .cfg_req_i     (bank_cfg_req_q[k]),
-        .cfg_rsp_o     (bank_cfg_rsp[k]),
-        .band_if_i     (band_if),
-        .cmd_valid_i   (bank_cmd_valid_q[k]),
-        .cmd_i         (bank_cmd_q[k]),
-        .update_valid_i(bank_update_valid_q[k]),
-        .update_i      (bank_update_q[k]),
-        .meas_latch_i  (bank_latch_q[k]),
-        .lock_status_i (lock_status_pad[k*SlotsPerBank+:SlotsPerBank]),
-        .shadow_o      (shadow_pad[k*SlotsPerBank+:SlotsPerBank]),
-        .status_o      (status_pad[k*SlotsPerBank+:SlotsPerBank]),
-        .dump_valid_o  (bank_dump_valid[k]),
-        .dump_o        (bank_dump[k]),
-        .cram_req_o    (cram_req[k]),
-        .cram_read_o   (cram_read[k]),
-        .cram_gnt_i    (cram_gnt[k]),
-        .cram_rvalid_i (cram_rvalid[k]),
-        .cram_rdata_i  (cram_rdata),
-        .update_late_o (update_late[k]),
-        .update_stale_o(update_stale[k]),
-        .start_late_o  (start_late[k])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .bus_i          (bank_bus_q[k]),
+        .slot_i         (bank_slot_q[k]),
+        .slot_valid_i   (bank_slot_valid_q[k]),
+        .cfg_req_i      (bank_cfg_req_q[k]),
+        .cfg_rsp_o      (bank_cfg_rsp[k]),
+        .band_if_i      (band_if),
+        .cmd_valid_i    (bank_cmd_valid_q[k]),
+        .cmd_i          (bank_cmd_q[k]),
+        .update_valid_i (bank_update_valid_q[k]),
+        .update_i       (bank_update_q[k]),
+        .meas_latch_i   (bank_latch_q[k]),
+        .lock_status_i  (lock_status_pad[k*SlotsPerBank+:SlotsPerBank]),
+        .shadow_o       (shadow_pad[k*SlotsPerBank+:SlotsPerBank]),
+        .status_o       (status_pad[k*SlotsPerBank+:SlotsPerBank]),
+        .dump_valid_o   (bank_dump_valid[k]),
+        .dump_o         (bank_dump[k]),
+        .capture_valid_o(bank_capture_valid[k]),
+        .capture_o      (bank_capture[k]),
+        .cram_req_o     (cram_req[k]),
+        .cram_read_o    (cram_read[k]),
+        .cram_gnt_i     (cram_gnt[k]),
+        .cram_rvalid_i  (cram_rvalid[k]),
+        .cram_rdata_i   (cram_rdata),
+        .update_late_o  (update_late[k]),
+        .update_stale_o (update_stale[k]),
+        .start_late_o   (start_late[k])
     );
   end
+
+  // Handover captures, taken by channel control once the handover is built
+  logic unused_capture;
+
+  assign unused_capture = ^{bank_capture_valid, bank_capture};
 
   lgn_code_ram #(
       .NumBanks(NumBanks)

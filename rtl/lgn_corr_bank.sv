@@ -35,6 +35,9 @@ module lgn_corr_bank
     output logic        dump_valid_o,
     output epoch_dump_t dump_o,
 
+    output logic     capture_valid_o,
+    output capture_t capture_o,
+
     output logic        cram_req_o,
     output cram_read_t  cram_read_o,
     input  logic        cram_gnt_i,
@@ -392,6 +395,7 @@ module lgn_corr_bank
       status_o[s].state = ctx_q[s].state;
       status_o[s].gen = ctx_q[s].gen;
       status_o[s].start_late = ctx_q[s].start_late;
+      status_o[s].aid_on = 1'b0;
       status_o[s].epoch = ctx_q[s].nco.ve_epoch;
       status_o[s].chip = ctx_q[s].nco.chip;
       status_o[s].code_frac = ctx_q[s].nco.phi;
@@ -505,9 +509,12 @@ module lgn_corr_bank
     end
   end
 
-  assign update_late_o  = update_late_q;
+  assign capture_valid_o = 1'b0;
+  assign capture_o = '0;
+
+  assign update_late_o = update_late_q;
   assign update_stale_o = update_stale_q;
-  assign start_late_o   = start_late_q;
+  assign start_late_o = start_late_q;
 
   // Checks
 

@@ -37,6 +37,8 @@ module tb_corr_bank;
   chan_status_t [SlotsPerBank-1:0] status;
   logic dump_valid;
   epoch_dump_t dump;
+  logic capture_valid;
+  capture_t capture;
   logic cram_req, cram_gnt, cram_rvalid;
   cram_read_t  cram_read;
   cram_rdata_t cram_rdata;
@@ -45,32 +47,34 @@ module tb_corr_bank;
   lgn_corr_bank #(
       .BankIndex(BankIndex)
   ) dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .bus_i         (bus),
-      .slot_i        (slot),
-      .slot_valid_i  (slot_valid),
-      .cfg_req_i     (cfg_req),
-      .cfg_rsp_o     (cfg_rsp),
-      .band_if_i     (band_if),
-      .cmd_valid_i   (cmd_valid),
-      .cmd_i         (cmd),
-      .update_valid_i(update_valid),
-      .update_i      (update),
-      .meas_latch_i  (meas_latch),
-      .lock_status_i (lock_status),
-      .shadow_o      (shadow),
-      .status_o      (status),
-      .dump_valid_o  (dump_valid),
-      .dump_o        (dump),
-      .cram_req_o    (cram_req),
-      .cram_read_o   (cram_read),
-      .cram_gnt_i    (cram_gnt),
-      .cram_rvalid_i (cram_rvalid),
-      .cram_rdata_i  (cram_rdata),
-      .update_late_o (update_late),
-      .update_stale_o(update_stale),
-      .start_late_o  (start_late)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .bus_i          (bus),
+      .slot_i         (slot),
+      .slot_valid_i   (slot_valid),
+      .cfg_req_i      (cfg_req),
+      .cfg_rsp_o      (cfg_rsp),
+      .band_if_i      (band_if),
+      .cmd_valid_i    (cmd_valid),
+      .cmd_i          (cmd),
+      .update_valid_i (update_valid),
+      .update_i       (update),
+      .meas_latch_i   (meas_latch),
+      .lock_status_i  (lock_status),
+      .shadow_o       (shadow),
+      .status_o       (status),
+      .dump_valid_o   (dump_valid),
+      .dump_o         (dump),
+      .capture_valid_o(capture_valid),
+      .capture_o      (capture),
+      .cram_req_o     (cram_req),
+      .cram_read_o    (cram_read),
+      .cram_gnt_i     (cram_gnt),
+      .cram_rvalid_i  (cram_rvalid),
+      .cram_rdata_i   (cram_rdata),
+      .update_late_o  (update_late),
+      .update_stale_o (update_stale),
+      .start_late_o   (start_late)
   );
 
   // Bookkeeping
