@@ -53,7 +53,9 @@ module lgn_epoch_sum
 
     output logic        discrim_valid_o,
     output discrim_in_t discrim_o,
-    output interval_t   interval_o
+    output interval_t   interval_o,
+
+    output logic [NumChannels-1:0][BitPeriodW-1:0] wrap_offset_o
 );
 
   localparam int unsigned ShiftW = ScaleShiftW;
@@ -471,6 +473,16 @@ module lgn_epoch_sum
     half2_d.q = HalfW'(seg_total.q) - HalfW'(row3_q.half.q);
     if (ctrl3_q.seg_end) row4_d.half = '0;
   end
+
+  // Wrap offsets of the rows, for the sync view
+  logic [NumChannels-1:0][BitPeriodW-1:0] wrap_offset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wrap_offset_q <= '0;
+    else if (valid_q[3]) wrap_offset_q[item3_q.chan[AddrW-1:0]] <= row3_q.wrap_offset;
+  end
+
+  assign wrap_offset_o = wrap_offset_q;
 
   // Cycles 4 to 13: FLL halves, cross and dot, row write and discriminator request
   logic fll_row_we;

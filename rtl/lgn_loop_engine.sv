@@ -58,7 +58,9 @@ module lgn_loop_engine
     input  sec_correction_t             pilot_corr_i,
 
     output logic stale_dump_o,
-    output logic mode_change_o
+    output logic mode_change_o,
+
+    output logic [NumChannels-1:0][BitPeriodW-1:0] wrap_offset_o
 );
 
   // Intervals inside the discriminators, plus one, rounded up to a power of two
@@ -133,7 +135,8 @@ module lgn_loop_engine
       .epoch_obs_o     (epoch_obs_o),
       .discrim_valid_o (sum_valid),
       .discrim_o       (sum_out),
-      .interval_o      (sum_interval)
+      .interval_o      (sum_interval),
+      .wrap_offset_o   (wrap_offset_o)
   );
 
   // Discriminators, with the interval data and its prompt sum waiting beside them

@@ -54,6 +54,10 @@ module lgn_track_regs
     input logic [NumChannels-1:0] running_i,
     input logic [NumChannels-1:0] start_pending_i,
 
+    input  logic       [NumChannels-1:0][BitPeriodW-1:0] wrap_offset_i,
+    input  chan_t                                        sync_chan_i,
+    output sync_view_t                                   sync_view_o,
+
     output logic [NumChannels-1:0][LockStatusW-1:0] lock_status_o
 );
 
@@ -432,6 +436,34 @@ module lgn_track_regs
   assign start_row_o = start_row_q;
   assign reg_rsp_o   = rsp_q;
 
+  // Sync view of one channel. The phase is moved from the count c to the count
+  // of the epoch field as it stands since the channel's last wrap, so that a
+  // captured epoch field gives the bit position without the wrap offset.
+  sync_view_t view_d, view_q;
+
+  always_comb begin
+    logic [BitPeriodW-1:0] period, phase, offset;
+    logic [AddrW-1:0] view_chan;
+    view_chan = sync_chan_i[AddrW-1:0];
+    phase = track_cfg_o[view_chan].bit_phase;
+    offset = wrap_offset_i[view_chan];
+    period = track_cfg_o[view_chan].bit_period;
+    if (period == '0) period = BitPeriodW'(1'b1);
+    view_d = '{
+        bit_sync: track_cfg_o[view_chan].bit_sync,
+        bit_period: period,
+        bit_phase: phase - offset + ((phase >= offset) ? '0 : period)
+    };
+    if (32'(sync_chan_i) >= NumChannels) view_d = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) view_q <= '0;
+    else view_q <= view_d;
+  end
+
+  assign sync_view_o = view_q;
+
   // Lock status words
   always_comb begin
     for (int unsigned c = 0; c < NumChannels; c++) begin
@@ -459,6 +491,7 @@ module lgn_track_regs
   `LGN_ASSERT(a_one_response, rsp_q.ready |=> !rsp_q.ready)
   `LGN_ASSERT(a_response_requested, rsp_q.ready |-> reg_req_i.valid)
   `LGN_ASSERT_KNOWN(a_rsp_known, rsp_q)
+  `LGN_ASSERT_KNOWN(a_view_known, sync_view_o)
   `LGN_ASSERT_KNOWN(a_result_valid_known, result_valid_i)
   `LGN_ASSERT(a_result_known, result_valid_i |-> !$isunknown(result_i))
 

@@ -30,6 +30,9 @@ module lgn_tracking
 
     output logic [NumChannels-1:0][LockStatusW-1:0] lock_status_o,
 
+    input  chan_t      sync_chan_i,
+    output sync_view_t sync_view_o,
+
     input  reg_req_t reg_req_i,
     output reg_rsp_t reg_rsp_o,
 
@@ -115,6 +118,7 @@ module lgn_tracking
   logic corr_take, loop_mode_change;
   logic [AddrW-1:0] corr_chan;
   sec_correction_t data_corr, pilot_corr;
+  logic [NumChannels-1:0][BitPeriodW-1:0] wrap_offset;
 
   lgn_loop_engine #(
       .NumChannels(NumChannels)
@@ -153,7 +157,8 @@ module lgn_tracking
       .data_corr_i     (data_corr),
       .pilot_corr_i    (pilot_corr),
       .stale_dump_o    (stale_dump_o),
-      .mode_change_o   (loop_mode_change)
+      .mode_change_o   (loop_mode_change),
+      .wrap_offset_o   (wrap_offset)
   );
 
   // Lock and quality
@@ -282,6 +287,9 @@ module lgn_tracking
       .gen_i           (gen),
       .running_i       (running),
       .start_pending_i (start_pending),
+      .wrap_offset_i   (wrap_offset),
+      .sync_chan_i     (sync_chan_i),
+      .sync_view_o     (sync_view_o),
       .lock_status_o   (lock_status_o)
   );
 
