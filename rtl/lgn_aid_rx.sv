@@ -73,6 +73,7 @@ module lgn_aid_rx
   logic [RegDataW-1:0] read_data;
   logic read_error;
   reg_rsp_t rsp_q;
+  logic unused_req;
 
   // Record parsing
   assign beat = s_axis_tvalid_i && ready_q;
@@ -83,8 +84,8 @@ module lgn_aid_rx
 
   assign record.chan = s_axis_tdata_i[5:0];
   assign record.terms.on = s_axis_tdata_i[6];
-  assign record.terms.freq = s_axis_tdata_i[8+:AidFreqW];
-  assign record.terms.rate = s_axis_tdata_i[48+:AidRateW];
+  assign record.terms.freq = $signed(s_axis_tdata_i[8+:AidFreqW]);
+  assign record.terms.rate = $signed(s_axis_tdata_i[48+:AidRateW]);
   assign record.jerk = s_axis_tdata_i[80+:AidJerkW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -129,6 +130,7 @@ module lgn_aid_rx
 
   // Counters saturate; an event in the clearing cycle is kept
   assign access = reg_req_i.valid && !rsp_q.ready;
+  assign unused_req = ^{reg_req_i.addr[RegAddrW-1:12], reg_req_i.wdata};
   assign offset = reg_req_i.addr[11:0];
   assign count_inc = {malformed, idle_drop_i, accept_i};
 

@@ -572,7 +572,7 @@ module lgn_chan_ctrl
       refused_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
-        if ((issue_now && (cmd_start || cmd_stop) || handover_write) && chan_q == ChanW'(c)) begin
+        if (((issue_now && (cmd_start || cmd_stop)) || handover_write) && chan_q == ChanW'(c)) begin
           refused_q[c] <= 1'b0;
         end
         if (handover_refused && handover_target == ChanW'(c)) refused_q[c] <= 1'b1;

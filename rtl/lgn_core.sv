@@ -159,6 +159,20 @@ module lgn_core
   // Measurements
   logic [NumIrq-1:0] meas_irq;
 
+  // Aiding and handover
+  logic aid_valid;
+  aid_req_t aid_req;
+  logic aid_ready;
+  logic aid_accept;
+  logic aid_drop;
+  logic aid_jerk_valid;
+  lgn_track_pkg::aid_jerk_t aid_jerk;
+  logic capture_valid;
+  capture_t capture;
+  chan_t sync_chan;
+  sync_view_t sync_view;
+  logic handover_refused;
+
   // Host
   reg_req_t [NumRegPorts-1:0] unit_req;
   reg_rsp_t [NumRegPorts-1:0] unit_rsp;
@@ -335,10 +349,14 @@ module lgn_core
     );
   end
 
-  // Handover captures, taken by channel control once the handover is built
-  logic unused_capture;
-
-  assign unused_capture = ^{bank_capture_valid, bank_capture};
+  // Handover captures, at most one bank answers in a cycle
+  always_comb begin
+    capture_valid = |bank_capture_valid;
+    capture = '0;
+    for (int unsigned k = 0; k < NumBanks; k++) begin
+      if (bank_capture_valid[k]) capture = capture | bank_capture[k];
+    end
+  end
 
   lgn_code_ram #(
       .NumBanks(NumBanks)
@@ -389,11 +407,13 @@ module lgn_core
       .dump_ready_o    (dump_ready),
       .cmd_valid_i     (cmd_valid),
       .cmd_i           (cmd),
-      .aid_jerk_valid_i(1'b0),
-      .aid_jerk_i      ('0),
+      .aid_jerk_valid_i(aid_jerk_valid),
+      .aid_jerk_i      (aid_jerk),
       .update_valid_o  (update_valid),
       .update_o        (update),
       .lock_status_o   (lock_status),
+      .sync_chan_i     (sync_chan),
+      .sync_view_o     (sync_view),
       .reg_req_i       (unit_req[PortTracking]),
       .reg_rsp_o       (unit_rsp[PortTracking]),
       .stale_dump_o    (stale_dump),
@@ -449,8 +469,52 @@ module lgn_core
       .cfg_rsp_i  (cfg_rsp),
       .cmd_valid_o(cmd_valid),
       .cmd_o      (cmd),
-      .status_i   (status_pad[NumChannels-1:0])
+      .status_i   (status_pad[NumChannels-1:0]),
+      .band_if_i  (band_if),
+      .aid_valid_i(aid_valid),
+      .aid_i      (aid_req),
+      .aid_ready_o(aid_ready),
+      .aid_accept_o(aid_accept),
+      .aid_drop_o (aid_drop),
+      .aid_jerk_valid_o(aid_jerk_valid),
+      .aid_jerk_o (aid_jerk),
+      .capture_valid_i(capture_valid),
+      .capture_i  (capture),
+      .sync_chan_o(sync_chan),
+      .sync_view_i(sync_view),
+      .handover_refused_o(handover_refused)
   );
+
+  // Aiding stream, full build only. The compact build refuses the aiding region in
+  // the register block.
+  if (HasAiding) begin : g_aid
+    lgn_aid_rx u_aid_rx (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .s_axis_tdata_i (s_axis_aid_tdata_i),
+        .s_axis_tvalid_i(s_axis_aid_tvalid_i),
+        .s_axis_tready_o(s_axis_aid_tready_o),
+        .s_axis_tlast_i (s_axis_aid_tlast_i),
+        .aid_valid_o    (aid_valid),
+        .aid_o          (aid_req),
+        .aid_ready_i    (aid_ready),
+        .accept_i       (aid_accept),
+        .idle_drop_i    (aid_drop),
+        .reg_req_i      (unit_req[PortAid]),
+        .reg_rsp_o      (unit_rsp[PortAid])
+    );
+  end else begin : g_no_aid
+    reg_req_t unused_aid_req;
+    logic unused_aid;
+
+    assign unused_aid_req = unit_req[PortAid];
+    assign unused_aid = ^{s_axis_aid_tdata_i, s_axis_aid_tvalid_i, s_axis_aid_tlast_i, aid_ready,
+                          aid_accept};
+    assign unit_rsp[PortAid] = '0;
+    assign s_axis_aid_tready_o = 1'b0;
+    assign aid_valid = 1'b0;
+    assign aid_req = '0;
+  end
 
   // Interrupt events and counter increments, registered once near the sources
   always_comb begin
@@ -466,6 +530,8 @@ module lgn_core
     irq_event_d[IrqGainLimit] = gain_limit;
     irq_event_d[IrqLockEvent] = lock_event;
     irq_event_d[IrqNotch] = |notch_event;
+    irq_event_d[IrqAidDrop] = aid_drop;
+    irq_event_d[IrqHandoverRefused] = handover_refused;
 
     count_inc_d = '0;
     count_inc_d[CountSampleTiming] = CountIncW'(timing_error);
@@ -581,13 +647,11 @@ module lgn_core
     assign s_apb_pslverr_o = 1'b0;
   end
 
-  // The aiding unit is not built: its stream is refused and its records ignored
-  assign s_axis_aid_tready_o = 1'b0;
-
   `LGN_ASSERT(a_cond_aligned, cond_valid == {NumBands{cond_valid[0]}}, clk_i, rst_n)
   `LGN_ASSERT_NEVER(a_cmd_update_chan, cmd_valid && (32'(cmd.chan) >= NumChannels), clk_i, rst_n)
   `LGN_ASSERT_NEVER(a_update_chan, update_valid && (32'(update.chan) >= NumChannels), clk_i, rst_n)
   `LGN_ASSERT_KNOWN(a_broadcast_known, {cmd_valid, update_valid, dump_valid}, clk_i, rst_n)
+  `LGN_ASSERT(a_one_capture, $onehot0(bank_capture_valid), clk_i, rst_n)
   `LGN_ASSERT_STABLE(a_dump_stable, dump_valid, dump_ready, dump, clk_i, rst_n)
 
 endmodule

@@ -72,6 +72,7 @@ module lgn_handover
   logic refused_q;
   logic drain_refused_q;
   logic target_cmd;
+  logic unused_fields;
   logic source_stop;
 
   // Scaled carrier
@@ -101,6 +102,12 @@ module lgn_handover
   logic [1:0][SecLenW-1:0] sec_len;
   logic [1:0][SecLenW-1:0] sec_rem;
   logic [1:0][SecIndexW-1:0] sec_index;
+
+  // Fields of the record and the capture that a start takes from elsewhere
+  assign unused_fields = ^{regs_q.cfg_written, regs_q.code_len_written, regs_q.sec_data,
+                           regs_q.sec_pilot, capture_q.chan, capture_q.gen, capture_q.running,
+                           capture_q.epoch, capture_q.carr_freq, capture_q.carr_rate,
+                           freq_scaled[CarrFreqW]};
 
   assign target_cmd = host_cmd_i && (host_chan_i == target_q);
   assign source_stop = host_cmd_i && host_stop_i && (host_chan_i == regs_q.handover.source);
@@ -275,7 +282,7 @@ module lgn_handover
   for (genvar k = 0; k < 2; k++) begin : g_sec
     logic [SecLenW-1:0] divisor;
 
-    assign divisor = (sec_len[k] < SecLenW'(2)) ? SecLenW'(1) : sec_len[k];
+    assign divisor = (sec_len[k] < 2) ? SecLenW'(1) : sec_len[k];
 
     lgn_serial_rem #(
         .DividendW(PhaseL5W),

@@ -110,6 +110,7 @@ module lgn_regs_global
           4'h2: start_port[PortMeasDma] = 1'b1;
           4'h3: start_port[PortAcq] = HasAcq;
           4'h4, 4'h5, 4'h6: start_port[PortTracking] = 1'b1;
+          4'h7: start_port[PortAid] = HasAiding;
           default: ;
         endcase
       end

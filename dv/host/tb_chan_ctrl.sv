@@ -35,7 +35,20 @@ module tb_chan_ctrl;
       .cfg_rsp_i(cfg_rsp),
       .cmd_valid_o(cmd_valid),
       .cmd_o(cmd),
-      .status_i(status)
+      .status_i(status),
+      .band_if_i('0),
+      .aid_valid_i(1'b0),
+      .aid_i('0),
+      .aid_ready_o(),
+      .aid_accept_o(),
+      .aid_drop_o(),
+      .aid_jerk_valid_o(),
+      .aid_jerk_o(),
+      .capture_valid_i(1'b0),
+      .capture_i('0),
+      .sync_chan_o(),
+      .sync_view_i('0),
+      .handover_refused_o()
   );
 
   // Configuration stores of the banks, behind the register stage of the core
@@ -90,6 +103,8 @@ module tb_chan_ctrl;
       8'h6C, 8'h78, 8'h84: return 32'h0000_FFFF;
       8'h7C: return 32'h0000_3FFF;
       8'h8C: return 32'h03FF_03FF;
+      8'h90: return 32'h00FF_0F3F;
+      8'h94: return 32'hFFFF_FFFF;
       default: return 32'h0;
     endcase
   endfunction
@@ -131,6 +146,7 @@ module tb_chan_ctrl;
     s.state = bank_state[c];
     s.gen = bank_gen[c];
     s.start_late = k[0];
+    s.aid_on = k[1];
     s.epoch = k[15:0];
     s.chip = 14'((k * 7) % 16384);
     s.code_frac = 48'(k) * 48'h1_0001_0001;
@@ -582,6 +598,7 @@ module tb_chan_ctrl;
         automatic chan_status_t s = status_at(c, k);
         begin
           check(st[8] == s.start_late, "STATUS start late");
+          check(st[10] == s.aid_on, "STATUS aiding on");
           check(pos == {2'b00, s.chip, s.epoch}, $sformatf("CODE_POS %08h", pos));
           check(phase == s.code_frac[47:16], $sformatf("CODE_PHASE %08h", phase));
           check(cycles == s.carr_cycles, $sformatf("CARR_CYCLES %08h", cycles));
@@ -592,7 +609,8 @@ module tb_chan_ctrl;
                 "SEC_POS %08h", sec));
         end
       end
-      check(st[31:9] == 0 && st[3:2] == 0, $sformatf("STATUS reserved bits %08h", st));
+      check(st[31:11] == 0 && st[9] == 0 && st[3:2] == 0, $sformatf(
+            "STATUS reserved bits %08h", st));
       // Snapshot registers refuse writes
       write_reg(c, 8'hA4 + 8'(4 * $urandom_range(0, 6)), $urandom(), 1'b1);
       write_reg(c, 8'hA0, $urandom(), 1'b1);

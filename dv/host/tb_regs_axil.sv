@@ -202,6 +202,11 @@ module tb_regs_axil #(
       // Tracking, gain unit and lock unit global blocks
       kind = ExpectUnit;
       port = PortTracking;
+    end else if (addr < 20'h08000) begin
+      if (HasAiding) begin
+        kind = ExpectUnit;
+        port = PortAid;
+      end
     end else if (addr >= 20'h10000 && addr < 20'h10000 + 20'(NumChannels * 256)) begin
       kind = ExpectUnit;
       port = PortChannel;

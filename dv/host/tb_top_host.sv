@@ -227,7 +227,10 @@ module tb_top_host;
     read_check(20'h03010, 32'd5);
     write_err(20'h03014, 32'h1);
     read_err(20'h03FFC);
-    read_err(20'h07000);
+    // Aiding region: the FIFO is empty and every other word refused
+    read_check(20'h07000, 32'd0);
+    write_err(20'h07000, 32'h1);
+    read_err(20'h07010);
     read_err(20'h14000);
     read_err(20'h80000);
     // Code RAM window
