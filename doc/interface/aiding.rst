@@ -61,10 +61,10 @@ Channel control
 ~~~~~~~~~~~~~~~
 
 Channel control takes one record at a time from the FIFO and forms its
-terms for both bands in four cycles. It then holds the record until a cycle
-in which no register access of the channel block is in its execute or
-answer stage and the handover has no command to send, and in that cycle it
-decides:
+terms for both bands in five cycles. It then holds the record until a cycle
+in which no register access of the channel block is in progress (from the
+cycle the access is taken to its answer) and the handover has no command to
+send, and in that cycle it decides:
 
 * The record is dropped, and counts in ``AID_IDLE_COUNT`` and sets the
   ``AID_DROP`` status bit (10), when the channel is not running. A channel
@@ -86,10 +86,11 @@ and the rate are both scaled by 115/154 with the constant
 
 where the product is exact and the shift arithmetic. For example a Doppler
 of 2^30 LSB (183 Hz) at L1 becomes 801,820,193 LSB at L5, and -3 LSB
-becomes -2 LSB. Without register traffic a record's ``CmdAid`` leaves
-channel control 8 cycles after its beat is taken, and channel control takes
-the next record from the FIFO in the cycle after it has decided the
-previous one, so it drains a full FIFO in at most 48 cycles.
+becomes -2 LSB. Without register traffic a record is decided on the
+seventh clock edge after the edge that takes its beat, and its ``CmdAid``
+is on the command output in the cycle after that edge. Channel control takes
+the next record from the FIFO on the edge after the decision, so it drains
+a full FIFO in 56 cycles.
 
 Registers
 ~~~~~~~~~

@@ -339,7 +339,10 @@ The sequence is:
    epoch count of that epoch, the total frequency ``f(s)``, the total rate,
    and the secondary index and sync flag of each component at ``s``. If the
    source is stopped or restarted first, the bank answers at once that it is
-   not running and the handover is refused as in step 1.
+   not running and the handover is refused as in step 1. A capture whose
+   epoch count is 0 or 1 is not used, and channel control sends another
+   ``CmdCapture`` for the next epoch, because tracking counts the wrap of the
+   16-bit epoch count only when the dump of epoch 0 reaches it.
 3. Channel control reads the source's bit sync from tracking and computes
    the target's start (below).
 4. It issues ``CmdStart`` for the target with a new generation, exactly as

@@ -164,7 +164,12 @@ module tb_aid_rx;
     tdata  <= data;
     tlast  <= last;
     do @(posedge clk); while (!tready);
+  endtask
+
+  // The caller ends a burst of beats, so that tvalid is never driven twice in one step
+  task automatic stop_beats();
     tvalid <= 1'b0;
+    tlast  <= 1'b0;
   endtask
 
   task automatic send_record();
@@ -246,6 +251,7 @@ module tb_aid_rx;
       if (n % 100 == 0) valid_pct = $urandom_range(20, 100);
       send_record();
     end
+    stop_beats();
     drain();
     check(expected.size() == 0 && popped == records, $sformatf(
           "%0d records sent, %0d taken", records, popped));
@@ -266,7 +272,10 @@ module tb_aid_rx;
       ready_pct = 0;
       valid_pct = 100;
       fork
-        for (int n = 0; n < 12; n++) send_record();
+        begin
+          for (int n = 0; n < 12; n++) send_record();
+          stop_beats();
+        end
         begin
           repeat (60) @(posedge clk);
           check(level == Depth, $sformatf("FIFO level %0d after 12 records", level));
@@ -290,7 +299,6 @@ module tb_aid_rx;
       ready_pct = 0;
       valid_pct = 100;
       repeat (3) send_record();
-      @(posedge clk);
       tvalid <= 1'b1;
       tdata  <= random_beat(0);
       tlast  <= 1'b0;

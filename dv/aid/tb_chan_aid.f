@@ -1,0 +1,12 @@
++incdir+rtl
+rtl/lgn_pkg.sv
+rtl/lgn_host_pkg.sv
+rtl/lgn_bank_pkg.sv
+rtl/lgn_track_pkg.sv
+rtl/lgn_bank_cfg.sv
+rtl/lgn_aid_scale.sv
+rtl/lgn_serial_rem.sv
+rtl/lgn_aid_cmd.sv
+rtl/lgn_handover.sv
+rtl/lgn_chan_ctrl.sv
+dv/aid/tb_chan_aid.sv
