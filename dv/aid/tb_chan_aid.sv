@@ -67,24 +67,7 @@ module tb_chan_aid;
       .handover_refused_o(refused)
   );
 
-  always_ff @(posedge clk) cfg_req_q <= rst_n ? cfg_req : '0;
-
-  for (genvar k = 0; k < NumChannels / 8; k++) begin : g_bank
-    lgn_bank_cfg #(
-        .BankIndex(k)
-    ) u_bank_cfg (
-        .clk_i    (clk),
-        .rst_ni   (rst_n),
-        .cfg_req_i(cfg_req_q),
-        .cfg_rsp_o(bank_rsp[k]),
-        .cfg_o    (cfg[k*8+:8])
-    );
-  end
-
-  always_comb begin
-    cfg_rsp = '0;
-    for (int k = 0; k < NumChannels / 8; k++) cfg_rsp = cfg_rsp | bank_rsp[k];
-  end
+  `include "chan_cfg_stores.svh"
 
   int checks = 0;
   int errors = 0;
@@ -198,10 +181,6 @@ module tb_chan_aid;
     access(1'b1, chan, offset, data, error, rdata);
     check(error, $sformatf("write ch %0d offset %02h %08h answered SLVERR", chan, offset, data));
   endtask
-
-  function automatic logic [31:0] read_status(int chan);
-    return 0;
-  endfunction
 
   task automatic status_of(int chan, output logic [31:0] st);
     logic error;

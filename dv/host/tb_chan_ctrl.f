@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/host
 rtl/lgn_pkg.sv
 rtl/lgn_host_pkg.sv
 rtl/lgn_bank_pkg.sv
