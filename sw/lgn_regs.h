@@ -194,6 +194,25 @@
 #define LGN_ACQ_LANE_DATA              0x09Cu
 #define LGN_ACQ_LANES                  512u
 
+/* Aiding receiver, offsets from LGN_REGION_AID (full build only) */
+#define LGN_AID_STATUS                 0x000u
+#define LGN_AID_STATUS_LEVEL_MASK      0x0000000Fu
+#define LGN_AID_STATUS_LEVEL_SHIFT     0
+#define LGN_AID_STATUS_FULL            (1u << 8)
+#define LGN_AID_ACCEPT_COUNT           0x004u
+#define LGN_AID_IDLE_COUNT             0x008u
+#define LGN_AID_MALFORMED_COUNT        0x00Cu
+
+/* Aiding record, one 128-bit beat with tlast */
+#define LGN_AID_REC_CHAN_MASK          0x3Full
+#define LGN_AID_REC_ON                 (1ull << 6)
+#define LGN_AID_REC_FREQ_SHIFT         8
+#define LGN_AID_REC_FREQ_BITS          40
+#define LGN_AID_REC_RATE_SHIFT         48
+#define LGN_AID_REC_RATE_BITS          32
+#define LGN_AID_REC_JERK_SHIFT         80
+#define LGN_AID_REC_JERK_BITS          16
+
 /* Channel registers, offsets from LGN_CH_BASE(c) */
 #define LGN_CH_CFG                     0x00u
 #define LGN_CH_CFG_BAND_MASK           0x00000003u
@@ -265,6 +284,7 @@
 #define LGN_CH_COMMAND                 0x88u
 #define LGN_CH_COMMAND_START           (1u << 0)
 #define LGN_CH_COMMAND_STOP            (1u << 1)
+#define LGN_CH_COMMAND_HANDOVER        (1u << 2)
 #define LGN_CH_COMMAND_SEC_DATA        (1u << 8)
 #define LGN_CH_COMMAND_SEC_PILOT       (1u << 9)
 #define LGN_CH_SEC_CORRECT             0x8Cu
@@ -272,6 +292,16 @@
 #define LGN_CH_SEC_CORRECT_DATA_SHIFT  0
 #define LGN_CH_SEC_CORRECT_PILOT_MASK  0x03FF0000u
 #define LGN_CH_SEC_CORRECT_PILOT_SHIFT 16
+
+/* Handover, written in the target (L5) channel's block */
+#define LGN_CH_HANDOVER                0x90u
+#define LGN_CH_HANDOVER_SOURCE_MASK    0x0000003Fu
+#define LGN_CH_HANDOVER_SOURCE_SHIFT   0
+#define LGN_CH_HANDOVER_EPOCH_LEN_MASK 0x00000F00u
+#define LGN_CH_HANDOVER_EPOCH_LEN_SHIFT 8
+#define LGN_CH_HANDOVER_SKIP_MASK      0x00FF0000u
+#define LGN_CH_HANDOVER_SKIP_SHIFT     16
+#define LGN_CH_HANDOVER_OFFSET         0x94u
 
 /* Status and its snapshot */
 #define LGN_CH_STATUS                  0xA0u
@@ -283,6 +313,9 @@
 #define LGN_CH_STATUS_GEN_MASK         0x000000F0u
 #define LGN_CH_STATUS_GEN_SHIFT        4
 #define LGN_CH_STATUS_START_LATE       (1u << 8)
+#define LGN_CH_STATUS_HANDOVER_REFUSED (1u << 9)
+#define LGN_CH_STATUS_AID_ON           (1u << 10)
+#define LGN_CH_STATUS_HANDOVER_BUSY    (1u << 11)
 #define LGN_CH_CODE_POS                0xA4u
 #define LGN_CH_CODE_POS_EPOCH_MASK     0x0000FFFFu
 #define LGN_CH_CODE_POS_EPOCH_SHIFT    0

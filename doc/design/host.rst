@@ -118,8 +118,16 @@ same cycle.
      - ``notch_event_o`` of input conditioning, either band
    * - ``RECORD_FIFO``
      - ``irq_event_o`` of the measurement unit (compact build)
+   * - ``AID_DROP``
+     - ``aid_drop_o`` of channel control
+   * - ``HANDOVER_REFUSED``
+     - ``handover_refused_o`` of channel control
+   * - ``ACQ_DONE``
+     - ``done_o`` of the acquisition engine
 
-The aiding, handover and acquisition bits have no source yet and stay zero.
+The aiding counters are not global counters. ``lgn_aid_rx`` keeps them in
+its own region, and channel control sends it one pulse per decided record
+(``aid_accept_o`` or ``aid_drop_o``).
 
 Channel control
 ---------------
@@ -173,6 +181,59 @@ channel whose ``STATUS`` was read last.
 A correction command carries its amounts and per-component apply flags in
 ``data_corr`` and ``pilot_corr`` of ``chan_cmd_t``.
 
+Aiding receiver
+---------------
+
+``lgn_aid_rx`` parses the stream one beat at a time. A beat with ``tlast``
+and clear reserved bits is pushed into an ``lgn_fifo`` of eight records
+(``aid_req_t``, 95 bits each, in flops) on the edge that takes it. A beat
+without ``tlast`` opens a record that is dropped up to and including its
+last beat, and the malformed count is taken on that edge. ``tready`` is a
+flop loaded with "not full" for the level of the next cycle, so it falls on
+the edge that fills the FIFO and rises on the edge after the pop that frees
+an entry. The unit answers its registers in the cycle after the request,
+with zero data except for a good read and no error outside an answer.
+
+Aiding commands and handover
+----------------------------
+
+Channel control sends three kinds of command besides those of the register
+path: ``CmdAid`` for aiding records, and ``CmdCapture`` and ``CmdStart`` for
+a handover. They share the command register with the register path, and
+they may use it only while no register access is in progress, from the
+cycle channel control takes the access to its answer. The handover goes
+before an aiding record. This gives two guarantees: no two commands meet in
+one cycle, and a record or a handover always sees the channel record that
+the last access wrote back, including its generation. The cost is at most
+one free cycle in four or five under back-to-back register accesses, which
+is plenty for records that arrive at the aiding rate.
+
+``lgn_aid_cmd`` pops one record at a time and scales its frequency and rate
+to L5 in ``lgn_aid_scale`` (five cycles from the pop), whatever the band of
+the channel, so that the decision itself is a 64-way lookup of the
+channel's status and record and a 2-to-1 choice of terms. The scaler
+multiplies by the constant 801,820,193 as eleven signed powers of two plus
+the rounding half, summed as a tree of two-input adds with one register
+level per add, four stages in all. Every add is as wide as the product
+(input width plus 32 bits), so the 81-bit adds of the handover's frequency
+scaler are the widest; synthesis has not been run on them yet.
+
+``lgn_handover`` is a small sequencer. It takes the target's register
+record at the handover write, looks up the source's status and record in
+the next cycle, and refuses at once or sends ``CmdCapture`` with the
+source's generation. When the bank's capture arrives it registers the
+capture and the sync view of the source (``sync_chan_o`` names the source
+for the whole handover, so the view of the previous cycle is the source's),
+starts both scalers and the bit-phase remainder, and then the two secondary
+remainders. The remainders are restoring, one dividend bit per cycle, in
+``lgn_serial_rem``: 16 cycles for ``E mod P`` and 14 for ``p_L5 mod
+SEC_LEN``. From the capture to the request for ``CmdStart`` takes about 35
+cycles, and the grant waits at most for the access in progress. On the
+grant channel control writes the new generation into the target's record.
+A capture that is still outstanding after a cancel keeps the sequencer busy
+until it arrives, because the bank answers every capture command and a
+second handover must not take the first one's answer.
+
 Core
 ----
 
@@ -190,8 +251,10 @@ tracking and the measurement unit. The relative timing of the sample bus,
 the slot count and the measurement latch is unchanged, and a command or an
 update reaches every bank in the same cycle.
 
-The aiding stream port holds ``s_axis_aid_tready_o`` low until the aiding
-unit is built, and the acquisition port of the code RAM stays idle.
+The core ORs the eight banks' captures (at most one is valid in a cycle)
+into channel control and connects tracking's sync view to it. In the
+compact build there is no ``lgn_aid_rx``, ``s_axis_aid_tready_o`` is low,
+the aiding region answers SLVERR and no record reaches channel control.
 
 The testbench can monitor the following core signals by hierarchical
 reference (``u_core`` in ``lgn_gnss_top``):

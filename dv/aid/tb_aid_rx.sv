@@ -216,6 +216,14 @@ module tb_aid_rx;
     @(posedge clk);
   endtask
 
+  // Answer convention of the unit: data only in the answer cycle of a good read
+  always @(posedge clk) begin
+    if (rst_n && !(rsp.ready && req.valid && !req.write && !rsp.error)) begin
+      check(rsp.rdata == 0, $sformatf("register data %08h outside a good read answer", rsp.rdata));
+    end
+    if (rst_n && !rsp.ready) check(!rsp.error, "error only in an answer cycle");
+  end
+
   task automatic read_counter(logic [11:0] offset, int expect_value, string name);
     logic error;
     logic [31:0] rdata;
