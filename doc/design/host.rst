@@ -216,7 +216,9 @@ multiplies by the constant 801,820,193 as eleven signed powers of two plus
 the rounding half, summed as a tree of two-input adds with one register
 level per add, four stages in all. Every add is as wide as the product
 (input width plus 32 bits), so the 81-bit adds of the handover's frequency
-scaler are the widest; synthesis has not been run on them yet.
+scaler are the widest. Synthesis of ``lgn_chan_ctrl`` on its own
+(``tools/synth.sh`` with that top) met the clock, with the four scalers as
+its closest paths. The full top has not been synthesized with them yet.
 
 ``lgn_handover`` is a small sequencer. It takes the target's register
 record at the handover write, looks up the source's status and record in
