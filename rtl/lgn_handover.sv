@@ -152,7 +152,7 @@ module lgn_handover
             if (!capture_i.running) begin
               refused_q <= 1'b1;
               state_q   <= StateIdle;
-            end else if (capture_i.epoch < EpochW'(2)) begin
+            end else if (capture_i.epoch < 2) begin
               // Tracking may not have counted the wrap of the epoch field yet, so its
               // bit phase can be a wrap ahead. We capture the next epoch instead.
               state_q <= StateCapture;
@@ -195,7 +195,7 @@ module lgn_handover
   assign sync_chan_o = regs_q.handover.source;
 
   // Carrier frequency and rate at L5
-  assign scale_start = (state_q == StateWait) && capture_valid_i && capture_i.epoch >= EpochW'(2);
+  assign scale_start = (state_q == StateWait) && capture_valid_i && capture_i.epoch >= 2;
   assign freq_offset = (CarrFreqW + 1)'(capture_i.carr_freq) -
       (CarrFreqW + 1)'($signed(band_if_i[BandL1]));
 
