@@ -384,7 +384,16 @@ holds bit sync for the source with period ``P`` of at least 1 and phase
 ``b``, where ``E`` is the captured epoch count. Without any of these the
 target takes its own ``SEC_INDEX`` start values. With ``L`` the source's
 epoch length in L5 epochs and ``S`` the skip from ``HANDOVER``,
-``p_L5 = p L + S``. For example a GPS C/A source with bit sync (``P`` 20,
+``p_L5 = p L + S``. The skip is the number of L5 epochs from the L5 epoch
+that starts together with the source's epoch at ``s`` to the L5 epoch that
+holds the target's prompt at ``START_INDEX``. The target starts with chip 0
+at its VE tap, so its prompt at the start sample is still in the epoch
+before the VE's. For example, with the VE tap one L5 chip (4.7 samples)
+ahead of the prompt and the L5 epochs starting 72 samples after the L1
+epochs, ``HANDOVER_OFFSET = 48,067`` puts the VE chip 0 at the start of the
+second L5 epoch after ``s`` and the prompt on the last chip of the first
+one, so the skip is 0, although the offset spans one whole 48,000-sample
+epoch. For example a GPS C/A source with bit sync (``P`` 20,
 ``b`` 3) at epoch 1,000, ``L`` 1 and ``S`` 0 gives ``p = 17``, so an L5 data
 component with a 10-bit Neumann-Hoffman code starts at index 7 and an L5
 pilot component with a 20-bit code at index 17.

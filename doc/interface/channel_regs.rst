@@ -110,8 +110,8 @@ both sets are read when a handover is written. All reset to zero.
      - ``HANDOVER``
      - RW
      - [5:0] source channel, [11:8] source epoch length in L5 epochs (1
-       for GPS C/A, 4 for Galileo E1; 0 acts as 1), [23:16] secondary skip,
-       the whole L5 epochs that ``HANDOVER_OFFSET`` spans
+       for GPS C/A, 4 for Galileo E1; 0 acts as 1), [23:16] secondary skip
+       in L5 epochs (see the handover of the channel interface)
    * - 0x94
      - ``HANDOVER_OFFSET``
      - RW
