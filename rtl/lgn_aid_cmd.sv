@@ -31,6 +31,7 @@ module lgn_aid_cmd
 );
 
   logic busy_q;
+  logic release_q;
   logic start_q;
   logic ready_q;
   aid_req_t aid_q;
@@ -50,10 +51,11 @@ module lgn_aid_cmd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q  <= 1'b0;
-      start_q <= 1'b0;
-      ready_q <= 1'b0;
-      aid_q   <= '0;
+      busy_q    <= 1'b0;
+      release_q <= 1'b0;
+      start_q   <= 1'b0;
+      ready_q   <= 1'b0;
+      aid_q     <= '0;
     end else begin
       start_q <= aid_valid_i && !busy_q;
       if (aid_valid_i && !busy_q) begin
@@ -61,10 +63,13 @@ module lgn_aid_cmd
         aid_q  <= aid_i;
       end
       if (rate_valid) ready_q <= 1'b1;
-      if (take) begin
-        busy_q  <= 1'b0;
-        ready_q <= 1'b0;
-      end
+
+      // The next record waits one more cycle, so that two decisions are at least a
+      // sample period apart. A bank takes one CmdAid per channel and pass, and a second
+      // one within the same sample would replace the first.
+      release_q <= take;
+      if (take) ready_q <= 1'b0;
+      if (release_q) busy_q <= 1'b0;
     end
   end
 
@@ -126,7 +131,10 @@ module lgn_aid_cmd
   assign jerk_valid_o = jerk_valid_q;
   assign jerk_o = jerk_q;
 
-  `LGN_ASSERT(a_take_busy, take |-> busy_q && !start_q)
+  `LGN_ASSERT(a_take_busy, take |-> busy_q && !start_q && !release_q)
+  `LGN_ASSERT(a_decisions_apart, take |-> !$past(take, 1) && !$past(take, 2) && !$past(take, 3) &&
+                                          !$past(take, 4) && !$past(take, 5) && !$past(take, 6) &&
+                                          !$past(take, 7))
   `LGN_ASSERT(a_scaled_together, freq_valid == rate_valid)
   `LGN_ASSERT(a_one_outcome, !(accept_o && drop_o))
   `LGN_ASSERT_KNOWN(a_take_known, {aid_valid_i, free_i})

@@ -91,7 +91,12 @@ module lgn_chan_ctrl
   localparam int unsigned HighW = CarrFreqW - 32;
   localparam int unsigned IndexW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
 
+  localparam int unsigned ViewDepth = 2 ** IndexW;
+
   chan_regs_t regs_q[NumChannels];
+  chan_regs_t regs_view[ViewDepth];
+  chan_status_t [ViewDepth-1:0] status_view;
+  logic [ViewDepth-1:0] refused_view;
 
   // Access pipeline
   logic busy_q;
@@ -217,6 +222,20 @@ module lgn_chan_ctrl
     return cmd;
   endfunction
 
+  // Views of the channel arrays with a power-of-two number of entries, zero past the
+  // last channel, so that no channel index reads past the end of an array
+  for (genvar c = 0; c < ViewDepth; c++) begin : g_view
+    if (c < NumChannels) begin : g_chan
+      assign regs_view[c] = regs_q[c];
+      assign status_view[c] = status_i[c];
+      assign refused_view[c] = refused_q[c];
+    end else begin : g_pad
+      assign regs_view[c] = '0;
+      assign status_view[c] = '0;
+      assign refused_view[c] = 1'b0;
+    end
+  end
+
   // Accept
   assign accept = reg_req_i.valid && !busy_q && !rsp_q.ready;
   assign accept_ok = (reg_req_i.addr[RegAddrW-1:16] == RegionChannel[RegAddrW-1:16]) &&
@@ -300,19 +319,19 @@ module lgn_chan_ctrl
       live_aid_on_q <= 1'b0;
       live_q <= '0;
     end else if (select_q) begin
-      sel_q <= regs_q[chan_index];
-      live_state_q <= status_i[chan_index].state;
-      live_gen_q <= status_i[chan_index].gen;
-      live_start_late_q <= status_i[chan_index].start_late;
-      live_aid_on_q <= status_i[chan_index].aid_on;
-      live_q.epoch <= status_i[chan_index].epoch;
-      live_q.chip <= status_i[chan_index].chip;
-      live_q.code_frac <= status_i[chan_index].code_frac;
-      live_q.carr_cycles <= status_i[chan_index].carr_cycles;
-      live_q.carr_phase <= status_i[chan_index].carr_phase;
-      live_q.carr_freq <= status_i[chan_index].carr_freq;
-      live_q.data_sec_index <= status_i[chan_index].data_sec_index;
-      live_q.pilot_sec_index <= status_i[chan_index].pilot_sec_index;
+      sel_q <= regs_view[chan_index];
+      live_state_q <= status_view[chan_index].state;
+      live_gen_q <= status_view[chan_index].gen;
+      live_start_late_q <= status_view[chan_index].start_late;
+      live_aid_on_q <= status_view[chan_index].aid_on;
+      live_q.epoch <= status_view[chan_index].epoch;
+      live_q.chip <= status_view[chan_index].chip;
+      live_q.code_frac <= status_view[chan_index].code_frac;
+      live_q.carr_cycles <= status_view[chan_index].carr_cycles;
+      live_q.carr_phase <= status_view[chan_index].carr_phase;
+      live_q.carr_freq <= status_view[chan_index].carr_freq;
+      live_q.data_sec_index <= status_view[chan_index].data_sec_index;
+      live_q.pilot_sec_index <= status_view[chan_index].pilot_sec_index;
     end
   end
 
@@ -418,7 +437,7 @@ module lgn_chan_ctrl
           read_data[1:0] = live_state_q;
           read_data[4+:GenW] = live_gen_q;
           read_data[8] = live_start_late_q;
-          read_data[9] = refused_q[chan_index];
+          read_data[9] = refused_view[chan_index];
           read_data[10] = live_aid_on_q;
           read_data[11] = handover_busy && (handover_target == chan_q);
           access_error = write_q;
@@ -583,8 +602,8 @@ module lgn_chan_ctrl
   // Handover sequencer
   assign source_index = source[IndexW-1:0];
   assign source_running = (32'(source) < NumChannels) &&
-      (status_i[source_index].state == ChanRunning) &&
-      (status_i[source_index].gen == regs_q[source_index].gen);
+      (status_view[source_index].state == ChanRunning) &&
+      (status_view[source_index].gen == regs_view[source_index].gen);
   assign handover_gnt = handover_req && !busy_q;
 
   lgn_handover #(
@@ -600,8 +619,8 @@ module lgn_chan_ctrl
       .refused_o       (handover_refused),
       .source_o        (source),
       .source_running_i(source_running),
-      .source_band_i   (regs_q[source_index].track.band),
-      .source_gen_i    (regs_q[source_index].gen),
+      .source_band_i   (regs_view[source_index].track.band),
+      .source_gen_i    (regs_view[source_index].gen),
       .host_cmd_i      (issue_now && (cmd_start || cmd_stop)),
       .host_chan_i     (chan_q),
       .host_stop_i     (cmd_stop && !cmd_start),
@@ -620,8 +639,8 @@ module lgn_chan_ctrl
   // Aiding records, decided against the channel's state in a free cycle
   assign aid_index = aid_chan[IndexW-1:0];
   assign aid_running = (32'(aid_chan) < NumChannels) &&
-      (status_i[aid_index].state == ChanRunning) &&
-      (status_i[aid_index].gen == regs_q[aid_index].gen);
+      (status_view[aid_index].state == ChanRunning) &&
+      (status_view[aid_index].gen == regs_view[aid_index].gen);
 
   lgn_aid_cmd u_aid_cmd (
       .clk_i           (clk_i),
@@ -632,8 +651,8 @@ module lgn_chan_ctrl
       .free_i          (!busy_q && !handover_req),
       .chan_o          (aid_chan),
       .running_i       (aid_running),
-      .band_i          (regs_q[aid_index].track.band),
-      .gen_i           (regs_q[aid_index].gen),
+      .band_i          (regs_view[aid_index].track.band),
+      .gen_i           (regs_view[aid_index].gen),
       .take_o          (aid_take),
       .cmd_o           (aid_cmd),
       .accept_o        (aid_accept_o),

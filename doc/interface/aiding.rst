@@ -89,8 +89,10 @@ of 2^30 LSB (183 Hz) at L1 becomes 801,820,193 LSB at L5, and -3 LSB
 becomes -2 LSB. Without register traffic a record is decided on the
 seventh clock edge after the edge that takes its beat, and its ``CmdAid``
 is on the command output in the cycle after that edge. Channel control takes
-the next record from the FIFO on the edge after the decision, so it drains
-a full FIFO in 56 cycles.
+the next record from the FIFO on the second edge after the decision, so two
+decisions are at least eight cycles apart and a full FIFO drains in 64
+cycles. The bank then applies every ``CmdAid`` of a channel on its own
+sample.
 
 Registers
 ~~~~~~~~~

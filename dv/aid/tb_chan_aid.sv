@@ -246,11 +246,12 @@ module tb_chan_aid;
   endfunction
 
   // Aiding records
-  task automatic send_record(aid_req_t r);
+  // Records of a burst keep the valid high, so that it is never driven twice in one step
+  task automatic send_record(aid_req_t r, bit last = 1'b1);
     aid_valid <= 1'b1;
     aid <= r;
     do @(posedge clk); while (!aid_ready);
-    aid_valid <= 1'b0;
+    if (last) aid_valid <= 1'b0;
   endtask
 
   function automatic aid_req_t random_record(int c);
@@ -359,6 +360,27 @@ module tb_chan_aid;
     check(cmd_cycle.size() == 1 && cmd_cycle[0] - first == 8, $sformatf(
           "CmdAid sampled %0d edges after the record was offered, expected 8",
           cmd_cycle.size() ? cmd_cycle[0] - first : -1));
+    seen_cmds.delete();
+    cmd_cycle.delete();
+    seen_jerks.delete();
+    // Eight records back to back for one channel: in order, a sample period apart
+    begin
+      aid_req_t sent[$];
+      for (int n = 0; n < 8; n++) begin
+        sent.push_back(random_record(3));
+        send_record(sent[n], n == 7);
+      end
+      repeat (80) @(posedge clk);
+      check(seen_cmds.size() == 8, $sformatf("%0d commands for 8 records", seen_cmds.size()));
+      for (int n = 0; n < seen_cmds.size(); n++) begin
+        check(seen_cmds[n].aid == sent[n].terms, $sformatf("record %0d out of order", n));
+        if (n > 0) begin
+          check(cmd_cycle[n] - cmd_cycle[n-1] >= 8, $sformatf(
+                "CmdAid %0d cycles after the previous one", cmd_cycle[n] - cmd_cycle[n-1]));
+        end
+      end
+      check(cmd_cycle.size() == 8 && cmd_cycle[7] - cmd_cycle[0] <= 64, "eight records drained");
+    end
     seen_cmds.delete();
     cmd_cycle.delete();
     seen_jerks.delete();
