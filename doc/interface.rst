@@ -188,4 +188,3 @@ access that has left the slave's input slots is answered on B or R at most
 .. include:: interface/gain.rst
 .. include:: interface/records.rst
 .. include:: interface/compact.rst
-.. include:: interface/planned.rst

@@ -59,25 +59,82 @@ The carrier NCO of a running channel holds:
      - Loop frequency, LSB 2^-58 cycles/sample
    * - ``R``
      - 32, signed
-     - Frequency rate, LSB 2^-58 cycles/sample per sample (0.0080 Hz/s)
+     - Loop frequency rate, LSB 2^-58 cycles/sample per sample (0.0080 Hz/s)
+   * - ``ON``
+     - 1
+     - Aiding on
    * - ``A``
+     - 58, signed
+     - Aiding frequency, LSB 2^-58 cycles/sample, zero while ``ON`` is clear
+   * - ``Ra``
      - 32, signed
-     - Aiding frequency, LSB 2^-48 cycles/sample (zero until aiding is built)
+     - Aiding rate, in the unit of ``R``, zero while ``ON`` is clear
 
 For every sample ``n`` that the channel processes, the wipe-off uses
-``theta(n)``. The total frequency is ``f(n) = F(n) >>> 10 + A(n)`` (48-bit
-signed, LSB 2^-48 cycles/sample) and the state then advances as:
+``theta(n)``. The total frequency is ``f(n) = (F(n) + A(n)) >>> 10``, where
+the sum is taken modulo 2^58 and ``f`` is 48-bit signed with LSB 2^-48
+cycles/sample. The total rate is ``R + Ra``. The state then advances as
+follows:
 
-* ``{carry, theta(n+1)} = theta(n) + f(n)``, where the sum is taken in 49-bit
-  signed arithmetic; ``cycles`` increments when the unsigned phase wraps
-  upward and decrements when it wraps downward;
-* ``F(n+1) = F(n) + R(n)`` (58-bit, wrapping).
+* ``{carry, theta(n+1)} = theta(n) + f(n)`` in 49-bit signed arithmetic.
+  ``cycles`` increments when the unsigned phase wraps upward and decrements
+  when it wraps downward.
+* ``F(n+1) = F(n) + R(n)`` and ``A(n+1) = A(n) + Ra(n)``, both modulo 2^58.
 
-At the start sample ``theta = 0``, ``cycles = 0``, ``F = CARR_FREQ << 10``
-and ``R = CARR_RATE``. An NCO update applied at sample ``m`` replaces
-``F(m)`` with ``carr_freq << 10`` and ``R(m)`` with ``carr_rate``, so the
-step from sample ``m`` to ``m + 1`` already uses the new frequency. The
-carrier phase is never written after the start.
+At the start sample ``theta = 0``, ``cycles = 0``, ``F = CARR_FREQ << 10``,
+``R = CARR_RATE``, and ``ON``, ``A`` and ``Ra`` are zero. The carrier phase
+is never written after the start. ``F`` and ``R`` are changed by NCO
+updates and by the aiding commands below, ``ON``, ``A`` and ``Ra`` only by
+aiding commands and starts.
+
+The dumps and the aiding stream carry the aiding frequency as the 40-bit
+value ``A >>> 10`` (LSB 2^-48 cycles/sample, bits [49:10] of ``A``). Within
+the range of the aiding stream, +-2^39 of that LSB, ``A`` never wraps.
+
+Aiding
+~~~~~~
+
+An aiding command carries the channel's generation, ``on`` and the terms
+``freq`` (40-bit signed, LSB 2^-48 cycles/sample) and ``rate`` (32-bit
+signed, the unit of ``R``), already scaled to the channel's band. The bank
+drops it when the generation differs from the channel's or the channel is
+not running (idle or armed) in the cycle the bank registers it. Otherwise
+the command is taken by the channel's next pass, which is the first pass
+that reads the channel's slot in cycle ``t + 1`` or later, with ``t`` the
+cycle in which the command is on the bank's port. That pass processes
+sample ``n`` with the old aiding state, and the command takes effect on the
+state of sample ``m = n + 1``. A second aiding command for the channel
+before that pass replaces the first. A start or stop discards a waiting
+command.
+
+The pass first advances the state to ``m`` as usual and then folds the
+terms in, so that the total frequency and the total rate do not step when
+aiding is switched on or off:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Case
+     - State of sample ``m``
+   * - Off to on
+     - ``F(m) -= freq << 10``, ``R(m) -= rate``, ``A(m) = freq << 10``,
+       ``Ra(m) = rate``, ``ON = 1``. ``f(m)`` and the total rate are those
+       of the unaided advance.
+   * - On to off
+     - ``F(m) += A(m)``, ``R(m) += Ra(m)``, ``A(m) = 0``, ``Ra(m) = 0``,
+       ``ON = 0``. ``f(m)`` and the total rate are unchanged.
+   * - On to on
+     - ``A(m) = freq << 10``, ``Ra(m) = rate``. ``F`` and ``R`` are
+       unchanged, so ``f(m)`` steps by the change of the aiding term.
+   * - Off to off
+     - Nothing changes.
+
+For example, a channel tracking at ``f = IF + 0.000625`` (30 kHz of
+Doppler at 48 Msps) that takes an aiding command with ``freq`` equal to
+that Doppler keeps ``f(m)`` exactly, while its loop word ``F`` drops to
+``IF << 10`` plus the loop's residual. The code frequency of sample
+``m`` follows the new ``f(m)`` through the carrier aiding below.
 
 Carrier wipe-off
 ~~~~~~~~~~~~~~~~
@@ -260,9 +317,15 @@ after sample ``n`` therefore never loses that dump. The dump carries:
      - 12 each
      - Secondary index (10), secondary bit (1) and sync flag (1) of the
        finished epoch
-   * - ``aid_on``, ``aid_freq``
-     - 1, 32
-     - Aiding state and term during the epoch (zero until aiding is built)
+   * - ``aid_on``
+     - 1
+     - ``ON`` of sample ``n_e``
+   * - ``aid_freq``
+     - 40
+     - ``A(n_e) >>> 10``, signed, LSB 2^-48 cycles/sample
+   * - ``aid_rate``
+     - 32
+     - ``Ra(n_e)``, signed
    * - ``acc[0..11]``
      - 48 each
      - ``I`` and ``Q``, 24 bits each, in the order data VE, E, P, L, VL,
@@ -279,13 +342,16 @@ NCO updates
 
 An update names its channel and generation, the sample index ``m`` at which
 it is applied (normally ``n_e + 80``), the loop carrier frequency and rate,
-the loop code word, the aiding state it was computed under, and optional
-secondary-index corrections. The bank holds one pending update per
-channel. When the channel processes sample ``n``, a pending update with
-``m <= n + 1`` replaces the state of sample ``n + 1``: ``F(n + 1) =
-carr_freq << 10``, ``R(n + 1) = carr_rate``, and ``CODE_FREQ`` from sample
-``n + 1`` on. The bank does this in the pass of sample ``n`` because the
-code frequency of sample ``n + 1`` depends on ``f(n + 1)`` through the aiding
+the loop code word, the aiding state it was computed under (``aid_on``),
+and optional secondary-index corrections. The bank holds one pending update
+per channel. When the channel processes sample ``n``, a pending update with
+``m <= n + 1`` is taken by that pass. If its ``aid_on`` equals ``ON`` of
+sample ``n + 1``, after any aiding command of the same pass, it replaces
+the loop terms of sample ``n + 1``: ``F(n + 1) = carr_freq << 10``, ``R(n +
+1) = carr_rate``, and ``CODE_FREQ`` from sample ``n + 1`` on. ``A`` and
+``Ra`` are kept, so ``f(n + 1) = ((carr_freq << 10) + A(n + 1)) >>> 10``.
+The bank does this in the pass of sample ``n`` because the code frequency
+of sample ``n + 1`` depends on ``f(n + 1)`` through the carrier aiding
 product. The update is on time when ``m = n + 1``. An update with ``m <= n``
 is late. It is applied in the same way, counted in ``UPDATE_LATE_COUNT``
 and raises the ``UPDATE_LATE`` status bit. An update is in time for sample
@@ -293,19 +359,85 @@ and raises the ``UPDATE_LATE`` status bit. An update is in time for sample
 bus shows the channel's slot for sample ``m - 1``. With ``m = n_e + 80``
 tracking has 627 cycles from the dump leaving the bank. A sample whose slot
 is cut off by an early strobe is not processed by the channel, and its state
-carries over to the next processed sample. An update with a generation other than the
-channel's, for an idle channel, or with an aiding state other than the
-channel's, is dropped and counted in ``STALE_UPDATE_COUNT``. A second
-update for a channel replaces a pending one that has not been applied.
+carries over to the next processed sample. A second update for a channel
+replaces a pending one that has not been applied.
+
+An update is dropped and counted in ``STALE_UPDATE_COUNT`` in two cases.
+When it reaches the bank, it is dropped if its generation differs from the
+channel's or the channel is idle. When a pass takes it, it is dropped if
+its ``aid_on`` differs from ``ON`` of the sample it would be applied to.
+Such an update was computed before the loop engine saw the aiding change,
+so its loop frequency still holds, or lacks, the aiding term. A dropped
+update applies nothing, including its secondary corrections, and is never
+counted as late.
 
 Measurement latch
 ~~~~~~~~~~~~~~~~~
 
 When the timebase marks a sample as a measurement sample, every bank latches
 for each of its channels the state used for that sample: ``theta``,
-``cycles``, ``f``, the VE epoch count, ``chip`` and ``phi``, the generation,
-whether it runs, and the lock status word from tracking. For a channel that
+``cycles``, the total frequency ``f``, the VE epoch count, ``chip`` and
+``phi``, the generation, whether it runs, and the lock status word from
+tracking. For a channel that
 is idle or armed at the measurement sample only the generation, the running
 flag (zero) and the lock status are defined.
+
+Handover capture
+~~~~~~~~~~~~~~~~
+
+A capture command asks the bank for the state of a running channel at the
+start of its next prompt epoch, for a handover. At most one capture is
+outstanding in the block. The bank answers every capture command exactly
+once, on its ``capture_t`` output, valid for one cycle.
+
+A capture command of the channel's generation, registered while the
+channel is running, arms the capture. It is taken by the first pass that
+reads the channel's slot in cycle ``t + 1`` or later, as an aiding command
+is. From that pass on, the first pass of a sample ``n`` that ends a prompt
+epoch (a pass that dumps) answers. The captured sample is ``s = n + 1``,
+the first sample of the new epoch, and the answer holds the state of
+``s`` as that pass writes it back:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - ``chan``, ``gen``
+     - Channel and its generation
+   * - ``running``
+     - 1
+   * - ``index``
+     - ``s``
+   * - ``epoch``
+     - Prompt epoch count of the epoch that starts at ``s``, modulo 2^16,
+       one more than the ``epoch`` of the dump of ``n``
+   * - ``carr_freq``
+     - ``f(s)``, after any aiding command or update of the same pass
+   * - ``carr_rate``
+     - ``R(s) + Ra(s)``, modulo 2^32
+   * - ``data_sec_index``, ``pilot_sec_index``
+     - Secondary indices at ``s``, after the increment and any correction
+       of the epoch boundary
+   * - ``data_sec_sync``, ``pilot_sec_sync``
+     - Sync flags at ``s``
+
+The answer is on the output in cycle ``r + 4``, with ``r`` the cycle in
+which the pass of ``n`` read the slot (the bus showed it in ``r - 1``).
+
+The bank answers with ``running = 0``, the channel and the generation, and
+all other fields zero, in cycle ``t + 2`` for a command on its port in cycle
+``t``, in these cases:
+
+* The capture command names a channel that is idle or armed, or carries
+  another generation.
+* A start or stop of the armed channel arrives before the answer. The
+  pass of ``n`` is then discarded, and the generation in the answer is
+  that of the capture command.
+
+For example, a C/A channel whose epoch ends on sample 10,239 and that takes
+a capture command in an earlier pass of the same epoch answers in the
+cycle after the write-back of sample 10,239, with ``index`` 10,240.
 
 .. include:: channel_regs.rst

@@ -75,8 +75,7 @@ A record is sixteen 64-bit words, word ``w`` at byte offset ``8 w`` of its
 slot, little endian. Word 0 starts with a common header: byte 0 holds the
 kind (1 for a measurement record, 2 for a dump record), bits [13:8] the
 channel and bits [19:16] the channel's generation. Bits not listed below
-are zero, and so are words 6 to 15 of a measurement record and word 15 of a
-dump record. Signed fields are sign-extended to the width of their slot.
+are zero, and so are words 6 to 15 of a measurement record. Signed fields are sign-extended to the width of their slot.
 
 Measurement record (kind 1):
 
@@ -164,12 +163,17 @@ Dump record (kind 2), one per epoch dump:
      - Pilot secondary index, secondary bit and sync flag
    * - 2
      - [63:32]
-     - Aiding frequency term, signed
+     - Aiding rate ``Ra`` of the epoch's last sample, signed, LSB 2^-58
+       cycles/sample per sample
    * - 3 to 14
      - [31:0], [63:32]
      - Accumulator ``k = w - 3``, ``I`` and ``Q``, each 24 bits
        sign-extended to 32, in the dump order (data VE, E, P, L, VL, pilot
        VE, E, P, L, VL, data half prompt, pilot half prompt)
+   * - 15
+     - [63:0]
+     - Aiding frequency ``A >>> 10`` of the epoch's last sample, 40 bits
+       signed, LSB 2^-48 cycles/sample
 
 For example, a dump record of channel 5, generation 3, epoch 0x1234, with
 the partial flag clear and aiding off, has word 0 equal to
