@@ -1,9 +1,9 @@
 `include "lgn_assert.svh"
 
-// Pending NCO updates and host secondary corrections of the eight channels of a bank.
-// An update is checked against the channel's generation, state and aiding state when it
-// arrives, and a good one replaces the channel's pending update until a pass applies it.
-// A host correction is held per component until the channel's next processed sample.
+// Pending NCO updates, host secondary corrections and aiding commands of the eight
+// channels of a bank. An update is checked against the channel's generation and state
+// when it arrives, and a good one replaces the channel's pending update until a pass
+// takes it. A host correction and an aiding command wait for the channel's next pass.
 module lgn_bank_pending
   import lgn_pkg::*;
   import lgn_bank_pkg::*;
@@ -19,9 +19,11 @@ module lgn_bank_pending
     input logic                        kill_i,
     input logic                        stop_i,
     input logic                        sec_correct_i,
+    input logic                        aid_i,
     input logic            [SlotW-1:0] cmd_slot_i,
     input gen_t                        cmd_gen_i,
     input sec_correction_t [      1:0] cmd_corr_i,
+    input aid_terms_t                  cmd_aid_i,
 
     // Channel state and generation
     input chan_state_e [SlotsPerBank-1:0] state_i,
@@ -35,6 +37,8 @@ module lgn_bank_pending
     output logic                        pend_valid_o,
     output pending_update_t             pend_o,
     output sec_correction_t [      1:0] host_corr_o,
+    output logic                        aid_valid_o,
+    output aid_terms_t                  aid_o,
 
     output logic stale_o
 );
@@ -54,10 +58,9 @@ module lgn_bank_pending
 
   always_comb begin
     if (kill_i && cmd_slot_i == update_slot) begin
-      update_stale = stop_i || update_i.gen != cmd_gen_i || update_i.aid_on;
+      update_stale = stop_i || update_i.gen != cmd_gen_i;
     end else begin
-      update_stale = state_i[update_slot] == ChanIdle || update_i.gen != gen_i[update_slot]
-                  || update_i.aid_on;
+      update_stale = state_i[update_slot] == ChanIdle || update_i.gen != gen_i[update_slot];
     end
   end
 
@@ -106,6 +109,7 @@ module lgn_bank_pending
       pend_q[update_slot].carr_freq  <= update_i.carr_freq;
       pend_q[update_slot].carr_rate  <= update_i.carr_rate;
       pend_q[update_slot].code_freq  <= update_i.code_freq;
+      pend_q[update_slot].aid_on     <= update_i.aid_on;
       pend_q[update_slot].data_corr  <= update_i.data_corr;
       pend_q[update_slot].pilot_corr <= update_i.pilot_corr;
     end
@@ -131,12 +135,42 @@ module lgn_bank_pending
     end
   end
 
+  // Aiding commands of the running channel's generation; a later one replaces an earlier
+  logic [Slots-1:0] aid_valid_q;
+  aid_terms_t [Slots-1:0] aid_q;
+  logic aid_take;
+
+  assign aid_take = aid_i && state_i[cmd_slot_i] == ChanRunning && cmd_gen_i == gen_i[cmd_slot_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aid_valid_q <= '0;
+    end else begin
+      if (slot_valid_i && take_correction_i) begin
+        aid_valid_q[slot_i] <= 1'b0;
+      end
+      if (kill_i) begin
+        aid_valid_q[cmd_slot_i] <= 1'b0;
+      end else if (aid_take) begin
+        aid_valid_q[cmd_slot_i] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aid_take) aid_q[cmd_slot_i] <= cmd_aid_i;
+  end
+
+  assign aid_valid_o = aid_valid_q[slot_i];
+  assign aid_o = aid_q[slot_i];
+
   assign pend_valid_o = pend_valid_q[slot_i];
   assign pend_o = pend_q[slot_i];
   assign host_corr_o = host_corr_q[slot_i];
 
   // Checks
   `LGN_ASSERT_KNOWN(UpdateValidKnownA, {update_valid_i, update_take, pend_valid_q})
+  `LGN_ASSERT_KNOWN(AidValidKnownA, {aid_take, aid_valid_q})
   `LGN_ASSERT_KNOWN(PendingKnownA, pend_valid_q[slot_i] ? pend_q[slot_i].pass_index : '0)
 
 endmodule

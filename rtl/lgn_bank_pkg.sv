@@ -8,6 +8,8 @@ package lgn_bank_pkg;
   localparam int unsigned StepW = 2;
   localparam int unsigned TapsPerComp = 5;
   localparam int unsigned WipedW = 8;
+  localparam int unsigned FreqExtW = CarrFreqW + CarrFreqExtW;
+  localparam int unsigned TotalRateW = CarrRateW + 1;
 
   // Replica entry at one eighth-chip position behind the VE tap
   typedef struct packed {
@@ -43,12 +45,17 @@ package lgn_bank_pkg;
     logic [SecIndexW-1:0] host_amount;
   } sec_state_t;
 
-  // Carrier and code NCO state
+  // Carrier and code NCO state. The carrier holds the totals of the loop and aiding
+  // terms, freq = F + A and rate = R + Ra, beside the aiding terms themselves, so that
+  // a pass needs no extra add ahead of the phase.
   typedef struct packed {
     logic [CarrPhaseW-1:0] theta;
     logic [CarrCycleW-1:0] cycles;
-    logic signed [CarrFreqW+CarrFreqExtW-1:0] freq;
-    logic signed [CarrRateW-1:0] rate;
+    logic signed [FreqExtW-1:0] freq;
+    logic signed [TotalRateW-1:0] rate;
+    logic aid_on;
+    logic signed [FreqExtW-1:0] aid_freq;
+    logic signed [AidRateW-1:0] aid_rate;
     logic [CodeFreqW-1:0] code_freq;
     logic [CodeFracW-1:0] phi;
     logic [ChipW-1:0] chip;
@@ -90,6 +97,7 @@ package lgn_bank_pkg;
     logic signed [CarrFreqW-1:0] carr_freq;
     logic signed [CarrRateW-1:0] carr_rate;
     logic [CodeFreqW-1:0] code_freq;
+    logic aid_on;
     sec_correction_t data_corr;
     sec_correction_t pilot_corr;
   } pending_update_t;
@@ -106,9 +114,9 @@ package lgn_bank_pkg;
     logic hold;
     logic due;
     logic update_late;
-    logic signed [CarrFreqW-1:0] apply_freq;
-    logic signed [CarrRateW-1:0] apply_rate;
-    logic [CodeFreqW-1:0] apply_code_freq;
+    logic update_drop;
+    logic capture;
+    sample_index_t next_index;
     replica_entry_t live;
     replica_entry_t ahead;
     logic cross1;
@@ -136,12 +144,18 @@ package lgn_bank_pkg;
     logic start_late;
     logic due;
     logic update_late;
+    logic update_drop;
+    logic capture;
+    sample_index_t next_index;
     chan_ctx_t ctx_next;
     logic [EpochW-1:0] epoch;
     logic partial;
     logic record_en;
     logic [1:0] sec_on;
     gen_t gen;
+    logic aid_on;
+    logic signed [AidFreqW-1:0] aid_freq;
+    logic signed [AidRateW-1:0] aid_rate;
     comp_dump_t [1:0] sec_dump;
     logic [1:0] sec_changed;
     code_state_t [1:0] code_next;

@@ -1,7 +1,8 @@
 `include "lgn_assert.svh"
 
 // Stage 1 of a correlator bank pass. It decides whether the channel starts on this sample
-// and whether its pending update is due, runs the two code generators and the replica
+// and whether its pending update is due and matches the channel's aiding state on the
+// next sample, runs the two code generators and the replica
 // taps at the new chip, wipes the carrier off the sample and forms the sums of the
 // secondary index. Everything goes into the stage 2 registers.
 module lgn_bank_stage1
@@ -31,8 +32,14 @@ module lgn_bank_stage1
 
     // Pending update and host corrections of the channel
     input  logic                  pend_valid_i,
+    // The NCO takes the update's frequencies
+    /* verilator lint_off UNUSEDSIGNAL */
     input  pending_update_t       pend_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  sec_correction_t [1:0] host_corr_i,
+    input  logic                  aid_valid_i,
+    input  logic                  aid_on_i,
+    input  logic                  capture_i,
     output logic                  active_o,
     output logic                  due_o,
 
@@ -50,6 +57,7 @@ module lgn_bank_stage1
   // Start and update decisions
   comp_cfg_t [NumComps-1:0] comp_cfg;
   logic armed, running, ready, start, start_late, active, due, update_late;
+  logic aid_on_next, update_match;
 
   assign comp_cfg = {cfg_i.pilot, cfg_i.data};
   assign armed = ctx_i.state == ChanArmed;
@@ -74,6 +82,10 @@ module lgn_bank_stage1
   assign update_late = pend_i.pass_index != index_i;
   assign active_o = active;
   assign due_o = due;
+
+  // An update computed under the other aiding state is taken and dropped
+  assign aid_on_next = aid_valid_i ? aid_on_i : ctx_i.nco.aid_on;
+  assign update_match = pend_i.aid_on == aid_on_next;
 
   // Code generators
   logic [NumComps-1:0] cur_bit, next_bit, word_advance;
@@ -184,11 +196,11 @@ module lgn_bank_stage1
     s2_q.start <= start;
     s2_q.start_late <= start_late;
     s2_q.hold <= !active;
-    s2_q.due <= due;
+    s2_q.due <= due && update_match;
     s2_q.update_late <= update_late;
-    s2_q.apply_freq <= pend_i.carr_freq;
-    s2_q.apply_rate <= pend_i.carr_rate;
-    s2_q.apply_code_freq <= pend_i.code_freq;
+    s2_q.update_drop <= due && !update_match;
+    s2_q.capture <= capture_i;
+    s2_q.next_index <= index_i + 1'b1;
     s2_q.live <= live_entry;
     s2_q.ahead <= ahead_entry;
     s2_q.cross1 <= cross_epoch[0];

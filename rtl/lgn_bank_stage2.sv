@@ -39,7 +39,6 @@ module lgn_bank_stage2
 
   localparam int unsigned Slots = SlotsPerBank;
   localparam int unsigned NumComps = 2;
-  localparam int unsigned FreqExtW = CarrFreqW + CarrFreqExtW;
 
   comp_cfg_t [NumComps-1:0] comp_cfg;
   logic crossing;
@@ -157,6 +156,12 @@ module lgn_bank_stage2
     s3_q.start_late <= s2_i.start_late;
     s3_q.due <= s2_i.due;
     s3_q.update_late <= s2_i.update_late;
+    s3_q.update_drop <= s2_i.update_drop;
+    s3_q.capture <= s2_i.capture;
+    s3_q.next_index <= s2_i.next_index;
+    s3_q.aid_on <= ctx_i.nco.aid_on;
+    s3_q.aid_freq <= $signed(ctx_i.nco.aid_freq[CarrFreqExtW+:AidFreqW]);
+    s3_q.aid_rate <= ctx_i.nco.aid_rate;
     s3_q.ctx_next <= ctx_next;
     s3_q.epoch <= ctx_i.epoch;
     s3_q.partial <= ctx_i.partial;

@@ -29,6 +29,9 @@ module lgn_corr_acc
     input logic                        partial_i,
     input logic                        record_en_i,
     input comp_dump_t    [        1:0] sec_i,
+    input logic                        aid_on_i,
+    input logic signed   [AidFreqW-1:0] aid_freq_i,
+    input logic signed   [AidRateW-1:0] aid_rate_i,
 
     output logic        dump_valid_o,
     output epoch_dump_t dump_o
@@ -96,9 +99,9 @@ module lgn_corr_acc
       dump_q.record_en <= record_en_i;
       dump_q.data <= sec_i[0];
       dump_q.pilot <= sec_i[1];
-      dump_q.aid_on <= 1'b0;
-      dump_q.aid_freq <= '0;
-      dump_q.aid_rate <= '0;
+      dump_q.aid_on <= aid_on_i;
+      dump_q.aid_freq <= aid_freq_i;
+      dump_q.aid_rate <= aid_rate_i;
       dump_q.acc <= acc_sum;
     end
   end

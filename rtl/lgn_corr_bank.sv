@@ -4,7 +4,9 @@
 // sample bus is in slot s, advanced by one sample in a four-stage pass and written back
 // before the slot comes round again, while the NCO takes four more cycles to form the
 // code frequency of the next sample. Commands, NCO updates and code RAM responses write
-// the context between passes, and a command kills the passes of its channel in flight.
+// the context between passes, and a start or stop kills the passes of its channel in
+// flight. Aiding commands and NCO updates wait for the channel's next pass, and a
+// handover capture answers from the write-back of the last sample of an epoch.
 module lgn_corr_bank
   import lgn_pkg::*;
   import lgn_bank_pkg::*;
@@ -52,7 +54,6 @@ module lgn_corr_bank
   localparam int unsigned Slots = SlotsPerBank;
   localparam int unsigned NumComps = 2;
   localparam int unsigned NumKinds = 3;
-  localparam int unsigned FreqExtW = CarrFreqW + CarrFreqExtW;
   localparam logic [BankW-1:0] BankId = BankW'(BankIndex);
 
   typedef logic [NumKinds-1:0] kind_mask_t;
@@ -114,12 +115,19 @@ module lgn_corr_bank
 
   // Command decode
   logic [SlotW-1:0] cmd_slot;
-  logic cmd_start, cmd_stop, cmd_sec, kill;
+  logic cmd_start, cmd_stop, cmd_sec, cmd_aid, cmd_capture, kill;
 
   assign cmd_slot = cmd_q.chan[SlotW-1:0];
   assign cmd_start = cmd_valid_q && cmd_q.op == CmdStart;
   assign cmd_stop = cmd_valid_q && cmd_q.op == CmdStop;
   assign cmd_sec = cmd_valid_q && cmd_q.op == CmdSecCorrect;
+  assign cmd_aid = cmd_valid_q && cmd_q.op == CmdAid;
+  assign cmd_capture = cmd_valid_q && cmd_q.op == CmdCapture;
+
+  // Armed handover capture
+  logic capture_armed_q;
+  logic [SlotW-1:0] capture_slot_q;
+  gen_t capture_gen_q;
   assign kill = cmd_start || cmd_stop;
 
   // Stage 0: read the NCO state of the slot on the bus
@@ -162,9 +170,9 @@ module lgn_corr_bank
   logic [ChipW-1:0] chip_next;
   logic chip_wrap;
   logic nco_hold, nco_apply;
-  logic signed [CarrFreqW-1:0] apply_freq;
-  logic signed [CarrRateW-1:0] apply_rate;
-  logic [CodeFreqW-1:0] apply_code_freq;
+  pending_update_t s1_pend;
+  logic s1_aid_valid;
+  aid_terms_t s1_aid;
   logic [StepW-1:0] steps;
   logic chip_advance;
   nco_state_t nco_next;
@@ -184,13 +192,13 @@ module lgn_corr_bank
       .if_i             ($signed(band_if_i[s0_cfg.band[0]])),
       .kill_i           (kill),
       .kill_slot_i      (cmd_slot),
+      .pend_i           (s1_pend),
+      .aid_valid_i      (s1_aid_valid),
+      .aid_i            (s1_aid),
       .chip_next_o      (chip_next),
       .chip_wrap_o      (chip_wrap),
       .hold_i           (nco_hold),
       .apply_i          (nco_apply),
-      .apply_freq_i     (apply_freq),
-      .apply_rate_i     (apply_rate),
-      .apply_code_freq_i(apply_code_freq),
       .steps_o          (steps),
       .chip_advance_o   (chip_advance),
       .state_o          (nco_next),
@@ -202,7 +210,6 @@ module lgn_corr_bank
   // Stage 1: start and update decisions, code bits, taps and wipe-off
 
   logic s1_active, s1_due;
-  pending_update_t s1_pend;
   logic s1_pend_valid, update_stale;
   sec_correction_t [NumComps-1:0] s1_host_corr;
   chan_state_e [Slots-1:0] chan_state;
@@ -223,9 +230,11 @@ module lgn_corr_bank
       .kill_i           (kill),
       .stop_i           (cmd_stop),
       .sec_correct_i    (cmd_sec),
+      .aid_i            (cmd_aid),
       .cmd_slot_i       (cmd_slot),
       .cmd_gen_i        (cmd_q.gen),
       .cmd_corr_i       ({cmd_q.pilot_corr, cmd_q.data_corr}),
+      .cmd_aid_i        (cmd_q.aid),
       .state_i          (chan_state),
       .gen_i            (chan_gen),
       .slot_valid_i     (s1_valid_q),
@@ -235,6 +244,8 @@ module lgn_corr_bank
       .pend_valid_o     (s1_pend_valid),
       .pend_o           (s1_pend),
       .host_corr_o      (s1_host_corr),
+      .aid_valid_o      (s1_aid_valid),
+      .aid_o            (s1_aid),
       .stale_o          (update_stale)
   );
 
@@ -258,6 +269,9 @@ module lgn_corr_bank
       .pend_valid_i(s1_pend_valid),
       .pend_i      (s1_pend),
       .host_corr_i (s1_host_corr),
+      .aid_valid_i (s1_aid_valid),
+      .aid_on_i    (s1_aid.on),
+      .capture_i   (capture_armed_q && capture_slot_q == s1_slot_q),
       .active_o    (s1_active),
       .due_o       (s1_due),
       .chip_next_i (chip_next),
@@ -274,9 +288,6 @@ module lgn_corr_bank
 
   assign nco_hold = s2.hold;
   assign nco_apply = s2.due;
-  assign apply_freq = s2.apply_freq;
-  assign apply_rate = s2.apply_rate;
-  assign apply_code_freq = s2.apply_code_freq;
 
   lgn_bank_stage2 u_stage2 (
       .clk_i,
@@ -321,6 +332,9 @@ module lgn_corr_bank
       .partial_i   (s3.partial),
       .record_en_i (s3.record_en),
       .sec_i       (s3.sec_dump),
+      .aid_on_i    (s3.aid_on),
+      .aid_freq_i  (s3.aid_freq),
+      .aid_rate_i  (s3.aid_rate),
       .dump_valid_o,
       .dump_o
   );
@@ -348,7 +362,7 @@ module lgn_corr_bank
     start_ctx.partial = start_pos != very_early_pos;
     start_ctx.start_index = cmd_q.start_index;
     start_ctx.nco.freq = $signed({cmd_q.carr_freq, {CarrFreqExtW{1'b0}}});
-    start_ctx.nco.rate = cmd_q.carr_rate;
+    start_ctx.nco.rate = TotalRateW'(cmd_q.carr_rate);
     start_ctx.nco.code_freq = cmd_q.code_freq;
     start_ctx.nco.phi = cmd_q.code_frac;
     start_ctx.nco.chip = cmd_q.chip;
@@ -395,7 +409,7 @@ module lgn_corr_bank
       status_o[s].state = ctx_q[s].state;
       status_o[s].gen = ctx_q[s].gen;
       status_o[s].start_late = ctx_q[s].start_late;
-      status_o[s].aid_on = 1'b0;
+      status_o[s].aid_on = ctx_q[s].nco.aid_on;
       status_o[s].epoch = ctx_q[s].nco.ve_epoch;
       status_o[s].chip = ctx_q[s].nco.chip;
       status_o[s].code_frac = ctx_q[s].nco.phi;
@@ -493,24 +507,78 @@ module lgn_corr_bank
     end
   end
 
-  // Events
-
+  // Events. An update dropped on arrival and one dropped by a pass can fall in the same
+  // cycle, so the second pulse is owed and sent in a later cycle.
   logic update_late_q, update_stale_q, start_late_q;
+  logic [1:0] stale_owed_q;
+  logic [2:0] stale_total;
+
+  assign stale_total = 3'(stale_owed_q) + 3'(update_stale) + 3'(commit && s3.update_drop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_late_q  <= 1'b0;
       update_stale_q <= 1'b0;
+      stale_owed_q   <= '0;
       start_late_q   <= 1'b0;
     end else begin
       update_late_q  <= commit && s3.due && s3.update_late;
-      update_stale_q <= update_stale;
+      update_stale_q <= stale_total != '0;
+      stale_owed_q   <= (stale_total != '0) ? 2'(stale_total - 1'b1) : '0;
       start_late_q   <= commit && s3.start && s3.start_late;
     end
   end
 
-  assign capture_valid_o = 1'b0;
-  assign capture_o = '0;
+  // Handover capture: one armed channel at a time. It answers from the write-back of a
+  // pass that ends an epoch, or at once when refused or cut by a start or stop.
+  logic capture_valid_q;
+  capture_t capture_q;
+  logic capture_ok, capture_take, capture_cancel;
+
+  assign capture_ok = ctx_q[cmd_slot].state == ChanRunning && ctx_q[cmd_slot].gen == cmd_q.gen;
+  assign capture_take = commit && s3.epoch_cross && s3.capture && capture_armed_q;
+  assign capture_cancel = kill && capture_armed_q && cmd_slot == capture_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_armed_q <= 1'b0;
+      capture_valid_q <= 1'b0;
+    end else begin
+      capture_valid_q <= capture_take || capture_cancel || (cmd_capture && !capture_ok);
+      if (capture_take || capture_cancel) capture_armed_q <= 1'b0;
+      else if (cmd_capture && capture_ok) capture_armed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_capture) begin
+      capture_slot_q <= cmd_slot;
+      capture_gen_q  <= cmd_q.gen;
+    end
+    capture_q <= '0;
+    if (capture_take) begin
+      capture_q.chan <= {BankId, s3.slot};
+      capture_q.gen <= s3.gen;
+      capture_q.running <= 1'b1;
+      capture_q.index <= s3.next_index;
+      capture_q.epoch <= s3.ctx_next.epoch;
+      capture_q.carr_freq <= $signed(nco_next.freq[FreqExtW-1:CarrFreqExtW]);
+      capture_q.carr_rate <= $signed(nco_next.rate[CarrRateW-1:0]);
+      capture_q.data_sec_index <= s3.ctx_next.sec[0].index;
+      capture_q.data_sec_sync <= s3.ctx_next.sec[0].sync;
+      capture_q.pilot_sec_index <= s3.ctx_next.sec[1].index;
+      capture_q.pilot_sec_sync <= s3.ctx_next.sec[1].sync;
+    end else if (capture_cancel) begin
+      capture_q.chan <= {BankId, capture_slot_q};
+      capture_q.gen  <= capture_gen_q;
+    end else begin
+      capture_q.chan <= {BankId, cmd_slot};
+      capture_q.gen  <= cmd_q.gen;
+    end
+  end
+
+  assign capture_valid_o = capture_valid_q;
+  assign capture_o = capture_q;
 
   assign update_late_o = update_late_q;
   assign update_stale_o = update_stale_q;
@@ -547,8 +615,12 @@ module lgn_corr_bank
   end
 
   `LGN_ASSERT(SecondaryInTimeA, commit && s3.epoch_cross |-> sec_missing == '0)
+  `LGN_ASSERT_NEVER(StaleOwedA, stale_total > 3'd3)
+  `LGN_ASSERT_NEVER(CaptureOutstandingA, cmd_capture && capture_armed_q)
+  `LGN_ASSERT_NEVER(CaptureCollisionA, capture_take && capture_cancel)
   `LGN_COVER(DumpC, dump_valid_o)
   `LGN_COVER(TwoStepsC, s2_valid && steps == 2'd2)
   `LGN_COVER(UpdateLateC, update_late_o)
+  `LGN_COVER(CaptureC, capture_take)
 
 endmodule

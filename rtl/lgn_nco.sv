@@ -2,10 +2,10 @@
 
 // Carrier and code NCO step of one channel pass, shared by the eight slots of a bank.
 // A pass enters with the channel's state for sample n and leaves three cycles later
-// with the state for sample n + 1. The code frequency of sample n + 1 depends on the
-// carrier frequency of n + 1 through the aiding product, so we compute it during this
-// pass and it reaches the context seven cycles after the read, just before the slot's
-// next pass.
+// with the state for sample n + 1, after any aiding command and NCO update of the pass.
+// The code frequency of sample n + 1 depends on the carrier frequency of n + 1 through
+// the aiding product, so we compute it during this pass and it reaches the context seven
+// cycles after the read, just before the slot's next pass.
 module lgn_nco
   import lgn_pkg::*;
   import lgn_bank_pkg::*;
@@ -26,18 +26,21 @@ module lgn_nco
     input logic             kill_i,
     input logic [SlotW-1:0] kill_slot_i,
 
-    // Stage 1 results
-    output logic [ChipW-1:0] chip_next_o,
-    output logic             chip_wrap_o,
+    // Stage 1 inputs and results: the channel's pending update and aiding command
+    // The update's corrections and indices are the bank's
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pending_update_t             pend_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        aid_valid_i,
+    input  aid_terms_t                  aid_i,
+    output logic            [ChipW-1:0] chip_next_o,
+    output logic                        chip_wrap_o,
 
     // Stage 2 inputs and results
-    input  logic                        hold_i,
-    input  logic                        apply_i,
-    input  logic signed [CarrFreqW-1:0] apply_freq_i,
-    input  logic signed [CarrRateW-1:0] apply_rate_i,
-    input  logic        [CodeFreqW-1:0] apply_code_freq_i,
-    output logic        [    StepW-1:0] steps_o,
-    output logic                        chip_advance_o,
+    input  logic             hold_i,
+    input  logic             apply_i,
+    output logic [StepW-1:0] steps_o,
+    output logic             chip_advance_o,
 
     // Stage 3 result: state for the next sample
     output nco_state_t state_o,
@@ -48,7 +51,6 @@ module lgn_nco
     output logic [CodeFreqW-1:0] code_step_o
 );
 
-  localparam int unsigned FreqExtW = CarrFreqW + CarrFreqExtW;
   localparam int unsigned LowW = 20;
   localparam int unsigned ThetaHighW = CarrPhaseW - LowW;
   localparam int unsigned EighthLsb = CodeFracW - 3;
@@ -56,7 +58,10 @@ module lgn_nco
   localparam int unsigned FreqSplit = 37;
   localparam int unsigned FreqMidW = FreqSplit - LowW;
   localparam int unsigned FreqTopW = FreqExtW - FreqSplit;
-  localparam int unsigned HalfW = CarrPhaseW / 2;
+  localparam int unsigned CandSplit = 28;
+  localparam int unsigned CandHighW = FreqExtW - CandSplit;
+  localparam int unsigned DiffLowW = CandSplit - CarrFreqExtW;
+  localparam int unsigned DiffHighW = CarrFreqW - DiffLowW;
   localparam int unsigned DiffW = CarrFreqW + 1;
   localparam int unsigned PartW = 17;
   localparam int unsigned ProdLowW = 40;
@@ -65,6 +70,16 @@ module lgn_nco
   function automatic logic keep(logic valid, logic [SlotW-1:0] slot, logic kill,
                                 logic [SlotW-1:0] kill_slot);
     return valid && !(kill && slot == kill_slot);
+  endfunction
+
+  typedef logic [FreqExtW-1:0] wide_t;
+
+  // Carry-save add of three words, the carry word shifted up with cin in its LSB
+  function automatic logic [1:0][FreqExtW-1:0] csa(wide_t a, wide_t b, wide_t c, logic cin);
+    logic [FreqExtW-2:0] carry;
+    carry = (a[FreqExtW-2:0] & b[FreqExtW-2:0]) | (a[FreqExtW-2:0] & c[FreqExtW-2:0])
+          | (b[FreqExtW-2:0] & c[FreqExtW-2:0]);
+    return {{carry, cin}, a ^ b ^ c};
   endfunction
 
   // Stage 0: low pieces. The context read mux comes first in this stage, so the
@@ -81,11 +96,22 @@ module lgn_nco
   assign freq_low_sum = {1'b0, state_i.freq[LowW-1:0]} + {1'b0, state_i.rate[LowW-1:0]};
   assign chip_inc = state_i.chip + 1'b1;
 
+  // Aiding term, and the loop terms F + R = freq + rate - A - Ra in carry-save form for an
+  // aiding command that moves the aiding term
+  logic [LowW:0] aid_low_sum;
+  logic [1:0][FreqExtW-1:0] loop_part, loop_sum;
+
+  assign aid_low_sum = {1'b0, state_i.aid_freq[LowW-1:0]} + {1'b0, state_i.aid_rate[LowW-1:0]};
+  assign loop_part = csa($unsigned(state_i.freq), $unsigned(FreqExtW'(state_i.rate)),
+                         ~$unsigned(state_i.aid_freq), 1'b1);
+  assign loop_sum = csa(loop_part[0], loop_part[1], ~$unsigned(FreqExtW'(state_i.aid_rate)), 1'b1);
+
   logic s1_valid_q;
   logic [SlotW-1:0] s1_slot_q;
   nco_state_t s1_state_q;
   logic [CodeFreqW-1:LowW] s1_step_high_q;
-  logic [LowW:0] s1_theta_low_q, s1_phi_low_q, s1_freq_low_q;
+  logic [LowW:0] s1_theta_low_q, s1_phi_low_q, s1_freq_low_q, s1_aid_low_q;
+  logic [1:0][FreqExtW-1:0] s1_loop_q;
   logic [ChipW-1:0] s1_chip_next_q;
   logic s1_wrap_q;
   logic [CodeRatioW-1:0] s1_ratio_q;
@@ -106,6 +132,8 @@ module lgn_nco
     s1_theta_low_q <= theta_low_sum;
     s1_phi_low_q <= phi_low_sum;
     s1_freq_low_q <= freq_low_sum;
+    s1_aid_low_q <= aid_low_sum;
+    s1_loop_q <= loop_sum;
     s1_wrap_q <= chip_inc == code_len_i;
     s1_chip_next_q <= (chip_inc == code_len_i) ? '0 : chip_inc;
     s1_ratio_q <= ratio_i;
@@ -126,7 +154,8 @@ module lgn_nco
 
   assign s1_freq_now = s1_state_q.freq[FreqExtW-1:CarrFreqExtW];
   assign s1_rate_mid = {
-    {(FreqSplit - CarrRateW) {s1_state_q.rate[CarrRateW-1]}}, s1_state_q.rate[CarrRateW-1:LowW]
+    {(FreqSplit - TotalRateW) {s1_state_q.rate[TotalRateW-1]}},
+    s1_state_q.rate[TotalRateW-1:LowW]
   };
   assign theta_high_sum = {1'b0, s1_state_q.theta[CarrPhaseW-1:LowW]}
                         + {1'b0, s1_freq_now[CarrFreqW-1:LowW]} + (ThetaHighW + 1)'(s1_theta_low_q[LowW]);
@@ -140,6 +169,42 @@ module lgn_nco
   // The eighth-chip count moves by the top three bits of the step plus the carry into
   // them, which is the difference of the new and old counts without a subtracter
   assign steps = {1'b0, s1_step_high_q[CodeFracW-1:EighthLsb]} + 4'(phi_mid_sum[PhiMidW]);
+
+  // Aiding term of the next sample, middle piece
+  logic [FreqMidW-1:0] s1_aid_rate_mid;
+  logic [FreqMidW:0] aid_mid_sum;
+
+  assign s1_aid_rate_mid = {
+    {(FreqSplit - AidRateW) {s1_state_q.aid_rate[AidRateW-1]}},
+    s1_state_q.aid_rate[AidRateW-1:LowW]
+  };
+  assign aid_mid_sum = {1'b0, s1_state_q.aid_freq[FreqSplit-1:LowW]}
+                     + {1'b0, s1_aid_rate_mid} + (FreqMidW + 1)'(s1_aid_low_q[LowW]);
+
+  // Replacement frequencies, low pieces. An update gives (carr_freq << 10) plus the aiding
+  // term of the next sample: the new term when the pass takes an aiding command, else
+  // A + Ra. An aiding command from on to on gives F + R plus the new term.
+  wide_t aid_new, upd_aid, upd_aid_rate;
+  logic [1:0][FreqExtW-1:0] upd_part, move_part;
+  logic [CandSplit:0] upd_low, move_low;
+
+  assign aid_new = aid_i.on ? $unsigned(FreqExtW'($signed({aid_i.freq, {CarrFreqExtW{1'b0}}})))
+                            : '0;
+  assign upd_aid = aid_valid_i ? aid_new : $unsigned(s1_state_q.aid_freq);
+  assign upd_aid_rate = aid_valid_i ? '0 : $unsigned(FreqExtW'(s1_state_q.aid_rate));
+  assign upd_part = csa({pend_i.carr_freq, {CarrFreqExtW{1'b0}}}, upd_aid, upd_aid_rate, 1'b0);
+  assign move_part = csa(s1_loop_q[0], s1_loop_q[1], aid_new, 1'b0);
+  assign upd_low = {1'b0, upd_part[0][CandSplit-1:0]} + {1'b0, upd_part[1][CandSplit-1:0]};
+  assign move_low = {1'b0, move_part[0][CandSplit-1:0]} + {1'b0, move_part[1][CandSplit-1:0]};
+
+  // Replacement total rates: carr_rate + Ra of the next sample, or R + rate = rate + (R + Ra)
+  // - Ra for a move of the aiding term
+  typedef logic [TotalRateW-1:0] total_rate_t;
+
+  total_rate_t aid_rate_new, upd_rate_aid;
+
+  assign aid_rate_new = aid_i.on ? $unsigned(TotalRateW'(aid_i.rate)) : '0;
+  assign upd_rate_aid = aid_valid_i ? aid_rate_new : $unsigned(TotalRateW'(s1_state_q.aid_rate));
 
   logic s2_valid_q;
   logic [SlotW-1:0] s2_slot_q;
@@ -155,6 +220,16 @@ module lgn_nco
   logic s2_wrap_q;
   logic [CodeRatioW-1:0] s2_ratio_q;
   logic signed [CarrFreqW-1:0] s2_if_q;
+  logic [FreqSplit-1:0] s2_aid_low_q;
+  logic s2_aid_carry_q;
+  logic [CandSplit-1:0] s2_upd_low_q, s2_move_low_q;
+  logic s2_upd_carry_q, s2_move_carry_q;
+  logic [1:0][CandHighW-1:0] s2_upd_high_q, s2_move_high_q;
+  logic s2_aid_valid_q;
+  logic s2_aid_on_q;
+  wide_t s2_aid_new_q;
+  total_rate_t s2_aid_rate_new_q, s2_upd_rate_q, s2_upd_rate_aid_q;
+  logic [CodeFreqW-1:0] s2_code_freq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,6 +237,24 @@ module lgn_nco
     end else begin
       s2_valid_q <= keep(s1_valid_q, s1_slot_q, kill_i, kill_slot_i);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_aid_low_q <= {aid_mid_sum[FreqMidW-1:0], s1_aid_low_q[LowW-1:0]};
+    s2_aid_carry_q <= aid_mid_sum[FreqMidW];
+    s2_upd_low_q <= upd_low[CandSplit-1:0];
+    s2_upd_carry_q <= upd_low[CandSplit];
+    s2_upd_high_q <= {upd_part[1][FreqExtW-1:CandSplit], upd_part[0][FreqExtW-1:CandSplit]};
+    s2_move_low_q <= move_low[CandSplit-1:0];
+    s2_move_carry_q <= move_low[CandSplit];
+    s2_move_high_q <= {move_part[1][FreqExtW-1:CandSplit], move_part[0][FreqExtW-1:CandSplit]};
+    s2_aid_valid_q <= aid_valid_i;
+    s2_aid_on_q <= aid_i.on;
+    s2_aid_new_q <= aid_new;
+    s2_aid_rate_new_q <= aid_rate_new;
+    s2_upd_rate_q <= $unsigned(TotalRateW'(pend_i.carr_rate));
+    s2_upd_rate_aid_q <= upd_rate_aid;
+    s2_code_freq_q <= pend_i.code_freq;
   end
 
   always_ff @(posedge clk_i) begin
@@ -188,26 +281,59 @@ module lgn_nco
   assign steps_o = s2_steps_q[StepW-1:0];
   assign chip_advance_o = s2_advance_q;
 
-  // Stage 2: top piece of the frequency, apply an update, step the cycle count and
-  // chip, low half of f - IF
-  logic [FreqTopW-1:0] freq_top_sum;
-  logic [FreqExtW-1:0] freq_next;
-  logic signed [CarrRateW-1:0] rate_next;
+  // Stage 2: top pieces, aiding command and update, cycle count and chip, low piece of
+  // f - IF
+  logic [FreqTopW-1:0] freq_top_sum, aid_top_sum;
+  logic [CandHighW-1:0] upd_high, move_high;
+  logic take_aid, move_aid, aid_on_next;
+  wide_t freq_adv, aid_adv, upd_freq, move_freq, freq_next;
+  logic [CandSplit-1:CarrFreqExtW] freq_low_next;
+  total_rate_t rate_next;
   logic [CodeFreqW-1:0] code_freq_next;
   nco_state_t state_next;
-  logic [HalfW:0] diff_low;
+  logic [DiffLowW:0] diff_low;
 
-  assign freq_top_sum = s2_state_q.freq[FreqExtW-1:FreqSplit] + {FreqTopW{s2_state_q.rate[CarrRateW-1]}}
+  assign freq_top_sum = s2_state_q.freq[FreqExtW-1:FreqSplit] + {FreqTopW{s2_state_q.rate[TotalRateW-1]}}
                       + FreqTopW'(s2_freq_carry_q);
+  assign aid_top_sum = s2_state_q.aid_freq[FreqExtW-1:FreqSplit]
+                     + {FreqTopW{s2_state_q.aid_rate[AidRateW-1]}} + FreqTopW'(s2_aid_carry_q);
+  assign upd_high = s2_upd_high_q[0] + s2_upd_high_q[1] + CandHighW'(s2_upd_carry_q);
+  assign move_high = s2_move_high_q[0] + s2_move_high_q[1] + CandHighW'(s2_move_carry_q);
 
+  assign freq_adv = {freq_top_sum, s2_freq_low_q};
+  assign aid_adv = {aid_top_sum, s2_aid_low_q};
+  assign upd_freq = {upd_high, s2_upd_low_q};
+  assign move_freq = {move_high, s2_move_low_q};
+
+  assign take_aid = s2_aid_valid_q && !hold_i;
+  assign move_aid = take_aid && s2_state_q.aid_on && s2_aid_on_q;
+  assign aid_on_next = take_aid ? s2_aid_on_q : s2_state_q.aid_on;
+
+  // The low piece is picked from registers alone, ahead of the f - IF subtraction
   always_comb begin
-    if (apply_i) begin
-      freq_next = {apply_freq_i, {CarrFreqExtW{1'b0}}};
-      rate_next = apply_rate_i;
-      code_freq_next = apply_code_freq_i;
+    if (hold_i) begin
+      freq_next = $unsigned(s2_state_q.freq);
+      freq_low_next = s2_state_q.freq[CandSplit-1:CarrFreqExtW];
+    end else if (apply_i) begin
+      freq_next = upd_freq;
+      freq_low_next = s2_upd_low_q[CandSplit-1:CarrFreqExtW];
+    end else if (move_aid) begin
+      freq_next = move_freq;
+      freq_low_next = s2_move_low_q[CandSplit-1:CarrFreqExtW];
     end else begin
-      freq_next = hold_i ? $unsigned(s2_state_q.freq) : {freq_top_sum, s2_freq_low_q};
-      rate_next = s2_state_q.rate;
+      freq_next = freq_adv;
+      freq_low_next = s2_freq_low_q[CandSplit-1:CarrFreqExtW];
+    end
+
+    if (!hold_i && apply_i) begin
+      rate_next = s2_upd_rate_q + s2_upd_rate_aid_q;
+      code_freq_next = s2_code_freq_q;
+    end else if (move_aid) begin
+      rate_next = $unsigned(s2_state_q.rate) - $unsigned(TotalRateW'(s2_state_q.aid_rate))
+                + s2_aid_rate_new_q;
+      code_freq_next = s2_state_q.code_freq;
+    end else begin
+      rate_next = $unsigned(s2_state_q.rate);
       code_freq_next = s2_state_q.code_freq;
     end
 
@@ -215,8 +341,15 @@ module lgn_nco
     state_next.theta = s2_theta_q;
     state_next.cycles = s2_state_q.cycles + $unsigned(CarrCycleW'(s2_cycle_step_q));
     state_next.freq = $signed(freq_next);
-    state_next.rate = rate_next;
+    state_next.rate = $signed(rate_next);
     state_next.code_freq = code_freq_next;
+    state_next.aid_on = aid_on_next;
+    if (take_aid) begin
+      state_next.aid_freq = $signed(s2_aid_new_q);
+      state_next.aid_rate = $signed(s2_aid_rate_new_q[AidRateW-1:0]);
+    end else if (!hold_i) begin
+      state_next.aid_freq = $signed(aid_adv);
+    end
     state_next.phi = s2_phi_q;
     if (s2_advance_q) begin
       state_next.chip = s2_chip_next_q;
@@ -224,14 +357,14 @@ module lgn_nco
     end
   end
 
-  assign diff_low = {1'b0, freq_next[CarrFreqExtW+HalfW-1:CarrFreqExtW]} - {1'b0, s2_if_q[HalfW-1:0]};
+  assign diff_low = {1'b0, freq_low_next[CandSplit-1:CarrFreqExtW]} - {1'b0, s2_if_q[DiffLowW-1:0]};
 
   logic s3_valid_q;
   logic [SlotW-1:0] s3_slot_q;
   nco_state_t s3_state_q;
-  logic [HalfW:0] s3_diff_low_q;
+  logic [DiffLowW:0] s3_diff_low_q;
   logic [CodeRatioW-1:0] s3_ratio_q;
-  logic [CarrFreqW-1:HalfW] s3_if_high_q;
+  logic [CarrFreqW-1:DiffLowW] s3_if_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -246,19 +379,19 @@ module lgn_nco
     s3_state_q <= state_next;
     s3_diff_low_q <= diff_low;
     s3_ratio_q <= s2_ratio_q;
-    s3_if_high_q <= s2_if_q[CarrFreqW-1:HalfW];
+    s3_if_high_q <= s2_if_q[CarrFreqW-1:DiffLowW];
   end
 
   assign state_o = s3_state_q;
 
-  // Stage 3: high half of f - IF
-  logic [HalfW:0] freq_high_ext, if_high_ext, diff_high;
+  // Stage 3: high piece of f - IF
+  logic [DiffHighW:0] freq_high_ext, if_high_ext, diff_high;
 
   assign freq_high_ext = {
-    s3_state_q.freq[FreqExtW-1], s3_state_q.freq[FreqExtW-1:CarrFreqExtW+HalfW]
+    s3_state_q.freq[FreqExtW-1], s3_state_q.freq[FreqExtW-1:CandSplit]
   };
   assign if_high_ext = {s3_if_high_q[CarrFreqW-1], s3_if_high_q};
-  assign diff_high = freq_high_ext - if_high_ext - (HalfW + 1)'(s3_diff_low_q[HalfW]);
+  assign diff_high = freq_high_ext - if_high_ext - (DiffHighW + 1)'(s3_diff_low_q[DiffLowW]);
 
   logic s4_valid_q;
   logic [SlotW-1:0] s4_slot_q;
@@ -276,7 +409,7 @@ module lgn_nco
 
   always_ff @(posedge clk_i) begin
     s4_slot_q <= s3_slot_q;
-    s4_diff_q <= {diff_high, s3_diff_low_q[HalfW-1:0]};
+    s4_diff_q <= {diff_high, s3_diff_low_q[DiffLowW-1:0]};
     s4_ratio_q <= s3_ratio_q;
     s4_code_freq_q <= s3_state_q.code_freq;
   end

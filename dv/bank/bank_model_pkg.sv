@@ -81,6 +81,11 @@ package bank_model_pkg;
     longint visible;
   } host_corr_t;
 
+  typedef struct {
+    aid_terms_t terms;
+    longint visible;
+  } aid_cmd_t;
+
   // The model reads the fields of the records it needs
   /* verilator lint_off UNUSEDSIGNAL */
   class chan_model;
@@ -102,7 +107,10 @@ package bank_model_pkg;
     logic [47:0] theta;
     logic [31:0] cycles;
     logic signed [57:0] freq;
-    logic signed [31:0] rate;
+    logic signed [32:0] rate;
+    bit aid_on;
+    logic signed [57:0] aid_freq;
+    logic signed [31:0] aid_rate;
     logic [47:0] code_freq;
     logic [47:0] phi;
     longint chip;
@@ -123,6 +131,12 @@ package bank_model_pkg;
 
     pending_t pending[$];
     host_corr_t host_corr[$];
+    aid_cmd_t aid_cmds[$];
+    // Armed handover capture, and whether a pass has taken it
+    bit capture_armed;
+    bit capture_seen;
+    gen_t capture_gen;
+    longint capture_visible;
     // Host corrections taken by a pass wait for the next prompt epoch boundary
     bit deferred_valid[2];
     int deferred_amount[2];
@@ -133,6 +147,8 @@ package bank_model_pkg;
     int stale_updates;
     int late_starts;
     int applied_updates;
+    int aid_taken;
+    int dropped_updates;
     int two_steps;
     // Results of the last pass, read by the testbench
     bit last_pass_dumped;
@@ -140,6 +156,14 @@ package bank_model_pkg;
     bit last_pass_late_start;
     bit last_pass_host_taken;
     bit last_pass_processed;
+    bit last_pass_dropped;
+    bit last_pass_moved;
+    bit last_pass_updated;
+    bit last_pass_capture;
+    capture_t last_capture;
+    // Answer of the last command, when it answers a capture at once
+    bit cmd_capture_answer;
+    capture_t cmd_capture;
     meas_shadow_t last_shadow;
     bit last_shadow_valid;
 
@@ -152,6 +176,9 @@ package bank_model_pkg;
       stale_updates = 0;
       late_starts = 0;
       applied_updates = 0;
+      aid_taken = 0;
+      dropped_updates = 0;
+      capture_armed = 0;
       two_steps = 0;
     endfunction
 
@@ -214,6 +241,29 @@ package bank_model_pkg;
     // Command taking effect at the end of cycle 'at'
     function void command(chan_cmd_t cmd, chan_cfg_t chan_cfg, logic signed [CarrFreqW-1:0] band_if,
                           longint at);
+      cmd_capture_answer = 0;
+      cmd_capture = '0;
+      if (cmd.op == CmdAid) begin
+        aid_cmd_t ac;
+        if (state != 2 || cmd.gen != gen) return;
+        ac.terms = cmd.aid;
+        ac.visible = at;
+        aid_cmds.push_back(ac);
+        return;
+      end
+      if (cmd.op == CmdCapture) begin
+        if (state != 2 || cmd.gen != gen) begin
+          cmd_capture_answer = 1;
+          cmd_capture.chan = chan;
+          cmd_capture.gen = cmd.gen;
+        end else begin
+          capture_armed = 1;
+          capture_seen = 0;
+          capture_gen = cmd.gen;
+          capture_visible = at;
+        end
+        return;
+      end
       if (cmd.op == CmdSecCorrect) begin
         host_corr_t hc;
         if (state == 0) return;
@@ -224,8 +274,15 @@ package bank_model_pkg;
         return;
       end
       last_kill = at;
+      if (capture_armed) begin
+        capture_armed = 0;
+        cmd_capture_answer = 1;
+        cmd_capture.chan = chan;
+        cmd_capture.gen = capture_gen;
+      end
       pending.delete();
       host_corr.delete();
+      aid_cmds.delete();
       deferred_valid[0] = 0;
       deferred_valid[1] = 0;
       gen = cmd.gen;
@@ -244,7 +301,7 @@ package bank_model_pkg;
     // NCO update registered by the bank at the end of cycle 'at'
     function bit update(nco_update_t upd, longint at);
       pending_t p;
-      if (state == 0 || upd.gen != gen || upd.aid_on) begin
+      if (state == 0 || upd.gen != gen) begin
         stale_updates++;
         return 1'b1;
       end
@@ -263,7 +320,10 @@ package bank_model_pkg;
       theta = '0;
       cycles = '0;
       freq = {cmd.carr_freq, 10'b0};
-      rate = cmd.carr_rate;
+      rate = 33'(cmd.carr_rate);
+      aid_on = 0;
+      aid_freq = '0;
+      aid_rate = '0;
       code_freq = cmd.code_freq;
       phi = cmd.code_frac;
       chip = longint'(cmd.chip);
@@ -299,6 +359,9 @@ package bank_model_pkg;
       int k, cv, sv, si, sq, ib, qb, half_len;
       int rep[NumTaps];
       logic signed [47:0] f;
+      bit dump_aid_on;
+      logic signed [AidFreqW-1:0] dump_aid_freq;
+      logic signed [AidRateW-1:0] dump_aid_rate;
       logic signed [95:0] product;
       logic [47:0] fc;
       logic [48:0] phase_sum;
@@ -314,6 +377,10 @@ package bank_model_pkg;
       last_pass_host_taken = 0;
       last_pass_late_start = 0;
       last_pass_processed = 0;
+      last_pass_dropped = 0;
+      last_pass_moved = 0;
+      last_pass_capture = 0;
+      last_pass_updated = 0;
       last_shadow_valid = 0;
       if (read <= last_kill) return;
       if (state == 0) begin
@@ -344,7 +411,7 @@ package bank_model_pkg;
       end
       last_pass_processed = 1;
 
-      f = freq[57:10];
+      f = total_freq();
       if (meas) begin
         last_shadow.running = 1;
         last_shadow.gen = gen;
@@ -358,6 +425,10 @@ package bank_model_pkg;
         last_shadow.lock_status = lock;
         last_shadow_valid = 1;
       end
+
+      dump_aid_on = aid_on;
+      dump_aid_freq = aid_freq[49:10];
+      dump_aid_rate = aid_rate;
 
       // Wipe-off
       k = int'(theta[47:43]);
@@ -421,6 +492,38 @@ package bank_model_pkg;
       if (theta_sum[48] && !f[47]) cycles = cycles + 1;
       if (!theta_sum[48] && f[47]) cycles = cycles - 1;
       freq = freq + 58'(rate);
+      aid_freq = aid_freq + 58'(aid_rate);
+
+      // An aiding command taken by this pass folds into the state of n + 1; a later
+      // command replaces an earlier one
+      cand = -1;
+      for (int i = 0; i < aid_cmds.size(); i++) if (aid_cmds[i].visible <= read) cand = i;
+      if (cand >= 0) begin
+        aid_terms_t t;
+        logic signed [57:0] new_freq;
+        t = aid_cmds[cand].terms;
+        for (int i = 0; i <= cand; i++) void'(aid_cmds.pop_front());
+        aid_taken++;
+        new_freq = 58'(signed'({t.freq, 10'b0}));
+        if (!aid_on && t.on) begin
+          freq = freq - new_freq;
+          rate = rate - 33'(t.rate);
+          aid_freq = new_freq;
+          aid_rate = t.rate;
+          aid_on = 1;
+        end else if (aid_on && !t.on) begin
+          freq = freq + aid_freq;
+          rate = rate + 33'(aid_rate);
+          aid_freq = '0;
+          aid_rate = '0;
+          aid_on = 0;
+        end else if (aid_on && t.on) begin
+          last_pass_moved = 1;
+          aid_freq = new_freq;
+          aid_rate = t.rate;
+        end
+      end
+      if (capture_armed && capture_visible <= read) capture_seen = 1;
 
       // A pending update with apply index n + 1 or earlier replaces the state of n + 1
       cand = -1;
@@ -432,11 +535,17 @@ package bank_model_pkg;
       if (cand >= 0) begin
         nco_update_t u;
         u = pending[cand].update;
-        if (u.apply_index <= index + 1) begin
+        if (u.apply_index <= index + 1 && u.aid_on != aid_on) begin
+          stale_updates++;
+          dropped_updates++;
+          last_pass_dropped = 1;
+          for (int i = 0; i <= cand; i++) void'(pending.pop_front());
+        end else if (u.apply_index <= index + 1) begin
           freq = {u.carr_freq, 10'b0};
-          rate = u.carr_rate;
+          rate = 33'(u.carr_rate);
           code_freq = u.code_freq;
           applied_updates++;
+          last_pass_updated = 1;
           if (u.apply_index <= index) begin
             late_updates++;
             last_pass_late_update = 1;
@@ -497,6 +606,9 @@ package bank_model_pkg;
         dump.pilot.sec_index = SecIndexW'(sec_index[1]);
         dump.pilot.sec_chip = sec_bit(1);
         dump.pilot.sec_sync = sec_sync[1];
+        dump.aid_on = dump_aid_on;
+        dump.aid_freq = dump_aid_freq;
+        dump.aid_rate = dump_aid_rate;
         for (int t = 0; t < NumTaps; t++) begin
           dump.acc[t].i = AccW'(acc_i[t]);
           dump.acc[t].q = AccW'(acc_q[t]);
@@ -521,6 +633,32 @@ package bank_model_pkg;
           if (sec_len(c) >= 2) sec_index[c] = (sec_index[c] + corr[c]) % sec_len(c);
         end
       end
+
+      // A pass that ends an epoch answers the capture with the state of n + 1
+      if (capture_armed && capture_seen && e_next > e_now) begin
+        logic signed [32:0] total_rate;
+        capture_armed = 0;
+        last_pass_capture = 1;
+        total_rate = rate + 33'(aid_rate);
+        last_capture = '0;
+        last_capture.chan = chan;
+        last_capture.gen = gen;
+        last_capture.running = 1;
+        last_capture.index = index + 1;
+        last_capture.epoch = EpochW'(e_next);
+        last_capture.carr_freq = total_freq();
+        last_capture.carr_rate = total_rate[31:0];
+        last_capture.data_sec_index = SecIndexW'(sec_index[0]);
+        last_capture.data_sec_sync = sec_sync[0];
+        last_capture.pilot_sec_index = SecIndexW'(sec_index[1]);
+        last_capture.pilot_sec_sync = sec_sync[1];
+      end
+    endfunction
+
+    function logic signed [47:0] total_freq();
+      logic [57:0] sum;
+      sum = freq + aid_freq;
+      return sum[57:10];
     endfunction
 
     function chan_status_t status();
@@ -534,7 +672,8 @@ package bank_model_pkg;
       st.code_frac = phi;
       st.carr_cycles = cycles;
       st.carr_phase = theta;
-      st.carr_freq = freq[57:10];
+      st.aid_on = aid_on;
+      st.carr_freq = total_freq();
       st.code_freq = code_freq;
       st.data_sec_index = SecIndexW'(sec_index[0]);
       st.pilot_sec_index = SecIndexW'(sec_index[1]);

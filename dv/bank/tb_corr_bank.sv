@@ -11,6 +11,7 @@ module tb_corr_bank;
   localparam longint WatchdogMargin = 2000;
   localparam int AllSent = -2;
   localparam int AnyCount = -1;
+  localparam int AtLeastOne = -3;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -155,11 +156,27 @@ module tb_corr_bank;
   int late_pulses = 0;
   int stale_pulses = 0;
   int start_late_pulses = 0;
+  int stale_owed = 0;
+  int captures_seen = 0;
+  int capture_refusals = 0;
+  int expect_aid;
+  int expect_dropped;
+  int expect_captures;
+  int expect_refusals;
+  bit check_continuity;
+  // Largest step of the total frequency between samples outside an aiding term move
+  longint max_freq_step;
+  logic signed [CarrFreqW-1:0] last_freq[SlotsPerBank];
+  bit last_freq_valid[SlotsPerBank];
+  sample_index_t last_dump_index[SlotsPerBank];
+  logic [EpochW-1:0] last_dump_epoch[SlotsPerBank];
   int updates_sent = 0;
   bit closed_loop[SlotsPerBank];
   int loop_delay = 80;
   int loop_send_after = 20;
   bit loop_corrections = 0;
+  // Code word of the loop's updates, random when zero
+  real loop_code = 0.0;
 
   // Samples on which host corrections were taken, and the last samples of epochs
   localparam int EdgeSamples = 80;
@@ -283,6 +300,28 @@ module tb_corr_bank;
     return c;
   endfunction
 
+  // Aiding command with a Doppler in cycles/sample and a rate in the unit of R
+  function automatic chan_cmd_t aid_cmd(int slot_number, int gen, bit on, real doppler, int rate);
+    chan_cmd_t c;
+    c = '0;
+    c.op = CmdAid;
+    c.chan = chan_t'(BankIndex * SlotsPerBank + slot_number);
+    c.gen = gen_t'(gen);
+    c.aid.on = on;
+    c.aid.freq = AidFreqW'(word_of(doppler));
+    c.aid.rate = AidRateW'(rate);
+    return c;
+  endfunction
+
+  function automatic chan_cmd_t capture_cmd(int slot_number, int gen);
+    chan_cmd_t c;
+    c = '0;
+    c.op = CmdCapture;
+    c.chan = chan_t'(BankIndex * SlotsPerBank + slot_number);
+    c.gen = gen_t'(gen);
+    return c;
+  endfunction
+
   function automatic chan_cmd_t stop_cmd(int slot_number, int gen);
     chan_cmd_t c;
     c = '0;
@@ -382,6 +421,12 @@ module tb_corr_bank;
     expect_late_starts = 0;
     expect_applied = -1;
     expect_two_steps = 0;
+    expect_aid = 0;
+    expect_dropped = 0;
+    expect_captures = 0;
+    expect_refusals = 0;
+    check_continuity = 0;
+    max_freq_step = 0;
     constant_samples = 0;
     min_dumps = 2;
     index_base = '0;
@@ -512,6 +557,7 @@ module tb_corr_bank;
         schedule_cmd(cycle_of(1500, 0), stop_cmd(0, 8));
         schedule_update(cycle_of(1600, 0), make_update(0, 8, 1700, if_l1, 0, 0.13));
         expect_stale = 4;
+        expect_dropped = 1;
         expect_applied = 1;
         run_samples = 1800;
       end
@@ -756,6 +802,143 @@ module tb_corr_bank;
         run_samples = 2000;
       end
 
+      "aid_fold": begin
+        // Aiding switched on, moved, off and on again in mid-epoch on a channel with a
+        // 28.8 kHz Doppler and no loop, so the total frequency must only follow its rate
+        cfg[2] = chan_config(BandL1, 100, 2, 6, 697235, lfsr_comp(16'h02C4, 10, 0),
+                             mem_comp(300, 1, 800, 25));
+        schedule_cmd(cycle_of(3, 1), start_cmd(2, 3, 40, if_l1 + 0.0006, 2000, 0.125, 0, 0.0, 0, 4
+                     ));
+        schedule_cmd(cycle_of(700, 5), aid_cmd(2, 3, 1, 0.0006, 2000));
+        schedule_cmd(cycle_of(1500, 0), aid_cmd(2, 3, 1, 0.00061, -5000));
+        schedule_cmd(cycle_of(2300, 3), aid_cmd(2, 3, 0, 0.0, 0));
+        // Off again is a no-op, then on with a large rate that A integrates
+        schedule_cmd(cycle_of(2400, 3), aid_cmd(2, 3, 0, 0.001, 100));
+        schedule_cmd(cycle_of(2600, 2), aid_cmd(2, 3, 1, -0.0004, 300000));
+        expect_aid = 5;
+        check_continuity = 1;
+        max_freq_step = 512;
+        run_samples = 3400;
+      end
+
+      "aid_stale": begin
+        // Aiding commands of another generation, for an idle and an armed channel, and two
+        // commands before one pass, of which the second wins
+        cfg[4] = chan_config(BandL5, 70, 2, 4, 9336885, lfsr_comp(16'h0111, 10, 0), '0);
+        cfg[6] = chan_config(BandL1, 70, 2, 4, 697235, lfsr_comp(16'h0111, 10, 0), '0);
+        schedule_cmd(cycle_of(2, 7), start_cmd(4, 5, 40, if_l5 - 0.0003, 0, 0.12, 0, 0.0, 0, 0));
+        schedule_cmd(cycle_of(3, 2), start_cmd(6, 1, 2000, if_l1, 0, 0.12, 0, 0.0, 0, 0));
+        schedule_cmd(cycle_of(300, 0), aid_cmd(4, 4, 1, -0.0003, 100));
+        schedule_cmd(cycle_of(320, 0), aid_cmd(1, 0, 1, 0.0003, 100));
+        schedule_cmd(cycle_of(340, 0), aid_cmd(6, 1, 1, 0.0003, 100));
+        schedule_cmd(cycle_of(600, 4) + 2, aid_cmd(4, 5, 1, -0.0002, 100));
+        schedule_cmd(cycle_of(600, 4) + 4, aid_cmd(4, 5, 1, -0.0003, -100));
+        // Aiding commands registered in the cycle of the read and the cycle before it
+        schedule_cmd(cycle_of(900, 4), aid_cmd(4, 5, 1, -0.00031, 0));
+        schedule_cmd(cycle_of(1000, 4) - 1, aid_cmd(4, 5, 0, 0.0, 0));
+        // A stop discards a waiting command
+        schedule_cmd(cycle_of(1200, 4) + 2, aid_cmd(4, 5, 1, 0.0001, 0));
+        schedule_cmd(cycle_of(1200, 4) + 3, stop_cmd(4, 6));
+        expect_aid = 3;
+        run_samples = 1600;
+      end
+
+      "aid_update_drop": begin
+        // One eighth-chip per sample and no carrier aiding of the code, so epochs end on
+        // samples 263 + 160 k. Aiding changes between a dump and its update at n_e + 80
+        // drop that update, except a move of the aiding term.
+        cfg[3] = chan_config(BandL1, 20, 2, 4, 0, lfsr_comp(16'h0123, 10, 0),
+                             mem_comp(640, 0, 870, 9));
+        schedule_cmd(cycle_of(20, 3), start_cmd(3, 2, 100, if_l1 + 0.0005, 0, 0.125, 0, 0.0, 0, 0));
+        closed_loop[3] = 1;
+        loop_code = 0.125;
+        schedule_cmd(cycle_of(583 + 40, 6), aid_cmd(3, 2, 1, 0.0005, 1000));
+        schedule_cmd(cycle_of(903 + 40, 1), aid_cmd(3, 2, 1, 0.00052, -1000));
+        schedule_cmd(cycle_of(1223 + 50, 2), aid_cmd(3, 2, 0, 0.0, 0));
+        schedule_cmd(cycle_of(1543 + 90, 0), aid_cmd(3, 2, 1, 0.0005, 0));
+        expect_aid = 4;
+        expect_dropped = 2;
+        expect_stale = 2;
+        run_samples = 2200;
+      end
+
+      "capture": begin
+        // Captures armed in mid-epoch, with aiding on, on the last sample of an epoch, and
+        // with a host correction waiting for the boundary. Epochs end on 263 + 160 k.
+        cfg[5] = chan_config(BandL1, 20, 2, 4, 0, lfsr_comp(16'h0155, 10, 0),
+                             mem_comp(660, 1, 880, 25));
+        schedule_cmd(cycle_of(20, 5), start_cmd(5, 9, 100, if_l1 - 0.0002, -3000, 0.125, 0, 0.0, 0,
+                                               7));
+        schedule_cmd(cycle_of(330, 2), capture_cmd(5, 9));
+        schedule_cmd(cycle_of(500, 1), aid_cmd(5, 9, 1, -0.0002, -3000));
+        schedule_cmd(cycle_of(600, 3), capture_cmd(5, 9));
+        // Taken by the pass of sample 903 itself, which ends an epoch
+        schedule_cmd(cycle_of(903, 5), capture_cmd(5, 9));
+        begin
+          chan_cmd_t c;
+          c = '0;
+          c.op = CmdSecCorrect;
+          c.chan = chan_t'(BankIndex * SlotsPerBank + 5);
+          c.gen = gen_t'(9);
+          c.pilot_corr.valid = 1'b1;
+          c.pilot_corr.amount = 10'd11;
+          schedule_cmd(cycle_of(1100, 0), c);
+        end
+        schedule_cmd(cycle_of(1101, 0), capture_cmd(5, 9));
+        // Taken by the pass of sample 1383 + 1, one too late for the epoch end before it
+        schedule_cmd(cycle_of(1383, 5) + 1, capture_cmd(5, 9));
+        expect_aid = 1;
+        expect_captures = 5;
+        run_samples = 1800;
+      end
+
+      "capture_stop": begin
+        // Captures cut by a stop, a restart, a start while running and a stop that
+        // discards the write-back of the epoch's last sample, and one that answers just
+        // before a stop. Epochs end on 263 + 160 k from the first start.
+        cfg[6] = chan_config(BandL1, 20, 2, 4, 0, lfsr_comp(16'h0123, 10, 0), '0);
+        schedule_cmd(cycle_of(20, 6), start_cmd(6, 1, 100, if_l1, 0, 0.125, 0, 0.0, 0, 0));
+        schedule_cmd(cycle_of(300, 2), capture_cmd(6, 1));
+        schedule_cmd(cycle_of(350, 2), stop_cmd(6, 2));
+        schedule_cmd(cycle_of(380, 2), start_cmd(6, 3, 400, if_l1, 0, 0.125, 0, 0.0, 0, 0));
+        // Epochs of this start end on 563 + 160 k
+        schedule_cmd(cycle_of(600, 2), capture_cmd(6, 3));
+        schedule_cmd(cycle_of(650, 2), start_cmd(6, 4, 700, if_l1, 0, 0.125, 0, 0.0, 0, 0));
+        // Epochs end on 863 + 160 k. A stop that cuts the write-back of sample 1023
+        schedule_cmd(cycle_of(1000, 2), capture_cmd(6, 4));
+        schedule_cmd(cycle_of(1023, 6) + 3, stop_cmd(6, 5));
+        schedule_cmd(cycle_of(1050, 2), start_cmd(6, 6, 1100, if_l1, 0, 0.125, 0, 0.0, 0, 0));
+        // Epochs end on 1263 + 160 k. This stop comes a cycle after the write-back.
+        schedule_cmd(cycle_of(1300, 2), capture_cmd(6, 6));
+        schedule_cmd(cycle_of(1423, 6) + 4, stop_cmd(6, 7));
+        expect_captures = 1;
+        expect_refusals = 3;
+        min_dumps = 1;
+        run_samples = 1600;
+      end
+
+      "capture_idle": begin
+        // Captures of an idle channel, an armed one, one of another generation and one for
+        // another bank answer at once or not at all, then one of a running channel
+        cfg[2] = chan_config(BandL1, 70, 2, 4, 697235, lfsr_comp(16'h0111, 10, 0), '0);
+        cfg[3] = chan_config(BandL1, 70, 2, 4, 697235, lfsr_comp(16'h0111, 10, 0), '0);
+        schedule_cmd(cycle_of(2, 2), start_cmd(2, 4, 40, if_l1, 0, 0.12, 0, 0.0, 0, 0));
+        schedule_cmd(cycle_of(3, 3), start_cmd(3, 1, 5000, if_l1, 0, 0.12, 0, 0.0, 0, 0));
+        schedule_cmd(cycle_of(200, 0), capture_cmd(0, 0));
+        schedule_cmd(cycle_of(210, 0), capture_cmd(3, 1));
+        schedule_cmd(cycle_of(220, 0), capture_cmd(2, 3));
+        begin
+          chan_cmd_t c;
+          c = capture_cmd(2, 4);
+          c.chan = 6'd2;
+          schedule_cmd(cycle_of(230, 0), c);
+        end
+        schedule_cmd(cycle_of(240, 0), capture_cmd(2, 4));
+        expect_captures = 1;
+        expect_refusals = 3;
+        run_samples = 1200;
+      end
+
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endfunction
@@ -770,6 +953,9 @@ module tb_corr_bank;
                                      0.00001 * ($urandom_range(0, 40) - 20)));
     u.carr_rate = CarrRateW'($urandom_range(0, 4000) - 2000);
     u.code_freq = CodeFreqW'(word_of(0.12 + 0.0001 * $urandom_range(0, 100)));
+    if (loop_code != 0.0) u.code_freq = CodeFreqW'(word_of(loop_code));
+    // The loop engine computes the update under the aiding state of the dump
+    u.aid_on = d.aid_on;
     if (loop_corrections && $urandom_range(0, 2) == 0) begin
       u.data_corr.valid  = 1'b1;
       u.data_corr.amount = SecIndexW'($urandom_range(0, 3));
@@ -808,7 +994,9 @@ module tb_corr_bank;
           "%s: data secondary %h, expected %h", tag, got.data, exp.data));
     check(got.pilot == exp.pilot, $sformatf(
           "%s: pilot secondary %h, expected %h", tag, got.pilot, exp.pilot));
-    check(got.aid_on == exp.aid_on && got.aid_freq == exp.aid_freq, {tag, ": aiding"});
+    check(got.aid_on == exp.aid_on && got.aid_freq == exp.aid_freq && got.aid_rate == exp.aid_rate,
+          $sformatf("%s: aiding %0d/%h/%h, expected %0d/%h/%h", tag, got.aid_on, got.aid_freq,
+                    got.aid_rate, exp.aid_on, exp.aid_freq, exp.aid_rate));
     if (verbose) $display("%s\n  got %h\n  exp %h", tag, got.acc, exp.acc);
     for (int t = 0; t < NumTaps; t++) begin
       check(got.acc[t] == exp.acc[t], $sformatf(
@@ -826,6 +1014,7 @@ module tb_corr_bank;
   function automatic void compare_status(int s, chan_status_t got, chan_status_t exp);
     string tag;
     tag = $sformatf("status slot %0d cycle %0d", s, cycle);
+    check(got.aid_on == exp.aid_on, $sformatf("%s: aiding on %0d", tag, got.aid_on));
     check(got.state == exp.state && got.gen == exp.gen && got.start_late == exp.start_late,
           $sformatf(
           "%s: state %0d gen %0d late %0d, expected %0d %0d %0d",
@@ -883,10 +1072,17 @@ module tb_corr_bank;
 
   bit model_stale;
 
+  function automatic void compare_capture(capture_t got, capture_t exp);
+    check(got == exp, $sformatf("capture %p, expected %p", got, exp));
+  endfunction
+
   task automatic model_step();
     bit dump_expected;
     epoch_dump_t exp_dump;
     bit exp_late, exp_start_late;
+    bit exp_capture_valid;
+    capture_t exp_capture;
+    int stale_events;
 
     // Configuration reads of the last cycle
     if (cfg_rsp.valid) begin
@@ -902,6 +1098,8 @@ module tb_corr_bank;
     end
 
     // Commands and updates registered by the bank in the last cycle
+    exp_capture_valid = 0;
+    exp_capture = '0;
     while (cmd_events.size() > 0 && cmd_events[0].at == cycle - 1) begin
       cmd_event_t e;
       int s;
@@ -909,6 +1107,10 @@ module tb_corr_bank;
       s = int'(e.cmd.chan[SlotW-1:0]);
       if (e.cmd.chan[ChanW-1:SlotW] == BankW'(BankIndex)) begin
         models[s].command(e.cmd, cfg[s], band_if[cfg[s].band[0]], e.at);
+        if (models[s].cmd_capture_answer) begin
+          exp_capture_valid = 1;
+          exp_capture = models[s].cmd_capture;
+        end
       end
     end
     model_stale = 0;
@@ -919,7 +1121,7 @@ module tb_corr_bank;
         model_stale = models[e.update.chan[SlotW-1:0]].update(e.update, e.at);
       end
     end
-    check(update_stale == model_stale, $sformatf("stale update pulse %0d", update_stale));
+    stale_events = int'(model_stale);
 
     // Pass written back in the last cycle
     dump_expected = 0;
@@ -956,6 +1158,27 @@ module tb_corr_bank;
       if (m.last_pass_dumped) epoch_ends.push_back(longint'(p.index));
       exp_late = m.last_pass_late_update;
       exp_start_late = m.last_pass_late_start;
+      stale_events += int'(m.last_pass_dropped);
+      if (m.last_pass_capture) begin
+        check(!exp_capture_valid, "two captures expected in one cycle");
+        exp_capture_valid = 1;
+        exp_capture = m.last_capture;
+      end
+      // The total frequency moves by the total rate only, except when an aiding
+      // command moves the aiding term
+      if (check_continuity && m.last_pass_processed) begin
+        logic signed [CarrFreqW-1:0] now;
+        longint step;
+        now  = status[p.slot].carr_freq;
+        step = longint'(now) - longint'(last_freq[p.slot]);
+        if (step < 0) step = -step;
+        if (last_freq_valid[p.slot] && !m.last_pass_moved && !m.last_pass_updated) begin
+          check(step <= max_freq_step, $sformatf(
+                "slot %0d total frequency stepped by %0d at sample %0d", p.slot, step, p.index));
+        end
+        last_freq[p.slot] = now;
+        last_freq_valid[p.slot] = 1;
+      end
     end
 
     check(dump_valid == dump_expected, $sformatf(
@@ -974,6 +1197,27 @@ module tb_corr_bank;
       end
       dumps_seen++;
       dumps_per_chan[exp_dump.chan[SlotW-1:0]]++;
+      last_dump_index[dump.chan[SlotW-1:0]] = dump.index;
+      last_dump_epoch[dump.chan[SlotW-1:0]] = dump.epoch;
+    end
+    // A second stale update in one cycle is reported in a later cycle
+    stale_owed += stale_events;
+    check(update_stale == (stale_owed != 0), $sformatf(
+          "stale update pulse %0d, expected %0d", update_stale, stale_owed != 0));
+    if (stale_owed != 0) stale_owed--;
+    check(capture_valid == exp_capture_valid, $sformatf(
+          "capture valid %0d, expected %0d", capture_valid, exp_capture_valid));
+    if (capture_valid && exp_capture_valid) begin
+      compare_capture(capture, exp_capture);
+      // A capture goes with the dump of the sample before it
+      if (capture.running) begin
+        check(dump_valid && dump.chan == capture.chan
+                && capture.index == last_dump_index[capture.chan[SlotW-1:0]] + 1
+                && capture.epoch == last_dump_epoch[capture.chan[SlotW-1:0]] + 1'b1, $sformatf(
+              "capture of sample %0d without the dump of the sample before", capture.index));
+      end
+      if (exp_capture.running) captures_seen++;
+      else capture_refusals++;
     end
     check(update_late == exp_late, $sformatf("late update pulse %0d", update_late));
     check(start_late == exp_start_late, $sformatf("late start pulse %0d", start_late));
@@ -1159,6 +1403,25 @@ module tb_corr_bank;
             "late starts %0d, model %0d", start_late_pulses, starts));
       $display("%s: %0d dumps, %0d updates sent, %0d late, %0d stale, %0d late starts", test_name,
                dumps_seen, updates_sent, late_pulses, stale_pulses, start_late_pulses);
+    end
+    begin
+      int taken, dropped;
+      taken   = 0;
+      dropped = 0;
+      for (int s = 0; s < SlotsPerBank; s++) begin
+        taken += models[s].aid_taken;
+        dropped += models[s].dropped_updates;
+      end
+      check(expect_aid == AnyCount || taken == expect_aid, $sformatf(
+            "model took %0d aiding commands, scenario %0d", taken, expect_aid));
+      check(expect_dropped == AnyCount || dropped == expect_dropped
+              || (expect_dropped == AtLeastOne && dropped > 0), $sformatf(
+            "model dropped %0d updates by aiding state, scenario %0d", dropped, expect_dropped));
+      check(captures_seen == expect_captures && capture_refusals == expect_refusals, $sformatf(
+            "%0d captures and %0d refusals, scenario %0d and %0d", captures_seen, capture_refusals,
+            expect_captures, expect_refusals));
+      $display("%s: %0d aiding commands taken, %0d updates dropped by aiding state, %0d captures, %0d refusals",
+               test_name, taken, dropped, captures_seen, capture_refusals);
     end
     check(dumps_seen > 0, "no dumps");
     if (edge_corrections) begin
