@@ -17,8 +17,8 @@ The bank is built from these modules:
    * - Module
      - Contents
    * - ``lgn_corr_bank``
-     - Context, stage 0, write-back, commands, code generator state and
-       status
+     - Context, stage 0, write-back, commands, code generator state,
+       status and the handover capture
    * - ``lgn_bank_stage1``
      - Stage 1: start and update decisions, code generators, replica taps,
        wipe-off and the sums of the secondary index
@@ -28,8 +28,8 @@ The bank is built from these modules:
    * - ``lgn_bank_cfg``
      - Configuration of the eight channels and the configuration port
    * - ``lgn_nco``
-     - Carrier and code NCO arithmetic of a pass, including the
-       carrier-to-code aiding product
+     - Carrier and code NCO arithmetic of a pass, the aiding folds and
+       updates, and the carrier-to-code aiding product
    * - ``lgn_code_gen``
      - LFSR pair and memory-word walk of one component at the VE chip
        (two instances)
@@ -41,7 +41,7 @@ The bank is built from these modules:
    * - ``lgn_corr_acc``
      - Accumulators of the eight channels and the dump register
    * - ``lgn_bank_pending``
-     - Pending NCO updates and host corrections
+     - Pending NCO updates, host corrections and aiding commands
    * - ``lgn_bank_fetch``
      - Code RAM requests and responses
    * - ``lgn_bank_pkg``
@@ -79,24 +79,31 @@ code frequency of the next sample and write it at the end of cycle
    * - Stage
      - Work
    * - 0
-     - Read the NCO state. Low 20 bits of ``theta + f``, ``phi + fc`` and
-       ``F + R``. Next chip index.
+     - Read the NCO state. Low 20 bits of ``theta + f``, ``phi + fc``,
+       ``T + Rt`` and ``A + Ra``. Carry-save form of ``F + R = T + Rt - A -
+       Ra``. Next chip index.
    * - 1
      - High 28 bits of ``theta + f`` and ``phi + fc``, bits 20 to 36 of
-       ``F + R``, phase wrap and the number of eighth-chip steps (0 to 2).
-       Start decision (64-bit compare with ``START_INDEX``), update
-       decision (64-bit compare of ``apply_index - 1``, formed when the
-       update arrives, with ``n``). Code generators, live VE entry and the
-       entry one eighth ahead, five tap entries per component, wipe-off.
+       ``T + Rt`` and ``A + Ra``, phase wrap and the number of eighth-chip
+       steps (0 to 2). Low 28 bits of the two replacement frequencies,
+       ``(carr_freq << 10) + A(n + 1)`` for an update and ``F + R + (freq
+       << 10)`` for a move of the aiding term. Start decision (64-bit
+       compare with ``START_INDEX``), update decision (64-bit compare of
+       ``apply_index - 1``, formed when the update arrives, with ``n``) and
+       the update's aiding state against ``ON`` of ``n + 1``. Code
+       generators, live VE entry and the entry one eighth ahead, five tap
+       entries per component, wipe-off.
    * - 2
-     - Top 21 bits of ``F + R``. Apply a due update to ``F``, ``R`` and
-       ``CODE_FREQ``, step the cycle count and chip. Epoch crossing at the
-       prompt, replica shift, secondary index, tap signs, measurement
-       shadow, low half of ``f - IF``.
+     - Top 21 bits of ``T + Rt`` and ``A + Ra``, high 30 bits of the
+       replacement frequencies, and the 33-bit replacement rates. Pick the
+       frequency, rate and aiding terms of ``n + 1`` (hold, update, aiding
+       move or plain advance), step the cycle count and chip. Epoch
+       crossing at the prompt, replica shift, secondary index, tap signs,
+       measurement shadow, low 18 bits of ``f - IF``.
    * - 3
      - Write back the context. Read, add and saturate the twelve
        accumulators, and on an epoch crossing register the dump and clear
-       them. High half of ``f - IF``.
+       them, and answer an armed capture. High 31 bits of ``f - IF``.
    * - 4
      - Eighteen products of ``f - IF`` (three pieces of 17, 17 and 15 bits)
        by the six nibbles of ``CODE_RATIO``.
@@ -118,12 +125,72 @@ sample ``m`` is applied by the pass of sample ``m - 1``, which writes the
 new ``F(m)``, ``R(m)`` and ``CODE_FREQ`` and the matching ``fc(m)``.
 
 The stages are sized for the 2,604 ps period at the slow corner: 20-bit
-adds behind the slot multiplexer in stage 0, at most 28 bits of carry chain
-in stage 1, 17 x 4 multiplies in stage 4, six-operand 41-bit adds in stage
+adds and two carry-save levels behind the slot multiplexer in stage 0, one
+carry-save level and at most 28 bits of carry chain in stage 1, 30 bits
+ahead of the replacement multiplexer in stage 2, 31 bits in stage 3, 17 x
+4 multiplies in stage 4, six-operand 41-bit adds in stage
 5, four-operand 42-bit and 38-bit adds in stage 6 and a two-bit carry
 added to 38 bits in stage 7, ahead of the context write. The eighth-chip
 step count is the top three bits of ``fc`` plus the carry into bit 45 of
 ``phi + fc``, so it needs no subtraction after the sum.
+
+Aiding
+------
+
+The carrier context holds the totals ``T = F + A`` and ``Rt = R + Ra``
+(33 bits, so that it never wraps) beside ``ON``, ``A`` and ``Ra``, rather
+than the loop terms ``F`` and ``R``. The phase then needs ``T`` alone, as
+before aiding, and the plain advance is ``T + Rt`` and ``A + Ra``. The loop
+terms are never needed on their own. Switching aiding on or off leaves
+``T`` and ``Rt`` as they are and only writes ``ON``, ``A`` and ``Ra``, so
+the folds of the specification cost nothing. Two cases replace ``T``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Case
+     - ``T(n + 1)``
+     - ``Rt(n + 1)``
+   * - Update
+     - ``(carr_freq << 10) + A(n + 1)``
+     - ``carr_rate + Ra(n + 1)``
+   * - Move of the aiding term (on to on)
+     - ``T + Rt - A - Ra + (freq << 10)``
+     - ``Rt - Ra + rate``
+
+``A(n + 1)`` is the new term when the pass takes an aiding command, and
+``A + Ra`` otherwise, so the update's sum has three operands. Stage 0
+reduces the four context operands of the move to two in carry-save form,
+stage 1 adds the third operand with one more carry-save level and the low
+28 bits, and stage 2 adds the high 30 bits. The replacement is picked in
+stage 2 from registers, ahead of the low piece of ``f - IF``, so the code
+frequency of ``n + 1`` follows the replaced ``f(n + 1)`` within the same
+pass and the fc chain keeps its eight cycles. An update and an aiding
+command in the same pass give the update's sum with the new aiding term.
+
+An aiding command waits in ``lgn_bank_pending`` like a host correction,
+and stage 1 of the channel's next pass takes it. Stage 1 also compares the
+pending update's aiding state with ``ON`` of ``n + 1`` (the command's
+``on`` when the pass takes one), and a mismatch takes the update without
+applying it. That drop is counted at the write-back, so a discarded pass
+counts nothing. The bank has one stale pulse output, and an update dropped
+on arrival can coincide with one dropped by a pass. The second pulse is
+then owed and sent in a later cycle.
+
+Handover capture
+----------------
+
+The bank holds one armed capture (slot and generation), because channel
+control has at most one outstanding. Stage 1 marks the passes of the armed
+slot, and the first marked pass that crosses a prompt epoch answers at its
+write-back with the written-back state of ``n + 1``: the epoch count and
+secondary indices of ``ctx_next``, and ``f`` and the total rate of the NCO
+state. ``n + 1`` is formed in stage 1 beside the start compare, so the
+answer register needs no 64-bit increment. A start or stop of the armed
+channel kills that write-back in the same cycle as it cancels the capture,
+so a capture is never both answered and cancelled. A refusal or a cancel
+answers from the command register, one cycle after it.
 
 Replica
 -------
@@ -162,9 +229,9 @@ Context
    * - Start index
      - 64
      -
-   * - ``theta``, ``cycles``, ``F``, ``R``
-     - 170
-     -
+   * - ``theta``, ``cycles``, ``T``, ``Rt``, ``ON``, ``A``, ``Ra``
+     - 262
+     - Totals of the loop and aiding terms, see aiding
    * - ``CODE_FREQ``, ``phi``, chip, VE epoch
      - 126
      -
@@ -191,7 +258,10 @@ Context
      - 576
      - Twelve taps, 24-bit I and Q
    * - Pending NCO update
-     - 215
+     - 216
+     -
+   * - Pending aiding command
+     - 74
      -
    * - Pending host correction
      - 22
@@ -204,7 +274,7 @@ Context
      - 311
      - Written only while the channel is idle
 
-That is about 1,910 bits per channel and 15,300 per bank. The pipeline
+That is about 2,080 bits per channel and 16,600 per bank. The pipeline
 registers, the measurement shadows and the request path come on top.
 
 Commands and starts
@@ -238,12 +308,12 @@ read during the following epoch, like after any increment.
 NCO updates
 -----------
 
-An update is checked against the channel's generation, state and aiding
-state in the cycle after it arrives and dropped with ``update_stale_o`` if
-it does not match. Otherwise it replaces the channel's pending update. The
-pass of sample ``n`` applies a pending update with ``apply_index <= n +
-1`` to the state of sample ``n + 1`` and raises ``update_late_o`` when
-``apply_index <= n``.
+An update is checked against the channel's generation and state in the
+cycle after it arrives and dropped with ``update_stale_o`` if it does not
+match. Otherwise it replaces the channel's pending update. The pass of
+sample ``n`` takes a pending update with ``apply_index <= n + 1``. It
+applies it to the state of sample ``n + 1`` when its aiding state matches
+(see aiding) and raises ``update_late_o`` when ``apply_index <= n``.
 
 An update for sample ``m`` is on time when it is on the bank's port no
 later than the cycle in which the bus shows the channel's slot of sample
@@ -337,8 +407,9 @@ appear. The tests are listed in ``dv/tests/bank.list`` and
      - Updates whose sample has passed, and one due on the sample it
        arrives in
    * - ``bank_update_stale``
-     - Updates with an old generation, for an idle channel, with aiding
-       set, replaced before due, and for another bank
+     - Updates with an old generation, for an idle channel, computed under
+       aiding while it is off (dropped by its pass), replaced before due,
+       and for another bank
    * - ``bank_two_steps``
      - Code rates of about 0.213 and 0.234 chips per sample (two
        eighth-chip steps) with ``d = D = 1``
@@ -368,3 +439,25 @@ appear. The tests are listed in ``dv/tests/bank.list`` and
    * - ``bank_skipped_samples``
      - Samples whose last four slots, or all slots, are cut off, with loop
        updates and measurement latches on four channels
+   * - ``bank_aid_fold``
+     - Aiding switched on, moved, off, off again and on in mid-epoch on a
+       28.8 kHz Doppler with rates up to 300,000 LSB, with the total
+       frequency checked to move only by its rate except at the move
+   * - ``bank_aid_stale``
+     - Aiding commands of another generation, for an idle and an armed
+       channel, two before one pass (the second wins), on both sides of
+       the read cycle, and one discarded by a stop
+   * - ``bank_aid_update_drop``
+     - Aiding changed between a dump and its update at ``n_e + 80``, so
+       that updates are dropped on enable and disable but not on a move
+   * - ``bank_capture``
+     - Captures armed in mid-epoch, with aiding on, by the pass that ends
+       an epoch, one cycle too late for it, and with a host correction
+       waiting for the boundary
+   * - ``bank_capture_stop``
+     - Captures cut by a stop, a restart, a start while running and a stop
+       that discards the write-back of the epoch's last sample, and one
+       answered a cycle before a stop
+   * - ``bank_capture_idle``
+     - Captures of an idle channel, an armed one, one of another
+       generation and one for another bank, then one of a running channel

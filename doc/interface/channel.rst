@@ -58,8 +58,10 @@ The carrier NCO of a running channel holds:
      - 58, signed
      - Loop frequency, LSB 2^-58 cycles/sample
    * - ``R``
-     - 32, signed
-     - Loop frequency rate, LSB 2^-58 cycles/sample per sample (0.0080 Hz/s)
+     - 33, signed
+     - Loop frequency rate, LSB 2^-58 cycles/sample per sample (0.0080 Hz/s).
+       Starts and updates write 32 bits, and the extra bit keeps a fold
+       from wrapping.
    * - ``ON``
      - 1
      - Aiding on
