@@ -8,11 +8,14 @@ COMPACT_F := rtl/lgn_gnss_compact_top.f
 COMPACT_TOP := lgn_gnss_compact_top
 
 # make synth TOP=compact synthesizes the compact build, TOP=notch the notch
-# filter pair of one band on its own
+# filter pair of one band on its own, TOP=bank one correlator bank
 TOP ?= full
 ifeq ($(TOP),compact)
 SYNTH_TOP := $(COMPACT_TOP)
 SYNTH_F := $(COMPACT_F)
+else ifeq ($(TOP),bank)
+SYNTH_TOP := lgn_corr_bank
+SYNTH_F := rtl/lgn_corr_bank.f
 else ifeq ($(TOP),notch)
 SYNTH_TOP := lgn_notch_pair
 SYNTH_F := rtl/lgn_notch.f
