@@ -40,6 +40,11 @@ module lgn_bank_pending
     output logic                        aid_valid_o,
     output aid_terms_t                  aid_o,
 
+    // Stage 0 of a pass: the update and aiding terms that stage 1 will see
+    input  logic            [SlotW-1:0] ahead_slot_i,
+    output pending_update_t             pend_ahead_o,
+    output aid_terms_t                  aid_ahead_o,
+
     output logic stale_o
 );
 
@@ -163,6 +168,18 @@ module lgn_bank_pending
 
   assign aid_valid_o = aid_valid_q[slot_i];
   assign aid_o = aid_q[slot_i];
+
+  // A write in this cycle is passed on, so the values match the stage 1 read exactly
+  always_comb begin
+    pend_ahead_o = pend_q[ahead_slot_i];
+    if (update_take && update_slot == ahead_slot_i) begin
+      pend_ahead_o.carr_freq = update_i.carr_freq;
+      pend_ahead_o.carr_rate = update_i.carr_rate;
+      pend_ahead_o.code_freq = update_i.code_freq;
+    end
+    aid_ahead_o = aid_q[ahead_slot_i];
+    if (aid_take && cmd_slot_i == ahead_slot_i) aid_ahead_o = cmd_aid_i;
+  end
 
   assign pend_valid_o = pend_valid_q[slot_i];
   assign pend_o = pend_q[slot_i];

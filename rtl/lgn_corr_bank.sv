@@ -170,9 +170,9 @@ module lgn_corr_bank
   logic [ChipW-1:0] chip_next;
   logic chip_wrap;
   logic nco_hold, nco_apply;
-  pending_update_t s1_pend;
+  pending_update_t s1_pend, pend_ahead;
   logic s1_aid_valid;
-  aid_terms_t s1_aid;
+  aid_terms_t s1_aid, aid_ahead;
   logic [StepW-1:0] steps;
   logic chip_advance;
   nco_state_t nco_next;
@@ -192,9 +192,9 @@ module lgn_corr_bank
       .if_i             ($signed(band_if_i[s0_cfg.band[0]])),
       .kill_i           (kill),
       .kill_slot_i      (cmd_slot),
-      .pend_i           (s1_pend),
+      .pend_i           (pend_ahead),
+      .aid_i            (aid_ahead),
       .aid_valid_i      (s1_aid_valid),
-      .aid_i            (s1_aid),
       .chip_next_o      (chip_next),
       .chip_wrap_o      (chip_wrap),
       .hold_i           (nco_hold),
@@ -246,6 +246,9 @@ module lgn_corr_bank
       .host_corr_o      (s1_host_corr),
       .aid_valid_o      (s1_aid_valid),
       .aid_o            (s1_aid),
+      .ahead_slot_i     (slot_q),
+      .pend_ahead_o     (pend_ahead),
+      .aid_ahead_o      (aid_ahead),
       .stale_o          (update_stale)
   );
 
@@ -602,6 +605,19 @@ module lgn_corr_bank
   end
 
   `LGN_ASSERT(WriteBackSlotA, commit |-> s3.slot == read_slot_q[2])
+
+  // The NCO reads the update and aiding terms a cycle ahead of stage 1
+  aid_terms_t aid_ahead_q;
+  logic [CarrFreqW+CarrRateW+CodeFreqW-1:0] pend_ahead_q;
+
+  always_ff @(posedge clk_i) begin
+    aid_ahead_q  <= aid_ahead;
+    pend_ahead_q <= {pend_ahead.carr_freq, pend_ahead.carr_rate, pend_ahead.code_freq};
+  end
+
+  `LGN_ASSERT(AidAheadA, s1_valid_q && s1_aid_valid |-> aid_ahead_q == s1_aid)
+  `LGN_ASSERT(UpdateAheadA, s1_valid_q && s1_pend_valid |->
+              pend_ahead_q == {s1_pend.carr_freq, s1_pend.carr_rate, s1_pend.code_freq})
   `LGN_ASSERT(CodeStepSlotA, step_valid |-> step_slot == read_slot_q[6])
   `LGN_ASSERT(RefillInTimeA, commit && s3.refill[0] |-> have_q[s3.slot][0][FetchNext])
   `LGN_ASSERT(RefillInTimePilotA, commit && s3.refill[1] |-> have_q[s3.slot][1][FetchNext])

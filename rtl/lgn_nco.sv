@@ -13,10 +13,16 @@ module lgn_nco
     input logic clk_i,
     input logic rst_ni,
 
-    // Stage 0: context read
+    // Stage 0: context read, and the channel's pending update and aiding terms as stage 1
+    // will see them
     input logic                         valid_i,
     input logic        [     SlotW-1:0] slot_i,
     input nco_state_t                   state_i,
+    // The update's corrections and indices are the bank's
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pending_update_t              pend_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input aid_terms_t                   aid_i,
     input logic        [ CodeFreqW-1:0] code_step_i,
     input logic        [     ChipW-1:0] code_len_i,
     input logic        [CodeRatioW-1:0] ratio_i,
@@ -26,15 +32,10 @@ module lgn_nco
     input logic             kill_i,
     input logic [SlotW-1:0] kill_slot_i,
 
-    // Stage 1 inputs and results: the channel's pending update and aiding command
-    // The update's corrections and indices are the bank's
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  pending_update_t             pend_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                        aid_valid_i,
-    input  aid_terms_t                  aid_i,
-    output logic            [ChipW-1:0] chip_next_o,
-    output logic                        chip_wrap_o,
+    // Stage 1 inputs and results
+    input  logic             aid_valid_i,
+    output logic [ChipW-1:0] chip_next_o,
+    output logic             chip_wrap_o,
 
     // Stage 2 inputs and results
     input  logic             hold_i,
@@ -116,6 +117,10 @@ module lgn_nco
   logic s1_wrap_q;
   logic [CodeRatioW-1:0] s1_ratio_q;
   logic signed [CarrFreqW-1:0] s1_if_q;
+  logic signed [CarrFreqW-1:0] s1_upd_freq_q;
+  logic signed [CarrRateW-1:0] s1_upd_rate_q;
+  logic [CodeFreqW-1:0] s1_upd_code_freq_q;
+  aid_terms_t s1_aid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,6 +143,10 @@ module lgn_nco
     s1_chip_next_q <= (chip_inc == code_len_i) ? '0 : chip_inc;
     s1_ratio_q <= ratio_i;
     s1_if_q <= if_i;
+    s1_upd_freq_q <= pend_i.carr_freq;
+    s1_upd_rate_q <= pend_i.carr_rate;
+    s1_upd_code_freq_q <= pend_i.code_freq;
+    s1_aid_q <= aid_i;
   end
 
   assign chip_next_o = s1_chip_next_q;
@@ -182,28 +191,30 @@ module lgn_nco
                      + {1'b0, s1_aid_rate_mid} + (FreqMidW + 1)'(s1_aid_low_q[LowW]);
 
   // Replacement frequencies, low pieces. An update gives (carr_freq << 10) plus the aiding
-  // term of the next sample: the new term when the pass takes an aiding command, else
-  // A + Ra. An aiding command from on to on gives F + R plus the new term.
-  wide_t aid_new, upd_aid, upd_aid_rate;
+  // term of the next sample, which is A + Ra, or the new term when the pass takes an
+  // aiding command. Both sums are formed, so that the command only selects in stage 2.
+  // An aiding command from on to on gives F + R plus the new term.
+  wide_t upd_base, aid_new;
   logic [1:0][FreqExtW-1:0] upd_part, move_part;
-  logic [CandSplit:0] upd_low, move_low;
+  logic [CandSplit:0] upd_low, upd_aid_low, move_low;
 
-  assign aid_new = aid_i.on ? $unsigned(FreqExtW'($signed({aid_i.freq, {CarrFreqExtW{1'b0}}})))
-                            : '0;
-  assign upd_aid = aid_valid_i ? aid_new : $unsigned(s1_state_q.aid_freq);
-  assign upd_aid_rate = aid_valid_i ? '0 : $unsigned(FreqExtW'(s1_state_q.aid_rate));
-  assign upd_part = csa({pend_i.carr_freq, {CarrFreqExtW{1'b0}}}, upd_aid, upd_aid_rate, 1'b0);
+  assign upd_base = {s1_upd_freq_q, {CarrFreqExtW{1'b0}}};
+  assign aid_new = s1_aid_q.on ? $unsigned(FreqExtW'($signed({s1_aid_q.freq, {CarrFreqExtW{1'b0}}})))
+                               : '0;
+  assign upd_part = csa(upd_base, $unsigned(s1_state_q.aid_freq),
+                        $unsigned(FreqExtW'(s1_state_q.aid_rate)), 1'b0);
   assign move_part = csa(s1_loop_q[0], s1_loop_q[1], aid_new, 1'b0);
   assign upd_low = {1'b0, upd_part[0][CandSplit-1:0]} + {1'b0, upd_part[1][CandSplit-1:0]};
+  assign upd_aid_low = {1'b0, upd_base[CandSplit-1:0]} + {1'b0, aid_new[CandSplit-1:0]};
   assign move_low = {1'b0, move_part[0][CandSplit-1:0]} + {1'b0, move_part[1][CandSplit-1:0]};
 
-  // Replacement total rates: carr_rate + Ra of the next sample, or R + rate = rate + (R + Ra)
-  // - Ra for a move of the aiding term
+  // Replacement total rates: carr_rate + Ra of the next sample, or R + rate = (R + Ra) - Ra
+  // + rate for a move of the aiding term
   typedef logic [TotalRateW-1:0] total_rate_t;
 
   total_rate_t aid_rate_new, upd_rate_aid;
 
-  assign aid_rate_new = aid_i.on ? $unsigned(TotalRateW'(aid_i.rate)) : '0;
+  assign aid_rate_new = s1_aid_q.on ? $unsigned(TotalRateW'(s1_aid_q.rate)) : '0;
   assign upd_rate_aid = aid_valid_i ? aid_rate_new : $unsigned(TotalRateW'(s1_state_q.aid_rate));
 
   logic s2_valid_q;
@@ -222,9 +233,9 @@ module lgn_nco
   logic signed [CarrFreqW-1:0] s2_if_q;
   logic [FreqSplit-1:0] s2_aid_low_q;
   logic s2_aid_carry_q;
-  logic [CandSplit-1:0] s2_upd_low_q, s2_move_low_q;
-  logic s2_upd_carry_q, s2_move_carry_q;
-  logic [1:0][CandHighW-1:0] s2_upd_high_q, s2_move_high_q;
+  logic [CandSplit-1:0] s2_upd_low_q, s2_upd_aid_low_q, s2_move_low_q;
+  logic s2_upd_carry_q, s2_upd_aid_carry_q, s2_move_carry_q;
+  logic [1:0][CandHighW-1:0] s2_upd_high_q, s2_upd_aid_high_q, s2_move_high_q;
   logic s2_aid_valid_q;
   logic s2_aid_on_q;
   wide_t s2_aid_new_q;
@@ -245,16 +256,19 @@ module lgn_nco
     s2_upd_low_q <= upd_low[CandSplit-1:0];
     s2_upd_carry_q <= upd_low[CandSplit];
     s2_upd_high_q <= {upd_part[1][FreqExtW-1:CandSplit], upd_part[0][FreqExtW-1:CandSplit]};
+    s2_upd_aid_low_q <= upd_aid_low[CandSplit-1:0];
+    s2_upd_aid_carry_q <= upd_aid_low[CandSplit];
+    s2_upd_aid_high_q <= {upd_base[FreqExtW-1:CandSplit], aid_new[FreqExtW-1:CandSplit]};
     s2_move_low_q <= move_low[CandSplit-1:0];
     s2_move_carry_q <= move_low[CandSplit];
     s2_move_high_q <= {move_part[1][FreqExtW-1:CandSplit], move_part[0][FreqExtW-1:CandSplit]};
     s2_aid_valid_q <= aid_valid_i;
-    s2_aid_on_q <= aid_i.on;
+    s2_aid_on_q <= s1_aid_q.on;
     s2_aid_new_q <= aid_new;
     s2_aid_rate_new_q <= aid_rate_new;
-    s2_upd_rate_q <= $unsigned(TotalRateW'(pend_i.carr_rate));
+    s2_upd_rate_q <= $unsigned(TotalRateW'(s1_upd_rate_q));
     s2_upd_rate_aid_q <= upd_rate_aid;
-    s2_code_freq_q <= pend_i.code_freq;
+    s2_code_freq_q <= s1_upd_code_freq_q;
   end
 
   always_ff @(posedge clk_i) begin
@@ -284,7 +298,7 @@ module lgn_nco
   // Stage 2: top pieces, aiding command and update, cycle count and chip, low piece of
   // f - IF
   logic [FreqTopW-1:0] freq_top_sum, aid_top_sum;
-  logic [CandHighW-1:0] upd_high, move_high;
+  logic [CandHighW-1:0] upd_high, upd_aid_high, move_high;
   logic take_aid, move_aid, aid_on_next;
   wide_t freq_adv, aid_adv, upd_freq, move_freq, freq_next;
   logic [CandSplit-1:CarrFreqExtW] freq_low_next;
@@ -298,11 +312,12 @@ module lgn_nco
   assign aid_top_sum = s2_state_q.aid_freq[FreqExtW-1:FreqSplit]
                      + {FreqTopW{s2_state_q.aid_rate[AidRateW-1]}} + FreqTopW'(s2_aid_carry_q);
   assign upd_high = s2_upd_high_q[0] + s2_upd_high_q[1] + CandHighW'(s2_upd_carry_q);
+  assign upd_aid_high = s2_upd_aid_high_q[0] + s2_upd_aid_high_q[1] + CandHighW'(s2_upd_aid_carry_q);
   assign move_high = s2_move_high_q[0] + s2_move_high_q[1] + CandHighW'(s2_move_carry_q);
 
   assign freq_adv = {freq_top_sum, s2_freq_low_q};
   assign aid_adv = {aid_top_sum, s2_aid_low_q};
-  assign upd_freq = {upd_high, s2_upd_low_q};
+  assign upd_freq = s2_aid_valid_q ? {upd_aid_high, s2_upd_aid_low_q} : {upd_high, s2_upd_low_q};
   assign move_freq = {move_high, s2_move_low_q};
 
   assign take_aid = s2_aid_valid_q && !hold_i;
@@ -316,7 +331,8 @@ module lgn_nco
       freq_low_next = s2_state_q.freq[CandSplit-1:CarrFreqExtW];
     end else if (apply_i) begin
       freq_next = upd_freq;
-      freq_low_next = s2_upd_low_q[CandSplit-1:CarrFreqExtW];
+      freq_low_next = s2_aid_valid_q ? s2_upd_aid_low_q[CandSplit-1:CarrFreqExtW]
+                                     : s2_upd_low_q[CandSplit-1:CarrFreqExtW];
     end else if (move_aid) begin
       freq_next = move_freq;
       freq_low_next = s2_move_low_q[CandSplit-1:CarrFreqExtW];
