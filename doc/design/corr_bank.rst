@@ -79,15 +79,17 @@ code frequency of the next sample and write it at the end of cycle
    * - Stage
      - Work
    * - 0
-     - Read the NCO state. Low 20 bits of ``theta + f``, ``phi + fc``,
+     - Read the NCO state, and the pending update's words and aiding
+       terms of the slot. Low 20 bits of ``theta + f``, ``phi + fc``,
        ``T + Rt`` and ``A + Ra``. Carry-save form of ``F + R = T + Rt - A -
        Ra``. Next chip index.
    * - 1
      - High 28 bits of ``theta + f`` and ``phi + fc``, bits 20 to 36 of
        ``T + Rt`` and ``A + Ra``, phase wrap and the number of eighth-chip
-       steps (0 to 2). Low 28 bits of the two replacement frequencies,
-       ``(carr_freq << 10) + A(n + 1)`` for an update and ``F + R + (freq
-       << 10)`` for a move of the aiding term. Start decision (64-bit
+       steps (0 to 2). Low 28 bits of the replacement frequencies,
+       ``(carr_freq << 10) + A + Ra`` and ``(carr_freq << 10) + (freq <<
+       10)`` for an update and ``F + R + (freq << 10)`` for a move of the
+       aiding term. Start decision (64-bit
        compare with ``START_INDEX``), update decision (64-bit compare of
        ``apply_index - 1``, formed when the update arrives, with ``n``) and
        the update's aiding state against ``ON`` of ``n + 1``. Code
@@ -123,6 +125,11 @@ pass of sample ``n``, from the frequency that the pass writes back, and
 keep it in the context. The same holds for an NCO update: an update due at
 sample ``m`` is applied by the pass of sample ``m - 1``, which writes the
 new ``F(m)``, ``R(m)`` and ``CODE_FREQ`` and the matching ``fc(m)``.
+
+A bank synthesized on its own (``make synth TOP=bank``) meets the 2,604 ps
+clock with 50 ps of uncertainty at the slow corner with a worst setup
+slack of +121.2 ps, in the next sample index formed in stage 1, and has
+93,721 cells, 24,632 of them registers.
 
 The stages are sized for the 2,604 ps period at the slow corner: 20-bit
 adds and two carry-save levels behind the slot multiplexer in stage 0, one
@@ -160,10 +167,18 @@ the folds of the specification cost nothing. Two cases replace ``T``:
      - ``Rt - Ra + rate``
 
 ``A(n + 1)`` is the new term when the pass takes an aiding command, and
-``A + Ra`` otherwise, so the update's sum has three operands. Stage 0
-reduces the four context operands of the move to two in carry-save form,
-stage 1 adds the third operand with one more carry-save level and the low
-28 bits, and stage 2 adds the high 30 bits. The replacement is picked in
+``A + Ra`` otherwise. Both update sums are formed and stage 2 picks one,
+so the command does not sit ahead of the adders. Stage 0 reduces the four
+context operands of the move to two in carry-save form, stage 1 adds the
+third operand with one more carry-save level and the low 28 bits, and
+stage 2 adds the high 30 bits.
+
+Stage 1 reads the pending update and aiding command through the slot
+multiplexer for its decisions, but the sums take their words from
+registers loaded in stage 0. An update or aiding command written in the
+cycle of that read is passed on to the register, so both reads give the
+same words, which an assertion checks. With the words taken through the
+multiplexer in stage 1, the update's sum missed the clock by 156 ps. The replacement is picked in
 stage 2 from registers, ahead of the low piece of ``f - IF``, so the code
 frequency of ``n + 1`` follows the replaced ``f(n + 1)`` within the same
 pass and the fc chain keeps its eight cycles. An update and an aiding
