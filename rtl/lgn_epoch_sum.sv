@@ -78,6 +78,7 @@ module lgn_epoch_sum
     logic [EpochW-1:0] epoch;
     logic aid_on;
     logic signed [AidFreqW-1:0] aid_freq;
+    logic signed [AidRateW-1:0] aid_rate;
     comp_dump_t comp;
     track_cfg_t tcfg;
     logic [BitPeriodW-1:0] remainder;
@@ -230,6 +231,7 @@ module lgn_epoch_sum
         epoch: dump_i.epoch,
         aid_on: dump_i.aid_on,
         aid_freq: dump_i.aid_freq,
+        aid_rate: dump_i.aid_rate,
         comp: comp,
         tcfg: tcfg,
         remainder: rem_steps('0, dump_i.epoch[EpochW-1:8], bit_period(tcfg.bit_period))
@@ -443,6 +445,7 @@ module lgn_epoch_sum
           index: item2_q.index,
           aid_on: item2_q.aid_on,
           aid_freq: item2_q.aid_freq,
+          aid_rate: item2_q.aid_rate,
           set: row2_q.set
       };
       row3_q <= row3_d;

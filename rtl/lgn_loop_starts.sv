@@ -167,7 +167,7 @@ module lgn_loop_starts
               rate_word: value_q[init_pick.index].carr_rate,
               code: $signed({16'd0, value_q[init_pick.index].code_freq}) <<< 16,
               ref_index: value_q[init_pick.index].ref_index,
-              aid_on: 1'b0
+              default: '0
           };
         end
       end

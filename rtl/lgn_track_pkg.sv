@@ -113,6 +113,8 @@ package lgn_track_pkg;
     logic signed [CodeStateW-1:0] code;
     logic [RefIndexW-1:0] ref_index;
     logic aid_on;
+    logic signed [AidFreqW-1:0] aid_freq;
+    logic signed [AidRateW-1:0] aid_rate;
   } est_row_t;
 
   // Sum pipeline between its decision and FLL stages
@@ -141,6 +143,7 @@ package lgn_track_pkg;
     sample_index_t index;
     logic aid_on;
     logic signed [AidFreqW-1:0] aid_freq;
+    logic signed [AidRateW-1:0] aid_rate;
     gain_set_t set;
   } interval_t;
 
