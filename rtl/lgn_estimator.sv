@@ -215,30 +215,52 @@ module lgn_estimator
   // Stage 2: gain products, sample count and aiding rebase
   logic [SampleCountW-1:0] count2;
   logic signed [FreqStateW-1:0] freq_aided2;
+  logic signed [RateStateW-1:0] rate_aided2;
+  logic signed [CarrRateW-1:0] rate_word2, rate_word_next2;
 
+  // Aiding turned off is rebased with the terms of the previous interval's dump,
+  // kept in the row, because a dump taken after the change carries zero terms.
+  // The propagation keeps the bank's total rate, so it uses the old word when
+  // aiding turns on and the rebased word when it turns off.
   always_comb begin
     logic [RefIndexW-1:0] diff;
-    logic signed [FreqStateW-1:0] aid_wide;
+    logic turn_on, turn_off;
     diff = iv_q[2].index[RefIndexW-1:0] - row2_q.ref_index;
     count2 = (diff > RefIndexW'(MaxCount)) ? MaxCount : diff[SampleCountW-1:0];
-    aid_wide = FreqStateW'(iv_q[2].aid_freq) <<< 16;
+    turn_on = iv_q[2].aid_on && !row2_q.aid_on;
+    turn_off = !iv_q[2].aid_on && row2_q.aid_on;
     freq_aided2 = row2_q.freq;
-    if (iv_q[2].aid_on != row2_q.aid_on) begin
-      freq_aided2 = iv_q[2].aid_on ? row2_q.freq - aid_wide : row2_q.freq + aid_wide;
+    rate_aided2 = row2_q.rate;
+    rate_word_next2 = row2_q.rate_word;
+    if (turn_on) begin
+      freq_aided2 = row2_q.freq - (FreqStateW'(iv_q[2].aid_freq) <<< 16);
+      rate_aided2 = row2_q.rate - (RateStateW'(iv_q[2].aid_rate) <<< 16);
+      rate_word_next2 = row2_q.rate_word - iv_q[2].aid_rate;
+    end else if (turn_off) begin
+      freq_aided2 = row2_q.freq + (FreqStateW'(row2_q.aid_freq) <<< 16);
+      rate_aided2 = row2_q.rate + (RateStateW'(row2_q.aid_rate) <<< 16);
+      rate_word_next2 = row2_q.rate_word + row2_q.aid_rate;
     end
+    rate_word2 = turn_off ? rate_word_next2 : row2_q.rate_word;
   end
 
   est_row_t row3_q;
   logic signed [15:0] theta3_q;
   logic signed [ProdW-1:0] prod_gf3_q, prod_gr3_q, prod_hf3_q, prod_hr3_q, prod_dp3_q, prod_di3_q;
   logic [SampleCountW-1:0] count3_q;
+  logic signed [CarrRateW-1:0] rate_word3_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
       iv_q[3] <= iv_q[2];
       row3_q <= row2_q;
       row3_q.freq <= freq_aided2;
+      row3_q.rate <= rate_aided2;
+      row3_q.rate_word <= rate_word2;
       row3_q.aid_on <= iv_q[2].aid_on;
+      row3_q.aid_freq <= iv_q[2].aid_freq;
+      row3_q.aid_rate <= iv_q[2].aid_rate;
+      rate_word3_q <= rate_word_next2;
       theta3_q <= theta2_q;
       prod_gf3_q <= gain_combine(part_gf2_q);
       prod_gr3_q <= gain_combine(part_gr2_q);
@@ -291,6 +313,7 @@ module lgn_estimator
     if (valid_q[3]) begin
       iv_q[4] <= iv_q[3];
       row4_q <= row3_q;
+      row4_q.rate_word <= rate_word3_q;
       theta4_q <= theta3_q;
       tf4_q <= tf3;
       uf4_q <= uf3;
