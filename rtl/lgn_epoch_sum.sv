@@ -12,7 +12,8 @@ module lgn_epoch_sum
   import lgn_track_pkg::*;
 #(
     parameter int unsigned NumChannels = 64,
-    localparam int unsigned AddrW = $clog2(NumChannels)
+    localparam int unsigned AddrW = $clog2(NumChannels),
+    localparam int unsigned Slots = 2 ** AddrW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,8 +27,8 @@ module lgn_epoch_sum
     input  gen_t  start_gen_i,
     output logic  start_ready_o,
 
-    input gen_t       [NumChannels-1:0] gen_i,
-    input logic       [NumChannels-1:0] running_i,
+    input gen_t       [      Slots-1:0] gen_i,
+    input logic       [      Slots-1:0] running_i,
     input track_cfg_t [NumChannels-1:0] track_cfg_i,
 
     output logic                           pend_req_o,
@@ -57,6 +58,20 @@ module lgn_epoch_sum
 
     output logic [NumChannels-1:0][BitPeriodW-1:0] wrap_offset_o
 );
+
+  // Reads by channel number see 2^AddrW entries, zero past the last channel
+  track_cfg_t [Slots-1:0] track_cfg_all;
+  logic [Slots-1:0] pend_valid_all;
+
+  for (genvar c = 0; c < Slots; c++) begin : g_slot
+    if (c < NumChannels) begin : g_channel
+      assign track_cfg_all[c]  = track_cfg_i[c];
+      assign pend_valid_all[c] = pend_valid_i[c];
+    end else begin : g_none
+      assign track_cfg_all[c]  = '0;
+      assign pend_valid_all[c] = '0;
+    end
+  end
 
   localparam int unsigned ShiftW = ScaleShiftW;
   localparam int unsigned HalfW = SumHalfW;
@@ -221,7 +236,7 @@ module lgn_epoch_sum
   always_comb begin
     track_cfg_t tcfg;
     comp_dump_t comp;
-    tcfg = track_cfg_i[item_chan[AddrW-1:0]];
+    tcfg = track_cfg_all[item_chan[AddrW-1:0]];
     comp = tcfg.pilot ? dump_i.pilot : dump_i.data;
     item_in = '{
         start: start_fire,
@@ -351,7 +366,7 @@ module lgn_epoch_sum
     boundary = item2_q.start || (!summing && last_of_period) || (summing && interval_end && last_of_period);
 
     // Pending gain set
-    pend_seen = item2_current && boundary && pend_valid_i[item2_q.chan[AddrW-1:0]];
+    pend_seen = item2_current && boundary && pend_valid_all[item2_q.chan[AddrW-1:0]];
     take = 1'b0;
     drop = DropNone;
     if (pend_seen) begin

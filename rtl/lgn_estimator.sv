@@ -11,7 +11,8 @@ module lgn_estimator
   import lgn_track_pkg::*;
 #(
     parameter int unsigned NumChannels = 64,
-    localparam int unsigned AddrW = $clog2(NumChannels)
+    localparam int unsigned AddrW = $clog2(NumChannels),
+    localparam int unsigned Slots = 2 ** AddrW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,8 +28,8 @@ module lgn_estimator
     input  est_init_t init_i,
     output logic      init_ready_o,
 
-    input gen_t [NumChannels-1:0] gen_i,
-    input logic [NumChannels-1:0] running_i,
+    input gen_t [Slots-1:0] gen_i,
+    input logic [Slots-1:0] running_i,
 
     output logic                        corr_take_o,
     output logic            [AddrW-1:0] corr_chan_o,
@@ -38,6 +39,7 @@ module lgn_estimator
     output logic        update_valid_o,
     output nco_update_t update_o
 );
+
 
   localparam int unsigned Stages = 11;
   localparam int unsigned ProdW = 32;

@@ -97,6 +97,22 @@ module lgn_loop_engine
   assign gen_o = gen_q;
   assign running_o = running_q;
 
+  // Reads by channel number see 2^AddrW entries, zero past the last channel
+  localparam int unsigned Slots = 2 ** AddrW;
+
+  gen_t [Slots-1:0] gen_all;
+  logic [Slots-1:0] running_all;
+
+  for (genvar c = 0; c < Slots; c++) begin : g_slot
+    if (c < NumChannels) begin : g_channel
+      assign gen_all[c] = gen_q[c];
+      assign running_all[c] = running_q[c];
+    end else begin : g_none
+      assign gen_all[c] = '0;
+      assign running_all[c] = '0;
+    end
+  end
+
   // Sums
   logic sum_valid;
   discrim_in_t sum_out;
@@ -114,8 +130,8 @@ module lgn_loop_engine
       .start_chan_i    (start_chan),
       .start_gen_i     (start_gen),
       .start_ready_o   (start_ready),
-      .gen_i           (gen_q),
-      .running_i       (running_q),
+      .gen_i           (gen_all),
+      .running_i       (running_all),
       .track_cfg_i     (track_cfg_i),
       .pend_req_o      (pend_req_o),
       .pend_chan_o     (pend_chan_o),
@@ -192,8 +208,8 @@ module lgn_loop_engine
       .init_valid_i   (init_valid),
       .init_i         (init_head),
       .init_ready_o   (init_ready),
-      .gen_i          (gen_q),
-      .running_i      (running_q),
+      .gen_i          (gen_all),
+      .running_i      (running_all),
       .corr_take_o    (corr_take_o),
       .corr_chan_o    (corr_chan_o),
       .data_corr_i    (data_corr_i),
@@ -211,8 +227,8 @@ module lgn_loop_engine
       itv_valid_q <= 1'b0;
       itv_obs_q   <= '0;
     end else begin
-      itv_valid_q <= disc_valid && running_q[side_head.chan[AddrW-1:0]] &&
-          (gen_q[side_head.chan[AddrW-1:0]] == side_head.gen);
+      itv_valid_q <= disc_valid && running_all[side_head.chan[AddrW-1:0]] &&
+          (gen_all[side_head.chan[AddrW-1:0]] == side_head.gen);
       if (disc_valid) begin
         itv_obs_q <= '{
             chan: side_head.chan,

@@ -99,13 +99,37 @@ module lgn_loop_starts
   assign gen_o = gen_q;
   assign running_o = running_q;
 
+  // Reads by channel number see 2^AddrW entries, zero past the last channel
+  localparam int unsigned Slots = 2 ** AddrW;
+
+  gen_t [Slots-1:0] gen_all;
+  start_value_t [Slots-1:0] value_all;
+
+  for (genvar c = 0; c < Slots; c++) begin : g_slot
+    if (c < NumChannels) begin : g_channel
+      assign gen_all[c]   = gen_q[c];
+      assign value_all[c] = value_q[c];
+    end else begin : g_none
+      assign gen_all[c]   = '0;
+      assign value_all[c] = '0;
+    end
+  end
+
   // Pending starts of the sum rows
   logic [NumChannels-1:0] sum_pending_q;
+  logic [Slots-1:0] sum_pending_all;
   logic sum_head_valid_q, sum_live, sum_fire;
   logic [AddrW-1:0] sum_head_q;
   pick_t sum_pick;
 
-  assign sum_live = sum_head_valid_q && sum_pending_q[sum_head_q];
+  for (genvar c = 0; c < Slots; c++) begin : g_sum_pending
+    if (c < NumChannels) begin : g_channel
+      assign sum_pending_all[c] = sum_pending_q[c];
+    end else begin : g_none
+      assign sum_pending_all[c] = '0;
+    end
+  end
+  assign sum_live = sum_head_valid_q && sum_pending_all[sum_head_q];
   assign sum_fire = sum_live && start_ready_i;
   assign sum_pick = rr_pick(sum_pending_q, sum_head_q);
 
@@ -128,19 +152,27 @@ module lgn_loop_starts
 
   assign start_valid_o = sum_live;
   assign start_chan_o = chan_t'(sum_head_q);
-  assign start_gen_o = gen_q[sum_head_q];
+  assign start_gen_o = gen_all[sum_head_q];
   assign start_pending_o = sum_pending_q;
 
   // Pending starts of the estimator rows. The head row is read from the store
   // when it is picked, so a command for the head channel drops the head and
   // the channel is picked again with its new values.
   logic [NumChannels-1:0] init_pending_q;
+  logic [Slots-1:0] init_pending_all;
   logic init_head_valid_q, init_live, init_fire, init_hit, init_take;
   est_init_t init_head_q;
   pick_t init_pick;
 
+  for (genvar c = 0; c < Slots; c++) begin : g_init_pending
+    if (c < NumChannels) begin : g_channel
+      assign init_pending_all[c] = init_pending_q[c];
+    end else begin : g_none
+      assign init_pending_all[c] = '0;
+    end
+  end
   assign init_hit = cmd_known && (cmd_chan == init_head_q.chan[AddrW-1:0]);
-  assign init_live = init_head_valid_q && init_pending_q[init_head_q.chan[AddrW-1:0]];
+  assign init_live = init_head_valid_q && init_pending_all[init_head_q.chan[AddrW-1:0]];
   assign init_fire = init_live && init_ready_i;
   assign init_pick = rr_pick(init_pending_q, init_head_q.chan[AddrW-1:0]);
   assign init_take = init_pick.found && !init_fire && !init_hit &&
@@ -160,13 +192,13 @@ module lgn_loop_starts
         if (init_take) begin
           init_head_q.chan <= chan_t'(init_pick.index);
           init_head_q.row <= '{
-              gen: gen_q[init_pick.index],
-              freq: FreqStateW'(value_q[init_pick.index].carr_freq) <<< 16,
-              rate: RateStateW'(value_q[init_pick.index].carr_rate) <<< 16,
+              gen: gen_all[init_pick.index],
+              freq: FreqStateW'(value_all[init_pick.index].carr_freq) <<< 16,
+              rate: RateStateW'(value_all[init_pick.index].carr_rate) <<< 16,
               prop: '0,
-              rate_word: value_q[init_pick.index].carr_rate,
-              code: $signed({16'd0, value_q[init_pick.index].code_freq}) <<< 16,
-              ref_index: value_q[init_pick.index].ref_index,
+              rate_word: value_all[init_pick.index].carr_rate,
+              code: $signed({16'd0, value_all[init_pick.index].code_freq}) <<< 16,
+              ref_index: value_all[init_pick.index].ref_index,
               default: '0
           };
         end

@@ -52,6 +52,19 @@ module lgn_record_builder
   sample_index_t cand_index_q;
   logic walk_pending, cand_load, walk_restart;
 
+  // The walk reads 2^ChanW shadows, zero past the last channel
+  localparam int unsigned Slots = 2 ** ChanW;
+
+  meas_shadow_t [Slots-1:0] shadow_all;
+
+  for (genvar c = 0; c < Slots; c++) begin : g_shadow
+    if (c < NumChannels) begin : g_channel
+      assign shadow_all[c] = shadow_i[c];
+    end else begin : g_none
+      assign shadow_all[c] = '0;
+    end
+  end
+
   // Current record
   logic cur_meas_q, cur_dump_q;
   logic [BeatW-1:0] beat_q;
@@ -124,7 +137,7 @@ module lgn_record_builder
         // Candidate load and resolution
         if (cand_load) begin
           cand_valid_q <= 1'b1;
-          cand_q <= shadow_i[chan_q];
+          cand_q <= shadow_all[chan_q];
           cand_chan_q <= chan_q;
           cand_index_q <= walk_index_q;
           chan_q <= chan_q + 1'b1;

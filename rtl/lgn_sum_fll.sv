@@ -9,7 +9,8 @@ module lgn_sum_fll
   import lgn_track_pkg::*;
 #(
     parameter int unsigned NumChannels = 64,
-    localparam int unsigned AddrW = $clog2(NumChannels)
+    localparam int unsigned AddrW = $clog2(NumChannels),
+    localparam int unsigned Slots = 2 ** AddrW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,8 +22,8 @@ module lgn_sum_fll
     input cplx_half_t half1_i,
     input cplx_half_t half2_i,
 
-    input gen_t [NumChannels-1:0] gen_i,
-    input logic [NumChannels-1:0] running_i,
+    input gen_t [Slots-1:0] gen_i,
+    input logic [Slots-1:0] running_i,
 
     output logic                 row_we_o,
     output logic     [AddrW-1:0] row_addr_o,

@@ -106,6 +106,46 @@ module lgn_track_regs
   logic [3:0] bit_q;
   logic load_we;
 
+  // Reads by channel number see 2^AddrW entries, zero past the last channel
+  localparam int unsigned Slots = 2 ** AddrW;
+
+  track_cfg_t [Slots-1:0] track_cfg_all, track_cfg_out_all;
+  track_start_t [Slots-1:0] start_row_all;
+  loop_status_t [Slots-1:0] status_all;
+  logic [Slots-1:0][EventW-1:0] events_all;
+  logic [Slots-1:0][LockStatusW-1:0] lock_status_all;
+  logic [Slots-1:0][BitPeriodW-1:0] wrap_offset_all;
+  gen_t [Slots-1:0] gen_all;
+  logic [Slots-1:0] pend_valid_all, start_pending_all, running_all;
+
+  for (genvar c = 0; c < Slots; c++) begin : g_slot
+    if (c < NumChannels) begin : g_channel
+      assign track_cfg_all[c] = track_cfg_q[c];
+      assign track_cfg_out_all[c] = track_cfg_o[c];
+      assign start_row_all[c] = start_row_q[c];
+      assign status_all[c] = status_q[c];
+      assign events_all[c] = events_q[c];
+      assign lock_status_all[c] = lock_status_o[c];
+      assign wrap_offset_all[c] = wrap_offset_i[c];
+      assign gen_all[c] = gen_i[c];
+      assign pend_valid_all[c] = pend_valid_q[c];
+      assign start_pending_all[c] = start_pending_i[c];
+      assign running_all[c] = running_i[c];
+    end else begin : g_none
+      assign track_cfg_all[c] = '0;
+      assign track_cfg_out_all[c] = '0;
+      assign start_row_all[c] = '0;
+      assign status_all[c] = '0;
+      assign events_all[c] = '0;
+      assign lock_status_all[c] = '0;
+      assign wrap_offset_all[c] = '0;
+      assign gen_all[c] = '0;
+      assign pend_valid_all[c] = '0;
+      assign start_pending_all[c] = '0;
+      assign running_all[c] = '0;
+    end
+  end
+
   // Decode
   logic is_global, is_channel, chan_ok, access;
   logic [11:0] global_off;
@@ -177,43 +217,43 @@ module lgn_track_regs
         OffTrackCfg: begin
           rdata = {
             3'd0,
-            track_cfg_q[chan[AddrW-1:0]].bit_phase,
+            track_cfg_all[chan[AddrW-1:0]].bit_phase,
             3'd0,
-            track_cfg_q[chan[AddrW-1:0]].bit_period,
+            track_cfg_all[chan[AddrW-1:0]].bit_period,
             3'd0,
-            track_cfg_q[chan[AddrW-1:0]].adaptive,
+            track_cfg_all[chan[AddrW-1:0]].adaptive,
             3'd0,
-            track_cfg_q[chan[AddrW-1:0]].bit_sync,
+            track_cfg_all[chan[AddrW-1:0]].bit_sync,
             2'd0,
-            track_cfg_q[chan[AddrW-1:0]].mode,
+            track_cfg_all[chan[AddrW-1:0]].mode,
             3'd0,
-            track_cfg_q[chan[AddrW-1:0]].pilot
+            track_cfg_all[chan[AddrW-1:0]].pilot
           };
         end
         OffGainLoad: begin
-          start_load = reg_req_i.write && !track_cfg_q[chan[AddrW-1:0]].adaptive;
-          error = reg_req_i.write && track_cfg_q[chan[AddrW-1:0]].adaptive;
+          start_load = reg_req_i.write && !track_cfg_all[chan[AddrW-1:0]].adaptive;
+          error = reg_req_i.write && track_cfg_all[chan[AddrW-1:0]].adaptive;
         end
         OffTrackStatus: begin
           rdata = {
             4'd0,
-            start_row_q[chan[AddrW-1:0]].band,
-            start_pending_i[chan[AddrW-1:0]],
-            running_i[chan[AddrW-1:0]],
-            gen_i[chan[AddrW-1:0]],
+            start_row_all[chan[AddrW-1:0]].band,
+            start_pending_all[chan[AddrW-1:0]],
+            running_all[chan[AddrW-1:0]],
+            gen_all[chan[AddrW-1:0]],
             3'd0,
-            pend_valid_q[chan[AddrW-1:0]],
+            pend_valid_all[chan[AddrW-1:0]],
             3'd0,
-            status_q[chan[AddrW-1:0]].enable,
+            status_all[chan[AddrW-1:0]].enable,
             2'd0,
-            status_q[chan[AddrW-1:0]].mode,
-            status_q[chan[AddrW-1:0]].t
+            status_all[chan[AddrW-1:0]].mode,
+            status_all[chan[AddrW-1:0]].t
           };
           error = reg_req_i.write;
         end
-        OffGainEvents: rdata = RegDataW'(events_q[chan[AddrW-1:0]]);
+        OffGainEvents: rdata = RegDataW'(events_all[chan[AddrW-1:0]]);
         OffLockStatus: begin
-          rdata = lock_status_o[chan[AddrW-1:0]];
+          rdata = lock_status_all[chan[AddrW-1:0]];
           error = reg_req_i.write;
         end
         default: error = 1'b1;
@@ -228,9 +268,9 @@ module lgn_track_regs
   function automatic logic [PeriodW-1:0] period_of(logic [AddrW-1:0] c);
     logic [SecLenW-1:0] sec_len;
     logic [BitPeriodW-1:0] bit_period;
-    sec_len = start_row_q[c].pilot_sec_len;
-    bit_period = track_cfg_q[c].bit_period;
-    if (track_cfg_q[c].pilot) return (sec_len >= SecLenW'(2'd2)) ? sec_len : PeriodW'(1'b1);
+    sec_len = start_row_all[c].pilot_sec_len;
+    bit_period = track_cfg_all[c].bit_period;
+    if (track_cfg_all[c].pilot) return (sec_len >= SecLenW'(2'd2)) ? sec_len : PeriodW'(1'b1);
     return (bit_period == '0) ? PeriodW'(1'b1) : PeriodW'(bit_period);
   endfunction
 
@@ -239,8 +279,8 @@ module lgn_track_regs
   logic [AddrW-1:0] result_chan;
 
   assign result_chan = result_i.chan[AddrW-1:0];
-  assign result_chan_ok = (32'(result_i.chan) < NumChannels) && track_cfg_q[result_chan].adaptive &&
-      running_i[result_chan] && (gen_i[result_chan] == result_i.gen);
+  assign result_chan_ok = (32'(result_i.chan) < NumChannels) && track_cfg_all[result_chan].adaptive &&
+      running_all[result_chan] && (gen_all[result_chan] == result_i.gen);
   assign result_ready_o = (state_q == StIdle) && !(access && start_load);
   assign result_take = result_valid_i && result_ready_o && result_chan_ok;
   assign result_drop = result_valid_i && result_ready_o && !result_chan_ok;
@@ -390,7 +430,7 @@ module lgn_track_regs
       if (result_take) limit_q[result_chan] <= result_i.limit;
       if (start_valid_i) limit_q[start_chan_i[AddrW-1:0]] <= 1'b0;
       if (access && reg_req_i.write && is_channel && chan_ok && chan_off == OffGainEvents) begin
-        events_q[chan[AddrW-1:0]] <= events_q[chan[AddrW-1:0]] & ~reg_req_i.wdata[EventW-1:0];
+        events_q[chan[AddrW-1:0]] <= events_all[chan[AddrW-1:0]] & ~reg_req_i.wdata[EventW-1:0];
       end
       if (decision_valid_i) begin
         pend_valid_q[decision_chan_i] <= 1'b0;
@@ -445,12 +485,12 @@ module lgn_track_regs
     logic [BitPeriodW-1:0] period, phase, offset;
     logic [AddrW-1:0] view_chan;
     view_chan = sync_chan_i[AddrW-1:0];
-    phase = track_cfg_o[view_chan].bit_phase;
-    offset = wrap_offset_i[view_chan];
-    period = track_cfg_o[view_chan].bit_period;
+    phase = track_cfg_out_all[view_chan].bit_phase;
+    offset = wrap_offset_all[view_chan];
+    period = track_cfg_out_all[view_chan].bit_period;
     if (period == '0) period = BitPeriodW'(1'b1);
     view_d = '{
-        bit_sync: track_cfg_o[view_chan].bit_sync,
+        bit_sync: track_cfg_out_all[view_chan].bit_sync,
         bit_period: period,
         bit_phase: phase - offset + ((phase >= offset) ? '0 : period)
     };
@@ -491,7 +531,7 @@ module lgn_track_regs
   `LGN_ASSERT(a_one_response, rsp_q.ready |=> !rsp_q.ready)
   `LGN_ASSERT(a_response_requested, rsp_q.ready |-> reg_req_i.valid)
   `LGN_ASSERT_KNOWN(a_rsp_known, rsp_q)
-  `LGN_ASSERT_KNOWN(a_view_known, sync_view_o)
+  `LGN_ASSERT(a_view_known, !$isunknown(sync_chan_i) |=> !$isunknown(sync_view_o))
   `LGN_ASSERT_KNOWN(a_result_valid_known, result_valid_i)
   `LGN_ASSERT(a_result_known, result_valid_i |-> !$isunknown(result_i))
 

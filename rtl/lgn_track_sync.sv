@@ -41,32 +41,63 @@ module lgn_track_sync
     output chan_mode_e [NumChannels-1:0] mode_state_o
 );
 
+  // Reads by channel number see 2^AddrW entries, zero past the last channel
+  localparam int unsigned Slots = 2 ** AddrW;
+
+  logic [Slots-1:0] running_all;
+  logic [Slots-1:0] adaptive_all;
+  gen_t [Slots-1:0] gen_all;
+  track_start_t [Slots-1:0] start_row_all;
+
+  for (genvar c = 0; c < Slots; c++) begin : g_slot
+    if (c < NumChannels) begin : g_channel
+      assign running_all[c] = running_i[c];
+      assign adaptive_all[c] = adaptive_i[c];
+      assign gen_all[c] = gen_i[c];
+      assign start_row_all[c] = start_row_i[c];
+    end else begin : g_none
+      assign running_all[c] = '0;
+      assign adaptive_all[c] = '0;
+      assign gen_all[c] = '0;
+      assign start_row_all[c] = '0;
+    end
+  end
+
   // Event checks
   logic sync_ok, mode_ok;
   logic [AddrW-1:0] sync_chan, mode_chan;
 
   assign sync_chan = sync_i.chan[AddrW-1:0];
   assign mode_chan = mode_i.chan[AddrW-1:0];
-  assign sync_ok = sync_valid_i && (32'(sync_i.chan) < NumChannels) && running_i[sync_chan] &&
-      adaptive_i[sync_chan] && (gen_i[sync_chan] == sync_i.gen) &&
+  assign sync_ok = sync_valid_i && (32'(sync_i.chan) < NumChannels) && running_all[sync_chan] &&
+      adaptive_all[sync_chan] && (gen_all[sync_chan] == sync_i.gen) &&
       !(cmd_valid_i && cmd_chan_i == sync_chan);
-  assign mode_ok = mode_valid_i && (32'(mode_i.chan) < NumChannels) && running_i[mode_chan] &&
-      adaptive_i[mode_chan] && (gen_i[mode_chan] == mode_i.gen) &&
+  assign mode_ok = mode_valid_i && (32'(mode_i.chan) < NumChannels) && running_all[mode_chan] &&
+      adaptive_all[mode_chan] && (gen_all[mode_chan] == mode_i.gen) &&
       !(cmd_valid_i && cmd_chan_i == mode_chan);
   assign sync_ready_o = 1'b1;
 
   // Waiting corrections, [0] data and [1] pilot
   sec_correction_t [NumChannels-1:0][1:0] corr_q;
+  sec_correction_t [Slots-1:0][1:0] corr_all;
   logic [SecIndexW-1:0] corr_base;
   sec_correction_t corr_next;
   logic [SecLenW-1:0] corr_len;
   logic [SecIndexW:0] amount_up;
 
+  for (genvar c = 0; c < Slots; c++) begin : g_corr
+    if (c < NumChannels) begin : g_channel
+      assign corr_all[c] = corr_q[c];
+    end else begin : g_none
+      assign corr_all[c] = '0;
+    end
+  end
+
   always_comb begin
-    corr_base = corr_q[sync_chan][sync_i.pilot].amount;
+    corr_base = corr_all[sync_chan][sync_i.pilot].amount;
     if (corr_take_i && corr_chan_i == sync_chan) corr_base = '0;
-    corr_len = sync_i.pilot ? start_row_i[sync_chan].pilot_sec_len
-                            : start_row_i[sync_chan].data_sec_len;
+    corr_len = sync_i.pilot ? start_row_all[sync_chan].pilot_sec_len
+                            : start_row_all[sync_chan].data_sec_len;
     amount_up = (SecIndexW + 1)'(corr_base) + (SecIndexW + 1)'(1'b1);
     corr_next = '{valid: 1'b1, amount: corr_base};
     if (sync_i.kind == SyncSecSlip) begin
@@ -105,8 +136,8 @@ module lgn_track_sync
     end
   end
 
-  assign data_corr_o  = corr_q[corr_chan_i][0];
-  assign pilot_corr_o = corr_q[corr_chan_i][1];
+  assign data_corr_o  = corr_all[corr_chan_i][0];
+  assign pilot_corr_o = corr_all[corr_chan_i][1];
   assign bit_sync_o   = bit_sync_q;
   assign bit_phase_o  = bit_phase_q;
   assign mode_state_o = mode_state_q;
