@@ -70,6 +70,13 @@ Targets
 Failing tests
 -------------
 
+* ``test:loop_gap`` turns aiding off while its dumps keep a changing
+  ``aid_freq``, and its model adds the dump's term at the change. The
+  estimator adds the term of the previous interval's last dump, as
+  :doc:`/interface/tracking` requires, because a dump taken after aiding
+  turned off carries zero terms. The model has not been brought to that
+  rule yet, so one update differs by 20 LSB.
+
 * ``test:lock_cn0_stats`` requires every one of 20 estimates per kind and
   level to be within 1 dB after 1 s, and fails at 25 dB-Hz and in one
   channel of E1-C and of the L5 pilot at 30 dB-Hz, as given under Targets.
@@ -153,6 +160,23 @@ Failing tests
 Weaknesses
 ----------
 
+* The sync view gives the bit phase against the epoch field as it stands
+  after the wraps that the loop engine has counted, and the loop engine
+  counts a wrap only when the first dump after it arrives. An epoch field
+  of 0 or 1 can therefore be one wrap ahead of the view, which puts the bit
+  phase off by ``65536 mod Pb`` (16 epochs for GPS C/A). Channel control
+  must not use the view with such an epoch.
+* The estimator's aiding rebase is exact only when aiding changes at most
+  once per interval and its terms hold from the previous interval's last
+  dump to the interval's last dump. Other changes leave a frequency error
+  that the loop removes.
+* The gain unit takes an aided jerk when it arrives, which is before the
+  first dump with ``aid_on`` reaches the lock unit's status word, so the
+  level check that the jerk starts still uses ``GAIN_JERK``. A change of
+  ``aid_on`` in the status word starts no solve, so the aided jerk counts
+  from the next trigger, and after aiding turns off the level stays until
+  another trigger.
+
 * A clean run of ``.ci/run`` takes 16 min 42 s on eight cores, past the
   ten-minute aim of CI.
 * Re-entry from Fallback is weak. The Fallback FLL runs at the adaptive
@@ -220,9 +244,12 @@ Weaknesses
   because at the reset settings of 8 they drift further from the model.
 * The compact build's elaboration check reports reads of 24-entry
   per-channel arrays with 5-bit channel indices (SV-276 warnings) in channel
-  control, the tracking units and the record builder. Channel numbers of 24
-  and above never reach them, because the register block refuses those
-  channels, but the netlist would give any value there.
+  control, the lock and gain units and the lock units' flop-built RAM, and a
+  read of the three dump FIFOs with a 2-bit bank index in the dump arbiter.
+  Channel numbers of 24 and above never reach them, because the register
+  block refuses those channels, but the netlist would give any value there.
+  The loop engine, the tracking registers and sync, and the record builder
+  read through views of 2^n entries that are zero past the last channel.
 * The epoch dump FIFOs are flops, eight banks of eight dumps of 725 bits
   (about 47,000 registers), as the architecture asks. A shared RAM would be
   far smaller but needs staging for up to eight pushes per cycle.

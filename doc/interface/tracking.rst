@@ -48,8 +48,8 @@ Ports
    * - ``aid_jerk_valid_i``, ``aid_jerk_i``
      - in
      - 1, ``aid_jerk_t``
-     - Aided jerk of one channel, passed to the gain unit. The core drives
-       the valid low, because the aiding unit is not built yet.
+     - Aided jerk of one channel from channel control, passed to the gain
+       unit in the same cycle (see :doc:`/interface/gain`)
    * - ``update_valid_o``, ``update_o``
      - out
      - 1, ``nco_update_t``
@@ -58,6 +58,11 @@ Ports
      - out
      - 32 x 64
      - Lock status word of every channel
+   * - ``sync_chan_i``, ``sync_view_o``
+     - in, out
+     - ``chan_t``, ``sync_view_t``
+     - Sync view query: the channel in one cycle, its view in the next (see
+       `Sync view`_)
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``reg_req_t``, ``reg_rsp_t``
@@ -105,7 +110,8 @@ Every interval that a running channel closes with its loop enabled produces
 one update. The update for the interval whose last dump has sample index
 ``n_e`` has ``apply_index = n_e + 80``. It carries the channel and generation
 of the dump, the loop carrier frequency and rate, the loop code word and the
-dump's ``aid_on``. The update leaves ``update_o`` at most 300 cycles after
+dump's ``aid_on``, so an update computed after aiding turned on or off
+carries the new state. The update leaves ``update_o`` at most 300 cycles after
 its dump transferred on the dump input. The loop engine takes 88 cycles,
 63 of them in the discriminators.
 
@@ -154,8 +160,8 @@ mode-machine state to ``ChanModePullIn``.
 A second start of a channel whose start is still pending replaces the
 first, values and generation, so only the last one enters the loop engine.
 A ``CmdStop`` sets the channel's generation to ``cmd_i.gen``, marks it not
-running and cancels a pending start. ``CmdSecCorrect`` is ignored by
-tracking. A pending start enters the loop engine within ``4 N + 8``
+running and cancels a pending start. ``CmdSecCorrect``, ``CmdAid`` and
+``CmdCapture`` are ignored by tracking, and by the lock and gain units. A pending start enters the loop engine within ``4 N + 8``
 cycles of the last command of its channel, where ``N`` is the channel count
 (264 cycles for 64 channels), and an assertion holds it to that.
 
@@ -165,6 +171,101 @@ before the update leaves, so an update of the old generation can still
 appear on ``update_o`` in the cycle after the command. The bank compares the
 update's generation with the channel's own and drops it there (see
 :doc:`/interface/channel`).
+
+Aiding
+~~~~~~
+
+The bank splits a channel's carrier NCO into the loop part (``F`` and
+``R``), which the updates write, and the aiding part (``A`` and ``Ra``),
+which the aiding commands write (see :doc:`/interface/channel`). When
+aiding turns on or off, the bank moves the terms between the two parts so
+that the total frequency and rate do not jump. The estimator keeps the loop
+part, so it makes the same move when the last dump of an interval shows an
+aiding state other than the one in its row. Each dump carries ``aid_on``,
+``aid_freq`` (``A``, LSB 2^-48 cycles/sample) and ``aid_rate`` (``Ra``, LSB
+2^-58 cycles/sample per sample, the LSB of the NCO's ``R``) at its own
+sample.
+
+The estimator row holds the frequency state ``f`` (LSB 2^-64
+cycles/sample), the rate state ``r`` (LSB 2^-74 cycles/sample per sample,
+so ``R = r >>> 16``), the rate word ``R`` of the last update, the aiding
+state ``a`` and the terms ``A0`` and ``Ra0`` of the previous interval's
+last dump. For an interval whose last dump carries ``aid_on``, ``A`` and
+``Ra``, and with ``N`` the samples since the previous interval (step 1 of
+the interval update in :doc:`/tracking/loop`):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Change
+     - Rebase (64-, 48- and 32-bit wrapping)
+     - Propagation and new row
+   * - Off to on (``aid_on`` set, ``a`` clear)
+     - ``f = f - (A << 16)``, ``r = r - (Ra << 16)``
+     - ``f- = f + ((R N) << 6)`` with the old ``R``, then ``R = R - Ra``
+   * - On to off (``aid_on`` clear, ``a`` set)
+     - ``f = f + (A0 << 16)``, ``r = r + (Ra0 << 16)``, ``R = R + Ra0``
+     - ``f- = f + ((R N) << 6)`` with the new ``R``
+   * - No change
+     - none
+     - ``f- = f + ((R N) << 6)``
+
+The row then takes ``a = aid_on``, ``A0 = A`` and ``Ra0 = Ra`` for every
+interval, with the loop enabled or not. A start sets ``a``, ``A0`` and
+``Ra0`` to zero, as the bank clears its aiding at a start.
+
+Two points follow from the bank's rules. A dump taken after aiding turned
+off carries zero terms, so the move back uses the terms kept from the
+previous interval. And the bank keeps the total rate ``R + Ra`` across the
+change, so the propagation runs at the old ``R`` when aiding turns on and at
+the rebased ``R`` when it turns off. For example, with ``R = 1000`` and a
+dump that turns on aiding with ``Ra = 300``, ``f-`` grows by ``1000 N``
+LSB, and the next update carries a rate word near 700 with ``aid_on`` set,
+to which the bank adds its ``Ra = 300``.
+
+The rule is exact to within the terms' own LSB and the aiding rate over the
+80 samples between a dump and its apply sample (``80 Ra``, below 10^-3 Hz at
+the specified dynamics), provided aiding changes at most once per interval
+and its terms stay the same from the previous interval's last dump to the
+interval's last dump. An update that the bank drops as stale, because
+aiding changed before its apply sample, leaves the estimator one update
+ahead of the NCO, and the loop removes that error like any other.
+
+Sync view
+~~~~~~~~~
+
+Channel control asks for the bit sync of one channel by putting the
+channel number on ``sync_chan_i``, and ``sync_view_o`` gives the answer in
+the next cycle, taken from the state of the cycle of the question. A
+channel number of ``NumChannels`` or more gives a view of all zeros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Meaning
+   * - ``bit_sync``
+     - Bit sync used by the loop: ``TRACK_CFG`` bit 8 in host operation,
+       the lock unit's in adaptive operation
+   * - ``bit_period``
+     - ``Pb``, the ``TRACK_CFG`` bit period with 0 given as 1
+   * - ``bit_phase``
+     - The bit phase in the count of the dumps' 16-bit ``epoch`` field:
+       ``(Bp - o) mod Pb``, where ``Bp`` is the bit phase in the count
+       ``c`` (``TRACK_CFG`` or the lock unit's) and ``o`` is the channel's
+       wrap offset, ``65536 mod Pb`` added once for every wrap of the field
+       that the loop engine has seen
+
+With this phase, an epoch with field value ``e`` starts a bit when ``(e -
+bit_phase) mod Pb = 0``, without knowing how often the field has wrapped.
+For example, a GPS C/A channel (``Pb = 20``) with ``Bp = 3`` that has
+tracked through one wrap has ``o = 16`` and a view phase of 7. The loop
+engine counts a wrap when the first dump after it arrives, one epoch after
+the field wrapped, so an epoch field of 0 or 1 can belong to a wrap that
+the view does not include yet. Channel control must not use the view with
+such an epoch.
 
 Gain sets
 ~~~~~~~~~

@@ -227,10 +227,16 @@ and cannot step the phase or the frequency. The row holds:
    * - ``a``
      - 1 bit
      - Aiding state of the last interval
+   * - ``A0``
+     - 40-bit, 2^-48
+     - Aiding frequency of the last interval's last dump, cycles/sample
+   * - ``Ra0``
+     - 32-bit, 2^-58
+     - Aiding rate of the last interval's last dump, cycles/sample^2
 
 A start writes ``f = CARR_FREQ << 16``, ``r = CARR_RATE << 16``,
 ``p = 0``, ``R = CARR_RATE``, ``w = CODE_FREQ << 16``,
-``n0 = START_INDEX - 80`` and ``a = 0``.
+``n0 = START_INDEX - 80``, ``a = 0``, ``A0 = 0`` and ``Ra0 = 0``.
 
 Gains
 ~~~~~
@@ -256,11 +262,11 @@ phase ``theta``, frequency ``nu`` and code ``delta``:
 
 #. ``N = min((n_e - n0) mod 2^32, 2^24 - 1)``, the samples from the
    previous apply sample to this one.
-#. When the dump's ``aid_on`` differs from ``a``: ``f = f - (aid_freq << 16)``
-   if ``aid_on`` is set, else ``f = f + (aid_freq << 16)`` (64-bit, wrapping),
-   and ``a = aid_on``. The rate state is not rebased until the dumps carry
-   the aiding rate.
-#. Propagation at the NCO's own rate: ``f- = sat_64(f + ((R N) << 6))``.
+#. When the dump's ``aid_on`` differs from ``a``, ``f``, ``r`` and ``R``
+   are rebased as in the aiding rule of :doc:`/interface/tracking`, and
+   ``a = aid_on``, ``A0 = aid_freq`` and ``Ra0 = aid_rate`` in every case.
+#. Propagation at the NCO's own rate: ``f- = sat_64(f + ((R N) << 6))``,
+   where ``R`` is the word before the rebase when aiding turned on.
 #. In FLL-only mode ``theta' = 0``, otherwise ``theta' = theta``.
 #. Terms, each zero when its form is off (a PLL states field of 0 acts as
    1):
@@ -283,7 +289,8 @@ phase ``theta``, frequency ``nu`` and code ``delta``:
    ``n0 = n_e``.
 
 With the loop disabled only steps 1 to 3 run, the row takes ``f = f-``,
-``n0 = n_e`` and ``a``, and no update is sent. The estimator thus stays
+the rebased ``r`` and ``R``, ``n0 = n_e``, ``a``, ``A0`` and ``Ra0``, and no
+update is sent. The estimator thus stays
 equal to the NCO, which keeps integrating its rate.
 
 The 80 samples
