@@ -171,7 +171,7 @@ Second review
      - The aiding rate is folded into or out of the loop rate word on the
        same sample, carried in the dumps, and the loop rebases its rate
        state.
-     - Not covered: the aiding unit is not built yet. The rule is in the specification
+     - Not covered: the aiding unit is not built yet, and no tracking test drives a nonzero aiding rate. The loop engine's rule is in :doc:`/interface/tracking` (Aiding)
    * - S5
      - Zero aided jerk gives q_a = 0, the third Kalman gain decays to zero
        and a later rate error leaves a 20 degree standing phase error.
