@@ -9,11 +9,6 @@ and is reported, but its failure does not fail the run.
 Features not built yet
 ----------------------
 
-* The aiding port. ``s_axis_aid_tready`` is held low and records are
-  ignored. The aiding term of the carrier NCO exists and stays zero, and
-  tracking's aided-jerk input is held inactive by the core, so the gain unit
-  takes q_a from its ``GAIN_JERK`` register.
-* The L1 to L5 handover.
 * Line and branch coverage, formal proofs and the full mutant set, which
   join CI once every unit runs at the top level.
 * Place and route (``make pnr``) has not been run. The acquisition engine in
@@ -264,8 +259,21 @@ Weaknesses
   start that waits many samples, as when several banks start at once, is
   not tested.
 * Channel control counts a channel as idle only when the bank shows the idle
-  state and the generation of the last command it issued. A future handover
-  that changes the generation must also go through channel control.
+  state and the generation of the last command it issued. The handover's
+  start writes its new generation into channel control's record, so the rule
+  holds for it too.
+* Aiding records and handover commands leave channel control only in cycles
+  without a register access in progress. Back-to-back register accesses
+  leave one such cycle in four or five, so a record then waits a few cycles
+  longer. This has not been measured at the top level.
+* The four constant scalers of channel control (two for aiding records, two
+  for the handover) are separate, about 3,400 flops together. They met the
+  clock in a synthesis of ``lgn_chan_ctrl`` alone. The full top has not been
+  synthesized with them.
+* The handover reads ``IF_L1`` in the cycle the capture arrives and ``IF_L5``
+  four cycles later. A host write of ``IF_L5`` in between gives a start with
+  the new L5 IF, which the specification allows only by saying "when the
+  capture arrives".
 * The per-bank copies of the sample bus and of the command and update
   broadcasts are equivalent registers that synthesis must not merge. This
   has not been checked in the netlist.
