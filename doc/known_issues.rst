@@ -270,10 +270,6 @@ Weaknesses
   for the handover) are separate, about 3,400 flops together. They met the
   clock in a synthesis of ``lgn_chan_ctrl`` alone. The full top has not been
   synthesized with them.
-* The handover reads ``IF_L1`` in the cycle the capture arrives and ``IF_L5``
-  four cycles later. A host write of ``IF_L5`` in between gives a start with
-  the new L5 IF, which the specification allows only by saying "when the
-  capture arrives".
 * The per-bank copies of the sample bus and of the command and update
   broadcasts are equivalent registers that synthesis must not merge. This
   has not been checked in the netlist.

@@ -81,6 +81,7 @@ module lgn_handover
   logic signed [CarrFreqW:0] freq_offset;
   logic signed [CarrFreqW:0] freq_scaled;
   logic signed [CarrRateW-1:0] rate_scaled;
+  logic signed [CarrFreqW-1:0] if_l5_q;
   logic signed [CarrFreqW-1:0] carr_freq_q;
   logic signed [CarrRateW-1:0] carr_rate_q;
   logic scale_start;
@@ -223,10 +224,12 @@ module lgn_handover
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      if_l5_q <= '0;
       carr_freq_q <= '0;
       carr_rate_q <= '0;
     end else begin
-      if (freq_valid) carr_freq_q <= $signed(band_if_i[BandL5]) + CarrFreqW'(freq_scaled);
+      if (scale_start) if_l5_q <= $signed(band_if_i[BandL5]);
+      if (freq_valid) carr_freq_q <= if_l5_q + CarrFreqW'(freq_scaled);
       if (rate_valid) carr_rate_q <= rate_scaled;
     end
   end
