@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/lgn_aid_scale.sv
+dv/aid/tb_aid_scale.sv
