@@ -655,6 +655,89 @@ module tb_chan_aid;
     seen_cmds.delete();
   endtask
 
+  // Host commands that meet a handover in flight, at random points of it
+  task automatic test_handover_cancel();
+    logic [31:0] st;
+    bit got;
+    for (int c = 0; c < 4; c++) configure(c, BandL1);
+    for (int c = 8; c < 12; c++) configure(c, BandL5);
+    for (int c = 0; c < 4; c++) command(c, 32'h1);
+    for (int c = 0; c < 4; c++) wait_state(c, ChanRunning);
+    for (int n = 0; n < 150; n++) begin
+      int s = $urandom_range(0, 3);
+      int t = $urandom_range(8, 11);
+      int kind = $urandom_range(0, 2);
+      bit early = $urandom_range(0, 1);
+      int refusals_then = refusals;
+      capture_t cap = random_capture(s);
+      int handover_at, host_at;
+      seen_cmds.delete();
+      cmd_cycle.delete();
+      capture_cmds.delete();
+      program_handover(t, s, 4'd1, 8'd0, 32'd1000);
+      write_ok(t, 8'h88, 32'h4);
+      wait_capture_cmd(s, got);
+      check(got, "handover sent a capture");
+      if (!early) begin
+        answer_capture(cap);
+        repeat ($urandom_range(0, 40)) @(posedge clk);
+      end
+      // 0: START of the target, 1: STOP of the target, 2: STOP of the source
+      case (kind)
+        0: command(t, 32'h1);
+        1: command(t, 32'h2);
+        default: command(s, 32'h2);
+      endcase
+      if (early) begin
+        repeat ($urandom_range(0, 20)) @(posedge clk);
+        status_of(t, st);
+        check(st[11], $sformatf("STATUS %08h: busy until the capture is answered", st));
+        write_err(t, 8'h88, 32'h4);
+        // A bank answers a stopped source as not running
+        if (kind == 2) cap.running = 1'b0;
+        answer_capture(cap);
+      end
+      repeat (120) @(posedge clk);
+      handover_at = -1;
+      host_at = -1;
+      foreach (seen_cmds[i]) begin
+        if (seen_cmds[i].op == CmdStart && seen_cmds[i].chan == 6'(t) &&
+            seen_cmds[i].carr_freq == handover_start(t, s, cap, view[s], 4'd1, 8'd0, 32'd1000).carr_freq &&
+            seen_cmds[i].start_index == cap.index + 64'd1000) begin
+          handover_at = i;
+        end
+        if (seen_cmds[i].op inside {CmdStart, CmdStop} && seen_cmds[i].chan == 6'((kind == 2) ? s : t)
+            && i != handover_at) begin
+          host_at = i;
+        end
+      end
+      check(host_at >= 0, "host command issued");
+      if (early) check(handover_at < 0, "no handover start after a cancel before the capture");
+      if (handover_at >= 0) begin
+        check(handover_at < host_at, "a handover start comes before the command that cancels");
+        check(refusals == refusals_then, "a completed handover is not refused");
+      end else begin
+        check(refusals == refusals_then + int'(kind == 2), $sformatf(
+              "kind %0d %s: %0d refusals", kind, early ? "early" : "late", refusals - refusals_then));
+      end
+      status_of(t, st);
+      check(!st[11] && st[9] == (handover_at < 0 && kind == 2), $sformatf(
+            "kind %0d: STATUS %08h after the handover", kind, st));
+      // Bring the channels back to their states
+      foreach (seen_cmds[i]) begin
+        if (seen_cmds[i].op == CmdStart || seen_cmds[i].op == CmdStop) begin
+          model[seen_cmds[i].chan].gen = seen_cmds[i].gen;
+        end
+      end
+      if (kind == 2) begin
+        command(s, 32'h1);
+        wait_state(s, ChanRunning);
+      end
+      command(t, 32'h2);
+      wait_state(t, ChanIdle);
+    end
+  endtask
+
   initial begin
     string name;
     rst_n = 1'b0;
@@ -677,6 +760,7 @@ module tb_chan_aid;
       "aid_timing": test_aid_timing();
       "handover": test_handover();
       "handover_refused": test_handover_refused();
+      "handover_cancel": test_handover_cancel();
       default: $fatal(1, "unknown test %s", name);
     endcase
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
