@@ -173,7 +173,7 @@ Dump record (kind 2), one per epoch dump:
    * - 15
      - [63:0]
      - Aiding frequency ``A >>> 10`` of the epoch's last sample, 40 bits
-       signed, LSB 2^-48 cycles/sample
+       signed and sign-extended to 64, LSB 2^-48 cycles/sample
 
 For example, a dump record of channel 5, generation 3, epoch 0x1234, with
 the partial flag clear and aiding off, has word 0 equal to

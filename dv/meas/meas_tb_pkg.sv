@@ -44,7 +44,8 @@ package meas_tb_pkg;
     words[2] = word_t'(dump.data.sec_index) | (word_t'(dump.data.sec_chip) << 12) |
                (word_t'(dump.data.sec_sync) << 13) | (word_t'(dump.pilot.sec_index) << 16) |
                (word_t'(dump.pilot.sec_chip) << 28) | (word_t'(dump.pilot.sec_sync) << 29) |
-               (word_t'(unsigned'(dump.aid_freq)) << 32);
+               (word_t'(unsigned'(dump.aid_rate)) << 32);
+    words[15] = sext(word_t'(unsigned'(dump.aid_freq)), 40);
     for (int tap = 0; tap < 12; tap++) begin
       words[3+tap] = (sext(word_t'(unsigned'(dump.acc[tap].i)), 24) & 64'hFFFF_FFFF) |
           (sext(word_t'(unsigned'(dump.acc[tap].q)), 24) << 32);
@@ -77,7 +78,8 @@ package meas_tb_pkg;
     dump.data = 12'($urandom);
     dump.pilot = 12'($urandom);
     dump.aid_on = 1'($urandom);
-    dump.aid_freq = 32'($urandom);
+    dump.aid_freq = {8'($urandom), 32'($urandom)};
+    dump.aid_rate = 32'($urandom);
     for (int tap = 0; tap < 12; tap++) begin
       dump.acc[tap].i = 24'($urandom);
       dump.acc[tap].q = 24'($urandom);
