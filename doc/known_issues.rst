@@ -248,8 +248,6 @@ Weaknesses
 * On an aiding enable or disable only the frequency state of the loop is
   rebased, because the dumps do not carry the aiding rate yet. The planned
   aiding rule asks for both.
-* The aiding frequency word (32 bits at 2^-48 cycles/sample) reaches only
-  about 366 Hz. It must be widened when the aiding unit is built.
 * The banks must present their measurement shadows within 32 cycles of the
   measurement sample. Only the top-level record tests run the measurement
   unit against the bank RTL.

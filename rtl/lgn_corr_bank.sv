@@ -615,6 +615,7 @@ module lgn_corr_bank
     pend_ahead_q <= {pend_ahead.carr_freq, pend_ahead.carr_rate, pend_ahead.code_freq};
   end
 
+  `LGN_ASSERT(AidRunningA, s1_valid_q && s1_aid_valid |-> s1_active)
   `LGN_ASSERT(AidAheadA, s1_valid_q && s1_aid_valid |-> aid_ahead_q == s1_aid)
   `LGN_ASSERT(UpdateAheadA, s1_valid_q && s1_pend_valid |->
               pend_ahead_q == {s1_pend.carr_freq, s1_pend.carr_rate, s1_pend.code_freq})

@@ -465,6 +465,10 @@ appear. The tests are listed in ``dv/tests/bank.list`` and
    * - ``bank_aid_update_drop``
      - Aiding changed between a dump and its update at ``n_e + 80``, so
        that updates are dropped on enable and disable but not on a move
+   * - ``bank_aid_with_update``
+     - Aiding commands taken by the pass that applies an update, in every
+       fold case, with updates computed under the new and the old aiding
+       state, and a capture answered by such a pass
    * - ``bank_capture``
      - Captures armed in mid-epoch, with aiding on, by the pass that ends
        an epoch, one cycle too late for it, and with a host correction

@@ -862,6 +862,56 @@ module tb_corr_bank;
         run_samples = 2200;
       end
 
+      "aid_with_update": begin
+        // Aiding commands taken by the pass that applies an update, in every fold case,
+        // with the update computed under the new aiding state or under the old one
+        cfg[1] = chan_config(BandL1, 90, 3, 6, 697235, lfsr_comp(16'h0155, 10, 0),
+                             mem_comp(520, 1, 890, 12));
+        schedule_cmd(cycle_of(3, 0), start_cmd(1, 6, 40, if_l1 + 0.0004, 500, 0.121, 0, 0.0, 0, 3
+                     ));
+        begin
+          nco_update_t u;
+          int apply[6];
+          bit on[6], upd_on[6];
+          real doppler[6];
+          apply = '{500, 800, 1100, 1400, 1700, 2000};
+          on = '{1, 1, 0, 1, 1, 0};
+          upd_on = '{1, 1, 0, 0, 1, 1};
+          doppler = '{0.0004, 0.00042, 0.0, 0.0003, 0.00035, 0.0};
+          for (int k = 0; k < 6; k++) begin
+            u = make_update(1, 6, apply[k], if_l1 + 0.00001 * k, 100 * k - 200, 0.1205 + 0.0002 * k);
+            u.aid_on = upd_on[k];
+            schedule_update(cycle_of(apply[k] - 20, 3), u);
+            schedule_cmd(cycle_of(apply[k] - 1, 1), aid_cmd(1, 6, on[k], doppler[k], 2000 - 900 * k));
+          end
+        end
+        // A capture answered by a pass that also takes an aiding command and an update.
+        // One eighth-chip per sample and no carrier aiding of the code, so epochs end on
+        // 263 + 160 k.
+        cfg[5] = chan_config(BandL1, 20, 2, 4, 0, lfsr_comp(16'h0123, 10, 0),
+                             mem_comp(540, 0, 900, 6));
+        schedule_cmd(cycle_of(20, 5), start_cmd(5, 2, 100, if_l1 - 0.0003, -800, 0.125, 0, 0.0, 0,
+                                               2));
+        begin
+          nco_update_t u;
+          schedule_cmd(cycle_of(350, 2), capture_cmd(5, 2));
+          u = make_update(5, 2, 424, if_l1 + 0.00002, 300, 0.125);
+          u.aid_on = 1'b1;
+          schedule_update(cycle_of(400, 6), u);
+          schedule_cmd(cycle_of(423, 5), aid_cmd(5, 2, 1, -0.0003, -1100));
+          schedule_cmd(cycle_of(500, 2), capture_cmd(5, 2));
+          u = make_update(5, 2, 584, if_l1 - 0.00001, -300, 0.125);
+          schedule_update(cycle_of(560, 6), u);
+          schedule_cmd(cycle_of(583, 5), aid_cmd(5, 2, 0, 0.0, 0));
+        end
+        expect_aid = 8;
+        expect_dropped = 2;
+        expect_stale = 2;
+        expect_applied = 6;
+        expect_captures = 2;
+        run_samples = 2300;
+      end
+
       "capture": begin
         // Captures armed in mid-epoch, with aiding on, on the last sample of an epoch, and
         // with a host correction waiting for the boundary. Epochs end on 263 + 160 k.
