@@ -434,12 +434,13 @@ all other fields zero, in cycle ``t + 2`` for a command on its port in cycle
 
 * The capture command names a channel that is idle or armed, or carries
   another generation.
-* A start or stop of the armed channel arrives before the answer. The
-  pass of ``n`` is then discarded, and the generation in the answer is
-  that of the capture command.
+* A start or stop of the armed channel is on the port in cycle ``t <= r +
+  2``, so that it discards the pass of ``n`` or comes before it. The
+  generation in the answer is then that of the capture command. A start
+  or stop one cycle later finds the capture answered.
 
-For example, a C/A channel whose epoch ends on sample 10,239 and that takes
+For example, a C/A channel whose epoch ends on sample 47,999 and that takes
 a capture command in an earlier pass of the same epoch answers in the
-cycle after the write-back of sample 10,239, with ``index`` 10,240.
+cycle after the write-back of sample 47,999, with ``index`` 48,000.
 
 .. include:: channel_regs.rst
