@@ -157,6 +157,8 @@ module tb_corr_bank;
   int stale_pulses = 0;
   int start_late_pulses = 0;
   int stale_owed = 0;
+  int stale_doubles = 0;
+  int expect_stale_doubles;
   int captures_seen = 0;
   int capture_refusals = 0;
   int expect_aid;
@@ -425,6 +427,7 @@ module tb_corr_bank;
     expect_dropped = 0;
     expect_captures = 0;
     expect_refusals = 0;
+    expect_stale_doubles = 0;
     check_continuity = 0;
     max_freq_step = 0;
     constant_samples = 0;
@@ -856,9 +859,14 @@ module tb_corr_bank;
         schedule_cmd(cycle_of(903 + 40, 1), aid_cmd(3, 2, 1, 0.00052, -1000));
         schedule_cmd(cycle_of(1223 + 50, 2), aid_cmd(3, 2, 0, 0.0, 0));
         schedule_cmd(cycle_of(1543 + 90, 0), aid_cmd(3, 2, 1, 0.0005, 0));
+        // Updates of an old generation, dropped on arrival in the cycle in which the passes
+        // of samples 662 and 1302 drop theirs, so that one stale pulse is owed
+        schedule_update(cycle_of(662, 3) + 3, make_update(3, 1, 700, if_l1, 0, 0.125));
+        schedule_update(cycle_of(1302, 3) + 3, make_update(3, 1, 1340, if_l1, 0, 0.125));
         expect_aid = 4;
         expect_dropped = 2;
-        expect_stale = 2;
+        expect_stale = 4;
+        expect_stale_doubles = 2;
         run_samples = 2200;
       end
 
@@ -1252,6 +1260,7 @@ module tb_corr_bank;
     end
     // A second stale update in one cycle is reported in a later cycle
     stale_owed += stale_events;
+    if (stale_events > 1) stale_doubles++;
     check(update_stale == (stale_owed != 0), $sformatf(
           "stale update pulse %0d, expected %0d", update_stale, stale_owed != 0));
     if (stale_owed != 0) stale_owed--;
@@ -1467,6 +1476,8 @@ module tb_corr_bank;
       check(expect_dropped == AnyCount || dropped == expect_dropped
               || (expect_dropped == AtLeastOne && dropped > 0), $sformatf(
             "model dropped %0d updates by aiding state, scenario %0d", dropped, expect_dropped));
+      check(stale_doubles == expect_stale_doubles, $sformatf(
+            "%0d cycles with two stale updates, scenario %0d", stale_doubles, expect_stale_doubles));
       check(captures_seen == expect_captures && capture_refusals == expect_refusals, $sformatf(
             "%0d captures and %0d refusals, scenario %0d and %0d", captures_seen, capture_refusals,
             expect_captures, expect_refusals));
