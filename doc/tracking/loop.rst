@@ -217,7 +217,8 @@ and cannot step the phase or the frequency. The row holds:
      - Proportional (phase) term of the last update, cycles/sample
    * - ``R``
      - 32-bit, 2^-58
-     - Rate word of the last update (the NCO's ``R``)
+     - Rate word of the last update, moved with the aiding rate when aiding
+       turns on or off (the NCO's loop ``R``)
    * - ``w``
      - 64-bit, 2^-64
      - Code word state, chips/sample
