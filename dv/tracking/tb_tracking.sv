@@ -56,6 +56,8 @@ module tb_tracking;
   logic mode_change;
   logic gain_limit;
   logic lock_event;
+  logic aid_jerk_valid = 1'b0;
+  lgn_track_pkg::aid_jerk_t aid_jerk = '0;
 
   always #1.302ns clk = ~clk;
 
@@ -69,8 +71,8 @@ module tb_tracking;
       .dump_ready_o   (dump_ready),
       .cmd_valid_i    (cmd_valid),
       .cmd_i          (cmd),
-      .aid_jerk_valid_i(1'b0),
-      .aid_jerk_i     ('0),
+      .aid_jerk_valid_i(aid_jerk_valid),
+      .aid_jerk_i     (aid_jerk),
       .update_valid_o (update_valid),
       .update_o       (update),
       .lock_status_o  (lock_status),
@@ -105,6 +107,7 @@ module tb_tracking;
     longint n_e;
     bit aid_on;
     longint aid_freq;
+    longint aid_rate;
   } pending_check_t;
 
   pending_check_t expected[NumChannels][$];
@@ -366,6 +369,7 @@ module tb_tracking;
           return host_design(20, 1.0e-3, 1, 3, 5.0, 2, 2.0, 10);
         end
         "jitter_30dbhz": return host_design(20, 1.0e-3, 1, 3, 10.0, 0, 0.0, 20);
+        "aid_toggle_515", "aid_rate_only": return host_design(1, 1.0e-3, 1, 3, 18.0, 0, 0.0, 1);
       "lost_epochs": begin
         if (k == 0) return test_plan("loop_forms", 2, assist_states, assist_bw);
         if (k == 1) return test_plan("t_change", 2, assist_states, assist_bw);
@@ -473,7 +477,7 @@ module tb_tracking;
   // Estimator commit of an open-loop interval, which sends nothing
   function automatic void commit_open(int c, pending_check_t entry);
     longint unused_freq, unused_rate, unused_code;
-    model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, 0, 0, 0, 1,
+    model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, entry.aid_rate, 0, 0, 0, 1,
                       unused_freq, unused_rate, unused_code);
   endfunction
 
@@ -581,11 +585,11 @@ module tb_tracking;
       foreach (nus[b]) begin
         foreach (codes[k]) begin
           if (matched) continue;
-          model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, thetas[a],
+          model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, entry.aid_rate, thetas[a],
                             nus[b], codes[k], 0, want_freq, want_rate, want_code);
           if (want_freq == got_freq && want_rate == got_rate && want_code == got_code) begin
             matched = 1;
-            model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, thetas[a],
+            model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, entry.aid_rate, thetas[a],
                               nus[b], codes[k], 1, want_freq, want_rate, want_code);
             matched_phase[c] = thetas[a];
             matched_freq[c] = nus[b];
@@ -595,7 +599,7 @@ module tb_tracking;
     end
     if (!matched) begin
       update_mismatches++;
-      model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, thetas[0], nus[0],
+      model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, entry.aid_rate, thetas[0], nus[0],
                         codes[0], 1, want_freq, want_rate, want_code);
       matched_phase[c] = thetas[0];
       matched_freq[c] = nus[0];
@@ -702,6 +706,7 @@ module tb_tracking;
       entry.n_e = longint'(next_dump.index);
       entry.aid_on = next_dump.aid_on;
       entry.aid_freq = longint'(next_dump.aid_freq);
+      entry.aid_rate = longint'(next_dump.aid_rate);
       if (!pred.set.enable) last_update_epoch[c] = pred.last_epoch;
       if (!pred.set.enable && expected[c].size() == 0) begin
         commit_open(c, entry);
@@ -1386,24 +1391,28 @@ module tb_tracking;
     check(takes > 20 && drops > 10 && restarts > 5, "random mix did not reach its cases");
   endtask
 
-  // Aiding switched on and off under a tracking loop; the loop engine must rebase its
-  // frequency state on the dump that shows the change
+  // Aiding switched on and off under a tracking loop, each at the first sample of an epoch.
+  // The loop engine must rebase its frequency and rate state on the dump that shows the change.
   task automatic test_aiding();
     loop_design_t d = test_plans::test_plan("loop_forms", 2, assist_states, assist_bw);
     real windows[3];
+    aid_terms_t terms;
     configure(0, SignalGpsCa);
     plant[0].set_cn0(50.0, 1);
     plant[0].traj = new(0.0, 320.0, 30.0, 0.0);
-    plant[0].aid_word = AidFreqW'(longint'(300.0 / SampleRate * Two48));
+    terms.on = 1'b1;
+    terms.freq = AidFreqW'(longint'(300.0 / SampleRate * Two48));
+    terms.rate = AidRateW'(longint'(30.0 / (SampleRate * SampleRate) * Two58));
     write_track_cfg(0, 0, 1, 0, 20, 0);
     load_design(0, d, next_generation(0, 1));
     start_channel(0, 3000, 1.0, 0, 0);
     run_epochs(0, 201);
     run_plant();
-    plant[0].aid_toggle_epoch = 200;
+    plant[0].schedule_aid(plant[0].next_first, terms, '0);
     run_epochs(0, 200);
     run_plant();
-    plant[0].aid_toggle_epoch = 400;
+    terms = '0;
+    plant[0].schedule_aid(plant[0].next_first, terms, '0);
     run_epochs(0, 200);
     run_plant();
     windows[0] = rms_phase_deg(0, 150, 199);
@@ -1671,7 +1680,7 @@ module tb_tracking;
   task automatic test_bandwidth();
     string tests[$] = '{"loop_forms", "jerk_1ms", "jerk_1ms_host", "jerk_20ms", "false_lock",
                         "fll_pullin", "t_change", "restart", "throughput", "reentry", "lost_epochs",
-                        "jitter_30dbhz", "l5_data_host"};
+                        "jitter_30dbhz", "l5_data_host", "aid_toggle_515", "aid_rate_only"};
     int rc;
     int fd;
     if (gain_file == "") gain_file = "tracking_gain_sets.txt";
@@ -1716,6 +1725,7 @@ module tb_tracking;
   endtask
 
   `include "tb_tracking_adaptive.svh"
+  `include "tb_tracking_aiding.svh"
 
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
@@ -1763,6 +1773,9 @@ module tb_tracking;
       "registers": fork test_registers(); join
       "random_mix": fork test_random_mix(); join
       "aiding": fork test_aiding(); join
+      "aid_toggle_515": fork test_aid_toggle_515(); join
+      "aid_rate_only": fork test_aid_rate_only(); join
+      "aid_boost": fork test_aid_boost(); join
       "bandwidth": fork test_bandwidth(); join
       "jitter_30dbhz": fork test_jitter(); join
       "adaptive": fork test_adaptive(); join

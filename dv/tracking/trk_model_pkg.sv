@@ -756,14 +756,15 @@ package trk_model_pkg;
 
     // Estimator words for given discriminator outputs; commits when asked
     function void estimate(prediction_t pred, longint n_e, bit aid_on, longint aid_freq,
-                           int theta, int nu, int delta, bit commit,
+                           longint aid_rate, int theta, int nu, int delta, bit commit,
                            output longint carr_freq, output longint carr_rate,
                            output longint code_freq);
       gain_set_t set = pred.set;
       longint samples;
       wide_t f_minus, f_plus, r_plus, w_plus, p_plus, delta_f, term_tf, term_tr, term_uf;
       wide_t term_ur, term_dp, term_di, eps, word;
-      wide_t f_now;
+      wide_t f_now, r_now;
+      longint rate_now;
       int theta_used;
       int states;
       longint elapsed = n_e - n0;
@@ -771,16 +772,30 @@ package trk_model_pkg;
       samples = longint'(32'(elapsed));
       if (samples > 64'd16777215) samples = 16777215;
 
+      // Rebase on a change of the aiding state. The dump's term already holds the aiding
+      // rate integrated up to n_e, so the propagation below still runs at the old R, and
+      // R itself follows the bank's fold only for the intervals after this one.
       f_now = f;
+      r_now = r;
+      rate_now = rate_word;
       if (aid_on != aid) begin
-        if (aid_on) f_now = f_now - (wide_t'(aid_freq) <<< 16);
-        else f_now = f_now + (wide_t'(aid_freq) <<< 16);
+        if (aid_on) begin
+          f_now = f_now - (wide_t'(aid_freq) <<< 16);
+          r_now = r_now - (wide_t'(aid_rate) <<< 16);
+          rate_now = rate_word - aid_rate;
+        end else begin
+          f_now = f_now + (wide_t'(aid_freq) <<< 16);
+          r_now = r_now + (wide_t'(aid_rate) <<< 16);
+          rate_now = rate_word + aid_rate;
+        end
       end
       f_minus = sat(f_now + ((wide_t'(rate_word) * wide_t'(samples)) <<< 6), 64);
 
       if (!set.enable) begin
         if (commit) begin
           f = f_minus;
+          r = r_now;
+          rate_word = rate_now;
           n0 = n_e;
           aid = aid_on;
         end
@@ -801,7 +816,7 @@ package trk_model_pkg;
 
       delta_f = term_tf + term_uf;
       f_plus = sat(f_minus + delta_f, 64);
-      r_plus = sat(r + term_tr + term_ur, 48);
+      r_plus = sat(r_now + term_tr + term_ur, 48);
       w_plus = sat(w + term_di, 64);
       eps = sat(wide_t'(theta_used) + ((wide_t'(UpdateDelay) * (delta_f - p)) >>> 48), 16);
       p_plus = (set.mode == 1) ? sat(tau(int'(eps), set.gc, 32), 48) : 0;

@@ -118,6 +118,10 @@ package trk_plant_pkg;
       int s = find(time_s);
       return seg_rate[s] + seg_jerk[s] * (time_s - seg_time[s]);
     endfunction
+
+    function real jerk(real time_s);
+      return seg_jerk[find(time_s)];
+    endfunction
   endclass
 
   // One carrier NCO segment between two applied updates
@@ -127,6 +131,36 @@ package trk_plant_pkg;
     real freq;
     real rate;
   } nco_segment_t;
+
+  // Aiding command of one channel and the sample at which the bank takes it
+  typedef struct {
+    longint at;
+    aid_terms_t terms;
+    logic [AidJerkW-1:0] jerk;
+  } aid_event_t;
+
+  // Total carrier frequency and rate on both sides of a fold, cycles/sample
+  typedef struct {
+    longint at;
+    bit on_before;
+    bit on_after;
+    real freq_before;
+    real freq_after;
+    real rate_before;
+    real rate_after;
+  } aid_fold_t;
+
+  // Fate of every update of the channel's generation, with the step it made in the totals
+  typedef struct {
+    longint at;
+    bit aid_on;
+    bit applied;
+    real freq_step;
+    real rate_step;
+  } update_record_t;
+
+  // Aided jerks of the commands that the plants took, for the testbench's jerk port
+  aid_req_t jerk_queue[$];
 
   // Secondary code tables in the style of the E1 and L5 pilots
   function automatic void sec_code_e1(ref bit code[$]);
@@ -213,10 +247,18 @@ package trk_plant_pkg;
     logic [CodeFreqW-1:0] code_freq_word;
     real code_rate;
 
-    // Aiding term, folded into or out of the loop word at the first sample of an epoch
+    // Aiding state as the bank holds it. The term is A58 = aid_a58 + aid_ra (n - aid_base) in
+    // 2^-58 cycles/sample. With aid_off_clears set a disable clears A and Ra, else they keep
+    // integrating while ON is clear and the dumps go on carrying them.
     bit aid_on;
-    logic signed [AidFreqW-1:0] aid_word;
-    int aid_toggle_epoch;
+    longint aid_base;
+    longint aid_a58;
+    longint aid_ra;
+    bit aid_off_clears;
+    aid_event_t aid_queue[$];
+    aid_fold_t folds[$];
+    update_record_t update_log[$];
+    int aid_stale_updates;
 
     // Pending update, one per channel as in the bank. A floating-point loop hands its words
     // over as reals, which then replace the update's words.
@@ -265,8 +307,11 @@ package trk_plant_pkg;
       very_early_spacing = 8;
       code_error = 0.0;
       aid_on = 0;
-      aid_word = '0;
-      aid_toggle_epoch = -1;
+      aid_base = 0;
+      aid_a58 = 0;
+      aid_ra = 0;
+      aid_off_clears = 1;
+      aid_stale_updates = 0;
       data_sec_true_offset = 0;
       pilot_sec_true_offset = 0;
       traj = new(0.0, 0.0, 0.0, 0.0);
@@ -366,6 +411,14 @@ package trk_plant_pkg;
       applied_updates = 0;
       late_updates = 0;
       stale_updates = 0;
+      aid_on = 0;
+      aid_base = start_index;
+      aid_a58 = 0;
+      aid_ra = 0;
+      aid_queue.delete();
+      folds.delete();
+      update_log.delete();
+      aid_stale_updates = 0;
     endfunction
 
     function void stop();
@@ -427,29 +480,100 @@ package trk_plant_pkg;
       pending_real = 1;
     endfunction
 
-    // Apply a pending update whose sample lies at or before the last sample given
-    function void apply_pending(longint last);
+    // Aiding term at a sample, 2^-58 cycles/sample
+    function longint aid_term(longint index);
+      return aid_a58 + aid_ra * (index - aid_base);
+    endfunction
+
+    // Commands are kept in sample order; one for a sample already passed takes the next one
+    function void schedule_aid(longint at, aid_terms_t terms, logic [AidJerkW-1:0] jerk);
+      aid_event_t event_word;
+      int k = aid_queue.size();
+      event_word.at = at;
+      event_word.terms = terms;
+      event_word.jerk = jerk;
+      while (k > 0 && aid_queue[k-1].at > at) k--;
+      aid_queue.insert(k, event_word);
+    endfunction
+
+    // New NCO segment from a sample on, with the totals given
+    function void push_segment(longint at, real freq, real rate);
       nco_segment_t seg;
-      longint at;
-      if (!pending_valid) return;
-      at = longint'(pending.apply_index);
-      if (at > last) return;
-      if (at < next_first) begin
-        at = next_first;
-        late_updates++;
-      end
-      if (pending.aid_on != aid_on) begin
-        stale_updates++;
-        pending_valid = 0;
-        return;
-      end
       seg.start = at;
       seg.phase = nco_phase(at);
-      seg.freq = (pending_real ? pending_freq : real'(pending.carr_freq) / Two48)
-                 + (aid_on ? real'(aid_word) / Two48 : 0.0);
-      seg.rate = pending_real ? pending_rate : real'(pending.carr_rate) / Two58;
-      while (nco.size() > 2) void'(nco.pop_front());
+      seg.freq = freq;
+      seg.rate = rate;
       nco.push_back(seg);
+    endfunction
+
+    // The bank's fold of a CmdAid at sample at
+    function void apply_aid(aid_event_t command, longint at);
+      aid_fold_t fold;
+      longint a58_now = aid_term(at);
+      longint a58_new = longint'(command.terms.freq) <<< 10;
+      longint ra_new = longint'(command.terms.rate);
+      fold.at = at;
+      fold.on_before = aid_on;
+      fold.on_after = command.terms.on;
+      fold.freq_before = nco_freq(at);
+      fold.rate_before = nco[nco_find(at)].rate;
+      fold.freq_after = fold.freq_before;
+      fold.rate_after = fold.rate_before;
+      if (command.terms.on) begin
+        aid_req_t req;
+        if (aid_on) begin
+          fold.freq_after += real'(a58_new - a58_now) / Two58;
+          fold.rate_after += real'(ra_new - aid_ra) / Two58;
+        end else begin
+          carr_freq_word -= CarrFreqW'(command.terms.freq);
+          carr_rate_word -= CarrRateW'(command.terms.rate);
+        end
+        aid_base = at;
+        aid_a58 = a58_new;
+        aid_ra = ra_new;
+        req.chan = chan_t'(chan);
+        req.terms = command.terms;
+        req.jerk = command.jerk;
+        jerk_queue.push_back(req);
+      end else if (aid_on) begin
+        carr_freq_word += CarrFreqW'(a58_now >>> 10);
+        carr_rate_word += CarrRateW'(aid_ra);
+        aid_base = at;
+        aid_a58 = aid_off_clears ? 0 : a58_now;
+        if (aid_off_clears) aid_ra = 0;
+      end
+      if (aid_on || command.terms.on) begin
+        push_segment(at, fold.freq_after, fold.rate_after);
+        folds.push_back(fold);
+      end
+      aid_on = command.terms.on;
+    endfunction
+
+    // Apply the pending update at its sample, or at the next one when it is late
+    function void apply_update(longint at);
+      update_record_t record;
+      real freq, rate;
+      if (at > longint'(pending.apply_index)) late_updates++;
+      record.at = at;
+      record.aid_on = pending.aid_on;
+      record.applied = (pending.aid_on == aid_on);
+      record.freq_step = 0.0;
+      record.rate_step = 0.0;
+      pending_valid = 0;
+      if (!record.applied) begin
+        stale_updates++;
+        aid_stale_updates++;
+        update_log.push_back(record);
+        return;
+      end
+      freq = (pending_real ? pending_freq : real'(pending.carr_freq) / Two48)
+             + (aid_on ? real'(aid_term(at)) / Two58 : 0.0);
+      rate = (pending_real ? pending_rate : real'(pending.carr_rate) / Two58)
+             + (aid_on ? real'(aid_ra) / Two58 : 0.0);
+      record.freq_step = freq - nco_freq(at);
+      record.rate_step = rate - nco[nco_find(at)].rate;
+      update_log.push_back(record);
+      push_segment(at, freq, rate);
       carr_freq_word = pending.carr_freq;
       carr_rate_word = pending.carr_rate;
       code_freq_word = pending.code_freq;
@@ -462,8 +586,21 @@ package trk_plant_pkg;
         pilot_sec_index = (pilot_sec_index + int'(pending.pilot_corr.amount)) % pilot_sec.size();
         pilot_sync = 1;
       end
-      pending_valid = 0;
       applied_updates++;
+    endfunction
+
+    // Updates and aiding commands up to the last sample given, in sample order. A command
+    // and an update on the same sample: the fold goes first and the update meets the new ON.
+    function void apply_pending(longint last);
+      forever begin
+        longint aid_at = (aid_queue.size() > 0) ? aid_queue[0].at : last + 1;
+        longint update_at = pending_valid ? longint'(pending.apply_index) : last + 1;
+        if (aid_at < next_first) aid_at = next_first;
+        if (update_at < next_first) update_at = next_first;
+        if (aid_at > last && update_at > last) break;
+        if (aid_at <= update_at) apply_aid(aid_queue.pop_front(), aid_at);
+        else apply_update(update_at);
+      end
     endfunction
 
     function bit data_bit(int epoch);
@@ -544,19 +681,8 @@ package trk_plant_pkg;
       last = first + count - 1;
       half = (count * longint'(code_len / 2)) / longint'(code_len);
 
-      // Aiding on or off keeps the total frequency, so the loop word takes the step
-      if (next_epoch == aid_toggle_epoch) begin
-        nco_segment_t seg;
-        seg.start = first;
-        seg.phase = nco_phase(first);
-        seg.freq = nco_freq(first);
-        seg.rate = nco[nco_find(first)].rate;
-        while (nco.size() > 2) void'(nco.pop_front());
-        nco.push_back(seg);
-        aid_on = !aid_on;
-        carr_freq_word = aid_on ? carr_freq_word - CarrFreqW'(aid_word) : carr_freq_word + CarrFreqW'(aid_word);
-        aid_toggle_epoch = -1;
-      end
+      // Segments that ended before this epoch are no longer needed
+      while (nco.size() > 1 && nco[1].start <= first) void'(nco.pop_front());
       apply_pending(last);
 
       // Carrier
@@ -647,7 +773,8 @@ package trk_plant_pkg;
       dump.epoch = EpochW'(next_epoch);
       dump.partial = 1'b0;
       dump.aid_on = aid_on;
-      dump.aid_freq = aid_word;
+      dump.aid_freq = AidFreqW'(aid_term(last) >>> 10);
+      dump.aid_rate = AidRateW'(aid_ra);
       dump.data.sec_index = SecIndexW'(data_sec_index);
       dump.data.sec_chip = (data_sec.size() > 1) ? data_sec[data_sec_index] : 1'b0;
       dump.data.sec_sync = data_sync;
@@ -661,6 +788,64 @@ package trk_plant_pkg;
       next_first = last + 1;
       next_epoch++;
       return dump;
+    endfunction
+  endclass
+
+  // Inertial aiding source for one channel: line-of-sight Doppler, rate and jerk taken from the
+  // trajectory, measured latency_s before the record reaches the bank, every period_s, with
+  // Gaussian noise. base_hz is the part of the carrier that aiding does not see (the receiver's
+  // own clock, say).
+  class trk_aid_source;
+    real period_s;
+    real latency_s;
+    real freq_sigma_hz;
+    real rate_sigma_hzps;
+    real base_hz;
+    bit rate_only;
+    trk_random rng;
+
+    function new(longint unsigned seed);
+      rng = new(seed);
+      period_s = 0.02;
+      latency_s = 0.0;
+      freq_sigma_hz = 0.0;
+      rate_sigma_hzps = 0.0;
+      base_hz = 0.0;
+      rate_only = 0;
+    endfunction
+
+    // Record that the bank takes at sample at
+    function aid_terms_t terms_at(trk_trajectory traj, real time_s);
+      aid_terms_t terms;
+      real freq = traj.freq(time_s) - base_hz + freq_sigma_hz * rng.gaussian();
+      real rate = traj.rate(time_s) + rate_sigma_hzps * rng.gaussian();
+      terms.on = 1'b1;
+      terms.freq = rate_only ? '0 : AidFreqW'(longint'(freq / SampleRate * Two48));
+      terms.rate = AidRateW'(longint'(rate / (SampleRate * SampleRate) * Two58));
+      return terms;
+    endfunction
+
+    function logic [AidJerkW-1:0] jerk_at(trk_trajectory traj, real time_s);
+      real jerk = traj.jerk(time_s) * L1Wavelength;
+      if (jerk < 0.0) jerk = -jerk;
+      return AidJerkW'(longint'(jerk * 256.0 + 0.5));
+    endfunction
+
+    // Records from sample first up to, not including, sample stop
+    function int schedule(trk_channel_plant plant, longint first, longint stop);
+      longint step = longint'(period_s * SampleRate);
+      int count = 0;
+      for (longint at = first; at < stop; at += step) begin
+        real measured = plant.sample_time(at) - latency_s;
+        plant.schedule_aid(at, terms_at(plant.traj, measured), jerk_at(plant.traj, measured));
+        count++;
+      end
+      return count;
+    endfunction
+
+    function void schedule_off(trk_channel_plant plant, longint at);
+      aid_terms_t terms = '0;
+      plant.schedule_aid(at, terms, '0);
     endfunction
   endclass
 
