@@ -66,6 +66,25 @@ class lgn_comp_setup;
     sec_index = 0;
   endfunction
 
+  function void copy(lgn_comp_setup other);
+    src = other.src;
+    boc = other.boc;
+    taps_a = other.taps_a;
+    taps_b = other.taps_b;
+    stages_a = other.stages_a;
+    stages_b = other.stages_b;
+    init_a = other.init_a;
+    init_b = other.init_b;
+    short_len_a = other.short_len_a;
+    mem_base = other.mem_base;
+    sec_base = other.sec_base;
+    sec_len = other.sec_len;
+    start_state_a = other.start_state_a;
+    start_state_b = other.start_state_b;
+    start_count_a = other.start_count_a;
+    sec_index = other.sec_index;
+  endfunction
+
   function lgn_lfsr_code_cfg lfsr();
     lgn_lfsr_code_cfg cfg;
     cfg = new();
@@ -237,9 +256,14 @@ class lgn_model_action;
   bit [1:0] correct;  // secondary correction of data [0] and pilot [1] instead of a start
   int unsigned amount_data;
   int unsigned amount_pilot;
+  bit aid;  // aiding terms instead of a start
+  aid_terms_t terms;
+  bit capture;  // handover capture instead of a start
 
   function new();
     correct = 0;
+    aid = 0;
+    capture = 0;
   endfunction
 endclass
 
@@ -257,6 +281,103 @@ typedef struct {
 
 class lgn_update_pending;
   nco_update_t update;
+endclass
+
+// Source state at the first sample of a primary epoch, for a handover
+class lgn_capture;
+  bit running;
+  longint index;
+  longint epoch;
+  longint freq;
+  longint rate;
+  int unsigned sec_index[2];
+  bit sec_sync[2];
+endclass
+
+typedef class lgn_chan_model;
+
+// L1 to L5 handover: the target's start from the source's capture
+class lgn_handover;
+  lgn_chan_setup target;  // configuration and start registers of the target at the write
+  lgn_chan_model target_model;
+  gen_t target_gen;
+  longint offset;
+  int unsigned epoch_length;  // source epoch in L5 epochs
+  int unsigned skip;
+  bit bit_sync;  // tracking's sync view of the source
+  int unsigned bit_period;
+  int unsigned bit_phase;
+  longint if_l1;
+  longint if_l5;
+
+  bit answered;
+  bit refused;
+  lgn_capture capture;
+  lgn_chan_setup start;  // the target's start, once answered
+  int phase;  // source epoch phase p, -1 without sync
+
+  function new(lgn_chan_setup target, lgn_chan_model target_model, gen_t target_gen);
+    this.target = target;
+    this.target_model = target_model;
+    this.target_gen = target_gen;
+    offset = 0;
+    epoch_length = 1;
+    skip = 0;
+    bit_sync = 0;
+    bit_period = 0;
+    bit_phase = 0;
+    answered = 0;
+    refused = 0;
+    phase = -1;
+  endfunction
+
+  static function longint to_l5_freq(longint f, longint if_l1, longint if_l5);
+    longint difference;
+    logic signed [127:0] product;
+    difference = lgn_chan_model::sign_extend(f, 48) - lgn_chan_model::sign_extend(if_l1, 48);
+    product = 128'(difference) * 128'sd801820193 + (128'sd1 <<< 29);
+    return lgn_chan_model::sign_extend(if_l5 + longint'(product >>> 30), 48);
+  endfunction
+
+  static function longint to_l5_rate(longint rate);
+    logic signed [127:0] product;
+    product = 128'(rate) * 128'sd801820193 + (128'sd1 <<< 29);
+    return lgn_chan_model::sign_extend(longint'(product >>> 30), 32);
+  endfunction
+
+  // Bank answer; arms the target model on an answer of a running source
+  function void take(lgn_capture cap);
+    longint epoch;
+    answered = 1;
+    capture = cap;
+    if (!cap.running) begin
+      refused = 1;
+      return;
+    end
+    epoch = cap.epoch & ((64'd1 << EpochW) - 1);
+    if (cap.sec_sync[1]) phase = cap.sec_index[1];
+    else if (cap.sec_sync[0]) phase = cap.sec_index[0];
+    else if (bit_sync && bit_period >= 1)
+      phase = int'(lgn_chan_model::floor_mod(epoch - bit_phase, bit_period));
+    else phase = -1;
+    start = new(target.chan);
+    start.copy(target);
+    start.start_index = cap.index + offset;
+    start.carr_freq = to_l5_freq(cap.freq, if_l1, if_l5);
+    start.carr_rate = int'(to_l5_rate(cap.rate));
+    start.chip = 0;
+    start.code_frac = 0;
+    foreach (start.comp[c]) begin
+      lgn_comp_setup comp;
+      comp = new();
+      comp.copy(target.comp[c]);
+      if (comp.sec_len < 2) comp.sec_index = 0;
+      else if (phase >= 0)
+        comp.sec_index = (phase * ((epoch_length == 0) ? 1 : epoch_length) + skip) % comp.sec_len;
+      start.comp[c] = comp;
+    end
+    target_model.arm(start, target_gen);
+  endfunction
 endclass
 
 // Channel arithmetic as the channel section defines it, one sample at a time
@@ -277,7 +398,21 @@ class lgn_chan_model;
   int                              cycles;
   longint                          freq_loop;  // F, 58-bit signed
   longint                          rate;  // R
-  longint                          aid;  // A
+  // aiding: ON, A58 (A at 2^-58) and Ra
+  bit                              aid_on;
+  longint                          aid58;
+  longint                          aid_rate;
+  bit                              dump_aid_on;
+  longint                          dump_aid_freq;
+  longint                          dump_aid_rate;
+  int unsigned                     stale_updates;
+  // handover capture from sample capture_from on
+  bit                              capture_armed;
+  bit                              capture_next;
+  longint                          capture_from;
+  lgn_capture                      captured;
+  lgn_handover                     handover;  // waiting for this channel's capture
+  longint                          capture_epoch;
   // code NCO
   longint unsigned                 code_word;
   longint unsigned                 code_pos;  // chip * 2^48 + phi
@@ -322,6 +457,14 @@ class lgn_chan_model;
     history_from = 0;
     history_to = -1;
     history_stride = 1;
+    stale_updates = 0;
+    aid_on = 0;
+    aid58 = 0;
+    aid_rate = 0;
+    capture_armed = 0;
+    capture_next = 0;
+    captured = null;
+    handover = null;
     foreach (if_word[b]) if_word[b] = 0;
     if (!tables_done) build_tables();
   endfunction
@@ -371,6 +514,7 @@ class lgn_chan_model;
     running = 0;
     pending = null;
     host_pending = '{0, 0};
+    end_capture();
   endfunction
 
   function void stop(gen_t new_gen);
@@ -379,6 +523,71 @@ class lgn_chan_model;
     running = 0;
     pending = null;
     host_pending = '{0, 0};
+    end_capture();
+  endfunction
+
+  // A capture outstanding when the channel stops or restarts ends with running clear
+  function void end_capture();
+    if (!capture_armed) return;
+    capture_armed = 0;
+    capture_next = 0;
+    captured = new();
+    captured.running = 0;
+    answer_handover();
+  endfunction
+
+  function void answer_handover();
+    if (handover == null) return;
+    handover.take(captured);
+    handover = null;
+  endfunction
+
+  // Capture command that the bank takes before sample `from`
+  function void arm_capture(longint from);
+    captured = null;
+    if (!running) begin
+      captured = new();
+      captured.running = 0;
+      answer_handover();
+      return;
+    end
+    capture_armed = 1;
+    capture_next = 0;
+    capture_from = from;
+  endfunction
+
+  function longint total_freq();
+    return sign_extend(freq_loop + aid58, 58) >>> 10;
+  endfunction
+
+  function longint total_rate();
+    return sign_extend(rate + aid_rate, 32);
+  endfunction
+
+  // Aiding command of the channel's generation, taken on the sample about to be processed.
+  // Enable and disable fold the terms between the loop words and the aiding words, so the
+  // total frequency and rate stay as they were.
+  function void take_aid(aid_terms_t terms, gen_t cmd_gen);
+    longint freq58, new_rate;
+    if (cmd_gen != gen || !running) return;
+    freq58 = longint'(terms.freq) <<< 10;
+    new_rate = longint'(terms.rate);
+    if (terms.on && !aid_on) begin
+      freq_loop = sign_extend(freq_loop - freq58, 58);
+      rate = sign_extend(rate - new_rate, 32);
+      aid58 = freq58;
+      aid_rate = new_rate;
+      aid_on = 1;
+    end else if (!terms.on && aid_on) begin
+      freq_loop = sign_extend(freq_loop + aid58, 58);
+      rate = sign_extend(rate + aid_rate, 32);
+      aid58 = 0;
+      aid_rate = 0;
+      aid_on = 0;
+    end else if (terms.on) begin
+      aid58 = freq58;
+      aid_rate = new_rate;
+    end
   endfunction
 
   function void load_codes();
@@ -418,7 +627,9 @@ class lgn_chan_model;
     cycles = 0;
     freq_loop = sign_extend(setup.carr_freq, 48) <<< 10;
     rate = longint'(setup.carr_rate);
-    aid = 0;
+    aid_on = 0;
+    aid58 = 0;
+    aid_rate = 0;
     code_word = setup.code_freq;
     code_pos = (longint'(setup.chip) << 48) | (setup.code_frac & 48'hFFFF_FFFF_FFFF);
     epoch_ve = 0;
@@ -463,7 +674,11 @@ class lgn_chan_model;
     nco_update_t u;
     u = pending.update;
     pending = null;
-    if (u.gen != gen || !running || u.aid_on != 1'b0) return;
+    if (u.gen != gen || !running) return;
+    if (u.aid_on != aid_on) begin
+      stale_updates++;
+      return;
+    end
     freq_loop = longint'(u.carr_freq) <<< 10;
     rate = longint'(u.carr_rate);
     code_word = u.code_freq;
@@ -497,6 +712,21 @@ class lgn_chan_model;
     if (!running) return;
     if (pending != null && longint'(pending.update.apply_index) <= n) apply_update();
     processed++;
+    if (capture_next) begin
+      captured = new();
+      captured.running = 1;
+      captured.index = n;
+      captured.epoch = capture_epoch;
+      captured.freq = total_freq();
+      captured.rate = total_rate();
+      foreach (sec_index[c]) begin
+        captured.sec_index[c] = sec_index[c];
+        captured.sec_sync[c] = sec_sync[c];
+      end
+      capture_next = 0;
+      capture_armed = 0;
+      answer_handover();
+    end
     if (n >= history_from && n <= history_to && (n - history_from) % history_stride == 0) begin
       lgn_chan_state_t state;
       state.index = n;
@@ -504,7 +734,7 @@ class lgn_chan_model;
       state.code_pos = code_pos;
       state.cycles = cycles;
       state.theta = theta;
-      state.freq = (freq_loop >>> 10) + aid;
+      state.freq = total_freq();
       state.sec_data = sec_index[0];
       state.sec_pilot = sec_index[1];
       history.push_back(state);
@@ -543,7 +773,10 @@ class lgn_chan_model;
     end
 
     // carrier NCO
-    f   = (freq_loop >>> 10) + aid;
+    f = total_freq();
+    dump_aid_on = aid_on;
+    dump_aid_freq = aid58 >>> 10;
+    dump_aid_rate = aid_rate;
     sum = longint'(theta) + f;
     if (sum >= (64'sd1 <<< 48)) begin
       cycles++;
@@ -554,6 +787,7 @@ class lgn_chan_model;
     end
     theta = longint'(sum);
     freq_loop = sign_extend(freq_loop + rate, 58);
+    if (aid_on) aid58 = sign_extend(aid58 + aid_rate, 50);
 
     // code NCO
     product = 128'(f - if_word[setup.band]) * $signed(128'(setup.code_ratio));
@@ -568,7 +802,13 @@ class lgn_chan_model;
     // epoch boundary
     e_now  = floor_div(g_now - setup.very_early, period);
     e_next = floor_div(next_g - setup.very_early, period);
-    if (e_next > e_now) emit(n, e_now);
+    if (e_next > e_now) begin
+      emit(n, e_now);
+      if (capture_armed && n + 1 >= capture_from) begin
+        capture_next  = 1;
+        capture_epoch = e_now + 1;
+      end
+    end
     g_now = next_g;
   endfunction
 
@@ -587,6 +827,9 @@ class lgn_chan_model;
     x.dump.pilot.sec_index = SecIndexW'(sec_index[1]);
     x.dump.pilot.sec_chip = sec_bits[1][sec_index[1]];
     x.dump.pilot.sec_sync = sec_sync[1];
+    x.dump.aid_on = dump_aid_on;
+    x.dump.aid_freq = AidFreqW'(dump_aid_freq);
+    x.dump.aid_rate = AidRateW'(dump_aid_rate);
     for (int t = 0; t < NumTaps; t++) begin
       x.dump.acc[t].i = AccW'(acc_i[t]);
       x.dump.acc[t].q = AccW'(acc_q[t]);

@@ -7,6 +7,8 @@ package lgn_dv_pkg;
   localparam int LgnNumBands = 2;
 
   `include "lgn_dv_codes.svh"
+  `include "lgn_dv_aiding.svh"
+  `include "lgn_dv_trajectory.svh"
   `include "lgn_dv_front_end.svh"
   `include "lgn_dv_cond_model.svh"
   `include "lgn_dv_chan_model.svh"

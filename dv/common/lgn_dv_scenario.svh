@@ -1,17 +1,4 @@
-// Band constants and the functions that tie a channel setup to a front-end signal
-
-class lgn_band_info;
-  static real carrier_hz[LgnNumBands] = '{1575.42e6, 1176.45e6};
-  static real chip_hz[LgnNumBands] = '{1.023e6, 10.23e6};
-
-  static function int unsigned code_ratio(int band);
-    return int'($floor(chip_hz[band] / carrier_hz[band] * 1073741824.0 + 0.5));
-  endfunction
-
-  static function longint word48(real cycles_per_sample);
-    return longint'($floor(cycles_per_sample * 281474976710656.0 + 0.5));
-  endfunction
-endclass
+// Functions that tie a channel setup to a front-end signal
 
 class lgn_scenario;
   // Signal at `doppler_hz` with the code phase `code_phase` (chips) at the current sample

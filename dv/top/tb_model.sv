@@ -185,6 +185,201 @@ module tb_model;
         $sformatf("DC estimate %0d and output %0d after a constant input", m.dc[0], out_i));
   endtask
 
+
+  // Aiding folds keep the total frequency and rate; dumps carry the aiding state
+  task automatic check_aiding_fold();
+    lgn_cram_shadow cram;
+    lgn_chan_model model;
+    lgn_chan_setup setup;
+    logic signed [3:0] in_i[LgnNumBands];
+    logic signed [3:0] in_q[LgnNumBands];
+    aid_terms_t terms;
+    longint freq_before, rate_before, loop_before;
+    bit stepped;
+
+    cram = new();
+    setup = new(9);
+    setup.code_len = 50;
+    setup.carr_freq = 64'sd123_456_789_012;
+    setup.carr_rate = 40_000;
+    setup.code_freq = lgn_band_info::word48(1.023e6 / LgnSampleRate);
+    model = new(9, cram);
+    model.arm(setup, 2);
+    in_i[0] = 0;
+    in_q[0] = 0;
+    in_i[1] = 0;
+    in_q[1] = 0;
+    for (longint n = 0; n < 100; n++) model.process(n, in_i, in_q);
+
+    // off to on
+    terms.on = 1;
+    terms.freq = 40'sd987_654_321;
+    terms.rate = -32'sd1_000_000;
+    freq_before = model.total_freq();
+    rate_before = model.total_rate();
+    model.take_aid(terms, 2);
+    results.check(model.total_freq() == freq_before && model.total_rate() == rate_before,
+                  "enable moved the total frequency or rate");
+    results.check(model.aid_on && model.aid58 == (64'sd987_654_321 <<< 10), "enable did not load A");
+    stepped = 0;
+    for (longint n = 100; n < 400; n++) begin
+      longint f, r;
+      f = model.total_freq();
+      r = model.total_rate();
+      model.process(n, in_i, in_q);
+      if (model.total_freq() != lgn_chan_model::sign_extend((f <<< 10) + r, 58) >>> 10 &&
+          model.total_freq() - (f + (r >>> 10)) > 1)
+        stepped = 1;
+    end
+    results.check(!stepped, "aided NCO does not integrate the total rate");
+    foreach (model.expected[k]) begin
+      if (model.expected[k].dump.index < 100) continue;
+      results.check(model.expected[k].dump.aid_on && model.expected[k].dump.aid_rate == -1_000_000,
+                    "dump of the aided channel without its aiding state");
+    end
+
+    // a second generation's command and an update of the old aiding state do nothing
+    loop_before = model.freq_loop;
+    terms.on = 0;
+    model.take_aid(terms, 3);
+    results.check(model.aid_on && model.freq_loop == loop_before, "aiding of another generation taken");
+
+    // on to off
+    freq_before = model.total_freq();
+    rate_before = model.total_rate();
+    model.take_aid(terms, 2);
+    results.check(!model.aid_on && model.aid58 == 0 && model.aid_rate == 0 &&
+                  model.total_freq() == freq_before && model.total_rate() == rate_before,
+                  "disable moved the total frequency or rate");
+
+    // on to on steps the frequency by the change of the term
+    terms.on = 1;
+    terms.freq = 40'sd1000;
+    terms.rate = 0;
+    model.take_aid(terms, 2);
+    freq_before = model.total_freq();
+    terms.freq = 40'sd3000;
+    model.take_aid(terms, 2);
+    results.check(model.total_freq() == freq_before + 2000, $sformatf(
+                  "moving the aiding term stepped f by %0d, expected 2000", model.total_freq() - freq_before));
+  endtask
+
+  // L5 scaling and the handover start of the interface's worked example
+  task automatic check_handover_rules();
+    lgn_cram_shadow cram;
+    lgn_chan_model target_model;
+    lgn_chan_setup target;
+    lgn_handover h;
+    lgn_capture cap;
+    longint if_l1, if_l5;
+
+    results.check(lgn_aid_units::to_l5(64'sd1 <<< 30) == 801_820_193, "L5 scaling of 2^30");
+    results.check(lgn_aid_units::to_l5(-3) == -2, "L5 scaling of -3");
+    results.check(lgn_handover::to_l5_rate(-3) == -2, "L5 rate scaling of -3");
+
+    cram = new();
+    target = new(12);
+    target.band = 1;
+    target.code_len = 10230;
+    target.code_freq = 64'h1234_5678_9ABC;
+    target.comp[0].src = 1;
+    target.comp[0].sec_len = 10;
+    target.comp[0].sec_index = 4;
+    target.comp[1].src = 1;
+    target.comp[1].sec_len = 20;
+    target.comp[1].sec_index = 9;
+    target_model = new(12, cram);
+    if_l1 = lgn_band_info::word48(0.0416);
+    if_l5 = lgn_band_info::word48(-0.0312);
+    h = new(target, target_model, 5);
+    h.offset = 40;
+    h.bit_sync = 1;
+    h.bit_period = 20;
+    h.bit_phase = 3;
+    h.if_l1 = if_l1;
+    h.if_l5 = if_l5;
+    cap = new();
+    cap.running = 1;
+    cap.index = 5000;
+    cap.epoch = 1000;
+    cap.freq = if_l1 + (64'sd1 <<< 30);
+    cap.rate = 1 <<< 30;
+    cap.sec_index = '{0, 0};
+    cap.sec_sync = '{0, 0};
+    h.take(cap);
+    results.check(h.phase == 17 && h.start.comp[0].sec_index == 7 &&
+                  h.start.comp[1].sec_index == 17, $sformatf(
+                  "bit sync example gave p %0d, indices %0d and %0d", h.phase,
+                  h.start.comp[0].sec_index, h.start.comp[1].sec_index));
+    results.check(h.start.start_index == 5040 && h.start.carr_freq == if_l5 + 801_820_193 &&
+                  h.start.carr_rate == 801_820_193 && h.start.chip == 0 &&
+                  h.start.code_freq == 64'h1234_5678_9ABC, "handover start parameters");
+    results.check(target_model.armed && target_model.gen == 5, "target model not armed");
+
+    // pilot sync comes first, and without sync the target keeps its own indices
+    h = new(target, target_model, 6);
+    h.epoch_length = 4;
+    h.skip = 1;
+    cap.sec_sync = '{1, 1};
+    cap.sec_index = '{3, 11};
+    h.take(cap);
+    results.check(h.phase == 11 && h.start.comp[0].sec_index == 5 &&
+                  h.start.comp[1].sec_index == 5, "pilot sync phase");
+    h = new(target, target_model, 7);
+    cap.sec_sync = '{0, 0};
+    h.take(cap);
+    results.check(h.phase == -1 && h.start.comp[0].sec_index == 4 &&
+                  h.start.comp[1].sec_index == 9, "indices without sync");
+    cap.running = 0;
+    h = new(target, target_model, 8);
+    h.take(cap);
+    results.check(h.refused && target_model.gen == 7, "refused capture armed the target");
+  endtask
+
+  // Two bands on one trajectory: L5 Doppler is 115/154 of L1's, both follow the distance
+  task automatic check_trajectory();
+    lgn_trajectory t;
+    lgn_signal l1, l5;
+    lgn_code c1, c5;
+    lgn_aid_source source;
+    lgn_aid_record r;
+    real freq_before, after;
+    t = lgn_trajectory::from_doppler(1000.0, 515.0);
+    t.add_jerk(0.001, 98.0);
+    results.check(t.doppler_hz(0.0) > 999.999 && t.doppler_hz(0.0) < 1000.001, "trajectory Doppler");
+    results.check(t.rate_hz_s(0.002) > 515.0 + 98.0 / 0.190293672798365 * 0.001 - 0.01 &&
+                  t.rate_hz_s(0.002) < 515.0 + 98.0 / 0.190293672798365 * 0.001 + 0.01,
+                  "trajectory rate after the jerk");
+    c1 = lgn_ca_codes::make(3, 63);
+    c5 = lgn_l5_codes::make("l5", 'h0F0F, 630, 200);
+    l1 = lgn_scenario::make_signal("l1", 0, c1, null, 0.0416, 0.0, 10.0, 1.0);
+    l5 = lgn_scenario::make_signal("l5", 1, c5, null, -0.0312, 0.0, 100.0, 1.0);
+    l1.follow_trajectory(t, 0.0);
+    l5.follow_trajectory(t, 0.0);
+    for (int k = 0; k < 96000; k++) begin
+      l1.advance();
+      l5.advance();
+    end
+    results.check((l5.carrier_cps + 0.0312) / (l1.carrier_cps - 0.0416) > 115.0 / 154.0 - 1.0e-9 &&
+                  (l5.carrier_cps + 0.0312) / (l1.carrier_cps - 0.0416) < 115.0 / 154.0 + 1.0e-9,
+                  "L5 Doppler is not 115/154 of L1's");
+    results.check(l5.code_phase - 10.0 * l1.code_phase > 100.0 - 100.0 - 1.0e-6 &&
+                  l5.code_phase - 10.0 * l1.code_phase < 100.0 - 100.0 + 1.0e-6,
+                  "L1 and L5 code epochs drift apart");
+
+    // records: Doppler and rate of the truth at the measurement, delivered after the latency
+    source = new(t, 7, 0.01, 0.002);
+    source.begin_at(0.005);
+    results.check(source.poll(0.0069) == null, "record delivered before its latency");
+    r = source.poll(0.0071);
+    results.check(r != null && r.time_s == 0.005 && r.chan == 7 && r.on &&
+                  r.freq == lgn_aid_units::freq_word(t.doppler_hz(0.005)) &&
+                  r.rate == lgn_aid_units::rate_word(t.rate_hz_s(0.005)) && r.jerk == 98 * 256,
+                  "aiding record from the truth");
+    results.check(lgn_aid_record::from_beat(r.beat()).beat() == r.beat() && !r.malformed(),
+                  "record does not survive its beat");
+  endtask
+
   initial begin
     results = new();
     check_conditioning();
@@ -194,6 +389,9 @@ module tb_model;
     check_correlation(0, 1500.0, 0, 0);
     check_correlation(0, -2500.0, 1, 1);
     check_correlation(1, 800.0, 0, 0);
+    check_aiding_fold();
+    check_handover_rules();
+    check_trajectory();
     results.report();
     $finish;
   end

@@ -25,14 +25,10 @@ module tb_top;
       .rst_n(rst_n)
   );
 
-  logic [127:0] aid_tdata;
-  logic aid_tvalid;
-  logic aid_tready;
-  logic aid_tlast;
-
-  assign aid_tdata  = '0;
-  assign aid_tvalid = 1'b0;
-  assign aid_tlast  = 1'b0;
+  lgn_axis_if aid (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   lgn_gnss_top u_dut (
       .clk_i              (clk),
@@ -79,10 +75,10 @@ module tb_top;
       .m_axi_bresp_i      (axi.bresp),
       .m_axi_bvalid_i     (axi.bvalid),
       .m_axi_bready_o     (axi.bready),
-      .s_axis_aid_tdata_i (aid_tdata),
-      .s_axis_aid_tvalid_i(aid_tvalid),
-      .s_axis_aid_tready_o(aid_tready),
-      .s_axis_aid_tlast_i (aid_tlast),
+      .s_axis_aid_tdata_i (aid.tdata),
+      .s_axis_aid_tvalid_i(aid.tvalid),
+      .s_axis_aid_tready_o(aid.tready),
+      .s_axis_aid_tlast_i (aid.tlast),
       .irq_o              (irq)
   );
 
@@ -153,6 +149,8 @@ module tb_top;
   assert property (@(posedge clk) disable iff (!rst_n) !(write_wait >= RegAnswerCycles))
   else $error("write not answered %0d cycles after its address and data", RegAnswerCycles);
 
+  `include "lgn_dv_aid_stream.svh"
+
   // Environment
   lgn_checker results;
   lgn_rng rng;
@@ -162,6 +160,7 @@ module tb_top;
   lgn_cond_model conditioning[LgnNumBands];
   lgn_axil_master host;
   lgn_axi_mem memory;
+  lgn_aid_stream aid_stream;
   gen_t generation[NumChannels];
   lgn_chan_setup programmed[NumChannels];  // configuration last written, which a start uses
   longint if_word[LgnNumBands];
@@ -259,7 +258,9 @@ module tb_top;
       while (model_actions.size() > 0 && model_actions[0].index <= model_count - index_offset) begin
         lgn_model_action action;
         action = model_actions.pop_front();
-        if (action.correct != 0) begin
+        if (action.aid) models[action.chan].take_aid(action.terms, action.gen);
+        else if (action.capture) models[action.chan].arm_capture(action.index);
+        else if (action.correct != 0) begin
           if (action.correct[0]) models[action.chan].host_correct(0, action.amount_data);
           if (action.correct[1]) models[action.chan].host_correct(1, action.amount_pilot);
         end else if (action.stop) models[action.chan].stop(action.gen);
@@ -309,6 +310,7 @@ module tb_top;
 
   function automatic bit same_cmd(chan_cmd_t seen, chan_cmd_t want);
     if (seen.op != want.op || seen.chan != want.chan || seen.gen != want.gen) return 0;
+    if (want.op == CmdAid) return seen.aid == want.aid;
     if (want.op != CmdStart) return 1;
     return seen.start_index == want.start_index && seen.carr_freq == want.carr_freq &&
         seen.carr_rate == want.carr_rate && seen.code_freq == want.code_freq &&
@@ -344,7 +346,7 @@ module tb_top;
                         ));
         end
       end
-      if (seen.op != CmdSecCorrect) begin
+      if (seen.op inside {CmdStart, CmdStop}) begin
         tracking_gen[seen.chan] = seen.gen;
         tracking_running[seen.chan] = (seen.op == CmdStart);
       end
@@ -412,7 +414,7 @@ module tb_top;
   function automatic bit same_header(epoch_dump_t a, epoch_dump_t b);
     return a.chan == b.chan && a.gen == b.gen && a.index == b.index && a.epoch == b.epoch &&
         a.partial == b.partial && a.data == b.data && a.pilot == b.pilot && a.aid_on == b.aid_on &&
-        a.aid_freq == b.aid_freq;
+        a.aid_freq == b.aid_freq && a.aid_rate == b.aid_rate;
   endfunction
 
   function automatic void compare_dump(epoch_dump_t seen, lgn_dump_exp want, bit values);
@@ -426,9 +428,10 @@ module tb_top;
     if (!ok && mismatch_prints < 10) begin
       mismatch_prints++;
       $display(
-          "  seen: chan %0d gen %0d index %0d epoch %0d partial %0b data %p pilot %p aid %0b/%0d",
+          "  seen: chan %0d gen %0d index %0d epoch %0d partial %0b data %p pilot %p aid %0b/%0d/%0d",
           seen.chan, seen.gen, seen.index, seen.epoch, seen.partial, seen.data, seen.pilot,
-          seen.aid_on, seen.aid_freq);
+          seen.aid_on, seen.aid_freq, seen.aid_rate);
+      $display("  want: aid %0b/%0d/%0d", want.dump.aid_on, want.dump.aid_freq, want.dump.aid_rate);
       $display("  want: data %p pilot %p", want.dump.data, want.dump.pilot);
       for (int t = 0; t < NumTaps; t++) begin
         text = want.defined[t] ? "" : " (not defined)";
@@ -693,6 +696,7 @@ module tb_top;
   `include "top_acq_tests.svh"
   `include "top_notch_tests.svh"
   `include "top_adaptive_tests.svh"
+  `include "top_aid_tests.svh"
 
   initial begin
     string test;
@@ -706,6 +710,8 @@ module tb_top;
     cram = new();
     host = new(axil, rng, results);
     memory = new(axi, rng, results);
+    aid_stream = new(aid, rng, results);
+    aid_stream.idle();
     foreach (if_word[b]) if_word[b] = 0;
     reset_models();
     foreach (dumps_matched[c]) dumps_matched[c] = 0;
@@ -733,6 +739,7 @@ module tb_top;
     memory.run();
     fork
       strobe_loop();
+      aid_stream.run();
     join_none
     $display("running %s", test);
     run_loop_test(test, handled);
@@ -740,6 +747,7 @@ module tb_top;
     if (!handled) run_acq_test(test, handled);
     if (!handled) run_notch_test(test, handled);
     if (!handled) run_adaptive_test(test, handled);
+    if (!handled) run_aid_test(test, handled);
     if (!handled) run_test(test);
     drain_and_finish();
   end

@@ -47,12 +47,12 @@ function automatic void check_dump_record(longint unsigned slot);
       8'h02
     };
     ok = word[0] == first;
-    ok &= word[2] == {32'(want.dump.aid_freq), 2'd0, want.dump.pilot.sec_sync, want.dump.pilot.sec_chip,
+    ok &= word[2] == {32'(want.dump.aid_rate), 2'd0, want.dump.pilot.sec_sync, want.dump.pilot.sec_chip,
                       2'd0, want.dump.pilot.sec_index, 2'd0, want.dump.data.sec_sync,
                       want.dump.data.sec_chip, 2'd0, want.dump.data.sec_index};
     for (int t = 0; t < NumTaps; t++)
     if (want.defined[t]) ok &= word[3+t] == {32'(want.dump.acc[t].q), 32'(want.dump.acc[t].i)};
-    ok &= word[15] == 0;
+    ok &= word[15] == 64'(want.dump.aid_freq);
     results.check(ok, $sformatf(
                   "dump record at slot 0x%0h: %s (word 0 0x%016h)", slot, want.describe(), word[0]
                   ));

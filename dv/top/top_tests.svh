@@ -685,7 +685,7 @@ task automatic check_quiet_in_reset(string when);
   results.check(
       axil.awready == 0 && axil.wready == 0 && axil.arready == 0 && axil.bvalid == 0 &&
                 axil.rvalid == 0 && irq == 0 && axi.awvalid == 0 && axi.wvalid == 0 &&
-                aid_tready == 0,
+                aid.tready == 0,
       $sformatf("a port accepts or offers a transfer %s", when));
 endtask
 
