@@ -86,7 +86,11 @@ First review
      - high
      - The bank folds the aiding term into or out of the loop word on one
        sample, and updates made under the other aiding state are dropped.
-     - Not covered: the bank side of aiding is not built yet. ``tracking_aiding`` covers the loop engine rebase
+     - Not covered: the bank side of aiding is not built yet. ``tracking_aiding`` covers the loop engine rebase.
+       ``tracking_aid_toggle_515`` switches aiding from the source on and
+       off under a 515 Hz/s ramp inside tracking, with a plant that folds as
+       the bank must, and checks phase, slips, the totals at each fold and
+       the dropped updates
    * - R10
      - Re-entry to the PLL at the start-up values cannot hold a weak signal.
      - medium
@@ -171,7 +175,11 @@ Second review
      - The aiding rate is folded into or out of the loop rate word on the
        same sample, carried in the dumps, and the loop rebases its rate
        state.
-     - Not covered: the aiding unit is not built yet. The rule is in the specification
+     - Not covered: the aiding unit is not built yet. The rule is in the specification.
+       ``tracking_aid_rate_only`` (a pure rate term on a 515 Hz/s ramp) and
+       ``tracking_aid_toggle_515`` check the rate rebase inside tracking,
+       and ``tracking_aid_boost`` aided tracking under 98 m/s^3 with q_a
+       from the aided jerk
    * - S5
      - Zero aided jerk gives q_a = 0, the third Kalman gain decays to zero
        and a later rate error leaves a 20 degree standing phase error.

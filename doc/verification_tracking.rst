@@ -43,6 +43,25 @@ component and sample, so an epoch of ``N`` samples has ``21 sqrt(N)`` per
 accumulator component. The carrier amplitude per sample follows from C/N0
 as ``21 sqrt(2 C/N0 / 48e6)``, and each component gets that C/N0.
 
+The plant also holds the bank's aiding state as :doc:`interface/channel`
+gives it: ``ON``, the aiding term ``A`` at 2^-58 cycles/sample and the
+aiding rate ``Ra``. The testbench schedules aiding commands at the sample on
+which the bank takes them, anywhere in an epoch. An enable or a disable
+folds the term into or out of the loop frequency and rate on that sample,
+so the total frequency and rate do not move, and a command that finds
+aiding on only replaces ``A`` and ``Ra``. Updates are applied or dropped in
+sample order with the commands, an update whose ``aid_on`` differs from
+``ON`` at its sample being dropped. Every dump carries ``ON``, ``A >>> 10``
+and ``Ra`` at its last sample. The plant logs every fold with the totals on
+both sides and every update with the step it made in the totals, and the
+aiding tests check those logs.
+
+Aiding records come from the inertial aiding source of the top-level
+testbench (``dv/common/lgn_dv_aiding.svh``), which samples the line-of-sight
+Doppler, rate and jerk of the plant's trajectory every 20 ms, with a latency
+and white noise of its own. A record measured at ``t`` reaches the bank at
+``t`` plus the latency.
+
 The secondary index in a dump is the bank's, which starts at the command's
 ``SEC_INDEX`` and can differ from the true phase of the signal, so an
 unsynchronized code can be modelled. The plant simplifies in four places:
@@ -85,6 +104,18 @@ then committed to the model's estimator row, so the model and the RTL never
 drift apart. Every other field (channel, generation, ``apply_index = n_e +
 80``, ``aid_on``, zero secondary corrections) is compared exactly, and the
 lock status word of every channel is compared before each of its dumps.
+
+When a closing dump shows another aiding state than the row's, the model
+moves the aiding terms into or out of the frequency state, the rate state
+and the rate word as :doc:`interface/tracking` gives it. On an enable it
+takes the dump's own terms and propagates the interval at the old rate
+word. On a disable the dump's terms are zero, so it takes those of the
+previous interval's last dump and propagates at the rebased rate word.
+
+With ``+MODEL_LOOP`` the plant takes the model's own words in place of the
+RTL's, so the loop closes through the model alone. We use that to check the
+plant, the model and a test's bounds apart from the RTL, and no test in the
+lists runs with it.
 
 Floating-point loop
 ~~~~~~~~~~~~~~~~~~~
@@ -245,13 +276,25 @@ noise-free where the table says so, else at the C/N0 given.
      - Pass. 8,653 updates exact, 96 loads, 50 takes, 62 drops, 17
        restarts, 37 dumps lost
    * - ``tracking_aiding``
-     - GPS C/A at 320 Hz and 30 Hz/s with a 300 Hz aiding term switched on
-       at epoch 200 and off at epoch 400 (the plant folds it into or out of
-       the loop word and drops updates of the other aiding state)
-     - Model (rebase of the frequency state), plant truth
+     - GPS C/A at 320 Hz and 30 Hz/s with aiding of 300 Hz and 30 Hz/s
+       switched on at the first sample of epoch 200 and off at that of
+       epoch 400
+     - Model (rebase of the frequency and rate states), plant truth
      - Updates exact, rms phase below 15 deg in each window, exactly one
        update dropped per switch
-     - Pass. RMS phase 2.64, 3.26 and 1.53 deg, 2 updates dropped
+     - RESULT_AIDING
+   * - ``tracking_aid_toggle_515``
+     - 3-state PLL at BN = 18 Hz on a 515 Hz/s ramp, aiding from the
+       source switched on and off (`Aiding`_)
+     - Model, plant truth and logs
+     - Updates exact, the aiding checks
+     - RESULT_TOGGLE
+   * - ``tracking_aid_rate_only``
+     - The same loop and ramp, aiding switched on with a pure rate term
+       (`Aiding`_)
+     - Model, plant truth and logs
+     - Updates exact, the aiding checks, no rise of the worst phase
+     - RESULT_RATE
    * - ``tracking_throughput``
      - 64 channels with aligned epochs, T = 1, 39 intervals each, mixed
        GPS C/A and L5, starts eight cycles apart
@@ -323,8 +366,9 @@ noise-free where the table says so, else at the C/N0 given.
 Not covered yet
 ---------------
 
-The aiding rate (the dumps do not carry it yet) and the C/N0 target are not
-run. The adaptive tests check the lock and gain units only through the
+The C/N0 target is not run here. The aiding tests drive the plant's bank
+directly, so the aiding receiver, channel control and the L5 scaling are
+left to the top-level tests. The adaptive tests check the lock and gain units only through the
 plant's truth and the registers, with no model of either unit, and they run
 one channel each. No planted-fault (mutant) runs have been made against
 these tests yet.
@@ -337,9 +381,7 @@ testbench runs it from the plant alone and offers its next dump only 320
 cycles after the last one, so every update has reached the plant's bank
 before the next epoch, as the compressed-time plant needs.
 
-The plant's aiding follows the rule planned for the bank: the total
-frequency is kept on the switching sample, and ``aid_freq`` carries the term
-in both states. The E1 plant uses 1/8-chip early spacing, because at half a
+The E1 plant uses 1/8-chip early spacing, because at half a
 chip the early and late magnitudes of BOC(1,1) also balance a quarter chip
 off the peak.
 
@@ -362,6 +404,80 @@ difference of the two phase errors (0.0029 deg), which is about half the
 RTL's phase discriminator LSB of 2^-16 cycle. The PLL runs without FLL assist, because in a
 trial run at 30 dB-Hz the frequency noise of a 2 Hz assist with 10 ms half
 spacing raised the jitter of both loops far beyond that of the PLL alone.
+
+Aiding
+------
+
+The aiding tests run a GPS C/A channel at 45 dB-Hz on a 515 Hz/s ramp
+(98 m/s^2 at L1) or a boost profile. In host operation every update is
+checked against the model as in the other tests, and the physical checks
+below come from the plant's truth and its logs. They are the same in every
+aiding test:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Check
+     - Bound and reason
+   * - Worst phase error
+     - Below 45 deg in every epoch of each window, taken modulo half a cycle.
+       The phase discriminator pulls in from +-90 deg, and 45 deg is the
+       3-sigma rule-of-thumb threshold of a PLL in "Performance Comparisons
+       Between FLL, PLL and a Novel FLL-Assisted-PLL Carrier Tracking Loop
+       Under RF Interference Conditions" ("Rule-of-thumb PLL analysis"), so
+       a single epoch at that bound is well inside the pull-out. A missed
+       rebase of a 515 Hz/s rate needs about Ra / wn^2, nearly a cycle, at
+       BN = 18 Hz, and slips at once
+   * - Slips
+     - None. The phase error must stay within a quarter cycle of the half
+       cycle it held at the start of the check window
+   * - Folds
+     - An enable or a disable leaves the total frequency and rate of the
+       plant's NCO exactly as they were
+   * - Update steps
+     - Every applied update moves the total frequency by less than 15 Hz
+       and the total rate by less than 50 Hz/s. At 45 dB-Hz and BN = 18 Hz
+       the proportional term alone moves the frequency by up to about 6 Hz
+       per update, and the rate moves by below 3 Hz/s. A rebase that is
+       missing steps the totals by the whole aiding term and rate
+   * - Dropped updates
+     - Updates are dropped only as the rule gives them: those whose
+       ``aid_on`` differs from the state at their apply sample. The count
+       is given in advance by where the test puts each switch, and it is
+       recounted from the fold and update logs
+
+``tracking_aid_toggle_515`` closes a 3-state PLL at BN = 18 Hz (host gains)
+on the ramp and lets it settle for 500 epochs. Aiding from the source (20 ms
+records, 5 ms latency, noise of 0.2 Hz and 2 Hz/s, the receiver's 200 Hz
+left to the loop) is switched on 39 samples after a dump, inside the 80
+samples before that interval's update is applied, so that update is the one
+dropped. Fifty records later the aiding is switched off in the middle of an
+epoch, where no update of the other state is in flight, and the loop runs
+600 more epochs. The phase windows are before the enable, the 50 epochs
+after each switch, the aided run and the run after the disable.
+
+``tracking_aid_rate_only`` enables aiding on the same ramp with a single
+record whose frequency is zero and whose rate is the ramp's. The fold moves
+the whole rate from the loop into the aiding term and leaves the frequency
+where it was, so only the rate rebase keeps the loop from seeing the ramp
+twice. Besides the common checks, the worst phase error in the 200 epochs
+after the enable must stay within 5 deg of the worst in the 200 epochs
+before it, and one update is dropped.
+
+``tracking_aid_boost`` runs the channel in adaptive operation (gain and
+lock units in the loop, ``tb_tracking_units.f``) under 98 m/s^2 and
+98 m/s^3 along the line of sight from the start, with aiding from the source
+(10 ms latency, the same noise) switched on at epoch 10. ``GAIN_JERK`` is
+set to 10 m/s^3, so q_a shows which jerk the gain unit used. The test
+drives tracking's aided-jerk input with every record and tells the gain
+model, which keeps its prediction of the unit's solves in step. It checks
+the mode sequence (adaptive, never fallback or lost), the rms phase over
+the second half below 15 deg (the 1-sigma threshold of the same rule),
+the worst phase and slips from the adaptive state on, one aided jerk per
+record taken, and ``GAIN_CHAN_QA``: the q_a of the last set must be the
+aided jerk's 98^2 T_prev E for a whole ``T_prev`` and equal the gain
+model's within the register's 16-bit mantissa.
 
 Gain unit testbench
 -------------------
@@ -575,6 +691,10 @@ shows bit sync no interval of a data channel straddles a bit edge.
      - GPS C/A at 45 dB-Hz at T = 20 ms in the adaptive state, then a 25 Hz
        step
      - Pass. Ends 0.053 Hz off
+   * - ``tracking_aid_boost``
+     - GPS C/A at 45 dB-Hz under 98 m/s^2 and 98 m/s^3 with aiding from
+       the source from epoch 10, ``GAIN_JERK`` at 10 m/s^3 (`Aiding`_)
+     - RESULT_BOOST
    * - ``tracking_jitter_gain``
      - The 30 dB-Hz jitter run of ``tracking_jitter_30dbhz`` on a set that
        the gain unit made for a helper channel (3-state PIF, T = 20 ms, BN

@@ -1,5 +1,6 @@
 +incdir+rtl
 +incdir+dv/tracking
++incdir+dv/common
 rtl/lgn_pkg.sv
 rtl/lgn_discrim_pkg.sv
 rtl/lgn_fifo.sv

@@ -1,5 +1,6 @@
 -f rtl/lgn_tracking.f
 +incdir+dv/tracking
++incdir+dv/common
 dv/tracking/trk_plant_pkg.sv
 dv/tracking/trk_model_pkg.sv
 dv/gain/gain_model_pkg.sv

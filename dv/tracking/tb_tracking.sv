@@ -127,6 +127,7 @@ module tb_tracking;
   longint burst_last_cycle = 0;
   int update_mismatches = 0;
   int gain_limit_pulses = 0;
+  bit model_loop = 0;
 
   // Channels run by the gain and lock units, checked against the plant's truth
   // instead of the loop model
@@ -636,6 +637,14 @@ module tb_tracking;
                real'(got_rate) / Two58 * SampleRate * SampleRate, matched_phase[c],
                matched_freq[c], plant[c].last_phase_error, plant[c].last_freq_error * SampleRate,
                plant[c].last_code_error);
+
+    // With +MODEL_LOOP the plant takes the model's own words, so the loop closes through the
+    // model alone. That checks the plant, the model and a test's bounds without the RTL.
+    if (model_loop) begin
+      got.carr_freq = CarrFreqW'(want_freq);
+      got.carr_rate = CarrRateW'(want_rate);
+      got.code_freq = CodeFreqW'(want_code);
+    end
     plant[c].take_update(got);
   endfunction
 
@@ -1730,6 +1739,7 @@ module tb_tracking;
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
     trace_adaptive = $test$plusargs("TRACE_ADAPTIVE");
+    model_loop = $test$plusargs("MODEL_LOOP");
     void'($value$plusargs("GAINFILE=%s", gain_file));
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
     void'($value$plusargs("TRACE=%d", trace_chan));

@@ -1,6 +1,6 @@
 // Aiding tests of tb_tracking, included in the module
 
-  // Bounds of the aiding checks, derived in doc/verification_tracking.rst
+  // Bounds of the aiding checks
   localparam real AidPhaseLimitDeg = 45.0;
   localparam real AidJitterLimitDeg = 15.0;
   localparam real AidFreqStepLimitHz = 15.0;
@@ -113,7 +113,8 @@
     localparam int After = 600;
     int c = 0;
     loop_design_t d = test_plans::test_plan("aid_toggle_515", 0, assist_states, assist_bw);
-    trk_aid_source source = new(PlantSeed + 17);
+    trk_los_truth truth;
+    lgn_aid_source source;
     longint enable_at, disable_at;
     int records, slips, on_epoch, off_epoch, stale_expected;
     real worst_freq, worst_rate;
@@ -121,10 +122,10 @@
     configure(c, SignalGpsCa);
     plant[c].set_cn0(45.0, 1);
     plant[c].traj = new(0.0, 1200.0, 515.0, 0.0);
-    source.base_hz = 200.0;
-    source.latency_s = 0.005;
+    truth = new(plant[c].traj, 200.0);
+    source = new(truth, c, 0.02, 0.005, PlantSeed + 17);
     source.freq_sigma_hz = 0.2;
-    source.rate_sigma_hzps = 2.0;
+    source.rate_sigma_hz_s = 2.0;
     write_track_cfg(c, 0, 1, 0, 20, 0);
     load_design(c, d, next_generation(c, 1));
     start_channel(c, 3000, 1.0, 0, 0);
@@ -133,8 +134,8 @@
 
     enable_at = plant[c].next_first + 39;
     disable_at = plant[c].next_first + longint'(Aided) * longint'(plant[c].samples_per_epoch) + 20000;
-    records = source.schedule(plant[c], enable_at, disable_at - 100);
-    source.schedule_off(plant[c], disable_at);
+    records = schedule_source(plant[c], source, enable_at, disable_at - 100);
+    schedule_off(plant[c], disable_at);
     on_epoch = epoch_of_sample(c, enable_at);
     off_epoch = epoch_of_sample(c, disable_at);
     stale_expected = 1;
@@ -168,7 +169,8 @@
     localparam int Aided = 1000;
     int c = 0;
     loop_design_t d = test_plans::test_plan("aid_rate_only", 0, assist_states, assist_bw);
-    trk_aid_source source = new(PlantSeed + 29);
+    trk_los_truth truth;
+    lgn_aid_source source;
     longint enable_at;
     int slips, on_epoch;
     real worst_before, worst_after, worst_freq, worst_rate;
@@ -176,7 +178,8 @@
     configure(c, SignalGpsCa);
     plant[c].set_cn0(45.0, 1);
     plant[c].traj = new(0.0, 1200.0, 515.0, 0.0);
-    source.rate_only = 1;
+    truth = new(plant[c].traj, 0.0);
+    source = new(truth, c, 0.02, 0.0, PlantSeed + 29);
     write_track_cfg(c, 0, 1, 0, 20, 0);
     load_design(c, d, next_generation(c, 1));
     start_channel(c, 3000, 1.0, 0, 0);
@@ -184,7 +187,7 @@
     run_plant();
 
     enable_at = plant[c].next_first + 39;
-    void'(source.schedule(plant[c], enable_at, enable_at + 1));
+    void'(schedule_source(plant[c], source, enable_at, enable_at + 1, 1));
     on_epoch = epoch_of_sample(c, enable_at);
     run_epochs(c, Aided);
     run_plant();
@@ -215,7 +218,8 @@
     localparam real BoostJerk = 98.0;
     int c = 0;
     int adaptive_from, slips, records;
-    trk_aid_source source = new(PlantSeed + 41);
+    trk_los_truth truth;
+    lgn_aid_source source;
     logic [31:0] status, qa_word;
     real qa, qa_model, ratio, rms, worst;
 
@@ -224,14 +228,14 @@
     gain_write(gain_model_pkg::JerkAddr, 32'(int'(GainJerk * 256.0)));
     adaptive_start(c, SignalGpsCa, 45.0, 1, 0.0, 0, 20);
     plant[c].traj = new(0.0, 500.0, 98.0 / L1Wavelength, BoostJerk / L1Wavelength);
-    source.base_hz = 200.0;
-    source.latency_s = 0.01;
+    truth = new(plant[c].traj, 200.0);
+    source = new(truth, c, 0.02, 0.01, PlantSeed + 41);
     source.freq_sigma_hz = 0.2;
-    source.rate_sigma_hzps = 2.0;
-    records = source.schedule(plant[c], plant[c].start_index + 10 * plant[c].samples_per_epoch + 39,
+    source.rate_sigma_hz_s = 2.0;
+    records = schedule_source(plant[c], source, plant[c].start_index + 10 * plant[c].samples_per_epoch + 39,
                               plant[c].start_index + longint'(Epochs + 2) * longint'(plant[c].samples_per_epoch));
     // The loop word steps by the aiding term at the enable, by design
-    freq_step_limit = 100.0 + plant[c].traj.freq(0.01) - source.base_hz;
+    freq_step_limit = 100.0 + truth.doppler_hz(0.01);
     run_all(1, Epochs);
 
     adaptive_from = Epochs;

@@ -474,6 +474,8 @@ package trk_model_pkg;
     longint rate_word;
     longint n0;
     bit aid;
+    longint aid_freq_last;
+    longint aid_rate_last;
 
     // Events seen by the model
     int takes;
@@ -544,6 +546,8 @@ package trk_model_pkg;
       w = wide_t'({1'b0, cmd.code_freq}) <<< 16;
       n0 = longint'(cmd.start_index) - UpdateDelay;
       aid = 0;
+      aid_freq_last = 0;
+      aid_rate_last = 0;
       if (pending_valid && pending.t == 1 && pending.gen == gen && pending.mode == mode_cfg) begin
         if (pending.mode != active.mode) mode_changes++;
         active = pending;
@@ -764,7 +768,7 @@ package trk_model_pkg;
       wide_t f_minus, f_plus, r_plus, w_plus, p_plus, delta_f, term_tf, term_tr, term_uf;
       wide_t term_ur, term_dp, term_di, eps, word;
       wide_t f_now, r_now;
-      longint rate_now;
+      longint rate_run, rate_now;
       int theta_used;
       int states;
       longint elapsed = n_e - n0;
@@ -772,24 +776,25 @@ package trk_model_pkg;
       samples = longint'(32'(elapsed));
       if (samples > 64'd16777215) samples = 16777215;
 
-      // Rebase on a change of the aiding state. The dump's term already holds the aiding
-      // rate integrated up to n_e, so the propagation below still runs at the old R, and
-      // R itself follows the bank's fold only for the intervals after this one.
+      // Rebase on a change of the aiding state. On an enable the dump's term already holds the
+      // aiding rate integrated up to n_e, so the interval runs at the old R. A dump after a
+      // disable carries zero terms, so the move back takes those of the previous interval's last
+      // dump and runs the interval at the rebased R, which integrates the rest.
       f_now = f;
       r_now = r;
+      rate_run = rate_word;
       rate_now = rate_word;
-      if (aid_on != aid) begin
-        if (aid_on) begin
-          f_now = f_now - (wide_t'(aid_freq) <<< 16);
-          r_now = r_now - (wide_t'(aid_rate) <<< 16);
-          rate_now = rate_word - aid_rate;
-        end else begin
-          f_now = f_now + (wide_t'(aid_freq) <<< 16);
-          r_now = r_now + (wide_t'(aid_rate) <<< 16);
-          rate_now = rate_word + aid_rate;
-        end
+      if (aid_on && !aid) begin
+        f_now = f_now - (wide_t'(aid_freq) <<< 16);
+        r_now = r_now - (wide_t'(aid_rate) <<< 16);
+        rate_now = longint'($signed(32'(rate_word - aid_rate)));
+      end else if (!aid_on && aid) begin
+        f_now = f_now + (wide_t'(aid_freq_last) <<< 16);
+        r_now = r_now + (wide_t'(aid_rate_last) <<< 16);
+        rate_run = longint'($signed(32'(rate_word + aid_rate_last)));
+        rate_now = rate_run;
       end
-      f_minus = sat(f_now + ((wide_t'(rate_word) * wide_t'(samples)) <<< 6), 64);
+      f_minus = sat(f_now + ((wide_t'(rate_run) * wide_t'(samples)) <<< 6), 64);
 
       if (!set.enable) begin
         if (commit) begin
@@ -798,6 +803,8 @@ package trk_model_pkg;
           rate_word = rate_now;
           n0 = n_e;
           aid = aid_on;
+          aid_freq_last = aid_freq;
+          aid_rate_last = aid_rate;
         end
         carr_freq = 0;
         carr_rate = 0;
@@ -836,6 +843,8 @@ package trk_model_pkg;
         w = w_plus;
         n0 = n_e;
         aid = aid_on;
+        aid_freq_last = aid_freq;
+        aid_rate_last = aid_rate;
       end
     endfunction
 

@@ -3,6 +3,8 @@ package trk_plant_pkg;
 
   import lgn_pkg::*;
 
+  `include "lgn_dv_aiding.svh"
+
   localparam real Pi = 3.14159265358979323846;
   localparam real SampleRate = 48.0e6;
   localparam real Two48 = 281474976710656.0;
@@ -247,14 +249,12 @@ package trk_plant_pkg;
     logic [CodeFreqW-1:0] code_freq_word;
     real code_rate;
 
-    // Aiding state as the bank holds it. The term is A58 = aid_a58 + aid_ra (n - aid_base) in
-    // 2^-58 cycles/sample. With aid_off_clears set a disable clears A and Ra, else they keep
-    // integrating while ON is clear and the dumps go on carrying them.
+    // Aiding state as the bank holds it, the term being aid_a58 + aid_ra (n - aid_base) in
+    // 2^-58 cycles/sample
     bit aid_on;
     longint aid_base;
     longint aid_a58;
     longint aid_ra;
-    bit aid_off_clears;
     aid_event_t aid_queue[$];
     aid_fold_t folds[$];
     update_record_t update_log[$];
@@ -310,7 +310,6 @@ package trk_plant_pkg;
       aid_base = 0;
       aid_a58 = 0;
       aid_ra = 0;
-      aid_off_clears = 1;
       aid_stale_updates = 0;
       data_sec_true_offset = 0;
       pilot_sec_true_offset = 0;
@@ -539,8 +538,8 @@ package trk_plant_pkg;
         carr_freq_word += CarrFreqW'(a58_now >>> 10);
         carr_rate_word += CarrRateW'(aid_ra);
         aid_base = at;
-        aid_a58 = aid_off_clears ? 0 : a58_now;
-        if (aid_off_clears) aid_ra = 0;
+        aid_a58 = 0;
+        aid_ra = 0;
       end
       if (aid_on || command.terms.on) begin
         push_segment(at, fold.freq_after, fold.rate_after);
@@ -791,62 +790,52 @@ package trk_plant_pkg;
     endfunction
   endclass
 
-  // Inertial aiding source for one channel: line-of-sight Doppler, rate and jerk taken from the
-  // trajectory, measured latency_s before the record reaches the bank, every period_s, with
-  // Gaussian noise. base_hz is the part of the carrier that aiding does not see (the receiver's
-  // own clock, say).
-  class trk_aid_source;
-    real period_s;
-    real latency_s;
-    real freq_sigma_hz;
-    real rate_sigma_hzps;
+  // Line-of-sight truth of a plant's trajectory for the aiding source, less the part of the
+  // carrier that aiding does not see (the receiver's own clock, say)
+  class trk_los_truth extends lgn_los_truth;
+    trk_trajectory traj;
     real base_hz;
-    bit rate_only;
-    trk_random rng;
 
-    function new(longint unsigned seed);
-      rng = new(seed);
-      period_s = 0.02;
-      latency_s = 0.0;
-      freq_sigma_hz = 0.0;
-      rate_sigma_hzps = 0.0;
-      base_hz = 0.0;
-      rate_only = 0;
+    function new(trk_trajectory traj, real base_hz);
+      this.traj = traj;
+      this.base_hz = base_hz;
     endfunction
 
-    // Record that the bank takes at sample at
-    function aid_terms_t terms_at(trk_trajectory traj, real time_s);
-      aid_terms_t terms;
-      real freq = traj.freq(time_s) - base_hz + freq_sigma_hz * rng.gaussian();
-      real rate = traj.rate(time_s) + rate_sigma_hzps * rng.gaussian();
-      terms.on = 1'b1;
-      terms.freq = rate_only ? '0 : AidFreqW'(longint'(freq / SampleRate * Two48));
-      terms.rate = AidRateW'(longint'(rate / (SampleRate * SampleRate) * Two58));
-      return terms;
+    virtual function real doppler_hz(real time_s);
+      return traj.freq(time_s) - base_hz;
     endfunction
 
-    function logic [AidJerkW-1:0] jerk_at(trk_trajectory traj, real time_s);
-      real jerk = traj.jerk(time_s) * L1Wavelength;
-      if (jerk < 0.0) jerk = -jerk;
-      return AidJerkW'(longint'(jerk * 256.0 + 0.5));
+    virtual function real rate_hz_s(real time_s);
+      return traj.rate(time_s);
     endfunction
 
-    // Records from sample first up to, not including, sample stop
-    function int schedule(trk_channel_plant plant, longint first, longint stop);
-      longint step = longint'(period_s * SampleRate);
-      int count = 0;
-      for (longint at = first; at < stop; at += step) begin
-        real measured = plant.sample_time(at) - latency_s;
-        plant.schedule_aid(at, terms_at(plant.traj, measured), jerk_at(plant.traj, measured));
-        count++;
-      end
-      return count;
-    endfunction
-
-    function void schedule_off(trk_channel_plant plant, longint at);
-      aid_terms_t terms = '0;
-      plant.schedule_aid(at, terms, '0);
+    virtual function real jerk_m_s3(real time_s);
+      return traj.jerk(time_s) * L1Wavelength;
     endfunction
   endclass
+
+  // Records of a source that the bank takes from sample first up to, not including, sample
+  // stop, one every source period. The record taken at a sample was measured the source's
+  // latency earlier. With rate_only the frequency term is sent as zero.
+  function automatic int schedule_source(trk_channel_plant plant, lgn_aid_source source,
+                                         longint first, longint stop, bit rate_only = 0);
+    longint step = longint'(source.period_s * SampleRate);
+    int count = 0;
+    for (longint at = first; at < stop; at += step) begin
+      lgn_aid_record record = source.measure(plant.sample_time(at) - source.latency_s);
+      aid_terms_t terms;
+      terms.on = record.on;
+      terms.freq = rate_only ? '0 : AidFreqW'(record.freq);
+      terms.rate = AidRateW'(record.rate);
+      plant.schedule_aid(at, terms, AidJerkW'(record.jerk));
+      count++;
+    end
+    return count;
+  endfunction
+
+  function automatic void schedule_off(trk_channel_plant plant, longint at);
+    aid_terms_t terms = '0;
+    plant.schedule_aid(at, terms, '0);
+  endfunction
 
 endpackage
