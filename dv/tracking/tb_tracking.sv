@@ -478,8 +478,8 @@ module tb_tracking;
   // Estimator commit of an open-loop interval, which sends nothing
   function automatic void commit_open(int c, pending_check_t entry);
     longint unused_freq, unused_rate, unused_code;
-    model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, entry.aid_rate, 0, 0, 0, 1,
-                      unused_freq, unused_rate, unused_code);
+    model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, entry.aid_rate, 0, 0,
+                      0, 1, unused_freq, unused_rate, unused_code);
   endfunction
 
   function automatic bit awaiting_update(int c);
@@ -586,12 +586,12 @@ module tb_tracking;
       foreach (nus[b]) begin
         foreach (codes[k]) begin
           if (matched) continue;
-          model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, entry.aid_rate, thetas[a],
-                            nus[b], codes[k], 0, want_freq, want_rate, want_code);
+          model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, entry.aid_rate,
+                            thetas[a], nus[b], codes[k], 0, want_freq, want_rate, want_code);
           if (want_freq == got_freq && want_rate == got_rate && want_code == got_code) begin
             matched = 1;
-            model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, entry.aid_rate, thetas[a],
-                              nus[b], codes[k], 1, want_freq, want_rate, want_code);
+            model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, entry.aid_rate,
+                              thetas[a], nus[b], codes[k], 1, want_freq, want_rate, want_code);
             matched_phase[c] = thetas[a];
             matched_freq[c] = nus[b];
           end
@@ -600,8 +600,8 @@ module tb_tracking;
     end
     if (!matched) begin
       update_mismatches++;
-      model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, entry.aid_rate, thetas[0], nus[0],
-                        codes[0], 1, want_freq, want_rate, want_code);
+      model[c].estimate(entry.pred, entry.n_e, entry.aid_on, entry.aid_freq, entry.aid_rate,
+                        thetas[0], nus[0], codes[0], 1, want_freq, want_rate, want_code);
       matched_phase[c] = thetas[0];
       matched_freq[c] = nus[0];
     end
