@@ -130,6 +130,8 @@ module lgn_core
   logic [NumChannels-1:0][LockStatusW-1:0] lock_status;
   logic [NumBanks-1:0] bank_dump_valid;
   epoch_dump_t [NumBanks-1:0] bank_dump;
+  logic [NumBanks-1:0] bank_capture_valid;
+  capture_t [NumBanks-1:0] bank_capture;
   logic [NumBanks-1:0] update_late;
   logic [NumBanks-1:0] update_stale;
   logic [NumBanks-1:0] start_late;
@@ -156,6 +158,20 @@ module lgn_core
 
   // Measurements
   logic [NumIrq-1:0] meas_irq;
+
+  // Aiding and handover
+  logic aid_valid;
+  aid_req_t aid_req;
+  logic aid_ready;
+  logic aid_accept;
+  logic aid_drop;
+  logic aid_jerk_valid;
+  lgn_track_pkg::aid_jerk_t aid_jerk;
+  logic capture_valid;
+  capture_t capture;
+  chan_t sync_chan;
+  sync_view_t sync_view;
+  logic handover_refused;
 
   // Host
   reg_req_t [NumRegPorts-1:0] unit_req;
@@ -302,33 +318,44 @@ module lgn_core
     lgn_corr_bank #(
         .BankIndex(k)
     ) u_corr_bank (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_n),
-        .bus_i         (bank_bus_q[k]),
-        .slot_i        (bank_slot_q[k]),
-        .slot_valid_i  (bank_slot_valid_q[k]),
-        .cfg_req_i     (bank_cfg_req_q[k]),
-        .cfg_rsp_o     (bank_cfg_rsp[k]),
-        .band_if_i     (band_if),
-        .cmd_valid_i   (bank_cmd_valid_q[k]),
-        .cmd_i         (bank_cmd_q[k]),
-        .update_valid_i(bank_update_valid_q[k]),
-        .update_i      (bank_update_q[k]),
-        .meas_latch_i  (bank_latch_q[k]),
-        .lock_status_i (lock_status_pad[k*SlotsPerBank+:SlotsPerBank]),
-        .shadow_o      (shadow_pad[k*SlotsPerBank+:SlotsPerBank]),
-        .status_o      (status_pad[k*SlotsPerBank+:SlotsPerBank]),
-        .dump_valid_o  (bank_dump_valid[k]),
-        .dump_o        (bank_dump[k]),
-        .cram_req_o    (cram_req[k]),
-        .cram_read_o   (cram_read[k]),
-        .cram_gnt_i    (cram_gnt[k]),
-        .cram_rvalid_i (cram_rvalid[k]),
-        .cram_rdata_i  (cram_rdata),
-        .update_late_o (update_late[k]),
-        .update_stale_o(update_stale[k]),
-        .start_late_o  (start_late[k])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .bus_i          (bank_bus_q[k]),
+        .slot_i         (bank_slot_q[k]),
+        .slot_valid_i   (bank_slot_valid_q[k]),
+        .cfg_req_i      (bank_cfg_req_q[k]),
+        .cfg_rsp_o      (bank_cfg_rsp[k]),
+        .band_if_i      (band_if),
+        .cmd_valid_i    (bank_cmd_valid_q[k]),
+        .cmd_i          (bank_cmd_q[k]),
+        .update_valid_i (bank_update_valid_q[k]),
+        .update_i       (bank_update_q[k]),
+        .meas_latch_i   (bank_latch_q[k]),
+        .lock_status_i  (lock_status_pad[k*SlotsPerBank+:SlotsPerBank]),
+        .shadow_o       (shadow_pad[k*SlotsPerBank+:SlotsPerBank]),
+        .status_o       (status_pad[k*SlotsPerBank+:SlotsPerBank]),
+        .dump_valid_o   (bank_dump_valid[k]),
+        .dump_o         (bank_dump[k]),
+        .capture_valid_o(bank_capture_valid[k]),
+        .capture_o      (bank_capture[k]),
+        .cram_req_o     (cram_req[k]),
+        .cram_read_o    (cram_read[k]),
+        .cram_gnt_i     (cram_gnt[k]),
+        .cram_rvalid_i  (cram_rvalid[k]),
+        .cram_rdata_i   (cram_rdata),
+        .update_late_o  (update_late[k]),
+        .update_stale_o (update_stale[k]),
+        .start_late_o   (start_late[k])
     );
+  end
+
+  // Handover captures, at most one bank answers in a cycle
+  always_comb begin
+    capture_valid = |bank_capture_valid;
+    capture = '0;
+    for (int unsigned k = 0; k < NumBanks; k++) begin
+      if (bank_capture_valid[k]) capture = capture | bank_capture[k];
+    end
   end
 
   lgn_code_ram #(
@@ -380,11 +407,13 @@ module lgn_core
       .dump_ready_o    (dump_ready),
       .cmd_valid_i     (cmd_valid),
       .cmd_i           (cmd),
-      .aid_jerk_valid_i(1'b0),
-      .aid_jerk_i      ('0),
+      .aid_jerk_valid_i(aid_jerk_valid),
+      .aid_jerk_i      (aid_jerk),
       .update_valid_o  (update_valid),
       .update_o        (update),
       .lock_status_o   (lock_status),
+      .sync_chan_i     (sync_chan),
+      .sync_view_o     (sync_view),
       .reg_req_i       (unit_req[PortTracking]),
       .reg_rsp_o       (unit_rsp[PortTracking]),
       .stale_dump_o    (stale_dump),
@@ -440,8 +469,52 @@ module lgn_core
       .cfg_rsp_i  (cfg_rsp),
       .cmd_valid_o(cmd_valid),
       .cmd_o      (cmd),
-      .status_i   (status_pad[NumChannels-1:0])
+      .status_i   (status_pad[NumChannels-1:0]),
+      .band_if_i  (band_if),
+      .aid_valid_i(aid_valid),
+      .aid_i      (aid_req),
+      .aid_ready_o(aid_ready),
+      .aid_accept_o(aid_accept),
+      .aid_drop_o (aid_drop),
+      .aid_jerk_valid_o(aid_jerk_valid),
+      .aid_jerk_o (aid_jerk),
+      .capture_valid_i(capture_valid),
+      .capture_i  (capture),
+      .sync_chan_o(sync_chan),
+      .sync_view_i(sync_view),
+      .handover_refused_o(handover_refused)
   );
+
+  // Aiding stream, full build only. The compact build refuses the aiding region in
+  // the register block.
+  if (HasAiding) begin : g_aid
+    lgn_aid_rx u_aid_rx (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .s_axis_tdata_i (s_axis_aid_tdata_i),
+        .s_axis_tvalid_i(s_axis_aid_tvalid_i),
+        .s_axis_tready_o(s_axis_aid_tready_o),
+        .s_axis_tlast_i (s_axis_aid_tlast_i),
+        .aid_valid_o    (aid_valid),
+        .aid_o          (aid_req),
+        .aid_ready_i    (aid_ready),
+        .accept_i       (aid_accept),
+        .idle_drop_i    (aid_drop),
+        .reg_req_i      (unit_req[PortAid]),
+        .reg_rsp_o      (unit_rsp[PortAid])
+    );
+  end else begin : g_no_aid
+    reg_req_t unused_aid_req;
+    logic unused_aid;
+
+    assign unused_aid_req = unit_req[PortAid];
+    assign unused_aid = ^{s_axis_aid_tdata_i, s_axis_aid_tvalid_i, s_axis_aid_tlast_i, aid_ready,
+                          aid_accept};
+    assign unit_rsp[PortAid] = '0;
+    assign s_axis_aid_tready_o = 1'b0;
+    assign aid_valid = 1'b0;
+    assign aid_req = '0;
+  end
 
   // Interrupt events and counter increments, registered once near the sources
   always_comb begin
@@ -457,6 +530,8 @@ module lgn_core
     irq_event_d[IrqGainLimit] = gain_limit;
     irq_event_d[IrqLockEvent] = lock_event;
     irq_event_d[IrqNotch] = |notch_event;
+    irq_event_d[IrqAidDrop] = aid_drop;
+    irq_event_d[IrqHandoverRefused] = handover_refused;
 
     count_inc_d = '0;
     count_inc_d[CountSampleTiming] = CountIncW'(timing_error);
@@ -572,13 +647,11 @@ module lgn_core
     assign s_apb_pslverr_o = 1'b0;
   end
 
-  // The aiding unit is not built: its stream is refused and its records ignored
-  assign s_axis_aid_tready_o = 1'b0;
-
   `LGN_ASSERT(a_cond_aligned, cond_valid == {NumBands{cond_valid[0]}}, clk_i, rst_n)
   `LGN_ASSERT_NEVER(a_cmd_update_chan, cmd_valid && (32'(cmd.chan) >= NumChannels), clk_i, rst_n)
   `LGN_ASSERT_NEVER(a_update_chan, update_valid && (32'(update.chan) >= NumChannels), clk_i, rst_n)
   `LGN_ASSERT_KNOWN(a_broadcast_known, {cmd_valid, update_valid, dump_valid}, clk_i, rst_n)
+  `LGN_ASSERT(a_one_capture, $onehot0(bank_capture_valid), clk_i, rst_n)
   `LGN_ASSERT_STABLE(a_dump_stable, dump_valid, dump_ready, dump, clk_i, rst_n)
 
 endmodule

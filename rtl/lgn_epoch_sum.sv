@@ -12,7 +12,8 @@ module lgn_epoch_sum
   import lgn_track_pkg::*;
 #(
     parameter int unsigned NumChannels = 64,
-    localparam int unsigned AddrW = $clog2(NumChannels)
+    localparam int unsigned AddrW = $clog2(NumChannels),
+    localparam int unsigned Slots = 2 ** AddrW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,8 +27,8 @@ module lgn_epoch_sum
     input  gen_t  start_gen_i,
     output logic  start_ready_o,
 
-    input gen_t       [NumChannels-1:0] gen_i,
-    input logic       [NumChannels-1:0] running_i,
+    input gen_t       [      Slots-1:0] gen_i,
+    input logic       [      Slots-1:0] running_i,
     input track_cfg_t [NumChannels-1:0] track_cfg_i,
 
     output logic                           pend_req_o,
@@ -53,8 +54,24 @@ module lgn_epoch_sum
 
     output logic        discrim_valid_o,
     output discrim_in_t discrim_o,
-    output interval_t   interval_o
+    output interval_t   interval_o,
+
+    output logic [NumChannels-1:0][BitPeriodW-1:0] wrap_offset_o
 );
+
+  // Reads by channel number see 2^AddrW entries, zero past the last channel
+  track_cfg_t [Slots-1:0] track_cfg_all;
+  logic [Slots-1:0] pend_valid_all;
+
+  for (genvar c = 0; c < Slots; c++) begin : g_slot
+    if (c < NumChannels) begin : g_channel
+      assign track_cfg_all[c]  = track_cfg_i[c];
+      assign pend_valid_all[c] = pend_valid_i[c];
+    end else begin : g_none
+      assign track_cfg_all[c]  = '0;
+      assign pend_valid_all[c] = '0;
+    end
+  end
 
   localparam int unsigned ShiftW = ScaleShiftW;
   localparam int unsigned HalfW = SumHalfW;
@@ -76,6 +93,7 @@ module lgn_epoch_sum
     logic [EpochW-1:0] epoch;
     logic aid_on;
     logic signed [AidFreqW-1:0] aid_freq;
+    logic signed [AidRateW-1:0] aid_rate;
     comp_dump_t comp;
     track_cfg_t tcfg;
     logic [BitPeriodW-1:0] remainder;
@@ -218,7 +236,7 @@ module lgn_epoch_sum
   always_comb begin
     track_cfg_t tcfg;
     comp_dump_t comp;
-    tcfg = track_cfg_i[item_chan[AddrW-1:0]];
+    tcfg = track_cfg_all[item_chan[AddrW-1:0]];
     comp = tcfg.pilot ? dump_i.pilot : dump_i.data;
     item_in = '{
         start: start_fire,
@@ -228,6 +246,7 @@ module lgn_epoch_sum
         epoch: dump_i.epoch,
         aid_on: dump_i.aid_on,
         aid_freq: dump_i.aid_freq,
+        aid_rate: dump_i.aid_rate,
         comp: comp,
         tcfg: tcfg,
         remainder: rem_steps('0, dump_i.epoch[EpochW-1:8], bit_period(tcfg.bit_period))
@@ -347,7 +366,7 @@ module lgn_epoch_sum
     boundary = item2_q.start || (!summing && last_of_period) || (summing && interval_end && last_of_period);
 
     // Pending gain set
-    pend_seen = item2_current && boundary && pend_valid_i[item2_q.chan[AddrW-1:0]];
+    pend_seen = item2_current && boundary && pend_valid_all[item2_q.chan[AddrW-1:0]];
     take = 1'b0;
     drop = DropNone;
     if (pend_seen) begin
@@ -441,6 +460,7 @@ module lgn_epoch_sum
           index: item2_q.index,
           aid_on: item2_q.aid_on,
           aid_freq: item2_q.aid_freq,
+          aid_rate: item2_q.aid_rate,
           set: row2_q.set
       };
       row3_q <= row3_d;
@@ -471,6 +491,16 @@ module lgn_epoch_sum
     half2_d.q = HalfW'(seg_total.q) - HalfW'(row3_q.half.q);
     if (ctrl3_q.seg_end) row4_d.half = '0;
   end
+
+  // Wrap offsets of the rows, for the sync view
+  logic [NumChannels-1:0][BitPeriodW-1:0] wrap_offset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wrap_offset_q <= '0;
+    else if (valid_q[3]) wrap_offset_q[item3_q.chan[AddrW-1:0]] <= row3_q.wrap_offset;
+  end
+
+  assign wrap_offset_o = wrap_offset_q;
 
   // Cycles 4 to 13: FLL halves, cross and dot, row write and discriminator request
   logic fll_row_we;
