@@ -58,6 +58,8 @@ module tb_tracking;
   logic lock_event;
   logic aid_jerk_valid = 1'b0;
   lgn_track_pkg::aid_jerk_t aid_jerk = '0;
+  chan_t sync_chan = '0;
+  sync_view_t sync_view;
 
   always #1.302ns clk = ~clk;
 
@@ -76,6 +78,8 @@ module tb_tracking;
       .update_valid_o (update_valid),
       .update_o       (update),
       .lock_status_o  (lock_status),
+      .sync_chan_i    (sync_chan),
+      .sync_view_o    (sync_view),
       .reg_req_i      (reg_req),
       .reg_rsp_o      (reg_rsp),
       .stale_dump_o   (stale_dump),
