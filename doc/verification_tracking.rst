@@ -282,19 +282,24 @@ noise-free where the table says so, else at the C/N0 given.
      - Model (rebase of the frequency and rate states), plant truth
      - Updates exact, rms phase below 15 deg in each window, exactly one
        update dropped per switch
-     - RESULT_AIDING
+     - Pass. RMS phase 2.64, 3.26 and 1.53 deg, 2 updates dropped, 600
+       updates exact
    * - ``tracking_aid_toggle_515``
      - 3-state PLL at BN = 18 Hz on a 515 Hz/s ramp, aiding from the
        source switched on and off (`Aiding`_)
      - Model, plant truth and logs
      - Updates exact, the aiding checks
-     - RESULT_TOGGLE
+     - Pass. 2,100 updates exact, worst phase 3.49, 4.05, 6.33, 1.74 and
+       4.75 deg (before, enable, aided, disable, after), no slip, 1 update
+       dropped, worst update step 6.05 Hz and 2.53 Hz/s
    * - ``tracking_aid_rate_only``
      - The same loop and ramp, aiding switched on with a pure rate term
        (`Aiding`_)
      - Model, plant truth and logs
      - Updates exact, the aiding checks, no rise of the worst phase
-     - RESULT_RATE
+     - Pass. 1,500 updates exact, worst phase 3.49 deg before and 2.86 deg
+       after the enable, no slip, 1 update dropped, worst update step
+       6.01 Hz and 0.84 Hz/s
    * - ``tracking_throughput``
      - 64 channels with aligned epochs, T = 1, 39 intervals each, mixed
        GPS C/A and L5, starts eight cycles apart
@@ -368,7 +373,9 @@ Not covered yet
 
 The C/N0 target is not run here. The aiding tests drive the plant's bank
 directly, so the aiding receiver, channel control and the L5 scaling are
-left to the top-level tests. The adaptive tests check the lock and gain units only through the
+left to the top-level tests. They also run only at T = 1 ms with the loop
+closed: a switch inside a longer interval, two switches in one interval and
+a switch while the loop is open are not run. The adaptive tests check the lock and gain units only through the
 plant's truth and the registers, with no model of either unit, and they run
 one channel each. No planted-fault (mutant) runs have been made against
 these tests yet.
@@ -426,9 +433,10 @@ aiding test:
        3-sigma rule-of-thumb threshold of a PLL in "Performance Comparisons
        Between FLL, PLL and a Novel FLL-Assisted-PLL Carrier Tracking Loop
        Under RF Interference Conditions" ("Rule-of-thumb PLL analysis"), so
-       a single epoch at that bound is well inside the pull-out. A missed
-       rebase of a 515 Hz/s rate needs about Ra / wn^2, nearly a cycle, at
-       BN = 18 Hz, and slips at once
+       a single epoch at that bound is well inside the pull-out. A missing
+       rate rebase leaves the loop a 515 Hz/s step, which at BN = 18 Hz
+       (wn = 22.9 rad/s) costs about Ra / wn^2, nearly a cycle, and slips
+       at once
    * - Slips
      - None. The phase error must stay within a quarter cycle of the half
        cycle it held at the start of the check window
@@ -465,6 +473,13 @@ twice. Besides the common checks, the worst phase error in the 200 epochs
 after the enable must stay within 5 deg of the worst in the 200 epochs
 before it, and one update is dropped.
 
+The figures of the aiding tests in the tables were measured with ``make
+test-sim``, run for the aiding rows alone on the merge that brought in the
+rate rebase. Against the earlier loop engine, which rebased the frequency
+state only, both tests fail as they should. In ``tracking_aid_rate_only`` the first
+update after the enable steps the total rate by 515 Hz/s, the phase error
+reaches 90 deg and the loop slips 453 half cycles in the following second.
+
 ``tracking_aid_boost`` runs the channel in adaptive operation (gain and
 lock units in the loop, ``tb_tracking_units.f``) under 98 m/s^2 and
 98 m/s^3 along the line of sight from the start, with aiding from the source
@@ -477,7 +492,9 @@ the second half below 15 deg (the 1-sigma threshold of the same rule),
 the worst phase and slips from the adaptive state on, one aided jerk per
 record taken, and ``GAIN_CHAN_QA``: the q_a of the last set must be the
 aided jerk's 98^2 T_prev E for a whole ``T_prev`` and equal the gain
-model's within the register's 16-bit mantissa.
+model's within the register's 16-bit mantissa. Because the enable falls in
+the pull-in, this test does not depend on the rate rebase, which the two
+host tests cover.
 
 Gain unit testbench
 -------------------
@@ -694,7 +711,10 @@ shows bit sync no interval of a data channel straddles a bit edge.
    * - ``tracking_aid_boost``
      - GPS C/A at 45 dB-Hz under 98 m/s^2 and 98 m/s^3 with aiding from
        the source from epoch 10, ``GAIN_JERK`` at 10 m/s^3 (`Aiding`_)
-     - RESULT_BOOST
+     - Pass. Pull-in, PLL start, adaptive from epoch 347, 2.13 deg rms and
+       7.78 deg worst over the second half, no slip, 200 aided jerks.
+       ``GAIN_CHAN_QA`` 9.6038 m^2/s^5 (98^2 x 1 ms, the model 9.6040),
+       where ``GAIN_JERK`` would give 0.1
    * - ``tracking_jitter_gain``
      - The 30 dB-Hz jitter run of ``tracking_jitter_30dbhz`` on a set that
        the gain unit made for a helper channel (3-state PIF, T = 20 ms, BN

@@ -423,6 +423,7 @@ package trk_plant_pkg;
     function void stop();
       running = 0;
       pending_valid = 0;
+      aid_queue.delete();
     endfunction
 
     function int nco_find(longint index);
@@ -552,7 +553,6 @@ package trk_plant_pkg;
     function void apply_update(longint at);
       update_record_t record;
       real freq, rate;
-      if (at > longint'(pending.apply_index)) late_updates++;
       record.at = at;
       record.aid_on = pending.aid_on;
       record.applied = (pending.aid_on == aid_on);
@@ -569,6 +569,7 @@ package trk_plant_pkg;
              + (aid_on ? real'(aid_term(at)) / Two58 : 0.0);
       rate = (pending_real ? pending_rate : real'(pending.carr_rate) / Two58)
              + (aid_on ? real'(aid_ra) / Two58 : 0.0);
+      if (at > longint'(pending.apply_index)) late_updates++;
       record.freq_step = freq - nco_freq(at);
       record.rate_step = rate - nco[nco_find(at)].rate;
       update_log.push_back(record);
