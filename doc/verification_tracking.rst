@@ -300,6 +300,14 @@ noise-free where the table says so, else at the C/N0 given.
      - Pass. 1,500 updates exact, worst phase 3.49 deg before and 2.86 deg
        after the enable, no slip, 1 update dropped, worst update step
        6.01 Hz and 0.84 Hz/s
+   * - ``tracking_aid_toggle_t20``
+     - The switches of ``tracking_aid_toggle_515`` inside 20 ms intervals
+       of a bit-synchronized loop (`Aiding`_)
+     - Model, plant truth and logs
+     - Updates exact, the aiding checks
+     - Pass. 104 updates exact, worst phase 12.23, 5.29, 14.01, 8.05 and
+       14.01 deg, no slip, no update dropped, worst update step 0.83 Hz and
+       3.21 Hz/s
    * - ``tracking_throughput``
      - 64 channels with aligned epochs, T = 1, 39 intervals each, mixed
        GPS C/A and L5, starts eight cycles apart
@@ -357,7 +365,7 @@ noise-free where the table says so, else at the C/N0 given.
      - Noise bandwidth of every gain set the tests program
      - ``check_bandwidth.py``
      - 3% of the set's BN
-     - Pass. 70 loops, +2.00% to +2.30%, the unscaled jerk sets are
+     - Pass. 77 loops, +2.00% to +2.30%, the unscaled jerk sets are
        reported (+3.75% at T = 1 ms, +287% at T = 20 ms)
    * - ``tracking_jitter_30dbhz``
      - 1-sigma phase jitter at 30 dB-Hz with 16 channels of GPS C/A and bit
@@ -373,9 +381,9 @@ Not covered yet
 
 The C/N0 target is not run here. The aiding tests drive the plant's bank
 directly, so the aiding receiver, channel control and the L5 scaling are
-left to the top-level tests. They also run only at T = 1 ms with the loop
-closed: a switch inside a longer interval, two switches in one interval and
-a switch while the loop is open are not run. The adaptive tests check the lock and gain units only through the
+left to the top-level tests. They also run only with the loop closed, and
+with at most one switch in an interval: two switches in one interval and a
+switch while the loop is open are not run. The adaptive tests check the lock and gain units only through the
 plant's truth and the registers, with no model of either unit, and they run
 one channel each. No planted-fault (mutant) runs have been made against
 these tests yet.
@@ -472,6 +480,15 @@ where it was, so only the rate rebase keeps the loop from seeing the ramp
 twice. Besides the common checks, the worst phase error in the 200 epochs
 after the enable must stay within 5 deg of the worst in the 200 epochs
 before it, and one update is dropped.
+
+``tracking_aid_toggle_t20`` runs the switches of
+``tracking_aid_toggle_515`` with bit sync and a 3-state PLL at BN = 10 Hz
+with a 2-state FLL assist at T = 20 ms. Aiding goes on five epochs into an
+interval and off seven epochs into one, so no update is dropped, and a
+record lands in every interval. The move back at the disable then uses
+terms that a record has changed since the previous interval's last dump,
+so the rule is off by that record's change, a fraction of a hertz, and the
+model follows the same rule.
 
 The figures of the aiding tests in the tables were measured with ``make
 test-sim``, run for the aiding rows alone on the merge that brought in the

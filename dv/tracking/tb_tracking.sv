@@ -375,6 +375,7 @@ module tb_tracking;
         end
         "jitter_30dbhz": return host_design(20, 1.0e-3, 1, 3, 10.0, 0, 0.0, 20);
         "aid_toggle_515", "aid_rate_only": return host_design(1, 1.0e-3, 1, 3, 18.0, 0, 0.0, 1);
+        "aid_toggle_t20": return host_design(20, 1.0e-3, 1, 3, 10.0, 2, 4.0, 20);
       "lost_epochs": begin
         if (k == 0) return test_plan("loop_forms", 2, assist_states, assist_bw);
         if (k == 1) return test_plan("t_change", 2, assist_states, assist_bw);
@@ -1693,7 +1694,8 @@ module tb_tracking;
   task automatic test_bandwidth();
     string tests[$] = '{"loop_forms", "jerk_1ms", "jerk_1ms_host", "jerk_20ms", "false_lock",
                         "fll_pullin", "t_change", "restart", "throughput", "reentry", "lost_epochs",
-                        "jitter_30dbhz", "l5_data_host", "aid_toggle_515", "aid_rate_only"};
+                        "jitter_30dbhz", "l5_data_host", "aid_toggle_515", "aid_rate_only",
+                        "aid_toggle_t20"};
     int rc;
     int fd;
     if (gain_file == "") gain_file = "tracking_gain_sets.txt";
@@ -1789,6 +1791,7 @@ module tb_tracking;
       "aiding": fork test_aiding(); join
       "aid_toggle_515": fork test_aid_toggle_515(); join
       "aid_rate_only": fork test_aid_rate_only(); join
+      "aid_toggle_t20": fork test_aid_toggle_t20(); join
       "aid_boost": fork test_aid_boost(); join
       "bandwidth": fork test_bandwidth(); join
       "jitter_30dbhz": fork test_jitter(); join

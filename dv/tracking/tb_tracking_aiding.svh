@@ -271,3 +271,57 @@
              qa, qa_model, ratio);
     adaptive_report();
   endtask
+
+  // The same switches inside 20 ms intervals of a bit-synchronized loop. Neither falls within
+  // 80 samples of an interval's end, so no update is dropped, and a record lands in every
+  // interval, so the terms move between the interval before the disable and the disable.
+  task automatic test_aid_toggle_t20();
+    localparam int Settle = 500;
+    localparam int Aided = 1000;
+    localparam int After = 600;
+    int c = 0;
+    loop_design_t d = test_plans::test_plan("aid_toggle_t20", 0, assist_states, assist_bw);
+    trk_los_truth truth;
+    lgn_aid_source source;
+    longint enable_at, disable_at;
+    int records, slips, on_epoch, off_epoch;
+    real worst_freq, worst_rate;
+
+    configure(c, SignalGpsCa);
+    plant[c].set_cn0(45.0, 1);
+    plant[c].bit_offset = 0;
+    plant[c].traj = new(0.0, 1200.0, 515.0, 0.0);
+    truth = new(plant[c].traj, 200.0);
+    source = new(truth, c, 0.02, 0.005, PlantSeed + 53);
+    source.freq_sigma_hz = 0.2;
+    source.rate_sigma_hz_s = 2.0;
+    write_track_cfg(c, 0, 1, 1, 20, 0);
+    start_channel(c, 3000, 1.0, 0, 0);
+    load_design(c, d, int'(generation[c]));
+    run_epochs(c, Settle + 1);
+    run_plant();
+
+    // Five epochs and a few samples into an interval
+    enable_at = plant[c].next_first + 5 * longint'(plant[c].samples_per_epoch) + 123;
+    disable_at = enable_at + longint'(Aided) * longint'(plant[c].samples_per_epoch) + 2 * 48000 + 7000;
+    records = schedule_source(plant[c], source, enable_at, disable_at - 100);
+    schedule_off(plant[c], disable_at);
+    on_epoch = epoch_of_sample(c, enable_at);
+    off_epoch = epoch_of_sample(c, disable_at);
+    run_epochs(c, Aided + After);
+    run_plant();
+
+    check(model[c].active.t == 20, $sformatf("active T %0d, expected 20", model[c].active.t));
+    check_phase_window(c, "before aiding", Settle - 200, on_epoch - 1);
+    check_phase_window(c, "around the enable", on_epoch, on_epoch + 100);
+    check_phase_window(c, "aided", on_epoch + 101, off_epoch - 1);
+    check_phase_window(c, "around the disable", off_epoch, off_epoch + 100);
+    check_phase_window(c, "after aiding", off_epoch + 101, phase_trace[c].size() - 1);
+    slips = count_slips(c, Settle - 200, phase_trace[c].size() - 1);
+    check(slips == 0, $sformatf("%0d half-cycle slips", slips));
+    check_continuity(c, Settle - 200, worst_freq, worst_rate);
+    check(plant[c].aid_stale_updates == 0 && predicted_stale(c) == 0,
+          $sformatf("%0d updates dropped by aiding state, the rule gives 0", plant[c].aid_stale_updates));
+    $display("aid_toggle_t20: %0d records, on at epoch %0d, off at epoch %0d, %0d slips, %0d updates dropped, worst update step %0.3f Hz and %0.3f Hz/s",
+             records, on_epoch, off_epoch, slips, plant[c].aid_stale_updates, worst_freq, worst_rate);
+  endtask

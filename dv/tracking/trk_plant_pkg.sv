@@ -485,7 +485,7 @@ package trk_plant_pkg;
       return aid_a58 + aid_ra * (index - aid_base);
     endfunction
 
-    // Commands are kept in sample order; one for a sample already passed takes the next one
+    // Commands are kept in sample order, and one for a sample already passed takes the next one
     function void schedule_aid(longint at, aid_terms_t terms, logic [AidJerkW-1:0] jerk);
       aid_event_t event_word;
       int k = aid_queue.size();
