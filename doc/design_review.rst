@@ -90,7 +90,8 @@ First review
        ``tracking_aid_toggle_515`` switches aiding from the source on and
        off under a 515 Hz/s ramp inside tracking, with a plant that folds as
        the bank must, and checks phase, slips, the totals at each fold and
-       the dropped updates
+       the dropped updates. ``tracking_aid_toggle_t20`` makes the same
+       switches inside 20 ms intervals
    * - R10
      - Re-entry to the PLL at the start-up values cannot hold a weak signal.
      - medium
