@@ -543,9 +543,9 @@ class lgn_chan_model;
   endfunction
 
   // Capture command that the bank takes before sample `from`
-  function void arm_capture(longint from);
+  function void arm_capture(longint from, gen_t cmd_gen);
     captured = null;
-    if (!running) begin
+    if (!running || cmd_gen != gen) begin
       captured = new();
       captured.running = 0;
       answer_handover();

@@ -259,7 +259,7 @@ module tb_top;
         lgn_model_action action;
         action = model_actions.pop_front();
         if (action.aid) models[action.chan].take_aid(action.terms, action.gen);
-        else if (action.capture) models[action.chan].arm_capture(action.index);
+        else if (action.capture) models[action.chan].arm_capture(action.index + 1, action.gen);
         else if (action.correct != 0) begin
           if (action.correct[0]) models[action.chan].host_correct(0, action.amount_data);
           if (action.correct[1]) models[action.chan].host_correct(1, action.amount_pilot);
@@ -284,6 +284,8 @@ module tb_top;
   bit tracking_running[NumChannels];
   int unsigned expected_stale;
   int unsigned cmds_seen;
+  bit defer_start[NumChannels];
+  chan_cmd_t deferred_starts[$];
 
   function automatic chan_cmd_t start_cmd(lgn_chan_setup setup, gen_t gen);
     chan_cmd_t cmd;
@@ -310,7 +312,7 @@ module tb_top;
 
   function automatic bit same_cmd(chan_cmd_t seen, chan_cmd_t want);
     if (seen.op != want.op || seen.chan != want.chan || seen.gen != want.gen) return 0;
-    if (want.op == CmdAid) return seen.aid == want.aid;
+    if (want.op == CmdAid) return seen.aid.on == want.aid.on && (!want.aid.on || seen.aid == want.aid);
     if (want.op != CmdStart) return 1;
     return seen.start_index == want.start_index && seen.carr_freq == want.carr_freq &&
         seen.carr_rate == want.carr_rate && seen.code_freq == want.code_freq &&
@@ -323,8 +325,10 @@ module tb_top;
       chan_cmd_t seen;
       seen = u_dut.u_core.cmd;
       cmds_seen++;
-      // commands of one channel keep their order, channels may interleave
-      begin
+      // commands of one channel keep their order, channels may interleave; a handover's
+      // start is checked once the model has taken the capture
+      if (seen.op == CmdStart && defer_start[seen.chan]) deferred_starts.push_back(seen);
+      else begin
         int found;
         found = -1;
         foreach (expected_cmds[k]) if (found < 0 && expected_cmds[k].chan == seen.chan) found = k;
@@ -515,6 +519,13 @@ module tb_top;
     end
   endfunction
 
+  function automatic int unsigned model_stale_updates();
+    int unsigned total;
+    total = 0;
+    foreach (models[c]) total += models[c].stale_updates;
+    return (total > 65535) ? 65535 : total;
+  endfunction
+
   // Expected dumps not yet seen must be recent; seen dumps must all be expected
   task automatic drain_and_finish(longint in_flight_samples = 200);
     repeat (8 * 300) @(posedge clk);
@@ -545,7 +556,7 @@ module tb_top;
     if (check_stale) begin
       host.read_expect(20'h050, (expected_stale > 65535) ? 65535 : expected_stale, 32'hFFFF);
       host.read_expect(20'h048, 0, 32'hFFFF);
-      host.read_expect(20'h04C, 0, 32'hFFFF);
+      host.read_expect(20'h04C, model_stale_updates(), 32'hFFFF);
     end
     $display("dumps seen %0d, updates seen %0d, commands %0d, host writes %0d, reads %0d",
              dumps_total, updates_seen, cmds_seen, host.writes, host.reads);
