@@ -357,7 +357,7 @@ task automatic test_aid_reset();
   reset_aid_counts();
   aid_stream.gap_chance = 0.5;
   for (int k = 0; k < 40; k++) send_aid(fixed_record(AidSpareChan, 1, real'(k), 0.0), 0, 0);
-  wait (aid_stream.records_taken >= 12);
+  while (aid_stream.records_taken < 12) @(posedge clk);
   @(posedge clk);
   before_reset = aid_stream.records_taken;
 
@@ -385,7 +385,7 @@ task automatic test_aid_reset();
   aid.tvalid = 1;
   @(posedge clk);
   results.check(aid.tready === 1'b0, "tready high in the first cycle after reset");
-  wait (aid_stream.records_taken >= 1);
+  while (aid_stream.records_taken < 1) @(posedge clk);
   first_taken = aid_stream.taken_cycle[0];
   $display("%0d records taken before the reset; first beat after reset taken on edge %0d after release",
            before_reset, first_taken - release_cycle);
