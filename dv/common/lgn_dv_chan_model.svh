@@ -312,6 +312,7 @@ class lgn_handover;
 
   bit answered;
   bit refused;
+  int unsigned retries;
   lgn_capture capture;
   lgn_chan_setup start;  // the target's start, once answered
   int phase;  // source epoch phase p, -1 without sync
@@ -328,6 +329,7 @@ class lgn_handover;
     bit_phase = 0;
     answered = 0;
     refused = 0;
+    retries = 0;
     phase = -1;
   endfunction
 
@@ -536,8 +538,13 @@ class lgn_chan_model;
     answer_handover();
   endfunction
 
+  // A capture of epoch count 0 or 1 is asked for again by channel control
   function void answer_handover();
     if (handover == null) return;
+    if (captured.running && (captured.epoch & 64'hFFFF) <= 1) begin
+      handover.retries++;
+      return;
+    end
     handover.take(captured);
     handover = null;
   endfunction

@@ -285,6 +285,7 @@ module tb_top;
   int unsigned expected_stale;
   int unsigned cmds_seen;
   bit defer_start[NumChannels];
+  bit capture_open[NumChannels];  // a handover's captures of this source, checked by count
   chan_cmd_t deferred_starts[$];
 
   function automatic chan_cmd_t start_cmd(lgn_chan_setup setup, gen_t gen);
@@ -328,6 +329,10 @@ module tb_top;
       // commands of one channel keep their order, channels may interleave; a handover's
       // start is checked once the model has taken the capture
       if (seen.op == CmdStart && defer_start[seen.chan]) deferred_starts.push_back(seen);
+      else if (seen.op == CmdCapture && capture_open[seen.chan])
+        results.check(seen.gen == generation[seen.chan], $sformatf(
+                      "capture of chan %0d gen %0d, expected gen %0d", seen.chan, seen.gen,
+                      generation[seen.chan]));
       else begin
         int found;
         found = -1;

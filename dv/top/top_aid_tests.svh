@@ -516,7 +516,8 @@ endfunction
 function automatic void aid_phase_sample(ref aid_phase_t p, input int c, input lgn_signal s);
   longint n;
   real error, unwrapped;
-  n = model_count - index_offset - 1;
+  // the model has processed up to n - 1, so its NCO holds the state of sample n
+  n = model_count - index_offset;
   if (n < p.from || !models[c].running) return;
   unwrapped = aid_true_phase(s, n) - nco_phase(models[c].cycles, models[c].theta);
   error = 360.0 * half_cycle_error(unwrapped);
@@ -641,9 +642,12 @@ task automatic test_aid_toggle();
   read_status(AidChan, value);
   results.check((value & StatusAidOn) != 0, $sformatf("STATUS 0x%08h with aiding on", value));
 
-  // off
+  // off, sent as an epoch's dump leaves the bank, so that the fold lands before that
+  // epoch's update and the update is dropped as stale
   aid_feed_on = 0;
   wait_stream_drained();
+  @(posedge clk iff (u_dut.u_core.dump_valid && u_dut.u_core.dump_ready &&
+                     u_dut.u_core.dump.chan == AidChan));
   send_aid(aid_source.off_record(), 0, 1);
   wait (aid_fold_index[AidChan].size() == aid_expect_accept);
   fold = aid_fold_index[AidChan][$];
@@ -663,6 +667,7 @@ task automatic test_aid_toggle();
   check_aid_counts();
   check_dump_count(AidChan, 120);
   $display("stale updates by the model's aiding state: %0d", models[AidChan].stale_updates);
+  results.check(models[AidChan].stale_updates >= 1, "no update was dropped at the disable fold");
 endtask
 
 // Target of a handover: L5 channel on the data component, with its own LFSR start states
@@ -684,12 +689,13 @@ function automatic lgn_chan_setup aid_l5_target(int c);
   return setup;
 endfunction
 
+int unsigned aid_handover_captures;
+
 // Handover write with the model's view of it; the model arms the target when it takes
 // the source's capture
 function automatic lgn_handover aid_expect_handover(int target, int source, longint offset,
                                                     int unsigned skip);
   lgn_handover h;
-  chan_cmd_t capture;
   h = new(programmed[target], models[target], generation[target] + 1);
   h.offset = offset;
   h.epoch_length = 1;
@@ -697,11 +703,8 @@ function automatic lgn_handover aid_expect_handover(int target, int source, long
   h.if_l1 = if_word[0];
   h.if_l5 = if_word[1];
   models[source].handover = h;
-  capture = '0;
-  capture.op = CmdCapture;
-  capture.chan = chan_t'(source);
-  capture.gen = generation[source];
-  expected_cmds.push_back(capture);
+  capture_open[source] = 1;
+  aid_handover_captures = aid_captures_seen;
   defer_start[target] = 1;
   return h;
 endfunction
@@ -716,8 +719,16 @@ task automatic aid_write_handover(int target, int source, longint offset, int un
 endtask
 
 // The handover's start against the model once the model has passed the capture
-task automatic aid_check_handover_start(lgn_handover h, int target);
+task automatic aid_check_captures(lgn_handover h, int source);
+  results.check(aid_captures_seen - aid_handover_captures == 1 + h.retries, $sformatf(
+                "%0d captures of chan %0d for one handover, the model asked %0d",
+                aid_captures_seen - aid_handover_captures, source, 1 + h.retries));
+  capture_open[source] = 0;
+endtask
+
+task automatic aid_check_handover_start(lgn_handover h, int target, int source);
   while (!h.answered) @(posedge clk);
+  aid_check_captures(h, source);
   results.check(!h.refused, "model refused the handover");
   if (h.refused) return;
   generation[target] = h.target_gen;
@@ -787,7 +798,7 @@ task automatic test_handover();
   read_status(AidL5Chan, value);
   results.check((value & StatusHandoverRefused) == 0, $sformatf(
                 "target STATUS 0x%08h right after the handover write", value));
-  aid_check_handover_start(h, AidL5Chan);
+  aid_check_handover_start(h, AidL5Chan, AidChan);
   read_status(AidL5Chan, value);
   results.check((value & (StatusHandoverBusy | StatusHandoverRefused)) == 0 &&
                 value[7:4] == generation[AidL5Chan], $sformatf(
@@ -921,7 +932,7 @@ task automatic test_handover_refused();
                 $sformatf("target STATUS 0x%08h with the handover in flight", value));
   aid_write_handover(second_target, AidChan, 3000, 0, resp);
   results.check(resp == AxiSlvErr, $sformatf("second handover in flight answered %0d", resp));
-  aid_check_handover_start(h, AidL5Chan);
+  aid_check_handover_start(h, AidL5Chan, AidChan);
   check_status(second_target, 0, generation[second_target]);
   host.read_expect(20'h010, 0, 32'h1 << IrqHandoverRefused);
   wait_index(h.start.start_index + 100);
@@ -936,6 +947,7 @@ task automatic test_handover_refused();
   results.check(resp == AxiOkay, $sformatf("handover answered %0d", resp));
   while (!h.answered) @(posedge clk);
   results.check(h.refused, "model took a capture of a stopped source");
+  aid_check_captures(h, AidChan);
   repeat (200) @(posedge clk);
   aid_check_refused(late_target, generation[late_target], "source stopped in the epoch");
   defer_start[late_target] = 0;
