@@ -47,9 +47,34 @@ sample strobe and these models from ``dv/common``:
        conditioning section gives them.
    * - Channel reference model
      - The arithmetic of the tracking channel section (NCOs, code
-       generators, wipe-off, taps, epochs, secondary codes, NCO updates),
-       one sample at a time, producing the expected dumps and the channel
-       state of chosen samples.
+       generators, wipe-off, taps, epochs, secondary codes, NCO updates,
+       aiding folds, the update drop by aiding state and the handover
+       capture), one sample at a time, producing the expected dumps and the
+       channel state of chosen samples. A handover object beside it turns
+       the source's capture into the target's start parameters.
+   * - Trajectory
+     - Closing distance along the line of sight with piecewise constant
+       jerk. A signal bound to it takes its carrier phase, Doppler and code
+       phase from it, scaled to its band (L5 at 115/154 of L1) and delayed
+       by an inter-band delay, so both bands of one satellite keep their
+       code epochs aligned.
+   * - Receiver oscillator
+     - Two-state clock with white and random-walk frequency noise, with the
+       h-parameters of the low- and high-quality oscillators of
+       "Generalized Carrier Tracking, Part II: Optimization and
+       Implementation", section V. It moves the carrier of both bands
+       together. No test turns it on yet.
+   * - Inertial aiding source
+     - Samples the trajectory's L1 Doppler, rate and jerk every record
+       period, adds white noise to Doppler and rate, and delivers each
+       record a programmed latency after its measurement, in the beat
+       format of the aiding stream. It needs nothing else from the
+       testbench, so the tracking testbench uses it too.
+   * - AXI4-Stream master
+     - Drives ``s_axis_aid``, holds each beat until it is taken, leaves
+       random gaps between beats, makes multi-beat and reserved-bit records,
+       and counts cycles with ``tready`` not low during reset and stalled
+       cycles.
    * - AXI4-Lite master
      - One read and one write in flight, AW and W sent with their own
        random delays, random B and R ready delays, response checking.
@@ -816,16 +841,130 @@ record is coming in (the record completes and stays readable), resets the
 FIFO with a record streaming in and another half read, and checks the
 empty, refused and reset cases of the registers.
 
+Aiding and handover tests
+-------------------------
+
+These tests drive the aiding stream from the AXI4-Stream master and check
+every epoch dump against the channel model, which now carries the bank's
+aiding state. The model learns on which sample an aiding or capture command
+lands from the command stream and the sample bus, as for host corrections:
+with the command on the core's command stream in cycle ``t``, the pass of
+the first sample ``n`` whose slot the bus shows from ``t + 1`` on takes it,
+an aiding command folds into the state of ``n + 1``, and a capture answers
+at the first prompt epoch that ends on ``n`` or later. The command itself
+(scaled terms, generation, the handover's start) is compared with the model
+and never taken from the block. Each test also reads the three aiding
+counters and expects the numbers of records it sent to running channels,
+to idle or armed ones and malformed ones.
+
+The closed-loop tests use the 63-chip C/A style code of ``top_closed_loop``
+(epoch 2,956 samples), the same PLL gain set (3-state PLL at ``BN`` = 1,000
+Hz with a 20 Hz FLL assist and a 20 Hz DLL) at 58 dB-Hz, and a signal on a
+trajectory. The L1 channel starts on the signal's exact carrier, rate, phase
+and code, so it is in lock from the first epoch. The phase error is the
+signal's phase minus the model's NCO phase every 250 samples, modulo half a
+cycle. A cycle slip shows as a move of the unwrapped difference of more
+than a quarter cycle from its first value. The bounds are those of
+``top_closed_loop``: 15 degrees rms and 45 degrees largest, well inside the
+90 degree pull-out of the two-quadrant discriminator, and 15 Hz of mean
+frequency error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - What it drives and checks
+     - Measured (``make test-sim``)
+   * - ``top_aid_idle``
+     - Records for an idle channel, an armed one (start far ahead) and a
+       stopped one are dropped, counted in ``AID_IDLE_COUNT`` and raise
+       ``AID_DROP`` and ``irq_o``. Records for running L1 and L5 channels
+       in open loop are sent as ``CmdAid`` with the terms scaled to the
+       band, turn on ``STATUS`` bit 10, and fold on, move and fold off the
+       aiding in every dump, whose aiding fields and taps must match
+       exactly
+     -
+   * - ``top_aid_malformed``
+     - 24 records with random gaps, of which two-beat, three-beat, bit 7
+       and bits [127:96] records are dropped and counted once each, and a
+       record whose first beat lacks ``tlast``. The good ones reach the
+       channel in order
+     -
+   * - ``top_aid_backpressure``
+     - 160 back-to-back records to an L1 and an L5 channel while the host
+       polls ``AID_STATUS``. ``tready`` must be low only with at least
+       eight records held (stream in minus commands out) and high with at
+       most ten, ``AID_STATUS`` full exactly at level 8, and every record
+       must come out once, in order per channel
+     - ``tready`` low 905 cycles, full in 76 of 77 level reads
+   * - ``top_aid_reset``
+     - Reset in mid-stream with records waiting: ``tready`` low in every
+       reset cycle, a record offered in the first cycle after reset is
+       taken on the fourth edge after the release, and the counters count
+       only the records taken after reset
+     - taken on edge 4
+   * - ``top_aid_boost``
+     - Aided tracking through 98 m/s^2 (515 Hz/s) and 98 m/s^3, the jerk
+       reversing after 6 ms, with the inertial source (0.5 ms records,
+       0.1 ms latency, 0.5 Hz and 2 Hz/s noise) on from 3 ms. Phase error,
+       no slip, aiding on in ``STATUS``, phase lock in ``LOCK_STATUS``
+     - 3.3 deg rms, 7.6 deg largest, 0.03 cycle carrier move, -0.9 Hz
+   * - ``top_aid_toggle``
+     - Review row S4: aiding turned on and off on a 515 Hz/s ramp. The
+       off record is sent as an epoch's dump leaves the bank, so the fold
+       lands before that epoch's update, which must be dropped as stale
+       (``STALE_UPDATE_COUNT`` against the model). A ``STATUS`` snapshot
+       after each fold must match the model's ``CARR_FREQ_NOW`` and phase.
+       Phase error and slips before, during and after aiding
+     - before 1.8 deg rms, aided 2.4 deg, after 5.5 deg (13.2 deg
+       largest), no slip, one stale update
+   * - ``top_handover``
+     - An L1 channel with data secondary sync (host correction of 0) hands
+       over to an L5 channel (data and pilot LFSR codes with their
+       secondary codes). The start on the command stream must equal the
+       model's (start index, carrier frequency and rate, code word, start
+       states, secondary indices), the target must claim phase lock, and at
+       the end its prompt must be within 0.1 chip of the L5 code and its
+       secondary index that of the signal's epoch
+     - see below
+   * - ``top_handover_refused``
+     - Refusals at once (idle source, L5 source, L1 target), SLVERR for an
+       unconfigured target and for the handover bit with a start, a second
+       handover while one is in flight (SLVERR, the first completes and
+       clears the refused flag), and a source stopped before the epoch the
+       capture waits for. A refusal must leave the target idle in its
+       generation and set ``STATUS`` bit 9 and the ``HANDOVER_REFUSED``
+       status bit, and send no start
+     -
+
+The handover offset puts the target's prompt on the L5 code at its start.
+The L5 epoch starts one inter-band delay (1.5 us, 72 samples) after the
+source's prompt epoch starts at the captured sample, and the target's VE
+at chip 0 is one chip ahead of its prompt. The test adds one whole epoch,
+so that the offset stays above the 32-sample minimum, which puts the start
+sample in the L5 prompt epoch with the source's own index. The secondary
+skip is therefore 0, although the offset spans one whole epoch, as the
+register's description would count it.
+
+Channel control asks for a second capture when the first has an epoch
+count of 0 or 1, and the model does the same.
+
 Not covered at the top level
 ----------------------------
 
-These parts of the specification have no top-level test yet: aiding and
-the aiding port, dump FIFO overflow after a restart close to an epoch end,
-counter saturation, events that meet a clearing write, and start and stop
-commands that meet an epoch end. Tracking arithmetic is checked by the tracking unit
+These parts of the specification have no top-level test yet: dump FIFO
+overflow after a restart close to an epoch end, counter saturation, events
+that meet a clearing write, and start and stop commands that meet an epoch
+end. Of aiding and the handover these are not covered: the jerk sent to
+tracking with each record, a record that meets a host command of its
+channel, the cancel of a handover by a host start or stop of its target, a
+handover whose epoch phase comes from tracking's bit sync or from a pilot,
+a source epoch of more than one L5 epoch (E1), and the aiding counters'
+saturation. The oscillator model is not used by any test yet. Tracking arithmetic is checked by the tracking unit
 testbench, not here. The top-level tests take the NCO updates that tracking
 sends as given and check how the banks apply them, except
-``top_closed_loop``, which also checks the loop's phase and frequency
+``top_closed_loop`` and the closed-loop aiding and handover tests, which also check the loop's phase and frequency
 against the signal.
 
 Measured targets

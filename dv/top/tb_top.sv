@@ -286,6 +286,7 @@ module tb_top;
   int unsigned cmds_seen;
   bit defer_start[NumChannels];
   bit capture_open[NumChannels];  // a handover's captures of this source, checked by count
+  gen_t capture_gen[NumChannels];
   chan_cmd_t deferred_starts[$];
 
   function automatic chan_cmd_t start_cmd(lgn_chan_setup setup, gen_t gen);
@@ -330,9 +331,9 @@ module tb_top;
       // start is checked once the model has taken the capture
       if (seen.op == CmdStart && defer_start[seen.chan]) deferred_starts.push_back(seen);
       else if (seen.op == CmdCapture && capture_open[seen.chan])
-        results.check(seen.gen == generation[seen.chan], $sformatf(
+        results.check(seen.gen == capture_gen[seen.chan], $sformatf(
                       "capture of chan %0d gen %0d, expected gen %0d", seen.chan, seen.gen,
-                      generation[seen.chan]));
+                      capture_gen[seen.chan]));
       else begin
         int found;
         found = -1;

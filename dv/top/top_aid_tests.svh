@@ -557,6 +557,18 @@ task automatic aid_track(ref aid_phase_t p, input int c, input lgn_signal s, inp
   end
 endtask
 
+// Prompt of a channel against its signal's code, in chips, from the model's state of the
+// sample it holds
+function automatic real aid_code_error(int c, lgn_signal s, int unsigned chips);
+  longint n;
+  real prompt, error;
+  n = model_count - index_offset;
+  prompt = real'(models[c].epoch_ve) * chips + real'(models[c].code_pos) / 281474976710656.0 -
+      real'(models[c].setup.very_early) / 8.0;
+  error = prompt - aid_true_code(s, n);
+  return error - chips * $floor(error / chips + 0.5);
+endfunction
+
 // Aided tracking through a boost: 98 m/s^2 and 98 m/s^3 along the line of sight, the
 // jerk reversing halfway, with the inertial source on from the third millisecond
 task automatic test_aid_boost();
@@ -704,6 +716,7 @@ function automatic lgn_handover aid_expect_handover(int target, int source, long
   h.if_l5 = if_word[1];
   models[source].handover = h;
   capture_open[source] = 1;
+  capture_gen[source] = generation[source];
   aid_handover_captures = aid_captures_seen;
   defer_start[target] = 1;
   return h;
@@ -786,7 +799,7 @@ task automatic test_handover();
   // one inter-band delay after the source's, and the VE at chip 0 is one chip ahead of
   // the prompt. One whole epoch later keeps the offset above the never-late minimum, and
   // the prompt epoch that holds the start sample is then the source's own, so no skip.
-  wait_index(start + longint'(30.0 * epoch_len));
+  wait_index(start + longint'(20.0 * epoch_len));
   shift = AidInterBandDelay * LgnSampleRate + epoch_samples(1, AidL5Chips) -
       real'(target.very_early) / 8.0 * LgnSampleRate / lgn_band_info::chip_hz[1];
   offset = longint'($floor(shift + 0.5));
@@ -807,12 +820,16 @@ task automatic test_handover();
 
   // both channels tracked against the truth
   aid_phase_clear(l1_phase, start + longint'(20.0 * epoch_len));
-  aid_phase_clear(l5_phase, handover_at + longint'(60.0 * epoch_len));
-  last = handover_at + longint'(130.0 * epoch_len);
+  aid_phase_clear(l5_phase, handover_at + longint'(40.0 * epoch_len));
+  last = handover_at + longint'(100.0 * epoch_len);
   while (raw_count - index_offset < last) begin
     wait_samples(250);
     aid_phase_sample(l1_phase, AidChan, aid_l1);
     aid_phase_sample(l5_phase, AidL5Chan, aid_l5);
+    if (models[AidL5Chan].running && models[AidL5Chan].processed % 29560 < 250)
+      $display("sample %0d: source prompt %0.4f L1 chips, target prompt %0.4f L5 chips off the code",
+               model_count - index_offset, aid_code_error(AidChan, aid_l1, AidCodeChips),
+               aid_code_error(AidL5Chan, aid_l5, AidL5Chips));
   end
   aid_phase_check(l1_phase, "handover source");
   aid_phase_check(l5_phase, "handover target");
@@ -820,14 +837,11 @@ task automatic test_handover();
   // code of the target's prompt against the L5 signal
   begin
     longint n;
-    real prompt, truth, error;
+    real truth, error;
     feed_models(raw_count - 1);
-    n = model_count - index_offset - 1;
-    prompt = real'(models[AidL5Chan].epoch_ve) * AidL5Chips +
-        real'(models[AidL5Chan].code_pos) / 281474976710656.0 - real'(target.very_early) / 8.0;
+    n = model_count - index_offset;
     truth = aid_true_code(aid_l5, n);
-    error = prompt - truth;
-    error -= AidL5Chips * $floor(error / AidL5Chips + 0.5);
+    error = aid_code_error(AidL5Chan, aid_l5, AidL5Chips);
     $display("target prompt %0.4f chips from the L5 code at sample %0d", error, n);
     results.check(magnitude(error) < AidCodeBound, $sformatf(
                   "target prompt %0.4f chips off the L5 code", error));
@@ -953,6 +967,7 @@ task automatic test_handover_refused();
   defer_start[late_target] = 0;
   results.check(deferred_starts.size() == 0, $sformatf(
                 "%0d starts for refused handovers", deferred_starts.size()));
+  wait_samples(20_000);
   check_dump_count(AidL5Chan, 8);
 endtask
 
