@@ -179,7 +179,8 @@ Second review
      - ``tracking_aid_rate_only`` (a pure rate term on a 515 Hz/s ramp) and
        ``tracking_aid_toggle_515`` check the rate rebase inside tracking,
        and ``tracking_aid_boost`` aided tracking under 98 m/s^3 with q_a
-       from the aided jerk
+       from the aided jerk. ``tracking_aid_open_loop`` checks the rate word
+       followed through switches while the loop is open
    * - S5
      - Zero aided jerk gives q_a = 0, the third Kalman gain decays to zero
        and a later rate error leaves a 20 degree standing phase error.

@@ -308,6 +308,13 @@ noise-free where the table says so, else at the C/N0 given.
      - Pass. 104 updates exact, worst phase 12.23, 5.29, 14.01, 8.05 and
        14.01 deg, no slip, no update dropped, worst update step 0.83 Hz and
        3.21 Hz/s
+   * - ``tracking_aid_open_loop``
+     - Aiding switched on (one channel) and on and off (another) while the
+       loop is open, then a closed-loop set loaded (`Aiding`_)
+     - Model, plant truth and logs
+     - Updates exact, the aiding checks after the loop closes
+     - Pass. 1,198 updates exact, worst phase 4.46 and 2.65 deg over the
+       last 300 epochs, no slip
    * - ``tracking_throughput``
      - 64 channels with aligned epochs, T = 1, 39 intervals each, mixed
        GPS C/A and L5, starts eight cycles apart
@@ -365,7 +372,7 @@ noise-free where the table says so, else at the C/N0 given.
      - Noise bandwidth of every gain set the tests program
      - ``check_bandwidth.py``
      - 3% of the set's BN
-     - Pass. 77 loops, +2.00% to +2.30%, the unscaled jerk sets are
+     - Pass. 79 loops, +2.00% to +2.30%, the unscaled jerk sets are
        reported (+3.75% at T = 1 ms, +287% at T = 20 ms)
    * - ``tracking_jitter_30dbhz``
      - 1-sigma phase jitter at 30 dB-Hz with 16 channels of GPS C/A and bit
@@ -381,9 +388,8 @@ Not covered yet
 
 The C/N0 target is not run here. The aiding tests drive the plant's bank
 directly, so the aiding receiver, channel control and the L5 scaling are
-left to the top-level tests. They also run only with the loop closed, and
-with at most one switch in an interval: two switches in one interval and a
-switch while the loop is open are not run. The adaptive tests check the lock and gain units only through the
+left to the top-level tests. They also make at most one switch in an
+interval, so two switches in one interval are not run. The adaptive tests check the lock and gain units only through the
 plant's truth and the registers, with no model of either unit, and they run
 one channel each. No planted-fault (mutant) runs have been made against
 these tests yet.
@@ -489,6 +495,15 @@ record lands in every interval. The move back at the disable then uses
 terms that a record has changed since the previous interval's last dump,
 so the rule is off by that record's change, a fraction of a hertz, and the
 model follows the same rule.
+
+``tracking_aid_open_loop`` switches aiding while no gain set is active,
+so the estimator must follow the bank's fold of the rate word on its own,
+with no update to correct it. One channel takes a record 50 epochs after
+its start, the other the same record and a disable 50 epochs later, and
+after 200 open epochs both take the 18 Hz set of ``tracking_aid_toggle_515``.
+The first updates then show the estimator's state, and every one of them
+must match the model. A model that leaves the rate word alone in an open
+interval mismatches all 1,198 of them.
 
 The figures of the aiding tests in the tables were measured with ``make
 test-sim``, run for the aiding rows alone on the merge that brought in the

@@ -374,7 +374,7 @@ module tb_tracking;
           return host_design(20, 1.0e-3, 1, 3, 5.0, 2, 2.0, 10);
         end
         "jitter_30dbhz": return host_design(20, 1.0e-3, 1, 3, 10.0, 0, 0.0, 20);
-        "aid_toggle_515", "aid_rate_only": return host_design(1, 1.0e-3, 1, 3, 18.0, 0, 0.0, 1);
+        "aid_toggle_515", "aid_rate_only", "aid_open_loop": return host_design(1, 1.0e-3, 1, 3, 18.0, 0, 0.0, 1);
         "aid_toggle_t20": return host_design(20, 1.0e-3, 1, 3, 10.0, 2, 4.0, 20);
       "lost_epochs": begin
         if (k == 0) return test_plan("loop_forms", 2, assist_states, assist_bw);
@@ -1695,7 +1695,7 @@ module tb_tracking;
     string tests[$] = '{"loop_forms", "jerk_1ms", "jerk_1ms_host", "jerk_20ms", "false_lock",
                         "fll_pullin", "t_change", "restart", "throughput", "reentry", "lost_epochs",
                         "jitter_30dbhz", "l5_data_host", "aid_toggle_515", "aid_rate_only",
-                        "aid_toggle_t20"};
+                        "aid_toggle_t20", "aid_open_loop"};
     int rc;
     int fd;
     if (gain_file == "") gain_file = "tracking_gain_sets.txt";
@@ -1792,6 +1792,7 @@ module tb_tracking;
       "aid_toggle_515": fork test_aid_toggle_515(); join
       "aid_rate_only": fork test_aid_rate_only(); join
       "aid_toggle_t20": fork test_aid_toggle_t20(); join
+      "aid_open_loop": fork test_aid_open_loop(); join
       "aid_boost": fork test_aid_boost(); join
       "bandwidth": fork test_bandwidth(); join
       "jitter_30dbhz": fork test_jitter(); join

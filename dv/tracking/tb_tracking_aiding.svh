@@ -325,3 +325,58 @@
     $display("aid_toggle_t20: %0d records, on at epoch %0d, off at epoch %0d, %0d slips, %0d updates dropped, worst update step %0.3f Hz and %0.3f Hz/s",
              records, on_epoch, off_epoch, slips, plant[c].aid_stale_updates, worst_freq, worst_rate);
   endtask
+
+  // Switches while the loop is open. No update is sent, so the estimator must follow the NCO's
+  // fold of the frequency and the rate on its own. Channel 0 is switched on, channel 1 on and
+  // off again, and both then take a closed-loop set, whose first updates show the estimator's
+  // state exactly.
+  task automatic test_aid_open_loop();
+    localparam int Open = 200;
+    localparam int Closed = 600;
+    loop_design_t d = test_plans::test_plan("aid_open_loop", 0, assist_states, assist_bw);
+    trk_los_truth truth[2];
+    lgn_aid_source source[2];
+    int slips[2];
+    int records;
+
+    for (int c = 0; c < 2; c++) begin
+      configure(c, SignalGpsCa);
+      plant[c].set_cn0(45.0, 1);
+      plant[c].traj = new(0.0, 1200.0 - 400.0 * c, 515.0, 0.0);
+      truth[c] = new(plant[c].traj, 200.0);
+      source[c] = new(truth[c], c, 0.02, 0.0, PlantSeed + 61 + c);
+      write_track_cfg(c, 0, 1, 0, 20, 0);
+      start_channel(c, 3000 + 13 * c, 0.0, 0, 0);
+      run_epochs(c, 51);
+    end
+    run_plant();
+
+    // One record each in the middle of an epoch, and the disable of channel 1 fifty epochs on
+    for (int c = 0; c < 2; c++) begin
+      longint at = plant[c].next_first + 20000;
+      records = schedule_source(plant[c], source[c], at, at + 1);
+      if (c == 1) schedule_off(plant[c], at + 50 * longint'(plant[c].samples_per_epoch));
+      run_epochs(c, Open);
+    end
+    run_plant();
+
+    for (int c = 0; c < 2; c++) begin
+      settle(c);
+      load_design(c, d, int'(generation[c]));
+      run_epochs(c, Closed);
+    end
+    run_plant();
+
+    for (int c = 0; c < 2; c++) begin
+      int last = phase_trace[c].size() - 1;
+      check(plant[c].aid_on == (c == 0), $sformatf("channel %0d aiding state %0d at the end", c, plant[c].aid_on));
+      check(plant[c].folds.size() == c + 1, $sformatf("channel %0d: %0d folds", c, plant[c].folds.size()));
+      check(plant[c].applied_updates > Closed - 10, $sformatf("channel %0d: %0d updates applied", c,
+                                                             plant[c].applied_updates));
+      check_phase_window(c, $sformatf("channel %0d closed", c), last - 300, last);
+      slips[c] = count_slips(c, last - 300, last);
+      check(slips[c] == 0, $sformatf("channel %0d: %0d half-cycle slips", c, slips[c]));
+    end
+    $display("aid_open_loop: %0d and %0d updates applied, %0d and %0d slips over the last 300 epochs",
+             plant[0].applied_updates, plant[1].applied_updates, slips[0], slips[1]);
+  endtask
