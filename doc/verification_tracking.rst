@@ -302,12 +302,13 @@ noise-free where the table says so, else at the C/N0 given.
        6.01 Hz and 0.84 Hz/s
    * - ``tracking_aid_toggle_t20``
      - The switches of ``tracking_aid_toggle_515`` inside 20 ms intervals
-       of a bit-synchronized loop (`Aiding`_)
+       of a bit-synchronized loop, and a second channel switched on and
+       off inside one interval (`Aiding`_)
      - Model, plant truth and logs
      - Updates exact, the aiding checks
-     - Pass. 104 updates exact, worst phase 12.23, 5.29, 14.01, 8.05 and
-       14.01 deg, no slip, no update dropped, worst update step 0.83 Hz and
-       3.21 Hz/s
+     - Pass. 208 updates exact, worst phase 12.23, 5.29, 14.01, 8.05 and
+       14.01 deg (channel 1 15.74 deg), no slip, no update dropped, worst
+       update step 0.83 Hz and 3.21 Hz/s
    * - ``tracking_aid_open_loop``
      - Aiding switched on (one channel) and on and off (another) while the
        loop is open, then a closed-loop set loaded (`Aiding`_)
@@ -388,8 +389,8 @@ Not covered yet
 
 The C/N0 target is not run here. The aiding tests drive the plant's bank
 directly, so the aiding receiver, channel control and the L5 scaling are
-left to the top-level tests. They also make at most one switch in an
-interval, so two switches in one interval are not run. The adaptive tests check the lock and gain units only through the
+left to the top-level tests. Two switches in one interval are run only
+as an enable and a disable, and only at T = 20 ms. The adaptive tests check the lock and gain units only through the
 plant's truth and the registers, with no model of either unit, and they run
 one channel each. No planted-fault (mutant) runs have been made against
 these tests yet.
@@ -494,7 +495,10 @@ interval and off seven epochs into one, so no update is dropped, and a
 record lands in every interval. The move back at the disable then uses
 terms that a record has changed since the previous interval's last dump,
 so the rule is off by that record's change, a fraction of a hertz, and the
-model follows the same rule.
+model follows the same rule. A second channel takes one record and a disable ten
+epochs later, inside the same interval. Its last dump shows aiding off, as
+the row does, so nothing is rebased, and the bank's two folds cancel in
+the loop words.
 
 ``tracking_aid_open_loop`` switches aiding while no gain set is active,
 so the estimator must follow the bank's fold of the rate word on its own,

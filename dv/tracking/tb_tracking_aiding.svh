@@ -275,55 +275,66 @@
   // The same switches inside 20 ms intervals of a bit-synchronized loop. Neither falls within
   // 80 samples of an interval's end, so no update is dropped, and a record lands in every
   // interval, so the terms move between the interval before the disable and the disable.
+  // Channel 1 is switched on and off again inside one interval, which its last dump never shows.
   task automatic test_aid_toggle_t20();
     localparam int Settle = 500;
     localparam int Aided = 1000;
     localparam int After = 600;
-    int c = 0;
     loop_design_t d = test_plans::test_plan("aid_toggle_t20", 0, assist_states, assist_bw);
-    trk_los_truth truth;
-    lgn_aid_source source;
+    trk_los_truth truth[2];
+    lgn_aid_source source[2];
     longint enable_at, disable_at;
-    int records, slips, on_epoch, off_epoch;
-    real worst_freq, worst_rate;
+    int records, on_epoch, off_epoch;
+    int slips[2];
+    real worst_freq[2], worst_rate[2];
 
-    configure(c, SignalGpsCa);
-    plant[c].set_cn0(45.0, 1);
-    plant[c].bit_offset = 0;
-    plant[c].traj = new(0.0, 1200.0, 515.0, 0.0);
-    truth = new(plant[c].traj, 200.0);
-    source = new(truth, c, 0.02, 0.005, PlantSeed + 53);
-    source.freq_sigma_hz = 0.2;
-    source.rate_sigma_hz_s = 2.0;
-    write_track_cfg(c, 0, 1, 1, 20, 0);
-    start_channel(c, 3000, 1.0, 0, 0);
-    load_design(c, d, int'(generation[c]));
-    run_epochs(c, Settle + 1);
+    for (int c = 0; c < 2; c++) begin
+      configure(c, SignalGpsCa);
+      plant[c].set_cn0(45.0, 1);
+      plant[c].bit_offset = 0;
+      plant[c].traj = new(0.0, 1200.0 - 400.0 * c, 515.0, 0.0);
+      truth[c] = new(plant[c].traj, 200.0);
+      source[c] = new(truth[c], c, 0.02, 0.005, PlantSeed + 53 + c);
+      source[c].freq_sigma_hz = 0.2;
+      source[c].rate_sigma_hz_s = 2.0;
+      write_track_cfg(c, 0, 1, 1, 20, 0);
+      start_channel(c, 3000, 1.0, 0, 0);
+      load_design(c, d, int'(generation[c]));
+      run_epochs(c, Settle + 1);
+    end
     run_plant();
 
     // Five epochs and a few samples into an interval
-    enable_at = plant[c].next_first + 5 * longint'(plant[c].samples_per_epoch) + 123;
-    disable_at = enable_at + longint'(Aided) * longint'(plant[c].samples_per_epoch) + 2 * 48000 + 7000;
-    records = schedule_source(plant[c], source, enable_at, disable_at - 100);
-    schedule_off(plant[c], disable_at);
-    on_epoch = epoch_of_sample(c, enable_at);
-    off_epoch = epoch_of_sample(c, disable_at);
-    run_epochs(c, Aided + After);
+    enable_at = plant[0].next_first + 5 * longint'(plant[0].samples_per_epoch) + 123;
+    disable_at = enable_at + longint'(Aided) * longint'(plant[0].samples_per_epoch) + 2 * 48000 + 7000;
+    records = schedule_source(plant[0], source[0], enable_at, disable_at - 100);
+    schedule_off(plant[0], disable_at);
+    on_epoch = epoch_of_sample(0, enable_at);
+    off_epoch = epoch_of_sample(0, disable_at);
+    void'(schedule_source(plant[1], source[1], enable_at, enable_at + 1));
+    schedule_off(plant[1], enable_at + 10 * longint'(plant[1].samples_per_epoch));
+    for (int c = 0; c < 2; c++) run_epochs(c, Aided + After);
     run_plant();
 
-    check(model[c].active.t == 20, $sformatf("active T %0d, expected 20", model[c].active.t));
-    check_phase_window(c, "before aiding", Settle - 200, on_epoch - 1);
-    check_phase_window(c, "around the enable", on_epoch, on_epoch + 100);
-    check_phase_window(c, "aided", on_epoch + 101, off_epoch - 1);
-    check_phase_window(c, "around the disable", off_epoch, off_epoch + 100);
-    check_phase_window(c, "after aiding", off_epoch + 101, phase_trace[c].size() - 1);
-    slips = count_slips(c, Settle - 200, phase_trace[c].size() - 1);
-    check(slips == 0, $sformatf("%0d half-cycle slips", slips));
-    check_continuity(c, Settle - 200, worst_freq, worst_rate);
-    check(plant[c].aid_stale_updates == 0 && predicted_stale(c) == 0,
-          $sformatf("%0d updates dropped by aiding state, the rule gives 0", plant[c].aid_stale_updates));
-    $display("aid_toggle_t20: %0d records, on at epoch %0d, off at epoch %0d, %0d slips, %0d updates dropped, worst update step %0.3f Hz and %0.3f Hz/s",
-             records, on_epoch, off_epoch, slips, plant[c].aid_stale_updates, worst_freq, worst_rate);
+    for (int c = 0; c < 2; c++) begin
+      check(model[c].active.t == 20, $sformatf("channel %0d active T %0d, expected 20", c, model[c].active.t));
+      slips[c] = count_slips(c, Settle - 200, phase_trace[c].size() - 1);
+      check(slips[c] == 0, $sformatf("channel %0d: %0d half-cycle slips", c, slips[c]));
+      check_continuity(c, Settle - 200, worst_freq[c], worst_rate[c]);
+      check(plant[c].aid_stale_updates == 0 && predicted_stale(c) == 0,
+            $sformatf("channel %0d: %0d updates dropped by aiding state, the rule gives 0", c,
+                      plant[c].aid_stale_updates));
+    end
+    check_phase_window(0, "before aiding", Settle - 200, on_epoch - 1);
+    check_phase_window(0, "around the enable", on_epoch, on_epoch + 100);
+    check_phase_window(0, "aided", on_epoch + 101, off_epoch - 1);
+    check_phase_window(0, "around the disable", off_epoch, off_epoch + 100);
+    check_phase_window(0, "after aiding", off_epoch + 101, phase_trace[0].size() - 1);
+    check_phase_window(1, "on and off in one interval", Settle - 200, phase_trace[1].size() - 1);
+    check(plant[1].folds.size() == 2 && !plant[1].aid_on, "channel 1 switched on and off");
+    $display("aid_toggle_t20: %0d records, on at epoch %0d, off at epoch %0d, %0d and %0d slips, worst update step %0.3f Hz and %0.3f Hz/s, channel 1 %0.3f Hz and %0.3f Hz/s",
+             records, on_epoch, off_epoch, slips[0], slips[1], worst_freq[0], worst_rate[0],
+             worst_freq[1], worst_rate[1]);
   endtask
 
   // Switches while the loop is open. No update is sent, so the estimator must follow the NCO's
