@@ -229,10 +229,12 @@ package lgn_pkg;
     logic pilot_sec_sync;
   } capture_t;
 
-  // Bit sync of one channel as the lock unit holds it, for a handover
+  // Lock and sync state of one channel, for a handover
   localparam int unsigned BitPhaseW = 5;
 
   typedef struct packed {
+    logic tracking;
+    logic sec_sync;
     logic bit_sync;
     logic [BitPhaseW-1:0] bit_period;
     logic [BitPhaseW-1:0] bit_phase;

@@ -114,6 +114,7 @@ module lgn_track_regs
   loop_status_t [Slots-1:0] status_all;
   logic [Slots-1:0][EventW-1:0] events_all;
   logic [Slots-1:0][LockStatusW-1:0] lock_status_all;
+  lock_flags_t [Slots-1:0] lock_flags_all;
   logic [Slots-1:0][BitPeriodW-1:0] wrap_offset_all;
   gen_t [Slots-1:0] gen_all;
   logic [Slots-1:0] pend_valid_all, start_pending_all, running_all;
@@ -126,6 +127,7 @@ module lgn_track_regs
       assign status_all[c] = status_q[c];
       assign events_all[c] = events_q[c];
       assign lock_status_all[c] = lock_status_o[c];
+      assign lock_flags_all[c] = lock_flags_i[c];
       assign wrap_offset_all[c] = wrap_offset_i[c];
       assign gen_all[c] = gen_i[c];
       assign pend_valid_all[c] = pend_valid_q[c];
@@ -138,6 +140,7 @@ module lgn_track_regs
       assign status_all[c] = '0;
       assign events_all[c] = '0;
       assign lock_status_all[c] = '0;
+      assign lock_flags_all[c] = '0;
       assign wrap_offset_all[c] = '0;
       assign gen_all[c] = '0;
       assign pend_valid_all[c] = '0;
@@ -478,7 +481,9 @@ module lgn_track_regs
 
   // Sync view of one channel. The phase is moved from the count c to the count
   // of the epoch field as it stands since the channel's last wrap, so that a
-  // captured epoch field gives the bit position without the wrap offset.
+  // captured epoch field gives the bit position without the wrap offset. In
+  // host operation only host corrections set the bank's sync flags, so the
+  // view's secondary sync is 1 there and the bank flag alone decides.
   sync_view_t view_d, view_q;
 
   always_comb begin
@@ -490,6 +495,8 @@ module lgn_track_regs
     period = track_cfg_out_all[view_chan].bit_period;
     if (period == '0) period = BitPeriodW'(1'b1);
     view_d = '{
+        tracking: lock_flags_all[view_chan].phase_lock && !lock_flags_all[view_chan].false_lock,
+        sec_sync: !track_cfg_out_all[view_chan].adaptive || lock_flags_all[view_chan].sec_sync,
         bit_sync: track_cfg_out_all[view_chan].bit_sync,
         bit_period: period,
         bit_phase: phase - offset + ((phase >= offset) ? '0 : period)
