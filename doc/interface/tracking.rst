@@ -235,10 +235,12 @@ ahead of the NCO, and the loop removes that error like any other.
 Sync view
 ~~~~~~~~~
 
-Channel control asks for the bit sync of one channel by putting the
-channel number on ``sync_chan_i``, and ``sync_view_o`` gives the answer in
-the next cycle, taken from the state of the cycle of the question. A
-channel number of ``NumChannels`` or more gives a view of all zeros.
+Channel control asks for the lock and sync state of one channel by putting
+the channel number on ``sync_chan_i``, and ``sync_view_o`` gives the answer
+in the next cycle, taken from the state of the cycle of the question. A
+channel number of ``NumChannels`` or more gives a view of all zeros. The
+handover uses the view to decide whether the source is tracking and which
+of its phases it may carry over.
 
 .. list-table::
    :header-rows: 1
@@ -246,6 +248,14 @@ channel number of ``NumChannels`` or more gives a view of all zeros.
 
    * - Field
      - Meaning
+   * - ``tracking``
+     - Phase lock claimed and false lock clear, as in bits 1 and 2 of the
+       lock status word. The lock unit keeps both flags in host and adaptive
+       operation alike
+   * - ``sec_sync``
+     - In adaptive operation, the lock unit has declared secondary sync on
+       the tracked component (``sec sync`` of ``LOCK_STATE``). A slip does
+       not set it. In host operation it is 1
    * - ``bit_sync``
      - Bit sync used by the loop: ``TRACK_CFG`` bit 8 in host operation,
        the lock unit's in adaptive operation
@@ -266,6 +276,16 @@ engine counts a wrap when the first dump after it arrives, one epoch after
 the field wrapped, so an epoch field of 0 or 1 can belong to a wrap that
 the view does not include yet. Channel control must not use the view with
 such an epoch.
+
+The bank marks a component synchronized at its first secondary correction,
+and in adaptive operation that is the first slip of the search, long before
+the search ends. Only the lock unit's declaration says that the secondary
+index is right, so channel control takes a secondary index as a phase only
+when ``sec_sync`` and the bank's flag are both set. In host operation only
+the host's corrections set the bank's flags, so ``sec_sync`` is 1 and the
+bank's flag decides alone. ``sec_sync`` refers to the tracked component
+(the pilot when ``TRACK_CFG`` bit 0 is set) and says nothing about the
+other one.
 
 Gain sets
 ~~~~~~~~~
@@ -305,7 +325,15 @@ it takes the set when all of these hold, and drops it otherwise:
 The component is synchronized when it has bit sync (data) or secondary sync
 (pilot with a secondary code). Bit sync and its phase come from
 ``TRACK_CFG`` in host operation and from the lock unit in adaptive
-operation.
+operation. Secondary sync of a pilot is the ``sec_sync`` flag of the dump
+in both kinds of operation, and the lock unit's declaration does not enter.
+A pilot without a secondary code (``sec_len`` below 2) counts as
+synchronized. In adaptive operation the bank sets the dump flag at the
+first slip of the search, so this check alone would let a pilot take a set
+with ``T`` above one epoch while its index is still being searched. The
+gain unit asks for such a set only once its status shows the pilot
+synchronized, which follows the lock unit's declaration (see
+:doc:`/interface/gain`).
 
 A taken set is active from the next epoch, and the interval that has just
 closed still uses the previous set. Taking a set whose loop mode differs
