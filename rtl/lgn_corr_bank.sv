@@ -183,28 +183,28 @@ module lgn_corr_bank
   lgn_nco u_nco (
       .clk_i,
       .rst_ni,
-      .valid_i          (s0_valid),
-      .slot_i           (slot_q),
-      .state_i          (ctx_q[slot_q].nco),
-      .code_step_i      (code_step_q[slot_q]),
-      .code_len_i       (s0_cfg.code_len),
-      .ratio_i          (s0_cfg.code_ratio),
-      .if_i             ($signed(band_if_i[s0_cfg.band[0]])),
-      .kill_i           (kill),
-      .kill_slot_i      (cmd_slot),
-      .pend_i           (pend_ahead),
-      .aid_i            (aid_ahead),
-      .aid_valid_i      (s1_aid_valid),
-      .chip_next_o      (chip_next),
-      .chip_wrap_o      (chip_wrap),
-      .hold_i           (nco_hold),
-      .apply_i          (nco_apply),
-      .steps_o          (steps),
-      .chip_advance_o   (chip_advance),
-      .state_o          (nco_next),
-      .step_valid_o     (step_valid),
-      .step_slot_o      (step_slot),
-      .code_step_o      (step_value)
+      .valid_i       (s0_valid),
+      .slot_i        (slot_q),
+      .state_i       (ctx_q[slot_q].nco),
+      .code_step_i   (code_step_q[slot_q]),
+      .code_len_i    (s0_cfg.code_len),
+      .ratio_i       (s0_cfg.code_ratio),
+      .if_i          ($signed(band_if_i[s0_cfg.band[0]])),
+      .kill_i        (kill),
+      .kill_slot_i   (cmd_slot),
+      .pend_i        (pend_ahead),
+      .aid_i         (aid_ahead),
+      .aid_valid_i   (s1_aid_valid),
+      .chip_next_o   (chip_next),
+      .chip_wrap_o   (chip_wrap),
+      .hold_i        (nco_hold),
+      .apply_i       (nco_apply),
+      .steps_o       (steps),
+      .chip_advance_o(chip_advance),
+      .state_o       (nco_next),
+      .step_valid_o  (step_valid),
+      .step_slot_o   (step_slot),
+      .code_step_o   (step_value)
   );
 
   // Stage 1: start and update decisions, code bits, taps and wipe-off
@@ -289,7 +289,7 @@ module lgn_corr_bank
   logic s3_valid;
   stage3_t s3;
 
-  assign nco_hold = s2.hold;
+  assign nco_hold  = s2.hold;
   assign nco_apply = s2.due;
 
   lgn_bank_stage2 u_stage2 (
@@ -608,7 +608,9 @@ module lgn_corr_bank
 
   // The NCO reads the update and aiding terms a cycle ahead of stage 1
   aid_terms_t aid_ahead_q;
-  logic [CarrFreqW+CarrRateW+CodeFreqW-1:0] pend_ahead_q;
+  logic [CarrFreqW+CarrRateW+CodeFreqW-1:0] pend_ahead_q, pend_words;
+
+  assign pend_words = {s1_pend.carr_freq, s1_pend.carr_rate, s1_pend.code_freq};
 
   always_ff @(posedge clk_i) begin
     aid_ahead_q  <= aid_ahead;
@@ -617,8 +619,7 @@ module lgn_corr_bank
 
   `LGN_ASSERT(AidRunningA, s1_valid_q && s1_aid_valid |-> s1_active)
   `LGN_ASSERT(AidAheadA, s1_valid_q && s1_aid_valid |-> aid_ahead_q == s1_aid)
-  `LGN_ASSERT(UpdateAheadA, s1_valid_q && s1_pend_valid |->
-              pend_ahead_q == {s1_pend.carr_freq, s1_pend.carr_rate, s1_pend.code_freq})
+  `LGN_ASSERT(UpdateAheadA, s1_valid_q && s1_pend_valid |-> pend_ahead_q == pend_words)
   `LGN_ASSERT(CodeStepSlotA, step_valid |-> step_slot == read_slot_q[6])
   `LGN_ASSERT(RefillInTimeA, commit && s3.refill[0] |-> have_q[s3.slot][0][FetchNext])
   `LGN_ASSERT(RefillInTimePilotA, commit && s3.refill[1] |-> have_q[s3.slot][1][FetchNext])

@@ -15,18 +15,18 @@ module lgn_nco
 
     // Stage 0: context read, and the channel's pending update and aiding terms as stage 1
     // will see them
-    input logic                         valid_i,
-    input logic        [     SlotW-1:0] slot_i,
-    input nco_state_t                   state_i,
+    input logic                             valid_i,
+    input logic            [     SlotW-1:0] slot_i,
+    input nco_state_t                       state_i,
     // The update's corrections and indices are the bank's
     /* verilator lint_off UNUSEDSIGNAL */
-    input pending_update_t              pend_i,
+    input pending_update_t                  pend_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input aid_terms_t                   aid_i,
-    input logic        [ CodeFreqW-1:0] code_step_i,
-    input logic        [     ChipW-1:0] code_len_i,
-    input logic        [CodeRatioW-1:0] ratio_i,
-    input logic signed [ CarrFreqW-1:0] if_i,
+    input aid_terms_t                       aid_i,
+    input logic            [ CodeFreqW-1:0] code_step_i,
+    input logic            [     ChipW-1:0] code_len_i,
+    input logic            [CodeRatioW-1:0] ratio_i,
+    input logic signed     [ CarrFreqW-1:0] if_i,
 
     // Passes of this slot in flight are dropped
     input logic             kill_i,
@@ -101,11 +101,15 @@ module lgn_nco
   // aiding command that moves the aiding term
   logic [LowW:0] aid_low_sum;
   logic [1:0][FreqExtW-1:0] loop_part, loop_sum;
+  wide_t freq_word, rate_word, aid_freq_word, aid_rate_word;
 
   assign aid_low_sum = {1'b0, state_i.aid_freq[LowW-1:0]} + {1'b0, state_i.aid_rate[LowW-1:0]};
-  assign loop_part = csa($unsigned(state_i.freq), $unsigned(FreqExtW'(state_i.rate)),
-                         ~$unsigned(state_i.aid_freq), 1'b1);
-  assign loop_sum = csa(loop_part[0], loop_part[1], ~$unsigned(FreqExtW'(state_i.aid_rate)), 1'b1);
+  assign freq_word = $unsigned(state_i.freq);
+  assign rate_word = $unsigned(FreqExtW'(state_i.rate));
+  assign aid_freq_word = $unsigned(state_i.aid_freq);
+  assign aid_rate_word = $unsigned(FreqExtW'(state_i.aid_rate));
+  assign loop_part = csa(freq_word, rate_word, ~aid_freq_word, 1'b1);
+  assign loop_sum = csa(loop_part[0], loop_part[1], ~aid_rate_word, 1'b1);
 
   logic s1_valid_q;
   logic [SlotW-1:0] s1_slot_q;
@@ -163,8 +167,7 @@ module lgn_nco
 
   assign s1_freq_now = s1_state_q.freq[FreqExtW-1:CarrFreqExtW];
   assign s1_rate_mid = {
-    {(FreqSplit - TotalRateW) {s1_state_q.rate[TotalRateW-1]}},
-    s1_state_q.rate[TotalRateW-1:LowW]
+    {(FreqSplit - TotalRateW) {s1_state_q.rate[TotalRateW-1]}}, s1_state_q.rate[TotalRateW-1:LowW]
   };
   assign theta_high_sum = {1'b0, s1_state_q.theta[CarrPhaseW-1:LowW]}
                         + {1'b0, s1_freq_now[CarrFreqW-1:LowW]} + (ThetaHighW + 1)'(s1_theta_low_q[LowW]);
@@ -181,11 +184,10 @@ module lgn_nco
 
   // Aiding term of the next sample, middle piece
   logic [FreqMidW-1:0] s1_aid_rate_mid;
-  logic [FreqMidW:0] aid_mid_sum;
+  logic [  FreqMidW:0] aid_mid_sum;
 
   assign s1_aid_rate_mid = {
-    {(FreqSplit - AidRateW) {s1_state_q.aid_rate[AidRateW-1]}},
-    s1_state_q.aid_rate[AidRateW-1:LowW]
+    {(FreqSplit - AidRateW) {s1_state_q.aid_rate[AidRateW-1]}}, s1_state_q.aid_rate[AidRateW-1:LowW]
   };
   assign aid_mid_sum = {1'b0, s1_state_q.aid_freq[FreqSplit-1:LowW]}
                      + {1'b0, s1_aid_rate_mid} + (FreqMidW + 1)'(s1_aid_low_q[LowW]);
@@ -194,15 +196,16 @@ module lgn_nco
   // term of the next sample, which is A + Ra, or the new term when the pass takes an
   // aiding command. Both sums are formed, so that the command only selects in stage 2.
   // An aiding command from on to on gives F + R plus the new term.
-  wide_t upd_base, aid_new;
+  wide_t upd_base, aid_term, aid_new, state_aid_freq, state_aid_rate;
   logic [1:0][FreqExtW-1:0] upd_part, move_part;
   logic [CandSplit:0] upd_low, upd_aid_low, move_low;
 
   assign upd_base = {s1_upd_freq_q, {CarrFreqExtW{1'b0}}};
-  assign aid_new = s1_aid_q.on ? $unsigned(FreqExtW'($signed({s1_aid_q.freq, {CarrFreqExtW{1'b0}}})))
-                               : '0;
-  assign upd_part = csa(upd_base, $unsigned(s1_state_q.aid_freq),
-                        $unsigned(FreqExtW'(s1_state_q.aid_rate)), 1'b0);
+  assign aid_term = $unsigned(FreqExtW'($signed({s1_aid_q.freq, {CarrFreqExtW{1'b0}}})));
+  assign aid_new = s1_aid_q.on ? aid_term : '0;
+  assign state_aid_freq = $unsigned(s1_state_q.aid_freq);
+  assign state_aid_rate = $unsigned(FreqExtW'(s1_state_q.aid_rate));
+  assign upd_part = csa(upd_base, state_aid_freq, state_aid_rate, 1'b0);
   assign move_part = csa(s1_loop_q[0], s1_loop_q[1], aid_new, 1'b0);
   assign upd_low = {1'b0, upd_part[0][CandSplit-1:0]} + {1'b0, upd_part[1][CandSplit-1:0]};
   assign upd_aid_low = {1'b0, upd_base[CandSplit-1:0]} + {1'b0, aid_new[CandSplit-1:0]};
@@ -236,8 +239,8 @@ module lgn_nco
   logic [CandSplit-1:0] s2_upd_low_q, s2_upd_aid_low_q, s2_move_low_q;
   logic s2_upd_carry_q, s2_upd_aid_carry_q, s2_move_carry_q;
   logic [1:0][CandHighW-1:0] s2_upd_high_q, s2_upd_aid_high_q, s2_move_high_q;
-  logic s2_aid_valid_q;
-  logic s2_aid_on_q;
+  logic  s2_aid_valid_q;
+  logic  s2_aid_on_q;
   wide_t s2_aid_new_q;
   total_rate_t s2_aid_rate_new_q, s2_upd_rate_q, s2_upd_rate_aid_q;
   logic [CodeFreqW-1:0] s2_code_freq_q;
@@ -345,8 +348,8 @@ module lgn_nco
       rate_next = s2_upd_rate_q + s2_upd_rate_aid_q;
       code_freq_next = s2_code_freq_q;
     end else if (move_aid) begin
-      rate_next = $unsigned(s2_state_q.rate) - $unsigned(TotalRateW'(s2_state_q.aid_rate))
-                + s2_aid_rate_new_q;
+      rate_next = $unsigned(s2_state_q.rate) - $unsigned(TotalRateW'(s2_state_q.aid_rate)) +
+          s2_aid_rate_new_q;
       code_freq_next = s2_state_q.code_freq;
     end else begin
       rate_next = $unsigned(s2_state_q.rate);
@@ -403,9 +406,7 @@ module lgn_nco
   // Stage 3: high piece of f - IF
   logic [DiffHighW:0] freq_high_ext, if_high_ext, diff_high;
 
-  assign freq_high_ext = {
-    s3_state_q.freq[FreqExtW-1], s3_state_q.freq[FreqExtW-1:CandSplit]
-  };
+  assign freq_high_ext = {s3_state_q.freq[FreqExtW-1], s3_state_q.freq[FreqExtW-1:CandSplit]};
   assign if_high_ext = {s3_if_high_q[CarrFreqW-1], s3_if_high_q};
   assign diff_high = freq_high_ext - if_high_ext - (DiffHighW + 1)'(s3_diff_low_q[DiffLowW]);
 
