@@ -115,6 +115,7 @@ package lgn_bank_pkg;
     logic due;
     logic update_late;
     logic update_drop;
+    logic corr_due;
     logic capture;
     sample_index_t next_index;
     replica_entry_t live;

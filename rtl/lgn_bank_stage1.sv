@@ -83,7 +83,8 @@ module lgn_bank_stage1
   assign active_o = active;
   assign due_o = due;
 
-  // An update computed under the other aiding state is taken and dropped
+  // An update computed under the other aiding state is taken, and only its secondary
+  // corrections are applied
   assign aid_on_next = aid_valid_i ? aid_on_i : ctx_i.nco.aid_on;
   assign update_match = pend_i.aid_on == aid_on_next;
 
@@ -199,6 +200,7 @@ module lgn_bank_stage1
     s2_q.due <= due && update_match;
     s2_q.update_late <= update_late;
     s2_q.update_drop <= due && !update_match;
+    s2_q.corr_due <= due;
     s2_q.capture <= capture_i;
     s2_q.next_index <= index_i + 1'b1;
     s2_q.live <= live_entry;

@@ -74,7 +74,7 @@ module lgn_bank_stage2
     // Both outcomes are formed beside each other, so that the late crossing only selects
     for (int unsigned c = 0; c < NumComps; c++) begin
       logic apply_update_corr;
-      apply_update_corr = s2_i.due && s2_i.sec_upd_valid[c];
+      apply_update_corr = s2_i.corr_due && s2_i.sec_upd_valid[c];
       sec_at_cross[c] = mod_add(
         s2_i.sec_inc[c],
         apply_update_corr ? s2_i.sec_corr_both[c] : s2_i.sec_corr_host[c],

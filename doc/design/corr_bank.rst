@@ -187,8 +187,9 @@ command in the same pass give the update's sum with the new aiding term.
 An aiding command waits in ``lgn_bank_pending`` like a host correction,
 and stage 1 of the channel's next pass takes it. Stage 1 also compares the
 pending update's aiding state with ``ON`` of ``n + 1`` (the command's
-``on`` when the pass takes one), and a mismatch takes the update without
-applying it. That drop is counted at the write-back, so a discarded pass
+``on`` when the pass takes one). A mismatch takes the update without
+applying its loop terms and code word, but its secondary corrections go
+on to stage 2 as usual. That drop is counted at the write-back, so a discarded pass
 counts nothing. The bank has one stale pulse output, and an update dropped
 on arrival can coincide with one dropped by a pass. The second pulse is
 then owed and sent in a later cycle.
@@ -464,11 +465,14 @@ appear. The tests are listed in ``dv/tests/bank.list`` and
        the read cycle, and one discarded by a stop
    * - ``bank_aid_update_drop``
      - Aiding changed between a dump and its update at ``n_e + 80``, so
-       that updates are dropped on enable and disable but not on a move
+       that updates are dropped on enable and disable but not on a move,
+       with corrections on every update, which the dropped ones still
+       apply, and stale updates on arrival in the cycles of the drops
    * - ``bank_aid_with_update``
      - Aiding commands taken by the pass that applies an update, in every
        fold case, with updates computed under the new and the old aiding
-       state, and a capture answered by such a pass
+       state and carrying corrections, and a capture answered by such a
+       pass
    * - ``bank_capture``
      - Captures armed in mid-epoch, with aiding on, by the pass that ends
        an epoch, one cycle too late for it, and with a host correction

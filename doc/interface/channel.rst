@@ -89,9 +89,14 @@ is never written after the start. ``F`` and ``R`` are changed by NCO
 updates and by the aiding commands below, ``ON``, ``A`` and ``Ra`` only by
 aiding commands and starts.
 
-The dumps and the aiding stream carry the aiding frequency as the 40-bit
-value ``A >>> 10`` (LSB 2^-48 cycles/sample, bits [49:10] of ``A``). Within
-the range of the aiding stream, +-2^39 of that LSB, ``A`` never wraps.
+``A`` is held modulo 2^58 like ``F``, so ``f`` stays exact while ``A``
+integrates ``Ra``. The dumps carry the aiding frequency as bits [49:10] of
+``A``, a 40-bit signed value with LSB 2^-48 cycles/sample. That is ``A >>>
+10`` only while ``|A >>> 10| < 2^39`` (93.75 kHz), and beyond it the field
+wraps modulo 2^40. The stream's range bounds the term that a command
+writes, but not the term that ``Ra`` integrates afterwards, so the source
+of the aiding commands must keep the term within 2^39 LSB over its whole
+life, for example by sending a new term before the integral gets there.
 
 Aiding
 ~~~~~~
@@ -366,11 +371,13 @@ replaces a pending one that has not been applied.
 
 An update is dropped and counted in ``STALE_UPDATE_COUNT`` in two cases.
 When it reaches the bank, it is dropped if its generation differs from the
-channel's or the channel is idle. When a pass takes it, it is dropped if
-its ``aid_on`` differs from ``ON`` of the sample it would be applied to.
-Such an update was computed before the loop engine saw the aiding change,
-so its loop frequency still holds, or lacks, the aiding term. A dropped
-update applies nothing, including its secondary corrections, and is never
+channel's or the channel is idle, and then applies nothing. When a pass
+takes it, its loop terms and code word are dropped if its ``aid_on``
+differs from ``ON`` of the sample it would be applied to. Such an update
+was computed before the loop engine saw the aiding change, so its loop
+frequency still holds, or lacks, the aiding term. Its secondary
+corrections do not depend on the aiding state, so they are still applied
+at sample ``n + 1`` as above. An update dropped in either case is never
 counted as late.
 
 Measurement latch

@@ -172,8 +172,9 @@ Dump record (kind 2), one per epoch dump:
        VE, E, P, L, VL, data half prompt, pilot half prompt)
    * - 15
      - [63:0]
-     - Aiding frequency ``A >>> 10`` of the epoch's last sample, 40 bits
-       signed, LSB 2^-48 cycles/sample
+     - Aiding frequency of the epoch's last sample, bits [49:10] of ``A``
+       (40 bits signed, LSB 2^-48 cycles/sample), sign-extended. It equals
+       ``A >>> 10`` while the term stays within 2^39 LSB and wraps beyond.
 
 For example, a dump record of channel 5, generation 3, epoch 0x1234, with
 the partial flag clear and aiding off, has word 0 equal to

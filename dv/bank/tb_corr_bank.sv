@@ -177,6 +177,8 @@ module tb_corr_bank;
   int loop_delay = 80;
   int loop_send_after = 20;
   bit loop_corrections = 0;
+  // Every loop update carries corrections of both components
+  bit loop_corrections_all = 0;
   // Code word of the loop's updates, random when zero
   real loop_code = 0.0;
 
@@ -855,6 +857,9 @@ module tb_corr_bank;
         schedule_cmd(cycle_of(20, 3), start_cmd(3, 2, 100, if_l1 + 0.0005, 0, 0.125, 0, 0.0, 0, 0));
         closed_loop[3] = 1;
         loop_code = 0.125;
+        // The dropped updates still apply their corrections
+        loop_corrections = 1;
+        loop_corrections_all = 1;
         schedule_cmd(cycle_of(583 + 40, 6), aid_cmd(3, 2, 1, 0.0005, 1000));
         schedule_cmd(cycle_of(903 + 40, 1), aid_cmd(3, 2, 1, 0.00052, -1000));
         schedule_cmd(cycle_of(1223 + 50, 2), aid_cmd(3, 2, 0, 0.0, 0));
@@ -889,6 +894,9 @@ module tb_corr_bank;
           for (int k = 0; k < 6; k++) begin
             u = make_update(1, 6, apply[k], if_l1 + 0.00001 * k, 100 * k - 200, 0.1205 + 0.0002 * k);
             u.aid_on = upd_on[k];
+            u.pilot_corr.valid = 1'b1;
+            u.pilot_corr.amount = SecIndexW'(k + 1);
+            u.data_corr.valid = k % 2 == 1;
             schedule_update(cycle_of(apply[k] - 20, 3), u);
             schedule_cmd(cycle_of(apply[k] - 1, 1), aid_cmd(1, 6, on[k], doppler[k], 2000 - 900 * k));
           end
@@ -1014,11 +1022,12 @@ module tb_corr_bank;
     if (loop_code != 0.0) u.code_freq = CodeFreqW'(word_of(loop_code));
     // The loop engine computes the update under the aiding state of the dump
     u.aid_on = d.aid_on;
-    if (loop_corrections && $urandom_range(0, 2) == 0) begin
+    if (loop_corrections && (loop_corrections_all || $urandom_range(0, 2) == 0)) begin
       u.data_corr.valid  = 1'b1;
       u.data_corr.amount = SecIndexW'($urandom_range(0, 3));
     end
-    if (loop_corrections && $urandom_range(0, 2) == 0 && cfg[slot_number].pilot.sec_len > 1) begin
+    if (loop_corrections && (loop_corrections_all || $urandom_range(0, 2) == 0)
+        && cfg[slot_number].pilot.sec_len > 1) begin
       u.pilot_corr.valid = 1'b1;
       u.pilot_corr.amount = SecIndexW'($urandom_range(0, int'(cfg[slot_number].pilot.sec_len) - 1));
     end
