@@ -535,29 +535,22 @@ package bank_model_pkg;
       if (cand >= 0) begin
         nco_update_t u;
         u = pending[cand].update;
-        // An update computed under the other aiding state applies its corrections only
-        if (u.apply_index <= index + 1 && u.aid_on != aid_on) begin
-          stale_updates++;
-          dropped_updates++;
-          last_pass_dropped = 1;
-          if (u.data_corr.valid) begin
-            corr_valid[0] = 1;
-            corr[0] += int'(u.data_corr.amount);
-          end
-          if (u.pilot_corr.valid) begin
-            corr_valid[1] = 1;
-            corr[1] += int'(u.pilot_corr.amount);
-          end
-          for (int i = 0; i <= cand; i++) void'(pending.pop_front());
-        end else if (u.apply_index <= index + 1) begin
-          freq = {u.carr_freq, 10'b0};
-          rate = 33'(u.carr_rate);
-          code_freq = u.code_freq;
-          applied_updates++;
-          last_pass_updated = 1;
-          if (u.apply_index <= index) begin
-            late_updates++;
-            last_pass_late_update = 1;
+        if (u.apply_index <= index + 1) begin
+          // An update computed under the other aiding state applies its corrections only
+          if (u.aid_on != aid_on) begin
+            stale_updates++;
+            dropped_updates++;
+            last_pass_dropped = 1;
+          end else begin
+            freq = {u.carr_freq, 10'b0};
+            rate = 33'(u.carr_rate);
+            code_freq = u.code_freq;
+            applied_updates++;
+            last_pass_updated = 1;
+            if (u.apply_index <= index) begin
+              late_updates++;
+              last_pass_late_update = 1;
+            end
           end
           if (u.data_corr.valid) begin
             corr_valid[0] = 1;
