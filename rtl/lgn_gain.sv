@@ -122,7 +122,7 @@ module lgn_gain
 
   // Status trigger for the addressed channel
   logic [AddrW-1:0] status_chan, jerk_chan;
-  logic status_ok, status_trigger, jerk_ok, jerk_trigger;
+  logic status_ok, status_trigger, aid_trigger, jerk_ok, jerk_trigger;
   logic [Cn0W:0] cn0_diff;
 
   assign status_chan = status_q.chan[AddrW-1:0];
@@ -139,6 +139,8 @@ module lgn_gain
                      status_q.synced != synced_q[status_chan] ||
                      status_q.period != period_q[status_chan] || !set_valid_q[status_chan] ||
                      cn0_diff > {1'b0, cfg.cn0_step};
+    aid_trigger = status_q.aid_on != aid_on_q[status_chan] &&
+                  (status_q.mode == ChanModeAdaptive || status_q.mode == ChanModeFallback);
     jerk_ok = jerk_valid_q && active_q[jerk_chan];
     jerk_trigger = mode_q[jerk_chan] == ChanModeAdaptive || mode_q[jerk_chan] == ChanModeFallback;
   end
@@ -371,6 +373,9 @@ module lgn_gain
           end else if (status_trigger && enabled) begin
             req_q[c] <= 1'b1;
             row_check_q[c] <= 1'b0;
+          end else if (aid_trigger && enabled) begin
+            req_q[c] <= 1'b1;
+            if (!req_q[c] || (start && 32'(pick_q) == c)) row_check_q[c] <= 1'b1;
           end
         end
 

@@ -123,14 +123,17 @@ channels, only while ``GAIN_CTRL.enable`` is set and the channel's
   the solve that produced the channel's last set. Without a last set every
   status word triggers.
 * An aided jerk of the channel while its mode is adaptive or fallback.
+* A status word of the channel's generation whose ``aid_on`` differs from
+  the previous status word's, while its mode is adaptive or fallback,
+  because j changes source with ``aid_on``.
 * An adaptive set that is sent with a ``T`` other than the channel's
   previous ``T``, because q_a follows ``T``.
 * A write to the channel's ``GAIN_CHAN_CFG`` that leaves the ``host`` bit
   clear.
 
-A solve that only jerks or a change of ``T`` triggered is a level check. It
-sends no set when the q_a level it finds equals the channel's current level,
-and otherwise runs as a full solve. Any other trigger before it starts makes
+A solve that only jerks, changes of ``aid_on`` or a change of ``T``
+triggered is a level check. It sends no set when the q_a level it finds
+equals the channel's current level, and otherwise runs as a full solve. Any other trigger before it starts makes
 it a full solve. A set that a level check produced queues no further level
 check, so a change of ``T`` leads to at most one more set until the next
 trigger of another kind.
@@ -154,7 +157,13 @@ Hz. The unit works in the base-2 log domain, with
 for the channel (one epoch after a start). The unit does not see whether the
 pending slot took that set. The jerk ``j`` is the channel's last aided jerk
 when the status has ``aid_on`` set and one has arrived since the start,
-else ``GAIN_JERK``. With ``k`` being ``GAIN_K`` clamped to [0.5, 1],
+else ``GAIN_JERK``. The status word that first shows a new ``aid_on``
+follows the first dump taken in the new state, later than the switch. A
+jerk that arrives with the switch is therefore checked against
+``GAIN_JERK``, and the aided jerk counts from that status word on, through
+the level check that the change of ``aid_on`` queues. Switching aiding off
+sends no jerk, and the same level check brings back ``GAIN_JERK``. With ``k`` being
+``GAIN_K`` clamped to [0.5, 1],
 
 ``q_a = max(k^2 j^2 T_prev E, GAIN_QA_FLOOR)`` in m^2/s^5.
 

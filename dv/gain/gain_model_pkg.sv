@@ -230,6 +230,7 @@ package gain_model_pkg;
     bit last_synced;
     int last_period;
     bit last_aid_on;
+    bit aid_check;
     bit last_pilot;
     int last_cn0;
     int t_prev;
@@ -752,11 +753,13 @@ package gain_model_pkg;
       return enable && chan[c].active && !chan[c].host;
     endfunction
 
-    // A status word: stores it and tells whether it triggers a solve
+    // A status word: stores it and tells whether it triggers a solve. A word
+    // that only changes aid_on sets aid_check instead, for a level check.
     function bit status(gain_status_t s);
       int c = int'(s.chan);
-      bit trigger;
+      bit trigger, aid_moved;
       int diff;
+      chan[c].aid_check = 0;
       if (!chan[c].active || int'(s.gen) != chan[c].gen) return 0;
       if (s.restart) clear_state(c);
       diff = int'(s.cn0) - chan[c].cn0_set;
@@ -764,6 +767,9 @@ package gain_model_pkg;
       trigger = s.restart || !chan[c].has_set || !chan[c].has_status
              || int'(s.mode) != chan[c].last_mode || s.synced != chan[c].last_synced
              || int'(s.period) != chan[c].last_period || diff > cn0_step;
+      aid_moved = chan[c].has_status && s.aid_on != chan[c].last_aid_on;
+      chan[c].aid_check = !trigger && aid_moved && may_trigger(c) &&
+                          (s.mode == ChanModeAdaptive || s.mode == ChanModeFallback);
       chan[c].has_status = 1;
       chan[c].mode = int'(s.mode);
       chan[c].last_mode = int'(s.mode);

@@ -353,7 +353,12 @@ module tb_gain;
     if (trace_chan == c)
       $display("trace: cycle %0d status gen %0d mode %0d cn0 %0d synced %0d period %0d aid %0d restart %0d", cycle,
                word.gen, word.mode, word.cn0, word.synced, word.period, word.aid_on, word.restart);
-    if (model.status(word)) push_expected(c);
+    if (model.status(word)) begin
+      push_expected(c);
+    end else if (model.chan[c].aid_check) begin
+      gain_expect_t e;
+      if (model.level_moves(c, e)) expected[c].push_back(e);
+    end
     status_lock.put(1);
   endtask
 
@@ -486,6 +491,7 @@ module tb_gain;
         "modes": test_modes();
         "interval": test_interval();
         "qa_rows": test_qa_rows();
+        "aid_switch": test_aid_switch();
         "kalman": test_kalman();
         "restart": test_restart();
         "budget": test_budget();

@@ -363,6 +363,61 @@
     reg_write(HystAddr, log_word(0.5));
   endtask
 
+  // A change of aid_on moves the jerk between the aided one and GAIN_JERK. The level check it
+  // queues must send a set at the new level within one 1 ms epoch (384,000 cycles).
+  task automatic test_aid_switch();
+    int level_aided, level_free, t, sets;
+    program_tables();
+    reg_write(CtrlAddr, ctrl_word(1, 0, 3, 0, 2));
+    reg_write(JerkAddr, {16'd0, 16'(98 * 256)});
+
+    // Aided at a low level
+    send_cmd(CmdStart, 6, 1, BandL1);
+    settle(6);
+    send_status(6, ChanModeAdaptive, 30.0, 1, 20, 0, 1);
+    settle(6);
+    send_jerk(6, 0.5);
+    settle(6);
+    check_chan_status(6);
+    level_aided = model.chan[6].level;
+
+    // Aiding off: the status word alone must bring the GAIN_JERK level
+    sets = results_seen;
+    send_status(6, ChanModeAdaptive, 30.0, 1, 20, 0, 0);
+    settle(6, 384000);
+    check_chan_status(6);
+    read_level(6, level_free, t);
+    $display("gain aid_switch: off, level %0d to %0d, %0d sets", level_aided, level_free, results_seen - sets);
+    check(level_free > level_aided, "aiding off raises the level to the GAIN_JERK one");
+    check(results_seen > sets, "aiding off sends a set");
+
+    // A jerk ahead of the status that shows aid_on is checked against GAIN_JERK. The set of the
+    // level check above changed T, so this check may move the level by the new T alone.
+    send_jerk(6, 0.5);
+    settle(6);
+    check_chan_status(6);
+    read_level(6, level_free, t);
+    check(level_free > level_aided, "a jerk while the status shows aiding off keeps the GAIN_JERK level");
+
+    // Aiding on: the status word must bring the aided level back
+    sets = results_seen;
+    send_status(6, ChanModeAdaptive, 30.0, 1, 20, 0, 1);
+    settle(6, 384000);
+    check_chan_status(6);
+    read_level(6, level_aided, t);
+    $display("gain aid_switch: on, level %0d to %0d, %0d sets", level_free, level_aided, results_seen - sets);
+    check(level_aided < level_free, "aiding on lowers the level to the aided one");
+    check(results_seen > sets, "aiding on sends a set");
+
+    // Without a change of level the switch sends nothing
+    reg_write(JerkAddr, {16'd0, 16'(128)});
+    sets = results_seen;
+    send_status(6, ChanModeAdaptive, 30.0, 1, 20, 0, 0);
+    settle(6);
+    check_chan_status(6);
+    check(results_seen == sets, "a switch that keeps the level sends no set");
+  endtask
+
   // Kalman forms, warm start and the iteration limit
   task automatic test_kalman();
     logic [31:0] word;
