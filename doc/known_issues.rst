@@ -65,13 +65,6 @@ Targets
 Failing tests
 -------------
 
-* ``test:loop_gap`` turns aiding off while its dumps keep a changing
-  ``aid_freq``, and its model adds the dump's term at the change. The
-  estimator adds the term of the previous interval's last dump, as
-  :doc:`/interface/tracking` requires, because a dump taken after aiding
-  turned off carries zero terms. The model has not been brought to that
-  rule yet, so one update differs by 20 LSB.
-
 * ``test:lock_cn0_stats`` requires every one of 20 estimates per kind and
   level to be within 1 dB after 1 s, and fails at 25 dB-Hz and in one
   channel of E1-C and of the L5 pilot at 30 dB-Hz, as given under Targets.
@@ -167,11 +160,9 @@ Weaknesses
   that the loop removes.
 * The gain unit takes an aided jerk when it arrives, which is before the
   first dump with ``aid_on`` reaches the lock unit's status word, so the
-  level check that the jerk starts still uses ``GAIN_JERK``. A change of
-  ``aid_on`` in the status word starts no solve, so the aided jerk counts
-  from the next trigger, and after aiding turns off the level stays until
-  another trigger.
-
+  level check that the jerk starts still uses ``GAIN_JERK``. The aided jerk
+  counts only from the level check that the status word with the new
+  ``aid_on`` queues, up to about one epoch after the switch.
 * A clean run of ``.ci/run`` takes 16 min 42 s on eight cores, past the
   ten-minute aim of CI.
 * Re-entry from Fallback is weak. The Fallback FLL runs at the adaptive

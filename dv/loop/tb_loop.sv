@@ -46,7 +46,8 @@ module tb_loop;
     discrim_in_t in;
     sample_index_t index;
     bit aid_on;
-    int aid_freq;
+    longint aid_freq;
+    longint aid_rate;
     set_t set;
   } interval_t;
 
@@ -135,6 +136,7 @@ module tb_loop;
   wide_t e_f[N], e_r[N], e_p[N], e_rw[N], e_w[N];
   longint e_n0[N];
   bit e_aid[N];
+  wide_t e_aid_freq[N], e_aid_rate[N];
 
   typedef struct {
     int chan;
@@ -172,6 +174,16 @@ module tb_loop;
 
   function automatic wide_t wrap64(wide_t value);
     logic signed [63:0] low = value[63:0];
+    return wide_t'(low);
+  endfunction
+
+  function automatic wide_t wrap48(wide_t value);
+    logic signed [47:0] low = value[47:0];
+    return wide_t'(low);
+  endfunction
+
+  function automatic wide_t wrap32(wide_t value);
+    logic signed [31:0] low = value[31:0];
     return wide_t'(low);
   endfunction
 
@@ -419,7 +431,8 @@ module tb_loop;
         };
         iv.index = d.index;
         iv.aid_on = d.aid_on;
-        iv.aid_freq = int'(d.aid_freq);
+        iv.aid_freq = longint'(d.aid_freq);
+        iv.aid_rate = longint'(d.aid_rate);
         iv.set = m_set[c];
         exp_disc.push_back(iv);
         clear_sums(c);
@@ -436,18 +449,30 @@ module tb_loop;
     int   c = iv.chan;
     set_t s = iv.set;
     wide_t n, f_minus, delta, f_plus, r_plus, w_plus, eps, p_plus, tf, tr, uf, ur, dp, di;
-    wide_t carr, code;
+    wide_t carr, code, rate_word;
     int theta, ps;
     expect_upd_t x;
     if (!m_running[c] || m_gen[c] != iv.gen) return;
     n = wide_t'((iv.index[31:0] - e_n0[c][31:0]) & 32'hffffffff);
     if (n > 24'hffffff) n = 24'hffffff;
-    if (iv.aid_on != e_aid[c]) begin
-      wide_t aid = wide_t'(iv.aid_freq) <<< 16;
-      e_f[c]   = wrap64(iv.aid_on ? e_f[c] - aid : e_f[c] + aid);
-      e_aid[c] = iv.aid_on;
+    // Aiding rebase: on uses this dump's terms and propagates at the old rate word, off uses
+    // the previous interval's terms and propagates at the rebased word
+    rate_word = e_rw[c];
+    if (iv.aid_on && !e_aid[c]) begin
+      e_f[c] = wrap64(e_f[c] - (wide_t'(iv.aid_freq) <<< 16));
+      e_r[c] = wrap48(e_r[c] - (wide_t'(iv.aid_rate) <<< 16));
+      rate_word = wrap32(e_rw[c] - wide_t'(iv.aid_rate));
+    end else if (!iv.aid_on && e_aid[c]) begin
+      e_f[c] = wrap64(e_f[c] + (e_aid_freq[c] <<< 16));
+      e_r[c] = wrap48(e_r[c] + (e_aid_rate[c] <<< 16));
+      e_rw[c] = wrap32(e_rw[c] + e_aid_rate[c]);
+      rate_word = e_rw[c];
     end
+    e_aid[c] = iv.aid_on;
+    e_aid_freq[c] = wide_t'(iv.aid_freq);
+    e_aid_rate[c] = wide_t'(iv.aid_rate);
     f_minus = wsat(e_f[c] + ((e_rw[c] * n) <<< 6), 64);
+    e_rw[c] = rate_word;
     e_n0[c] = longint'(iv.index[31:0]);
     if (!s.enable) begin
       e_f[c] = f_minus;
@@ -521,6 +546,8 @@ module tb_loop;
     e_w[c]   = wide_t'({16'd0, k.code_freq}) <<< 16;
     e_n0[c]  = longint'(k.start_index[31:0] - 32'd80);
     e_aid[c] = 1'b0;
+    e_aid_freq[c] = 0;
+    e_aid_rate[c] = 0;
   endfunction
 
   // Register writes in the model, applied when the DUT answers
@@ -983,6 +1010,7 @@ module tb_loop;
       d = make_dump(c, 2, index, epoch, 1'b0, 300000);
       d.aid_on = (k >= 120 && k < 200);
       d.aid_freq = AidFreqW'(32'h0123_4567 + k);
+      d.aid_rate = d.aid_on ? AidRateW'(-32'sd5000 + 37 * k) : '0;
       dump_queue.push_back(d);
       epoch++;
       index += 48000;
