@@ -332,8 +332,8 @@ synchronized. In adaptive operation the bank sets the dump flag at the
 first slip of the search, so this check alone would let a pilot take a set
 with ``T`` above one epoch while its index is still being searched. The
 gain unit asks for such a set only once its status shows the pilot
-synchronized, which follows the lock unit's declaration (see
-:doc:`/interface/gain`).
+synchronized, and that status follows the lock unit's declaration (see
+:doc:`/interface/lock`).
 
 A taken set is active from the next epoch, and the interval that has just
 closed still uses the previous set. Taking a set whose loop mode differs
