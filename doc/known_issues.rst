@@ -267,9 +267,6 @@ Weaknesses
 * The estimator leaves out the change of NCO rate over the 80 samples
   between the dump and the apply sample (below 10^-3 Hz at the specified
   dynamics).
-* On an aiding enable or disable only the frequency state of the loop is
-  rebased, because the dumps do not carry the aiding rate yet. The planned
-  aiding rule asks for both.
 * The banks must present their measurement shadows within 32 cycles of the
   measurement sample. Only the top-level record tests run the measurement
   unit against the bank RTL.
