@@ -37,7 +37,8 @@ First review
      - The handover starts the L5 channel at chip 0 on the L1 channel's next
        primary epoch plus a programmable offset. A host start at a nonzero
        chip takes firmware-computed LFSR states.
-     - Not covered: the handover is not built yet
+     - ``top_handover`` (L1 to L5 start against the model and the L5 track
+       against the trajectory) and ``top_handover_refused``
    * - R3
      - The result of secondary-code sync could not reach the bank, so pilot
        T stayed at one epoch.
@@ -86,7 +87,9 @@ First review
      - high
      - The bank folds the aiding term into or out of the loop word on one
        sample, and updates made under the other aiding state are dropped.
-     - Not covered: the bank side of aiding is not built yet. ``tracking_aiding`` covers the loop engine rebase
+     - ``top_aid_idle`` and ``top_aid_toggle`` (folds on one sample against the model, the
+       stale update at a disable fold), ``top_aid_boost``. ``tracking_aiding`` covers the loop
+       engine rebase
    * - R10
      - Re-entry to the PLL at the start-up values cannot hold a weak signal.
      - medium
@@ -171,7 +174,8 @@ Second review
      - The aiding rate is folded into or out of the loop rate word on the
        same sample, carried in the dumps, and the loop rebases its rate
        state.
-     - Not covered: the aiding unit is not built yet. The rule is in the specification
+     - ``top_aid_toggle`` (aiding on and off on a 515 Hz/s ramp with the PLL at 1,000 Hz,
+       no NCO step at either fold, no slip)
    * - S5
      - Zero aided jerk gives q_a = 0, the third Kalman gain decays to zero
        and a later rate error leaves a 20 degree standing phase error.

@@ -924,10 +924,11 @@ frequency error.
        over to an L5 channel (data and pilot LFSR codes with their
        secondary codes). The start on the command stream must equal the
        model's (start index, carrier frequency and rate, code word, start
-       states, secondary indices), the target must claim phase lock, and at
-       the end its prompt must be within 0.1 chip of the L5 code and its
-       secondary index that of the signal's epoch
-     - see below
+       states, secondary indices), the target must claim phase lock, its
+       prompt must be within 0.35 chip of the L5 code at its start and 0.2
+       chip at the end, and its secondary index must be that of the signal's
+       epoch. Phase error and slips of both channels
+     - HANDOVER_RESULT
    * - ``top_handover_refused``
      - Refusals at once (idle source, L5 source, L1 target), SLVERR for an
        unconfigured target and for the handover bit with a start, a second
@@ -947,8 +948,14 @@ sample in the L5 prompt epoch with the source's own index. The secondary
 skip is therefore 0, although the offset spans one whole epoch, as the
 register's description would count it.
 
+The capture resolves the source's epoch start to one sample, 0.21 L5
+chip, and the offset is rounded to a whole sample, so the target can start
+up to 0.32 chip off the L5 code. The 20 Hz DLL then takes about 12 ms per
+time constant, longer than the run, so the end bound is 0.2 chip.
+
 Channel control asks for a second capture when the first has an epoch
-count of 0 or 1, and the model does the same.
+count of 0 or 1, and the model does the same. ``top_handover_refused``
+starts its handover in epoch 1 and so checks that second capture.
 
 Not covered at the top level
 ----------------------------

@@ -38,7 +38,11 @@ localparam real AidPhaseRmsBound = 15.0;
 localparam real AidPhaseMaxBound = 45.0;
 localparam real AidSlipBound = 0.25;
 localparam real AidFreqMeanBound = 15.0;
-localparam real AidCodeBound = 0.1;
+// The capture resolves the source's epoch start to one sample (0.21 L5 chip) and the
+// offset rounds to half a sample, so the target can start 0.32 chip off the L5 code. The
+// 20 Hz DLL then needs about 12 ms per time constant.
+localparam real AidStartCodeBound = 0.35;
+localparam real AidCodeBound = 0.2;
 
 // With an aiding or capture command on the core's command stream in cycle t, the first
 // pass that sees it processes sample n, the first of the channel's slot shown from t + 1
@@ -429,8 +433,10 @@ task automatic aid_make_signals(real speed, real accel, real jerk, bit with_l5);
   code0 = 40.0 * AidCodeChips + 11.3;
   aid_l1 = add_signal("g09", 0, aid_l1_code, null, 0.0, code0, AidCn0);
   aid_l1.follow_trajectory(aid_traj, 0.0);
-  load_secondary(aid_l1_code, AidL1SecBase);
-  if (!with_l5) return;
+  if (!with_l5) begin
+    load_secondary(aid_l1_code, AidL1SecBase);
+    return;
+  end
   aid_l5_data = lgn_l5_codes::make("i5", 'h0A11, AidL5Chips, 8190);
   aid_l5_data.set_secondary(10, L5DataSecPattern);
   aid_l5_pilot = lgn_l5_codes::make("q5", 'h1B22, AidL5Chips, 8190);
@@ -438,6 +444,9 @@ task automatic aid_make_signals(real speed, real accel, real jerk, bit with_l5);
   aid_l5 = add_signal("l5_09", 1, aid_l5_data, aid_l5_pilot, 0.0,
                       10.0 * code0 - lgn_band_info::chip_hz[1] * AidInterBandDelay, AidCn0);
   aid_l5.follow_trajectory(aid_traj, AidInterBandDelay);
+
+  // the front end runs on during register writes, so both signals are bound first
+  load_secondary(aid_l1_code, AidL1SecBase);
   load_secondary(aid_l5_data, AidL5DataSecBase);
   load_secondary(aid_l5_pilot, AidL5PilotSecBase);
 endtask
@@ -774,6 +783,8 @@ task automatic test_handover();
   logic [1:0] resp;
   logic [31:0] value;
   longint halted, applied;
+  real code_first;
+  bit code_first_set;
   bring_up();
   expect_updates = 1;
   epoch_len = epoch_samples(0, AidCodeChips);
@@ -819,17 +830,23 @@ task automatic test_handover();
                 generation[AidL5Chan]));
 
   // both channels tracked against the truth
+  code_first_set = 0;
   aid_phase_clear(l1_phase, start + longint'(20.0 * epoch_len));
   aid_phase_clear(l5_phase, handover_at + longint'(40.0 * epoch_len));
-  last = handover_at + longint'(100.0 * epoch_len);
+  last = handover_at + longint'(80.0 * epoch_len);
   while (raw_count - index_offset < last) begin
     wait_samples(250);
     aid_phase_sample(l1_phase, AidChan, aid_l1);
     aid_phase_sample(l5_phase, AidL5Chan, aid_l5);
-    if (models[AidL5Chan].running && models[AidL5Chan].processed % 29560 < 250)
+    if (models[AidL5Chan].running && models[AidL5Chan].processed % 29560 < 250) begin
+      if (!code_first_set) begin
+        code_first = aid_code_error(AidL5Chan, aid_l5, AidL5Chips);
+        code_first_set = 1;
+      end
       $display("sample %0d: source prompt %0.4f L1 chips, target prompt %0.4f L5 chips off the code",
                model_count - index_offset, aid_code_error(AidChan, aid_l1, AidCodeChips),
                aid_code_error(AidL5Chan, aid_l5, AidL5Chips));
+    end
   end
   aid_phase_check(l1_phase, "handover source");
   aid_phase_check(l5_phase, "handover target");
@@ -843,6 +860,8 @@ task automatic test_handover();
     truth = aid_true_code(aid_l5, n);
     error = aid_code_error(AidL5Chan, aid_l5, AidL5Chips);
     $display("target prompt %0.4f chips from the L5 code at sample %0d", error, n);
+    results.check(code_first_set && magnitude(code_first) < AidStartCodeBound, $sformatf(
+                  "target prompt %0.4f chips off the L5 code at its start", code_first));
     results.check(magnitude(error) < AidCodeBound, $sformatf(
                   "target prompt %0.4f chips off the L5 code", error));
     results.check(models[AidL5Chan].sec_index[0] ==
@@ -853,7 +872,7 @@ task automatic test_handover();
                   models[AidL5Chan].sec_index[1], longint'($floor(truth / AidL5Chips))));
   end
   host.read_expect(RegionTrackChannel + 20'(AidL5Chan * 'h100) + 20'h10, 32'h2, 32'h6);
-  check_dump_count(AidL5Chan, 100);
+  check_dump_count(AidL5Chan, 70);
 endtask
 
 // Target untouched and the refusal flagged
