@@ -927,8 +927,10 @@ frequency error.
        states, secondary indices), the target must claim phase lock, its
        prompt must be within 0.35 chip of the L5 code at its start and 0.2
        chip at the end, and its secondary index must be that of the signal's
-       epoch. Phase error and slips of both channels
-     - HANDOVER_RESULT
+       epoch. Phase error and slips of both channels, with a 25 Hz bound on the
+       target's mean frequency error over its 60-epoch window
+     - start 0.15 chip off the code, 0.10 chip at the end; target 3.3 deg
+       rms, 11.1 deg largest, 9.3 Hz mean; source 3.2 deg rms
    * - ``top_handover_refused``
      - Refusals at once (idle source, L5 source, L1 target), SLVERR for an
        unconfigured target and for the handover bit with a start, a second
