@@ -160,6 +160,18 @@ Failing tests
 Weaknesses
 ----------
 
+* The ``HANDOVER`` register describes the secondary skip as the whole L5
+  epochs that ``HANDOVER_OFFSET`` spans. A target started at chip 0 has its
+  prompt ``D/8`` chips behind, in the epoch before the VE's, and
+  ``SEC_INDEX`` belongs to the prompt epoch that holds the start sample. An
+  offset that puts the prompt on the L5 code therefore needs one less than
+  that count (``top_handover`` spans one epoch and programs 0), and a host
+  that follows the description starts the target one secondary chip ahead.
+* The capture gives the source's epoch start to one sample, which is 0.21
+  L5 chip, and the offset is a whole number of samples, so a handover
+  starts the target up to 0.32 chip off the L5 code. ``top_handover``
+  started 0.15 chip off, and its 20 Hz DLL had pulled in only to 0.10 chip
+  after 6 ms.
 * The sync view gives the bit phase against the epoch field as it stands
   after the wraps that the loop engine has counted, and the loop engine
   counts a wrap only when the first dump after it arrives. An epoch field

@@ -884,13 +884,13 @@ frequency error.
        band, turn on ``STATUS`` bit 10, and fold on, move and fold off the
        aiding in every dump, whose aiding fields and taps must match
        exactly
-     -
+     - \-
    * - ``top_aid_malformed``
      - 24 records with random gaps, of which two-beat, three-beat, bit 7
        and bits [127:96] records are dropped and counted once each, and a
        record whose first beat lacks ``tlast``. The good ones reach the
        channel in order
-     -
+     - \-
    * - ``top_aid_backpressure``
      - 160 back-to-back records to an L1 and an L5 channel while the host
        polls ``AID_STATUS``. ``tready`` must be low only with at least
@@ -939,7 +939,7 @@ frequency error.
        capture waits for. A refusal must leave the target idle in its
        generation and set ``STATUS`` bit 9 and the ``HANDOVER_REFUSED``
        status bit, and send no start
-     -
+     - \-
 
 The handover offset puts the target's prompt on the L5 code at its start.
 The L5 epoch starts one inter-band delay (1.5 us, 72 samples) after the
