@@ -88,8 +88,13 @@ First review
      - The bank folds the aiding term into or out of the loop word on one
        sample, and updates made under the other aiding state are dropped.
      - ``top_aid_idle`` and ``top_aid_toggle`` (folds on one sample against the model, the
-       stale update at a disable fold), ``top_aid_boost``. ``tracking_aiding`` covers the loop
-       engine rebase
+       stale update at a disable fold) and ``top_aid_boost`` at the top level.
+       ``tracking_aiding`` covers the loop engine rebase.
+       ``tracking_aid_toggle_515`` switches aiding from the source on and
+       off under a 515 Hz/s ramp inside tracking, with a plant that folds as
+       the bank must, and checks phase, slips, the totals at each fold and
+       the dropped updates. ``tracking_aid_toggle_t20`` makes the same
+       switches inside 20 ms intervals
    * - R10
      - Re-entry to the PLL at the start-up values cannot hold a weak signal.
      - medium
@@ -175,7 +180,12 @@ Second review
        same sample, carried in the dumps, and the loop rebases its rate
        state.
      - ``top_aid_toggle`` (aiding on and off on a 515 Hz/s ramp with the PLL at 1,000 Hz,
-       no NCO step at either fold, no slip)
+       no NCO step at either fold, no slip) at the top level.
+       ``tracking_aid_rate_only`` (a pure rate term on a 515 Hz/s ramp) and
+       ``tracking_aid_toggle_515`` check the rate rebase inside tracking,
+       and ``tracking_aid_boost`` aided tracking under 98 m/s^3 with q_a
+       from the aided jerk. ``tracking_aid_open_loop`` checks the rate word
+       followed through switches while the loop is open
    * - S5
      - Zero aided jerk gives q_a = 0, the third Kalman gain decays to zero
        and a later rate error leaves a 20 degree standing phase error.

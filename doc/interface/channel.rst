@@ -384,64 +384,6 @@ tracking. For a channel that
 is idle or armed at the measurement sample only the generation, the running
 flag (zero) and the lock status are defined.
 
-Handover capture
-~~~~~~~~~~~~~~~~
-
-A capture command asks the bank for the state of a running channel at the
-start of its next prompt epoch, for a handover. At most one capture is
-outstanding in the block. The bank answers every capture command exactly
-once, on its ``capture_t`` output, valid for one cycle.
-
-A capture command of the channel's generation, registered while the
-channel is running, arms the capture. It is taken by the first pass that
-reads the channel's slot in cycle ``t + 1`` or later, as an aiding command
-is. From that pass on, the first pass of a sample ``n`` that ends a prompt
-epoch (a pass that dumps) answers. The captured sample is ``s = n + 1``,
-the first sample of the new epoch, and the answer holds the state of
-``s`` as that pass writes it back:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
-
-   * - Field
-     - Value
-   * - ``chan``, ``gen``
-     - Channel and its generation
-   * - ``running``
-     - 1
-   * - ``index``
-     - ``s``
-   * - ``epoch``
-     - Prompt epoch count of the epoch that starts at ``s``, modulo 2^16,
-       one more than the ``epoch`` of the dump of ``n``
-   * - ``carr_freq``
-     - ``f(s)``, after any aiding command or update of the same pass
-   * - ``carr_rate``
-     - ``R(s) + Ra(s)``, modulo 2^32
-   * - ``data_sec_index``, ``pilot_sec_index``
-     - Secondary indices at ``s``, after the increment and any correction
-       of the epoch boundary
-   * - ``data_sec_sync``, ``pilot_sec_sync``
-     - Sync flags at ``s``
-
-The answer is on the output in cycle ``r + 4``, with ``r`` the cycle in
-which the pass of ``n`` read the slot (the bus showed it in ``r - 1``).
-
-The bank answers with ``running = 0``, the channel and the generation, and
-all other fields zero, in cycle ``t + 2`` for a command on its port in cycle
-``t``, in these cases:
-
-* The capture command names a channel that is idle or armed, or carries
-  another generation.
-* A start or stop of the armed channel arrives before the answer. The
-  pass of ``n`` is then discarded, and the generation in the answer is
-  that of the capture command.
-
-For example, a C/A channel whose epoch ends on sample 10,239 and that takes
-a capture command in an earlier pass of the same epoch answers in the
-cycle after the write-back of sample 10,239, with ``index`` 10,240.
-
 Handover
 ~~~~~~~~
 
@@ -518,7 +460,16 @@ holds bit sync for the source with period ``P`` of at least 1 and phase
 ``b``, where ``E`` is the captured epoch count. Without any of these the
 target takes its own ``SEC_INDEX`` start values. With ``L`` the source's
 epoch length in L5 epochs and ``S`` the skip from ``HANDOVER``,
-``p_L5 = p L + S``. For example a GPS C/A source with bit sync (``P`` 20,
+``p_L5 = p L + S``. The skip is the number of L5 epochs from the L5 epoch
+that starts together with the source's epoch at ``s`` to the L5 epoch that
+holds the target's prompt at ``START_INDEX``. The target starts with chip 0
+at its VE tap, so its prompt at the start sample is still in the epoch
+before the VE's. For example, with the VE tap one L5 chip (4.7 samples)
+ahead of the prompt and the L5 epochs starting 72 samples after the L1
+epochs, ``HANDOVER_OFFSET = 48,067`` puts the VE chip 0 at the start of the
+second L5 epoch after ``s`` and the prompt on the last chip of the first
+one, so the skip is 0, although the offset spans one whole 48,000-sample
+epoch. For example a GPS C/A source with bit sync (``P`` 20,
 ``b`` 3) at epoch 1,000, ``L`` 1 and ``S`` 0 gives ``p = 17``, so an L5 data
 component with a 10-bit Neumann-Hoffman code starts at index 7 and an L5
 pilot component with a 20-bit code at index 17.
@@ -538,5 +489,64 @@ the handover stays in flight until the bank has answered the capture,
 which takes at most one source epoch. ``HANDOVER_BUSY`` in the target's
 ``STATUS`` shows the handover in flight, and ``HANDOVER_REFUSED`` is cleared
 by the next accepted ``START``, ``STOP`` or handover write to the target.
+
+Handover capture
+~~~~~~~~~~~~~~~~
+
+A capture command asks the bank for the state of a running channel at the
+start of its next prompt epoch, for a handover. At most one capture is
+outstanding in the block. The bank answers every capture command exactly
+once, on its ``capture_t`` output, valid for one cycle.
+
+A capture command of the channel's generation, registered while the
+channel is running, arms the capture. It is taken by the first pass that
+reads the channel's slot in cycle ``t + 1`` or later, as an aiding command
+is. From that pass on, the first pass of a sample ``n`` that ends a prompt
+epoch (a pass that dumps) answers. The captured sample is ``s = n + 1``,
+the first sample of the new epoch, and the answer holds the state of
+``s`` as that pass writes it back:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - ``chan``, ``gen``
+     - Channel and its generation
+   * - ``running``
+     - 1
+   * - ``index``
+     - ``s``
+   * - ``epoch``
+     - Prompt epoch count of the epoch that starts at ``s``, modulo 2^16,
+       one more than the ``epoch`` of the dump of ``n``
+   * - ``carr_freq``
+     - ``f(s)``, after any aiding command or update of the same pass
+   * - ``carr_rate``
+     - ``R(s) + Ra(s)``, modulo 2^32
+   * - ``data_sec_index``, ``pilot_sec_index``
+     - Secondary indices at ``s``, after the increment and any correction
+       of the epoch boundary
+   * - ``data_sec_sync``, ``pilot_sec_sync``
+     - Sync flags at ``s``
+
+The answer is on the output in cycle ``r + 4``, with ``r`` the cycle in
+which the pass of ``n`` read the slot (the bus showed it in ``r - 1``).
+
+The bank answers with ``running = 0``, the channel and the generation, and
+all other fields zero, in cycle ``t + 2`` for a command on its port in cycle
+``t``, in these cases:
+
+* The capture command names a channel that is idle or armed, or carries
+  another generation.
+* A start or stop of the armed channel is on the port in cycle ``t <= r +
+  2``, so that it discards the pass of ``n`` or comes before it. The
+  generation in the answer is then that of the capture command. A start
+  or stop one cycle later finds the capture answered.
+
+For example, a C/A channel whose epoch ends on sample 47,999 and that takes
+a capture command in an earlier pass of the same epoch answers in the
+cycle after the write-back of sample 47,999, with ``index`` 48,000.
 
 .. include:: channel_regs.rst
