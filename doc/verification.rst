@@ -178,8 +178,11 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        conditioning model (pass-through of every value, gain, blanking with
        hold-off, DC estimate), and that the model on a clean signal gives
        the ideal prompt, equal early and late, and a half prompt of half the
-       prompt
-     - published chips, independent code generator, correlation theory
+       prompt. Aiding folds that keep the total frequency and rate, the L5
+       scaling and the handover example of the interface, the two bands on
+       one trajectory and the aiding source's records
+     - published chips, independent code generator, correlation theory,
+       the interface's worked examples
    * - ``top_open_loop``
      - One channel on a C/A style signal with host-set frequencies and the
        loop off. Every dump, STATUS armed and running, no NCO update,
