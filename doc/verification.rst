@@ -178,8 +178,11 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        conditioning model (pass-through of every value, gain, blanking with
        hold-off, DC estimate), and that the model on a clean signal gives
        the ideal prompt, equal early and late, and a half prompt of half the
-       prompt
-     - published chips, independent code generator, correlation theory
+       prompt. Aiding folds that keep the total frequency and rate, the L5
+       scaling and the handover example of the interface, the two bands on
+       one trajectory and the aiding source's records
+     - published chips, independent code generator, correlation theory,
+       the interface's worked examples
    * - ``top_open_loop``
      - One channel on a C/A style signal with host-set frequencies and the
        loop off. Every dump, STATUS armed and running, no NCO update,
@@ -884,13 +887,13 @@ frequency error.
        band, turn on ``STATUS`` bit 10, and fold on, move and fold off the
        aiding in every dump, whose aiding fields and taps must match
        exactly
-     -
+     - \-
    * - ``top_aid_malformed``
      - 24 records with random gaps, of which two-beat, three-beat, bit 7
        and bits [127:96] records are dropped and counted once each, and a
        record whose first beat lacks ``tlast``. The good ones reach the
        channel in order
-     -
+     - \-
    * - ``top_aid_backpressure``
      - 160 back-to-back records to an L1 and an L5 channel while the host
        polls ``AID_STATUS``. ``tready`` must be low only with at least
@@ -924,10 +927,13 @@ frequency error.
        over to an L5 channel (data and pilot LFSR codes with their
        secondary codes). The start on the command stream must equal the
        model's (start index, carrier frequency and rate, code word, start
-       states, secondary indices), the target must claim phase lock, and at
-       the end its prompt must be within 0.1 chip of the L5 code and its
-       secondary index that of the signal's epoch
-     - see below
+       states, secondary indices), the target must claim phase lock, its
+       prompt must be within 0.35 chip of the L5 code at its start and 0.2
+       chip at the end, and its secondary index must be that of the signal's
+       epoch. Phase error and slips of both channels, with a 25 Hz bound on the
+       target's mean frequency error over its 60-epoch window
+     - start 0.15 chip off the code, 0.10 chip at the end; target 3.3 deg
+       rms, 11.1 deg largest, 9.3 Hz mean; source 3.2 deg rms
    * - ``top_handover_refused``
      - Refusals at once (idle source, L5 source, L1 target), SLVERR for an
        unconfigured target and for the handover bit with a start, a second
@@ -936,7 +942,7 @@ frequency error.
        capture waits for. A refusal must leave the target idle in its
        generation and set ``STATUS`` bit 9 and the ``HANDOVER_REFUSED``
        status bit, and send no start
-     -
+     - \-
 
 The handover offset puts the target's prompt on the L5 code at its start.
 The L5 epoch starts one inter-band delay (1.5 us, 72 samples) after the
@@ -947,8 +953,14 @@ sample in the L5 prompt epoch with the source's own index. The secondary
 skip is therefore 0, although the offset spans one whole epoch, as the
 register's description would count it.
 
+The capture resolves the source's epoch start to one sample, 0.21 L5
+chip, and the offset is rounded to a whole sample, so the target can start
+up to 0.32 chip off the L5 code. The 20 Hz DLL then takes about 12 ms per
+time constant, longer than the run, so the end bound is 0.2 chip.
+
 Channel control asks for a second capture when the first has an epoch
-count of 0 or 1, and the model does the same.
+count of 0 or 1, and the model does the same. ``top_handover_refused``
+starts its handover in epoch 1 and so checks that second capture.
 
 Not covered at the top level
 ----------------------------
