@@ -124,6 +124,7 @@ package lgn_gain_pkg;
   localparam logic [9:0] FormFromStartFll = 10'd6;
   localparam logic [9:0] FormFromFallback = 10'd7;
   localparam logic [9:0] FormFromAdaptFll = 10'd8;
+  localparam logic [9:0] FormFromPullinFll = 10'd9;
 
   // Parameters that UopLoad reads
   typedef logic [4:0] param_t;
@@ -213,6 +214,7 @@ package lgn_gain_pkg;
     logic [1:0] start_fll;
     logic [1:0] fallback_fll;
     logic [1:0] adaptive_fll;
+    logic [1:0] pullin_fll;
     logic [Cn0W-1:0] cn0_step;
     real_word_t k;
     logic [JerkW-1:0] jerk;

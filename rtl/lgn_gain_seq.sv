@@ -426,12 +426,15 @@ module lgn_gain_seq
               FormFromStartFll: form_q <= (cfg_i.start_fll == 2'd1) ? FormFll1 : FormFll2;
               FormFromFallback: form_q <= (cfg_i.fallback_fll == 2'd1) ? FormFll1 : FormFll2;
               FormFromAdaptFll: form_q <= (cfg_i.adaptive_fll == 2'd1) ? FormFll1 : FormFll2;
+              FormFromPullinFll: form_q <= (cfg_i.pullin_fll == 2'd1) ? FormFll1 : FormFll2;
               default: form_q <= form_t'(instr_q.imm[2:0]);
             endcase
             if (instr_q.imm == FormFromStartFll) begin
               fll_states_q <= (cfg_i.start_fll == 2'd1) ? 2'd1 : 2'd2;
             end else if (instr_q.imm == FormFromAdaptFll) begin
               fll_states_q <= (cfg_i.adaptive_fll == 2'd1) ? 2'd1 : 2'd2;
+            end else if (instr_q.imm == FormFromPullinFll) begin
+              fll_states_q <= (cfg_i.pullin_fll == 2'd1) ? 2'd1 : 2'd2;
             end else if (instr_q.imm == ImmW'(FormFll1)) begin
               fll_states_q <= 2'd1;
             end else if (instr_q.imm == ImmW'(FormFll2)) begin

@@ -321,7 +321,7 @@ package lgn_gain_ucode_pkg;
       // Pull-in set
       10'd56: return move(RegTi, RegE);
       10'd57: return load(RegB, ParPullInBw);
-      10'd58: return form(10'(FormFll2));
+      10'd58: return form(FormFromPullinFll);
       10'd59: return call(LabPif);
       10'd60: return control(UopEmit);
 

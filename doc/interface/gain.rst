@@ -264,7 +264,8 @@ enable set.
    * - pull-in
      - 1
      - FLL-only
-     - Two-state FLL at ``GAIN_PULLIN_BW``. PLL states 0.
+     - FLL of ``GAIN_CTRL.pullin_fll`` states (1 or 2) at
+       ``GAIN_PULLIN_BW``. PLL states 0.
    * - PLL start-up
      - 1
      - FLL-assisted PLL
@@ -291,6 +292,21 @@ enable set.
 Re-entry from fallback is the adaptive row, so it uses ``T`` and ``BN`` for
 the current C/N0. The frequency state is kept by the loop engine on every
 change of set. Gains of loops that a set does not use are zero.
+
+The pull-in FLL has two states unless ``pullin_fll`` selects one. On 1 ms
+epochs its halves are 0.5 ms long, and the rate state of a two-state loop
+there is mostly noise (about 700 Hz/s rms at 45 dB-Hz and 25 Hz, and it was
+seen 1,100 Hz/s off a 20 Hz/s ramp at the end of pull-in). The start-up PLL
+takes that rate over. The three-state loop has a pair of poles at ``w0
+(-0.15 +/- 0.67j)``, which at 50 Hz decay with a time constant of about
+100 ms, so it holds a phase error of 70 to 100 degrees for tens of
+milliseconds and claims no lock. A one-state pull-in FLL leaves the rate
+state at its start value and lags a ramp ``a`` (Hz/s) by ``a / (4 BW)``.
+The frequency error it hands over, about ``81 sqrt(2 BW T)`` Hz rms at
+45 dB-Hz, still rings the start-up PLL by about two degrees per hertz, so a
+one-state pull-in wants a bandwidth near 10 Hz. The reset value keeps the
+two-state loop, because the adaptive runs inside tracking were tuned with
+it and two of them lose lock after PllStart with one state.
 
 An adaptive set always has its FLL assist once ``T`` exceeds one epoch. A
 PLL alone at ``T`` = 20 ms and a few hertz of ``BN`` cannot pull back a
@@ -356,7 +372,8 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - [0] ``enable``, [1] ``osc`` (0 low, 1 high oscillator quality), [5:4]
        ``pll_states`` (0 reads as 3), [9:8] ``start_fll`` (0 to 2, 3 reads as 2), [13:12]
        ``fallback_fll`` (1 or 2, 0 and 3 read as 2), [17:16]
-       ``adaptive_fll`` (1 or 2, 0 and 3 read as 2)
+       ``adaptive_fll`` (1 or 2, 0 and 3 read as 2), [21:20]
+       ``pullin_fll`` (1 or 2, 0 and 3 read as 2)
    * - 0x004
      - ``GAIN_CN0_STEP``
      - RW

@@ -256,6 +256,7 @@ package gain_model_pkg;
     int start_fll;
     int fallback_fll;
     int adaptive_fll;
+    int pullin_fll;
     int cn0_step;
     logic [31:0] k_word;
     int jerk_reg;
@@ -291,6 +292,7 @@ package gain_model_pkg;
       start_fll = 0;
       fallback_fll = 2;
       adaptive_fll = 2;
+      pullin_fll = 2;
       cn0_step = 8;
       k_word = real_word(1.0);
       jerk_reg = 0;
@@ -343,6 +345,7 @@ package gain_model_pkg;
       start_fll = (word[9:8] > 2) ? 2 : int'(word[9:8]);
       fallback_fll = (word[13:12] == 1) ? 1 : 2;
       adaptive_fll = (word[17:16] == 1) ? 1 : 2;
+      pullin_fll = (word[21:20] == 1) ? 1 : 2;
     endfunction
 
     function void write_chan_cfg(int c, logic [31:0] word);
@@ -622,8 +625,8 @@ package gain_model_pkg;
       case (chan[c].mode)
         int'(ChanModePullIn): begin
           e.loop_mode = int'(ModeFll);
-          e.fll_states = 2;
-          e.bn = pif(FormFll2, hz_value(pullin_word), epoch, e);
+          e.fll_states = pullin_fll;
+          e.bn = pif((pullin_fll == 2) ? FormFll2 : FormFll1, hz_value(pullin_word), epoch, e);
           e.fll_bn = e.bn;
         end
         int'(ChanModePllStart): begin

@@ -201,6 +201,7 @@ module tb_gain_checks #(
     static int start_fll = 2;
     static int fallback_fll = 2;
     static int adaptive_fll = 0;
+    static int pullin_fll = 2;
     static int osc = 0;
     static real corr_table[61][5];
 
@@ -422,9 +423,9 @@ module tb_gain_checks #(
       c_lin = 2.0 ** l;
       case (mode)
         ChanModePullIn: begin
-          pif(4, pullin_bw, e, x.g, 1);
+          pif(pullin_fll + 2, pullin_bw, e, x.g, 1);
           x.mode_bits = ModeFll;
-          x.fll = 2;
+          x.fll = pullin_fll;
         end
         ChanModePllStart: begin
           pif(2, start_bn, e, x.g, 1);
@@ -550,7 +551,8 @@ module tb_gain_checks #(
   endtask
 
   task automatic write_ctrl();
-    reg_write(20'h05000, {14'd0, 2'(gain_model::adaptive_fll), 2'd0, 2'(gain_model::fallback_fll),
+    reg_write(20'h05000, {10'd0, 2'(gain_model::pullin_fll), 2'd0, 2'(gain_model::adaptive_fll), 2'd0,
+                          2'(gain_model::fallback_fll),
                           2'd0, 2'(gain_model::start_fll), 2'd0, 2'(gain_model::pll_states), 2'd0,
                           1'(gain_model::osc), 1'b1});
   endtask
@@ -1115,7 +1117,7 @@ module tb_gain_checks #(
     logic error;
     logic [19:0] addr;
     logic [31:0] resets[16] = '{
-        32'h0000_2231, 32'd8, 32'h00F1_8000, 32'd0, 32'h00EA_A3D7, 32'h80, 32'h00E8_4000, 32'd48,
+        32'h0020_2231, 32'd8, 32'h00F1_8000, 32'd0, 32'h00EA_A3D7, 32'h80, 32'h00E8_4000, 32'd48,
         32'h0A00, 32'h3200, 32'd0, 32'd0, 32'hFB04, 32'hFE57, 32'h01A9, 32'h04FC
     };
     logic [19:0] offsets[16] = '{
