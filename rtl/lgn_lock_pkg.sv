@@ -51,6 +51,7 @@ package lgn_lock_pkg;
     logic [MsW-1:0] pullin_ms;
     logic [MsW-1:0] timeout_ms;
     logic [MsW-1:0] lost_ms;
+    logic [MsW-1:0] hold_ms;
   } lock_cfg_t;
 
   // Per-channel state kept in flops

@@ -49,6 +49,7 @@ module lgn_lock_regs
   localparam logic [11:0] OffLockTimeout = 12'h030;
   localparam logic [11:0] OffLostTime = 12'h034;
   localparam logic [11:0] OffSecCn0 = 12'h038;
+  localparam logic [11:0] OffStartHold = 12'h03C;
   localparam logic [7:0] OffLockCfg = 8'h00;
   localparam logic [7:0] OffLockState = 8'h04;
   localparam logic [7:0] OffLockTime = 8'h08;
@@ -75,7 +76,8 @@ module lgn_lock_regs
       lost_cn0: Cn0W'(9'd320),
       pullin_ms: MsW'(7'd75),
       timeout_ms: MsW'(9'd500),
-      lost_ms: MsW'(10'd1000)
+      lost_ms: MsW'(10'd1000),
+      hold_ms: MsW'(7'd75)
   };
 
   function automatic logic [3:0] clamp_shift(logic [3:0] value, logic [3:0] high);
@@ -129,6 +131,7 @@ module lgn_lock_regs
         OffLockTimeout: rdata = RegDataW'(cfg_q.timeout_ms);
         OffLostTime: rdata = RegDataW'(cfg_q.lost_ms);
         OffSecCn0: rdata = RegDataW'(cfg_q.sec_cn0);
+        OffStartHold: rdata = RegDataW'(cfg_q.hold_ms);
         default: error = 1'b1;
       endcase
     end else if (is_channel && chan_ok) begin
@@ -219,6 +222,7 @@ module lgn_lock_regs
               OffLockTimeout: cfg_q.timeout_ms <= reg_req_i.wdata[15:0];
               OffLostTime: cfg_q.lost_ms <= reg_req_i.wdata[15:0];
               OffSecCn0: cfg_q.sec_cn0 <= reg_req_i.wdata[9:0];
+              OffStartHold: cfg_q.hold_ms <= reg_req_i.wdata[15:0];
               default: ;
             endcase
           end else if (chan_off == OffLockCfg) begin

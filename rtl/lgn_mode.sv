@@ -391,7 +391,7 @@ module lgn_mode
           // The start-up PLL must hold lock long enough to settle the rate
           // state the pull-in FLL left, or the narrower adaptive loop slips on it
           ChanModePllStart: begin
-            if (lock_new && lock_ms >= (LockTimeW + 3)'(cfg_i.pullin_ms)) next = ChanModeAdaptive;
+            if (lock_new && lock_ms >= (LockTimeW + 3)'(cfg_i.hold_ms)) next = ChanModeAdaptive;
             else if (mode_time10_q >= cfg_i.timeout_ms) next = ChanModeFallback;
           end
           // A PLL locked a multiple of 1/(2T) off claims lock, so false lock

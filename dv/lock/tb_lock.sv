@@ -858,19 +858,19 @@ module tb_lock;
   // Registers: reset values, write and read back, errors
   task automatic test_regs();
     int rdata;
-    int resets[15] = '{32'h0, 32'h0100_000A, 32'h4CCD, 32'h3333, 32'h1006, 32'h5_1000, 32'h3333, 32'h1030,
-                       32'h001E_0064, 32'h01A0_01F0, 32'h140, 75, 500, 1000, 448};
+    int resets[16] = '{32'h0, 32'h0100_000A, 32'h4CCD, 32'h3333, 32'h1006, 32'h5_1000, 32'h3333, 32'h1030,
+                       32'h001E_0064, 32'h01A0_01F0, 32'h140, 75, 500, 1000, 448, 75};
     bit err;
-    for (int i = 0; i < 15; i++) begin
+    for (int i = 0; i < 16; i++) begin
       reg_read(32'h06000 + 4 * i, rdata);
       check(rdata == resets[i], $sformatf("reset value of 0x%02x: 0x%08x", 4 * i, rdata));
     end
     // All ones into every global register reads back its fields, with the
     // filter shifts clamped
     begin
-      int ones[15] = '{32'h13F, 32'h0FFF_000A, 32'hFFFF, 32'hFFFF, 32'hFF08, 32'h8_FFFF, 32'hFFFF, 32'hFFFF,
-                       32'h03FF_03FF, 32'h03FF_03FF, 32'h3FF, 32'hFFFF, 32'hFFFF, 32'hFFFF, 32'h3FF};
-      for (int i = 0; i < 15; i++) begin
+      int ones[16] = '{32'h13F, 32'h0FFF_000A, 32'hFFFF, 32'hFFFF, 32'hFF08, 32'h8_FFFF, 32'hFFFF, 32'hFFFF,
+                       32'h03FF_03FF, 32'h03FF_03FF, 32'h3FF, 32'hFFFF, 32'hFFFF, 32'hFFFF, 32'h3FF, 32'hFFFF};
+      for (int i = 0; i < 16; i++) begin
         reg_write(32'h06000 + 4 * i, 32'hFFFF_FFFF);
         reg_read(32'h06000 + 4 * i, rdata);
         check(rdata == ones[i], $sformatf("fields of 0x%02x: 0x%08x, expected 0x%08x", 4 * i, rdata, ones[i]));
@@ -886,7 +886,7 @@ module tb_lock;
     reg_write(32'h06020, 32'h0005_0000);
     reg_read(32'h06020, rdata);
     check(rdata == 32'h0005_0001, "window 0 reads as 1");
-    reg_access(1'b0, 32'h0603C, 0, rdata, err);
+    reg_access(1'b0, 32'h06040, 0, rdata, err);
     check(err, "unmapped global offset answers an error");
     reg_access(1'b1, 32'h33F04, 1, rdata, err);
     check(err, "LOCK_STATE is read only");
