@@ -487,6 +487,8 @@
 #define LGN_GAIN_CTRL_FALLBACK_FLL_SHIFT 12
 #define LGN_GAIN_CTRL_ADAPTIVE_FLL_MASK  0x00030000u
 #define LGN_GAIN_CTRL_ADAPTIVE_FLL_SHIFT 16
+#define LGN_GAIN_CTRL_PULLIN_FLL_MASK  0x00300000u
+#define LGN_GAIN_CTRL_PULLIN_FLL_SHIFT 20
 #define LGN_GAIN_CN0_STEP              0x004u
 #define LGN_GAIN_K                     0x008u
 #define LGN_GAIN_JERK                  0x00Cu
@@ -543,5 +545,23 @@
 #define LGN_GAIN_CH_SYNC               0x18u
 #define LGN_GAIN_CH_SYNC_PERIOD_MASK   0x000007FFu
 #define LGN_GAIN_CH_SYNC_SYNCED        (1u << 16)
+
+/* Lock unit, global block, offsets from LGN_REGION_LOCK */
+#define LGN_LOCK_IRQ_EN                0x00u
+#define LGN_LOCK_CN0_CFG               0x04u
+#define LGN_LOCK_PLD_ON                0x08u
+#define LGN_LOCK_PLD_OFF               0x0Cu
+#define LGN_LOCK_PLD_CFG               0x10u
+#define LGN_LOCK_FALSE_LOCK_CFG        0x14u
+#define LGN_LOCK_SLIP_THR              0x18u
+#define LGN_LOCK_BIT_SYNC_CFG          0x1Cu
+#define LGN_LOCK_SEC_SYNC_CFG          0x20u
+#define LGN_LOCK_MODE_CN0              0x24u
+#define LGN_LOCK_LOST_CN0              0x28u
+#define LGN_LOCK_PULLIN_TIME           0x2Cu
+#define LGN_LOCK_TIMEOUT               0x30u
+#define LGN_LOCK_LOST_TIME             0x34u
+#define LGN_LOCK_SEC_CN0               0x38u
+#define LGN_LOCK_START_HOLD            0x3Cu
 
 #endif

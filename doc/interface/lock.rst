@@ -289,7 +289,7 @@ detector update, in this order:
      - PllStart
    * - PllStart
      - phase lock claimed, and the lock time in milliseconds (``LOCK_TIME``
-       times the epoch length) at least ``PULLIN_TIME``
+       times the epoch length) at least ``START_HOLD``
      - Adaptive
    * - PllStart
      - time in state reaches ``LOCK_TIMEOUT``
@@ -313,12 +313,13 @@ transition, and false lock with them. A lock seen while only the FLL runs
 says nothing about the PLL, so phase lock must then be claimed again under
 the PLL, after at least ``NL`` intervals.
 
-PllStart also holds the channel until the lock has lasted ``PULLIN_TIME``.
-The pull-in FLL leaves a noisy rate state (a few hundred Hz/s at 40 dB-Hz
-with the 10 Hz pull-in bandwidth), and the start-up PLL needs that long to
-absorb it. Handed over earlier, the rate error drives the narrower adaptive
-PLL through a cycle slip and into Fallback. A slip or a lost claim restarts
-the lock time and with it the hold.
+PllStart also holds the channel until the lock has lasted ``START_HOLD``.
+The start-up PLL takes over whatever rate error the pull-in FLL left, and
+it needs some time to absorb it. Handed over earlier, the rate error drives
+the narrower adaptive PLL through a cycle slip and into Fallback. A slip or
+a lost claim restarts the lock time and with it the hold. The hold has its
+own register because it does not follow the pull-in bandwidth as the FLL
+waits do.
 
 A PLL that settles a multiple of ``1/(2T)`` away from the signal still sees
 a steady prompt and claims phase lock, so Adaptive also ends on false lock.
@@ -340,8 +341,10 @@ a gain status, and pulses ``mode_change_o`` when enabled.
 
 The C/N0 meter averages over about ``2^A`` ms, so after a sudden loss of the
 signal it takes some seconds to fall below ``LOST_CN0``, and ``LOST_TIME``
-counts from then. For example, a channel at 40 dB-Hz whose signal drops to
-10 dB-Hz reads below 20 dB-Hz after about 3.5 s and is lost about 1 s later.
+counts from then. The signal sum decays by ``e`` every ``2^A`` epochs while
+the noise sum stays, so a channel at 40 dB-Hz on 1 ms epochs whose signal
+drops to 10 dB-Hz reads below 20 dB-Hz after about 4.7 s (its ratio of 10
+must fall to 0.1, of which 0.01 remains) and is lost about 1 s later.
 
 Lost is final for the generation. The gain unit then installs the open-loop
 set, so the loop stops sending updates and the NCO holds its frequency. The
@@ -455,11 +458,16 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
      - RW
      - 0x1C0
      - [9:0] ``SEC_CN0`` (28 dB-Hz)
+   * - 0x3C
+     - ``START_HOLD``
+     - RW
+     - 75
+     - [15:0] ``START_HOLD``
 
 The default ``PULLIN_TIME`` is three time constants of a first-order FLL at
 the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). It applies to the time
-in PullIn and in Fallback, and to the lock time in PllStart. Other offsets answer
-SLVERR.
+in PullIn and in Fallback. ``START_HOLD`` applies to the lock time in
+PllStart. Other offsets answer SLVERR.
 
 Registers, channel blocks 0x30000 + 0x100 c
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
