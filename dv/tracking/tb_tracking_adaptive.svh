@@ -11,6 +11,7 @@
   localparam logic [RegAddrW-1:0] LostCn0Addr = RegionLock + 20'h28;
   localparam logic [RegAddrW-1:0] LockTimeoutAddr = RegionLock + 20'h30;
   localparam logic [RegAddrW-1:0] LostTimeAddr = RegionLock + 20'h34;
+  localparam logic [RegAddrW-1:0] StartHoldAddr = RegionLock + 20'h3C;
   localparam logic [RegAddrW-1:0] LockCfgOffset = 20'h00;
   localparam logic [RegAddrW-1:0] LockStateOffset = 20'h04;
   localparam logic [RegAddrW-1:0] LockEventsOffset = 20'h0C;

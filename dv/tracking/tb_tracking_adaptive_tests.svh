@@ -169,10 +169,11 @@
     adaptive_init();
     adaptive_start(0, SignalGpsCa, 40.0, 1, 2.0, 0, 20);
     run_all(1, 2000);
-    // The meter averages over about 2^A epochs, so it reads below LOST_CN0 some seconds after
-    // the drop, and LOST_TIME counts from then
+    // The meter's signal sum decays with a time constant of 2^A epochs (1.024 s), so from
+    // 40 dB-Hz it reads below LOST_CN0 about 4.7 s after the drop (the ratio of 10 must fall
+    // to 0.1 over the 0.01 that remains), and LOST_TIME counts from then
     plant[0].set_cn0(10.0, 1);
-    run_all(1, 5500);
+    run_all(1, 6300);
     updates_at_lost = adaptive_updates;
     run_all(1, 500);
     begin
@@ -257,9 +258,11 @@
     adaptive_report();
   endtask
 
-  // A 515 Hz/s frequency ramp from the start
+  // A 515 Hz/s frequency ramp from the start. The start-up PLL holds lock for
+  // 250 ms before Adaptive, long enough to work off the rate error of pull-in.
   task automatic test_ramp_515();
     adaptive_init();
+    reg_write(StartHoldAddr, 250);
     adaptive_start(0, SignalGpsCa, 40.0, 1, 0.0, 0, 20);
     plant[0].traj = new(0.0, 300.0, 515.0, 0.0);
     adaptive_start(1, SignalGpsCa, 40.0, 1, 0.0, 0, 20);
