@@ -215,6 +215,7 @@ package lgn_gain_pkg;
     logic [1:0] fallback_fll;
     logic [1:0] adaptive_fll;
     logic [1:0] pullin_fll;
+    logic [1:0] start_pll;
     logic [Cn0W-1:0] cn0_step;
     real_word_t k;
     logic [JerkW-1:0] jerk;

@@ -84,7 +84,7 @@ module lgn_gain_regs
   // State
   reg_rsp_t rsp_q;
   logic enable_q, osc_q;
-  logic [1:0] pll_states_q, start_fll_q, fallback_fll_q, adaptive_fll_q, pullin_fll_q;
+  logic [1:0] pll_states_q, start_fll_q, fallback_fll_q, adaptive_fll_q, pullin_fll_q, start_pll_q;
   logic [Cn0W-1:0] cn0_step_q;
   real_word_t k_q, floor_q, tol_q;
   logic [JerkW-1:0] jerk_q;
@@ -150,7 +150,7 @@ module lgn_gain_regs
     read_only = 1'b0;
     if (is_global) begin
       if (global_off == OffCtrl) begin
-        rdata = RegDataW'({pullin_fll_q, 2'd0, adaptive_fll_q, 2'd0, fallback_fll_q, 2'd0, start_fll_q, 2'd0,
+        rdata = RegDataW'({start_pll_q, 2'd0, pullin_fll_q, 2'd0, adaptive_fll_q, 2'd0, fallback_fll_q, 2'd0, start_fll_q, 2'd0,
                            pll_states_q, 2'd0, osc_q, enable_q});
       end else if (global_off == OffCn0Step) begin
         rdata = RegDataW'(cn0_step_q);
@@ -243,6 +243,7 @@ module lgn_gain_regs
       fallback_fll_q <= '0;
       adaptive_fll_q <= '0;
       pullin_fll_q <= '0;
+      start_pll_q <= '0;
       cn0_step_q <= StepReset;
       k_q <= KReset;
       jerk_q <= '0;
@@ -266,6 +267,7 @@ module lgn_gain_regs
           fallback_fll_q <= reg_req_i.wdata[13:12];
           adaptive_fll_q <= reg_req_i.wdata[17:16];
           pullin_fll_q <= reg_req_i.wdata[21:20];
+          start_pll_q <= reg_req_i.wdata[25:24];
         end
         OffCn0Step: cn0_step_q <= reg_req_i.wdata[Cn0W-1:0];
         OffK: k_q <= reg_req_i.wdata[23:0];
@@ -360,6 +362,7 @@ module lgn_gain_regs
     cfg_o.fallback_fll = (fallback_fll_q == 2'd1) ? 2'd1 : 2'd2;
     cfg_o.adaptive_fll = (adaptive_fll_q == 2'd1) ? 2'd1 : 2'd2;
     cfg_o.pullin_fll = (pullin_fll_q == 2'd1) ? 2'd1 : 2'd2;
+    cfg_o.start_pll = (start_pll_q == 2'd0) ? 2'd3 : start_pll_q;
     cfg_o.cn0_step = cn0_step_q;
     cfg_o.k = k_q;
     cfg_o.jerk = jerk_q;

@@ -362,7 +362,7 @@ module lgn_gain_seq
     end else if (start_i && !busy_q) begin
       busy_q <= 1'b1;
       ctx_q <= ctx_i;
-      states_q <= cfg_i.pll_states;
+      states_q <= (ctx_i.mode == ChanModePllStart) ? cfg_i.start_pll : cfg_i.pll_states;
       pc_q <= LabEntry;
       fetch_valid_q <= 1'b0;
       instr_valid_q <= 1'b0;
@@ -534,8 +534,7 @@ module lgn_gain_seq
     end else begin
       emit_set_o.t = t_new_q;
       emit_set_o.mode = fll_only ? ModeFll : ModePll;
-      emit_set_o.pll_states = fll_only ? 2'd0 :
-                              (ctx_q.mode == ChanModePllStart) ? 2'd3 : states_q;
+      emit_set_o.pll_states = fll_only ? 2'd0 : states_q;
       emit_set_o.fll_states = fll_states_q;
       emit_set_o.enable = 1'b1;
       emit_set_o.gc = gain_of(gains_q[0]);

@@ -310,7 +310,7 @@ package lgn_gain_ucode_pkg;
       // PLL start-up set
       10'd47: return move(RegTi, RegE);
       10'd48: return load(RegB, ParStartBn);
-      10'd49: return form(10'(FormPll3));
+      10'd49: return form(FormFromStates);
       10'd50: return call(LabPif);
       10'd51: return branch(CondStartFll0, 1'b0, LabEmit);
       10'd52: return load(RegB, ParPullInBw);

@@ -269,8 +269,9 @@ enable set.
    * - PLL start-up
      - 1
      - FLL-assisted PLL
-     - Three-state PIF PLL at ``GAIN_START_BN``, and an FLL of
-       ``GAIN_CTRL.start_fll`` states (0 to 2) at ``GAIN_PULLIN_BW``.
+     - PIF PLL of ``GAIN_CTRL.start_pll`` states at ``GAIN_START_BN``, and
+       an FLL of ``GAIN_CTRL.start_fll`` states (0 to 2) at
+       ``GAIN_PULLIN_BW``.
    * - adaptive
      - fitted ``T``
      - FLL-assisted PLL
@@ -293,20 +294,22 @@ Re-entry from fallback is the adaptive row, so it uses ``T`` and ``BN`` for
 the current C/N0. The frequency state is kept by the loop engine on every
 change of set. Gains of loops that a set does not use are zero.
 
-The pull-in FLL has two states unless ``pullin_fll`` selects one. On 1 ms
-epochs its halves are 0.5 ms long, and the rate state of a two-state loop
-there is mostly noise (about 700 Hz/s rms at 45 dB-Hz and 25 Hz, and it was
-seen 1,100 Hz/s off a 20 Hz/s ramp at the end of pull-in). The start-up PLL
-takes that rate over. The three-state loop has a pair of poles at ``w0
-(-0.15 +/- 0.67j)``, which at 50 Hz decay with a time constant of about
-100 ms, so it holds a phase error of 70 to 100 degrees for tens of
-milliseconds and claims no lock. A one-state pull-in FLL leaves the rate
-state at its start value and lags a ramp ``a`` (Hz/s) by ``a / (4 BW)``.
-The frequency error it hands over, about ``81 sqrt(2 BW T)`` Hz rms at
-45 dB-Hz, still rings the start-up PLL by about two degrees per hertz, so a
-one-state pull-in wants a bandwidth near 10 Hz. The reset value keeps the
-two-state loop, because the adaptive runs inside tracking were tuned with
-it and two of them lose lock after PllStart with one state.
+The start-up loop takes over whatever the pull-in FLL leaves. On 1 ms
+epochs the FLL halves are 0.5 ms long, and the rate state of a two-state
+pull-in loop there is mostly noise (about 700 Hz/s rms at 45 dB-Hz and
+25 Hz, and it was seen 1,100 Hz/s off a 20 Hz/s ramp at the end of
+pull-in). A one-state pull-in FLL (``pullin_fll`` = 1) leaves the rate state
+at its start value and lags a ramp ``a`` (Hz/s) by ``a / (4 BW)``, but its
+frequency error at the handover is still 10 to 30 Hz at 45 dB-Hz and
+10 Hz. The three-state start-up PLL has a pair of poles at
+``w0 (-0.15 +/- 0.67j)``, which at 50 Hz decay with a time constant of about
+100 ms, so either error keeps its phase 40 to 100 degrees off for tens of
+milliseconds and it claims no lock. A two-state start-up PLL
+(``start_pll`` = 2, damping 0.707) settles a 30 Hz step within about 20 ms
+and follows a ramp with a phase error of ``2 pi a / w0^2`` (about one degree
+at 20 Hz/s). The reset values keep the two-state pull-in FLL and the
+three-state start-up PLL, with which the adaptive runs inside tracking were
+set up.
 
 An adaptive set always has its FLL assist once ``T`` exceeds one epoch. A
 PLL alone at ``T`` = 20 ms and a few hertz of ``BN`` cannot pull back a
@@ -373,7 +376,8 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
        ``pll_states`` (0 reads as 3), [9:8] ``start_fll`` (0 to 2, 3 reads as 2), [13:12]
        ``fallback_fll`` (1 or 2, 0 and 3 read as 2), [17:16]
        ``adaptive_fll`` (1 or 2, 0 and 3 read as 2), [21:20]
-       ``pullin_fll`` (1 or 2, 0 and 3 read as 2)
+       ``pullin_fll`` (1 or 2, 0 and 3 read as 2), [25:24] ``start_pll``
+       (0 reads as 3)
    * - 0x004
      - ``GAIN_CN0_STEP``
      - RW

@@ -257,6 +257,7 @@ package gain_model_pkg;
     int fallback_fll;
     int adaptive_fll;
     int pullin_fll;
+    int start_pll;
     int cn0_step;
     logic [31:0] k_word;
     int jerk_reg;
@@ -293,6 +294,7 @@ package gain_model_pkg;
       fallback_fll = 2;
       adaptive_fll = 2;
       pullin_fll = 2;
+      start_pll = 3;
       cn0_step = 8;
       k_word = real_word(1.0);
       jerk_reg = 0;
@@ -346,6 +348,7 @@ package gain_model_pkg;
       fallback_fll = (word[13:12] == 1) ? 1 : 2;
       adaptive_fll = (word[17:16] == 1) ? 1 : 2;
       pullin_fll = (word[21:20] == 1) ? 1 : 2;
+      start_pll = (word[25:24] == 0) ? 3 : int'(word[25:24]);
     endfunction
 
     function void write_chan_cfg(int c, logic [31:0] word);
@@ -631,9 +634,10 @@ package gain_model_pkg;
         end
         int'(ChanModePllStart): begin
           e.loop_mode = int'(ModePll);
-          e.pll_states = 3;
+          e.pll_states = start_pll;
           e.fll_states = start_fll;
-          e.bn = pif(FormPll3, hz_value(start_bn_word), epoch, e);
+          e.bn = pif((start_pll == 1) ? FormPll1 : (start_pll == 2) ? FormPll2 : FormPll3, hz_value(start_bn_word),
+                     epoch, e);
           if (start_fll == 2) e.fll_bn = pif(FormFll2, hz_value(pullin_word), epoch, e);
           if (start_fll == 1) e.fll_bn = pif(FormFll1, hz_value(pullin_word), epoch, e);
         end

@@ -202,6 +202,7 @@ module tb_gain_checks #(
     static int fallback_fll = 2;
     static int adaptive_fll = 0;
     static int pullin_fll = 2;
+    static int start_pll = 3;
     static int osc = 0;
     static real corr_table[61][5];
 
@@ -428,10 +429,10 @@ module tb_gain_checks #(
           x.fll = pullin_fll;
         end
         ChanModePllStart: begin
-          pif(2, start_bn, e, x.g, 1);
+          pif(start_pll - 1, start_bn, e, x.g, 1);
           if (start_fll > 0) pif(start_fll + 2, pullin_bw, e, x.g, 0);
           x.mode_bits = ModePll;
-          x.pll = 3;
+          x.pll = start_pll;
           x.fll = start_fll;
         end
         ChanModeAdaptive, ChanModeFallback: begin
@@ -551,7 +552,8 @@ module tb_gain_checks #(
   endtask
 
   task automatic write_ctrl();
-    reg_write(20'h05000, {10'd0, 2'(gain_model::pullin_fll), 2'd0, 2'(gain_model::adaptive_fll), 2'd0,
+    reg_write(20'h05000, {6'd0, 2'(gain_model::start_pll), 2'd0, 2'(gain_model::pullin_fll), 2'd0,
+                          2'(gain_model::adaptive_fll), 2'd0,
                           2'(gain_model::fallback_fll),
                           2'd0, 2'(gain_model::start_fll), 2'd0, 2'(gain_model::pll_states), 2'd0,
                           1'(gain_model::osc), 1'b1});
@@ -1117,7 +1119,7 @@ module tb_gain_checks #(
     logic error;
     logic [19:0] addr;
     logic [31:0] resets[16] = '{
-        32'h0020_2231, 32'd8, 32'h00F1_8000, 32'd0, 32'h00EA_A3D7, 32'h80, 32'h00E8_4000, 32'd48,
+        32'h0320_2231, 32'd8, 32'h00F1_8000, 32'd0, 32'h00EA_A3D7, 32'h80, 32'h00E8_4000, 32'd48,
         32'h0A00, 32'h3200, 32'd0, 32'd0, 32'hFB04, 32'hFE57, 32'h01A9, 32'h04FC
     };
     logic [19:0] offsets[16] = '{

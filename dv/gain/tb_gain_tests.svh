@@ -5,7 +5,7 @@
     logic [31:0] word;
     int bounds[5] = '{-1276, -425, 425, 1276, 2126};
     reg_read(CtrlAddr, word);
-    check((word & 32'h33_3333) == 0, $sformatf("GAIN_CTRL resets to 0x%08x", word));
+    check((word & 32'h333_3333) == 0, $sformatf("GAIN_CTRL resets to 0x%08x", word));
     reg_read(Cn0StepAddr, word);
     check(word[9:0] == 10'd8, $sformatf("GAIN_CN0_STEP resets to %0d", word[9:0]));
     reg_read(KAddr, word);
