@@ -85,22 +85,6 @@ Failing tests
   with the notch filters off. The swept tone breaks phase lock (40.5 degrees
   rms, the carrier count 1.2 cycles off), which is the outcome the run
   reports, so its lock checks fail by design of the comparison.
-* ``test:tracking_ramp_515`` fails on one of its two channels (GPS C/A at
-  40 dB-Hz on a 515 Hz/s ramp). It has been seen to end 2.1 Hz off with
-  33.6 degrees rms phase. In ``make test-sim`` it passes narrowly: both
-  channels fall back within 120 ms of first entering Adaptive and then
-  cycle between Adaptive and Fallback, and channel 0 ends 1.44 Hz off
-  against the 2 Hz limit. The rate state of the start-up PLL (``T`` =
-  1 ms, ``BN`` = 50 Hz) still swings by 100 to 250 Hz/s after
-  ``PULLIN_TIME`` of lock, and the one-epoch adaptive PLL takes it over
-  with a rate error near 120 Hz/s, slips and falls back. A probe with ``PULLIN_TIME`` at 250 ms
-  (the PllStart hold) and the 10 Hz pull-in bandwidth entered Adaptive once
-  on both channels and stayed there, and ``tracking_boost`` and
-  ``tracking_jerk_gain`` then entered Adaptive once as well. The same
-  probe failed ``tracking_cn0_dip`` (see the re-entry weakness below), and
-  the Fallback wait that ``lock_modes`` and ``lock_mode_timeout`` check is
-  the same register, so the hold needs a register of its own before it can
-  be taken.
 * ``test:tracking_weak_adaptive`` starts a channel at 30 dB-Hz. The pull-in
   FLL at one epoch (0.5 ms halves, 10 Hz) is below its threshold there.
   With ``sigma2`` of the gain unit's one-state FLL at 30 dB-Hz (about
@@ -114,11 +98,6 @@ Failing tests
   and ``tracking_jerk_gain`` failed, because the pull-in loop no longer
   follows their dynamics, and ``tracking_cn0_dip`` failed as well. A pull-in bandwidth that follows
   C/N0, or a longer FLL segment at low C/N0, is not specified.
-* ``test:tracking_lost_stop`` fails in ``make test-sim``. At 10 dB-Hz the
-  C/N0 of the lock status word is at 20 dB-Hz or more in 1,680 of 2,999
-  epochs 3 to 5 s after the drop, so the low time restarts and the channel
-  is lost only at epoch 7,686. The test requires no update in its last 500
-  epochs, which start at 7,500.
 * ``test:tracking_gain_bandwidth`` fails in ``make test-sim`` on its
   update-step check. All 22 loops that it measures are within 3% of their
   ``BN``, but the NCO frequency of channel 2 steps by 100.93 Hz between two
@@ -155,21 +134,21 @@ Weaknesses
 
 * A clean run of ``.ci/run`` takes 16 min 42 s on eight cores, past the
   ten-minute aim of CI.
-* Re-entry from Fallback is weak. The Fallback FLL runs at the adaptive
-  row's Table V bandwidth (0.24 to 2.3 Hz in ``tracking_gain_bandwidth``),
-  which does not settle in the ``PULLIN_TIME`` of 75 ms that re-entry waits,
-  so the one-epoch PLL often re-enters 10 to 35 Hz off, claims no lock and
-  falls back at ``LOCK_TIMEOUT``. In a probe trace at 30 dB-Hz after the
-  dip of ``tracking_cn0_dip``, the one-epoch Fallback FLL left 10 to 20 Hz
-  of wander, which the adaptive PLL at ``T`` = 5 ms did not pull in.
-  ``tracking_cn0_dip`` passes only by the end of its trace. Its channel
-  cycles between Adaptive and Fallback about every 0.5 s before the dip,
-  falls back six times in the 4 s after it, and happens to end in Adaptive
-  1.88 Hz off against the 2 Hz limit. Every probe that changed the trajectory before the dip (a Fallback
-  FLL at the pull-in bandwidth, a 3 Hz pull-in, a 250 ms PllStart hold)
-  failed it. A Fallback at the fitted ``T`` once bit sync is held would
-  cut the variance of the FLL noise at 30 dB-Hz about 40 times at
-  ``T`` = 5 ms and is the candidate fix.
+* Re-entry from Fallback is weak. After a re-entry the adaptive PLL often
+  claims no lock before ``LOCK_TIMEOUT`` and falls back again, about every
+  0.5 s, even at 40 dB-Hz (``tracking_lost_stop`` and ``tracking_cn0_dip``
+  before their drops). At 40 dB-Hz with the ``q_a`` floor the adaptive set
+  is a three-state loop at ``T`` = 1 and about 17 Hz, and the one-epoch
+  Fallback FLL at the Table V bandwidth (about 2.4 Hz) leaves about 10 Hz
+  of frequency noise. The slow pole pair of that loop decays with a time
+  constant of about 300 ms, so the phase swings past the lock threshold
+  for most of the 500 ms. ``tracking_cn0_dip`` passes only by the end of
+  its trace (it ends in Adaptive 1.88 Hz off against the 2 Hz limit).
+  Running the two-state Fallback FLL at the fitted ``T`` of the adaptive
+  row was tried: after bit sync it ran at ``T`` = 2 to 5, and re-entry
+  still failed in the same way, and ``tracking_cn0_dip`` then ended 8.9 Hz
+  off, so the change was not kept. A re-entry through a two-state PLL or a
+  damped third-order design is not specified.
 * ``tracking_adaptive_data`` and ``tracking_adaptive_pilot`` pass on the
   noise of their own channels. The other seeds that failed before the FLL
   assist and the false-lock exit (channels 9 and 11 for the data test, 7
@@ -184,8 +163,23 @@ Weaknesses
 * The lock unit's secondary search decides on hard sign changes and runs
   only from ``SEC_CN0`` (28 dB-Hz). Near 30 dB-Hz on 1 ms epochs a failed
   first window can cost a full turn of the code before it declares.
-* After a sudden loss of signal the C/N0 meter takes about 3.5 s to fall from
-  40 dB-Hz below ``LOST_CN0``, so Lost comes about 4.7 s after the loss.
+* After a sudden loss of signal the C/N0 meter takes about 4.7 s to fall from
+  40 dB-Hz below ``LOST_CN0``, so Lost comes about 5.7 s after the loss
+  (``tracking_lost_stop`` is lost 5.69 s after its drop to 10 dB-Hz).
+* The three-state start-up PLL at 50 Hz rings for about 100 ms on the
+  frequency and rate errors that the pull-in FLL hands over, because the
+  loop's slow pole pair has a damping of 0.22. With the reset values (a
+  two-state pull-in FLL) the rate state can be 1,000 Hz/s off at 45 dB-Hz,
+  and even a one-state pull-in FLL at 10 Hz handed over 13 to 37 Hz of
+  frequency error in ``top_adaptive_modes``. ``GAIN_CTRL.pullin_fll`` and
+  ``GAIN_CTRL.start_pll`` select a one-state pull-in FLL and a two-state
+  start-up PLL. The reset values keep the three-state start, with which the
+  adaptive runs inside tracking were set up, and they have not been tried
+  with the two-state start.
+* ``tracking_ramp_515`` passes with a ``START_HOLD`` of 250 ms, which it
+  programs. At the reset value of 75 ms both channels fall back within
+  120 ms of first entering Adaptive and then cycle between Adaptive and
+  Fallback.
 * The C/N0 noise term assumes a small residual frequency error (0.1 dB low
   at 2.5 Hz on 4 ms epochs at 45 dB-Hz).
 * The lock unit ignores a host ``SEC_CORRECT``, so in adaptive operation a

@@ -124,7 +124,7 @@ measured and unmeasured targets is in
 | Update rate of the tracking datapath, 64 channels on aligned epochs | one per 4 cycles | one per 4.00 cycles, worst latency 88 cycles | `tracking_throughput`, `make test` |
 | Closed-loop noise bandwidth of every host gain set | within 3% of BN | +2.00% to +2.30% | `tracking_bandwidth`, `make test` |
 | Closed-loop noise bandwidth of the gain unit's own sets | within 3% of BN | +1.95% to +2.05% | `gain_checks_bandwidth`, `tracking_gain_bandwidth`, `make test` |
-| Gain unit, all 64 channels asking at once | 384,000 cycles (one epoch) | 293,248 cycles worst case | `gain_checks_budget`, `make test` |
+| Gain unit, all 64 channels asking at once | 384,000 cycles (one epoch) | 296,192 cycles worst case | `gain_checks_budget`, `make test` |
 | C/N0 within 1 dB from 25 to 45 dB-Hz after 1 s | 1 dB | met from 35 to 45 dB-Hz on every signal kind; missed by single estimates at 25 dB-Hz (RMS 0.37 to 0.84 dB) and by one channel of 20 on E1-C and the L5 pilot at 30 dB-Hz | `lock_cn0_stats`, `make test` |
 | 1-sigma phase jitter at 30 dB-Hz against the floating-point model, 3-state PLL at BN = 10 Hz, T = 20 ms | 0.5° | 6.1054° against 6.1057° | `tracking_jitter_30dbhz`, `make test` |
 | The same on a gain-unit set (T = 20 ms) | 0.5° | 5.7178° against 5.7181° | `tracking_jitter_gain`, `make test` |
