@@ -100,9 +100,17 @@ Failing tests
   C/N0, or a longer FLL segment at low C/N0, is not specified.
 * ``test:tracking_gain_bandwidth`` fails in ``make test-sim`` on its
   update-step check. All 22 loops that it measures are within 3% of their
-  ``BN``, but the NCO frequency of channel 2 steps by 100.93 Hz between two
-  updates, over the 100 Hz bound of the adaptive checks, and that channel
-  ends lost. The cause has not been traced.
+  ``BN``, but the NCO frequency of channel 2 (GPS C/A at 39 dB-Hz) steps by
+  100.93 Hz between two updates, over the 100 Hz bound of the adaptive
+  checks, and that channel ends lost. A probe of that channel found its
+  start-up PLL (three states, 50 Hz, two-state FLL assist) with phase
+  outputs of about +70 and -70 degrees on successive 1 ms updates, near the
+  90-degree null of the two-quadrant discriminator, so the proportional
+  term flips by 50 to 75 Hz at every update. Under the second control word
+  of the test (``GAIN_CTRL`` = 0x1121) the channel then cycled between
+  Adaptive and Fallback, showed FLL outputs of 0.2 to 0.28 cycle per half,
+  several times their noise, and was lost at 39 dB-Hz. The cause of the
+  hang near 90 degrees has not been found.
 
 * ``test:top_adaptive_modes`` fails on its GPS C/A channel at 45 dB-Hz.
   After 30 ms of PullIn at 25 Hz the start-up PLL (3 states, ``BN`` =

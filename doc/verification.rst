@@ -283,12 +283,14 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        (1,023-chip BOC memory codes for data and pilot, 25-chip secondary
        code on the tracked pilot, epochs of 1 ms) at 45 dB-Hz, both started
        in adaptive operation with the gain and lock units enabled and no
-       host gain set. ``PULLIN_TIME`` is 30 ms with the pull-in FLL at
-       25 Hz (three time constants), ``CN0_CFG`` has ``A`` = 7 and ``NS`` =
-       16 ms. Records are read every 16 ms until epoch 96 has passed, so
-       the run ends at epoch 112. Each measurement record must give
-       the mode sequence PullIn, PllStart, Adaptive, with no change before
-       ``PULLIN_TIME`` and no Adaptive before twice that, phase lock and no
+       host gain set. The pull-in FLL has one state at 10 Hz with a
+       ``PULLIN_TIME`` of 75 ms (three time constants), the start-up PLL
+       two states, ``START_HOLD`` is 30 ms, and ``CN0_CFG`` has ``A`` = 7
+       and ``NS`` = 16 ms. Records are read every 16 ms until epoch 160 has
+       passed, so the run ends at epoch 176. Each measurement record must
+       give the mode sequence PullIn, PllStart, Adaptive, with no change
+       before ``PULLIN_TIME`` and no Adaptive before ``PULLIN_TIME`` and
+       ``START_HOLD`` have passed, phase lock and no
        false lock in Adaptive, and the loop mode and ``T`` of each state.
        C/N0 is checked from epoch 64 in the records and in ``LOCK_STATE`` at
        the end. NCO words of every record are compared with the reference

@@ -534,9 +534,9 @@ shows bit sync no interval of a data channel straddles a bit edge.
      - Fails (known issue). The channel cycles between adaptive and
        fallback before the dip already
    * - ``tracking_lost_stop``
-     - GPS C/A at 40 dB-Hz, then 10 dB-Hz for 6 s, then a stop. The meter
-       averages over about 2^A epochs, so it falls below ``LOST_CN0`` some
-       seconds after the drop
+     - GPS C/A at 40 dB-Hz, then 10 dB-Hz for 6.8 s, then a stop. The meter
+       averages over about 2^A epochs, so it falls below ``LOST_CN0`` about
+       4.7 s after the drop
      - Pass. Lost, no update in the last 500 epochs, loop disabled in the
        lock status word, LOCK_STATE cleared by the stop
    * - ``tracking_t_before_bit_sync``
@@ -550,9 +550,10 @@ shows bit sync no interval of a data channel straddles a bit edge.
        and lost, so T never rises above one epoch. T stays at one epoch
        before bit sync (checked)
    * - ``tracking_ramp_515``
-     - GPS C/A at 40 dB-Hz under +515 and -515 Hz/s from the start
-     - Fails (known issue). One channel ends within 1.6 Hz, the other
-       cycles and ends 19 Hz off
+     - GPS C/A at 40 dB-Hz under +515 and -515 Hz/s from the start,
+       ``START_HOLD`` of 250 ms
+     - Pass. Both channels enter Adaptive once and end 1.41 and 1.52 Hz off
+       with 2.4 and 1.9 degrees rms phase
    * - ``tracking_boost``
      - GPS C/A at 45 dB-Hz under 98 m/s^3 from the start, q_a from
        ``GAIN_JERK``
