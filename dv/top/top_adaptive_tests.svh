@@ -13,14 +13,17 @@ localparam real AdaptCaDoppler = 1200.0;
 localparam real AdaptE1Doppler = -2300.0;
 localparam real AdaptRamp = 20.0;
 localparam real AdaptStartError = 15.0;
-localparam int AdaptEpochs = 96;
-localparam int AdaptPullInMs = 30;
-localparam int AdaptPullInBw = 25;
+localparam int AdaptEpochs = 160;
+localparam int AdaptPullInMs = 75;
+localparam int AdaptHoldMs = 30;
+localparam int AdaptPullInBw = 10;
 localparam real AdaptDllBn = 2.0;
 localparam int AdaptSettleMs = 16;
 localparam int AdaptLeakShift = 7;
 localparam int AdaptCn0From = 64;
-localparam logic [31:0] AdaptGainCtrl = 32'h0000_0001;
+// One-state pull-in FLL, whose rate state stays at its start value, and a two-state
+// start-up PLL, which settles the frequency error of the handover without a long tail
+localparam logic [31:0] AdaptGainCtrl = 32'h0210_0001;
 localparam logic [24:0] AdaptE1Secondary = 25'b0011100000001010110110010;
 localparam int unsigned AdaptRingSize = 32'h8000;
 
@@ -35,6 +38,7 @@ typedef struct {
   int comp;
   int epoch_code;
   int pullin_ms;
+  int hold_ms;
   int in_state;
   real epoch_len;
   longint start;
@@ -178,8 +182,8 @@ function automatic void adapt_check_record(ref adapt_run_t run, input longint un
     results.check(mode == lgn_track_pkg::ChanModePullIn, $sformatf(
                   "chan %0d left PullIn before PULLIN_TIME (sample %0d, mode %0d)", run.chan, n, mode));
   if (mode == lgn_track_pkg::ChanModeAdaptive)
-    results.check(real'(since) >= 2.0 * pullin_samples, $sformatf(
-                  "chan %0d in Adaptive %0.1f epochs after its start, before two PULLIN_TIME",
+    results.check(real'(since) >= pullin_samples + real'(run.hold_ms >> run.epoch_code) * run.epoch_len, $sformatf(
+                  "chan %0d in Adaptive %0.1f epochs after its start, before PULLIN_TIME and START_HOLD",
                   run.chan, real'(since) / run.epoch_len));
 
   // status bits of the active set, once the set of the state has had time to land
@@ -354,14 +358,18 @@ task automatic test_adaptive_modes();
   host.write_ok(RegionMeasDma + 20'h00C, 32'(meas_first >> 32));
 
   // gain unit and lock unit, with PULLIN_TIME three time constants of the pull-in FLL
+  // and a short PllStart hold, because the two-state start-up loop has no rate to settle
   dll = 2.0 * (4.0 * AdaptDllBn) * 0.5 * ts;
   host.write_ok(RegionGain + 20'h020, 32'(AdaptPullInBw * 256));
   host.write_ok(RegionGain + 20'h028, gain_word(dll));
   host.write_ok(RegionGain + 20'h000, AdaptGainCtrl);
   host.write_ok(RegionLock + 20'h04, {4'd0, 12'(AdaptSettleMs), 12'd0, 4'(AdaptLeakShift)});
   host.write_ok(RegionLock + 20'h2C, 32'(AdaptPullInMs));
+  host.write_ok(RegionLock + 20'h3C, 32'(AdaptHoldMs));
   ca.pullin_ms = AdaptPullInMs;
   e1.pullin_ms = AdaptPullInMs;
+  ca.hold_ms = AdaptHoldMs;
+  e1.hold_ms = AdaptHoldMs;
 
   // channels, each started off the signal's carrier
   ca_setup = follow(ca_signal, ca.chan, ca.start);
