@@ -310,7 +310,7 @@ package lgn_gain_ucode_pkg;
       // PLL start-up set
       10'd47: return move(RegTi, RegE);
       10'd48: return load(RegB, ParStartBn);
-      10'd49: return form(10'(FormPll3));
+      10'd49: return form(FormFromStates);
       10'd50: return call(LabPif);
       10'd51: return branch(CondStartFll0, 1'b0, LabEmit);
       10'd52: return load(RegB, ParPullInBw);
@@ -321,7 +321,7 @@ package lgn_gain_ucode_pkg;
       // Pull-in set
       10'd56: return move(RegTi, RegE);
       10'd57: return load(RegB, ParPullInBw);
-      10'd58: return form(10'(FormFll2));
+      10'd58: return form(FormFromPullinFll);
       10'd59: return call(LabPif);
       10'd60: return control(UopEmit);
 
