@@ -34,11 +34,12 @@ build_model() {
   local key; key=$(echo "$flist-$top" | tr '/.' '__')
   ( flock 9
     if [ ! -f "$build/vl_$key.done" ]; then
+      local start=$SECONDS
       rm -f "$build/vl_$key/V$top"
       verilator --binary --timing --assert -j "$VL_JOBS" -Wno-fatal -Wno-lint -Wno-style \
         --output-split 20000 --output-split-cfuncs 5000 \
         -f "$flist" --top-module "$top" -Mdir "$build/vl_$key" > "$build/vl_$key.log" 2>&1
-      touch "$build/vl_$key.done"
+      echo "$((SECONDS - start))" > "$build/vl_$key.done"
     fi ) 9> "$build/vl_$key.lock"
 }
 export -f build_model
@@ -46,7 +47,7 @@ export VL_JOBS=$jobs
 
 run_one() {
   local sim=$1 build=$2 name=$3 flist=$4 top=$5; shift 5
-  local dir=$build/$name log=$build/$name/run.log
+  local dir=$build/$name log=$build/$name/run.log start=$SECONDS
   mkdir -p "$dir"
   set -- "${@//@RUN@/$dir}"
   local rc
@@ -67,9 +68,9 @@ run_one() {
   local checks
   checks=$(grep -o 'TEST PASSED checks=[0-9]*' "$log" | tail -1 | sed 's/.*=//')
   if [ "$rc" -eq 0 ] && [ -n "$checks" ] && [ "$checks" -gt 0 ] && ! grep -q 'TEST FAILED' "$log"; then
-    echo "PASS $name ($checks checks)"
+    echo "PASS $name ($checks checks, $((SECONDS - start)) s)"
   else
-    echo "FAIL $name (exit $rc, log $log)"
+    echo "FAIL $name (exit $rc, log $log, $((SECONDS - start)) s)"
   fi
 }
 export -f run_one
