@@ -263,9 +263,15 @@ Weaknesses
   start writes its new generation into channel control's record, so the rule
   holds for it too.
 * Aiding records and handover commands leave channel control only in cycles
-  without a register access in progress. Back-to-back register accesses
-  leave one such cycle in four or five, so a record then waits a few cycles
-  longer. This has not been measured at the top level.
+  without a register access in progress, and hold off the next access. The
+  bound of 15 cycles per record under register traffic is measured in
+  channel control's own testbench (``chan_aid_timing``), not at the top
+  level.
+* A late handover start begins at chip 0 on a later sample, so its code is
+  off the signal by the lateness. The specification gives the minimum
+  offset that avoids it (128 samples for targets that read the code RAM).
+  The target's code also starts up to one sample late against the source's
+  epoch boundary, because ``s`` and ``HANDOVER_OFFSET`` are whole samples.
 * The four constant scalers of channel control (two for aiding records, two
   for the handover) are separate, about 3,400 flops together. They met the
   clock in a synthesis of ``lgn_chan_ctrl`` alone. The full top has not been

@@ -237,7 +237,7 @@ module lgn_chan_ctrl
   end
 
   // Accept
-  assign accept = reg_req_i.valid && !busy_q && !rsp_q.ready;
+  assign accept = reg_req_i.valid && !busy_q && !rsp_q.ready && !handover_gnt && !aid_take;
   assign accept_ok = (reg_req_i.addr[RegAddrW-1:16] == RegionChannel[RegAddrW-1:16]) &&
       (reg_req_i.addr[15:8+ChanW] == '0) && (32'(reg_req_i.addr[8+:ChanW]) < NumChannels);
   assign chan_index = chan_q[IndexW-1:0];
@@ -623,7 +623,6 @@ module lgn_chan_ctrl
       .source_gen_i    (regs_view[source_index].gen),
       .host_cmd_i      (issue_now && (cmd_start || cmd_stop)),
       .host_chan_i     (chan_q),
-      .host_stop_i     (cmd_stop && !cmd_start),
       .band_if_i       (band_if_i),
       .capture_valid_i (capture_valid_i),
       .capture_i       (capture_i),

@@ -33,7 +33,6 @@ module lgn_handover
     // Host starts and stops as channel control issues them
     input logic  host_cmd_i,
     input chan_t host_chan_i,
-    input logic  host_stop_i,
 
     input logic [MaxBands-1:0][CarrFreqW-1:0] band_if_i,
 
@@ -108,10 +107,10 @@ module lgn_handover
   assign unused_fields = ^{regs_q.cfg_written, regs_q.code_len_written, regs_q.sec_data,
                            regs_q.sec_pilot, capture_q.chan, capture_q.gen, capture_q.running,
                            capture_q.epoch, capture_q.carr_freq, capture_q.carr_rate,
-                           freq_scaled[CarrFreqW]};
+                           freq_scaled[CarrFreqW], sync_q.tracking};
 
   assign target_cmd = host_cmd_i && (host_chan_i == target_q);
-  assign source_stop = host_cmd_i && host_stop_i && (host_chan_i == regs_q.handover.source);
+  assign source_stop = host_cmd_i && (host_chan_i == regs_q.handover.source);
 
   // Sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -150,7 +149,7 @@ module lgn_handover
           if (capture_valid_i) begin
             capture_q <= capture_i;
             sync_q <= sync_view_i;
-            if (!capture_i.running) begin
+            if (!capture_i.running || !sync_view_i.tracking) begin
               refused_q <= 1'b1;
               state_q   <= StateIdle;
             end else if (capture_i.epoch < 2) begin
@@ -175,8 +174,8 @@ module lgn_handover
         default: state_q <= StateIdle;
       endcase
 
-      // Cancels. A stop of the source refuses the handover, a start or stop of the
-      // target leaves it alone.
+      // Cancels. A start or stop of the source refuses the handover, one of the target
+      // leaves it alone.
       if (state_q != StateIdle && state_q != StateDrain && (target_cmd || source_stop)) begin
         if (state_q == StateWait && !capture_valid_i) begin
           state_q <= StateDrain;
@@ -196,7 +195,8 @@ module lgn_handover
   assign sync_chan_o = regs_q.handover.source;
 
   // Carrier frequency and rate at L5
-  assign scale_start = (state_q == StateWait) && capture_valid_i && capture_i.epoch >= 2;
+  assign scale_start = (state_q == StateWait) && capture_valid_i && capture_i.running &&
+      sync_view_i.tracking && capture_i.epoch >= 2;
   assign freq_offset = (CarrFreqW + 1)'(capture_i.carr_freq) -
       (CarrFreqW + 1)'($signed(band_if_i[BandL1]));
 
@@ -255,10 +255,12 @@ module lgn_handover
     bit_offset = {1'b0, epoch_rem} - {1'b0, sync_q.bit_phase};
     if (bit_offset[BitPhaseW]) bit_offset = bit_offset + {1'b0, sync_q.bit_period};
 
+    // A bank's sync flag is set by the first slip of a secondary search already, so a
+    // secondary index counts only with the lock unit's declared sync
     have_phase = 1'b1;
-    if (capture_q.pilot_sec_sync) phase = capture_q.pilot_sec_index;
-    else if (capture_q.data_sec_sync) phase = capture_q.data_sec_index;
-    else if (sync_q.bit_sync && sync_q.bit_period != '0) phase = PhaseW'(bit_offset[BitPhaseW-1:0]);
+    if (capture_q.pilot_sec_sync && sync_q.sec_sync) phase = capture_q.pilot_sec_index;
+    else if (capture_q.data_sec_sync && sync_q.sec_sync) phase = capture_q.data_sec_index;
+    else if (sync_q.bit_sync && sync_q.bit_period >= 2) phase = PhaseW'(bit_offset[BitPhaseW-1:0]);
     else begin
       phase = '0;
       have_phase = 1'b0;

@@ -204,9 +204,10 @@ they may use it only while no register access is in progress, from the
 cycle channel control takes the access to its answer. The handover goes
 before an aiding record. This gives two guarantees: no two commands meet in
 one cycle, and a record or a handover always sees the channel record that
-the last access wrote back, including its generation. The cost is at most
-one free cycle in four or five under back-to-back register accesses, which
-is plenty for records that arrive at the aiding rate.
+the last access wrote back, including its generation. In the cycle one of
+them takes the command register, channel control takes no new register
+access, so back-to-back accesses cannot hold a record for more than the
+access in progress.
 
 ``lgn_aid_cmd`` pops one record at a time and scales its frequency and rate
 to L5 in ``lgn_aid_scale`` (five cycles from the pop), whatever the band of
@@ -223,7 +224,8 @@ its closest paths. The full top has not been synthesized with them yet.
 ``lgn_handover`` is a small sequencer. It takes the target's register
 record at the handover write, looks up the source's status and record in
 the next cycle, and refuses at once or sends ``CmdCapture`` with the
-source's generation. When the bank's capture arrives it registers the
+source's generation. A capture is refused when the bank says the source no
+longer runs or the sync view says it is not tracking. When the bank's capture arrives it registers the
 capture and the sync view of the source (``sync_chan_o`` names the source
 for the whole handover, so the view of the previous cycle is the source's),
 starts both scalers and the bit-phase remainder, and then the two secondary

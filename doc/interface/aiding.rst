@@ -64,7 +64,10 @@ Channel control takes one record at a time from the FIFO and forms its
 terms for both bands in five cycles. It then holds the record until a cycle
 in which no register access of the channel block is in progress (from the
 cycle the access is taken to its answer) and the handover has no command to
-send, and in that cycle it decides:
+send, and in that cycle it decides. While a record or a handover command
+waits, channel control takes no new register access, so a record waits at
+most for the access in progress and for one handover command. The decision
+is:
 
 * The record is dropped, and counts in ``AID_IDLE_COUNT`` and sets the
   ``AID_DROP`` status bit (10), when the channel is not running. A channel
@@ -92,7 +95,9 @@ is on the command output in the cycle after that edge. Channel control takes
 the next record from the FIFO on the second edge after the decision, so two
 decisions are at least eight cycles apart and a full FIFO drains in 64
 cycles. The bank then applies every ``CmdAid`` of a channel on its own
-sample.
+sample. Under any register traffic a record that finds the FIFO empty is
+decided at most 15 cycles after the edge that takes its beat, and each
+record queued ahead of it adds at most 15 cycles more.
 
 Registers
 ~~~~~~~~~
@@ -144,9 +149,13 @@ Requests that meet
   ``AID_IDLE_COUNT``. A record decided before the write is sent with the
   old generation, and the bank then applies it before the command.
 * A record for the target of a handover in flight is decided like any other
-  record against the target's state at that time. The handover's start
-  clears the target's aiding, so aiding for the new track must be sent after
-  the handover has started the target.
+  record against the target's state and generation at that time. The
+  handover's new generation counts from its ``CmdStart``, so a record for a
+  running target decided before it is sent to the old track with the old
+  generation, and one decided after it is dropped until the bank runs the
+  new track. The handover's start clears the target's aiding, so aiding for
+  the new track must be sent after ``STATUS`` of the target shows it running
+  with the new generation.
 * Records for one channel are applied in stream order, and a record is
   never reordered against a command of the channel that was issued before
   it.

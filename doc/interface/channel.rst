@@ -415,7 +415,11 @@ The sequence is:
    epoch count of that epoch, the total frequency ``f(s)``, the total rate,
    and the secondary index and sync flag of each component at ``s``. If the
    source is stopped or restarted first, the bank answers at once that it is
-   not running and the handover is refused as in step 1. A capture whose
+   not running and the handover is refused as in step 1. The handover is
+   also refused when tracking's sync view of the source, read in the cycle
+   the capture arrives, does not show it tracking (phase lock claimed and no
+   false lock, see the tracking interface). A source in pull-in, fallback or
+   lost therefore cannot hand over. A capture whose
    epoch count is 0 or 1 is not used, and channel control sends another
    ``CmdCapture`` for the next epoch, because tracking counts the wrap of the
    16-bit epoch count only when the dump of epoch 0 reaches it.
@@ -455,14 +459,17 @@ The target's start parameters are:
 
 The source's epoch phase ``p`` at ``s`` is, in source epochs, the pilot
 secondary index when the pilot's sync flag is set, else the data secondary
-index when the data's sync flag is set, else ``(E - b) mod P`` when tracking
-holds bit sync for the source with period ``P`` of at least 1 and phase
-``b``, where ``E`` is the captured epoch count. Without any of these the
+index when the data's sync flag is set, in both cases only when the sync
+view also shows declared secondary sync, because a bank sets its flag at
+the first slip of a secondary search already. Without secondary sync it is
+``(E - b) mod P`` when tracking holds bit sync for the source with period
+``P`` of at least 2 and phase ``b``, where ``E`` is the captured epoch
+count. Without any of these the
 target takes its own ``SEC_INDEX`` start values. With ``L`` the source's
 epoch length in L5 epochs and ``S`` the skip from ``HANDOVER``,
 ``p_L5 = p L + S``. The skip is the number of L5 epochs from the L5 epoch
-that starts together with the source's epoch at ``s`` to the L5 epoch that
-holds the target's prompt at ``START_INDEX``. The target starts with chip 0
+whose start is nearest to ``s`` to the L5 epoch that holds the target's
+prompt at ``START_INDEX``, whether the L5 epochs lead or lag the L1 epochs. The target starts with chip 0
 at its VE tap, so its prompt at the start sample is still in the epoch
 before the VE's. For example, with the VE tap one L5 chip (4.7 samples)
 ahead of the prompt and the L5 epochs starting 72 samples after the L1
@@ -475,15 +482,22 @@ component with a 10-bit Neumann-Hoffman code starts at index 7 and an L5
 pilot component with a 20-bit code at index 17.
 
 ``CmdStart`` leaves channel control at most 96 cycles after the bank's
-capture answer, so the start is never late for ``HANDOVER_OFFSET`` of 32
-samples or more. A smaller offset may give a late start, which is flagged
-with ``START_LATE`` as for a host start.
+capture answer. The target must then read its code RAM words before its
+first sample, which takes up to about 600 cycles when every channel of its
+bank refills at once. The start is therefore never late for
+``HANDOVER_OFFSET`` of 32 samples or more when the target's components read
+nothing from the code RAM (LFSR codes and ``SEC_LEN`` below 2), and of 128
+samples or more otherwise. GPS L5 and Galileo E5a always have secondary
+codes, and we recommend an offset of about one L5 epoch, as in the example
+above. A late start is flagged with ``START_LATE`` as for a host start, and
+its code then starts at chip 0 on a later sample, off the signal by the
+lateness.
 
 A ``START`` or ``STOP`` written to the target while the handover is in
-flight cancels the handover. The host command goes ahead, and the handover
-leaves the target untouched and is not refused. A ``STOP`` written to the
-source while the handover is in flight refuses it, and a ``START`` of the
-source before the capture also refuses it, through the bank's answer.
+flight, up to its ``CmdStart``, cancels the handover. The host command goes
+ahead, and the handover leaves the target untouched and is not refused. A
+``START`` or ``STOP`` written to the source in the same time refuses the
+handover, also after the capture has arrived.
 After a cancel or a refusal that comes while the capture is outstanding,
 the handover stays in flight until the bank has answered the capture,
 which takes at most one source epoch. ``HANDOVER_BUSY`` in the target's

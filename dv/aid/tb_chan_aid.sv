@@ -384,6 +384,40 @@ module tb_chan_aid;
     seen_cmds.delete();
     cmd_cycle.delete();
     seen_jerks.delete();
+    // Back-to-back register accesses of other channels: a record waits at most for the
+    // access in progress, so it is decided at most 7 + 8 edges after its beat
+    begin
+      bit traffic = 1;
+      int worst = 0;
+      fork
+        while (traffic) begin
+          logic error;
+          logic [31:0] rdata;
+          int c = $urandom_range(20, 30);
+          logic [7:0] offset = $urandom_range(0, 1) ? 8'h00 : 8'(8'h60 + 4 * $urandom_range(0, 9));
+          access($urandom_range(0, 1) && offset != 8'h00, c, offset, $urandom(), error, rdata);
+        end
+        begin
+          for (int n = 0; n < 100; n++) begin
+            int offered;
+            seen_cmds.delete();
+            cmd_cycle.delete();
+            repeat ($urandom_range(0, 9)) @(posedge clk);
+            offered = cycle;
+            send_record(random_record(3));
+            repeat (30) @(posedge clk);
+            check(cmd_cycle.size() == 1, "record decided under register traffic");
+            if (cmd_cycle.size() == 1 && cmd_cycle[0] - offered > worst) worst = cmd_cycle[0] - offered;
+          end
+          traffic = 0;
+        end
+      join
+      $display("worst record latency under register traffic: %0d edges", worst - 1);
+      check(worst - 1 <= 15, $sformatf("record decided %0d edges after its beat", worst - 1));
+    end
+    seen_cmds.delete();
+    cmd_cycle.delete();
+    seen_jerks.delete();
     // A record and a STOP of its channel together: the record goes first with the old
     // generation, or is dropped after the stop
     for (int n = 0; n < 60; n++) begin
@@ -438,9 +472,9 @@ module tb_chan_aid;
                 count_a: model[t].pilot_start2[13:0], sec_index: model[t].pilot_start2[25:16]};
     e.track = '{band: BandL5, data_sec_len: model[t].data_sec_len,
                 pilot_sec_len: model[t].pilot_sec_len};
-    if (cap.pilot_sec_sync) p = cap.pilot_sec_index;
-    else if (cap.data_sec_sync) p = cap.data_sec_index;
-    else if (v.bit_sync && v.bit_period >= 1) begin
+    if (cap.pilot_sec_sync && v.sec_sync) p = cap.pilot_sec_index;
+    else if (cap.data_sec_sync && v.sec_sync) p = cap.data_sec_index;
+    else if (v.bit_sync && v.bit_period >= 2) begin
       p = (longint'(cap.epoch) - longint'(v.bit_phase)) % v.bit_period;
       if (p < 0) p += v.bit_period;
     end else have = 0;
@@ -521,6 +555,8 @@ module tb_chan_aid;
       bit got;
       longint first;
       int refused_before = refusals;
+      v.tracking = $urandom_range(0, 7) != 0;
+      v.sec_sync = $urandom_range(0, 1);
       v.bit_sync = $urandom_range(0, 1);
       v.bit_period = 5'($urandom_range(0, 31));
       v.bit_phase = 5'($urandom_range(0, v.bit_period == 0 ? 0 : v.bit_period - 1));
@@ -536,7 +572,7 @@ module tb_chan_aid;
       // Another handover while this one is in flight
       write_err($urandom_range(8, 15), 8'h88, 32'h4);
       repeat ($urandom_range(0, 200)) @(posedge clk);
-      if ($urandom_range(0, 5) == 0) begin
+      if (v.tracking && $urandom_range(0, 5) == 0) begin
         // An epoch count of 0 or 1 is captured again
         automatic capture_t early = cap;
         early.epoch = 16'($urandom_range(0, 1));
@@ -550,6 +586,14 @@ module tb_chan_aid;
       answer_capture(cap);
       first = cycle;
       repeat (100) @(posedge clk);
+      if (!v.tracking) begin
+        // A source that is running but not tracking is refused at the capture
+        check(seen_cmds.size() == 0, "no start from a source that is not tracking");
+        check(refusals == refused_before + 1, "source not tracking refused");
+        status_of(t, st);
+        check(!st[11] && st[9], $sformatf("STATUS %08h after the refusal", st));
+        continue;
+      end
       check(seen_cmds.size() == 1, $sformatf("handover gave %0d commands", seen_cmds.size()));
       if (seen_cmds.size() > 0) begin
         check(seen_cmds[0] == e, $sformatf("handover start %p, expected %p", seen_cmds[0], e));
@@ -663,10 +707,11 @@ module tb_chan_aid;
     for (int c = 8; c < 12; c++) configure(c, BandL5);
     for (int c = 0; c < 4; c++) command(c, 32'h1);
     for (int c = 0; c < 4; c++) wait_state(c, ChanRunning);
-    for (int n = 0; n < 150; n++) begin
+    for (int c = 0; c < 4; c++) view[c] = '{tracking: 1'b1, default: '0};
+    for (int n = 0; n < 200; n++) begin
       int s = $urandom_range(0, 3);
       int t = $urandom_range(8, 11);
-      int kind = $urandom_range(0, 2);
+      int kind = $urandom_range(0, 3);
       bit early = $urandom_range(0, 1);
       int refusals_then = refusals;
       capture_t cap = random_capture(s);
@@ -682,19 +727,21 @@ module tb_chan_aid;
         answer_capture(cap);
         repeat ($urandom_range(0, 40)) @(posedge clk);
       end
-      // 0: START of the target, 1: STOP of the target, 2: STOP of the source
+      // 0: START of the target, 1: STOP of the target, 2: STOP of the source, 3: START
+      // of the source
       case (kind)
         0: command(t, 32'h1);
         1: command(t, 32'h2);
-        default: command(s, 32'h2);
+        2: command(s, 32'h2);
+        default: command(s, 32'h1);
       endcase
       if (early) begin
         repeat ($urandom_range(0, 20)) @(posedge clk);
         status_of(t, st);
         check(st[11], $sformatf("STATUS %08h: busy until the capture is answered", st));
         write_err(t, 8'h88, 32'h4);
-        // A bank answers a stopped source as not running
-        if (kind == 2) cap.running = 1'b0;
+        // A bank answers a stopped or restarted source as not running
+        if (kind >= 2) cap.running = 1'b0;
         answer_capture(cap);
       end
       repeat (120) @(posedge clk);
@@ -706,7 +753,7 @@ module tb_chan_aid;
             seen_cmds[i].start_index == cap.index + 64'd1000) begin
           handover_at = i;
         end
-        if (seen_cmds[i].op inside {CmdStart, CmdStop} && seen_cmds[i].chan == 6'((kind == 2) ? s : t)
+        if (seen_cmds[i].op inside {CmdStart, CmdStop} && seen_cmds[i].chan == 6'((kind >= 2) ? s : t)
             && i != handover_at) begin
           host_at = i;
         end
@@ -717,11 +764,11 @@ module tb_chan_aid;
         check(handover_at < host_at, "a handover start comes before the command that cancels");
         check(refusals == refusals_then, "a completed handover is not refused");
       end else begin
-        check(refusals == refusals_then + int'(kind == 2), $sformatf(
+        check(refusals == refusals_then + int'(kind >= 2), $sformatf(
               "kind %0d %s: %0d refusals", kind, early ? "early" : "late", refusals - refusals_then));
       end
       status_of(t, st);
-      check(!st[11] && st[9] == (handover_at < 0 && kind == 2), $sformatf(
+      check(!st[11] && st[9] == (handover_at < 0 && kind >= 2), $sformatf(
             "kind %0d: STATUS %08h after the handover", kind, st));
       // Bring the channels back to their states
       foreach (seen_cmds[i]) begin
@@ -729,7 +776,7 @@ module tb_chan_aid;
           model[seen_cmds[i].chan].gen = seen_cmds[i].gen;
         end
       end
-      if (kind == 2) begin
+      if (kind >= 2) begin
         command(s, 32'h1);
         wait_state(s, ChanRunning);
       end
