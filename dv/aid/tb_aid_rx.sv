@@ -1,5 +1,4 @@
-// Unit testbench of lgn_aid_rx: stream master, channel-control consumer and register
-// master, against a record model written from the aiding section of the interface
+// Unit testbench of lgn_aid_rx
 `timescale 1ns / 1ps
 
 module tb_aid_rx;

@@ -1,5 +1,4 @@
-// Unit testbench of lgn_aid_scale at the three widths channel control uses, one value
-// per cycle, against the exact product (x * 801,820,193 + 2^29) >>> 30
+// Unit testbench of lgn_aid_scale at the three widths that channel control uses
 `timescale 1ns / 1ps
 
 module tb_aid_scale;

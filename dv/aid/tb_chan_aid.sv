@@ -1,7 +1,4 @@
-// Unit testbench of the aiding and handover paths of lgn_chan_ctrl: aiding records,
-// a bank model that takes commands and answers captures, a tracking sync view, and a
-// model of the expected commands written from the aiding and handover sections of the
-// interface
+// Unit testbench of the aiding and handover paths of lgn_chan_ctrl
 `timescale 1ns / 1ps
 
 module tb_chan_aid;
