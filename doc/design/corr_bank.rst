@@ -128,8 +128,10 @@ new ``F(m)``, ``R(m)`` and ``CODE_FREQ`` and the matching ``fc(m)``.
 
 A bank synthesized on its own (``make synth TOP=bank``) meets the 2,604 ps
 clock with 50 ps of uncertainty at the slow corner with a worst setup
-slack of +121.2 ps, in the next sample index formed in stage 1, and has
-93,721 cells, 24,632 of them registers.
+slack of +44.1 ps, in the next sample index formed in stage 1, and has
+91,813 cells, 24,633 of them registers. Synthesis trades its spare time
+for area, so this figure moves by tens of picoseconds with small changes
+elsewhere in the bank (+121.2 ps one revision earlier).
 
 The stages are sized for the 2,604 ps period at the slow corner: 20-bit
 adds and two carry-save levels behind the slot multiplexer in stage 0, one
