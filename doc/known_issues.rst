@@ -65,7 +65,10 @@ Targets
        the clock tree, and hold has not been timed. The slack moves between
        builds of nearly the same RTL: earlier builds gave +97.1, +66.7 and
        +14.9 ps, and one build with an earlier notch filter pair missed by
-       96.5 ps before that pair was pipelined further
+       96.5 ps before that pair was pipelined further. The full build has
+       not been synthesized again since the banks gained the aiding
+       arithmetic and the handover capture. One bank on its own meets the
+       clock with +44.1 ps (``make synth TOP=bank``)
 
 Failing tests
 -------------
