@@ -774,3 +774,110 @@ that rate state. In the L5 trace of ``tracking_mode_sequence`` the rate
 state is 400 Hz/s when the adaptive state is entered and 340 Hz/s fifty
 epochs later, when a 25 Hz frequency jump drops phase lock.
 
+
+Sync view
+---------
+
+Channel control reads the sync view (``sync_chan_i``, ``sync_view_o``) for
+the L1 to L5 handover, so ``tracking_sync_view`` checks it from outside, as
+channel control sees it. A monitor puts one channel on ``sync_chan_i`` in
+every cycle, in turn, and judges the answer in the next cycle. The expected
+view is built from what the testbench knows without the view:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Expected from
+   * - ``tracking``
+     - Bits 1 and 2 of the lock status word in the cycle of the question
+   * - ``sec_sync``
+     - 1 in host operation. In adaptive operation, ``LOCK_STATE[19]`` as
+       read over the register bus (see below)
+   * - ``bit_sync``
+     - ``TRACK_CFG`` bit 8 as written in host operation, bit 3 of the lock
+       status word in adaptive operation
+   * - ``bit_period``
+     - ``TRACK_CFG`` as written, 0 read as 1
+   * - ``bit_phase``
+     - ``TRACK_CFG`` or ``LOCK_STATE[28:24]``, less the wrap offset. The
+       monitor counts the wraps itself from the epoch fields of the dumps
+       it sees transfer, and a start clears the count
+
+An answer that only matches the lock status word of the cycle before or
+after the question, or the offset before a wrap within 150 cycles of it, is
+counted as an edge. Right after putting a question, the monitor also checks
+that the answer on ``sync_view_o`` does not move, so a view that follows
+``sync_chan_i`` without a register fails.
+
+``LOCK_STATE`` cannot be read in every cycle, so ``sec_sync`` of an
+adaptive channel is judged at the end of the run. A poller reads
+``LOCK_STATE`` of the adaptive channels back to back, and every read must
+find an answer with the same secondary sync bit within the cycles the read
+took, widened by one round of questions. The answers must also rise once,
+at the declaration, and fall once, at the restart.
+
+The test runs three channels in the 64-channel build for about 2,300
+epochs, with channel 0 idle and asked as well:
+
+* channel 3, an L5 pilot in adaptive operation at 45 dB-Hz, with its
+  secondary code two chips off, so that the search slips before it
+  declares;
+* channel 5, GPS C/A in host operation with a fixed 5 Hz PLL and bit sync,
+  ``Pb = 20`` and ``Bp = 9`` in ``TRACK_CFG``;
+* channel 7, GPS C/A in adaptive operation. ``BIT_SYNC`` is lowered to
+  ``NB = 16`` and ``MB = 8`` so that its bit sync comes within the first
+  second.
+
+After 1,600 epochs the ``FALSE_LOCK`` threshold is set to 0 for 600 epochs,
+so false lock is set whenever phase lock is claimed and the adaptive
+channels fall back. Then the pilot is restarted and channel 7 stopped.
+
+Reaching a wrap of the 16-bit epoch field takes 65,536 epochs, far too long
+for this test. We therefore move the plant's epoch count of channel 5 (at
+epoch 400) and of channel 7 (after its bit sync) on by 65,000 epochs, a
+multiple of every bit period and secondary length, and the field wraps
+about 130 dumps later. Tracking sees the jump as lost dumps. Every dump of a
+channel whose last answer has ``bit_sync`` set is also checked against the
+plant: an epoch with field ``e`` must start a bit exactly when ``(e -
+bit_phase) mod Pb = 0``. Fields 0 and 1 are left out, as the interface
+allows.
+
+``chan_t`` has six bits and the testbench builds 64 channels, so no channel
+number of ``NumChannels`` or more can be asked there. The test therefore
+adds a second ``lgn_tracking`` with 8 channels, whose clock runs in this test
+only. It asks every number from 0 to 63, each followed by channel 7, which
+is started in host operation with bit sync, ``Pb = 20`` and ``Bp = 5``.
+Numbers 8 to 63 must answer all zeros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Result
+   * - Answers judged in the 64-channel build
+     - 842,311, no mismatch. 3 matched at an edge, and 2 were judged
+       without the bit phase because the poller had not read it yet
+   * - Registered answer
+     - It never moved within its cycle
+   * - Pilot
+     - Phase lock claimed, 2 slips, the first at cycle 115,968 and the
+       declaration read by cycle 181,350. ``sec_sync`` was 0 in 16,287
+       answers while the lock status word showed the bank's sync flag. All
+       105,287 ``LOCK_STATE`` reads agreed, ``LOCK_EVENTS`` 0x06b
+   * - Host channel
+     - One wrap, view phase 9 before and 13 after it
+   * - Adaptive C/A channel
+     - Lock unit's bit phase 13 as in the plant, one wrap. Phase lock and
+       false lock together in 11,340 answers, fallback in 12,150
+   * - Bit starts against the plant
+     - 4,559 dumps, none wrong
+   * - 8-channel build
+     - 128 answers, 56 of them for channels 8 to 63, none wrong
+
+These figures were measured with ``make test-sim`` for this row alone. The
+run takes about 20 s in the simulator. The bit phase of a stopped adaptive
+channel is not judged, because the interface does not say whether a stop
+clears it. E1 pilots (25-chip code, 4 ms epochs) are not run here.

@@ -1741,6 +1741,7 @@ module tb_tracking;
 
   `include "tb_tracking_adaptive.svh"
   `include "tb_tracking_aiding.svh"
+  `include "tb_tracking_sync_view.svh"
 
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
@@ -1799,6 +1800,7 @@ module tb_tracking;
       "adaptive": fork test_adaptive(); join
       "adaptive_pilot": fork test_adaptive_pilot(); join
       "adaptive_data": fork test_adaptive_data(); join
+      "sync_view": fork test_sync_view(); join
       default: begin
         bit known;
         run_adaptive_test(test_name, known);
