@@ -818,7 +818,7 @@ find an answer with the same secondary sync bit within the cycles the read
 took, widened by one round of questions. The answers must also rise once,
 at the declaration, and fall once, at the restart.
 
-The test runs three channels in the 64-channel build for about 2,300
+The test runs four channels in the 64-channel build for about 2,300
 epochs, with channel 0 idle and asked as well:
 
 * channel 3, an L5 pilot in adaptive operation at 45 dB-Hz, with its
@@ -828,7 +828,9 @@ epochs, with channel 0 idle and asked as well:
   ``Pb = 20`` and ``Bp = 9`` in ``TRACK_CFG``;
 * channel 7, GPS C/A in adaptive operation. ``BIT_SYNC`` is lowered to
   ``NB = 16`` and ``MB = 8`` so that its bit sync comes within the first
-  second.
+  second;
+* channel 9, an L5 pilot in host operation with a fixed 5 Hz PLL. Its
+  ``sec_sync`` must be 1 also while ``LOCK_STATE`` shows no secondary sync.
 
 After 1,600 epochs the ``FALSE_LOCK`` threshold is set to 0 for 600 epochs,
 so false lock is set whenever phase lock is claimed and the adaptive
@@ -858,20 +860,23 @@ Numbers 8 to 63 must answer all zeros.
    * - Check
      - Result
    * - Answers judged in the 64-channel build
-     - 842,311, no mismatch. 3 matched at an edge, and 2 were judged
+     - 842,326, no mismatch. 2 matched at an edge, and 1 was judged
        without the bit phase because the poller had not read it yet
    * - Registered answer
      - It never moved within its cycle
    * - Pilot
-     - Phase lock claimed, 2 slips, the first at cycle 115,968 and the
-       declaration read by cycle 181,350. ``sec_sync`` was 0 in 16,287
+     - Phase lock claimed, 2 slips, the first at cycle 116,020 and the
+       declaration read by cycle 181,405. ``sec_sync`` was 0 in 13,030
        answers while the lock status word showed the bank's sync flag. All
-       105,287 ``LOCK_STATE`` reads agreed, ``LOCK_EVENTS`` 0x06b
+       70,192 ``LOCK_STATE`` reads agreed, ``LOCK_EVENTS`` 0x06b
    * - Host channel
      - One wrap, view phase 9 before and 13 after it
    * - Adaptive C/A channel
      - Lock unit's bit phase 13 as in the plant, one wrap. Phase lock and
-       false lock together in 11,340 answers, fallback in 12,150
+       false lock together in 9,072 answers, fallback in 9,720
+   * - Host pilot
+     - ``sec_sync`` 1 throughout, while 9,615 reads of ``LOCK_STATE`` showed
+       no secondary sync
    * - Bit starts against the plant
      - 4,559 dumps, none wrong
    * - 8-channel build

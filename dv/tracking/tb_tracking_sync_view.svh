@@ -454,6 +454,8 @@
     int pilot = 3;
     int host = 5;
     int data = 7;
+    int host_pilot = 9;
+    int host_pilot_unsynced = 0;
     int idle = 0;
     int host_phase;
     int data_truth;
@@ -523,9 +525,17 @@
     plant[data].traj = new(0.0, 1500.0, 0.0, 0.0);
     view_track_cfg(data, {11'd0, 5'd20, 3'd0, 1'b1, 12'd0});
 
-    view_chans = '{pilot, host, data, idle};
-    poll_chans = '{pilot, data};
-    all = '{pilot, host, data};
+    free_run[host_pilot] = 1;
+    configure(host_pilot, SignalL5);
+    plant[host_pilot].set_cn0(45.0, 1);
+    plant[host_pilot].traj = new(0.0, 300.0, 0.0, 0.0);
+    plan = test_plans::host_design(1, plant[host_pilot].epoch_seconds(), 1, 3, 5.0, 0, 0.0, 1);
+    view_track_cfg(host_pilot, {11'd0, 5'd10, 10'd0, 2'd1, 3'd0, 1'b1});
+    load_design(host_pilot, plan, next_generation(host_pilot, 1));
+
+    view_chans = '{pilot, host, data, host_pilot, idle};
+    poll_chans = '{pilot, data, host_pilot};
+    all = '{pilot, host, data, host_pilot};
     view_on = 1;
     poll_on = 1;
     repeat (10) @(negedge clk);
@@ -533,6 +543,7 @@
     start_channel(pilot, 10000, 2.0, 0, 2);
     start_channel(host, 10500, 0.5, 0, 0);
     start_channel(data, 11000, 3.0, 0, 0);
+    start_channel(host_pilot, 11500, 0.5, 0, 0);
     poll_on = 1;
 
     // Pull-in, phase lock, the pilot's search and the host channel's wrap
@@ -564,14 +575,16 @@
     stop_channel(data);
     target_epochs[data] = sent_epochs[data];
     poll_on = 1;
-    view_steps('{pilot, host}, 2);
+    view_steps('{pilot, host, host_pilot}, 2);
     repeat (200) @(negedge clk);
     view_read(pilot, LockEventsOffset, word);
     poll_pause();
     view_on = 0;
 
     // Verdicts
-    foreach (all[i]) judge_sec_sync(all[i], agreed[all[i]], rises[all[i]], falls[all[i]]);
+    foreach (all[i]) if (view_cfg[all[i]][12]) judge_sec_sync(all[i], agreed[all[i]], rises[all[i]], falls[all[i]]);
+    for (int r = 0; r < lock_reads[host_pilot].size(); r++)
+      if (lock_reads[host_pilot][r].word[31] && !lock_reads[host_pilot][r].word[19]) host_pilot_unsynced++;
     declared = first_read_with(pilot, 19, 0);
     $display("sync_view: %0d answers judged, %0d at a lock status edge or wrap, %0d with the lock unit's bit phase not yet read, %0d mismatches",
              view_answers, view_edge_answers, view_phase_skips, view_mismatches);
@@ -585,13 +598,16 @@
     $display("sync_view: adaptive C/A: tracking in %0d answers, lock unit's bit phase %0d (truth %0d), %0d wraps (jumped %0d), phase lock and false lock together in %0d answers, fallback in %0d, LOCK_STATE reads agreeing %0d of %0d",
              view_tracking[data], data_phase, data_truth, data_wraps, data_jumped,
              view_both_flags[data], view_fallback[data], agreed[data], lock_reads[data].size());
+    $display("sync_view: host pilot: tracking in %0d answers, %0d LOCK_STATE reads of the running channel without secondary sync, sec_sync always 1 in the view",
+             view_tracking[host_pilot], host_pilot_unsynced);
     $display("sync_view: %0d bit starts judged against the plant, %0d wrong, %0d answers moved inside their cycle",
              view_edge_checks, view_edge_errors, view_unstable);
 
     check(view_answers > 10000 && view_mismatches == 0,
           $sformatf("%0d view mismatches in %0d answers", view_mismatches, view_answers));
     check(view_unstable == 0, "the view is registered");
-    check(view_tracking[pilot] > 0 && view_tracking[host] > 0 && view_tracking[data] > 0,
+    check(view_tracking[pilot] > 0 && view_tracking[host] > 0 && view_tracking[data] > 0
+          && view_tracking[host_pilot] > 0,
           "every running channel reaches phase lock in the view");
     check(view_slips[pilot] > 0 && declared > 0 && view_first_slip[pilot] < declared,
           "the pilot's first window slips before the declaration");
@@ -601,6 +617,7 @@
     check(rises[pilot] == 1 && falls[pilot] == 1 && sec_at(pilot, restart_cycle + 8) == 0,
           "sec_sync rises once at the declaration and falls at the restart");
     check(word[5], "LOCK_EVENTS records the secondary sync");
+    check(host_pilot_unsynced > 0, "a host pilot shows sec_sync while the lock unit has not declared");
     check(view_wraps[host] == 1 && view_after_wrap[host] > 0
           && int'(view_last[host].bit_phase) == view_mod(host_phase - 65536 % 20, 20),
           "host channel's bit phase follows the wrap");
