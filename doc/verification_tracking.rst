@@ -882,7 +882,11 @@ Numbers 8 to 63 must answer all zeros.
    * - 8-channel build
      - 128 answers, 56 of them for channels 8 to 63, none wrong
 
-These figures were measured with ``make test-sim`` for this row alone. The
-run takes about 20 s in the simulator. The bit phase of a stopped adaptive
-channel is not judged, because the interface does not say whether a stop
-clears it. E1 pilots (25-chip code, 4 ms epochs) are not run here.
+These figures were measured with ``make test-sim`` for this row alone, and
+``make test-verilator`` gave the same. The run takes about 20 s in the
+simulator. To see that the checks can fail, we ran the test twice on a copy
+with a deliberately wrong expectation, once with ``tracking`` taken as
+phase lock alone and once with ``sec_sync`` following the bank's flag, and
+both runs failed. The bit phase of a stopped adaptive channel is not
+judged, because the interface does not say whether a stop clears it. E1
+pilots (25-chip code, 4 ms epochs) are not run here.
