@@ -63,7 +63,9 @@ sample strobe and these models from ``dv/common``:
        h-parameters of the low- and high-quality oscillators of
        "Generalized Carrier Tracking, Part II: Optimization and
        Implementation", section V. It moves the carrier of both bands
-       together. No test turns it on yet.
+       together. The model self-test checks the spread of its clock error
+       and frequency against the h-parameters, and no top-level test turns
+       it on yet.
    * - Inertial aiding source
      - Samples the trajectory's L1 Doppler, rate and jerk every record
        period, adds white noise to Doppler and rate, and delivers each
@@ -180,9 +182,10 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        the ideal prompt, equal early and late, and a half prompt of half the
        prompt. Aiding folds that keep the total frequency and rate, the L5
        scaling and the handover example of the interface, the two bands on
-       one trajectory and the aiding source's records
+       one trajectory, the aiding source's records and the oscillator's
+       noise
      - published chips, independent code generator, correlation theory,
-       the interface's worked examples
+       the interface's worked examples, clock noise theory
    * - ``top_open_loop``
      - One channel on a C/A style signal with host-set frequencies and the
        loop off. Every dump, STATUS armed and running, no NCO update,
@@ -858,7 +861,8 @@ at the first prompt epoch that ends on ``n`` or later. The command itself
 (scaled terms, generation, the handover's start) is compared with the model
 and never taken from the block. Each test also reads the three aiding
 counters and expects the numbers of records it sent to running channels,
-to idle or armed ones and malformed ones.
+to idle or armed ones and malformed ones. Each test runs in 12 s to 2.4
+minutes in the four-state simulator.
 
 The closed-loop tests use the 63-chip C/A style code of ``top_closed_loop``
 (epoch 2,956 samples), the same PLL gain set (3-state PLL at ``BN`` = 1,000
@@ -900,7 +904,7 @@ frequency error.
        eight records held (stream in minus commands out) and high with at
        most ten, ``AID_STATUS`` full exactly at level 8, and every record
        must come out once, in order per channel
-     - ``tready`` low 905 cycles, full in 76 of 77 level reads
+     - ``tready`` low 1,256 cycles, full in 50 level reads
    * - ``top_aid_reset``
      - Reset in mid-stream with records waiting: ``tready`` low in every
        reset cycle, a record offered in the first cycle after reset is

@@ -380,6 +380,38 @@ module tb_model;
                   "record does not survive its beat");
   endtask
 
+  // Oscillator statistics: the clock error of white frequency noise spreads as h0/2 T, and
+  // the frequency of random-walk noise as 2 pi^2 h_-2 T, over 200 independent clocks
+  task automatic check_oscillator();
+    real bias_square, drift_square, span, expected;
+    int unsigned clocks, samples;
+    clocks = 200;
+    samples = 4000;
+    span = real'(samples) / LgnSampleRate;
+    bias_square = 0.0;
+    drift_square = 0.0;
+    for (int unsigned k = 0; k < clocks; k++) begin
+      lgn_oscillator white, walk;
+      white = new(1.0e-21, 0.0, 1000 + k);
+      walk = new(0.0, 2.0e-20, 5000 + k);
+      for (int unsigned n = 0; n < samples; n++) begin
+        white.advance();
+        walk.advance();
+      end
+      bias_square += white.bias_s * white.bias_s;
+      drift_square += walk.drift * walk.drift;
+    end
+    expected = 1.0e-21 / 2.0 * span;
+    results.check(bias_square / clocks > 0.65 * expected && bias_square / clocks < 1.35 * expected,
+                  $sformatf("white frequency noise: clock error variance %0.3e, expected %0.3e",
+                            bias_square / clocks, expected));
+    expected = 2.0 * LgnPi * LgnPi * 2.0e-20 * span;
+    results.check(drift_square / clocks > 0.65 * expected &&
+                  drift_square / clocks < 1.35 * expected, $sformatf(
+                  "random-walk frequency noise: drift variance %0.3e, expected %0.3e",
+                  drift_square / clocks, expected));
+  endtask
+
   initial begin
     results = new();
     check_conditioning();
@@ -392,6 +424,7 @@ module tb_model;
     check_aiding_fold();
     check_handover_rules();
     check_trajectory();
+    check_oscillator();
     results.report();
     $finish;
   end
