@@ -941,9 +941,11 @@ frequency error.
    * - ``top_handover_refused``
      - Refusals at once (idle source, L5 source, L1 target), SLVERR for an
        unconfigured target and for the handover bit with a start, a second
-       handover while one is in flight (SLVERR, the first completes and
-       clears the refused flag), and a source stopped before the epoch the
-       capture waits for. A refusal must leave the target idle in its
+       handover while one is in flight (SLVERR, the first completes without
+       an epoch phase and clears the refused flag), a handover whose epoch
+       phase comes from the bit sync that ``TRACK_CFG`` gives the loop
+       (period 20, phase 7, skip 2), and a source stopped before the epoch
+       the capture waits for. A refusal must leave the target idle in its
        generation and set ``STATUS`` bit 9 and the ``HANDOVER_REFUSED``
        status bit, and send no start
      - \-
@@ -975,9 +977,10 @@ that meet a clearing write, and start and stop commands that meet an epoch
 end. Of aiding and the handover these are not covered: the jerk sent to
 tracking with each record, a record that meets a host command of its
 channel, the cancel of a handover by a host start or stop of its target, a
-handover whose epoch phase comes from tracking's bit sync or from a pilot,
+handover whose epoch phase comes from the lock unit's bit sync or from a
+pilot,
 a source epoch of more than one L5 epoch (E1), and the aiding counters'
-saturation. The oscillator model is not used by any test yet. Tracking arithmetic is checked by the tracking unit
+saturation. No top-level test turns the oscillator model on yet. Tracking arithmetic is checked by the tracking unit
 testbench, not here. The top-level tests take the NCO updates that tracking
 sends as given and check how the banks apply them, except
 ``top_closed_loop`` and the closed-loop aiding and handover tests, which also check the loop's phase and frequency

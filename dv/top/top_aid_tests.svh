@@ -984,6 +984,19 @@ task automatic test_handover_refused();
   wait_index(h.start.start_index + 100);
   check_status(AidL5Chan, 2, generation[AidL5Chan]);
 
+  // the epoch phase from the bit sync that TRACK_CFG gives the loop in host operation,
+  // with a skip of two epochs
+  host.write_ok(RegionTrackChannel + 20'(AidChan * 'h100) + 20'h00,
+                (32'd7 << 24) | (32'd20 << 16) | 32'h100);
+  h = aid_expect_handover(second_target, AidChan, 3000, 2);
+  h.bit_sync = 1;
+  h.bit_period = 20;
+  h.bit_phase = 7;
+  aid_write_handover(second_target, AidChan, 3000, 2, resp);
+  results.check(resp == AxiOkay, $sformatf("handover with bit sync answered %0d", resp));
+  aid_check_handover_start(h, second_target, AidChan);
+  results.check(h.phase >= 0, "bit sync of the source gave no epoch phase");
+
   // the source stopped before the epoch that the capture waits for
   @(posedge clk iff (u_dut.u_core.dump_valid && u_dut.u_core.dump_ready &&
                      u_dut.u_core.dump.chan == AidChan));
