@@ -944,8 +944,10 @@ frequency error.
        handover while one is in flight (SLVERR, the first completes without
        an epoch phase and clears the refused flag), a handover whose epoch
        phase comes from the bit sync that ``TRACK_CFG`` gives the loop
-       (period 20, phase 7, skip 2), and a source stopped before the epoch
-       the capture waits for. A refusal must leave the target idle in its
+       (period 20, phase 7, skip 2), a host start of the target while its
+       handover waits for the capture (the start goes ahead, the handover
+       neither starts nor refuses the target), and a source stopped before
+       the epoch the capture waits for. A refusal must leave the target idle in its
        generation and set ``STATUS`` bit 9 and the ``HANDOVER_REFUSED``
        status bit, and send no start
      - \-
@@ -976,7 +978,7 @@ overflow after a restart close to an epoch end, counter saturation, events
 that meet a clearing write, and start and stop commands that meet an epoch
 end. Of aiding and the handover these are not covered: the jerk sent to
 tracking with each record, a record that meets a host command of its
-channel, the cancel of a handover by a host start or stop of its target, a
+channel, the cancel of a handover by a host stop of its target, a
 handover whose epoch phase comes from the lock unit's bit sync or from a
 pilot,
 a source epoch of more than one L5 epoch (E1), and the aiding counters'

@@ -921,12 +921,13 @@ task automatic test_handover_refused();
   lgn_handover h;
   logic [1:0] resp;
   logic [31:0] value;
-  int l1_target, l5_source, second_target, late_target, unconfigured;
+  int l1_target, l5_source, second_target, late_target, cancel_target, unconfigured;
   bring_up();
   l1_target = AidSpareChan + 2;
   l5_source = AidSpareChan;
   second_target = AidSpareChan + 3;
   late_target = AidSpareChan + 4;
+  cancel_target = AidSpareChan + 5;
   unconfigured = 60;
   aid_l1_bind = front_end.count;
   aid_make_signals(AidDoppler * lgn_aid_units::l1_wavelength_m, 0.0, 0.0, 1);
@@ -996,6 +997,33 @@ task automatic test_handover_refused();
   results.check(resp == AxiOkay, $sformatf("handover with bit sync answered %0d", resp));
   aid_check_handover_start(h, second_target, AidChan);
   results.check(h.phase >= 0, "bit sync of the source gave no epoch phase");
+
+  // a host start of the target cancels the handover in flight: the start goes ahead and
+  // the handover neither starts nor refuses the target
+  begin
+    lgn_chan_setup cancel;
+    int unsigned captures;
+    cancel = aid_l5_target(cancel_target);
+    cancel.carr_freq = if_word[1];
+    cancel.start_index = future_index(8000);
+    configure(cancel);
+    capture_open[AidChan] = 1;
+    capture_gen[AidChan] = generation[AidChan];
+    captures = aid_captures_seen;
+    aid_write_handover(cancel_target, AidChan, 3000, 0, resp);
+    results.check(resp == AxiOkay, $sformatf("handover before a cancel answered %0d", resp));
+    start_channel(cancel);
+    wait_samples(10_000);
+    capture_open[AidChan] = 0;
+    results.check(aid_captures_seen - captures == 1, $sformatf(
+                  "%0d captures for a cancelled handover", aid_captures_seen - captures));
+    read_status(cancel_target, value);
+    results.check(value[1:0] == 2 && value[7:4] == generation[cancel_target] &&
+                  (value & (StatusHandoverBusy | StatusHandoverRefused)) == 0, $sformatf(
+                  "target STATUS 0x%08h after a cancelled handover, expected running in generation %0d",
+                  value, generation[cancel_target]));
+    host.read_expect(20'h010, 0, 32'h1 << IrqHandoverRefused);
+  end
 
   // the source stopped before the epoch that the capture waits for
   @(posedge clk iff (u_dut.u_core.dump_valid && u_dut.u_core.dump_ready &&
