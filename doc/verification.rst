@@ -944,7 +944,9 @@ frequency error.
        handover while one is in flight (SLVERR, the first completes without
        an epoch phase and clears the refused flag), a handover whose epoch
        phase comes from the bit sync that ``TRACK_CFG`` gives the loop
-       (period 20, phase 7, skip 2), a host start of the target while its
+       (period 20, phase 7, skip 2), an E1 style source (four L5 epochs)
+       whose pilot and data both hold secondary sync, where the pilot's
+       index must give the phase, a host start of the target while its
        handover waits for the capture (the start goes ahead, the handover
        neither starts nor refuses the target), and a source stopped before
        the epoch the capture waits for. A refusal must leave the target idle in its
@@ -978,14 +980,14 @@ overflow after a restart close to an epoch end, counter saturation, events
 that meet a clearing write, and start and stop commands that meet an epoch
 end. Of aiding and the handover these are not covered: the jerk sent to
 tracking with each record, a record that meets a host command of its
-channel, the cancel of a handover by a host stop of its target, a
-handover whose epoch phase comes from the lock unit's bit sync or from a
-pilot,
-a source epoch of more than one L5 epoch (E1), and the aiding counters'
-saturation. No top-level test turns the oscillator model on yet. Tracking arithmetic is checked by the tracking unit
-testbench, not here. The top-level tests take the NCO updates that tracking
-sends as given and check how the banks apply them, except
-``top_closed_loop`` and the closed-loop aiding and handover tests, which also check the loop's phase and frequency
+channel, the cancel of a handover by a host stop of its target, a handover
+whose epoch phase comes from the lock unit's bit sync, and the aiding
+counters' saturation. No top-level test turns the oscillator model on yet.
+
+Tracking arithmetic is checked by the tracking unit testbench, not here. The
+top-level tests take the NCO updates that tracking sends as given and check
+how the banks apply them, except ``top_closed_loop`` and the closed-loop
+aiding and handover tests, which also check the loop's phase and frequency
 against the signal.
 
 Measured targets

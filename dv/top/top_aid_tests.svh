@@ -745,10 +745,11 @@ function automatic lgn_handover aid_expect_handover(int target, int source, long
 endfunction
 
 task automatic aid_write_handover(int target, int source, longint offset, int unsigned skip,
-                                  output logic [1:0] resp);
+                                  output logic [1:0] resp, input int unsigned epoch_length = 1);
   logic [19:0] base;
   base = RegionChannel + 20'(target * 'h100);
-  host.write_ok(base + ChanHandoverReg, {8'd0, 8'(skip), 4'd0, 4'd1, 2'd0, 6'(source)});
+  host.write_ok(base + ChanHandoverReg,
+                {8'd0, 8'(skip), 4'd0, 4'(epoch_length), 2'd0, 6'(source)});
   host.write_ok(base + ChanHandoverOffsetReg, 32'(offset));
   host.write(base + 20'h88, 32'h4, resp);
 endtask
@@ -922,12 +923,15 @@ task automatic test_handover_refused();
   logic [1:0] resp;
   logic [31:0] value;
   int l1_target, l5_source, second_target, late_target, cancel_target, unconfigured;
+  int e1_source, e1_target;
   bring_up();
   l1_target = AidSpareChan + 2;
   l5_source = AidSpareChan;
   second_target = AidSpareChan + 3;
   late_target = AidSpareChan + 4;
   cancel_target = AidSpareChan + 5;
+  e1_source = AidSpareChan + 6;
+  e1_target = AidSpareChan + 7;
   unconfigured = 60;
   aid_l1_bind = front_end.count;
   aid_make_signals(AidDoppler * lgn_aid_units::l1_wavelength_m, 0.0, 0.0, 1);
@@ -1023,6 +1027,53 @@ task automatic test_handover_refused();
                   "target STATUS 0x%08h after a cancelled handover, expected running in generation %0d",
                   value, generation[cancel_target]));
     host.read_expect(20'h010, 0, 32'h1 << IrqHandoverRefused);
+  end
+
+  // an E1 style source of four L5 epochs whose pilot holds secondary sync, which the
+  // epoch phase takes before the data's
+  begin
+    lgn_code e1_data, e1_pilot;
+    lgn_chan_setup e1;
+    longint halted, applied;
+    e1_data = lgn_memory_codes::make("e1b", 4 * AidCodeChips, 1, rng);
+    e1_pilot = lgn_memory_codes::make("e1c", 4 * AidCodeChips, 1, rng);
+    e1_pilot.set_secondary(25, 25'b0011100000001010110110010);
+    load_code(e1_data, 'h780);
+    load_code(e1_pilot, 'h790);
+    load_secondary(e1_pilot, 'h7A0);
+    e1 = new(e1_source);
+    e1.band = 0;
+    e1.code_len = 4 * AidCodeChips;
+    e1.code_ratio = lgn_band_info::code_ratio(0);
+    e1.code_freq = lgn_band_info::word48(lgn_band_info::chip_hz[0] / LgnSampleRate);
+    e1.carr_freq = if_word[0];
+    lgn_scenario::set_comp(e1.comp[0], e1_data, 'h780, 0);
+    lgn_scenario::set_comp(e1.comp[1], e1_pilot, 'h790, 'h7A0);
+    e1.comp[0].sec_len = 4;
+    e1.comp[0].sec_base = 'h7A0;
+    e1.comp[1].sec_index = 11;
+    e1.start_index = future_index(3000);
+    configure(e1);
+    start_channel(e1);
+    configure(aid_l5_target(e1_target));
+    wait_index(e1.start_index + 13_000);
+    watch_chan = e1_source;
+    watch_cmd_cycle.delete();
+    expected_cmds.push_back(correct_cmd(e1_source));
+    host.write_ok(e1.base() + 20'h8C, 0);
+    host.write_ok(e1.base() + 20'h88, 32'h300);
+    command_landing(halted, applied);
+    model_action_at(e1_source, applied - 1, 0, null, 2'b11, 0, 0);
+    watch_chan = -1;
+    wait_samples(13_000);
+    h = aid_expect_handover(e1_target, e1_source, 3000, 1);
+    h.epoch_length = 4;
+    aid_write_handover(e1_target, e1_source, 3000, 1, resp, 4);
+    results.check(resp == AxiOkay, $sformatf("handover from an E1 source answered %0d", resp));
+    aid_check_handover_start(h, e1_target, e1_source);
+    results.check(h.phase == h.capture.sec_index[1] && h.capture.sec_sync[1], $sformatf(
+                  "E1 source: epoch phase %0d, pilot index %0d", h.phase,
+                  h.capture.sec_index[1]));
   end
 
   // the source stopped before the epoch that the capture waits for
