@@ -890,8 +890,10 @@ frequency error.
        in open loop are sent as ``CmdAid`` with the terms scaled to the
        band, turn on ``STATUS`` bit 10, and fold on, move and fold off the
        aiding in every dump, whose aiding fields and taps must match
-       exactly
-     - \-
+       exactly. A record written together with a ``STOP`` of its channel
+       may go out with the old generation before the stop or be dropped,
+       and the counters must agree with what came
+     - the record against the ``STOP`` was dropped
    * - ``top_aid_malformed``
      - 24 records with random gaps, of which two-beat, three-beat, bit 7
        and bits [127:96] records are dropped and counted once each, and a
@@ -979,8 +981,8 @@ These parts of the specification have no top-level test yet: dump FIFO
 overflow after a restart close to an epoch end, counter saturation, events
 that meet a clearing write, and start and stop commands that meet an epoch
 end. Of aiding and the handover these are not covered: the jerk sent to
-tracking with each record, a record that meets a host command of its
-channel, the cancel of a handover by a host stop of its target, a handover
+tracking with each record, a record that meets a host ``START`` of its
+channel (and the sent outcome of one that meets a ``STOP``), the cancel of a handover by a host stop of its target, a handover
 whose epoch phase comes from the lock unit's bit sync, and the aiding
 counters' saturation. No top-level test turns the oscillator model on yet.
 

@@ -285,6 +285,7 @@ module tb_top;
   int unsigned expected_stale;
   int unsigned cmds_seen;
   bit defer_start[NumChannels];
+  chan_cmd_t optional_cmds[$];  // a command the specification allows but does not require
   bit capture_open[NumChannels];  // a handover's captures of this source, checked by count
   gen_t capture_gen[NumChannels];
   chan_cmd_t deferred_starts[$];
@@ -330,6 +331,8 @@ module tb_top;
       // commands of one channel keep their order, channels may interleave; a handover's
       // start is checked once the model has taken the capture
       if (seen.op == CmdStart && defer_start[seen.chan]) deferred_starts.push_back(seen);
+      else if (optional_cmds.size() > 0 && same_cmd(seen, optional_cmds[0]))
+        optional_cmds.delete(0);
       else if (seen.op == CmdCapture && capture_open[seen.chan])
         results.check(seen.gen == capture_gen[seen.chan], $sformatf(
                       "capture of chan %0d gen %0d, expected gen %0d", seen.chan, seen.gen,

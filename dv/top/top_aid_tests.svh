@@ -270,6 +270,23 @@ task automatic test_aid_idle();
   results.check(aid_fold_index[AidL5Chan].size() == 2, $sformatf(
                 "%0d aiding commands landed on the L5 channel", aid_fold_index[AidL5Chan].size()));
   check_dump_count(AidL5Chan, 10);
+
+  // a record that meets a STOP of its channel goes out with the old generation when it is
+  // decided before the write's command, and is dropped after it
+  begin
+    lgn_aid_record r;
+    r = fixed_record(AidL5Chan, 1, -900.0, 0.0);
+    optional_cmds.push_back(aid_cmd(r, 1));
+    aid_stream.send(r);
+    stop_channel(AidL5Chan);
+    wait_stream_drained();
+    if (optional_cmds.size() == 0) aid_expect_accept++;
+    else aid_expect_idle++;
+    $display("record against a STOP: %s", (optional_cmds.size() == 0) ? "sent before the stop" :
+                                                                          "dropped");
+    optional_cmds.delete();
+    check_aid_counts();
+  end
 endtask
 
 // Malformed records among good ones: dropped at the stream and counted once each
