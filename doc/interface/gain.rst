@@ -123,14 +123,17 @@ channels, only while ``GAIN_CTRL.enable`` is set and the channel's
   the solve that produced the channel's last set. Without a last set every
   status word triggers.
 * An aided jerk of the channel while its mode is adaptive or fallback.
+* A status word of the channel's generation whose ``aid_on`` differs from
+  the previous status word's, while its mode is adaptive or fallback,
+  because j changes source with ``aid_on``.
 * An adaptive set that is sent with a ``T`` other than the channel's
   previous ``T``, because q_a follows ``T``.
 * A write to the channel's ``GAIN_CHAN_CFG`` that leaves the ``host`` bit
   clear.
 
-A solve that only jerks or a change of ``T`` triggered is a level check. It
-sends no set when the q_a level it finds equals the channel's current level,
-and otherwise runs as a full solve. Any other trigger before it starts makes
+A solve that only jerks, changes of ``aid_on`` or a change of ``T``
+triggered is a level check. It sends no set when the q_a level it finds
+equals the channel's current level, and otherwise runs as a full solve. Any other trigger before it starts makes
 it a full solve. A set that a level check produced queues no further level
 check, so a change of ``T`` leads to at most one more set until the next
 trigger of another kind.
@@ -154,7 +157,13 @@ Hz. The unit works in the base-2 log domain, with
 for the channel (one epoch after a start). The unit does not see whether the
 pending slot took that set. The jerk ``j`` is the channel's last aided jerk
 when the status has ``aid_on`` set and one has arrived since the start,
-else ``GAIN_JERK``. With ``k`` being ``GAIN_K`` clamped to [0.5, 1],
+else ``GAIN_JERK``. The status word that first shows a new ``aid_on``
+follows the first dump taken in the new state, later than the switch. A
+jerk that arrives with the switch is therefore checked against
+``GAIN_JERK``, and the aided jerk counts from that status word on, through
+the level check that the change of ``aid_on`` queues. Switching aiding off
+sends no jerk, and the same level check brings back ``GAIN_JERK``. With ``k`` being
+``GAIN_K`` clamped to [0.5, 1],
 
 ``q_a = max(k^2 j^2 T_prev E, GAIN_QA_FLOOR)`` in m^2/s^5.
 
@@ -264,12 +273,14 @@ enable set.
    * - pull-in
      - 1
      - FLL-only
-     - Two-state FLL at ``GAIN_PULLIN_BW``. PLL states 0.
+     - FLL of ``GAIN_CTRL.pullin_fll`` states (1 or 2) at
+       ``GAIN_PULLIN_BW``. PLL states 0.
    * - PLL start-up
      - 1
      - FLL-assisted PLL
-     - Three-state PIF PLL at ``GAIN_START_BN``, and an FLL of
-       ``GAIN_CTRL.start_fll`` states (0 to 2) at ``GAIN_PULLIN_BW``.
+     - PIF PLL of ``GAIN_CTRL.start_pll`` states at ``GAIN_START_BN``, and
+       an FLL of ``GAIN_CTRL.start_fll`` states (0 to 2) at
+       ``GAIN_PULLIN_BW``.
    * - adaptive
      - fitted ``T``
      - FLL-assisted PLL
@@ -291,6 +302,23 @@ enable set.
 Re-entry from fallback is the adaptive row, so it uses ``T`` and ``BN`` for
 the current C/N0. The frequency state is kept by the loop engine on every
 change of set. Gains of loops that a set does not use are zero.
+
+The start-up loop takes over whatever the pull-in FLL leaves. On 1 ms
+epochs the FLL halves are 0.5 ms long, and the rate state of a two-state
+pull-in loop there is mostly noise (about 700 Hz/s rms at 45 dB-Hz and
+25 Hz, and it was seen 1,100 Hz/s off a 20 Hz/s ramp at the end of
+pull-in). A one-state pull-in FLL (``pullin_fll`` = 1) leaves the rate state
+at its start value and lags a ramp ``a`` (Hz/s) by ``a / (4 BW)``, but its
+frequency error at the handover is still 10 to 30 Hz at 45 dB-Hz and
+10 Hz. The three-state start-up PLL has a pair of poles at
+``w0 (-0.15 +/- 0.67j)``, which at 50 Hz decay with a time constant of about
+100 ms, so either error keeps its phase 40 to 100 degrees off for tens of
+milliseconds and it claims no lock. A two-state start-up PLL
+(``start_pll`` = 2, damping 0.707) settles a 30 Hz step within about 20 ms
+and follows a ramp with a phase error of ``2 pi a / w0^2`` (about one degree
+at 20 Hz/s). The reset values keep the two-state pull-in FLL and the
+three-state start-up PLL, with which the adaptive runs inside tracking were
+set up.
 
 An adaptive set always has its FLL assist once ``T`` exceeds one epoch. A
 PLL alone at ``T`` = 20 ms and a few hertz of ``BN`` cannot pull back a
@@ -356,7 +384,9 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - [0] ``enable``, [1] ``osc`` (0 low, 1 high oscillator quality), [5:4]
        ``pll_states`` (0 reads as 3), [9:8] ``start_fll`` (0 to 2, 3 reads as 2), [13:12]
        ``fallback_fll`` (1 or 2, 0 and 3 read as 2), [17:16]
-       ``adaptive_fll`` (1 or 2, 0 and 3 read as 2)
+       ``adaptive_fll`` (1 or 2, 0 and 3 read as 2), [21:20]
+       ``pullin_fll`` (1 or 2, 0 and 3 read as 2), [25:24] ``start_pll``
+       (0 reads as 3)
    * - 0x004
      - ``GAIN_CN0_STEP``
      - RW

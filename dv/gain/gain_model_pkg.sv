@@ -230,6 +230,7 @@ package gain_model_pkg;
     bit last_synced;
     int last_period;
     bit last_aid_on;
+    bit aid_check;
     bit last_pilot;
     int last_cn0;
     int t_prev;
@@ -256,6 +257,8 @@ package gain_model_pkg;
     int start_fll;
     int fallback_fll;
     int adaptive_fll;
+    int pullin_fll;
+    int start_pll;
     int cn0_step;
     logic [31:0] k_word;
     int jerk_reg;
@@ -291,6 +294,8 @@ package gain_model_pkg;
       start_fll = 0;
       fallback_fll = 2;
       adaptive_fll = 2;
+      pullin_fll = 2;
+      start_pll = 3;
       cn0_step = 8;
       k_word = real_word(1.0);
       jerk_reg = 0;
@@ -343,6 +348,8 @@ package gain_model_pkg;
       start_fll = (word[9:8] > 2) ? 2 : int'(word[9:8]);
       fallback_fll = (word[13:12] == 1) ? 1 : 2;
       adaptive_fll = (word[17:16] == 1) ? 1 : 2;
+      pullin_fll = (word[21:20] == 1) ? 1 : 2;
+      start_pll = (word[25:24] == 0) ? 3 : int'(word[25:24]);
     endfunction
 
     function void write_chan_cfg(int c, logic [31:0] word);
@@ -622,15 +629,16 @@ package gain_model_pkg;
       case (chan[c].mode)
         int'(ChanModePullIn): begin
           e.loop_mode = int'(ModeFll);
-          e.fll_states = 2;
-          e.bn = pif(FormFll2, hz_value(pullin_word), epoch, e);
+          e.fll_states = pullin_fll;
+          e.bn = pif((pullin_fll == 2) ? FormFll2 : FormFll1, hz_value(pullin_word), epoch, e);
           e.fll_bn = e.bn;
         end
         int'(ChanModePllStart): begin
           e.loop_mode = int'(ModePll);
-          e.pll_states = 3;
+          e.pll_states = start_pll;
           e.fll_states = start_fll;
-          e.bn = pif(FormPll3, hz_value(start_bn_word), epoch, e);
+          e.bn = pif((start_pll == 1) ? FormPll1 : (start_pll == 2) ? FormPll2 : FormPll3, hz_value(start_bn_word),
+                     epoch, e);
           if (start_fll == 2) e.fll_bn = pif(FormFll2, hz_value(pullin_word), epoch, e);
           if (start_fll == 1) e.fll_bn = pif(FormFll1, hz_value(pullin_word), epoch, e);
         end
@@ -752,11 +760,13 @@ package gain_model_pkg;
       return enable && chan[c].active && !chan[c].host;
     endfunction
 
-    // A status word: stores it and tells whether it triggers a solve
+    // A status word: stores it and tells whether it triggers a solve. A word
+    // that only changes aid_on sets aid_check instead, for a level check.
     function bit status(gain_status_t s);
       int c = int'(s.chan);
-      bit trigger;
+      bit trigger, aid_moved;
       int diff;
+      chan[c].aid_check = 0;
       if (!chan[c].active || int'(s.gen) != chan[c].gen) return 0;
       if (s.restart) clear_state(c);
       diff = int'(s.cn0) - chan[c].cn0_set;
@@ -764,6 +774,9 @@ package gain_model_pkg;
       trigger = s.restart || !chan[c].has_set || !chan[c].has_status
              || int'(s.mode) != chan[c].last_mode || s.synced != chan[c].last_synced
              || int'(s.period) != chan[c].last_period || diff > cn0_step;
+      aid_moved = chan[c].has_status && s.aid_on != chan[c].last_aid_on;
+      chan[c].aid_check = !trigger && aid_moved && may_trigger(c) &&
+                          (s.mode == ChanModeAdaptive || s.mode == ChanModeFallback);
       chan[c].has_status = 1;
       chan[c].mode = int'(s.mode);
       chan[c].last_mode = int'(s.mode);
