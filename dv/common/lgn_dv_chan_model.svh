@@ -400,7 +400,7 @@ class lgn_chan_model;
   int                              cycles;
   longint                          freq_loop;  // F, 58-bit signed
   longint                          rate;  // R
-  // aiding: ON, A58 (A at 2^-58) and Ra
+  // aiding: ON, A58 (A at 2^-58, modulo 2^58) and Ra
   bit                              aid_on;
   longint                          aid58;
   longint                          aid_rate;
@@ -682,13 +682,14 @@ class lgn_chan_model;
     u = pending.update;
     pending = null;
     if (u.gen != gen || !running) return;
-    if (u.aid_on != aid_on) begin
-      stale_updates++;
-      return;
+
+    // an update made under the other aiding state keeps only its secondary corrections
+    if (u.aid_on != aid_on) stale_updates++;
+    else begin
+      freq_loop = longint'(u.carr_freq) <<< 10;
+      rate = longint'(u.carr_rate);
+      code_word = u.code_freq;
     end
-    freq_loop = longint'(u.carr_freq) <<< 10;
-    rate = longint'(u.carr_rate);
-    code_word = u.code_freq;
     if (u.data_corr.valid) correct(0, u.data_corr.amount);
     if (u.pilot_corr.valid) correct(1, u.pilot_corr.amount);
   endfunction
@@ -794,7 +795,7 @@ class lgn_chan_model;
     end
     theta = longint'(sum);
     freq_loop = sign_extend(freq_loop + rate, 58);
-    if (aid_on) aid58 = sign_extend(aid58 + aid_rate, 50);
+    if (aid_on) aid58 = sign_extend(aid58 + aid_rate, 58);
 
     // code NCO
     product = 128'(f - if_word[setup.band]) * $signed(128'(setup.code_ratio));
