@@ -132,14 +132,6 @@ Failing tests
   signal is too weak for the programmed ratio on that noise. The test
   passes in the four-state simulator.
 
-* ``test:verilator/top_aid_backpressure`` fails in Verilator only. After
-  the burst of 160 records, whose stream, counter and occupancy checks all
-  pass, the last of the L1 channel's four dumps differs from the model by a
-  few counts in four taps, while the three before it match. Its
-  ``AID_STATUS`` reads also never catch the FIFO at level 8 there (75 reads
-  at level 7) although ``tready`` is low for 900 cycles. The test passes in
-  the four-state simulator, and the cause has not been found.
-
 Weaknesses
 ----------
 

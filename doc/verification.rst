@@ -863,8 +863,9 @@ at the first prompt epoch that ends on ``n`` or later. The command itself
 (scaled terms, generation, the handover's start) is compared with the model
 and never taken from the block. Each test also reads the three aiding
 counters and expects the numbers of records it sent to running channels,
-to idle or armed ones and malformed ones. Each test runs in 12 s to 2.4
-minutes in the four-state simulator.
+to idle or armed ones and malformed ones. Each test takes 10 s to about 3
+minutes of wall time in the four-state simulator with two tests running side
+by side.
 
 The closed-loop tests use the 63-chip C/A style code of ``top_closed_loop``
 (epoch 2,956 samples), the same PLL gain set (3-state PLL at ``BN`` = 1,000
@@ -917,10 +918,10 @@ frequency error.
      - taken on edge 4
    * - ``top_aid_boost``
      - Aided tracking through 98 m/s^2 (515 Hz/s) and 98 m/s^3, the jerk
-       reversing after 6 ms, with the inertial source (0.5 ms records,
-       0.1 ms latency, 0.5 Hz and 2 Hz/s noise) on from 3 ms. Phase error,
+       reversing after 5 ms, with the inertial source (0.5 ms records,
+       0.1 ms latency, 0.5 Hz and 2 Hz/s noise) on from 2.5 ms. Phase error,
        no slip, aiding on in ``STATUS``, phase lock in ``LOCK_STATUS``
-     - 3.3 deg rms, 7.6 deg largest, 0.03 cycle carrier move, -0.9 Hz
+     - 2.9 deg rms, 7.1 deg largest, 0.03 cycle carrier move, -0.5 Hz
    * - ``top_aid_toggle``
      - Review row S4: aiding turned on and off on a 515 Hz/s ramp. The
        off record is sent as an epoch's dump leaves the bank, so the fold

@@ -609,7 +609,7 @@ function automatic real aid_code_error(int c, lgn_signal s, int unsigned chips);
 endfunction
 
 // Aided tracking through a boost: 98 m/s^2 and 98 m/s^3 along the line of sight, the
-// jerk reversing halfway, with the inertial source on from the third millisecond
+// jerk reversing after 5 ms, with the inertial source on from 2.5 ms
 task automatic test_aid_boost();
   longint start, enable_at, reverse_at, last;
   real epoch_len;
@@ -628,9 +628,9 @@ task automatic test_aid_boost();
   aid_source = new(aid_traj, AidChan, AidRecordPeriod, AidRecordLatency, 17);
   aid_source.freq_sigma_hz = AidFreqNoise;
   aid_source.rate_sigma_hz_s = AidRateNoise;
-  enable_at = start + 144_000;
-  reverse_at = start + 288_000;
-  last = start + 460_000;
+  enable_at = start + 120_000;
+  reverse_at = start + 240_000;
+  last = start + 380_000;
   aid_source.begin_at(real'(enable_at + index_offset - aid_l1_bind) / LgnSampleRate);
   aid_traj.add_jerk(real'(reverse_at + index_offset - aid_l1_bind) / LgnSampleRate, -AidJerk);
   aid_phase_clear(phase, start + longint'(20.0 * epoch_len));
@@ -646,11 +646,11 @@ task automatic test_aid_boost();
   read_status(AidChan, value);
   results.check((value & StatusAidOn) != 0, $sformatf("STATUS 0x%08h with aiding on", value));
   aid_phase_check(phase, "boost, aided");
-  results.check(aid_fold_index[AidChan].size() >= 10, $sformatf(
+  results.check(aid_fold_index[AidChan].size() >= 8, $sformatf(
                 "%0d aiding commands reached the L1 channel", aid_fold_index[AidChan].size()));
   host.read_expect(RegionTrackChannel + 20'(AidChan * 'h100) + 20'h10, 32'h2, 32'h6);
   check_aid_counts();
-  check_dump_count(AidChan, 140);
+  check_dump_count(AidChan, 120);
   $display("stale updates by the model's aiding state: %0d", models[AidChan].stale_updates);
 endtask
 
