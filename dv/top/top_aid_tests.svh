@@ -640,6 +640,8 @@ task automatic test_aid_boost();
   join_none
   aid_track(phase, AidChan, aid_l1, enable_at);
   read_status(AidChan, value);
+  results.check((value & StatusAidOn) == 0, $sformatf(
+                "STATUS 0x%08h before the first record, which comes one latency later", value));
   aid_track(phase, AidChan, aid_l1, last);
   aid_feed_on = 0;
   wait_stream_drained();
