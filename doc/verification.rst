@@ -63,7 +63,9 @@ sample strobe and these models from ``dv/common``:
        h-parameters of the low- and high-quality oscillators of
        "Generalized Carrier Tracking, Part II: Optimization and
        Implementation", section V. It moves the carrier of both bands
-       together. No test turns it on yet.
+       together. The model self-test checks the spread of its clock error
+       and frequency against the h-parameters, and no top-level test turns
+       it on yet.
    * - Inertial aiding source
      - Samples the trajectory's L1 Doppler, rate and jerk every record
        period, adds white noise to Doppler and rate, and delivers each
@@ -180,9 +182,10 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        the ideal prompt, equal early and late, and a half prompt of half the
        prompt. Aiding folds that keep the total frequency and rate, the L5
        scaling and the handover example of the interface, the two bands on
-       one trajectory and the aiding source's records
+       one trajectory, the aiding source's records and the oscillator's
+       noise
      - published chips, independent code generator, correlation theory,
-       the interface's worked examples
+       the interface's worked examples, clock noise theory
    * - ``top_open_loop``
      - One channel on a C/A style signal with host-set frequencies and the
        loop off. Every dump, STATUS armed and running, no NCO update,
@@ -860,7 +863,9 @@ at the first prompt epoch that ends on ``n`` or later. The command itself
 (scaled terms, generation, the handover's start) is compared with the model
 and never taken from the block. Each test also reads the three aiding
 counters and expects the numbers of records it sent to running channels,
-to idle or armed ones and malformed ones.
+to idle or armed ones and malformed ones. Each test takes 10 s to about 3
+minutes of wall time in the four-state simulator with two tests running side
+by side.
 
 The closed-loop tests use the 63-chip C/A style code of ``top_closed_loop``
 (epoch 2,956 samples), the same PLL gain set (3-state PLL at ``BN`` = 1,000
@@ -888,8 +893,10 @@ frequency error.
        in open loop are sent as ``CmdAid`` with the terms scaled to the
        band, turn on ``STATUS`` bit 10, and fold on, move and fold off the
        aiding in every dump, whose aiding fields and taps must match
-       exactly
-     - \-
+       exactly. A record written together with a ``STOP`` of its channel
+       may go out with the old generation before the stop or be dropped,
+       and the counters must agree with what came
+     - the record against the ``STOP`` was dropped
    * - ``top_aid_malformed``
      - 24 records with random gaps, of which two-beat, three-beat, bit 7
        and bits [127:96] records are dropped and counted once each, and a
@@ -902,7 +909,7 @@ frequency error.
        eight records held (stream in minus commands out) and high with at
        most ten, ``AID_STATUS`` full exactly at level 8, and every record
        must come out once, in order per channel
-     - ``tready`` low 905 cycles, full in 76 of 77 level reads
+     - ``tready`` low 1,256 cycles, full in 50 level reads
    * - ``top_aid_reset``
      - Reset in mid-stream with records waiting: ``tready`` low in every
        reset cycle, a record offered in the first cycle after reset is
@@ -911,10 +918,10 @@ frequency error.
      - taken on edge 4
    * - ``top_aid_boost``
      - Aided tracking through 98 m/s^2 (515 Hz/s) and 98 m/s^3, the jerk
-       reversing after 6 ms, with the inertial source (0.5 ms records,
-       0.1 ms latency, 0.5 Hz and 2 Hz/s noise) on from 3 ms. Phase error,
+       reversing after 5 ms, with the inertial source (0.5 ms records,
+       0.1 ms latency, 0.5 Hz and 2 Hz/s noise) on from 2.5 ms. Phase error,
        no slip, aiding on in ``STATUS``, phase lock in ``LOCK_STATUS``
-     - 3.3 deg rms, 7.6 deg largest, 0.03 cycle carrier move, -0.9 Hz
+     - 2.9 deg rms, 7.1 deg largest, 0.03 cycle carrier move, -0.5 Hz
    * - ``top_aid_toggle``
      - Review row S4: aiding turned on and off on a 515 Hz/s ramp. The
        off record is sent as an epoch's dump leaves the bank, so the fold
@@ -939,9 +946,15 @@ frequency error.
    * - ``top_handover_refused``
      - Refusals at once (idle source, L5 source, L1 target), SLVERR for an
        unconfigured target and for the handover bit with a start, a second
-       handover while one is in flight (SLVERR, the first completes and
-       clears the refused flag), and a source stopped before the epoch the
-       capture waits for. A refusal must leave the target idle in its
+       handover while one is in flight (SLVERR, the first completes without
+       an epoch phase and clears the refused flag), a handover whose epoch
+       phase comes from the bit sync that ``TRACK_CFG`` gives the loop
+       (period 20, phase 7, skip 2), an E1 style source (four L5 epochs)
+       whose pilot and data both hold secondary sync, where the pilot's
+       index must give the phase, a host start of the target while its
+       handover waits for the capture (the start goes ahead, the handover
+       neither starts nor refuses the target), and a source stopped before
+       the epoch the capture waits for. A refusal must leave the target idle in its
        generation and set ``STATUS`` bit 9 and the ``HANDOVER_REFUSED``
        status bit, and send no start
      - \-
@@ -971,14 +984,15 @@ These parts of the specification have no top-level test yet: dump FIFO
 overflow after a restart close to an epoch end, counter saturation, events
 that meet a clearing write, and start and stop commands that meet an epoch
 end. Of aiding and the handover these are not covered: the jerk sent to
-tracking with each record, a record that meets a host command of its
-channel, the cancel of a handover by a host start or stop of its target, a
-handover whose epoch phase comes from tracking's bit sync or from a pilot,
-a source epoch of more than one L5 epoch (E1), and the aiding counters'
-saturation. The oscillator model is not used by any test yet. Tracking arithmetic is checked by the tracking unit
-testbench, not here. The top-level tests take the NCO updates that tracking
-sends as given and check how the banks apply them, except
-``top_closed_loop`` and the closed-loop aiding and handover tests, which also check the loop's phase and frequency
+tracking with each record, a record that meets a host ``START`` of its
+channel (and the sent outcome of one that meets a ``STOP``), the cancel of a handover by a host stop of its target, a handover
+whose epoch phase comes from the lock unit's bit sync, and the aiding
+counters' saturation. No top-level test turns the oscillator model on yet.
+
+Tracking arithmetic is checked by the tracking unit testbench, not here. The
+top-level tests take the NCO updates that tracking sends as given and check
+how the banks apply them, except ``top_closed_loop`` and the closed-loop
+aiding and handover tests, which also check the loop's phase and frequency
 against the signal.
 
 Measured targets

@@ -270,6 +270,23 @@ task automatic test_aid_idle();
   results.check(aid_fold_index[AidL5Chan].size() == 2, $sformatf(
                 "%0d aiding commands landed on the L5 channel", aid_fold_index[AidL5Chan].size()));
   check_dump_count(AidL5Chan, 10);
+
+  // a record that meets a STOP of its channel goes out with the old generation when it is
+  // decided before the write's command, and is dropped after it
+  begin
+    lgn_aid_record r;
+    r = fixed_record(AidL5Chan, 1, -900.0, 0.0);
+    optional_cmds.push_back(aid_cmd(r, 1));
+    aid_stream.send(r);
+    stop_channel(AidL5Chan);
+    wait_stream_drained();
+    if (optional_cmds.size() == 0) aid_expect_accept++;
+    else aid_expect_idle++;
+    $display("record against a STOP: %s", (optional_cmds.size() == 0) ? "sent before the stop" :
+                                                                          "dropped");
+    optional_cmds.delete();
+    check_aid_counts();
+  end
 endtask
 
 // Malformed records among good ones: dropped at the stream and counted once each
@@ -592,7 +609,7 @@ function automatic real aid_code_error(int c, lgn_signal s, int unsigned chips);
 endfunction
 
 // Aided tracking through a boost: 98 m/s^2 and 98 m/s^3 along the line of sight, the
-// jerk reversing halfway, with the inertial source on from the third millisecond
+// jerk reversing after 5 ms, with the inertial source on from 2.5 ms
 task automatic test_aid_boost();
   longint start, enable_at, reverse_at, last;
   real epoch_len;
@@ -611,9 +628,9 @@ task automatic test_aid_boost();
   aid_source = new(aid_traj, AidChan, AidRecordPeriod, AidRecordLatency, 17);
   aid_source.freq_sigma_hz = AidFreqNoise;
   aid_source.rate_sigma_hz_s = AidRateNoise;
-  enable_at = start + 144_000;
-  reverse_at = start + 288_000;
-  last = start + 460_000;
+  enable_at = start + 120_000;
+  reverse_at = start + 240_000;
+  last = start + 380_000;
   aid_source.begin_at(real'(enable_at + index_offset - aid_l1_bind) / LgnSampleRate);
   aid_traj.add_jerk(real'(reverse_at + index_offset - aid_l1_bind) / LgnSampleRate, -AidJerk);
   aid_phase_clear(phase, start + longint'(20.0 * epoch_len));
@@ -623,17 +640,19 @@ task automatic test_aid_boost();
   join_none
   aid_track(phase, AidChan, aid_l1, enable_at);
   read_status(AidChan, value);
+  results.check((value & StatusAidOn) == 0, $sformatf(
+                "STATUS 0x%08h before the first record, which comes one latency later", value));
   aid_track(phase, AidChan, aid_l1, last);
   aid_feed_on = 0;
   wait_stream_drained();
   read_status(AidChan, value);
   results.check((value & StatusAidOn) != 0, $sformatf("STATUS 0x%08h with aiding on", value));
   aid_phase_check(phase, "boost, aided");
-  results.check(aid_fold_index[AidChan].size() >= 10, $sformatf(
+  results.check(aid_fold_index[AidChan].size() >= 8, $sformatf(
                 "%0d aiding commands reached the L1 channel", aid_fold_index[AidChan].size()));
   host.read_expect(RegionTrackChannel + 20'(AidChan * 'h100) + 20'h10, 32'h2, 32'h6);
   check_aid_counts();
-  check_dump_count(AidChan, 140);
+  check_dump_count(AidChan, 120);
   $display("stale updates by the model's aiding state: %0d", models[AidChan].stale_updates);
 endtask
 
@@ -745,10 +764,11 @@ function automatic lgn_handover aid_expect_handover(int target, int source, long
 endfunction
 
 task automatic aid_write_handover(int target, int source, longint offset, int unsigned skip,
-                                  output logic [1:0] resp);
+                                  output logic [1:0] resp, input int unsigned epoch_length = 1);
   logic [19:0] base;
   base = RegionChannel + 20'(target * 'h100);
-  host.write_ok(base + ChanHandoverReg, {8'd0, 8'(skip), 4'd0, 4'd1, 2'd0, 6'(source)});
+  host.write_ok(base + ChanHandoverReg,
+                {8'd0, 8'(skip), 4'd0, 4'(epoch_length), 2'd0, 6'(source)});
   host.write_ok(base + ChanHandoverOffsetReg, 32'(offset));
   host.write(base + 20'h88, 32'h4, resp);
 endtask
@@ -921,12 +941,16 @@ task automatic test_handover_refused();
   lgn_handover h;
   logic [1:0] resp;
   logic [31:0] value;
-  int l1_target, l5_source, second_target, late_target, unconfigured;
+  int l1_target, l5_source, second_target, late_target, cancel_target, unconfigured;
+  int e1_source, e1_target;
   bring_up();
   l1_target = AidSpareChan + 2;
   l5_source = AidSpareChan;
   second_target = AidSpareChan + 3;
   late_target = AidSpareChan + 4;
+  cancel_target = AidSpareChan + 5;
+  e1_source = AidSpareChan + 6;
+  e1_target = AidSpareChan + 7;
   unconfigured = 60;
   aid_l1_bind = front_end.count;
   aid_make_signals(AidDoppler * lgn_aid_units::l1_wavelength_m, 0.0, 0.0, 1);
@@ -983,6 +1007,93 @@ task automatic test_handover_refused();
   host.read_expect(20'h010, 0, 32'h1 << IrqHandoverRefused);
   wait_index(h.start.start_index + 100);
   check_status(AidL5Chan, 2, generation[AidL5Chan]);
+
+  // the epoch phase from the bit sync that TRACK_CFG gives the loop in host operation,
+  // with a skip of two epochs
+  host.write_ok(RegionTrackChannel + 20'(AidChan * 'h100) + 20'h00,
+                (32'd7 << 24) | (32'd20 << 16) | 32'h100);
+  h = aid_expect_handover(second_target, AidChan, 3000, 2);
+  h.bit_sync = 1;
+  h.bit_period = 20;
+  h.bit_phase = 7;
+  aid_write_handover(second_target, AidChan, 3000, 2, resp);
+  results.check(resp == AxiOkay, $sformatf("handover with bit sync answered %0d", resp));
+  aid_check_handover_start(h, second_target, AidChan);
+  results.check(h.phase >= 0, "bit sync of the source gave no epoch phase");
+
+  // a host start of the target cancels the handover in flight: the start goes ahead and
+  // the handover neither starts nor refuses the target
+  begin
+    lgn_chan_setup cancel;
+    int unsigned captures;
+    cancel = aid_l5_target(cancel_target);
+    cancel.carr_freq = if_word[1];
+    cancel.start_index = future_index(8000);
+    configure(cancel);
+    capture_open[AidChan] = 1;
+    capture_gen[AidChan] = generation[AidChan];
+    captures = aid_captures_seen;
+    aid_write_handover(cancel_target, AidChan, 3000, 0, resp);
+    results.check(resp == AxiOkay, $sformatf("handover before a cancel answered %0d", resp));
+    start_channel(cancel);
+    wait_samples(10_000);
+    capture_open[AidChan] = 0;
+    results.check(aid_captures_seen - captures == 1, $sformatf(
+                  "%0d captures for a cancelled handover", aid_captures_seen - captures));
+    read_status(cancel_target, value);
+    results.check(value[1:0] == 2 && value[7:4] == generation[cancel_target] &&
+                  (value & (StatusHandoverBusy | StatusHandoverRefused)) == 0, $sformatf(
+                  "target STATUS 0x%08h after a cancelled handover, expected running in generation %0d",
+                  value, generation[cancel_target]));
+    host.read_expect(20'h010, 0, 32'h1 << IrqHandoverRefused);
+  end
+
+  // an E1 style source of four L5 epochs whose pilot holds secondary sync, which the
+  // epoch phase takes before the data's
+  begin
+    lgn_code e1_data, e1_pilot;
+    lgn_chan_setup e1;
+    longint halted, applied;
+    e1_data = lgn_memory_codes::make("e1b", 4 * AidCodeChips, 1, rng);
+    e1_pilot = lgn_memory_codes::make("e1c", 4 * AidCodeChips, 1, rng);
+    e1_pilot.set_secondary(25, 25'b0011100000001010110110010);
+    load_code(e1_data, 'h780);
+    load_code(e1_pilot, 'h790);
+    load_secondary(e1_pilot, 'h7A0);
+    e1 = new(e1_source);
+    e1.band = 0;
+    e1.code_len = 4 * AidCodeChips;
+    e1.code_ratio = lgn_band_info::code_ratio(0);
+    e1.code_freq = lgn_band_info::word48(lgn_band_info::chip_hz[0] / LgnSampleRate);
+    e1.carr_freq = if_word[0];
+    lgn_scenario::set_comp(e1.comp[0], e1_data, 'h780, 0);
+    lgn_scenario::set_comp(e1.comp[1], e1_pilot, 'h790, 'h7A0);
+    e1.comp[0].sec_len = 4;
+    e1.comp[0].sec_base = 'h7A0;
+    e1.comp[1].sec_index = 11;
+    e1.start_index = future_index(3000);
+    configure(e1);
+    start_channel(e1);
+    configure(aid_l5_target(e1_target));
+    wait_index(e1.start_index + 13_000);
+    watch_chan = e1_source;
+    watch_cmd_cycle.delete();
+    expected_cmds.push_back(correct_cmd(e1_source));
+    host.write_ok(e1.base() + 20'h8C, 0);
+    host.write_ok(e1.base() + 20'h88, 32'h300);
+    command_landing(halted, applied);
+    model_action_at(e1_source, applied - 1, 0, null, 2'b11, 0, 0);
+    watch_chan = -1;
+    wait_samples(13_000);
+    h = aid_expect_handover(e1_target, e1_source, 3000, 1);
+    h.epoch_length = 4;
+    aid_write_handover(e1_target, e1_source, 3000, 1, resp, 4);
+    results.check(resp == AxiOkay, $sformatf("handover from an E1 source answered %0d", resp));
+    aid_check_handover_start(h, e1_target, e1_source);
+    results.check(h.phase == h.capture.sec_index[1] && h.capture.sec_sync[1], $sformatf(
+                  "E1 source: epoch phase %0d, pilot index %0d", h.phase,
+                  h.capture.sec_index[1]));
+  end
 
   // the source stopped before the epoch that the capture waits for
   @(posedge clk iff (u_dut.u_core.dump_valid && u_dut.u_core.dump_ready &&
