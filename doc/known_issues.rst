@@ -112,16 +112,6 @@ Failing tests
   several times their noise, and was lost at 39 dB-Hz. The cause of the
   hang near 90 degrees has not been found.
 
-* ``test:top_adaptive_modes`` fails on its GPS C/A channel at 45 dB-Hz.
-  After 30 ms of PullIn at 25 Hz the start-up PLL (3 states, ``BN`` =
-  50 Hz) lets the carrier phase wander from 54 up to 78 degrees off the
-  signal, through 0 and on to -27 degrees over the next 80 ms, so phase lock
-  is not claimed by epoch 112 and the channel never reaches Adaptive. A
-  50 Hz loop would hold within a few degrees at this C/N0. The E1 style
-  channel of the same run claims lock at epoch 80 and reaches Adaptive at
-  epoch 109. A probe with the reset values of ``GAIN_PULLIN_BW`` and
-  ``PULLIN_TIME`` (10 Hz, 75 ms) showed the same wander on both channels,
-  up to 48 and 54 degrees within 20 ms of entering PllStart.
 * ``test:verilator/top_open_loop`` fails in Verilator only. Its read of
   ``SAMPLE_INDEX`` returns an index three samples below the window that the
   testbench expects (25,424 against 25,427 to 25,429). It passes in the
@@ -181,9 +171,10 @@ Weaknesses
   and even a one-state pull-in FLL at 10 Hz handed over 13 to 37 Hz of
   frequency error in ``top_adaptive_modes``. ``GAIN_CTRL.pullin_fll`` and
   ``GAIN_CTRL.start_pll`` select a one-state pull-in FLL and a two-state
-  start-up PLL. The reset values keep the three-state start, with which the
-  adaptive runs inside tracking were set up, and they have not been tried
-  with the two-state start.
+  start-up PLL, and ``top_adaptive_modes`` passes with both. The reset
+  values keep the two-state pull-in and the three-state start, with which
+  the adaptive runs inside tracking were set up, and those runs have not
+  been tried with the new settings.
 * ``tracking_ramp_515`` passes with a ``START_HOLD`` of 250 ms, which it
   programs. At the reset value of 75 ms both channels fall back within
   120 ms of first entering Adaptive and then cycle between Adaptive and

@@ -300,7 +300,7 @@ pull-in loop there is mostly noise (about 700 Hz/s rms at 45 dB-Hz and
 25 Hz, and it was seen 1,100 Hz/s off a 20 Hz/s ramp at the end of
 pull-in). A one-state pull-in FLL (``pullin_fll`` = 1) leaves the rate state
 at its start value and lags a ramp ``a`` (Hz/s) by ``a / (4 BW)``, but its
-frequency error at the handover is still 10 to 30 Hz at 45 dB-Hz and
+frequency error at the handover was still 13 to 37 Hz at 45 dB-Hz and
 10 Hz. The three-state start-up PLL has a pair of poles at
 ``w0 (-0.15 +/- 0.67j)``, which at 50 Hz decay with a time constant of about
 100 ms, so either error keeps its phase 40 to 100 degrees off for tens of

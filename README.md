@@ -129,6 +129,7 @@ measured and unmeasured targets is in
 | 1-sigma phase jitter at 30 dB-Hz against the floating-point model, 3-state PLL at BN = 10 Hz, T = 20 ms | 0.5° | 6.1054° against 6.1057° | `tracking_jitter_30dbhz`, `make test` |
 | The same on a gain-unit set (T = 20 ms) | 0.5° | 5.7178° against 5.7181° | `tracking_jitter_gain`, `make test` |
 | One C/A channel closing its own loops (FLL, then FLL-assisted PLL) on a Doppler ramp | rms phase below 15° | 3.6° | `top_closed_loop`, `make test` |
+| A C/A and an E1 style channel started in adaptive operation at 45 dB-Hz, one-state pull-in FLL and two-state start-up PLL | PullIn, PllStart, Adaptive under phase lock, carrier within 0.125 cycles | Adaptive at epochs 120 and 147, carrier within 0.044 and 0.013 cycles, frequency within 2.8 and 4 Hz | `top_adaptive_modes`, `make test` |
 | CW jammer swept ±100 kHz across a tracked C/A channel, notch filters on | phase lock held | 7.0° rms, 15.6° peak (40.5° rms and a slip with the filters off) | `top_notch_sweep`, `top_notch_sweep_off`, `make test` |
 | Full GPS C/A search (2,046 cells, 21 bins, ten 1 ms sums) | about 1.7 million cycles (4.5 ms) | 1,719,679 cycles (4.48 ms) | `acq_full_ca`, `make test` |
 | GPS C/A acquired at an L1 IF of 0, 1 MHz and 2.046 MHz | half a chip, one bin | exact cell, Doppler 120 to 240 Hz off in 500 Hz bins | `top_acq_if0` (`make test-long`), `top_acq_if1m`, `top_acq_if2m` (`make test`) |
