@@ -135,14 +135,6 @@ Failing tests
   epoch 109. A probe with the reset values of ``GAIN_PULLIN_BW`` and
   ``PULLIN_TIME`` (10 Hz, 75 ms) showed the same wander on both channels,
   up to 48 and 54 degrees within 20 ms of entering PllStart.
-* ``test:verilator/top_open_loop`` fails in Verilator only. Its read of
-  ``SAMPLE_INDEX`` returns an index three samples below the window that the
-  testbench expects (25,424 against 25,427 to 25,429). It passes in the
-  four-state simulator, and it passed in Verilator on the notch filter
-  branch alone. It started to fail when the notch filters' 14-cycle
-  conditioning latency met the per-test processes of the top-level
-  testbench, and the cause has not been found. Until it is, the Verilator
-  run of this test is not a check of the sample index.
 * ``test:verilator/top_acq_memory`` fails in Verilator only, where the
   front-end noise differs. The engine's peak and second peak agree with the
   reference model, but on this noise the model's own ratio test fails too

@@ -203,7 +203,11 @@ task automatic test_open_loop();
     host.read_ok(20'h020, low);
     host.read_ok(20'h024, high);
     last = raw_count - index_offset;
-    results.check({high, low} >= first - 2 && {high, low} <= last, $sformatf(
+    // A sample reaches the bus 15 cycles after its strobe (14 in conditioning), and
+    // raw_count steps as the strobe is driven, so the index trails it by up to three.
+    // Whether the read sees raw_count before or after the strobe of its edge varies
+    // between simulators.
+    results.check({high, low} >= first - 3 && {high, low} <= last, $sformatf(
                   "SAMPLE_INDEX %0d outside %0d to %0d", {high, low}, first, last));
   end
   check_dump_count(13, 7);
