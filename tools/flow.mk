@@ -7,6 +7,15 @@ VL_LISTS ?= dv/tests/top.vlist $(filter-out dv/tests/top.vlist,$(sort $(wildcard
 TEST_SIM = tools/run_tests.sh poppy $(BUILD)/poppy $(JOBS) $(TEST_LISTS)
 TEST_VERILATOR = tools/run_tests.sh verilator $(BUILD)/verilator $(JOBS) $(VL_LISTS)
 
+# Run times of the last runs into dv/tests/times.txt, a later time of a test
+# replacing the one kept there
+TIMES_FILE := dv/tests/times.txt
+TEST_TIMES = { echo "\# Seconds per test in each simulator, written by make test-times from the last runs."; \
+  echo "\# The test runner starts the longest tests first."; \
+  cat /dev/null $(wildcard $(TIMES_FILE)) $(wildcard $(BUILD)/poppy/times.txt $(BUILD)/verilator/times.txt) | \
+  awk '!/^\#/ { seconds[$$1 " " $$2] = $$3 } END { for (key in seconds) print key, seconds[key] }' | sort; } > $(TIMES_FILE).new && \
+  mv $(TIMES_FILE).new $(TIMES_FILE)
+
 # Both builds, each from its own top and file list
 elab_build = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
 ELAB = $(call elab_build,$(FULL_TOP),$(FULL_F)) && $(call elab_build,$(COMPACT_TOP),$(COMPACT_F))

@@ -6,10 +6,13 @@
 # A test passes when the simulator exits 0 and the log holds
 # "TEST PASSED checks=N" with N > 0. Tests named ``test:NAME`` in
 # doc/known_issues.rst are reported but do not fail the run; ``test:SIM/NAME``
-# (SIM poppy or verilator) excuses the run in that simulator only.
+# (SIM sim for Poppy, or verilator) excuses the run in that simulator only.
+# Rows run longest first, by the times of dv/tests/times.txt (make test-times).
 set -u
 sim=$1; build=$2; jobs=$3; shift 3
 mkdir -p "$build"
+# Name of the simulator in the known issues and the times file
+case $sim in poppy) label=sim ;; *) label=$sim ;; esac
 known=$(grep -o 'test:[A-Za-z0-9_/]*' doc/known_issues.rst 2>/dev/null | sed 's/test://' | sort -u)
 only=${TESTS:-}
 
@@ -25,6 +28,16 @@ if [ -n "$only" ]; then
   mv "$rows.f" "$rows"
 fi
 [ -s "$rows" ] || { echo "no tests selected"; exit 1; }
+
+# Longest first. A row without a time goes ahead of them, because a new test
+# may be a long one, and rows of equal time keep their list order.
+times_file=dv/tests/times.txt
+if [ -f "$times_file" ]; then
+  awk -v label="$label" 'NR == FNR { if ($1 == label) seconds[$2] = $3; next }
+    { print (($1 in seconds) ? seconds[$1] : 1e9), $0 }' "$times_file" "$rows" |
+    sort -s -k1,1gr | cut -d' ' -f2- > "$rows.sorted"
+  mv "$rows.sorted" "$rows"
+fi
 
 # Verilator model of one testbench, built once per run. Long functions of the model are
 # split and spread over many C++ files, which compile in parallel on JOBS cores. The C++
@@ -44,6 +57,10 @@ build_model() {
 }
 export -f build_model
 export VL_JOBS=$jobs
+# With ccache, Verilator's own runtime compiles once for all the models of a run
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}
+fi
 
 run_one() {
   local sim=$1 build=$2 name=$3 flist=$4 top=$5; shift 5
@@ -88,10 +105,11 @@ while read -r name flist top args; do
 done < "$rows" | xargs -P "$jobs" -d '\n' -n 1 bash -c 'run_one $0' > "$results"
 
 sort "$results"
+sed -n "s/^[A-Z]* \([^ ]*\) (.* \([0-9]*\) s)\$/$label \1 \2/p" "$results" | sort > "$build/times.txt"
 pass=0; fail=0; known_fail=0
 while read -r verdict name rest; do
   if [ "$verdict" = PASS ]; then pass=$((pass+1));
-  elif echo "$known" | grep -qx -e "$name" -e "$sim/$name"; then known_fail=$((known_fail+1));
+  elif echo "$known" | grep -qx -e "$name" -e "$label/$name"; then known_fail=$((known_fail+1));
   else fail=$((fail+1)); fi
 done < "$results"
 echo "$sim: known issues failing: $known_fail"
