@@ -23,11 +23,14 @@ endif
 
 include tools/flow.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator test-long elab mutants mutants-equiv synth eqcheck clean
+.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator test-long test-times elab mutants mutants-equiv synth eqcheck clean
 
 all: lint test elab
 
-ci: lint elab test mutants
+# Every step at once, so that the short ones and the mutants fill the cores
+# around the long simulations. -k lets every step finish and report.
+ci:
+	$(MAKE) --no-print-directory -k -j8 --output-sync=target lint elab test-sim test-verilator mutants
 
 lint: lint-verilator lint-slang
 
@@ -56,6 +59,10 @@ test-sim:
 
 test-verilator:
 	$(TEST_VERILATOR)
+
+# Keeps the run time of each test of the last runs, by which the runner orders them
+test-times:
+	$(TEST_TIMES)
 
 # Not part of ci: the full 20 ms acquisition at the top level
 test-long:
