@@ -11,6 +11,7 @@ table=dv/mutants/mutants.tsv
 [ -f "$table" ] || { echo "$id: missing $table"; exit 1; }
 command -v eqy > /dev/null || { echo "$id: eqy not found"; exit 1; }
 command -v yosys > /dev/null || { echo "$id: yosys not found"; exit 1; }
+command -v yosys-abc > /dev/null || { echo "$id: yosys-abc not found"; exit 1; }
 
 row=$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' "$table")
 [ -n "$row" ] || { echo "$id: no such row"; exit 1; }
@@ -27,9 +28,9 @@ fi
 # The row's line, found again by its text if it moved (see apply_mutant.py)
 found=$(dv/mutants/apply_mutant.py "$file" "$line" "$old" "$new") || { echo "$id: $found in $file"; exit 1; }
 line=${found%% *}
-# Refuse a line in a reset branch. The partition proofs below do not see
-# asynchronous reset values, and on the code RAM row M19 they prove a real
-# reset-value fault equivalent.
+# A line in a reset branch takes the proof from reset below. The partition
+# proofs of eqy do not see asynchronous reset values, and on the code RAM row
+# M19 they prove a real reset-value fault equivalent.
 in_reset=$(LINE="$line" python3 -c '
 import os, sys
 lines = open(sys.argv[1]).read().split("\n")
@@ -40,7 +41,7 @@ for text in reversed(lines[:n]):
         print("yes" if "rst_n" in text else "no")
         break
 ' "$file")
-[ "$in_reset" = "no" ] || { echo "$id: line $line of $file is a reset value, which eqy cannot judge here"; exit 1; }
+[ "$in_reset" = yes ] || [ "$in_reset" = no ] || { echo "$id: no enclosing block for line $line of $file"; exit 1; }
 
 root=$(pwd)
 rm -rf "$work"
@@ -78,6 +79,82 @@ case " $packages " in
     gate_sources="$gate_sources $gate_file"
     ;;
 esac
+
+# Proof of a reset-value row. Gold and gate go into one miter with shared
+# inputs, and its reset is held low in the first cycle, so each copy starts
+# from its own reset state. The RAM wrapper is cut out of both: its read data
+# becomes one free input of both copies, and its address, controls and write
+# data are compared like outputs. Registers without a reset start at zero in
+# both copies, and undefined values are tied to zero. ABC's dprove then shows
+# the miter output zero in every reachable state, by register correspondence
+# (k-induction) and interpolation, so the proof is not bounded in depth.
+prove_from_reset() {
+  local read_gold="read_slang $slang_args --blackboxed-module lgn_ram_sp $gold_sources --top $module"
+  local read_gate="read_slang $slang_args --blackboxed-module lgn_ram_sp $gate_sources --top $module"
+  local copy_steps="hierarchy -top $module
+proc
+flatten
+memory_map
+expose -evert t:lgn_ram_sp
+setundef -zero"
+  cat > "$work/miter.ys" << EOF
+$read_gold
+$copy_steps
+rename $module gold
+design -stash gold
+$read_gate
+$copy_steps
+rename $module gate
+design -copy-from gold -as gold gold
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+write_rtlil miter.il
+write_json miter.json
+EOF
+  if ! (cd "$work" && timeout 600 yosys -q -l miter.log miter.ys > /dev/null 2>&1); then
+    echo "$id NOT PROVED $module (no miter, log $work/miter.log)"
+    return 1
+  fi
+  if ! dv/mutants/proof_top.py "$work/miter.json" > "$work/proof_top.v" 2> "$work/proof_top.log"; then
+    echo "$id NOT PROVED $module (no proof top, log $work/proof_top.log)"
+    return 1
+  fi
+
+  cat > "$work/aiger.ys" << EOF
+read_rtlil miter.il
+read_verilog -formal proof_top.v
+prep -top proof_top
+flatten
+async2sync
+techmap
+setundef -zero
+setundef -zero -init
+opt -fast
+dffunmap
+techmap
+aigmap
+opt_clean
+write_aiger -zinit proof.aig
+EOF
+  if ! (cd "$work" && timeout 600 yosys -q -l aiger.log aiger.ys > /dev/null 2>&1) || [ ! -s "$work/proof.aig" ]; then
+    echo "$id NOT PROVED $module (no AIGER model, log $work/aiger.log)"
+    return 1
+  fi
+
+  (cd "$work" && timeout 1800 yosys-abc -c "read_aiger proof.aig; fold; strash; dprove -v" > dprove.log 2>&1)
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "^Networks are equivalent" "$work/dprove.log"; then
+    echo "$id EQUIVALENT $module (from reset)"
+    return 0
+  fi
+  echo "$id NOT PROVED $module (from reset, abc exit $rc, log $work/dprove.log)"
+  return 1
+}
+
+if [ "$in_reset" = yes ]; then
+  prove_from_reset
+  exit
+fi
 
 # Undefined values and flip-flop initial values are tied to zero in both
 # designs. Left free, the PDR engine picks them apart in gold and gate and
