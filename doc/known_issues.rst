@@ -202,10 +202,11 @@ Weaknesses
 * Every unit must answer a register access within 64 cycles. This is
   asserted in simulation only, and there is no time-out, so a unit that
   broke the bound would still hold the register slave.
-* Mutant rows M58 and M59 (``lgn_record_fifo.sv``) and M66 (``lgn_notch.sv``)
-  are open. Each changes the reset value of a register that is loaded before
-  it is read, and the equivalence script refuses lines in reset branches, so
-  the ``notch`` and ``compact`` units are not in CI's mutant run.
+* Mutant row M66 (``lgn_notch.sv``, the reset value of the CORDIC's
+  ``rot_y_q``) is open. The register is loaded before it is read, so no test
+  can kill the row, and its proof from reset in ``prove_equiv.sh`` did not
+  finish on the notch filter's multipliers (see ``dv/mutants/README.rst``).
+  The ``notch`` unit is therefore not in CI's mutant run.
 * ``NOTCH_FREQ`` is one snapshot of the filter's zero and carries its
   jitter. Software should average several reads.
 * ``notch_jump`` and ``notch_close`` run with pole and step settings of 6,
