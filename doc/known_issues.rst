@@ -145,8 +145,20 @@ Failing tests
 Weaknesses
 ----------
 
-* A clean run of ``.ci/run`` takes 16 min 42 s on eight cores, past the
-  ten-minute aim of CI.
+* A clean run of ``.ci/run`` took 16 min 42 s on eight cores, past the
+  ten-minute aim of CI, while its steps ran one after the other. One
+  ``make ci`` of that form, on a machine shared with other runs (load
+  average about 30 on eight cores) and three jobs a step, took 15 s for
+  lint, 3 s for the elaboration check, 2,879 s for the four-state lists
+  (7,891 s of tests together) and 98 s for the mutants. In that run
+  ``top_adaptive_modes`` reached the 1,800 s limit of a test at epoch 31,
+  ``top_notch_sweep_off`` took 948 s and ``top_notch_sweep`` 777 s, and the
+  Verilator builds of ``tb_top``, ``tb_acq`` and ``tb_gain_checks`` took
+  1,857 s, 1,198 s and 1,054 s. ``make ci`` now runs the steps side by
+  side, starts the longest tests first (``dv/tests/times.txt``) and keeps
+  the compiled C++ of the models in a compiler cache. A clean run has not
+  been timed since. ``top_adaptive_modes`` alone sets a floor on it, which
+  no order of the other tests can lower.
 * Re-entry from Fallback is weak. The Fallback FLL runs at the adaptive
   row's Table V bandwidth (0.24 to 2.3 Hz in ``tracking_gain_bandwidth``),
   which does not settle in the ``PULLIN_TIME`` of 75 ms that re-entry waits,

@@ -97,10 +97,13 @@ the aiding port (its AXI4-Stream input is held inactive, with
 
 The test command is `make ci`, which runs lint (Verilator and slang) and
 the elaboration check on both builds, the tests in both simulators and the
-mutants of the units in CI. `.ci/run` installs what it needs and calls it.
-`make lint` and `make elab` check both builds. A clean run of `.ci/run`
-took 16 min 42 s on eight cores, past the ten-minute aim: the four-state
-run of the top-level list and the Verilator builds are the long parts.
+mutants of the units in CI, all side by side and the longest tests first.
+`.ci/run` installs what it needs and calls it. `make lint` and `make elab`
+check both builds. A clean run of `.ci/run` took 16 min 42 s on eight cores
+while these steps still ran one after the other, past the ten-minute aim.
+The long parts are the four-state run of `top_adaptive_modes` and the
+Verilator builds of the top-level and acquisition testbenches, and the run
+has not been timed since (see [doc/known_issues.rst](doc/known_issues.rst)).
 Outside CI, `make test-long` runs `top_acq_if0`, the full 20 ms capture and
 search at the top level (about five minutes), `make mutants-equiv` proves
 the equivalence rows of the mutant table, `make synth` synthesizes the full
