@@ -110,14 +110,6 @@ Failing tests
   several times their noise, and was lost at 39 dB-Hz. The cause of the
   hang near 90 degrees has not been found.
 
-* ``test:verilator/top_open_loop`` fails in Verilator only. Its read of
-  ``SAMPLE_INDEX`` returns an index three samples below the window that the
-  testbench expects (25,424 against 25,427 to 25,429). It passes in the
-  four-state simulator, and it passed in Verilator on the notch filter
-  branch alone. It started to fail when the notch filters' 14-cycle
-  conditioning latency met the per-test processes of the top-level
-  testbench, and the cause has not been found. Until it is, the Verilator
-  run of this test is not a check of the sample index.
 * ``test:verilator/top_acq_memory`` fails in Verilator only, where the
   front-end noise differs. The engine's peak and second peak agree with the
   reference model, but on this noise the model's own ratio test fails too
@@ -155,8 +147,20 @@ Weaknesses
   level check that the jerk starts still uses ``GAIN_JERK``. The aided jerk
   counts only from the level check that the status word with the new
   ``aid_on`` queues, up to about one epoch after the switch.
-* A clean run of ``.ci/run`` takes 16 min 42 s on eight cores, past the
-  ten-minute aim of CI.
+* A clean run of ``.ci/run`` took 16 min 42 s on eight cores, past the
+  ten-minute aim of CI, while its steps ran one after the other. One
+  ``make ci`` of that form, on a machine shared with other runs (load
+  average about 30 on eight cores) and three jobs a step, took 15 s for
+  lint, 3 s for the elaboration check, 2,879 s for the four-state lists
+  (7,891 s of tests together) and 98 s for the mutants. In that run
+  ``top_adaptive_modes`` reached the 1,800 s limit of a test at epoch 31,
+  ``top_notch_sweep_off`` took 948 s and ``top_notch_sweep`` 777 s, and the
+  Verilator builds of ``tb_top``, ``tb_acq`` and ``tb_gain_checks`` took
+  1,857 s, 1,198 s and 1,054 s. ``make ci`` now runs the steps side by
+  side, starts the longest tests first (``dv/tests/times.txt``) and keeps
+  the compiled C++ of the models in a compiler cache. A clean run has not
+  been timed since. ``top_adaptive_modes`` alone sets a floor on it, which
+  no order of the other tests can lower.
 * Re-entry from Fallback is weak. After a re-entry the adaptive PLL often
   claims no lock before ``LOCK_TIMEOUT`` and falls back again, about every
   0.5 s, even at 40 dB-Hz (``tracking_lost_stop`` and ``tracking_cn0_dip``
@@ -228,10 +232,11 @@ Weaknesses
 * Every unit must answer a register access within 64 cycles. This is
   asserted in simulation only, and there is no time-out, so a unit that
   broke the bound would still hold the register slave.
-* Mutant rows M58 and M59 (``lgn_record_fifo.sv``) and M66 (``lgn_notch.sv``)
-  are open. Each changes the reset value of a register that is loaded before
-  it is read, and the equivalence script refuses lines in reset branches, so
-  the ``notch`` and ``compact`` units are not in CI's mutant run.
+* Mutant row M66 (``lgn_notch.sv``, the reset value of the CORDIC's
+  ``rot_y_q``) is open. The register is loaded before it is read, so no test
+  can kill the row, and its proof from reset in ``prove_equiv.sh`` did not
+  finish on the notch filter's multipliers (see ``dv/mutants/README.rst``).
+  The ``notch`` unit is therefore not in CI's mutant run.
 * ``NOTCH_FREQ`` is one snapshot of the filter's zero and carries its
   jitter. Software should average several reads.
 * ``notch_jump`` and ``notch_close`` run with pole and step settings of 6,
