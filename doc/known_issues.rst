@@ -97,7 +97,9 @@ Failing tests
   threshold of ``PLD_ON`` and never claimed lock. At 3 Hz ``tracking_boost``
   and ``tracking_jerk_gain`` failed, because the pull-in loop no longer
   follows their dynamics, and ``tracking_cn0_dip`` failed as well. A pull-in bandwidth that follows
-  C/N0, or a longer FLL segment at low C/N0, is not specified.
+  C/N0, or a longer FLL segment at low C/N0, is not specified. With a
+  one-state pull-in FLL and a two-state start-up PLL (see Weaknesses) the
+  test passed in a probe, again through Fallback.
 * ``test:tracking_gain_bandwidth`` fails in ``make test-sim`` on its
   update-step check. All 22 loops that it measures are within 3% of their
   ``BN``, but the NCO frequency of channel 2 (GPS C/A at 39 dB-Hz) steps by
@@ -110,7 +112,9 @@ Failing tests
   of the test (``GAIN_CTRL`` = 0x1121) the channel then cycled between
   Adaptive and Fallback, showed FLL outputs of 0.2 to 0.28 cycle per half,
   several times their noise, and was lost at 39 dB-Hz. The cause of the
-  hang near 90 degrees has not been found.
+  hang near 90 degrees has not been found. With a one-state pull-in FLL and
+  a two-state start-up PLL (see Weaknesses) the test passed in a probe,
+  with 35 loops within 3% and a largest step of 75.9 Hz.
 
 * ``test:verilator/top_open_loop`` fails in Verilator only. Its read of
   ``SAMPLE_INDEX`` returns an index three samples below the window that the
