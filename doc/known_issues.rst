@@ -177,14 +177,14 @@ Weaknesses
   ``GAIN_CTRL.start_pll`` select a one-state pull-in FLL and a two-state
   start-up PLL, and ``top_adaptive_modes`` passes with both. The reset
   values keep the two-state pull-in and the three-state start. A probe ran
-  twelve adaptive tests of tracking with both settings. ``tracking_weak_adaptive``
-  and ``tracking_gain_bandwidth`` then passed, and ``tracking_cn0_dip`` held
-  its first Adaptive until the dip, but ``tracking_ramp_515`` and
-  ``tracking_cn0_dip`` failed. Neither loop learns a rate with these
-  settings, so the narrow adaptive PLL must take up all 515 Hz/s of the ramp
-  and falls back, and after the dip ``tracking_cn0_dip`` still cycles
-  through Fallback as described below. The defaults were therefore not
-  changed.
+  twelve adaptive tests of tracking with both settings. Ten passed,
+  ``tracking_weak_adaptive`` and ``tracking_gain_bandwidth`` among them, and
+  ``tracking_cn0_dip`` held its first Adaptive until the dip, but
+  ``tracking_ramp_515`` and ``tracking_cn0_dip`` failed. Neither loop learns
+  a rate with these settings, so the narrow adaptive PLL must take up all
+  515 Hz/s of the ramp and falls back, and after the dip
+  ``tracking_cn0_dip`` still cycles through Fallback as the re-entry entry
+  above describes. The defaults were therefore not changed.
 * ``tracking_ramp_515`` passes with a ``START_HOLD`` of 250 ms, which it
   programs. At the reset value of 75 ms both channels fall back within
   120 ms of first entering Adaptive and then cycle between Adaptive and
