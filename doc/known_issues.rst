@@ -95,7 +95,9 @@ Failing tests
   threshold of ``PLD_ON`` and never claimed lock. At 3 Hz ``tracking_boost``
   and ``tracking_jerk_gain`` failed, because the pull-in loop no longer
   follows their dynamics, and ``tracking_cn0_dip`` failed as well. A pull-in bandwidth that follows
-  C/N0, or a longer FLL segment at low C/N0, is not specified.
+  C/N0, or a longer FLL segment at low C/N0, is not specified. With a
+  one-state pull-in FLL and a two-state start-up PLL (see Weaknesses) the
+  test passed in a probe, again through Fallback.
 * ``test:tracking_gain_bandwidth`` fails in ``make test-sim`` on its
   update-step check. All 22 loops that it measures are within 3% of their
   ``BN``, but the NCO frequency of channel 2 (GPS C/A at 39 dB-Hz) steps by
@@ -108,7 +110,9 @@ Failing tests
   of the test (``GAIN_CTRL`` = 0x1121) the channel then cycled between
   Adaptive and Fallback, showed FLL outputs of 0.2 to 0.28 cycle per half,
   several times their noise, and was lost at 39 dB-Hz. The cause of the
-  hang near 90 degrees has not been found.
+  hang near 90 degrees has not been found. With a one-state pull-in FLL and
+  a two-state start-up PLL (see Weaknesses) the test passed in a probe,
+  with 35 loops within 3% and a largest step of 75.9 Hz.
 
 * ``test:verilator/top_acq_memory`` fails in Verilator only, where the
   front-end noise differs. The engine's peak and second peak agree with the
@@ -201,9 +205,15 @@ Weaknesses
   frequency error in ``top_adaptive_modes``. ``GAIN_CTRL.pullin_fll`` and
   ``GAIN_CTRL.start_pll`` select a one-state pull-in FLL and a two-state
   start-up PLL, and ``top_adaptive_modes`` passes with both. The reset
-  values keep the two-state pull-in and the three-state start, with which
-  the adaptive runs inside tracking were set up, and those runs have not
-  been tried with the new settings.
+  values keep the two-state pull-in and the three-state start. A probe ran
+  twelve adaptive tests of tracking with both settings. Ten passed,
+  ``tracking_weak_adaptive`` and ``tracking_gain_bandwidth`` among them, and
+  ``tracking_cn0_dip`` held its first Adaptive until the dip, but
+  ``tracking_ramp_515`` and ``tracking_cn0_dip`` failed. Neither loop learns
+  a rate with these settings, so the narrow adaptive PLL must take up all
+  515 Hz/s of the ramp and falls back, and after the dip
+  ``tracking_cn0_dip`` still cycles through Fallback as the re-entry entry
+  above describes. The defaults were therefore not changed.
 * ``tracking_ramp_515`` passes with a ``START_HOLD`` of 250 ms, which it
   programs. At the reset value of 75 ms both channels fall back within
   120 ms of first entering Adaptive and then cycle between Adaptive and
