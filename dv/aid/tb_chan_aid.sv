@@ -557,6 +557,12 @@ module tb_chan_aid;
       v.bit_sync = $urandom_range(0, 1);
       v.bit_period = 5'($urandom_range(0, 31));
       v.bit_phase = 5'($urandom_range(0, v.bit_period == 0 ? 0 : v.bit_period - 1));
+      // First: a secondary search after its first slip, flag set but no declared sync
+      if (n == 0) begin
+        v = '{tracking: 1'b1, default: '0};
+        cap.pilot_sec_sync = 1'b1;
+        cap.data_sec_sync = 1'b1;
+      end
       view[s] = v;
       program_handover(t, s, len, skip, offset);
       seen_cmds.delete();
@@ -594,6 +600,11 @@ module tb_chan_aid;
       check(seen_cmds.size() == 1, $sformatf("handover gave %0d commands", seen_cmds.size()));
       if (seen_cmds.size() > 0) begin
         check(seen_cmds[0] == e, $sformatf("handover start %p, expected %p", seen_cmds[0], e));
+        if (n == 0) begin
+          check(seen_cmds[0].data.sec_index == model[t].data_start2[25:16] &&
+                seen_cmds[0].pilot.sec_index == model[t].pilot_start2[25:16],
+                "slip-marked flags without declared sync leave the target's own indices");
+        end
         check(cmd_cycle[0] - first <= 96, $sformatf("start %0d cycles after the capture",
                                                    cmd_cycle[0] - first));
       end
