@@ -128,8 +128,10 @@ new ``F(m)``, ``R(m)`` and ``CODE_FREQ`` and the matching ``fc(m)``.
 
 A bank synthesized on its own (``make synth TOP=bank``) meets the 2,604 ps
 clock with 50 ps of uncertainty at the slow corner with a worst setup
-slack of +121.2 ps, in the next sample index formed in stage 1, and has
-93,721 cells, 24,632 of them registers.
+slack of +44.1 ps, in the next sample index formed in stage 1, and has
+91,813 cells, 24,633 of them registers. Synthesis trades its spare time
+for area, so this figure moves by tens of picoseconds with small changes
+elsewhere in the bank (+121.2 ps one revision earlier).
 
 The stages are sized for the 2,604 ps period at the slow corner: 20-bit
 adds and two carry-save levels behind the slot multiplexer in stage 0, one
@@ -187,8 +189,9 @@ command in the same pass give the update's sum with the new aiding term.
 An aiding command waits in ``lgn_bank_pending`` like a host correction,
 and stage 1 of the channel's next pass takes it. Stage 1 also compares the
 pending update's aiding state with ``ON`` of ``n + 1`` (the command's
-``on`` when the pass takes one), and a mismatch takes the update without
-applying it. That drop is counted at the write-back, so a discarded pass
+``on`` when the pass takes one). A mismatch takes the update without
+applying its loop terms and code word, but its secondary corrections go
+on to stage 2 as usual. That drop is counted at the write-back, so a discarded pass
 counts nothing. The bank has one stale pulse output, and an update dropped
 on arrival can coincide with one dropped by a pass. The second pulse is
 then owed and sent in a later cycle.
@@ -464,11 +467,14 @@ appear. The tests are listed in ``dv/tests/bank.list`` and
        the read cycle, and one discarded by a stop
    * - ``bank_aid_update_drop``
      - Aiding changed between a dump and its update at ``n_e + 80``, so
-       that updates are dropped on enable and disable but not on a move
+       that updates are dropped on enable and disable but not on a move,
+       with corrections on every update, which the dropped ones still
+       apply, and stale updates on arrival in the cycles of the drops
    * - ``bank_aid_with_update``
      - Aiding commands taken by the pass that applies an update, in every
        fold case, with updates computed under the new and the old aiding
-       state, and a capture answered by such a pass
+       state and carrying corrections, and a capture answered by such a
+       pass
    * - ``bank_capture``
      - Captures armed in mid-epoch, with aiding on, by the pass that ends
        an epoch, one cycle too late for it, and with a host correction
