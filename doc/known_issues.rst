@@ -120,13 +120,6 @@ Failing tests
 Weaknesses
 ----------
 
-* The ``HANDOVER`` register describes the secondary skip as the whole L5
-  epochs that ``HANDOVER_OFFSET`` spans. A target started at chip 0 has its
-  prompt ``D/8`` chips behind, in the epoch before the VE's, and
-  ``SEC_INDEX`` belongs to the prompt epoch that holds the start sample. An
-  offset that puts the prompt on the L5 code therefore needs one less than
-  that count (``top_handover`` spans one epoch and programs 0), and a host
-  that follows the description starts the target one secondary chip ahead.
 * The capture gives the source's epoch start to one sample, which is 0.21
   L5 chip, and the offset is a whole number of samples, so a handover
   starts the target up to 0.32 chip off the L5 code. ``top_handover``

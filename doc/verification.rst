@@ -949,24 +949,26 @@ frequency error.
        handover while one is in flight (SLVERR, the first completes without
        an epoch phase and clears the refused flag), a handover whose epoch
        phase comes from the bit sync that ``TRACK_CFG`` gives the loop
-       (period 20, phase 7, skip 2), an E1 style source (four L5 epochs)
-       whose pilot and data both hold secondary sync, where the pilot's
-       index must give the phase, a host start of the target while its
-       handover waits for the capture (the start goes ahead, the handover
-       neither starts nor refuses the target), and a source stopped before
-       the epoch the capture waits for. A refusal must leave the target idle in its
-       generation and set ``STATUS`` bit 9 and the ``HANDOVER_REFUSED``
-       status bit, and send no start
+       (period 20, phase 7, skip 2), an E1 style source (four L5 epochs) on
+       no signal, which claims no phase lock and is refused at the capture,
+       a host start of the target while its handover waits for the capture
+       (the start goes ahead, the handover neither starts nor refuses the
+       target), and a source stopped before the epoch the capture waits
+       for. The handovers that must go ahead come from the closed-loop L1
+       channel of ``top_handover`` once ``LOCK_STATUS`` shows its phase
+       lock. A refusal must leave the target idle in its generation, set
+       ``STATUS`` bit 9 and the ``HANDOVER_REFUSED`` status bit, and send no
+       start
      - \-
 
 The handover offset puts the target's prompt on the L5 code at its start.
 The L5 epoch starts one inter-band delay (1.5 us, 72 samples) after the
 source's prompt epoch starts at the captured sample, and the target's VE
 at chip 0 is one chip ahead of its prompt. The test adds one whole epoch,
-so that the offset stays above the 32-sample minimum, which puts the start
-sample in the L5 prompt epoch with the source's own index. The secondary
-skip is therefore 0, although the offset spans one whole epoch, as the
-register's description would count it.
+so that the offset stays above the 128-sample minimum of a target with
+secondary codes, which puts the start
+sample in the L5 prompt epoch that starts nearest to the capture. The
+secondary skip is therefore 0.
 
 The capture resolves the source's epoch start to one sample, 0.21 L5
 chip, and the offset is rounded to a whole sample, so the target can start
@@ -986,7 +988,8 @@ that meet a clearing write, and start and stop commands that meet an epoch
 end. Of aiding and the handover these are not covered: the jerk sent to
 tracking with each record, a record that meets a host ``START`` of its
 channel (and the sent outcome of one that meets a ``STOP``), the cancel of a handover by a host stop of its target, a handover
-whose epoch phase comes from the lock unit's bit sync, and the aiding
+whose epoch phase comes from the lock unit's bit sync or from a pilot's
+secondary sync, a tracking source of four L5 epochs (E1), and the aiding
 counters' saturation. No top-level test turns the oscillator model on yet.
 
 Tracking arithmetic is checked by the tracking unit testbench, not here. The

@@ -304,7 +304,8 @@ class lgn_handover;
   longint offset;
   int unsigned epoch_length;  // source epoch in L5 epochs
   int unsigned skip;
-  bit bit_sync;  // tracking's sync view of the source
+  bit source_tracking;  // tracking's sync view of the source: phase lock, no false lock
+  bit bit_sync;
   int unsigned bit_period;
   int unsigned bit_phase;
   longint if_l1;
@@ -322,6 +323,7 @@ class lgn_handover;
     this.target_model = target_model;
     this.target_gen = target_gen;
     offset = 0;
+    source_tracking = 1;
     epoch_length = 1;
     skip = 0;
     bit_sync = 0;
@@ -352,7 +354,7 @@ class lgn_handover;
     longint epoch;
     answered = 1;
     capture = cap;
-    if (!cap.running) begin
+    if (!cap.running || !source_tracking) begin
       refused = 1;
       return;
     end

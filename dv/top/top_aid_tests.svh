@@ -954,15 +954,9 @@ task automatic test_handover_refused();
   unconfigured = 60;
   aid_l1_bind = front_end.count;
   aid_make_signals(AidDoppler * lgn_aid_units::l1_wavelength_m, 0.0, 0.0, 1);
+  expect_updates = 1;
   start = future_index(3000);
-  begin
-    lgn_chan_setup source;
-    source = follow(aid_l1, AidChan, start);
-    lgn_scenario::set_comp(source.comp[0], aid_l1_code, 0, AidL1SecBase);
-    source.compute_start_states();
-    configure(source);
-    start_channel(source);
-  end
+  aid_start_l1(start);
   open_loop_channel(l5_source, 1, 21, 400.0, start + 3);
   target = aid_l5_target(AidL5Chan);
   configure(target);
@@ -992,6 +986,12 @@ task automatic test_handover_refused();
   results.check(resp == AxiSlvErr, $sformatf("handover with a start answered %0d", resp));
   check_status(unconfigured, 0, 0);
 
+  // only a tracking source hands over, so the rest waits for the source's phase lock
+  wait_index(start + 60_000);
+  host.read_ok(RegionTrackChannel + 20'(AidChan * 'h100) + 20'h10, value);
+  results.check(value[1] && !value[2], $sformatf(
+                "source LOCK_STATUS 0x%08h, expected phase lock without false lock", value));
+
   // one in flight: a second handover answers SLVERR, the first goes on and clears the
   // refused flag of its target
   h = aid_expect_handover(AidL5Chan, AidChan, 3000, 0);
@@ -1011,7 +1011,7 @@ task automatic test_handover_refused();
   // the epoch phase from the bit sync that TRACK_CFG gives the loop in host operation,
   // with a skip of two epochs
   host.write_ok(RegionTrackChannel + 20'(AidChan * 'h100) + 20'h00,
-                (32'd7 << 24) | (32'd20 << 16) | 32'h100);
+                (32'd7 << 24) | (32'd20 << 16) | 32'h110);
   h = aid_expect_handover(second_target, AidChan, 3000, 2);
   h.bit_sync = 1;
   h.bit_period = 20;
@@ -1048,8 +1048,8 @@ task automatic test_handover_refused();
     host.read_expect(20'h010, 0, 32'h1 << IrqHandoverRefused);
   end
 
-  // an E1 style source of four L5 epochs whose pilot holds secondary sync, which the
-  // epoch phase takes before the data's
+  // an E1 style source of four L5 epochs on no signal, with its secondary sync flags set
+  // by the host: it claims no phase lock, so its handover is refused at the capture
   begin
     lgn_code e1_data, e1_pilot;
     lgn_chan_setup e1;
@@ -1085,14 +1085,19 @@ task automatic test_handover_refused();
     model_action_at(e1_source, applied - 1, 0, null, 2'b11, 0, 0);
     watch_chan = -1;
     wait_samples(13_000);
+    host.read_ok(RegionTrackChannel + 20'(e1_source * 'h100) + 20'h10, value);
+    results.check(!value[1], $sformatf("E1 source on no signal: LOCK_STATUS 0x%08h", value));
     h = aid_expect_handover(e1_target, e1_source, 3000, 1);
     h.epoch_length = 4;
+    h.source_tracking = 0;
     aid_write_handover(e1_target, e1_source, 3000, 1, resp, 4);
     results.check(resp == AxiOkay, $sformatf("handover from an E1 source answered %0d", resp));
-    aid_check_handover_start(h, e1_target, e1_source);
-    results.check(h.phase == h.capture.sec_index[1] && h.capture.sec_sync[1], $sformatf(
-                  "E1 source: epoch phase %0d, pilot index %0d", h.phase,
-                  h.capture.sec_index[1]));
+    while (!h.answered) @(posedge clk);
+    results.check(h.refused, "model took a capture of a source that is not tracking");
+    aid_check_captures(h, e1_source);
+    repeat (200) @(posedge clk);
+    aid_check_refused(e1_target, generation[e1_target], "source not tracking");
+    defer_start[e1_target] = 0;
   end
 
   // the source stopped before the epoch that the capture waits for
