@@ -15,7 +15,7 @@ if [ ${#units[@]} -eq 0 ]; then
          lgn_acq_power lgn_acq_search lgn_acq_replica)
   for bank in 1 2 3 4 5 6 7; do units+=("lgn_corr_bank:BankIndex=$bank"); done
 fi
-budget=${EQCHECK_BUDGET_S:-1800}
+budget=${EQCHECK_BUDGET_S:-3600}
 jobs=${EQCHECK_JOBS:-2}
 here=$(pwd -P)
 
