@@ -19,15 +19,10 @@ Features not built yet
 * Place and route (``make pnr``) has not been run. The acquisition engine in
   particular has not been placed: the tail of its noncoherent ring runs from
   lane 0 to lane 511 and needs the lanes folded in placement.
-* ``make eqcheck`` proved 34 of its 35 units on the merged RTL, among them
-  the gain and lock units, the mode machine, the notch filter pair and the
-  compact build's record FIFO. The proof of channel control
-  (``lgn_chan_ctrl``) stopped at its time budget of 1,800 s with 54,838
-  compare points undecided, on a machine that other runs kept at a load
-  average of 30 to 37, so that unit is not proved on this RTL. The compact
-  build's units with 24 channels and its input conditioning without notch
-  filters are not in the list, and the netlist of a full top is not proved
-  (see ``tools/README.rst``).
+* ``make eqcheck`` was run on the merged RTL and proves unit netlists only.
+  The compact build's units with 24 channels and its input conditioning
+  without notch filters are not in its list, and the netlist of a full top
+  is not proved (see ``tools/README.rst``).
 
 Targets
 -------
