@@ -14,13 +14,10 @@ Features not built yet
 * Place and route (``make pnr``) has not been run. The acquisition engine in
   particular has not been placed: the tail of its noncoherent ring runs from
   lane 0 to lane 511 and needs the lanes folded in placement.
-* ``make eqcheck`` was run on each unit's own RTL before the units were
-  merged (the fourteen units of the earlier build, all eight correlator
-  banks, the epoch sums, start picker, track registers and sync of tracking,
-  and the seven units of the acquisition engine). It has not been run on the
-  merged RTL, and the gain and lock units, the notch filters and the compact
-  build's units are not in its list. The netlist of a full top is not
-  proved.
+* ``make eqcheck`` was run on the merged RTL and proves unit netlists only.
+  The compact build's units with 24 channels and its input conditioning
+  without notch filters are not in its list, and the netlist of a full top
+  is not proved (see ``tools/README.rst``).
 
 Targets
 -------
