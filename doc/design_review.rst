@@ -314,3 +314,99 @@ A read of the landed RTL and testbench found the faults below.
      - The count is the remainder of each dump's epoch field, extended past
        its wrap, by the bit period.
      - ``loop_gap_long`` (losses of 20, 25 and 47 epochs and a wrap of the epoch field)
+
+Aiding and handover review
+--------------------------
+
+The specification of the aiding port and the handover was reviewed against
+the requirements and the plan by a reviewer who had no part in it and read
+no RTL. The rows below are the faults it showed with a worked case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - A1
+     - An aided channel at the lowest q_a level takes a record with ON
+       clear while ``GAIN_JERK`` holds 98 m/s^3. No trigger queues a solve,
+       so it keeps its narrow loop (BN = 6 Hz) and the ignition jerk gives
+       about 414 degrees of steady-state error.
+     - high
+     - A change of ``aid_on`` between consecutive status words of a channel
+       queues a level check, in both directions.
+     - ``gain_aid_switch``
+   * - A2
+     - A record moves the aiding rate inside the interval of an aiding
+       switch at ``T`` = 20 ms. The estimator rebases with the terms of the
+       previous interval's last dump, so the NCO rate steps by the record's
+       change (51.5 Hz/s at 10 Hz records in boost, a 55 degree transient
+       at BN = 10 Hz).
+     - medium
+     - Not fixed. A per-channel fold accumulator in the bank, reported in
+       every dump, would make the rebase exact. Listed in
+       :doc:`known_issues`
+     - ``tracking_aid_toggle_t20`` runs switches inside 20 ms intervals
+       without a record between them
+   * - A3
+     - A handover during the secondary search takes the epoch phase from
+       the bank's sync flag, which the first slip sets, or from host bit
+       sync with a period of one epoch, and starts the L5 secondary code up
+       to 24 epochs off.
+     - medium
+     - The phase comes from a secondary index only when the sync view shows
+       the lock unit's declaration, and from bit sync only with a period
+       of two epochs or more. Otherwise the target's own ``SEC_INDEX`` is
+       used.
+     - ``chan_handover``, ``tracking_sync_view``, ``top_handover``
+   * - A4
+     - A source in PullIn or Lost is running but not tracking, and its
+       handover starts the target up to 5 L5 chips off.
+     - medium
+     - A handover is refused at the capture unless the sync view shows
+       phase lock without false lock.
+     - ``chan_handover_refused``, ``tracking_sync_view``,
+       ``top_handover_refused``
+   * - A5
+     - The specification promised an on-time start for any offset of 32
+       samples, but a target with secondary codes waits for its code RAM
+       words, up to about 600 cycles under load.
+     - medium
+     - The minimum offset is stated as 128 samples for targets that read
+       the code RAM.
+     - Not covered: no test runs a handover at the minimum offset under
+       full code RAM load (listed)
+   * - A6
+     - Aiding switched in the 80 samples before an update that carries a
+       secondary-sync declaration drops the update, and with it the
+       declaration, for good.
+     - medium
+     - An update dropped for its aiding state drops only its loop terms and
+       code word. Its secondary corrections still apply.
+     - ``bank_aid_update_drop``
+   * - A7
+     - The capture gives the source's epoch start to one sample, so the
+       target starts up to 0.21 L5 chip off the code.
+     - low
+     - Not fixed. The DLL pulls it in. Listed in :doc:`known_issues`
+     - ``top_handover`` (0.15 chip at the start)
+   * - A8
+     - Software that polls a channel's ``STATUS`` could hold off aiding
+       decisions of every channel and backpressure the aiding stream.
+     - low
+     - A waiting record goes before the next channel-block access, so it
+       is decided within 15 cycles of its beat under any register traffic.
+     - ``chan_aid_timing``
+   * - A9
+     - Cases left open: a record for a target between the handover write
+       and its start, a source ``START`` after the capture, the L5 epoch
+       that the secondary skip counts from, the range of the aiding term,
+       and which sync flag allows pilot ``T`` above one epoch.
+     - low
+     - Each is stated in the specification (aiding, channel and tracking
+       sections).
+     - ``chan_handover_cancel``, ``chan_aid``
