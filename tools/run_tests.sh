@@ -75,6 +75,7 @@ run_one() {
     local key; key=$(echo "$flist-$top" | tr '/.' '__')
     local bin=$build/vl_$key/V$top
     build_model "$build" "$flist" "$top"
+    start=$SECONDS
     if [ -x "$bin" ]; then
       timeout 1800 "$bin" +verilator+seed+1 "$@" > "$log" 2>&1
       rc=$?
@@ -92,17 +93,21 @@ run_one() {
 }
 export -f run_one
 
-# Build every Verilator model first, in list order, so that the long builds
-# of the first lists overlap the short ones rather than hold up test slots
+# Verilator models build in the order of their first test, beside the tests.
+# A test waits on the lock of its model only, so the tests of a model start
+# as soon as it is built rather than after the last build.
+builder=
 if [ "$sim" = verilator ]; then
   awk '!seen[$2 " " $3]++ { print $2; print $3 }' "$rows" | \
-    xargs -P "$jobs" -n 2 bash -c 'build_model "$0" "$1" "$2"' "$build"
+    xargs -P "$jobs" -n 2 bash -c 'build_model "$0" "$1" "$2"' "$build" &
+  builder=$!
 fi
 
 results=$build/results.txt
 while read -r name flist top args; do
   echo "$sim $build $name $flist $top${args:+ $args}"
 done < "$rows" | xargs -P "$jobs" -d '\n' -n 1 bash -c 'run_one $0' > "$results"
+[ -z "$builder" ] || wait "$builder"
 
 sort "$results"
 sed -n "s/^[A-Z]* \([^ ]*\) (.* \([0-9]*\) s)\$/$label \1 \2/p" "$results" | sort > "$build/times.txt"
