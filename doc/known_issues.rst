@@ -147,13 +147,16 @@ Weaknesses
   ``make ci`` of that form, on a machine shared with other runs (load
   average about 30 on eight cores) and three jobs a step, took 15 s for
   lint, 3 s for the elaboration check, 2,879 s for the four-state lists
-  (7,891 s of tests together) and 98 s for the mutants. In that run
-  ``top_adaptive_modes`` reached the 1,800 s limit of a test at epoch 31,
-  ``top_notch_sweep_off`` took 948 s and ``top_notch_sweep`` 777 s, and the
-  Verilator builds of ``tb_top``, ``tb_acq`` and ``tb_gain_checks`` took
-  1,857 s, 1,198 s and 1,054 s. ``make ci`` now runs the steps side by
-  side, starts the longest tests first (``dv/tests/times.txt``) and keeps
-  the compiled C++ of the models in a compiler cache. A clean run has not
+  (7,891 s of tests together), 3,176 s for the Verilator lists and 98 s for
+  the mutants, which ran beside the Verilator lists. In that run ``top_adaptive_modes`` reached the 1,800 s limit
+  of a test at epoch 31, and ``top_notch_sweep_off`` took 948 s and
+  ``top_notch_sweep`` 777 s. Verilator spent 2,695 s building its 26
+  models (7,906 s of builds together, 1,857 s for ``tb_top``, 1,198 s for
+  ``tb_acq`` and 1,054 s for ``tb_gain_checks``) before its first test,
+  and its 150 tests took 1,311 s together. ``make ci`` now runs the steps
+  side by side, starts the longest tests first (``dv/tests/times.txt``), starts the
+  tests of a Verilator model once that model is built, and keeps the
+  compiled C++ of the models in a compiler cache. A clean run has not
   been timed since. ``top_adaptive_modes`` alone sets a floor on it, which
   no order of the other tests can lower.
 * Re-entry from Fallback is weak. The Fallback FLL runs at the adaptive
