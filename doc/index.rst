@@ -16,6 +16,5 @@ Lourdes-GNSS documentation
    design/notch
    verification
    verification_tracking
-   verification_planned
    design_review
    known_issues

@@ -136,9 +136,9 @@ does. The front end and the checks of signal power use double precision.
    * - Secondary index, bit and sync flag of data and pilot
      - exact
      -
-   * - ``aid_on``, ``aid_freq``
-     - exact (zero)
-     - aiding is not built
+   * - ``aid_on``, ``aid_freq``, ``aid_rate``
+     - exact
+     -
    * - Twelve accumulators
      - exact
      - not compared in a partial dump, whose values are not defined, nor for
