@@ -67,9 +67,18 @@ run_one() {
   local dir=$build/$name log=$build/$name/run.log start=$SECONDS
   mkdir -p "$dir"
   set -- "${@//@RUN@/$dir}"
+  # A row may raise its own wall-clock limit with +TIME_LIMIT=SECONDS
+  local limit=1800 arg args=()
+  for arg in "$@"; do
+    case $arg in
+      +TIME_LIMIT=*) limit=${arg#+TIME_LIMIT=} ;;
+      *) args+=("$arg") ;;
+    esac
+  done
+  set -- "${args[@]}"
   local rc
   if [ "$sim" = poppy ]; then
-    timeout 1800 poppy sim -f "$flist" --top "$top" --seed 1 --stop-after-errors 20 "$@" > "$log" 2>&1
+    timeout "$limit" poppy sim -f "$flist" --top "$top" --seed 1 --stop-after-errors 20 "$@" > "$log" 2>&1
     rc=$?
   else
     local key; key=$(echo "$flist-$top" | tr '/.' '__')
@@ -77,7 +86,7 @@ run_one() {
     build_model "$build" "$flist" "$top"
     start=$SECONDS
     if [ -x "$bin" ]; then
-      timeout 1800 "$bin" +verilator+seed+1 "$@" > "$log" 2>&1
+      timeout "$limit" "$bin" +verilator+seed+1 "$@" > "$log" 2>&1
       rc=$?
     else
       cp "$build/vl_$key.log" "$log"; rc=99
