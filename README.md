@@ -14,7 +14,7 @@ compact build (24 channels, L1 only, APB) come from one core.
  L5 I/Q -> input cond (DC, AGC, blanking, 2 notch filters) -+   20 ms snapshot, 512 lanes, peak test)
                                                             v
                      sample bus (index, slots) -> 8 correlator banks (own configuration, NCOs,
-                     code RAM (16K x 32) <------>   code generators, 5 taps x data/pilot)
+                     code RAM (16K x 32) <------>   code generators, 5 taps x data/pilot, aiding fold)
                                                      | epoch dumps            ^ NCO updates (n_e + 80)
                                                      v                        |
                          dump FIFOs -> dump arbiter -> tracking: epoch sums -> CORDIC discriminators
@@ -25,7 +25,8 @@ compact build (24 channels, L1 only, APB) come from one core.
                                                      v
      timebase (measurement latch) -> record builder -> DMA ring writer (AXI4)   [full build]
                                                      -> record FIFO (APB)      [compact build]
-     AXI4-Lite or APB -> register block, channel control (start, stop, corrections)
+     AXI4-Lite or APB -> register block, channel control (start, stop, corrections, handover)
+     AXI4-Stream aiding -> aiding receiver (FIFO) -> channel control -> banks, gain unit   [full build]
 ```
 
 ## Features
@@ -74,13 +75,20 @@ What the RTL does today:
   sequencer, every unit answering within 64 cycles, one level interrupt,
   and C register headers in `sw/` (`lgn_regs_compact.h` for the compact
   build).
+- Aiding port (full build): AXI4-Stream records of line-of-sight Doppler,
+  Doppler rate and jerk through an eight-record FIFO, dropped and counted
+  when malformed or for a channel that is not running. The bank folds the
+  aiding frequency and rate into or out of the loop words on one sample,
+  so the NCO stays continuous, L5 channels take the terms scaled by
+  115/154, the loop engine rebases its frequency and rate states, and the
+  jerk sets the gain unit's q_a.
+- L1 to L5 handover: the L5 channel starts at chip 0 on the source's next
+  primary epoch plus a programmed offset, with the scaled carrier
+  frequency and rate and its secondary index from the source's declared
+  bit or secondary sync. A source that is not phase-locked is refused.
 - Compact build `lgn_gnss_compact_top`: 24 channels in three banks, L1/E1
   only, acquisition, no notch filters or aiding port, APB registers and a
   64-record FIFO read through APB.
-
-Not built yet, and listed in [doc/known_issues.rst](doc/known_issues.rst):
-the aiding port (its AXI4-Stream input is held inactive, with
-`s_axis_aid_tready` low) and the L1 to L5 handover.
 
 ## Layout of the repository
 
@@ -133,6 +141,9 @@ measured and unmeasured targets is in
 | The same on a gain-unit set (T = 20 ms) | 0.5° | 5.7178° against 5.7181° | `tracking_jitter_gain`, `make test` |
 | One C/A channel closing its own loops (FLL, then FLL-assisted PLL) on a Doppler ramp | rms phase below 15° | 3.6° | `top_closed_loop`, `make test` |
 | A C/A and an E1 style channel started in adaptive operation at 45 dB-Hz, one-state pull-in FLL and two-state start-up PLL | PullIn, PllStart, Adaptive under phase lock, carrier within 0.125 cycles | Adaptive at epochs 120 and 147, carrier within 0.044 and 0.013 cycles, frequency within 2.8 and 4 Hz | `top_adaptive_modes`, `make test` |
+| Aided tracking of a C/A channel through boost (98 m/s² and 98 m/s³) with the inertial source's records | no cycle slip | 2.9° rms, 7.1° largest, no slip | `top_aid_boost`, `make test` |
+| Aiding switched on and off at 515 Hz/s, 3-state PLL at BN = 18 Hz (review row S4) | no slip, phase within 45°, NCO frequency and rate unchanged at each fold | 6.33° worst, no slip, every fold exact | `tracking_aid_toggle_515`, `make test` |
+| L1 to L5 handover from a tracking C/A channel | L5 start as specified, phase lock | start sample, frequency and secondary index as the model gives; L5 phase lock at 3.3° rms, 0.10 chip off the code at the end | `top_handover`, `make test` |
 | CW jammer swept ±100 kHz across a tracked C/A channel, notch filters on | phase lock held | 7.0° rms, 15.6° peak (40.5° rms and a slip with the filters off) | `top_notch_sweep`, `top_notch_sweep_off`, `make test` |
 | Full GPS C/A search (2,046 cells, 21 bins, ten 1 ms sums) | about 1.7 million cycles (4.5 ms) | 1,719,679 cycles (4.48 ms) | `acq_full_ca`, `make test` |
 | GPS C/A acquired at an L1 IF of 0, 1 MHz and 2.046 MHz | half a chip, one bin | exact cell, Doppler 120 to 240 Hz off in 500 Hz bins | `top_acq_if0` (`make test-long`), `top_acq_if1m`, `top_acq_if2m` (`make test`) |
