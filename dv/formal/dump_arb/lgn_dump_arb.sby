@@ -1,14 +1,23 @@
 [tasks]
-prove
+control
+order
+overflow
 
 [options]
 mode prove
+timeout 900
+order: depth 8
+overflow: depth 8
 
 [engines]
-abc pdr
+control: abc pdr
+order: smtbmc yices
+overflow: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -I rtl rtl/lgn_pkg.sv rtl/lgn_fifo.sv rtl/lgn_dump_arb.sv lgn_dump_arb_formal.sv --top lgn_dump_arb_formal
+control: read_slang -DSYNTHESIS -I rtl rtl/lgn_pkg.sv rtl/lgn_fifo.sv rtl/lgn_dump_arb.sv lgn_dump_arb_formal.sv --top lgn_dump_arb_formal -G Group=0
+order: read_slang -DSYNTHESIS -I rtl rtl/lgn_pkg.sv rtl/lgn_fifo.sv rtl/lgn_dump_arb.sv lgn_dump_arb_formal.sv --top lgn_dump_arb_formal -G Group=1
+overflow: read_slang -DSYNTHESIS -I rtl rtl/lgn_pkg.sv rtl/lgn_fifo.sv rtl/lgn_dump_arb.sv lgn_dump_arb_formal.sv --top lgn_dump_arb_formal -G Group=2
 prep -top lgn_dump_arb_formal
 
 [files]

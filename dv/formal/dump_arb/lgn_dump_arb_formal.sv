@@ -3,7 +3,8 @@ module lgn_dump_arb_formal
   import lgn_pkg::*;
 #(
     parameter int unsigned NumChannels = 16,
-    parameter int unsigned FifoDepth = 2
+    parameter int unsigned FifoDepth = 2,
+    parameter int unsigned Group = 0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -45,15 +46,17 @@ module lgn_dump_arb_formal
   always_comb if (init_q) assume (!rst_ni);
 
   // Every bank pushes dumps of its own channels. The dump fields other than
-  // the channel, the record enable and four epoch bits are held at zero to
-  // keep the proof small. The bank FIFOs and the output register copy the
-  // dump whole, and the FIFO proof covers the copy at full generality.
+  // the bank bits of the channel, the record enable and one epoch bit are held
+  // at zero to keep the proof small. The bank FIFOs and the output register
+  // copy the dump whole, and the FIFO proof covers the copy at full width. One
+  // free bit is enough for the order, because the tracked dump can take the
+  // value that differs from any dump served in its place.
   epoch_dump_t payload_mask;
   always_comb begin
     payload_mask = '0;
-    payload_mask.chan = '1;
-    payload_mask.record_en = 1'b1;
-    payload_mask.epoch[3:0] = '1;
+    payload_mask.chan[ChanW-1:3] = '1;
+    payload_mask.record_en = (Group == 0);
+    payload_mask.epoch[0] = (Group == 1);
   end
 
   always_comb begin
@@ -166,21 +169,88 @@ module lgn_dump_arb_formal
     end
   end
 
-  // Properties
-  always_comb begin
-    if (rst_ni && !init_q) begin
-      p_load_bank: assert (!load || 32'(load_bank) < NumBanks);
-      p_no_pop_empty: assert (!load || level_q[load_bank] != '0);
-      p_order: assert (!(tracked_q && ahead_q == '0 && popped[tracked_bank_q]) ||
-                       dump == tracked_dump_q);
-      p_ahead: assert (!tracked_q || ahead_q < level_q[tracked_bank_q]);
-      p_overflow: assert (overflow == (backlog != '0));
-      p_rec_valid: assert (rec_valid == (dump_valid && dump_ready_i && dump.record_en));
+  // Properties, in three groups that are proved one at a time: 0 for the
+  // control and progress, 1 for the order of the dumps, 2 for the overflow pulses
+  if (Group == 0) begin : g_control
+    always_comb begin
+      if (rst_ni && !init_q) begin
+        p_load_bank: assert (!load || 32'(load_bank) < NumBanks);
+        p_no_pop_empty: assert (!load || level_q[load_bank] != '0);
+        p_ahead: assert (!tracked_q || ahead_q < level_q[tracked_bank_q]);
+        p_rec_valid: assert (rec_valid == (dump_valid && dump_ready_i && dump.record_en));
+      end
+    end
+
+    for (genvar bank = 0; bank < NumBanks; bank++) begin : g_progress
+      always_comb if (rst_ni && !init_q) p_progress: assert (wait_q[bank] <= MaxWait);
     end
   end
 
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_progress
-    always_comb if (rst_ni && !init_q) p_progress: assert (wait_q[bank] <= MaxWait);
+  if (Group == 1) begin : g_order
+    always_comb begin
+      if (rst_ni && !init_q) begin
+        p_order: assert (!(tracked_q && ahead_q == '0 && popped[tracked_bank_q]) ||
+                         dump == tracked_dump_q);
+      end
+    end
+  end
+
+  // The bank levels, loads and backlog lag the arbiter by one cycle. They are
+  // stated against its own state as well, so that induction closes.
+  if (Group != 0) begin : g_state
+    logic [NumBanks-1:0][LevelW-1:0] count_q;
+    logic [NumBanks-1:0] pop_q;
+    logic [15:0] pending_q;
+    logic run_q;
+
+    always_ff @(posedge clk_i) pop_q <= u_dut.fifo_pop;
+
+    for (genvar bank = 0; bank < NumBanks; bank++) begin : g_count
+      always_ff @(posedge clk_i) count_q[bank] <= u_dut.g_fifo[bank].g_slice[0].u_fifo.count_q;
+
+      always_comb begin
+        if (rst_ni && !init_q) begin
+          p_fifo_count: assert (u_dut.g_fifo[bank].g_slice[0].u_fifo.count_q <= LevelW'(FifoDepth));
+          p_fifo_pointers: assert (32'(u_dut.g_fifo[bank].g_slice[0].u_fifo.wr_ptr_q) ==
+              (32'(u_dut.g_fifo[bank].g_slice[0].u_fifo.rd_ptr_q) +
+               32'(u_dut.g_fifo[bank].g_slice[0].u_fifo.count_q)) % FifoDepth);
+        end
+      end
+
+      // Every dump held by a bank carries that bank in its channel
+      for (genvar slot = 0; slot < FifoDepth; slot++) begin : g_slot
+        logic held;
+        epoch_dump_t entry;
+        assign held = LevelW'((slot + FifoDepth - 32'(u_dut.g_fifo[bank].g_slice[0].u_fifo.rd_ptr_q))
+            % FifoDepth) < u_dut.g_fifo[bank].g_slice[0].u_fifo.count_q;
+        assign entry = epoch_dump_t'(u_dut.g_fifo[bank].g_slice[0].u_fifo.mem_q[slot][$bits(epoch_dump_t)-1:0]);
+        always_comb if (rst_ni && !init_q) p_entry_bank: assert (!held || entry.chan[ChanW-1:3] == BankW'(bank));
+
+        // The tracked dump sits ahead_q entries behind the head
+        logic tracked_here;
+        assign tracked_here = tracked_q && tracked_bank_q == BankW'(bank) &&
+            (ahead_q != '0 || !popped[bank]) &&
+            32'(slot) == (32'(u_dut.g_fifo[bank].g_slice[0].u_fifo.rd_ptr_q) + 32'(ahead_q) -
+                          32'(popped[bank])) % FifoDepth;
+        always_comb if (rst_ni && !init_q) p_tracked_slot: assert (!tracked_here || entry == tracked_dump_q);
+      end
+    end
+    always_ff @(posedge clk_i) pending_q <= u_dut.pending_q;
+    always_ff @(posedge clk_i) run_q <= rst_ni;
+
+    always_comb begin
+      if (rst_ni && !init_q) begin
+        if (Group == 2) p_overflow: assert (overflow == (backlog != '0));
+        p_out_bank: assert (!u_dut.valid_q || load_bank == u_dut.last_q);
+        p_tracked_bank: assert (32'(tracked_bank_q) < NumBanks && !(tracked_q && candidate_q));
+        if (run_q) begin
+          p_levels: assert (level_q == count_q);
+          p_loads: assert (popped == pop_q);
+          p_backlog: assert (backlog_q == pending_q);
+          p_tracked_ahead: assert (!tracked_q || ahead_q < level_q[tracked_bank_q]);
+        end
+      end
+    end
   end
 
 endmodule
