@@ -26,7 +26,7 @@ endif
 
 include tools/flow.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator test-long test-times elab mutants mutants-equiv synth eqcheck clean
+.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator test-long test-times elab formal mutants mutants-equiv synth eqcheck clean
 
 all: lint test elab
 
@@ -73,6 +73,10 @@ test-long:
 
 elab:
 	$(ELAB)
+
+# Not part of ci: the SymbiYosys proofs of dv/formal at small sizes
+formal:
+	dv/formal/run_formal.sh $(BUILD)/formal
 
 mutants:
 	$(MUTANTS)

@@ -9,8 +9,12 @@ and is reported, but its failure does not fail the run.
 Features not built yet
 ----------------------
 
-* Line and branch coverage, formal proofs and the full mutant set, which
-  join CI once every unit runs at the top level.
+* Line and branch coverage and the full mutant set, which join CI once
+  every unit runs at the top level.
+* ``make formal`` is not part of ``make ci`` yet. It proves the FIFO, the
+  aiding receiver and the dump arbiter at small sizes only (see the formal
+  proofs in ``verification.rst``). ``lgn_record_fifo`` and every other unit
+  have no proof.
 * Place and route (``make pnr``) has not been run. The acquisition engine in
   particular has not been placed: the tail of its noncoherent ring runs from
   lane 0 to lane 511 and needs the lanes folded in placement.
@@ -304,3 +308,13 @@ Weaknesses
 * ``top_acq_if0``, the full 20 ms capture and search at the top level, takes
   about five minutes and runs only in ``make test-long``, outside CI. The
   21-bin C/A budget is measured at unit level by ``acq_full_ca``.
+* The formal proofs leave out the following, which only simulation checks:
+  the units at their built sizes (the FIFO proof has ``Depth`` 4, the aiding
+  receiver ``Depth`` 2, the dump arbiter two banks of depth 2), the dump
+  fields the arbiter proof holds at zero, the aiding receiver's
+  ``AID_ACCEPT_COUNT``, ``AID_IDLE_COUNT`` and ``AID_STATUS`` registers, the
+  units' own concurrent assertions, which the proofs compile out, and the
+  asynchronous timing of reset, which the proofs model as taking effect
+  within the cycle. The arbiter's progress bound holds for cycles in which
+  tracking takes a dump when offered. A dump held back by tracking
+  indefinitely is not covered.

@@ -1019,3 +1019,80 @@ Measured targets
      - 768 cycles (2 us)
      - 110 cycles (0.29 us)
      - ``top_closed_loop`` in ``make test-sim``
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys jobs in ``dv/formal`` and fails unless
+every task ends in a pass, so an error, a counterexample or a time-out (900 s
+per task) fails it. Each job proves a small instance of one unit through a
+wrapper module (``lgn_<unit>_formal``) that drives the unit from free inputs,
+constrains them with assumptions and states the properties as immediate
+assertions. The RTL is read with ``SYNTHESIS`` defined, so the units' own
+concurrent assertions are left out of the proofs.
+
+The wrappers check data movement with one tracked entry. At a free cycle
+the wrapper marks one accepted entry, keeps its value and counts the entries
+ahead of it, and asserts that the entry is at the head when that count is
+zero. Since the choice of cycle and value is free, this covers every entry,
+and together with a level kept from the ports alone it shows that the order
+is kept and that nothing is lost or duplicated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 40 20
+
+   * - Job and task
+     - Instance
+     - Properties
+     - Proof and time
+   * - ``lgn_fifo``
+     - ``Width`` 4, ``Depth`` 4
+     - Count, empty and full flags against the level, overflow exactly on a
+       refused push (a push into a full FIFO is taken only with a pop in
+       the same cycle), order of the tracked entry
+     - Unbounded (PDR), 2 s
+   * - ``lgn_aid_rx``
+     - ``Depth`` 2
+     - tready low in reset and while the FIFO is full, ``aid_valid_o``
+       against the level, every well-formed record delivered once and in
+       order with its fields from the record layout, every malformed record
+       (several beats, bit 7 or bits 127:96 set) left out of the FIFO and
+       counted once in ``AID_MALFORMED_COUNT``, including a clear and
+       saturation
+     - Unbounded (PDR), 17 s
+   * - ``lgn_dump_arb`` ``control``
+     - 16 channels (2 banks), ``FifoDepth`` 2
+     - Loads only from a bank with dumps, ``rec_valid_o``, and progress: a
+       bank with dumps is loaded within ``NumBanks * 5`` cycles in which
+       tracking does not hold a dump back
+     - Unbounded (PDR), 8 s
+   * - ``lgn_dump_arb`` ``order``
+     - as above
+     - Every dump taken into a bank FIFO reaches ``dump_o`` once and in
+       its bank's order
+     - Unbounded (k-induction, depth 8), 78 s
+   * - ``lgn_dump_arb`` ``overflow``
+     - as above
+     - One ``overflow_o`` pulse per refused dump, the backlog saturating at
+       65,535
+     - Unbounded (k-induction, depth 8), 39 s
+
+The times are those of one ``make formal`` run. The environment assumes a
+stream source that holds a beat until it is taken, channel control that
+never accepts and drops in one cycle, and banks that push only dumps of
+their own channels. In the dump arbiter the fields other than the bank bits
+of the channel, the record enable and one epoch bit are held at zero, to
+keep the proof small. The FIFOs copy a dump whole, and the FIFO proof covers
+the copy. The k-induction tasks also assert invariants on the arbiter's own
+state (FIFO pointers and levels, the channel of every held dump, the place
+of the tracked dump), which are needed for the induction step and are proved
+with the rest.
+
+The same properties are written as concurrent assertions in
+``lgn_<unit>_sva.sv`` beside each job and bound into the units by the
+testbenches ``tb_aid_rx`` (FIFO and aiding receiver, eight-record FIFO) and
+``tb_dump_arb`` (64 channels, eight-entry FIFOs), in both simulators. There
+every entry becomes the tracked one in turn. A reset that is low from time
+zero has no falling edge in simulation, so the simulation checker takes
+tready low from the second clock edge of a reset.

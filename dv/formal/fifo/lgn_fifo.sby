@@ -3,6 +3,7 @@ prove
 
 [options]
 mode prove
+timeout 900
 
 [engines]
 abc pdr
