@@ -14,7 +14,9 @@ Features not built yet
 * ``make formal`` is not part of ``make ci`` yet. It proves the FIFO, the
   aiding receiver and the dump arbiter at small sizes only (see the formal
   proofs in ``verification.rst``). ``lgn_record_fifo`` and every other unit
-  have no proof.
+  have no proof. The record FIFO takes its 64 slots from the package and
+  has no size parameter, and filling it to an overrun takes over 1,000
+  cycles, beyond a bounded proof of useful depth.
 * Place and route (``make pnr``) has not been run. The acquisition engine in
   particular has not been placed: the tail of its noncoherent ring runs from
   lane 0 to lane 511 and needs the lanes folded in placement.
