@@ -839,7 +839,9 @@ task automatic test_reg_random();
       'h7C,
       'h80,
       'h84,
-      'h8C
+      'h8C,
+      'h90,
+      'h94
   };
   logic [31:0] channel_masks[] = '{
       32'h001F_1F13,
@@ -871,7 +873,9 @@ task automatic test_reg_random();
       32'h3FFF,
       '1,
       32'hFFFF,
-      32'h03FF_03FF
+      32'h03FF_03FF,
+      32'h00FF_0F3F,
+      '1
   };
   rw_reg_t r;
   bring_up();
@@ -945,7 +949,7 @@ task automatic test_reg_random();
       20'h04028,
       20'h0FFFC,
       20'h1000C,
-      20'h10090,
+      20'h10098,
       20'h100C0,
       20'h13FFC,
       20'h20014,
