@@ -31,3 +31,6 @@ MUTANTS_EQUIV = tools/run_mutants.sh $(BUILD)/mutants-equiv $(JOBS) equiv
 # Tests too long for the CI run
 LONG_LISTS ?= $(sort $(wildcard dv/tests/long/*.list))
 TEST_LONG = tools/run_tests.sh poppy $(BUILD)/poppy-long $(JOBS) $(LONG_LISTS)
+
+# Line, branch and cover point coverage of rtl/ over the Verilator lists, outside CI
+COVERAGE_RUN = tools/run_coverage.sh $(BUILD)/coverage $(JOBS) $(VL_LISTS)

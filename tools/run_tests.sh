@@ -8,6 +8,8 @@
 # doc/known_issues.rst are reported but do not fail the run; ``test:SIM/NAME``
 # (SIM sim for Poppy, or verilator) excuses the run in that simulator only.
 # Rows run longest first, by the times of dv/tests/times.txt (make test-times).
+# COVERAGE=1 builds the Verilator models with line, branch and user coverage
+# and has each row write its own coverage.dat (make coverage).
 set -u
 sim=$1; build=$2; jobs=$3; shift 3
 mkdir -p "$build"
@@ -49,7 +51,7 @@ build_model() {
     if [ ! -f "$build/vl_$key.done" ]; then
       local start=$SECONDS
       rm -f "$build/vl_$key/V$top"
-      verilator --binary --timing --assert -j "$VL_JOBS" -Wno-fatal -Wno-lint -Wno-style \
+      verilator --binary --timing --assert -j "$VL_JOBS" -Wno-fatal -Wno-lint -Wno-style $VL_COVERAGE_FLAGS \
         --output-split 20000 --output-split-cfuncs 5000 \
         -f "$flist" --top-module "$top" -Mdir "$build/vl_$key" > "$build/vl_$key.log" 2>&1
       echo "$((SECONDS - start))" > "$build/vl_$key.done"
@@ -57,6 +59,8 @@ build_model() {
 }
 export -f build_model
 export VL_JOBS=$jobs
+export VL_COVERAGE_FLAGS=
+[ "${COVERAGE:-0}" = 1 ] && VL_COVERAGE_FLAGS="--coverage-line --coverage-user"
 # With ccache, Verilator's own runtime compiles once for all the models of a run
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}
@@ -76,6 +80,8 @@ run_one() {
     local bin=$build/vl_$key/V$top
     build_model "$build" "$flist" "$top"
     if [ -x "$bin" ]; then
+      [ -n "$VL_COVERAGE_FLAGS" ] && set -- "$@" "+verilator+coverage+file+$dir/coverage.dat"
+      rm -f "$dir/coverage.dat"
       timeout 1800 "$bin" +verilator+seed+1 "$@" > "$log" 2>&1
       rc=$?
     else
