@@ -26,7 +26,7 @@ endif
 
 include tools/flow.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator test-long test-times elab mutants mutants-equiv synth eqcheck clean
+.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator test-long test-times elab mutants mutants-equiv coverage synth eqcheck clean
 
 all: lint test elab
 
@@ -80,6 +80,10 @@ mutants:
 # Not part of ci: proves the eqy rows of the mutant table equivalent
 mutants-equiv:
 	$(MUTANTS_EQUIV)
+
+# Not part of ci until rtl/ reaches 90% of its lines and branches
+coverage:
+	$(COVERAGE_RUN)
 
 synth:
 	$(SYNTH)
