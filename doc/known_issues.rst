@@ -9,8 +9,12 @@ and is reported, but its failure does not fail the run.
 Features not built yet
 ----------------------
 
-* Line and branch coverage, formal proofs and the full mutant set, which
-  join CI once every unit runs at the top level.
+* Formal proofs and the full mutant set, which join CI once every unit runs
+  at the top level.
+* Coverage (``make coverage``) is built but is not part of ``make ci``. It
+  would fail CI while the step exits with 1, and it does so for now even
+  though the target is met, because three known failing tests write no
+  coverage database and ``top_reg_random`` fails (see Failing tests).
 * Place and route (``make pnr``) has not been run. The acquisition engine in
   particular has not been placed: the tail of its noncoherent ring runs from
   lane 0 to lane 511 and needs the lanes folded in placement.
@@ -61,6 +65,14 @@ Targets
        not been synthesized again since the banks gained the aiding
        arithmetic and the handover capture. One bank on its own meets the
        clock with +44.1 ps (``make synth TOP=bank``)
+   * - 90% of the lines and 90% of the branches of the RTL in Verilator
+     - Met with 98.5% of the lines and 95.2% of the branches, and 32 of 34
+       cover points hit (``make coverage``, all 178 rows of the Verilator
+       lists, nothing excluded). ``lock_cn0``, ``lock_cn0_presync`` and
+       ``lock_cn0_stats`` stop with an error, so Verilator writes no
+       database for them and their hits are not counted. Counting them can
+       only raise the figures. The ten least covered files are listed in
+       the verification notes
 
 Failing tests
 -------------
@@ -117,6 +129,13 @@ Failing tests
   (peak 27,052,258 against a second peak of 14,688,774), so the scenario's
   signal is too weak for the programmed ratio on that noise. The test
   passes in the four-state simulator.
+
+* ``top_reg_random`` fails in both simulators, with three failed checks in
+  the four-state simulator and twelve in Verilator. Its list of unmapped
+  addresses still holds ``0x10090``, where the ``HANDOVER`` register
+  (offset ``0x90`` of a channel block) now answers every access with OKAY. The register belongs in the
+  test's read-write list. The test is not named as a known issue, so
+  ``make test`` and ``make coverage`` fail on it.
 
 Weaknesses
 ----------

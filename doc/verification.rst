@@ -9,8 +9,8 @@ epoch dump against a reference model written from this specification. This
 page describes the top-level testbench and its tests.
 
 The top-level tests run in the four-state simulator with assertions on, and
-a subset of them runs in Verilator as well. Verilator will also count line
-and branch coverage once coverage joins CI, which it does not yet. Seeds are
+a subset of them runs in Verilator as well. Verilator also counts line and
+branch coverage (``make coverage``), which is not part of CI yet. Seeds are
 fixed. A test passes only when the simulator exits cleanly and the log ends with ``TEST PASSED checks=N`` for a
 nonzero ``N``. Every testbench has a cycle watchdog that ends a hung run
 with a fatal error.
@@ -1019,3 +1019,90 @@ Measured targets
      - 768 cycles (2 us)
      - 110 cycles (0.29 us)
      - ``top_closed_loop`` in ``make test-sim``
+
+Coverage
+--------
+
+``make coverage`` builds every testbench of the Verilator lists
+(``dv/tests/*.vlist``) with line, branch and user coverage, runs every row
+with the seeds of ``make test-verilator``, and merges the databases of all
+rows. Only ``rtl/`` is counted, and nothing in it is excluded. The
+simulation model of the RAM macros (``rtl/macros/fakeram_model.sv``) is
+counted like the RTL. A point is counted once per place in the source, so a
+branch is hit when any instance took it in any test. A line is hit when a
+block or branch that spans it was hit. The ``LGN_COVER`` properties of the
+units are the cover points. The target is 90% of the lines and 90% of the
+branches, and the step fails below it. It also fails when a test fails
+outside the known issues or when a row leaves no database.
+
+The last run covered all 178 rows of the 15 lists. 175 rows wrote a
+database. ``lock_cn0``, ``lock_cn0_presync`` and ``lock_cn0_stats`` are
+known failures that end the simulation with an error, and Verilator then
+writes no database, so their hits are missing from the figures below. The
+figures can only rise with them, so the target is met on this RTL. The
+step itself still exited with 1, because of those three rows and because
+``top_reg_random`` fails on the aiding registers (see known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Scope
+     - Lines
+     - Branches
+     - Cover points
+   * - ``rtl/``, 67 files with points
+     - 6,483 of 6,584 (98.5%)
+     - 1,964 of 2,062 (95.2%)
+     - 32 of 34 (94.1%)
+
+The ten files with the lowest share of lines and branches together are
+these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - ``lgn_ram_sp.sv``
+     - 19 of 25 (76.0%)
+     - 11 of 22 (50.0%)
+   * - ``macros/fakeram_model.sv``
+     - 9 of 12 (75.0%)
+     - 2 of 2
+   * - ``lgn_lock_cn0.sv``
+     - 59 of 67 (88.1%)
+     - 19 of 20 (95.0%)
+   * - ``lgn_acq_power.sv``
+     - 25 of 25
+     - 7 of 10 (70.0%)
+   * - ``lgn_gain_fpu.sv``
+     - 325 of 353 (92.1%)
+     - 76 of 84 (90.5%)
+   * - ``lgn_gain_regs.sv``
+     - 176 of 186 (94.6%)
+     - 35 of 40 (87.5%)
+   * - ``lgn_gain.sv``
+     - 222 of 230 (96.5%)
+     - 77 of 88 (87.5%)
+   * - ``lgn_corr_acc.sv``
+     - 38 of 38
+     - 15 of 18 (83.3%)
+   * - ``lgn_notch.sv``
+     - 172 of 174 (98.9%)
+     - 56 of 66 (84.8%)
+   * - ``lgn_gain_seq.sv``
+     - 316 of 319 (99.1%)
+     - 70 of 80 (87.5%)
+
+The lines of ``lgn_lock_cn0.sv`` are low partly because the three C/N0
+tests above count for nothing. Two cover points were never hit:
+``c_ring_saturates`` in ``lgn_acq_power.sv`` and ``c_all_pending`` in
+``lgn_loop_starts.sv``. The packages, the two tops (``lgn_gnss_top.sv``
+and ``lgn_gnss_compact_top.sv``, which only connect the core),
+``lgn_ram_macro.sv``, which picks its macro when it is elaborated, and the
+constant table ``lgn_wipe_table.sv`` hold no coverage points and are left
+out of the totals. The per-file report is written to
+``build/coverage/report.txt``.
