@@ -133,9 +133,10 @@ Failing tests
 * ``top_reg_random`` fails in both simulators, with three failed checks in
   the four-state simulator and twelve in Verilator. Its list of unmapped
   addresses still holds ``0x10090``, where the ``HANDOVER`` register
-  (offset ``0x90`` of a channel block) now answers every access with OKAY. The register belongs in the
-  test's read-write list. The test is not named as a known issue, so
-  ``make test`` and ``make coverage`` fail on it.
+  (offset ``0x90`` of a channel block) now answers every access with
+  OKAY. The register belongs in the test's read-write list. The test is not
+  named as a known issue, so ``make test`` and ``make coverage`` fail on
+  it.
 
 Weaknesses
 ----------
