@@ -9,14 +9,21 @@ and is reported, but its failure does not fail the run.
 Features not built yet
 ----------------------
 
-* Line and branch coverage and the full mutant set, which join CI once
-  every unit runs at the top level.
+* Every unit now runs at the top level, so coverage, formal proofs and the
+  full mutant set are due in CI. None of them is in ``make ci`` yet.
+* ``make coverage`` is built but is not part of ``make ci``. Its last run
+  met the 90% target on lines and branches, but the step exits with 1,
+  because the three known failing C/N0 tests of the lock unit end in
+  ``$stop`` and write no coverage database.
 * ``make formal`` is not part of ``make ci`` yet. It proves the FIFO, the
   aiding receiver and the dump arbiter at small sizes only (see the formal
   proofs in ``verification.rst``). ``lgn_record_fifo`` and every other unit
   have no proof. The record FIFO takes its 64 slots from the package and
   has no size parameter, and filling it to an overrun takes over 1,000
   cycles, beyond a bounded proof of useful depth.
+* The full mutant set (30 rows drawn across every unit and run in CI) is
+  not in ``make ci``: CI runs the rows of the units in
+  ``dv/mutants/ci_units.txt``, and ``notch`` stays out while M66 is open.
 * Place and route (``make pnr``) has not been run. The acquisition engine in
   particular has not been placed: the tail of its noncoherent ring runs from
   lane 0 to lane 511 and needs the lanes folded in placement.
@@ -67,6 +74,14 @@ Targets
        not been synthesized again since the banks gained the aiding
        arithmetic and the handover capture. One bank on its own meets the
        clock with +44.1 ps (``make synth TOP=bank``)
+   * - 90% of the lines and 90% of the branches of the RTL in Verilator
+     - Met with 98.5% of the lines and 95.2% of the branches, and 32 of 34
+       cover points hit (``make coverage``, all 178 rows of the Verilator
+       lists, nothing excluded). ``lock_cn0``, ``lock_cn0_presync`` and
+       ``lock_cn0_stats`` stop with an error, so Verilator writes no
+       database for them and their hits are not counted. Counting them can
+       only raise the figures. The ten least covered files are listed in
+       the verification notes
 
 Failing tests
 -------------
