@@ -1118,7 +1118,9 @@ known failures that end the simulation with an error, and Verilator then
 writes no database, so their hits are missing from the figures below. The
 figures can only rise with them, so the target is met on this RTL. The
 step itself still exited with 1, because of those three rows and because
-``top_reg_random`` fails on the aiding registers (see known issues).
+``top_reg_random`` then still listed the ``HANDOVER`` register as
+unmapped (the test has since been corrected and passes, and the step has
+not been run again).
 
 .. list-table::
    :header-rows: 1
