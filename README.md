@@ -114,9 +114,13 @@ Verilator builds of the top-level and acquisition testbenches, and the run
 has not been timed since (see [doc/known_issues.rst](doc/known_issues.rst)).
 Outside CI, `make test-long` runs `top_acq_if0`, the full 20 ms capture and
 search at the top level (about five minutes), `make mutants-equiv` proves
-the equivalence rows of the mutant table, `make synth` synthesizes the full
-top (`TOP=compact` the compact one, `TOP=notch` one notch filter pair), and `make eqcheck` proves unit netlists
-equivalent to their RTL (see `tools/README.rst`).
+the equivalence rows of the mutant table, `make coverage` measures line,
+branch and cover-point coverage of `rtl/` over the Verilator lists,
+`make formal` runs the proofs in `dv/formal`, `make synth` synthesizes the
+full top (`TOP=compact` the compact one, `TOP=notch` one notch filter
+pair, `TOP=bank` one correlator bank), and `make eqcheck` proves unit
+netlists equivalent to their RTL (see `tools/README.rst`). Coverage and
+formal do not run in CI yet (see the known issues).
 
 ## Measured results
 
@@ -148,5 +152,6 @@ measured and unmeasured targets is in
 | Full GPS C/A search (2,046 cells, 21 bins, ten 1 ms sums) | about 1.7 million cycles (4.5 ms) | 1,719,679 cycles (4.48 ms) | `acq_full_ca`, `make test` |
 | GPS C/A acquired at an L1 IF of 0, 1 MHz and 2.046 MHz | half a chip, one bin | exact cell, Doppler 120 to 240 Hz off in 500 Hz bins | `top_acq_if0` (`make test-long`), `top_acq_if1m`, `top_acq_if2m` (`make test`) |
 | Planted faults (deliberate test bugs) in the ten units whose mutants run in CI | every row closed | 51 killed by their tests, 7 proved equivalent, 2 waived with reasons | `make mutants`, `make mutants-equiv` |
+| Line and branch coverage of `rtl/` over the Verilator lists | 90% each | 98.5% of lines, 95.2% of branches, 32 of 34 cover points (a lower bound: three failing C/N0 tests wrote no data) | `make coverage` |
 | Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | +42.5 ps (epoch pipeline of the lock unit), no failing endpoint | `make synth` |
 | Size of the full build after synthesis | none | 1,608,739 cells, 402,278 of them registers, 319,832 µm² | `make synth` |
