@@ -77,22 +77,23 @@ module lgn_gain_fpu
     return op inside {UopCmpLe, UopToInt, UopToLog, UopToGain, UopToHz, UopToReal};
   endfunction
 
-  // Signed fixed point of a float with 24 fraction bits, saturating at 2^11
-  function automatic logic signed [FixW-1:0] to_fixed24(gfloat_t value);
+  // Magnitude of a float in fixed point with 24 fraction bits, saturating at 2^11
+  function automatic logic [FixW-1:0] fixed24_mag(logic signed [ExpW-1:0] expo,
+                                                  logic [MantW-1:0] mant);
     logic [FixW-1:0] mag;
     int shift;
     mag = '0;
-    shift = int'(value.expo) + 24;
-    if (value.mant == '0) begin
+    shift = int'(expo) + 24;
+    if (mant == '0) begin
       mag = '0;
     end else if (shift >= int'(FixW - MantW - 1)) begin
       mag = {1'b0, {(FixW - 1) {1'b1}}};
     end else if (shift >= 0) begin
-      mag = FixW'(value.mant) << shift;
+      mag = FixW'(mant) << shift;
     end else if (shift > -int'(MantW)) begin
-      mag = FixW'(value.mant) >> (-shift);
+      mag = FixW'(mant) >> (-shift);
     end
-    return value.sign ? -$signed(mag) : $signed(mag);
+    return mag;
   endfunction
 
   // Plan of round(value 2^scale), saturating at 2^width - 1
@@ -171,16 +172,19 @@ module lgn_gain_fpu
   always_comb begin
     logic signed [FixW-1:0] fixed;
     logic signed [WideExpW-1:0] k;
-    logic signed [FixW-FracW-3:0] position;
+    logic [FixW-1:0] mag;
+    logic corr_low, corr_high;
     gfloat_t abs_a, abs_b;
     int x_raw;
     abs_a = s1_q.a;
     abs_b = s1_q.b;
     k = '0;
-    position = '0;
+    corr_low = 1'b0;
+    corr_high = 1'b0;
     s2_d = '0;
     s2_d.tag = s1_q.tag;
-    fixed = to_fixed24(s1_q.a);
+    mag = fixed24_mag(s1_q.a.expo, s1_q.a.mant);
+    fixed = s1_q.a.sign ? -$signed(mag) : $signed(mag);
 
     // Multiply-add
     s2_d.part0 = PartW'(s1_q.a.mant) * PartW'(s1_q.b.mant[7:0]);
@@ -216,18 +220,21 @@ module lgn_gain_fpu
         s2_d.texp = -(k >>> 1) - wide_exp_t'(24);
       end
       UopCorr: begin
-        // Entry (x + 10) 8 of the table, from the top bits of x 2^24
-        position = (FixW - FracW - 2)'(fixed >>> 21) + $signed((FixW - FracW - 2)'(80));
+        // Entry (x + 10) 8 of the table, from the top bits of x 2^24. We
+        // test the range (x below -10, x from -2.5 up) on the magnitude,
+        // because the negation and the offset in series miss the clock.
+        corr_low = s1_q.a.sign && mag > (FixW'(unsigned'(80)) << 21);
+        corr_high = !s1_q.a.sign || mag <= (FixW'(81 - CorrEntries) << 21);
         s2_d.texp = -wide_exp_t'(CorrFrac);
         s2_d.special = 1'b0;
-        if (position < 0) begin
+        if (corr_low) begin
           s2_d.index = '0;
           s2_d.frac = '0;
-        end else if (position >= $signed((FixW - FracW - 2)'(CorrEntries - 1))) begin
+        end else if (corr_high) begin
           s2_d.index = IndexW'(CorrEntries - 2);
           s2_d.frac = '1;
         end else begin
-          s2_d.index = IndexW'(unsigned'(position));
+          s2_d.index = unsigned'(fixed[26:21]) + IndexW'(unsigned'(80));
           s2_d.frac = fixed[20:3];
         end
       end

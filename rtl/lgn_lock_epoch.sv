@@ -328,7 +328,7 @@ module lgn_lock_epoch
   epoch_row_t row6_q;
   logic signed [Cn0TermW-1:0] noise6_q, half6_q, cons6_q;
   logic change6_q;
-  logic [BitPeriodW-1:0] emod6_q;
+  logic [BitPeriodW-1:0] emod6_q, wrap_step6_q;
 
   assign row5 = fresh5_q ? '0 : row_rdata;
 
@@ -365,6 +365,7 @@ module lgn_lock_epoch
       cons6_q <= cons5_q;
       change6_q <= change5_q;
       emod6_q <= emod5_q;
+      wrap_step6_q <= WrapTable[item_q[5].period];
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
@@ -387,6 +388,7 @@ module lgn_lock_epoch
     logic [SecCountW:0] window_next;
     logic [SecCountW-1:0] mismatches_next;
     logic [HistW-1:0] bin_count[HistBins];
+    logic [HistBins-1:0] bin_full, bin_hit;
     logic signed [Cn0TermW-1:0] cons_wiped, signal_term;
     logic [BitPeriodW-1:0] start_count, bin;
 
@@ -407,7 +409,7 @@ module lgn_lock_epoch
     follow_phase6 = '0;
 
     // Epoch count
-    wrap_next = wrapped6_q ? mod_add(row6_q.wrap, WrapTable[it.period], it.period) : row6_q.wrap;
+    wrap_next = wrapped6_q ? mod_add(row6_q.wrap, wrap_step6_q, it.period) : row6_q.wrap;
     count6 = mod_add(emod6_q, wrap_next, it.period);
     row6_d.wrap = wrap_next;
 
@@ -430,14 +432,19 @@ module lgn_lock_epoch
     row6_d.last_epoch = it.epoch;
     row6_d.seen = 1'b1;
 
-    // Bit-sync histogram
-    for (int unsigned b = 0; b < HistBins; b++) bin_count[b] = row6_q.overlay[b*HistW+:HistW];
+    // Bit-sync histogram. The full flags of every bin come from the row
+    // alone, so the late epoch count only selects among them.
+    for (int unsigned b = 0; b < HistBins; b++) begin
+      bin_count[b] = row6_q.overlay[b*HistW+:HistW];
+      bin_full[b] = bin_count[b] == '1;
+    end
     bin = (count6 < BitPeriodW'(HistBins)) ? count6 : '0;
+    bin_hit = HistBins'(1'b1) << bin;
     if (hist_mode6 && consec6_q && change6_q) begin
-      if (bin_count[bin] == '1) begin
-        for (int unsigned b = 0; b < HistBins; b++) bin_count[b] = bin_count[b] >> 1;
+      for (int unsigned b = 0; b < HistBins; b++) begin
+        bin_count[b] = ((|(bin_full & bin_hit)) ? bin_count[b] >> 1 : bin_count[b]) +
+                       HistW'(bin_hit[b]);
       end
-      bin_count[bin] = bin_count[bin] + HistW'(1'b1);
     end
     if (hist_mode6) begin
       for (int unsigned b = 0; b < HistBins; b++) row6_d.overlay[b*HistW+:HistW] = bin_count[b];
