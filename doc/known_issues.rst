@@ -64,16 +64,21 @@ Targets
        ``tracking_jitter_30dbhz``) and with a gain-unit set (5.7178 degrees
        against 5.7181, ``tracking_jitter_gain``), ``make test``
    * - 384 MHz at the ASAP7 slow corner
-     - Met after synthesis of the full build with +42.5 ps of setup slack,
-       worst in the epoch pipeline of the lock unit (``make synth``). Place
-       and route has not been run, so the figure leaves out real wires and
-       the clock tree, and hold has not been timed. The slack moves between
-       builds of nearly the same RTL: earlier builds gave +97.1, +66.7 and
-       +14.9 ps, and one build with an earlier notch filter pair missed by
-       96.5 ps before that pair was pipelined further. The full build has
-       not been synthesized again since the banks gained the aiding
-       arithmetic and the handover capture. One bank on its own meets the
-       clock with +44.1 ps (``make synth TOP=bank``)
+     - Missed by 23.7 ps after synthesis of the full build with the aiding
+       and handover logic (``make synth``), with 15 failing endpoints, all
+       in a multiplier stage of the L5 band's notch filter pair
+       (``step_q`` to ``prod_q``). Every other unit has +55.6 ps or more.
+       The first synthesis of this RTL missed by 42.7 ps in stage 2 of the
+       gain unit's floating-point pipeline and by 18.8 ps in the lock
+       unit's epoch pipeline. Both stages were restructured (+120.7 ps and
+       +62.5 ps after the change), and the notch path, whose RTL did not
+       change, then came out at -23.7 ps where it had +37.9 ps before. The
+       slack of unchanged paths moves by up to about 60 ps between builds
+       of nearly the same RTL (earlier builds gave +97.1, +66.7, +42.5 and
+       +14.9 ps). One bank on its own meets the clock with +44.1 ps
+       (``make synth TOP=bank``). Place and route has not been run, so the
+       figures leave out real wires and the clock tree, and hold has not
+       been timed
    * - 90% of the lines and 90% of the branches of the RTL in Verilator
      - Met with 98.5% of the lines and 95.2% of the branches, and 32 of 34
        cover points hit (``make coverage``, all 178 rows of the Verilator

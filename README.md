@@ -153,5 +153,5 @@ measured and unmeasured targets is in
 | GPS C/A acquired at an L1 IF of 0, 1 MHz and 2.046 MHz | half a chip, one bin | exact cell, Doppler 120 to 240 Hz off in 500 Hz bins | `top_acq_if0` (`make test-long`), `top_acq_if1m`, `top_acq_if2m` (`make test`) |
 | Planted faults (deliberate test bugs) in the ten units whose mutants run in CI | every row closed | 51 killed by their tests, 7 proved equivalent, 2 waived with reasons | `make mutants`, `make mutants-equiv` |
 | Line and branch coverage of `rtl/` over the Verilator lists | 90% each | 98.5% of lines, 95.2% of branches, 32 of 34 cover points (a lower bound: three failing C/N0 tests wrote no data) | `make coverage` |
-| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | +42.5 ps (epoch pipeline of the lock unit), no failing endpoint | `make synth` |
-| Size of the full build after synthesis | none | 1,608,739 cells, 402,278 of them registers, 319,832 µm² | `make synth` |
+| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | missed: -23.7 ps, 15 failing endpoints, all in the L5 notch filter pair (a multiplier stage); every other unit +55.6 ps or more | `make synth` |
+| Size of the full build after synthesis | none | 1,762,090 cells, 440,948 of them registers, 343,093 µm² | `make synth` |
