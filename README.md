@@ -151,7 +151,7 @@ measured and unmeasured targets is in
 | CW jammer swept ±100 kHz across a tracked C/A channel, notch filters on | phase lock held | 7.0° rms, 15.6° peak (40.5° rms and a slip with the filters off) | `top_notch_sweep`, `top_notch_sweep_off`, `make test` |
 | Full GPS C/A search (2,046 cells, 21 bins, ten 1 ms sums) | about 1.7 million cycles (4.5 ms) | 1,719,679 cycles (4.48 ms) | `acq_full_ca`, `make test` |
 | GPS C/A acquired at an L1 IF of 0, 1 MHz and 2.046 MHz | half a chip, one bin | exact cell, Doppler 120 to 240 Hz off in 500 Hz bins | `top_acq_if0` (`make test-long`), `top_acq_if1m`, `top_acq_if2m` (`make test`) |
-| Planted faults (deliberate test bugs) in the ten units whose mutants run in CI | every row closed | 51 killed by their tests, 7 proved equivalent, 2 waived with reasons | `make mutants`, `make mutants-equiv` |
+| Planted faults (deliberate test bugs) in the eleven units whose mutants run in CI | every row closed | 56 killed by their tests, 8 proved equivalent, 2 waived with reasons (row M66 of the notch filters, outside CI, is open) | `make mutants`, `make mutants-equiv` |
 | Line and branch coverage of `rtl/` over the Verilator lists | 90% each | 98.5% of lines, 95.2% of branches, 32 of 34 cover points (a lower bound: three failing C/N0 tests wrote no data) | `make coverage` |
 | Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | missed: -23.7 ps, 15 failing endpoints, all in the L5 notch filter pair (a multiplier stage); every other unit +55.6 ps or more | `make synth` |
 | Size of the full build after synthesis | none | 1,762,090 cells, 440,948 of them registers, 343,093 µm² | `make synth` |
