@@ -167,23 +167,15 @@ Weaknesses
   level check that the jerk starts still uses ``GAIN_JERK``. The aided jerk
   counts only from the level check that the status word with the new
   ``aid_on`` queues, up to about one epoch after the switch.
-* A clean run of ``.ci/run`` took 16 min 42 s on eight cores, past the
-  ten-minute aim of CI, while its steps ran one after the other. One
-  ``make ci`` of that form, on a machine shared with other runs (load
-  average about 30 on eight cores) and three jobs a step, took 15 s for
-  lint, 3 s for the elaboration check, 2,879 s for the four-state lists
-  (7,891 s of tests together), 3,176 s for the Verilator lists and 98 s for
-  the mutants, which ran beside the Verilator lists. In that run ``top_adaptive_modes`` reached the 1,800 s limit
-  of a test at epoch 31, and ``top_notch_sweep_off`` took 948 s and
-  ``top_notch_sweep`` 777 s. Verilator spent 2,695 s building its 26
-  models (7,906 s of builds together, 1,857 s for ``tb_top``, 1,198 s for
-  ``tb_acq`` and 1,054 s for ``tb_gain_checks``) before its first test,
-  and its 150 tests took 1,311 s together. ``make ci`` now runs the steps
-  side by side, starts the longest tests first (``dv/tests/times.txt``), starts the
-  tests of a Verilator model once that model is built, and keeps the
-  compiled C++ of the models in a compiler cache. A clean run has not
-  been timed since. ``top_adaptive_modes`` alone sets a floor on it, which
-  no order of the other tests can lower.
+* A clean run of ``.ci/run`` (``env -i PATH="$PATH" HOME=<empty folder>
+  CI=true TERM=dumb bash .ci/run`` on a fresh clone) took 34 min 7 s on
+  eight cores, past the ten-minute aim of CI. ``make ci`` runs its steps
+  side by side and starts the longest tests first, and every step but one
+  had finished after about 21 minutes. The four-state run of
+  ``top_adaptive_modes`` took about 32 minutes under that load (about
+  20 minutes on a quieter machine), so it alone sets the floor. Its row
+  has a wall-clock limit of 3,600 s. In Verilator the same test ran about
+  ten times slower, so moving it there does not help.
 * Re-entry from Fallback is weak. After a re-entry the adaptive PLL often
   claims no lock before ``LOCK_TIMEOUT`` and falls back again, about every
   0.5 s, even at 40 dB-Hz (``tracking_lost_stop`` and ``tracking_cn0_dip``

@@ -107,11 +107,11 @@ The test command is `make ci`, which runs lint (Verilator and slang) and
 the elaboration check on both builds, the tests in both simulators and the
 mutants of the units in CI, all side by side and the longest tests first.
 `.ci/run` installs what it needs and calls it. `make lint` and `make elab`
-check both builds. A clean run of `.ci/run` took 16 min 42 s on eight cores
-while these steps still ran one after the other, past the ten-minute aim.
-The long parts are the four-state run of `top_adaptive_modes` and the
-Verilator builds of the top-level and acquisition testbenches, and the run
-has not been timed since (see [doc/known_issues.rst](doc/known_issues.rst)).
+check both builds. A clean run of `.ci/run` on a fresh clone with an empty
+home folder took 34 min 7 s on eight cores, past the ten-minute aim. The
+four-state run of `top_adaptive_modes` (160 epochs of two channels at the
+top level) took about 32 minutes of that and sets the floor; every other
+step had finished after 21 minutes.
 Outside CI, `make test-long` runs `top_acq_if0`, the full 20 ms capture and
 search at the top level (about five minutes), `make mutants-equiv` proves
 the equivalence rows of the mutant table, `make coverage` measures line,
