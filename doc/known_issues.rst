@@ -170,8 +170,8 @@ Weaknesses
 * A clean run of ``.ci/run`` (``env -i PATH="$PATH" HOME=<empty folder>
   CI=true TERM=dumb bash .ci/run`` on a fresh clone) took 34 min 7 s on
   eight cores, past the ten-minute aim of CI. ``make ci`` runs its steps
-  side by side and starts the longest tests first, and every step but one
-  had finished after about 21 minutes. The four-state run of
+  side by side and starts the longest tests first, and all other tests
+  and steps had finished after about 21 minutes. The four-state run of
   ``top_adaptive_modes`` took about 32 minutes under that load (about
   20 minutes on a quieter machine), so it alone sets the floor. Its row
   has a wall-clock limit of 3,600 s. In Verilator the same test ran about

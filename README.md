@@ -110,8 +110,8 @@ mutants of the units in CI, all side by side and the longest tests first.
 check both builds. A clean run of `.ci/run` on a fresh clone with an empty
 home folder took 34 min 7 s on eight cores, past the ten-minute aim. The
 four-state run of `top_adaptive_modes` (160 epochs of two channels at the
-top level) took about 32 minutes of that and sets the floor; every other
-step had finished after 21 minutes.
+top level) took about 32 minutes of that and sets the floor, while the
+other tests and steps had finished after about 21 minutes.
 Outside CI, `make test-long` runs `top_acq_if0`, the full 20 ms capture and
 search at the top level (about five minutes), `make mutants-equiv` proves
 the equivalence rows of the mutant table, `make coverage` measures line,
