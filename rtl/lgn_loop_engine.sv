@@ -237,7 +237,8 @@ module lgn_loop_engine
             loop_mode: side_head.set.mode,
             phase: disc_out.phase,
             freq: disc_out.freq,
-            prompt: side_out.prompt
+            prompt: side_out.prompt,
+            settle: side_head.set.settle
         };
       end
     end

@@ -405,7 +405,7 @@ module lgn_mode
             if (st.cn0_valid && st.cn0 >= cfg_i.reentry_cn0 && mode_time10_q >= cfg_i.pullin_ms)
               next = ChanModeAdaptive;
           end
-          ChanModeIdle, ChanModeLost: next = st.mode;
+          ChanModeIdle, ChanModeLost, ChanModeReentry: next = st.mode;
           default: next = st.mode;
         endcase
       end

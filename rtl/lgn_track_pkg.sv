@@ -32,6 +32,9 @@ package lgn_track_pkg;
     logic [GainExpW-1:0]  expo;
   } gain_t;
 
+  // Settling time of a set's loop in ms, 0 for a set without one (host sets)
+  localparam int unsigned SettleW = 16;
+
   typedef struct packed {
     logic [IntervalW-1:0] t;
     logic [1:0] mode;
@@ -45,6 +48,7 @@ package lgn_track_pkg;
     gain_t hr;
     gain_t dp;
     gain_t di;
+    logic [SettleW-1:0] settle;
   } gain_set_t;
 
   // Per-channel state of the mode machine
@@ -54,7 +58,8 @@ package lgn_track_pkg;
     ChanModePllStart = 3'd2,
     ChanModeAdaptive = 3'd3,
     ChanModeFallback = 3'd4,
-    ChanModeLost = 3'd5
+    ChanModeLost = 3'd5,
+    ChanModeReentry = 3'd6
   } chan_mode_e;
 
   // Pending slot; cmode is the mode-machine state a gain-unit set was made for
@@ -196,13 +201,15 @@ package lgn_track_pkg;
     logic signed [DiscrimOutW-1:0] phase;
     logic signed [DiscrimOutW-1:0] freq;
     cplx_sum_t prompt;
+    logic [SettleW-1:0] settle;
   } interval_obs_t;
 
   // Sync results from the lock unit to the loop engine
   typedef enum logic [1:0] {
     SyncBit = 2'd0,
     SyncSecSlip = 2'd1,
-    SyncSecDeclare = 2'd2
+    SyncSecDeclare = 2'd2,
+    SyncClear = 2'd3
   } sync_kind_e;
 
   typedef struct packed {

@@ -250,6 +250,11 @@ flag and pulses ``limit_o``. The last ``P`` is stored for the next solve.
 The register gains are ``Gc = K1 Ts / Ti``, ``Gf = K2 Ts`` and
 ``Gr = K3 Ts^2`` (those beyond ``n`` zero), and the set's ``bn`` is zero.
 
+**Settling time.** Every set of the unit carries ``settle``, the
+settling time of its loop in ms (``gain_set_t.settle``, 16 bits,
+saturating). The lock unit scales its waits in pull-in, start-up and
+re-entry from it. Host sets carry 0.
+
 **Gain words.** A gain ``G > 0`` is sent as
 ``x = min(63, max(0, ceil(-log2 G) - 1))`` and
 ``m = min(65535, round(G 2^(16 + x)))``, and ``G = 0`` as zero. The DLL

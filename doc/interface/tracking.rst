@@ -362,7 +362,9 @@ An interval observation (``interval_obs_t``) is sent for every interval
 that a running channel closes, whether its loop is enabled or not, when the
 discriminator result arrives. It holds the channel and generation, the
 interval's ``T`` and loop mode, the discriminator phase and frequency
-outputs and the interval's prompt sum ``S.P``. It leaves one cycle after the
+outputs, the interval's prompt sum ``S.P`` and the settling time
+``settle`` of the gain set that ran the interval (in ms, from
+``gain_set_t.settle``, 0 for a host set). It leaves one cycle after the
 discriminator result, 77 cycles after the interval's last dump
 transferred.
 
@@ -386,6 +388,10 @@ channel is in host operation, is dropped.
   valid.
 * ``SyncSecDeclare`` marks the waiting correction of the component valid
   without changing its amount.
+* ``SyncClear`` clears the sync of the component named by ``pilot``: bit
+  sync for a data component, secondary sync for a pilot. A waiting
+  correction of that component is dropped. The loop runs that component at
+  one epoch again from the next interval boundary.
 
 A valid waiting correction goes out with the channel's next update and is
 then cleared. The bank applies it at the update's sample and marks that
@@ -422,7 +428,9 @@ Lock status word
    * - 15:8
      - Active ``T`` in epochs
    * - 18:16
-     - Mode-machine state (``chan_mode_e``), from the lock unit
+     - Mode-machine state (``chan_mode_e``: 0 idle, 1 pull-in, 2 PLL
+       start-up, 3 adaptive, 4 fallback, 5 lost, 6 re-entry), from the
+       lock unit
    * - 19
      - Iteration limit of the last gain-unit result for the channel
    * - 23:20
