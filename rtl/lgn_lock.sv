@@ -200,12 +200,21 @@ module lgn_lock
           state_q[epoch_chan].bit_phase <= epoch_res.bit_phase;
         end
         if (epoch_res.sec_sync) state_q[epoch_chan].sec_sync <= 1'b1;
+        state_q[epoch_chan].noise <= epoch_res.noise;
+
+        // A cleared sync ends the request of the mode machine
+        if (epoch_res.sync_clear) begin
+          state_q[epoch_chan].bit_sync <= 1'b0;
+          state_q[epoch_chan].sec_sync <= 1'b0;
+          state_q[epoch_chan].sync_reset <= 1'b0;
+        end
       end
 
       if (itv_take) begin
         state_q[itv_chan].phase_lock <= itv_res.phase_lock;
         state_q[itv_chan].false_lock <= itv_res.false_lock;
         state_q[itv_chan].mode <= itv_res.mode;
+        if (itv_res.sync_reset) state_q[itv_chan].sync_reset <= 1'b1;
       end
 
       // A start or stop clears the row and wins over results of the same cycle

@@ -662,7 +662,9 @@ module lgn_lock_epoch
         bit_sync: bit_declared13_q,
         bit_phase: bit_phase13_q,
         sec_sync: sec_done_q[13],
-        sec_wrap: sec_wrap_q[13]
+        sec_wrap: sec_wrap_q[13],
+        noise: '0,
+        sync_clear: 1'b0
     };
   end
   /* verilator lint_on UNUSEDSIGNAL */

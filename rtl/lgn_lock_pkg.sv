@@ -54,6 +54,16 @@ package lgn_lock_pkg;
     logic [MsW-1:0] hold_ms;
   } lock_cfg_t;
 
+  // Noise power of one epoch's prompt of the tracked component,
+  // E|n|^2 = mant 2^expo in dump LSB^2, from the C/N0 meter
+  localparam int unsigned NoiseMantW = 16;
+  localparam int unsigned NoiseExpW = 6;
+
+  typedef struct packed {
+    logic [NoiseMantW-1:0] mant;
+    logic [NoiseExpW-1:0] expo;
+  } noise_t;
+
   // Per-channel state kept in flops
   typedef struct packed {
     logic running;
@@ -68,6 +78,8 @@ package lgn_lock_pkg;
     logic [BitPeriodW-1:0] bit_phase;
     logic sec_sync;
     chan_mode_e mode;
+    noise_t noise;
+    logic sync_reset;
   } chan_state_t;
 
   // Result of one epoch observation
@@ -84,6 +96,8 @@ package lgn_lock_pkg;
     logic [BitPeriodW-1:0] bit_phase;
     logic sec_sync;
     logic sec_wrap;
+    noise_t noise;
+    logic sync_clear;
   } epoch_result_t;
 
   // Result of one interval observation
@@ -95,6 +109,7 @@ package lgn_lock_pkg;
     logic slip;
     logic mode_change;
     chan_mode_e mode;
+    logic sync_reset;
   } itv_result_t;
 
   // An item is current while its channel runs in the item's generation

@@ -437,7 +437,8 @@ module lgn_mode
         false_lock: false_new,
         slip: slip,
         mode_change: changed,
-        mode: next
+        mode: next,
+        sync_reset: 1'b0
     };
   end
   /* verilator lint_on UNUSEDSIGNAL */
