@@ -136,8 +136,17 @@ module lgn_dump_arb
     end
   end
 
+  // A view of the FIFO heads with a power-of-two number of entries, zero past
+  // the last bank, so that no bank index reads past the end
+  epoch_dump_t [2**BankIdxW-1:0] head_view;
+
+  always_comb begin
+    head_view = '0;
+    head_view[NumBanks-1:0] = fifo_head;
+  end
+
   always_ff @(posedge clk_i) begin
-    if (load) dump_q <= fifo_head[pick];
+    if (load) dump_q <= head_view[pick];
   end
 
   assign dump_valid_o = valid_q;

@@ -40,12 +40,23 @@ module lgn_ram_sp #(
 
   if (Kind == KindFlops) begin : g_flops
     logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] mem_view[2**AddrW];
     logic [Width-1:0] rdata_q;
+
+    // Reads go through a view of 2^n words, zero past the last one, so that a
+    // depth below a power of two leaves no address undefined in the netlist
+    for (genvar word = 0; word < 2 ** AddrW; word++) begin : g_view
+      if (word < Depth) begin : g_word
+        assign mem_view[word] = mem_q[word];
+      end else begin : g_pad
+        assign mem_view[word] = '0;
+      end
+    end
 
     always_ff @(posedge clk_i) begin
       if (req_i) begin
         if (we_i) mem_q[addr_i] <= wdata_i;
-        else rdata_q <= mem_q[addr_i];
+        else rdata_q <= mem_view[addr_i];
       end
     end
 

@@ -1,7 +1,7 @@
 // RAM wrapper test over flop and macro mappings
 module tb_ram_sp;
 
-  localparam int unsigned NumRams = 7;
+  localparam int unsigned NumRams = 8;
 
   logic clk = 0;
   int unsigned checks[NumRams];
@@ -17,7 +17,7 @@ module tb_ram_sp;
   end
 
   // Mappings: code RAM, snapshot, context columns, record buffer, two
-  // narrow macro shapes and a flop array
+  // narrow macro shapes and two flop arrays, one of them 24 deep
   ram_sp_driver #(
       .Depth(16384),
       .Width(32)
@@ -80,6 +80,15 @@ module tb_ram_sp;
       .checks_o(checks[6]),
       .errors_o(errors[6]),
       .done_o(done[6])
+  );
+  ram_sp_driver #(
+      .Depth(24),
+      .Width(40)
+  ) u_flops_24 (
+      .clk_i(clk),
+      .checks_o(checks[7]),
+      .errors_o(errors[7]),
+      .done_o(done[7])
   );
 
   initial begin
