@@ -1,10 +1,11 @@
 // Channel commands of the loop engine. A command sets the channel's
 // generation table entry in the cycle it arrives, one per cycle. A start
 // also marks the channel in two pending sets, one for the sum row and one for
-// the estimator row, and keeps its start values in a per-channel store, so
+// the estimator row, and keeps its start values in a per-channel RAM, so
 // a later start of the same channel replaces an earlier one and a stop
 // cancels it. Round-robin pickers hand the pending starts to the two
-// pipelines in the cycles those can take them.
+// pipelines in the cycles those can take them. The estimator's head row reads
+// its start values from the RAM in the cycle after its pick.
 `include "lgn_assert.svh"
 
 module lgn_loop_starts
@@ -69,10 +70,9 @@ module lgn_loop_starts
   assign cmd_start = cmd_known && (cmd_i.op == CmdStart);
   assign cmd_chan = cmd_i.chan[AddrW-1:0];
 
-  // Generation table and start store
+  // Generation table
   gen_t [NumChannels-1:0] gen_q;
   logic [NumChannels-1:0] running_q;
-  start_value_t [NumChannels-1:0] value_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -84,18 +84,6 @@ module lgn_loop_starts
     end
   end
 
-  // The store needs no reset: a value is read only after the start that wrote it
-  always_ff @(posedge clk_i) begin
-    if (cmd_start) begin
-      value_q[cmd_chan] <= '{
-          carr_freq: cmd_i.carr_freq,
-          carr_rate: cmd_i.carr_rate,
-          code_freq: cmd_i.code_freq,
-          ref_index: cmd_i.start_index[RefIndexW-1:0] - UpdateDelaySamples
-      };
-    end
-  end
-
   assign gen_o = gen_q;
   assign running_o = running_q;
 
@@ -103,15 +91,12 @@ module lgn_loop_starts
   localparam int unsigned Slots = 2 ** AddrW;
 
   gen_t [Slots-1:0] gen_all;
-  start_value_t [Slots-1:0] value_all;
 
   for (genvar c = 0; c < Slots; c++) begin : g_slot
     if (c < NumChannels) begin : g_channel
-      assign gen_all[c]   = gen_q[c];
-      assign value_all[c] = value_q[c];
+      assign gen_all[c] = gen_q[c];
     end else begin : g_none
-      assign gen_all[c]   = '0;
-      assign value_all[c] = '0;
+      assign gen_all[c] = '0;
     end
   end
 
@@ -155,14 +140,37 @@ module lgn_loop_starts
   assign start_gen_o = gen_all[sum_head_q];
   assign start_pending_o = sum_pending_q;
 
-  // Pending starts of the estimator rows. The head row is read from the store
+  // Pending starts of the estimator rows. The head row is read from the RAM
   // when it is picked, so a command for the head channel drops the head and
-  // the channel is picked again with its new values.
+  // the channel is picked again with its new values. A start's write has the
+  // RAM port first, and the pick waits a cycle for it.
   logic [NumChannels-1:0] init_pending_q;
   logic [Slots-1:0] init_pending_all;
-  logic init_head_valid_q, init_live, init_fire, init_hit, init_take;
+  logic init_head_valid_q, init_loaded_q, init_read_q;
+  logic init_held, init_live, init_fire, init_hit, init_take;
   est_init_t init_head_q;
   pick_t init_pick;
+  start_value_t value_wdata, value_rdata;
+
+  assign value_wdata = '{
+          carr_freq: cmd_i.carr_freq,
+          carr_rate: cmd_i.carr_rate,
+          code_freq: cmd_i.code_freq,
+          ref_index: cmd_i.start_index[RefIndexW-1:0] - UpdateDelaySamples
+      };
+
+  // A value is read only after the start that wrote it, so the RAM needs no reset
+  lgn_ram_sp #(
+      .Depth(NumChannels),
+      .Width($bits(start_value_t))
+  ) u_values (
+      .clk_i  (clk_i),
+      .req_i  (cmd_start || init_take),
+      .we_i   (cmd_start),
+      .addr_i (cmd_start ? cmd_chan : init_pick.index),
+      .wdata_i(value_wdata),
+      .rdata_o(value_rdata)
+  );
 
   for (genvar c = 0; c < Slots; c++) begin : g_init_pending
     if (c < NumChannels) begin : g_channel
@@ -172,35 +180,41 @@ module lgn_loop_starts
     end
   end
   assign init_hit = cmd_known && (cmd_chan == init_head_q.chan[AddrW-1:0]);
-  assign init_live = init_head_valid_q && init_pending_all[init_head_q.chan[AddrW-1:0]];
+  assign init_held = init_head_valid_q && init_pending_all[init_head_q.chan[AddrW-1:0]];
+  assign init_live = init_held && init_loaded_q;
   assign init_fire = init_live && init_ready_i;
   assign init_pick = rr_pick(init_pending_q, init_head_q.chan[AddrW-1:0]);
-  assign init_take = init_pick.found && !init_fire && !init_hit &&
-      !(cmd_known && cmd_chan == init_pick.index);
+  assign init_take = init_pick.found && !init_fire && !init_hit && !cmd_start &&
+      !(cmd_known && cmd_chan == init_pick.index) && (init_fire || !init_held || init_hit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_pending_q <= '0;
       init_head_valid_q <= 1'b0;
+      init_loaded_q <= 1'b0;
+      init_read_q <= 1'b0;
       init_head_q <= '0;
     end else begin
       if (init_fire) init_pending_q[init_head_q.chan[AddrW-1:0]] <= 1'b0;
       if (cmd_known) init_pending_q[cmd_chan] <= cmd_start;
 
-      if (init_fire || !init_live || init_hit) begin
+      // The values arrive in the cycle after the pick
+      init_read_q <= init_take;
+      if (init_read_q) begin
+        init_loaded_q <= 1'b1;
+        init_head_q.row.freq <= FreqStateW'(value_rdata.carr_freq) <<< 16;
+        init_head_q.row.rate <= RateStateW'(value_rdata.carr_rate) <<< 16;
+        init_head_q.row.rate_word <= value_rdata.carr_rate;
+        init_head_q.row.code <= $signed({16'd0, value_rdata.code_freq}) <<< 16;
+        init_head_q.row.ref_index <= value_rdata.ref_index;
+      end
+
+      if (init_fire || !init_held || init_hit) begin
         init_head_valid_q <= init_take;
         if (init_take) begin
+          init_loaded_q <= 1'b0;
           init_head_q.chan <= chan_t'(init_pick.index);
-          init_head_q.row <= '{
-              gen: gen_all[init_pick.index],
-              freq: FreqStateW'(value_all[init_pick.index].carr_freq) <<< 16,
-              rate: RateStateW'(value_all[init_pick.index].carr_rate) <<< 16,
-              prop: '0,
-              rate_word: value_all[init_pick.index].carr_rate,
-              code: $signed({16'd0, value_all[init_pick.index].code_freq}) <<< 16,
-              ref_index: value_all[init_pick.index].ref_index,
-              default: '0
-          };
+          init_head_q.row <= '{gen: gen_all[init_pick.index], default: '0};
         end
       end
     end
@@ -237,6 +251,8 @@ module lgn_loop_starts
       a_init_current,
       init_valid_o |-> running_q[init_head_q.chan[AddrW-1:0]] && init_head_q.row.gen == gen_q[init_head_q.chan[AddrW-1:0]])
   `LGN_ASSERT(a_pending_running, ((sum_pending_q | init_pending_q) & ~running_q) == '0)
+  `LGN_ASSERT(a_init_loaded, init_read_q |-> init_head_valid_q)
   `LGN_COVER(c_all_pending, &sum_pending_q)
+  `LGN_COVER(c_pick_waits, init_pick.found && cmd_start && !init_held)
 
 endmodule

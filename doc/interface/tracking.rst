@@ -163,7 +163,11 @@ A ``CmdStop`` sets the channel's generation to ``cmd_i.gen``, marks it not
 running and cancels a pending start. ``CmdSecCorrect``, ``CmdAid`` and
 ``CmdCapture`` are ignored by tracking, and by the lock and gain units. A pending start enters the loop engine within ``4 N + 8``
 cycles of the last command of its channel, where ``N`` is the channel count
-(264 cycles for 64 channels), and an assertion holds it to that.
+(264 cycles for 64 channels), and an assertion holds it to that. The start
+values wait in a RAM, so the estimator row of a start is offered one cycle
+after its channel is picked, and a pick waits one cycle when a start command
+arrives in the same cycle. This adds up to two cycles before the estimator
+row is written, and does not change the bound above.
 
 Work in flight for an old generation (sums, pending writes, updates) is
 dropped by the generation check. The check in tracking is made a few cycles

@@ -385,9 +385,13 @@ each RAM fall on different cycles of the grid, so a single port serves both.
 A start enters the sum part as an item of its own and writes the initial sum
 row, and its estimator row is written in a free cycle of that RAM. Starts
 wait for both in two sets of per-channel pending bits, with their start
-values in a per-channel store of flops, and a round-robin picker serves each
-set. A command therefore never waits, and a restart of a channel that is
-still pending simply replaces the values. A
+values in a RAM of one word per channel (``lgn_ram_sp``, one
+``fakeram7_64x256`` macro in the full build and flops in the compact build),
+and a round-robin picker serves each set. A command therefore never waits,
+and a restart of a channel that is still pending simply replaces the values.
+A start writes its values when it arrives. The estimator's picker reads the
+word of the channel it picks and presents the row a cycle later, and a pick
+waits a cycle when a start holds the RAM port. A
 channel's next dump is held at the input for 12 cycles after the previous
 one, which covers the read-to-write window of both RAMs, so no forwarding
 path is needed. The generation of each row is also kept in flops, where the
