@@ -22,14 +22,17 @@ module lgn_acq_lanes
     input  logic        [    NcW-1:0] ring_tail_i
 );
 
-  // Broadcast tree
-  lane_ctl_t [NumBranches-1:0] branch_q;
-  lane_ctl_t [  NumGroups-1:0] group_q;
+  // Broadcast tree. Its registers are equal copies, which synthesis would
+  // join into one, so the block is kept. The arrays are unpacked, so that the
+  // netlist names every copy by its index.
+  lane_ctl_t branch_q[NumBranches];
+  lane_ctl_t group_q[NumGroups];
 
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      branch_q <= '0;
-      group_q  <= '0;
+      for (int unsigned k = 0; k < NumBranches; k++) branch_q[k] <= '0;
+      for (int unsigned g = 0; g < NumGroups; g++) group_q[g] <= '0;
     end else begin
       for (int unsigned k = 0; k < NumBranches; k++) branch_q[k] <= root_i;
       for (int unsigned g = 0; g < NumGroups; g++) group_q[g] <= branch_q[g/TreeFanout];

@@ -112,16 +112,17 @@ module lgn_core
   nco_update_t update;
   logic [MaxBands-1:0][CarrFreqW-1:0] band_if;
 
-  // Per-bank copies
-  sample_bus_t [NumBanks-1:0] bank_bus_q;
-  logic [NumBanks-1:0][SlotW-1:0] bank_slot_q;
+  // Per-bank copies. The wide ones are unpacked, so that the netlist names
+  // every copy by its bank.
+  sample_bus_t bank_bus_q[NumBanks];
+  logic [SlotW-1:0] bank_slot_q[NumBanks];
   logic [NumBanks-1:0] bank_slot_valid_q;
   logic [NumBanks-1:0] bank_latch_q;
-  cfg_req_t [NumBanks-1:0] bank_cfg_req_q;
+  cfg_req_t bank_cfg_req_q[NumBanks];
   logic [NumBanks-1:0] bank_cmd_valid_q;
-  chan_cmd_t [NumBanks-1:0] bank_cmd_q;
+  chan_cmd_t bank_cmd_q[NumBanks];
   logic [NumBanks-1:0] bank_update_valid_q;
-  nco_update_t [NumBanks-1:0] bank_update_q;
+  nco_update_t bank_update_q[NumBanks];
 
   // Bank outputs
   meas_shadow_t [PadChannels-1:0] shadow_pad;
@@ -278,18 +279,22 @@ module lgn_core
       .timing_error_o(timing_error)
   );
 
-  // Bank fan-out registers
+  // Bank fan-out registers. The copies are equal, and synthesis would join
+  // them into one register that drives every bank, so the block is kept.
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      bank_bus_q <= '0;
-      bank_slot_q <= '0;
+      for (int unsigned k = 0; k < NumBanks; k++) begin
+        bank_bus_q[k] <= '0;
+        bank_slot_q[k] <= '0;
+        bank_cfg_req_q[k] <= '0;
+        bank_cmd_q[k] <= '0;
+        bank_update_q[k] <= '0;
+      end
       bank_slot_valid_q <= '0;
       bank_latch_q <= '0;
-      bank_cfg_req_q <= '0;
       bank_cmd_valid_q <= '0;
-      bank_cmd_q <= '0;
       bank_update_valid_q <= '0;
-      bank_update_q <= '0;
     end else begin
       for (int unsigned k = 0; k < NumBanks; k++) begin
         bank_bus_q[k] <= sample_bus;

@@ -86,8 +86,10 @@ cycles from the issue of a sample in the sequencer (cycle ``u``):
 Every lane control (valid, last, dump shift, ring shift, save and
 restore) travels with the sample through the same registers, so every load
 of the 512-lane broadcast sits behind its own register and no lane ever
-sees a control out of step with its data. A group register drives eight
-lanes. The data fan-out of a group register is eight adders per bit, and
+sees a control out of step with its data. The branch and group registers
+are equal copies, which synthesis would join, so their block carries the
+``keep`` attribute and ``make synth`` checks that all 72 remain. A group
+register drives eight lanes. The data fan-out of a group register is eight adders per bit, and
 each control bit drives the enables of eight lanes' registers, which
 synthesis buffers within the cycle.
 

@@ -262,7 +262,10 @@ and every unit runs on the synchronized reset.
 Each bank has its own register stage for the sample bus, the slot count,
 the measurement latch, and the command and update broadcasts. These copies
 keep the wide nets to the eight banks short, and synthesis must keep them as
-separate registers. The banks therefore see all of them one cycle later than
+separate registers. Being equal, they would otherwise be joined into one, so
+the block that writes them carries the ``keep`` attribute, and ``make synth``
+counts the copies of each register in the netlist and fails when one is
+missing. The banks therefore see all of them one cycle later than
 tracking and the measurement unit. The relative timing of the sample bus,
 the slot count and the measurement latch is unchanged, and a command or an
 update reaches every bank in the same cycle.
