@@ -1,0 +1,35 @@
+# Layout of one unit of the core on ASAP7, from its synthesized netlist
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME = lourdes
+export DESIGN_NAME ?= lgn_corr_bank
+export FLOW_VARIANT ?= $(DESIGN_NAME)
+
+LAYOUT_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+export SDC_FILE = $(abspath $(LAYOUT_DIR)constraints.sdc)
+
+# Both corners in every timing step, with the slow one driving repairs
+export CORNER = WC
+export CORNERS = WC BC
+
+# RAM macros behind lgn_ram_macro
+RAM_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256
+export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 55
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON ?= 0.10
+
+# The reset port has no buffers until the resizer runs after placement, so
+# it is timed from the clock tree on.
+export PRE_CTS_TCL = $(abspath $(LAYOUT_DIR)time_resets.tcl)
+
+# Setup and hold per corner, for check_layout.py
+export POST_FINAL_REPORT_TCL = $(abspath $(LAYOUT_DIR)corner_report.tcl)
