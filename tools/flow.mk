@@ -22,7 +22,15 @@ ELAB = $(call elab_build,$(FULL_TOP),$(FULL_F)) && $(call elab_build,$(COMPACT_T
 
 SYNTH = tools/synth.sh $(BUILD)/synth-$(SYNTH_TOP) $(SYNTH_TOP) $(SYNTH_F)
 # Unit netlists against the RTL, outside CI
-EQCHECK = tools/eqcheck.sh $(BUILD)/eqcheck
+EQUIV = tools/eqcheck.sh $(BUILD)/equiv
+
+# Layout with laypnr under the OpenROAD flow, one unit or all, outside CI
+PNR_UNITS = $(or $(UNIT),$(shell awk '!/^\#/ && NF { print $$1 }' syn/units.txt))
+PNR = status=0; for unit in $(PNR_UNITS); do tools/pnr.sh $(BUILD)/pnr $$unit || status=1; done; exit $$status
+EQUIV_ROUTED = tools/eqcheck.sh --routed $(BUILD)/pnr $(BUILD)/equiv-routed $(UNIT)
+
+# The compact build's netlist in the simulator, outside CI
+GATES = tools/gates.sh $(BUILD)/gates
 
 MUTANTS = tools/run_mutants.sh $(BUILD)/mutants $(JOBS)
 # The equivalence proofs of the eqy rows take up to half an hour, outside CI

@@ -40,7 +40,7 @@ set include_args {}
 foreach dir $includes { lappend include_args -include $dir }
 set_design_rules -same_polarity -no_loops
 set_reset_inputs rst_ni
-set_thread_count 8
+set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 8}]
 read_rtl -top $top {*}$include_args {*}$parameter_args -ignore_assertions {*}$sources
 set_keep_hierarchy -min_size 2000
 link_design $top
