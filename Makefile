@@ -26,7 +26,7 @@ endif
 
 include tools/flow.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator test-long test-times elab formal mutants mutants-equiv coverage synth eqcheck clean
+.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator test-long test-times elab formal mutants mutants-equiv coverage synth equiv equiv-routed pnr gates clean
 
 all: lint test elab
 
@@ -93,8 +93,20 @@ synth:
 	$(SYNTH)
 
 # Not part of ci: proves unit netlists equivalent to the RTL
-eqcheck:
-	$(EQCHECK)
+equiv:
+	$(EQUIV)
+
+# Not part of ci: lays out one unit (UNIT=bank) or every unit of syn/units.txt
+pnr:
+	$(PNR)
+
+# Not part of ci: proves the routed netlists of make pnr equivalent to the RTL
+equiv-routed:
+	$(EQUIV_ROUTED)
+
+# Not part of ci: the compact build's netlist in a top-level test and out of reset from X
+gates:
+	$(GATES)
 
 clean:
 	rm -rf $(BUILD)
