@@ -25,7 +25,7 @@ if [ "${REUSE_NETLIST:-0}" = 1 ] && [ -s "$dir/synth/$top.v" ]; then
   mv "$dir/times.new" "$dir/times.txt"
 else
   rm -rf "$dir/synth"
-  SYNTH_THREADS=${NUM_CORES:-4} TMPDIR=/tmp gatesyn tools/synth.tcl "$top" "$dir/sources.f" \
+  SYNTH_THREADS=${SYNTH_THREADS:-${NUM_CORES:-4}} TMPDIR=/tmp gatesyn tools/synth.tcl "$top" "$dir/sources.f" \
     syn/constraints.sdc "$dir/synth" "$dir/synth/stages" "${parameters[@]}" > "$dir/synth.log" 2>&1
   rc=$?
   if [ $rc -ne 0 ] || [ ! -s "$dir/synth/$top.v" ]; then
@@ -35,8 +35,7 @@ else
 fi
 
 # The flow takes the netlist as its synthesis result. make's -o keeps it from
-# running synthesis again at every call. The hook gives the virtual clock of
-# the port delays the clock tree's latency at the registers.
+# running synthesis again at every call.
 results=$dir/flow/results/asap7/lourdes/$unit
 mkdir -p "$results"
 cp "$dir/synth/$top.v" "$results/1_2_yosys.v"
@@ -45,7 +44,7 @@ start=$SECONDS
 TMPDIR=/tmp make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/syn/config.mk" \
   WORK_HOME="$dir/flow" FLOW_VARIANT="$unit" DESIGN_NAME="$top" \
   OPENROAD_EXE="$(command -v laypnr)" SYNTH_NETLIST_FILES="$results/1_2_yosys.v" \
-  NUM_CORES="${NUM_CORES:-4}" POST_SYNTH_TCL="$here/tools/pnr_align_clocks.tcl" \
+  NUM_CORES="${NUM_CORES:-4}" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish > "$dir/flow.log" 2>&1
 rc=$?
 echo "layout $((SECONDS - start)) s" >> "$dir/times.txt"
