@@ -40,7 +40,8 @@ set include_args {}
 foreach dir $includes { lappend include_args -include $dir }
 set_design_rules -same_polarity -no_loops
 set_reset_inputs rst_ni
-set_thread_count 8
+# SYNTH_THREADS limits the threads on a shared machine (4 by default)
+if {[info exists ::env(SYNTH_THREADS)]} { set_thread_count $::env(SYNTH_THREADS) } else { set_thread_count 4 }
 read_rtl -top $top {*}$include_args {*}$parameter_args -ignore_assertions {*}$sources
 set_keep_hierarchy -min_size 2000
 link_design $top
