@@ -110,8 +110,12 @@ module lgn_notch
   logic [TonePowerW-1:0] tone_square_q;
 
   // Shared multipliers
-  operand_t mul_a[4], mul_b[4];
+  operand_t mul_a_d[4], mul_b_d[4], mul_a_q[4], mul_b_q[4];
   product_t prod_q[4];
+  notch_tone_t tone_d;
+  notch_sample_t y_d;
+  zero_t cand_re_d, cand_im_d;
+  logic step0_next;
 
   function automatic operand_t pick(logic select, operand_t value);
     operand_t result;
@@ -120,35 +124,42 @@ module lgn_notch
     return result;
   endfunction
 
-  // The steps that use the multipliers are one-hot, so the operands are an AND-OR
-  // of the step flags rather than a priority chain
+  // The operands are registered, so each step's operands are picked in the cycle
+  // before it from the next-state values. Step 0 cannot be foreseen, because a
+  // start may come in any later cycle, so its operands are loaded in every cycle
+  // that loads nothing else. The steps that load are one-hot, so the selection is
+  // an AND-OR of the step flags rather than a priority chain.
+  assign step0_next = !(start_i || step_q[2] || step_q[3] || step_q[5]);
+
   always_comb begin
     operand_t a_step0[4], b_step0[4], a_step3[4], b_step3[4];
     a_step0 = '{
-        operand_t'(zero_re_q),
-        operand_t'(zero_im_q),
-        operand_t'(zero_re_q),
-        operand_t'(zero_im_q)
+        operand_t'(zero_re_d),
+        operand_t'(zero_im_d),
+        operand_t'(zero_re_d),
+        operand_t'(zero_im_d)
     };
-    b_step0 = '{operand_t'(ar_re_q), operand_t'(ar_im_q), operand_t'(ar_im_q), operand_t'(ar_re_q)};
-    a_step3 = '{operand_t'(y_q.re), operand_t'(y_q.im), operand_t'(y_q.im), operand_t'(y_q.re)};
-    b_step3 = '{operand_t'(ar_re_q), operand_t'(ar_im_q), operand_t'(ar_re_q), operand_t'(ar_im_q)};
+    b_step0 = '{operand_t'(ar_re_d), operand_t'(ar_im_d), operand_t'(ar_im_d), operand_t'(ar_re_d)};
+    a_step3 = '{operand_t'(y_d.re), operand_t'(y_d.im), operand_t'(y_d.im), operand_t'(y_d.re)};
+    b_step3 = '{operand_t'(ar_re_d), operand_t'(ar_im_d), operand_t'(ar_re_d), operand_t'(ar_im_d)};
     for (int unsigned k = 0; k < 4; k++) begin
-      mul_a[k] = pick(start_i, a_step0[k]) | pick(step_q[3], a_step3[k]);
-      mul_b[k] = pick(start_i, b_step0[k]) | pick(step_q[3], b_step3[k]);
+      mul_a_d[k] = pick(step0_next, a_step0[k]) | pick(step_q[2], a_step3[k]);
+      mul_b_d[k] = pick(step0_next, b_step0[k]) | pick(step_q[2], b_step3[k]);
     end
-    mul_a[0] = mul_a[0] | pick(step_q[1], operand_t'(ar_re_q)) |
-        pick(step_q[4], operand_t'(tone_q.re)) | pick(step_q[6], operand_t'(cand_re_q));
-    mul_b[0] = mul_b[0] | pick(step_q[1], operand_t'(ar_re_q)) |
-        pick(step_q[4], operand_t'(tone_q.re)) | pick(step_q[6], operand_t'(cand_re_q));
-    mul_a[1] = mul_a[1] | pick(step_q[1], operand_t'(ar_im_q)) |
-        pick(step_q[4], operand_t'(tone_q.im)) | pick(step_q[6], operand_t'(cand_im_q));
-    mul_b[1] = mul_b[1] | pick(step_q[1], operand_t'(ar_im_q)) |
-        pick(step_q[4], operand_t'(tone_q.im)) | pick(step_q[6], operand_t'(cand_im_q));
+    mul_a_d[0] = mul_a_d[0] | pick(start_i, operand_t'(ar_re_d)) |
+        pick(step_q[3], operand_t'(tone_d.re)) | pick(step_q[5], operand_t'(cand_re_d));
+    mul_b_d[0] = mul_b_d[0] | pick(start_i, operand_t'(ar_re_d)) |
+        pick(step_q[3], operand_t'(tone_d.re)) | pick(step_q[5], operand_t'(cand_re_d));
+    mul_a_d[1] = mul_a_d[1] | pick(start_i, operand_t'(ar_im_d)) |
+        pick(step_q[3], operand_t'(tone_d.im)) | pick(step_q[5], operand_t'(cand_im_d));
+    mul_b_d[1] = mul_b_d[1] | pick(start_i, operand_t'(ar_im_d)) |
+        pick(step_q[3], operand_t'(tone_d.im)) | pick(step_q[5], operand_t'(cand_im_d));
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned k = 0; k < 4; k++) prod_q[k] <= mul_a[k] * mul_b[k];
+    mul_a_q <= mul_a_d;
+    mul_b_q <= mul_b_d;
+    for (int unsigned k = 0; k < 4; k++) prod_q[k] <= mul_a_q[k] * mul_b_q[k];
   end
 
   // Step 1: p = z s
@@ -178,22 +189,25 @@ module lgn_notch
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tone_q <= '0;
-    end else if (!cfg_i.enable) begin
-      tone_q <= '0;
-    end else if (step_q[2]) begin
-      tone_q <= tone;
-    end
+  always_comb begin
+    tone_d = tone_q;
+    if (!cfg_i.enable) tone_d = '0;
+    else if (step_q[2]) tone_d = tone;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tone_q <= '0;
+    else tone_q <= tone_d;
+  end
+
+  assign y_d.re = sat_sample((ToneW + 1)'(x_i.re) - (ToneW + 1)'(tone.re));
+  assign y_d.im = sat_sample((ToneW + 1)'(x_i.im) - (ToneW + 1)'(tone.im));
 
   always_ff @(posedge clk_i) begin
     if (step_q[2]) begin
       a_re_q <= sat_ar((ArProdW + 2)'(x_i.re) + (ArProdW + 2)'(p_re_q) - (ArProdW + 2)'(tone.re));
       a_im_q <= sat_ar((ArProdW + 2)'(x_i.im) + (ArProdW + 2)'(p_im_q) - (ArProdW + 2)'(tone.im));
-      y_q.re <= sat_sample((ToneW + 1)'(x_i.re) - (ToneW + 1)'(tone.re));
-      y_q.im <= sat_sample((ToneW + 1)'(x_i.im) - (ToneW + 1)'(tone.im));
+      y_q <= y_d;
       ar_square_q <= ArPowerW'($unsigned(prod_q[0])) + ArPowerW'($unsigned(prod_q[1]));
     end
   end
@@ -214,10 +228,13 @@ module lgn_notch
   end
 
   // Step 5: candidate zero and tone power sample
+  assign cand_re_d = sat_zero((DeltaW + 1)'(zero_re_q) + (DeltaW + 1)'(delta_re_q));
+  assign cand_im_d = sat_zero((DeltaW + 1)'(zero_im_q) + (DeltaW + 1)'(delta_im_q));
+
   always_ff @(posedge clk_i) begin
     if (step_q[5]) begin
-      cand_re_q <= sat_zero((DeltaW + 1)'(zero_re_q) + (DeltaW + 1)'(delta_re_q));
-      cand_im_q <= sat_zero((DeltaW + 1)'(zero_im_q) + (DeltaW + 1)'(delta_im_q));
+      cand_re_q <= cand_re_d;
+      cand_im_q <= cand_im_d;
       tone_square_q <= TonePowerW'($unsigned(prod_q[0])) + TonePowerW'($unsigned(prod_q[1]));
     end
   end

@@ -65,12 +65,24 @@ component, because a zero of magnitude up to the square root of two would
 move the pole outside the unit circle. Refusing a step that would leave the
 unit circle keeps the AR part stable without a divider.
 
+The multiplier operands are registered, because a 24 x 24 multiply takes
+most of the period and leaves no room for the operand selection in front of
+it. Each step's operands are therefore picked in the cycle before the step,
+from the next-state values of the registers they come from (``zero_re_d``
+rather than ``zero_re_q``, and so on), so the products land in the same
+cycles as before and the filter's arithmetic is unchanged to the bit. Step 0
+is the exception, because a start can arrive in any cycle once the previous
+sample's steps are done. Every cycle that loads no other step's operands
+loads those of step 0 (``z`` and ``s``). These are steps 1, 4, 6 and 7 and
+every idle cycle, and a start is at least eight cycles after the one before,
+so the operands are in place whenever it comes. The selection is an
+AND-OR of the one-hot step flags.
+
 The spacing check for a sample is made a cycle ahead, from the valid flag of
-the blanking step, so that step 0 starts from a flop. The operands of the
-multipliers are an AND-OR of the one-hot step flags. Both keep the operand
-selection short, because a 24 x 24 multiply takes most of the period. In a
-synthesis of the whole full build an earlier version, whose step 0 came
-from a comparison of the gap count, missed 384 MHz by 96.5 ps on that path.
+the blanking step, so that the start flag comes from a flop. In a synthesis
+of the whole full build an earlier version, whose step 0 came from a
+comparison of the gap count, missed 384 MHz by 96.5 ps on that path, and the
+version with the selection in front of the multipliers missed by 23.7 ps.
 
 Synthesis of one pair on its own (``make synth TOP=notch``) gives 18,111
 cells, 1,715 of them registers, and meets 384 MHz at the ASAP7 slow corner
