@@ -1,7 +1,8 @@
 // Per-channel registers and channel commands. A channel's configuration lives in the bank
 // that runs it, and we reach it one word at a time over the configuration port. Start
-// parameters, correction amounts and the few configuration fields that a start sends to
-// tracking stay here in flops. An access registers the channel's record and live status,
+// parameters, correction amounts and handover settings stay here in a RAM, and the few
+// fields that the handover and aiding paths read at any time in flops. An access reads the
+// RAM word as it is accepted and then registers the channel's record and live status,
 // waits for the bank's answer when it reads a configuration word, then checks the access,
 // writes the record or the word back and issues any command, so commands leave in the
 // order their writes complete. We count generations here and treat a channel as idle only
@@ -93,8 +94,10 @@ module lgn_chan_ctrl
 
   localparam int unsigned ViewDepth = 2 ** IndexW;
 
-  chan_regs_t regs_q[NumChannels];
-  chan_regs_t regs_view[ViewDepth];
+  chan_held_t held_q[NumChannels];
+  chan_held_t held_view[ViewDepth];
+  logic [NumChannels-1:0] stored_q;
+  logic [ViewDepth-1:0] stored_view;
   chan_status_t [ViewDepth-1:0] status_view;
   logic [ViewDepth-1:0] refused_view;
 
@@ -226,11 +229,13 @@ module lgn_chan_ctrl
   // last channel, so that no channel index reads past the end of an array
   for (genvar c = 0; c < ViewDepth; c++) begin : g_view
     if (c < NumChannels) begin : g_chan
-      assign regs_view[c] = regs_q[c];
+      assign held_view[c] = held_q[c];
+      assign stored_view[c] = stored_q[c];
       assign status_view[c] = status_i[c];
       assign refused_view[c] = refused_q[c];
     end else begin : g_pad
-      assign regs_view[c] = '0;
+      assign held_view[c] = '0;
+      assign stored_view[c] = 1'b0;
       assign status_view[c] = '0;
       assign refused_view[c] = 1'b0;
     end
@@ -309,6 +314,36 @@ module lgn_chan_ctrl
 
   assign cfg_req_o = cfg_req_q;
 
+  // Stored fields. The word is read as an access is accepted and arrives in the select
+  // stage, and the execute stage writes the record back, so the two never meet on the
+  // one port. A word not written since reset reads as zero, as the flops did.
+  logic ram_req, ram_write;
+  logic [IndexW-1:0] ram_addr;
+  chan_stored_t ram_wdata, ram_rdata, stored_word;
+
+  assign ram_write = write_back;
+  assign ram_req = (accept && accept_ok) || ram_write;
+  assign ram_addr = ram_write ? chan_index : reg_req_i.addr[8+:IndexW];
+  assign ram_wdata = '{
+          start: rec_new.start,
+          handover: rec_new.handover,
+          sec_data: rec_new.sec_data,
+          sec_pilot: rec_new.sec_pilot
+      };
+  assign stored_word = stored_view[chan_index] ? ram_rdata : '0;
+
+  lgn_ram_sp #(
+      .Depth(NumChannels),
+      .Width($bits(chan_stored_t))
+  ) u_stored (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_write),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
   // Select the channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -319,7 +354,16 @@ module lgn_chan_ctrl
       live_aid_on_q <= 1'b0;
       live_q <= '0;
     end else if (select_q) begin
-      sel_q <= regs_view[chan_index];
+      sel_q <= '{
+          track: held_view[chan_index].track,
+          cfg_written: held_view[chan_index].cfg_written,
+          code_len_written: held_view[chan_index].code_len_written,
+          start: stored_word.start,
+          handover: stored_word.handover,
+          sec_data: stored_word.sec_data,
+          sec_pilot: stored_word.sec_pilot,
+          gen: held_view[chan_index].gen
+      };
       live_state_q <= status_view[chan_index].state;
       live_gen_q <= status_view[chan_index].gen;
       live_start_late_q <= status_view[chan_index].start_late;
@@ -573,14 +617,23 @@ module lgn_chan_ctrl
   // Register record write-back, and the generation of a handover's start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned c = 0; c < NumChannels; c++) regs_q[c] <= '0;
+      for (int unsigned c = 0; c < NumChannels; c++) held_q[c] <= '0;
+      stored_q <= '0;
     end else if (write_back) begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
-        if (chan_q == ChanW'(c)) regs_q[c] <= rec_new;
+        if (chan_q == ChanW'(c)) begin
+          held_q[c] <= '{
+              track: rec_new.track,
+              cfg_written: rec_new.cfg_written,
+              code_len_written: rec_new.code_len_written,
+              gen: rec_new.gen
+          };
+          stored_q[c] <= 1'b1;
+        end
       end
     end else if (handover_gnt && handover_cmd.op == CmdStart) begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
-        if (handover_cmd.chan == ChanW'(c)) regs_q[c].gen <= handover_cmd.gen;
+        if (handover_cmd.chan == ChanW'(c)) held_q[c].gen <= handover_cmd.gen;
       end
     end
   end
@@ -603,7 +656,7 @@ module lgn_chan_ctrl
   assign source_index = source[IndexW-1:0];
   assign source_running = (32'(source) < NumChannels) &&
       (status_view[source_index].state == ChanRunning) &&
-      (status_view[source_index].gen == regs_view[source_index].gen);
+      (status_view[source_index].gen == held_view[source_index].gen);
   assign handover_gnt = handover_req && !busy_q;
 
   lgn_handover #(
@@ -619,8 +672,8 @@ module lgn_chan_ctrl
       .refused_o       (handover_refused),
       .source_o        (source),
       .source_running_i(source_running),
-      .source_band_i   (regs_view[source_index].track.band),
-      .source_gen_i    (regs_view[source_index].gen),
+      .source_band_i   (held_view[source_index].track.band),
+      .source_gen_i    (held_view[source_index].gen),
       .host_cmd_i      (issue_now && (cmd_start || cmd_stop)),
       .host_chan_i     (chan_q),
       .band_if_i       (band_if_i),
@@ -639,7 +692,7 @@ module lgn_chan_ctrl
   assign aid_index = aid_chan[IndexW-1:0];
   assign aid_running = (32'(aid_chan) < NumChannels) &&
       (status_view[aid_index].state == ChanRunning) &&
-      (status_view[aid_index].gen == regs_view[aid_index].gen);
+      (status_view[aid_index].gen == held_view[aid_index].gen);
 
   lgn_aid_cmd u_aid_cmd (
       .clk_i           (clk_i),
@@ -650,8 +703,8 @@ module lgn_chan_ctrl
       .free_i          (!busy_q && !handover_req),
       .chan_o          (aid_chan),
       .running_i       (aid_running),
-      .band_i          (regs_view[aid_index].track.band),
-      .gen_i           (regs_view[aid_index].gen),
+      .band_i          (held_view[aid_index].track.band),
+      .gen_i           (held_view[aid_index].gen),
       .take_o          (aid_take),
       .cmd_o           (aid_cmd),
       .accept_o        (aid_accept_o),
@@ -700,6 +753,7 @@ module lgn_chan_ctrl
   `LGN_ASSERT(a_cmd_chan, cmd_valid_o |-> (32'(cmd_o.chan) < NumChannels))
   `LGN_ASSERT_NEVER(a_cmd_collision, (issue_now || follow_q) && (handover_gnt || aid_take))
   `LGN_ASSERT_NEVER(a_handover_aid, handover_gnt && aid_take)
+  `LGN_ASSERT_NEVER(a_ram_one_access, accept && write_back)
   `LGN_ASSERT(a_jerk_with_aid, aid_jerk_valid_o |-> cmd_valid_o && cmd_o.op == CmdAid)
 
 endmodule

@@ -65,6 +65,24 @@ package lgn_host_pkg;
     logic [31:0] offset;
   } handover_regs_t;
 
+  // Fields of a channel's record that the handover and aiding paths read at any time.
+  // Channel control keeps them in flops.
+  typedef struct packed {
+    track_start_t track;
+    logic cfg_written;
+    logic code_len_written;
+    gen_t gen;
+  } chan_held_t;
+
+  // Fields of a channel's record that only a register access reads. Channel control
+  // keeps them in RAM.
+  typedef struct packed {
+    chan_start_t start;
+    handover_regs_t handover;
+    logic [SecIndexW-1:0] sec_data;
+    logic [SecIndexW-1:0] sec_pilot;
+  } chan_stored_t;
+
   // Register record of one channel kept by channel control. Its configuration lives in
   // the bank that runs it. Channel control keeps only what a start sends to tracking and
   // whether CFG and CODE_LEN have been written, which a start needs.

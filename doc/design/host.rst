@@ -141,18 +141,30 @@ broadcast, and ORs the answers, because only the bank of the channel answers
 and the others give zero. A bank answers a read in the cycle after it sees
 it, and applies a write on the same edge.
 
-Channel control keeps the rest of the channel registers in flops: the start
-parameters, the correction amounts and the generation. It also keeps, per
-channel, the three configuration fields that a start sends to tracking in
-``chan_cmd_t.track`` (band and both secondary lengths) and one flag each for
-``CFG`` and ``CODE_LEN``, which tell whether the register has been written
-since reset. It updates them from the configuration writes it accepts, and
-refused writes change nothing, so a set flag means that the register holds
-a value in its range. That is 26 bits per channel.
+Channel control keeps the rest of the channel registers itself. The start
+parameters, the correction amounts and the handover settings
+(``chan_stored_t``, 436 bits per channel) are only ever read by a register
+access, so they sit in a RAM of one word per channel behind ``lgn_ram_sp``,
+which builds two ``fakeram7_64x256`` macros in the full build and two in the
+compact build. The generation, the three configuration fields that a start
+sends to tracking in ``chan_cmd_t.track`` (band and both secondary lengths)
+and one flag each for ``CFG`` and ``CODE_LEN`` (``chan_held_t``) stay in
+flops, because the handover and aiding paths read the band and generation of
+any channel at any time. The flags tell whether the register has been
+written since reset. Channel control updates them from the configuration
+writes it accepts, and refused writes change nothing, so a set flag means
+that the register holds a value in its range.
+
+The RAM has no reset. A flop per channel records that its word has been
+written since reset, and a word without it reads as zero, so every register
+keeps its reset value of zero. The word is read in the cycle that accepts
+the access and arrives in the next, and it is written back in the execute
+cycle. The next access is accepted only after the answer, so the port never
+sees a read and a write in one cycle, and the RAM adds no cycle to an access.
 
 An access to a register that channel control holds takes three cycles. In
-the first, the channel's register record and its live status from the bank
-are registered. In the second, the access is checked and applied: the record
+the first, the channel's register record (the RAM word and the flops) and
+its live status from the bank are registered. In the second, the access is checked and applied: the record
 is written back whole, and a ``COMMAND`` write issues its command. The
 answer follows in the third cycle. An access to a configuration word also
 reads that word from the bank in its first cycle and waits for the answer,

@@ -4,6 +4,7 @@ rtl/lgn_pkg.sv
 rtl/lgn_host_pkg.sv
 rtl/lgn_bank_pkg.sv
 rtl/lgn_track_pkg.sv
+-f rtl/lgn_ram.f
 rtl/lgn_bank_cfg.sv
 rtl/lgn_aid_scale.sv
 rtl/lgn_serial_rem.sv
