@@ -9,7 +9,9 @@
 module lgn_record_fifo
   import lgn_pkg::*;
   import lgn_meas_pkg::*;
-(
+#(
+    parameter int unsigned Records = FifoRecords
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -31,8 +33,8 @@ module lgn_record_fifo
     output logic overrun_o
 );
 
-  localparam int unsigned RecordSlotW = $clog2(FifoRecords);
-  localparam int unsigned RamDepth = FifoRecords * LinesPerRecord;
+  localparam int unsigned RecordSlotW = $clog2(Records);
+  localparam int unsigned RamDepth = Records * LinesPerRecord;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam int unsigned WordsPerRecord = RecordBytes / 4;
   localparam int unsigned WordW = $clog2(WordsPerRecord);
@@ -71,7 +73,7 @@ module lgn_record_fifo
   logic [RegDataW-1:0] rdata;
   logic error;
 
-  assign full = (count_q == (RecordSlotW + 1)'(FifoRecords));
+  assign full = (count_q == (RecordSlotW + 1)'(Records));
   // No offer while the last line of a record waits, so that the count is current
   assign offer = req_valid_i && enable_q && !writing_q && !line_pending_q;
   assign take_o = offer && !full;
@@ -219,9 +221,9 @@ module lgn_record_fifo
   assign overrun_o = drop_o;
 
   // Assertions
-  `LGN_ASSERT(a_count_bound, count_q <= (RecordSlotW + 1)'(FifoRecords))
+  `LGN_ASSERT(a_count_bound, count_q <= (RecordSlotW + 1)'(Records))
   `LGN_ASSERT_NEVER(a_read_empty, record_done && data_empty)
-  `LGN_ASSERT_NEVER(a_commit_and_take_full, commit && (count_q == (RecordSlotW + 1)'(FifoRecords)))
+  `LGN_ASSERT_NEVER(a_commit_and_take_full, commit && (count_q == (RecordSlotW + 1)'(Records)))
   `LGN_ASSERT(a_beats_in_record, beat_valid_i && writing_q |-> (beat_last_i == (beat_q == '1)))
   `LGN_ASSERT(a_rsp_one_cycle, rsp_q.ready |=> !rsp_q.ready)
   `LGN_ASSERT_KNOWN(a_flow_known, {take_o, drop_o, beat_ready_o, rsp_q.ready})
