@@ -9,6 +9,8 @@ rtl/lgn_ram_sp.sv
 rtl/lgn_timebase.sv
 rtl/lgn_record_builder.sv
 rtl/lgn_dma_ring.sv
++incdir+dv/formal
+dv/formal/dma_ring/lgn_dma_ring_props.sv
 rtl/lgn_record_fifo.sv
 rtl/lgn_meas.sv
 dv/meas/meas_tb_pkg.sv
