@@ -9,4 +9,6 @@ rtl/macros/fakeram7_64x256.sv
 rtl/lgn_ram_macro.sv
 rtl/lgn_ram_sp.sv
 rtl/lgn_code_ram.sv
++incdir+dv/formal
+dv/formal/code_ram/lgn_code_ram_props.sv
 dv/infra/tb_code_ram.sv
