@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Applies each mutant of the table whose unit runs in CI to a copy of the tree
-# and runs its test in Poppy. Killed: the test ran and failed (a check, an
+# Applies each mutant of the table to a copy of the tree and runs its test in
+# Poppy. Every row's unit must be listed in ci_units.txt, and a row of a unit
+# that is not is reported open. Killed: the test ran and failed (a check, an
 # assertion or the cycle watchdog). A mutant that does not build, a wall-clock
 # time-out or a pass is not a kill.
 # Rows whose test is eqy:<module> are proved by dv/mutants/prove_equiv.sh, which
@@ -66,6 +67,12 @@ awk -F'\t' -v mode="$mode" 'NR==FNR { ci[$1] = 1; next }
 while IFS=$'\t' read -r id unit file line kind op old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done < "$build/rows.tsv" | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$0" "$@"' "$build" "$mode" > "$build/results.txt"
+
+# A row of a unit left out of ci_units.txt is open, never skipped
+awk -F'\t' -v mode="$mode" -v units="$units" 'NR==FNR { ci[$1] = 1; next }
+  /^#/ || NF < 9 { next }
+  !($2 in ci) && (mode == "tests" || $9 ~ /^eqy:/) { print $1 " UNLISTED unit " $2 " is not in " units }' \
+  "$units" "$table" >> "$build/results.txt"
 
 sort "$build/results.txt"
 count() { grep -c "$1" "$build/results.txt" || true; }
