@@ -1,45 +1,61 @@
 #!/usr/bin/env bash
-# Runs every SymbiYosys job under dv/formal and fails unless every task passes.
+# Runs every SymbiYosys task under dv/formal, JOBS at a time (default 2), and
+# fails unless every task passes.
 # Usage: run_formal.sh BUILD_DIR
 set -u
 build=$1
+jobs=${JOBS:-2}
 here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
+# abc can hang where TMPDIR is long
+export TMPDIR=/tmp
 
-failed=0
-passed=0
-for job in "$here"/*/*.sby; do
+run_task() {
+  local build=$1 job=$2 task=$3
+  local name dir log start rc seconds kind status depth
   name=$(basename "$job" .sby)
+  dir=$build/${name}_$task
+  log=$build/${name}_$task.log
+  rm -rf "$dir"
+  start=$(date +%s)
+  if [ "$task" = default ]; then
+    (cd "$(dirname "$job")" && sby -f "$(basename "$job")" -d "$dir") > "$log" 2>&1
+  else
+    (cd "$(dirname "$job")" && sby -f "$(basename "$job")" -d "$dir" "$task") > "$log" 2>&1
+  fi
+  rc=$?
+  seconds=$(( $(date +%s) - start ))
+  # A pass needs exit 0 and the PASS line, so an error or time-out never passes
+  if [ $rc -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$log"; then
+    # The induction length is the task's depth option, 20 when not set
+    depth=$(sed -n "s/^\($task: \)\{0,1\}depth \([0-9]*\)$/\2/p" "$job" | tail -1)
+    if grep -q 'successful proof by k-induction' "$log"; then
+      kind="unbounded by k-induction of depth ${depth:-20}"
+    elif grep -q 'engine_0 (abc pdr) returned PASS' "$log"; then
+      kind="unbounded by PDR"
+    else
+      echo "FAIL $name $task (passed, but not by k-induction or PDR, log $log)"
+      return
+    fi
+    echo "PASS $name $task (${seconds} s, $kind)"
+  else
+    status=$(grep -o 'DONE ([A-Z]*, rc=[0-9]*)' "$log" | tail -1)
+    echo "FAIL $name $task (${status:-no result}, exit $rc, log $log)"
+  fi
+}
+export -f run_task
+
+for job in "$here"/*/*.sby; do
   tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$job" | grep -v '^\[' | grep -v '^\s*$' | awk '{print $1}')
-  [ -n "$tasks" ] || tasks=default
-  for task in $tasks; do
-    dir=$build/${name}_$task
-    rm -rf "$dir"
-    start=$(date +%s)
-    if [ "$task" = default ]; then
-      (cd "$(dirname "$job")" && sby -f "$(basename "$job")" -d "$dir") > "$build/${name}_$task.log" 2>&1
-    else
-      (cd "$(dirname "$job")" && sby -f "$(basename "$job")" -d "$dir" "$task") > "$build/${name}_$task.log" 2>&1
-    fi
-    rc=$?
-    seconds=$(( $(date +%s) - start ))
-    # A pass needs exit 0 and the PASS line, so an error or time-out never passes
-    if [ $rc -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$build/${name}_$task.log"; then
-      if grep -q 'successful proof by k-induction' "$build/${name}_$task.log"; then
-        kind="k-induction"
-      else
-        kind="PDR"
-      fi
-      echo "PASS $name $task (${seconds} s, unbounded by $kind)"
-      passed=$((passed + 1))
-    else
-      status=$(grep -o 'DONE ([A-Z]*, rc=[0-9]*)' "$build/${name}_$task.log" | tail -1)
-      echo "FAIL $name $task (${status:-no result}, exit $rc, log $build/${name}_$task.log)"
-      failed=$((failed + 1))
-    fi
+  for task in ${tasks:-default}; do
+    printf '%s\0%s\0' "$job" "$task"
   done
-done
+done | xargs -0 -n 2 -P "$jobs" bash -c 'run_task "$0" "$@"' "$build" > "$build/results.txt"
+
+sort -k2 "$build/results.txt"
+passed=$(grep -c '^PASS ' "$build/results.txt")
+failed=$(grep -vc '^PASS ' "$build/results.txt")
 echo "formal: $passed passed, $failed failed"
-[ $failed -eq 0 ] && [ $passed -gt 0 ]
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
