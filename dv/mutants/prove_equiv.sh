@@ -96,6 +96,10 @@ proc
 flatten
 memory_map
 expose -evert t:lgn_ram_sp
+opt_clean
+autoname t:\$mul %co:+[Y]
+submod -name multipliers t:\$mul
+expose -evert t:multipliers
 setundef -zero"
   cat > "$work/miter.ys" << EOF
 $read_gold
