@@ -8,9 +8,9 @@ module lgn_regs_global_props
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                          start_i,
-    input logic                          busy_o,
-    input logic                          done_o,
+    input logic                       start_i,
+    input logic                       busy_o,
+    input logic                       done_o,
     input reg_req_t [NumRegPorts-1:0] unit_req_o,
     input reg_rsp_t [NumRegPorts-1:0] unit_rsp_i
 );
