@@ -155,14 +155,21 @@ evaluates the closed loop's impulse response with the estimator arithmetic).
 Only the jerk figure's own setup (``jerk_1ms`` and ``jerk_20ms``) uses the
 formulas unscaled.
 
-``check_bandwidth.py`` recomputes, independently and with NumPy, the closed
+``check_bandwidth.py`` recomputes, independently and with SciPy, the closed
 loop noise bandwidth of every gain set the tests program, from the register
-mantissas and exponents. It runs each loop of a set alone (PLL with the FLL
-gains zero, FLL alone, DLL) in its linear form, with the words applied 80
-samples after the interval and the estimator's prediction of the
-proportional term, and takes ``BN = sum(g^2) / (2 T)`` for the impulse
-response ``g`` normalized to unit DC gain. For a first-order PLL this gives
-``K / (2 T (2 - K))``, the known result for the discrete loop. The test
+mantissas and exponents. It models each loop of a set alone (PLL with the
+FLL gains zero, FLL alone, DLL) as one linear step per interval, with the
+words applied 80 samples after the interval and the estimator's prediction
+of the proportional term. ``BN = sum(g^2) / (2 T)`` for the impulse
+response ``g`` normalized to unit DC gain. The script reads the state-space
+matrices ``A``, ``B``, ``C`` and ``D`` off the step, keeps the states that
+the noise reaches and that reach the output, and takes ``sum(g^2) = D^2 +
+C P C'`` with ``P`` from ``scipy.linalg.solve_discrete_lyapunov`` and the DC
+gain from ``(I - A)^-1``. A loop with a pole on or outside the unit circle
+fails. As a second check the impulse response is also summed over a span
+of at least 200 time constants, which must have settled and must agree
+with the Lyapunov figure within 0.1%. For a first-order PLL this gives ``K
+/ (2 T (2 - K))``, the known result for the discrete loop. The test
 ``tracking_bandwidth`` writes all sets, runs the script, counts each loop
 line as a check and fails on a missing summary line.
 

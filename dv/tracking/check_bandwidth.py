@@ -8,12 +8,19 @@ Hf, Hr, Dp and Di, and 1 when the set is held to the 3% limit (0: reported).
 """
 
 import sys
+import warnings
 
 import numpy as np
+import scipy.linalg
+
+# An ill-conditioned solve must fail the check rather than print a warning
+warnings.simplefilter("error", scipy.linalg.LinAlgWarning)
 
 SAMPLE_RATE = 48.0e6
 UPDATE_DELAY = 80
 TOLERANCE = 0.03
+# The impulse response summed over its span must agree with the Lyapunov solution
+AGREEMENT = 0.001
 
 
 def gain(mantissa, exponent):
@@ -56,8 +63,6 @@ def interval_pieces(samples, psi, freq, rate, new_freq, new_rate):
     """Pieces of one interval: old words up to the apply sample, then new."""
     apply = UPDATE_DELAY - 1
     old = Piece(0, psi, freq, rate)
-    if new_freq is None:
-        return [(0, samples, old)], old.at(samples), old.freq(samples)
     new = Piece(apply, old.at(apply), new_freq, new_rate)
     return ([(0, apply, old), (apply, samples, new)], new.at(samples),
             new.freq(samples))
@@ -73,97 +78,104 @@ def mean_over(pieces, first, stop):
     return total / (stop - first)
 
 
-def carrier_response(s, loop, intervals):
-    """Impulse response of the carrier loop, PLL or FLL alone."""
+def carrier_setup(s, loop):
+    """Gains and sizes of the carrier loop, PLL or FLL alone."""
     samples = int(round(s["interval"] * SAMPLE_RATE))
     segment = int(round(2.0 * s["spacing"] * SAMPLE_RATE)) if s["spacing"] > 0 else samples
-    segments = max(1, samples // segment)
-    pll = loop == "pll"
-    states = max(1, s["pll_states"])
-    gc, gf, gr = s["gc"], s["gf"], s["gr"]
-    hf, hr = s["hf"], s["hr"]
-    if pll:
-        hf = hr = 0.0
+    loop_gains = {
+        "samples": samples,
+        "segment": segment,
+        "segments": max(1, samples // segment),
+        "pll": loop == "pll",
+        "states": max(1, s["pll_states"]),
+        "gc": s["gc"], "gf": s["gf"], "gr": s["gr"], "hf": s["hf"], "hr": s["hr"],
+    }
+    if loop == "pll":
+        loop_gains["hf"] = loop_gains["hr"] = 0.0
     else:
-        gc = gf = gr = 0.0
+        loop_gains["gc"] = loop_gains["gf"] = loop_gains["gr"] = 0.0
+    return loop_gains
 
-    f = r = p = 0.0
-    rate_word = 0.0
-    psi = 0.0
-    nco_freq = 0.0
-    nco_rate = 0.0
-    pending = None
+
+# State of the carrier loop: NCO phase, frequency and rate, the pending update's
+# frequency and rate, the filter's f, r and p, and the rate word
+CARRIER_STATES = 9
+
+
+def carrier_step(s, g, state, noise):
+    """One interval of the carrier loop. Returns the next state and the output:
+    NCO phase for the PLL, NCO frequency in Hz for the FLL."""
+    psi, nco_freq, nco_rate, pend_freq, pend_rate, f, r, p, rate_word = state
+    samples = g["samples"]
+    pieces, psi_end, freq_end = interval_pieces(samples, psi, nco_freq, nco_rate,
+                                                pend_freq, pend_rate)
+    nco_rate = pend_rate
+    if g["pll"]:
+        theta = -mean_over(pieces, 0, samples) + noise
+        nu = 0.0
+        out = mean_over(pieces, 0, samples)
+    else:
+        theta = 0.0
+        nu = 0.0
+        segment = g["segment"]
+        for k in range(g["segments"]):
+            first = k * segment
+            half = segment // 2
+            e1 = -mean_over(pieces, first, first + half)
+            e2 = -mean_over(pieces, first + half, first + segment)
+            nu += (e2 - e1) / g["segments"]
+        nu += noise * s["spacing"] * SAMPLE_RATE
+        out = (psi_end - psi) / samples * SAMPLE_RATE
+
+    f_minus = f + rate_word * samples
+    tf = g["gf"] * theta if g["states"] >= 2 else 0.0
+    tr = g["gr"] * theta if g["states"] >= 3 else 0.0
+    uf = g["hf"] * nu if s["fll_states"] >= 1 else 0.0
+    ur = g["hr"] * nu if s["fll_states"] >= 2 else 0.0
+    delta = tf + uf
+    f = f_minus + delta
+    r = r + tr + ur
+    eps = theta + UPDATE_DELAY * (delta - p)
+    p = g["gc"] * eps if s["mode"] == 1 else 0.0
+    return (psi_end, freq_end, nco_rate, f + p, r, f, r, p, r), out
+
+
+# State of the carrier-aided DLL: code position, code word, pending word, integrator
+CODE_STATES = 4
+
+
+def code_setup(s):
+    return {
+        "samples": int(round(s["interval"] * SAMPLE_RATE)),
+        "dp": s["dp"] / 2.0 / s["slope"],
+        "di": s["di"] / 2.0 / s["slope"],
+    }
+
+
+def code_step(s, g, state, noise):
+    """One interval of the DLL. Returns the next state and the mean code position."""
+    pos, word, pending, w = state
+    samples = g["samples"]
+    pieces, pos_end, _ = interval_pieces(samples, pos, word, 0.0, pending, 0.0)
+    mean = mean_over(pieces, 0, samples)
+    error = -mean + noise
+    w = w + g["di"] * error
+    return (pos_end, pending, w + g["dp"] * error, w), mean
+
+
+def impulse_response(step, states, intervals):
+    """Output of the loop for a unit noise input in its first interval, from rest."""
+    state = (0.0,) * states
     out = np.zeros(intervals)
     for k in range(intervals):
-        new_freq, new_rate = pending if pending else (None, None)
-        pieces, psi_end, freq_end = interval_pieces(samples, psi, nco_freq, nco_rate,
-                                                    new_freq, new_rate)
-        if pending:
-            nco_rate = new_rate
-        noise = 1.0 if k == 0 else 0.0
-        if pll:
-            theta = -mean_over(pieces, 0, samples) + noise
-            nu = 0.0
-            out[k] = mean_over(pieces, 0, samples)
-        else:
-            theta = 0.0
-            nu = 0.0
-            for g in range(segments):
-                first = g * segment
-                half = segment // 2
-                e1 = -mean_over(pieces, first, first + half)
-                e2 = -mean_over(pieces, first + half, first + segment)
-                nu += (e2 - e1) / segments
-            nu += noise * s["spacing"] * SAMPLE_RATE
-            out[k] = (psi_end - psi) / samples * SAMPLE_RATE
-        psi = psi_end
-        nco_freq = freq_end
-
-        f_minus = f + rate_word * samples
-        tf = gf * theta if states >= 2 else 0.0
-        tr = gr * theta if states >= 3 else 0.0
-        uf = hf * nu if s["fll_states"] >= 1 else 0.0
-        ur = hr * nu if s["fll_states"] >= 2 else 0.0
-        delta = tf + uf
-        f = f_minus + delta
-        r = r + tr + ur
-        eps = theta + UPDATE_DELAY * (delta - p)
-        p = gc * eps if s["mode"] == 1 else 0.0
-        rate_word = r
-        pending = (f + p, r)
+        state, out[k] = step(state, 1.0 if k == 0 else 0.0)
         if not np.isfinite(out[k]) or abs(out[k]) > 1e12:
             return None
     return out
 
 
-def code_response(s, intervals):
-    """Impulse response of the carrier-aided DLL in chips."""
-    samples = int(round(s["interval"] * SAMPLE_RATE))
-    dp = s["dp"] / 2.0 / s["slope"]
-    di = s["di"] / 2.0 / s["slope"]
-    w = 0.0
-    pos = 0.0
-    word = 0.0
-    pending = None
-    out = np.zeros(intervals)
-    for k in range(intervals):
-        pieces, pos_end, _ = interval_pieces(samples, pos, word, 0.0,
-                                             pending, 0.0 if pending is not None else None)
-        if pending is not None:
-            word = pending
-        noise = 1.0 if k == 0 else 0.0
-        mean = mean_over(pieces, 0, samples)
-        out[k] = mean
-        error = -mean + noise
-        pos = pos_end
-        w = w + di * error
-        pending = w + dp * error
-        if abs(out[k]) > 1e12:
-            return None
-    return out
-
-
-def bandwidth(response, interval):
+def impulse_bandwidth(response, interval):
+    """Noise bandwidth from the response summed over its span, which must have settled."""
     if response is None:
         return None
     dc = response.sum()
@@ -172,6 +184,58 @@ def bandwidth(response, interval):
         return None
     g = response / dc
     return float((g * g).sum() / (2.0 * interval))
+
+
+def state_space(step, states):
+    """A, B, C and D of the loop, read off its interval step, which is linear."""
+    a = np.zeros((states, states))
+    c = np.zeros(states)
+    for j in range(states):
+        unit = tuple(1.0 if i == j else 0.0 for i in range(states))
+        column, c[j] = step(unit, 0.0)
+        a[:, j] = column
+    b, d = step((0.0,) * states, 1.0)
+    return a, np.array(b), c, d
+
+
+def minimal(a, b, c):
+    """States that the noise reaches and that reach the output. A state outside
+    them, such as the FLL's phase or a rate word of a loop without a rate state,
+    holds a pole at 1 that the Lyapunov equation cannot take."""
+    links = a != 0.0
+    reached = b != 0.0
+    while True:
+        grown = reached | links[:, reached].any(axis=1)
+        if (grown == reached).all():
+            break
+        reached = grown
+    seen = c != 0.0
+    while True:
+        grown = seen | links[seen, :].any(axis=0)
+        if (grown == seen).all():
+            break
+        seen = grown
+    keep = np.flatnonzero(reached & seen)
+    return a[np.ix_(keep, keep)], b[keep], c[keep]
+
+
+def lyapunov_bandwidth(step, states, interval):
+    """Noise bandwidth from the closed loop's state-space model: the sum of the squared
+    impulse response is D^2 + C P C', with P from A P A' - P + B B' = 0."""
+    a, b, c, d = state_space(step, states)
+    a, b, c = minimal(a, b, c)
+    if len(b) == 0 or np.abs(scipy.linalg.eigvals(a)).max() >= 1.0:
+        return None
+    # Phases in cycles and rates in cycles per sample squared lie some 10^20 apart, so
+    # the states are scaled to balance A first. The sum below does not change with it.
+    a, (scale, _) = scipy.linalg.matrix_balance(a, permute=False, separate=True)
+    b = b / scale
+    c = c * scale
+    dc = d + c @ scipy.linalg.solve(np.eye(len(b)) - a, b)
+    if abs(dc) < 1e-9:
+        return None
+    gram = scipy.linalg.solve_discrete_lyapunov(a, np.outer(b, b))
+    return float((d * d + c @ gram @ c) / (dc * dc) / (2.0 * interval))
 
 
 def parse(line):
@@ -220,28 +284,33 @@ def main():
         if s["dll_states"] > 0 and s["dll_bn"] > 0:
             loops.append(("dll", s["dll_bn"]))
         for loop, target in loops:
-            span = min(400000, max(4000, int(200.0 / (target * s["interval"]))))
             if loop == "dll":
-                response = code_response(s, span)
+                g = code_setup(s)
+                step, states = (lambda x, u, g=g: code_step(s, g, x, u)), CODE_STATES
             else:
-                response = carrier_response(s, loop, span)
-            measured = bandwidth(response, s["interval"])
+                g = carrier_setup(s, loop)
+                step, states = (lambda x, u, g=g: carrier_step(s, g, x, u)), CARRIER_STATES
+            measured = lyapunov_bandwidth(step, states, s["interval"])
+            span = min(400000, max(4000, int(200.0 / (target * s["interval"]))))
+            summed = impulse_bandwidth(impulse_response(step, states, span), s["interval"])
             if s["checked"]:
                 checked += 1
-            if measured is None:
+            if measured is None or summed is None:
                 verdict = "FAIL" if s["checked"] else "REPORT"
                 failed += s["checked"]
                 print(f"{verdict} {s['name']} {loop} T={s['t']} BN={target:.3f} Hz: unstable or not settled")
                 continue
             error = measured / target - 1.0
-            verdict = "PASS" if abs(error) <= TOLERANCE else "FAIL"
+            agree = abs(summed / measured - 1.0) <= AGREEMENT
+            verdict = "PASS" if abs(error) <= TOLERANCE and agree else "FAIL"
             if not s["checked"]:
                 verdict = "REPORT"
             elif verdict == "FAIL":
                 failed += 1
             print(f"{verdict} {s['name']} {loop} T={s['t']} BN={target:.3f} Hz "
-                  f"BN*T={target * s['interval']:.4f}: measured {measured:.3f} Hz ({100 * error:+.2f}%)")
-    print(f"bandwidth: {checked} loops checked, {failed} outside 3%")
+                  f"BN*T={target * s['interval']:.4f}: measured {measured:.3f} Hz ({100 * error:+.2f}%), "
+                  f"impulse sum {summed:.3f} Hz")
+    print(f"bandwidth: {checked} loops checked, {failed} outside 3% or with the two sums apart")
     return 1 if failed else 0
 
 
