@@ -3,6 +3,17 @@
 localparam real AcqCn0 = 45.0;
 localparam real AcqBinHz = 500.0;
 
+// Levels of the memory code search (C = 2,048, K = 4, RATIO 32, so PASS needs the peak
+// above twice the second peak). Of 2,043 noise cells of one bin the largest stays below
+// 22 times the noise power of one coherent sum in 999 of 1,000 searches, so the peak
+// needs a coherent SNR of about 20 (13 dB) to clear 44 with three sigma to spare. The
+// BOC(1,1) peak lies 0.2 chip from its nearest cell (-8 dB), the bin 100 Hz off the
+// Doppler (-0.1 dB), and the resampler and the 4-bit quantizer cost about 1 dB, so
+// detection needs 52 dB-Hz, and the test adds 3 dB. The weak case sits where the mean
+// peak is below half the smallest likely second peak, so no detection is expected.
+localparam real AcqMemoryCn0 = 55.0;
+localparam real AcqMemoryWeakCn0 = 39.0;
+
 lgn_acq_model acq_model;
 
 function automatic lgn_signal acq_signal(string name, lgn_code code, real if_cps, real doppler_hz,
@@ -151,8 +162,9 @@ task automatic test_acq_ca(real if_hz, real doppler_hz, int unsigned words, int 
   acq_check_truth(c, s, doppler_hz, first);
 endtask
 
-// E1-like memory code with BOC(1,1) from the code RAM
-task automatic test_acq_memory();
+// E1-like memory code with BOC(1,1) from the code RAM, above or below the level the
+// ratio test needs
+task automatic test_acq_memory(real cn0, bit detect);
   lgn_code code;
   lgn_signal s;
   lgn_acq_config c;
@@ -160,7 +172,7 @@ task automatic test_acq_memory();
   bring_up();
   code = lgn_memory_codes::make("e1", 1024, 1, rng);
   load_code(code, 'h200);
-  s = acq_signal("e1", code, IfL1, -600.0, 100.7, AcqCn0);
+  s = acq_signal("e1", code, IfL1, -600.0, 100.7, cn0);
   wait_samples(300);
   c = new();
   c.src = 2;
@@ -172,7 +184,8 @@ task automatic test_acq_memory();
   c.nc_count = 4;
   c.center_bins(5, AcqBinHz);
   acq_run(c, first);
-  acq_check_truth(c, s, -600.0, first);
+  if (detect) acq_check_truth(c, s, -600.0, first);
+  else results.check(!acq_model.result.pass, "the ratio test passes below its detection level");
 endtask
 
 // Noise only: the ratio test fails
@@ -317,7 +330,8 @@ task automatic run_acq_test(string name, output bit handled);
     "top_acq_if0": test_acq_ca(0.0, 1730.0, 10230, 20);
     "top_acq_if1m": test_acq_ca(1.0e6, -2240.0, 4092, 4);
     "top_acq_if2m": test_acq_ca(2.046e6, 880.0, 4092, 4);
-    "top_acq_memory": test_acq_memory();
+    "top_acq_memory": test_acq_memory(AcqMemoryCn0, 1);
+    "top_acq_memory_weak": test_acq_memory(AcqMemoryWeakCn0, 0);
     "top_acq_no_signal": test_acq_no_signal();
     "top_acq_track": test_acq_track();
     default: handled = 0;
