@@ -6,7 +6,9 @@ localparam real NotchSweepHz = 100.0e3;
 localparam logic [19:0] NotchCtrlL1 = RegionInputCond + 20'h100;
 
 // Tracked channel with a CW tone swept across its carrier once it holds phase lock. With
-// the filters off the outcome is reported by the same checks, which are expected to fail.
+// the filters on the loop must hold lock through the sweep. With them off the tone pulls
+// the carrier off the signal, and the lock unit must report the slip and the loss of lock
+// in LOCK_EVENTS and in the lock status word of the measurement records.
 task automatic test_notch_sweep(bit notch_on);
   lgn_code code;
   lgn_signal s;
@@ -15,9 +17,10 @@ task automatic test_notch_sweep(bit notch_on);
   longint start, meas_first, handover, locked_from, sweep_from, sweep_to, last_index;
   real epoch_len, ti, ts, w0, fll_pull, fll_assist, dll, carrier_cps, sweep_seconds;
   real phase_sum, phase_max, quad_sum, inphase_sum, cycle_offset;
-  int unsigned phase_count, quad_count, record_count;
+  int unsigned phase_count, quad_count, record_count, unlocked_records;
   logic [31:0] value, write_ptr;
   bit offset_set;
+  real count_departure;
 
   bring_up();
   expect_updates = 1;
@@ -70,6 +73,12 @@ task automatic test_notch_sweep(bit notch_on);
   locked_from = handover + longint'(LoopSettleEpochs * epoch_len);
   wait_index(locked_from);
 
+  // phase lock claimed before the tone, and the lock events from here on
+  host.read_ok(RegionLockChannel + 20'(LoopChan * 'h100) + 20'h04, value);
+  results.check(value[16] && !value[17], $sformatf(
+                "LOCK_STATE 0x%08h before the sweep, expected phase lock and no false lock", value));
+  host.write_ok(RegionLockChannel + 20'(LoopChan * 'h100) + 20'h0C, 32'h1FF);
+
   // filter on, then the tone from 100 kHz below the carrier to 100 kHz above it
   host.write_ok(20'h014, 32'h1 << IrqNotch);
   if (notch_on) begin
@@ -113,10 +122,12 @@ task automatic test_notch_sweep(bit notch_on);
   $display("sweep: phase error rms %0.2f deg, largest %0.2f deg over %0d samples",
            $sqrt(phase_sum / real'(phase_count)), phase_max, phase_count);
   results.check(phase_count > 500, $sformatf("%0d phase samples", phase_count));
-  results.check($sqrt(phase_sum / real'(phase_count)) < LoopPhaseRmsBound, $sformatf(
-                "rms phase error %0.2f deg in the sweep", $sqrt(phase_sum / real'(phase_count))));
-  results.check(phase_max < LoopPhaseMaxBound, $sformatf(
-                "phase error reached %0.2f deg in the sweep", phase_max));
+  if (notch_on) begin
+    results.check($sqrt(phase_sum / real'(phase_count)) < LoopPhaseRmsBound, $sformatf(
+                  "rms phase error %0.2f deg in the sweep", $sqrt(phase_sum / real'(phase_count))));
+    results.check(phase_max < LoopPhaseMaxBound, $sformatf(
+                  "phase error reached %0.2f deg in the sweep", phase_max));
+  end
 
   quad_sum = 0.0;
   inphase_sum = 0.0;
@@ -129,9 +140,10 @@ task automatic test_notch_sweep(bit notch_on);
   end
   $display("sweep: sum |Q| / sum |I| of the prompt %0.3f over %0d dumps", quad_sum / inphase_sum,
            quad_count);
-  results.check(quad_count > 100 && quad_sum < LoopQuadratureBound * inphase_sum, $sformatf(
-                "prompt |Q| / |I| %0.3f over %0d dumps in the sweep", quad_sum / inphase_sum,
-                quad_count));
+  if (notch_on)
+    results.check(quad_count > 100 && quad_sum < LoopQuadratureBound * inphase_sum, $sformatf(
+                  "prompt |Q| / |I| %0.3f over %0d dumps in the sweep", quad_sum / inphase_sum,
+                  quad_count));
 
   // notch state and interrupt
   if (notch_on) begin
@@ -139,16 +151,21 @@ task automatic test_notch_sweep(bit notch_on);
     host.read_expect(NotchCtrlL1 + 20'h08, 32'h2, 32'h2);
   end else host.read_expect(20'h010, 0, 32'h1 << IrqNotch);
 
-  // measurement records: carrier count and frequency against the signal
+  // measurement records: carrier count and frequency against the signal, and the lock
+  // status word. In host operation the mode machine stays Idle.
   host.read_ok(RegionMeasDma + 20'h034, write_ptr);
   offset_set = 0;
   cycle_offset = 0.0;
+  count_departure = 0.0;
   record_count = 0;
+  unlocked_records = 0;
   while (reader.read_ptr != write_ptr) begin
     logic [63:0] word[6];
+    logic [31:0] lock;
     longint n;
     for (int w = 0; w < 6; w++) word[w] = ring_word(reader.read_ptr, w);
     n = longint'(word[1]);
+    lock = word[0][63:32];
     if (word[0][7:0] == 8'h01 && n >= locked_from) begin
       real offset, freq_error;
       offset = true_phase(n) - nco_phase(int'(word[4]), longint'(word[3][47:0]));
@@ -157,13 +174,22 @@ task automatic test_notch_sweep(bit notch_on);
         cycle_offset = offset;
         offset_set   = 1;
       end
-      $display("measurement %0d: carrier %0.4f cycles from its first locked value, error %0.1f Hz",
-               n, offset - cycle_offset, freq_error);
-      results.check(magnitude(offset - cycle_offset) < LoopCycleBound, $sformatf(
-                    "measurement %0d: carrier count off the signal by %0.4f cycles", n,
-                    offset - cycle_offset));
-      results.check(magnitude(freq_error) < LoopRecordFreqBound, $sformatf(
-                    "measurement %0d: frequency off the signal by %0.1f Hz", n, freq_error));
+      if (magnitude(offset - cycle_offset) > count_departure)
+        count_departure = magnitude(offset - cycle_offset);
+      $display("measurement %0d: carrier %0.4f cycles from its first locked value, error %0.1f Hz, lock status 0x%08h",
+               n, offset - cycle_offset, freq_error, lock);
+      if (notch_on) begin
+        results.check(magnitude(offset - cycle_offset) < LoopCycleBound, $sformatf(
+                      "measurement %0d: carrier count off the signal by %0.4f cycles", n,
+                      offset - cycle_offset));
+        results.check(magnitude(freq_error) < LoopRecordFreqBound, $sformatf(
+                      "measurement %0d: frequency off the signal by %0.1f Hz", n, freq_error));
+      end else if (n < sweep_from)
+        results.check(lock[1], $sformatf(
+                      "measurement %0d before the sweep: no phase lock in 0x%08h", n, lock));
+      else if (!lock[1]) unlocked_records++;
+      results.check(lock[18:16] == lgn_track_pkg::ChanModeIdle, $sformatf(
+                    "measurement %0d: mode %0d in host operation", n, lock[18:16]));
       record_count++;
     end
     reader.read_ptr = (reader.read_ptr + 128) % 32'h1000;
@@ -172,6 +198,22 @@ task automatic test_notch_sweep(bit notch_on);
   results.check(record_count >= 4, $sformatf(
                 "%0d measurement records after phase lock up to sample %0d", record_count,
                 last_index));
+
+  // lock events of the sweep: none with the filters, a slip and a loss of lock without.
+  // The tone must have moved the carrier count off the signal for the second to apply.
+  host.read_ok(RegionLockChannel + 20'(LoopChan * 'h100) + 20'h0C, value);
+  $display("sweep: LOCK_EVENTS 0x%03h, carrier count moved by up to %0.4f cycles, %0d records without phase lock",
+           value[8:0], count_departure, unlocked_records);
+  if (notch_on)
+    results.check(value[3:1] == 0, $sformatf("LOCK_EVENTS 0x%03h: lock lost, false lock or slip in the sweep",
+                                             value[8:0]));
+  else begin
+    results.check(count_departure >= 0.5, $sformatf(
+                  "the carrier count moved by only %0.4f cycles with the filters off", count_departure));
+    results.check(value[1], $sformatf("LOCK_EVENTS 0x%03h: phase lock lost not flagged", value[8:0]));
+    results.check(value[3], $sformatf("LOCK_EVENTS 0x%03h: cycle slip not flagged", value[8:0]));
+    results.check(unlocked_records > 0, "no measurement record in the sweep shows phase lock lost");
+  end
   host.read_expect(20'h048, 0, 32'hFFFF);
 endtask
 
