@@ -16,14 +16,28 @@ Features not built yet
   because the three known failing C/N0 tests of the lock unit end in
   ``$stop`` and write no coverage database.
 * ``make formal`` is not part of ``make ci`` yet. It proves the FIFO, the
-  aiding receiver and the dump arbiter at small sizes only (see the formal
-  proofs in ``verification.rst``). ``lgn_record_fifo`` and every other unit
-  have no proof. The record FIFO takes its 64 slots from the package and
-  has no size parameter, and filling it to an overrun takes over 1,000
-  cycles, beyond a bounded proof of useful depth.
-* The full mutant set (30 rows drawn across every unit and run in CI) is
-  not in ``make ci``: CI runs the rows of the units in
-  ``dv/mutants/ci_units.txt``, and ``notch`` stays out while M66 is open.
+  aiding receiver, the dump arbiter, the record FIFO, the DMA ring writer,
+  the code RAM arbiter and the register sequencer with both slaves (see the
+  formal proofs in ``verification.rst``). Two properties have no proof: that
+  no slot of a correlator bank touches another slot's context, and that a
+  write-back, gain set or update of an old generation never lands in a
+  restarted channel (the rows of the loop engine, the lock rows and the gain
+  unit's pending slot). The bank takes its eight slots and its widths from
+  the packages, and a reduced bank needs size parameters through
+  ``lgn_corr_bank`` and its stage, fetch, pending and accumulator modules,
+  which was not done. The generation checks were written for the loop
+  engine's outputs only (``lgn_loop_gen_props``), and they hold in the loop
+  unit tests but have no proof. A PDR proof of the loop engine at two
+  channels, with every input free, was stopped by its 900 s time-out after
+  six minutes of search at frame 89, the rest having gone to building the
+  model on a loaded machine, and it is not in ``make formal``. The lock and
+  gain units have no generation checker.
+* The proofs run close to their time-out on a busy machine. With a load
+  average near 50 on eight cores, ``make formal`` took 1,795 s with
+  ``JOBS=2``, and its slowest tasks took up to 792 s of their 900 s. A time-out
+  fails the step.
+* The mutant run (``make mutants``) is not in ``make ci`` yet. It runs every
+  row of the table, the notch unit included.
 * Place and route (``make pnr``) has not been run. The acquisition engine in
   particular has not been placed: the tail of its noncoherent ring runs from
   lane 0 to lane 511 and needs the lanes folded in placement.
@@ -250,14 +264,11 @@ Weaknesses
   went away.
 * The start picker of tracking holds the start values of every channel in
   about 10,900 flops. A RAM version was not tried.
-* Every unit must answer a register access within 64 cycles. This is
-  asserted in simulation only, and there is no time-out, so a unit that
-  broke the bound would still hold the register slave.
-* Mutant row M66 (``lgn_notch.sv``, the reset value of the CORDIC's
-  ``rot_y_q``) is open. The register is loaded before it is read, so no test
-  can kill the row, and its proof from reset in ``prove_equiv.sh`` did not
-  finish on the notch filter's multipliers (see ``dv/mutants/README.rst``).
-  The ``notch`` unit is therefore not in CI's mutant run.
+* Every unit must answer a register access within 64 cycles. The sequencer
+  and both slaves are proved to answer every access within 64 cycles when
+  the units keep that bound, but the units' own bound is asserted in
+  simulation only, and there is no time-out, so a unit that broke the bound
+  would still hold the register slave.
 * ``NOTCH_FREQ`` is one snapshot of the filter's zero and carries its
   jitter. Software should average several reads.
 * ``notch_jump`` and ``notch_close`` run with pole and step settings of 6,
@@ -335,3 +346,18 @@ Weaknesses
   within the cycle. The arbiter's progress bound holds for cycles in which
   tracking takes a dump when offered. A dump held back by tracking
   indefinitely is not covered.
+* The newer proofs leave out the following. The record FIFO is proved with
+  two records and the ring writer with rings of two to four records at a
+  fixed base and size. Neither proof checks the record data, only the slots
+  and lines it goes to, and the ring writer's data channel is left free, so
+  the burst length and ``wlast`` rest on the FIFO proof and the unit tests.
+  The register proofs take the units as free inputs that keep the answer
+  bound. The code RAM proof cuts the RAM out and bounds one port's wait, not
+  a channel's refill through its bank (see the code RAM proof in
+  ``verification.rst``). The APB slave's checker is bound in no testbench.
+* The loop engine sends an interval observation a cycle after it checked
+  its generation, so an observation can leave carrying the generation that a
+  stop or start of that cycle ended. The loop unit tests showed it
+  (``lgn_loop_gen_props`` checks the observation against the generation of
+  the cycle before). The lock unit must drop such an observation by its own
+  generation check, which no proof or checker here covers.

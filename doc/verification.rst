@@ -1023,20 +1023,33 @@ Measured targets
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys jobs in ``dv/formal`` and fails unless
-every task ends in a pass, so an error, a counterexample or a time-out (900 s
-per task) fails it. Each job proves a small instance of one unit through a
-wrapper module (``lgn_<unit>_formal``) that drives the unit from free inputs,
-constrains them with assumptions and states the properties as immediate
-assertions. The RTL is read with ``SYNTHESIS`` defined, so the units' own
-concurrent assertions are left out of the proofs.
+``make formal`` runs the SymbiYosys jobs in ``dv/formal``, two tasks at a
+time (``JOBS`` sets the number), and fails unless every task ends in a pass,
+so an error, a counterexample, an undecided induction or a time-out (900 s
+per task) fails it. Every proof is unbounded: PDR, or k-induction of the
+depth given in the job's ``.sby`` file. Each job proves a small instance of
+one unit through a wrapper module (``lgn_<unit>_formal``) that drives the
+unit from free inputs, holds reset low in the first cycle and constrains the
+inputs with assumptions. The RTL is read with ``SYNTHESIS`` defined, so the
+units' own concurrent assertions are left out of the proofs.
+
+The first three jobs state their properties in the wrapper and again as
+concurrent assertions in ``lgn_<unit>_sva.sv``. The newer jobs keep them once,
+in a checker ``lgn_<unit>_props.sv`` that the wrapper instantiates and that
+the testbench binds into the unit. The macro ``LGN_PROP`` of
+``dv/formal/lgn_prop.svh`` makes each property an immediate assertion when
+``FORMAL`` is defined, as the proof needs, and a concurrent assertion with
+``disable iff`` on reset otherwise. ``LGN_ASSUME`` marks what a proof takes
+from the rest of the chip, and simulation checks it like a property.
 
 The wrappers check data movement with one tracked entry. At a free cycle
 the wrapper marks one accepted entry, keeps its value and counts the entries
 ahead of it, and asserts that the entry is at the head when that count is
 zero. Since the choice of cycle and value is free, this covers every entry,
 and together with a level kept from the ports alone it shows that the order
-is kept and that nothing is lost or duplicated.
+is kept and that nothing is lost or duplicated. The record FIFO and the ring
+writer are checked by the slots their records go to instead, which the
+checkers count from the ports.
 
 .. list-table::
    :header-rows: 1
@@ -1051,7 +1064,7 @@ is kept and that nothing is lost or duplicated.
      - Count, empty and full flags against the level, overflow exactly on a
        refused push (a push into a full FIFO is taken only with a pop in
        the same cycle), order of the tracked entry
-     - Unbounded (PDR), 2 s
+     - PDR, 12 s
    * - ``lgn_aid_rx``
      - ``Depth`` 2
      - tready low in reset and while the FIFO is full, ``aid_valid_o``
@@ -1060,42 +1073,215 @@ is kept and that nothing is lost or duplicated.
        (several beats, bit 7 or bits 127:96 set) left out of the FIFO and
        counted once in ``AID_MALFORMED_COUNT``, including a clear and
        saturation
-     - Unbounded (PDR), 17 s
+     - PDR, 435 s
    * - ``lgn_dump_arb`` ``control``
      - 16 channels (2 banks), ``FifoDepth`` 2
      - Loads only from a bank with dumps, ``rec_valid_o``, and progress: a
        bank with dumps is loaded within ``NumBanks * 5`` cycles in which
        tracking does not hold a dump back
-     - Unbounded (PDR), 8 s
+     - PDR, 164 s
    * - ``lgn_dump_arb`` ``order``
      - as above
      - Every dump taken into a bank FIFO reaches ``dump_o`` once and in
        its bank's order
-     - Unbounded (k-induction, depth 8), 78 s
+     - k-induction, depth 8, 792 s
    * - ``lgn_dump_arb`` ``overflow``
      - as above
      - One ``overflow_o`` pulse per refused dump, the backlog saturating at
        65,535
-     - Unbounded (k-induction, depth 8), 39 s
+     - k-induction, depth 8, 335 s
+   * - ``lgn_record_fifo``
+     - ``Records`` 2 (eight RAM lines)
+     - A record is taken only into a free slot and dropped only when both
+       slots are held, so an overrun is reached, and only after every line
+       of the record before it was written. Each line goes to the next line
+       of the newest record's slot, which holds no unread line. The host's
+       reads fetch the head slot line by line, and only lines written. No
+       ``FIFO_DATA`` word is answered without a record held.
+     - PDR, 664 s
+   * - ``lgn_dma_ring``
+     - Ring of 2 to 4 records, 32-bit pointers
+     - A record is taken only into a slot that holds no unread record and
+       leaves the write pointer short of the read pointer, and dropped only
+       when no such slot is left. One burst per record taken, to its own
+       slot and in the order taken, never into an unread slot. The write
+       pointer moves only on an OKAY response, by one slot and past the
+       record answered, or on a pointer clear.
+     - k-induction, depth 4, 28 s
+   * - ``lgn_code_ram``
+     - 8 banks, as built
+     - One grant per cycle, to a port that asks. Read data exactly three
+       cycles after the grant. A bank refill port or the acquisition port
+       that keeps asking waits at most 9 cycles (``NumBanks + 1``), also
+       when every port asks at once.
+     - PDR, 69 s
+   * - ``lgn_regs`` ``axil``
+     - AXI4-Lite slave of the full build, units free
+     - One access at a time, at most one unit asked, a unit's request held
+       until it answers, ``done`` only in an access, and every access
+       answered within ``RegAnswerCycles`` (64) cycles of its start
+     - PDR, 714 s
+   * - ``lgn_regs`` ``apb``
+     - APB slave of the compact build, units free
+     - as above
+     - PDR, 348 s
 
-The times are those of one ``make formal`` run. The environment assumes a
-stream source that holds a beat until it is taken, channel control that
-never accepts and drops in one cycle, and banks that push only dumps of
-their own channels. In the dump arbiter the fields other than the bank bits
-of the channel, the record enable and one epoch bit are held at zero, to
-keep the proof small. The FIFOs copy a dump whole, and the FIFO proof covers
-the copy. The k-induction tasks also assert invariants on the arbiter's own
-state (FIFO pointers and levels, the channel of every held dump, the place
-of the tracked dump), which are needed for the induction step and are proved
-with the rest.
+The times are those of one ``make formal`` run with ``JOBS=2``, 1,795 s in
+all, on a machine loaded by other runs (a load average near 50 on eight
+cores). An earlier ``make formal`` run of the first five tasks alone, on a
+lighter load, took 6 s, 25 s, 9 s, 110 s and 82 s for them. The slowest
+tasks here (``order``, ``axil`` and the record FIFO) came within 240 s of
+the 900 s time-out. The environment assumes a stream source
+that holds a beat until it is taken, channel control that never accepts and
+drops in one cycle, and banks that push only dumps of their own channels. In
+the dump arbiter the fields other than the bank bits of the channel, the
+record enable and one epoch bit are held at zero, to keep the proof small.
+The FIFOs copy a dump whole, and the FIFO proof covers the copy. The
+k-induction tasks also assert invariants on the unit's own state (FIFO
+pointers and levels, the channel of every held dump, the place of the
+tracked dump, and in the ring writer the slots in flight between the
+answered and the issued slot), which are needed for the induction step and
+are proved with the rest.
 
-The same properties are written as concurrent assertions in
-``lgn_<unit>_sva.sv`` beside each job and bound into the units by the
-testbenches ``tb_aid_rx`` (FIFO and aiding receiver, eight-record FIFO) and
-``tb_dump_arb`` (64 channels, eight-entry FIFOs), in both simulators. There
-every entry becomes the tracked one in turn. A reset that is low from time
-zero has no falling edge in simulation, so the simulation checker takes
-tready low from the second clock edge of a reset.
+The record FIFO and the ring writer see a record builder
+(``lgn_builder_formal``) that offers one record at a time and sends sixteen
+beats after each take, the last one marked. The ring writer's host keeps
+the base and size of the ring, moves the read pointer one written record at
+a time and clears the pointers of an idle ring only, with the read pointer.
+Its memory answers only bursts whose address it took, and the data channel
+is left free. The register slaves see units that answer only their own
+request and within ``RegAnswerCycles`` cycles of it. The code RAM's RAM is
+cut out: no property depends on the data.
+
+The code RAM proof bounds the wait of a bank's refill port. A bank puts the
+refills of its eight channels through that one port, and its own queue
+(``lgn_bank_fetch``) is not in the proof, so the bound of a channel's
+refill when every channel asks at once (about 600 cycles in the design
+description) is not proved.
+
+The same properties run as concurrent assertions in the four-state
+simulator. ``tb_aid_rx`` (FIFO and aiding receiver, eight-record FIFO) and
+``tb_dump_arb`` (64 channels, eight-entry FIFOs) bind the ``_sva`` checkers,
+in both simulators, and there every entry becomes the tracked one in turn. A
+reset that is low from time zero has no falling edge in simulation, so the
+simulation checker takes tready low from the second clock edge of a reset.
+``tb_record_fifo`` (64 records), ``tb_meas`` (the ring writer), ``tb_code_ram``,
+``tb_regs_axil`` and ``tb_regs_axil_compact`` (the sequencer) and ``tb_loop``
+(the loop engine) bind the ``_props`` checkers at the built sizes. The APB
+slave is proved but runs in no unit testbench, so its checker is not bound
+in simulation. The loop engine's checker (``lgn_loop_gen_props``: NCO
+updates only for running channels of their current generation, interval
+observations for the generation of the cycle before they leave) runs in
+simulation only, because its proof did not finish (see
+``doc/known_issues.rst``).
+
+Planted faults
+--------------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs,
+each one changed line of the RTL that is applied to a copy of the tree
+under ``build/`` only. ``dv/mutants/README.rst`` describes how the rows were
+drawn and how each was closed. ``make mutants`` runs every row: a test row
+is killed when its test fails on the copy, an ``eqy:`` row only has its line
+checked (``make mutants-equiv`` runs its equivalence proof), and at most two
+rows may be waived. The last ``make mutants`` run with ``JOBS=2`` took
+985 s on a machine loaded by other runs (an earlier run of the same 72 rows
+took 196 s) and ended with ``mutants: 60 killed, 12 not killed (10 eqy rows
+not run here, proved by make mutants-equiv; 2 waived; 0 open)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 22 14 20
+
+   * - Unit
+     - Rows
+     - Killed
+     - Equivalence rows
+     - Waived
+     - Open
+   * - ``acq``
+     - 6
+     - 6
+     - 0
+     - 0
+     - 0
+   * - ``aid``
+     - 6
+     - 5
+     - 1
+     - 0
+     - 0
+   * - ``bank``
+     - 10
+     - 9
+     - 0
+     - 1
+     - 0
+   * - ``compact``
+     - 6
+     - 4
+     - 2
+     - 0
+     - 0
+   * - ``discrim``
+     - 5
+     - 3
+     - 2
+     - 0
+     - 0
+   * - ``gain``
+     - 6
+     - 6
+     - 0
+     - 0
+     - 0
+   * - ``host``
+     - 5
+     - 5
+     - 0
+     - 0
+     - 0
+   * - ``infra``
+     - 6
+     - 6
+     - 0
+     - 0
+     - 0
+   * - ``lock``
+     - 6
+     - 5
+     - 1
+     - 0
+     - 0
+   * - ``loop``
+     - 6
+     - 4
+     - 2
+     - 0
+     - 0
+   * - ``meas``
+     - 4
+     - 3
+     - 0
+     - 1
+     - 0
+   * - ``notch``
+     - 6
+     - 4
+     - 2
+     - 0
+     - 0
+   * - All
+     - 72
+     - 60
+     - 10
+     - 2
+     - 0
+The proofs of the ``eqy:`` rows are listed in ``dv/mutants/README.rst``.
+``make mutants-equiv`` was not run as one target on this RTL. Of its rows,
+``prove_equiv.sh`` proved M58, M59, M62 and M66 again, one at a time on the
+loaded machine, in 74 s, 133 s, 543 s and 218 s (M66 with the multipliers
+cut out of its proof from reset). The other six were not run again.
 
 Coverage
 --------
