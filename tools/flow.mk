@@ -32,5 +32,5 @@ MUTANTS_EQUIV = tools/run_mutants.sh $(BUILD)/mutants-equiv $(JOBS) equiv
 LONG_LISTS ?= $(sort $(wildcard dv/tests/long/*.list))
 TEST_LONG = tools/run_tests.sh poppy $(BUILD)/poppy-long $(JOBS) $(LONG_LISTS)
 
-# Line, branch and cover point coverage of rtl/ over the Verilator lists, outside CI
-COVERAGE_RUN = tools/run_coverage.sh $(BUILD)/coverage $(JOBS) $(VL_LISTS)
+# Line, branch and cover point coverage of rtl/ from the databases of the Verilator runs
+COVERAGE_RUN = tools/run_coverage.sh $(BUILD)/verilator dv/tests/coverage_exclusions.txt

@@ -8,8 +8,8 @@
 # doc/known_issues.rst are reported but do not fail the run; ``test:SIM/NAME``
 # (SIM sim for Poppy, or verilator) excuses the run in that simulator only.
 # Rows run longest first, by the times of dv/tests/times.txt (make test-times).
-# COVERAGE=1 builds the Verilator models with line, branch and user coverage
-# and has each row write its own coverage.dat (make coverage).
+# Verilator models are built with line, branch and user coverage, and every
+# row writes its own coverage.dat, which make coverage merges.
 set -u
 sim=$1; build=$2; jobs=$3; shift 3
 mkdir -p "$build"
@@ -41,9 +41,11 @@ if [ -f "$times_file" ]; then
   mv "$rows.sorted" "$rows"
 fi
 
-# Verilator model of one testbench, built once per run. Long functions of the model are
-# split and spread over many C++ files, which compile in parallel on JOBS cores. The C++
-# compiler options are Verilator's defaults for every model.
+# Verilator model of one testbench, built once per run, with coverage. Long functions of
+# the model are split and spread over many C++ files, which compile in parallel on JOBS
+# cores. The C++ compiler options are Verilator's defaults for every model. The harness
+# ends a run on $stop, $fatal or the error limit as on $finish, so that the coverage
+# database is written, and exits with 1 after any error.
 build_model() {
   local build=$1 flist=$2 top=$3
   local key; key=$(echo "$flist-$top" | tr '/.' '__')
@@ -51,16 +53,15 @@ build_model() {
     if [ ! -f "$build/vl_$key.done" ]; then
       local start=$SECONDS
       rm -f "$build/vl_$key/V$top"
-      verilator --binary --timing --assert -j "$VL_JOBS" -Wno-fatal -Wno-lint -Wno-style $VL_COVERAGE_FLAGS \
-        --output-split 20000 --output-split-cfuncs 5000 \
+      verilator --cc --exe --build --timing --assert -j "$VL_JOBS" -Wno-fatal -Wno-lint -Wno-style \
+        --coverage-line --coverage-user --output-split 20000 --output-split-cfuncs 5000 \
+        "$PWD/dv/common/lgn_vl_main.cpp" -CFLAGS "-DLGN_VL_TOP=V$top" \
         -f "$flist" --top-module "$top" -Mdir "$build/vl_$key" > "$build/vl_$key.log" 2>&1
       echo "$((SECONDS - start))" > "$build/vl_$key.done"
     fi ) 9> "$build/vl_$key.lock"
 }
 export -f build_model
 export VL_JOBS=$jobs
-export VL_COVERAGE_FLAGS=
-[ "${COVERAGE:-0}" = 1 ] && VL_COVERAGE_FLAGS="--coverage-line --coverage-user"
 # With ccache, Verilator's own runtime compiles once for all the models of a run
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}
@@ -90,7 +91,7 @@ run_one() {
     build_model "$build" "$flist" "$top"
     start=$SECONDS
     if [ -x "$bin" ]; then
-      [ -n "$VL_COVERAGE_FLAGS" ] && set -- "$@" "+verilator+coverage+file+$dir/coverage.dat"
+      set -- "$@" "+verilator+coverage+file+$dir/coverage.dat"
       rm -f "$dir/coverage.dat"
       timeout "$limit" "$bin" +verilator+seed+1 "$@" > "$log" 2>&1
       rc=$?
