@@ -30,10 +30,11 @@ include tools/flow.mk
 
 all: lint test elab
 
-# Every step at once, so that the short ones and the mutants fill the cores
-# around the long simulations. -k lets every step finish and report.
+# Every step at once, so that the short ones, the proofs and the mutants fill the
+# cores around the long simulations. -k lets every step finish and report. Coverage
+# merges the databases of the Verilator runs, so it follows test-verilator.
 ci:
-	$(MAKE) --no-print-directory -k -j8 --output-sync=target lint elab test-sim test-verilator mutants
+	$(MAKE) --no-print-directory -k -j8 --output-sync=target lint elab test-sim test-verilator coverage formal mutants
 
 lint: lint-verilator lint-slang
 
@@ -74,7 +75,7 @@ test-long:
 elab:
 	$(ELAB)
 
-# Not part of ci: the SymbiYosys proofs of dv/formal at small sizes
+# The SymbiYosys proofs of dv/formal at small sizes
 formal:
 	dv/formal/run_formal.sh $(BUILD)/formal
 
@@ -85,8 +86,8 @@ mutants:
 mutants-equiv:
 	$(MUTANTS_EQUIV)
 
-# Not part of ci until rtl/ reaches 90% of its lines and branches
-coverage:
+# Line, branch and cover point coverage of rtl/ from the Verilator runs
+coverage: test-verilator
 	$(COVERAGE_RUN)
 
 synth:
