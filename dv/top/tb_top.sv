@@ -271,7 +271,10 @@ module tb_top;
         models[swap_chan].first_epoch[swap_comp] = swap_chips;
         swap_chan = -1;
       end
-      foreach (models[c]) models[c].process(model_count - index_offset, in_i, in_q);
+      // a model neither armed nor running has nothing to do on a sample
+      foreach (models[c])
+      if (models[c].armed || models[c].running)
+        models[c].process(model_count - index_offset, in_i, in_q);
       foreach (candidates[k]) candidates[k].process(model_count - index_offset, in_i, in_q);
       model_count++;
     end
