@@ -122,7 +122,8 @@ for source, name in missed:
 line_percent, branch_percent = percent(*totals[0]), percent(*totals[1])
 verdict = "met" if min(line_percent, branch_percent) >= target and not missed and not stale else "missed"
 print(f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
-      f"cover points {totals[2][0]} of {totals[2][1]}, target {target:.0f}% and every cover point {verdict}")
+      f"cover points {totals[2][0]} of {totals[2][1]}, {len(stale)} stale exclusions; "
+      f"target of {target:.0f}% and every cover point {verdict}")
 sys.exit(0 if verdict == "met" else 1)
 PY
 report_rc=$?
