@@ -9,11 +9,11 @@ epoch dump against a reference model written from this specification. This
 page describes the top-level testbench and its tests.
 
 The top-level tests run in the four-state simulator with assertions on, and
-a subset of them runs in Verilator as well. Verilator also counts line and
-branch coverage (``make coverage``), which is not part of CI yet. Seeds are
-fixed. A test passes only when the simulator exits cleanly and the log ends with ``TEST PASSED checks=N`` for a
-nonzero ``N``. Every testbench has a cycle watchdog that ends a hung run
-with a fatal error.
+a subset of them runs in Verilator as well. The Verilator runs also count
+line, branch and cover point coverage, which ``make coverage`` merges.
+Seeds are fixed. A test passes only when the simulator exits cleanly and
+the log ends with ``TEST PASSED checks=N`` for a nonzero ``N``. Every
+testbench has a cycle watchdog that ends a hung run with a fatal error.
 
 Top-level testbench
 -------------------
@@ -396,7 +396,15 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
      - acquisition model, front-end signal
    * - ``top_acq_memory``
      - An E1-like 1024-chip memory code with BOC(1,1) read from the code
-       RAM, 4 ms capture, five bins
+       RAM, 4 ms capture, five bins, ``K`` = 4, at 55 dB-Hz, 3 dB above the
+       level that the ratio test needs (see below). The engine's results
+       equal the model's, the model detects, and its peak lies within half a
+       chip and one bin of the signal
+     - acquisition model, front-end signal
+   * - ``top_acq_memory_weak``
+     - The same search at 39 dB-Hz, where the mean peak lies below half of
+       the smallest likely second peak. The engine's results equal the
+       model's, and the ratio test fails in both
      - acquisition model, front-end signal
    * - ``top_acq_no_signal``
      - Noise alone: the results equal the model and the ratio test fails
@@ -417,19 +425,42 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        header only from the filter enable, because the model has no notch
      - reference model (headers, NCO state), front-end signal
    * - ``top_notch_sweep_off``
-     - The same sweep with the filters off, to show what the filters buy.
-       It is expected to fail
-     - front-end signal
+     - The same sweep with the filters off. The tone pulls the carrier off
+       the signal, and the run checks that it moved the carrier count in the
+       records by half a cycle or more, that the lock unit flags a cycle slip
+       and a loss of phase lock in ``LOCK_EVENTS`` (cleared when the sweep
+       starts, with phase lock claimed), and that the lock status word of the
+       records shows phase lock before the sweep and its loss in at least one
+       record of the sweep. Both sweep tests also check that the mode field
+       of every record is Idle, because the channel runs on host gain sets,
+       and ``top_notch_sweep`` that no slip, loss of lock or false lock is
+       flagged
+     - lock unit rules of the specification, front-end signal
 
 Every top-level test also asserts that the block answers each AXI4-Lite
 request within 64 cycles of taking its address (and, for a write, its
 data), and prints the longest answer it saw.
 
-``top_acq_memory`` and ``top_acq_no_signal`` also run in Verilator
-(``top.vlist``). The ``top_acq`` tests take the conditioned L1 samples from the
-conditioning model from ``CAP_INDEX`` on, run the capture arithmetic of
-the acquisition section on them and compare the snapshot word by word
-before they compare the search results.
+``top_acq_memory``, ``top_acq_memory_weak`` and ``top_acq_no_signal`` also
+run in Verilator (``top.vlist``).
+
+The specification gives no sensitivity figure for the acquisition engine,
+so the signal levels of the memory code searches follow from the ratio
+test. With ``RATIO`` = 32 a search passes when the peak is more than twice
+the second peak. Of the 2,043 noise cells of one bin the largest stays
+below 22 times the noise power of one coherent sum in 999 of 1,000 searches
+(``K`` = 4), so the peak needs a coherent SNR of about 20 (13 dB) to clear
+44 with three standard deviations to spare. The BOC(1,1) peak lies 0.2 chip
+from its nearest cell, which costs 8 dB, the bin lies 100 Hz off the
+Doppler (0.1 dB), and the resampler and the 4-bit quantizer cost about
+1 dB. Detection therefore needs about 52 dB-Hz. ``top_acq_memory`` adds
+3 dB to that, and ``top_acq_memory_weak`` is placed where the mean peak of
+about 8 noise powers cannot reach twice the second peak.
+
+The ``top_acq`` tests take the conditioned L1 samples from the conditioning
+model from ``CAP_INDEX`` on, run the capture arithmetic of the acquisition
+section on them and compare the snapshot word by word before they compare
+the search results.
 
 Acquisition engine tests
 ------------------------
@@ -1097,30 +1128,113 @@ every entry becomes the tracked one in turn. A reset that is low from time
 zero has no falling edge in simulation, so the simulation checker takes
 tready low from the second clock edge of a reset.
 
+Continuous integration
+----------------------
+
+``make ci``, which ``.ci/run`` calls after it has installed what the run
+needs, starts seven steps at once with ``make -k -j8``: lint, the
+elaboration check, the tests in the four-state simulator
+(``test-sim``), the tests in Verilator (``test-verilator``), coverage, the
+formal proofs and the mutants. Coverage starts when the Verilator runs have
+ended, because it merges their databases, and it runs no simulation of its
+own. ``-k`` lets every step finish and report even when another fails. The
+test steps run their rows longest first, by the times in
+``dv/tests/times.txt``, so the long top-level runs start at once and the
+short ones fill the cores around them. ``make test-long`` keeps only
+``top_acq_if0``, the full 20 ms acquisition, outside CI.
+
+The aim is about 30 minutes on eight cores. The table gives the work of
+each step as the last CI run recorded it (the times of ``times.txt``, which
+were taken with every step running side by side, so they overstate the CPU
+time) and the budgets given for the steps that were not in CI then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Step
+     - Work
+     - Note
+   * - ``test-sim``
+     - 7,891 s over the 207 rows timed then (241 rows now)
+     - ``top_adaptive_modes`` alone took about 32 minutes under CI load,
+       and ``top_notch_sweep_off``, ``top_notch_sweep``, ``top_acq_track``
+       and ``gain_checks_bandwidth`` take 9 to 16 minutes each
+   * - ``test-verilator``
+     - 1,311 s of runs (179 rows now), plus the model builds
+     - The model of ``tb_top`` is about 45 MB of C++, and its build is the
+       longest step of the Verilator runs
+   * - ``coverage``
+     - about a minute
+     - merge and report only
+   * - ``formal``
+     - up to 10 minutes on two cores
+     - budget
+   * - ``mutants``
+     - about 470 s of test runs
+     - the rows of the units in ``dv/mutants/ci_units.txt``. The notch rows
+       would add about 2 s of test runs
+   * - ``lint``, ``elab``
+     - a few minutes
+     -
+
+The floor is ``top_adaptive_modes`` in the four-state simulator, 160 epochs
+of 48,000 samples, about 62 million cycles of the full top. To find where
+its time goes, we profiled the first 400,000 cycles of the run in Verilator
+(``perf record``, 28,000 samples): the design's own evaluation took about
+75% and the testbench's models, coroutines and class handling about 11 to
+15%. Those cycles took 56 s of CPU time there, against about 100 s for the
+first million cycles in the four-state simulator, so the tenfold slowdown
+that the whole run showed in Verilator before did not appear in that window.
+The whole run was not repeated in Verilator. Timed runs in the four-state
+simulator show a fixed start-up cost of about 100 s of CPU time in the first
+million cycles and about 37 s per million cycles after it. Runs of the
+first two million cycles with the front-end model, the conditioning models
+or the channel models switched off were inconclusive, because the machine was shared with other jobs at a load
+of 30 to 60 and the differences stayed within that noise. The testbench now
+skips the channel models that are neither armed nor running, which were 62
+of the 64 calls per sample in this test, and which the models' own
+processing returns from at once. The scenario and its checks are
+unchanged.
+
 Coverage
 --------
 
-``make coverage`` builds every testbench of the Verilator lists
-(``dv/tests/*.vlist``) with line, branch and user coverage, runs every row
-with the seeds of ``make test-verilator``, and merges the databases of all
-rows. Only ``rtl/`` is counted, and nothing in it is excluded. The
-simulation model of the RAM macros (``rtl/macros/fakeram_model.sv``) is
-counted like the RTL. A point is counted once per place in the source, so a
-branch is hit when any instance took it in any test. A line is hit when a
-block or branch that spans it was hit. The ``LGN_COVER`` properties of the
-units are the cover points. The target is 90% of the lines and 90% of the
-branches, and the step fails below it. It also fails when a test fails
-outside the known issues or when a row leaves no database.
+The Verilator models of every testbench of the Verilator lists
+(``dv/tests/*.vlist``) are built once, with line, branch and user coverage,
+and each row of ``make test-verilator`` writes its own database beside its
+log. ``make coverage`` follows ``make test-verilator`` and merges the
+databases of all rows, so the same runs give the test results and the
+coverage. A test that fails still writes its database: the Verilator
+harness ends a run on ``$stop``, ``$fatal``, the cycle watchdog or the error
+limit as it would on ``$finish`` and then exits with 1. Only ``rtl/`` is
+counted. The simulation model of the RAM macros
+(``rtl/macros/fakeram_model.sv``) is counted like the RTL. A point is
+counted once per place in the source, so a branch is hit when any instance
+took it in any test. A line is hit when a block or branch that spans it was
+hit. The ``LGN_COVER`` properties of the units are the cover points of the
+test plan.
 
-The last run covered all 178 rows of the 15 lists. 175 rows wrote a
-database. ``lock_cn0``, ``lock_cn0_presync`` and ``lock_cn0_stats`` are
-known failures that end the simulation with an error, and Verilator then
-writes no database, so their hits are missing from the figures below. The
-figures can only rise with them, so the target is met on this RTL. The
-step itself still exited with 1, because of those three rows and because
-``top_reg_random`` then still listed the ``HANDOVER`` register as
-unmapped (the test has since been corrected and passes, and the step has
-not been run again).
+The target is 90% of the lines and 90% of the branches, and every cover
+point hit. Points can be excluded only through
+``dv/tests/coverage_exclusions.txt``, one line each with its reason, and the
+report lists every exclusion. Two cover points are excluded because no test
+reaches them yet, as the known issues say: ``c_ring_saturates`` in
+``lgn_acq_power.sv`` (a noncoherent sum past 2^32 - 1) and ``c_all_pending``
+in ``lgn_loop_starts.sv`` (a start sum pending on all 64 channels). No line
+or branch is excluded. The step fails below the
+target, on a cover point that was never hit, on an exclusion that matches
+no point, and when a row leaves no database.
+
+The figures below are from the last full run of the coverage step, which
+built separate coverage models and covered all 178 rows of the 15 lists
+then. 175 rows wrote a database. ``lock_cn0``, ``lock_cn0_presync`` and
+``lock_cn0_stats`` are known failures that ended the simulation with an
+error, and Verilator's own main then wrote no database, so their hits are
+missing from the figures below. The figures can only rise with them. The
+step as it now runs, on the databases of ``make test-verilator``, has been
+run on a few rows only, not on the full lists, so no figure of it is given
+yet.
 
 .. list-table::
    :header-rows: 1
@@ -1184,4 +1298,4 @@ and ``lgn_gnss_compact_top.sv``, which only connect the core),
 ``lgn_ram_macro.sv``, which picks its macro when it is elaborated, and the
 constant table ``lgn_wipe_table.sv`` hold no coverage points and are left
 out of the totals. The per-file report is written to
-``build/coverage/report.txt``.
+``build/verilator/coverage_report.txt``.
