@@ -8,7 +8,8 @@ COMPACT_F := rtl/lgn_gnss_compact_top.f
 COMPACT_TOP := lgn_gnss_compact_top
 
 # make synth TOP=compact synthesizes the compact build, TOP=notch the notch
-# filter pair of one band on its own, TOP=bank one correlator bank
+# filter pair of one band on its own, TOP=bank one correlator bank, and
+# TOP=lgn_NAME any unit of the core on its own with its default parameters
 TOP ?= full
 ifeq ($(TOP),compact)
 SYNTH_TOP := $(COMPACT_TOP)
@@ -19,6 +20,9 @@ SYNTH_F := rtl/lgn_corr_bank.f
 else ifeq ($(TOP),notch)
 SYNTH_TOP := lgn_notch_pair
 SYNTH_F := rtl/lgn_notch.f
+else ifneq ($(filter lgn_%,$(TOP)),)
+SYNTH_TOP := $(TOP)
+SYNTH_F := rtl/lgn_core.f
 else
 SYNTH_TOP := $(FULL_TOP)
 SYNTH_F := $(FULL_F)
