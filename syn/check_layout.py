@@ -43,8 +43,10 @@ def main():
     # The router writes one entry per violation, each under a line naming its type
     if not drc.is_file():
         fail(f"{unit}: no DRC report {drc}")
-    violations = sum(1 for line in drc.read_text(errors="replace").splitlines()
-                     if line.startswith("violation type"))
+    lines = [line for line in drc.read_text(errors="replace").splitlines() if line.strip()]
+    violations = sum(1 for line in lines if line.startswith("violation type"))
+    if lines and not violations:
+        fail(f"{unit}: unparsed DRC report {drc}")
 
     routed, unrouted = int(nets.group(1)), int(nets.group(2))
     figures = [f"{unit}: cells {cells.group(1)} macros {cells.group(2)}",

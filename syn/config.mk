@@ -22,10 +22,27 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 55
+export PLACE_DENSITY_LB_ADDON ?= 0.10
+
+# Channel control and the measurement unit take per-channel words as ports,
+# about 19,000 and 17,000 of them. Their dies are sized for the pins rather
+# than the cells, with pins on both layers of each direction.
+ifeq ($(DESIGN_NAME),lgn_chan_ctrl)
+export DIE_AREA = 0 0 280 280
+export CORE_AREA = 2 2 278 278
+endif
+ifeq ($(DESIGN_NAME),lgn_meas)
+export DIE_AREA = 0 0 260 260
+export CORE_AREA = 2 2 258 258
+endif
+ifneq ($(filter lgn_chan_ctrl lgn_meas,$(DESIGN_NAME)),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+else
+export CORE_UTILIZATION = 55
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY_LB_ADDON ?= 0.10
+endif
 
 # The reset port has no buffers until the resizer runs after placement, so
 # it is timed from the clock tree on.
