@@ -24,13 +24,17 @@ Features not built yet
 * The full mutant set (30 rows drawn across every unit and run in CI) is
   not in ``make ci``: CI runs the rows of the units in
   ``dv/mutants/ci_units.txt``, and ``notch`` stays out while M66 is open.
-* Place and route (``make pnr``) has not been run. The acquisition engine in
-  particular has not been placed: the tail of its noncoherent ring runs from
-  lane 0 to lane 511 and needs the lanes folded in placement.
-* ``make eqcheck`` was run on the merged RTL and proves unit netlists only.
-  The compact build's units with 24 channels and its input conditioning
-  without notch filters are not in its list, and the netlist of a full top
-  is not proved (see ``tools/README.rst``).
+* ``make pnr`` lays out the core unit by unit (see the layout section of
+  ``verification.rst``), and the full build is not laid out as one block.
+  The core's own logic between the units (reset synchronizer, sample bus,
+  code RAM, dump arbiter, aiding receiver and the per-bank copies of the
+  broadcasts) is in no layout unit, and neither is the compact build.
+* ``make gates`` passed on the compact build synthesized from the RTL of
+  commit f8a2fb8 and has not been run on the RTL since channel control
+  keeps its start parameters in a RAM.
+* ``make equiv`` proves unit netlists, and ``make equiv-routed`` the routed
+  netlists of the layout units. The netlist of a full top is not proved
+  (see ``tools/README.rst``).
 
 Targets
 -------
@@ -76,9 +80,12 @@ Targets
        slack of unchanged paths moves by up to about 60 ps between builds
        of nearly the same RTL (earlier builds gave +97.1, +66.7, +42.5 and
        +14.9 ps). One bank on its own meets the clock with +44.1 ps
-       (``make synth TOP=bank``). Place and route has not been run, so the
-       figures leave out real wires and the clock tree, and hold has not
-       been timed
+       (``make synth TOP=bank``). These figures leave out real wires and
+       the clock tree. The layout units of ``make pnr`` (a bank, tracking,
+       acquisition, input conditioning with the notch filters, registers,
+       channel control and measurement) are timed after routing with both,
+       at both corners, in the layout section of the verification notes,
+       but the full build is not laid out as one block
    * - 90% of the lines and 90% of the branches of the RTL in Verilator
      - Met with 98.5% of the lines and 95.2% of the branches, and 32 of 34
        cover points hit (``make coverage``, all 178 rows of the Verilator
@@ -147,6 +154,13 @@ Failing tests
 Weaknesses
 ----------
 
+* Channel control and the measurement unit are laid out on dies sized for
+  their 19,000 and 17,000 ports, with cells on 13% and 10% of the core. In
+  the core these ports are wires between units, so the unit layouts of
+  these two say nothing about their area.
+* The port delays of a layout unit are budgets (20% of the period, 20 ps
+  hold) against the clock at one of its registers, not delays taken from
+  the neighbouring units' layouts.
 * The capture gives the source's epoch start to one sample, which is 0.21
   L5 chip, and the offset is a whole number of samples, so a handover
   starts the target up to 0.32 chip off the L5 code. ``top_handover``

@@ -1185,3 +1185,249 @@ and ``lgn_gnss_compact_top.sv``, which only connect the core),
 constant table ``lgn_wipe_table.sv`` hold no coverage points and are left
 out of the totals. The per-file report is written to
 ``build/coverage/report.txt``.
+
+Gate-level simulation
+---------------------
+
+``make gates`` (outside CI) synthesizes the compact build as ``make synth
+TOP=compact`` does and runs its netlist in the four-state simulator, with
+the ASAP7 cell models and without timing. The packages and the simulation
+models of the RAM macros are taken from ``rtl/``, and no other RTL module
+is compiled. Two rows run on the netlist:
+
+* ``compact_apb`` of ``dv/tests/compact_top.list``, the top-level APB test
+  of the compact build, unchanged.
+* ``compact_reset_x`` (``dv/compact/tb_compact_reset_x.sv``), which also
+  runs on the RTL in ``compact_top.list``. Every register starts unknown.
+  The test holds reset for 16 cycles with the inputs idle, and from the
+  third cycle on requires ``s_apb_pready_o``, ``s_apb_pslverr_o`` and
+  ``irq_o`` to be known and ``pready`` and ``irq_o`` low. After the release
+  it requires the three to stay known for 2,000 cycles, then reads address 0
+  and requires ``pready`` and a known ``prdata``.
+
+These three are the control outputs of the compact build. It has no aiding
+port, no AXI master and no acquisition port at its boundary, and the record
+FIFO is read through APB, so its handshakes are inside the netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Row
+     - Checks
+     - Time (s)
+     - Result
+   * - ``compact_apb`` on the netlist
+     - 697
+     - 130
+     - passed
+   * - ``compact_reset_x`` on the netlist
+     - 2,016
+     - 64
+     - passed
+   * - ``compact_reset_x`` on the RTL (``make test-sim``)
+     - 2,016
+     - 3
+     - passed
+
+The netlist had 983,604 cells, 247,374 of them registers. It was
+synthesized from the RTL of commit f8a2fb8, before channel control kept its
+start parameters in a RAM, and ``make gates`` has not been run again on the
+later RTL.
+
+Layout
+------
+
+Layout runs outside CI (``make pnr``). The full build has about 1.76 million
+cells after synthesis, far past what one run of the flow should take, so we
+lay it out unit by unit, every unit from the same flow settings
+(``syn/config.mk``) and the same constraints (``syn/constraints.sdc``, which
+synthesis reads too). The units are listed in ``syn/units.txt``, and ``make
+pnr UNIT=tracking`` lays out one of them again with one command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Unit
+     - Top
+     - Contents
+   * - ``bank``
+     - ``lgn_corr_bank``
+     - one correlator bank (``BankIndex`` 0) of eight channels
+   * - ``tracking``
+     - ``lgn_tracking``
+     - loop engine, gain unit, lock and mode units, tracking registers and
+       sync view, 64 channels
+   * - ``acq``
+     - ``lgn_acq``
+     - acquisition engine with its 512 lanes and five snapshot macros
+   * - ``regs``
+     - ``lgn_regs_axil``
+     - AXI4-Lite register slave with the global registers
+   * - ``chan_ctrl``
+     - ``lgn_chan_ctrl``
+     - channel control with the aiding commands and the handover
+   * - ``meas``
+     - ``lgn_meas``
+     - timebase, record builder and the DMA ring writer
+   * - ``input_cond``
+     - ``lgn_input_cond``
+     - input conditioning of one band with its notch filter pair
+
+Each unit is synthesized on its own as ``make synth`` would, and the flow
+takes that netlist from floorplan to GDS on the ASAP7 platform with RVT
+cells. The settings are these:
+
+* Two timing corners in every step, WC (slow cells, 0.63 V, 100 C) and BC
+  (fast cells, 0.77 V, 25 C), with WC as the corner of the cell choice. The
+  RAM macros have one Liberty view, which serves both corners.
+* Core utilization 55%, aspect ratio 1, a 2 um core margin, a placement
+  density 0.10 above the flow's lower bound, and a 2 um halo around macros.
+  Channel control and the measurement unit are the exception. They take the
+  words of every channel as ports (about 19,000 and 17,000 pins), which fit
+  only on a square die of 280 um and 260 um with pins on M4 and M6 and on M5
+  and M7.
+* A clock of 2,604 ps with 50 ps of setup and 20 ps of hold uncertainty.
+  Every input and output has a maximum delay of 20% of the period and a
+  minimum delay of 20 ps. The hold margin is smaller because the skew of the
+  built tree is timed. With 50 ps for hold too, 15,046 endpoints of the bank
+  missed hold after the clock tree and the repair stopped at its buffer
+  limit, where 20 ps left 444 endpoints that 870 buffers mended.
+* The port delays count from the clock's arrival at one register of the
+  unit. Before the clock tree that is the ideal edge. Behind the tree it is
+  the insertion delay of each corner, so a port is timed as if a register on
+  the same tree drove or sampled it. Timed from the ideal edge, the inputs
+  of the bank missed hold by up to the insertion delay of about 290 ps.
+* The reset port is a false path until the clock tree is built, because its
+  net has no buffers before placement. From the clock tree on, recovery and
+  removal at every register with an asynchronous reset are timed like any
+  input.
+
+A unit passes when every net with two or more pins is routed, the router's
+DRC report holds no violation, and the worst setup and hold slacks are zero
+or more at both corners. ``syn/check_layout.py`` reads the flow's final
+report and the router's DRC report, prints the figures and fails on
+anything missing or unparsed.
+
+The figures below are those of ``make pnr UNIT=name`` on this RTL. Slacks
+are worst slack and total negative slack in ps, after extraction of the
+routed wires. Cells are the logic cells of the routed unit, without fill,
+tap and tie cells. The times are wall-clock seconds of synthesis and of the
+flow on a shared machine, with one or two threads each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 10 11 11 11 11 6 10 8
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Nets routed
+     - Time (s)
+   * - ``bank``
+     - 105,720
+     - 16,253
+     - +495.3 / 0
+     - +28.0 / 0
+     - +1,466.4 / 0
+     - +6.0 / 0
+     - 0
+     - 110,683
+     - 79 + 1,229
+   * - ``acq``
+     - 312,760
+     - 66,086
+     - +393.8 / 0
+     - +38.3 / 0
+     - +1,286.1 / 0
+     - +10.3 / 0
+     - 0
+     - 359,396
+     - 278 + 2,756
+   * - ``regs``
+     - 2,970
+     - 390
+     - +1,181.5 / 0
+     - +20.7 / 0
+     - +1,620.8 / 0
+     - +7.2 / 0
+     - 0
+     - 3,475
+     - 2 + 123
+   * - ``chan_ctrl``
+     - 49,316
+     - 10,024
+     - +345.1 / 0
+     - +25.5 / 0
+     - +1,216.2 / 0
+     - +6.5 / 0
+     - 0
+     - 65,999
+     - 22 + 620
+   * - ``meas``
+     - 33,865
+     - 6,610
+     - +850.5 / 0
+     - +15.3 / 0
+     - +1,273.7 / 0
+     - +4.9 / 0
+     - 0
+     - 50,408
+     - 14 + 404
+   * - ``input_cond``
+     - 24,523
+     - 3,545
+     - +356.8 / 0
+     - +26.1 / 0
+     - +1,309.2 / 0
+     - +7.1 / 0
+     - 0
+     - 27,742
+     - 24 + 366
+
+The acquisition engine holds five snapshot macros and the 512 lanes. The
+noncoherent ring runs from lane 511 down to lane 0 and from the squarer at
+lane 0 back into lane 511, so a placement in a line would stretch that last
+step across the die. The placer folded the ring by itself: in the routed
+layout the ring registers of lane 0 and lane 511 lie 3.2 um apart
+(Manhattan distance of the centres of their 32 registers), while lane 255
+lies 140.6 um from lane 0 on a die of 345 um. The RTL was not changed for
+it. The distances were read from the placement of the routed design
+(``6_final.def``). The clock tree of this unit reported 280 ps of skew
+after it was built, and the unit met setup and hold with it after routing.
+
+Equivalence of routed netlists
+------------------------------
+
+``make equiv-routed`` proves the netlist that the flow writes after routing
+(``6_final.v``) equal to the RTL of its unit, as ``make equiv`` does for the
+synthesized netlists. The figures are those of ``make equiv-routed
+UNIT=name`` on the same layouts as above. The cell counts include the tie
+cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - Unit
+     - Cells in the netlist
+     - Proof (s)
+     - Result
+   * - ``bank``
+     - 107,170
+     - 456
+     - proved
+   * - ``regs``
+     - 3,037
+     - 9
+     - proved
+   * - ``input_cond``
+     - 24,760
+     - 141
+     - proved
