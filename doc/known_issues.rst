@@ -169,12 +169,14 @@ Weaknesses
   and steps but one had finished after about 21 minutes. The four-state
   run of ``top_adaptive_modes`` took about 32 minutes of it and sets the
   floor. Coverage adds about a minute after the Verilator runs, and the
-  proofs up to 10 minutes of two cores beside the tests. The testbench
-  change that skips idle channel models could not be timed reliably,
-  because the machine was shared with other jobs at a load of 30 to 60 (see the
-  CI section of the verification notes), so the 30-minute aim may still
-  be missed by the length of that one run. Its row has a wall-clock limit
-  of 3,600 s.
+  proofs up to 10 minutes of two cores beside the tests. The testbench now
+  skips idle channel models, but no gain could be shown: run alone on a
+  machine shared with other jobs at a load of 30 to 60, the test took
+  2,365 s before the change and 2,782 s after it (see the CI section of the
+  verification notes). The design's own evaluation takes about 75% of the
+  run, so the testbench has little left to give, and the 30-minute aim is
+  likely missed by the length of that one run. Its row has a wall-clock
+  limit of 3,600 s.
 * Re-entry from Fallback is weak. After a re-entry the adaptive PLL often
   claims no lock before ``LOCK_TIMEOUT`` and falls back again, about every
   0.5 s, even at 40 dB-Hz (``tracking_lost_stop`` and ``tracking_cn0_dip``

@@ -1195,7 +1195,11 @@ of 30 to 60 and the differences stayed within that noise. The testbench now
 skips the channel models that are neither armed nor running, which were 62
 of the 64 calls per sample in this test, and which the models' own
 processing returns from at once. The scenario and its checks are
-unchanged.
+unchanged. The whole test, run alone with the command of ``make test-sim``
+on the shared machine, took 2,365 s (about 1,650 s of CPU time) before that
+change and 2,782 s (1,732 s of CPU time) after it, with the same 9,723
+checks passed. The load differed between the two runs, so no gain is shown,
+and the run still sets the floor of CI.
 
 Coverage
 --------
