@@ -1,8 +1,4 @@
 // Verilator harness of every testbench
-//
-// Verilator's own main aborts on $stop, $fatal and the error limit, and then
-// writes no coverage database. Here those end the run like $finish, the
-// database is written, and the exit code is 1 when any error was reported.
 #include <memory>
 
 #include "verilated.h"
@@ -14,6 +10,8 @@
 int main(int argc, char** argv) {
     const std::unique_ptr<VerilatedContext> context{new VerilatedContext};
     context->commandArgs(argc, argv);
+    // $stop, $fatal and the error limit would abort the run and lose the coverage
+    // database, so they end it as $finish does, and the exit code tells the failure
     context->fatalOnError(false);
     const std::unique_ptr<LGN_VL_TOP> top{new LGN_VL_TOP{context.get(), ""}};
 
