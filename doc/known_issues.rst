@@ -330,12 +330,12 @@ Weaknesses
   for channels in adaptive operation. An adaptive sweep needs the 1 ms
   epochs of ``top_adaptive_modes`` and 400 of them, 16 times the run of the
   63-chip scenario, so no test sweeps a tone across an adaptive channel.
-* ``top_acq_memory`` and ``top_acq_memory_weak`` at their new levels, and
-  the top-level Verilator rows under the coverage harness, have run only in
-  the four-state simulator so far. The coverage model of ``tb_top`` did not
-  finish building on the shared machine. The harness itself has run the
-  discriminator and lock testbenches, where the known failing ``lock_cn0``
-  wrote its database, reported ``TEST FAILED`` and exited with 1.
+* The coverage harness has run the discriminator testbench, the lock
+  testbench (where the known failing ``lock_cn0`` wrote its database,
+  reported ``TEST FAILED`` and exited with 1) and the top-level Verilator
+  rows ``top_acq_memory``, ``top_acq_memory_weak`` and
+  ``top_acq_no_signal``, which passed. The other rows of the Verilator
+  lists have not run under it yet.
 * ``top_acq_if0``, the full 20 ms capture and search at the top level, takes
   about five minutes and runs only in ``make test-long``, outside CI. The
   21-bin C/A budget is measured at unit level by ``acq_full_ca``.
