@@ -12,7 +12,10 @@ module lgn_gain
   import lgn_gain_pkg::*;
 #(
     parameter int unsigned NumChannels = 64,
-    localparam int unsigned AddrW = $clog2(NumChannels)
+    localparam int unsigned AddrW = $clog2(NumChannels),
+    // Per-channel arrays take a power of two of entries, so that every read by
+    // a channel index is defined. The entries past NumChannels stay at reset.
+    localparam int unsigned NumSlots = 2 ** AddrW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -41,9 +44,9 @@ module lgn_gain
   // Registers
   gain_cfg_t cfg;
   coef_table_t coef;
-  logic [NumChannels-1:0] host;
-  logic [NumChannels-1:0] kalman;
-  logic [NumChannels-1:0][EpochMsW-1:0] epoch_ms;
+  logic [NumSlots-1:0] host;
+  logic [NumSlots-1:0] kalman;
+  logic [NumSlots-1:0][EpochMsW-1:0] epoch_ms;
   logic cfg_write, flag_clear;
   logic [1:0] flag_clear_bits;
   logic [AddrW-1:0] view_chan;
@@ -100,21 +103,21 @@ module lgn_gain
   end
 
   // Channel state
-  logic [NumChannels-1:0] active_q, seen_q, pilot_q, synced_q, aid_on_q, set_valid_q;
-  logic [NumChannels-1:0] level_valid_q, cov_valid_q, jerk_held_q, req_q, row_check_q;
-  logic [NumChannels-1:0] limit_flag_q, drop_flag_q;
-  gen_t [NumChannels-1:0] gen_q;
-  band_e [NumChannels-1:0] band_q;
-  chan_mode_e [NumChannels-1:0] mode_q, set_mode_q;
-  logic [NumChannels-1:0][PeriodW-1:0] period_q;
-  logic [NumChannels-1:0][Cn0W-1:0] cn0_q, cn0_set_q;
-  logic [NumChannels-1:0][IntervalW-1:0] t_cur_q;
-  logic [NumChannels-1:0][LevelW-1:0] level_q;
-  logic [NumChannels-1:0][1:0] cov_states_q;
-  logic [NumChannels-1:0][JerkW-1:0] aided_jerk_q;
-  logic [NumChannels-1:0][IterW-1:0] iter_q;
-  logic [NumChannels-1:0][HzW-1:0] bn_q;
-  real_word_t [NumChannels-1:0] qa_q;
+  logic [NumSlots-1:0] active_q, seen_q, pilot_q, synced_q, aid_on_q, set_valid_q;
+  logic [NumSlots-1:0] level_valid_q, cov_valid_q, jerk_held_q, req_q, row_check_q;
+  logic [NumSlots-1:0] limit_flag_q, drop_flag_q;
+  gen_t [NumSlots-1:0] gen_q;
+  band_e [NumSlots-1:0] band_q;
+  chan_mode_e [NumSlots-1:0] mode_q, set_mode_q;
+  logic [NumSlots-1:0][PeriodW-1:0] period_q;
+  logic [NumSlots-1:0][Cn0W-1:0] cn0_q, cn0_set_q;
+  logic [NumSlots-1:0][IntervalW-1:0] t_cur_q;
+  logic [NumSlots-1:0][LevelW-1:0] level_q;
+  logic [NumSlots-1:0][1:0] cov_states_q;
+  logic [NumSlots-1:0][JerkW-1:0] aided_jerk_q;
+  logic [NumSlots-1:0][IterW-1:0] iter_q;
+  logic [NumSlots-1:0][HzW-1:0] bn_q;
+  real_word_t [NumSlots-1:0] qa_q;
 
   function automatic logic quiet_mode(chan_mode_e mode);
     return mode == ChanModeIdle;
@@ -194,25 +197,31 @@ module lgn_gain
   end
 
   solve_ctx_t ctx;
+  chan_mode_e pick_mode;
+  logic start_mode;
+
+  assign pick_mode = seen_q[pick_q] ? mode_q[pick_q] : ChanModePullIn;
+  assign start_mode = pick_mode == ChanModePllStart || pick_mode == ChanModeReentry;
 
   always_comb begin
     ctx = '0;
     ctx.chan = chan_t'(pick_q);
     ctx.gen = gen_q[pick_q];
-    ctx.mode = seen_q[pick_q] ? mode_q[pick_q] : ChanModePullIn;
+    ctx.mode = pick_mode;
     ctx.cn0 = cn0_q[pick_q];
     ctx.pilot = pilot_q[pick_q];
     ctx.synced = synced_q[pick_q];
     ctx.period = period_q[pick_q];
     ctx.band = band_q[pick_q];
     ctx.epoch_ms = (epoch_ms[pick_q] == '0) ? EpochMsW'(1) : epoch_ms[pick_q];
-    ctx.kalman = kalman[pick_q];
+    ctx.kalman = start_mode ? cfg.start_kalman : kalman[pick_q];
     ctx.row_check = row_check_q[pick_q];
     ctx.t_prev = t_cur_q[pick_q];
     ctx.jerk = (aid_on_q[pick_q] && jerk_held_q[pick_q]) ? aided_jerk_q[pick_q] : cfg.jerk;
     ctx.level_valid = level_valid_q[pick_q];
     ctx.level = level_q[pick_q];
-    ctx.warm = cov_valid_q[pick_q] && cov_states_q[pick_q] == cfg.pll_states;
+    ctx.warm = cov_valid_q[pick_q] &&
+               cov_states_q[pick_q] == (start_mode ? cfg.start_pll : cfg.pll_states);
   end
 
   // Covariance RAM
@@ -236,7 +245,7 @@ module lgn_gain
   logic emit_valid, emit_accept, emit_keep, seq_done, seq_limit, t_moved;
   gain_set_t emit_set;
   solve_done_t emit_info;
-  logic [NumChannels-1:0] in_flight_q;
+  logic [NumSlots-1:0] in_flight_q;
   logic result_valid_q;
   gain_result_t result_q;
 
@@ -440,6 +449,7 @@ module lgn_gain
           jerk_held_q[c] <= 1'b0;
           synced_q[c] <= 1'b0;
           period_q[c] <= '0;
+          cn0_q[c] <= '0;
           t_cur_q[c] <= IntervalW'(1);
           row_check_q[c] <= 1'b0;
           if (cmd_i.op == CmdStart) begin

@@ -21,7 +21,7 @@ package lgn_gain_pkg;
   localparam gfloat_t FloatZero = '{sign: 1'b0, expo: '0, mant: '0};
 
   // Register file and operand space
-  localparam int unsigned NumRegs = 92;
+  localparam int unsigned NumRegs = 94;
   localparam int unsigned RegIndexW = $clog2(NumRegs);
   localparam int unsigned OperandW = 8;
   localparam int unsigned ConstBase = 128;
@@ -37,6 +37,7 @@ package lgn_gain_pkg;
   localparam logic [OperandW-1:0] SinkTreq = 8'd138;
   localparam logic [OperandW-1:0] SinkLevel = 8'd139;
   localparam logic [OperandW-1:0] SinkFlag = 8'd140;
+  localparam logic [OperandW-1:0] SinkSettle = 8'd141;
 
   // Register formats of the host
   localparam int unsigned RealMantW = 16;
@@ -53,6 +54,8 @@ package lgn_gain_pkg;
   localparam int unsigned CoefWords = 8;
   localparam int unsigned EpochMsW = 4;
   localparam int unsigned MaxInterval = 200;
+  localparam int unsigned PullInBins = 7;
+  localparam int unsigned FallbackHalfW = 8;
   localparam int unsigned GainWordW = GainMantW + GainExpW;
 
   typedef logic [RealExpW+RealMantW-1:0] real_word_t;
@@ -110,6 +113,7 @@ package lgn_gain_pkg;
   localparam cond_t CondLost = 5'd18;
   localparam cond_t CondAdaptFll0 = 5'd19;
   localparam cond_t CondSegmented = 5'd20;
+  localparam cond_t CondOpt = 5'd21;
 
   // Loop forms of the PIF correction table
   typedef logic [2:0] form_t;
@@ -152,6 +156,7 @@ package lgn_gain_pkg;
   localparam param_t ParCov4 = 5'd21;
   localparam param_t ParCov5 = 5'd22;
   localparam param_t ParPeriod = 5'd23;
+  localparam param_t ParFallbackHalf = 5'd24;
 
   localparam int unsigned ImmW = 10;
 
@@ -216,6 +221,7 @@ package lgn_gain_pkg;
     logic [1:0] adaptive_fll;
     logic [1:0] pullin_fll;
     logic [1:0] start_pll;
+    logic start_kalman;
     logic [Cn0W-1:0] cn0_step;
     real_word_t k;
     logic [JerkW-1:0] jerk;
@@ -225,6 +231,9 @@ package lgn_gain_pkg;
     logic [IterW-1:0] limit;
     logic [HzW-1:0] pullin_bw;
     logic [HzW-1:0] start_bn;
+    logic [PullInBins-1:0][HzW-1:0] pullin_table;
+    logic [Cn0W-1:0] start_cn0;
+    logic [FallbackHalfW-1:0] fallback_half;
     gain_t dll_prop;
     gain_t dll_int;
     logic [NumBounds-1:0][LogW-1:0] bounds;

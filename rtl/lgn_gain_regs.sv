@@ -6,9 +6,11 @@ module lgn_gain_regs
   import lgn_pkg::*;
   import lgn_track_pkg::*;
   import lgn_gain_pkg::*;
+  import lgn_gain_table_pkg::*;
 #(
     parameter int unsigned NumChannels = 64,
-    localparam int unsigned AddrW = $clog2(NumChannels)
+    localparam int unsigned AddrW = $clog2(NumChannels),
+    localparam int unsigned NumSlots = 2 ** AddrW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,9 +21,9 @@ module lgn_gain_regs
     output gain_cfg_t   cfg_o,
     output coef_table_t coef_o,
 
-    output logic [NumChannels-1:0] host_o,
-    output logic [NumChannels-1:0] kalman_o,
-    output logic [NumChannels-1:0][EpochMsW-1:0] epoch_ms_o,
+    output logic [NumSlots-1:0] host_o,
+    output logic [NumSlots-1:0] kalman_o,
+    output logic [NumSlots-1:0][EpochMsW-1:0] epoch_ms_o,
 
     output logic cfg_write_o,
     output logic [AddrW-1:0] view_chan_o,
@@ -56,6 +58,10 @@ module lgn_gain_regs
   localparam logic [11:0] OffSolveCount = 12'h064;
   localparam logic [11:0] OffDropCount = 12'h068;
   localparam logic [11:0] OffLimitCount = 12'h06C;
+  localparam logic [11:0] OffPullInFirst = 12'h070;
+  localparam logic [11:0] OffPullInLast = 12'h088;
+  localparam logic [11:0] OffStartCn0 = 12'h08C;
+  localparam logic [11:0] OffFallbackHalf = 12'h090;
   localparam logic [11:0] OffCoefFirst = 12'h100;
   localparam logic [11:0] OffCoefLast = 12'h27C;
 
@@ -68,7 +74,10 @@ module lgn_gain_regs
   localparam logic [7:0] OffChanQa = 8'h14;
   localparam logic [7:0] OffChanSync = 8'h18;
 
-  // Reset values: k = 1.0, floor = 0.01, tolerance 2^-10, bandwidths 10 and 50 Hz
+  // Reset values: k = 1.0, floor = 0.01, tolerance 2^-10, bandwidths 10 and 50 Hz.
+  // GAIN_CTRL: enabled, two-state fallback FLL, three-state start-up PLL
+  // without an assist at one epoch, Kalman gains below START_CN0 and in re-entry
+  localparam logic [31:0] CtrlReset = 32'h1000_2001;
   localparam real_word_t KReset = 24'hF1_8000;
   localparam real_word_t FloorReset = 24'hEA_A3D7;
   localparam real_word_t TolReset = 24'hE8_4000;
@@ -77,6 +86,12 @@ module lgn_gain_regs
   localparam logic [LogW-1:0] HystReset = 16'h0080;
   localparam logic [IterW-1:0] LimitReset = 10'd48;
   localparam logic [Cn0W-1:0] StepReset = 10'd8;
+  // Pull-in bins from below 26 dB-Hz to 36 dB-Hz and up: 4, 8 and then 12 Hz
+  localparam logic [PullInBins-1:0][HzW-1:0] PullInTableReset = {
+    16'h0C00, 16'h0C00, 16'h0C00, 16'h0C00, 16'h0C00, 16'h0800, 16'h0400
+  };
+  localparam logic [Cn0W-1:0] StartCn0Reset = 10'd560;
+  localparam logic [FallbackHalfW-1:0] FallbackHalfReset = 8'd10;
   localparam logic [NumBounds-1:0][LogW-1:0] BoundReset = {
     16'sd2126, 16'sd1276, 16'sd425, -16'sd425, -16'sd1276
   };
@@ -85,6 +100,10 @@ module lgn_gain_regs
   reg_rsp_t rsp_q;
   logic enable_q, osc_q;
   logic [1:0] pll_states_q, start_fll_q, fallback_fll_q, adaptive_fll_q, pullin_fll_q, start_pll_q;
+  logic start_kalman_q;
+  logic [PullInBins-1:0][HzW-1:0] pullin_table_q;
+  logic [Cn0W-1:0] start_cn0_q;
+  logic [FallbackHalfW-1:0] fallback_half_q;
   logic [Cn0W-1:0] cn0_step_q;
   real_word_t k_q, floor_q, tol_q;
   logic [JerkW-1:0] jerk_q;
@@ -95,8 +114,8 @@ module lgn_gain_regs
   logic [NumBounds-1:0][LogW-1:0] bounds_q;
   coef_table_t coef_q;
   logic [CountW-1:0] solve_count_q, drop_count_q, limit_count_q;
-  logic [NumChannels-1:0] host_q, kalman_q;
-  logic [NumChannels-1:0][EpochMsW-1:0] epoch_ms_q;
+  logic [NumSlots-1:0] host_q, kalman_q;
+  logic [NumSlots-1:0][EpochMsW-1:0] epoch_ms_q;
 
   // Decode
   logic is_global, is_channel, chan_ok, access;
@@ -105,6 +124,7 @@ module lgn_gain_regs
   chan_t chan;
   logic [AddrW-1:0] chan_index;
   logic [2:0] bound_index;
+  logic [2:0] pullin_index;
   logic [3:0] coef_row;
   logic [2:0] coef_word;
 
@@ -117,6 +137,7 @@ module lgn_gain_regs
   assign chan_off = reg_req_i.addr[7:0];
   assign access = reg_req_i.valid && !rsp_q.ready;
   assign bound_index = 3'(global_off[4:2]);
+  assign pullin_index = 3'((global_off - OffPullInFirst) >> 2);
   assign coef_row = 4'((global_off - OffCoefFirst) >> 5);
   assign coef_word = global_off[4:2];
   assign view_chan_o = chan_index;
@@ -131,13 +152,18 @@ module lgn_gain_regs
 
   // Table words of the address, as muxes that never index past the tables
   logic [LogW-1:0] bound_word;
+  logic [HzW-1:0] pullin_word;
   real_word_t coef_word_value;
 
   always_comb begin
     bound_word = '0;
+    pullin_word = '0;
     coef_word_value = '0;
     for (int unsigned i = 0; i < NumBounds; i++) begin
       if (32'(bound_index) == i) bound_word = bounds_q[i];
+    end
+    for (int unsigned i = 0; i < PullInBins; i++) begin
+      if (32'(pullin_index) == i) pullin_word = pullin_table_q[i];
     end
     for (int unsigned r = 0; r < NumRows; r++) begin
       if (32'(coef_row) == r) coef_word_value = coef_q[r][coef_word];
@@ -150,7 +176,7 @@ module lgn_gain_regs
     read_only = 1'b0;
     if (is_global) begin
       if (global_off == OffCtrl) begin
-        rdata = RegDataW'({start_pll_q, 2'd0, pullin_fll_q, 2'd0, adaptive_fll_q, 2'd0, fallback_fll_q,
+        rdata = RegDataW'({start_kalman_q, 2'd0, start_pll_q, 2'd0, pullin_fll_q, 2'd0, adaptive_fll_q, 2'd0, fallback_fll_q,
                            2'd0, start_fll_q, 2'd0, pll_states_q, 2'd0, osc_q, enable_q});
       end else if (global_off == OffCn0Step) begin
         rdata = RegDataW'(cn0_step_q);
@@ -186,6 +212,13 @@ module lgn_gain_regs
         rdata = RegDataW'(drop_count_q);
       end else if (global_off == OffLimitCount) begin
         rdata = RegDataW'(limit_count_q);
+      end else if (global_off >= OffPullInFirst && global_off <= OffPullInLast &&
+                   global_off[1:0] == '0) begin
+        rdata = RegDataW'(pullin_word);
+      end else if (global_off == OffStartCn0) begin
+        rdata = RegDataW'(start_cn0_q);
+      end else if (global_off == OffFallbackHalf) begin
+        rdata = RegDataW'(fallback_half_q);
       end else if (global_off >= OffCoefFirst && global_off <= OffCoefLast &&
                    global_off[1:0] == '0) begin
         rdata = RegDataW'(coef_word_value);
@@ -236,14 +269,18 @@ module lgn_gain_regs
   // Global registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q <= 1'b0;
-      osc_q <= 1'b0;
-      pll_states_q <= '0;
-      start_fll_q <= '0;
-      fallback_fll_q <= '0;
-      adaptive_fll_q <= '0;
-      pullin_fll_q <= '0;
-      start_pll_q <= '0;
+      enable_q <= CtrlReset[0];
+      osc_q <= CtrlReset[1];
+      pll_states_q <= CtrlReset[5:4];
+      start_fll_q <= CtrlReset[9:8];
+      fallback_fll_q <= CtrlReset[13:12];
+      adaptive_fll_q <= CtrlReset[17:16];
+      pullin_fll_q <= CtrlReset[21:20];
+      start_pll_q <= CtrlReset[25:24];
+      start_kalman_q <= CtrlReset[28];
+      pullin_table_q <= PullInTableReset;
+      start_cn0_q <= StartCn0Reset;
+      fallback_half_q <= FallbackHalfReset;
       cn0_step_q <= StepReset;
       k_q <= KReset;
       jerk_q <= '0;
@@ -256,7 +293,7 @@ module lgn_gain_regs
       dll_prop_q <= '0;
       dll_int_q <= '0;
       bounds_q <= BoundReset;
-      coef_q <= '0;
+      coef_q <= coef_table_t'(CoefReset);
     end else if (write && is_global) begin
       case (global_off)
         OffCtrl: begin
@@ -268,7 +305,10 @@ module lgn_gain_regs
           adaptive_fll_q <= reg_req_i.wdata[17:16];
           pullin_fll_q <= reg_req_i.wdata[21:20];
           start_pll_q <= reg_req_i.wdata[25:24];
+          start_kalman_q <= reg_req_i.wdata[28];
         end
+        OffStartCn0: start_cn0_q <= reg_req_i.wdata[Cn0W-1:0];
+        OffFallbackHalf: fallback_half_q <= reg_req_i.wdata[FallbackHalfW-1:0];
         OffCn0Step: cn0_step_q <= reg_req_i.wdata[Cn0W-1:0];
         OffK: k_q <= reg_req_i.wdata[23:0];
         OffJerk: jerk_q <= reg_req_i.wdata[JerkW-1:0];
@@ -285,6 +325,12 @@ module lgn_gain_regs
             if (global_off >= OffBoundFirst && global_off <= OffBoundLast &&
                 32'(bound_index) == i) begin
               bounds_q[i] <= reg_req_i.wdata[LogW-1:0];
+            end
+          end
+          for (int unsigned i = 0; i < PullInBins; i++) begin
+            if (global_off >= OffPullInFirst && global_off <= OffPullInLast &&
+                32'(pullin_index) == i) begin
+              pullin_table_q[i] <= reg_req_i.wdata[HzW-1:0];
             end
           end
           for (int unsigned r = 0; r < NumRows; r++) begin
@@ -363,6 +409,10 @@ module lgn_gain_regs
     cfg_o.adaptive_fll = (adaptive_fll_q == 2'd1) ? 2'd1 : 2'd2;
     cfg_o.pullin_fll = (pullin_fll_q == 2'd1) ? 2'd1 : 2'd2;
     cfg_o.start_pll = (start_pll_q == 2'd0) ? 2'd3 : start_pll_q;
+    cfg_o.start_kalman = start_kalman_q;
+    cfg_o.pullin_table = pullin_table_q;
+    cfg_o.start_cn0 = start_cn0_q;
+    cfg_o.fallback_half = fallback_half_q;
     cfg_o.cn0_step = cn0_step_q;
     cfg_o.k = k_q;
     cfg_o.jerk = jerk_q;

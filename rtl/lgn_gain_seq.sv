@@ -61,6 +61,7 @@ module lgn_gain_seq
   logic [NumRegs-1:0] reg_busy_q;
   logic [NumGains-1:0][GainWordW-1:0] gains_q;
   logic [HzW-1:0] bn_q;
+  logic [SettleW-1:0] settle_q;
   real_word_t qa_q;
   logic [IntervalW-1:0] treq_q, t_new_q;
   logic treq_busy_q;
@@ -123,6 +124,31 @@ module lgn_gain_seq
 
   logic [CoefWords-1:0][RealExpW+RealMantW-1:0] coef_row;
 
+  // Pull-in bandwidth by C/N0: the base register before the first estimate,
+  // then one bin per 2 dB-Hz from 26 dB-Hz, with the first and last bins open
+  localparam logic [Cn0W-1:0] PullInFirstEdge = Cn0W'(352);
+  logic [HzW-1:0] pullin_bw;
+
+  always_comb begin
+    logic [Cn0W-1:0] above;
+    logic [Cn0W-6:0] bin;
+    above = (ctx_q.cn0 > PullInFirstEdge) ? ctx_q.cn0 - PullInFirstEdge : '0;
+    bin = (Cn0W - 5)'(above >> 5);
+    if (bin == '0) bin = (Cn0W - 5)'(1'b1);
+    if (32'(bin) > PullInBins) bin = (Cn0W - 5)'(PullInBins);
+    pullin_bw = cfg_i.pullin_bw;
+    for (int unsigned i = 0; i < PullInBins; i++) begin
+      if (ctx_q.cn0 != '0 && 32'(bin) == i + 1) pullin_bw = cfg_i.pullin_table[i];
+    end
+  end
+
+  // Start-up sets below START_CN0 and re-entry sets run at the adaptive T and
+  // bandwidth of the current C/N0
+  logic start_opt, opt_set;
+  assign start_opt = ctx_q.mode == ChanModePllStart && ctx_q.cn0 != '0 &&
+                     ctx_q.cn0 < cfg_i.start_cn0;
+  assign opt_set = start_opt || ctx_q.mode == ChanModeReentry;
+
   always_comb begin
     coef_row = '0;
     for (int unsigned r = 0; r < NumRows; r++) begin
@@ -149,7 +175,7 @@ module lgn_gain_seq
       ParE3: load_value = raw_slope(coef_row[7][15:0]);
       ParTNew: load_value = raw_int(MantW'(t_new_q), '0);
       ParStartBn: load_value = raw_int(MantW'(cfg_i.start_bn), -ExpW'(HzFrac));
-      ParPullInBw: load_value = raw_int(MantW'(cfg_i.pullin_bw), -ExpW'(HzFrac));
+      ParPullInBw: load_value = raw_int(MantW'(pullin_bw), -ExpW'(HzFrac));
       ParWaveInv2: load_value = gfloat_t'((ctx_q.band == BandL5) ? WaveInv2L5 : WaveInv2L1);
       ParTol: load_value = raw_real(cfg_i.tol);
       ParCov0: load_value = gfloat_t'(cov_rdata_i[0*FloatW+:FloatW]);
@@ -158,6 +184,7 @@ module lgn_gain_seq
       ParCov3: load_value = gfloat_t'(cov_rdata_i[3*FloatW+:FloatW]);
       ParCov4: load_value = gfloat_t'(cov_rdata_i[4*FloatW+:FloatW]);
       ParCov5: load_value = gfloat_t'(cov_rdata_i[5*FloatW+:FloatW]);
+      ParFallbackHalf: load_value = raw_int(MantW'(cfg_i.fallback_half), '0);
       ParPeriod: load_value = raw_int((ctx_q.period == '0) ? MantW'(1) : MantW'(ctx_q.period), '0);
       default: load_value = FloatZero;
     endcase
@@ -192,7 +219,8 @@ module lgn_gain_seq
     conditions[CondQuiet] = ctx_q.mode == ChanModeIdle;
     conditions[CondLost] = ctx_q.mode == ChanModeLost;
     conditions[CondPullIn] = ctx_q.mode == ChanModePullIn;
-    conditions[CondStart] = ctx_q.mode == ChanModePllStart;
+    conditions[CondStart] = ctx_q.mode == ChanModePllStart && !start_opt;
+    conditions[CondOpt] = opt_set;
     conditions[CondFallback] = ctx_q.mode == ChanModeFallback;
     conditions[CondKalman] = ctx_q.kalman;
     conditions[CondFallbackFll1] = cfg_i.fallback_fll == 2'd1;
@@ -202,7 +230,8 @@ module lgn_gain_seq
     conditions[CondWarm] = ctx_q.warm;
     conditions[CondDone] = flag_q || iter_q >= cfg_i.limit;
     conditions[CondSameLevel] = level_same_q;
-    conditions[CondAssist] = (ctx_q.mode == ChanModePllStart || ctx_q.mode == ChanModeAdaptive) &&
+    conditions[CondAssist] = (ctx_q.mode == ChanModePllStart || ctx_q.mode == ChanModeAdaptive ||
+                              ctx_q.mode == ChanModeReentry) &&
                              (form_q == FormFll1 || form_q == FormFll2);
     // No assist in one-epoch adaptive sets. Its rate noise over such short FLL
     // halves would pull the narrow PLL off.
@@ -362,7 +391,8 @@ module lgn_gain_seq
     end else if (start_i && !busy_q) begin
       busy_q <= 1'b1;
       ctx_q <= ctx_i;
-      states_q <= (ctx_i.mode == ChanModePllStart) ? cfg_i.start_pll : cfg_i.pll_states;
+      states_q <= (ctx_i.mode == ChanModePllStart || ctx_i.mode == ChanModeReentry) ?
+                  cfg_i.start_pll : cfg_i.pll_states;
       pc_q <= LabEntry;
       fetch_valid_q <= 1'b0;
       instr_valid_q <= 1'b0;
@@ -469,6 +499,7 @@ module lgn_gain_seq
       reg_busy_q <= '0;
       gains_q <= '0;
       bn_q <= '0;
+      settle_q <= '0;
       qa_q <= '0;
       treq_q <= IntervalW'(1);
       treq_busy_q <= 1'b0;
@@ -488,6 +519,7 @@ module lgn_gain_seq
       if (start_i && !busy_q) begin
         gains_q <= '0;
         bn_q <= '0;
+        settle_q <= '0;
         qa_q <= '0;
         flag_q <= 1'b0;
       end
@@ -502,6 +534,7 @@ module lgn_gain_seq
               gains_q[wb_dst-SinkGc] <= wb_word[GainWordW-1:0];
             end
             SinkBn: bn_q <= wb_word[HzW-1:0];
+            SinkSettle: settle_q <= wb_word[SettleW-1:0];
             SinkQa: qa_q <= wb_word[23:0];
             SinkTreq: begin
               treq_q <= wb_word[IntervalW-1:0];
@@ -542,6 +575,7 @@ module lgn_gain_seq
       emit_set_o.gr = gain_of(gains_q[2]);
       emit_set_o.hf = gain_of(gains_q[3]);
       emit_set_o.hr = gain_of(gains_q[4]);
+      emit_set_o.settle = settle_q;
     end
 
     emit_info_o = '0;
@@ -577,7 +611,7 @@ module lgn_gain_seq
 
   // Fields of the configuration that other units of the gain block use
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.enable, cfg_i.cn0_step, cfg_i.jerk, cfg_i.dll_prop, cfg_i.dll_int,
+  assign unused_cfg = ^{cfg_i.enable, cfg_i.start_kalman, cfg_i.cn0_step, cfg_i.jerk, cfg_i.dll_prop, cfg_i.dll_int,
                         wb_word[31:24]};
 
   `LGN_ASSERT_NEVER(a_inflight_overflow, inflight_q == '1 && fpu_valid)

@@ -29,6 +29,9 @@ package gain_model_pkg;
   localparam logic [RegAddrW-1:0] SolveCountAddr = RegionGain + 20'h064;
   localparam logic [RegAddrW-1:0] DropCountAddr = RegionGain + 20'h068;
   localparam logic [RegAddrW-1:0] LimitCountAddr = RegionGain + 20'h06C;
+  localparam logic [RegAddrW-1:0] PullinTableAddr = RegionGain + 20'h070;
+  localparam logic [RegAddrW-1:0] StartCn0Addr = RegionGain + 20'h08C;
+  localparam logic [RegAddrW-1:0] FallbackHalfAddr = RegionGain + 20'h090;
   localparam logic [RegAddrW-1:0] CoefAddr = RegionGain + 20'h100;
   localparam logic [RegAddrW-1:0] ChanCfgOffset = 20'h00;
   localparam logic [RegAddrW-1:0] ChanStatusOffset = 20'h04;
@@ -204,6 +207,8 @@ package gain_model_pkg;
     logic [31:0] di;
     real bn;
     real fll_bn;
+    real settle;
+    bit uses_row;
     bit kalman;
     bit limit;
     bit limit_sure;
@@ -259,6 +264,10 @@ package gain_model_pkg;
     int adaptive_fll;
     int pullin_fll;
     int start_pll;
+    bit start_kalman;
+    logic [31:0] pullin_table[1:7];
+    int start_cn0;
+    int fallback_half;
     int cn0_step;
     logic [31:0] k_word;
     int jerk_reg;
@@ -288,14 +297,10 @@ package gain_model_pkg;
     endfunction
 
     function void reset_registers();
-      enable = 0;
-      osc = 0;
-      pll_states = 3;
-      start_fll = 0;
-      fallback_fll = 2;
-      adaptive_fll = 2;
-      pullin_fll = 2;
-      start_pll = 3;
+      write_ctrl(32'h1000_2001);
+      for (int i = 1; i <= 7; i++) pullin_table[i] = hz_word((i == 1) ? 4.0 : (i == 2) ? 8.0 : 12.0);
+      start_cn0 = 560;
+      fallback_half = 10;
       cn0_step = 8;
       k_word = real_word(1.0);
       jerk_reg = 0;
@@ -312,7 +317,7 @@ package gain_model_pkg;
       bound_word[3] = 32'd425;
       bound_word[4] = 32'd1276;
       bound_word[5] = 32'd2126;
-      foreach (coef[r, w]) coef[r][w] = '0;
+      foreach (coef[r, w]) coef[r][w] = table_word(r, w);
     endfunction
 
     // Correction table: 61 rows of log2 x followed by one value per loop form
@@ -350,6 +355,7 @@ package gain_model_pkg;
       adaptive_fll = (word[17:16] == 1) ? 1 : 2;
       pullin_fll = (word[21:20] == 1) ? 1 : 2;
       start_pll = (word[25:24] == 0) ? 3 : int'(word[25:24]);
+      start_kalman = word[28];
     endfunction
 
     function void write_chan_cfg(int c, logic [31:0] word);
@@ -381,7 +387,10 @@ package gain_model_pkg;
         StartBnAddr: start_bn_word = wdata;
         DllPropAddr: dll_prop = wdata;
         DllIntAddr: dll_int = wdata;
+        StartCn0Addr: start_cn0 = int'(wdata[9:0]);
+        FallbackHalfAddr: fallback_half = int'(wdata[7:0]);
         default: begin
+          if (addr >= PullinTableAddr && addr < PullinTableAddr + 28) pullin_table[int'((addr - PullinTableAddr) >> 2) + 1] = wdata;
           if (addr >= BoundAddr && addr < BoundAddr + 20) bound_word[int'((addr - BoundAddr) >> 2) + 1] = wdata;
           if (addr >= CoefAddr && addr < CoefAddr + 20'h180) coef[int'((addr - CoefAddr) >> 5)][int'(((addr - CoefAddr) >> 2) & 7)] = wdata;
         end
@@ -411,6 +420,7 @@ package gain_model_pkg;
       if (x < low) x = low;
       if (x > high) x = high;
       bd = correction(form, log2r(x)) * x / ti;
+      if (settle_ms(form, x / ti) > e.settle) e.settle = settle_ms(form, x / ti);
       case (form)
         FormPll3: begin
           w = bd / 0.7845;
@@ -440,22 +450,53 @@ package gain_model_pkg;
       return x / ti;
     endfunction
 
+    // Settling time in ms: three time constants of the loop's slowest pole
+    static function real settle_ms(loop_form_e form, real bandwidth);
+      real k;
+      case (form)
+        FormPll1, FormFll1: k = 0.75;
+        FormPll3: k = 3.0 * 0.7845 / 0.14847;
+        default: k = 3.0 * 0.53 / 0.707;
+      endcase
+      return 1000.0 * k / bandwidth;
+    endfunction
+
+    // Pull-in bandwidth: the base register before the first C/N0, then bins of 2 dB-Hz
+    function real pullin_hz(int cn0);
+      int bin = (cn0 > 352) ? (cn0 - 352) / 32 : 0;
+      if (cn0 == 0) return hz_value(pullin_word);
+      if (bin < 1) bin = 1;
+      if (bin > 7) bin = 7;
+      return hz_value(pullin_table[bin]);
+    endfunction
+
     function real lambda(int c);
       return (chan[c].band == int'(BandL5)) ? LambdaL5 : LambdaL1;
     endfunction
 
-    // Appendix A bandwidth of the one-state FLL
-    function real appendix_bw(int c, real qa, real cn0_hz);
-      real epoch = real'(chan[c].epoch_ms) * 1.0e-3;
-      real th = epoch / 2.0;
+    // Root of alpha^4 - 4 alpha^3 - b alpha + b in (0, 1) by bisection, written as
+    // b (1 - alpha) - alpha^3 (4 - alpha) so that small roots keep their precision
+    static function real alpha_root(real b);
+      real low = 0.0;
+      real high = 1.0;
+      for (int i = 0; i < 1200 && high > low; i++) begin
+        real mid = (low + high) / 2.0;
+        if (mid <= low || mid >= high) break;
+        if (b * (1.0 - mid) - mid * mid * mid * (4.0 - mid) > 0.0) low = mid;
+        else high = mid;
+      end
+      return (low + high) / 2.0;
+    endfunction
+
+    static function real appendix_b(real qa, real cn0_hz, real ti, real wave);
+      real th = ti / 2.0;
       real sigma2 = (1.0 + 1.0 / (2.0 * th * cn0_hz)) / (th * cn0_hz) / (4.0 * Pi * Pi * th * th);
-      real b = qa * epoch * epoch * epoch / (lambda(c) * lambda(c) * sigma2);
-      real s1 = $sqrt(b * b + 16.0 * b);
-      real s2 = $sqrt(4.0 + s1);
-      real inner = 8.0 - s1 + (2.0 * b + 16.0) / s2;
-      real s3 = $sqrt((inner > 0.0) ? inner : 0.0);
-      real alpha = 1.0 + s2 / 2.0 - s3 / 2.0;
-      return alpha / (4.0 * epoch);
+      return qa * ti * ti * ti / (wave * wave * sigma2);
+    endfunction
+
+    // Appendix A bandwidth of the one-state FLL at interval ti
+    function real appendix_bw(int c, real qa, real cn0_hz, real ti);
+      return alpha_root(appendix_b(qa, cn0_hz, ti, lambda(c))) / (4.0 * ti);
     endfunction
 
     // Number of boundaries at or below y
@@ -518,6 +559,13 @@ package gain_model_pkg;
       if (whole < 1.0) return 1;
       if (whole > 200.0) return 200;
       return $rtoi(whole);
+    endfunction
+
+    // FLL half spacing: the bit under per-bit wipe-off, else half the interval
+    function real half_spacing(int c, int t, real epoch);
+      int period = (chan[c].last_period < 2) ? 1 : chan[c].last_period;
+      int segment = (!chan[c].last_pilot && chan[c].last_synced && t > period) ? period : t;
+      return real'(segment) * epoch / 2.0;
     endfunction
 
     // Steady-state Kalman gain: the plain recursion from a stored covariance, else doubling.
@@ -610,6 +658,7 @@ package gain_model_pkg;
       real l = cn0 * log2r(10.0) / 160.0;
       real cn0_hz = 10.0 ** (cn0 / 160.0);
       int row;
+      bit opt;
       e = '{default: 0};
       e.chan = c;
       e.gen = chan[c].gen;
@@ -626,67 +675,82 @@ package gain_model_pkg;
       row = 2 * e.level + int'(osc);
       e.t_low = 1;
       e.t_high = 1;
+      opt = (chan[c].mode == int'(ChanModePllStart) && chan[c].last_cn0 != 0 && chan[c].last_cn0 < start_cn0) ||
+            chan[c].mode == int'(ChanModeReentry);
       case (chan[c].mode)
         int'(ChanModePullIn): begin
           e.loop_mode = int'(ModeFll);
           e.fll_states = pullin_fll;
-          e.bn = pif((pullin_fll == 2) ? FormFll2 : FormFll1, hz_value(pullin_word), epoch, e);
+          e.bn = pif((pullin_fll == 2) ? FormFll2 : FormFll1, pullin_hz(chan[c].last_cn0), epoch, e);
           e.fll_bn = e.bn;
         end
-        int'(ChanModePllStart): begin
-          e.loop_mode = int'(ModePll);
-          e.pll_states = start_pll;
-          e.fll_states = start_fll;
-          e.bn = pif((start_pll == 1) ? FormPll1 : (start_pll == 2) ? FormPll2 : FormPll3, hz_value(start_bn_word),
-                     epoch, e);
-          if (start_fll == 2) e.fll_bn = pif(FormFll2, hz_value(pullin_word), epoch, e);
-          if (start_fll == 1) e.fll_bn = pif(FormFll1, hz_value(pullin_word), epoch, e);
-        end
-        int'(ChanModeAdaptive): begin
-          bit kalman = chan[c].kalman;
-          real lb1 = real_log2(coef[row][kalman ? 2 : 0]);
-          real mu1 = slope_value(coef[row][kalman ? 3 : 1]);
-          real t = (2.0 ** (lb1 - mu1 * l)) / epoch;
-          real ti;
-          int n = pll_states;
-          int request_low = clamp_t(t * (1.0 - 2.0 ** -12));
-          int request_high = clamp_t(t * (1.0 + 2.0 ** -12));
-          e.t_low = fit_t(request_low, chan[c].last_period, chan[c].last_synced);
-          e.t_high = fit_t(request_high, chan[c].last_period, chan[c].last_synced);
-          if (force_t > 0) begin
-            e.t_low = force_t;
-            e.t_high = force_t;
-          end
-          e.loop_mode = int'(ModePll);
-          e.pll_states = n;
-          e.fll_states = (e.t_low > 1) ? adaptive_fll : 0;
-          e.kalman = kalman;
-          ti = real'(e.t_low) * epoch;
-          if (kalman) begin
-            riccati(c, n, ti, e.qa, cn0_hz, e);
-            e.bn = 0.0;
+        int'(ChanModePllStart), int'(ChanModeAdaptive), int'(ChanModeReentry): begin
+          if (chan[c].mode == int'(ChanModePllStart) && !opt) begin
+            e.loop_mode = int'(ModePll);
+            e.pll_states = start_pll;
+            e.fll_states = start_fll;
+            e.bn = pif((start_pll == 1) ? FormPll1 : (start_pll == 2) ? FormPll2 : FormPll3, hz_value(start_bn_word),
+                       epoch, e);
+            if (start_fll == 2) e.fll_bn = pif(FormFll2, pullin_hz(chan[c].last_cn0), epoch, e);
+            if (start_fll == 1) e.fll_bn = pif(FormFll1, pullin_hz(chan[c].last_cn0), epoch, e);
           end else begin
-            real bn = 2.0 ** (real_log2(coef[row][4]) + slope_value(coef[row][5]) * l);
-            loop_form_e form = (n == 1) ? FormPll1 : (n == 2) ? FormPll2 : FormPll3;
-            e.bn = pif(form, bn, ti, e);
-          end
-          // FLL assist at the Table V bandwidth above one epoch, with halves of the bit under
-          // per-bit wipe-off
-          if (e.t_low > 1) begin
-            real bw = 2.0 ** (real_log2(coef[row][6]) + slope_value(coef[row][7]) * l);
-            int period = (chan[c].last_period < 2) ? 1 : chan[c].last_period;
-            int segment = (!chan[c].last_pilot && chan[c].last_synced && e.t_low > period) ? period : e.t_low;
-            e.fll_bn = pif((adaptive_fll == 1) ? FormFll1 : FormFll2, bw, ti, e, real'(segment) * epoch / 2.0);
+            bit kalman = opt ? start_kalman : chan[c].kalman;
+            real lb1 = real_log2(coef[row][kalman ? 2 : 0]);
+            real mu1 = slope_value(coef[row][kalman ? 3 : 1]);
+            real t = (2.0 ** (lb1 - mu1 * l)) / epoch;
+            real ti;
+            int n = opt ? start_pll : pll_states;
+            bit opt_assist = opt && start_fll > 0;
+            int assist = opt_assist ? start_fll : adaptive_fll;
+            int request_low = clamp_t(t * (1.0 - 2.0 ** -12));
+            int request_high = clamp_t(t * (1.0 + 2.0 ** -12));
+            e.uses_row = 1;
+            e.t_low = fit_t(request_low, chan[c].last_period, chan[c].last_synced);
+            e.t_high = fit_t(request_high, chan[c].last_period, chan[c].last_synced);
+            if (force_t > 0) begin
+              e.t_low = force_t;
+              e.t_high = force_t;
+            end
+            e.loop_mode = int'(ModePll);
+            e.pll_states = n;
+            e.fll_states = (opt_assist || e.t_low > 1) ? assist : 0;
+            e.kalman = kalman;
+            ti = real'(e.t_low) * epoch;
+            if (kalman) begin
+              real bn_row = 2.0 ** (real_log2(coef[row][4]) + slope_value(coef[row][5]) * l);
+              riccati(c, n, ti, e.qa, cn0_hz, e);
+              e.bn = 0.0;
+              if (settle_ms(FormPll2, bn_row) > e.settle) e.settle = settle_ms(FormPll2, bn_row);
+            end else begin
+              real bn = 2.0 ** (real_log2(coef[row][4]) + slope_value(coef[row][5]) * l);
+              loop_form_e form = (n == 1) ? FormPll1 : (n == 2) ? FormPll2 : FormPll3;
+              e.bn = pif(form, bn, ti, e);
+            end
+            // FLL assist at the Table V bandwidth above one epoch, and at every T in start-up
+            // and re-entry sets with a start_fll of 1 or 2, with halves of the bit under
+            // per-bit wipe-off
+            if (e.fll_states > 0) begin
+              real bw = 2.0 ** (real_log2(coef[row][6]) + slope_value(coef[row][7]) * l);
+              e.fll_bn = pif((assist == 1) ? FormFll1 : FormFll2, bw, ti, e, half_spacing(c, e.t_low, epoch));
+            end
           end
         end
         int'(ChanModeFallback): begin
+          real ti;
+          real tau;
+          e.uses_row = 1;
+          e.t_low = fit_t(clamp_t(real'(2 * fallback_half / chan[c].epoch_ms)), chan[c].last_period,
+                          chan[c].last_synced);
+          e.t_high = e.t_low;
+          ti = real'(e.t_low) * epoch;
+          tau = half_spacing(c, e.t_low, epoch);
           e.loop_mode = int'(ModeFll);
           e.fll_states = fallback_fll;
           if (fallback_fll == 1) begin
-            e.bn = pif(FormFll1, appendix_bw(c, e.qa, cn0_hz), epoch, e);
+            e.bn = pif(FormFll1, appendix_bw(c, e.qa, cn0_hz, ti), ti, e, tau);
           end else begin
             real bw = 2.0 ** (real_log2(coef[row][6]) + slope_value(coef[row][7]) * l);
-            e.bn = pif(FormFll2, bw, epoch, e);
+            e.bn = pif(FormFll2, bw, ti, e, tau);
           end
           e.fll_bn = e.bn;
         end
@@ -708,11 +772,11 @@ package gain_model_pkg;
       int c = e.chan;
       bit check_level = (e.mode == int'(ChanModeAdaptive)) && (t_seen != chan[c].t_prev) && !e.from_check;
       chan[c].t_prev = t_seen;
-      if (e.mode == int'(ChanModeAdaptive) || e.mode == int'(ChanModeFallback)) chan[c].qa_last = e.qa;
+      if (e.uses_row) chan[c].qa_last = e.qa;
       chan[c].has_set = 1;
       chan[c].cn0_set = $rtoi(e.cn0);
-      // Only adaptive and fallback sets use a row, and only they move the channel's level
-      if (e.mode == int'(ChanModeAdaptive) || e.mode == int'(ChanModeFallback)) begin
+      // Only sets that use a row move the channel's level
+      if (e.uses_row) begin
         chan[c].has_level = 1;
         chan[c].level = level_seen;
       end
@@ -737,6 +801,7 @@ package gain_model_pkg;
       chan[c].active = 1;
       chan[c].gen = int'(cmd.gen);
       chan[c].band = int'(cmd.track.band);
+      chan[c].last_cn0 = 0;
       clear_state(c);
     endfunction
 

@@ -159,6 +159,47 @@ def correction(form, bnt):
 
 
 TS = 1.0 / 48.0e6
+
+# Settling time in ms times the loop bandwidth in Hz: three time constants of the slowest pole.
+# One state: pole at 4 BN. Two states: damping 0.707 at w0 = BN / 0.53. Three states (PIF
+# 1.1 and 2.4): the slow pair of s^3 + 2.4 s^2 + 1.1 s + 1 has a real part of -0.14847 w0,
+# with w0 = BN / 0.7845. The unit writes settle / 256 to its Hz word, which rounds it to 1 ms.
+SETTLE_ONE = 3000.0 / 4.0
+SETTLE_TWO = 3000.0 * 0.53 / 0.707
+SETTLE_THREE = 3000.0 * 0.7845 / 0.14847
+
+# Reset values of the coefficient rows, after Tables III and V of "Generalized GNSS Signal
+# Carrier Tracking, Part II" (row 2 level + osc). Table V has no q_a = 0 or 100 rows and no
+# high-quality 1000 row, and those rows repeat the row of the next lower q_a that it has.
+COEF_ROWS = [
+    # b1 PIF, mu1 PIF, b1 Kalman, mu1 Kalman, b2, e2, b3, e3
+    (0.257, 0.559, 0.272, 0.567, 1.191, 0.288, 0.133, 0.314),
+    (0.700, 0.583, 0.719, 0.588, 0.313, 0.258, 0.167, 0.264),
+    (0.166, 0.527, 0.247, 0.555, 1.677, 0.278, 0.133, 0.314),
+    (0.190, 0.487, 0.279, 0.526, 1.981, 0.179, 0.167, 0.264),
+    (0.140, 0.501, 0.211, 0.537, 2.212, 0.251, 0.246, 0.279),
+    (0.140, 0.473, 0.213, 0.514, 2.858, 0.181, 0.263, 0.264),
+    (0.103, 0.467, 0.163, 0.511, 3.597, 0.213, 0.420, 0.264),
+    (0.104, 0.459, 0.163, 0.502, 4.110, 0.183, 0.659, 0.265),
+    (0.076, 0.448, 0.121, 0.492, 5.662, 0.193, 0.420, 0.264),
+    (0.074, 0.438, 0.124, 0.493, 5.910, 0.184, 0.659, 0.265),
+    (0.052, 0.416, 0.092, 0.482, 8.271, 0.191, 1.049, 0.264),
+    (0.052, 0.415, 0.090, 0.473, 8.433, 0.187, 1.049, 0.264),
+]
+
+
+def real_register(value):
+    """Register real {e[7:0], m[15:0]} with the largest mantissa that holds the value."""
+    expo = math.floor(math.log2(value)) - 15
+    mant = round(value / 2.0 ** expo)
+    if mant > 65535:
+        expo += 1
+        mant = round(value / 2.0 ** expo)
+    return ((expo & 0xFF) << 16) | mant
+
+
+def slope_register(value):
+    return round(value * 4096.0) & 0xFFFF
 CONSTANTS = [
     ("Zero", 0.0), ("One", 1.0), ("Half", 0.5), ("Two", 2.0), ("OneHalf", 1.5), ("Four", 4.0),
     ("Eight", 8.0), ("Sixteen", 16.0), ("Quarter", 0.25), ("Milli", 1.0e-3),
@@ -167,6 +208,7 @@ CONSTANTS = [
     ("InvPll2", 1.0 / 0.53), ("Gc3", 2.4 * TS), ("Gf3", 1.1 * TS), ("TsSquared", TS * TS),
     ("Gc2", 1.414 * TS), ("Ts", TS), ("Gc1", 4.0 * TS), ("FourPiSquared", 4.0 * math.pi ** 2), ("InvFourPiSquared", 1.0 / (4.0 * math.pi ** 2)),
     ("Sixth", 1.0 / 6.0), ("Third", 1.0 / 3.0), ("Eighth", 0.125), ("Twentieth", 0.05),
+    ("Settle1", SETTLE_ONE / 256.0), ("Settle2", SETTLE_TWO / 256.0), ("Settle3", SETTLE_THREE / 256.0),
 ]
 WAVELENGTHS = [("WaveInv2L1", 299792458.0 / 1575.42e6), ("WaveInv2L5", 299792458.0 / 1176.45e6)]
 FLOAT_EXP_W = 10
@@ -256,6 +298,11 @@ def main():
         words = [float_word(v) for _, v in CONSTANTS]
         words += [0] * (32 - len(words))
         out.write("\n" + sv_rom("ConstTable", 35, words) + "\n\n")
+        out.write("  // Reset values of the coefficient rows, words 0 to 7 of each row\n")
+        coef = []
+        for row in COEF_ROWS:
+            coef += [real_register(v) if w % 2 == 0 else slope_register(v) for w, v in enumerate(row)]
+        out.write(sv_rom("CoefReset", 24, coef) + "\n\n")
         out.write("  // 1/lambda^2 of the bands in 1/m^2\n")
         for name, wave in WAVELENGTHS:
             out.write(f"  localparam logic [34:0] {name} = 35'd{float_word(1.0 / wave ** 2)};  // {1.0 / wave ** 2:.9g}\n")

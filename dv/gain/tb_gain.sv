@@ -235,6 +235,12 @@ module tb_gain;
       if (report && e.bn > 0.0 && bn_error / e.bn > worst_bn_error) worst_bn_error = bn_error / e.bn;
       if (bn_error > tolerance * e.bn + 1.0 / 256.0) begin ok = 0; why = {why, $sformatf(" bn %f/%f", bn, e.bn)}; end
     end
+    begin
+      real settle_want = (e.settle > 65535.0) ? 65535.0 : e.settle;
+      real settle_error = real'(r.set.settle) - settle_want;
+      if (settle_error < 0.0) settle_error = -settle_error;
+      if (settle_error > 1.0 + tolerance * settle_want) begin ok = 0; why = {why, $sformatf(" settle %0d/%.1f", r.set.settle, settle_want)}; end
+    end
     if (e.limit_sure && r.limit !== e.limit) begin ok = 0; why = {why, $sformatf(" limit %0d/%0d (model %0d iterations)", r.limit, e.limit, e.iterations)}; end
     if (report && !ok)
       $error("channel %0d result differs from the model:%s (cn0 %0.3f dB-Hz, mode %0d, q_a %g level %0d)",
@@ -449,8 +455,10 @@ module tb_gain;
   endtask
 
   function automatic logic [31:0] ctrl_word(bit enable, bit osc, int pll_states, int start_fll,
-                                            int fallback_fll, int adaptive_fll = 0);
-    return {14'd0, 2'(adaptive_fll), 2'd0, 2'(fallback_fll), 2'd0, 2'(start_fll), 2'd0, 2'(pll_states), 2'd0, osc, enable};
+                                            int fallback_fll, int adaptive_fll = 0, int start_pll = 0,
+                                            bit start_kalman = 0, int pullin_fll = 0);
+    return {3'd0, start_kalman, 2'd0, 2'(start_pll), 2'd0, 2'(pullin_fll), 2'd0, 2'(adaptive_fll), 2'd0,
+            2'(fallback_fll), 2'd0, 2'(start_fll), 2'd0, 2'(pll_states), 2'd0, osc, enable};
   endfunction
 
   function automatic logic [31:0] chan_cfg_word(bit host, bit kalman, int epoch_ms);

@@ -137,7 +137,7 @@ module tb_gain_checks #(
   } coef_row_t;
 
   typedef struct {
-    real gc, gf, gr, hf, hr, bn, fbw;
+    real gc, gf, gr, hf, hr, bn, fbw, settle;
   } model_gains_t;
 
   typedef struct {
@@ -196,7 +196,11 @@ module tb_gain_checks #(
     static real tol = 2.0 ** -10;
     static int iter_limit = 48;
     static real pullin_bw = 10.0;
+    static real pullin_table[7] = '{4.0, 8.0, 12.0, 12.0, 12.0, 12.0, 12.0};
     static real start_bn = 50.0;
+    static int start_cn0 = 560;
+    static bit start_kalman = 0;
+    static int fallback_half = 10;
     static int pll_states = 3;
     static int start_fll = 2;
     static int fallback_fll = 2;
@@ -224,6 +228,19 @@ module tb_gain_checks #(
                                                         corr_table[index][form]);
     endfunction
 
+    // Three time constants of the slowest pole, in ms: 1/(4 B) for one state, damping
+    // 0.707 at B / 0.53 for two, and the slow pair -0.14847 (B / 0.7845) of the PIF
+    // third-order loop
+    static function automatic real settle_time(int form, real bandwidth);
+      real tau;
+      case (form)
+        0, 3: tau = 1.0 / (4.0 * bandwidth);
+        2: tau = 0.7845 / (0.14847 * bandwidth);
+        default: tau = 0.53 / (0.707 * bandwidth);
+      endcase
+      return 3000.0 * tau;
+    endfunction
+
     static function automatic void pif(int form, real bandwidth, real ti, inout model_gains_t g,
                                        input bit set_bn, input real ratio = 2.0);
       real x, bd, w;
@@ -232,6 +249,7 @@ module tb_gain_checks #(
       if (x > 2.0 ** -2.5) x = 2.0 ** -2.5;
       if (set_bn) g.bn = x / ti;
       if (form >= 3) g.fbw = x / ti;
+      if (settle_time(form, x / ti) > g.settle) g.settle = settle_time(form, x / ti);
       bd = correction(form, log2r(x)) * x / ti;
       case (form)
         0: g.gc = 4.0 * bd * Ts;
@@ -253,6 +271,16 @@ module tb_gain_checks #(
           g.hr = w * w * Ts * Ts * ratio;
         end
       endcase
+    endfunction
+
+    // Pull-in bandwidth of a C/N0 code: the base before an estimate, then bins of 2 dB-Hz
+    static function automatic real pullin_at(int cn0);
+      int bin;
+      if (cn0 == 0) return pullin_bw;
+      bin = (cn0 > 352) ? (cn0 - 352) / 32 : 1;
+      if (bin < 1) bin = 1;
+      if (bin > 7) bin = 7;
+      return pullin_table[bin - 1];
     endfunction
 
     static function automatic int level_count(real y);
@@ -415,49 +443,59 @@ module tb_gain_checks #(
                                                  bit synced, int period, real rel);
       expected_t x;
       real e, l, ti, qa, t_s, c_lin;
-      int level, row, n;
+      int level, row, n, cn0_code;
+      bit opt;
       real k[3];
       x = '{rel: rel, t: 1, known: 1, g: '{default: 0.0}, spacing: 0.0, default: 0};
+      cn0_code = $rtoi(cn0_dbhz * 16.0 + 0.5);
       e = real'(chans[c].epoch_ms) * 1.0e-3;
       x.spacing = e / 2.0;
       l = real'($rtoi(cn0_dbhz * 16.0 + 0.5)) * log2r(10.0) / 160.0;
       c_lin = 2.0 ** l;
+      opt = (mode == ChanModePllStart && cn0_code != 0 && cn0_code < start_cn0) ||
+            mode == ChanModeReentry;
       case (mode)
         ChanModePullIn: begin
-          pif(pullin_fll + 2, pullin_bw, e, x.g, 1);
+          pif(pullin_fll + 2, pullin_at(cn0_code), e, x.g, 1);
           x.mode_bits = ModeFll;
           x.fll = pullin_fll;
         end
-        ChanModePllStart: begin
-          pif(start_pll - 1, start_bn, e, x.g, 1);
-          if (start_fll > 0) pif(start_fll + 2, pullin_bw, e, x.g, 0);
-          x.mode_bits = ModePll;
-          x.pll = start_pll;
-          x.fll = start_fll;
-        end
-        ChanModeAdaptive, ChanModeFallback: begin
+        ChanModePllStart, ChanModeAdaptive, ChanModeFallback, ChanModeReentry: begin
+          if (mode == ChanModePllStart && !opt) begin
+            pif(start_pll - 1, start_bn, e, x.g, 1);
+            if (start_fll > 0) pif(start_fll + 2, pullin_at(cn0_code), e, x.g, 0);
+            x.mode_bits = ModePll;
+            x.pll = start_pll;
+            x.fll = start_fll;
+            chans[c].t = x.t;
+            return x;
+          end
           qa = solve_qa(c);
           level = solve_level(c, qa);
           row = 2 * level + osc;
           if (mode == ChanModeFallback) begin
+            int segment;
+            x.t = fit_interval(real'(2 * fallback_half / chans[c].epoch_ms), synced, period);
+            ti = x.t * e;
+            segment = (!chans[c].pilot && synced && x.t > ((period < 2) ? 1 : period)) ?
+                      ((period < 2) ? 1 : period) : x.t;
+            x.spacing = real'(segment) * e / 2.0;
             if (fallback_fll == 1) begin
-              real th, sigma2, b, s1, s2, s3, alpha;
-              th = e / 2.0;
-              sigma2 = (1.0 + 1.0 / (2.0 * th * c_lin)) / (th * c_lin) / (4.0 * Pi * Pi * th * th);
-              b = qa * e * e * e / ((chans[c].band ? WaveL5 : WaveL1) ** 2) / sigma2;
-              s1 = $sqrt(b * b + 16.0 * b);
-              s2 = $sqrt(4.0 + s1);
-              s3 = 8.0 - s1 + (2.0 * b + 16.0) / s2;
-              s3 = $sqrt((s3 < 0.0) ? 0.0 : s3);
-              alpha = 1.0 + s2 / 2.0 - s3 / 2.0;
-              pif(3, alpha / (4.0 * e), e, x.g, 1);
+              real b = gain_model_pkg::gain_model::appendix_b(qa, c_lin, ti,
+                                                              chans[c].band ? WaveL5 : WaveL1);
+              real alpha = gain_model_pkg::gain_model::alpha_root(b);
+              pif(3, alpha / (4.0 * ti), ti, x.g, 1, ti / x.spacing);
             end else begin
-              pif(4, 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l), e, x.g, 1);
+              pif(4, 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l), ti, x.g, 1, ti / x.spacing);
             end
             x.mode_bits = ModeFll;
             x.fll = fallback_fll;
           end else begin
-            if (chans[c].kalman) begin
+            bit use_kalman = opt ? start_kalman : chans[c].kalman;
+            bit opt_assist = opt && start_fll > 0;
+            int assist = opt_assist ? start_fll : ((adaptive_fll == 1) ? 1 : 2);
+            n = opt ? start_pll : pll_states;
+            if (use_kalman) begin
               t_s = 2.0 ** (log2r(rows[row].b1_kf) - rows[row].mu1_kf * l);
             end else begin
               t_s = 2.0 ** (log2r(rows[row].b1_pif) - rows[row].mu1_pif * l);
@@ -465,9 +503,8 @@ module tb_gain_checks #(
             x.t = fit_interval(t_s / e, synced, period);
             ti = x.t * e;
             x.mode_bits = ModePll;
-            x.pll = pll_states;
-            if (chans[c].kalman) begin
-              n = pll_states;
+            x.pll = n;
+            if (use_kalman) begin
               kalman(n, qa, chans[c].band ? WaveL5 : WaveL1, ti, c_lin,
                      chans[c].cov_valid && chans[c].cov_states == n, chans[c].p, k, x.iterations,
                      x.limited);
@@ -476,23 +513,26 @@ module tb_gain_checks #(
               x.g.gr = (n >= 3) ? k[2] * Ts * Ts : 0.0;
               x.kalman = 1;
               x.rel = 4.0 * tol + 2.0 ** -10;
+              begin
+                real row_bn = 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l);
+                if (settle_time(1, row_bn) > x.g.settle) x.g.settle = settle_time(1, row_bn);
+              end
               chans[c].cov_valid = 1;
               chans[c].cov_states = n;
             end else begin
-              pif(pll_states - 1, 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l), ti, x.g, 1);
+              pif(n - 1, 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l), ti, x.g, 1);
             end
-            // FLL assist above one epoch, whose halves span one bit under per-bit wipe-off.
-            // A field of 0 or 3 reads as two states.
-            if (x.t > 1) begin
+            // FLL assist above one epoch, and at every T in start-up and re-entry sets with
+            // a start_fll of 1 or 2, whose halves span one bit under per-bit wipe-off. A
+            // field of 0 or 3 reads as two states.
+            if (opt_assist || x.t > 1) begin
               int segment;
-              int states;
-              states = (adaptive_fll == 1) ? 1 : 2;
               segment = (!chans[c].pilot && synced && x.t > ((period < 2) ? 1 : period)) ?
                         ((period < 2) ? 1 : period) : x.t;
               x.spacing = real'(segment) * e / 2.0;
-              pif(states + 2, 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l), ti, x.g, 0,
+              pif(assist + 2, 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l), ti, x.g, 0,
                   ti / x.spacing);
-              x.fll = states;
+              x.fll = assist;
             end
           end
           chans[c].level = level;
@@ -552,7 +592,7 @@ module tb_gain_checks #(
   endtask
 
   task automatic write_ctrl();
-    reg_write(20'h05000, {6'd0, 2'(gain_model::start_pll), 2'd0, 2'(gain_model::pullin_fll), 2'd0,
+    reg_write(20'h05000, {3'd0, gain_model::start_kalman, 2'd0, 2'(gain_model::start_pll), 2'd0, 2'(gain_model::pullin_fll), 2'd0,
                           2'(gain_model::adaptive_fll), 2'd0,
                           2'(gain_model::fallback_fll),
                           2'd0, 2'(gain_model::start_fll), 2'd0, 2'(gain_model::pll_states), 2'd0,
@@ -698,6 +738,11 @@ module tb_gain_checks #(
     compare_gain($sformatf("ch %0d Gr", c), r.set.gr, g.gr, rel);
     compare_gain($sformatf("ch %0d Hf", c), r.set.hf, g.hf, rel);
     compare_gain($sformatf("ch %0d Hr", c), r.set.hr, g.hr, rel);
+    begin
+      real settle_want = (g.settle > 65535.0) ? 65535.0 : g.settle;
+      check(gain_model::absr(real'(r.set.settle) - settle_want) <= 1.0 + settle_want * 2.0 ** -10,
+            $sformatf("channel %0d: settle %0d ms, want %.2f", c, r.set.settle, settle_want));
+    end
     if (g.bn == 0.0) check(r.bn == '0, "bn zero");
     else check(gain_model::absr(real'(r.bn) / 256.0 - g.bn) <= g.bn * 2.0 ** -10 + 1.0 / 256.0,
                $sformatf("channel %0d: bn %g, want %g", c, real'(r.bn) / 256.0, g.bn));
@@ -764,6 +809,179 @@ module tb_gain_checks #(
     gain_model::chans[c].aid_on = 0;
     reg_write(chan_addr(c, 0), {20'd0, 4'(epoch_ms), 6'd0, kalman_gains, 1'b0});
     start_channel(c, gen, band);
+  endtask
+
+
+  // Start-up, pull-in and fallback registers back to the values the other tests use
+  task automatic restore_start_regs();
+    gain_model::pullin_fll = 2;
+    gain_model::start_fll = 2;
+    gain_model::start_pll = 3;
+    gain_model::start_kalman = 0;
+    gain_model::start_cn0 = 560;
+    gain_model::fallback_fll = 2;
+    gain_model::fallback_half = 10;
+    write_ctrl();
+    reg_write(20'h0508C, 32'd560);
+    reg_write(20'h05090, 32'd10);
+  endtask
+
+  // Bandwidth register of a one-state FLL solve, as the datapath writes it
+  gfloat_t fll_alpha_word = '0;
+
+  always @(posedge clk) begin
+    if (dut.u_seq.wb_valid && dut.u_seq.wb_dst == lgn_gain_ucode_pkg::RegB &&
+        dut.u_seq.ctx_q.mode == ChanModeFallback) begin
+      fll_alpha_word <= dut.u_seq.wb_value;
+    end
+  end
+
+  function automatic real float_value(gfloat_t f);
+    int expo;
+    real mag;
+    expo = int'(f.expo);
+    mag = real'(f.mant) * (2.0 ** expo);
+    return f.sign ? -mag : mag;
+  endfunction
+
+  // alpha of the one-state FLL over the whole range of b that the registers and the
+  // status reach: q_a from the floor of 2^-24 to the largest floor, C/N0 codes 0, 35 and
+  // 63.9 dB-Hz, and intervals from 1 ms to 34 epochs of 15 ms. The datapath's bandwidth
+  // before the PIF clamp, times 4 Ti, is compared with a bisection root of the quartic.
+  task automatic test_alpha();
+    int codes[3] = '{0, 560, 1023};
+    int epochs[3] = '{1, 1, 15};
+    int halves[3] = '{0, 10, 255};
+    int bands[3] = '{1, 0, 0};
+    real worst = 0.0;
+    real b_low = 1.0e300;
+    real b_high = 0.0;
+    real worst_b = 0.0;
+    int solves = 0;
+    gain_model::fallback_fll = 1;
+    write_ctrl();
+    for (int k = 0; k < 3; k++) begin
+      gain_result_t r;
+      bit found;
+      setup(k, 1, 0, epochs[k], bands[k]);
+      wait_idle();
+      results.delete();
+      reg_write(20'h05090, 32'(halves[k]));
+      for (int e = -24; e <= 142; e++) begin
+        real ti, b, want, got, error_value, qa;
+        reg_write(20'h05010, {8'd0, 8'(e - 15), 16'h8000});
+        send_status(k, ChanModeFallback, real'(codes[k]) / 16.0, 0, 1, 1);
+        wait_idle();
+        take_result(k, r, found);
+        check(found, $sformatf("channel %0d: no fallback set at a floor of 2^%0d", k, e));
+        if (!found) continue;
+        results.delete();
+        ti = real'(r.set.t) * real'(epochs[k]) * 1.0e-3;
+        qa = 2.0 ** e;
+        b = gain_model_pkg::gain_model::appendix_b(qa, 2.0 ** (real'(codes[k]) * gain_model::log2r(10.0) / 160.0),
+                                                   ti, bands[k] ? WaveL5 : WaveL1);
+        want = gain_model_pkg::gain_model::alpha_root(b);
+        got = float_value(fll_alpha_word) * 4.0 * ti;
+        error_value = gain_model::absr(got / want - 1.0);
+        check(error_value <= 2.0 ** -14,
+              $sformatf("alpha %.9g, root %.9g at b = %g (%.3g)", got, want, b, error_value));
+        if (error_value > worst) begin
+          worst = error_value;
+          worst_b = b;
+        end
+        if (b < b_low) b_low = b;
+        if (b > b_high) b_high = b;
+        solves++;
+      end
+    end
+    check(b_low < 2.0 ** -80 && b_high > 2.0 ** 160, "sweep spans b from below 2^-80 to above 2^160");
+    $display("alpha: %0d solves, b from %g to %g (log2 %.1f to %.1f), worst relative error %.3g at b = %g",
+             solves, b_low, b_high, gain_model::log2r(b_low), gain_model::log2r(b_high), worst, worst_b);
+    restore_start_regs();
+  endtask
+
+  // Pull-in bandwidth from the base register and the C/N0 bins, at their edges
+  task automatic test_pullin();
+    real cn0s[13] = '{0.0, 10.0, 24.0, 25.9375, 26.0, 27.9375, 28.0, 30.0, 32.5, 34.0, 35.9375, 36.0, 50.0};
+    gain_model::start_cn0 = 0;
+    reg_write(20'h0508C, 0);
+    setup(4, 3);
+    wait_idle();
+    results.delete();
+    gain_model::pullin_bw = 6.0;
+    reg_write(20'h05020, 32'(6 * 256));
+    for (int i = 0; i < 7; i++) begin
+      gain_model::pullin_table[i] = 3.0 + 2.0 * real'(i);
+      reg_write(20'h05070 + 20'(4 * i), 32'($rtoi(gain_model::pullin_table[i] * 256.0)));
+    end
+    for (int fll = 1; fll <= 2; fll++) begin
+      gain_model::pullin_fll = fll;
+      gain_model::start_fll = fll;
+      write_ctrl();
+      foreach (cn0s[i]) begin
+        send_status(4, ChanModePullIn, cn0s[i], 0, 20, 1);
+        expect_set(4, ChanModePullIn, cn0s[i], 0, 20);
+        // The start-up set's FLL assist takes the same bandwidth
+        send_status(4, ChanModePllStart, cn0s[i], 0, 20);
+        expect_set(4, ChanModePllStart, cn0s[i], 0, 20);
+      end
+    end
+    restore_start_regs();
+  endtask
+
+  // Start-up sets on both sides of START_CN0 and re-entry sets, PIF and Kalman, with
+  // and without their FLL assist
+  task automatic test_startup();
+    real cn0s[6] = '{25.0, 30.0, 34.9375, 35.0, 40.0, 45.0};
+    program_tables();
+    for (int variant = 0; variant < 4; variant++) begin
+      gain_model::start_pll = (variant == 1) ? 2 : 3;
+      gain_model::start_fll = (variant == 2) ? 0 : (variant == 3) ? 1 : 2;
+      gain_model::start_kalman = variant >= 2;
+      gain_model::start_cn0 = (variant == 3) ? 640 : 560;
+      write_ctrl();
+      reg_write(20'h0508C, 32'(gain_model::start_cn0));
+      setup(8 + variant, 1, 0, (variant == 1) ? 4 : 1, variant % 2);
+      expect_set(8 + variant, ChanModePullIn, 0.0, 0, 1);
+      foreach (cn0s[i]) begin
+        send_status(8 + variant, ChanModePllStart, cn0s[i], 0, 20);
+        expect_set(8 + variant, ChanModePllStart, cn0s[i], 0, 20);
+        send_status(8 + variant, ChanModeReentry, cn0s[i], i % 2, 20);
+        expect_set(8 + variant, ChanModeReentry, cn0s[i], i % 2, 20);
+        send_status(8 + variant, ChanModeAdaptive, cn0s[i], i % 2, 20);
+        expect_set(8 + variant, ChanModeAdaptive, cn0s[i], i % 2, 20);
+      end
+    end
+    restore_start_regs();
+  endtask
+
+  // Fallback T fitted to the period up to twice the largest half, for data and pilot
+  // components on 1 and 4 ms epochs, before and after sync, with both FLL forms
+  task automatic test_fallback();
+    int halves[5] = '{0, 2, 10, 20, 255};
+    program_tables();
+    for (int fll = 1; fll <= 2; fll++) begin
+      gain_model::fallback_fll = fll;
+      write_ctrl();
+      for (int h = 0; h < 5; h++) begin
+        gain_model::fallback_half = halves[h];
+        reg_write(20'h05090, 32'(halves[h]));
+        for (int kind = 0; kind < 4; kind++) begin
+          int c = 12 + kind;
+          int period = (kind == 0) ? 20 : (kind == 1) ? 25 : (kind == 2) ? 20 : 1;
+          gain_model::chans[c].pilot = kind == 1 || kind == 2;
+          setup(c, h + 1, 0, (kind == 1) ? 4 : 1, kind % 2);
+          expect_set(c, ChanModePullIn, 0.0, 0, period);
+          send_status(c, ChanModeFallback, 38.0, 0, period);
+          expect_set(c, ChanModeFallback, 38.0, 0, period);
+          send_status(c, ChanModeFallback, 38.0, 1, period);
+          expect_set(c, ChanModeFallback, 38.0, 1, period);
+          send_status(c, ChanModeFallback, 27.0, 1, period);
+          expect_set(c, ChanModeFallback, 27.0, 1, period);
+        end
+      end
+    end
+    restore_start_regs();
   endtask
 
   // Tests
@@ -1190,7 +1408,7 @@ module tb_gain_checks #(
     repeat (2000) @(negedge clk);
     check(!result_valid && dut.seq_idle && dut.req_q == '0, "idle after reset");
     reg_access(1'b0, 20'h05000, '0, rdata, error);
-    check(rdata == '0, "GAIN_CTRL back to its reset value");
+    check(rdata == 32'h1000_2001, "GAIN_CTRL back to its reset value");
     results.delete();
     write_ctrl();
     setup(2, 3);
@@ -1328,6 +1546,10 @@ module tb_gain_checks #(
       "registers": test_registers();
       "reset": test_reset();
       "bandwidth": test_bandwidth();
+      "alpha": test_alpha();
+      "pullin": test_pullin();
+      "startup": test_startup();
+      "fallback": test_fallback();
       default: check(0, {"unknown test ", test_name});
     endcase
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);

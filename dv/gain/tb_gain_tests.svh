@@ -5,7 +5,7 @@
     logic [31:0] word;
     int bounds[5] = '{-1276, -425, 425, 1276, 2126};
     reg_read(CtrlAddr, word);
-    check((word & 32'h333_3333) == 0, $sformatf("GAIN_CTRL resets to 0x%08x", word));
+    check((word & 32'h1333_3333) == 32'h1000_2001, $sformatf("GAIN_CTRL resets to 0x%08x", word));
     reg_read(Cn0StepAddr, word);
     check(word[9:0] == 10'd8, $sformatf("GAIN_CN0_STEP resets to %0d", word[9:0]));
     reg_read(KAddr, word);
@@ -43,8 +43,17 @@
     for (int r = 0; r < 12; r++)
       for (int w = 0; w < 8; w++) begin
         reg_read(CoefAddr + RegAddrW'(32 * r + 4 * w), word);
-        check(word[23:0] == 0, $sformatf("GAIN_COEF row %0d word %0d resets to 0x%06x", r, w, word[23:0]));
+        check(word[23:0] == table_word(r, w), $sformatf("GAIN_COEF row %0d word %0d resets to 0x%06x", r, w, word[23:0]));
       end
+    for (int i = 0; i < 7; i++) begin
+      reg_read(PullinTableAddr + RegAddrW'(4 * i), word);
+      check(word[15:0] == 16'(256 * ((i == 0) ? 4 : (i == 1) ? 8 : 12)),
+            $sformatf("GAIN_PULLIN_TABLE%0d resets to %0d", i + 1, word[15:0]));
+    end
+    reg_read(StartCn0Addr, word);
+    check(word[9:0] == 10'd560, $sformatf("GAIN_START_CN0 resets to %0d", word[9:0]));
+    reg_read(FallbackHalfAddr, word);
+    check(word[7:0] == 8'd10, $sformatf("GAIN_FALLBACK_HALF resets to %0d", word[7:0]));
     for (int c = 0; c < NumChannels; c += 9) begin
       reg_read(chan_addr(c, ChanCfgOffset), word);
       check((word & 32'hF03) == 0, $sformatf("channel %0d GAIN_CHAN_CFG resets to 0x%08x", c, word));
@@ -63,7 +72,7 @@
   endtask
 
   task automatic test_regs();
-    logic [31:0] masks[16] = '{32'h3_3333, 32'h3FF, 32'hFF_FFFF, 32'hFFFF, 32'hFF_FFFF, 32'h7FFF,
+    logic [31:0] masks[16] = '{32'h1333_3333, 32'h3FF, 32'hFF_FFFF, 32'hFFFF, 32'hFF_FFFF, 32'h7FFF,
                                32'hFF_FFFF, 32'h3FF, 32'hFFFF, 32'hFFFF, 32'h3F_FFFF,
                                32'h3F_FFFF, 0, 0, 0, 0};
     logic [31:0] written[16];
@@ -86,6 +95,13 @@
         reg_write(BoundAddr + RegAddrW'(4 * i), value);
         reg_read(BoundAddr + RegAddrW'(4 * i), word);
         check(word[15:0] == value[15:0], "GAIN_ROW_BOUND read-back");
+      end
+      for (int i = 0; i < 9; i++) begin
+        logic [31:0] mask = (i < 7) ? 32'hFFFF : (i == 7) ? 32'h3FF : 32'hFF;
+        logic [31:0] value = $urandom() & mask;
+        reg_write(PullinTableAddr + RegAddrW'(4 * i), value);
+        reg_read(PullinTableAddr + RegAddrW'(4 * i), word);
+        check((word & mask) == value, $sformatf("register 0x%03x read-back", 32'h70 + 4 * i));
       end
       for (int r = 0; r < 12; r += 5)
         for (int w = 0; w < 8; w++) begin
@@ -112,7 +128,8 @@
     expect_error(1, chan_addr(3, ChanQaOffset));
     expect_error(0, RegionGain + 20'h030);
     expect_error(0, RegionGain + 20'h054);
-    expect_error(0, RegionGain + 20'h070);
+    expect_error(0, RegionGain + 20'h094);
+    expect_error(1, RegionGain + 20'h0BC);
     expect_error(1, RegionGain + 20'h0FC);
     expect_error(0, RegionGain + 20'h280);
     expect_error(1, chan_addr(5, 20'h18));
@@ -158,6 +175,8 @@
             settle(chan);
             send_status(chan, ChanModeFallback, cn0, 1, period, pilot);
             settle(chan);
+            send_status(chan, ChanModeReentry, cn0, 1, period, pilot);
+            settle(chan);
             send_status(chan, ChanModeAdaptive, cn0 + 0.75, 1, period, pilot);
             settle(chan);
           end
@@ -173,12 +192,15 @@
     reg_write(DllIntAddr, {10'd0, 6'd33, 16'd50000});
     reg_write(CtrlAddr, ctrl_word(1, 0, 3, 2, 2));
     mode_round(0, 10, 4'b1010);
-    reg_write(CtrlAddr, ctrl_word(1, 1, 2, 1, 1, 2));
+    reg_write(CtrlAddr, ctrl_word(1, 1, 2, 1, 1, 2, 2, 1, 1));
     mode_round(10, 10, 4'b0110);
-    reg_write(CtrlAddr, ctrl_word(1, 0, 1, 0, 2, 1));
+    reg_write(CtrlAddr, ctrl_word(1, 0, 1, 0, 2, 1, 1, 0, 2));
     mode_round(20, 10, 4'b1100);
-    reg_write(CtrlAddr, ctrl_word(1, 1, 0, 3, 0, 3));
+    reg_write(CtrlAddr, ctrl_word(1, 1, 0, 3, 0, 3, 3, 1));
     mode_round(30, 10, 4'b0011);
+    // Reset values of GAIN_CTRL and the pull-in and start-up registers
+    reg_write(CtrlAddr, 32'h1000_2001);
+    mode_round(40, 10, 4'b0101);
   endtask
 
   // T from 1 to 200 epochs, clamped, fitted to every kind of period
