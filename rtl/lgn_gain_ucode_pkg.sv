@@ -5,7 +5,7 @@ package lgn_gain_ucode_pkg;
   import lgn_gain_pkg::*;
   import lgn_gain_table_pkg::*;
 
-  localparam int unsigned ProgramLength = 680;
+  localparam int unsigned ProgramLength = 682;
   localparam int unsigned PcW = 10;
 
   // Registers
@@ -168,11 +168,13 @@ package lgn_gain_ucode_pkg;
   localparam logic [PcW-1:0] LabPll2 = 10'd629;
   localparam logic [PcW-1:0] LabPll1 = 10'd639;
   localparam logic [PcW-1:0] LabFll2 = 10'd644;
-  localparam logic [PcW-1:0] LabFll1 = 10'd655;
-  localparam logic [PcW-1:0] LabRatio = 10'd661;
-  localparam logic [PcW-1:0] LabRatioEnd = 10'd668;
-  localparam logic [PcW-1:0] LabRcp = 10'd669;
-  localparam logic [PcW-1:0] LabSqrt = 10'd673;
+  localparam logic [PcW-1:0] LabFll2Ret = 10'd655;
+  localparam logic [PcW-1:0] LabFll1 = 10'd656;
+  localparam logic [PcW-1:0] LabFll1Ret = 10'd662;
+  localparam logic [PcW-1:0] LabRatio = 10'd663;
+  localparam logic [PcW-1:0] LabRatioEnd = 10'd670;
+  localparam logic [PcW-1:0] LabRcp = 10'd671;
+  localparam logic [PcW-1:0] LabSqrt = 10'd675;
 
   // Instruction builders
   function automatic uop_t arith(op_t op, logic [OperandW-1:0] dst, logic [OperandW-1:0] a,
@@ -901,7 +903,9 @@ package lgn_gain_ucode_pkg;
       // No set
       10'd596: return control(UopEnd);
 
-      // PIF gains of one loop. RATIO is Ti over the FLL half spacing.
+      // PIF gains of one loop. RATIO is Ti over the FLL half spacing. The settling
+      // time takes the maximum over the set's loops, but not an FLL assist, which
+      // settles behind the PLL.
       10'd597: return fma(RegX, RegB, RegTi, KZero);
       10'd598: return move(RegArg, RegTi);
       10'd599: return unit(UopMax, RegX, RegX, KBntMin);
@@ -957,40 +961,42 @@ package lgn_gain_ucode_pkg;
       10'd649: return fma(RegA22, RegA22, RegRatio, KZero);
       10'd650: return unit(UopToGain, SinkHf, RegA23, KZero);
       10'd651: return unit(UopToGain, SinkHr, RegA22, KZero);
-      10'd652: return fma(RegU, RegU, KSettle2, KZero);
-      10'd653: return unit(UopMax, RegSettle, RegSettle, RegU);
-      10'd654: return ret();
-      10'd655: return fma(RegA23, RegA12, KGc1, KZero);
-      10'd656: return fma(RegA23, RegA23, RegRatio, KZero);
-      10'd657: return unit(UopToGain, SinkHf, RegA23, KZero);
-      10'd658: return fma(RegU, RegU, KSettle1, KZero);
-      10'd659: return unit(UopMax, RegSettle, RegSettle, RegU);
-      10'd660: return ret();
+      10'd652: return branch(CondAssist, 1'b0, LabFll2Ret);
+      10'd653: return fma(RegU, RegU, KSettle2, KZero);
+      10'd654: return unit(UopMax, RegSettle, RegSettle, RegU);
+      10'd655: return ret();
+      10'd656: return fma(RegA23, RegA12, KGc1, KZero);
+      10'd657: return fma(RegA23, RegA23, RegRatio, KZero);
+      10'd658: return unit(UopToGain, SinkHf, RegA23, KZero);
+      10'd659: return branch(CondAssist, 1'b0, LabFll1Ret);
+      10'd660: return fma(RegU, RegU, KSettle1, KZero);
+      10'd661: return unit(UopMax, RegSettle, RegSettle, RegU);
+      10'd662: return ret();
 
       // Interval over the FLL half spacing, above two only under per-bit wipe-off
-      10'd661: return branch(CondSegmented, 1'b1, LabRatioEnd);
-      10'd662: return load(RegT0, ParPeriod);
-      10'd663: return move(RegArg, RegT0);
-      10'd664: return call(LabRcp);
-      10'd665: return load(RegT1, ParTNew);
-      10'd666: return fma(RegT1, RegT1, RegRes, KZero);
-      10'd667: return fma(RegRatio, RegT1, KTwo, KZero);
-      10'd668: return ret();
+      10'd663: return branch(CondSegmented, 1'b1, LabRatioEnd);
+      10'd664: return load(RegT0, ParPeriod);
+      10'd665: return move(RegArg, RegT0);
+      10'd666: return call(LabRcp);
+      10'd667: return load(RegT1, ParTNew);
+      10'd668: return fma(RegT1, RegT1, RegRes, KZero);
+      10'd669: return fma(RegRatio, RegT1, KTwo, KZero);
+      10'd670: return ret();
 
       // Reciprocal, one Newton step
-      10'd669: return unit(UopRcpSeed, RegRes, RegArg, KZero);
-      10'd670: return fnma(RegNw, RegArg, RegRes, KOne);
-      10'd671: return fma(RegRes, RegRes, RegNw, RegRes);
-      10'd672: return ret();
+      10'd671: return unit(UopRcpSeed, RegRes, RegArg, KZero);
+      10'd672: return fnma(RegNw, RegArg, RegRes, KOne);
+      10'd673: return fma(RegRes, RegRes, RegNw, RegRes);
+      10'd674: return ret();
 
       // Square root through the reciprocal root
-      10'd673: return unit(UopRsqSeed, RegSq, RegArg, KZero);
-      10'd674: return fma(RegNw, RegSq, RegSq, KZero);
-      10'd675: return fma(RegNw, RegArg, RegNw, KZero);
-      10'd676: return fnma(RegNw, RegNw, KHalf, KOneHalf);
-      10'd677: return fma(RegSq, RegSq, RegNw, KZero);
-      10'd678: return fma(RegRes, RegArg, RegSq, KZero);
-      10'd679: return ret();
+      10'd675: return unit(UopRsqSeed, RegSq, RegArg, KZero);
+      10'd676: return fma(RegNw, RegSq, RegSq, KZero);
+      10'd677: return fma(RegNw, RegArg, RegNw, KZero);
+      10'd678: return fnma(RegNw, RegNw, KHalf, KOneHalf);
+      10'd679: return fma(RegSq, RegSq, RegNw, KZero);
+      10'd680: return fma(RegRes, RegArg, RegSq, KZero);
+      10'd681: return ret();
       default: return control(UopEnd);
     endcase
   endfunction

@@ -691,8 +691,12 @@ package gain_model_pkg;
             e.fll_states = start_fll;
             e.bn = pif((start_pll == 1) ? FormPll1 : (start_pll == 2) ? FormPll2 : FormPll3, hz_value(start_bn_word),
                        epoch, e);
-            if (start_fll == 2) e.fll_bn = pif(FormFll2, pullin_hz(chan[c].last_cn0), epoch, e);
-            if (start_fll == 1) e.fll_bn = pif(FormFll1, pullin_hz(chan[c].last_cn0), epoch, e);
+            if (start_fll > 0) begin
+              // The assist settles behind its PLL and leaves the settling time alone
+              real settle = e.settle;
+              e.fll_bn = pif((start_fll == 2) ? FormFll2 : FormFll1, pullin_hz(chan[c].last_cn0), epoch, e);
+              e.settle = settle;
+            end
           end else begin
             bit kalman = opt ? start_kalman : chan[c].kalman;
             real lb1 = real_log2(coef[row][kalman ? 2 : 0]);
@@ -731,7 +735,9 @@ package gain_model_pkg;
             // per-bit wipe-off
             if (e.fll_states > 0) begin
               real bw = 2.0 ** (real_log2(coef[row][6]) + slope_value(coef[row][7]) * l);
+              real settle = e.settle;
               e.fll_bn = pif((assist == 1) ? FormFll1 : FormFll2, bw, ti, e, half_spacing(c, e.t_low, epoch));
+              e.settle = settle;
             end
           end
         end

@@ -249,7 +249,8 @@ module tb_gain_checks #(
       if (x > 2.0 ** -2.5) x = 2.0 ** -2.5;
       if (set_bn) g.bn = x / ti;
       if (form >= 3) g.fbw = x / ti;
-      if (settle_time(form, x / ti) > g.settle) g.settle = settle_time(form, x / ti);
+      // An FLL assist settles behind its PLL and does not count
+      if (set_bn && settle_time(form, x / ti) > g.settle) g.settle = settle_time(form, x / ti);
       bd = correction(form, log2r(x)) * x / ti;
       case (form)
         0: g.gc = 4.0 * bd * Ts;
