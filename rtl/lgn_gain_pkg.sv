@@ -114,6 +114,7 @@ package lgn_gain_pkg;
   localparam cond_t CondAdaptFll0 = 5'd19;
   localparam cond_t CondSegmented = 5'd20;
   localparam cond_t CondOpt = 5'd21;
+  localparam cond_t CondEntryFll0 = 5'd22;
 
   // Loop forms of the PIF correction table
   typedef logic [2:0] form_t;
@@ -129,6 +130,7 @@ package lgn_gain_pkg;
   localparam logic [9:0] FormFromFallback = 10'd7;
   localparam logic [9:0] FormFromAdaptFll = 10'd8;
   localparam logic [9:0] FormFromPullinFll = 10'd9;
+  localparam logic [9:0] FormFromEntryFll = 10'd10;
 
   // Parameters that UopLoad reads
   typedef logic [4:0] param_t;
@@ -222,6 +224,7 @@ package lgn_gain_pkg;
     logic [1:0] pullin_fll;
     logic [1:0] start_pll;
     logic start_kalman;
+    logic [1:0] entry_fll;
     logic [Cn0W-1:0] cn0_step;
     real_word_t k;
     logic [JerkW-1:0] jerk;

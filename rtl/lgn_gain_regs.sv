@@ -76,8 +76,9 @@ module lgn_gain_regs
 
   // Reset values: k = 1.0, floor = 0.01, tolerance 2^-10, bandwidths 10 and 50 Hz.
   // GAIN_CTRL: enabled, two-state fallback FLL, three-state start-up PLL
-  // without an assist at one epoch, Kalman gains below START_CN0 and in re-entry
-  localparam logic [31:0] CtrlReset = 32'h1000_2001;
+  // without an assist, and Kalman gains with a one-state assist below
+  // START_CN0 and in re-entry
+  localparam logic [31:0] CtrlReset = 32'h5000_2001;
   localparam real_word_t KReset = 24'hF1_8000;
   localparam real_word_t FloorReset = 24'hEA_A3D7;
   localparam real_word_t TolReset = 24'hE8_4000;
@@ -101,6 +102,7 @@ module lgn_gain_regs
   logic enable_q, osc_q;
   logic [1:0] pll_states_q, start_fll_q, fallback_fll_q, adaptive_fll_q, pullin_fll_q, start_pll_q;
   logic start_kalman_q;
+  logic [1:0] entry_fll_q;
   logic [PullInBins-1:0][HzW-1:0] pullin_table_q;
   logic [Cn0W-1:0] start_cn0_q;
   logic [FallbackHalfW-1:0] fallback_half_q;
@@ -176,7 +178,7 @@ module lgn_gain_regs
     read_only = 1'b0;
     if (is_global) begin
       if (global_off == OffCtrl) begin
-        rdata = RegDataW'({start_kalman_q, 2'd0, start_pll_q, 2'd0, pullin_fll_q, 2'd0, adaptive_fll_q, 2'd0, fallback_fll_q,
+        rdata = RegDataW'({entry_fll_q, 1'b0, start_kalman_q, 2'd0, start_pll_q, 2'd0, pullin_fll_q, 2'd0, adaptive_fll_q, 2'd0, fallback_fll_q,
                            2'd0, start_fll_q, 2'd0, pll_states_q, 2'd0, osc_q, enable_q});
       end else if (global_off == OffCn0Step) begin
         rdata = RegDataW'(cn0_step_q);
@@ -278,6 +280,7 @@ module lgn_gain_regs
       pullin_fll_q <= CtrlReset[21:20];
       start_pll_q <= CtrlReset[25:24];
       start_kalman_q <= CtrlReset[28];
+      entry_fll_q <= CtrlReset[31:30];
       pullin_table_q <= PullInTableReset;
       start_cn0_q <= StartCn0Reset;
       fallback_half_q <= FallbackHalfReset;
@@ -306,6 +309,7 @@ module lgn_gain_regs
           pullin_fll_q <= reg_req_i.wdata[21:20];
           start_pll_q <= reg_req_i.wdata[25:24];
           start_kalman_q <= reg_req_i.wdata[28];
+          entry_fll_q <= reg_req_i.wdata[31:30];
         end
         OffStartCn0: start_cn0_q <= reg_req_i.wdata[Cn0W-1:0];
         OffFallbackHalf: fallback_half_q <= reg_req_i.wdata[FallbackHalfW-1:0];
@@ -410,6 +414,7 @@ module lgn_gain_regs
     cfg_o.pullin_fll = (pullin_fll_q == 2'd1) ? 2'd1 : 2'd2;
     cfg_o.start_pll = (start_pll_q == 2'd0) ? 2'd3 : start_pll_q;
     cfg_o.start_kalman = start_kalman_q;
+    cfg_o.entry_fll = (entry_fll_q == 2'd3) ? 2'd2 : entry_fll_q;
     cfg_o.pullin_table = pullin_table_q;
     cfg_o.start_cn0 = start_cn0_q;
     cfg_o.fallback_half = fallback_half_q;

@@ -225,6 +225,7 @@ module lgn_gain_seq
     conditions[CondKalman] = ctx_q.kalman;
     conditions[CondFallbackFll1] = cfg_i.fallback_fll == 2'd1;
     conditions[CondStartFll0] = cfg_i.start_fll == 2'd0;
+    conditions[CondEntryFll0] = cfg_i.entry_fll == 2'd0;
     conditions[CondStates1] = states_q == 2'd1;
     conditions[CondStates2] = states_q == 2'd2;
     conditions[CondWarm] = ctx_q.warm;
@@ -457,12 +458,15 @@ module lgn_gain_seq
               FormFromFallback: form_q <= (cfg_i.fallback_fll == 2'd1) ? FormFll1 : FormFll2;
               FormFromAdaptFll: form_q <= (cfg_i.adaptive_fll == 2'd1) ? FormFll1 : FormFll2;
               FormFromPullinFll: form_q <= (cfg_i.pullin_fll == 2'd1) ? FormFll1 : FormFll2;
+              FormFromEntryFll: form_q <= (cfg_i.entry_fll == 2'd1) ? FormFll1 : FormFll2;
               default: form_q <= form_t'(instr_q.imm[2:0]);
             endcase
             if (instr_q.imm == FormFromStartFll) begin
               fll_states_q <= (cfg_i.start_fll == 2'd1) ? 2'd1 : 2'd2;
             end else if (instr_q.imm == FormFromAdaptFll) begin
               fll_states_q <= (cfg_i.adaptive_fll == 2'd1) ? 2'd1 : 2'd2;
+            end else if (instr_q.imm == FormFromEntryFll) begin
+              fll_states_q <= (cfg_i.entry_fll == 2'd1) ? 2'd1 : 2'd2;
             end else if (instr_q.imm == FormFromPullinFll) begin
               fll_states_q <= (cfg_i.pullin_fll == 2'd1) ? 2'd1 : 2'd2;
             end else if (instr_q.imm == ImmW'(FormFll1)) begin

@@ -882,16 +882,16 @@ package lgn_gain_ucode_pkg;
       10'd579: return fma(RegT0, RegT0, KSettle2, KZero);
       10'd580: return unit(UopMax, RegSettle, RegSettle, RegT0);
 
-      // FLL assist. Start-up and re-entry sets with a start_fll of 1 or 2 keep
+      // FLL assist. Start-up and re-entry sets with an entry_fll of 1 or 2 keep
       // theirs at one epoch, and with 0 follow the adaptive rule.
       10'd581: return branch(CondOpt, 1'b0, LabOptAssist);
       10'd582: return branch(CondAdaptFll0, 1'b0, LabEmit);
       10'd583: return call(LabRatio);
       10'd584: return form(FormFromAdaptFll);
       10'd585: return branch(CondAlways, 1'b0, LabAssistbw);
-      10'd586: return branch(CondStartFll0, 1'b0, LabAdaptAssist);
+      10'd586: return branch(CondEntryFll0, 1'b0, LabAdaptAssist);
       10'd587: return call(LabRatio);
-      10'd588: return form(FormFromStartFll);
+      10'd588: return form(FormFromEntryFll);
       10'd589: return load(RegT0, ParB3);
       10'd590: return load(RegT1, ParE3);
       10'd591: return unit(UopLog, RegT0, RegT0, KZero);

@@ -265,6 +265,7 @@ package gain_model_pkg;
     int pullin_fll;
     int start_pll;
     bit start_kalman;
+    int entry_fll;
     logic [31:0] pullin_table[1:7];
     int start_cn0;
     int fallback_half;
@@ -297,7 +298,7 @@ package gain_model_pkg;
     endfunction
 
     function void reset_registers();
-      write_ctrl(32'h1000_2001);
+      write_ctrl(32'h5000_2001);
       for (int i = 1; i <= 7; i++) pullin_table[i] = hz_word((i == 1) ? 4.0 : (i == 2) ? 8.0 : 12.0);
       start_cn0 = 560;
       fallback_half = 10;
@@ -356,6 +357,7 @@ package gain_model_pkg;
       pullin_fll = (word[21:20] == 1) ? 1 : 2;
       start_pll = (word[25:24] == 0) ? 3 : int'(word[25:24]);
       start_kalman = word[28];
+      entry_fll = (word[31:30] == 3) ? 2 : int'(word[31:30]);
     endfunction
 
     function void write_chan_cfg(int c, logic [31:0] word);
@@ -704,8 +706,8 @@ package gain_model_pkg;
             real t = (2.0 ** (lb1 - mu1 * l)) / epoch;
             real ti;
             int n = opt ? start_pll : pll_states;
-            bit opt_assist = opt && start_fll > 0;
-            int assist = opt_assist ? start_fll : adaptive_fll;
+            bit opt_assist = opt && entry_fll > 0;
+            int assist = opt_assist ? entry_fll : adaptive_fll;
             int request_low = clamp_t(t * (1.0 - 2.0 ** -12));
             int request_high = clamp_t(t * (1.0 + 2.0 ** -12));
             e.uses_row = 1;
@@ -731,7 +733,7 @@ package gain_model_pkg;
               e.bn = pif(form, bn, ti, e);
             end
             // FLL assist at the Table V bandwidth above one epoch, and at every T in start-up
-            // and re-entry sets with a start_fll of 1 or 2, with halves of the bit under
+            // and re-entry sets with an entry_fll of 1 or 2, with halves of the bit under
             // per-bit wipe-off
             if (e.fll_states > 0) begin
               real bw = 2.0 ** (real_log2(coef[row][6]) + slope_value(coef[row][7]) * l);

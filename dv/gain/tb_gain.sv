@@ -456,8 +456,8 @@ module tb_gain;
 
   function automatic logic [31:0] ctrl_word(bit enable, bit osc, int pll_states, int start_fll,
                                             int fallback_fll, int adaptive_fll = 0, int start_pll = 0,
-                                            bit start_kalman = 0, int pullin_fll = 0);
-    return {3'd0, start_kalman, 2'd0, 2'(start_pll), 2'd0, 2'(pullin_fll), 2'd0, 2'(adaptive_fll), 2'd0,
+                                            bit start_kalman = 0, int pullin_fll = 0, int entry_fll = 0);
+    return {2'(entry_fll), 1'b0, start_kalman, 2'd0, 2'(start_pll), 2'd0, 2'(pullin_fll), 2'd0, 2'(adaptive_fll), 2'd0,
             2'(fallback_fll), 2'd0, 2'(start_fll), 2'd0, 2'(pll_states), 2'd0, osc, enable};
   endfunction
 

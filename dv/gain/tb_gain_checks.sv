@@ -200,6 +200,7 @@ module tb_gain_checks #(
     static real start_bn = 50.0;
     static int start_cn0 = 560;
     static bit start_kalman = 0;
+    static int entry_fll = 0;
     static int fallback_half = 10;
     static int pll_states = 3;
     static int start_fll = 2;
@@ -493,8 +494,8 @@ module tb_gain_checks #(
             x.fll = fallback_fll;
           end else begin
             bit use_kalman = opt ? start_kalman : chans[c].kalman;
-            bit opt_assist = opt && start_fll > 0;
-            int assist = opt_assist ? start_fll : ((adaptive_fll == 1) ? 1 : 2);
+            bit opt_assist = opt && entry_fll > 0;
+            int assist = opt_assist ? entry_fll : ((adaptive_fll == 1) ? 1 : 2);
             n = opt ? start_pll : pll_states;
             if (use_kalman) begin
               t_s = 2.0 ** (log2r(rows[row].b1_kf) - rows[row].mu1_kf * l);
@@ -524,7 +525,7 @@ module tb_gain_checks #(
               pif(n - 1, 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l), ti, x.g, 1);
             end
             // FLL assist above one epoch, and at every T in start-up and re-entry sets with
-            // a start_fll of 1 or 2, whose halves span one bit under per-bit wipe-off. A
+            // an entry_fll of 1 or 2, whose halves span one bit under per-bit wipe-off. A
             // field of 0 or 3 reads as two states.
             if (opt_assist || x.t > 1) begin
               int segment;
@@ -593,7 +594,7 @@ module tb_gain_checks #(
   endtask
 
   task automatic write_ctrl();
-    reg_write(20'h05000, {3'd0, gain_model::start_kalman, 2'd0, 2'(gain_model::start_pll), 2'd0, 2'(gain_model::pullin_fll), 2'd0,
+    reg_write(20'h05000, {2'(gain_model::entry_fll), 1'b0, gain_model::start_kalman, 2'd0, 2'(gain_model::start_pll), 2'd0, 2'(gain_model::pullin_fll), 2'd0,
                           2'(gain_model::adaptive_fll), 2'd0,
                           2'(gain_model::fallback_fll),
                           2'd0, 2'(gain_model::start_fll), 2'd0, 2'(gain_model::pll_states), 2'd0,
@@ -819,6 +820,7 @@ module tb_gain_checks #(
     gain_model::start_fll = 2;
     gain_model::start_pll = 3;
     gain_model::start_kalman = 0;
+    gain_model::entry_fll = 0;
     gain_model::start_cn0 = 560;
     gain_model::fallback_fll = 2;
     gain_model::fallback_half = 10;
@@ -937,7 +939,8 @@ module tb_gain_checks #(
     program_tables();
     for (int variant = 0; variant < 4; variant++) begin
       gain_model::start_pll = (variant == 1) ? 2 : 3;
-      gain_model::start_fll = (variant == 2) ? 0 : (variant == 3) ? 1 : 2;
+      gain_model::start_fll = (variant == 1 || variant == 2) ? 0 : (variant == 3) ? 1 : 2;
+      gain_model::entry_fll = (variant == 1) ? 2 : (variant == 2) ? 1 : 0;
       gain_model::start_kalman = variant >= 2;
       gain_model::start_cn0 = (variant == 3) ? 640 : 560;
       write_ctrl();
@@ -1409,7 +1412,7 @@ module tb_gain_checks #(
     repeat (2000) @(negedge clk);
     check(!result_valid && dut.seq_idle && dut.req_q == '0, "idle after reset");
     reg_access(1'b0, 20'h05000, '0, rdata, error);
-    check(rdata == 32'h1000_2001, "GAIN_CTRL back to its reset value");
+    check(rdata == 32'h5000_2001, "GAIN_CTRL back to its reset value");
     results.delete();
     write_ctrl();
     setup(2, 3);

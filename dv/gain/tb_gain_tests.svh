@@ -5,7 +5,7 @@
     logic [31:0] word;
     int bounds[5] = '{-1276, -425, 425, 1276, 2126};
     reg_read(CtrlAddr, word);
-    check((word & 32'h1333_3333) == 32'h1000_2001, $sformatf("GAIN_CTRL resets to 0x%08x", word));
+    check((word & 32'hD333_3333) == 32'h5000_2001, $sformatf("GAIN_CTRL resets to 0x%08x", word));
     reg_read(Cn0StepAddr, word);
     check(word[9:0] == 10'd8, $sformatf("GAIN_CN0_STEP resets to %0d", word[9:0]));
     reg_read(KAddr, word);
@@ -72,7 +72,7 @@
   endtask
 
   task automatic test_regs();
-    logic [31:0] masks[16] = '{32'h1333_3333, 32'h3FF, 32'hFF_FFFF, 32'hFFFF, 32'hFF_FFFF, 32'h7FFF,
+    logic [31:0] masks[16] = '{32'hD333_3333, 32'h3FF, 32'hFF_FFFF, 32'hFFFF, 32'hFF_FFFF, 32'h7FFF,
                                32'hFF_FFFF, 32'h3FF, 32'hFFFF, 32'hFFFF, 32'h3F_FFFF,
                                32'h3F_FFFF, 0, 0, 0, 0};
     logic [31:0] written[16];
@@ -192,14 +192,14 @@
     reg_write(DllIntAddr, {10'd0, 6'd33, 16'd50000});
     reg_write(CtrlAddr, ctrl_word(1, 0, 3, 2, 2));
     mode_round(0, 10, 4'b1010);
-    reg_write(CtrlAddr, ctrl_word(1, 1, 2, 1, 1, 2, 2, 1, 1));
+    reg_write(CtrlAddr, ctrl_word(1, 1, 2, 1, 1, 2, 2, 1, 1, 2));
     mode_round(10, 10, 4'b0110);
-    reg_write(CtrlAddr, ctrl_word(1, 0, 1, 0, 2, 1, 1, 0, 2));
+    reg_write(CtrlAddr, ctrl_word(1, 0, 1, 0, 2, 1, 1, 0, 2, 1));
     mode_round(20, 10, 4'b1100);
     reg_write(CtrlAddr, ctrl_word(1, 1, 0, 3, 0, 3, 3, 1));
     mode_round(30, 10, 4'b0011);
     // Reset values of GAIN_CTRL and the pull-in and start-up registers
-    reg_write(CtrlAddr, 32'h1000_2001);
+    reg_write(CtrlAddr, 32'h5000_2001);
     mode_round(40, 10, 4'b0101);
   endtask
 
