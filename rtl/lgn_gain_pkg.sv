@@ -159,6 +159,7 @@ package lgn_gain_pkg;
   localparam param_t ParCov5 = 5'd22;
   localparam param_t ParPeriod = 5'd23;
   localparam param_t ParFallbackHalf = 5'd24;
+  localparam param_t ParEntryQa = 5'd25;
 
   localparam int unsigned ImmW = 10;
 
@@ -237,6 +238,7 @@ package lgn_gain_pkg;
     logic [PullInBins-1:0][HzW-1:0] pullin_table;
     logic [Cn0W-1:0] start_cn0;
     logic [FallbackHalfW-1:0] fallback_half;
+    real_word_t entry_qa;
     gain_t dll_prop;
     gain_t dll_int;
     logic [NumBounds-1:0][LogW-1:0] bounds;

@@ -62,6 +62,7 @@ module lgn_gain_regs
   localparam logic [11:0] OffPullInLast = 12'h088;
   localparam logic [11:0] OffStartCn0 = 12'h08C;
   localparam logic [11:0] OffFallbackHalf = 12'h090;
+  localparam logic [11:0] OffEntryQa = 12'h094;
   localparam logic [11:0] OffCoefFirst = 12'h100;
   localparam logic [11:0] OffCoefLast = 12'h27C;
 
@@ -93,6 +94,8 @@ module lgn_gain_regs
   };
   localparam logic [Cn0W-1:0] StartCn0Reset = 10'd560;
   localparam logic [FallbackHalfW-1:0] FallbackHalfReset = 8'd10;
+  // 3,621 m^2/s^5, a phase-rate noise density of 10^5 Hz^2/s^5 on L1
+  localparam real_word_t EntryQaReset = 24'h00_0E25;
   localparam logic [NumBounds-1:0][LogW-1:0] BoundReset = {
     16'sd2126, 16'sd1276, 16'sd425, -16'sd425, -16'sd1276
   };
@@ -106,6 +109,7 @@ module lgn_gain_regs
   logic [PullInBins-1:0][HzW-1:0] pullin_table_q;
   logic [Cn0W-1:0] start_cn0_q;
   logic [FallbackHalfW-1:0] fallback_half_q;
+  real_word_t entry_qa_q;
   logic [Cn0W-1:0] cn0_step_q;
   real_word_t k_q, floor_q, tol_q;
   logic [JerkW-1:0] jerk_q;
@@ -221,6 +225,8 @@ module lgn_gain_regs
         rdata = RegDataW'(start_cn0_q);
       end else if (global_off == OffFallbackHalf) begin
         rdata = RegDataW'(fallback_half_q);
+      end else if (global_off == OffEntryQa) begin
+        rdata = RegDataW'(entry_qa_q);
       end else if (global_off >= OffCoefFirst && global_off <= OffCoefLast &&
                    global_off[1:0] == '0) begin
         rdata = RegDataW'(coef_word_value);
@@ -284,6 +290,7 @@ module lgn_gain_regs
       pullin_table_q <= PullInTableReset;
       start_cn0_q <= StartCn0Reset;
       fallback_half_q <= FallbackHalfReset;
+      entry_qa_q <= EntryQaReset;
       cn0_step_q <= StepReset;
       k_q <= KReset;
       jerk_q <= '0;
@@ -313,6 +320,7 @@ module lgn_gain_regs
         end
         OffStartCn0: start_cn0_q <= reg_req_i.wdata[Cn0W-1:0];
         OffFallbackHalf: fallback_half_q <= reg_req_i.wdata[FallbackHalfW-1:0];
+        OffEntryQa: entry_qa_q <= reg_req_i.wdata[23:0];
         OffCn0Step: cn0_step_q <= reg_req_i.wdata[Cn0W-1:0];
         OffK: k_q <= reg_req_i.wdata[23:0];
         OffJerk: jerk_q <= reg_req_i.wdata[JerkW-1:0];
@@ -418,6 +426,7 @@ module lgn_gain_regs
     cfg_o.pullin_table = pullin_table_q;
     cfg_o.start_cn0 = start_cn0_q;
     cfg_o.fallback_half = fallback_half_q;
+    cfg_o.entry_qa = entry_qa_q;
     cfg_o.cn0_step = cn0_step_q;
     cfg_o.k = k_q;
     cfg_o.jerk = jerk_q;

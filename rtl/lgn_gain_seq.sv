@@ -185,6 +185,7 @@ module lgn_gain_seq
       ParCov4: load_value = gfloat_t'(cov_rdata_i[4*FloatW+:FloatW]);
       ParCov5: load_value = gfloat_t'(cov_rdata_i[5*FloatW+:FloatW]);
       ParFallbackHalf: load_value = raw_int(MantW'(cfg_i.fallback_half), '0);
+      ParEntryQa: load_value = raw_real(cfg_i.entry_qa);
       ParPeriod: load_value = raw_int((ctx_q.period == '0) ? MantW'(1) : MantW'(ctx_q.period), '0);
       default: load_value = FloatZero;
     endcase

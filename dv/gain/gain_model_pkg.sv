@@ -32,6 +32,7 @@ package gain_model_pkg;
   localparam logic [RegAddrW-1:0] PullinTableAddr = RegionGain + 20'h070;
   localparam logic [RegAddrW-1:0] StartCn0Addr = RegionGain + 20'h08C;
   localparam logic [RegAddrW-1:0] FallbackHalfAddr = RegionGain + 20'h090;
+  localparam logic [RegAddrW-1:0] EntryQaAddr = RegionGain + 20'h094;
   localparam logic [RegAddrW-1:0] CoefAddr = RegionGain + 20'h100;
   localparam logic [RegAddrW-1:0] ChanCfgOffset = 20'h00;
   localparam logic [RegAddrW-1:0] ChanStatusOffset = 20'h04;
@@ -269,6 +270,7 @@ package gain_model_pkg;
     logic [31:0] pullin_table[1:7];
     int start_cn0;
     int fallback_half;
+    logic [31:0] entry_qa_word;
     int cn0_step;
     logic [31:0] k_word;
     int jerk_reg;
@@ -302,6 +304,7 @@ package gain_model_pkg;
       for (int i = 1; i <= 7; i++) pullin_table[i] = hz_word((i == 1) ? 4.0 : (i == 2) ? 8.0 : 12.0);
       start_cn0 = 560;
       fallback_half = 10;
+      entry_qa_word = 32'h0000_0E25;
       cn0_step = 8;
       k_word = real_word(1.0);
       jerk_reg = 0;
@@ -391,6 +394,7 @@ package gain_model_pkg;
         DllIntAddr: dll_int = wdata;
         StartCn0Addr: start_cn0 = int'(wdata[9:0]);
         FallbackHalfAddr: fallback_half = int'(wdata[7:0]);
+        EntryQaAddr: entry_qa_word = wdata;
         default: begin
           if (addr >= PullinTableAddr && addr < PullinTableAddr + 28) pullin_table[int'((addr - PullinTableAddr) >> 2) + 1] = wdata;
           if (addr >= BoundAddr && addr < BoundAddr + 20) bound_word[int'((addr - BoundAddr) >> 2) + 1] = wdata;
@@ -671,14 +675,15 @@ package gain_model_pkg;
       e.limit_sure = 1;
       e.send = chan[c].active && chan[c].mode != int'(ChanModeIdle);
       e.enable = 1;
+      opt = (chan[c].mode == int'(ChanModePllStart) && chan[c].last_cn0 != 0 && chan[c].last_cn0 < start_cn0) ||
+            chan[c].mode == int'(ChanModeReentry);
       e.qa = find_qa(c);
+      if (opt && e.qa < real_value(entry_qa_word)) e.qa = real_value(entry_qa_word);
       find_level(c, log2r(e.qa), e.level, e.level_alt);
       if (force_level >= 0) e.level = force_level;
       row = 2 * e.level + int'(osc);
       e.t_low = 1;
       e.t_high = 1;
-      opt = (chan[c].mode == int'(ChanModePllStart) && chan[c].last_cn0 != 0 && chan[c].last_cn0 < start_cn0) ||
-            chan[c].mode == int'(ChanModeReentry);
       case (chan[c].mode)
         int'(ChanModePullIn): begin
           e.loop_mode = int'(ModeFll);

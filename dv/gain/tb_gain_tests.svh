@@ -54,6 +54,8 @@
     check(word[9:0] == 10'd560, $sformatf("GAIN_START_CN0 resets to %0d", word[9:0]));
     reg_read(FallbackHalfAddr, word);
     check(word[7:0] == 8'd10, $sformatf("GAIN_FALLBACK_HALF resets to %0d", word[7:0]));
+    reg_read(EntryQaAddr, word);
+    check(real_value(word) == 3621.0, $sformatf("GAIN_ENTRY_QA resets to %g", real_value(word)));
     for (int c = 0; c < NumChannels; c += 9) begin
       reg_read(chan_addr(c, ChanCfgOffset), word);
       check((word & 32'hF03) == 0, $sformatf("channel %0d GAIN_CHAN_CFG resets to 0x%08x", c, word));
@@ -96,8 +98,8 @@
         reg_read(BoundAddr + RegAddrW'(4 * i), word);
         check(word[15:0] == value[15:0], "GAIN_ROW_BOUND read-back");
       end
-      for (int i = 0; i < 9; i++) begin
-        logic [31:0] mask = (i < 7) ? 32'hFFFF : (i == 7) ? 32'h3FF : 32'hFF;
+      for (int i = 0; i < 10; i++) begin
+        logic [31:0] mask = (i < 7) ? 32'hFFFF : (i == 7) ? 32'h3FF : (i == 8) ? 32'hFF : 32'hFF_FFFF;
         logic [31:0] value = $urandom() & mask;
         reg_write(PullinTableAddr + RegAddrW'(4 * i), value);
         reg_read(PullinTableAddr + RegAddrW'(4 * i), word);
@@ -128,7 +130,7 @@
     expect_error(1, chan_addr(3, ChanQaOffset));
     expect_error(0, RegionGain + 20'h030);
     expect_error(0, RegionGain + 20'h054);
-    expect_error(0, RegionGain + 20'h094);
+    expect_error(0, RegionGain + 20'h098);
     expect_error(1, RegionGain + 20'h0BC);
     expect_error(1, RegionGain + 20'h0FC);
     expect_error(0, RegionGain + 20'h280);
