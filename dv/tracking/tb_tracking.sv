@@ -1560,8 +1560,11 @@ module tb_tracking;
   task automatic enable_gain_unit(logic [31:0] interval_word);
     reg_write(RegionGain + 20'h000, 32'h0000_2231);
     reg_write(RegionGain + 20'h100, interval_word);
+    reg_write(RegionGain + 20'h104, 32'h0);
     reg_write(RegionGain + 20'h110, 32'h00F4_F000);
+    reg_write(RegionGain + 20'h114, 32'h0);
     reg_write(RegionGain + 20'h118, 32'h00F3_A000);
+    reg_write(RegionGain + 20'h11C, 32'h0);
   endtask
 
   // Runs a free-running channel in steps of 100 epochs
