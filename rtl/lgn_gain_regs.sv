@@ -76,10 +76,10 @@ module lgn_gain_regs
   localparam logic [7:0] OffChanSync = 8'h18;
 
   // Reset values: k = 1.0, floor = 0.01, tolerance 2^-10, bandwidths 10 and 50 Hz.
-  // GAIN_CTRL: enabled, two-state fallback FLL, three-state start-up PLL
-  // without an assist, and Kalman gains with a one-state assist below
-  // START_CN0 and in re-entry
-  localparam logic [31:0] CtrlReset = 32'h5000_2001;
+  // GAIN_CTRL: enabled, two-state pull-in and fallback FLLs, two-state
+  // start-up PLL without an assist at START_BN, and a two-state PIF PLL with a
+  // two-state assist below START_CN0 and in re-entry
+  localparam logic [31:0] CtrlReset = 32'h8200_2001;
   localparam real_word_t KReset = 24'hF1_8000;
   localparam real_word_t FloorReset = 24'hEA_A3D7;
   localparam real_word_t TolReset = 24'hE8_4000;
