@@ -94,8 +94,7 @@ module lgn_gain_regs
   };
   localparam logic [Cn0W-1:0] StartCn0Reset = 10'd560;
   localparam logic [FallbackHalfW-1:0] FallbackHalfReset = 8'd10;
-  // 3,621 m^2/s^5, a phase-rate noise density of 10^5 Hz^2/s^5 on L1
-  localparam real_word_t EntryQaReset = 24'h00_0E25;
+  localparam real_word_t EntryQaReset = '0;
   localparam logic [NumBounds-1:0][LogW-1:0] BoundReset = {
     16'sd2126, 16'sd1276, 16'sd425, -16'sd425, -16'sd1276
   };

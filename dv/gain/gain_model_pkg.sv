@@ -304,7 +304,7 @@ package gain_model_pkg;
       for (int i = 1; i <= 7; i++) pullin_table[i] = hz_word((i == 1) ? 4.0 : (i == 2) ? 8.0 : 12.0);
       start_cn0 = 560;
       fallback_half = 10;
-      entry_qa_word = 32'h0000_0E25;
+      entry_qa_word = '0;
       cn0_step = 8;
       k_word = real_word(1.0);
       jerk_reg = 0;

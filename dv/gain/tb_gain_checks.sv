@@ -201,7 +201,7 @@ module tb_gain_checks #(
     static int start_cn0 = 560;
     static bit start_kalman = 0;
     static int entry_fll = 0;
-    static real entry_qa = 3621.0;
+    static real entry_qa = 0.0;
     static int fallback_half = 10;
     static int pll_states = 3;
     static int start_fll = 2;
@@ -823,8 +823,8 @@ module tb_gain_checks #(
     gain_model::start_pll = 3;
     gain_model::start_kalman = 0;
     gain_model::entry_fll = 0;
-    gain_model::entry_qa = 3621.0;
-    reg_write(20'h05094, real_word(3621.0));
+    gain_model::entry_qa = 0.0;
+    reg_write(20'h05094, 0);
     gain_model::start_cn0 = 560;
     gain_model::fallback_fll = 2;
     gain_model::fallback_half = 10;
@@ -947,7 +947,7 @@ module tb_gain_checks #(
       gain_model::entry_fll = (variant == 1) ? 2 : (variant == 2) ? 1 : 0;
       gain_model::start_kalman = variant >= 2;
       gain_model::start_cn0 = (variant == 3) ? 640 : 560;
-      gain_model::entry_qa = (variant == 3) ? 0.0 : (variant == 1) ? 2.0 : 3621.0;
+      gain_model::entry_qa = (variant == 0) ? 0.0 : (variant == 1) ? 2.0 : 3621.0;
       reg_write(20'h05094, real_word(gain_model::entry_qa));
       gain_model::entry_qa = word_real(real_word(gain_model::entry_qa));
       write_ctrl();

@@ -55,7 +55,7 @@
     reg_read(FallbackHalfAddr, word);
     check(word[7:0] == 8'd10, $sformatf("GAIN_FALLBACK_HALF resets to %0d", word[7:0]));
     reg_read(EntryQaAddr, word);
-    check(real_value(word) == 3621.0, $sformatf("GAIN_ENTRY_QA resets to %g", real_value(word)));
+    check(word[23:0] == 0, $sformatf("GAIN_ENTRY_QA resets to %g", real_value(word)));
     for (int c = 0; c < NumChannels; c += 9) begin
       reg_read(chan_addr(c, ChanCfgOffset), word);
       check((word & 32'hF03) == 0, $sformatf("channel %0d GAIN_CHAN_CFG resets to 0x%08x", c, word));
