@@ -121,6 +121,12 @@ Failing tests
   C/N0, or a longer FLL segment at low C/N0, is not specified. With a
   one-state pull-in FLL and a two-state start-up PLL (see Weaknesses) the
   test passed in a probe, again through Fallback.
+* ``test:tracking_cn0_dip`` drops a channel from 40 to 15 dB-Hz for 0.7 s
+  and back to 30 dB-Hz. With the fallback interval fitted to sync it no
+  longer ends locked by chance, and with the re-entry state of the mode
+  machine it fails under every start-up and re-entry loop that was tried
+  (lock unit design notes): the channel re-enters at 30 dB-Hz and falls
+  back again, and ends in Fallback or Reentry 1.2 to 10.7 Hz off.
 * ``test:tracking_gain_bandwidth`` fails in ``make test-sim`` on its
   update-step check. All 22 loops that it measures are within 3% of their
   ``BN``, but the NCO frequency of channel 2 (GPS C/A at 39 dB-Hz) steps by
@@ -210,21 +216,38 @@ Weaknesses
   (``tracking_lost_stop`` is lost 5.69 s after its drop to 10 dB-Hz).
 * The three-state start-up PLL at 50 Hz rings for about 100 ms on the
   frequency and rate errors that the pull-in FLL hands over, because the
-  loop's slow pole pair has a damping of 0.22. With the reset values (a
-  two-state pull-in FLL) the rate state can be 1,000 Hz/s off at 45 dB-Hz,
-  and even a one-state pull-in FLL at 10 Hz handed over 13 to 37 Hz of
-  frequency error in ``top_adaptive_modes``. ``GAIN_CTRL.pullin_fll`` and
-  ``GAIN_CTRL.start_pll`` select a one-state pull-in FLL and a two-state
-  start-up PLL, and ``top_adaptive_modes`` passes with both. The reset
-  values keep the two-state pull-in and the three-state start. A probe ran
-  twelve adaptive tests of tracking with both settings. Ten passed,
-  ``tracking_weak_adaptive`` and ``tracking_gain_bandwidth`` among them, and
-  ``tracking_cn0_dip`` held its first Adaptive until the dip, but
-  ``tracking_ramp_515`` and ``tracking_cn0_dip`` failed. Neither loop learns
-  a rate with these settings, so the narrow adaptive PLL must take up all
-  515 Hz/s of the ramp and falls back, and after the dip
-  ``tracking_cn0_dip`` still cycles through Fallback as the re-entry entry
-  above describes. The defaults were therefore not changed.
+  loop's slow pole pair has a damping of 0.22. With a two-state pull-in FLL
+  the rate state can be 1,000 Hz/s off at 45 dB-Hz, and a one-state pull-in
+  FLL at 10 Hz handed over 13 to 37 Hz of frequency error in
+  ``top_adaptive_modes``. The reset ``GAIN_CTRL`` keeps the two-state
+  pull-in, because ``tracking_ramp_515`` needs the rate that the pull-in
+  loop learns (it failed with a one-state pull-in FLL in every probe), and
+  starts with a two-state PLL without an assist. ``top_adaptive_modes``
+  programs its own control word and was not run with the reset one.
+* The start-up and re-entry loop was chosen on a scratch merge of the mode
+  machine's re-entry state with the gain unit, with probe runs of four
+  adaptive tests of tracking under several control words (the lock unit's
+  design notes give the table). No control word passed
+  ``tracking_cn0_dip``, whose channel re-enters at 30 dB-Hz and falls back
+  again, and with Kalman entry sets one run ended 1,516 Hz off after a
+  fallback at ``T`` = 20 (see the entry on fallback halves).
+* In the same scratch merge ``tracking_gain_bandwidth`` failed its noise
+  bandwidth check on two fallback sets at ``T`` = 20 near the low clamp of
+  ``BN T`` (0.0012 and 0.0011, measured 5.08% and 3.19% above ``BN``). The
+  fallback sets ran at one epoch before the fallback interval was fitted to
+  sync, where the check passed. The PIF correction of the FLL forms near
+  ``BN T`` = 2^-10 has not been measured again.
+* A fallback set after sync runs FLL halves of up to ``GAIN_FALLBACK_HALF``
+  (10 ms). The discriminator on halves of ``h`` seconds is unambiguous only
+  within 1/(2 h), 50 Hz at 10 ms, so a channel that falls back with a larger
+  frequency error can settle on an alias. Before sync, and with
+  ``GAIN_FALLBACK_HALF`` at 0, the halves stay at half an epoch.
+* The coefficient rows reset to Tables III and V, so a test that programs
+  one row and means constant ``T`` and bandwidths must write the slope words
+  too, as the tests of ``tb_tracking.sv`` that enable the gain unit do.
+* The settling time of a Kalman set is taken at the PIF bandwidth of its
+  row with the two-state constant. The Kalman loop's own poles were not
+  computed.
 * ``tracking_ramp_515`` passes with a ``START_HOLD`` of 250 ms, which it
   programs. At the reset value of 75 ms both channels fall back within
   120 ms of first entering Adaptive and then cycle between Adaptive and

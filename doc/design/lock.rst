@@ -359,3 +359,75 @@ Closing that gap needs the spread of ``|p|^2`` as well as its mean, that is
 sums of ``|p|^4`` and a square root. A gain beyond the bound needs a carrier
 phase that stays put over many epochs, which a channel under the FLL does
 not give, so we did not build either.
+
+Gain sets of start-up and re-entry
+----------------------------------
+
+The gain unit runs start-up below ``GAIN_START_CN0`` and re-entry at the
+adaptive ``T`` and ``BN`` for the current C/N0, and ``GAIN_CTRL`` picks
+the loop. We ran four adaptive tests of tracking on a merge of the re-entry
+mode machine with the gain unit, each under a probe that wrote the control
+word in place of the test's own, in the four-state simulator. The rows are
+the loops of the start-up and re-entry sets (``start_pll``,
+``start_kalman``, ``entry_fll``), all with the two-state pull-in FLL except
+where noted:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 16 18
+
+   * - Start-up and re-entry loop (``GAIN_CTRL``)
+     - ``weak_adaptive``
+     - ``ramp_515``
+     - ``cn0_dip``
+     - ``lost_stop``
+   * - Kalman, three states, no assist at one epoch (0x1000_2001)
+     - fail
+     - pass
+     - fail
+     - pass
+   * - the same with a one-state pull-in FLL (0x1010_2001)
+     - pass
+     - fail
+     - fail
+     - pass
+   * - Kalman, one-state assist at ``BW`` (0x5000_2001)
+     - fail
+     - pass
+     - fail
+     - pass
+   * - Kalman, two-state assist at ``BW`` (0x9000_2001)
+     - fail
+     - pass
+     - fail
+     - pass
+   * - Kalman, one-state assist, ``GAIN_ENTRY_QA`` of 3,621
+     - fail
+     - pass
+     - fail
+     - pass
+   * - PIF, two states, two-state assist at ``BW`` (0x8200_2001)
+     - pass
+     - pass
+     - fail
+     - pass
+   * - the same with ``GAIN_ENTRY_QA`` of 3,621
+     - pass
+     - fail
+     - fail
+     - pass
+
+Under Kalman gains at the channel's own q_a the start-up set of
+``tracking_weak_adaptive`` (30 dB-Hz) never claimed lock, and the channel
+went from PllStart to Fallback and on to Lost. The two-state PLL with its
+two-state assist at ``BW`` claimed lock there and re-entered Adaptive in
+``tracking_ramp_515`` and, before the dip, in ``tracking_cn0_dip``. It is
+the reset value. Its assist at ``BW`` (1 to 3 Hz) is far narrower than the
+pull-in bandwidth, so the noise of the 0.5 ms halves that hangs the 50 Hz
+start-up loop near 90 degrees stays small, and it learns the rate that the
+PLL does not. Raising q_a for these sets widened the Kalman loop without a
+pass, and cost the two-state loop a re-entry, so ``GAIN_ENTRY_QA`` resets
+to 0. No row passed ``tracking_cn0_dip``, whose channel fails to re-enter
+at 30 dB-Hz after the dip. These were single runs on one noise seed each,
+so the table separates loops that fail outright and not loops that pass by
+a margin.

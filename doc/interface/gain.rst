@@ -113,8 +113,9 @@ channels, only while ``GAIN_CTRL.enable`` is set and the channel's
 ``GAIN_CHAN_CFG.host`` bit is clear. They are:
 
 * ``CmdStart`` (a start or a handover). It also clears the channel's state:
-  mode pull-in, current ``T`` of one epoch, no C/N0 of the last set, no
-  q_a level, no covariance and no aided jerk. The band is taken from
+  mode pull-in, current ``T`` of one epoch, no C/N0 (a ``cn0`` of 0 until
+  the next status word), no C/N0 of the last set, no q_a level, no
+  covariance and no aided jerk. The band is taken from
   ``cmd_i.track.band``.
 * A status word of the channel's generation, when ``restart`` is set (which
   clears the state as a start does, keeping the band), when its mode,
@@ -173,11 +174,12 @@ factor). With ``n(y)`` the number of boundaries ``Bi <= y`` and
 ``y = log2 q_a``: without a current level the level is ``n(y)``. Otherwise
 it rises to ``n(y - h)`` when that is above the current level, falls to
 ``n(y + h)`` when that is below it, and stays otherwise. The coefficient
-row is ``2 level + GAIN_CTRL.osc``. Only adaptive and fallback sets that are
-sent change the channel's level, and a start or restart clears it.
+row is ``2 level + GAIN_CTRL.osc``. Only adaptive, fallback, re-entry and
+the start-up sets below ``GAIN_START_CN0`` change the channel's level when
+they are sent, and a start or restart clears it.
 
 **Interval.** With ``b1`` and ``mu1`` from the PIF or the Kalman columns
-of the row, as the gain method is,
+of the row, as the gain method of the set is,
 ``log2 T_s = log2 b1 - mu1 l`` and ``t = T_s / E``. The requested ``T`` is
 ``floor(t)`` clamped to 1 to 200. It is then fitted to the tracked
 component's period ``P`` (``period`` of the status, read as 1 when below
@@ -197,14 +199,51 @@ start.
 **Bandwidths.** ``log2 BN = log2 b2 + e2 l`` for the PLL (Table III of
 "Generalized GNSS Signal Carrier Tracking, Part II", with the positive
 exponent of its equation (2)), and ``log2 BW = log2 b3 + e3 l`` for the
-two-state FLL (its Table V). The one-state FLL bandwidth comes from the
-closed form of its Appendix A. With ``Th = E/2``,
+two-state FLL (its Table V). The one-state FLL bandwidth is the optimum of
+its Appendix A at the set's interval ``Ti``. With ``Th = Ti/2``,
 ``sigma2 = (1 + 1/(2 Th c)) / (Th c) / (4 pi^2 Th^2)`` (Hz^2) and
-``b = q_a E^3 / (lambda^2 sigma2)``:
+``b = q_a Ti^3 / (lambda^2 sigma2)``, ``alpha`` is the root in (0, 2) of
+``alpha^4 - 4 alpha^3 - b alpha + b = 0`` and ``BW = alpha / (4 Ti)``. The
+unit takes Ferrari's root of the quartic in ``x = alpha - 1``,
+``x^4 - 6 x^2 - (b + 8) x - 3 = 0``:
 
-``s1 = sqrt(b^2 + 16 b)``, ``s2 = sqrt(4 + s1)``,
-``s3 = sqrt(max(0, 8 - s1 + (2 b + 16) / s2))``,
-``alpha = 1 + s2/2 - s3/2`` and ``BW = alpha / (4 E)``.
+``u = (b^2 + 16 b)^(1/3)``, ``s = sqrt(4 + u)``,
+``r = sqrt(max(0, 8 - u + (2 b + 16) / s))`` and
+``alpha = (2 u + (4 u^2 + 16 b) / (u s + b)) / (s (2 + s + r))``,
+
+which equals ``1 + s/2 - r/2``. For every ``b > 0`` the root lies in
+(0, 1).
+
+**Pull-in bandwidth.** The pull-in FLL, and the FLL assist of a start-up
+set at one epoch, run at ``GAIN_PULLIN_BW`` while the channel has no C/N0
+(``cn0`` = 0), and otherwise at ``GAIN_PULLIN_TABLE k`` for the bin of the
+C/N0:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - ``k``
+     - C/N0 (dB-Hz)
+     - Reset value (Hz)
+   * - 1
+     - below 26
+     - 4
+   * - 2
+     - 26 to 28
+     - 8
+   * - 3
+     - 28 to 30
+     - 12
+   * - 4 to 6
+     - 30 to 32, 32 to 34, 34 to 36
+     - 12
+   * - 7
+     - 36 and above
+     - 12
+
+A bin includes its lower edge. In codes of 1/16 dB-Hz,
+``k = min(7, max(1, floor((cn0 - 352) / 32)))``.
 
 **PIF gains.** For a loop with bandwidth ``B`` at interval ``Ti``, the
 product is clamped, ``x = min(max(B Ti, 2^-10), 2^-2.5)``, and the loop is
@@ -252,8 +291,35 @@ The register gains are ``Gc = K1 Ts / Ti``, ``Gf = K2 Ts`` and
 
 **Settling time.** Every set of the unit carries ``settle``, the
 settling time of its loop in ms (``gain_set_t.settle``, 16 bits,
-saturating). The lock unit scales its waits in pull-in, start-up and
-re-entry from it. Host sets carry 0.
+saturating at 65,535, rounded to 1 ms). The lock unit scales its waits in
+pull-in, start-up and re-entry from it. Host sets and the lost set carry 0.
+Settle is three time constants of the slowest pole of the set's loop,
+``k / B`` with ``B`` the clamped design bandwidth ``x / Ti`` of that loop.
+That is the PLL in a set with a PLL and the FLL in an FLL-only set. An FLL
+assist does not count, because the PLL holds the phase while the assist
+trims the frequency behind it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Loop
+     - Slowest pole
+     - ``k`` (ms Hz)
+   * - PLL or FLL of one state
+     - ``-4 B``
+     - 750
+   * - PLL or FLL of two states (damping 0.707)
+     - ``-0.707 B / 0.53``
+     - 2,249
+   * - PLL of three states (PIF, 1.1 and 2.4)
+     - ``-0.14847 B / 0.7845``
+     - 15,851
+
+A Kalman PLL has no ``B`` of its own. It counts as a two-state loop at
+the ``BN`` of its row, ``log2 BN = log2 b2 + e2 l``. For example a pull-in
+FLL of two states at 10 Hz settles in 225 ms, and the 50 Hz three-state
+start-up PLL in 317 ms.
 
 **Gain words.** A gain ``G > 0`` is sent as
 ``x = min(63, max(0, ceil(-log2 G) - 1))`` and
@@ -278,14 +344,21 @@ enable set.
    * - pull-in
      - 1
      - FLL-only
-     - FLL of ``GAIN_CTRL.pullin_fll`` states (1 or 2) at
-       ``GAIN_PULLIN_BW``. PLL states 0.
-   * - PLL start-up
+     - FLL of ``GAIN_CTRL.pullin_fll`` states (1 or 2) at the pull-in
+       bandwidth. PLL states 0.
+   * - PLL start-up, C/N0 of 0 or at least ``GAIN_START_CN0``
      - 1
      - FLL-assisted PLL
      - PIF PLL of ``GAIN_CTRL.start_pll`` states at ``GAIN_START_BN``, and
-       an FLL of ``GAIN_CTRL.start_fll`` states (0 to 2) at
-       ``GAIN_PULLIN_BW``.
+       an FLL of ``GAIN_CTRL.start_fll`` states (0 to 2) at the pull-in
+       bandwidth.
+   * - PLL start-up below ``GAIN_START_CN0``, and re-entry
+     - fitted ``T``
+     - FLL-assisted PLL
+     - PLL of ``GAIN_CTRL.start_pll`` states, PIF at ``BN`` or Kalman as
+       ``GAIN_CTRL.start_kalman`` selects. With ``GAIN_CTRL.entry_fll`` of 1
+       or 2 an FLL assist of that many states at ``BW`` at every ``T``, and
+       with 0 the assist of the adaptive row.
    * - adaptive
      - fitted ``T``
      - FLL-assisted PLL
@@ -294,7 +367,7 @@ enable set.
        assist of ``GAIN_CTRL.adaptive_fll`` states (1 or 2) at ``BW``, and
        with ``T`` of one epoch FLL states 0.
    * - fallback
-     - 1
+     - fallback ``T``
      - FLL-only
      - FLL of ``GAIN_CTRL.fallback_fll`` states, one-state at the Appendix A
        bandwidth or two-state at ``BW``. PLL states 0.
@@ -304,26 +377,85 @@ enable set.
      - The open-loop set: loop enable clear, PLL and FLL states 0, every
        gain zero, ``bn`` zero
 
-Re-entry from fallback is the adaptive row, so it uses ``T`` and ``BN`` for
-the current C/N0. The frequency state is kept by the loop engine on every
-change of set. Gains of loops that a set does not use are zero.
+The start-up sets below ``GAIN_START_CN0`` and the re-entry sets use the
+q_a level, ``T`` and ``BN`` of the adaptive rule for the current C/N0,
+with ``q_a`` raised to at least ``GAIN_ENTRY_QA``, and they move the
+channel's level as adaptive and fallback sets do. ``GAIN_ENTRY_QA`` resets
+to 0, which leaves q_a as it is. A Kalman loop sized for a quiet channel's
+q_a (the floor of 0.01) is a few hertz wide, and 3,621 m^2/s^5 (a
+phase-rate noise density of 10^5 Hz^2/s^5 on L1) puts these sets in the
+top row with a loop about as wide as the 50 Hz start-up PLL. Only the
+PLL form, the gain method and the FLL assist differ from an adaptive set.
+The frequency state is kept by the loop engine on every change of set.
+Gains of loops that a set does not use are zero.
+
+The fallback ``T`` is the request ``floor(2 GAIN_FALLBACK_HALF / E)``
+(with ``E`` in ms), clamped to 1 to 200 and fitted to the period as the
+adaptive ``T`` is. Before sync it is therefore one epoch, and after it the
+FLL halves grow up to ``GAIN_FALLBACK_HALF`` (10 ms, so ``T`` = 20 on GPS
+C/A after bit sync). The FLL half spacing follows the rule of the adaptive
+assist, and the one-state bandwidth is taken at ``Ti = T E``.
 
 The start-up loop takes over whatever the pull-in FLL leaves. On 1 ms
 epochs the FLL halves are 0.5 ms long, and the rate state of a two-state
 pull-in loop there is mostly noise (about 700 Hz/s rms at 45 dB-Hz and
 25 Hz, and it was seen 1,100 Hz/s off a 20 Hz/s ramp at the end of
 pull-in). A one-state pull-in FLL (``pullin_fll`` = 1) leaves the rate state
-at its start value and lags a ramp ``a`` (Hz/s) by ``a / (4 BW)``, but its
-frequency error at the handover was still 13 to 37 Hz at 45 dB-Hz and
-10 Hz. The three-state start-up PLL has a pair of poles at
+at its start value and lags a ramp ``a`` (Hz/s) by ``a / (4 BW)``. The
+three-state start-up PLL has a pair of poles at
 ``w0 (-0.15 +/- 0.67j)``, which at 50 Hz decay with a time constant of about
-100 ms, so either error keeps its phase 40 to 100 degrees off for tens of
-milliseconds and it claims no lock. A two-state start-up PLL
-(``start_pll`` = 2, damping 0.707) settles a 30 Hz step within about 20 ms
-and follows a ramp with a phase error of ``2 pi a / w0^2`` (about one degree
-at 20 Hz/s). The reset values keep the two-state pull-in FLL and the
-three-state start-up PLL, with which the adaptive runs inside tracking were
-set up.
+100 ms, so a frequency or rate error at the handover keeps its phase 40 to
+100 degrees off for tens of milliseconds and it claims no lock. A two-state
+start-up PLL (``start_pll`` = 2, damping 0.707) settles a 30 Hz step within
+about 20 ms and follows a ramp with a phase error of ``2 pi a / w0^2``
+(about one degree at 20 Hz/s). It learns no rate of its own, and an FLL
+assist at the pull-in bandwidth on the 0.5 ms halves of one epoch adds more
+noise than it removes. The reset value of ``GAIN_CTRL`` keeps the two-state
+pull-in FLL, which learns the rate, and selects a two-state start-up PLL
+without an assist. Start-up sets below ``GAIN_START_CN0`` and re-entry sets
+run a two-state PIF PLL at ``BN`` with a two-state FLL assist at ``BW``
+(about 1 to 3 Hz between 30 and 45 dB-Hz), which learns the rate at a
+bandwidth where the noise of the halves stays small. Kalman gains
+(``start_kalman``) are the other choice. The measurements behind the choice
+are in the lock unit's design notes.
+
+.. list-table:: Reset value of ``GAIN_CTRL`` (0x8200_2001)
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Reset
+     - Reading
+   * - ``enable``
+     - 1
+     - Solves for every active channel
+   * - ``osc``
+     - 0
+     - Rows of the low-quality oscillator
+   * - ``pll_states``
+     - 0
+     - Three-state adaptive PLL
+   * - ``start_fll``
+     - 0
+     - No assist on the one-epoch start-up set at ``GAIN_START_BN``
+   * - ``fallback_fll``
+     - 2
+     - Two-state fallback FLL at ``BW``
+   * - ``adaptive_fll``
+     - 0
+     - Two-state adaptive assist
+   * - ``pullin_fll``
+     - 0
+     - Two-state pull-in FLL
+   * - ``start_pll``
+     - 2
+     - Two-state PLL in start-up and re-entry sets
+   * - ``start_kalman``
+     - 0
+     - PIF gains below ``GAIN_START_CN0`` and in re-entry
+   * - ``entry_fll``
+     - 2
+     - Two-state assist at ``BW`` below ``GAIN_START_CN0`` and in re-entry
 
 An adaptive set always has its FLL assist once ``T`` exceeds one epoch. A
 PLL alone at ``T`` = 20 ms and a few hertz of ``BN`` cannot pull back a
@@ -356,7 +488,11 @@ Numbers and budget
 
 The datapath works in floating point with a 24-bit mantissa. Gains of PIF
 and FLL sets, ``bn`` and the Appendix A bandwidth are within 2^-10 of the
-real values above, relative, and ``bn`` within one LSB more. Kalman gains
+real values above, relative, and ``bn`` within one LSB more. Before the
+clamp of ``B Ti``, the one-state ``alpha`` is within 2^-14 of the root of the
+quartic, relative, for every ``b`` that the registers and the status word
+reach (about 2^-88 to 2^165). ``settle`` is within 1 ms + 2^-10 of the
+value above, relative. Kalman gains
 are within 4 ``GAIN_KF_TOL`` + 2^-10, relative. ``T`` and the level are
 exact, except where ``t`` is within 2^-12 relative of a whole number or
 ``y`` within 2^-10 of a boundary, where either neighbour may result.
@@ -365,8 +501,8 @@ A PIF set takes about 300 cycles. A Kalman set takes about 500 cycles plus
 84 per three-state iteration of a warm start, or about 4,400 cycles from a
 cold start. Requests from all 64 channels at once finish within one epoch
 (384,000 cycles), even when every solve runs to the default limit of 48
-iterations. ``GAIN_BUSY_CYCLES`` holds the length of the last period in
-which the unit was busy.
+iterations (301,248 cycles, ``gain_checks_budget``). ``GAIN_BUSY_CYCLES``
+holds the length of the last period in which the unit was busy.
 
 Registers, global block 0x05000
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -385,13 +521,14 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
    * - 0x000
      - ``GAIN_CTRL``
      - RW
-     - 0
+     - 0x8200_2001
      - [0] ``enable``, [1] ``osc`` (0 low, 1 high oscillator quality), [5:4]
        ``pll_states`` (0 reads as 3), [9:8] ``start_fll`` (0 to 2, 3 reads as 2), [13:12]
        ``fallback_fll`` (1 or 2, 0 and 3 read as 2), [17:16]
        ``adaptive_fll`` (1 or 2, 0 and 3 read as 2), [21:20]
        ``pullin_fll`` (1 or 2, 0 and 3 read as 2), [25:24] ``start_pll``
-       (0 reads as 3)
+       (0 reads as 3), [28] ``start_kalman``, [31:30] ``entry_fll`` (0 to
+       2, 3 reads as 2)
    * - 0x004
      - ``GAIN_CN0_STEP``
      - RW
@@ -472,10 +609,32 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - RW
      - 0
      - solves stopped at the limit
+   * - 0x070 + 4 (k - 1)
+     - ``GAIN_PULLIN_TABLE`` k = 1 to 7
+     - RW
+     - see text
+     - Hz, pull-in bandwidth of C/N0 bin ``k``
+   * - 0x08C
+     - ``GAIN_START_CN0``
+     - RW
+     - 560
+     - [9:0] C/N0 below which start-up sets use the adaptive rule, LSB
+       1/16 dB-Hz (35 dB-Hz)
+   * - 0x090
+     - ``GAIN_FALLBACK_HALF``
+     - RW
+     - 10
+     - [7:0] largest FLL half of a fallback set in ms (0 gives ``T`` = 1)
+   * - 0x094
+     - ``GAIN_ENTRY_QA``
+     - RW
+     - 0
+     - real, least q_a of start-up sets below ``GAIN_START_CN0`` and of
+       re-entry sets, m^2/s^5
    * - 0x100 + 0x20 r + 4 w
      - ``GAIN_COEF`` r = 0 to 11, w = 0 to 7
      - RW
-     - 0
+     - see text
      - Coefficient row ``r``: w = 0 ``b1`` PIF (real), 1 ``mu1`` PIF
        (slope), 2 ``b1`` Kalman (real), 3 ``mu1`` Kalman (slope), 4 ``b2``
        (real), 5 ``e2`` (slope), 6 ``b3`` (real), 7 ``e3`` (slope)
@@ -483,6 +642,17 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
 The boundaries reset to the base-2 logarithms of 0.0316, 0.316, 3.16, 31.6
 and 316 (-1276, -425, 425, 1276 and 2126 in LSBs), halfway between the
 q_a values 0, 0.1, 1, 10, 100 and 1000 of the tables on a log scale. The
+coefficient rows reset to Tables III and V at those levels, for the low
+(even rows) and high (odd rows) oscillator quality. Table V has no row for
+q_a = 0 or 100 and none for 1000 at high quality, and those rows repeat the
+row of the next lower q_a that it has (0.1 for 0). The offsets 0x098 to
+0x0BC are reserved and answer with an error.
+
+The reset values let adaptive operation run without any register
+write. ``enable`` resets to 1 because the unit's sets only take effect on
+channels that tracking runs in adaptive mode, and a channel with fixed
+host gains ignores them. Software that wants no solves at all clears
+``enable``. The
 unit is busy while a request flag is set, a solve runs or a result waits.
 A busy period counts from the cycle the unit leaves idle to the cycle it
 returns to idle. A real of zero has a logarithm of -2^9, so a zero
