@@ -181,8 +181,9 @@ module lgn_gain_regs
     read_only = 1'b0;
     if (is_global) begin
       if (global_off == OffCtrl) begin
-        rdata = RegDataW'({entry_fll_q, 1'b0, start_kalman_q, 2'd0, start_pll_q, 2'd0, pullin_fll_q, 2'd0, adaptive_fll_q, 2'd0, fallback_fll_q,
-                           2'd0, start_fll_q, 2'd0, pll_states_q, 2'd0, osc_q, enable_q});
+        rdata = {entry_fll_q, 1'b0, start_kalman_q, 2'd0, start_pll_q, 2'd0, pullin_fll_q, 2'd0,
+                 adaptive_fll_q, 2'd0, fallback_fll_q, 2'd0, start_fll_q, 2'd0, pll_states_q, 2'd0,
+                 osc_q, enable_q};
       end else if (global_off == OffCn0Step) begin
         rdata = RegDataW'(cn0_step_q);
       end else if (global_off == OffK) begin
