@@ -254,7 +254,7 @@ module lgn_epoch_sum
   end
 
   // Cycle 1: secondary wipe-off and the epoch observation
-  cplx_acc_t acc1_p, acc1_e, acc1_l, acc1_h;
+  cplx_acc_t acc1_p, acc1_e, acc1_l, acc1_h, acc1_op, acc1_oh;
 
   always_ff @(posedge clk_i) begin
     if (item_fire) begin
@@ -263,6 +263,8 @@ module lgn_epoch_sum
       acc1_e  <= item_in.tcfg.pilot ? dump_i.acc[TapPilotE] : dump_i.acc[TapDataE];
       acc1_l  <= item_in.tcfg.pilot ? dump_i.acc[TapPilotL] : dump_i.acc[TapDataL];
       acc1_h  <= item_in.tcfg.pilot ? dump_i.acc[TapPilotHalf] : dump_i.acc[TapDataHalf];
+      acc1_op <= item_in.tcfg.pilot ? dump_i.acc[TapDataP] : dump_i.acc[TapPilotP];
+      acc1_oh <= item_in.tcfg.pilot ? dump_i.acc[TapDataHalf] : dump_i.acc[TapPilotHalf];
     end
   end
 
@@ -275,6 +277,8 @@ module lgn_epoch_sum
           pilot: item1_q.tcfg.pilot,
           prompt: acc1_p,
           half: acc1_h,
+          other_prompt: acc1_op,
+          other_half: acc1_oh,
           comp: item1_q.comp,
           sec_len: item1_q.tcfg.sec_len,
           bit_period: item1_q.tcfg.bit_period,

@@ -186,6 +186,8 @@ package lgn_track_pkg;
     logic pilot;
     cplx_acc_t prompt;
     cplx_acc_t half;
+    cplx_acc_t other_prompt;
+    cplx_acc_t other_half;
     comp_dump_t comp;
     logic [PeriodW-1:0] sec_len;
     logic [BitPeriodW-1:0] bit_period;

@@ -351,7 +351,9 @@ An epoch observation (``epoch_obs_t``) is sent for every dump that the loop
 engine takes for a running channel, whatever its interval state, in the
 cycle after the dump transferred. It holds the channel and generation, the
 dump's ``epoch`` and ``index``, the tracked component (``pilot``), that
-component's prompt and first-half prompt as dumped (no wipe-off), its
+component's prompt and first-half prompt as dumped (no wipe-off), the
+prompt and first-half prompt of the other component (``other_prompt``,
+``other_half``, zero when its source is off), the tracked component's
 ``comp_dump_t`` fields, its secondary length from the start row (``sec_len``)
 and the bit period field of ``TRACK_CFG`` as written (``bit_period``, where
 0 means 1),
