@@ -62,6 +62,7 @@ module lgn_lock
   // Settings
   lock_cfg_t cfg;
   logic [NumChannels-1:0][EpochLenW-1:0] epoch_len;
+  logic [NumChannels-1:0] both;
 
   // Channel state
   chan_state_t [NumChannels-1:0] state_q;
@@ -99,6 +100,9 @@ module lgn_lock
       .obs_i         (epoch_obs_i),
       .clear_valid_i (cmd_clear),
       .clear_chan_i  (cmd_chan),
+      .cmd_valid_i   (cmd_valid_i),
+      .cmd_i         (cmd_i),
+      .both_i        (both),
       .state_i       (state_q),
       .epoch_len_i   (epoch_len),
       .cfg_i         (cfg),
@@ -366,6 +370,7 @@ module lgn_lock
       .reg_rsp_o      (reg_rsp_o),
       .cfg_o          (cfg),
       .epoch_len_o    (epoch_len),
+      .both_o         (both),
       .state_i        (state_q),
       .events_i       (events_q),
       .events_clear_o (events_clear),

@@ -1,28 +1,30 @@
-// Largest bin of the bit-sync histogram, its index (the lowest on a tie) and
-// the largest of the other bins, over two cycles
+// Largest of a set of unsigned bins, its index (the lowest on a tie) and the
+// largest of the other bins, over two cycles
 `include "lgn_assert.svh"
 
 module lgn_lock_peak
   import lgn_track_pkg::*;
-  import lgn_lock_pkg::*;
-(
+#(
+    parameter int unsigned Bins  = 20,
+    parameter int unsigned Width = 8
+) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic                           valid_i,
-    input logic [HistBins*HistW-1:0] bins_i,
+    input logic [Bins*Width-1:0] bins_i,
 
-    output logic [     HistW-1:0] top_o,
+    output logic [     Width-1:0] top_o,
     output logic [BitPeriodW-1:0] index_o,
-    output logic [     HistW-1:0] second_o
+    output logic [     Width-1:0] second_o
 );
 
-  localparam int unsigned Groups = (HistBins + 3) / 4;
+  localparam int unsigned Groups = (Bins + 3) / 4;
 
   typedef struct packed {
-    logic [HistW-1:0] top;
+    logic [Width-1:0] top;
     logic [BitPeriodW-1:0] index;
-    logic [HistW-1:0] second;
+    logic [Width-1:0] second;
   } peak_t;
 
   function automatic peak_t merge(peak_t low, peak_t high);
@@ -53,7 +55,7 @@ module lgn_lock_peak
       for (int unsigned g = 0; g < Groups; g++) begin
         peak_t leaf[4];
         for (int unsigned k = 0; k < 4; k++) begin
-          leaf[k].top = (4 * g + k < HistBins) ? bins_i[((4*g+k)%HistBins)*HistW+:HistW] : '0;
+          leaf[k].top = (4 * g + k < Bins) ? bins_i[((4*g+k)%Bins)*Width+:Width] : '0;
           leaf[k].index = BitPeriodW'(4 * g + k);
           leaf[k].second = '0;
         end

@@ -14,6 +14,11 @@ package lgn_lock_pkg;
   localparam int unsigned Cn0SumW = 48;
   localparam int unsigned Cn0TermW = 38;
 
+  // Secondary-code correlation: one score per code offset
+  localparam int unsigned SecMax = 25;
+  localparam int unsigned ScoreW = 12;
+  localparam int unsigned SoftW = 5;
+
   // Sticky event bits of LOCK_EVENTS
   localparam int unsigned NumEvents = 9;
   localparam int unsigned EvLockOn = 0;
@@ -52,6 +57,8 @@ package lgn_lock_pkg;
     logic [MsW-1:0] timeout_ms;
     logic [MsW-1:0] lost_ms;
     logic [MsW-1:0] hold_ms;
+    logic [ScoreW-1:0] sec_watch;
+    logic [HistW-1:0] bit_watch;
   } lock_cfg_t;
 
   // Noise power of one epoch's prompt of the tracked component,

@@ -19,6 +19,7 @@ module lgn_lock_regs
 
     output lock_cfg_t                             cfg_o,
     output logic      [NumChannels-1:0][EpochLenW-1:0] epoch_len_o,
+    output logic      [NumChannels-1:0]                both_o,
 
     input chan_state_t  [NumChannels-1:0] state_i,
     input lock_events_t [NumChannels-1:0] events_i,
@@ -50,6 +51,7 @@ module lgn_lock_regs
   localparam logic [11:0] OffLostTime = 12'h034;
   localparam logic [11:0] OffSecCn0 = 12'h038;
   localparam logic [11:0] OffStartHold = 12'h03C;
+  localparam logic [11:0] OffSyncWatch = 12'h060;
   localparam logic [7:0] OffLockCfg = 8'h00;
   localparam logic [7:0] OffLockState = 8'h04;
   localparam logic [7:0] OffLockTime = 8'h08;
@@ -68,16 +70,18 @@ module lgn_lock_regs
       slip_thr: 16'h3333,
       bit_count: HistW'(6'd48),
       bit_margin: HistW'(5'd16),
-      sec_window: SecCountW'(7'd100),
-      sec_mismatch: SecCountW'(5'd30),
-      sec_cn0: Cn0W'(9'd448),
+      sec_window: SecCountW'(6'd32),
+      sec_mismatch: SecCountW'(8'd200),
+      sec_cn0: Cn0W'(1'b0),
       pll_cn0: Cn0W'(9'd496),
       reentry_cn0: Cn0W'(9'd416),
       lost_cn0: Cn0W'(9'd320),
       pullin_ms: MsW'(7'd75),
       timeout_ms: MsW'(9'd500),
       lost_ms: MsW'(10'd1000),
-      hold_ms: MsW'(7'd75)
+      hold_ms: MsW'(7'd75),
+      sec_watch: ScoreW'(9'd300),
+      bit_watch: HistW'(6'd32)
   };
 
   function automatic logic [3:0] clamp_shift(logic [3:0] value, logic [3:0] high);
@@ -94,6 +98,7 @@ module lgn_lock_regs
   reg_rsp_t rsp_q;
   lock_cfg_t cfg_q;
   logic [NumChannels-1:0][EpochLenW-1:0] epoch_len_q;
+  logic [NumChannels-1:0] both_q;
 
   assign is_global = reg_req_i.addr[RegAddrW-1:12] == RegionLock[RegAddrW-1:12];
   assign is_channel = reg_req_i.addr[RegAddrW-1:14] == RegionLockChannel[RegAddrW-1:14];
@@ -103,6 +108,28 @@ module lgn_lock_regs
   assign chan_off = reg_req_i.addr[7:0];
   assign access = reg_req_i.valid && !rsp_q.ready && !waiting_q;
 
+  // Reads by channel number see 2^AddrW entries, zero past the last channel
+  localparam int unsigned Slots = 2 ** AddrW;
+
+  chan_state_t [Slots-1:0] state_all;
+  lock_events_t [Slots-1:0] events_all;
+  logic [Slots-1:0][EpochLenW-1:0] epoch_len_all;
+  logic [Slots-1:0] both_all;
+
+  for (genvar c = 0; c < Slots; c++) begin : g_slot
+    if (c < NumChannels) begin : g_channel
+      assign state_all[c] = state_i[c];
+      assign events_all[c] = events_i[c];
+      assign epoch_len_all[c] = epoch_len_q[c];
+      assign both_all[c] = both_q[c];
+    end else begin : g_none
+      assign state_all[c] = '0;
+      assign events_all[c] = '0;
+      assign epoch_len_all[c] = '0;
+      assign both_all[c] = 1'b0;
+    end
+  end
+
   // Read data and errors
   logic [RegDataW-1:0] rdata;
   logic error, time_read;
@@ -110,7 +137,7 @@ module lgn_lock_regs
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     chan_state_t st;
-    st = state_i[chan[AddrW-1:0]];
+    st = state_all[chan[AddrW-1:0]];
     rdata = '0;
     error = 1'b0;
     time_read = 1'b0;
@@ -132,11 +159,12 @@ module lgn_lock_regs
         OffLostTime: rdata = RegDataW'(cfg_q.lost_ms);
         OffSecCn0: rdata = RegDataW'(cfg_q.sec_cn0);
         OffStartHold: rdata = RegDataW'(cfg_q.hold_ms);
+        OffSyncWatch: rdata = {8'd0, cfg_q.bit_watch, 4'd0, cfg_q.sec_watch};
         default: error = 1'b1;
       endcase
     end else if (is_channel && chan_ok) begin
       case (chan_off)
-        OffLockCfg: rdata = RegDataW'(epoch_len_q[chan[AddrW-1:0]]);
+        OffLockCfg: rdata = {27'd0, both_all[chan[AddrW-1:0]], 2'd0, epoch_len_all[chan[AddrW-1:0]]};
         OffLockState: begin
           rdata = {
             st.running,
@@ -158,7 +186,7 @@ module lgn_lock_regs
           error = reg_req_i.write;
           time_read = !reg_req_i.write && st.running;
         end
-        OffLockEvents: rdata = RegDataW'(events_i[chan[AddrW-1:0]]);
+        OffLockEvents: rdata = RegDataW'(events_all[chan[AddrW-1:0]]);
         default: error = 1'b1;
       endcase
     end else begin
@@ -175,6 +203,7 @@ module lgn_lock_regs
       waiting_q <= 1'b0;
       cfg_q <= CfgReset;
       epoch_len_q <= '0;
+      both_q <= '0;
     end else begin
       rsp_q <= '0;
       if (waiting_q) begin
@@ -223,10 +252,15 @@ module lgn_lock_regs
               OffLostTime: cfg_q.lost_ms <= reg_req_i.wdata[15:0];
               OffSecCn0: cfg_q.sec_cn0 <= reg_req_i.wdata[9:0];
               OffStartHold: cfg_q.hold_ms <= reg_req_i.wdata[15:0];
+              OffSyncWatch: begin
+                cfg_q.sec_watch <= reg_req_i.wdata[ScoreW-1:0];
+                cfg_q.bit_watch <= reg_req_i.wdata[16+:HistW];
+              end
               default: ;
             endcase
           end else if (chan_off == OffLockCfg) begin
             epoch_len_q[chan[AddrW-1:0]] <= reg_req_i.wdata[EpochLenW-1:0];
+            both_q[chan[AddrW-1:0]] <= reg_req_i.wdata[4];
           end
         end
       end
@@ -242,6 +276,7 @@ module lgn_lock_regs
   assign reg_rsp_o = rsp_q;
   assign cfg_o = cfg_q;
   assign epoch_len_o = epoch_len_q;
+  assign both_o = both_q;
 
   // Assertions
   `LGN_ASSERT(a_one_response, rsp_q.ready |=> !rsp_q.ready)

@@ -81,7 +81,8 @@ and its valid bit, every flag, the bit phase, all filters, counts, timers
 and histograms. The mode becomes ``ChanModePullIn`` for an adaptive channel
 and stays ``ChanModeIdle`` otherwise. No mode event is sent for a start. A
 ``CmdStop`` sets the generation, clears running and clears the same state,
-with the mode ``ChanModeIdle``. ``CmdSecCorrect`` is ignored. Commands take
+with the mode ``ChanModeIdle``. ``CmdSecCorrect`` ends the secondary
+search (see below). Commands take
 effect in the cycle they arrive, every cycle if need be.
 
 A reset stops every channel, sets its mode to ``ChanModeIdle`` and clears
@@ -113,30 +114,49 @@ The estimate is a ratio of a signal and a noise power and does not need bit
 sync. For each epoch ``k`` of a running channel the unit takes the tracked
 component's prompt ``p`` and first-half prompt ``h`` as dumped, with ``g = p
 - h`` the second half. Both halves carry the same symbol and secondary chip,
-so their difference ``h - g`` holds noise only, and the noise term is
-``x_n = |h - g|^2``, whose mean is the noise power of a full epoch. The
-signal term ``x_s`` is:
+so their difference ``h - g`` holds noise only, and ``|h - g|^2`` has the
+mean of the noise power of a full epoch's prompt.
 
-* the consecutive product ``x_s = Re(w_k p_k conj(w_j p_j))`` when the
-  previous epoch ``j = k - 1`` of the channel was seen, the component has no
-  secondary code or its secondary sync is declared, the component is data
-  with ``Pb >= 2`` or a pilot, and the pair does not cross a known bit
-  edge (data with bit sync declared and ``c_k`` equal to the bit phase).
-  Here ``w = -1`` when the dump's ``sec_chip`` is set and ``+1`` otherwise;
-* the half product ``x_s = 4 Re(h_k conj(g_k))`` in every other case, so
-  also for a symbol of one epoch (E1-B, ``Pb = 1``) and for a component
-  whose secondary code is not yet synchronized (E1-C, L5 pilot).
+A channel whose ``LOCK_CFG.BOTH`` is set has two components of equal power
+(E1-B with E1-C, L5 data with the L5 pilot), and the unit then also takes
+the other component's prompt ``p'`` and first-half prompt ``h'`` (``g' = p' -
+h'``). Every term below is then the mean of the tracked component's term and
+the other component's half product, so that both components enter the sums
+and each term still stands for the power of one component. Such a channel
+reports the C/N0 of one component, that is the carrier power of the tracked
+component over N0, which is also that of the other. ``BOTH`` must be clear
+on a channel with one component, whose other taps are zero.
 
-Both terms are divided by 1,024 with rounding, ``round(x / 1024) = floor((x
-+ 512) / 1024)``, saturated to 38-bit signed values and added into two sums
-``S`` and ``N``, with ``a = A - E`` (``A`` from ``CN0_CFG``, ``E`` the
-channel's epoch length code from ``LOCK_CFG``, and ``a`` at least 1). Both
-sums start at zero. For the first ``2^a`` epochs that the channel sees in
-the generation they only grow, ``S = S + x_s`` and ``N = N + x_n``, and from
-then on they leak, ``S = S + x_s - (S >>> a)`` and ``N = N + x_n - (N >>>
-a)``. The epochs of that first stretch therefore have equal weight, and the
-ratio is unbiased from the first epoch. With the default ``A = 10`` the sums
-are plain sums over the first 1,024 ms. The estimate in dB-Hz is
+The noise term is ``x_n = |h - g|^2``, or ``(|h - g|^2 + |h' - g'|^2) / 2``
+with ``BOTH``. The signal term ``x_s`` of the tracked component is, in this
+order of preference:
+
+* the consecutive product ``Re(w_k p_k conj(w_j p_j))`` when the previous
+  epoch ``j = k - 1`` of the channel was seen, the component has no
+  secondary code or its secondary sync is declared and settled (see below),
+  the component is data with ``Pb >= 2`` or a pilot, and the pair does not
+  cross a known bit edge (data with bit sync declared and ``c_k`` equal to
+  the bit phase). Here ``w = -1`` when the dump's ``sec_chip`` is set and
+  ``+1`` otherwise;
+* the in-phase term ``Re(p_k)^2 - |h - g|^2 / 2`` while phase lock is
+  claimed;
+* the half product ``4 Re(h_k conj(g_k)) = |p_k|^2 - |h_k - g_k|^2``
+  otherwise, so also for a symbol of one epoch (E1-B, ``Pb = 1``) and for a
+  component whose secondary code is not yet synchronized.
+
+With ``BOTH`` the signal term is the mean of that term and the other
+component's half product ``4 Re(h'_k conj(g'_k))``. Each product is divided
+by 1,024 with rounding, ``round(x / 1024) = floor((x + 512) / 1024)``, and
+saturated to a 38-bit signed value, and a mean of two is their sum shifted
+right by one. The terms are added into two sums ``S`` and ``N``, with ``a =
+A - E`` (``A`` from ``CN0_CFG``, ``E`` the channel's epoch length code from
+``LOCK_CFG``, and ``a`` at least 1). Both sums start at zero. For the first
+``2^a`` epochs that the channel sees in the generation they only grow, ``S =
+S + x_s`` and ``N = N + x_n``, and from then on they leak, ``S = S + x_s -
+(S >>> a)`` and ``N = N + x_n - (N >>> a)``. The epochs of that first
+stretch therefore have equal weight, and the ratio is unbiased from the
+first epoch. With the default ``A = 10`` the sums are plain sums over the
+first 1,024 ms. The estimate in dB-Hz is
 
 ``C/N0 = 10 log10(S / N) + 30 - 10 log10(2^E) + B``
 
@@ -156,6 +176,26 @@ consecutive products straddles a sign change, and ``B`` (0.22 dB) makes up
 for it. The noise term assumes a small residual frequency error. An error
 ``df`` adds ``|A|^2 sin^2(pi df T / 2)`` to ``x_n`` (``T`` the epoch length),
 which at 45 dB-Hz and 4 ms epochs costs 0.1 dB at 2.5 Hz.
+
+The truth of an estimate is the C/N0 of the tracked component's signal in
+the input, in dB-Hz, without the losses of the receiver (quantization,
+filters, blanking and code or carrier errors), which the estimate contains.
+The sums follow a step of C/N0 with the time constant of the leak, ``2^A``
+ms (1.024 s by default): after a step, ``S / N`` moves by ``1 - 1/e`` of
+the difference of the two linear ratios per ``2^A`` ms. A step down of 3 dB
+is therefore within 1 dB of its new value after about 0.8 s, and a step
+from 40 to 10 dB-Hz takes about 4.7 s to read below 20 dB-Hz.
+
+Noise power
+~~~~~~~~~~~
+
+The unit gives the noise power of one epoch's prompt of the tracked
+component, ``E|n|^2`` in dump LSB^2, to the phase-lock detector with every
+epoch result (``noise_t``, ``E|n|^2 = mant 2^expo``, with the leading one of
+``mant`` at bit 15 unless ``expo`` is 0). It is ``N 1024 / W``, where ``W``
+is the weight of ``N``: while the sum grows it is taken at the counts
+``W`` = 1, 2, 4 and so on up to ``2^a`` and held in between, and once the sum
+leaks it is ``N 1024 / 2^a`` after every epoch.
 
 Epoch count
 ~~~~~~~~~~~
@@ -189,44 +229,81 @@ the bit phase ``(c - s) mod Pb``, because the bits start with the code. With
 A declaration sets ``bit sync``, the bit phase and ``LOCK_EVENTS[4]``, and
 sends ``SyncBit`` with the bit phase.
 
+The histogram keeps counting after the declaration. When, after a count,
+the largest bin is not the bit phase and leads the second largest by at
+least ``MW`` (``SYNC_WATCH``), the unit sends ``SyncClear`` for the tracked
+component and clears ``bit sync``. The bins are kept, so a bit phase that
+has moved is declared again at the next count that meets ``NB`` and ``MB``.
+
 Secondary sync
 ~~~~~~~~~~~~~~
 
-The search runs on a tracked component with ``sec_len`` of 2 or more until
-secondary sync is declared. It compares, epoch by epoch, the sign change of
-the raw prompts ``Re(p_k conj(p_j)) < 0`` with the change of the dump's
-secondary chip ``sec_chip_k xor sec_chip_j``. It runs only while C/N0 is
-valid and at least ``SEC_CN0``, because below that the sign decisions are
-too noisy for the default window (about one in three is wrong at 25 dB-Hz
-on 1 ms epochs). A pair counts only when
-epoch ``j = k - 1`` was seen and the dump's ``sec_index`` is the previous
-index plus one modulo ``sec_len``. On a data component a pair with
-``sec_index = 0`` is skipped, because a data bit can change there. A pair
-that does not count, other than a skipped one, restarts the window, and so
-does an epoch with C/N0 below ``SEC_CN0``.
+The search runs on a tracked component with ``sec_len`` from 2 to 25 until
+secondary sync is declared. A longer code is not searched. It learns the
+secondary code from the dumps (the chip ``sec_chip`` at each ``sec_index``)
+and correlates the sign changes of the prompt with the chip changes of the
+code at every offset at once. Offset ``o`` supposes that an epoch with bank
+index ``i`` carries the code's chip ``(i + o) mod L``, ``L = sec_len``, so
+that the bank must move its index by ``o``.
 
-Each counted pair adds one to the window count and, when sign change and
-chip change differ, one to the mismatch count. When the window count
-reaches ``W`` (``SEC_SYNC``):
+Each pair of epochs ``j = k - 1`` and ``k`` counts when ``j`` was seen, the
+dump's ``sec_index`` is the previous index plus one modulo ``L``, the chips
+of every index have been seen once, and C/N0 is not both valid and below
+``SEC_CN0``. Its soft product ``d = Re(p_k conj(p_j)) / 1024``, rounded as
+the C/N0 terms, is scaled to about a quarter of the noise power, ``q =
+floor(d / 2^(expo + 3))`` with ``expo`` of the channel's noise power, and
+clamped to -15 to 15. For every offset ``o < L`` the unit adds ``q`` to the
+offset's score when the code has no chip change from index ``(i + o - 1)
+mod L`` to ``(i + o) mod L``, and subtracts it when it has one. On a data
+component the pair whose index ``(i + o) mod L`` is 0 is left out of that
+offset's score, because a data bit can change there. Scores are 12 bits
+wide, and when one reaches a magnitude of 1,024 all are halved.
 
-* with at most ``M`` mismatches, secondary sync is declared. The unit sends
-  ``SyncSecDeclare``, sets ``sec sync`` and ``LOCK_EVENTS[5]``;
-* otherwise the unit sends ``SyncSecSlip``, which moves the bank's index by
-  one at the next NCO update, and waits. The window restarts, and no pair
-  counts until the index jump of the slip is seen (a pair whose index is
-  not the previous plus one) or 64 pairs, skipped ones not counted, have
-  passed while waiting.
+After every ``W`` counted pairs (``SEC_SYNC``) the unit compares the scores.
+When the largest (the lowest offset on a tie) leads the second largest by
+at least ``M``, the offset ``o`` of the largest is declared. The unit then
+sends ``o`` events ``SyncSecSlip``, one per epoch of the channel, which move
+the bank's index by ``o``, and then ``SyncSecDeclare``, and it sets ``sec
+sync`` and ``LOCK_EVENTS[5]`` with the last event. A check without a winner
+sets ``LOCK_EVENTS[8]``. Note that the bank marks its dumps synchronized at
+the first correction, so ``sec sync`` of the unit, not the dump flag, tells
+that the search has ended.
 
-After ``sec_len`` slips without a declaration every offset has been tried,
-``LOCK_EVENTS[8]`` is set and the search goes on. The search therefore
-visits every offset within ``sec_len (W + 66)`` epochs. Note that the bank
-marks its dumps synchronized at the first slip, so ``sec sync`` of the unit,
-not the dump flag, tells that the search has ended.
+Tracking drops the sync events of a channel in host operation, so there
+only an offset of 0 is declared, and a channel whose code is off waits for
+the host's correction while its search goes on.
 
-Sync events wait in an eight-entry queue. A declaration or slip is taken
-only when at least four entries are free, and is otherwise retried at the
-channel's next epoch (the pair that found the queue full does not count),
-so nothing is lost while ``sync_ready_i`` is low.
+A data component whose ``Pb`` equals ``sec_len`` gets bit sync with the
+declaration. The epoch that declares offset ``o``, with bank index ``i`` and
+count ``c``, gives the bit phase ``(c - ((i + o) mod L)) mod Pb``, because
+the bits start with the code. With ``Pb`` other than ``sec_len`` no bit sync
+is declared on such a component.
+
+The sync settles when the dumps follow the declared offset: once the index
+jumps of consecutive epochs since the decision add up to ``o`` modulo ``L``
+and a pair with consecutive indices follows. When that has not happened 63
+epochs after the declaration, the bank did not move as asked, and the unit
+sends ``SyncClear``, clears ``sec sync`` and searches again. From then on the C/N0 meter wipes the secondary code, and the
+scores start again from zero as a watch. When a check of the watch finds
+that an offset other than 0 leads by at least ``MS`` (``SYNC_WATCH``), the
+unit sends ``SyncClear`` for the tracked component, clears ``sec sync`` (and
+the bit sync that followed it) and searches again.
+
+A host ``CmdSecCorrect`` of the channel's generation whose correction for
+the tracked component is valid ends a search that is still running at the
+channel's next epoch. It sets ``sec sync`` and ``LOCK_EVENTS[5]`` without a
+sync event, and the watch starts 63 epochs later.
+
+The mode machine can ask for every sync of a channel to be cleared
+(``sync_reset`` of the channel state). At the channel's next epoch the unit
+clears its bit-sync histogram, the search state and ``sec sync``, sends
+``SyncClear`` for the tracked component, and returns ``sync_clear``, which
+clears ``bit sync``, ``sec sync`` and the request.
+
+Sync events wait in an eight-entry queue. A decision that sends an event
+(a declaration, a slip or a clear) is taken only when at least four entries
+are free, and is otherwise retried at the channel's next epoch, so nothing
+is lost while ``sync_ready_i`` is low.
 
 Phase lock, false lock and cycle slips
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -426,8 +503,9 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
    * - 0x20
      - ``SEC_SYNC``
      - RW
-     - 0x001E_0064
-     - [9:0] window ``W`` (0 reads as 1), [25:16] mismatches ``M``
+     - 0x00C8_0020
+     - [9:0] pairs ``W`` between checks of the secondary scores (0 reads as
+       1), [25:16] margin ``M`` of a declaration
    * - 0x24
      - ``MODE_CN0``
      - RW
@@ -456,13 +534,20 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
    * - 0x38
      - ``SEC_CN0``
      - RW
-     - 0x1C0
-     - [9:0] ``SEC_CN0`` (28 dB-Hz)
+     - 0
+     - [9:0] ``SEC_CN0``, below which a valid C/N0 stops the secondary
+       scores
    * - 0x3C
      - ``START_HOLD``
      - RW
      - 75
      - [15:0] ``START_HOLD``
+   * - 0x60
+     - ``SYNC_WATCH``
+     - RW
+     - 0x0020_012C
+     - [11:0] margin ``MS`` of the secondary watch, [23:16] margin ``MW`` of
+       the bit-sync watch
 
 The default ``PULLIN_TIME`` is three time constants of a first-order FLL at
 the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). It applies to the time
@@ -486,7 +571,8 @@ Registers, channel blocks 0x30000 + 0x100 c
      - RW
      - 0
      - [1:0] epoch length code ``E``, the epoch lasting ``2^E`` ms (0 for
-       GPS C/A and L5, 2 for E1). Written while the channel is stopped.
+       GPS C/A and L5, 2 for E1), [4] ``BOTH``, the C/N0 meter uses both
+       components. Written while the channel is stopped.
    * - 0x04
      - ``LOCK_STATE``
      - RO
@@ -506,7 +592,7 @@ Registers, channel blocks 0x30000 + 0x100 c
      - 0
      - Sticky: [0] phase lock claimed, [1] phase lock lost, [2] false lock
        set, [3] cycle slip, [4] bit sync, [5] secondary sync, [6] mode
-       change, [7] lost, [8] secondary search wrapped
+       change, [7] lost, [8] secondary check without a winner
 
 Other offsets, and channels at or above the build's channel count, answer
 SLVERR. A register access answers within 8 cycles. Events of a channel are

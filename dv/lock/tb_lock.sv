@@ -39,6 +39,8 @@ module tb_lock;
     real phase;
     real freq;
     real phase_step;
+    bit other_on;
+    real other_phase;
     int bit_phase;
     int symbol;
     int epoch;
@@ -223,28 +225,48 @@ module tb_lock;
       KindE1Data: begin
         m.e = 2;
         m.pb = 1;
+        m.other_on = 1'b1;
       end
       KindE1Pilot: begin
         m.e = 2;
         m.pb = 1;
         m.pilot = 1'b1;
+        m.other_on = 1'b1;
         code = CodeCs25;
       end
       KindL5Pilot: begin
         m.e = 0;
         m.pb = 1;
         m.pilot = 1'b1;
+        m.other_on = 1'b1;
+        m.other_phase = Pi / 2.0;
         code = CodeNh20;
       end
       default: begin
         m.e = 0;
         m.pb = 10;
+        m.other_on = 1'b1;
+        m.other_phase = -Pi / 2.0;
         code = CodeNh10;
       end
     endcase
     m.sec_len = code.len();
     for (int i = 0; i < m.sec_len; i++) m.code[i] = (code[i] == "1") ? 1 : 0;
     model[chan] = m;
+  endfunction
+
+  // First half and full prompt of a component with Gaussian noise
+  function automatic void noisy_halves(real ci, real cs, output cplx_acc_t half, output cplx_acc_t prompt);
+    real h_i, h_q, g_i, g_q, sd;
+    sd = NoiseSigma / $sqrt(2.0);
+    h_i = ci / 2.0 + sd * gauss();
+    h_q = cs / 2.0 + sd * gauss();
+    g_i = ci / 2.0 + sd * gauss();
+    g_q = cs / 2.0 + sd * gauss();
+    half.i = AccW'(clamp24(h_i));
+    half.q = AccW'(clamp24(h_q));
+    prompt.i = AccW'(clamp24(h_i + g_i));
+    prompt.q = AccW'(clamp24(h_q + g_q));
   endfunction
 
   // One epoch of a channel: signal, noise, data and secondary chip
@@ -286,17 +308,14 @@ module tb_lock;
     obs.gen = GenW'(m.gen);
     obs.epoch = EpochW'(k);
     obs.pilot = m.pilot;
-    begin
-      real h_i, h_q, g_i, g_q, sd;
-      sd = NoiseSigma / $sqrt(2.0);
-      h_i = ci / 2.0 + sd * gauss();
-      h_q = cs / 2.0 + sd * gauss();
-      g_i = ci / 2.0 + sd * gauss();
-      g_q = cs / 2.0 + sd * gauss();
-      obs.half.i = AccW'(clamp24(h_i));
-      obs.half.q = AccW'(clamp24(h_q));
-      obs.prompt.i = AccW'(clamp24(h_i + g_i));
-      obs.prompt.q = AccW'(clamp24(h_q + g_q));
+    noisy_halves(ci, cs, obs.half, obs.prompt);
+    // The other component of E1 and L5, at the same power with its own
+    // symbols, which the meter sees only through its power
+    if (m.other_on) begin
+      real sign;
+      sign = ($urandom_range(0, 1) == 1) ? 1.0 : -1.0;
+      noisy_halves(sign * amp * $cos(m.phase + m.other_phase), sign * amp * $sin(m.phase + m.other_phase),
+                   obs.other_half, obs.other_prompt);
     end
     obs.comp.sec_index = SecIndexW'(bank_index);
     obs.comp.sec_chip = bank_chip[0];
@@ -363,7 +382,7 @@ module tb_lock;
     adaptive[chan] = adapt;
     model[chan].gen = gen;
     command(CmdStart, chan, gen);
-    reg_write(32'h30000 + 32'h100 * chan, model[chan].e);
+    reg_write(32'h30000 + 32'h100 * chan, model[chan].e | (model[chan].other_on << 4));
   endtask
 
   function automatic real cn0_of(int chan);
@@ -402,11 +421,8 @@ module tb_lock;
                model[c].cn0, cn0_of(c), err, flags[c].sec_sync);
       check(err <= 1.0 && err >= -1.0, $sformatf("C/N0 of channel %0d (kind %0d, %.0f dB-Hz) off by %.2f dB", c,
                                                model[c].kind, model[c].cn0, err));
-      // The search runs from 28 dB-Hz (SEC_CN0)
-      if (model[c].sec_len >= 2 && (presync || model[c].cn0 >= 35.0))
+      if (model[c].sec_len >= 2)
         check(flags[c].sec_sync == !presync, $sformatf("secondary sync state of channel %0d", c));
-      if (model[c].sec_len >= 2 && model[c].cn0 < 26.0)
-        check(!flags[c].sec_sync, $sformatf("no secondary search at 25 dB-Hz, channel %0d", c));
     end
   endtask
 
@@ -614,7 +630,14 @@ module tb_lock;
       start(c, 5, 1'b1);
       declared[c] = 0;
     end
-    for (int s = 0; s < 40; s++) begin
+    for (int c = 24; c < 29; c++) begin
+      setup(c, KindE1Pilot, 35.0, 5);
+      model[c].true_offset = 6 * (c - 24);
+      model[c].bank_offset = 0;
+      start(c, 5, 1'b1);
+      declared[c] = 0;
+    end
+    for (int s = 0; s < 20; s++) begin
       run_ms(100, 1'b0);
       while (sync_seen.size() > 0) begin
         sync_event_t ev;
@@ -634,20 +657,19 @@ module tb_lock;
       end
     end
     repeat (20) @(posedge clk);
-    for (int c = 0; c < 24; c++) begin
+    for (int c = 0; c < 29; c++) begin
       $display("sec sync chan %0d true offset %0d bank offset %0d declared at %0d ms", c, model[c].true_offset,
                model[c].bank_offset % model[c].sec_len, declared[c]);
       check(declared[c] != 0, $sformatf("secondary sync of channel %0d", c));
-      // The search starts once C/N0 is valid (256 ms), and each offset costs
-      // one window and the few epochs until the slip lands
-      if (c < 20 && !stalled)
-        check(declared[c] <= 256 + 100 * ((model[c].true_offset + 1) * 105 / 100) + 200,
-              $sformatf("channel %0d declared after %0d ms, later than its %0d windows allow", c, declared[c],
-                        model[c].true_offset + 1));
+      // One code period to learn the chips, one or two windows of 32 pairs,
+      // and a slip per epoch of the offset, in steps of 100 ms here
+      if (!stalled)
+        check(declared[c] <= ((c >= 24) ? 600 : 200),
+              $sformatf("channel %0d declared after %0d ms", c, declared[c]));
       check((model[c].bank_offset % model[c].sec_len) == model[c].true_offset,
             $sformatf("bank offset of channel %0d after the search", c));
       check(flags[c].sec_sync, "secondary sync flag");
-      if (c >= 20) check(flags[c].bit_sync, "bit sync follows secondary sync on L5 data");
+      if (c >= 20 && c < 24) check(flags[c].bit_sync, "bit sync follows secondary sync on L5 data");
     end
   endtask
 
@@ -658,19 +680,139 @@ module tb_lock;
   // few epochs between a decision and its event on the port add less than
   // 12 epochs.
   task automatic test_sec_wait();
-    int expected;
+    int declares, clears;
     setup(0, KindL5Pilot, 45.0, 6);
-    model[0].true_offset = 1;
+    model[0].true_offset = 3;
     model[0].bank_offset = 0;
     model[0].lose_slips = 1;
-    start(0, 6, 1'b0);
-    run_ms(800, 1'b0);
-    expected = 256 + 3 * 100 + 64;
-    $display("declared at epoch %0d, expected %0d", model[0].declare_epoch, expected);
+    start(0, 6, 1'b1);
+    declares = 0;
+    clears = 0;
+    for (int t = 0; t < 8; t++) begin
+      run_ms(100, 1'b0);
+      while (sync_seen.size() > 0) begin
+        sync_event_t ev;
+        ev = sync_seen.pop_front();
+        if (ev.kind == SyncSecDeclare) declares++;
+        if (ev.kind == SyncClear) begin
+          clears++;
+          check(ev.pilot, "the clear names the pilot");
+          check(declares == 1, "the watch clears the first declaration");
+        end
+      end
+    end
+    repeat (20) @(posedge clk);
+    $display("sec_wait: %0d declarations, %0d clears, bank offset %0d", declares, clears, model[0].bank_offset % 20);
+    check(declares == 2 && clears == 1, "a lost slip is cleared by the watch and declared again");
     check(flags[0].sec_sync, "secondary sync after a lost slip");
-    check(model[0].declare_epoch >= expected && model[0].declare_epoch < expected + 12,
-          $sformatf("declaration at epoch %0d, expected %0d to %0d", model[0].declare_epoch, expected, expected + 11));
-    check((model[0].bank_offset % 20) == 1, "bank offset after the search");
+    check((model[0].bank_offset % 20) == 3, "bank offset after the search");
+  endtask
+
+  // Secondary sync at 25 dB-Hz: every offset of the L5 pilot code, and
+  // offsets of the E1-C and L5 data codes
+  task automatic test_sec_sync_weak();
+    int declared[N];
+    for (int c = 0; c < 20; c++) begin
+      setup(c, KindL5Pilot, 25.0, 7);
+      model[c].true_offset = c;
+      model[c].bank_offset = 0;
+    end
+    for (int c = 20; c < 25; c++) begin
+      setup(c, KindE1Pilot, 25.0, 7);
+      model[c].true_offset = 5 * (c - 20) + 2;
+      model[c].bank_offset = 0;
+    end
+    for (int c = 25; c < 30; c++) begin
+      setup(c, KindL5Data, 25.0, 7);
+      model[c].true_offset = 2 * (c - 25) + 1;
+      model[c].bank_offset = 0;
+      model[c].bit_phase = 10 - model[c].true_offset;
+    end
+    for (int c = 0; c < 30; c++) begin
+      start(c, 7, 1'b1);
+      declared[c] = 0;
+    end
+    for (int t = 0; t < 10; t++) begin
+      run_ms(100, 1'b0);
+      while (sync_seen.size() > 0) begin
+        sync_event_t ev;
+        ev = sync_seen.pop_front();
+        check(ev.kind != SyncClear, $sformatf("no clear on channel %0d", ev.chan));
+        if (ev.kind == SyncSecDeclare) declared[ev.chan] = 100 * (t + 1);
+      end
+    end
+    repeat (20) @(posedge clk);
+    for (int c = 0; c < 30; c++) begin
+      $display("weak sec sync chan %0d kind %0d true offset %0d bank offset %0d declared by %0d ms", c,
+               model[c].kind, model[c].true_offset, model[c].bank_offset % model[c].sec_len, declared[c]);
+      check(declared[c] != 0 && declared[c] <= 800, $sformatf("secondary sync of channel %0d within 0.8 s", c));
+      check((model[c].bank_offset % model[c].sec_len) == model[c].true_offset,
+            $sformatf("bank offset of channel %0d", c));
+    end
+  endtask
+
+  // A host correction ends the search without a declaration event, and a
+  // channel in host operation declares no offset but 0
+  task automatic test_sec_host();
+    setup(0, KindL5Pilot, 25.0, 8);
+    model[0].true_offset = 7;
+    model[0].bank_offset = 0;
+    start(0, 8, 1'b0);
+    setup(1, KindL5Pilot, 35.0, 8);
+    model[1].true_offset = 5;
+    model[1].bank_offset = 0;
+    start(1, 8, 1'b0);
+    run_ms(10, 1'b0);
+    cmd <= '0;
+    cmd.op <= CmdSecCorrect;
+    cmd.chan <= '0;
+    cmd.gen <= GenW'(8);
+    cmd.pilot_corr <= '{valid: 1'b1, amount: SecIndexW'(7)};
+    cmd_valid <= 1'b1;
+    @(posedge clk);
+    cmd_valid <= 1'b0;
+    model[0].slip_pending = 7;
+    model[0].slip_epoch = model[0].epoch + 2;
+    run_ms(600, 1'b0);
+    repeat (20) @(posedge clk);
+    check(flags[0].sec_sync, "secondary sync after the host correction");
+    foreach (sync_seen[i]) check(sync_seen[i].kind != SyncSecSlip && sync_seen[i].kind != SyncSecDeclare,
+                                 "no search events after the host correction");
+    check((model[0].bank_offset % 20) == 7, "bank offset after the host correction");
+    check(!flags[1].sec_sync, "no declaration of an offset in host operation");
+  endtask
+
+  // The bit-sync watch: a bit phase that moves is cleared and found again
+  task automatic test_bit_watch();
+    int bits, clears;
+    logic [31:0] state;
+    setup(0, KindGps, 35.0, 9);
+    model[0].bit_phase = 5;
+    start(0, 9, 1'b0);
+    run_ms(3000, 1'b0);
+    sync_seen.delete();
+    reg_read(32'h30004, state);
+    check(flags[0].bit_sync && state[28:24] == 5, "bit sync at phase 5");
+    model[0].bit_phase = 12;
+    bits = 0;
+    clears = 0;
+    for (int t = 0; t < 100; t++) begin
+      run_ms(100, 1'b0);
+      while (sync_seen.size() > 0) begin
+        sync_event_t ev;
+        ev = sync_seen.pop_front();
+        if (ev.kind == SyncClear) clears++;
+        if (ev.kind == SyncBit && clears > 0) begin
+          bits++;
+          check(ev.bit_phase == 12, $sformatf("new bit phase %0d", ev.bit_phase));
+        end
+      end
+      if (bits > 0) break;
+    end
+    $display("bit_watch: %0d clears, %0d declarations after the move", clears, bits);
+    check(clears == 1 && bits == 1, "the moved bit phase is cleared and declared again");
+    reg_read(32'h30004, state);
+    check(flags[0].bit_sync && state[28:24] == 12, "bit sync at phase 12");
   endtask
 
   // Mode machine: start, pull-in, lock, loss, re-entry, lost; host channels stay idle
@@ -859,7 +1001,7 @@ module tb_lock;
   task automatic test_regs();
     int rdata;
     int resets[16] = '{32'h0, 32'h0100_000A, 32'h4CCD, 32'h3333, 32'h1006, 32'h5_1000, 32'h3333, 32'h1030,
-                       32'h001E_0064, 32'h01A0_01F0, 32'h140, 75, 500, 1000, 448, 75};
+                       32'h00C8_0020, 32'h01A0_01F0, 32'h140, 75, 500, 1000, 0, 75};
     bit err;
     for (int i = 0; i < 16; i++) begin
       reg_read(32'h06000 + 4 * i, rdata);
@@ -886,15 +1028,21 @@ module tb_lock;
     reg_write(32'h06020, 32'h0005_0000);
     reg_read(32'h06020, rdata);
     check(rdata == 32'h0005_0001, "window 0 reads as 1");
-    reg_access(1'b0, 32'h06040, 0, rdata, err);
+    reg_read(32'h06060, rdata);
+    check(rdata == 32'h0020_012C, $sformatf("reset value of SYNC_WATCH: 0x%08x", rdata));
+    reg_write(32'h06060, 32'hFFFF_FFFF);
+    reg_read(32'h06060, rdata);
+    check(rdata == 32'h00FF_0FFF, $sformatf("fields of SYNC_WATCH: 0x%08x", rdata));
+    reg_write(32'h06060, 32'h0020_012C);
+    reg_access(1'b0, 32'h06080, 0, rdata, err);
     check(err, "unmapped global offset answers an error");
     reg_access(1'b1, 32'h33F04, 1, rdata, err);
     check(err, "LOCK_STATE is read only");
     reg_access(1'b0, 32'h33F10, 0, rdata, err);
     check(err, "unmapped channel offset answers an error");
-    reg_write(32'h33F00, 2);
+    reg_write(32'h33F00, 32'hFFFF_FFF2);
     reg_read(32'h33F00, rdata);
-    check(rdata == 2, "LOCK_CFG");
+    check(rdata == 32'h12, "LOCK_CFG");
     reg_read(32'h33F08, rdata);
     check(rdata == 0, "LOCK_TIME of a stopped channel");
     reg_read(32'h33F04, rdata);
@@ -999,6 +1147,9 @@ module tb_lock;
         check(queue_high, "the sync queue filled so far that decisions waited");
       end
       "sec_wait": test_sec_wait();
+      "sec_sync_weak": test_sec_sync_weak();
+      "sec_host": test_sec_host();
+      "bit_watch": test_bit_watch();
       "epoch_wrap": test_epoch_wrap();
       "bit_halving": test_bit_halving();
       "latency": test_latency();
