@@ -56,6 +56,8 @@ module lgn_lock_epoch
   localparam logic signed [Cn0TermW-1:0] TermMin = signed'({1'b1, {(Cn0TermW - 1) {1'b0}}});
   localparam int unsigned WaitW = 6;
   localparam int unsigned Slots = 2 ** AddrW;
+  localparam int unsigned Blocks = 4;
+  localparam int unsigned BlockW = 9;
 
   // Secondary search and watch. The chips are learned by bank index, and the
   // scores of the offsets share the overlay with the bit-sync histogram.
@@ -76,9 +78,14 @@ module lgn_lock_epoch
     logic last_chip;
   } sec_state_t;
 
+  typedef logic signed [Cn0SumW-1:0] sum_t;
+
   typedef struct packed {
     logic signed [Cn0SumW-1:0] signal;
     logic signed [Cn0SumW-1:0] noise;
+    sum_t [Blocks-1:0] signal_block;
+    sum_t [Blocks-1:0] noise_block;
+    logic [BlockW-1:0] block_count;
     logic [11:0] count;
     logic signed [Cn0SumW-1:0] noise_snap;
     logic [3:0] snap_shift;
@@ -432,14 +439,14 @@ module lgn_lock_epoch
 
   // Stage 5: row, shifted sums, continuity and the offsets' chip changes
   epoch_row_t row5;
-  logic [3:0] leak5;
-  logic grow5;
-  logic signed [Cn0SumW-1:0] signal_leak6_q, noise_leak6_q;
+  logic [3:0] leak5, block5;
+  logic signed [Cn0SumW-1:0] signal_drop6_q, noise_drop6_q;
+  logic block_end6_q;
   logic consec6_q, wrapped6_q, index_next6_q;
   epoch_row_t row6_q;
   logic signed [Cn0TermW-1:0] noise6_q, half6_q, cons6_q, cons_neg6_q, inphase6_q;
-  logic grow6_q;
-  logic [3:0] leak6_q;
+  logic first6_q;
+  logic [3:0] block6_q;
   logic change6_q;
   logic [BitPeriodW-1:0] emod6_q, wrap_step6_q;
   logic signed [SoftW-1:0] soft6_q;
@@ -449,13 +456,14 @@ module lgn_lock_epoch
 
   assign row5 = fresh5_q ? '0 : row_rdata;
 
-  // Plain sums for the first 2^a epochs, leaky after. Leaking from zero
-  // would weight the early epochs less and leave about 930 of 1,000 at 1 s.
+  // The sums cover the last three to four blocks of 2^(a - 2) epochs, so a
+  // step of C/N0 has left them 2^a epochs later, and every epoch in them
+  // has the same weight
   always_comb begin
     logic [4:0] shift;
     shift = {1'b0, cfg_i.cn0_shift} - {3'd0, item_q[5].epoch_len};
     leak5 = (shift[4] || shift == '0) ? 4'd1 : shift[3:0];
-    grow5 = (row5.count >> leak5) == '0;
+    block5 = (leak5 > 4'd2) ? leak5 - 4'd2 : 4'd0;
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -470,13 +478,15 @@ module lgn_lock_epoch
       next_index = {1'b0, row5.sec.last_index} + (SecIndexW + 1)'(1'b1);
       if (next_index >= len) next_index = '0;
       row6_q <= row5;
-      if (grow5) begin
-        signal_leak6_q <= '0;
-        noise_leak6_q  <= '0;
+      block_end6_q <= (row5.block_count + BlockW'(1'b1)) == (BlockW'(1'b1) << block5);
+      if ((row5.block_count + BlockW'(1'b1)) == (BlockW'(1'b1) << block5)) begin
+        signal_drop6_q <= row5.signal_block[Blocks-1];
+        noise_drop6_q  <= row5.noise_block[Blocks-1];
       end else begin
-        signal_leak6_q <= row5.signal >>> leak5;
-        noise_leak6_q  <= row5.noise >>> leak5;
+        signal_drop6_q <= '0;
+        noise_drop6_q  <= '0;
       end
+      first6_q <= (row5.count >> block5) == '0;
       consec6_q <= row5.seen && (item_q[5].epoch == row5.last_epoch + EpochW'(1'b1));
       wrapped6_q <= row5.seen && (item_q[5].epoch < row5.last_epoch);
       index_next6_q <= (item_q[5].sec_index == SecIndexW'(next_index));
@@ -488,8 +498,7 @@ module lgn_lock_epoch
       cons6_q <= cons5_q;
       cons_neg6_q <= cons_neg5_q;
       inphase6_q <= inphase5_q;
-      grow6_q <= grow5;
-      leak6_q <= leak5;
+      block6_q <= block5;
       change6_q <= change5_q;
       emod6_q <= emod5_q;
       wrap_step6_q <= WrapTable[item_q[5].period];
@@ -584,8 +593,20 @@ module lgn_lock_epoch
     if (use_cons) signal_term = cons_wiped;
     else if (st.phase_lock) signal_term = inphase6_q;
     else signal_term = half6_q;
-    row6_d.signal = row6_q.signal + Cn0SumW'(signal_term) - signal_leak6_q;
-    row6_d.noise = row6_q.noise + Cn0SumW'(noise6_q) - noise_leak6_q;
+    row6_d.signal = row6_q.signal + Cn0SumW'(signal_term) - signal_drop6_q;
+    row6_d.noise = row6_q.noise + Cn0SumW'(noise6_q) - noise_drop6_q;
+    row6_d.signal_block[0] = row6_q.signal_block[0] + Cn0SumW'(signal_term);
+    row6_d.noise_block[0] = row6_q.noise_block[0] + Cn0SumW'(noise6_q);
+    row6_d.block_count = row6_q.block_count + BlockW'(1'b1);
+    if (block_end6_q) begin
+      for (int unsigned b = Blocks - 1; b > 0; b--) begin
+        row6_d.signal_block[b] = row6_d.signal_block[b-1];
+        row6_d.noise_block[b] = row6_d.noise_block[b-1];
+      end
+      row6_d.signal_block[0] = '0;
+      row6_d.noise_block[0] = '0;
+      row6_d.block_count = '0;
+    end
     row6_d.count = (row6_q.count == '1) ? row6_q.count : row6_q.count + 12'd1;
     row6_d.last_epoch = it.epoch;
     row6_d.seen = 1'b1;
@@ -593,10 +614,10 @@ module lgn_lock_epoch
     // Noise snapshot at whole powers of two of the sum's weight
     count_log = '0;
     for (int unsigned b = 0; b < 12; b++) if (row6_d.count[b]) count_log = 4'(b);
-    if (!grow6_q) begin
-      row6_d.noise_snap = row6_d.noise;
-      row6_d.snap_shift = leak6_q;
-    end else if ((row6_d.count & (row6_d.count - 12'd1)) == '0) begin
+    if (!first6_q && block_end6_q) begin
+      row6_d.noise_snap = row6_d.noise_block[1];
+      row6_d.snap_shift = block6_q;
+    end else if (first6_q && (row6_d.count & (row6_d.count - 12'd1)) == '0) begin
       row6_d.noise_snap = row6_d.noise;
       row6_d.snap_shift = count_log;
     end

@@ -148,15 +148,18 @@ With ``BOTH`` the signal term is the mean of that term and the other
 component's half product ``4 Re(h'_k conj(g'_k))``. Each product is divided
 by 1,024 with rounding, ``round(x / 1024) = floor((x + 512) / 1024)``, and
 saturated to a 38-bit signed value, and a mean of two is their sum shifted
-right by one. The terms are added into two sums ``S`` and ``N``, with ``a =
-A - E`` (``A`` from ``CN0_CFG``, ``E`` the channel's epoch length code from
-``LOCK_CFG``, and ``a`` at least 1). Both sums start at zero. For the first
-``2^a`` epochs that the channel sees in the generation they only grow, ``S =
-S + x_s`` and ``N = N + x_n``, and from then on they leak, ``S = S + x_s -
-(S >>> a)`` and ``N = N + x_n - (N >>> a)``. The epochs of that first
-stretch therefore have equal weight, and the ratio is unbiased from the
-first epoch. With the default ``A = 10`` the sums are plain sums over the
-first 1,024 ms. The estimate in dB-Hz is
+right by one.
+
+The sums ``S`` of ``x_s`` and ``N`` of ``x_n`` cover whole blocks of ``B =
+2^b`` epochs, with ``b = a - 2`` (0 when ``a`` is below 2), ``a = A - E``
+(``A`` from ``CN0_CFG``, ``E`` the channel's epoch length code from
+``LOCK_CFG``, and ``a`` at least 1). Both start at zero, and every epoch
+adds its terms. When an epoch completes a block, the block that is then four
+blocks old leaves both sums. For the first ``2^a`` epochs of the generation
+the sums therefore hold every epoch, and from then on the last three full
+blocks and the current one, between ``3B`` and ``4B`` epochs, all with the
+same weight. With the default ``A = 10`` the sums hold the first 1,024 ms,
+and later the last 768 to 1,024 ms. The estimate in dB-Hz is
 
 ``C/N0 = 10 log10(S / N) + 30 - 10 log10(2^E) + B``
 
@@ -180,11 +183,13 @@ which at 45 dB-Hz and 4 ms epochs costs 0.1 dB at 2.5 Hz.
 The truth of an estimate is the C/N0 of the tracked component's signal in
 the input, in dB-Hz, without the losses of the receiver (quantization,
 filters, blanking and code or carrier errors), which the estimate contains.
-The sums follow a step of C/N0 with the time constant of the leak, ``2^A``
-ms (1.024 s by default): after a step, ``S / N`` moves by ``1 - 1/e`` of
-the difference of the two linear ratios per ``2^A`` ms. A step down of 3 dB
-is therefore within 1 dB of its new value after about 0.8 s, and a step
-from 40 to 10 dB-Hz takes about 4.7 s to read below 20 dB-Hz.
+After a step of C/N0 the sums hold only epochs after the step once ``4B``
+epochs have passed, ``2^A`` ms (1.024 s by default), so the estimate then
+reads the new level with the spread of a fresh 1-second estimate. Before
+that it reads the mean of the two signal powers weighted by their epochs
+in the sums, and a loss of signal from 40 dB-Hz reads below 20 dB-Hz once
+fewer than one in a hundred of the epochs in the sums are from before the
+loss.
 
 Noise power
 ~~~~~~~~~~~
@@ -192,10 +197,10 @@ Noise power
 The unit gives the noise power of one epoch's prompt of the tracked
 component, ``E|n|^2`` in dump LSB^2, to the phase-lock detector with every
 epoch result (``noise_t``, ``E|n|^2 = mant 2^expo``, with the leading one of
-``mant`` at bit 15 unless ``expo`` is 0). It is ``N 1024 / W``, where ``W``
-is the weight of ``N``: while the sum grows it is taken at the counts
-``W`` = 1, 2, 4 and so on up to ``2^a`` and held in between, and once the sum
-leaks it is ``N 1024 / 2^a`` after every epoch.
+``mant`` at bit 15 unless ``expo`` is 0). During the first block it is ``N
+1024 / W`` at the epoch counts ``W`` = 1, 2, 4 and so on up to ``B``, and
+from then on the noise sum of the last full block times ``1024 / B``. It is
+held between those epochs.
 
 Epoch count
 ~~~~~~~~~~~
@@ -416,12 +421,9 @@ frequency again before the PLL is tried. Every transition restarts the time in
 state, sets ``LOCK_EVENTS[6]`` (and ``[7]`` for Lost), sends a mode event and
 a gain status, and pulses ``mode_change_o`` when enabled.
 
-The C/N0 meter averages over about ``2^A`` ms, so after a sudden loss of the
-signal it takes some seconds to fall below ``LOST_CN0``, and ``LOST_TIME``
-counts from then. The signal sum decays by ``e`` every ``2^A`` epochs while
-the noise sum stays, so a channel at 40 dB-Hz on 1 ms epochs whose signal
-drops to 10 dB-Hz reads below 20 dB-Hz after about 4.7 s (its ratio of 10
-must fall to 0.1, of which 0.01 remains) and is lost about 1 s later.
+The C/N0 meter holds the last 768 to 1,024 ms (``2^A`` ms at most), so
+after a sudden loss of the signal it falls below ``LOST_CN0`` within about
+``2^A`` ms, and ``LOST_TIME`` counts from then.
 
 Lost is final for the generation. The gain unit then installs the open-loop
 set, so the loop stops sending updates and the NCO holds its frequency. The
@@ -464,8 +466,9 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
      - ``CN0_CFG``
      - RW
      - 0x0100_000A
-     - [3:0] leak shift ``A`` (1 to 10, a write of 0 stores 1 and one above
-       10 stores 10), [27:16] settle time ``NS`` in ms
+     - [3:0] window ``A`` of the C/N0 sums, ``2^A`` ms (1 to 10, a write of
+       0 stores 1 and one above 10 stores 10), [27:16] settle time ``NS``
+       in ms
    * - 0x08
      - ``PLD_ON``
      - RW

@@ -782,6 +782,42 @@ module tb_lock;
     check(!flags[1].sec_sync, "no declaration of an offset in host operation");
   endtask
 
+  // Steps of C/N0 leave the sums within 2^A ms: 10 dB down and up again on
+  // half the channels, and a loss of signal on the other half
+  task automatic test_cn0_follow();
+    real target[8];
+    int settled_at[8];
+    for (int c = 0; c < 8; c++) begin
+      setup(c, (c % 2 == 0) ? KindGps : KindL5Pilot, 40.0, 10);
+      start(c, 10, 1'b0);
+    end
+    run_ms(2000, 1'b0);
+    for (int step = 0; step < 2; step++) begin
+      for (int c = 0; c < 8; c++) begin
+        if (step == 0) model[c].cn0 = (c < 4) ? 30.0 : 10.0;
+        else model[c].cn0 = (c < 4) ? 40.0 : 10.0;
+        settled_at[c] = 0;
+      end
+      for (int t = 1; t <= 15; t++) begin
+        run_ms(100, 1'b0);
+        for (int c = 0; c < 8; c++) begin
+          bit ok;
+          ok = (c < 4) ? (cn0_of(c) - model[c].cn0 <= 1.0 && model[c].cn0 - cn0_of(c) <= 1.0)
+                       : (cn0_of(c) < 20.0);
+          if (ok && settled_at[c] == 0) settled_at[c] = 100 * t;
+          if (!ok) settled_at[c] = 0;
+        end
+      end
+      for (int c = 0; c < 8; c++) begin
+        if (step == 1 && c >= 4) continue;
+        $display("cn0_follow step %0d chan %0d kind %0d to %.0f dB-Hz: %.2f dB-Hz after 1.5 s, settled from %0d ms",
+                 step, c, model[c].kind, model[c].cn0, cn0_of(c), settled_at[c]);
+        check(settled_at[c] != 0 && settled_at[c] <= 1100,
+              $sformatf("channel %0d follows step %0d within 1.1 s (%0d ms)", c, step, settled_at[c]));
+      end
+    end
+  endtask
+
   // The bit-sync watch: a bit phase that moves is cleared and found again
   task automatic test_bit_watch();
     int bits, clears;
@@ -1150,6 +1186,7 @@ module tb_lock;
       "sec_sync_weak": test_sec_sync_weak();
       "sec_host": test_sec_host();
       "bit_watch": test_bit_watch();
+      "cn0_follow": test_cn0_follow();
       "epoch_wrap": test_epoch_wrap();
       "bit_halving": test_bit_halving();
       "latency": test_latency();
