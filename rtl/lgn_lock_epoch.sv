@@ -649,7 +649,7 @@ module lgn_lock_epoch
     if (moved_next >= (SecIdxW + 1)'(it.sec_len)) moved_next = moved_next - (SecIdxW + 1)'(it.sec_len);
     if (sec_mode6) begin
       if ((sec.declare || sec.waiting) && consec6_q) sec.moved = SecIdxW'(moved_next);
-      counting = pair_ok && known6_q && !(st.cn0_valid && st.cn0 < cfg_i.sec_cn0) &&
+      counting = pair_ok && known6_q && st.cn0_valid && (st.cn0 >= cfg_i.sec_cn0) &&
                  (!row6_q.sec_done || settled);
       if (host_all[chan][it.pilot] && !row6_q.sec_done) begin
         // A host correction ends the search, and the watch starts once
@@ -719,7 +719,8 @@ module lgn_lock_epoch
       // offset once the bank has moved its index by the whole amount
       if (sec.waiting && !host_used6 && !sec_clear6) begin
         sec.wait_count = sec.wait_count + 1'b1;
-        if ((pair_ok && !row6_q.sec.declare && sec.moved == sec.offset) || (sec.wait_count == '1 && sec.host)) begin
+        if ((pair_ok && !sec.host && !row6_q.sec.declare && sec.moved == sec.offset) ||
+            (sec.wait_count == '1 && sec.host)) begin
           sec.waiting = 1'b0;
         end else if (sec.wait_count == '1 && room6 && !sec_declare6 && !sec_slip6) begin
           // The bank never moved by the declared amount

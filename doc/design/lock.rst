@@ -85,25 +85,32 @@ Epoch pipeline
    * - 0
      - issue on grid 0, previous prompt read, epoch count bits 15 to 12
    * - 1
-     - prompt write, second half ``p - h`` and ``2h - p``, count bits 11 to 8
+     - prompt write, second halves ``p - h`` and ``2h - p`` of both
+       components, count bits 11 to 8
    * - 2
-     - six products (consecutive, half, noise), count bits 7 to 4
+     - eleven products (consecutive, in-phase, and the half and noise
+       products of both components), count bits 7 to 4
    * - 3
      - sums of products, rounding to 1/1,024 and saturation, count bits 3 to 0
    * - 4
-     - row read
+     - row read, means of the two components' terms, soft product of the
+       search
    * - 5
-     - row, leak shifts, wrap and continuity checks
+     - row, block end, wrap and continuity checks, the chip change that
+       each offset of the secondary code expects
    * - 6
-     - leaky sums, histogram count, secondary search step and decisions
+     - window sums and blocks, noise snapshot, histogram count, secondary
+       scores, slips, declarations and clears
    * - 7
-     - row write, secondary event, C/N0 logarithm starts
+     - row write, secondary and clear events, C/N0 logarithm starts
    * - 8, 9
-     - largest and second-largest bin over 20 bins (``lgn_lock_peak``)
+     - largest and second-largest bin or score over 25 entries
+       (``lgn_lock_peak``), noise power to floating point
    * - 10
-     - bit-sync decision and event
+     - bit-sync decision, bit-sync watch and their events, secondary
+       decisions into the channel's request flops
    * - 13
-     - C/N0 and flags to the wrapper
+     - C/N0, noise power and flags to the wrapper
 
 The epoch count modulo ``Pb`` is a restoring remainder of the 16-bit epoch
 field, four bits per stage. Each channel keeps ``(wraps x 65536) mod Pb``
@@ -119,9 +126,11 @@ offsets with rounding and clamping. The mantissa table and the tables of
 constant functions with integer arithmetic only (repeated squaring for the
 logarithm), so the RTL carries no generated file.
 
-The histogram and the secondary search share 160 bits of the row, because
-a component uses one or the other. The row is 291 bits wide, so the row RAM
-is two ``fakeram7_64x256`` columns. The previous prompt (48 bits) is in a
+The histogram (20 bins of 8 bits) and the 25 secondary scores of 12 bits
+share 300 bits of the row, because a component uses one or the other. With
+the block sums of the C/N0 window the row is 977 bits wide, so the row RAM
+is four ``fakeram7_64x256`` columns. Both RAMs have ``2^AddrW`` rows, so
+that the compact build's five-bit channel numbers never read past them. The previous prompt (48 bits) is in a
 separate 64-entry flop RAM, read and written in the first two stages, so the
 consecutive product is ready before the row is read.
 
@@ -188,6 +197,140 @@ status word as flops, with C/N0 forced to 0 while it is not valid.
 cycle in which an enabled event was recorded (two events of one cycle give
 one pulse, and the sticky bits keep both).
 
+The meter
+---------
+
+We chose the meter by measurement. ``dv/lock/meter_study.py`` draws the
+candidates on the testbench's correlation-domain model at 25 dB-Hz and
+gives the share of 1-second estimates within 1 dB of truth, from 4,000
+draws each (E1 on 4 ms epochs, GPS C/A and L5 on 1 ms):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Candidate
+     - GPS C/A
+     - E1
+     - L5
+   * - Half product of the tracked component (the earlier meter)
+     - 79.7%
+     - 88.2%
+     - 78.7%
+   * - Consecutive products of the tracked component
+     - 95.7%
+     - \-
+     - \-
+   * - Half products of both components
+     - \-
+     - 97.3%
+     - 92.0%
+   * - Both, with 8 more noise-only taps
+     - \-
+     - 99.4%
+     - 95.1%
+   * - Both, in-phase term while phase lock holds
+     - \-
+     - 98.2%
+     - 95.7%
+   * - Both, consecutive products after sync
+     - \-
+     - 98.9%
+     - 96.7%
+
+Two things decide the spread at 25 dB-Hz. The first is the noise term. The
+half product is ``|p|^2 - |h - g|^2``, so the noise sum enters the ratio
+twice and carries half of its variance when it rests on one noise sample
+per epoch. Taking the noise of both components halves that part, and more
+noise samples would shrink it further. The second is the sign change from
+epoch to epoch, which forces the half product while a data symbol or an
+unknown secondary chip can flip the prompt, and whose variance ``2R + 1``
+(``R`` the epoch's signal-to-noise ratio) is twice that of the consecutive
+product's noise-times-noise part. Hence the order of preference of the
+signal term: consecutive products once the signs are known (bit sync,
+secondary sync, or a pilot without a secondary code), the in-phase prompt
+while phase lock holds, and the half product otherwise. Every channel with
+two components averages its terms with the other component's half product.
+
+We took the noise from the halves of the prompts, which the dump already
+carries, and not from other taps or the input. The very-early and
+very-late taps hold signal at the spacings that E1 uses (the side peaks of
+BOC(1,1) lie at half a chip), and their noise is correlated with the
+prompt's through the code's autocorrelation after the front-end filter.
+The conditioned input power needs the gain from the input to the dump,
+which depends on the carrier table, the quantization and the band, and it
+contains interference that the correlator rejects. The prompt halves see
+exactly the blanking, the notch filters and the quantization that the
+signal sees: blanking removes a share ``b`` of the samples from both, so
+the estimate reads the C/N0 after blanking, ``10 log10(1 - b)`` below the
+input's, which is the loss the loops see. A notch removes a narrow band of
+noise together with the little signal in it, and leaves the estimate the
+C/N0 after the filter. A tone that a notch does not remove raises the noise
+of both halves alike, so it lowers the estimate as it lowers the loops'
+margin. The cost is that the noise has as few samples per epoch as the
+signal, which is why the meter falls short of the target at 25 dB-Hz in a
+share of single-component GPS C/A and L5 channels before sync (see the
+spread below).
+
+The sums are windows of whole blocks rather than leaky sums. A leaky sum
+with a time constant of one second follows a step of C/N0 with that time
+constant, so a loss of signal at 40 dB-Hz took 4.7 s to read below
+20 dB-Hz. A window of 768 to 1,024 ms forgets a step completely after
+1,024 ms and has the spread of a 1-second estimate at every time. The row
+keeps the four block sums of each of ``S`` and ``N`` beside the totals, and
+the block that leaves is subtracted in the same add as the new term, so
+each total is still one three-input add in stage 6. The block end is known
+in stage 5 from the block count, and the row then reads the leaving block.
+
+The noise power for the phase-lock detector is ``N`` scaled by its weight.
+The weight is a power of two only at some counts in the first block and at
+the block ends, where a whole block of ``B`` epochs is known, so the unit
+keeps a snapshot of ``N`` at those epochs and gives the snapshot until the
+next one.
+
+Secondary search
+----------------
+
+The earlier search decided on the hard signs of one offset at a time and
+ran only from 28 dB-Hz. The new one scores every offset at once from soft
+products, so it declares at 25 dB-Hz between 0.4 and 0.8 s after the start
+in ``lock_sec_sync_weak`` (``make test-sim``), from every offset of the
+L5 pilot code and from five offsets each of the E1-C and L5 data codes.
+The study gives the time the scores need once they count, which is after
+the first 256 ms (below): at 25 dB-Hz a median of 244 ms on the L5 pilot,
+356 ms on E1-C and 234 ms on L5 data, with no wrong declaration in 100
+searches each. The unit does not know the codes, so it learns
+them from the dumps' ``sec_chip`` by bank index during the first code
+period, and the scores start once every index has been seen. Stage 5 turns
+the learned chips into the chip change that each offset expects for the
+current index (a rotation by the index modulo ``L``), and stage 6 adds or
+subtracts the soft product into all 25 scores at once, which is 25 adds of
+12 bits side by side. The soft product is scaled by the channel's noise
+power, so one margin fits every signal level. The scores count only once
+C/N0 is valid (256 ms by default), when that noise power has settled.
+Counting from the first epochs also declared sync during pull-in, and the
+L5 pilot of ``tracking_mode_sequence`` then cycled between Adaptive and
+Fallback, which it does not with the later start. The same peak finder as the
+histogram's compares the scores in stages 8 and 9.
+
+A decision in stage 10 comes after the row write, so it is kept in a flop
+of the channel (offset and kind) and taken by the channel's next epoch.
+The slips go out one per epoch, so the queue rule above holds, and the
+unit follows the bank's index jumps until they add up to the declared
+offset before it trusts the sync. The sync watch uses the same scores, and
+the bit-sync watch keeps the histogram running after the declaration.
+
+Timing
+------
+
+The new arithmetic keeps to one multiply or one wide add per stage. The
+products of the other component sit beside the tracked component's in
+stage 3, the means of the two components' terms are one add in stage 4, and
+the soft product's shift and clamp are in stage 4 as well. Stage 6 keeps
+its one 48-bit add per sum, and the 25 score adds of 12 bits run beside
+it. The leading-one search and shift of the noise power take stages 8 and
+9, outside the row's loop. The unit has not been synthesized with these
+changes.
+
 Verification
 ------------
 
@@ -220,13 +363,27 @@ section, not from the RTL.
    * - ``lock_bit_halving``
      - The halving of the bins at 255, seen through a margin lowered later
    * - ``lock_sec_sync``
-     - The search from every offset of the L5 pilot code within its bound,
-       and on the L5 data code with the bit sync that follows
+     - The search at 35 and 40 dB-Hz from every offset of the L5 pilot code,
+       from five offsets of the E1-C code, and on the L5 data code with the
+       bit sync that follows
    * - ``lock_sec_sync_stall``
      - The same search with ``sync_ready_i`` high in one cycle of 600, so
        that the queue fills and decisions wait
+   * - ``lock_sec_sync_weak``
+     - The search at 25 dB-Hz from every offset of the L5 pilot code and
+       five offsets each of the E1-C and L5 data codes, declared within
+       0.8 s at the right offset
    * - ``lock_sec_wait``
-     - The 64-pair wait after a slip that never lands
+     - A slip that never lands: the bank does not follow, the sync is
+       cleared and declared again
+   * - ``lock_sec_host``
+     - A host correction ends the search without events, and a channel in
+       host operation declares no offset but 0
+   * - ``lock_bit_watch``
+     - A bit phase that moves after bit sync is cleared and declared again
+   * - ``lock_cn0_follow``
+     - Steps of 10 dB down and up, and a loss of signal from 40 dB-Hz, on
+       GPS C/A and the L5 pilot, followed within 1.1 s
    * - ``lock_modes``
      - Start, pull-in, lock, loss, re-entry and Lost of an adaptive channel,
        a host channel left alone, events, gain status and ``restart``
@@ -238,16 +395,16 @@ section, not from the RTL.
    * - ``lock_latency``
      - One gain status per epoch, at most 26 cycles after the observation
 
+
 C/N0 spread
 ~~~~~~~~~~~
 
-``lock_cn0_stats`` (run by ``make test-sim``) starts 20 independent
-channels of each kind and level, with secondary sync held off so that the
-pilots and the L5 data component use the half products for the whole
+``lock_cn0_stats`` (``make test-sim``) starts 20 independent channels of
+each kind and level, with secondary sync held off, so that the pilots and
+the L5 data component use half products (and ``BOTH``) for the whole
 second, and compares each estimate after 1 s with the model's truth. Each
 cell gives the RMS error in dB and how many of the 20 estimates were within
-1 dB. The GPS C/A channels use the consecutive products with the bit-edge
-bias term.
+1 dB. GPS C/A uses the consecutive products with the bit-edge bias term.
 
 .. list-table::
    :header-rows: 1
@@ -259,103 +416,40 @@ bias term.
      - 40 dB-Hz
      - 45 dB-Hz
    * - GPS C/A
-     - 0.37, 20
-     - 0.26, 20
-     - 0.20, 20
-     - 0.20, 20
-     - 0.12, 20
+     - 0.43, 20
+     - 0.34, 20
+     - 0.21, 20
+     - 0.15, 20
+     - 0.15, 20
    * - E1-B
-     - 0.63, 18
-     - 0.42, 20
-     - 0.29, 20
-     - 0.32, 20
-     - 0.32, 20
-   * - E1-C, no secondary sync
-     - 0.59, 18
-     - 0.45, 19
-     - 0.25, 20
-     - 0.32, 20
-     - 0.27, 20
-   * - L5 pilot, no secondary sync
-     - 0.84, 15
-     - 0.44, 19
-     - 0.19, 20
-     - 0.11, 20
-     - 0.14, 20
-   * - L5 data, no secondary sync
-     - 0.68, 16
      - 0.36, 20
-     - 0.26, 20
+     - 0.32, 20
+     - 0.18, 20
      - 0.19, 20
-     - 0.13, 20
+     - 0.29, 20
+   * - E1-C, no secondary sync
+     - 0.46, 18
+     - 0.29, 20
+     - 0.20, 20
+     - 0.17, 20
+     - 0.18, 20
+   * - L5 pilot, no secondary sync
+     - 0.46, 20
+     - 0.27, 20
+     - 0.14, 20
+     - 0.11, 20
+     - 0.12, 20
+   * - L5 data, no secondary sync
+     - 0.73, 17
+     - 0.27, 20
+     - 0.18, 20
+     - 0.15, 20
+     - 0.11, 20
 
-The mean error is within 0.25 dB in every cell. The target of 1 dB after
-1 s is met on average, but it is missed by single estimates at 25 dB-Hz on
-E1-B, E1-C, the L5 pilot and L5 data (in 2 to 5 of 20 channels) and at
-30 dB-Hz on E1-C and the L5 pilot (one channel each, 1.06 dB off). GPS C/A
-meets it in this run but not in every run (see below). Before the sums were
-made to grow over their first ``2^a`` epochs, the same seeds gave 0.70,
-0.70, 0.96 and 0.77 dB at 25 dB-Hz on E1-B, E1-C, the L5 pilot and L5 data,
-and 0.37 dB on GPS C/A. At 30 dB-Hz the worst L5 pilot estimate went from
-1.00 to 1.06 dB, and E1-C missed in one channel before and after.
-
-The Verilator run of the same tests (``make test-verilator``) draws other
-noise. There ``lock_cn0_stats`` stops at its first failed cell, GPS C/A at
-25 dB-Hz with 0.53 dB RMS and 18 of 20 within 1 dB. ``lock_cn0`` and
-``lock_cn0_presync`` check one estimate per cell. They pass in
-``make test-sim``, and in the Verilator run the L5 data estimate at
-25 dB-Hz is off by -2.25 dB and -1.06 dB. Before the change to the sums it
-was off by -2.06 dB in ``lock_cn0``, and ``lock_cn0_presync`` passed.
-
-Where the spread comes from
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``dv/lock/cn0_spread.py`` gives the spread to first order. With ``R`` the
-signal-to-noise ratio of one epoch (0.32 at 25 dB-Hz on 1 ms, 1.26 on 4 ms)
-and ``M`` the effective number of epochs in the sums, the relative variance
-of ``S / N`` is ``((2R + 1) + (1 + R)^2) / (R^2 M)`` for the half product
-and ``((2R + 0.5) + R^2) / (R^2 M)`` for the consecutive product. The first
-part comes from the signal sum (signal times noise, then noise times noise),
-the second from the noise sum. The half product is ``|p|^2 - |h - g|^2``, so
-the noise sum enters twice and carries half of the variance at 25 dB-Hz.
-Adjacent consecutive products share one prompt, which doubles their signal
-times noise part.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Kind at 25 dB-Hz
-     - Leaky from zero (``M``)
-     - Growing, then leaky (``M``)
-     - Bound
-   * - GPS C/A, consecutive product
-     - 0.50 dB (927)
-     - 0.48 dB (1,000)
-     - not worked out
-   * - E1-B or E1-C, half product
-     - 0.66 dB (232)
-     - 0.64 dB (250)
-     - 0.56 dB
-   * - L5 pilot or data, half product
-     - 0.83 dB (927)
-     - 0.80 dB (1,000)
-     - 0.77 dB
-
-A leaky sum that starts at zero weights the early epochs less and so holds
-about 930 epochs of 1,000 at 1 s. The sums therefore grow without a leak for
-their first ``2^a`` epochs, which gains the last 7 % of variance that the
-second can give. The log table adds at most about 0.08 dB and 0.03 dB RMS,
-and the known mean of the noise-times-noise products is already zero, so
-neither is worth changing.
-
-The bound is the Cramer-Rao bound for any unbiased estimator that sees only
-``|p|^2`` and ``|h - g|^2`` of each epoch, which is all that an estimator
-without bit sync, secondary sync or a carrier phase held across epochs can
-use on a component whose sign may change every epoch. Even at the bound an
-estimate at 25 dB-Hz is more than 1 dB off in about 1 in 14 channels on E1
-and 1 in 5 on L5, so no such estimator meets the target there for every
-channel. Ours is within 0.03 dB of the bound on L5 and 0.08 dB on E1.
-Closing that gap needs the spread of ``|p|^2`` as well as its mean, that is
-sums of ``|p|^4`` and a square root. A gain beyond the bound needs a carrier
-phase that stays put over many epochs, which a channel under the FLL does
-not give, so we did not build either.
+The mean error is within 0.26 dB in every cell, and every cell from
+30 dB-Hz up is within 1 dB in all 20 channels. At 25 dB-Hz the study above
+expects 92% of two-component L5 estimates and 96% of GPS C/A estimates
+within 1 dB before sync, so single channels miss there, as 2 of 20 on
+E1-C and 3 of 20 on L5 data do in this run. In operation the pilots reach
+secondary sync well inside the first second and then use consecutive
+products.

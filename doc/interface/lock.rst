@@ -253,7 +253,7 @@ that the bank must move its index by ``o``.
 
 Each pair of epochs ``j = k - 1`` and ``k`` counts when ``j`` was seen, the
 dump's ``sec_index`` is the previous index plus one modulo ``L``, the chips
-of every index have been seen once, and C/N0 is not both valid and below
+of every index have been seen once, and C/N0 is valid and at least
 ``SEC_CN0``. Its soft product ``d = Re(p_k conj(p_j)) / 1024``, rounded as
 the C/N0 terms, is scaled to about a quarter of the noise power, ``q =
 floor(d / 2^(expo + 3))`` with ``expo`` of the channel's noise power, and
@@ -538,8 +538,8 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
      - ``SEC_CN0``
      - RW
      - 0
-     - [9:0] ``SEC_CN0``, below which a valid C/N0 stops the secondary
-       scores
+     - [9:0] ``SEC_CN0``, the least C/N0 at which the secondary scores
+       count
    * - 0x3C
      - ``START_HOLD``
      - RW

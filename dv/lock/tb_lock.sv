@@ -661,10 +661,11 @@ module tb_lock;
       $display("sec sync chan %0d true offset %0d bank offset %0d declared at %0d ms", c, model[c].true_offset,
                model[c].bank_offset % model[c].sec_len, declared[c]);
       check(declared[c] != 0, $sformatf("secondary sync of channel %0d", c));
-      // One code period to learn the chips, one or two windows of 32 pairs,
-      // and a slip per epoch of the offset, in steps of 100 ms here
+      // The scores start once C/N0 is valid (256 ms), then one or two
+      // windows of 32 pairs and a slip per epoch of the offset, in steps of
+      // 100 ms here
       if (!stalled)
-        check(declared[c] <= ((c >= 24) ? 600 : 200),
+        check(declared[c] <= ((c >= 24) ? 800 : 400),
               $sformatf("channel %0d declared after %0d ms", c, declared[c]));
       check((model[c].bank_offset % model[c].sec_len) == model[c].true_offset,
             $sformatf("bank offset of channel %0d after the search", c));
