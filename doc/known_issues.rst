@@ -42,22 +42,21 @@ Targets
    * - Target
      - State
    * - C/N0 within 1 dB from 25 to 45 dB-Hz after 1 s
-     - Missed after two attempts. On the lock unit alone
-       (``lock_cn0_stats``, ``make test``) every estimate from 35 to
-       45 dB-Hz is within 1 dB on GPS C/A, E1-B, E1-C, the L5 pilot and L5
-       data. At 30 dB-Hz one channel of 20 is 1.06 dB off on E1-C and on
-       the L5 pilot. At 25 dB-Hz the RMS errors are 0.37 dB (GPS C/A),
-       0.63 dB (E1-B), 0.59 dB (E1-C), 0.84 dB (L5 pilot) and 0.68 dB (L5
-       data), with 15 to 18 of 20 channels within 1 dB on all but GPS C/A.
-       Inside tracking (``tracking_cn0_target``) 23 of 25 figures are within
-       1 dB, and the E1 pilot before secondary sync (-1.63 dB) and the L5
-       pilot (-1.19 dB) at 25 dB-Hz miss. The half product used without
-       secondary sync is within 0.08 dB of the Cramer-Rao bound of its
-       inputs, which is itself 0.56 dB (E1) and 0.77 dB (L5) at 25 dB-Hz, so
-       no estimator of that kind meets the target there in every channel
-       while the sign can change every epoch (E1-B, and the pilots and L5
-       data before secondary sync). The derivation is in the lock unit's
-       design notes
+     - Missed at 25 dB-Hz. On the lock unit alone with secondary sync held
+       off (``lock_cn0_stats``, ``make test-sim``, 20 channels per cell)
+       every estimate from 30 to 45 dB-Hz is within 1 dB on GPS C/A, E1-B,
+       E1-C, the L5 pilot and L5 data. At 25 dB-Hz 20 of 20 are within 1 dB
+       on GPS C/A, E1-B and the L5 pilot, 18 on E1-C and 17 on L5 data, with
+       RMS errors of 0.36 to 0.73 dB. Inside tracking
+       (``tracking_cn0_target``, whose channels leave ``LOCK_CFG.BOTH``
+       clear) 23 of 25 figures are within 1 dB, and the E1 pilot before
+       secondary sync (-1.50 dB) and the L5 pilot (-1.38 dB) at 25 dB-Hz
+       miss. The meter's study in the design notes expects 92 to 97% of the
+       estimates at 25 dB-Hz within 1 dB before sync, depending on the
+       kind. A noise estimate from more samples per epoch than the halves
+       of the prompts was not built, for the reasons given there. The
+       acceptance test with 64 channels per cell and sync as it happens is
+       not part of this list yet
    * - 1-sigma phase jitter at 30 dB-Hz within 0.5 degrees of the
        floating-point model
      - Met, with a host set (6.1054 degrees against 6.1057,
@@ -92,16 +91,19 @@ Failing tests
 -------------
 
 * ``test:lock_cn0_stats`` requires every one of 20 estimates per kind and
-  level to be within 1 dB after 1 s, and fails at 25 dB-Hz and in one
-  channel of E1-C and of the L5 pilot at 30 dB-Hz, as given under Targets.
+  level to be within 1 dB after 1 s with secondary sync held off, and fails
+  at 25 dB-Hz in 2 channels of E1-C (worst 1.12 dB) and 3 of L5 data (worst
+  2.12 dB), as given under Targets.
 * ``test:lock_cn0`` and ``test:lock_cn0_presync`` check one estimate per
   signal kind and level against the same 1 dB. Both pass in the four-state
   simulator. In Verilator, whose random sequence differs, the L5 data
   estimate at 25 dB-Hz is off by -2.25 dB and -1.06 dB, within the spread
   given under Targets.
-* ``test:tracking_cn0_target`` misses 1 dB at 25 dB-Hz where the half
-  product is used (E1 pilot before secondary sync -1.63 dB, L5 pilot
-  -1.19 dB). The other 23 figures are within 0.75 dB.
+* ``test:tracking_cn0_target`` misses 1 dB at 25 dB-Hz on the E1 pilot
+  before secondary sync (-1.50 dB), where the half product of one component
+  is used, because the test does not set ``LOCK_CFG.BOTH``, and on the L5
+  pilot (-1.38 dB), whose secondary sync comes late in the second. The
+  other 23 figures are within 0.82 dB.
 * ``test:top_notch_sweep_off`` is the comparison run of ``top_notch_sweep``
   with the notch filters off. The swept tone breaks phase lock (40.5 degrees
   rms, the carrier count 1.2 cycles off), which is the outcome the run
@@ -202,12 +204,6 @@ Weaknesses
   not a check at each change of T or gain, and there is no separate
   carrier-phase check. The adaptive tests run in the four-state simulator
   only.
-* The lock unit's secondary search decides on hard sign changes and runs
-  only from ``SEC_CN0`` (28 dB-Hz). Near 30 dB-Hz on 1 ms epochs a failed
-  first window can cost a full turn of the code before it declares.
-* After a sudden loss of signal the C/N0 meter takes about 4.7 s to fall from
-  40 dB-Hz below ``LOST_CN0``, so Lost comes about 5.7 s after the loss
-  (``tracking_lost_stop`` is lost 5.69 s after its drop to 10 dB-Hz).
 * The three-state start-up PLL at 50 Hz rings for about 100 ms on the
   frequency and rate errors that the pull-in FLL hands over, because the
   loop's slow pole pair has a damping of 0.22. With the reset values (a
@@ -231,10 +227,24 @@ Weaknesses
   Fallback.
 * The C/N0 noise term assumes a small residual frequency error (0.1 dB low
   at 2.5 Hz on 4 ms epochs at 45 dB-Hz).
-* The lock unit ignores a host ``SEC_CORRECT``, so in adaptive operation a
-  host correction does not end the secondary search.
 * Bit sync on a data component with a secondary code is declared only when
   the bit period equals the code length.
+* The C/N0 meter uses both components of a channel only when the host sets
+  ``LOCK_CFG.BOTH``. The tracking testbench does not set it, so the tracking
+  tests measure the one-component meter, and its plant adds noise to the
+  taps of a component whose source is off, where the bank dumps zero.
+* A channel in host operation declares secondary sync only at offset 0,
+  because tracking drops its sync events. Its search goes on until the host
+  corrects the code.
+* The mode machine's request to clear every sync (``sync_reset``) is tied to
+  zero in ``lgn_mode.sv``, so the unit's answer to it (a ``SyncClear``, the
+  cleared histogram and search) has not been run. The secondary and bit-sync
+  watches send ``SyncClear``, which ``lgn_track_sync.sv`` does not take yet
+  (its assertion ``a_sync_kind`` fails on it), so a watch that fires in a
+  tracking or top-level run stops that run until tracking takes the event.
+* The lock unit's epoch pipeline has not been synthesized since the meter's
+  second component, the secondary scores and the window sums were added.
+  Its row RAM is now four ``fakeram7_64x256`` columns (977 bits a row).
 * Warm Kalman solves of quiet channels at high C/N0 take 36 to 48
   iterations, and some stop at the limit of 48, so the limit flag and
   ``GAIN_LIMIT`` fire in normal operation. The next solve continues from
@@ -264,8 +274,10 @@ Weaknesses
   because at the reset settings of 8 they drift further from the model.
 * The compact build's elaboration check reports reads of 24-entry
   per-channel arrays with 5-bit channel indices (SV-276 warnings) in channel
-  control, the lock and gain units and the lock units' flop-built RAM, and a
-  read of the three dump FIFOs with a 2-bit bank index in the dump arbiter.
+  control, the gain unit, the lock unit's wrapper (``lgn_lock.sv``) and its
+  interval pipeline (``lgn_mode.sv``), and a read of the three dump FIFOs
+  with a 2-bit bank index in the dump arbiter. The lock unit's epoch
+  pipeline, its registers and their RAMs read through 2^n entries.
   Channel numbers of 24 and above never reach them, because the register
   block refuses those channels, but the netlist would give any value there.
   The loop engine, the tracking registers and sync, and the record builder
