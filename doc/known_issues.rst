@@ -91,9 +91,16 @@ Targets
 Failing tests
 -------------
 
-* ``test:lock_cn0_stats`` requires every one of 20 estimates per kind and
-  level to be within 1 dB after 1 s, and fails at 25 dB-Hz and in one
-  channel of E1-C and of the L5 pilot at 30 dB-Hz, as given under Targets.
+* ``test:lock_cn0_stats`` and ``test:lock_cn0_stats_seed2`` run 64
+  channels per kind and level in operation (sync as it happens, intervals
+  and a loop's phase error) and need 95% of each cell within 1 dB after
+  1 s. On the lock unit of the main branch (``make test-sim``, seed set 11)
+  every kind misses at 25 dB-Hz (L5 data 54 of 64, RMS 0.79 dB, worst
+  3.06 dB), and L5 data misses at 35, 40 and 45 dB-Hz once secondary sync
+  is declared during the second (57 of 64 at 40 dB-Hz, mean -0.25 dB).
+* ``test:lock_cn0_step`` steps 40 dB-Hz to 30 and back after 3 s. The
+  leaky sums of the main branch take over 3 s to come within 1 dB after the
+  step down and up to 3 s after the step up, against about a second.
 * ``test:lock_cn0`` and ``test:lock_cn0_presync`` check one estimate per
   signal kind and level against the same 1 dB. Both pass in the four-state
   simulator. In Verilator, whose random sequence differs, the L5 data

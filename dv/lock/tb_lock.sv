@@ -370,101 +370,7 @@ module tb_lock;
     return real'(flags[chan].cn0) / 16.0;
   endfunction
 
-  // C/N0 after one second on every signal kind and level
-  task automatic test_cn0(bit presync);
-    int chan;
-    real levels[5] = '{25.0, 30.0, 35.0, 40.0, 45.0};
-    kind_e kinds[5] = '{KindGps, KindE1Data, KindE1Pilot, KindL5Pilot, KindL5Data};
-    if (presync) reg_write(32'h06020, 32'h001E_03FF);
-    chan = 0;
-    for (int k = 0; k < 5; k++) begin
-      for (int l = 0; l < 5; l++) begin
-        setup(chan, kinds[k], levels[l], 1);
-        model[chan].true_offset = $urandom_range(0, 9);
-        model[chan].bank_offset = model[chan].true_offset;
-        start(chan, 1, 1'b0);
-        chan++;
-      end
-    end
-    run_ms(1000, 1'b0);
-    repeat (40) @(posedge clk);
-    begin
-      int declares[N];
-      foreach (declares[c]) declares[c] = 0;
-      foreach (sync_seen[i]) if (sync_seen[i].kind == SyncSecDeclare) declares[sync_seen[i].chan]++;
-      for (int c = 0; c < chan; c++)
-        check(declares[c] == int'(flags[c].sec_sync), $sformatf("one declaration event per synchronized channel (%0d)", c));
-    end
-    for (int c = 0; c < chan; c++) begin
-      real err;
-      err = cn0_of(c) - model[c].cn0;
-      $display("cn0 chan %0d kind %0d truth %.1f estimate %.2f error %.2f sec_sync %0d", c, model[c].kind,
-               model[c].cn0, cn0_of(c), err, flags[c].sec_sync);
-      check(err <= 1.0 && err >= -1.0, $sformatf("C/N0 of channel %0d (kind %0d, %.0f dB-Hz) off by %.2f dB", c,
-                                               model[c].kind, model[c].cn0, err));
-      // The search runs from 28 dB-Hz (SEC_CN0)
-      if (model[c].sec_len >= 2 && (presync || model[c].cn0 >= 35.0))
-        check(flags[c].sec_sync == !presync, $sformatf("secondary sync state of channel %0d", c));
-      if (model[c].sec_len >= 2 && model[c].cn0 < 26.0)
-        check(!flags[c].sec_sync, $sformatf("no secondary search at 25 dB-Hz, channel %0d", c));
-    end
-  endtask
-
-  // Spread of the C/N0 estimate after 1 s: 20 independent channels for each
-  // kind and level, secondary sync held off, so that the pilots and the L5
-  // data component use the half products throughout
-  task automatic test_cn0_stats();
-    real levels[5] = '{25.0, 30.0, 35.0, 40.0, 45.0};
-    kind_e kinds[5] = '{KindGps, KindE1Data, KindE1Pilot, KindL5Pilot, KindL5Data};
-    real sum[5][5], sum2[5][5], worst[5][5];
-    int hits[5][5];
-    int rounds = 10;
-    reg_write(32'h06020, 32'h001E_03FF);
-    foreach (sum[k, l]) begin
-      sum[k][l] = 0.0;
-      sum2[k][l] = 0.0;
-      worst[k][l] = 0.0;
-      hits[k][l] = 0;
-    end
-    for (int r = 0; r < rounds; r++) begin
-      int chan;
-      chan = 0;
-      for (int k = 0; k < 5; k++) begin
-        for (int l = 0; l < 5; l++) begin
-          for (int copy = 0; copy < 2; copy++) begin
-            setup(chan, kinds[k], levels[l], r + 1);
-            start(chan, r + 1, 1'b0);
-            chan++;
-          end
-        end
-      end
-      run_ms(1000, 1'b0);
-      repeat (40) @(posedge clk);
-      for (int c = 0; c < chan; c++) begin
-        int k, l;
-        real err;
-        k = c / 10;
-        l = (c / 2) % 5;
-        err = cn0_of(c) - model[c].cn0;
-        sum[k][l] += err;
-        sum2[k][l] += err * err;
-        if (err > worst[k][l] || -err > worst[k][l]) worst[k][l] = (err > 0.0) ? err : -err;
-        if (err <= 1.0 && err >= -1.0) hits[k][l]++;
-      end
-    end
-    for (int k = 0; k < 5; k++) begin
-      for (int l = 0; l < 5; l++) begin
-        real n, mean, rms;
-        n = real'(2 * rounds);
-        mean = sum[k][l] / n;
-        rms = $sqrt(sum2[k][l] / n);
-        $display("cn0 stats kind %0d at %.0f dB-Hz: mean %.2f dB, rms %.2f dB, worst %.2f dB, %0d of %0d within 1 dB",
-                 kinds[k], levels[l], mean, rms, worst[k][l], hits[k][l], 2 * rounds);
-        check(hits[k][l] == 2 * rounds, $sformatf("every estimate within 1 dB, kind %0d at %.0f dB-Hz", kinds[k],
-                                                    levels[l]));
-      end
-    end
-  endtask
+  `include "tb_lock_cn0_tests.svh"
 
   // Bit sync at 25 dB-Hz at eight phases, with a lost stretch of dumps on half the channels
   task automatic test_bit_sync();
@@ -989,9 +895,6 @@ module tb_lock;
     join_none
 
     case (test)
-      "cn0": test_cn0(1'b0);
-      "cn0_presync": test_cn0(1'b1);
-      "cn0_stats": test_cn0_stats();
       "bit_sync": test_bit_sync();
       "sec_sync": test_sec_sync(1'b0);
       "sec_sync_stall": begin
@@ -1007,7 +910,11 @@ module tb_lock;
       "mode_timeout": test_mode_timeout();
       "regs": test_regs();
       "reset": test_reset();
-      default: check(1'b0, {"unknown test ", test});
+      default: begin
+        bit known;
+        run_cn0_test(test, known);
+        if (!known) check(1'b0, {"unknown test ", test});
+      end
     endcase
 
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);

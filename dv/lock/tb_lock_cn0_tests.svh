@@ -1,0 +1,207 @@
+// C/N0 acceptance tests of tb_lock, included in the module
+
+  localparam int Cn0Kinds = 5;
+  localparam int Cn0Levels = 5;
+  localparam real Cn0Tolerance = 1.0;
+
+  // A step of C/N0 must be followed within about a second
+  localparam int Cn0StepBoundMs = 1000;
+
+  real cn0_levels[Cn0Levels] = '{25.0, 30.0, 35.0, 40.0, 45.0};
+  kind_e cn0_kinds[Cn0Kinds] = '{KindGps, KindE1Data, KindE1Pilot, KindL5Pilot, KindL5Data};
+
+  // Residual phase error of each channel's loop and the estimate after every millisecond
+  real jitter_phase[N];
+  real jitter_sigma[N];
+  real cn0_trace[N][$];
+
+  function automatic string kind_name(kind_e kind);
+    case (kind)
+      KindGps: return "GPS C/A";
+      KindE1Data: return "E1-B";
+      KindE1Pilot: return "E1-C";
+      KindL5Pilot: return "L5 pilot";
+      default: return "L5 data";
+    endcase
+  endfunction
+
+  // Thermal jitter of a 5 Hz PLL on the channel's epochs, from the rule-of-thumb formula
+  function automatic real loop_jitter(int chan);
+    real cn0, t;
+    cn0 = 10.0 ** (model[chan].cn0 / 10.0);
+    t = 1.0e-3 * (2.0 ** model[chan].e);
+    return $sqrt(5.0 / cn0 * (1.0 + 1.0 / (2.0 * t * cn0)));
+  endfunction
+
+  // Starts a channel as it meets its signal in operation: unknown bit phase, the bank's
+  // secondary index at 0 while the true offset is random, phase error of a tracking loop
+  task automatic operation_start(int chan, kind_e kind, real cn0, int gen);
+    setup(chan, kind, cn0, gen);
+    if (model[chan].sec_len >= 2) model[chan].true_offset = $urandom_range(0, model[chan].sec_len - 1);
+    jitter_sigma[chan] = loop_jitter(chan);
+    jitter_phase[chan] = jitter_sigma[chan] * gauss();
+    cn0_trace[chan].delete();
+    start(chan, gen, 1'b0);
+  endtask
+
+  // Runs every active channel with its epochs and intervals, the phase error a first-order
+  // process with the correlation time of the loop, and the estimate recorded every millisecond
+  task automatic run_operation_ms(int ms);
+    for (int t = 0; t < ms; t++) begin
+      now_ms++;
+      for (int c = 0; c < N; c++) begin
+        if (model[c].active && ((now_ms % (1 << model[c].e)) == 0)) begin
+          epoch_obs_t e;
+          real ph, a, t_epoch;
+          t_epoch = 1.0e-3 * (2.0 ** model[c].e);
+          a = $exp(-4.0 * 5.0 * t_epoch);
+          jitter_sigma[c] = loop_jitter(c);
+          jitter_phase[c] = a * jitter_phase[c] + $sqrt(1.0 - a * a) * jitter_sigma[c] * gauss();
+          model[c].phase = jitter_phase[c];
+          e = make_epoch(c, ph);
+          send(e, 1'b1, make_interval(e, ph, 0.0));
+        end
+      end
+      for (int c = 0; c < N; c++) if (model[c].active) cn0_trace[c].push_back(cn0_of(c));
+    end
+  endtask
+
+  task automatic stop_all();
+    for (int c = 0; c < N; c++) begin
+      if (model[c].active) command(CmdStop, c, model[c].gen);
+      model[c].active = 1'b0;
+    end
+    repeat (40) @(posedge clk);
+  endtask
+
+  // C/N0 after one second on every signal kind and level, one channel each
+  task automatic test_cn0(bit presync);
+    int chan;
+    if (presync) reg_write(32'h06020, 32'h001E_03FF);
+    chan = 0;
+    for (int k = 0; k < Cn0Kinds; k++) begin
+      for (int l = 0; l < Cn0Levels; l++) begin
+        setup(chan, cn0_kinds[k], cn0_levels[l], 1);
+        model[chan].true_offset = $urandom_range(0, 9);
+        model[chan].bank_offset = model[chan].true_offset;
+        start(chan, 1, 1'b0);
+        chan++;
+      end
+    end
+    run_ms(1000, 1'b0);
+    repeat (40) @(posedge clk);
+    begin
+      int declares[N];
+      foreach (declares[c]) declares[c] = 0;
+      foreach (sync_seen[i]) if (sync_seen[i].kind == SyncSecDeclare) declares[sync_seen[i].chan]++;
+      for (int c = 0; c < chan; c++)
+        check(declares[c] == int'(flags[c].sec_sync), $sformatf("one declaration event per synchronized channel (%0d)", c));
+    end
+    for (int c = 0; c < chan; c++) begin
+      real err;
+      err = cn0_of(c) - model[c].cn0;
+      $display("cn0 chan %0d %s truth %.1f estimate %.2f error %.2f sec_sync %0d", c, kind_name(model[c].kind),
+               model[c].cn0, cn0_of(c), err, flags[c].sec_sync);
+      check(err <= Cn0Tolerance && err >= -Cn0Tolerance,
+            $sformatf("C/N0 of channel %0d (%s, %.0f dB-Hz) off by %.2f dB", c, kind_name(model[c].kind), model[c].cn0, err));
+      if (model[c].sec_len >= 2 && (presync || model[c].cn0 >= 35.0))
+        check(flags[c].sec_sync == !presync, $sformatf("secondary sync state of channel %0d", c));
+    end
+  endtask
+
+  // Spread of the estimate after 1 s over independent channels of every kind and level, in
+  // operation with the registers at reset. Each cell fills the channels of one round.
+  task automatic test_cn0_stats();
+    int per_cell = N;
+    int need;
+    int failed_cells = 0;
+    void'($value$plusargs("CHANNELS=%d", per_cell));
+    if (per_cell > N) per_cell = N;
+    need = (95 * per_cell + 99) / 100;
+    for (int k = 0; k < Cn0Kinds; k++) begin
+      for (int l = 0; l < Cn0Levels; l++) begin
+        real sum = 0.0, sum2 = 0.0, worst = 0.0;
+        int hits = 0, synced = 0;
+        int gen = 1 + (k * Cn0Levels + l) % 3;
+        for (int c = 0; c < per_cell; c++) operation_start(c, cn0_kinds[k], cn0_levels[l], gen);
+        run_operation_ms(1000);
+        repeat (40) @(posedge clk);
+        for (int c = 0; c < per_cell; c++) begin
+          real err;
+          err = cn0_of(c) - model[c].cn0;
+          sum += err;
+          sum2 += err * err;
+          if (err > worst || -err > worst) worst = (err > 0.0) ? err : -err;
+          if (err <= Cn0Tolerance && err >= -Cn0Tolerance) hits++;
+          if (flags[c].sec_sync || flags[c].bit_sync) synced++;
+        end
+        $display("cn0 stats %-8s at %.0f dB-Hz: %0d of %0d within 1 dB (%.1f%%), mean %.3f dB, rms %.3f dB, worst %.3f dB, %0d synchronized",
+                 kind_name(cn0_kinds[k]), cn0_levels[l], hits, per_cell, 100.0 * real'(hits) / real'(per_cell),
+                 sum / real'(per_cell), $sqrt(sum2 / real'(per_cell)), worst, synced);
+        if (hits < need) failed_cells++;
+        check(hits >= need, $sformatf("at least 95%% within 1 dB, %s at %.0f dB-Hz (%0d of %0d)",
+                                      kind_name(cn0_kinds[k]), cn0_levels[l], hits, per_cell));
+        stop_all();
+      end
+    end
+    $display("cn0 stats: %0d of %0d cells below 95%% within 1 dB", failed_cells, Cn0Kinds * Cn0Levels);
+  endtask
+
+  // Time after a step until the estimate enters 1 dB of the new level and stays there
+  function automatic int settle_ms(int chan, int from, int to, real truth);
+    int last_out = from - 1;
+    for (int t = from; t < to && t < cn0_trace[chan].size(); t++) begin
+      real err = cn0_trace[chan][t] - truth;
+      if (err > Cn0Tolerance || err < -Cn0Tolerance) last_out = t;
+    end
+    return last_out + 1 - from;
+  endfunction
+
+  // A step of 10 dB down and back up, after the first second, on eight channels of each kind
+  task automatic test_cn0_step();
+    localparam int PerKind = 8;
+    localparam int HoldMs = 3000;
+    localparam real High = 40.0;
+    localparam real Low = 30.0;
+    int worst_down = 0, worst_up = 0;
+    for (int k = 0; k < Cn0Kinds; k++)
+      for (int i = 0; i < PerKind; i++) operation_start(k * PerKind + i, cn0_kinds[k], High, 1);
+    run_operation_ms(HoldMs);
+    for (int c = 0; c < Cn0Kinds * PerKind; c++) model[c].cn0 = Low;
+    run_operation_ms(HoldMs);
+    for (int c = 0; c < Cn0Kinds * PerKind; c++) model[c].cn0 = High;
+    run_operation_ms(HoldMs);
+    for (int k = 0; k < Cn0Kinds; k++) begin
+      int down = 0, up = 0;
+      for (int i = 0; i < PerKind; i++) begin
+        int c = k * PerKind + i;
+        int d = settle_ms(c, HoldMs, 2 * HoldMs, Low);
+        int u = settle_ms(c, 2 * HoldMs, 3 * HoldMs, High);
+        if (d > down) down = d;
+        if (u > up) up = u;
+      end
+      $display("cn0 step %-8s: %.0f to %.0f dB-Hz within 1 dB after %0d ms, back to %.0f dB-Hz after %0d ms (slowest of %0d channels)",
+               kind_name(cn0_kinds[k]), High, Low, down, High, up, PerKind);
+      check(down <= Cn0StepBoundMs, $sformatf("%s follows the step down within %0d ms (%0d ms)", kind_name(cn0_kinds[k]),
+                                              Cn0StepBoundMs, down));
+      check(up <= Cn0StepBoundMs, $sformatf("%s follows the step up within %0d ms (%0d ms)", kind_name(cn0_kinds[k]),
+                                            Cn0StepBoundMs, up));
+      if (down > worst_down) worst_down = down;
+      if (up > worst_up) worst_up = up;
+    end
+    $display("cn0 step: slowest response %0d ms down and %0d ms up, bound %0d ms", worst_down, worst_up, Cn0StepBoundMs);
+  endtask
+
+  // Dispatch of the tests above, with the seed set of the row
+  task automatic run_cn0_test(string test, output bit known);
+    int seed;
+    if ($value$plusargs("SEED=%d", seed)) process::self().srandom(seed);
+    known = 1'b1;
+    case (test)
+      "cn0": test_cn0(1'b0);
+      "cn0_presync": test_cn0(1'b1);
+      "cn0_stats": test_cn0_stats();
+      "cn0_step": test_cn0_step();
+      default: known = 1'b0;
+    endcase
+  endtask
