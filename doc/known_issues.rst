@@ -109,6 +109,16 @@ Failing tests
 * ``test:tracking_cn0_target`` misses 1 dB at 25 dB-Hz where the half
   product is used (E1 pilot before secondary sync -1.63 dB, L5 pilot
   -1.19 dB). The other 23 figures are within 0.75 dB.
+* The adaptive tests of the review rows fail on the RTL of the main branch,
+  which has no re-entry state, no watch on a declared sync and no secondary
+  search below ``SEC_CN0``. The runs and what each saw are in the test plan
+  (``verification_tracking.rst``):
+  ``test:tracking_sec_sync`` (every offset of the three codes at 25 dB-Hz),
+  ``test:tracking_sec_sync_host``, ``test:tracking_weak_start``,
+  ``test:tracking_weak_slip``, ``test:tracking_reentry_hold``,
+  ``test:tracking_ramp_515_pilot``, ``test:tracking_sec_wrong_offset``,
+  ``test:tracking_bit_wrong_phase`` and ``test:tracking_cn0_dip``, which now
+  also asks for the re-entry state.
 * ``test:top_notch_sweep_off`` is the comparison run of ``top_notch_sweep``
   with the notch filters off. The swept tone breaks phase lock (40.5 degrees
   rms, the carrier count 1.2 cycles off), which is the outcome the run

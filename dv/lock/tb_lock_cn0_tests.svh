@@ -135,7 +135,7 @@
           if (err <= Cn0Tolerance && err >= -Cn0Tolerance) hits++;
           if (flags[c].sec_sync || flags[c].bit_sync) synced++;
         end
-        $display("cn0 stats %-8s at %.0f dB-Hz: %0d of %0d within 1 dB (%.1f%%), mean %.3f dB, rms %.3f dB, worst %.3f dB, %0d synchronized",
+        $display("cn0 stats %s at %.0f dB-Hz: %0d of %0d within 1 dB (%.1f%%), mean %.3f dB, rms %.3f dB, worst %.3f dB, %0d synchronized",
                  kind_name(cn0_kinds[k]), cn0_levels[l], hits, per_cell, 100.0 * real'(hits) / real'(per_cell),
                  sum / real'(per_cell), $sqrt(sum2 / real'(per_cell)), worst, synced);
         if (hits < need) failed_cells++;
@@ -180,7 +180,7 @@
         if (d > down) down = d;
         if (u > up) up = u;
       end
-      $display("cn0 step %-8s: %.0f to %.0f dB-Hz within 1 dB after %0d ms, back to %.0f dB-Hz after %0d ms (slowest of %0d channels)",
+      $display("cn0 step %s: %.0f to %.0f dB-Hz within 1 dB after %0d ms, back to %.0f dB-Hz after %0d ms (slowest of %0d channels)",
                kind_name(cn0_kinds[k]), High, Low, down, High, up, PerKind);
       check(down <= Cn0StepBoundMs, $sformatf("%s follows the step down within %0d ms (%0d ms)", kind_name(cn0_kinds[k]),
                                               Cn0StepBoundMs, down));

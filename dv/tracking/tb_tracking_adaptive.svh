@@ -7,11 +7,9 @@
   localparam logic [RegAddrW-1:0] Cn0CfgAddr = RegionLock + 20'h04;
   localparam logic [RegAddrW-1:0] BitSyncAddr = RegionLock + 20'h1C;
   localparam logic [RegAddrW-1:0] SecSyncAddr = RegionLock + 20'h20;
-  localparam logic [RegAddrW-1:0] ModeCn0Addr = RegionLock + 20'h24;
   localparam logic [RegAddrW-1:0] LostCn0Addr = RegionLock + 20'h28;
   localparam logic [RegAddrW-1:0] LockTimeoutAddr = RegionLock + 20'h30;
   localparam logic [RegAddrW-1:0] LostTimeAddr = RegionLock + 20'h34;
-  localparam logic [RegAddrW-1:0] StartHoldAddr = RegionLock + 20'h3C;
   localparam logic [RegAddrW-1:0] LockCfgOffset = 20'h00;
   localparam logic [RegAddrW-1:0] LockStateOffset = 20'h04;
   localparam logic [RegAddrW-1:0] LockEventsOffset = 20'h0C;
@@ -57,6 +55,9 @@
   int mode_sequence[NumChannels][$];
   int mode_epoch[NumChannels][$];
   int sync_count[NumChannels];
+  int sec_declare_epoch[NumChannels];
+  int sync_clears[NumChannels];
+  int slips_seen[NumChannels];
 
   function automatic logic [RegAddrW-1:0] lock_addr(int c, logic [RegAddrW-1:0] offset);
     return RegionLockChannel + RegAddrW'(c * 256) + offset;
@@ -153,7 +154,13 @@
       while (trk_probe_pkg::syncs.size() > 0) begin
         lgn_track_pkg::sync_event_t s;
         s = trk_probe_pkg::syncs.pop_front().event_word;
-        if (s.gen == generation[int'(s.chan)]) sync_count[int'(s.chan)]++;
+        if (s.gen == generation[int'(s.chan)]) begin
+          int c = int'(s.chan);
+          sync_count[c]++;
+          if (s.kind == lgn_track_pkg::SyncSecDeclare && sec_declare_epoch[c] < 0) sec_declare_epoch[c] = sent_epochs[c];
+          if (s.kind == lgn_track_pkg::SyncClear) sync_clears[c]++;
+          if (s.kind == lgn_track_pkg::SyncSecSlip) slips_seen[c]++;
+        end
       end
     end
   end
@@ -244,17 +251,20 @@
       have_update[c] = 0;
       last_end_epoch[c] = -1;
       sync_count[c] = 0;
+      sec_declare_epoch[c] = -1;
+      sync_clears[c] = 0;
+      slips_seen[c] = 0;
     end
     for (int r = 0; r < gain_model_pkg::NumRows; r++)
       for (int w = 0; w < 8; w++)
         gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32 + w * 4), gain_model_pkg::table_word(r, w));
-    gain_write(gain_model_pkg::CtrlAddr, 32'h2001);
+    gain_write(gain_model_pkg::CtrlAddr, 32'h1);
   endtask
 
   // Starts a channel in adaptive operation
   task automatic adaptive_start(int c, signal_kind_e kind, real cn0, bit noise, real offset_hz,
                                 bit pilot, int bit_period, int pilot_sec_offset = 0,
-                                bit pilot_synced = 0, bit kalman = 0);
+                                bit pilot_synced = 0, bit kalman = 0, int data_sec_offset = 0);
     int epoch_ms;
     configure(c, kind);
     plant[c].set_cn0(cn0, noise);
@@ -263,8 +273,11 @@
     reg_write(chan_addr(c, TrackCfgOffset), (32'(bit_period) << 16) | (32'd1 << 12) | 32'(pilot));
     reg_write(lock_addr(c, LockCfgOffset), (kind == SignalE1) ? 32'd2 : 32'd0);
     gain_write(gain_chan_addr(c, 20'h00), {20'd0, 4'(epoch_ms), 6'd0, kalman, 1'b0});
-    start_channel(c, 4000 + 97 * c, offset_hz, 0, pilot_sec_offset);
+    start_channel(c, 4000 + 97 * c, offset_hz, data_sec_offset, pilot_sec_offset);
     gmodel.start(start_cmd[c]);
+    sec_declare_epoch[c] = -1;
+    sync_clears[c] = 0;
+    slips_seen[c] = 0;
     gain_pending[c] = gmodel.predict(c);
     gain_hold[c] = gain_pending[c].send;
     gain_hold_since[c] = cycle;
@@ -312,6 +325,7 @@
       3: return "adaptive";
       4: return "fallback";
       5: return "lost";
+      6: return "re-entry";
       default: return "?";
     endcase
   endfunction

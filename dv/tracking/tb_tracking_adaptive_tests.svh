@@ -108,29 +108,8 @@
     adaptive_report();
   endtask
 
-  // Secondary sync of the 20-chip L5 pilot code from every initial offset
-  task automatic test_sec_sync();
-    int bound;
-    adaptive_init();
-    for (int c = 0; c < 20; c++) adaptive_start(c, SignalL5, 45.0, 1, 0.0, 1, 1, c);
-    // The search visits every offset within sec_len (W + 66) epochs, with W = 100 by default
-    bound = 20 * (100 + 66);
-    run_all(20, bound + 40);
-    for (int c = 0; c < 20; c++) begin
-      real cn0;
-      bit valid;
-      logic [31:0] word;
-      int aligned = (plant[c].pilot_sec_index == (plant[c].next_epoch + plant[c].pilot_sec_true_offset) % 20);
-      read_lock_state(c, cn0, valid, word);
-      $display("sec_sync: offset %2d: secondary sync %0d after %0d sync events, bank index aligned %0d",
-               c, word[19], sync_count[c], aligned);
-      check(word[19] && aligned, $sformatf("offset %0d: secondary sync %0d, aligned %0d within %0d epochs", c, word[19], aligned, bound));
-    end
-    adaptive_report();
-  endtask
-
   // C/N0 falls through the PLL threshold for 0.7 s and recovers: fallback, then re-entry
-  // straight to adaptive with bit sync kept
+  // through its own FLL-assisted stage to adaptive, with bit sync kept
   task automatic test_cn0_dip();
     int first_adaptive = -1;
     bit start_again = 0;
@@ -154,6 +133,7 @@
     check(visited(0, lgn_track_pkg::ChanModeFallback), "the dip drops the channel to fallback");
     check(mode_sequence[0][$] == 3, "the channel re-enters adaptive");
     check(!start_again, "re-entry does not pass through the start-up values");
+    check(visited(0, lgn_track_pkg::ChanModeReentry), "recovery passes through re-entry");
     check(!visited(0, lgn_track_pkg::ChanModeLost), "a 0.7 s dip does not lose the channel");
     check(word[18], "bit sync kept through the dip");
     check(final_freq_error(0, 200) < 2.0, "locked again after the dip");
@@ -205,13 +185,11 @@
     adaptive_report();
   endtask
 
-  // A weak channel moves T up once bit sync allows it. Thresholds are lowered so that a
-  // 28 dB-Hz channel can reach the adaptive state.
+  // A weak channel moves T up once bit sync allows it, with the lock unit at its reset values
   task automatic weak_run(string label, real cn0_first, real cn0_last, int epochs);
     int early_t = 0;
     int max_t = 1;
     int sync_epoch;
-    reg_write(ModeCn0Addr, {6'd0, 10'(24 * 16), 6'd0, 10'(24 * 16)});
     adaptive_start(0, SignalGpsCa, cn0_first, 1, 1.0, 0, 20);
     plant[0].bit_offset = 11;
     for (int part = 0; part < 4; part++) begin
@@ -227,6 +205,7 @@
              label, sequence_text(0), sync_epoch, max_t, early_t);
     check(early_t == 0, "T stays at one epoch before bit sync");
     check(sync_epoch >= 0 && max_t > 1, "T moves above one epoch once bit sync allows it");
+    check(first_epoch_with(0, 1) >= 0, "phase lock claimed");
   endtask
 
   // Rows that ask for T = 20 ms at any C/N0: before bit sync the unit must give one epoch
@@ -258,11 +237,9 @@
     adaptive_report();
   endtask
 
-  // A 515 Hz/s frequency ramp from the start. The start-up PLL holds lock for
-  // 250 ms before Adaptive, long enough to work off the rate error of pull-in.
+  // A 515 Hz/s frequency ramp from the start, with the lock unit at its reset values
   task automatic test_ramp_515();
     adaptive_init();
-    reg_write(StartHoldAddr, 250);
     adaptive_start(0, SignalGpsCa, 40.0, 1, 0.0, 0, 20);
     plant[0].traj = new(0.0, 300.0, 515.0, 0.0);
     adaptive_start(1, SignalGpsCa, 40.0, 1, 0.0, 0, 20);
@@ -273,6 +250,7 @@
                c, sequence_text(c), final_freq_error(c, 500), rms_phase_deg(c, 3500, 3999));
       check(mode_sequence[c][$] == 3 && !visited(c, lgn_track_pkg::ChanModeLost), $sformatf("channel %0d adaptive at the end of the ramp", c));
       check(final_freq_error(c, 500) < 2.0, $sformatf("channel %0d follows the ramp", c));
+      check(count_after(c, lgn_track_pkg::ChanModeFallback, 2000) == 0, $sformatf("channel %0d holds Adaptive over the last 2 s", c));
     end
     adaptive_report();
   endtask
@@ -480,6 +458,8 @@
     test_jitter();
   endtask
 
+  `include "tb_tracking_review_tests.svh"
+
   // Tests of adaptive operation, by name; returns 0 for a name it does not know
   task automatic run_adaptive_test(string name, output bit known);
     known = 1;
@@ -499,6 +479,6 @@
       "gain_bandwidth": fork test_gain_bandwidth(); join
       "false_lock_mode": fork test_false_lock_mode(); join
       "jitter_gain": fork test_jitter_gain(); join
-      default: known = 0;
+      default: run_review_test(name, known);
     endcase
   endtask
