@@ -52,6 +52,11 @@ package lgn_lock_pkg;
     logic [MsW-1:0] timeout_ms;
     logic [MsW-1:0] lost_ms;
     logic [MsW-1:0] hold_ms;
+    logic [MsW-1:0] start_timeout_ms;
+    logic [7:0] pullin_scale;
+    logic [7:0] hold_scale;
+    logic [7:0] timeout_scale;
+    logic [3:0] reentry_fails;
   } lock_cfg_t;
 
   // Noise power of one epoch's prompt of the tracked component,

@@ -50,6 +50,9 @@ module lgn_lock_regs
   localparam logic [11:0] OffLostTime = 12'h034;
   localparam logic [11:0] OffSecCn0 = 12'h038;
   localparam logic [11:0] OffStartHold = 12'h03C;
+  localparam logic [11:0] OffStartTimeout = 12'h040;
+  localparam logic [11:0] OffSettleScale = 12'h044;
+  localparam logic [11:0] OffReentryFails = 12'h048;
   localparam logic [7:0] OffLockCfg = 8'h00;
   localparam logic [7:0] OffLockState = 8'h04;
   localparam logic [7:0] OffLockTime = 8'h08;
@@ -77,7 +80,12 @@ module lgn_lock_regs
       pullin_ms: MsW'(7'd75),
       timeout_ms: MsW'(9'd500),
       lost_ms: MsW'(10'd1000),
-      hold_ms: MsW'(7'd75)
+      hold_ms: MsW'(7'd75),
+      start_timeout_ms: MsW'(10'd1000),
+      pullin_scale: 8'd16,
+      hold_scale: 8'd16,
+      timeout_scale: 8'd64,
+      reentry_fails: 4'd3
   };
 
   function automatic logic [3:0] clamp_shift(logic [3:0] value, logic [3:0] high);
@@ -132,6 +140,9 @@ module lgn_lock_regs
         OffLostTime: rdata = RegDataW'(cfg_q.lost_ms);
         OffSecCn0: rdata = RegDataW'(cfg_q.sec_cn0);
         OffStartHold: rdata = RegDataW'(cfg_q.hold_ms);
+        OffStartTimeout: rdata = RegDataW'(cfg_q.start_timeout_ms);
+        OffSettleScale: rdata = {8'd0, cfg_q.timeout_scale, cfg_q.hold_scale, cfg_q.pullin_scale};
+        OffReentryFails: rdata = RegDataW'(cfg_q.reentry_fails);
         default: error = 1'b1;
       endcase
     end else if (is_channel && chan_ok) begin
@@ -223,6 +234,13 @@ module lgn_lock_regs
               OffLostTime: cfg_q.lost_ms <= reg_req_i.wdata[15:0];
               OffSecCn0: cfg_q.sec_cn0 <= reg_req_i.wdata[9:0];
               OffStartHold: cfg_q.hold_ms <= reg_req_i.wdata[15:0];
+              OffStartTimeout: cfg_q.start_timeout_ms <= reg_req_i.wdata[15:0];
+              OffSettleScale: begin
+                cfg_q.pullin_scale  <= reg_req_i.wdata[7:0];
+                cfg_q.hold_scale    <= reg_req_i.wdata[15:8];
+                cfg_q.timeout_scale <= reg_req_i.wdata[23:16];
+              end
+              OffReentryFails: cfg_q.reentry_fails <= reg_req_i.wdata[3:0];
               default: ;
             endcase
           end else if (chan_off == OffLockCfg) begin

@@ -1,8 +1,10 @@
 // Interval pipeline of the lock unit: phase-lock, false-lock and cycle-slip
 // detectors and the per-channel mode machine. An interval waits for grid
-// cycle 2, has its prompt normalized and squared and its threshold products
-// formed over eight cycles, and then reads, updates and writes its row of the
-// mode RAM in cycles 8 to 11. Register reads of the lock time use grid cycle 0.
+// cycle 2, has its prompt normalized and squared, the meter's noise taken off
+// its power and its threshold products formed over eight cycles, and then
+// reads, updates and writes its row of the mode RAM in cycles 8 to 11. The
+// waits of the mode machine scale with the settling time of the set that ran
+// the interval. Register reads of the lock time use grid cycle 0.
 `include "lgn_assert.svh"
 
 module lgn_mode
@@ -47,6 +49,9 @@ module lgn_mode
   localparam int unsigned FreqW = DiscrimOutW + 9;
   localparam int unsigned PosW = $clog2(SumW);
   localparam int unsigned TmsW = IntervalW + 3;
+  localparam int unsigned NoiseProdW = IntervalW + NoiseMantW;
+  localparam int unsigned ExpW = 8;
+  localparam int unsigned ScaledW = SettleW + 8;
 
   typedef struct packed {
     logic signed [DetW-1:0] lock_on;
@@ -54,7 +59,8 @@ module lgn_mode
     logic signed [FreqW-1:0] freq;
     logic signed [DiscrimOutW-1:0] last_phase;
     logic seen;
-    logic [7:0] settle;
+    logic [7:0] intervals;
+    logic [3:0] fails;
     logic [MsW-1:0] mode_time;
     logic [MsW-1:0] low_time;
     logic [LockTimeW-1:0] lock_time;
@@ -68,6 +74,7 @@ module lgn_mode
     logic signed [DiscrimOutW-1:0] phase;
     logic signed [DiscrimOutW-1:0] freq;
     logic [EpochLenW-1:0] epoch_len;
+    logic [SettleW-1:0] settle;
   } item_t;
 
   function automatic logic [MsW-1:0] sat_add_ms(logic [MsW-1:0] a, logic [TmsW-1:0] b);
@@ -89,6 +96,19 @@ module lgn_mode
     if (pos > PosW'(NormTop)) shifted = value >>> (pos - PosW'(NormTop));
     else shifted = value <<< (PosW'(NormTop) - pos);
     return NormW'(shifted);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Wait in ms, the settle times scale / 16, at least the floor
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [MsW-1:0] scaled_wait(logic [SettleW-1:0] settle, logic [7:0] scale,
+                                                 logic [MsW-1:0] floor);
+    logic [ScaledW-1:0] product;
+    logic [ScaledW-5:0] wait_ms;
+    product = ScaledW'(settle) * ScaledW'(scale);
+    wait_ms = product[ScaledW-1:4];
+    if (wait_ms <= (ScaledW - 4)'(floor)) return floor;
+    return (wait_ms[ScaledW-5:MsW] != '0) ? '1 : wait_ms[MsW-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -131,7 +151,8 @@ module lgn_mode
           t: hold_q.t,
           phase: hold_q.phase,
           freq: hold_q.freq,
-          epoch_len: epoch_len_i[hold_q.chan[AddrW-1:0]]
+          epoch_len: epoch_len_i[hold_q.chan[AddrW-1:0]],
+          settle: hold_q.settle
       };
   assign valid0 = issue && current(item0.chan[AddrW-1:0], item0.gen, state_i);
 
@@ -145,13 +166,19 @@ module lgn_mode
     for (int unsigned s = 2; s < Stages; s++) item_q[s] <= item_q[s-1];
   end
 
-  // Stage 1: magnitudes
+  // Stage 1: magnitudes, and the noise of the interval sum
   logic signed [SumW-1:0] in1_q, qn1_q;
   logic [SumW-1:0] mag1_q;
+  logic [NoiseProdW-1:0] noise1_q;
+  logic [NoiseExpW-1:0] expo1_q;
 
   always_ff @(posedge clk_i) begin
     if (valid0) begin
       logic [SumW-1:0] abs_i, abs_q;
+      noise_t noise;
+      noise = state_i[item0.chan[AddrW-1:0]].noise;
+      noise1_q <= NoiseProdW'(hold_q.t) * NoiseProdW'(noise.mant);
+      expo1_q <= noise.expo;
       abs_i = unsigned'(hold_q.prompt.i[SumW-1] ? -hold_q.prompt.i : hold_q.prompt.i);
       abs_q = unsigned'(hold_q.prompt.q[SumW-1] ? -hold_q.prompt.q : hold_q.prompt.q);
       in1_q <= hold_q.prompt.i;
@@ -164,9 +191,13 @@ module lgn_mode
   logic signed [SumW-1:0] in2_q, qn2_q;
   logic [PosW-1:0] pos2_q;
   logic zero2_q;
+  logic [NoiseProdW-1:0] noise2_q, noise3_q;
+  logic [NoiseExpW-1:0] expo2_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
+      noise2_q <= noise1_q;
+      expo2_q <= expo1_q;
       in2_q <= in1_q;
       qn2_q <= qn1_q;
       pos2_q <= lead_one(mag1_q);
@@ -174,56 +205,73 @@ module lgn_mode
     end
   end
 
-  // Stage 3: normalized prompt
+  // Stage 3: normalized prompt, and the noise exponent after the same
+  // normalization. A prompt shifted right by s has its power, and so the
+  // noise, shifted by 2s.
   logic signed [NormW-1:0] in3_q, qn3_q;
+  logic signed [ExpW-1:0] expo3_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
+      noise3_q <= zero2_q ? '0 : noise2_q;
+      expo3_q <= signed'(ExpW'(expo2_q)) + signed'(ExpW'(2 * NormTop)) - signed'(ExpW'({pos2_q, 1'b0}));
       in3_q <= zero2_q ? signed'(NormW'(1'b0)) : normalize(in2_q, pos2_q);
       qn3_q <= zero2_q ? signed'(NormW'(1'b0)) : normalize(qn2_q, pos2_q);
     end
   end
 
-  // Stage 4: squares
-  logic [SquareW-1:0] ii4_q, qq4_q;
+  // Stage 4: squares, and the noise in the units of the squares, saturated
+  logic [SquareW-1:0] ii4_q, qq4_q, noise4_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
+      logic [63:0] wide;
+      if (expo3_q < 0) begin
+        noise4_q <= (expo3_q <= -signed'(ExpW'(NoiseProdW))) ? '0 :
+            SquareW'(noise3_q >> unsigned'(-expo3_q));
+      end else begin
+        wide = 64'(noise3_q) << expo3_q[5:0];
+        if (noise3_q == '0) noise4_q <= '0;
+        else if (expo3_q > signed'(ExpW'(SquareW)) || wide[63:SquareW] != '0) noise4_q <= '1;
+        else noise4_q <= wide[SquareW-1:0];
+      end
       ii4_q <= unsigned'(SquareW'(in3_q) * SquareW'(in3_q));
       qq4_q <= unsigned'(SquareW'(qn3_q) * SquareW'(qn3_q));
     end
   end
 
-  // Stage 5: difference and sum of the squares
-  logic signed [TermW-1:0] diff5_q;
-  logic [SquareW:0] sum5_q;
+  // Stage 5: difference of the squares, and their sum less the noise. The
+  // noise is subtracted from every interval, so the filtered sum can only
+  // read low by the noise of a few intervals, never by a clamp's bias.
+  logic signed [TermW-1:0] diff5_q, sum5_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
       diff5_q <= $signed({2'b0, ii4_q}) - $signed({2'b0, qq4_q});
-      sum5_q  <= {1'b0, ii4_q} + {1'b0, qq4_q};
+      sum5_q  <= $signed({2'b0, ii4_q}) + $signed({2'b0, qq4_q}) - $signed({2'b0, noise4_q});
     end
   end
 
   // Stages 6 and 7: threshold products, split at bit 16 of the sum
-  localparam int unsigned HighW = SquareW + 1 - 16;
+  localparam int unsigned HighW = TermW - 16;
+  localparam int unsigned ProdW = HighW + 17;
 
   logic signed [TermW-1:0] diff6_q, diff7_q;
-  logic [HighW+15:0] on_high6_q, off_high6_q;
-  logic [HighW+16:0] on7_q, off7_q;
+  logic signed [ProdW-1:0] on_high6_q, off_high6_q;
+  logic signed [ProdW:0] on7_q, off7_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
       diff6_q <= diff5_q;
-      on_low6_q <= cfg_i.pld_on * sum5_q[15:0];
-      off_low6_q <= cfg_i.pld_off * sum5_q[15:0];
-      on_high6_q <= (HighW + 16)'(cfg_i.pld_on) * (HighW + 16)'(sum5_q[SquareW:16]);
-      off_high6_q <= (HighW + 16)'(cfg_i.pld_off) * (HighW + 16)'(sum5_q[SquareW:16]);
+      on_low6_q <= cfg_i.pld_on * unsigned'(sum5_q[15:0]);
+      off_low6_q <= cfg_i.pld_off * unsigned'(sum5_q[15:0]);
+      on_high6_q <= ProdW'(signed'({1'b0, cfg_i.pld_on})) * ProdW'(signed'(sum5_q[TermW-1:16]));
+      off_high6_q <= ProdW'(signed'({1'b0, cfg_i.pld_off})) * ProdW'(signed'(sum5_q[TermW-1:16]));
     end
     if (valid_q[5]) begin
       diff7_q <= diff6_q;
-      on7_q <= (HighW + 17)'(on_high6_q) + (HighW + 17)'(on_low6_q[31:16]);
-      off7_q <= (HighW + 17)'(off_high6_q) + (HighW + 17)'(off_low6_q[31:16]);
+      on7_q <= (ProdW + 1)'(on_high6_q) + signed'((ProdW + 1)'(on_low6_q[31:16]));
+      off7_q <= (ProdW + 1)'(off_high6_q) + signed'((ProdW + 1)'(off_low6_q[31:16]));
     end
   end
 
@@ -232,8 +280,8 @@ module lgn_mode
 
   always_ff @(posedge clk_i) begin
     if (valid_q[6]) begin
-      on8_q  <= diff7_q - signed'(on7_q);
-      off8_q <= diff7_q - signed'(off7_q);
+      on8_q  <= TermW'((ProdW + 1)'(diff7_q) - on7_q);
+      off8_q <= TermW'((ProdW + 1)'(diff7_q) - off7_q);
     end
   end
 
@@ -291,10 +339,15 @@ module lgn_mode
   assign time_o = time_fresh_q ? '0 : row_rdata.lock_time;
 
   logic signed [TermW-1:0] on9_q, off9_q;
+  logic [MsW-1:0] pullin_wait9_q, hold_wait9_q, start_wait9_q, reentry_wait9_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[7]) begin
       fresh9_q <= fresh_q[item_q[8].chan[AddrW-1:0]];
+      pullin_wait9_q <= scaled_wait(item_q[8].settle, cfg_i.pullin_scale, cfg_i.pullin_ms);
+      hold_wait9_q <= scaled_wait(item_q[8].settle, cfg_i.hold_scale, cfg_i.hold_ms);
+      start_wait9_q <= scaled_wait(item_q[8].settle, cfg_i.timeout_scale, cfg_i.start_timeout_ms);
+      reentry_wait9_q <= scaled_wait(item_q[8].settle, cfg_i.timeout_scale, cfg_i.timeout_ms);
       on9_q <= on8_q;
       off9_q <= off8_q;
     end
@@ -307,8 +360,9 @@ module lgn_mode
   logic [MsW-1:0] mode_time10_q, low_time10_q;
   logic [LockTimeW-1:0] lock_time10_q;
   logic jump10_q;
-  logic [7:0] settle10_q;
+  logic [7:0] intervals10_q;
   logic signed [TermW-1:0] on10_q, off10_q;
+  logic [MsW-1:0] pullin_wait10_q, hold_wait10_q, start_wait10_q, reentry_wait10_q;
 
   assign row9 = fresh9_q ? '0 : row_rdata;
 
@@ -333,9 +387,13 @@ module lgn_mode
       low_time10_q <= sat_add_ms(row9.low_time, t_ms);
       lock_time10_q <= lock_sum[LockTimeW] ? '1 : lock_sum[LockTimeW-1:0];
       jump10_q <= row9.seen && (step_abs > cfg_i.slip_thr);
-      settle10_q <= (row9.settle == '1) ? row9.settle : row9.settle + 8'd1;
+      intervals10_q <= (row9.intervals == '1) ? row9.intervals : row9.intervals + 8'd1;
       on10_q <= on9_q;
       off10_q <= off9_q;
+      pullin_wait10_q <= pullin_wait9_q;
+      hold_wait10_q <= hold_wait9_q;
+      start_wait10_q <= start_wait9_q;
+      reentry_wait10_q <= reentry_wait9_q;
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
@@ -348,7 +406,7 @@ module lgn_mode
   always_comb begin
     item_t it;
     chan_state_t st;
-    logic lock_new, slip, false_new, low, changed, fresh_pll;
+    logic lock_new, slip, false_new, low, changed, fresh_pll, hold_done, failed, sync_reset;
     logic signed [FreqW-1:0] freq_mean;
     logic [FreqW-1:0] freq_abs;
     logic [LockTimeW+2:0] lock_ms;
@@ -358,24 +416,27 @@ module lgn_mode
     st = state_i[it.chan[AddrW-1:0]];
     row10_d = row10_q;
     fresh_pll = 1'b0;
+    failed = 1'b0;
+    sync_reset = 1'b0;
 
     // Leaky sums
     row10_d.lock_on = row10_q.lock_on + DetW'(on10_q) - on_leak10_q;
     row10_d.lock_off = row10_q.lock_off + DetW'(off10_q) - off_leak10_q;
     row10_d.freq = row10_q.freq + FreqW'(it.freq) - freq_leak10_q;
-    row10_d.settle = settle10_q;
+    row10_d.intervals = intervals10_q;
     row10_d.last_phase = it.phase;
     row10_d.seen = 1'b1;
 
     // Phase lock, false lock and slips
     if (st.phase_lock) lock_new = !row10_d.lock_off[DetW-1];
-    else lock_new = (settle10_q >= cfg_i.pld_settle) && !row10_d.lock_on[DetW-1] && (row10_d.lock_on != '0);
+    else lock_new = (intervals10_q >= cfg_i.pld_settle) && !row10_d.lock_on[DetW-1] && (row10_d.lock_on != '0);
     freq_mean = row10_d.freq >>> cfg_i.false_shift;
     freq_abs = unsigned'(freq_mean[FreqW-1] ? -freq_mean : freq_mean);
     false_new = lock_new && (freq_abs > FreqW'(cfg_i.false_thr));
     slip = st.phase_lock && jump10_q;
     row10_d.lock_time = (slip || !lock_new) ? '0 : lock_time10_q;
     lock_ms = (LockTimeW + 3)'(row10_d.lock_time) << it.epoch_len;
+    hold_done = lock_new && lock_ms >= (LockTimeW + 3)'(hold_wait10_q);
 
     // Mode machine
     low = st.cn0_valid && (st.cn0 < cfg_i.lost_cn0);
@@ -386,13 +447,14 @@ module lgn_mode
       end else begin
         case (st.mode)
           ChanModePullIn: begin
-            if (st.cn0_valid && st.cn0 >= cfg_i.pll_cn0 && mode_time10_q >= cfg_i.pullin_ms) next = ChanModePllStart;
+            if (st.cn0_valid && st.cn0 >= cfg_i.pll_cn0 && mode_time10_q >= pullin_wait10_q)
+              next = ChanModePllStart;
           end
           // The start-up PLL must hold lock long enough to settle the rate
           // state the pull-in FLL left, or the narrower adaptive loop slips on it
           ChanModePllStart: begin
-            if (lock_new && lock_ms >= (LockTimeW + 3)'(cfg_i.hold_ms)) next = ChanModeAdaptive;
-            else if (mode_time10_q >= cfg_i.timeout_ms) next = ChanModeFallback;
+            if (hold_done) next = ChanModeAdaptive;
+            else if (mode_time10_q >= start_wait10_q) next = ChanModeFallback;
           end
           // A PLL locked a multiple of 1/(2T) off claims lock, so false lock
           // must also end Adaptive
@@ -402,10 +464,17 @@ module lgn_mode
           end
           // Re-entry waits for the FLL to settle, as after pull-in
           ChanModeFallback: begin
-            if (st.cn0_valid && st.cn0 >= cfg_i.reentry_cn0 && mode_time10_q >= cfg_i.pullin_ms)
-              next = ChanModeAdaptive;
+            if (st.cn0_valid && st.cn0 >= cfg_i.reentry_cn0 && mode_time10_q >= pullin_wait10_q)
+              next = ChanModeReentry;
           end
-          ChanModeIdle, ChanModeLost, ChanModeReentry: next = st.mode;
+          ChanModeReentry: begin
+            if (hold_done) next = ChanModeAdaptive;
+            else if (mode_time10_q >= reentry_wait10_q) begin
+              next = ChanModeFallback;
+              failed = 1'b1;
+            end
+          end
+          ChanModeIdle, ChanModeLost: next = st.mode;
           default: next = st.mode;
         endcase
       end
@@ -414,13 +483,20 @@ module lgn_mode
       row10_d.mode_time = changed ? '0 : mode_time10_q;
       row10_d.held = changed ? lock_new : (row10_q.held || lock_new);
 
+      // Failed re-entries, counted up to the sync clear
+      if (changed && st.mode == ChanModeReentry && next == ChanModeAdaptive) row10_d.fails = '0;
+      if (failed) begin
+        sync_reset = (cfg_i.reentry_fails != '0) && (row10_q.fails + 4'd1 >= cfg_i.reentry_fails);
+        row10_d.fails = (sync_reset || row10_q.fails == '1) ? '0 : row10_q.fails + 4'd1;
+      end
+
       // A lock seen under the FLL alone says nothing about the PLL, so the
       // detector starts again when a PLL state is entered from one
-      fresh_pll = changed && (next == ChanModePllStart || (st.mode == ChanModeFallback && next == ChanModeAdaptive));
+      fresh_pll = changed && (next == ChanModePllStart || next == ChanModeReentry);
       if (fresh_pll) begin
         row10_d.lock_on = '0;
         row10_d.lock_off = '0;
-        row10_d.settle = '0;
+        row10_d.intervals = '0;
         row10_d.lock_time = '0;
         row10_d.held = 1'b0;
         lock_new = 1'b0;
@@ -438,7 +514,7 @@ module lgn_mode
         slip: slip,
         mode_change: changed,
         mode: next,
-        sync_reset: 1'b0
+        sync_reset: sync_reset
     };
   end
   /* verilator lint_on UNUSEDSIGNAL */

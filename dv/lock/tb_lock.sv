@@ -730,6 +730,7 @@ module tb_lock;
     // Re-entry gated on C/N0, then lock again once the loop has pulled the phase in
     model[0].phase_step = 0.0;
     model[0].phase = 0.1;
+    expect_mode(0, ChanModeReentry, 200);
     expect_mode(0, ChanModeAdaptive, 200);
     run_ms(100, 1'b1);
     check(flags[0].mode == ChanModeAdaptive && flags[0].phase_lock, "re-entry holds phase lock");
@@ -750,8 +751,8 @@ module tb_lock;
       check(flags[0].mode == ChanModeLost, "lost within 8 s of the signal loss");
     end
     while (mode_cursor < mode_seen.size()) begin
-      check(mode_seen[mode_cursor].mode inside {ChanModeAdaptive, ChanModeFallback, ChanModeLost},
-            "only Adaptive, Fallback and Lost after the loss");
+      check(mode_seen[mode_cursor].mode inside {ChanModeAdaptive, ChanModeFallback, ChanModeReentry, ChanModeLost},
+            "only Adaptive, Fallback, Reentry and Lost after the loss");
       mode_cursor++;
     end
     run_ms(20, 1'b1);
@@ -788,9 +789,10 @@ module tb_lock;
   endtask
 
   // Time in state counted in ms: an E1 channel (4 ms epochs) that never
-  // locks leaves PllStart after LOCK_TIMEOUT, 125 intervals of one epoch,
-  // re-enters after PULLIN_TIME in Fallback and leaves Adaptive again after
-  // LOCK_TIMEOUT
+  // locks leaves PllStart after START_TIMEOUT, 250 intervals of one epoch,
+  // re-enters after PULLIN_TIME in Fallback and leaves Reentry again after
+  // LOCK_TIMEOUT. The intervals carry no settling time, so the floors rule.
+  // The third failed re-entry asks for a sync clear.
   task automatic test_mode_timeout();
     reg_write(32'h06000, 32'h100);
     setup(3, KindE1Pilot, 40.0, 11);
@@ -798,22 +800,27 @@ module tb_lock;
     model[3].phase_step = 2.0 * Pi * 0.1;
     start(3, 11, 1'b1);
     expect_mode(3, ChanModePllStart, 400);
-    expect_mode(3, ChanModeFallback, 600);
-    expect_mode(3, ChanModeAdaptive, 100);
-    expect_mode(3, ChanModeFallback, 600);
-    check(mode_seen.size() >= 4, "four transitions");
-    if (mode_seen.size() >= 4) begin
+    expect_mode(3, ChanModeFallback, 1100);
+    for (int r = 0; r < 3; r++) begin
+      check(!dut.state_q[3].sync_reset, $sformatf("no sync clear asked before failed re-entry %0d", r + 1));
+      expect_mode(3, ChanModeReentry, 100);
+      expect_mode(3, ChanModeFallback, 600);
+    end
+    repeat (4) @(posedge clk);
+    check(dut.state_q[3].sync_reset, "sync clear asked after three failed re-entries");
+    check(mode_seen.size() >= 8, "eight transitions");
+    if (mode_seen.size() >= 8) begin
       int held;
       held = mode_epoch[1] - mode_epoch[0];
-      $display("PllStart held %0d epochs, Adaptive held %0d epochs", held, mode_epoch[3] - mode_epoch[2]);
-      check(held >= 124 && held <= 126, $sformatf("PllStart left after %0d epochs of 4 ms", held));
+      $display("PllStart held %0d epochs, Reentry held %0d epochs", held, mode_epoch[3] - mode_epoch[2]);
+      check(held >= 249 && held <= 251, $sformatf("PllStart left after %0d epochs of 4 ms", held));
       held = mode_epoch[3] - mode_epoch[2];
-      check(held >= 124 && held <= 126, $sformatf("Adaptive left after %0d epochs of 4 ms", held));
+      check(held >= 124 && held <= 126, $sformatf("Reentry left after %0d epochs of 4 ms", held));
       // PULLIN_TIME of 75 ms is 19 intervals of 4 ms
       held = mode_epoch[2] - mode_epoch[1];
       check(held >= 18 && held <= 20, $sformatf("Fallback re-entered after %0d epochs of 4 ms", held));
     end
-    check(mode_pulses == 4, $sformatf("mode change pulses: %0d", mode_pulses));
+    check(mode_pulses == 8, $sformatf("mode change pulses: %0d", mode_pulses));
     check(lock_pulses == 0, "lock events disabled");
   endtask
 
@@ -886,7 +893,20 @@ module tb_lock;
     reg_write(32'h06020, 32'h0005_0000);
     reg_read(32'h06020, rdata);
     check(rdata == 32'h0005_0001, "window 0 reads as 1");
-    reg_access(1'b0, 32'h06040, 0, rdata, err);
+    // Mode machine registers 0x40 to 0x48
+    begin
+      int mode_resets[3] = '{1000, 32'h0040_1010, 3};
+      int mode_ones[3] = '{32'hFFFF, 32'h00FF_FFFF, 32'hF};
+      for (int i = 0; i < 3; i++) begin
+        reg_read(32'h06040 + 4 * i, rdata);
+        check(rdata == mode_resets[i], $sformatf("reset value of 0x%02x: 0x%08x", 64 + 4 * i, rdata));
+        reg_write(32'h06040 + 4 * i, 32'hFFFF_FFFF);
+        reg_read(32'h06040 + 4 * i, rdata);
+        check(rdata == mode_ones[i], $sformatf("fields of 0x%02x: 0x%08x", 64 + 4 * i, rdata));
+        reg_write(32'h06040 + 4 * i, mode_resets[i]);
+      end
+    end
+    reg_access(1'b0, 32'h0604C, 0, rdata, err);
     check(err, "unmapped global offset answers an error");
     reg_access(1'b1, 32'h33F04, 1, rdata, err);
     check(err, "LOCK_STATE is read only");
