@@ -717,6 +717,7 @@ module tb_top;
   `include "top_notch_tests.svh"
   `include "top_adaptive_tests.svh"
   `include "top_aid_tests.svh"
+  `include "top_cn0_tests.svh"
 
   initial begin
     string test;
@@ -768,6 +769,7 @@ module tb_top;
     if (!handled) run_notch_test(test, handled);
     if (!handled) run_adaptive_test(test, handled);
     if (!handled) run_aid_test(test, handled);
+    if (!handled) run_cn0_test(test, handled);
     if (!handled) run_test(test);
     drain_and_finish();
   end

@@ -1,0 +1,166 @@
+// C/N0 of weak signals in the measurement records, from the front-end model, included in tb_top
+
+localparam int Cn0CaChan = 7;
+localparam int Cn0E1Chan = 44;
+// Even code lengths, so that the E1 data code, the pilot code times +1, -1, ..., cancels
+// over each half epoch. Short codes keep a second of the meter's epochs to 1.5M samples.
+localparam int Cn0Chips = 32;
+localparam int Cn0E1DataBase = 'h680;
+localparam int Cn0E1PilotBase = 'h690;
+localparam int Cn0E1SecBase = 'h6A0;
+localparam real Cn0Weak = 25.0;
+localparam real Cn0Tolerance = 1.0;
+localparam int Cn0MeterMs = 1000;
+localparam int unsigned Cn0RingSize = 32'h4000;
+
+typedef struct {
+  int chan;
+  int epoch_code;
+  real epoch_len;
+  longint start;
+  real model;
+  longint checked_at;
+  real record_cn0;
+  real last_cn0;
+  int records;
+} cn0_run_t;
+
+// The first record at or after one second of the meter's epochs is the one checked
+function automatic void cn0_take_record(ref cn0_run_t run, input longint n, input logic [31:0] lock);
+  longint due;
+  due = run.start + longint'(real'(Cn0MeterMs >> run.epoch_code) * run.epoch_len);
+  run.records++;
+  run.last_cn0 = real'(lock[31:24]) / 4.0;
+  if (n >= due && run.checked_at < 0) begin
+    run.checked_at = n;
+    run.record_cn0 = run.last_cn0;
+  end
+endfunction
+
+task automatic cn0_read_records(ref cn0_run_t ca, ref cn0_run_t e1);
+  logic [31:0] write_ptr;
+  host.read_ok(RegionMeasDma + 20'h034, write_ptr);
+  while (reader.read_ptr != write_ptr) begin
+    logic [63:0] first;
+    longint n;
+    first = ring_word(reader.read_ptr, 0);
+    n = longint'(ring_word(reader.read_ptr, 1));
+    if (first[7:0] != 8'h01) results.fail($sformatf("record at slot 0x%0h has kind 0x%02h", reader.read_ptr, first[7:0]));
+    else if (first[13:8] == 6'(ca.chan)) cn0_take_record(ca, n, first[63:32]);
+    else if (first[13:8] == 6'(e1.chan)) cn0_take_record(e1, n, first[63:32]);
+    else results.fail($sformatf("record at slot 0x%0h of chan %0d", reader.read_ptr, first[13:8]));
+    reader.meas_records++;
+    reader.read_ptr = (reader.read_ptr + 128) % Cn0RingSize;
+  end
+  host.write_ok(RegionMeasDma + 20'h038, 32'(reader.read_ptr));
+endtask
+
+task automatic cn0_finish_run(cn0_run_t run, string name);
+  logic [31:0] value;
+  real state_cn0, error;
+  host.read_ok(RegionLockChannel + 20'(run.chan * 'h100) + 20'h04, value);
+  state_cn0 = real'(value[9:0]) / 16.0;
+  error = run.record_cn0 - run.model;
+  $display("cn0_weak: %s chan %0d: record of sample %0d (%0d ms of the meter) reads %0.2f dB-Hz, model %0.3f dB-Hz, error %0.2f dB; %0d records, LOCK_STATE C/N0 %0.3f at the end",
+           name, run.chan, run.checked_at, Cn0MeterMs, run.record_cn0, run.model, error, run.records, state_cn0);
+  results.check(run.checked_at >= 0, $sformatf("%s: no measurement record after %0d ms of the meter", name, Cn0MeterMs));
+  results.check(magnitude(error) <= Cn0Tolerance, $sformatf("%s: record C/N0 %0.2f dB-Hz, model %0.3f dB-Hz",
+                                                            name, run.record_cn0, run.model));
+endtask
+
+// A C/A style channel and an E1 style channel tracked on its pilot, both at 25 dB-Hz in the
+// meter's units, in host operation with the open-loop set on the signal's own carrier and
+// code, so that the figure is the meter's alone
+task automatic test_cn0_weak();
+  lgn_code code, data, pilot;
+  lgn_signal ca_signal, e1_signal;
+  lgn_chan_setup ca_setup, e1_setup;
+  cn0_run_t ca, e1;
+  longint start, meas_first, stop_at;
+
+  bring_up();
+
+  ca.chan = Cn0CaChan;
+  ca.epoch_code = 0;
+  ca.epoch_len = epoch_samples(0, Cn0Chips);
+  code = lgn_ca_codes::make(5, Cn0Chips);
+  ca_signal = add_signal("g05", 0, code, null, 1500.0, 0.0,
+                         adapt_signal_cn0(Cn0Weak, 1.0, ca.epoch_len, ca.epoch_code));
+  ca_signal.bit_epochs = 20;
+  ca_signal.data_bits = new[60];
+  foreach (ca_signal.data_bits[k]) ca_signal.data_bits[k] = rng.coin(0.5);
+
+  e1.chan = Cn0E1Chan;
+  e1.epoch_code = 2;
+  e1.epoch_len = epoch_samples(0, Cn0Chips);
+  pilot = lgn_memory_codes::make("e1c", Cn0Chips, 1, rng);
+  data = lgn_memory_codes::make("e1b", Cn0Chips, 1, rng);
+  foreach (data.chips[k]) data.chips[k] = pilot.chips[k] ^ k[0];
+  pilot.set_secondary(25, 32'(AdaptE1Secondary));
+  load_code(data, Cn0E1DataBase);
+  load_code(pilot, Cn0E1PilotBase);
+  load_secondary(pilot, Cn0E1SecBase);
+  e1_signal = add_signal("e11", 0, data, pilot, -900.0, 0.0,
+                         adapt_signal_cn0(Cn0Weak, 0.5, e1.epoch_len, e1.epoch_code));
+  e1_signal.bit_epochs = 1;
+  e1_signal.data_bits = new[1200];
+  foreach (e1_signal.data_bits[k]) e1_signal.data_bits[k] = rng.coin(0.5);
+
+  ca.model = adapt_model_cn0(ca_signal.amplitude, 1.0, ca.epoch_len, ca.epoch_code);
+  e1.model = adapt_model_cn0(e1_signal.amplitude, 0.5, e1.epoch_len, e1.epoch_code);
+  start = future_index(6000);
+  ca.start = start;
+  e1.start = start + 300;
+  place_signal(ca_signal, ca.start, 0.0);
+  place_signal(e1_signal, e1.start, 0.0);
+  ca.checked_at = -1;
+  e1.checked_at = -1;
+  ca.records = 0;
+  e1.records = 0;
+
+  // One measurement every millisecond of samples
+  setup_ring(Cn0RingSize);
+  meas_first = start + 1000;
+  host.write_ok(RegionMeasDma + 20'h004, MeasPeriod);
+  host.write_ok(RegionMeasDma + 20'h008, 32'(meas_first));
+  host.write_ok(RegionMeasDma + 20'h00C, 32'(meas_first >> 32));
+
+  // Host operation, lock unit epochs of 1 and 4 ms
+  ca_setup = follow(ca_signal, ca.chan, ca.start);
+  lgn_scenario::set_comp(ca_setup.comp[0], code, 0, 0);
+  ca_setup.compute_start_states();
+  configure(ca_setup);
+  host.write_ok(RegionTrackChannel + 20'(ca.chan * 'h100) + 20'h00, {11'd0, 5'd20, 16'd0});
+  host.write_ok(RegionLockChannel + 20'(ca.chan * 'h100) + 20'h00, 32'(ca.epoch_code));
+  e1_setup = follow(e1_signal, e1.chan, e1.start);
+  lgn_scenario::set_comp(e1_setup.comp[0], data, Cn0E1DataBase, 0);
+  lgn_scenario::set_comp(e1_setup.comp[1], pilot, Cn0E1PilotBase, Cn0E1SecBase);
+  e1_setup.comp[1].sec_index = 0;
+  configure(e1_setup);
+  host.write_ok(RegionTrackChannel + 20'(e1.chan * 'h100) + 20'h00, {11'd0, 5'd1, 15'd0, 1'b1});
+  host.write_ok(RegionLockChannel + 20'(e1.chan * 'h100) + 20'h00, 32'(e1.epoch_code));
+  start_channel(ca_setup);
+  start_channel(e1_setup);
+  host.write_ok(RegionMeasDma + 20'h000, 32'h1);
+  results.check(raw_count - index_offset < ca.start, "channels were started after their start index");
+
+  // Until both have a record after one second of their meter
+  stop_at = e1.start + longint'(real'(Cn0MeterMs >> e1.epoch_code) * e1.epoch_len) + 2 * MeasPeriod;
+  if (ca.start + longint'(real'(Cn0MeterMs) * ca.epoch_len) + 2 * MeasPeriod > stop_at)
+    stop_at = ca.start + longint'(real'(Cn0MeterMs) * ca.epoch_len) + 2 * MeasPeriod;
+  while (raw_count - index_offset < stop_at) begin
+    wait_samples(16 * MeasPeriod);
+    cn0_read_records(ca, e1);
+  end
+  cn0_read_records(ca, e1);
+  cn0_finish_run(ca, "GPS C/A");
+  cn0_finish_run(e1, "E1 pilot");
+endtask
+
+task automatic run_cn0_test(string name, output bit handled);
+  handled = 1;
+  case (name)
+    "top_cn0_weak": fork test_cn0_weak(); join
+    default: handled = 0;
+  endcase
+endtask
