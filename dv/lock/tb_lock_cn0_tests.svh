@@ -15,6 +15,11 @@
   real jitter_sigma[N];
   real cn0_trace[N][$];
 
+  // The other component of a two-component channel: its own offset and symbol
+  bit both_components = 1'b1;
+  int other_offset[N];
+  int other_symbol[N];
+
   function automatic string kind_name(kind_e kind);
     case (kind)
       KindGps: return "GPS C/A";
@@ -33,6 +38,44 @@
     return $sqrt(5.0 / cn0 * (1.0 + 1.0 / (2.0 * t * cn0)));
   endfunction
 
+  // Prompt and first-half prompt of the untracked component, at the same power and carrier
+  // phase as the tracked one, with its own secondary code and symbols
+  function automatic void add_other(int chan, int k, real phase, ref epoch_obs_t obs);
+    chan_model_t m;
+    real t_epoch, amp, sign, sd, h_i, h_q, g_i, g_q;
+    string code;
+    int length;
+    m = model[chan];
+    sign = 1.0;
+    case (m.kind)
+      KindE1Data: code = CodeCs25;
+      KindE1Pilot: begin
+        code = "";
+        sign = ($urandom_range(0, 1) == 1) ? 1.0 : -1.0;
+      end
+      KindL5Pilot: begin
+        code = CodeNh10;
+        if ((k + other_offset[chan]) % 10 == 0) other_symbol[chan] = ($urandom_range(0, 1) == 1) ? 1 : -1;
+        sign = real'(other_symbol[chan]);
+      end
+      KindL5Data: code = CodeNh20;
+      default: return;
+    endcase
+    length = code.len();
+    if (length > 0 && code[(k + other_offset[chan]) % length] == "1") sign = -sign;
+    t_epoch = 1.0e-3 * (2.0 ** m.e);
+    amp = sign * $sqrt((10.0 ** (m.cn0 / 10.0)) * t_epoch * 2.0 * NoiseSigma * NoiseSigma);
+    sd = NoiseSigma / $sqrt(2.0);
+    h_i = amp * $cos(phase) / 2.0 + sd * gauss();
+    h_q = amp * $sin(phase) / 2.0 + sd * gauss();
+    g_i = amp * $cos(phase) / 2.0 + sd * gauss();
+    g_q = amp * $sin(phase) / 2.0 + sd * gauss();
+    obs.other_half.i = AccW'(clamp24(h_i));
+    obs.other_half.q = AccW'(clamp24(h_q));
+    obs.other_prompt.i = AccW'(clamp24(h_i + g_i));
+    obs.other_prompt.q = AccW'(clamp24(h_q + g_q));
+  endfunction
+
   // Starts a channel as it meets its signal in operation: unknown bit phase, the bank's
   // secondary index at 0 while the true offset is random, phase error of a tracking loop
   task automatic operation_start(int chan, kind_e kind, real cn0, int gen);
@@ -40,6 +83,8 @@
     if (model[chan].sec_len >= 2) model[chan].true_offset = $urandom_range(0, model[chan].sec_len - 1);
     jitter_sigma[chan] = loop_jitter(chan);
     jitter_phase[chan] = jitter_sigma[chan] * gauss();
+    other_offset[chan] = $urandom_range(0, 24);
+    other_symbol[chan] = 1;
     cn0_trace[chan].delete();
     start(chan, gen, 1'b0);
   endtask
@@ -59,6 +104,7 @@
           jitter_phase[c] = a * jitter_phase[c] + $sqrt(1.0 - a * a) * jitter_sigma[c] * gauss();
           model[c].phase = jitter_phase[c];
           e = make_epoch(c, ph);
+          if (both_components) add_other(c, int'(e.epoch), ph, e);
           send(e, 1'b1, make_interval(e, ph, 0.0));
         end
       end
@@ -196,6 +242,7 @@
   task automatic run_cn0_test(string test, output bit known);
     int seed;
     if ($value$plusargs("SEED=%d", seed)) process::self().srandom(seed);
+    if ($test$plusargs("ONE_COMPONENT")) both_components = 1'b0;
     known = 1'b1;
     case (test)
       "cn0": test_cn0(1'b0);

@@ -198,10 +198,20 @@
     adaptive_report();
   endtask
 
-  // Re-entry at 40 dB-Hz after a 300 ms fade must hold: no fall-back again every 0.5 s
+  // Re-entries that time out back into Fallback, outside a window of epochs
+  function automatic int failed_reentries(int c, int skip_from, int skip_to);
+    int n = 0;
+    for (int k = 0; k + 1 < mode_sequence[c].size(); k++)
+      if (mode_sequence[c][k] == int'(lgn_track_pkg::ChanModeReentry) && mode_sequence[c][k + 1] == int'(lgn_track_pkg::ChanModeFallback)
+          && (mode_epoch[c][k + 1] < skip_from || mode_epoch[c][k + 1] >= skip_to)) n++;
+    return n;
+  endfunction
+
+  // Re-entry at 40 dB-Hz must hold: no re-entry falls back again while the signal is at
+  // 40 dB-Hz, before or after a 300 ms fade, and none after the fade has been recovered
   task automatic test_reentry_hold();
     int fade_end = 3300;
-    int fallbacks;
+    int fallbacks, failed;
     adaptive_init();
     adaptive_start(0, SignalGpsCa, 40.0, 1, 1.0, 0, 20);
     plant[0].bit_offset = 9;
@@ -211,12 +221,15 @@
     plant[0].set_cn0(40.0, 1);
     run_all(1, 6000);
     fallbacks = count_after(0, lgn_track_pkg::ChanModeFallback, fade_end + 1000);
-    $display("reentry_hold: %s; %0d fall-backs from 1 s after the fade, lock in %.2f of the last 3 s, final T %0d",
-             sequence_text(0), fallbacks, lock_fraction(0, 6300, 9299), status_t(status_trace[0][$]));
+    failed = failed_reentries(0, 3000, fade_end + 1000);
+    $display("reentry_hold: %s; %0d re-entries at 40 dB-Hz fell back, %0d fall-backs from 1 s after the fade, lock in %.2f of the last 3 s, final T %0d",
+             sequence_text(0), failed, fallbacks, lock_fraction(0, 6300, 9299), status_t(status_trace[0][$]));
     check(visited_after(0, lgn_track_pkg::ChanModeReentry, 3000), "the channel passes through re-entry");
     check(!visited_after(0, lgn_track_pkg::ChanModePllStart, 3000), "re-entry does not use the start-up loop");
+    check(failed == 0, "no re-entry at 40 dB-Hz falls back again");
     check(fallbacks == 0, "no fall-back once re-entry has ended at 40 dB-Hz");
     check(status_mode(status_trace[0][$]) == 3 && lock_fraction(0, 6300, 9299) > 0.95, "adaptive and locked at the end");
+    check(status_trace[0][$][3], "bit sync kept");
     adaptive_report();
   endtask
 
