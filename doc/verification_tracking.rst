@@ -775,6 +775,110 @@ state is 400 Hz/s when the adaptive state is entered and 340 Hz/s fifty
 epochs later, when a 25 Hz frequency jump drops phase lock.
 
 
+C/N0 acceptance and the review rows
+-----------------------------------
+
+The C/N0 figures are judged on the lock unit alone (``tb_lock``) and inside
+tracking, and once at the top level. The truth of a channel is the C/N0
+that the plant or the lock testbench was programmed with, per component: a
+prompt amplitude ``A`` on noise of variance ``sigma^2`` per rail and epoch
+``T`` is ``10 log10(A^2 / (2 sigma^2 T))`` dB-Hz, and each component of a
+two-component channel carries that C/N0 on its own.
+
+The lock unit's acceptance tests are in ``dv/lock/tb_lock_cn0_tests.svh``.
+``lock_cn0_stats`` runs each of the 25 cells (GPS C/A, E1-B, E1-C, the L5
+pilot and L5 data at 25, 30, 35, 40 and 45 dB-Hz) on all 64 channels of the
+unit, each channel with its own noise, and reads the estimate after 1 s of
+epochs. The channels meet their signal as in operation:
+
+* the registers are at their reset values, so bit and secondary sync are
+  found, or not, by the unit itself. The bank starts the secondary index at
+  0 while the true offset is random, and the testbench applies the unit's
+  slips as the bank would;
+* an interval observation (``T`` = 1, FLL-assisted PLL) goes with every
+  epoch, so the phase-lock detector runs;
+* the carrier phase wanders like that of a 5 Hz PLL, a first-order process
+  with the loop's correlation time and the rule-of-thumb thermal jitter
+  (about 12 degrees at 25 dB-Hz on 1 ms epochs);
+* E1-B, E1-C, the L5 pilot and L5 data carry the other component of the
+  channel in ``other_prompt`` and ``other_half``, at the same C/N0 and
+  phase, with its own secondary code and symbols (``+ONE_COMPONENT`` turns
+  this off).
+
+A cell passes when at least 95% of its 64 estimates are within 1 dB. Each
+cell prints that fraction with the mean, RMS and worst error.
+``lock_cn0_stats`` and ``lock_cn0_stats_seed2`` differ only in the seed set
+(``+SEED``). ``lock_cn0_step`` runs eight channels of each kind at 40 dB-Hz
+for 3 s, then 30 dB-Hz for 3 s, then 40 dB-Hz again, and measures for each
+step the time after which the estimate stays within 1 dB of the new level.
+It must be 1,000 ms or less. ``lock_cn0`` and ``lock_cn0_presync`` read one
+channel per cell, as before.
+
+Inside tracking, the tests below take the registers at their reset values
+except ``GAIN_CTRL.enable`` and the coefficient table, which a user must
+write. ``tracking_weak_adaptive`` no longer lowers ``PLL_CN0`` and
+``REENTRY_CN0``, and ``tracking_ramp_515`` no longer writes ``START_HOLD``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Row
+     - Tests
+     - What they run and ask
+   * - R10
+     - ``tracking_cn0_dip``, ``tracking_reentry_hold``
+     - GPS C/A at 40 dB-Hz. The dip runs 0.7 s at 15 dB-Hz and then
+       30 dB-Hz, and asks for Fallback, re-entry through ``Reentry`` (never
+       PllStart), bit sync kept and lock at the end. ``tracking_reentry_hold``
+       fades to 10 dB-Hz for 300 ms and asks that no re-entry at 40 dB-Hz
+       times out into Fallback, before or after the fade
+   * - R12, S1, L3
+     - ``lock_cn0_stats``, ``lock_cn0_stats_seed2``, ``lock_cn0``,
+       ``lock_cn0_presync``, ``lock_cn0_step`` (both simulators),
+       ``tracking_cn0_target``, ``top_cn0_weak``
+     - As above. ``top_cn0_weak`` runs one C/A channel and one E1 channel
+       (tracked on its pilot, 4 ms epochs in the meter) at 25 dB-Hz from the
+       front-end model, in host operation with the open-loop set on the
+       signal's own carrier and code, and compares the C/N0 of the first
+       measurement record after 1 s of the meter's epochs with the model's
+       C/N0 after quantization. Codes of 32 chips keep that second to 1.5M
+       samples
+   * - L1
+     - ``tracking_weak_start``, ``tracking_weak_slip``,
+       ``tracking_weak_adaptive``
+     - Starts at 25, 27 and 30 dB-Hz, 1 Hz off, must hold phase lock over
+       their last 2 s of 8 s and end in Adaptive. A channel in Adaptive at
+       40 dB-Hz that drops to 20 dB-Hz must slip (counted from the plant's
+       phase error), must not claim lock while it slips, and must leave
+       Adaptive
+   * - L2
+     - ``tracking_ramp_515_pilot``, ``tracking_ramp_515``
+     - An L5 pilot in Adaptive at 40 dB-Hz meets a 30 Hz step and 515 Hz/s
+       for 2 s. It must lose lock, run the Fallback FLL with ``T`` above one
+       epoch and at most 20 epochs (10 ms halves), and end in Adaptive
+       within 2 Hz. ``tracking_ramp_515`` must hold Adaptive over its last
+       2 s
+   * - L5
+     - ``tracking_sec_wrong_offset``, ``tracking_bit_wrong_phase``
+     - After sync, the plant moves the pilot's secondary code by 7 chips or
+       the data bits by 7 epochs. The unit must send ``SyncClear``, run
+       ``T`` = 1 again, and find the new offset or bit phase without the
+       host
+   * - S1, L5
+     - ``tracking_sec_sync``, ``tracking_sec_sync_host``
+     - Every offset of the 20-chip L5 pilot code, the 25-chip E1-C code and
+       the 10-chip L5 data code at 25 dB-Hz in adaptive operation, with
+       sync declared within 1,000 ms and the bank's index right at the end.
+       In the second test a host ``SEC_CORRECT`` with the right amount
+       50 ms after the start must end the search (no slip after it)
+
+Continuity of the carrier phase and frequency at a change of mode, ``T`` or
+gain is checked only by the 100 Hz bound on consecutive NCO frequency words,
+not against the reference model, because the reference model is not driven
+with the gain unit's sets.
+
+
 Sync view
 ---------
 
