@@ -187,7 +187,21 @@ module lgn_mode
     end
   end
 
-  // Stage 2: leading one of the larger part
+  // Leading one of twice the noise amplitude, the floor of the normalization
+  function automatic logic [PosW-1:0] noise_pos(logic [NoiseProdW-1:0] noise, logic [NoiseExpW-1:0] expo);
+    logic [NoiseExpW+1:0] half;
+    logic [PosW-1:0] lead;
+    lead = '0;
+    for (int unsigned i = 0; i < NoiseProdW; i++) if (noise[i]) lead = PosW'(i);
+    if (noise == '0) return '0;
+    half = ((NoiseExpW + 2)'(lead) + (NoiseExpW + 2)'(expo)) >> 1;
+    return (half >= (NoiseExpW + 2)'(SumW - 1)) ? PosW'(SumW - 1) : PosW'(half + 1'b1);
+  endfunction
+
+  // Stage 2: leading one of the larger part. A prompt below twice the noise
+  // amplitude is normalized as if it were that large. Otherwise the noise,
+  // scaled by the prompt's own power, has no bound where the prompt is
+  // small, and such intervals claim lock at low C/N0.
   logic signed [SumW-1:0] in2_q, qn2_q;
   logic [PosW-1:0] pos2_q;
   logic zero2_q;
@@ -200,7 +214,7 @@ module lgn_mode
       expo2_q <= expo1_q;
       in2_q <= in1_q;
       qn2_q <= qn1_q;
-      pos2_q <= lead_one(mag1_q);
+      pos2_q <= (lead_one(mag1_q) > noise_pos(noise1_q, expo1_q)) ? lead_one(mag1_q) : noise_pos(noise1_q, expo1_q);
       zero2_q <= (mag1_q == '0);
     end
   end

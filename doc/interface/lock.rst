@@ -231,26 +231,41 @@ so nothing is lost while ``sync_ready_i`` is low.
 Phase lock, false lock and cycle slips
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For each interval, the prompt sum ``S.P = I + jQ`` is normalized by a
-power of two so that the larger of ``|I|`` and ``|Q|`` has its leading one
-at bit 14, giving ``In`` and ``Qn`` (arithmetic right shift, or left shift
-for small values; zero stays zero). With ``x = In^2 - Qn^2`` and ``y = In^2 +
-Qn^2`` the unit keeps two leaky sums with the shift ``b`` of ``PLD_CFG``:
+For each interval, the prompt sum ``S.P = I + jQ`` and the noise of the
+sum are scaled by powers of two. The noise is ``T m 2^e``, with ``T`` the
+interval's length in epochs and ``m 2^e`` the channel's last noise estimate
+from the C/N0 meter (``E|n|^2`` of one epoch's prompt in dump LSB^2). Let
+``p`` be the bit position of the leading one of the larger of ``|I|`` and
+``|Q|``, and ``q = floor((k + e) / 2) + 1`` with ``k`` the leading one of
+``T m`` (``q = 0`` for a zero noise, and at most 31), which is the leading
+one of twice the noise amplitude. With ``s = 14 - max(p, q)`` the unit forms
+``In = I 2^s`` and ``Qn = Q 2^s`` (arithmetic right shift for negative
+``s``; a zero prompt stays zero) and ``Nn = floor(T m 2^(e + 2s))``,
+saturated to ``2^32 - 1`` (0 for a zero prompt). A prompt weaker than twice
+the noise amplitude is thus scaled as if it were that strong. Scaled by its
+own power, the noise of such an interval would have no bound, and at low
+C/N0 these intervals would claim lock on their own. With ``x = In^2 - Qn^2`` and ``y = In^2 + Qn^2 - Nn`` (signed)
+the unit keeps two leaky sums with the shift ``b`` of ``PLD_CFG``:
 
 ``D_on = D_on + x - floor(t_on y / 65536) - (D_on >>> b)`` and the same for
 ``D_off`` with ``t_off``, where ``t_on`` and ``t_off`` are ``PLD_ON`` and
 ``PLD_OFF``.
 
 Phase lock is claimed when ``D_on > 0`` and at least ``NL`` intervals have
-been seen since the start, and is lost when ``D_off < 0``. The detector
-thus compares the filtered ``IP^2 - QP^2`` with a threshold times the
-filtered ``IP^2 + QP^2``. Its ratio is close to ``cos(2 phi)``, reduced by
-the noise of the interval. The defaults follow the rule of thumb of the
-FLL-assisted-PLL paper (section "Rule-of-thumb PLL analysis"), where a
-1-sigma phase jitter of 15 degrees is the PLL threshold. For the start-up
-loop (``T`` = 1 ms, ``BN`` = 50 Hz) that threshold lies at 30.3 dB-Hz, where
-the ratio of the normalized prompts reads about 0.30, so lock is claimed
-above 0.30 and lost below 0.20 (about 2 dB lower).
+been seen since the detector started, and is lost when ``D_off < 0``. The
+detector thus compares the filtered ``IP^2 - QP^2`` with a threshold times
+the filtered signal power, ``IP^2 + QP^2`` less the noise. The noise adds
+the same power to both parts of the prompt, so it drops out of the
+difference, and the ratio is ``cos(2 phi)`` at every C/N0 and ``T``.
+Without the noise term, a start-up loop at 30 dB-Hz and ``T`` = 1 ms read
+0.43 in perfect lock, and a 25 dB-Hz loop at ``T`` = 20 ms that slipped
+read 0.50. ``PLD_ON`` and ``PLD_OFF`` are therefore thresholds on ``cos(2
+phi)``. The defaults of 0.30 and 0.20 claim lock below a mean phase error
+of about 36 degrees and drop it above about 39 degrees, which a loop at the
+rule-of-thumb threshold of the FLL-assisted-PLL paper (a 1-sigma jitter of
+15 degrees, section "Rule-of-thumb PLL analysis") stays well inside. A
+noise of zero, as before the meter's first estimate, gives the ratio of
+the normalized prompts, which reads low by the noise.
 
 The false-lock detector keeps ``F = F + nu - (F >>> Cf)`` of the
 discriminator frequency output ``nu`` (LSB ``2^-16`` cycle per half

@@ -862,6 +862,44 @@ module tb_lock;
     check(!flags[4].false_lock, "false lock cleared with the FLL corrected");
   endtask
 
+  // Noise term of the phase-lock detector. A channel at 33 dB-Hz on 1 ms
+  // intervals (C/N0 T = 2) in perfect lock reads cos(2 phi) = 1 with the
+  // noise taken off, and about 0.6 without it, so thresholds of 0.8 and 0.7
+  // claim lock only with the noise term. The noise estimate is forced onto
+  // the interval pipeline's input at the model's own value, E|n|^2 = 2
+  // sigma^2 per epoch (720,000 = 22,500 x 2^5). Verilator cannot force an
+  // input port, so the test runs in the four-state simulator only.
+  task automatic test_pld_noise();
+`ifdef VERILATOR
+    check(1'b0, "pld_noise needs a force on an input port");
+`else
+    reg_write(32'h06008, 32'hCCCD);
+    reg_write(32'h0600C, 32'hB333);
+    setup(6, KindGps, 33.0, 3);
+    model[6].phase = 0.0;
+    start(6, 3, 1'b0);
+    run_ms(400, 1'b1);
+    check(!flags[6].phase_lock, "no lock claimed at 33 dB-Hz without the noise term");
+    force dut.u_mode.state_i[6].noise = '{mant: 16'd22500, expo: 6'd5};
+    run_ms(400, 1'b1);
+    check(flags[6].phase_lock, "lock claimed at 33 dB-Hz with the noise term");
+    // Unlocked, 100 Hz off: cos(2 phi) averages to zero
+    model[6].phase_step = 2.0 * Pi * 0.1;
+    run_ms(400, 1'b1);
+    check(!flags[6].phase_lock, "no lock 100 Hz off with the noise term");
+    // A steady 30 degrees reads cos(2 phi) = 0.5, below 0.7 and above 0.25
+    model[6].phase_step = 0.0;
+    model[6].phase = Pi / 6.0;
+    run_ms(400, 1'b1);
+    check(!flags[6].phase_lock, "no lock at a steady 30 degrees against 0.8");
+    reg_write(32'h06008, 32'h4000);
+    reg_write(32'h0600C, 32'h2666);
+    run_ms(400, 1'b1);
+    check(flags[6].phase_lock, "lock at a steady 30 degrees against 0.25");
+    release dut.u_mode.state_i[6].noise;
+`endif
+  endtask
+
   // Registers: reset values, write and read back, errors
   task automatic test_regs();
     int rdata;
@@ -1024,6 +1062,7 @@ module tb_lock;
       "latency": test_latency();
       "modes": test_modes();
       "detectors": test_detectors();
+      "pld_noise": test_pld_noise();
       "mode_timeout": test_mode_timeout();
       "regs": test_regs();
       "reset": test_reset();
