@@ -313,7 +313,7 @@ module lgn_epoch_sum
 
   logic [BitPeriodW-1:0] period_b, count_b, offset_b, phased_b;
   logic [PeriodW-1:0] period, period_eff, count_q2;
-  logic sync, last_of_period, wipe_on, gap, summing, boundary;
+  logic sync, last_of_period, wipe_on, gap, summing, boundary, sync_gone;
   logic [IntervalW-1:0] seg_len, seg_index, seg_half, interval_t_len;
   logic interval_end, seg_end, bit_end, add_full, add_half;
   logic take, pend_seen;
@@ -341,7 +341,7 @@ module lgn_epoch_sum
     if (item2_q.tcfg.pilot) begin
       period = (item2_q.tcfg.sec_len >= PeriodW'(2'd2)) ? item2_q.tcfg.sec_len : PeriodW'(1'b1);
       count_q2 = PeriodW'(item2_q.comp.sec_index);
-      sync = (item2_q.tcfg.sec_len < PeriodW'(2'd2)) || item2_q.comp.sec_sync;
+      sync = (item2_q.tcfg.sec_len < PeriodW'(2'd2)) || (item2_q.comp.sec_sync && !item2_q.tcfg.sec_clear);
     end else begin
       period = PeriodW'(period_b);
       count_q2 = PeriodW'(phased_b);
@@ -362,7 +362,10 @@ module lgn_epoch_sum
     bit_end = wipe_on && (phased_b == period_b - BitPeriodW'(1'b1));
     interval_end = (row2_q.count == interval_t_len - IntervalW'(1'b1));
 
-    summing = !item2_q.start && !row2_q.wait_edge && !gap;
+    // A sync cleared under a longer interval drops that interval, because its
+    // sums mix wiped and unwiped epochs, and the channel goes on at one epoch
+    sync_gone = !item2_q.start && item2_q.tcfg.adaptive && !sync && (row2_q.set.t != IntervalW'(1'b1));
+    summing = !item2_q.start && !row2_q.wait_edge && !gap && !sync_gone;
     boundary = item2_q.start || (!summing && last_of_period) || (summing && interval_end && last_of_period);
 
     // Pending gain set
@@ -380,9 +383,9 @@ module lgn_epoch_sum
       take = (drop == DropNone);
     end
     if (take) set_next = pend2_q.set;
-    else if (item2_q.start) set_next = OpenLoopSet;
+    else if (item2_q.start || sync_gone) set_next = OpenLoopSet;
     else set_next = row2_q.set;
-    mode_change = take && !item2_q.start && (pend2_q.set.mode != row2_q.set.mode);
+    mode_change = item2_current && !item2_q.start && (set_next.mode != row2_q.set.mode);
 
     // Row fields decided here
     row3_d = row2_q;
@@ -444,7 +447,7 @@ module lgn_epoch_sum
           t: set_next.t,
           mode: set_next.mode,
           enable: set_next.enable,
-          sec_sync: !item2_q.start && item2_q.comp.sec_sync
+          sec_sync: !item2_q.start && item2_q.comp.sec_sync && !item2_q.tcfg.sec_clear
       };
 
   // Cycle 3: bit wipe-off and the second half, with the set the interval ran with

@@ -71,7 +71,8 @@ package lgn_track_pkg;
   } pending_set_t;
 
   // Channel row seen by the loop engine: TRACK_CFG, the sync in use, the
-  // mode-machine state and the start fields
+  // mode-machine state and the start fields. sec_clear withdraws the bank's
+  // secondary sync of the tracked pilot after a SyncClear.
   typedef struct packed {
     logic pilot;
     logic [1:0] mode;
@@ -81,6 +82,7 @@ package lgn_track_pkg;
     logic adaptive;
     chan_mode_e mode_state;
     logic [SecLenW-1:0] sec_len;
+    logic sec_clear;
   } track_cfg_t;
 
   typedef struct packed {

@@ -29,6 +29,7 @@ module lgn_track_regs
     input logic [NumChannels-1:0] lock_bit_sync_i,
     input logic [NumChannels-1:0][BitPeriodW-1:0] lock_bit_phase_i,
     input chan_mode_e [NumChannels-1:0] mode_state_i,
+    input logic [NumChannels-1:0] sec_clear_i,
     input lock_flags_t [NumChannels-1:0] lock_flags_i,
 
     input  logic         result_valid_i,
@@ -390,7 +391,8 @@ module lgn_track_regs
                     bit_phase: reg_req_i.wdata[28:24],
                     adaptive: reg_req_i.wdata[12],
                     mode_state: ChanModeIdle,
-                    sec_len: '0
+                    sec_len: '0,
+                    sec_clear: 1'b0
                 };
               end
             end
@@ -470,6 +472,7 @@ module lgn_track_regs
         track_cfg_o[c].bit_phase = lock_bit_phase_i[c];
       end
       track_cfg_o[c].mode_state = mode_state_i[c];
+      track_cfg_o[c].sec_clear = track_cfg_q[c].adaptive && sec_clear_i[c];
       track_cfg_o[c].sec_len = track_cfg_q[c].pilot ? start_row_q[c].pilot_sec_len
                                                     : start_row_q[c].data_sec_len;
       adaptive_o[c] = track_cfg_q[c].adaptive;

@@ -1,8 +1,10 @@
 // Sync and mode-machine state that the lock unit gives the loop engine.
 // Events of adaptive channels set the bit sync in use, the mode-machine state
 // for the gain-set check, and secondary corrections that wait for the
-// channel's next NCO update. Events of old generations or host channels, and
-// events that meet a command of their channel, are dropped.
+// channel's next NCO update. A sync clear takes back the bit sync of the data
+// component or the secondary sync of the pilot until the lock unit declares
+// again. Events of old generations or host channels, and events that meet a
+// command of their channel, are dropped.
 `include "lgn_assert.svh"
 
 module lgn_track_sync
@@ -38,6 +40,7 @@ module lgn_track_sync
 
     output logic [NumChannels-1:0] bit_sync_o,
     output logic [NumChannels-1:0][BitPeriodW-1:0] bit_phase_o,
+    output logic [NumChannels-1:0] sec_clear_o,
     output chan_mode_e [NumChannels-1:0] mode_state_o
 );
 
@@ -106,7 +109,7 @@ module lgn_track_sync
   end
 
   // Rows
-  logic [NumChannels-1:0] bit_sync_q;
+  logic [NumChannels-1:0] bit_sync_q, sec_clear_q;
   logic [NumChannels-1:0][BitPeriodW-1:0] bit_phase_q;
   chan_mode_e [NumChannels-1:0] mode_state_q;
 
@@ -114,23 +117,36 @@ module lgn_track_sync
     if (!rst_ni) begin
       corr_q <= '0;
       bit_sync_q <= '0;
+      sec_clear_q <= '0;
       bit_phase_q <= '0;
       for (int unsigned c = 0; c < NumChannels; c++) mode_state_q[c] <= ChanModeIdle;
     end else begin
       if (corr_take_i) corr_q[corr_chan_i] <= '0;
       if (sync_ok) begin
-        if (sync_i.kind == SyncBit) begin
-          bit_sync_q[sync_chan]  <= 1'b1;
-          bit_phase_q[sync_chan] <= sync_i.bit_phase;
-        end else begin
-          corr_q[sync_chan][sync_i.pilot] <= corr_next;
-        end
+        case (sync_i.kind)
+          SyncBit: begin
+            bit_sync_q[sync_chan]  <= 1'b1;
+            bit_phase_q[sync_chan] <= sync_i.bit_phase;
+          end
+          SyncClear: begin
+            corr_q[sync_chan][sync_i.pilot] <= '0;
+            if (sync_i.pilot) sec_clear_q[sync_chan] <= 1'b1;
+            else bit_sync_q[sync_chan] <= 1'b0;
+          end
+          SyncSecDeclare: begin
+            corr_q[sync_chan][sync_i.pilot] <= corr_next;
+            if (sync_i.pilot) sec_clear_q[sync_chan] <= 1'b0;
+          end
+          SyncSecSlip: corr_q[sync_chan][sync_i.pilot] <= corr_next;
+          default: ;
+        endcase
       end
       if (mode_ok) mode_state_q[mode_chan] <= mode_i.mode;
       if (cmd_valid_i && cmd_start_i) begin
         corr_q[cmd_chan_i] <= '0;
         bit_sync_q[cmd_chan_i] <= 1'b0;
         bit_phase_q[cmd_chan_i] <= '0;
+        sec_clear_q[cmd_chan_i] <= 1'b0;
         mode_state_q[cmd_chan_i] <= ChanModePullIn;
       end
     end
@@ -140,6 +156,7 @@ module lgn_track_sync
   assign pilot_corr_o = corr_all[corr_chan_i][1];
   assign bit_sync_o   = bit_sync_q;
   assign bit_phase_o  = bit_phase_q;
+  assign sec_clear_o  = sec_clear_q;
   assign mode_state_o = mode_state_q;
 
   // Assertions
@@ -147,8 +164,6 @@ module lgn_track_sync
   `LGN_ASSERT_KNOWN(a_mode_valid_known, mode_valid_i)
   `LGN_ASSERT(a_sync_known, sync_valid_i |-> !$isunknown(sync_i))
   `LGN_ASSERT(a_mode_known, mode_valid_i |-> !$isunknown(mode_i))
-  `LGN_ASSERT(a_sync_kind,
-              sync_valid_i |-> sync_i.kind inside {SyncBit, SyncSecSlip, SyncSecDeclare})
   `LGN_ASSERT(
       a_amount_below_length,
       sync_ok && sync_i.kind == SyncSecSlip && corr_len >= SecLenW'(2'd2) |-> SecLenW'(corr_next.amount) < corr_len)

@@ -222,6 +222,7 @@ module lgn_tracking
   // Sync, mode-machine state and corrections from the lock unit
   logic [NumChannels-1:0] lock_bit_sync;
   logic [NumChannels-1:0][BitPeriodW-1:0] lock_bit_phase;
+  logic [NumChannels-1:0] sec_clear;
   chan_mode_e [NumChannels-1:0] mode_state;
 
   lgn_track_sync #(
@@ -247,6 +248,7 @@ module lgn_tracking
       .pilot_corr_o(pilot_corr),
       .bit_sync_o  (lock_bit_sync),
       .bit_phase_o (lock_bit_phase),
+      .sec_clear_o (sec_clear),
       .mode_state_o(mode_state)
   );
 
@@ -268,6 +270,7 @@ module lgn_tracking
       .lock_bit_sync_i (lock_bit_sync),
       .lock_bit_phase_i(lock_bit_phase),
       .mode_state_i    (mode_state),
+      .sec_clear_i     (sec_clear),
       .lock_flags_i    (lock_flags),
       .result_valid_i  (result_valid),
       .result_i        (result),
