@@ -45,7 +45,7 @@ First review
      - high
      - NCO updates and a host command carry a secondary-index correction
        applied at a known sample, and dumps carry index, bit and sync flag.
-     - ``bank_sec_correct`` and ``top_sec_correct`` cover the correction path. ``lock_sec_sync`` and ``lock_sec_wait`` cover the search of the lock unit alone, from every offset of the L5 codes. Inside tracking, ``tracking_adaptive_pilot`` runs the search through the updates to the bank and then T = 20, and ``tracking_sec_sync`` starts it from every offset of the 20-chip L5 pilot code (it fails at some offsets, see the known issues)
+     - ``bank_sec_correct`` and ``top_sec_correct`` cover the correction path. ``lock_sec_sync`` and ``lock_sec_wait`` cover the search of the lock unit alone, from every offset of the L5 codes. Inside tracking, ``tracking_adaptive_pilot`` runs the search through the updates to the bank and then T = 20, and ``tracking_sec_sync`` starts it from every offset of the L5 pilot, E1-C and L5 data codes at 25 dB-Hz (see the known issues)
    * - R4
      - T and q_a drive each other, so a channel near a row boundary
        alternates T every interval.
@@ -100,7 +100,7 @@ First review
      - medium
      - Start-up values apply only after a start or handover. Re-entry uses
        T_opt and BN_opt for the current C/N0 and its threshold.
-     - ``lock_modes`` and ``lock_mode_timeout`` cover the mode machine alone (re-entry gated on ``REENTRY_CN0``, sync kept). ``tracking_reentry`` covers a re-entry with host-given gains, and ``tracking_cn0_dip`` the dip and recovery inside tracking (it fails, see the known issues)
+     - ``lock_modes`` and ``lock_mode_timeout`` cover the mode machine alone (re-entry gated on ``REENTRY_CN0``, sync kept). ``tracking_reentry`` covers a re-entry with host-given gains. Inside tracking, ``tracking_cn0_dip`` runs the dip and recovery through ``Reentry``, and ``tracking_reentry_hold`` a re-entry at 40 dB-Hz that must not fall back again (see the known issues)
    * - R11
      - The jerk target and the 3% bandwidth check cannot both hold at
        BN T = 0.36.
@@ -113,7 +113,7 @@ First review
        within 1 s.
      - high
      - An estimator that needs no bit sync (see also S1).
-     - ``lock_cn0``, ``lock_cn0_presync`` and ``lock_cn0_stats`` on the lock unit alone. The target is missed by single estimates at 25 dB-Hz and in single channels at 30 dB-Hz, and where the sign can change every epoch no estimator without secondary sync meets it at 25 dB-Hz in every channel (see the known issues). Inside tracking, ``tracking_cn0_target`` runs five signals from 25 to 45 dB-Hz, and two 25 dB-Hz figures miss
+     - ``lock_cn0_stats`` and ``lock_cn0_stats_seed2`` (64 channels per kind and level, 95% within 1 dB), ``lock_cn0``, ``lock_cn0_presync`` and ``lock_cn0_step`` on the lock unit alone, in both simulators. ``tracking_cn0_target`` inside tracking, and ``top_cn0_weak`` from the front-end model to the measurement records (see the known issues)
    * - R13
      - 64 aligned dump records arrive at twice the bus rate and a small
        buffer dropped about 22 of them each epoch.
@@ -156,7 +156,7 @@ Second review
      - high
      - Where a symbol lasts one epoch, or before secondary sync, the
        estimator multiplies the two half-epoch prompts of one epoch.
-     - ``tracking_cn0_target`` runs the half product on E1 data, the E1 pilot before secondary sync and the L5 pilot inside tracking (two 25 dB-Hz figures miss, see the known issues). ``lock_cn0``, ``lock_cn0_presync`` and ``lock_cn0_stats`` on the lock unit alone. The target is missed by single estimates at 25 dB-Hz (see the known issues). The rule is in the specification
+     - ``tracking_cn0_target`` runs E1 data, the E1 pilot before secondary sync and the L5 pilot inside tracking. ``lock_cn0_stats``, ``lock_cn0_stats_seed2``, ``lock_cn0`` and ``lock_cn0_presync`` on the lock unit alone, and ``tracking_sec_sync`` (every offset of the three secondary codes at 25 dB-Hz) with ``tracking_sec_sync_host`` (see the known issues). The rule is in the specification
    * - S2
      - GPS C/A at T = 40 ms with a 25 Hz error: each bit is wiped by its own
        sign, the two halves of T become equal and the FLL reads zero, so
