@@ -3,8 +3,8 @@
 localparam int Cn0CaChan = 7;
 localparam int Cn0E1Chan = 44;
 // Even code lengths, so that the E1 data code, the pilot code times +1, -1, ..., cancels
-// over each half epoch. Short codes keep a second of the meter's epochs to 1.5M samples.
-localparam int Cn0Chips = 32;
+// over each half epoch. Short codes keep a second of the meter's epochs to 0.75M samples.
+localparam int Cn0Chips = 16;
 localparam int Cn0E1DataBase = 'h680;
 localparam int Cn0E1PilotBase = 'h690;
 localparam int Cn0E1SecBase = 'h6A0;
@@ -149,7 +149,7 @@ task automatic test_cn0_weak();
   if (ca.start + longint'(real'(Cn0MeterMs) * ca.epoch_len) + 2 * MeasPeriod > stop_at)
     stop_at = ca.start + longint'(real'(Cn0MeterMs) * ca.epoch_len) + 2 * MeasPeriod;
   while (raw_count - index_offset < stop_at) begin
-    wait_samples(16 * MeasPeriod);
+    wait_samples(4 * MeasPeriod);
     cn0_read_records(ca, e1);
   end
   cn0_read_records(ca, e1);
