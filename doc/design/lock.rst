@@ -142,21 +142,22 @@ Interval pipeline
    * - Stage
      - Work
    * - 0
-     - issue on grid 2, magnitudes
+     - issue on grid 2, magnitudes, ``T m`` of the noise
    * - 1
-     - larger magnitude and its leading one
+     - larger magnitude and its leading one, against twice the noise
+       amplitude
    * - 2
-     - normalization of ``I`` and ``Q`` to 16 bits
+     - normalization of ``I`` and ``Q`` to 16 bits, noise exponent
    * - 3
-     - squares
+     - squares, noise shifted and saturated
    * - 4
-     - ``x = I^2 - Q^2`` and ``y = I^2 + Q^2``
+     - ``x = I^2 - Q^2`` and ``y = I^2 + Q^2 - Nn``
    * - 5, 6
      - ``t_on y`` and ``t_off y``, split at bit 16 of ``y``
    * - 7
      - detector inputs ``x - t y / 65536``
    * - 8
-     - row read
+     - row read, the settle-scaled waits
    * - 9
      - row, leak shifts, timer sums, phase jump
    * - 10
@@ -170,12 +171,157 @@ each detector is one leaky sum whose sign is the decision. The prompt is
 normalized per interval, so the sums stay bounded whatever ``T`` and the
 signal level are, and a change of ``T`` does not upset them.
 
-The mode machine reads the channel's mode, phase lock and C/N0 from the
-wrapper and keeps its time in state, low time, lock time and a "locked
-since entry" bit in the row. Its decisions follow the table of the
-interface section, one transition at most per interval. Only channels
-started with ``adaptive_i`` set run it. Lost is final until the next start
-or stop.
+The noise term makes the ratio read ``cos(2 phi)`` rather than ``cos(2 phi)``
+times the share of signal in the prompt power. Because each interval is
+scaled by its own power, the noise enters each term as ``N / |P|^2``, which
+has no bound where noise cancels the prompt. We therefore never scale an
+interval by more than twice the noise amplitude would allow. A model of the
+quantized detector (Gaussian noise, 400,000 intervals per point) gave these
+ratios with the prompt in lock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``|A|^2 / E|n|^2``
+     - without the noise term
+     - noise term, scaled by the prompt alone
+     - noise term, floor at twice the noise amplitude
+   * - 0.5
+     - 0.19
+     - -0.25
+     - 0.99
+   * - 1
+     - 0.32
+     - -1.02
+     - 1.00
+   * - 2
+     - 0.51
+     - 2.62
+     - 1.00
+   * - 10
+     - 0.89
+     - 1.00
+     - 1.00
+
+With the floor, a steady 30-degree error read 0.49 to 0.50 (``cos 60`` is
+0.5) at 0.5 to 4, and an unlocked prompt read 0.00. The price of the noise
+term is spread. At a ratio of 1, a threshold of 0.3 sits 5.5 standard
+deviations of the filtered detector (shift 6) below a locked channel and
+1.8 above an unlocked one, so an unlocked channel can claim lock for a few
+intervals there. The hold of PllStart and Reentry covers that. The
+``lock_pld_noise`` test runs the detector at a ratio of 2 with the model's
+own noise forced onto the noise input.
+
+The mode machine reads the channel's mode, phase lock, C/N0 and noise
+from the wrapper and keeps its time in state, low time, lock time, a
+"locked since entry" bit and the count of failed re-entries in the row.
+Its decisions follow the table of the interface section, one transition at
+most per interval. Only channels started with ``adaptive_i`` set run it.
+Lost is final until the next start or stop.
+
+The waits of PullIn, Fallback, PllStart and Reentry are formed for every
+interval from the settling time that the interval's gain set carries, so
+the mode machine needs no copy of the gain unit's state. The first
+intervals after a transition still run the previous state's set, whose
+settling time can be shorter. This only matters for the time-outs, which
+are far longer than the few intervals a new set takes to arrive.
+
+Start-up and re-entry loops
+---------------------------
+
+We modelled the loop engine's update equations (see the estimator section
+of the loop design) in floating point, with 20 sub-samples per 1 ms epoch,
+complex Gaussian noise, the two-quadrant phase discriminator and the
+``atan2`` FLL on the epoch halves, four noise seeds per case. These are
+model runs, not runs of the RTL.
+
+**The hang near 90 degrees.** In ``tracking_gain_bandwidth`` the first two
+control words select a start-up FLL assist (``start_fll`` of 2 and 1) at
+the pull-in bandwidth of 10 Hz. At one epoch the FLL halves are 0.5 ms
+long. At 39 dB-Hz each half has a phase noise of about 0.36 rad, so one FLL
+output carries about 0.08 cycle per half, which is 160 Hz of frequency
+noise per update. The assist feeds that noise into the frequency and rate
+states that the 50 Hz PLL shares, as about 20 Hz rms of frequency error.
+The PLL answers it with phase errors that often reach 90 degrees, where the
+two-quadrant output flips between about +70 and -70 degrees with the noise
+and the proportional term flips by 50 to 75 Hz with it. A probe of channel 2
+in the RTL showed exactly that, with 20 to 60 Hz of true frequency error
+while the loop sat near 90 degrees and slipped a few cycles in PllStart.
+The model gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start-up loop at 39 dB-Hz, ``T`` = 1 ms
+     - rms phase error
+     - time beyond 60 degrees
+     - cycles slipped in 3 s
+   * - 3-state PIF PLL, 50 Hz, 2-state assist on halves, 10 Hz
+     - 36 to 37 degrees
+     - 10 to 11%
+     - 1.5 to 4.5
+   * - the same with a 1-state assist
+     - 41 to 44 degrees
+     - 16 to 20%
+     - 1.5 to 15
+   * - the same with a 2-state assist at 2 Hz
+     - 12 degrees
+     - 0
+     - 0 to 0.1
+   * - 3-state PIF PLL, 50 Hz, no assist
+     - 5 degrees
+     - 0
+     - 0
+   * - the 10 Hz 2-state assist on consecutive full epochs
+     - 5 to 7 degrees
+     - 0
+     - 0
+
+The fix is therefore in the set, not in the detector. A one-epoch start-up
+or re-entry set must not carry an assist on the 0.5 ms halves at the
+pull-in bandwidth. The adaptive row already runs the PLL alone at one
+epoch for the same reason. The start-up PLL of three states learns the rate
+itself and pulled in a 30 Hz, 500 Hz/s hand-over at 40 dB-Hz within
+100 to 180 ms in the model. An assist on consecutive full epochs would keep
+the assist at one epoch, but it changes the FLL's spacing, its data
+sensitivity and the meaning of its gains, so we did not build it.
+
+**Loop kind.** The re-entry loop takes over what the Fallback FLL leaves,
+about 10 Hz of frequency error and a rate error, and it must hand over a
+settled loop within its hold. The model compared the loops for a hand-over
+of 10 Hz and 100 Hz/s at ``T`` = 1 ms (settling is the last time the phase
+error exceeded 20 degrees, out of 500 ms):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - 35 dB-Hz rms, slips, settling
+     - 40 dB-Hz rms, slips, settling
+   * - 3-state PIF PLL at 50 Hz
+     - 8.5 to 9.7 degrees, 0, 93 to 500 ms
+     - 4.5 to 5.4 degrees, 0, 0 to 87 ms
+   * - 3-state PIF PLL at 18 Hz (the adaptive set at 40 dB-Hz)
+     - 32 to 54 degrees, 1 to 13.5, no settling
+     - 14 to 30 degrees, 0 to 1, 314 to 492 ms
+   * - 2-state PLL at 18 Hz with a 2-state FLL at 2 Hz
+     - 37 to 54 degrees, 1.5 to 9.5, no settling
+     - 25 to 53 degrees, 0 to 2, no settling
+   * - 3-state Kalman gains (jerk density 10^5 Hz^2/s^5)
+     - 8.3 to 8.9 degrees, 0, 327 to 465 ms
+     - 4.8 to 5.4 degrees, 0, 0 to 21 ms
+
+The PIF loop at the narrow adaptive bandwidth is what re-entry used before,
+and it rings on its poorly damped pole pair for longer than the old
+``LOCK_TIMEOUT``, which is the cause of the repeated fall-backs at
+40 dB-Hz. The two-state PLL with a rate-learning FLL did no better, because
+its FLL on 0.5 ms halves is as noisy as above. The Kalman loop has about
+the noise of the 50 Hz PIF loop (proportional gains of 100 and 122 Hz per
+cycle at 35 and 40 dB-Hz against 153, and the same rms error), but it is
+better damped and settled sooner. We therefore choose Kalman gains for the
+start-up and re-entry loops, and leave the two-state form as an option. The gain
+unit carries the settling time of the set it sends, and the mode machine
+scales its hold and time-outs from it.
 
 Outputs
 -------

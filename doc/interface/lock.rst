@@ -283,10 +283,44 @@ Mode machine
 ~~~~~~~~~~~~
 
 Channels in adaptive operation follow the mode machine of the two papers.
-Each interval adds its length ``T 2^E`` ms to the time in the current state,
-and to the low time while C/N0 is valid and below ``LOST_CN0`` (the low
-time restarts otherwise). The checks are made after each interval's
-detector update, in this order:
+A start runs PullIn, then PllStart and then Adaptive. When the PLL fails,
+the channel goes to Fallback and comes back through Reentry, which is the
+same FLL-assisted start-up stage as PllStart with the loop that Adaptive
+will use. Each interval adds its length ``T 2^E`` ms to the time in the
+current state, and to the low time while C/N0 is valid and below
+``LOST_CN0`` (the low time restarts otherwise).
+
+The waits scale with the settling time ``S`` of the gain set that ran the
+interval (``interval_obs_t.settle``, in ms, 0 for a host set). Each wait is
+the larger of a floor register and ``floor(S k / 16)`` with a factor ``k``
+of ``SETTLE_SCALE``, saturated to 65,535 ms:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Wait
+     - Floor
+     - Factor
+     - Used for
+   * - ``W_pull``
+     - ``PULLIN_TIME``
+     - ``k_pull``
+     - time in PullIn and in Fallback before the PLL is tried
+   * - ``W_hold``
+     - ``START_HOLD``
+     - ``k_hold``
+     - lock time in PllStart and Reentry before Adaptive
+   * - ``W_start``
+     - ``START_TIMEOUT``
+     - ``k_out``
+     - time in PllStart before Fallback
+   * - ``W_re``
+     - ``LOCK_TIMEOUT``
+     - ``k_out``
+     - time in Reentry before Fallback
+
+The checks are made after each interval's detector update, in this order:
 
 .. list-table::
    :header-rows: 1
@@ -300,14 +334,14 @@ detector update, in this order:
      - Lost
    * - PullIn
      - C/N0 valid and at least ``PLL_CN0``, and the time in state at least
-       ``PULLIN_TIME``
+       ``W_pull``
      - PllStart
    * - PllStart
      - phase lock claimed, and the lock time in milliseconds (``LOCK_TIME``
-       times the epoch length) at least ``START_HOLD``
+       times the epoch length) at least ``W_hold``
      - Adaptive
    * - PllStart
-     - time in state reaches ``LOCK_TIMEOUT``
+     - time in state reaches ``W_start``
      - Fallback
    * - Adaptive
      - phase lock not claimed, after it has been claimed in this state or
@@ -318,48 +352,57 @@ detector update, in this order:
      - Fallback
    * - Fallback
      - C/N0 valid and at least ``REENTRY_CN0``, and the time in state at
-       least ``PULLIN_TIME``
+       least ``W_pull``
+     - Reentry
+   * - Reentry
+     - phase lock claimed, and the lock time in milliseconds at least
+       ``W_hold``
      - Adaptive
+   * - Reentry
+     - time in state reaches ``W_re`` (a failed re-entry)
+     - Fallback
 
-A transition into PllStart, and a re-entry from Fallback into Adaptive,
-restarts the phase-lock detector: ``D_on``, ``D_off``, the interval count of
-``NL``, the lock time and the phase lock flag are cleared with the
-transition, and false lock with them. A lock seen while only the FLL runs
-says nothing about the PLL, so phase lock must then be claimed again under
-the PLL, after at least ``NL`` intervals.
+A transition into PllStart or Reentry restarts the phase-lock detector:
+``D_on``, ``D_off``, the interval count of ``NL``, the lock time and the
+phase lock flag are cleared with the transition, and false lock with them.
+A lock seen while only the FLL runs says nothing about the PLL, so phase
+lock must then be claimed again under the PLL, after at least ``NL``
+intervals.
 
-PllStart also holds the channel until the lock has lasted ``START_HOLD``.
-The start-up PLL takes over whatever rate error the pull-in FLL left, and
-it needs some time to absorb it. Handed over earlier, the rate error drives
-the narrower adaptive PLL through a cycle slip and into Fallback. A slip or
-a lost claim restarts the lock time and with it the hold. The hold has its
-own register because it does not follow the pull-in bandwidth as the FLL
-waits do.
+PllStart and Reentry hold the channel until the lock has lasted ``W_hold``.
+The start-up loop takes over whatever frequency and rate error the FLL
+left, and it needs some time to absorb it. Handed over earlier, the rate
+error drives the narrower adaptive PLL through a cycle slip and into
+Fallback. A slip or a lost claim restarts the lock time and with it the
+hold.
 
 A PLL that settles a multiple of ``1/(2T)`` away from the signal still sees
 a steady prompt and claims phase lock, so Adaptive also ends on false lock.
 Fallback then brings the frequency back with the FLL before the PLL is
 tried again.
 
-PullIn runs FLL-only at one epoch with the pull-in bandwidth, PllStart
-the FLL-assisted PLL at ``T`` = 1 ms and ``BN`` = 50 Hz (the start-up values of
-the adaptive PLL/FLL paper), Adaptive the gain unit's ``T_opt`` and
-``BN_opt`` for the current C/N0, and Fallback FLL-only with the frequency
-state kept. The start-up values are used only after a start. A re-entry
-from Fallback goes straight to Adaptive, keeps bit and secondary sync, and
-is gated on ``REENTRY_CN0``, which the host sets to the PLL threshold of the
-``T_opt`` and ``BN_opt`` configuration. Like the first entry to the PLL, it
-also waits ``PULLIN_TIME`` in Fallback, so that the FLL has settled the
-frequency again before the PLL is tried. Every transition restarts the time in
-state, sets ``LOCK_EVENTS[6]`` (and ``[7]`` for Lost), sends a mode event and
-a gain status, and pulses ``mode_change_o`` when enabled.
+The gain unit gives each state its loop. PullIn runs FLL-only at one epoch
+with the pull-in bandwidth. PllStart after a start runs the FLL-assisted PLL
+at one epoch and ``GAIN_START_BN``, or the set for the current C/N0 below
+the gain unit's start threshold. Adaptive runs ``T_opt`` and ``BN_opt`` for
+the current C/N0, Fallback FLL-only with the frequency state kept, and
+Reentry the FLL-assisted loop at ``T_opt`` and ``BN_opt``. Bit and
+secondary sync are kept through Fallback and Reentry.
+
+Each channel counts its failed re-entries. A re-entry that reaches Adaptive
+clears the count. When the count reaches ``REENTRY_FAILS`` (a value of 0
+never does), the failing transition also asks for a sync clear
+(``itv_result_t.sync_reset``) and the count restarts. The epoch pipeline then
+clears the channel's bit or secondary sync at its next epoch and sends
+``SyncClear``, so a wrong sync cannot keep the PLL from locking for ever.
+
+Every transition restarts the time in state, sets ``LOCK_EVENTS[6]`` (and
+``[7]`` for Lost), sends a mode event and a gain status, and pulses
+``mode_change_o`` when enabled.
 
 The C/N0 meter averages over about ``2^A`` ms, so after a sudden loss of the
-signal it takes some seconds to fall below ``LOST_CN0``, and ``LOST_TIME``
-counts from then. The signal sum decays by ``e`` every ``2^A`` epochs while
-the noise sum stays, so a channel at 40 dB-Hz on 1 ms epochs whose signal
-drops to 10 dB-Hz reads below 20 dB-Hz after about 4.7 s (its ratio of 10
-must fall to 0.1, of which 0.01 remains) and is lost about 1 s later.
+signal it takes some time to fall below ``LOST_CN0``, and ``LOST_TIME``
+counts from then.
 
 Lost is final for the generation. The gain unit then installs the open-loop
 set, so the loop stops sending updates and the NCO holds its frequency. The
@@ -478,11 +521,29 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
      - RW
      - 75
      - [15:0] ``START_HOLD``
+   * - 0x40
+     - ``START_TIMEOUT``
+     - RW
+     - 1000
+     - [15:0] ``START_TIMEOUT``
+   * - 0x44
+     - ``SETTLE_SCALE``
+     - RW
+     - 0x40_1010
+     - [7:0] ``k_pull``, [15:8] ``k_hold``, [23:16] ``k_out``, each LSB
+       1/16
+   * - 0x48
+     - ``REENTRY_FAILS``
+     - RW
+     - 3
+     - [3:0] failed re-entries that ask for a sync clear, 0 for never
 
 The default ``PULLIN_TIME`` is three time constants of a first-order FLL at
-the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). It applies to the time
-in PullIn and in Fallback. ``START_HOLD`` applies to the lock time in
-PllStart. Other offsets answer SLVERR.
+the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). The factors take the
+settling time of a set as it stands (``k = 16``) for the FLL wait and the
+hold, and four times it for the time-outs. ``LOCK_TIMEOUT`` is both the time
+that Adaptive waits for a first claim and the floor of the re-entry
+time-out. Other offsets answer SLVERR.
 
 Registers, channel blocks 0x30000 + 0x100 c
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -390,8 +390,14 @@ channel is in host operation, is dropped.
   without changing its amount.
 * ``SyncClear`` clears the sync of the component named by ``pilot``: bit
   sync for a data component, secondary sync for a pilot. A waiting
-  correction of that component is dropped. The loop runs that component at
-  one epoch again from the next interval boundary.
+  correction of that component is dropped. For a pilot, tracking ignores
+  the bank's synchronized flag from then on until the next
+  ``SyncSecDeclare``, because the bank keeps its flag. The loop runs that
+  component at one epoch again. When the channel's set has ``T`` above one
+  epoch, the interval in progress is dropped at the channel's next epoch,
+  because its sums mix wiped and unwiped epochs, and the open-loop set runs
+  until the gain unit's set of one epoch is taken. Its frequency state is
+  kept, so the NCO holds its frequency for those epochs.
 
 A valid waiting correction goes out with the channel's next update and is
 then cleared. The bank applies it at the update's sample and marks that
