@@ -76,11 +76,17 @@
     obs.other_prompt.q = AccW'(clamp24(h_q + g_q));
   endfunction
 
+  // The symbols of a data component with a secondary code start with the code
+  function automatic void align_symbols(int chan);
+    if (model[chan].kind == KindL5Data) model[chan].bit_phase = (model[chan].sec_len - model[chan].true_offset % model[chan].sec_len) % model[chan].sec_len;
+  endfunction
+
   // Starts a channel as it meets its signal in operation: unknown bit phase, the bank's
   // secondary index at 0 while the true offset is random, phase error of a tracking loop
   task automatic operation_start(int chan, kind_e kind, real cn0, int gen);
     setup(chan, kind, cn0, gen);
     if (model[chan].sec_len >= 2) model[chan].true_offset = $urandom_range(0, model[chan].sec_len - 1);
+    align_symbols(chan);
     jitter_sigma[chan] = loop_jitter(chan);
     jitter_phase[chan] = jitter_sigma[chan] * gauss();
     other_offset[chan] = $urandom_range(0, 24);
@@ -130,6 +136,7 @@
         setup(chan, cn0_kinds[k], cn0_levels[l], 1);
         model[chan].true_offset = $urandom_range(0, 9);
         model[chan].bank_offset = model[chan].true_offset;
+        align_symbols(chan);
         start(chan, 1, 1'b0);
         chan++;
       end
