@@ -279,7 +279,10 @@ The model gave:
 
 The fix is therefore in the set, not in the detector. A one-epoch start-up
 or re-entry set must not carry an assist on the 0.5 ms halves at the
-pull-in bandwidth. The adaptive row already runs the PLL alone at one
+pull-in bandwidth. In the RTL without the re-entry state, the same test
+with ``start_fll`` of 0 in its first two control words (0x2031 and 0x1021)
+passed: 25 loops within 3% of their ``BN`` and a largest step of 69.5 Hz
+between updates, where it had failed on a step of 100.9 Hz. The adaptive row already runs the PLL alone at one
 epoch for the same reason. The start-up PLL of three states learns the rate
 itself and pulled in a 30 Hz, 500 Hz/s hand-over at 40 dB-Hz within
 100 to 180 ms in the model. An assist on consecutive full epochs would keep

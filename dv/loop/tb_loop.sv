@@ -986,6 +986,43 @@ module tb_loop;
     check(mode_changes >= 2, $sformatf("mode changes seen: %0d", mode_changes));
   endtask
 
+  // FLL-only sets longer than one epoch, as Fallback runs them once bit sync
+  // allows: T = 2, 5, 10, 20 and 40 (wiped off in 20-epoch segments), each
+  // taken from a PLL set at T = 20 and left for it again
+  task automatic test_fll_long();
+    int c = 21;
+    longint index = 7000;
+    int epoch = 0;
+    int lengths[5] = '{2, 5, 10, 20, 40};
+    set_t s1 = make_set(1, 1, 1'b1, 18.0, 10.0, 1.0);
+    set_t s20 = make_set(20, 1, 1'b1, 10.0, 3.0, 0.5);
+
+    set_tcfg(c, 1'b0, 1, 1'b1, 20, 3);
+    load_set(c, s1, 1);
+    send_cmd(CmdStart, c, 1, index, 48'h0400_0000, 0, 48'h0057_4000_0000);
+    load_set(c, s20, 1);
+    for (int round = 0; round < 5; round++) begin
+      set_tcfg(c, 1'b0, 0, 1'b1, 20, 3);
+      load_set(c, make_set(lengths[round], 0, 1'b1, 18.0, 4.0, 1.0), 1);
+      for (int k = 0; k < 3 * lengths[round] + 60; k++) begin
+        dump_queue.push_back(make_dump(c, 1, index, epoch++, 1'b0, 200000));
+        index += 48000;
+        wait_dumps_taken();
+      end
+      set_tcfg(c, 1'b0, 1, 1'b1, 20, 3);
+      load_set(c, s20, 1);
+      for (int k = 0; k < 60; k++) begin
+        dump_queue.push_back(make_dump(c, 1, index, epoch++, 1'b0, 200000));
+        index += 48000;
+        wait_dumps_taken();
+      end
+      check_events(c);
+    end
+    idle(MaxLatency);
+    check(mode_changes >= 10, $sformatf("mode changes seen: %0d", mode_changes));
+    check(updates_seen > 0, "updates seen");
+  endtask
+
   // Test: lost epochs, aiding changes and a stop, with bit sync and T = 20
   task automatic test_gap();
     int c = 17;
@@ -1258,6 +1295,7 @@ module tb_loop;
       "restart": test_restart();
       "restart_set": test_restart_set();
       "tchange": test_tchange();
+      "fll_long": test_fll_long();
       "gap": test_gap();
       "regs": test_regs();
       "saturate": test_saturate();
