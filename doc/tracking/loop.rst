@@ -114,6 +114,20 @@ The two half centres are ``L/2`` epochs apart. The FLL gains must be
 computed for that spacing, which is ``Pb/2`` epochs and not ``T/2`` when
 per-bit wipe-off is on.
 
+An FLL-only set of more than one epoch (Fallback once bit or secondary
+sync allows it) runs through the same path, with the PLL output zeroed.
+Its segments are the bits when ``T`` exceeds ``Pb``, so a bit edge never
+falls between two halves. The ``loop_fll_long`` test runs FLL-only sets of
+2, 5, 10, 20 and 40 epochs after bit sync, each taken from and left for a
+PLL set at ``T`` = 20, and checks every discriminator input and update
+against the model.
+
+At one epoch the halves are 0.5 ms long, and their phase difference is
+noisy. At 39 dB-Hz one output carries about 0.08 cycle, that is 160 Hz per
+update, so an FLL assist at the pull-in bandwidth beside a 50 Hz PLL holds
+the PLL's phase near 90 degrees (see the lock unit's design notes). One-epoch
+PLL sets should run without an assist.
+
 Closing an interval
 ~~~~~~~~~~~~~~~~~~~
 
@@ -184,6 +198,13 @@ sum waits for it in the same FIFO as the interval's gain set.
 A channel in adaptive operation takes its bit sync and bit phase from the
 lock unit's ``SyncBit`` instead of ``TRACK_CFG``, and a pending set must carry
 the mode-machine state that the lock unit last reported for the channel.
+A ``SyncClear`` takes back the bit sync of the data component, or makes the
+loop ignore the bank's secondary sync flag of the pilot until the next
+``SyncSecDeclare``. The sum part then sees no sync. If the channel's set has
+``T`` above one epoch, the next epoch drops the interval in progress (its
+sums mix wiped and unwiped epochs), installs the open-loop set and starts
+again at one epoch, so the NCO holds its frequency until the gain unit's
+one-epoch set arrives and passes the T rule.
 Secondary corrections wait per channel and component in flops. The
 estimator reads them in its last stage and clears them when it sends the
 update, so a correction always rides on the first update after its event.
