@@ -119,6 +119,12 @@ Failing tests
   ``test:tracking_ramp_515_pilot``, ``test:tracking_sec_wrong_offset``,
   ``test:tracking_bit_wrong_phase`` and ``test:tracking_cn0_dip``, which now
   also asks for the re-entry state.
+* ``test:top_cn0_weak`` reads the measurement records of a C/A channel and
+  an E1 channel at 25 dB-Hz after 1 s of the meter. The C/A record reads
+  24.00 dB-Hz against the model's 24.91 (-0.91 dB), the E1 pilot record,
+  after 250 epochs of 4 ms on the half product, reads 26.25 (+1.34 dB). At
+  the end of the run (1,000 E1 epochs) the E1 channel reads 24.50. The run
+  took about 20 minutes of the four-state simulator on a loaded machine.
 * ``test:top_notch_sweep_off`` is the comparison run of ``top_notch_sweep``
   with the notch filters off. The swept tone breaks phase lock (40.5 degrees
   rms, the carrier count 1.2 cycles off), which is the outcome the run

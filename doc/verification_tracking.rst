@@ -814,9 +814,9 @@ step the time after which the estimate stays within 1 dB of the new level.
 It must be 1,000 ms or less. ``lock_cn0`` and ``lock_cn0_presync`` read one
 channel per cell, as before.
 
-Inside tracking, the tests below take the registers at their reset values
-except ``GAIN_CTRL.enable`` and the coefficient table, which a user must
-write. ``tracking_weak_adaptive`` no longer lowers ``PLL_CN0`` and
+Inside tracking, every adaptive test now starts from the register reset
+values and writes only ``GAIN_CTRL.enable``, which a user must set, before
+what the test itself is about. ``tracking_weak_adaptive`` no longer lowers ``PLL_CN0`` and
 ``REENTRY_CN0``, and ``tracking_ramp_515`` no longer writes ``START_HOLD``.
 
 .. list-table::

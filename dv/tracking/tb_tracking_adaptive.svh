@@ -255,9 +255,7 @@
       sync_clears[c] = 0;
       slips_seen[c] = 0;
     end
-    for (int r = 0; r < gain_model_pkg::NumRows; r++)
-      for (int w = 0; w < 8; w++)
-        gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32 + w * 4), gain_model_pkg::table_word(r, w));
+    // The coefficient rows reset to the published tables, so only the enable is written
     gain_write(gain_model_pkg::CtrlAddr, 32'h1);
   endtask
 
