@@ -47,6 +47,7 @@ module tb_lock;
     int lose_slips;
     int declare_epoch;
     int stray_phase;
+    int settle;
   } chan_model_t;
 
   logic clk, rst_n;
@@ -214,6 +215,7 @@ module tb_lock;
     m.symbol = 1;
     m.skip_at = -1;
     m.stray_phase = -1;
+    m.settle = 0;
     code = "";
     case (kind)
       KindGps: begin
@@ -310,7 +312,7 @@ module tb_lock;
   endfunction
 
   // Interval of one epoch with the prompt and discriminators of the model
-  function automatic interval_obs_t make_interval(epoch_obs_t e, real phase, real freq_cycles);
+  function automatic interval_obs_t make_interval(epoch_obs_t e, real phase, real freq_cycles, int settle);
     interval_obs_t obs;
     real ph;
     obs = '0;
@@ -325,6 +327,7 @@ module tb_lock;
     if (ph < -0.25) ph = ph + 0.5;
     obs.phase = DiscrimOutW'($rtoi(ph * 65536.0));
     obs.freq = DiscrimOutW'($rtoi(freq_cycles * 65536.0));
+    obs.settle = SettleW'(settle);
     return obs;
   endfunction
 
@@ -353,7 +356,7 @@ module tb_lock;
           e = make_epoch(c, ph);
           if (model[c].skip_at >= 0 && model[c].epoch > model[c].skip_at &&
               model[c].epoch <= model[c].skip_at + model[c].skip_len) continue;
-          send(e, with_itv, make_interval(e, ph, model[c].freq));
+          send(e, with_itv, make_interval(e, ph, model[c].freq, model[c].settle));
         end
       end
     end
@@ -788,6 +791,21 @@ module tb_lock;
     check(flags[0].mode == ChanModePullIn && !flags[0].phase_lock && flags[0].cn0 == 0, "restart clears the row");
   endtask
 
+  // Spans between the first four mode events (PllStart, Fallback, Reentry,
+  // Fallback) in epochs of 4 ms, each within one epoch of its expected value
+  task automatic check_spans(int start_left, int fallback_left, int reentry_left);
+    string names[3] = '{"PllStart left", "Fallback re-entered", "Reentry left"};
+    int expected[3] = '{start_left, fallback_left, reentry_left};
+    check(mode_seen.size() >= 4, "four transitions");
+    if (mode_seen.size() < 4) return;
+    for (int k = 0; k < 3; k++) begin
+      int span = mode_epoch[k + 1] - mode_epoch[k];
+      $display("%s after %0d epochs", names[k], span);
+      check(span >= expected[k] - 1 && span <= expected[k] + 1,
+            $sformatf("%s after %0d epochs of 4 ms, expected %0d", names[k], span, expected[k]));
+    end
+  endtask
+
   // Time in state counted in ms: an E1 channel (4 ms epochs) that never
   // locks leaves PllStart after START_TIMEOUT, 250 intervals of one epoch,
   // re-enters after PULLIN_TIME in Fallback and leaves Reentry again after
@@ -809,17 +827,8 @@ module tb_lock;
     repeat (4) @(posedge clk);
     check(dut.state_q[3].sync_reset, "sync clear asked after three failed re-entries");
     check(mode_seen.size() >= 8, "eight transitions");
-    if (mode_seen.size() >= 8) begin
-      int held;
-      held = mode_epoch[1] - mode_epoch[0];
-      $display("PllStart held %0d epochs, Reentry held %0d epochs", held, mode_epoch[3] - mode_epoch[2]);
-      check(held >= 249 && held <= 251, $sformatf("PllStart left after %0d epochs of 4 ms", held));
-      held = mode_epoch[3] - mode_epoch[2];
-      check(held >= 124 && held <= 126, $sformatf("Reentry left after %0d epochs of 4 ms", held));
-      // PULLIN_TIME of 75 ms is 19 intervals of 4 ms
-      held = mode_epoch[2] - mode_epoch[1];
-      check(held >= 18 && held <= 20, $sformatf("Fallback re-entered after %0d epochs of 4 ms", held));
-    end
+    // PULLIN_TIME of 75 ms is 19 intervals of 4 ms
+    check_spans(250, 19, 125);
     check(mode_pulses == 8, $sformatf("mode change pulses: %0d", mode_pulses));
     check(lock_pulses == 0, "lock events disabled");
   endtask
@@ -860,6 +869,30 @@ module tb_lock;
     model[4].freq = 0.0;
     run_ms(60, 1'b1);
     check(!flags[4].false_lock, "false lock cleared with the FLL corrected");
+  endtask
+
+  // Waits scaled from the settling time that the intervals carry. With a
+  // settling time of 400 ms and the default factors (1 for the FLL wait, 4
+  // for the time-outs) an E1 channel that never locks leaves PllStart after
+  // 1,600 ms (400 epochs of 4 ms), waits 400 ms in Fallback (100 epochs) and
+  // leaves Reentry after 1,600 ms again. A settling time of 0 leaves the
+  // floors, which the mode_timeout test checks.
+  task automatic test_mode_settle();
+    reg_write(32'h06000, 32'h100);
+    setup(3, KindE1Pilot, 40.0, 12);
+    model[3].bank_offset = model[3].true_offset;
+    model[3].phase_step = 2.0 * Pi * 0.1;
+    model[3].settle = 400;
+    start(3, 12, 1'b1);
+    expect_mode(3, ChanModePllStart, 800);
+    expect_mode(3, ChanModeFallback, 1700);
+    expect_mode(3, ChanModeReentry, 500);
+    expect_mode(3, ChanModeFallback, 1700);
+    check_spans(400, 100, 400);
+    // PullIn waited the settling time too. The few intervals before the
+    // start's LOCK_CFG write count 1 ms each, so the entry can come a few
+    // epochs after epoch 100.
+    check(mode_epoch[0] >= 99 && mode_epoch[0] <= 104, $sformatf("PllStart entered at epoch %0d", mode_epoch[0]));
   endtask
 
   // Noise term of the phase-lock detector. A channel at 33 dB-Hz on 1 ms
@@ -1063,6 +1096,7 @@ module tb_lock;
       "modes": test_modes();
       "detectors": test_detectors();
       "pld_noise": test_pld_noise();
+      "mode_settle": test_mode_settle();
       "mode_timeout": test_mode_timeout();
       "regs": test_regs();
       "reset": test_reset();
