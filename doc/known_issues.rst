@@ -132,10 +132,13 @@ Failing tests
   term flips by 50 to 75 Hz at every update. Under the second control word
   of the test (``GAIN_CTRL`` = 0x1121) the channel then cycled between
   Adaptive and Fallback, showed FLL outputs of 0.2 to 0.28 cycle per half,
-  several times their noise, and was lost at 39 dB-Hz. The cause of the
-  hang near 90 degrees has not been found. With a one-state pull-in FLL and
-  a two-state start-up PLL (see Weaknesses) the test passed in a probe,
-  with 35 loops within 3% and a largest step of 75.9 Hz.
+  several times their noise, and was lost at 39 dB-Hz. The cause is the
+  start-up FLL assist that the test's first two control words select
+  (``start_fll`` of 2 and 1) on the 0.5 ms halves of a one-epoch set, whose
+  frequency noise holds the 50 Hz PLL near 90 degrees (the lock unit's
+  design notes give the model and the probe). With ``start_fll`` of 0 in
+  those words the test passed in a probe (25 loops within 3%, largest step
+  69.5 Hz). The one-epoch start-up set still accepts that assist.
 
 * ``test:verilator/top_acq_memory`` fails in Verilator only, where the
   front-end noise differs. The engine's peak and second peak agree with the
@@ -176,10 +179,16 @@ Weaknesses
   20 minutes on a quieter machine), so it alone sets the floor. Its row
   has a wall-clock limit of 3,600 s. In Verilator the same test ran about
   ten times slower, so moving it there does not help.
-* Re-entry from Fallback is weak. After a re-entry the adaptive PLL often
-  claims no lock before ``LOCK_TIMEOUT`` and falls back again, about every
-  0.5 s, even at 40 dB-Hz (``tracking_lost_stop`` and ``tracking_cn0_dip``
-  before their drops). At 40 dB-Hz with the ``q_a`` floor the adaptive set
+* Re-entry from Fallback is weak where it runs the narrow adaptive PIF
+  loop. After a re-entry that loop often claims no lock before its time-out
+  and falls back again, about every 0.5 s, even at 40 dB-Hz
+  (``tracking_lost_stop`` and ``tracking_cn0_dip`` before their drops).
+  Re-entry now passes through the Reentry state, whose loop, hold and
+  time-out come from the gain unit's re-entry set and its settling time. A
+  floating-point model of the loop equations settled a Kalman re-entry loop
+  within 21 ms at 40 dB-Hz where the 18 Hz PIF loop took 314 to 492 ms (the
+  lock unit's design notes), but the RTL runs of the tracking tests with
+  that set have not been made. At 40 dB-Hz with the ``q_a`` floor the adaptive set
   is a three-state loop at ``T`` = 1 and about 17 Hz, and the one-epoch
   Fallback FLL at the Table V bandwidth (about 2.4 Hz) leaves about 10 Hz
   of frequency noise. The slow pole pair of that loop decays with a time
@@ -231,6 +240,20 @@ Weaknesses
   Fallback.
 * The C/N0 noise term assumes a small residual frequency error (0.1 dB low
   at 2.5 Hz on 4 ms epochs at 45 dB-Hz).
+* The phase-lock detector's noise term is tested only with a noise input
+  forced to the model's value (``lock_pld_noise``, four-state simulator
+  only, because Verilator cannot force an input port). With the noise
+  taken off, the filtered detector of a channel at a C/N0 T of 1 (30 dB-Hz
+  at 1 ms) sits only 1.8 of its standard deviations below ``PLD_ON`` of
+  0.3 when unlocked, so brief false claims are likely there. The holds of
+  PllStart and Reentry cover them, which has been reasoned, not measured.
+* ``SyncClear`` handling in the loop engine (sync withdrawn, interval in
+  progress dropped, open-loop set until a one-epoch set is taken) has no
+  test of its own. No test drives a ``SyncClear`` into the loop engine.
+* The failed re-entry count and its sync clear request are tested in the
+  lock unit only (``lock_mode_timeout``), with no settling time on the
+  intervals. ``lock_mode_settle`` checks the settle-scaled waits with a
+  fixed settling time of 400 ms.
 * The lock unit ignores a host ``SEC_CORRECT``, so in adaptive operation a
   host correction does not end the secondary search.
 * Bit sync on a data component with a secondary code is declared only when
