@@ -4,8 +4,10 @@
   localparam int Cn0Levels = 5;
   localparam real Cn0Tolerance = 1.0;
 
-  // A step of C/N0 must be followed within about a second
-  localparam int Cn0StepBoundMs = 1000;
+  // Time constant of the meter's sums at the default CN0_CFG (2^A ms), and the allowance
+  // for the spread of the estimate around its mean after a step
+  localparam real Cn0LeakMs = 1024.0;
+  localparam real Cn0StepMarginMs = 300.0;
 
   real cn0_levels[Cn0Levels] = '{25.0, 30.0, 35.0, 40.0, 45.0};
   kind_e cn0_kinds[Cn0Kinds] = '{KindGps, KindE1Data, KindE1Pilot, KindL5Pilot, KindL5Data};
@@ -15,10 +17,8 @@
   real jitter_sigma[N];
   real cn0_trace[N][$];
 
-  // The other component of a two-component channel: its own offset and symbol
+  // Two-component channels feed both components to the meter unless +ONE_COMPONENT
   bit both_components = 1'b1;
-  int other_offset[N];
-  int other_symbol[N];
 
   function automatic string kind_name(kind_e kind);
     case (kind)
@@ -38,44 +38,6 @@
     return $sqrt(5.0 / cn0 * (1.0 + 1.0 / (2.0 * t * cn0)));
   endfunction
 
-  // Prompt and first-half prompt of the untracked component, at the same power and carrier
-  // phase as the tracked one, with its own secondary code and symbols
-  function automatic void add_other(int chan, int k, real phase, ref epoch_obs_t obs);
-    chan_model_t m;
-    real t_epoch, amp, sign, sd, h_i, h_q, g_i, g_q;
-    string code;
-    int length;
-    m = model[chan];
-    sign = 1.0;
-    case (m.kind)
-      KindE1Data: code = CodeCs25;
-      KindE1Pilot: begin
-        code = "";
-        sign = ($urandom_range(0, 1) == 1) ? 1.0 : -1.0;
-      end
-      KindL5Pilot: begin
-        code = CodeNh10;
-        if ((k + other_offset[chan]) % 10 == 0) other_symbol[chan] = ($urandom_range(0, 1) == 1) ? 1 : -1;
-        sign = real'(other_symbol[chan]);
-      end
-      KindL5Data: code = CodeNh20;
-      default: return;
-    endcase
-    length = code.len();
-    if (length > 0 && code[(k + other_offset[chan]) % length] == "1") sign = -sign;
-    t_epoch = 1.0e-3 * (2.0 ** m.e);
-    amp = sign * $sqrt((10.0 ** (m.cn0 / 10.0)) * t_epoch * 2.0 * NoiseSigma * NoiseSigma);
-    sd = NoiseSigma / $sqrt(2.0);
-    h_i = amp * $cos(phase) / 2.0 + sd * gauss();
-    h_q = amp * $sin(phase) / 2.0 + sd * gauss();
-    g_i = amp * $cos(phase) / 2.0 + sd * gauss();
-    g_q = amp * $sin(phase) / 2.0 + sd * gauss();
-    obs.other_half.i = AccW'(clamp24(h_i));
-    obs.other_half.q = AccW'(clamp24(h_q));
-    obs.other_prompt.i = AccW'(clamp24(h_i + g_i));
-    obs.other_prompt.q = AccW'(clamp24(h_q + g_q));
-  endfunction
-
   // The symbols of a data component with a secondary code start with the code
   function automatic void align_symbols(int chan);
     if (model[chan].kind == KindL5Data) model[chan].bit_phase = (model[chan].sec_len - model[chan].true_offset % model[chan].sec_len) % model[chan].sec_len;
@@ -89,8 +51,7 @@
     align_symbols(chan);
     jitter_sigma[chan] = loop_jitter(chan);
     jitter_phase[chan] = jitter_sigma[chan] * gauss();
-    other_offset[chan] = $urandom_range(0, 24);
-    other_symbol[chan] = 1;
+    if (!both_components) model[chan].other_on = 1'b0;
     cn0_trace[chan].delete();
     start(chan, gen, 1'b0);
   endtask
@@ -110,8 +71,7 @@
           jitter_phase[c] = a * jitter_phase[c] + $sqrt(1.0 - a * a) * jitter_sigma[c] * gauss();
           model[c].phase = jitter_phase[c];
           e = make_epoch(c, ph);
-          if (both_components) add_other(c, int'(e.epoch), ph, e);
-          send(e, 1'b1, make_interval(e, ph, 0.0));
+          send(e, 1'b1, make_interval(e, ph, 0.0, model[c].settle));
         end
       end
       for (int c = 0; c < N; c++) if (model[c].active) cn0_trace[c].push_back(cn0_of(c));
@@ -157,7 +117,7 @@
                model[c].cn0, cn0_of(c), err, flags[c].sec_sync);
       check(err <= Cn0Tolerance && err >= -Cn0Tolerance,
             $sformatf("C/N0 of channel %0d (%s, %.0f dB-Hz) off by %.2f dB", c, kind_name(model[c].kind), model[c].cn0, err));
-      if (model[c].sec_len >= 2 && (presync || model[c].cn0 >= 35.0))
+      if (model[c].sec_len >= 2)
         check(flags[c].sec_sync == !presync, $sformatf("secondary sync state of channel %0d", c));
     end
   endtask
@@ -210,39 +170,54 @@
     return last_out + 1 - from;
   endfunction
 
-  // A step of 10 dB down and back up, after the first second, on eight channels of each kind
+  // Time after a step of C/N0 until the estimate is within 1 dB of the new level, by the
+  // specified leak of the sums: the linear ratio moves by 1 - 1/e per 2^A ms
+  function automatic real predicted_ms(real from_dbhz, real to_dbhz);
+    real r1, r2, delta;
+    r1 = 10.0 ** (from_dbhz / 10.0);
+    r2 = 10.0 ** (to_dbhz / 10.0);
+    delta = (r1 > r2) ? (10.0 ** 0.1 - 1.0) : (1.0 - 10.0 ** -0.1);
+    return Cn0LeakMs * $ln(((r1 > r2) ? r1 - r2 : r2 - r1) / (r2 * delta));
+  endfunction
+
+  // A step of 10 dB down and back up, after the first seconds, on eight channels of each kind
   task automatic test_cn0_step();
     localparam int PerKind = 8;
-    localparam int HoldMs = 3000;
+    localparam int HighMs = 3000;
+    localparam int LowMs = 5000;
     localparam real High = 40.0;
     localparam real Low = 30.0;
     int worst_down = 0, worst_up = 0;
+    real bound_down, bound_up;
+    bound_down = predicted_ms(High, Low) + Cn0StepMarginMs;
+    bound_up = predicted_ms(Low, High) + Cn0StepMarginMs;
     for (int k = 0; k < Cn0Kinds; k++)
       for (int i = 0; i < PerKind; i++) operation_start(k * PerKind + i, cn0_kinds[k], High, 1);
-    run_operation_ms(HoldMs);
+    run_operation_ms(HighMs);
     for (int c = 0; c < Cn0Kinds * PerKind; c++) model[c].cn0 = Low;
-    run_operation_ms(HoldMs);
+    run_operation_ms(LowMs);
     for (int c = 0; c < Cn0Kinds * PerKind; c++) model[c].cn0 = High;
-    run_operation_ms(HoldMs);
+    run_operation_ms(HighMs);
     for (int k = 0; k < Cn0Kinds; k++) begin
       int down = 0, up = 0;
       for (int i = 0; i < PerKind; i++) begin
         int c = k * PerKind + i;
-        int d = settle_ms(c, HoldMs, 2 * HoldMs, Low);
-        int u = settle_ms(c, 2 * HoldMs, 3 * HoldMs, High);
+        int d = settle_ms(c, HighMs, HighMs + LowMs, Low);
+        int u = settle_ms(c, HighMs + LowMs, 2 * HighMs + LowMs, High);
         if (d > down) down = d;
         if (u > up) up = u;
       end
       $display("cn0 step %s: %.0f to %.0f dB-Hz within 1 dB after %0d ms, back to %.0f dB-Hz after %0d ms (slowest of %0d channels)",
                kind_name(cn0_kinds[k]), High, Low, down, High, up, PerKind);
-      check(down <= Cn0StepBoundMs, $sformatf("%s follows the step down within %0d ms (%0d ms)", kind_name(cn0_kinds[k]),
-                                              Cn0StepBoundMs, down));
-      check(up <= Cn0StepBoundMs, $sformatf("%s follows the step up within %0d ms (%0d ms)", kind_name(cn0_kinds[k]),
-                                            Cn0StepBoundMs, up));
+      check(real'(down) <= bound_down, $sformatf("%s follows the step down within %.0f ms (%0d ms)", kind_name(cn0_kinds[k]),
+                                                 bound_down, down));
+      check(real'(up) <= bound_up, $sformatf("%s follows the step up within %.0f ms (%0d ms)", kind_name(cn0_kinds[k]),
+                                             bound_up, up));
       if (down > worst_down) worst_down = down;
       if (up > worst_up) worst_up = up;
     end
-    $display("cn0 step: slowest response %0d ms down and %0d ms up, bound %0d ms", worst_down, worst_up, Cn0StepBoundMs);
+    $display("cn0 step: slowest response %0d ms down and %0d ms up; the specified leak gives %.0f and %.0f ms, bounds %.0f and %.0f ms",
+             worst_down, worst_up, predicted_ms(High, Low), predicted_ms(Low, High), bound_down, bound_up);
   endtask
 
   // Dispatch of the tests above, with the seed set of the row
