@@ -801,17 +801,20 @@ epochs. The channels meet their signal as in operation:
   with the loop's correlation time and the rule-of-thumb thermal jitter
   (about 12 degrees at 25 dB-Hz on 1 ms epochs);
 * E1-B, E1-C, the L5 pilot and L5 data carry the other component of the
-  channel in ``other_prompt`` and ``other_half``, at the same C/N0 and
-  phase, with its own secondary code and symbols (``+ONE_COMPONENT`` turns
-  this off).
+  channel in ``other_prompt`` and ``other_half`` with ``LOCK_CFG.BOTH``
+  set, at the same C/N0 with its own symbols, in phase on E1 and 90 degrees
+  off on L5 (``+ONE_COMPONENT`` turns this off).
 
 A cell passes when at least 95% of its 64 estimates are within 1 dB. Each
 cell prints that fraction with the mean, RMS and worst error.
 ``lock_cn0_stats`` and ``lock_cn0_stats_seed2`` differ only in the seed set
 (``+SEED``). ``lock_cn0_step`` runs eight channels of each kind at 40 dB-Hz
-for 3 s, then 30 dB-Hz for 3 s, then 40 dB-Hz again, and measures for each
+for 3 s, then 30 dB-Hz for 5 s, then 40 dB-Hz again, and measures for each
 step the time after which the estimate stays within 1 dB of the new level.
-It must be 1,000 ms or less. ``lock_cn0`` and ``lock_cn0_presync`` read one
+The specification lets the linear ratio of the sums move by ``1 - 1/e`` of
+the difference per 2^A ms, which gives 3,632 ms for the step down and
+1,511 ms for the step up. Each must be met with 300 ms to spare for the
+spread of the estimate. ``lock_cn0`` and ``lock_cn0_presync`` read one
 channel per cell, as before.
 
 Inside tracking, every adaptive test now starts from the register reset
@@ -840,10 +843,11 @@ what the test itself is about. ``tracking_weak_adaptive`` no longer lowers ``PLL
      - As above. ``top_cn0_weak`` runs one C/A channel and one E1 channel
        (tracked on its pilot, 4 ms epochs in the meter) at 25 dB-Hz from the
        front-end model, in host operation with the open-loop set on the
-       signal's own carrier and code, and compares the C/N0 of the first
-       measurement record after 1 s of the meter's epochs with the model's
-       C/N0 after quantization. Codes of 32 chips keep that second to 1.5M
-       samples
+       signal's own carrier and code, with ``LOCK_CFG.BOTH`` on the E1
+       channel, and compares the C/N0 of the first measurement record after
+       1 s of the meter's epochs with the input's 25 dB-Hz (the quantizer
+       takes 0.09 dB, which counts against the estimate). Codes of 16 chips
+       keep that second to 0.75M samples
    * - L1
      - ``tracking_weak_start``, ``tracking_weak_slip``,
        ``tracking_weak_adaptive``

@@ -60,12 +60,13 @@ task automatic cn0_finish_run(cn0_run_t run, string name);
   real state_cn0, error;
   host.read_ok(RegionLockChannel + 20'(run.chan * 'h100) + 20'h04, value);
   state_cn0 = real'(value[9:0]) / 16.0;
-  error = run.record_cn0 - run.model;
-  $display("cn0_weak: %s chan %0d: record of sample %0d (%0d ms of the meter) reads %0.2f dB-Hz, model %0.3f dB-Hz, error %0.2f dB; %0d records, LOCK_STATE C/N0 %0.3f at the end",
-           name, run.chan, run.checked_at, Cn0MeterMs, run.record_cn0, run.model, error, run.records, state_cn0);
+  // The truth is the input's C/N0, and the quantizer's loss counts against the estimate
+  error = run.record_cn0 - Cn0Weak;
+  $display("cn0_weak: %s chan %0d: record of sample %0d (%0d ms of the meter) reads %0.2f dB-Hz, truth %0.1f dB-Hz (%0.3f after quantization), error %0.2f dB; %0d records, LOCK_STATE C/N0 %0.3f at the end",
+           name, run.chan, run.checked_at, Cn0MeterMs, run.record_cn0, Cn0Weak, run.model, error, run.records, state_cn0);
   results.check(run.checked_at >= 0, $sformatf("%s: no measurement record after %0d ms of the meter", name, Cn0MeterMs));
-  results.check(magnitude(error) <= Cn0Tolerance, $sformatf("%s: record C/N0 %0.2f dB-Hz, model %0.3f dB-Hz",
-                                                            name, run.record_cn0, run.model));
+  results.check(magnitude(error) <= Cn0Tolerance, $sformatf("%s: record C/N0 %0.2f dB-Hz, truth %0.1f dB-Hz",
+                                                            name, run.record_cn0, Cn0Weak));
 endtask
 
 // A C/A style channel and an E1 style channel tracked on its pilot, both at 25 dB-Hz in the
@@ -125,7 +126,7 @@ task automatic test_cn0_weak();
   host.write_ok(RegionMeasDma + 20'h008, 32'(meas_first));
   host.write_ok(RegionMeasDma + 20'h00C, 32'(meas_first >> 32));
 
-  // Host operation, lock unit epochs of 1 and 4 ms
+  // Host operation, lock unit epochs of 1 and 4 ms, both E1 components in the meter
   ca_setup = follow(ca_signal, ca.chan, ca.start);
   lgn_scenario::set_comp(ca_setup.comp[0], code, 0, 0);
   ca_setup.compute_start_states();
@@ -138,7 +139,7 @@ task automatic test_cn0_weak();
   e1_setup.comp[1].sec_index = 0;
   configure(e1_setup);
   host.write_ok(RegionTrackChannel + 20'(e1.chan * 'h100) + 20'h00, {11'd0, 5'd1, 15'd0, 1'b1});
-  host.write_ok(RegionLockChannel + 20'(e1.chan * 'h100) + 20'h00, 32'(e1.epoch_code));
+  host.write_ok(RegionLockChannel + 20'(e1.chan * 'h100) + 20'h00, 32'(e1.epoch_code) | 32'h10);
   start_channel(ca_setup);
   start_channel(e1_setup);
   host.write_ok(RegionMeasDma + 20'h000, 32'h1);

@@ -63,6 +63,11 @@
     return RegionLockChannel + RegAddrW'(c * 256) + offset;
   endfunction
 
+  // LOCK_CFG of a kind: the epoch length code, and BOTH where the signal has two components
+  function automatic logic [31:0] lock_cfg_word(signal_kind_e kind);
+    return ((kind == SignalE1) ? 32'd2 : 32'd0) | ((kind == SignalGpsCa) ? 32'd0 : 32'h10);
+  endfunction
+
   function automatic logic [RegAddrW-1:0] gain_chan_addr(int c, logic [RegAddrW-1:0] offset);
     return RegionGainChannel + RegAddrW'(c * 256) + offset;
   endfunction
@@ -269,7 +274,7 @@
     tracks_pilot[c] = pilot;
     epoch_ms = (kind == SignalE1) ? 4 : 1;
     reg_write(chan_addr(c, TrackCfgOffset), (32'(bit_period) << 16) | (32'd1 << 12) | 32'(pilot));
-    reg_write(lock_addr(c, LockCfgOffset), (kind == SignalE1) ? 32'd2 : 32'd0);
+    reg_write(lock_addr(c, LockCfgOffset), lock_cfg_word(kind));
     gain_write(gain_chan_addr(c, 20'h00), {20'd0, 4'(epoch_ms), 6'd0, kalman, 1'b0});
     start_channel(c, 4000 + 97 * c, offset_hz, data_sec_offset, pilot_sec_offset);
     gmodel.start(start_cmd[c]);
@@ -298,7 +303,7 @@
     tracks_pilot[c] = pilot;
     plan = test_plans::host_design(1, plant[c].epoch_seconds(), 1, 3, 5.0, 0, 0.0, 1);
     reg_write(chan_addr(c, TrackCfgOffset), (32'(bit_period) << 16) | (32'd1 << 4) | 32'(pilot));
-    reg_write(lock_addr(c, LockCfgOffset), (kind == SignalE1) ? 32'd2 : 32'd0);
+    reg_write(lock_addr(c, LockCfgOffset), lock_cfg_word(kind));
     load_design(c, plan, next_generation(c, 1));
     start_channel(c, 4000 + 97 * c, 0.0, 0, pilot_sec_offset);
     if (pilot_synced) plant[c].pilot_sync = 1;
