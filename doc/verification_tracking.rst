@@ -791,8 +791,8 @@ pilot and L5 data at 25, 30, 35, 40 and 45 dB-Hz) on all 64 channels of the
 unit, each channel with its own noise, and reads the estimate after 1 s of
 epochs. The channels meet their signal as in operation:
 
-* the registers are at their reset values, so bit and secondary sync are
-  found, or not, by the unit itself. The bank starts the secondary index at
+* the channels run in adaptive operation with the registers at their reset
+  values, so bit and secondary sync are found, or not, by the unit itself. The bank starts the secondary index at
   0 while the true offset is random, and the testbench applies the unit's
   slips as the bank would;
 * an interval observation (``T`` = 1, FLL-assisted PLL) goes with every

@@ -43,8 +43,8 @@
     if (model[chan].kind == KindL5Data) model[chan].bit_phase = (model[chan].sec_len - model[chan].true_offset % model[chan].sec_len) % model[chan].sec_len;
   endfunction
 
-  // Starts a channel as it meets its signal in operation: unknown bit phase, the bank's
-  // secondary index at 0 while the true offset is random, phase error of a tracking loop
+  // Starts a channel as it meets its signal in adaptive operation: unknown bit phase, the
+  // bank's secondary index at 0 while the true offset is random, phase error of a loop
   task automatic operation_start(int chan, kind_e kind, real cn0, int gen);
     setup(chan, kind, cn0, gen);
     if (model[chan].sec_len >= 2) model[chan].true_offset = $urandom_range(0, model[chan].sec_len - 1);
@@ -53,7 +53,7 @@
     jitter_phase[chan] = jitter_sigma[chan] * gauss();
     if (!both_components) model[chan].other_on = 1'b0;
     cn0_trace[chan].delete();
-    start(chan, gen, 1'b0);
+    start(chan, gen, 1'b1);
   endtask
 
   // Runs every active channel with its epochs and intervals, the phase error a first-order
