@@ -142,6 +142,20 @@
     adaptive_report();
   endtask
 
+  // Fraction of the epochs in which the carrier is over 50 Hz off, so that the prompt holds
+  // no signal, and phase lock is claimed all the same
+  function automatic real false_claims(int c, output int off_epochs);
+    int claims = 0;
+    off_epochs = 0;
+    for (int k = 0; k < freq_trace[c].size() && k < status_trace[c].size(); k++) begin
+      if (freq_trace[c][k] > 50.0 || freq_trace[c][k] < -50.0) begin
+        off_epochs++;
+        if (status_trace[c][k][1]) claims++;
+      end
+    end
+    return (off_epochs == 0) ? 0.0 : real'(claims) / real'(off_epochs);
+  endfunction
+
   // Starts at 25, 27 and 30 dB-Hz, 1 Hz off: phase lock claimed and the channel adaptive
   task automatic test_weak_start();
     real levels[3] = '{25.0, 27.0, 30.0};
@@ -161,6 +175,13 @@
       check(status_mode(last) == 3 && !visited(c, lgn_track_pkg::ChanModeLost),
             $sformatf("%.0f dB-Hz: adaptive at the end, never lost (%s)", levels[c], sequence_text(c)));
       check(final_freq_error(c, 500) < 2.0, $sformatf("%.0f dB-Hz: frequency held", levels[c]));
+      begin
+        int off_epochs;
+        real claimed = false_claims(c, off_epochs);
+        $display("weak_start: %.0f dB-Hz: phase lock claimed in %.2f of the %0d epochs over 50 Hz off", levels[c], claimed, off_epochs);
+        check(claimed <= 0.05, $sformatf("%.0f dB-Hz: no phase lock claimed without a signal (%.2f of %0d epochs)", levels[c],
+                                         claimed, off_epochs));
+      end
     end
     adaptive_report();
   endtask
