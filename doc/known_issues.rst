@@ -90,10 +90,16 @@ Targets
 Failing tests
 -------------
 
-* ``test:lock_cn0_stats`` requires every one of 20 estimates per kind and
-  level to be within 1 dB after 1 s with secondary sync held off, and fails
-  at 25 dB-Hz in 2 channels of E1-C (worst 1.12 dB) and 3 of L5 data (worst
-  2.12 dB), as given under Targets.
+* ``test:lock_cn0_stats`` and ``test:lock_cn0_stats_seed2`` run 64
+  channels per kind and level in operation (sync as it happens, intervals
+  and a loop's phase error) and need 95% of each cell within 1 dB after
+  1 s. On the lock unit of the main branch (``make test-sim``, seed set 11)
+  every kind misses at 25 dB-Hz (L5 data 54 of 64, RMS 0.79 dB, worst
+  3.06 dB), and L5 data misses at 35, 40 and 45 dB-Hz once secondary sync
+  is declared during the second (57 of 64 at 40 dB-Hz, mean -0.25 dB).
+* ``test:lock_cn0_step`` steps 40 dB-Hz to 30 and back after 3 s. The
+  leaky sums of the main branch take over 3 s to come within 1 dB after the
+  step down and up to 3 s after the step up, against about a second.
 * ``test:lock_cn0`` and ``test:lock_cn0_presync`` check one estimate per
   signal kind and level against the same 1 dB. Both pass in the four-state
   simulator. In Verilator, whose random sequence differs, the L5 data
@@ -104,6 +110,22 @@ Failing tests
   is used, because the test does not set ``LOCK_CFG.BOTH``, and on the L5
   pilot (-1.38 dB), whose secondary sync comes late in the second. The
   other 23 figures are within 0.82 dB.
+* The adaptive tests of the review rows fail on the RTL of the main branch,
+  which has no re-entry state, no watch on a declared sync and no secondary
+  search below ``SEC_CN0``. The runs and what each saw are in the test plan
+  (``verification_tracking.rst``):
+  ``test:tracking_sec_sync`` (every offset of the three codes at 25 dB-Hz),
+  ``test:tracking_sec_sync_host``, ``test:tracking_weak_start``,
+  ``test:tracking_weak_slip``, ``test:tracking_reentry_hold``,
+  ``test:tracking_ramp_515_pilot``, ``test:tracking_sec_wrong_offset``,
+  ``test:tracking_bit_wrong_phase`` and ``test:tracking_cn0_dip``, which now
+  also asks for the re-entry state.
+* ``test:top_cn0_weak`` reads the measurement records of a C/A channel and
+  an E1 channel at 25 dB-Hz after 1 s of the meter. The C/A record reads
+  24.00 dB-Hz against the model's 24.91 (-0.91 dB), the E1 pilot record,
+  after 250 epochs of 4 ms on the half product, reads 26.25 (+1.34 dB). At
+  the end of the run (1,000 E1 epochs) the E1 channel reads 24.50. The run
+  took about 20 minutes of the four-state simulator on a loaded machine.
 * ``test:top_notch_sweep_off`` is the comparison run of ``top_notch_sweep``
   with the notch filters off. The swept tone breaks phase lock (40.5 degrees
   rms, the carrier count 1.2 cycles off), which is the outcome the run
@@ -134,10 +156,13 @@ Failing tests
   term flips by 50 to 75 Hz at every update. Under the second control word
   of the test (``GAIN_CTRL`` = 0x1121) the channel then cycled between
   Adaptive and Fallback, showed FLL outputs of 0.2 to 0.28 cycle per half,
-  several times their noise, and was lost at 39 dB-Hz. The cause of the
-  hang near 90 degrees has not been found. With a one-state pull-in FLL and
-  a two-state start-up PLL (see Weaknesses) the test passed in a probe,
-  with 35 loops within 3% and a largest step of 75.9 Hz.
+  several times their noise, and was lost at 39 dB-Hz. The cause is the
+  start-up FLL assist that the test's first two control words select
+  (``start_fll`` of 2 and 1) on the 0.5 ms halves of a one-epoch set, whose
+  frequency noise holds the 50 Hz PLL near 90 degrees (the lock unit's
+  design notes give the model and the probe). With ``start_fll`` of 0 in
+  those words the test passed in a probe (25 loops within 3%, largest step
+  69.5 Hz). The one-epoch start-up set still accepts that assist.
 
 * ``test:verilator/top_acq_memory`` fails in Verilator only, where the
   front-end noise differs. The engine's peak and second peak agree with the
@@ -178,10 +203,16 @@ Weaknesses
   20 minutes on a quieter machine), so it alone sets the floor. Its row
   has a wall-clock limit of 3,600 s. In Verilator the same test ran about
   ten times slower, so moving it there does not help.
-* Re-entry from Fallback is weak. After a re-entry the adaptive PLL often
-  claims no lock before ``LOCK_TIMEOUT`` and falls back again, about every
-  0.5 s, even at 40 dB-Hz (``tracking_lost_stop`` and ``tracking_cn0_dip``
-  before their drops). At 40 dB-Hz with the ``q_a`` floor the adaptive set
+* Re-entry from Fallback is weak where it runs the narrow adaptive PIF
+  loop. After a re-entry that loop often claims no lock before its time-out
+  and falls back again, about every 0.5 s, even at 40 dB-Hz
+  (``tracking_lost_stop`` and ``tracking_cn0_dip`` before their drops).
+  Re-entry now passes through the Reentry state, whose loop, hold and
+  time-out come from the gain unit's re-entry set and its settling time. A
+  floating-point model of the loop equations settled a Kalman re-entry loop
+  within 21 ms at 40 dB-Hz where the 18 Hz PIF loop took 314 to 492 ms (the
+  lock unit's design notes), but the RTL runs of the tracking tests with
+  that set have not been made. At 40 dB-Hz with the ``q_a`` floor the adaptive set
   is a three-state loop at ``T`` = 1 and about 17 Hz, and the one-epoch
   Fallback FLL at the Table V bandwidth (about 2.4 Hz) leaves about 10 Hz
   of frequency noise. The slow pole pair of that loop decays with a time
@@ -227,6 +258,20 @@ Weaknesses
   Fallback.
 * The C/N0 noise term assumes a small residual frequency error (0.1 dB low
   at 2.5 Hz on 4 ms epochs at 45 dB-Hz).
+* The phase-lock detector's noise term is tested only with a noise input
+  forced to the model's value (``lock_pld_noise``, four-state simulator
+  only, because Verilator cannot force an input port). With the noise
+  taken off, the filtered detector of a channel at a C/N0 T of 1 (30 dB-Hz
+  at 1 ms) sits only 1.8 of its standard deviations below ``PLD_ON`` of
+  0.3 when unlocked, so brief false claims are likely there. The holds of
+  PllStart and Reentry cover them, which has been reasoned, not measured.
+* ``SyncClear`` handling in the loop engine (sync withdrawn, interval in
+  progress dropped, open-loop set until a one-epoch set is taken) has no
+  test of its own. No test drives a ``SyncClear`` into the loop engine.
+* The failed re-entry count and its sync clear request are tested in the
+  lock unit only (``lock_mode_timeout``), with no settling time on the
+  intervals. ``lock_mode_settle`` checks the settle-scaled waits with a
+  fixed settling time of 400 ms.
 * Bit sync on a data component with a secondary code is declared only when
   the bit period equals the code length.
 * The C/N0 meter uses both components of a channel only when the host sets

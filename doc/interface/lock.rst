@@ -313,26 +313,41 @@ is lost while ``sync_ready_i`` is low.
 Phase lock, false lock and cycle slips
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For each interval, the prompt sum ``S.P = I + jQ`` is normalized by a
-power of two so that the larger of ``|I|`` and ``|Q|`` has its leading one
-at bit 14, giving ``In`` and ``Qn`` (arithmetic right shift, or left shift
-for small values; zero stays zero). With ``x = In^2 - Qn^2`` and ``y = In^2 +
-Qn^2`` the unit keeps two leaky sums with the shift ``b`` of ``PLD_CFG``:
+For each interval, the prompt sum ``S.P = I + jQ`` and the noise of the
+sum are scaled by powers of two. The noise is ``T m 2^e``, with ``T`` the
+interval's length in epochs and ``m 2^e`` the channel's last noise estimate
+from the C/N0 meter (``E|n|^2`` of one epoch's prompt in dump LSB^2). Let
+``p`` be the bit position of the leading one of the larger of ``|I|`` and
+``|Q|``, and ``q = floor((k + e) / 2) + 1`` with ``k`` the leading one of
+``T m`` (``q = 0`` for a zero noise, and at most 31), which is the leading
+one of twice the noise amplitude. With ``s = 14 - max(p, q)`` the unit forms
+``In = I 2^s`` and ``Qn = Q 2^s`` (arithmetic right shift for negative
+``s``; a zero prompt stays zero) and ``Nn = floor(T m 2^(e + 2s))``,
+saturated to ``2^32 - 1`` (0 for a zero prompt). A prompt weaker than twice
+the noise amplitude is thus scaled as if it were that strong. Scaled by its
+own power, the noise of such an interval would have no bound, and at low
+C/N0 these intervals would claim lock on their own. With ``x = In^2 - Qn^2`` and ``y = In^2 + Qn^2 - Nn`` (signed)
+the unit keeps two leaky sums with the shift ``b`` of ``PLD_CFG``:
 
 ``D_on = D_on + x - floor(t_on y / 65536) - (D_on >>> b)`` and the same for
 ``D_off`` with ``t_off``, where ``t_on`` and ``t_off`` are ``PLD_ON`` and
 ``PLD_OFF``.
 
 Phase lock is claimed when ``D_on > 0`` and at least ``NL`` intervals have
-been seen since the start, and is lost when ``D_off < 0``. The detector
-thus compares the filtered ``IP^2 - QP^2`` with a threshold times the
-filtered ``IP^2 + QP^2``. Its ratio is close to ``cos(2 phi)``, reduced by
-the noise of the interval. The defaults follow the rule of thumb of the
-FLL-assisted-PLL paper (section "Rule-of-thumb PLL analysis"), where a
-1-sigma phase jitter of 15 degrees is the PLL threshold. For the start-up
-loop (``T`` = 1 ms, ``BN`` = 50 Hz) that threshold lies at 30.3 dB-Hz, where
-the ratio of the normalized prompts reads about 0.30, so lock is claimed
-above 0.30 and lost below 0.20 (about 2 dB lower).
+been seen since the detector started, and is lost when ``D_off < 0``. The
+detector thus compares the filtered ``IP^2 - QP^2`` with a threshold times
+the filtered signal power, ``IP^2 + QP^2`` less the noise. The noise adds
+the same power to both parts of the prompt, so it drops out of the
+difference, and the ratio is ``cos(2 phi)`` at every C/N0 and ``T``.
+Without the noise term, a start-up loop at 30 dB-Hz and ``T`` = 1 ms read
+0.43 in perfect lock, and a 25 dB-Hz loop at ``T`` = 20 ms that slipped
+read 0.50. ``PLD_ON`` and ``PLD_OFF`` are therefore thresholds on ``cos(2
+phi)``. The defaults of 0.30 and 0.20 claim lock below a mean phase error
+of about 36 degrees and drop it above about 39 degrees, which a loop at the
+rule-of-thumb threshold of the FLL-assisted-PLL paper (a 1-sigma jitter of
+15 degrees, section "Rule-of-thumb PLL analysis") stays well inside. A
+noise of zero, as before the meter's first estimate, gives the ratio of
+the normalized prompts, which reads low by the noise.
 
 The false-lock detector keeps ``F = F + nu - (F >>> Cf)`` of the
 discriminator frequency output ``nu`` (LSB ``2^-16`` cycle per half
@@ -350,10 +365,44 @@ Mode machine
 ~~~~~~~~~~~~
 
 Channels in adaptive operation follow the mode machine of the two papers.
-Each interval adds its length ``T 2^E`` ms to the time in the current state,
-and to the low time while C/N0 is valid and below ``LOST_CN0`` (the low
-time restarts otherwise). The checks are made after each interval's
-detector update, in this order:
+A start runs PullIn, then PllStart and then Adaptive. When the PLL fails,
+the channel goes to Fallback and comes back through Reentry, which is the
+same FLL-assisted start-up stage as PllStart with the loop that Adaptive
+will use. Each interval adds its length ``T 2^E`` ms to the time in the
+current state, and to the low time while C/N0 is valid and below
+``LOST_CN0`` (the low time restarts otherwise).
+
+The waits scale with the settling time ``S`` of the gain set that ran the
+interval (``interval_obs_t.settle``, in ms, 0 for a host set). Each wait is
+the larger of a floor register and ``floor(S k / 16)`` with a factor ``k``
+of ``SETTLE_SCALE``, saturated to 65,535 ms:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Wait
+     - Floor
+     - Factor
+     - Used for
+   * - ``W_pull``
+     - ``PULLIN_TIME``
+     - ``k_pull``
+     - time in PullIn and in Fallback before the PLL is tried
+   * - ``W_hold``
+     - ``START_HOLD``
+     - ``k_hold``
+     - lock time in PllStart and Reentry before Adaptive
+   * - ``W_start``
+     - ``START_TIMEOUT``
+     - ``k_out``
+     - time in PllStart before Fallback
+   * - ``W_re``
+     - ``LOCK_TIMEOUT``
+     - ``k_out``
+     - time in Reentry before Fallback
+
+The checks are made after each interval's detector update, in this order:
 
 .. list-table::
    :header-rows: 1
@@ -367,14 +416,14 @@ detector update, in this order:
      - Lost
    * - PullIn
      - C/N0 valid and at least ``PLL_CN0``, and the time in state at least
-       ``PULLIN_TIME``
+       ``W_pull``
      - PllStart
    * - PllStart
      - phase lock claimed, and the lock time in milliseconds (``LOCK_TIME``
-       times the epoch length) at least ``START_HOLD``
+       times the epoch length) at least ``W_hold``
      - Adaptive
    * - PllStart
-     - time in state reaches ``LOCK_TIMEOUT``
+     - time in state reaches ``W_start``
      - Fallback
    * - Adaptive
      - phase lock not claimed, after it has been claimed in this state or
@@ -385,41 +434,53 @@ detector update, in this order:
      - Fallback
    * - Fallback
      - C/N0 valid and at least ``REENTRY_CN0``, and the time in state at
-       least ``PULLIN_TIME``
+       least ``W_pull``
+     - Reentry
+   * - Reentry
+     - phase lock claimed, and the lock time in milliseconds at least
+       ``W_hold``
      - Adaptive
+   * - Reentry
+     - time in state reaches ``W_re`` (a failed re-entry)
+     - Fallback
 
-A transition into PllStart, and a re-entry from Fallback into Adaptive,
-restarts the phase-lock detector: ``D_on``, ``D_off``, the interval count of
-``NL``, the lock time and the phase lock flag are cleared with the
-transition, and false lock with them. A lock seen while only the FLL runs
-says nothing about the PLL, so phase lock must then be claimed again under
-the PLL, after at least ``NL`` intervals.
+A transition into PllStart or Reentry restarts the phase-lock detector:
+``D_on``, ``D_off``, the interval count of ``NL``, the lock time and the
+phase lock flag are cleared with the transition, and false lock with them.
+A lock seen while only the FLL runs says nothing about the PLL, so phase
+lock must then be claimed again under the PLL, after at least ``NL``
+intervals.
 
-PllStart also holds the channel until the lock has lasted ``START_HOLD``.
-The start-up PLL takes over whatever rate error the pull-in FLL left, and
-it needs some time to absorb it. Handed over earlier, the rate error drives
-the narrower adaptive PLL through a cycle slip and into Fallback. A slip or
-a lost claim restarts the lock time and with it the hold. The hold has its
-own register because it does not follow the pull-in bandwidth as the FLL
-waits do.
+PllStart and Reentry hold the channel until the lock has lasted ``W_hold``.
+The start-up loop takes over whatever frequency and rate error the FLL
+left, and it needs some time to absorb it. Handed over earlier, the rate
+error drives the narrower adaptive PLL through a cycle slip and into
+Fallback. A slip or a lost claim restarts the lock time and with it the
+hold.
 
 A PLL that settles a multiple of ``1/(2T)`` away from the signal still sees
 a steady prompt and claims phase lock, so Adaptive also ends on false lock.
 Fallback then brings the frequency back with the FLL before the PLL is
 tried again.
 
-PullIn runs FLL-only at one epoch with the pull-in bandwidth, PllStart
-the FLL-assisted PLL at ``T`` = 1 ms and ``BN`` = 50 Hz (the start-up values of
-the adaptive PLL/FLL paper), Adaptive the gain unit's ``T_opt`` and
-``BN_opt`` for the current C/N0, and Fallback FLL-only with the frequency
-state kept. The start-up values are used only after a start. A re-entry
-from Fallback goes straight to Adaptive, keeps bit and secondary sync, and
-is gated on ``REENTRY_CN0``, which the host sets to the PLL threshold of the
-``T_opt`` and ``BN_opt`` configuration. Like the first entry to the PLL, it
-also waits ``PULLIN_TIME`` in Fallback, so that the FLL has settled the
-frequency again before the PLL is tried. Every transition restarts the time in
-state, sets ``LOCK_EVENTS[6]`` (and ``[7]`` for Lost), sends a mode event and
-a gain status, and pulses ``mode_change_o`` when enabled.
+The gain unit gives each state its loop. PullIn runs FLL-only at one epoch
+with the pull-in bandwidth. PllStart after a start runs the FLL-assisted PLL
+at one epoch and ``GAIN_START_BN``, or the set for the current C/N0 below
+the gain unit's start threshold. Adaptive runs ``T_opt`` and ``BN_opt`` for
+the current C/N0, Fallback FLL-only with the frequency state kept, and
+Reentry the FLL-assisted loop at ``T_opt`` and ``BN_opt``. Bit and
+secondary sync are kept through Fallback and Reentry.
+
+Each channel counts its failed re-entries. A re-entry that reaches Adaptive
+clears the count. When the count reaches ``REENTRY_FAILS`` (a value of 0
+never does), the failing transition also asks for a sync clear
+(``itv_result_t.sync_reset``) and the count restarts. The epoch pipeline then
+clears the channel's bit or secondary sync at its next epoch and sends
+``SyncClear``, so a wrong sync cannot keep the PLL from locking for ever.
+
+Every transition restarts the time in state, sets ``LOCK_EVENTS[6]`` (and
+``[7]`` for Lost), sends a mode event and a gain status, and pulses
+``mode_change_o`` when enabled.
 
 The C/N0 meter holds the last 768 to 1,024 ms (``2^A`` ms at most), so
 after a sudden loss of the signal it falls below ``LOST_CN0`` within about
@@ -545,6 +606,22 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
      - RW
      - 75
      - [15:0] ``START_HOLD``
+   * - 0x40
+     - ``START_TIMEOUT``
+     - RW
+     - 1000
+     - [15:0] ``START_TIMEOUT``
+   * - 0x44
+     - ``SETTLE_SCALE``
+     - RW
+     - 0x40_1010
+     - [7:0] ``k_pull``, [15:8] ``k_hold``, [23:16] ``k_out``, each LSB
+       1/16
+   * - 0x48
+     - ``REENTRY_FAILS``
+     - RW
+     - 3
+     - [3:0] failed re-entries that ask for a sync clear, 0 for never
    * - 0x60
      - ``SYNC_WATCH``
      - RW
@@ -553,9 +630,11 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
        the bit-sync watch
 
 The default ``PULLIN_TIME`` is three time constants of a first-order FLL at
-the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). It applies to the time
-in PullIn and in Fallback. ``START_HOLD`` applies to the lock time in
-PllStart. Other offsets answer SLVERR.
+the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). The factors take the
+settling time of a set as it stands (``k = 16``) for the FLL wait and the
+hold, and four times it for the time-outs. ``LOCK_TIMEOUT`` is both the time
+that Adaptive waits for a first claim and the floor of the re-entry
+time-out. Other offsets answer SLVERR.
 
 Registers, channel blocks 0x30000 + 0x100 c
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -49,6 +49,7 @@ module tb_lock;
     int lose_slips;
     int declare_epoch;
     int stray_phase;
+    int settle;
   } chan_model_t;
 
   logic clk, rst_n;
@@ -216,6 +217,7 @@ module tb_lock;
     m.symbol = 1;
     m.skip_at = -1;
     m.stray_phase = -1;
+    m.settle = 0;
     code = "";
     case (kind)
       KindGps: begin
@@ -329,7 +331,7 @@ module tb_lock;
   endfunction
 
   // Interval of one epoch with the prompt and discriminators of the model
-  function automatic interval_obs_t make_interval(epoch_obs_t e, real phase, real freq_cycles);
+  function automatic interval_obs_t make_interval(epoch_obs_t e, real phase, real freq_cycles, int settle);
     interval_obs_t obs;
     real ph;
     obs = '0;
@@ -344,6 +346,7 @@ module tb_lock;
     if (ph < -0.25) ph = ph + 0.5;
     obs.phase = DiscrimOutW'($rtoi(ph * 65536.0));
     obs.freq = DiscrimOutW'($rtoi(freq_cycles * 65536.0));
+    obs.settle = SettleW'(settle);
     return obs;
   endfunction
 
@@ -372,7 +375,7 @@ module tb_lock;
           e = make_epoch(c, ph);
           if (model[c].skip_at >= 0 && model[c].epoch > model[c].skip_at &&
               model[c].epoch <= model[c].skip_at + model[c].skip_len) continue;
-          send(e, with_itv, make_interval(e, ph, model[c].freq));
+          send(e, with_itv, make_interval(e, ph, model[c].freq, model[c].settle));
         end
       end
     end
@@ -389,98 +392,7 @@ module tb_lock;
     return real'(flags[chan].cn0) / 16.0;
   endfunction
 
-  // C/N0 after one second on every signal kind and level
-  task automatic test_cn0(bit presync);
-    int chan;
-    real levels[5] = '{25.0, 30.0, 35.0, 40.0, 45.0};
-    kind_e kinds[5] = '{KindGps, KindE1Data, KindE1Pilot, KindL5Pilot, KindL5Data};
-    if (presync) reg_write(32'h06020, 32'h001E_03FF);
-    chan = 0;
-    for (int k = 0; k < 5; k++) begin
-      for (int l = 0; l < 5; l++) begin
-        setup(chan, kinds[k], levels[l], 1);
-        model[chan].true_offset = $urandom_range(0, 9);
-        model[chan].bank_offset = model[chan].true_offset;
-        start(chan, 1, 1'b0);
-        chan++;
-      end
-    end
-    run_ms(1000, 1'b0);
-    repeat (40) @(posedge clk);
-    begin
-      int declares[N];
-      foreach (declares[c]) declares[c] = 0;
-      foreach (sync_seen[i]) if (sync_seen[i].kind == SyncSecDeclare) declares[sync_seen[i].chan]++;
-      for (int c = 0; c < chan; c++)
-        check(declares[c] == int'(flags[c].sec_sync), $sformatf("one declaration event per synchronized channel (%0d)", c));
-    end
-    for (int c = 0; c < chan; c++) begin
-      real err;
-      err = cn0_of(c) - model[c].cn0;
-      $display("cn0 chan %0d kind %0d truth %.1f estimate %.2f error %.2f sec_sync %0d", c, model[c].kind,
-               model[c].cn0, cn0_of(c), err, flags[c].sec_sync);
-      check(err <= 1.0 && err >= -1.0, $sformatf("C/N0 of channel %0d (kind %0d, %.0f dB-Hz) off by %.2f dB", c,
-                                               model[c].kind, model[c].cn0, err));
-      if (model[c].sec_len >= 2)
-        check(flags[c].sec_sync == !presync, $sformatf("secondary sync state of channel %0d", c));
-    end
-  endtask
-
-  // Spread of the C/N0 estimate after 1 s: 20 independent channels for each
-  // kind and level, secondary sync held off, so that the pilots and the L5
-  // data component use the half products throughout
-  task automatic test_cn0_stats();
-    real levels[5] = '{25.0, 30.0, 35.0, 40.0, 45.0};
-    kind_e kinds[5] = '{KindGps, KindE1Data, KindE1Pilot, KindL5Pilot, KindL5Data};
-    real sum[5][5], sum2[5][5], worst[5][5];
-    int hits[5][5];
-    int rounds = 10;
-    reg_write(32'h06020, 32'h001E_03FF);
-    foreach (sum[k, l]) begin
-      sum[k][l] = 0.0;
-      sum2[k][l] = 0.0;
-      worst[k][l] = 0.0;
-      hits[k][l] = 0;
-    end
-    for (int r = 0; r < rounds; r++) begin
-      int chan;
-      chan = 0;
-      for (int k = 0; k < 5; k++) begin
-        for (int l = 0; l < 5; l++) begin
-          for (int copy = 0; copy < 2; copy++) begin
-            setup(chan, kinds[k], levels[l], r + 1);
-            start(chan, r + 1, 1'b0);
-            chan++;
-          end
-        end
-      end
-      run_ms(1000, 1'b0);
-      repeat (40) @(posedge clk);
-      for (int c = 0; c < chan; c++) begin
-        int k, l;
-        real err;
-        k = c / 10;
-        l = (c / 2) % 5;
-        err = cn0_of(c) - model[c].cn0;
-        sum[k][l] += err;
-        sum2[k][l] += err * err;
-        if (err > worst[k][l] || -err > worst[k][l]) worst[k][l] = (err > 0.0) ? err : -err;
-        if (err <= 1.0 && err >= -1.0) hits[k][l]++;
-      end
-    end
-    for (int k = 0; k < 5; k++) begin
-      for (int l = 0; l < 5; l++) begin
-        real n, mean, rms;
-        n = real'(2 * rounds);
-        mean = sum[k][l] / n;
-        rms = $sqrt(sum2[k][l] / n);
-        $display("cn0 stats kind %0d at %.0f dB-Hz: mean %.2f dB, rms %.2f dB, worst %.2f dB, %0d of %0d within 1 dB",
-                 kinds[k], levels[l], mean, rms, worst[k][l], hits[k][l], 2 * rounds);
-        check(hits[k][l] == 2 * rounds, $sformatf("every estimate within 1 dB, kind %0d at %.0f dB-Hz", kinds[k],
-                                                    levels[l]));
-      end
-    end
-  endtask
+  `include "tb_lock_cn0_tests.svh"
 
   // Bit sync at 25 dB-Hz at eight phases, with a lost stretch of dumps on half the channels
   task automatic test_bit_sync();
@@ -909,6 +821,7 @@ module tb_lock;
     // Re-entry gated on C/N0, then lock again once the loop has pulled the phase in
     model[0].phase_step = 0.0;
     model[0].phase = 0.1;
+    expect_mode(0, ChanModeReentry, 200);
     expect_mode(0, ChanModeAdaptive, 200);
     run_ms(100, 1'b1);
     check(flags[0].mode == ChanModeAdaptive && flags[0].phase_lock, "re-entry holds phase lock");
@@ -929,8 +842,8 @@ module tb_lock;
       check(flags[0].mode == ChanModeLost, "lost within 8 s of the signal loss");
     end
     while (mode_cursor < mode_seen.size()) begin
-      check(mode_seen[mode_cursor].mode inside {ChanModeAdaptive, ChanModeFallback, ChanModeLost},
-            "only Adaptive, Fallback and Lost after the loss");
+      check(mode_seen[mode_cursor].mode inside {ChanModeAdaptive, ChanModeFallback, ChanModeReentry, ChanModeLost},
+            "only Adaptive, Fallback, Reentry and Lost after the loss");
       mode_cursor++;
     end
     run_ms(20, 1'b1);
@@ -966,10 +879,26 @@ module tb_lock;
     check(flags[0].mode == ChanModePullIn && !flags[0].phase_lock && flags[0].cn0 == 0, "restart clears the row");
   endtask
 
+  // Spans between the first four mode events (PllStart, Fallback, Reentry,
+  // Fallback) in epochs of 4 ms, each within one epoch of its expected value
+  task automatic check_spans(int start_left, int fallback_left, int reentry_left);
+    string names[3] = '{"PllStart left", "Fallback re-entered", "Reentry left"};
+    int expected[3] = '{start_left, fallback_left, reentry_left};
+    check(mode_seen.size() >= 4, "four transitions");
+    if (mode_seen.size() < 4) return;
+    for (int k = 0; k < 3; k++) begin
+      int span = mode_epoch[k + 1] - mode_epoch[k];
+      $display("%s after %0d epochs", names[k], span);
+      check(span >= expected[k] - 1 && span <= expected[k] + 1,
+            $sformatf("%s after %0d epochs of 4 ms, expected %0d", names[k], span, expected[k]));
+    end
+  endtask
+
   // Time in state counted in ms: an E1 channel (4 ms epochs) that never
-  // locks leaves PllStart after LOCK_TIMEOUT, 125 intervals of one epoch,
-  // re-enters after PULLIN_TIME in Fallback and leaves Adaptive again after
-  // LOCK_TIMEOUT
+  // locks leaves PllStart after START_TIMEOUT, 250 intervals of one epoch,
+  // re-enters after PULLIN_TIME in Fallback and leaves Reentry again after
+  // LOCK_TIMEOUT. The intervals carry no settling time, so the floors rule.
+  // The third failed re-entry asks for a sync clear.
   task automatic test_mode_timeout();
     reg_write(32'h06000, 32'h100);
     setup(3, KindE1Pilot, 40.0, 11);
@@ -977,22 +906,18 @@ module tb_lock;
     model[3].phase_step = 2.0 * Pi * 0.1;
     start(3, 11, 1'b1);
     expect_mode(3, ChanModePllStart, 400);
-    expect_mode(3, ChanModeFallback, 600);
-    expect_mode(3, ChanModeAdaptive, 100);
-    expect_mode(3, ChanModeFallback, 600);
-    check(mode_seen.size() >= 4, "four transitions");
-    if (mode_seen.size() >= 4) begin
-      int held;
-      held = mode_epoch[1] - mode_epoch[0];
-      $display("PllStart held %0d epochs, Adaptive held %0d epochs", held, mode_epoch[3] - mode_epoch[2]);
-      check(held >= 124 && held <= 126, $sformatf("PllStart left after %0d epochs of 4 ms", held));
-      held = mode_epoch[3] - mode_epoch[2];
-      check(held >= 124 && held <= 126, $sformatf("Adaptive left after %0d epochs of 4 ms", held));
-      // PULLIN_TIME of 75 ms is 19 intervals of 4 ms
-      held = mode_epoch[2] - mode_epoch[1];
-      check(held >= 18 && held <= 20, $sformatf("Fallback re-entered after %0d epochs of 4 ms", held));
+    expect_mode(3, ChanModeFallback, 1100);
+    for (int r = 0; r < 3; r++) begin
+      check(!dut.state_q[3].sync_reset, $sformatf("no sync clear asked before failed re-entry %0d", r + 1));
+      expect_mode(3, ChanModeReentry, 100);
+      expect_mode(3, ChanModeFallback, 600);
     end
-    check(mode_pulses == 4, $sformatf("mode change pulses: %0d", mode_pulses));
+    repeat (4) @(posedge clk);
+    check(dut.state_q[3].sync_reset, "sync clear asked after three failed re-entries");
+    check(mode_seen.size() >= 8, "eight transitions");
+    // PULLIN_TIME of 75 ms is 19 intervals of 4 ms
+    check_spans(250, 19, 125);
+    check(mode_pulses == 8, $sformatf("mode change pulses: %0d", mode_pulses));
     check(lock_pulses == 0, "lock events disabled");
   endtask
 
@@ -1034,6 +959,68 @@ module tb_lock;
     check(!flags[4].false_lock, "false lock cleared with the FLL corrected");
   endtask
 
+  // Waits scaled from the settling time that the intervals carry. With a
+  // settling time of 400 ms and the default factors (1 for the FLL wait, 4
+  // for the time-outs) an E1 channel that never locks leaves PllStart after
+  // 1,600 ms (400 epochs of 4 ms), waits 400 ms in Fallback (100 epochs) and
+  // leaves Reentry after 1,600 ms again. A settling time of 0 leaves the
+  // floors, which the mode_timeout test checks.
+  task automatic test_mode_settle();
+    reg_write(32'h06000, 32'h100);
+    setup(3, KindE1Pilot, 40.0, 12);
+    model[3].bank_offset = model[3].true_offset;
+    model[3].phase_step = 2.0 * Pi * 0.1;
+    model[3].settle = 400;
+    start(3, 12, 1'b1);
+    expect_mode(3, ChanModePllStart, 800);
+    expect_mode(3, ChanModeFallback, 1700);
+    expect_mode(3, ChanModeReentry, 500);
+    expect_mode(3, ChanModeFallback, 1700);
+    check_spans(400, 100, 400);
+    // PullIn waited the settling time too. The few intervals before the
+    // start's LOCK_CFG write count 1 ms each, so the entry can come a few
+    // epochs after epoch 100.
+    check(mode_epoch[0] >= 99 && mode_epoch[0] <= 104, $sformatf("PllStart entered at epoch %0d", mode_epoch[0]));
+  endtask
+
+  // Noise term of the phase-lock detector. A channel at 33 dB-Hz on 1 ms
+  // intervals (C/N0 T = 2) in perfect lock reads cos(2 phi) = 1 with the
+  // noise taken off, and about 0.6 without it, so thresholds of 0.8 and 0.7
+  // claim lock only with the noise term. The noise estimate is forced onto
+  // the interval pipeline's input at the model's own value, E|n|^2 = 2
+  // sigma^2 per epoch (720,000 = 22,500 x 2^5). Verilator cannot force an
+  // input port, so the test runs in the four-state simulator only.
+  task automatic test_pld_noise();
+`ifdef VERILATOR
+    check(1'b0, "pld_noise needs a force on an input port");
+`else
+    reg_write(32'h06008, 32'hCCCD);
+    reg_write(32'h0600C, 32'hB333);
+    setup(6, KindGps, 33.0, 3);
+    model[6].phase = 0.0;
+    start(6, 3, 1'b0);
+    run_ms(400, 1'b1);
+    check(!flags[6].phase_lock, "no lock claimed at 33 dB-Hz without the noise term");
+    force dut.u_mode.state_i[6].noise = '{mant: 16'd22500, expo: 6'd5};
+    run_ms(400, 1'b1);
+    check(flags[6].phase_lock, "lock claimed at 33 dB-Hz with the noise term");
+    // Unlocked, 100 Hz off: cos(2 phi) averages to zero
+    model[6].phase_step = 2.0 * Pi * 0.1;
+    run_ms(400, 1'b1);
+    check(!flags[6].phase_lock, "no lock 100 Hz off with the noise term");
+    // A steady 30 degrees reads cos(2 phi) = 0.5, below 0.7 and above 0.25
+    model[6].phase_step = 0.0;
+    model[6].phase = Pi / 6.0;
+    run_ms(400, 1'b1);
+    check(!flags[6].phase_lock, "no lock at a steady 30 degrees against 0.8");
+    reg_write(32'h06008, 32'h4000);
+    reg_write(32'h0600C, 32'h2666);
+    run_ms(400, 1'b1);
+    check(flags[6].phase_lock, "lock at a steady 30 degrees against 0.25");
+    release dut.u_mode.state_i[6].noise;
+`endif
+  endtask
+
   // Registers: reset values, write and read back, errors
   task automatic test_regs();
     int rdata;
@@ -1065,13 +1052,20 @@ module tb_lock;
     reg_write(32'h06020, 32'h0005_0000);
     reg_read(32'h06020, rdata);
     check(rdata == 32'h0005_0001, "window 0 reads as 1");
-    reg_read(32'h06060, rdata);
-    check(rdata == 32'h0020_012C, $sformatf("reset value of SYNC_WATCH: 0x%08x", rdata));
-    reg_write(32'h06060, 32'hFFFF_FFFF);
-    reg_read(32'h06060, rdata);
-    check(rdata == 32'h00FF_0FFF, $sformatf("fields of SYNC_WATCH: 0x%08x", rdata));
-    reg_write(32'h06060, 32'h0020_012C);
-    reg_access(1'b0, 32'h06080, 0, rdata, err);
+    // Mode machine registers 0x40 to 0x48
+    begin
+      int mode_resets[3] = '{1000, 32'h0040_1010, 3};
+      int mode_ones[3] = '{32'hFFFF, 32'h00FF_FFFF, 32'hF};
+      for (int i = 0; i < 3; i++) begin
+        reg_read(32'h06040 + 4 * i, rdata);
+        check(rdata == mode_resets[i], $sformatf("reset value of 0x%02x: 0x%08x", 64 + 4 * i, rdata));
+        reg_write(32'h06040 + 4 * i, 32'hFFFF_FFFF);
+        reg_read(32'h06040 + 4 * i, rdata);
+        check(rdata == mode_ones[i], $sformatf("fields of 0x%02x: 0x%08x", 64 + 4 * i, rdata));
+        reg_write(32'h06040 + 4 * i, mode_resets[i]);
+      end
+    end
+    reg_access(1'b0, 32'h0604C, 0, rdata, err);
     check(err, "unmapped global offset answers an error");
     reg_access(1'b1, 32'h33F04, 1, rdata, err);
     check(err, "LOCK_STATE is read only");
@@ -1174,9 +1168,6 @@ module tb_lock;
     join_none
 
     case (test)
-      "cn0": test_cn0(1'b0);
-      "cn0_presync": test_cn0(1'b1);
-      "cn0_stats": test_cn0_stats();
       "bit_sync": test_bit_sync();
       "sec_sync": test_sec_sync(1'b0);
       "sec_sync_stall": begin
@@ -1193,10 +1184,16 @@ module tb_lock;
       "latency": test_latency();
       "modes": test_modes();
       "detectors": test_detectors();
+      "pld_noise": test_pld_noise();
+      "mode_settle": test_mode_settle();
       "mode_timeout": test_mode_timeout();
       "regs": test_regs();
       "reset": test_reset();
-      default: check(1'b0, {"unknown test ", test});
+      default: begin
+        bit known;
+        run_cn0_test(test, known);
+        if (!known) check(1'b0, {"unknown test ", test});
+      end
     endcase
 
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
