@@ -42,21 +42,18 @@ Targets
    * - Target
      - State
    * - C/N0 within 1 dB from 25 to 45 dB-Hz after 1 s
-     - Missed at 25 dB-Hz. On the lock unit alone with secondary sync held
-       off (``lock_cn0_stats``, ``make test-sim``, 20 channels per cell)
-       every estimate from 30 to 45 dB-Hz is within 1 dB on GPS C/A, E1-B,
-       E1-C, the L5 pilot and L5 data. At 25 dB-Hz 20 of 20 are within 1 dB
-       on GPS C/A, E1-B and the L5 pilot, 18 on E1-C and 17 on L5 data, with
-       RMS errors of 0.36 to 0.73 dB. Inside tracking
-       (``tracking_cn0_target``, whose channels leave ``LOCK_CFG.BOTH``
-       clear) 23 of 25 figures are within 1 dB, and the E1 pilot before
-       secondary sync (-1.50 dB) and the L5 pilot (-1.38 dB) at 25 dB-Hz
-       miss. The meter's study in the design notes expects 92 to 97% of the
-       estimates at 25 dB-Hz within 1 dB before sync, depending on the
-       kind. A noise estimate from more samples per epoch than the halves
-       of the prompts was not built, for the reasons given there. The
-       acceptance test with 64 channels per cell and sync as it happens is
-       not part of this list yet
+     - Missed in 2 of 25 cells. On the lock unit in operation
+       (``lock_cn0_stats`` and ``lock_cn0_stats_seed2``, ``make test-sim``,
+       64 channels per cell) 23 of 25 cells of each seed set have at least
+       95% of the estimates within 1 dB, and every cell from 30 dB-Hz up has
+       all 64. At 25 dB-Hz GPS C/A misses in both (93.8%), the L5 pilot in
+       the first (93.8%) and L5 data in the second (92.2%). Inside tracking
+       ``tracking_cn0_target`` is listed under failing tests. The meter's
+       study in the design notes expects 92 to 97% within 1 dB at 25 dB-Hz
+       before sync, depending on the kind. A noise estimate from more
+       samples per epoch than the halves of the prompts was not built, for
+       the reasons given there. The Verilator runs of these tests and the
+       top-level run from the front-end model were not made with this meter
    * - 1-sigma phase jitter at 30 dB-Hz within 0.5 degrees of the
        floating-point model
      - Met, with a host set (6.1054 degrees against 6.1057,
@@ -93,13 +90,22 @@ Failing tests
 * ``test:lock_cn0_stats`` and ``test:lock_cn0_stats_seed2`` run 64
   channels per kind and level in operation (sync as it happens, intervals
   and a loop's phase error) and need 95% of each cell within 1 dB after
-  1 s. On the lock unit of the main branch (``make test-sim``, seed set 11)
-  every kind misses at 25 dB-Hz (L5 data 54 of 64, RMS 0.79 dB, worst
-  3.06 dB), and L5 data misses at 35, 40 and 45 dB-Hz once secondary sync
-  is declared during the second (57 of 64 at 40 dB-Hz, mean -0.25 dB).
-* ``test:lock_cn0_step`` steps 40 dB-Hz to 30 and back after 3 s. The
-  leaky sums of the main branch take over 3 s to come within 1 dB after the
-  step down and up to 3 s after the step up, against about a second.
+  1 s. With the meter of both components, the windowed sums and the
+  correlation search (``make test-sim``) 23 of 25 cells pass in each. The
+  first misses GPS C/A (60 of 64, RMS 0.52 dB, worst 1.50 dB) and the L5
+  pilot (60 of 64, RMS 0.55 dB, worst 1.56 dB) at 25 dB-Hz, the second GPS
+  C/A (60 of 64, RMS 0.59 dB, worst 1.56 dB) and L5 data (59 of 64, RMS
+  0.57 dB, worst 1.38 dB) at 25 dB-Hz. Every cell from 30 dB-Hz up has all
+  64 estimates within 1 dB. GPS C/A has no bit sync within the first
+  second at these levels, so it rests on consecutive products of one
+  component, for which the meter's study expects 96% within 1 dB.
+* ``test:lock_cn0_step`` steps 40 dB-Hz to 30 and back after 3 s. Its
+  bounds (3,934 ms down, 1,812 ms up) follow the earlier leaky sums, not
+  the window of the interface section, which forgets a step after
+  1,024 ms. E1-B, E1-C, the L5 pilot and L5 data settle within 840 ms down
+  and 704 ms up, but one of the eight GPS C/A channels leaves the 1 dB band
+  again 4.55 s after the step down, which fails the test. The cause was
+  not found.
 * ``test:lock_cn0`` and ``test:lock_cn0_presync`` check one estimate per
   signal kind and level against the same 1 dB. Both pass in the four-state
   simulator. In Verilator, whose random sequence differs, the L5 data

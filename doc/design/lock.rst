@@ -548,12 +548,11 @@ section, not from the RTL.
 C/N0 spread
 ~~~~~~~~~~~
 
-``lock_cn0_stats`` (``make test-sim``) starts 20 independent channels of
-each kind and level, with secondary sync held off, so that the pilots and
-the L5 data component use half products (and ``BOTH``) for the whole
-second, and compares each estimate after 1 s with the model's truth. Each
-cell gives the RMS error in dB and how many of the 20 estimates were within
-1 dB. GPS C/A uses the consecutive products with the bit-edge bias term.
+``lock_cn0_stats`` and ``lock_cn0_stats_seed2`` (``make test-sim``) start
+64 independent channels of each kind and level in operation, with sync as
+it happens, and compare each estimate after 1 s with the model's truth.
+Each cell gives the share within 1 dB and the RMS error in dB, for the
+first and the second seed set.
 
 .. list-table::
    :header-rows: 1
@@ -565,40 +564,39 @@ cell gives the RMS error in dB and how many of the 20 estimates were within
      - 40 dB-Hz
      - 45 dB-Hz
    * - GPS C/A
-     - 0.43, 20
-     - 0.34, 20
-     - 0.21, 20
-     - 0.15, 20
-     - 0.15, 20
+     - 93.8% 0.52, 93.8% 0.59
+     - 100% 0.26, 100% 0.27
+     - 100% 0.19, 100% 0.19
+     - 100% 0.13, 100% 0.17
+     - 100% 0.14, 100% 0.16
    * - E1-B
-     - 0.36, 20
-     - 0.32, 20
-     - 0.18, 20
-     - 0.19, 20
-     - 0.29, 20
-   * - E1-C, no secondary sync
-     - 0.46, 18
-     - 0.29, 20
-     - 0.20, 20
-     - 0.17, 20
-     - 0.18, 20
-   * - L5 pilot, no secondary sync
-     - 0.46, 20
-     - 0.27, 20
-     - 0.14, 20
-     - 0.11, 20
-     - 0.12, 20
-   * - L5 data, no secondary sync
-     - 0.73, 17
-     - 0.27, 20
-     - 0.18, 20
-     - 0.15, 20
-     - 0.11, 20
+     - 98.4% 0.44, 100% 0.41
+     - 100% 0.31, 100% 0.28
+     - 100% 0.22, 100% 0.25
+     - 100% 0.21, 100% 0.21
+     - 100% 0.19, 100% 0.22
+   * - E1-C
+     - 100% 0.39, 98.4% 0.43
+     - 100% 0.26, 100% 0.26
+     - 100% 0.28, 100% 0.23
+     - 100% 0.22, 100% 0.21
+     - 100% 0.18, 100% 0.20
+   * - L5 pilot
+     - 93.8% 0.55, 96.9% 0.43
+     - 100% 0.26, 100% 0.21
+     - 100% 0.15, 100% 0.16
+     - 100% 0.11, 100% 0.11
+     - 100% 0.09, 100% 0.11
+   * - L5 data
+     - 100% 0.37, 92.2% 0.57
+     - 100% 0.24, 100% 0.22
+     - 100% 0.15, 100% 0.13
+     - 100% 0.12, 100% 0.11
+     - 100% 0.11, 100% 0.11
 
-The mean error is within 0.26 dB in every cell, and every cell from
-30 dB-Hz up is within 1 dB in all 20 channels. At 25 dB-Hz the study above
-expects 92% of two-component L5 estimates and 96% of GPS C/A estimates
-within 1 dB before sync, so single channels miss there, as 2 of 20 on
-E1-C and 3 of 20 on L5 data do in this run. In operation the pilots reach
-secondary sync well inside the first second and then use consecutive
-products.
+The mean error is within 0.2 dB in every cell. At 25 dB-Hz the study
+above expects 92% of two-component L5 estimates and 96% of GPS C/A
+estimates within 1 dB before sync, so a cell of 64 channels there lands on
+either side of 95%. GPS C/A has no bit sync within the first second at
+these levels, and at 25 dB-Hz the pilots reach secondary sync only 0.4 to
+0.8 s into the second, because the scores start once C/N0 is valid.

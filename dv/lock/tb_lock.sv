@@ -998,6 +998,7 @@ module tb_lock;
     reg_write(32'h0600C, 32'hB333);
     setup(6, KindGps, 33.0, 3);
     model[6].phase = 0.0;
+    force dut.u_mode.state_i[6].noise = '0;
     start(6, 3, 1'b0);
     run_ms(400, 1'b1);
     check(!flags[6].phase_lock, "no lock claimed at 33 dB-Hz without the noise term");
