@@ -48,7 +48,9 @@ Targets
        95% of the estimates within 1 dB, and every cell from 30 dB-Hz up has
        all 64. At 25 dB-Hz GPS C/A misses in both (93.8%), the L5 pilot in
        the first (93.8%) and L5 data in the second (92.2%). Inside tracking
-       ``tracking_cn0_target`` is listed under failing tests. The meter's
+       (``tracking_cn0_target``) all 25 figures are within 1 dB, the worst
+       being the E1 pilot before secondary sync at 25 dB-Hz (-1.00 dB). The
+       meter's
        study in the design notes expects 92 to 97% within 1 dB at 25 dB-Hz
        before sync, depending on the kind. A noise estimate from more
        samples per epoch than the halves of the prompts was not built, for
@@ -108,14 +110,9 @@ Failing tests
   not found.
 * ``test:lock_cn0`` and ``test:lock_cn0_presync`` check one estimate per
   signal kind and level against the same 1 dB. Both pass in the four-state
-  simulator. In Verilator, whose random sequence differs, the L5 data
-  estimate at 25 dB-Hz is off by -2.25 dB and -1.06 dB, within the spread
-  given under Targets.
-* ``test:tracking_cn0_target`` misses 1 dB at 25 dB-Hz on the E1 pilot
-  before secondary sync (-1.50 dB), where the half product of one component
-  is used, because the test does not set ``LOCK_CFG.BOTH``, and on the L5
-  pilot (-1.38 dB), whose secondary sync comes late in the second. The
-  other 23 figures are within 0.82 dB.
+  simulator, and with the meter of both components they passed in
+  Verilator too (``make test-verilator``, run before the verification
+  branch was merged). The merged form has not been run in Verilator.
 * The adaptive tests of the review rows fail on the RTL of the main branch,
   which has no re-entry state, no watch on a declared sync and no secondary
   search below ``SEC_CN0``. The runs and what each saw are in the test plan
