@@ -290,9 +290,13 @@ Weaknesses
   watches send ``SyncClear``, which ``lgn_track_sync.sv`` does not take yet
   (its assertion ``a_sync_kind`` fails on it), so a watch that fires in a
   tracking or top-level run stops that run until tracking takes the event.
-* The lock unit's epoch pipeline has not been synthesized since the meter's
-  second component, the secondary scores and the window sums were added.
-  Its row RAM is now four ``fakeram7_64x256`` columns (977 bits a row).
+* The lock unit with the meter's second component, the secondary scores
+  and the window sums was synthesized on its own only (64 channels, the
+  project's synthesis script and constraints run by hand on ``lgn_lock``,
+  not a make target): the clock is met with +101.0 ps at the slow corner,
+  worst in the product stage of the epoch pipeline, in 94,689 cells. The
+  full top has not been synthesized with it, and its row RAM is now four
+  ``fakeram7_64x256`` columns (977 bits a row).
 * Warm Kalman solves of quiet channels at high C/N0 take 36 to 48
   iterations, and some stop at the limit of 48, so the limit flag and
   ``GAIN_LIMIT`` fire in normal operation. The next solve continues from

@@ -477,8 +477,10 @@ stage 3, the means of the two components' terms are one add in stage 4, and
 the soft product's shift and clamp are in stage 4 as well. Stage 6 keeps
 its one 48-bit add per sum, and the 25 score adds of 12 bits run beside
 it. The leading-one search and shift of the noise power take stages 8 and
-9, outside the row's loop. The unit has not been synthesized with these
-changes.
+9, outside the row's loop. A synthesis of ``lgn_lock`` on its own (64
+channels, run by hand with the project's script and constraints) met the
+clock with +101.0 ps at the slow corner, the worst path in the product
+stage.
 
 Verification
 ------------
