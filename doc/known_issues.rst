@@ -54,8 +54,9 @@ Targets
        study in the design notes expects 92 to 97% within 1 dB at 25 dB-Hz
        before sync, depending on the kind. A noise estimate from more
        samples per epoch than the halves of the prompts was not built, for
-       the reasons given there. The Verilator runs of these tests and the
-       top-level run from the front-end model were not made with this meter
+       the reasons given there. In Verilator the first set misses only E1-B
+       at 25 dB-Hz (93.8%) and the second set meets every cell. The
+       top-level run from the front-end model was not made with this meter
    * - 1-sigma phase jitter at 30 dB-Hz within 0.5 degrees of the
        floating-point model
      - Met, with a host set (6.1054 degrees against 6.1057,
@@ -100,19 +101,16 @@ Failing tests
   0.57 dB, worst 1.38 dB) at 25 dB-Hz. Every cell from 30 dB-Hz up has all
   64 estimates within 1 dB. GPS C/A has no bit sync within the first
   second at these levels, so it rests on consecutive products of one
-  component, for which the meter's study expects 96% within 1 dB.
+  component, for which the meter's study expects 96% within 1 dB. In
+  Verilator (``make test-verilator``), whose noise differs, the first set
+  misses only E1-B at 25 dB-Hz (60 of 64) and the second set passes.
 * ``test:lock_cn0_step`` steps 40 dB-Hz to 30 and back after 3 s. Its
   bounds (3,934 ms down, 1,812 ms up) follow the earlier leaky sums, not
   the window of the interface section, which forgets a step after
   1,024 ms. E1-B, E1-C, the L5 pilot and L5 data settle within 840 ms down
   and 704 ms up, but one of the eight GPS C/A channels leaves the 1 dB band
-  again 4.55 s after the step down, which fails the test. The cause was
-  not found.
-* ``test:lock_cn0`` and ``test:lock_cn0_presync`` check one estimate per
-  signal kind and level against the same 1 dB. Both pass in the four-state
-  simulator, and with the meter of both components they passed in
-  Verilator too (``make test-verilator``, run before the verification
-  branch was merged). The merged form has not been run in Verilator.
+  again 4.55 s after the step down, which fails the test in the four-state
+  simulator. It passes in Verilator. The cause was not found.
 * The adaptive tests of the review rows fail on the RTL of the main branch,
   which has no re-entry state, no watch on a declared sync and no secondary
   search below ``SEC_CN0``. The runs and what each saw are in the test plan

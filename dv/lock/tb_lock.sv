@@ -549,7 +549,8 @@ module tb_lock;
       start(c, 5, 1'b1);
       declared[c] = 0;
     end
-    for (int s = 0; s < 20; s++) begin
+    // Every offset costs one event per chip, so the stalled queue needs longer
+    for (int s = 0; s < (stalled ? 40 : 20); s++) begin
       run_ms(100, 1'b0);
       while (sync_seen.size() > 0) begin
         sync_event_t ev;
