@@ -62,22 +62,21 @@ Targets
    * - Target
      - State
    * - C/N0 within 1 dB from 25 to 45 dB-Hz after 1 s
-     - Missed after two attempts. On the lock unit alone
-       (``lock_cn0_stats``, ``make test``) every estimate from 35 to
-       45 dB-Hz is within 1 dB on GPS C/A, E1-B, E1-C, the L5 pilot and L5
-       data. At 30 dB-Hz one channel of 20 is 1.06 dB off on E1-C and on
-       the L5 pilot. At 25 dB-Hz the RMS errors are 0.37 dB (GPS C/A),
-       0.63 dB (E1-B), 0.59 dB (E1-C), 0.84 dB (L5 pilot) and 0.68 dB (L5
-       data), with 15 to 18 of 20 channels within 1 dB on all but GPS C/A.
-       Inside tracking (``tracking_cn0_target``) 23 of 25 figures are within
-       1 dB, and the E1 pilot before secondary sync (-1.63 dB) and the L5
-       pilot (-1.19 dB) at 25 dB-Hz miss. The half product used without
-       secondary sync is within 0.08 dB of the Cramer-Rao bound of its
-       inputs, which is itself 0.56 dB (E1) and 0.77 dB (L5) at 25 dB-Hz, so
-       no estimator of that kind meets the target there in every channel
-       while the sign can change every epoch (E1-B, and the pilots and L5
-       data before secondary sync). The derivation is in the lock unit's
-       design notes
+     - Missed in 2 of 25 cells. On the lock unit in operation
+       (``lock_cn0_stats`` and ``lock_cn0_stats_seed2``, ``make test-sim``,
+       64 channels per cell) 23 of 25 cells of each seed set have at least
+       95% of the estimates within 1 dB, and every cell from 30 dB-Hz up has
+       all 64. At 25 dB-Hz GPS C/A misses in both (93.8%), the L5 pilot in
+       the first (93.8%) and L5 data in the second (92.2%). Inside tracking
+       (``tracking_cn0_target``) all 25 figures are within 1 dB, the worst
+       being the E1 pilot before secondary sync at 25 dB-Hz (-1.00 dB). The
+       meter's
+       study in the design notes expects 92 to 97% within 1 dB at 25 dB-Hz
+       before sync, depending on the kind. A noise estimate from more
+       samples per epoch than the halves of the prompts was not built, for
+       the reasons given there. In Verilator the first set misses only E1-B
+       at 25 dB-Hz (93.8%) and the second set meets every cell. The
+       top-level run from the front-end model was not made with this meter
    * - 1-sigma phase jitter at 30 dB-Hz within 0.5 degrees of the
        floating-point model
      - Met, with a host set (6.1054 degrees against 6.1057,
@@ -116,17 +115,47 @@ Targets
 Failing tests
 -------------
 
-* ``test:lock_cn0_stats`` requires every one of 20 estimates per kind and
-  level to be within 1 dB after 1 s, and fails at 25 dB-Hz and in one
-  channel of E1-C and of the L5 pilot at 30 dB-Hz, as given under Targets.
-* ``test:lock_cn0`` and ``test:lock_cn0_presync`` check one estimate per
-  signal kind and level against the same 1 dB. Both pass in the four-state
-  simulator. In Verilator, whose random sequence differs, the L5 data
-  estimate at 25 dB-Hz is off by -2.25 dB and -1.06 dB, within the spread
-  given under Targets.
-* ``test:tracking_cn0_target`` misses 1 dB at 25 dB-Hz where the half
-  product is used (E1 pilot before secondary sync -1.63 dB, L5 pilot
-  -1.19 dB). The other 23 figures are within 0.75 dB.
+* ``test:lock_cn0_stats`` and ``test:lock_cn0_stats_seed2`` run 64
+  channels per kind and level in operation (sync as it happens, intervals
+  and a loop's phase error) and need 95% of each cell within 1 dB after
+  1 s. With the meter of both components, the windowed sums and the
+  correlation search (``make test-sim``) 23 of 25 cells pass in each. The
+  first misses GPS C/A (60 of 64, RMS 0.52 dB, worst 1.50 dB) and the L5
+  pilot (60 of 64, RMS 0.55 dB, worst 1.56 dB) at 25 dB-Hz, the second GPS
+  C/A (60 of 64, RMS 0.59 dB, worst 1.56 dB) and L5 data (59 of 64, RMS
+  0.57 dB, worst 1.38 dB) at 25 dB-Hz. Every cell from 30 dB-Hz up has all
+  64 estimates within 1 dB. GPS C/A has no bit sync within the first
+  second at these levels, so it rests on consecutive products of one
+  component, for which the meter's study expects 96% within 1 dB. In
+  Verilator (``make test-verilator``), whose noise differs, the first set
+  misses only E1-B at 25 dB-Hz (60 of 64) and the second set passes.
+* ``test:lock_cn0_step`` steps 40 dB-Hz to 30 and back after 3 s. Its
+  bounds (3,934 ms down, 1,812 ms up) follow the earlier leaky sums, not
+  the window of the interface section, which forgets a step after
+  1,024 ms. E1-B, E1-C, the L5 pilot and L5 data settle within 840 ms down
+  and 704 ms up, but one of the eight GPS C/A channels leaves the 1 dB band
+  again 4.55 s after the step down, which fails the test in the four-state
+  simulator. It passes in Verilator. The cause was not found.
+* The adaptive tests of the review rows fail on the RTL of the main branch,
+  which has no re-entry state, no watch on a declared sync and no secondary
+  search below ``SEC_CN0``. The runs and what each saw are in the test plan
+  (``verification_tracking.rst``):
+  ``test:tracking_sec_sync`` (every offset of the three codes at 25 dB-Hz),
+  ``test:tracking_sec_sync_host``, ``test:tracking_weak_start``,
+  ``test:tracking_weak_slip``, ``test:tracking_reentry_hold``,
+  ``test:tracking_ramp_515_pilot``, ``test:tracking_sec_wrong_offset``,
+  ``test:tracking_bit_wrong_phase`` and ``test:tracking_cn0_dip``, which now
+  also asks for the re-entry state.
+* ``test:top_cn0_weak`` reads the measurement records of a C/A channel and
+  an E1 channel at 25 dB-Hz after 1 s of the meter. The C/A record reads
+  24.00 dB-Hz against the model's 24.91 (-0.91 dB), the E1 pilot record,
+  after 250 epochs of 4 ms on the half product, reads 26.25 (+1.34 dB). At
+  the end of the run (1,000 E1 epochs) the E1 channel reads 24.50. The run
+  took about 20 minutes of the four-state simulator on a loaded machine.
+* ``test:top_notch_sweep_off`` is the comparison run of ``top_notch_sweep``
+  with the notch filters off. The swept tone breaks phase lock (40.5 degrees
+  rms, the carrier count 1.2 cycles off), which is the outcome the run
+  reports, so its lock checks fail by design of the comparison.
 * ``test:tracking_weak_adaptive`` starts a channel at 30 dB-Hz. The pull-in
   FLL at one epoch (0.5 ms halves, 10 Hz) is below its threshold there.
   With ``sigma2`` of the gain unit's one-state FLL at 30 dB-Hz (about
@@ -159,10 +188,13 @@ Failing tests
   term flips by 50 to 75 Hz at every update. Under the second control word
   of the test (``GAIN_CTRL`` = 0x1121) the channel then cycled between
   Adaptive and Fallback, showed FLL outputs of 0.2 to 0.28 cycle per half,
-  several times their noise, and was lost at 39 dB-Hz. The cause of the
-  hang near 90 degrees has not been found. With a one-state pull-in FLL and
-  a two-state start-up PLL (see Weaknesses) the test passed in a probe,
-  with 35 loops within 3% and a largest step of 75.9 Hz.
+  several times their noise, and was lost at 39 dB-Hz. The cause is the
+  start-up FLL assist that the test's first two control words select
+  (``start_fll`` of 2 and 1) on the 0.5 ms halves of a one-epoch set, whose
+  frequency noise holds the 50 Hz PLL near 90 degrees (the lock unit's
+  design notes give the model and the probe). With ``start_fll`` of 0 in
+  those words the test passed in a probe (25 loops within 3%, largest step
+  69.5 Hz). The one-epoch start-up set still accepts that assist.
 
 Weaknesses
 ----------
@@ -209,10 +241,16 @@ Weaknesses
   run, so the testbench has little left to give, and the 30-minute aim is
   likely missed by the length of that one run. Its row has a wall-clock
   limit of 3,600 s.
-* Re-entry from Fallback is weak. After a re-entry the adaptive PLL often
-  claims no lock before ``LOCK_TIMEOUT`` and falls back again, about every
-  0.5 s, even at 40 dB-Hz (``tracking_lost_stop`` and ``tracking_cn0_dip``
-  before their drops). At 40 dB-Hz with the ``q_a`` floor the adaptive set
+* Re-entry from Fallback is weak where it runs the narrow adaptive PIF
+  loop. After a re-entry that loop often claims no lock before its time-out
+  and falls back again, about every 0.5 s, even at 40 dB-Hz
+  (``tracking_lost_stop`` and ``tracking_cn0_dip`` before their drops).
+  Re-entry now passes through the Reentry state, whose loop, hold and
+  time-out come from the gain unit's re-entry set and its settling time. A
+  floating-point model of the loop equations settled a Kalman re-entry loop
+  within 21 ms at 40 dB-Hz where the 18 Hz PIF loop took 314 to 492 ms (the
+  lock unit's design notes), but the RTL runs of the tracking tests with
+  that set have not been made. At 40 dB-Hz with the ``q_a`` floor the adaptive set
   is a three-state loop at ``T`` = 1 and about 17 Hz, and the one-epoch
   Fallback FLL at the Table V bandwidth (about 2.4 Hz) leaves about 10 Hz
   of frequency noise. The slow pole pair of that loop decays with a time
@@ -235,12 +273,6 @@ Weaknesses
   not a check at each change of T or gain, and there is no separate
   carrier-phase check. The adaptive tests run in the four-state simulator
   only.
-* The lock unit's secondary search decides on hard sign changes and runs
-  only from ``SEC_CN0`` (28 dB-Hz). Near 30 dB-Hz on 1 ms epochs a failed
-  first window can cost a full turn of the code before it declares.
-* After a sudden loss of signal the C/N0 meter takes about 4.7 s to fall from
-  40 dB-Hz below ``LOST_CN0``, so Lost comes about 5.7 s after the loss
-  (``tracking_lost_stop`` is lost 5.69 s after its drop to 10 dB-Hz).
 * The three-state start-up PLL at 50 Hz rings for about 100 ms on the
   frequency and rate errors that the pull-in FLL hands over, because the
   loop's slow pole pair has a damping of 0.22. With a two-state pull-in FLL
@@ -281,10 +313,42 @@ Weaknesses
   Fallback.
 * The C/N0 noise term assumes a small residual frequency error (0.1 dB low
   at 2.5 Hz on 4 ms epochs at 45 dB-Hz).
-* The lock unit ignores a host ``SEC_CORRECT``, so in adaptive operation a
-  host correction does not end the secondary search.
+* The phase-lock detector's noise term is tested only with a noise input
+  forced to the model's value (``lock_pld_noise``, four-state simulator
+  only, because Verilator cannot force an input port). With the noise
+  taken off, the filtered detector of a channel at a C/N0 T of 1 (30 dB-Hz
+  at 1 ms) sits only 1.8 of its standard deviations below ``PLD_ON`` of
+  0.3 when unlocked, so brief false claims are likely there. The holds of
+  PllStart and Reentry cover them, which has been reasoned, not measured.
+* ``SyncClear`` handling in the loop engine (sync withdrawn, interval in
+  progress dropped, open-loop set until a one-epoch set is taken) has no
+  test of its own. No test drives a ``SyncClear`` into the loop engine.
+* The failed re-entry count and its sync clear request are tested in the
+  lock unit only (``lock_mode_timeout``), with no settling time on the
+  intervals. ``lock_mode_settle`` checks the settle-scaled waits with a
+  fixed settling time of 400 ms.
 * Bit sync on a data component with a secondary code is declared only when
   the bit period equals the code length.
+* The C/N0 meter uses both components of a channel only when the host sets
+  ``LOCK_CFG.BOTH``. The tracking testbench does not set it, so the tracking
+  tests measure the one-component meter, and its plant adds noise to the
+  taps of a component whose source is off, where the bank dumps zero.
+* A channel in host operation declares secondary sync only at offset 0,
+  because tracking drops its sync events. Its search goes on until the host
+  corrects the code.
+* The mode machine's request to clear every sync (``sync_reset``) is tied to
+  zero in ``lgn_mode.sv``, so the unit's answer to it (a ``SyncClear``, the
+  cleared histogram and search) has not been run. The secondary and bit-sync
+  watches send ``SyncClear``, which ``lgn_track_sync.sv`` does not take yet
+  (its assertion ``a_sync_kind`` fails on it), so a watch that fires in a
+  tracking or top-level run stops that run until tracking takes the event.
+* The lock unit with the meter's second component, the secondary scores
+  and the window sums was synthesized on its own only (64 channels, the
+  project's synthesis script and constraints run by hand on ``lgn_lock``,
+  not a make target): the clock is met with +101.0 ps at the slow corner,
+  worst in the product stage of the epoch pipeline, in 94,689 cells. The
+  full top has not been synthesized with it, and its row RAM is now four
+  ``fakeram7_64x256`` columns (977 bits a row).
 * Warm Kalman solves of quiet channels at high C/N0 take 36 to 48
   iterations, and some stop at the limit of 48, so the limit flag and
   ``GAIN_LIMIT`` fire in normal operation. The next solve continues from
@@ -311,8 +375,10 @@ Weaknesses
   because at the reset settings of 8 they drift further from the model.
 * The compact build's elaboration check reports reads of 24-entry
   per-channel arrays with 5-bit channel indices (SV-276 warnings) in channel
-  control, the lock and gain units and the lock units' flop-built RAM, and a
-  read of the three dump FIFOs with a 2-bit bank index in the dump arbiter.
+  control, the gain unit, the lock unit's wrapper (``lgn_lock.sv``) and its
+  interval pipeline (``lgn_mode.sv``), and a read of the three dump FIFOs
+  with a 2-bit bank index in the dump arbiter. The lock unit's epoch
+  pipeline, its registers and their RAMs read through 2^n entries.
   Channel numbers of 24 and above never reach them, because the register
   block refuses those channels, but the netlist would give any value there.
   The loop engine, the tracking registers and sync, and the record builder

@@ -81,7 +81,8 @@ and its valid bit, every flag, the bit phase, all filters, counts, timers
 and histograms. The mode becomes ``ChanModePullIn`` for an adaptive channel
 and stays ``ChanModeIdle`` otherwise. No mode event is sent for a start. A
 ``CmdStop`` sets the generation, clears running and clears the same state,
-with the mode ``ChanModeIdle``. ``CmdSecCorrect`` is ignored. Commands take
+with the mode ``ChanModeIdle``. ``CmdSecCorrect`` ends the secondary
+search (see below). Commands take
 effect in the cycle they arrive, every cycle if need be.
 
 A reset stops every channel, sets its mode to ``ChanModeIdle`` and clears
@@ -113,30 +114,52 @@ The estimate is a ratio of a signal and a noise power and does not need bit
 sync. For each epoch ``k`` of a running channel the unit takes the tracked
 component's prompt ``p`` and first-half prompt ``h`` as dumped, with ``g = p
 - h`` the second half. Both halves carry the same symbol and secondary chip,
-so their difference ``h - g`` holds noise only, and the noise term is
-``x_n = |h - g|^2``, whose mean is the noise power of a full epoch. The
-signal term ``x_s`` is:
+so their difference ``h - g`` holds noise only, and ``|h - g|^2`` has the
+mean of the noise power of a full epoch's prompt.
 
-* the consecutive product ``x_s = Re(w_k p_k conj(w_j p_j))`` when the
-  previous epoch ``j = k - 1`` of the channel was seen, the component has no
-  secondary code or its secondary sync is declared, the component is data
-  with ``Pb >= 2`` or a pilot, and the pair does not cross a known bit
-  edge (data with bit sync declared and ``c_k`` equal to the bit phase).
-  Here ``w = -1`` when the dump's ``sec_chip`` is set and ``+1`` otherwise;
-* the half product ``x_s = 4 Re(h_k conj(g_k))`` in every other case, so
-  also for a symbol of one epoch (E1-B, ``Pb = 1``) and for a component
-  whose secondary code is not yet synchronized (E1-C, L5 pilot).
+A channel whose ``LOCK_CFG.BOTH`` is set has two components of equal power
+(E1-B with E1-C, L5 data with the L5 pilot), and the unit then also takes
+the other component's prompt ``p'`` and first-half prompt ``h'`` (``g' = p' -
+h'``). Every term below is then the mean of the tracked component's term and
+the other component's half product, so that both components enter the sums
+and each term still stands for the power of one component. Such a channel
+reports the C/N0 of one component, that is the carrier power of the tracked
+component over N0, which is also that of the other. ``BOTH`` must be clear
+on a channel with one component, whose other taps are zero.
 
-Both terms are divided by 1,024 with rounding, ``round(x / 1024) = floor((x
-+ 512) / 1024)``, saturated to 38-bit signed values and added into two sums
-``S`` and ``N``, with ``a = A - E`` (``A`` from ``CN0_CFG``, ``E`` the
-channel's epoch length code from ``LOCK_CFG``, and ``a`` at least 1). Both
-sums start at zero. For the first ``2^a`` epochs that the channel sees in
-the generation they only grow, ``S = S + x_s`` and ``N = N + x_n``, and from
-then on they leak, ``S = S + x_s - (S >>> a)`` and ``N = N + x_n - (N >>>
-a)``. The epochs of that first stretch therefore have equal weight, and the
-ratio is unbiased from the first epoch. With the default ``A = 10`` the sums
-are plain sums over the first 1,024 ms. The estimate in dB-Hz is
+The noise term is ``x_n = |h - g|^2``, or ``(|h - g|^2 + |h' - g'|^2) / 2``
+with ``BOTH``. The signal term ``x_s`` of the tracked component is, in this
+order of preference:
+
+* the consecutive product ``Re(w_k p_k conj(w_j p_j))`` when the previous
+  epoch ``j = k - 1`` of the channel was seen, the component has no
+  secondary code or its secondary sync is declared and settled (see below),
+  the component is data with ``Pb >= 2`` or a pilot, and the pair does not
+  cross a known bit edge (data with bit sync declared and ``c_k`` equal to
+  the bit phase). Here ``w = -1`` when the dump's ``sec_chip`` is set and
+  ``+1`` otherwise;
+* the in-phase term ``Re(p_k)^2 - |h - g|^2 / 2`` while phase lock is
+  claimed;
+* the half product ``4 Re(h_k conj(g_k)) = |p_k|^2 - |h_k - g_k|^2``
+  otherwise, so also for a symbol of one epoch (E1-B, ``Pb = 1``) and for a
+  component whose secondary code is not yet synchronized.
+
+With ``BOTH`` the signal term is the mean of that term and the other
+component's half product ``4 Re(h'_k conj(g'_k))``. Each product is divided
+by 1,024 with rounding, ``round(x / 1024) = floor((x + 512) / 1024)``, and
+saturated to a 38-bit signed value, and a mean of two is their sum shifted
+right by one.
+
+The sums ``S`` of ``x_s`` and ``N`` of ``x_n`` cover whole blocks of ``B =
+2^b`` epochs, with ``b = a - 2`` (0 when ``a`` is below 2), ``a = A - E``
+(``A`` from ``CN0_CFG``, ``E`` the channel's epoch length code from
+``LOCK_CFG``, and ``a`` at least 1). Both start at zero, and every epoch
+adds its terms. When an epoch completes a block, the block that is then four
+blocks old leaves both sums. For the first ``2^a`` epochs of the generation
+the sums therefore hold every epoch, and from then on the last three full
+blocks and the current one, between ``3B`` and ``4B`` epochs, all with the
+same weight. With the default ``A = 10`` the sums hold the first 1,024 ms,
+and later the last 768 to 1,024 ms. The estimate in dB-Hz is
 
 ``C/N0 = 10 log10(S / N) + 30 - 10 log10(2^E) + B``
 
@@ -156,6 +179,28 @@ consecutive products straddles a sign change, and ``B`` (0.22 dB) makes up
 for it. The noise term assumes a small residual frequency error. An error
 ``df`` adds ``|A|^2 sin^2(pi df T / 2)`` to ``x_n`` (``T`` the epoch length),
 which at 45 dB-Hz and 4 ms epochs costs 0.1 dB at 2.5 Hz.
+
+The truth of an estimate is the C/N0 of the tracked component's signal in
+the input, in dB-Hz, without the losses of the receiver (quantization,
+filters, blanking and code or carrier errors), which the estimate contains.
+After a step of C/N0 the sums hold only epochs after the step once ``4B``
+epochs have passed, ``2^A`` ms (1.024 s by default), so the estimate then
+reads the new level with the spread of a fresh 1-second estimate. Before
+that it reads the mean of the two signal powers weighted by their epochs
+in the sums, and a loss of signal from 40 dB-Hz reads below 20 dB-Hz once
+fewer than one in a hundred of the epochs in the sums are from before the
+loss.
+
+Noise power
+~~~~~~~~~~~
+
+The unit gives the noise power of one epoch's prompt of the tracked
+component, ``E|n|^2`` in dump LSB^2, to the phase-lock detector with every
+epoch result (``noise_t``, ``E|n|^2 = mant 2^expo``, with the leading one of
+``mant`` at bit 15 unless ``expo`` is 0). During the first block it is ``N
+1024 / W`` at the epoch counts ``W`` = 1, 2, 4 and so on up to ``B``, and
+from then on the noise sum of the last full block times ``1024 / B``. It is
+held between those epochs.
 
 Epoch count
 ~~~~~~~~~~~
@@ -189,68 +234,120 @@ the bit phase ``(c - s) mod Pb``, because the bits start with the code. With
 A declaration sets ``bit sync``, the bit phase and ``LOCK_EVENTS[4]``, and
 sends ``SyncBit`` with the bit phase.
 
+The histogram keeps counting after the declaration. When, after a count,
+the largest bin is not the bit phase and leads the second largest by at
+least ``MW`` (``SYNC_WATCH``), the unit sends ``SyncClear`` for the tracked
+component and clears ``bit sync``. The bins are kept, so a bit phase that
+has moved is declared again at the next count that meets ``NB`` and ``MB``.
+
 Secondary sync
 ~~~~~~~~~~~~~~
 
-The search runs on a tracked component with ``sec_len`` of 2 or more until
-secondary sync is declared. It compares, epoch by epoch, the sign change of
-the raw prompts ``Re(p_k conj(p_j)) < 0`` with the change of the dump's
-secondary chip ``sec_chip_k xor sec_chip_j``. It runs only while C/N0 is
-valid and at least ``SEC_CN0``, because below that the sign decisions are
-too noisy for the default window (about one in three is wrong at 25 dB-Hz
-on 1 ms epochs). A pair counts only when
-epoch ``j = k - 1`` was seen and the dump's ``sec_index`` is the previous
-index plus one modulo ``sec_len``. On a data component a pair with
-``sec_index = 0`` is skipped, because a data bit can change there. A pair
-that does not count, other than a skipped one, restarts the window, and so
-does an epoch with C/N0 below ``SEC_CN0``.
+The search runs on a tracked component with ``sec_len`` from 2 to 25 until
+secondary sync is declared. A longer code is not searched. It learns the
+secondary code from the dumps (the chip ``sec_chip`` at each ``sec_index``)
+and correlates the sign changes of the prompt with the chip changes of the
+code at every offset at once. Offset ``o`` supposes that an epoch with bank
+index ``i`` carries the code's chip ``(i + o) mod L``, ``L = sec_len``, so
+that the bank must move its index by ``o``.
 
-Each counted pair adds one to the window count and, when sign change and
-chip change differ, one to the mismatch count. When the window count
-reaches ``W`` (``SEC_SYNC``):
+Each pair of epochs ``j = k - 1`` and ``k`` counts when ``j`` was seen, the
+dump's ``sec_index`` is the previous index plus one modulo ``L``, the chips
+of every index have been seen once, and C/N0 is valid and at least
+``SEC_CN0``. Its soft product ``d = Re(p_k conj(p_j)) / 1024``, rounded as
+the C/N0 terms, is scaled to about a quarter of the noise power, ``q =
+floor(d / 2^(expo + 3))`` with ``expo`` of the channel's noise power, and
+clamped to -15 to 15. For every offset ``o < L`` the unit adds ``q`` to the
+offset's score when the code has no chip change from index ``(i + o - 1)
+mod L`` to ``(i + o) mod L``, and subtracts it when it has one. On a data
+component the pair whose index ``(i + o) mod L`` is 0 is left out of that
+offset's score, because a data bit can change there. Scores are 12 bits
+wide, and when one reaches a magnitude of 1,024 all are halved.
 
-* with at most ``M`` mismatches, secondary sync is declared. The unit sends
-  ``SyncSecDeclare``, sets ``sec sync`` and ``LOCK_EVENTS[5]``;
-* otherwise the unit sends ``SyncSecSlip``, which moves the bank's index by
-  one at the next NCO update, and waits. The window restarts, and no pair
-  counts until the index jump of the slip is seen (a pair whose index is
-  not the previous plus one) or 64 pairs, skipped ones not counted, have
-  passed while waiting.
+After every ``W`` counted pairs (``SEC_SYNC``) the unit compares the scores.
+When the largest (the lowest offset on a tie) leads the second largest by
+at least ``M``, the offset ``o`` of the largest is declared. The unit then
+sends ``o`` events ``SyncSecSlip``, one per epoch of the channel, which move
+the bank's index by ``o``, and then ``SyncSecDeclare``, and it sets ``sec
+sync`` and ``LOCK_EVENTS[5]`` with the last event. A check without a winner
+sets ``LOCK_EVENTS[8]``. Note that the bank marks its dumps synchronized at
+the first correction, so ``sec sync`` of the unit, not the dump flag, tells
+that the search has ended.
 
-After ``sec_len`` slips without a declaration every offset has been tried,
-``LOCK_EVENTS[8]`` is set and the search goes on. The search therefore
-visits every offset within ``sec_len (W + 66)`` epochs. Note that the bank
-marks its dumps synchronized at the first slip, so ``sec sync`` of the unit,
-not the dump flag, tells that the search has ended.
+Tracking drops the sync events of a channel in host operation, so there
+only an offset of 0 is declared, and a channel whose code is off waits for
+the host's correction while its search goes on.
 
-Sync events wait in an eight-entry queue. A declaration or slip is taken
-only when at least four entries are free, and is otherwise retried at the
-channel's next epoch (the pair that found the queue full does not count),
-so nothing is lost while ``sync_ready_i`` is low.
+A data component whose ``Pb`` equals ``sec_len`` gets bit sync with the
+declaration. The epoch that declares offset ``o``, with bank index ``i`` and
+count ``c``, gives the bit phase ``(c - ((i + o) mod L)) mod Pb``, because
+the bits start with the code. With ``Pb`` other than ``sec_len`` no bit sync
+is declared on such a component.
+
+The sync settles when the dumps follow the declared offset: once the index
+jumps of consecutive epochs since the decision add up to ``o`` modulo ``L``
+and a pair with consecutive indices follows. When that has not happened 63
+epochs after the declaration, the bank did not move as asked, and the unit
+sends ``SyncClear``, clears ``sec sync`` and searches again. From then on the C/N0 meter wipes the secondary code, and the
+scores start again from zero as a watch. When a check of the watch finds
+that an offset other than 0 leads by at least ``MS`` (``SYNC_WATCH``), the
+unit sends ``SyncClear`` for the tracked component, clears ``sec sync`` (and
+the bit sync that followed it) and searches again.
+
+A host ``CmdSecCorrect`` of the channel's generation whose correction for
+the tracked component is valid ends a search that is still running at the
+channel's next epoch. It sets ``sec sync`` and ``LOCK_EVENTS[5]`` without a
+sync event, and the watch starts 63 epochs later.
+
+The mode machine can ask for every sync of a channel to be cleared
+(``sync_reset`` of the channel state). At the channel's next epoch the unit
+clears its bit-sync histogram, the search state and ``sec sync``, sends
+``SyncClear`` for the tracked component, and returns ``sync_clear``, which
+clears ``bit sync``, ``sec sync`` and the request.
+
+Sync events wait in an eight-entry queue. A decision that sends an event
+(a declaration, a slip or a clear) is taken only when at least four entries
+are free, and is otherwise retried at the channel's next epoch, so nothing
+is lost while ``sync_ready_i`` is low.
 
 Phase lock, false lock and cycle slips
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For each interval, the prompt sum ``S.P = I + jQ`` is normalized by a
-power of two so that the larger of ``|I|`` and ``|Q|`` has its leading one
-at bit 14, giving ``In`` and ``Qn`` (arithmetic right shift, or left shift
-for small values; zero stays zero). With ``x = In^2 - Qn^2`` and ``y = In^2 +
-Qn^2`` the unit keeps two leaky sums with the shift ``b`` of ``PLD_CFG``:
+For each interval, the prompt sum ``S.P = I + jQ`` and the noise of the
+sum are scaled by powers of two. The noise is ``T m 2^e``, with ``T`` the
+interval's length in epochs and ``m 2^e`` the channel's last noise estimate
+from the C/N0 meter (``E|n|^2`` of one epoch's prompt in dump LSB^2). Let
+``p`` be the bit position of the leading one of the larger of ``|I|`` and
+``|Q|``, and ``q = floor((k + e) / 2) + 1`` with ``k`` the leading one of
+``T m`` (``q = 0`` for a zero noise, and at most 31), which is the leading
+one of twice the noise amplitude. With ``s = 14 - max(p, q)`` the unit forms
+``In = I 2^s`` and ``Qn = Q 2^s`` (arithmetic right shift for negative
+``s``; a zero prompt stays zero) and ``Nn = floor(T m 2^(e + 2s))``,
+saturated to ``2^32 - 1`` (0 for a zero prompt). A prompt weaker than twice
+the noise amplitude is thus scaled as if it were that strong. Scaled by its
+own power, the noise of such an interval would have no bound, and at low
+C/N0 these intervals would claim lock on their own. With ``x = In^2 - Qn^2`` and ``y = In^2 + Qn^2 - Nn`` (signed)
+the unit keeps two leaky sums with the shift ``b`` of ``PLD_CFG``:
 
 ``D_on = D_on + x - floor(t_on y / 65536) - (D_on >>> b)`` and the same for
 ``D_off`` with ``t_off``, where ``t_on`` and ``t_off`` are ``PLD_ON`` and
 ``PLD_OFF``.
 
 Phase lock is claimed when ``D_on > 0`` and at least ``NL`` intervals have
-been seen since the start, and is lost when ``D_off < 0``. The detector
-thus compares the filtered ``IP^2 - QP^2`` with a threshold times the
-filtered ``IP^2 + QP^2``. Its ratio is close to ``cos(2 phi)``, reduced by
-the noise of the interval. The defaults follow the rule of thumb of the
-FLL-assisted-PLL paper (section "Rule-of-thumb PLL analysis"), where a
-1-sigma phase jitter of 15 degrees is the PLL threshold. For the start-up
-loop (``T`` = 1 ms, ``BN`` = 50 Hz) that threshold lies at 30.3 dB-Hz, where
-the ratio of the normalized prompts reads about 0.30, so lock is claimed
-above 0.30 and lost below 0.20 (about 2 dB lower).
+been seen since the detector started, and is lost when ``D_off < 0``. The
+detector thus compares the filtered ``IP^2 - QP^2`` with a threshold times
+the filtered signal power, ``IP^2 + QP^2`` less the noise. The noise adds
+the same power to both parts of the prompt, so it drops out of the
+difference, and the ratio is ``cos(2 phi)`` at every C/N0 and ``T``.
+Without the noise term, a start-up loop at 30 dB-Hz and ``T`` = 1 ms read
+0.43 in perfect lock, and a 25 dB-Hz loop at ``T`` = 20 ms that slipped
+read 0.50. ``PLD_ON`` and ``PLD_OFF`` are therefore thresholds on ``cos(2
+phi)``. The defaults of 0.30 and 0.20 claim lock below a mean phase error
+of about 36 degrees and drop it above about 39 degrees, which a loop at the
+rule-of-thumb threshold of the FLL-assisted-PLL paper (a 1-sigma jitter of
+15 degrees, section "Rule-of-thumb PLL analysis") stays well inside. A
+noise of zero, as before the meter's first estimate, gives the ratio of
+the normalized prompts, which reads low by the noise.
 
 The false-lock detector keeps ``F = F + nu - (F >>> Cf)`` of the
 discriminator frequency output ``nu`` (LSB ``2^-16`` cycle per half
@@ -268,10 +365,44 @@ Mode machine
 ~~~~~~~~~~~~
 
 Channels in adaptive operation follow the mode machine of the two papers.
-Each interval adds its length ``T 2^E`` ms to the time in the current state,
-and to the low time while C/N0 is valid and below ``LOST_CN0`` (the low
-time restarts otherwise). The checks are made after each interval's
-detector update, in this order:
+A start runs PullIn, then PllStart and then Adaptive. When the PLL fails,
+the channel goes to Fallback and comes back through Reentry, which is the
+same FLL-assisted start-up stage as PllStart with the loop that Adaptive
+will use. Each interval adds its length ``T 2^E`` ms to the time in the
+current state, and to the low time while C/N0 is valid and below
+``LOST_CN0`` (the low time restarts otherwise).
+
+The waits scale with the settling time ``S`` of the gain set that ran the
+interval (``interval_obs_t.settle``, in ms, 0 for a host set). Each wait is
+the larger of a floor register and ``floor(S k / 16)`` with a factor ``k``
+of ``SETTLE_SCALE``, saturated to 65,535 ms:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Wait
+     - Floor
+     - Factor
+     - Used for
+   * - ``W_pull``
+     - ``PULLIN_TIME``
+     - ``k_pull``
+     - time in PullIn and in Fallback before the PLL is tried
+   * - ``W_hold``
+     - ``START_HOLD``
+     - ``k_hold``
+     - lock time in PllStart and Reentry before Adaptive
+   * - ``W_start``
+     - ``START_TIMEOUT``
+     - ``k_out``
+     - time in PllStart before Fallback
+   * - ``W_re``
+     - ``LOCK_TIMEOUT``
+     - ``k_out``
+     - time in Reentry before Fallback
+
+The checks are made after each interval's detector update, in this order:
 
 .. list-table::
    :header-rows: 1
@@ -285,14 +416,14 @@ detector update, in this order:
      - Lost
    * - PullIn
      - C/N0 valid and at least ``PLL_CN0``, and the time in state at least
-       ``PULLIN_TIME``
+       ``W_pull``
      - PllStart
    * - PllStart
      - phase lock claimed, and the lock time in milliseconds (``LOCK_TIME``
-       times the epoch length) at least ``START_HOLD``
+       times the epoch length) at least ``W_hold``
      - Adaptive
    * - PllStart
-     - time in state reaches ``LOCK_TIMEOUT``
+     - time in state reaches ``W_start``
      - Fallback
    * - Adaptive
      - phase lock not claimed, after it has been claimed in this state or
@@ -303,48 +434,57 @@ detector update, in this order:
      - Fallback
    * - Fallback
      - C/N0 valid and at least ``REENTRY_CN0``, and the time in state at
-       least ``PULLIN_TIME``
+       least ``W_pull``
+     - Reentry
+   * - Reentry
+     - phase lock claimed, and the lock time in milliseconds at least
+       ``W_hold``
      - Adaptive
+   * - Reentry
+     - time in state reaches ``W_re`` (a failed re-entry)
+     - Fallback
 
-A transition into PllStart, and a re-entry from Fallback into Adaptive,
-restarts the phase-lock detector: ``D_on``, ``D_off``, the interval count of
-``NL``, the lock time and the phase lock flag are cleared with the
-transition, and false lock with them. A lock seen while only the FLL runs
-says nothing about the PLL, so phase lock must then be claimed again under
-the PLL, after at least ``NL`` intervals.
+A transition into PllStart or Reentry restarts the phase-lock detector:
+``D_on``, ``D_off``, the interval count of ``NL``, the lock time and the
+phase lock flag are cleared with the transition, and false lock with them.
+A lock seen while only the FLL runs says nothing about the PLL, so phase
+lock must then be claimed again under the PLL, after at least ``NL``
+intervals.
 
-PllStart also holds the channel until the lock has lasted ``START_HOLD``.
-The start-up PLL takes over whatever rate error the pull-in FLL left, and
-it needs some time to absorb it. Handed over earlier, the rate error drives
-the narrower adaptive PLL through a cycle slip and into Fallback. A slip or
-a lost claim restarts the lock time and with it the hold. The hold has its
-own register because it does not follow the pull-in bandwidth as the FLL
-waits do.
+PllStart and Reentry hold the channel until the lock has lasted ``W_hold``.
+The start-up loop takes over whatever frequency and rate error the FLL
+left, and it needs some time to absorb it. Handed over earlier, the rate
+error drives the narrower adaptive PLL through a cycle slip and into
+Fallback. A slip or a lost claim restarts the lock time and with it the
+hold.
 
 A PLL that settles a multiple of ``1/(2T)`` away from the signal still sees
 a steady prompt and claims phase lock, so Adaptive also ends on false lock.
 Fallback then brings the frequency back with the FLL before the PLL is
 tried again.
 
-PullIn runs FLL-only at one epoch with the pull-in bandwidth, PllStart
-the FLL-assisted PLL at ``T`` = 1 ms and ``BN`` = 50 Hz (the start-up values of
-the adaptive PLL/FLL paper), Adaptive the gain unit's ``T_opt`` and
-``BN_opt`` for the current C/N0, and Fallback FLL-only with the frequency
-state kept. The start-up values are used only after a start. A re-entry
-from Fallback goes straight to Adaptive, keeps bit and secondary sync, and
-is gated on ``REENTRY_CN0``, which the host sets to the PLL threshold of the
-``T_opt`` and ``BN_opt`` configuration. Like the first entry to the PLL, it
-also waits ``PULLIN_TIME`` in Fallback, so that the FLL has settled the
-frequency again before the PLL is tried. Every transition restarts the time in
-state, sets ``LOCK_EVENTS[6]`` (and ``[7]`` for Lost), sends a mode event and
-a gain status, and pulses ``mode_change_o`` when enabled.
+The gain unit gives each state its loop. PullIn runs FLL-only at one epoch
+with the pull-in bandwidth. PllStart after a start runs the FLL-assisted PLL
+at one epoch and ``GAIN_START_BN``, or the set for the current C/N0 below
+the gain unit's start threshold. Adaptive runs ``T_opt`` and ``BN_opt`` for
+the current C/N0, Fallback FLL-only with the frequency state kept, and
+Reentry the FLL-assisted loop at ``T_opt`` and ``BN_opt``. Bit and
+secondary sync are kept through Fallback and Reentry.
 
-The C/N0 meter averages over about ``2^A`` ms, so after a sudden loss of the
-signal it takes some seconds to fall below ``LOST_CN0``, and ``LOST_TIME``
-counts from then. The signal sum decays by ``e`` every ``2^A`` epochs while
-the noise sum stays, so a channel at 40 dB-Hz on 1 ms epochs whose signal
-drops to 10 dB-Hz reads below 20 dB-Hz after about 4.7 s (its ratio of 10
-must fall to 0.1, of which 0.01 remains) and is lost about 1 s later.
+Each channel counts its failed re-entries. A re-entry that reaches Adaptive
+clears the count. When the count reaches ``REENTRY_FAILS`` (a value of 0
+never does), the failing transition also asks for a sync clear
+(``itv_result_t.sync_reset``) and the count restarts. The epoch pipeline then
+clears the channel's bit or secondary sync at its next epoch and sends
+``SyncClear``, so a wrong sync cannot keep the PLL from locking for ever.
+
+Every transition restarts the time in state, sets ``LOCK_EVENTS[6]`` (and
+``[7]`` for Lost), sends a mode event and a gain status, and pulses
+``mode_change_o`` when enabled.
+
+The C/N0 meter holds the last 768 to 1,024 ms (``2^A`` ms at most), so
+after a sudden loss of the signal it falls below ``LOST_CN0`` within about
+``2^A`` ms, and ``LOST_TIME`` counts from then.
 
 Lost is final for the generation. The gain unit then installs the open-loop
 set, so the loop stops sending updates and the NCO holds its frequency. The
@@ -387,8 +527,9 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
      - ``CN0_CFG``
      - RW
      - 0x0100_000A
-     - [3:0] leak shift ``A`` (1 to 10, a write of 0 stores 1 and one above
-       10 stores 10), [27:16] settle time ``NS`` in ms
+     - [3:0] window ``A`` of the C/N0 sums, ``2^A`` ms (1 to 10, a write of
+       0 stores 1 and one above 10 stores 10), [27:16] settle time ``NS``
+       in ms
    * - 0x08
      - ``PLD_ON``
      - RW
@@ -426,8 +567,9 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
    * - 0x20
      - ``SEC_SYNC``
      - RW
-     - 0x001E_0064
-     - [9:0] window ``W`` (0 reads as 1), [25:16] mismatches ``M``
+     - 0x00C8_0020
+     - [9:0] pairs ``W`` between checks of the secondary scores (0 reads as
+       1), [25:16] margin ``M`` of a declaration
    * - 0x24
      - ``MODE_CN0``
      - RW
@@ -456,18 +598,43 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
    * - 0x38
      - ``SEC_CN0``
      - RW
-     - 0x1C0
-     - [9:0] ``SEC_CN0`` (28 dB-Hz)
+     - 0
+     - [9:0] ``SEC_CN0``, the least C/N0 at which the secondary scores
+       count
    * - 0x3C
      - ``START_HOLD``
      - RW
      - 75
      - [15:0] ``START_HOLD``
+   * - 0x40
+     - ``START_TIMEOUT``
+     - RW
+     - 1000
+     - [15:0] ``START_TIMEOUT``
+   * - 0x44
+     - ``SETTLE_SCALE``
+     - RW
+     - 0x40_1010
+     - [7:0] ``k_pull``, [15:8] ``k_hold``, [23:16] ``k_out``, each LSB
+       1/16
+   * - 0x48
+     - ``REENTRY_FAILS``
+     - RW
+     - 3
+     - [3:0] failed re-entries that ask for a sync clear, 0 for never
+   * - 0x60
+     - ``SYNC_WATCH``
+     - RW
+     - 0x0020_012C
+     - [11:0] margin ``MS`` of the secondary watch, [23:16] margin ``MW`` of
+       the bit-sync watch
 
 The default ``PULLIN_TIME`` is three time constants of a first-order FLL at
-the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). It applies to the time
-in PullIn and in Fallback. ``START_HOLD`` applies to the lock time in
-PllStart. Other offsets answer SLVERR.
+the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). The factors take the
+settling time of a set as it stands (``k = 16``) for the FLL wait and the
+hold, and four times it for the time-outs. ``LOCK_TIMEOUT`` is both the time
+that Adaptive waits for a first claim and the floor of the re-entry
+time-out. Other offsets answer SLVERR.
 
 Registers, channel blocks 0x30000 + 0x100 c
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -486,7 +653,8 @@ Registers, channel blocks 0x30000 + 0x100 c
      - RW
      - 0
      - [1:0] epoch length code ``E``, the epoch lasting ``2^E`` ms (0 for
-       GPS C/A and L5, 2 for E1). Written while the channel is stopped.
+       GPS C/A and L5, 2 for E1), [4] ``BOTH``, the C/N0 meter uses both
+       components. Written while the channel is stopped.
    * - 0x04
      - ``LOCK_STATE``
      - RO
@@ -506,7 +674,7 @@ Registers, channel blocks 0x30000 + 0x100 c
      - 0
      - Sticky: [0] phase lock claimed, [1] phase lock lost, [2] false lock
        set, [3] cycle slip, [4] bit sync, [5] secondary sync, [6] mode
-       change, [7] lost, [8] secondary search wrapped
+       change, [7] lost, [8] secondary check without a winner
 
 Other offsets, and channels at or above the build's channel count, answer
 SLVERR. A register access answers within 8 cycles. Events of a channel are

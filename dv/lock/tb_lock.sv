@@ -39,6 +39,8 @@ module tb_lock;
     real phase;
     real freq;
     real phase_step;
+    bit other_on;
+    real other_phase;
     int bit_phase;
     int symbol;
     int epoch;
@@ -47,6 +49,7 @@ module tb_lock;
     int lose_slips;
     int declare_epoch;
     int stray_phase;
+    int settle;
   } chan_model_t;
 
   logic clk, rst_n;
@@ -214,6 +217,7 @@ module tb_lock;
     m.symbol = 1;
     m.skip_at = -1;
     m.stray_phase = -1;
+    m.settle = 0;
     code = "";
     case (kind)
       KindGps: begin
@@ -223,28 +227,48 @@ module tb_lock;
       KindE1Data: begin
         m.e = 2;
         m.pb = 1;
+        m.other_on = 1'b1;
       end
       KindE1Pilot: begin
         m.e = 2;
         m.pb = 1;
         m.pilot = 1'b1;
+        m.other_on = 1'b1;
         code = CodeCs25;
       end
       KindL5Pilot: begin
         m.e = 0;
         m.pb = 1;
         m.pilot = 1'b1;
+        m.other_on = 1'b1;
+        m.other_phase = Pi / 2.0;
         code = CodeNh20;
       end
       default: begin
         m.e = 0;
         m.pb = 10;
+        m.other_on = 1'b1;
+        m.other_phase = -Pi / 2.0;
         code = CodeNh10;
       end
     endcase
     m.sec_len = code.len();
     for (int i = 0; i < m.sec_len; i++) m.code[i] = (code[i] == "1") ? 1 : 0;
     model[chan] = m;
+  endfunction
+
+  // First half and full prompt of a component with Gaussian noise
+  function automatic void noisy_halves(real ci, real cs, output cplx_acc_t half, output cplx_acc_t prompt);
+    real h_i, h_q, g_i, g_q, sd;
+    sd = NoiseSigma / $sqrt(2.0);
+    h_i = ci / 2.0 + sd * gauss();
+    h_q = cs / 2.0 + sd * gauss();
+    g_i = ci / 2.0 + sd * gauss();
+    g_q = cs / 2.0 + sd * gauss();
+    half.i = AccW'(clamp24(h_i));
+    half.q = AccW'(clamp24(h_q));
+    prompt.i = AccW'(clamp24(h_i + g_i));
+    prompt.q = AccW'(clamp24(h_q + g_q));
   endfunction
 
   // One epoch of a channel: signal, noise, data and secondary chip
@@ -286,17 +310,14 @@ module tb_lock;
     obs.gen = GenW'(m.gen);
     obs.epoch = EpochW'(k);
     obs.pilot = m.pilot;
-    begin
-      real h_i, h_q, g_i, g_q, sd;
-      sd = NoiseSigma / $sqrt(2.0);
-      h_i = ci / 2.0 + sd * gauss();
-      h_q = cs / 2.0 + sd * gauss();
-      g_i = ci / 2.0 + sd * gauss();
-      g_q = cs / 2.0 + sd * gauss();
-      obs.half.i = AccW'(clamp24(h_i));
-      obs.half.q = AccW'(clamp24(h_q));
-      obs.prompt.i = AccW'(clamp24(h_i + g_i));
-      obs.prompt.q = AccW'(clamp24(h_q + g_q));
+    noisy_halves(ci, cs, obs.half, obs.prompt);
+    // The other component of E1 and L5, at the same power with its own
+    // symbols, which the meter sees only through its power
+    if (m.other_on) begin
+      real sign;
+      sign = ($urandom_range(0, 1) == 1) ? 1.0 : -1.0;
+      noisy_halves(sign * amp * $cos(m.phase + m.other_phase), sign * amp * $sin(m.phase + m.other_phase),
+                   obs.other_half, obs.other_prompt);
     end
     obs.comp.sec_index = SecIndexW'(bank_index);
     obs.comp.sec_chip = bank_chip[0];
@@ -310,7 +331,7 @@ module tb_lock;
   endfunction
 
   // Interval of one epoch with the prompt and discriminators of the model
-  function automatic interval_obs_t make_interval(epoch_obs_t e, real phase, real freq_cycles);
+  function automatic interval_obs_t make_interval(epoch_obs_t e, real phase, real freq_cycles, int settle);
     interval_obs_t obs;
     real ph;
     obs = '0;
@@ -325,6 +346,7 @@ module tb_lock;
     if (ph < -0.25) ph = ph + 0.5;
     obs.phase = DiscrimOutW'($rtoi(ph * 65536.0));
     obs.freq = DiscrimOutW'($rtoi(freq_cycles * 65536.0));
+    obs.settle = SettleW'(settle);
     return obs;
   endfunction
 
@@ -353,7 +375,7 @@ module tb_lock;
           e = make_epoch(c, ph);
           if (model[c].skip_at >= 0 && model[c].epoch > model[c].skip_at &&
               model[c].epoch <= model[c].skip_at + model[c].skip_len) continue;
-          send(e, with_itv, make_interval(e, ph, model[c].freq));
+          send(e, with_itv, make_interval(e, ph, model[c].freq, model[c].settle));
         end
       end
     end
@@ -363,108 +385,14 @@ module tb_lock;
     adaptive[chan] = adapt;
     model[chan].gen = gen;
     command(CmdStart, chan, gen);
-    reg_write(32'h30000 + 32'h100 * chan, model[chan].e);
+    reg_write(32'h30000 + 32'h100 * chan, model[chan].e | (model[chan].other_on << 4));
   endtask
 
   function automatic real cn0_of(int chan);
     return real'(flags[chan].cn0) / 16.0;
   endfunction
 
-  // C/N0 after one second on every signal kind and level
-  task automatic test_cn0(bit presync);
-    int chan;
-    real levels[5] = '{25.0, 30.0, 35.0, 40.0, 45.0};
-    kind_e kinds[5] = '{KindGps, KindE1Data, KindE1Pilot, KindL5Pilot, KindL5Data};
-    if (presync) reg_write(32'h06020, 32'h001E_03FF);
-    chan = 0;
-    for (int k = 0; k < 5; k++) begin
-      for (int l = 0; l < 5; l++) begin
-        setup(chan, kinds[k], levels[l], 1);
-        model[chan].true_offset = $urandom_range(0, 9);
-        model[chan].bank_offset = model[chan].true_offset;
-        start(chan, 1, 1'b0);
-        chan++;
-      end
-    end
-    run_ms(1000, 1'b0);
-    repeat (40) @(posedge clk);
-    begin
-      int declares[N];
-      foreach (declares[c]) declares[c] = 0;
-      foreach (sync_seen[i]) if (sync_seen[i].kind == SyncSecDeclare) declares[sync_seen[i].chan]++;
-      for (int c = 0; c < chan; c++)
-        check(declares[c] == int'(flags[c].sec_sync), $sformatf("one declaration event per synchronized channel (%0d)", c));
-    end
-    for (int c = 0; c < chan; c++) begin
-      real err;
-      err = cn0_of(c) - model[c].cn0;
-      $display("cn0 chan %0d kind %0d truth %.1f estimate %.2f error %.2f sec_sync %0d", c, model[c].kind,
-               model[c].cn0, cn0_of(c), err, flags[c].sec_sync);
-      check(err <= 1.0 && err >= -1.0, $sformatf("C/N0 of channel %0d (kind %0d, %.0f dB-Hz) off by %.2f dB", c,
-                                               model[c].kind, model[c].cn0, err));
-      // The search runs from 28 dB-Hz (SEC_CN0)
-      if (model[c].sec_len >= 2 && (presync || model[c].cn0 >= 35.0))
-        check(flags[c].sec_sync == !presync, $sformatf("secondary sync state of channel %0d", c));
-      if (model[c].sec_len >= 2 && model[c].cn0 < 26.0)
-        check(!flags[c].sec_sync, $sformatf("no secondary search at 25 dB-Hz, channel %0d", c));
-    end
-  endtask
-
-  // Spread of the C/N0 estimate after 1 s: 20 independent channels for each
-  // kind and level, secondary sync held off, so that the pilots and the L5
-  // data component use the half products throughout
-  task automatic test_cn0_stats();
-    real levels[5] = '{25.0, 30.0, 35.0, 40.0, 45.0};
-    kind_e kinds[5] = '{KindGps, KindE1Data, KindE1Pilot, KindL5Pilot, KindL5Data};
-    real sum[5][5], sum2[5][5], worst[5][5];
-    int hits[5][5];
-    int rounds = 10;
-    reg_write(32'h06020, 32'h001E_03FF);
-    foreach (sum[k, l]) begin
-      sum[k][l] = 0.0;
-      sum2[k][l] = 0.0;
-      worst[k][l] = 0.0;
-      hits[k][l] = 0;
-    end
-    for (int r = 0; r < rounds; r++) begin
-      int chan;
-      chan = 0;
-      for (int k = 0; k < 5; k++) begin
-        for (int l = 0; l < 5; l++) begin
-          for (int copy = 0; copy < 2; copy++) begin
-            setup(chan, kinds[k], levels[l], r + 1);
-            start(chan, r + 1, 1'b0);
-            chan++;
-          end
-        end
-      end
-      run_ms(1000, 1'b0);
-      repeat (40) @(posedge clk);
-      for (int c = 0; c < chan; c++) begin
-        int k, l;
-        real err;
-        k = c / 10;
-        l = (c / 2) % 5;
-        err = cn0_of(c) - model[c].cn0;
-        sum[k][l] += err;
-        sum2[k][l] += err * err;
-        if (err > worst[k][l] || -err > worst[k][l]) worst[k][l] = (err > 0.0) ? err : -err;
-        if (err <= 1.0 && err >= -1.0) hits[k][l]++;
-      end
-    end
-    for (int k = 0; k < 5; k++) begin
-      for (int l = 0; l < 5; l++) begin
-        real n, mean, rms;
-        n = real'(2 * rounds);
-        mean = sum[k][l] / n;
-        rms = $sqrt(sum2[k][l] / n);
-        $display("cn0 stats kind %0d at %.0f dB-Hz: mean %.2f dB, rms %.2f dB, worst %.2f dB, %0d of %0d within 1 dB",
-                 kinds[k], levels[l], mean, rms, worst[k][l], hits[k][l], 2 * rounds);
-        check(hits[k][l] == 2 * rounds, $sformatf("every estimate within 1 dB, kind %0d at %.0f dB-Hz", kinds[k],
-                                                    levels[l]));
-      end
-    end
-  endtask
+  `include "tb_lock_cn0_tests.svh"
 
   // Bit sync at 25 dB-Hz at eight phases, with a lost stretch of dumps on half the channels
   task automatic test_bit_sync();
@@ -614,7 +542,15 @@ module tb_lock;
       start(c, 5, 1'b1);
       declared[c] = 0;
     end
-    for (int s = 0; s < 40; s++) begin
+    for (int c = 24; c < 29; c++) begin
+      setup(c, KindE1Pilot, 35.0, 5);
+      model[c].true_offset = 6 * (c - 24);
+      model[c].bank_offset = 0;
+      start(c, 5, 1'b1);
+      declared[c] = 0;
+    end
+    // Every offset costs one event per chip, so the stalled queue needs longer
+    for (int s = 0; s < (stalled ? 40 : 20); s++) begin
       run_ms(100, 1'b0);
       while (sync_seen.size() > 0) begin
         sync_event_t ev;
@@ -634,20 +570,20 @@ module tb_lock;
       end
     end
     repeat (20) @(posedge clk);
-    for (int c = 0; c < 24; c++) begin
+    for (int c = 0; c < 29; c++) begin
       $display("sec sync chan %0d true offset %0d bank offset %0d declared at %0d ms", c, model[c].true_offset,
                model[c].bank_offset % model[c].sec_len, declared[c]);
       check(declared[c] != 0, $sformatf("secondary sync of channel %0d", c));
-      // The search starts once C/N0 is valid (256 ms), and each offset costs
-      // one window and the few epochs until the slip lands
-      if (c < 20 && !stalled)
-        check(declared[c] <= 256 + 100 * ((model[c].true_offset + 1) * 105 / 100) + 200,
-              $sformatf("channel %0d declared after %0d ms, later than its %0d windows allow", c, declared[c],
-                        model[c].true_offset + 1));
+      // The scores start once C/N0 is valid (256 ms), then one or two
+      // windows of 32 pairs and a slip per epoch of the offset, in steps of
+      // 100 ms here
+      if (!stalled)
+        check(declared[c] <= ((c >= 24) ? 800 : 400),
+              $sformatf("channel %0d declared after %0d ms", c, declared[c]));
       check((model[c].bank_offset % model[c].sec_len) == model[c].true_offset,
             $sformatf("bank offset of channel %0d after the search", c));
       check(flags[c].sec_sync, "secondary sync flag");
-      if (c >= 20) check(flags[c].bit_sync, "bit sync follows secondary sync on L5 data");
+      if (c >= 20 && c < 24) check(flags[c].bit_sync, "bit sync follows secondary sync on L5 data");
     end
   endtask
 
@@ -658,19 +594,175 @@ module tb_lock;
   // few epochs between a decision and its event on the port add less than
   // 12 epochs.
   task automatic test_sec_wait();
-    int expected;
+    int declares, clears;
     setup(0, KindL5Pilot, 45.0, 6);
-    model[0].true_offset = 1;
+    model[0].true_offset = 3;
     model[0].bank_offset = 0;
     model[0].lose_slips = 1;
-    start(0, 6, 1'b0);
-    run_ms(800, 1'b0);
-    expected = 256 + 3 * 100 + 64;
-    $display("declared at epoch %0d, expected %0d", model[0].declare_epoch, expected);
+    start(0, 6, 1'b1);
+    declares = 0;
+    clears = 0;
+    for (int t = 0; t < 8; t++) begin
+      run_ms(100, 1'b0);
+      while (sync_seen.size() > 0) begin
+        sync_event_t ev;
+        ev = sync_seen.pop_front();
+        if (ev.kind == SyncSecDeclare) declares++;
+        if (ev.kind == SyncClear) begin
+          clears++;
+          check(ev.pilot, "the clear names the pilot");
+          check(declares == 1, "the watch clears the first declaration");
+        end
+      end
+    end
+    repeat (20) @(posedge clk);
+    $display("sec_wait: %0d declarations, %0d clears, bank offset %0d", declares, clears, model[0].bank_offset % 20);
+    check(declares == 2 && clears == 1, "a lost slip is cleared by the watch and declared again");
     check(flags[0].sec_sync, "secondary sync after a lost slip");
-    check(model[0].declare_epoch >= expected && model[0].declare_epoch < expected + 12,
-          $sformatf("declaration at epoch %0d, expected %0d to %0d", model[0].declare_epoch, expected, expected + 11));
-    check((model[0].bank_offset % 20) == 1, "bank offset after the search");
+    check((model[0].bank_offset % 20) == 3, "bank offset after the search");
+  endtask
+
+  // Secondary sync at 25 dB-Hz: every offset of the L5 pilot code, and
+  // offsets of the E1-C and L5 data codes
+  task automatic test_sec_sync_weak();
+    int declared[N];
+    for (int c = 0; c < 20; c++) begin
+      setup(c, KindL5Pilot, 25.0, 7);
+      model[c].true_offset = c;
+      model[c].bank_offset = 0;
+    end
+    for (int c = 20; c < 25; c++) begin
+      setup(c, KindE1Pilot, 25.0, 7);
+      model[c].true_offset = 5 * (c - 20) + 2;
+      model[c].bank_offset = 0;
+    end
+    for (int c = 25; c < 30; c++) begin
+      setup(c, KindL5Data, 25.0, 7);
+      model[c].true_offset = 2 * (c - 25) + 1;
+      model[c].bank_offset = 0;
+      model[c].bit_phase = 10 - model[c].true_offset;
+    end
+    for (int c = 0; c < 30; c++) begin
+      start(c, 7, 1'b1);
+      declared[c] = 0;
+    end
+    for (int t = 0; t < 10; t++) begin
+      run_ms(100, 1'b0);
+      while (sync_seen.size() > 0) begin
+        sync_event_t ev;
+        ev = sync_seen.pop_front();
+        check(ev.kind != SyncClear, $sformatf("no clear on channel %0d", ev.chan));
+        if (ev.kind == SyncSecDeclare) declared[ev.chan] = 100 * (t + 1);
+      end
+    end
+    repeat (20) @(posedge clk);
+    for (int c = 0; c < 30; c++) begin
+      $display("weak sec sync chan %0d kind %0d true offset %0d bank offset %0d declared by %0d ms", c,
+               model[c].kind, model[c].true_offset, model[c].bank_offset % model[c].sec_len, declared[c]);
+      check(declared[c] != 0 && declared[c] <= 800, $sformatf("secondary sync of channel %0d within 0.8 s", c));
+      check((model[c].bank_offset % model[c].sec_len) == model[c].true_offset,
+            $sformatf("bank offset of channel %0d", c));
+    end
+  endtask
+
+  // A host correction ends the search without a declaration event, and a
+  // channel in host operation declares no offset but 0
+  task automatic test_sec_host();
+    setup(0, KindL5Pilot, 25.0, 8);
+    model[0].true_offset = 7;
+    model[0].bank_offset = 0;
+    start(0, 8, 1'b0);
+    setup(1, KindL5Pilot, 35.0, 8);
+    model[1].true_offset = 5;
+    model[1].bank_offset = 0;
+    start(1, 8, 1'b0);
+    run_ms(10, 1'b0);
+    cmd <= '0;
+    cmd.op <= CmdSecCorrect;
+    cmd.chan <= '0;
+    cmd.gen <= GenW'(8);
+    cmd.pilot_corr <= '{valid: 1'b1, amount: SecIndexW'(7)};
+    cmd_valid <= 1'b1;
+    @(posedge clk);
+    cmd_valid <= 1'b0;
+    model[0].slip_pending = 7;
+    model[0].slip_epoch = model[0].epoch + 2;
+    run_ms(600, 1'b0);
+    repeat (20) @(posedge clk);
+    check(flags[0].sec_sync, "secondary sync after the host correction");
+    foreach (sync_seen[i]) check(sync_seen[i].kind != SyncSecSlip && sync_seen[i].kind != SyncSecDeclare,
+                                 "no search events after the host correction");
+    check((model[0].bank_offset % 20) == 7, "bank offset after the host correction");
+    check(!flags[1].sec_sync, "no declaration of an offset in host operation");
+  endtask
+
+  // Steps of C/N0 leave the sums within 2^A ms: 10 dB down and up again on
+  // half the channels, and a loss of signal on the other half
+  task automatic test_cn0_follow();
+    real target[8];
+    int settled_at[8];
+    for (int c = 0; c < 8; c++) begin
+      setup(c, (c % 2 == 0) ? KindGps : KindL5Pilot, 40.0, 10);
+      start(c, 10, 1'b0);
+    end
+    run_ms(2000, 1'b0);
+    for (int step = 0; step < 2; step++) begin
+      for (int c = 0; c < 8; c++) begin
+        if (step == 0) model[c].cn0 = (c < 4) ? 30.0 : 10.0;
+        else model[c].cn0 = (c < 4) ? 40.0 : 10.0;
+        settled_at[c] = 0;
+      end
+      for (int t = 1; t <= 15; t++) begin
+        run_ms(100, 1'b0);
+        for (int c = 0; c < 8; c++) begin
+          bit ok;
+          ok = (c < 4) ? (cn0_of(c) - model[c].cn0 <= 1.0 && model[c].cn0 - cn0_of(c) <= 1.0)
+                       : (cn0_of(c) < 20.0);
+          if (ok && settled_at[c] == 0) settled_at[c] = 100 * t;
+          if (!ok) settled_at[c] = 0;
+        end
+      end
+      for (int c = 0; c < 8; c++) begin
+        if (step == 1 && c >= 4) continue;
+        $display("cn0_follow step %0d chan %0d kind %0d to %.0f dB-Hz: %.2f dB-Hz after 1.5 s, settled from %0d ms",
+                 step, c, model[c].kind, model[c].cn0, cn0_of(c), settled_at[c]);
+        check(settled_at[c] != 0 && settled_at[c] <= 1100,
+              $sformatf("channel %0d follows step %0d within 1.1 s (%0d ms)", c, step, settled_at[c]));
+      end
+    end
+  endtask
+
+  // The bit-sync watch: a bit phase that moves is cleared and found again
+  task automatic test_bit_watch();
+    int bits, clears;
+    logic [31:0] state;
+    setup(0, KindGps, 35.0, 9);
+    model[0].bit_phase = 5;
+    start(0, 9, 1'b0);
+    run_ms(3000, 1'b0);
+    sync_seen.delete();
+    reg_read(32'h30004, state);
+    check(flags[0].bit_sync && state[28:24] == 5, "bit sync at phase 5");
+    model[0].bit_phase = 12;
+    bits = 0;
+    clears = 0;
+    for (int t = 0; t < 100; t++) begin
+      run_ms(100, 1'b0);
+      while (sync_seen.size() > 0) begin
+        sync_event_t ev;
+        ev = sync_seen.pop_front();
+        if (ev.kind == SyncClear) clears++;
+        if (ev.kind == SyncBit && clears > 0) begin
+          bits++;
+          check(ev.bit_phase == 12, $sformatf("new bit phase %0d", ev.bit_phase));
+        end
+      end
+      if (bits > 0) break;
+    end
+    $display("bit_watch: %0d clears, %0d declarations after the move", clears, bits);
+    check(clears == 1 && bits == 1, "the moved bit phase is cleared and declared again");
+    reg_read(32'h30004, state);
+    check(flags[0].bit_sync && state[28:24] == 12, "bit sync at phase 12");
   endtask
 
   // Mode machine: start, pull-in, lock, loss, re-entry, lost; host channels stay idle
@@ -730,6 +822,7 @@ module tb_lock;
     // Re-entry gated on C/N0, then lock again once the loop has pulled the phase in
     model[0].phase_step = 0.0;
     model[0].phase = 0.1;
+    expect_mode(0, ChanModeReentry, 200);
     expect_mode(0, ChanModeAdaptive, 200);
     run_ms(100, 1'b1);
     check(flags[0].mode == ChanModeAdaptive && flags[0].phase_lock, "re-entry holds phase lock");
@@ -750,8 +843,8 @@ module tb_lock;
       check(flags[0].mode == ChanModeLost, "lost within 8 s of the signal loss");
     end
     while (mode_cursor < mode_seen.size()) begin
-      check(mode_seen[mode_cursor].mode inside {ChanModeAdaptive, ChanModeFallback, ChanModeLost},
-            "only Adaptive, Fallback and Lost after the loss");
+      check(mode_seen[mode_cursor].mode inside {ChanModeAdaptive, ChanModeFallback, ChanModeReentry, ChanModeLost},
+            "only Adaptive, Fallback, Reentry and Lost after the loss");
       mode_cursor++;
     end
     run_ms(20, 1'b1);
@@ -787,10 +880,26 @@ module tb_lock;
     check(flags[0].mode == ChanModePullIn && !flags[0].phase_lock && flags[0].cn0 == 0, "restart clears the row");
   endtask
 
+  // Spans between the first four mode events (PllStart, Fallback, Reentry,
+  // Fallback) in epochs of 4 ms, each within one epoch of its expected value
+  task automatic check_spans(int start_left, int fallback_left, int reentry_left);
+    string names[3] = '{"PllStart left", "Fallback re-entered", "Reentry left"};
+    int expected[3] = '{start_left, fallback_left, reentry_left};
+    check(mode_seen.size() >= 4, "four transitions");
+    if (mode_seen.size() < 4) return;
+    for (int k = 0; k < 3; k++) begin
+      int span = mode_epoch[k + 1] - mode_epoch[k];
+      $display("%s after %0d epochs", names[k], span);
+      check(span >= expected[k] - 1 && span <= expected[k] + 1,
+            $sformatf("%s after %0d epochs of 4 ms, expected %0d", names[k], span, expected[k]));
+    end
+  endtask
+
   // Time in state counted in ms: an E1 channel (4 ms epochs) that never
-  // locks leaves PllStart after LOCK_TIMEOUT, 125 intervals of one epoch,
-  // re-enters after PULLIN_TIME in Fallback and leaves Adaptive again after
-  // LOCK_TIMEOUT
+  // locks leaves PllStart after START_TIMEOUT, 250 intervals of one epoch,
+  // re-enters after PULLIN_TIME in Fallback and leaves Reentry again after
+  // LOCK_TIMEOUT. The intervals carry no settling time, so the floors rule.
+  // The third failed re-entry asks for a sync clear.
   task automatic test_mode_timeout();
     reg_write(32'h06000, 32'h100);
     setup(3, KindE1Pilot, 40.0, 11);
@@ -798,22 +907,18 @@ module tb_lock;
     model[3].phase_step = 2.0 * Pi * 0.1;
     start(3, 11, 1'b1);
     expect_mode(3, ChanModePllStart, 400);
-    expect_mode(3, ChanModeFallback, 600);
-    expect_mode(3, ChanModeAdaptive, 100);
-    expect_mode(3, ChanModeFallback, 600);
-    check(mode_seen.size() >= 4, "four transitions");
-    if (mode_seen.size() >= 4) begin
-      int held;
-      held = mode_epoch[1] - mode_epoch[0];
-      $display("PllStart held %0d epochs, Adaptive held %0d epochs", held, mode_epoch[3] - mode_epoch[2]);
-      check(held >= 124 && held <= 126, $sformatf("PllStart left after %0d epochs of 4 ms", held));
-      held = mode_epoch[3] - mode_epoch[2];
-      check(held >= 124 && held <= 126, $sformatf("Adaptive left after %0d epochs of 4 ms", held));
-      // PULLIN_TIME of 75 ms is 19 intervals of 4 ms
-      held = mode_epoch[2] - mode_epoch[1];
-      check(held >= 18 && held <= 20, $sformatf("Fallback re-entered after %0d epochs of 4 ms", held));
+    expect_mode(3, ChanModeFallback, 1100);
+    for (int r = 0; r < 3; r++) begin
+      check(!dut.state_q[3].sync_reset, $sformatf("no sync clear asked before failed re-entry %0d", r + 1));
+      expect_mode(3, ChanModeReentry, 100);
+      expect_mode(3, ChanModeFallback, 600);
     end
-    check(mode_pulses == 4, $sformatf("mode change pulses: %0d", mode_pulses));
+    repeat (4) @(posedge clk);
+    check(dut.state_q[3].sync_reset, "sync clear asked after three failed re-entries");
+    check(mode_seen.size() >= 8, "eight transitions");
+    // PULLIN_TIME of 75 ms is 19 intervals of 4 ms
+    check_spans(250, 19, 125);
+    check(mode_pulses == 8, $sformatf("mode change pulses: %0d", mode_pulses));
     check(lock_pulses == 0, "lock events disabled");
   endtask
 
@@ -855,11 +960,74 @@ module tb_lock;
     check(!flags[4].false_lock, "false lock cleared with the FLL corrected");
   endtask
 
+  // Waits scaled from the settling time that the intervals carry. With a
+  // settling time of 400 ms and the default factors (1 for the FLL wait, 4
+  // for the time-outs) an E1 channel that never locks leaves PllStart after
+  // 1,600 ms (400 epochs of 4 ms), waits 400 ms in Fallback (100 epochs) and
+  // leaves Reentry after 1,600 ms again. A settling time of 0 leaves the
+  // floors, which the mode_timeout test checks.
+  task automatic test_mode_settle();
+    reg_write(32'h06000, 32'h100);
+    setup(3, KindE1Pilot, 40.0, 12);
+    model[3].bank_offset = model[3].true_offset;
+    model[3].phase_step = 2.0 * Pi * 0.1;
+    model[3].settle = 400;
+    start(3, 12, 1'b1);
+    expect_mode(3, ChanModePllStart, 800);
+    expect_mode(3, ChanModeFallback, 1700);
+    expect_mode(3, ChanModeReentry, 500);
+    expect_mode(3, ChanModeFallback, 1700);
+    check_spans(400, 100, 400);
+    // PullIn waited the settling time too. The few intervals before the
+    // start's LOCK_CFG write count 1 ms each, so the entry can come a few
+    // epochs after epoch 100.
+    check(mode_epoch[0] >= 99 && mode_epoch[0] <= 104, $sformatf("PllStart entered at epoch %0d", mode_epoch[0]));
+  endtask
+
+  // Noise term of the phase-lock detector. A channel at 33 dB-Hz on 1 ms
+  // intervals (C/N0 T = 2) in perfect lock reads cos(2 phi) = 1 with the
+  // noise taken off, and about 0.6 without it, so thresholds of 0.8 and 0.7
+  // claim lock only with the noise term. The noise estimate is forced onto
+  // the interval pipeline's input at the model's own value, E|n|^2 = 2
+  // sigma^2 per epoch (720,000 = 22,500 x 2^5). Verilator cannot force an
+  // input port, so the test runs in the four-state simulator only.
+  task automatic test_pld_noise();
+`ifdef VERILATOR
+    check(1'b0, "pld_noise needs a force on an input port");
+`else
+    reg_write(32'h06008, 32'hCCCD);
+    reg_write(32'h0600C, 32'hB333);
+    setup(6, KindGps, 33.0, 3);
+    model[6].phase = 0.0;
+    force dut.u_mode.state_i[6].noise = '0;
+    start(6, 3, 1'b0);
+    run_ms(400, 1'b1);
+    check(!flags[6].phase_lock, "no lock claimed at 33 dB-Hz without the noise term");
+    force dut.u_mode.state_i[6].noise = '{mant: 16'd22500, expo: 6'd5};
+    run_ms(400, 1'b1);
+    check(flags[6].phase_lock, "lock claimed at 33 dB-Hz with the noise term");
+    // Unlocked, 100 Hz off: cos(2 phi) averages to zero
+    model[6].phase_step = 2.0 * Pi * 0.1;
+    run_ms(400, 1'b1);
+    check(!flags[6].phase_lock, "no lock 100 Hz off with the noise term");
+    // A steady 30 degrees reads cos(2 phi) = 0.5, below 0.7 and above 0.25
+    model[6].phase_step = 0.0;
+    model[6].phase = Pi / 6.0;
+    run_ms(400, 1'b1);
+    check(!flags[6].phase_lock, "no lock at a steady 30 degrees against 0.8");
+    reg_write(32'h06008, 32'h4000);
+    reg_write(32'h0600C, 32'h2666);
+    run_ms(400, 1'b1);
+    check(flags[6].phase_lock, "lock at a steady 30 degrees against 0.25");
+    release dut.u_mode.state_i[6].noise;
+`endif
+  endtask
+
   // Registers: reset values, write and read back, errors
   task automatic test_regs();
     int rdata;
     int resets[16] = '{32'h0, 32'h0100_000A, 32'h4CCD, 32'h3333, 32'h1006, 32'h5_1000, 32'h3333, 32'h1030,
-                       32'h001E_0064, 32'h01A0_01F0, 32'h140, 75, 500, 1000, 448, 75};
+                       32'h00C8_0020, 32'h01A0_01F0, 32'h140, 75, 500, 1000, 0, 75};
     bit err;
     for (int i = 0; i < 16; i++) begin
       reg_read(32'h06000 + 4 * i, rdata);
@@ -886,15 +1054,28 @@ module tb_lock;
     reg_write(32'h06020, 32'h0005_0000);
     reg_read(32'h06020, rdata);
     check(rdata == 32'h0005_0001, "window 0 reads as 1");
-    reg_access(1'b0, 32'h06040, 0, rdata, err);
+    // Mode machine registers 0x40 to 0x48
+    begin
+      int mode_resets[3] = '{1000, 32'h0040_1010, 3};
+      int mode_ones[3] = '{32'hFFFF, 32'h00FF_FFFF, 32'hF};
+      for (int i = 0; i < 3; i++) begin
+        reg_read(32'h06040 + 4 * i, rdata);
+        check(rdata == mode_resets[i], $sformatf("reset value of 0x%02x: 0x%08x", 64 + 4 * i, rdata));
+        reg_write(32'h06040 + 4 * i, 32'hFFFF_FFFF);
+        reg_read(32'h06040 + 4 * i, rdata);
+        check(rdata == mode_ones[i], $sformatf("fields of 0x%02x: 0x%08x", 64 + 4 * i, rdata));
+        reg_write(32'h06040 + 4 * i, mode_resets[i]);
+      end
+    end
+    reg_access(1'b0, 32'h0604C, 0, rdata, err);
     check(err, "unmapped global offset answers an error");
     reg_access(1'b1, 32'h33F04, 1, rdata, err);
     check(err, "LOCK_STATE is read only");
     reg_access(1'b0, 32'h33F10, 0, rdata, err);
     check(err, "unmapped channel offset answers an error");
-    reg_write(32'h33F00, 2);
+    reg_write(32'h33F00, 32'hFFFF_FFF2);
     reg_read(32'h33F00, rdata);
-    check(rdata == 2, "LOCK_CFG");
+    check(rdata == 32'h12, "LOCK_CFG");
     reg_read(32'h33F08, rdata);
     check(rdata == 0, "LOCK_TIME of a stopped channel");
     reg_read(32'h33F04, rdata);
@@ -989,9 +1170,6 @@ module tb_lock;
     join_none
 
     case (test)
-      "cn0": test_cn0(1'b0);
-      "cn0_presync": test_cn0(1'b1);
-      "cn0_stats": test_cn0_stats();
       "bit_sync": test_bit_sync();
       "sec_sync": test_sec_sync(1'b0);
       "sec_sync_stall": begin
@@ -999,15 +1177,25 @@ module tb_lock;
         check(queue_high, "the sync queue filled so far that decisions waited");
       end
       "sec_wait": test_sec_wait();
+      "sec_sync_weak": test_sec_sync_weak();
+      "sec_host": test_sec_host();
+      "bit_watch": test_bit_watch();
+      "cn0_follow": test_cn0_follow();
       "epoch_wrap": test_epoch_wrap();
       "bit_halving": test_bit_halving();
       "latency": test_latency();
       "modes": test_modes();
       "detectors": test_detectors();
+      "pld_noise": test_pld_noise();
+      "mode_settle": test_mode_settle();
       "mode_timeout": test_mode_timeout();
       "regs": test_regs();
       "reset": test_reset();
-      default: check(1'b0, {"unknown test ", test});
+      default: begin
+        bit known;
+        run_cn0_test(test, known);
+        if (!known) check(1'b0, {"unknown test ", test});
+      end
     endcase
 
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
