@@ -160,7 +160,8 @@
         lgn_track_pkg::sync_event_t s;
         s = trk_probe_pkg::syncs.pop_front().event_word;
         if (s.gen == generation[int'(s.chan)]) begin
-          int c = int'(s.chan);
+          int c;
+          c = int'(s.chan);
           sync_count[c]++;
           if (s.kind == lgn_track_pkg::SyncSecDeclare && sec_declare_epoch[c] < 0) sec_declare_epoch[c] = sent_epochs[c];
           if (s.kind == lgn_track_pkg::SyncClear) sync_clears[c]++;
