@@ -114,6 +114,7 @@ package lgn_gain_pkg;
   localparam cond_t CondAdaptFll0 = 5'd19;
   localparam cond_t CondSegmented = 5'd20;
   localparam cond_t CondOpt = 5'd21;
+  localparam cond_t CondEntryFll0 = 5'd22;
 
   // Loop forms of the PIF correction table
   typedef logic [2:0] form_t;
@@ -129,6 +130,7 @@ package lgn_gain_pkg;
   localparam logic [9:0] FormFromFallback = 10'd7;
   localparam logic [9:0] FormFromAdaptFll = 10'd8;
   localparam logic [9:0] FormFromPullinFll = 10'd9;
+  localparam logic [9:0] FormFromEntryFll = 10'd10;
 
   // Parameters that UopLoad reads
   typedef logic [4:0] param_t;
@@ -157,6 +159,7 @@ package lgn_gain_pkg;
   localparam param_t ParCov5 = 5'd22;
   localparam param_t ParPeriod = 5'd23;
   localparam param_t ParFallbackHalf = 5'd24;
+  localparam param_t ParEntryQa = 5'd25;
 
   localparam int unsigned ImmW = 10;
 
@@ -222,6 +225,7 @@ package lgn_gain_pkg;
     logic [1:0] pullin_fll;
     logic [1:0] start_pll;
     logic start_kalman;
+    logic [1:0] entry_fll;
     logic [Cn0W-1:0] cn0_step;
     real_word_t k;
     logic [JerkW-1:0] jerk;
@@ -234,6 +238,7 @@ package lgn_gain_pkg;
     logic [PullInBins-1:0][HzW-1:0] pullin_table;
     logic [Cn0W-1:0] start_cn0;
     logic [FallbackHalfW-1:0] fallback_half;
+    real_word_t entry_qa;
     gain_t dll_prop;
     gain_t dll_int;
     logic [NumBounds-1:0][LogW-1:0] bounds;

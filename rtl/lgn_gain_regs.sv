@@ -62,6 +62,7 @@ module lgn_gain_regs
   localparam logic [11:0] OffPullInLast = 12'h088;
   localparam logic [11:0] OffStartCn0 = 12'h08C;
   localparam logic [11:0] OffFallbackHalf = 12'h090;
+  localparam logic [11:0] OffEntryQa = 12'h094;
   localparam logic [11:0] OffCoefFirst = 12'h100;
   localparam logic [11:0] OffCoefLast = 12'h27C;
 
@@ -75,9 +76,10 @@ module lgn_gain_regs
   localparam logic [7:0] OffChanSync = 8'h18;
 
   // Reset values: k = 1.0, floor = 0.01, tolerance 2^-10, bandwidths 10 and 50 Hz.
-  // GAIN_CTRL: enabled, two-state fallback FLL, three-state start-up PLL
-  // without an assist at one epoch, Kalman gains below START_CN0 and in re-entry
-  localparam logic [31:0] CtrlReset = 32'h1000_2001;
+  // GAIN_CTRL: enabled, two-state pull-in and fallback FLLs, two-state
+  // start-up PLL without an assist at START_BN, and a two-state PIF PLL with a
+  // two-state assist below START_CN0 and in re-entry
+  localparam logic [31:0] CtrlReset = 32'h8200_2001;
   localparam real_word_t KReset = 24'hF1_8000;
   localparam real_word_t FloorReset = 24'hEA_A3D7;
   localparam real_word_t TolReset = 24'hE8_4000;
@@ -92,6 +94,7 @@ module lgn_gain_regs
   };
   localparam logic [Cn0W-1:0] StartCn0Reset = 10'd560;
   localparam logic [FallbackHalfW-1:0] FallbackHalfReset = 8'd10;
+  localparam real_word_t EntryQaReset = '0;
   localparam logic [NumBounds-1:0][LogW-1:0] BoundReset = {
     16'sd2126, 16'sd1276, 16'sd425, -16'sd425, -16'sd1276
   };
@@ -101,9 +104,11 @@ module lgn_gain_regs
   logic enable_q, osc_q;
   logic [1:0] pll_states_q, start_fll_q, fallback_fll_q, adaptive_fll_q, pullin_fll_q, start_pll_q;
   logic start_kalman_q;
+  logic [1:0] entry_fll_q;
   logic [PullInBins-1:0][HzW-1:0] pullin_table_q;
   logic [Cn0W-1:0] start_cn0_q;
   logic [FallbackHalfW-1:0] fallback_half_q;
+  real_word_t entry_qa_q;
   logic [Cn0W-1:0] cn0_step_q;
   real_word_t k_q, floor_q, tol_q;
   logic [JerkW-1:0] jerk_q;
@@ -176,7 +181,7 @@ module lgn_gain_regs
     read_only = 1'b0;
     if (is_global) begin
       if (global_off == OffCtrl) begin
-        rdata = RegDataW'({start_kalman_q, 2'd0, start_pll_q, 2'd0, pullin_fll_q, 2'd0, adaptive_fll_q, 2'd0, fallback_fll_q,
+        rdata = RegDataW'({entry_fll_q, 1'b0, start_kalman_q, 2'd0, start_pll_q, 2'd0, pullin_fll_q, 2'd0, adaptive_fll_q, 2'd0, fallback_fll_q,
                            2'd0, start_fll_q, 2'd0, pll_states_q, 2'd0, osc_q, enable_q});
       end else if (global_off == OffCn0Step) begin
         rdata = RegDataW'(cn0_step_q);
@@ -219,6 +224,8 @@ module lgn_gain_regs
         rdata = RegDataW'(start_cn0_q);
       end else if (global_off == OffFallbackHalf) begin
         rdata = RegDataW'(fallback_half_q);
+      end else if (global_off == OffEntryQa) begin
+        rdata = RegDataW'(entry_qa_q);
       end else if (global_off >= OffCoefFirst && global_off <= OffCoefLast &&
                    global_off[1:0] == '0) begin
         rdata = RegDataW'(coef_word_value);
@@ -278,9 +285,11 @@ module lgn_gain_regs
       pullin_fll_q <= CtrlReset[21:20];
       start_pll_q <= CtrlReset[25:24];
       start_kalman_q <= CtrlReset[28];
+      entry_fll_q <= CtrlReset[31:30];
       pullin_table_q <= PullInTableReset;
       start_cn0_q <= StartCn0Reset;
       fallback_half_q <= FallbackHalfReset;
+      entry_qa_q <= EntryQaReset;
       cn0_step_q <= StepReset;
       k_q <= KReset;
       jerk_q <= '0;
@@ -306,9 +315,11 @@ module lgn_gain_regs
           pullin_fll_q <= reg_req_i.wdata[21:20];
           start_pll_q <= reg_req_i.wdata[25:24];
           start_kalman_q <= reg_req_i.wdata[28];
+          entry_fll_q <= reg_req_i.wdata[31:30];
         end
         OffStartCn0: start_cn0_q <= reg_req_i.wdata[Cn0W-1:0];
         OffFallbackHalf: fallback_half_q <= reg_req_i.wdata[FallbackHalfW-1:0];
+        OffEntryQa: entry_qa_q <= reg_req_i.wdata[23:0];
         OffCn0Step: cn0_step_q <= reg_req_i.wdata[Cn0W-1:0];
         OffK: k_q <= reg_req_i.wdata[23:0];
         OffJerk: jerk_q <= reg_req_i.wdata[JerkW-1:0];
@@ -410,9 +421,11 @@ module lgn_gain_regs
     cfg_o.pullin_fll = (pullin_fll_q == 2'd1) ? 2'd1 : 2'd2;
     cfg_o.start_pll = (start_pll_q == 2'd0) ? 2'd3 : start_pll_q;
     cfg_o.start_kalman = start_kalman_q;
+    cfg_o.entry_fll = (entry_fll_q == 2'd3) ? 2'd2 : entry_fll_q;
     cfg_o.pullin_table = pullin_table_q;
     cfg_o.start_cn0 = start_cn0_q;
     cfg_o.fallback_half = fallback_half_q;
+    cfg_o.entry_qa = entry_qa_q;
     cfg_o.cn0_step = cn0_step_q;
     cfg_o.k = k_q;
     cfg_o.jerk = jerk_q;

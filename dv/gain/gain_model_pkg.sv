@@ -32,6 +32,7 @@ package gain_model_pkg;
   localparam logic [RegAddrW-1:0] PullinTableAddr = RegionGain + 20'h070;
   localparam logic [RegAddrW-1:0] StartCn0Addr = RegionGain + 20'h08C;
   localparam logic [RegAddrW-1:0] FallbackHalfAddr = RegionGain + 20'h090;
+  localparam logic [RegAddrW-1:0] EntryQaAddr = RegionGain + 20'h094;
   localparam logic [RegAddrW-1:0] CoefAddr = RegionGain + 20'h100;
   localparam logic [RegAddrW-1:0] ChanCfgOffset = 20'h00;
   localparam logic [RegAddrW-1:0] ChanStatusOffset = 20'h04;
@@ -265,9 +266,11 @@ package gain_model_pkg;
     int pullin_fll;
     int start_pll;
     bit start_kalman;
+    int entry_fll;
     logic [31:0] pullin_table[1:7];
     int start_cn0;
     int fallback_half;
+    logic [31:0] entry_qa_word;
     int cn0_step;
     logic [31:0] k_word;
     int jerk_reg;
@@ -297,10 +300,11 @@ package gain_model_pkg;
     endfunction
 
     function void reset_registers();
-      write_ctrl(32'h1000_2001);
+      write_ctrl(32'h8200_2001);
       for (int i = 1; i <= 7; i++) pullin_table[i] = hz_word((i == 1) ? 4.0 : (i == 2) ? 8.0 : 12.0);
       start_cn0 = 560;
       fallback_half = 10;
+      entry_qa_word = '0;
       cn0_step = 8;
       k_word = real_word(1.0);
       jerk_reg = 0;
@@ -356,6 +360,7 @@ package gain_model_pkg;
       pullin_fll = (word[21:20] == 1) ? 1 : 2;
       start_pll = (word[25:24] == 0) ? 3 : int'(word[25:24]);
       start_kalman = word[28];
+      entry_fll = (word[31:30] == 3) ? 2 : int'(word[31:30]);
     endfunction
 
     function void write_chan_cfg(int c, logic [31:0] word);
@@ -389,6 +394,7 @@ package gain_model_pkg;
         DllIntAddr: dll_int = wdata;
         StartCn0Addr: start_cn0 = int'(wdata[9:0]);
         FallbackHalfAddr: fallback_half = int'(wdata[7:0]);
+        EntryQaAddr: entry_qa_word = wdata;
         default: begin
           if (addr >= PullinTableAddr && addr < PullinTableAddr + 28) pullin_table[int'((addr - PullinTableAddr) >> 2) + 1] = wdata;
           if (addr >= BoundAddr && addr < BoundAddr + 20) bound_word[int'((addr - BoundAddr) >> 2) + 1] = wdata;
@@ -669,14 +675,15 @@ package gain_model_pkg;
       e.limit_sure = 1;
       e.send = chan[c].active && chan[c].mode != int'(ChanModeIdle);
       e.enable = 1;
+      opt = (chan[c].mode == int'(ChanModePllStart) && chan[c].last_cn0 != 0 && chan[c].last_cn0 < start_cn0) ||
+            chan[c].mode == int'(ChanModeReentry);
       e.qa = find_qa(c);
+      if (opt && e.qa < real_value(entry_qa_word)) e.qa = real_value(entry_qa_word);
       find_level(c, log2r(e.qa), e.level, e.level_alt);
       if (force_level >= 0) e.level = force_level;
       row = 2 * e.level + int'(osc);
       e.t_low = 1;
       e.t_high = 1;
-      opt = (chan[c].mode == int'(ChanModePllStart) && chan[c].last_cn0 != 0 && chan[c].last_cn0 < start_cn0) ||
-            chan[c].mode == int'(ChanModeReentry);
       case (chan[c].mode)
         int'(ChanModePullIn): begin
           e.loop_mode = int'(ModeFll);
@@ -691,8 +698,12 @@ package gain_model_pkg;
             e.fll_states = start_fll;
             e.bn = pif((start_pll == 1) ? FormPll1 : (start_pll == 2) ? FormPll2 : FormPll3, hz_value(start_bn_word),
                        epoch, e);
-            if (start_fll == 2) e.fll_bn = pif(FormFll2, pullin_hz(chan[c].last_cn0), epoch, e);
-            if (start_fll == 1) e.fll_bn = pif(FormFll1, pullin_hz(chan[c].last_cn0), epoch, e);
+            if (start_fll > 0) begin
+              // The assist settles behind its PLL and leaves the settling time alone
+              real settle = e.settle;
+              e.fll_bn = pif((start_fll == 2) ? FormFll2 : FormFll1, pullin_hz(chan[c].last_cn0), epoch, e);
+              e.settle = settle;
+            end
           end else begin
             bit kalman = opt ? start_kalman : chan[c].kalman;
             real lb1 = real_log2(coef[row][kalman ? 2 : 0]);
@@ -700,8 +711,8 @@ package gain_model_pkg;
             real t = (2.0 ** (lb1 - mu1 * l)) / epoch;
             real ti;
             int n = opt ? start_pll : pll_states;
-            bit opt_assist = opt && start_fll > 0;
-            int assist = opt_assist ? start_fll : adaptive_fll;
+            bit opt_assist = opt && entry_fll > 0;
+            int assist = opt_assist ? entry_fll : adaptive_fll;
             int request_low = clamp_t(t * (1.0 - 2.0 ** -12));
             int request_high = clamp_t(t * (1.0 + 2.0 ** -12));
             e.uses_row = 1;
@@ -727,11 +738,13 @@ package gain_model_pkg;
               e.bn = pif(form, bn, ti, e);
             end
             // FLL assist at the Table V bandwidth above one epoch, and at every T in start-up
-            // and re-entry sets with a start_fll of 1 or 2, with halves of the bit under
+            // and re-entry sets with an entry_fll of 1 or 2, with halves of the bit under
             // per-bit wipe-off
             if (e.fll_states > 0) begin
               real bw = 2.0 ** (real_log2(coef[row][6]) + slope_value(coef[row][7]) * l);
+              real settle = e.settle;
               e.fll_bn = pif((assist == 1) ? FormFll1 : FormFll2, bw, ti, e, half_spacing(c, e.t_low, epoch));
+              e.settle = settle;
             end
           end
         end

@@ -5,7 +5,7 @@
     logic [31:0] word;
     int bounds[5] = '{-1276, -425, 425, 1276, 2126};
     reg_read(CtrlAddr, word);
-    check((word & 32'h1333_3333) == 32'h1000_2001, $sformatf("GAIN_CTRL resets to 0x%08x", word));
+    check((word & 32'hD333_3333) == 32'h8200_2001, $sformatf("GAIN_CTRL resets to 0x%08x", word));
     reg_read(Cn0StepAddr, word);
     check(word[9:0] == 10'd8, $sformatf("GAIN_CN0_STEP resets to %0d", word[9:0]));
     reg_read(KAddr, word);
@@ -54,6 +54,8 @@
     check(word[9:0] == 10'd560, $sformatf("GAIN_START_CN0 resets to %0d", word[9:0]));
     reg_read(FallbackHalfAddr, word);
     check(word[7:0] == 8'd10, $sformatf("GAIN_FALLBACK_HALF resets to %0d", word[7:0]));
+    reg_read(EntryQaAddr, word);
+    check(word[23:0] == 0, $sformatf("GAIN_ENTRY_QA resets to %g", real_value(word)));
     for (int c = 0; c < NumChannels; c += 9) begin
       reg_read(chan_addr(c, ChanCfgOffset), word);
       check((word & 32'hF03) == 0, $sformatf("channel %0d GAIN_CHAN_CFG resets to 0x%08x", c, word));
@@ -72,7 +74,7 @@
   endtask
 
   task automatic test_regs();
-    logic [31:0] masks[16] = '{32'h1333_3333, 32'h3FF, 32'hFF_FFFF, 32'hFFFF, 32'hFF_FFFF, 32'h7FFF,
+    logic [31:0] masks[16] = '{32'hD333_3333, 32'h3FF, 32'hFF_FFFF, 32'hFFFF, 32'hFF_FFFF, 32'h7FFF,
                                32'hFF_FFFF, 32'h3FF, 32'hFFFF, 32'hFFFF, 32'h3F_FFFF,
                                32'h3F_FFFF, 0, 0, 0, 0};
     logic [31:0] written[16];
@@ -96,8 +98,8 @@
         reg_read(BoundAddr + RegAddrW'(4 * i), word);
         check(word[15:0] == value[15:0], "GAIN_ROW_BOUND read-back");
       end
-      for (int i = 0; i < 9; i++) begin
-        logic [31:0] mask = (i < 7) ? 32'hFFFF : (i == 7) ? 32'h3FF : 32'hFF;
+      for (int i = 0; i < 10; i++) begin
+        logic [31:0] mask = (i < 7) ? 32'hFFFF : (i == 7) ? 32'h3FF : (i == 8) ? 32'hFF : 32'hFF_FFFF;
         logic [31:0] value = $urandom() & mask;
         reg_write(PullinTableAddr + RegAddrW'(4 * i), value);
         reg_read(PullinTableAddr + RegAddrW'(4 * i), word);
@@ -128,7 +130,7 @@
     expect_error(1, chan_addr(3, ChanQaOffset));
     expect_error(0, RegionGain + 20'h030);
     expect_error(0, RegionGain + 20'h054);
-    expect_error(0, RegionGain + 20'h094);
+    expect_error(0, RegionGain + 20'h098);
     expect_error(1, RegionGain + 20'h0BC);
     expect_error(1, RegionGain + 20'h0FC);
     expect_error(0, RegionGain + 20'h280);
@@ -192,14 +194,14 @@
     reg_write(DllIntAddr, {10'd0, 6'd33, 16'd50000});
     reg_write(CtrlAddr, ctrl_word(1, 0, 3, 2, 2));
     mode_round(0, 10, 4'b1010);
-    reg_write(CtrlAddr, ctrl_word(1, 1, 2, 1, 1, 2, 2, 1, 1));
+    reg_write(CtrlAddr, ctrl_word(1, 1, 2, 1, 1, 2, 2, 1, 1, 2));
     mode_round(10, 10, 4'b0110);
-    reg_write(CtrlAddr, ctrl_word(1, 0, 1, 0, 2, 1, 1, 0, 2));
+    reg_write(CtrlAddr, ctrl_word(1, 0, 1, 0, 2, 1, 1, 0, 2, 1));
     mode_round(20, 10, 4'b1100);
     reg_write(CtrlAddr, ctrl_word(1, 1, 0, 3, 0, 3, 3, 1));
     mode_round(30, 10, 4'b0011);
     // Reset values of GAIN_CTRL and the pull-in and start-up registers
-    reg_write(CtrlAddr, 32'h1000_2001);
+    reg_write(CtrlAddr, 32'h8200_2001);
     mode_round(40, 10, 4'b0101);
   endtask
 
