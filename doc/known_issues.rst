@@ -253,7 +253,7 @@ Weaknesses
 * The failed re-entry count and its sync clear request are tested in the
   lock unit only (``lock_mode_timeout``), with no settling time on the
   intervals. ``lock_mode_settle`` checks the settle-scaled waits with a
-  fixed settling time of 400 ms.
+  fixed settling time of 600 ms.
 * The lock unit ignores a host ``SEC_CORRECT``, so in adaptive operation a
   host correction does not end the secondary search.
 * Bit sync on a data component with a secondary code is declared only when

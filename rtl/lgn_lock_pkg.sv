@@ -56,6 +56,7 @@ package lgn_lock_pkg;
     logic [7:0] pullin_scale;
     logic [7:0] hold_scale;
     logic [7:0] timeout_scale;
+    logic [7:0] rehold_scale;
     logic [3:0] reentry_fails;
   } lock_cfg_t;
 

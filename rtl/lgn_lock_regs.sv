@@ -84,7 +84,8 @@ module lgn_lock_regs
       start_timeout_ms: MsW'(10'd1000),
       pullin_scale: 8'd16,
       hold_scale: 8'd16,
-      timeout_scale: 8'd64,
+      timeout_scale: 8'd32,
+      rehold_scale: 8'd4,
       reentry_fails: 4'd3
   };
 
@@ -141,7 +142,7 @@ module lgn_lock_regs
         OffSecCn0: rdata = RegDataW'(cfg_q.sec_cn0);
         OffStartHold: rdata = RegDataW'(cfg_q.hold_ms);
         OffStartTimeout: rdata = RegDataW'(cfg_q.start_timeout_ms);
-        OffSettleScale: rdata = {8'd0, cfg_q.timeout_scale, cfg_q.hold_scale, cfg_q.pullin_scale};
+        OffSettleScale: rdata = {cfg_q.rehold_scale, cfg_q.timeout_scale, cfg_q.hold_scale, cfg_q.pullin_scale};
         OffReentryFails: rdata = RegDataW'(cfg_q.reentry_fails);
         default: error = 1'b1;
       endcase
@@ -239,6 +240,7 @@ module lgn_lock_regs
                 cfg_q.pullin_scale  <= reg_req_i.wdata[7:0];
                 cfg_q.hold_scale    <= reg_req_i.wdata[15:8];
                 cfg_q.timeout_scale <= reg_req_i.wdata[23:16];
+                cfg_q.rehold_scale  <= reg_req_i.wdata[31:24];
               end
               OffReentryFails: cfg_q.reentry_fails <= reg_req_i.wdata[3:0];
               default: ;

@@ -353,13 +353,14 @@ module lgn_mode
   assign time_o = time_fresh_q ? '0 : row_rdata.lock_time;
 
   logic signed [TermW-1:0] on9_q, off9_q;
-  logic [MsW-1:0] pullin_wait9_q, hold_wait9_q, start_wait9_q, reentry_wait9_q;
+  logic [MsW-1:0] pullin_wait9_q, hold_wait9_q, rehold_wait9_q, start_wait9_q, reentry_wait9_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[7]) begin
       fresh9_q <= fresh_q[item_q[8].chan[AddrW-1:0]];
       pullin_wait9_q <= scaled_wait(item_q[8].settle, cfg_i.pullin_scale, cfg_i.pullin_ms);
       hold_wait9_q <= scaled_wait(item_q[8].settle, cfg_i.hold_scale, cfg_i.hold_ms);
+      rehold_wait9_q <= scaled_wait(item_q[8].settle, cfg_i.rehold_scale, cfg_i.hold_ms);
       start_wait9_q <= scaled_wait(item_q[8].settle, cfg_i.timeout_scale, cfg_i.start_timeout_ms);
       reentry_wait9_q <= scaled_wait(item_q[8].settle, cfg_i.timeout_scale, cfg_i.timeout_ms);
       on9_q <= on8_q;
@@ -376,7 +377,7 @@ module lgn_mode
   logic jump10_q;
   logic [7:0] intervals10_q;
   logic signed [TermW-1:0] on10_q, off10_q;
-  logic [MsW-1:0] pullin_wait10_q, hold_wait10_q, start_wait10_q, reentry_wait10_q;
+  logic [MsW-1:0] pullin_wait10_q, hold_wait10_q, rehold_wait10_q, start_wait10_q, reentry_wait10_q;
 
   assign row9 = fresh9_q ? '0 : row_rdata;
 
@@ -406,6 +407,7 @@ module lgn_mode
       off10_q <= off9_q;
       pullin_wait10_q <= pullin_wait9_q;
       hold_wait10_q <= hold_wait9_q;
+      rehold_wait10_q <= rehold_wait9_q;
       start_wait10_q <= start_wait9_q;
       reentry_wait10_q <= reentry_wait9_q;
     end
@@ -450,7 +452,7 @@ module lgn_mode
     slip = st.phase_lock && jump10_q;
     row10_d.lock_time = (slip || !lock_new) ? '0 : lock_time10_q;
     lock_ms = (LockTimeW + 3)'(row10_d.lock_time) << it.epoch_len;
-    hold_done = lock_new && lock_ms >= (LockTimeW + 3)'(hold_wait10_q);
+    hold_done = lock_new && lock_ms >= (LockTimeW + 3)'((st.mode == ChanModeReentry) ? rehold_wait10_q : hold_wait10_q);
 
     // Mode machine
     low = st.cn0_valid && (st.cn0 < cfg_i.lost_cn0);

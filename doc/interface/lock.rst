@@ -310,7 +310,11 @@ of ``SETTLE_SCALE``, saturated to 65,535 ms:
    * - ``W_hold``
      - ``START_HOLD``
      - ``k_hold``
-     - lock time in PllStart and Reentry before Adaptive
+     - lock time in PllStart before Adaptive
+   * - ``W_rehold``
+     - ``START_HOLD``
+     - ``k_rehold``
+     - lock time in Reentry before Adaptive
    * - ``W_start``
      - ``START_TIMEOUT``
      - ``k_out``
@@ -356,7 +360,7 @@ The checks are made after each interval's detector update, in this order:
      - Reentry
    * - Reentry
      - phase lock claimed, and the lock time in milliseconds at least
-       ``W_hold``
+       ``W_rehold``
      - Adaptive
    * - Reentry
      - time in state reaches ``W_re`` (a failed re-entry)
@@ -369,11 +373,13 @@ A lock seen while only the FLL runs says nothing about the PLL, so phase
 lock must then be claimed again under the PLL, after at least ``NL``
 intervals.
 
-PllStart and Reentry hold the channel until the lock has lasted ``W_hold``.
-The start-up loop takes over whatever frequency and rate error the FLL
-left, and it needs some time to absorb it. Handed over earlier, the rate
-error drives the narrower adaptive PLL through a cycle slip and into
-Fallback. A slip or a lost claim restarts the lock time and with it the
+PllStart holds the channel until the lock has lasted ``W_hold``. The
+start-up loop takes over whatever frequency and rate error the FLL left,
+and it needs some time to absorb it. Handed over earlier, the rate error
+drives the narrower adaptive PLL through a cycle slip and into Fallback.
+Reentry already runs the loop that Adaptive goes on with, so its hold
+``W_rehold`` only confirms the claim and is a quarter of the settling time
+by default. A slip or a lost claim restarts the lock time and with it the
 hold.
 
 A PLL that settles a multiple of ``1/(2T)`` away from the signal still sees
@@ -529,9 +535,9 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
    * - 0x44
      - ``SETTLE_SCALE``
      - RW
-     - 0x40_1010
-     - [7:0] ``k_pull``, [15:8] ``k_hold``, [23:16] ``k_out``, each LSB
-       1/16
+     - 0x0420_1010
+     - [7:0] ``k_pull``, [15:8] ``k_hold``, [23:16] ``k_out``, [31:24]
+       ``k_rehold``, each LSB 1/16
    * - 0x48
      - ``REENTRY_FAILS``
      - RW
@@ -539,9 +545,12 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
      - [3:0] failed re-entries that ask for a sync clear, 0 for never
 
 The default ``PULLIN_TIME`` is three time constants of a first-order FLL at
-the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). The factors take the
-settling time of a set as it stands (``k = 16``) for the FLL wait and the
-hold, and four times it for the time-outs. ``LOCK_TIMEOUT`` is both the time
+the 10 Hz pull-in bandwidth (``tau = 1 / (4 BN)``). The gain unit gives the
+settling time as three time constants of the loop's slowest pole. The
+factors take it as it stands (``k = 16``) for the FLL wait and the start-up
+hold, a quarter of it for the re-entry hold and twice it for the
+time-outs. For example, the three-state start-up PLL at 50 Hz settles in
+317 ms, so its hold is 317 ms and its time-out the floor of 1,000 ms. ``LOCK_TIMEOUT`` is both the time
 that Adaptive waits for a first claim and the floor of the re-entry
 time-out. Other offsets answer SLVERR.
 

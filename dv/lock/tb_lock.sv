@@ -872,27 +872,27 @@ module tb_lock;
   endtask
 
   // Waits scaled from the settling time that the intervals carry. With a
-  // settling time of 400 ms and the default factors (1 for the FLL wait, 4
+  // settling time of 600 ms and the default factors (1 for the FLL wait, 2
   // for the time-outs) an E1 channel that never locks leaves PllStart after
-  // 1,600 ms (400 epochs of 4 ms), waits 400 ms in Fallback (100 epochs) and
-  // leaves Reentry after 1,600 ms again. A settling time of 0 leaves the
+  // 1,200 ms (300 epochs of 4 ms), waits 600 ms in Fallback (150 epochs) and
+  // leaves Reentry after 1,200 ms again. A settling time of 0 leaves the
   // floors, which the mode_timeout test checks.
   task automatic test_mode_settle();
     reg_write(32'h06000, 32'h100);
     setup(3, KindE1Pilot, 40.0, 12);
     model[3].bank_offset = model[3].true_offset;
     model[3].phase_step = 2.0 * Pi * 0.1;
-    model[3].settle = 400;
+    model[3].settle = 600;
     start(3, 12, 1'b1);
     expect_mode(3, ChanModePllStart, 800);
-    expect_mode(3, ChanModeFallback, 1700);
-    expect_mode(3, ChanModeReentry, 500);
-    expect_mode(3, ChanModeFallback, 1700);
-    check_spans(400, 100, 400);
+    expect_mode(3, ChanModeFallback, 1300);
+    expect_mode(3, ChanModeReentry, 700);
+    expect_mode(3, ChanModeFallback, 1300);
+    check_spans(300, 150, 300);
     // PullIn waited the settling time too. The few intervals before the
     // start's LOCK_CFG write count 1 ms each, so the entry can come a few
-    // epochs after epoch 100.
-    check(mode_epoch[0] >= 99 && mode_epoch[0] <= 104, $sformatf("PllStart entered at epoch %0d", mode_epoch[0]));
+    // epochs after epoch 150.
+    check(mode_epoch[0] >= 149 && mode_epoch[0] <= 154, $sformatf("PllStart entered at epoch %0d", mode_epoch[0]));
   endtask
 
   // Noise term of the phase-lock detector. A channel at 33 dB-Hz on 1 ms
@@ -966,8 +966,8 @@ module tb_lock;
     check(rdata == 32'h0005_0001, "window 0 reads as 1");
     // Mode machine registers 0x40 to 0x48
     begin
-      int mode_resets[3] = '{1000, 32'h0040_1010, 3};
-      int mode_ones[3] = '{32'hFFFF, 32'h00FF_FFFF, 32'hF};
+      int mode_resets[3] = '{1000, 32'h0420_1010, 3};
+      int mode_ones[3] = '{32'hFFFF, 32'hFFFF_FFFF, 32'hF};
       for (int i = 0; i < 3; i++) begin
         reg_read(32'h06040 + 4 * i, rdata);
         check(rdata == mode_resets[i], $sformatf("reset value of 0x%02x: 0x%08x", 64 + 4 * i, rdata));
