@@ -240,9 +240,9 @@ Weaknesses
   Fallback.
 * The C/N0 noise term assumes a small residual frequency error (0.1 dB low
   at 2.5 Hz on 4 ms epochs at 45 dB-Hz).
-* The phase-lock detector's noise term is tested only with a noise input
-  forced to the model's value (``lock_pld_noise``, four-state simulator
-  only, because Verilator cannot force an input port). With the noise
+* The phase-lock detector's noise term is tested in the lock unit at one
+  C/N0 and ``T`` (``lock_pld_noise``, four-state simulator only, because
+  Verilator cannot force an input port). With the noise
   taken off, the filtered detector of a channel at a C/N0 T of 1 (30 dB-Hz
   at 1 ms) sits only 1.8 of its standard deviations below ``PLD_ON`` of
   0.3 when unlocked, so brief false claims are likely there. The holds of
