@@ -809,12 +809,11 @@ A cell passes when at least 95% of its 64 estimates are within 1 dB. Each
 cell prints that fraction with the mean, RMS and worst error.
 ``lock_cn0_stats`` and ``lock_cn0_stats_seed2`` differ only in the seed set
 (``+SEED``). ``lock_cn0_step`` runs eight channels of each kind at 40 dB-Hz
-for 3 s, then 30 dB-Hz for 5 s, then 40 dB-Hz again, and measures for each
+for 3 s, then 30 dB-Hz for 3 s, then 40 dB-Hz again, and measures for each
 step the time after which the estimate stays within 1 dB of the new level.
-The specification lets the linear ratio of the sums move by ``1 - 1/e`` of
-the difference per 2^A ms, which gives 3,632 ms for the step down and
-1,511 ms for the step up. Each must be met with 300 ms to spare for the
-spread of the estimate. ``lock_cn0`` and ``lock_cn0_presync`` read one
+By the specification the sums hold only epochs after the step once 2^A ms
+(1,024 ms) have passed, so each step must be followed within 1,124 ms,
+which leaves 100 ms for the spread of a fresh estimate. ``lock_cn0`` and ``lock_cn0_presync`` read one
 channel per cell, as before.
 
 Inside tracking, every adaptive test now starts from the register reset

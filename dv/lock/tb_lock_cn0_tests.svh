@@ -4,10 +4,10 @@
   localparam int Cn0Levels = 5;
   localparam real Cn0Tolerance = 1.0;
 
-  // Time constant of the meter's sums at the default CN0_CFG (2^A ms), and the allowance
-  // for the spread of the estimate around its mean after a step
-  localparam real Cn0LeakMs = 1024.0;
-  localparam real Cn0StepMarginMs = 300.0;
+  // After a step the sums hold only new epochs once 2^A ms (the default CN0_CFG) have
+  // passed, and the allowance covers the spread of a fresh estimate just after that
+  localparam real Cn0WindowMs = 1024.0;
+  localparam real Cn0StepMarginMs = 100.0;
 
   real cn0_levels[Cn0Levels] = '{25.0, 30.0, 35.0, 40.0, 45.0};
   kind_e cn0_kinds[Cn0Kinds] = '{KindGps, KindE1Data, KindE1Pilot, KindL5Pilot, KindL5Data};
@@ -170,27 +170,17 @@
     return last_out + 1 - from;
   endfunction
 
-  // Time after a step of C/N0 until the estimate is within 1 dB of the new level, by the
-  // specified leak of the sums: the linear ratio moves by 1 - 1/e per 2^A ms
-  function automatic real predicted_ms(real from_dbhz, real to_dbhz);
-    real r1, r2, delta;
-    r1 = 10.0 ** (from_dbhz / 10.0);
-    r2 = 10.0 ** (to_dbhz / 10.0);
-    delta = (r1 > r2) ? (10.0 ** 0.1 - 1.0) : (1.0 - 10.0 ** -0.1);
-    return Cn0LeakMs * $ln(((r1 > r2) ? r1 - r2 : r2 - r1) / (r2 * delta));
-  endfunction
-
   // A step of 10 dB down and back up, after the first seconds, on eight channels of each kind
   task automatic test_cn0_step();
     localparam int PerKind = 8;
     localparam int HighMs = 3000;
-    localparam int LowMs = 5000;
+    localparam int LowMs = 3000;
     localparam real High = 40.0;
     localparam real Low = 30.0;
     int worst_down = 0, worst_up = 0;
     real bound_down, bound_up;
-    bound_down = predicted_ms(High, Low) + Cn0StepMarginMs;
-    bound_up = predicted_ms(Low, High) + Cn0StepMarginMs;
+    bound_down = Cn0WindowMs + Cn0StepMarginMs;
+    bound_up = Cn0WindowMs + Cn0StepMarginMs;
     for (int k = 0; k < Cn0Kinds; k++)
       for (int i = 0; i < PerKind; i++) operation_start(k * PerKind + i, cn0_kinds[k], High, 1);
     run_operation_ms(HighMs);
@@ -216,8 +206,7 @@
       if (down > worst_down) worst_down = down;
       if (up > worst_up) worst_up = up;
     end
-    $display("cn0 step: slowest response %0d ms down and %0d ms up; the specified leak gives %.0f and %.0f ms, bounds %.0f and %.0f ms",
-             worst_down, worst_up, predicted_ms(High, Low), predicted_ms(Low, High), bound_down, bound_up);
+    $display("cn0 step: slowest response %0d ms down and %0d ms up, bound %.0f ms", worst_down, worst_up, bound_down);
   endtask
 
   // Dispatch of the tests above, with the seed set of the row
