@@ -42,21 +42,20 @@ Targets
    * - Target
      - State
    * - C/N0 within 1 dB from 25 to 45 dB-Hz after 1 s
-     - Missed at 25 dB-Hz. On the lock unit alone with secondary sync held
-       off (``lock_cn0_stats``, ``make test-sim``, 20 channels per cell)
-       every estimate from 30 to 45 dB-Hz is within 1 dB on GPS C/A, E1-B,
-       E1-C, the L5 pilot and L5 data. At 25 dB-Hz 20 of 20 are within 1 dB
-       on GPS C/A, E1-B and the L5 pilot, 18 on E1-C and 17 on L5 data, with
-       RMS errors of 0.36 to 0.73 dB. Inside tracking
-       (``tracking_cn0_target``, whose channels leave ``LOCK_CFG.BOTH``
-       clear) 23 of 25 figures are within 1 dB, and the E1 pilot before
-       secondary sync (-1.50 dB) and the L5 pilot (-1.38 dB) at 25 dB-Hz
-       miss. The meter's study in the design notes expects 92 to 97% of the
-       estimates at 25 dB-Hz within 1 dB before sync, depending on the
-       kind. A noise estimate from more samples per epoch than the halves
-       of the prompts was not built, for the reasons given there. The
-       acceptance test with 64 channels per cell and sync as it happens is
-       not part of this list yet
+     - Missed at 25 dB-Hz in one or two of 25 cells, by one or two
+       channels. On the lock unit alone (``lock_cn0_stats`` and
+       ``lock_cn0_stats_seed2``, 64 channels per cell in adaptive operation
+       with sync as it happens and both components) 23 of 25 cells have 95%
+       or more of their estimates within 1 dB after 1 s with either seed set
+       in ``make test-sim``, and 24 and 25 of 25 in ``make test-verilator``.
+       The cells that miss are GPS C/A, E1-B, the L5 pilot and L5 data at
+       25 dB-Hz, with 59 or 60 of 64. Inside tracking
+       (``tracking_cn0_target``) all 25 figures are within 1 dB, the worst
+       being the E1 pilot before secondary sync at 25 dB-Hz (-1.00 dB).
+       From the front-end model (``top_cn0_weak``) the records of a C/A and
+       an E1 channel at 25 dB-Hz read -1.00 and -0.25 dB after 1 s.
+       The meter's study in the design notes expects 92 to 97% of the
+       estimates at 25 dB-Hz within 1 dB before sync, depending on the kind
    * - 1-sigma phase jitter at 30 dB-Hz within 0.5 degrees of the
        floating-point model
      - Met, with a host set (6.1054 degrees against 6.1057,
@@ -90,61 +89,56 @@ Targets
 Failing tests
 -------------
 
-* ``test:lock_cn0_stats`` and ``test:lock_cn0_stats_seed2`` run 64
-  channels per kind and level in operation (sync as it happens, intervals
-  and a loop's phase error) and need 95% of each cell within 1 dB after
-  1 s. On the lock unit of the main branch (``make test-sim``, seed set 11)
-  every kind misses at 25 dB-Hz (L5 data 54 of 64, RMS 0.79 dB, worst
-  3.06 dB), and L5 data misses at 35, 40 and 45 dB-Hz once secondary sync
-  is declared during the second (57 of 64 at 40 dB-Hz, mean -0.25 dB).
-* ``test:lock_cn0_step`` steps 40 dB-Hz to 30 and back after 3 s. The
-  leaky sums of the main branch take over 3 s to come within 1 dB after the
-  step down and up to 3 s after the step up, against about a second.
-* ``test:lock_cn0`` and ``test:lock_cn0_presync`` check one estimate per
-  signal kind and level against the same 1 dB. Both pass in the four-state
-  simulator. In Verilator, whose random sequence differs, the L5 data
-  estimate at 25 dB-Hz is off by -2.25 dB and -1.06 dB, within the spread
-  given under Targets.
-* ``test:tracking_cn0_target`` misses 1 dB at 25 dB-Hz on the E1 pilot
-  before secondary sync (-1.50 dB), where the half product of one component
-  is used, because the test does not set ``LOCK_CFG.BOTH``, and on the L5
-  pilot (-1.38 dB), whose secondary sync comes late in the second. The
-  other 23 figures are within 0.82 dB.
-* The adaptive tests of the review rows fail on the RTL of the main branch,
-  which has no re-entry state, no watch on a declared sync and no secondary
-  search below ``SEC_CN0``. The runs and what each saw are in the test plan
-  (``verification_tracking.rst``):
-  ``test:tracking_sec_sync`` (every offset of the three codes at 25 dB-Hz),
-  ``test:tracking_sec_sync_host``, ``test:tracking_weak_start``,
-  ``test:tracking_weak_slip``, ``test:tracking_reentry_hold``,
-  ``test:tracking_ramp_515_pilot``, ``test:tracking_sec_wrong_offset``,
-  ``test:tracking_bit_wrong_phase`` and ``test:tracking_cn0_dip``, which now
-  also asks for the re-entry state.
-* ``test:top_cn0_weak`` reads the measurement records of a C/A channel and
-  an E1 channel at 25 dB-Hz after 1 s of the meter. The C/A record reads
-  24.00 dB-Hz against the model's 24.91 (-0.91 dB), the E1 pilot record,
-  after 250 epochs of 4 ms on the half product, reads 26.25 (+1.34 dB). At
-  the end of the run (1,000 E1 epochs) the E1 channel reads 24.50. The run
-  took about 20 minutes of the four-state simulator on a loaded machine.
+* ``test:lock_cn0_stats`` and ``test:sim/lock_cn0_stats_seed2`` run 64
+  channels per kind and level in adaptive operation (sync as it happens,
+  both components, a loop's phase error) and need 95% of each cell within
+  1 dB after 1 s. Each misses in one or two cells at 25 dB-Hz by one or two
+  channels: seed set 11 has GPS C/A and the L5 pilot at 60 of 64 in the
+  four-state simulator and E1-B at 60 of 64 in Verilator, and seed set 29
+  has GPS C/A at 60 and L5 data at 59 of 64 in the four-state simulator and
+  passes in Verilator. GPS C/A has no bit sync within the second, and for
+  it the review of the criterion expected about 7.6% of the channels
+  outside 1 dB even with a perfect noise estimate.
+* ``test:tracking_sec_sync`` starts every offset of the L5 pilot, E1-C and
+  L5 data codes at 25 dB-Hz in adaptive operation from reset values. The
+  channels stay in PullIn (``PLL_CN0`` resets to 31 dB-Hz), and 17 of the 20
+  L5 pilot offsets and E1-C offsets 1, 12 and 21 had no declaration within
+  1 s when the run stopped at 20 failed checks. On the lock unit alone, with
+  a steady carrier, ``lock_cn0_stats`` synchronizes every such channel within
+  the second, so the pull-in loop's frequency noise is the likely cause.
+* ``test:tracking_weak_start`` starts GPS C/A 1 Hz off at 25, 27 and
+  30 dB-Hz. The 25 and 27 dB-Hz channels are lost after 1.26 and 1.37 s
+  in PullIn and then run 12 and 34 kHz off, and the 30 dB-Hz channel never
+  leaves PullIn and ends 67 Hz off. While the carrier is over 50 Hz off the
+  lock status word still claims phase lock in 47%, 49% and 10% of the
+  epochs, from epoch 16 on. With the noise term subtracted, the power term
+  of a prompt without signal has a mean near zero, so ``D_on`` takes a
+  random sign.
+* ``test:tracking_weak_slip`` drops a channel in Adaptive at 40 dB-Hz to
+  20 dB-Hz. The loop slips 40 half cycles in the last 1.5 s and the channel
+  is in Fallback, but phase lock is claimed in 75% of those epochs, for the
+  same reason.
+* ``test:tracking_weak_adaptive`` (30 dB-Hz falling to 25 dB-Hz over 12 s)
+  stays in PullIn until it is lost at 3.56 s, so ``T`` never rises.
+* ``test:tracking_cn0_dip`` (GPS C/A at 40 dB-Hz, 0.7 s at 15 dB-Hz, then
+  30 dB-Hz) enters Reentry 1.9 s after the dip and is still there at the end
+  of the run, 4 s later, 2.0 Hz off with ``T`` of 5, so it neither claims
+  lock nor times out into Fallback.
+* ``test:tracking_ramp_515_pilot`` runs an L5 pilot in Adaptive at
+  40 dB-Hz into a 30 Hz step and 515 Hz/s for 2 s. It falls back at 3.11 s,
+  runs the Fallback FLL at up to 20 epochs, and is lost at 5.34 s, 1,262 Hz
+  off at the end.
+* Continuity of the carrier phase and frequency at each change of mode,
+  ``T`` or gain is not checked against the reference model in adaptive
+  operation, because that model is not driven with the gain unit's sets.
+  Only the bound of 100 Hz between consecutive NCO frequency words is
+  checked.
+* ``test:top_adaptive_modes`` now writes ``GAIN_CTRL`` with only the enable
+  set. It has not been run since that change.
 * ``test:top_notch_sweep_off`` is the comparison run of ``top_notch_sweep``
   with the notch filters off. The swept tone breaks phase lock (40.5 degrees
   rms, the carrier count 1.2 cycles off), which is the outcome the run
   reports, so its lock checks fail by design of the comparison.
-* ``test:tracking_weak_adaptive`` starts a channel at 30 dB-Hz. The pull-in
-  FLL at one epoch (0.5 ms halves, 10 Hz) is below its threshold there.
-  With ``sigma2`` of the gain unit's one-state FLL at 30 dB-Hz (about
-  4 x 10^5 Hz^2) a 10 Hz loop updated every 1 ms carries about 90 Hz rms of
-  frequency noise. In the failing run it ran 174 Hz off with a rate of
-  -1,950 Hz/s within 240 ms, PllStart never claimed lock, and the channel
-  went to Fallback and was lost, so ``T`` never rose. Probes with a
-  pull-in bandwidth of 2 or 3 Hz passed the test, but only through
-  Fallback, because the start-up PLL at 30 dB-Hz sits at the 0.30
-  threshold of ``PLD_ON`` and never claimed lock. At 3 Hz ``tracking_boost``
-  and ``tracking_jerk_gain`` failed, because the pull-in loop no longer
-  follows their dynamics, and ``tracking_cn0_dip`` failed as well. A pull-in bandwidth that follows
-  C/N0, or a longer FLL segment at low C/N0, is not specified. With a
-  one-state pull-in FLL and a two-state start-up PLL (see Weaknesses) the
-  test passed in a probe, again through Fallback.
 * ``test:tracking_gain_bandwidth`` fails in ``make test-sim`` on its
   update-step check. All 22 loops that it measures are within 3% of their
   ``BN``, but the NCO frequency of channel 2 (GPS C/A at 39 dB-Hz) steps by
@@ -162,7 +156,11 @@ Failing tests
   frequency noise holds the 50 Hz PLL near 90 degrees (the lock unit's
   design notes give the model and the probe). With ``start_fll`` of 0 in
   those words the test passed in a probe (25 loops within 3%, largest step
-  69.5 Hz). The one-epoch start-up set still accepts that assist.
+  69.5 Hz). The one-epoch start-up set still accepts that assist. On the
+  branch with the three designers' work merged the test no longer steps
+  over 100 Hz, but two one-state FLL sets at T = 20 with BN of 0.059 and
+  0.055 Hz measure +5.08% and +3.19%, over the 3% bound (40 of 42 loops
+  within 3%).
 
 * ``test:verilator/top_acq_memory`` fails in Verilator only, where the
   front-end noise differs. The engine's peak and second peak agree with the

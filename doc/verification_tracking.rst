@@ -876,6 +876,82 @@ what the test itself is about. ``tracking_weak_adaptive`` no longer lowers ``PLL
        In the second test a host ``SEC_CORRECT`` with the right amount
        50 ms after the start must end the search (no slip after it)
 
+The figures below were measured with ``make test-sim`` on this branch with
+the work of the gain, mode and meter branches merged (``a9557c8``), each
+test alone or two at a time on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result
+   * - ``lock_cn0_stats``
+     - Fails. 23 of 25 cells pass. GPS C/A at 25 dB-Hz has 60 of 64 within
+       1 dB (mean -0.05 dB, RMS 0.52 dB, worst 1.50 dB, no bit sync within
+       the second) and the L5 pilot at 25 dB-Hz 60 of 64 (RMS 0.55 dB, worst
+       1.56 dB). Every pilot and L5 data channel has secondary sync after
+       1 s. From 30 to 45 dB-Hz every cell has 64 of 64, with RMS errors of
+       0.10 to 0.31 dB. 178 s
+   * - ``lock_cn0_stats_seed2``
+     - Fails. 23 of 25 cells pass. GPS C/A at 25 dB-Hz has 60 of 64 within
+       1 dB (mean +0.04 dB, RMS 0.59 dB, worst 1.56 dB) and L5 data at
+       25 dB-Hz 59 of 64 (mean -0.20 dB, RMS 0.57 dB, worst 1.38 dB). From
+       30 to 45 dB-Hz every cell has 64 of 64. 165 s
+   * - ``lock_cn0_step``
+     - Pass. The slowest channel of each kind is within 1 dB of 30 dB-Hz
+       840 ms after the step down and of 40 dB-Hz 656 ms after the step up
+   * - ``lock_cn0``, ``lock_cn0_presync``
+     - Pass (four-state simulator)
+   * - Verilator rows of the five lock tests (``make test-verilator``)
+     - ``lock_cn0``, ``lock_cn0_presync``, ``lock_cn0_step`` and
+       ``lock_cn0_stats_seed2`` pass. ``lock_cn0_stats`` fails in one cell,
+       E1-B at 25 dB-Hz with 60 of 64 (RMS 0.48 dB). The step test gives the
+       same 840 and 656 ms. ``lock_cn0_stats`` took 65 s and
+       ``lock_cn0_stats_seed2`` 175 s on the loaded machine
+   * - ``tracking_cn0_target``
+     - Pass. All 25 figures within 1 dB. The worst is the E1 pilot before
+       secondary sync at 25 dB-Hz (24.00, -1.00 dB), then the L5 pilot at
+       25 dB-Hz (-0.81 dB). GPS C/A is within 0.13 dB at every level
+   * - ``top_cn0_weak``
+     - Pass with the meter before its block sums (``79895fc``). The C/A
+       record after 1 s reads 24.00 dB-Hz (-1.00 dB, on the bound) and the
+       E1 record 24.75 dB-Hz (-0.25 dB). The run took about 17 minutes
+   * - ``tracking_sec_sync``
+     - Fails. The channels stay in PullIn, and 17 of 20 L5 pilot offsets
+       and E1-C offsets 1, 12 and 21 are not declared within 1 s when the
+       run stops at 20 failed checks
+   * - ``tracking_sec_sync_host``
+     - Pass. Secondary sync set and the index right on all three channels,
+       no slip after the host correction
+   * - ``tracking_weak_start``
+     - Fails. 25 and 27 dB-Hz are lost in PullIn after 1.26 and 1.37 s,
+       30 dB-Hz stays in PullIn, 67 Hz off. Phase lock is claimed in 47%,
+       49% and 10% of the epochs in which the carrier is over 50 Hz off
+   * - ``tracking_weak_slip``
+     - Fails. 40 half cycles slipped in the last 1.5 s at 20 dB-Hz, in
+       Fallback, with phase lock claimed in 75% of those epochs
+   * - ``tracking_weak_adaptive``
+     - Fails. The channel stays in PullIn and is lost at 3.56 s
+   * - ``tracking_reentry_hold``
+     - Pass. PullIn, PllStart, Adaptive, Fallback in the fade, Reentry and
+       Adaptive. No re-entry falls back at 40 dB-Hz
+   * - ``tracking_cn0_dip``
+     - Fails. Reentry 1.9 s after the dip, still in Reentry 4 s later,
+       2.0 Hz off with ``T`` of 5
+   * - ``tracking_ramp_515``
+     - Pass without ``START_HOLD``. Both channels enter Adaptive once and
+       end 1.41 and 1.52 Hz off with 2.4 and 1.9 degrees rms
+   * - ``tracking_ramp_515_pilot``
+     - Fails. Fallback at 3.11 s with ``T`` up to 20 epochs, lost at
+       5.34 s, 1,262 Hz off at the end
+   * - ``tracking_sec_wrong_offset``
+     - Pass. One ``SyncClear``, the new offset found and the index right
+   * - ``tracking_bit_wrong_phase``
+     - Pass. One ``SyncClear``, bit phase 10 found again (truth 10)
+   * - ``tracking_mode_sequence``
+     - Pass
+
 Continuity of the carrier phase and frequency at a change of mode, ``T`` or
 gain is checked only by the 100 Hz bound on consecutive NCO frequency words,
 not against the reference model, because the reference model is not driven
