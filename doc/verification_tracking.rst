@@ -387,12 +387,12 @@ noise-free where the table says so, else at the C/N0 given.
 Not covered yet
 ---------------
 
-The C/N0 target is not run here. The aiding tests drive the plant's bank
+The aiding tests drive the plant's bank
 directly, so the aiding receiver, channel control and the L5 scaling are
 left to the top-level tests. Two switches in one interval are run only
 as an enable and a disable, and only at T = 20 ms. The adaptive tests check the lock and gain units only through the
-plant's truth and the registers, with no model of either unit, and they run
-one channel each. No planted-fault (mutant) runs have been made against
+plant's truth and the registers, with no model of either unit, and most of
+them run one channel. No planted-fault (mutant) runs have been made against
 these tests yet.
 
 Notes on the setups
@@ -679,10 +679,9 @@ shows bit sync no interval of a data channel straddles a bit edge.
    * - ``tracking_cn0_target``
      - GPS C/A, E1 data, E1 pilot before and after secondary sync and L5
        pilot at 25, 30, 35, 40 and 45 dB-Hz, host operation with a fixed
-       5 Hz PLL, ``LOCK_STATE`` read after 1 s of signal
-     - Fails (known issue). 23 of 25 within 1 dB. E1 pilot before sync at
-       25 dB-Hz reads 23.31 (-1.69 dB) and L5 pilot at 25 dB-Hz 23.88
-       (-1.13 dB). GPS C/A is within 0.25 dB at every level
+       5 Hz PLL, ``LOCK_CFG.BOTH`` on E1 and L5, ``LOCK_STATE`` read after
+       1 s of signal
+     - See `C/N0 acceptance and the review rows`_
    * - ``tracking_bit_sync_25``
      - GPS C/A at 25 dB-Hz with bit phases 0, 7, 13 and 19, fixed 5 Hz PLL,
        8 s
@@ -694,14 +693,11 @@ shows bit sync no interval of a data channel straddles a bit edge.
        E1 and L5 pilots cycle between adaptive and fallback and end 63 and
        551 Hz off
    * - ``tracking_sec_sync``
-     - L5 pilot at 45 dB-Hz from each of the 20 initial offsets, within the
-       bound of 20 (W + 66) epochs
-     - Fails (known issue). 19 offsets synchronized, offset 10 aligned but
-       not declared
+     - Every offset of the L5 pilot, E1-C and L5 data codes at 25 dB-Hz
+     - See `C/N0 acceptance and the review rows`_
    * - ``tracking_cn0_dip``
      - GPS C/A at 40 dB-Hz, 0.7 s at 15 dB-Hz, then 30 dB-Hz
-     - Fails (known issue). The channel cycles between adaptive and
-       fallback before the dip already
+     - See `C/N0 acceptance and the review rows`_
    * - ``tracking_lost_stop``
      - GPS C/A at 40 dB-Hz, then 10 dB-Hz for 6.8 s, then a stop. The meter
        averages over about 2^A epochs, so it falls below ``LOST_CN0`` about
@@ -713,16 +709,13 @@ shows bit sync no interval of a data channel straddles a bit edge.
        4,000 epochs
      - Pass. T stays at one epoch until bit sync at epoch 1,830, then 20
    * - ``tracking_weak_adaptive``
-     - GPS C/A with C/N0 falling from 30 to 25 dB-Hz over 12 s, ``PLL_CN0``
-       and ``REENTRY_CN0`` at 24 dB-Hz, Table III rows
-     - Fails (known issue). The channel goes from PLL start to fallback
-       and lost, so T never rises above one epoch. T stays at one epoch
-       before bit sync (checked)
+     - GPS C/A with C/N0 falling from 30 to 25 dB-Hz over 12 s, register
+       reset values
+     - See `C/N0 acceptance and the review rows`_
    * - ``tracking_ramp_515``
      - GPS C/A at 40 dB-Hz under +515 and -515 Hz/s from the start,
-       ``START_HOLD`` of 250 ms
-     - Pass. Both channels enter Adaptive once and end 1.41 and 1.52 Hz off
-       with 2.4 and 1.9 degrees rms phase
+       register reset values
+     - See `C/N0 acceptance and the review rows`_
    * - ``tracking_boost``
      - GPS C/A at 45 dB-Hz under 98 m/s^3 from the start, q_a from
        ``GAIN_JERK``
