@@ -535,13 +535,22 @@ section, not from the RTL.
      - Steps of 10 dB down and up, and a loss of signal from 40 dB-Hz, on
        GPS C/A and the L5 pilot, followed within 1.1 s
    * - ``lock_modes``
-     - Start, pull-in, lock, loss, re-entry and Lost of an adaptive channel,
-       a host channel left alone, events, gain status and ``restart``
+     - Start, pull-in, lock, loss, re-entry through Reentry and Lost of an
+       adaptive channel, a host channel left alone, events, gain status and
+       ``restart``
    * - ``lock_mode_timeout``
-     - Time in state in ms on 4 ms epochs: lock timeout and the settle time
-       in Fallback
+     - Time in state in ms on 4 ms epochs with no settling time: the
+       start-up and re-entry time-outs, the wait in Fallback, and the sync
+       clear request after three failed re-entries
+   * - ``lock_mode_settle``
+     - The same waits scaled from a settling time of 600 ms
    * - ``lock_detectors``
      - Lock time, a cycle slip and the 180-degree false lock
+   * - ``lock_pld_noise``
+     - The detector's noise term at 33 dB-Hz and ``T`` = 1 ms: no claim at
+       0.8 without it, a claim with the meter's estimate and with the
+       model's noise, none 100 Hz off, and a steady 30 degrees against 0.8
+       and 0.25
    * - ``lock_latency``
      - One gain status per epoch, at most 26 cycles after the observation
 
