@@ -422,7 +422,7 @@ module lgn_mode
   always_comb begin
     item_t it;
     chan_state_t st;
-    logic lock_new, slip, false_new, low, changed, fresh_pll, hold_done, failed, sync_reset;
+    logic lock_new, slip, false_new, low, changed, fresh_pll, hold_done, failed, sync_reset, signal;
     logic signed [FreqW-1:0] freq_mean;
     logic [FreqW-1:0] freq_abs;
     logic [LockTimeW+2:0] lock_ms;
@@ -444,8 +444,11 @@ module lgn_mode
     row10_d.seen = 1'b1;
 
     // Phase lock, false lock and slips
-    if (st.phase_lock) lock_new = !row10_d.lock_off[DetW-1];
-    else lock_new = (intervals10_q >= cfg_i.pld_settle) && !row10_d.lock_on[DetW-1] && (row10_d.lock_on != '0);
+    // With the noise taken off, both detector terms average to zero without a
+    // signal, so a claim also needs a C/N0 of at least LOST_CN0 once it is valid
+    signal = !st.cn0_valid || (st.cn0 >= cfg_i.lost_cn0);
+    if (st.phase_lock) lock_new = signal && !row10_d.lock_off[DetW-1];
+    else lock_new = signal && (intervals10_q >= cfg_i.pld_settle) && !row10_d.lock_on[DetW-1] && (row10_d.lock_on != '0);
     freq_mean = row10_d.freq >>> cfg_i.false_shift;
     freq_abs = unsigned'(freq_mean[FreqW-1] ? -freq_mean : freq_mean);
     false_new = lock_new && (freq_abs > FreqW'(cfg_i.false_thr));

@@ -217,7 +217,11 @@ With the floor, a steady 30-degree error read 0.49 to 0.50 (``cos 60`` is
 term is spread. At a ratio of 1, a threshold of 0.3 sits 5.5 standard
 deviations of the filtered detector (shift 6) below a locked channel and
 1.8 above an unlocked one, so an unlocked channel can claim lock for a few
-intervals there. The hold of PllStart and Reentry covers that. The
+intervals there. The hold of PllStart and Reentry covers that. With no
+signal at all the ratio is zero over zero and the filtered detector claims
+lock about half the time, which ``tracking_weak_start`` showed (0.47 of the
+epochs of a channel whose loop had lost the signal). A claim therefore also
+needs the meter's C/N0, once valid, at ``LOST_CN0`` or above. The
 ``lock_pld_noise`` test runs the detector at a ratio of 2, with the noise
 input forced to zero, then with the meter's own estimate (within 4% of the
 model's noise in three seeds), and then forced to the model's value.

@@ -334,7 +334,11 @@ the unit keeps two leaky sums with the shift ``b`` of ``PLD_CFG``:
 ``PLD_OFF``.
 
 Phase lock is claimed when ``D_on > 0`` and at least ``NL`` intervals have
-been seen since the detector started, and is lost when ``D_off < 0``. The
+been seen since the detector started, and is lost when ``D_off < 0``. Once
+C/N0 is valid, a claim also needs C/N0 of at least ``LOST_CN0``, and phase
+lock is lost below it. Without a signal both parts of the detector average
+to zero once the noise is taken off, so the detector alone would claim lock
+about half the time. The
 detector thus compares the filtered ``IP^2 - QP^2`` with a threshold times
 the filtered signal power, ``IP^2 + QP^2`` less the noise. The noise adds
 the same power to both parts of the prompt, so it drops out of the
