@@ -217,7 +217,11 @@ With the floor, a steady 30-degree error read 0.49 to 0.50 (``cos 60`` is
 term is spread. At a ratio of 1, a threshold of 0.3 sits 5.5 standard
 deviations of the filtered detector (shift 6) below a locked channel and
 1.8 above an unlocked one, so an unlocked channel can claim lock for a few
-intervals there. The hold of PllStart and Reentry covers that. The
+intervals there. The hold of PllStart and Reentry covers that. With no
+signal at all the ratio is zero over zero and the filtered detector claims
+lock about half the time, which ``tracking_weak_start`` showed (0.47 of the
+epochs of a channel whose loop had lost the signal). A claim therefore also
+needs the meter's C/N0, once valid, at ``LOST_CN0`` or above. The
 ``lock_pld_noise`` test runs the detector at a ratio of 2, with the noise
 input forced to zero, then with the meter's own estimate (within 4% of the
 model's noise in three seeds), and then forced to the model's value.
@@ -535,13 +539,22 @@ section, not from the RTL.
      - Steps of 10 dB down and up, and a loss of signal from 40 dB-Hz, on
        GPS C/A and the L5 pilot, followed within 1.1 s
    * - ``lock_modes``
-     - Start, pull-in, lock, loss, re-entry and Lost of an adaptive channel,
-       a host channel left alone, events, gain status and ``restart``
+     - Start, pull-in, lock, loss, re-entry through Reentry and Lost of an
+       adaptive channel, a host channel left alone, events, gain status and
+       ``restart``
    * - ``lock_mode_timeout``
-     - Time in state in ms on 4 ms epochs: lock timeout and the settle time
-       in Fallback
+     - Time in state in ms on 4 ms epochs with no settling time: the
+       start-up and re-entry time-outs, the wait in Fallback, and the sync
+       clear request after three failed re-entries
+   * - ``lock_mode_settle``
+     - The same waits scaled from a settling time of 600 ms
    * - ``lock_detectors``
      - Lock time, a cycle slip and the 180-degree false lock
+   * - ``lock_pld_noise``
+     - The detector's noise term at 33 dB-Hz and ``T`` = 1 ms: no claim at
+       0.8 without it, a claim with the meter's estimate and with the
+       model's noise, none 100 Hz off, and a steady 30 degrees against 0.8
+       and 0.25
    * - ``lock_latency``
      - One gain status per epoch, at most 26 cycles after the observation
 
