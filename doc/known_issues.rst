@@ -53,7 +53,7 @@ Targets
        (``tracking_cn0_target``) all 25 figures are within 1 dB, the worst
        being the E1 pilot before secondary sync at 25 dB-Hz (-1.00 dB).
        From the front-end model (``top_cn0_weak``) the records of a C/A and
-       an E1 channel at 25 dB-Hz read -1.00 and -0.25 dB after 1 s.
+       an E1 channel at 25 dB-Hz read -1.50 and -0.25 dB after 1 s.
        The meter's study in the design notes expects 92 to 97% of the
        estimates at 25 dB-Hz within 1 dB before sync, depending on the kind
    * - 1-sigma phase jitter at 30 dB-Hz within 0.5 degrees of the
@@ -110,14 +110,24 @@ Failing tests
   30 dB-Hz. The 25 and 27 dB-Hz channels are lost after 1.26 and 1.37 s
   in PullIn and then run 12 and 34 kHz off, and the 30 dB-Hz channel never
   leaves PullIn and ends 67 Hz off. While the carrier is over 50 Hz off the
-  lock status word still claims phase lock in 47%, 49% and 10% of the
-  epochs, from epoch 16 on. With the noise term subtracted, the power term
-  of a prompt without signal has a mean near zero, so ``D_on`` takes a
-  random sign.
+  lock status word still claims phase lock in 10% of the epochs at
+  30 dB-Hz (0% and 1% at 25 and 27 dB-Hz, where C/N0 falls below
+  ``LOST_CN0``). With the noise term subtracted, the power term of a prompt
+  without signal has a mean near zero, so ``D_on`` takes a random sign
+  whenever C/N0 still reads above ``LOST_CN0``.
 * ``test:tracking_weak_slip`` drops a channel in Adaptive at 40 dB-Hz to
-  20 dB-Hz. The loop slips 40 half cycles in the last 1.5 s and the channel
-  is in Fallback, but phase lock is claimed in 75% of those epochs, for the
+  20 dB-Hz. The loop slips 39 half cycles in the last 1.5 s and the channel
+  is in Fallback, but phase lock is claimed in 39% of those epochs, for the
   same reason.
+* ``test:top_cn0_weak`` reads the measurement records of a C/A channel and
+  an E1 channel at 25 dB-Hz from the front-end model after 1 s of the
+  meter. The E1 record reads 24.75 dB-Hz (-0.25 dB), the C/A record
+  23.50 dB-Hz (-1.50 dB), and ``LOCK_STATE`` of both reads 23.81 dB-Hz at
+  the end of the run. The quantizer takes 0.09 dB. With the meter before its
+  block sums the C/A record read 24.00 dB-Hz. The cause of the C/A channel's
+  low reading, which the lock unit alone does not show, was not found. The
+  run takes about 17 minutes of the four-state simulator on a loaded
+  machine.
 * ``test:tracking_weak_adaptive`` (30 dB-Hz falling to 25 dB-Hz over 12 s)
   stays in PullIn until it is lost at 3.56 s, so ``T`` never rises.
 * ``test:tracking_cn0_dip`` (GPS C/A at 40 dB-Hz, 0.7 s at 15 dB-Hz, then

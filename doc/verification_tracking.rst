@@ -870,8 +870,10 @@ what the test itself is about. ``tracking_weak_adaptive`` no longer lowers ``PLL
        50 ms after the start must end the search (no slip after it)
 
 The figures below were measured with ``make test-sim`` on this branch with
-the work of the gain, mode and meter branches merged (``a9557c8``), each
-test alone or two at a time on a loaded machine.
+the work of the gain, mode and meter branches merged (``075df5a``, and
+``a9557c8`` for ``tracking_sec_sync``, ``tracking_weak_adaptive``,
+``tracking_cn0_dip``, ``tracking_ramp_515_pilot`` and the Verilator rows),
+one or two tests at a time on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -907,9 +909,8 @@ test alone or two at a time on a loaded machine.
        secondary sync at 25 dB-Hz (24.00, -1.00 dB), then the L5 pilot at
        25 dB-Hz (-0.81 dB). GPS C/A is within 0.13 dB at every level
    * - ``top_cn0_weak``
-     - Pass with the meter before its block sums (``79895fc``). The C/A
-       record after 1 s reads 24.00 dB-Hz (-1.00 dB, on the bound) and the
-       E1 record 24.75 dB-Hz (-0.25 dB). The run took about 17 minutes
+     - Fails. The E1 record after 1 s reads 24.75 dB-Hz (-0.25 dB) and the
+       C/A record 23.50 dB-Hz (-1.50 dB). About 17 minutes
    * - ``tracking_sec_sync``
      - Fails. The channels stay in PullIn, and 17 of 20 L5 pilot offsets
        and E1-C offsets 1, 12 and 21 are not declared within 1 s when the
@@ -919,11 +920,11 @@ test alone or two at a time on a loaded machine.
        no slip after the host correction
    * - ``tracking_weak_start``
      - Fails. 25 and 27 dB-Hz are lost in PullIn after 1.26 and 1.37 s,
-       30 dB-Hz stays in PullIn, 67 Hz off. Phase lock is claimed in 47%,
-       49% and 10% of the epochs in which the carrier is over 50 Hz off
+       30 dB-Hz stays in PullIn, 67 Hz off. Phase lock is claimed in 0%, 1%
+       and 10% of the epochs in which the carrier is over 50 Hz off
    * - ``tracking_weak_slip``
-     - Fails. 40 half cycles slipped in the last 1.5 s at 20 dB-Hz, in
-       Fallback, with phase lock claimed in 75% of those epochs
+     - Fails. 39 half cycles slipped in the last 1.5 s at 20 dB-Hz, in
+       Fallback, with phase lock claimed in 39% of those epochs
    * - ``tracking_weak_adaptive``
      - Fails. The channel stays in PullIn and is lost at 3.56 s
    * - ``tracking_reentry_hold``
