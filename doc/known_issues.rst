@@ -170,9 +170,9 @@ Failing tests
   those words the test passed in a probe (25 loops within 3%, largest step
   69.5 Hz). The one-epoch start-up set still accepts that assist. On the
   branch with the three designers' work merged the test no longer steps
-  over 100 Hz, but two one-state FLL sets at T = 20 with BN of 0.059 and
-  0.055 Hz measure +5.08% and +3.19%, over the 3% bound (40 of 42 loops
-  within 3%).
+  over 100 Hz, but a one-state FLL set at T = 20 with BN of 0.059 Hz
+  (BN T = 0.0012) measures +5.08%, over the 3% bound (40 of 41 loops within
+  3%).
 
 * ``test:verilator/top_acq_memory`` fails in Verilator only, where the
   front-end noise differs. The engine's peak and second peak agree with the

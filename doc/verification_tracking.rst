@@ -870,9 +870,7 @@ what the test itself is about. ``tracking_weak_adaptive`` no longer lowers ``PLL
        50 ms after the start must end the search (no slip after it)
 
 The figures below were measured with ``make test-sim`` on this branch with
-the work of the gain, mode and meter branches merged (``075df5a``, and
-``a9557c8`` for ``tracking_sec_sync``, ``tracking_weak_adaptive``,
-``tracking_cn0_dip``, ``tracking_ramp_515_pilot`` and the Verilator rows),
+the work of the gain, mode and meter branches merged (``075df5a``),
 one or two tests at a time on a loaded machine.
 
 .. list-table::
