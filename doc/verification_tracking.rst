@@ -900,8 +900,9 @@ one or two tests at a time on a loaded machine.
      - ``lock_cn0``, ``lock_cn0_presync``, ``lock_cn0_step`` and
        ``lock_cn0_stats_seed2`` pass. ``lock_cn0_stats`` fails in one cell,
        E1-B at 25 dB-Hz with 60 of 64 (RMS 0.48 dB). The step test gives the
-       same 840 and 656 ms. ``lock_cn0_stats`` took 65 s and
-       ``lock_cn0_stats_seed2`` 175 s on the loaded machine
+       same 840 and 656 ms. ``lock_cn0_stats`` took 45 s and
+       ``lock_cn0_stats_seed2`` 50 s, against 61 to 178 s in the four-state
+       simulator
    * - ``tracking_cn0_target``
      - Pass. All 25 figures within 1 dB. The worst is the E1 pilot before
        secondary sync at 25 dB-Hz (24.00, -1.00 dB), then the L5 pilot at
