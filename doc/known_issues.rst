@@ -62,13 +62,16 @@ Targets
    * - Target
      - State
    * - C/N0 within 1 dB from 25 to 45 dB-Hz after 1 s
-     - Missed in 2 of 25 cells. On the lock unit in operation
-       (``lock_cn0_stats`` and ``lock_cn0_stats_seed2``, ``make test-sim``,
-       64 channels per cell) 23 of 25 cells of each seed set have at least
-       95% of the estimates within 1 dB, and every cell from 30 dB-Hz up has
-       all 64. At 25 dB-Hz GPS C/A misses in both (93.8%), the L5 pilot in
-       the first (93.8%) and L5 data in the second (92.2%). Inside tracking
+     - Missed at 25 dB-Hz in one or two of 25 cells, by one or two
+       channels. On the lock unit alone (``lock_cn0_stats`` and
+       ``lock_cn0_stats_seed2``, 64 channels per cell in adaptive operation
+       with sync as it happens and both components) 23 of 25 cells have 95%
+       or more of their estimates within 1 dB after 1 s with either seed set
+       in ``make test-sim``, and 24 and 25 of 25 in ``make test-verilator``.
+       The cells that miss are GPS C/A, E1-B, the L5 pilot and L5 data at
+       25 dB-Hz, with 59 or 60 of 64. Inside tracking
        (``tracking_cn0_target``) all 25 figures are within 1 dB, the worst
+<<<<<<< ours
        being the E1 pilot before secondary sync at 25 dB-Hz (-1.00 dB). The
        meter's
        study in the design notes expects 92 to 97% within 1 dB at 25 dB-Hz
@@ -77,6 +80,13 @@ Targets
        the reasons given there. In Verilator the first set misses only E1-B
        at 25 dB-Hz (93.8%) and the second set meets every cell. The
        top-level run from the front-end model was not made with this meter
+=======
+       being the E1 pilot before secondary sync at 25 dB-Hz (-1.00 dB).
+       From the front-end model (``top_cn0_weak``) the records of a C/A and
+       an E1 channel at 25 dB-Hz read -1.50 and -0.25 dB after 1 s.
+       The meter's study in the design notes expects 92 to 97% of the
+       estimates at 25 dB-Hz within 1 dB before sync, depending on the kind
+>>>>>>> theirs
    * - 1-sigma phase jitter at 30 dB-Hz within 0.5 degrees of the
        floating-point model
      - Met, with a host set (6.1054 degrees against 6.1057,
@@ -115,6 +125,7 @@ Targets
 Failing tests
 -------------
 
+<<<<<<< ours
 * ``test:lock_cn0_stats`` and ``test:lock_cn0_stats_seed2`` run 64
   channels per kind and level in operation (sync as it happens, intervals
   and a loop's phase error) and need 95% of each cell within 1 dB after
@@ -146,37 +157,70 @@ Failing tests
   ``test:tracking_ramp_515_pilot``, ``test:tracking_sec_wrong_offset``,
   ``test:tracking_bit_wrong_phase`` and ``test:tracking_cn0_dip``, which now
   also asks for the re-entry state.
+=======
+* ``test:lock_cn0_stats`` and ``test:sim/lock_cn0_stats_seed2`` run 64
+  channels per kind and level in adaptive operation (sync as it happens,
+  both components, a loop's phase error) and need 95% of each cell within
+  1 dB after 1 s. Each misses in one or two cells at 25 dB-Hz by one or two
+  channels: seed set 11 has GPS C/A and the L5 pilot at 60 of 64 in the
+  four-state simulator and E1-B at 60 of 64 in Verilator, and seed set 29
+  has GPS C/A at 60 and L5 data at 59 of 64 in the four-state simulator and
+  passes in Verilator. GPS C/A has no bit sync within the second, and for
+  it the review of the criterion expected about 7.6% of the channels
+  outside 1 dB even with a perfect noise estimate.
+* ``test:tracking_sec_sync`` starts every offset of the L5 pilot, E1-C and
+  L5 data codes at 25 dB-Hz in adaptive operation from reset values. The
+  channels stay in PullIn (``PLL_CN0`` resets to 31 dB-Hz), and 17 of the 20
+  L5 pilot offsets and E1-C offsets 1, 12 and 21 had no declaration within
+  1 s when the run stopped at 20 failed checks. On the lock unit alone, with
+  a steady carrier, ``lock_cn0_stats`` synchronizes every such channel within
+  the second, so the pull-in loop's frequency noise is the likely cause.
+* ``test:tracking_weak_start`` starts GPS C/A 1 Hz off at 25, 27 and
+  30 dB-Hz. The 25 and 27 dB-Hz channels are lost after 1.26 and 1.37 s
+  in PullIn and then run 12 and 34 kHz off, and the 30 dB-Hz channel never
+  leaves PullIn and ends 67 Hz off. While the carrier is over 50 Hz off the
+  lock status word still claims phase lock in 10% of the epochs at
+  30 dB-Hz (0% and 1% at 25 and 27 dB-Hz, where C/N0 falls below
+  ``LOST_CN0``). With the noise term subtracted, the power term of a prompt
+  without signal has a mean near zero, so ``D_on`` takes a random sign
+  whenever C/N0 still reads above ``LOST_CN0``.
+* ``test:tracking_weak_slip`` drops a channel in Adaptive at 40 dB-Hz to
+  20 dB-Hz. The loop slips 39 half cycles in the last 1.5 s and the channel
+  is in Fallback, but phase lock is claimed in 39% of those epochs, for the
+  same reason.
+>>>>>>> theirs
 * ``test:top_cn0_weak`` reads the measurement records of a C/A channel and
-  an E1 channel at 25 dB-Hz after 1 s of the meter. The C/A record reads
-  24.00 dB-Hz against the model's 24.91 (-0.91 dB), the E1 pilot record,
-  after 250 epochs of 4 ms on the half product, reads 26.25 (+1.34 dB). At
-  the end of the run (1,000 E1 epochs) the E1 channel reads 24.50. The run
-  took about 20 minutes of the four-state simulator on a loaded machine.
+  an E1 channel at 25 dB-Hz from the front-end model after 1 s of the
+  meter. The E1 record reads 24.75 dB-Hz (-0.25 dB), the C/A record
+  23.50 dB-Hz (-1.50 dB), and ``LOCK_STATE`` of both reads 23.81 dB-Hz at
+  the end of the run. The quantizer takes 0.09 dB. With the meter before its
+  block sums the C/A record read 24.00 dB-Hz. The cause of the C/A channel's
+  low reading, which the lock unit alone does not show, was not found. The
+  run takes about 17 minutes of the four-state simulator on a loaded
+  machine.
+* ``test:tracking_weak_adaptive`` (30 dB-Hz falling to 25 dB-Hz over 12 s)
+  stays in PullIn until it is lost at 3.56 s, so ``T`` never rises.
+* ``test:tracking_cn0_dip`` (GPS C/A at 40 dB-Hz, 0.7 s at 15 dB-Hz, then
+  30 dB-Hz) enters Reentry 1.9 s after the dip and is still there at the end
+  of the run, 4 s later, 2.0 Hz off with ``T`` of 5, so it neither claims
+  lock nor times out into Fallback. The probes of the start-up and re-entry
+  loop in the lock unit's design notes found no control word under which
+  this test passes.
+* ``test:tracking_ramp_515_pilot`` runs an L5 pilot in Adaptive at
+  40 dB-Hz into a 30 Hz step and 515 Hz/s for 2 s. It falls back at 3.11 s,
+  runs the Fallback FLL at up to 20 epochs, and is lost at 5.34 s, 1,262 Hz
+  off at the end.
+* Continuity of the carrier phase and frequency at each change of mode,
+  ``T`` or gain is not checked against the reference model in adaptive
+  operation, because that model is not driven with the gain unit's sets.
+  Only the bound of 100 Hz between consecutive NCO frequency words is
+  checked.
+* ``test:top_adaptive_modes`` now writes ``GAIN_CTRL`` with only the enable
+  set. It has not been run since that change.
 * ``test:top_notch_sweep_off`` is the comparison run of ``top_notch_sweep``
   with the notch filters off. The swept tone breaks phase lock (40.5 degrees
   rms, the carrier count 1.2 cycles off), which is the outcome the run
   reports, so its lock checks fail by design of the comparison.
-* ``test:tracking_weak_adaptive`` starts a channel at 30 dB-Hz. The pull-in
-  FLL at one epoch (0.5 ms halves, 10 Hz) is below its threshold there.
-  With ``sigma2`` of the gain unit's one-state FLL at 30 dB-Hz (about
-  4 x 10^5 Hz^2) a 10 Hz loop updated every 1 ms carries about 90 Hz rms of
-  frequency noise. In the failing run it ran 174 Hz off with a rate of
-  -1,950 Hz/s within 240 ms, PllStart never claimed lock, and the channel
-  went to Fallback and was lost, so ``T`` never rose. Probes with a
-  pull-in bandwidth of 2 or 3 Hz passed the test, but only through
-  Fallback, because the start-up PLL at 30 dB-Hz sits at the 0.30
-  threshold of ``PLD_ON`` and never claimed lock. At 3 Hz ``tracking_boost``
-  and ``tracking_jerk_gain`` failed, because the pull-in loop no longer
-  follows their dynamics, and ``tracking_cn0_dip`` failed as well. A pull-in bandwidth that follows
-  C/N0, or a longer FLL segment at low C/N0, is not specified. With a
-  one-state pull-in FLL and a two-state start-up PLL (see Weaknesses) the
-  test passed in a probe, again through Fallback.
-* ``test:tracking_cn0_dip`` drops a channel from 40 to 15 dB-Hz for 0.7 s
-  and back to 30 dB-Hz. With the fallback interval fitted to sync it no
-  longer ends locked by chance, and with the re-entry state of the mode
-  machine it fails under every start-up and re-entry loop that was tried
-  (lock unit design notes): the channel re-enters at 30 dB-Hz and falls
-  back again, and ends in Fallback or Reentry 1.2 to 10.7 Hz off.
 * ``test:tracking_gain_bandwidth`` fails in ``make test-sim`` on its
   update-step check. All 22 loops that it measures are within 3% of their
   ``BN``, but the NCO frequency of channel 2 (GPS C/A at 39 dB-Hz) steps by
@@ -194,7 +238,11 @@ Failing tests
   frequency noise holds the 50 Hz PLL near 90 degrees (the lock unit's
   design notes give the model and the probe). With ``start_fll`` of 0 in
   those words the test passed in a probe (25 loops within 3%, largest step
-  69.5 Hz). The one-epoch start-up set still accepts that assist.
+  69.5 Hz). The one-epoch start-up set still accepts that assist. On the
+  branch with the three designers' work merged the test no longer steps
+  over 100 Hz, but a one-state FLL set at T = 20 with BN of 0.059 Hz
+  (BN T = 0.0012) measures +5.08%, over the 3% bound (40 of 41 loops within
+  3%).
 
 Weaknesses
 ----------
@@ -313,9 +361,9 @@ Weaknesses
   Fallback.
 * The C/N0 noise term assumes a small residual frequency error (0.1 dB low
   at 2.5 Hz on 4 ms epochs at 45 dB-Hz).
-* The phase-lock detector's noise term is tested only with a noise input
-  forced to the model's value (``lock_pld_noise``, four-state simulator
-  only, because Verilator cannot force an input port). With the noise
+* The phase-lock detector's noise term is tested in the lock unit at one
+  C/N0 and ``T`` (``lock_pld_noise``, four-state simulator only, because
+  Verilator cannot force an input port). With the noise
   taken off, the filtered detector of a channel at a C/N0 T of 1 (30 dB-Hz
   at 1 ms) sits only 1.8 of its standard deviations below ``PLD_ON`` of
   0.3 when unlocked, so brief false claims are likely there. The holds of
@@ -326,7 +374,7 @@ Weaknesses
 * The failed re-entry count and its sync clear request are tested in the
   lock unit only (``lock_mode_timeout``), with no settling time on the
   intervals. ``lock_mode_settle`` checks the settle-scaled waits with a
-  fixed settling time of 400 ms.
+  fixed settling time of 600 ms.
 * Bit sync on a data component with a secondary code is declared only when
   the bit period equals the code length.
 * The C/N0 meter uses both components of a channel only when the host sets
@@ -342,13 +390,9 @@ Weaknesses
   watches send ``SyncClear``, which ``lgn_track_sync.sv`` does not take yet
   (its assertion ``a_sync_kind`` fails on it), so a watch that fires in a
   tracking or top-level run stops that run until tracking takes the event.
-* The lock unit with the meter's second component, the secondary scores
-  and the window sums was synthesized on its own only (64 channels, the
-  project's synthesis script and constraints run by hand on ``lgn_lock``,
-  not a make target): the clock is met with +101.0 ps at the slow corner,
-  worst in the product stage of the epoch pipeline, in 94,689 cells. The
-  full top has not been synthesized with it, and its row RAM is now four
-  ``fakeram7_64x256`` columns (977 bits a row).
+* The lock unit's epoch pipeline has not been synthesized since the meter's
+  second component, the secondary scores and the window sums were added.
+  Its row RAM is now four ``fakeram7_64x256`` columns (977 bits a row).
 * Warm Kalman solves of quiet channels at high C/N0 take 36 to 48
   iterations, and some stop at the limit of 48, so the limit flag and
   ``GAIN_LIMIT`` fire in normal operation. The next solve continues from

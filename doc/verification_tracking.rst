@@ -394,12 +394,12 @@ noise-free where the table says so, else at the C/N0 given.
 Not covered yet
 ---------------
 
-The C/N0 target is not run here. The aiding tests drive the plant's bank
+The aiding tests drive the plant's bank
 directly, so the aiding receiver, channel control and the L5 scaling are
 left to the top-level tests. Two switches in one interval are run only
 as an enable and a disable, and only at T = 20 ms. The adaptive tests check the lock and gain units only through the
-plant's truth and the registers, with no model of either unit, and they run
-one channel each. No planted-fault (mutant) runs have been made against
+plant's truth and the registers, with no model of either unit, and most of
+them run one channel. No planted-fault (mutant) runs have been made against
 these tests yet.
 
 Notes on the setups
@@ -686,10 +686,9 @@ shows bit sync no interval of a data channel straddles a bit edge.
    * - ``tracking_cn0_target``
      - GPS C/A, E1 data, E1 pilot before and after secondary sync and L5
        pilot at 25, 30, 35, 40 and 45 dB-Hz, host operation with a fixed
-       5 Hz PLL, ``LOCK_STATE`` read after 1 s of signal
-     - Fails (known issue). 23 of 25 within 1 dB. E1 pilot before sync at
-       25 dB-Hz reads 23.31 (-1.69 dB) and L5 pilot at 25 dB-Hz 23.88
-       (-1.13 dB). GPS C/A is within 0.25 dB at every level
+       5 Hz PLL, ``LOCK_CFG.BOTH`` on E1 and L5, ``LOCK_STATE`` read after
+       1 s of signal
+     - See `C/N0 acceptance and the review rows`_
    * - ``tracking_bit_sync_25``
      - GPS C/A at 25 dB-Hz with bit phases 0, 7, 13 and 19, fixed 5 Hz PLL,
        8 s
@@ -701,14 +700,11 @@ shows bit sync no interval of a data channel straddles a bit edge.
        E1 and L5 pilots cycle between adaptive and fallback and end 63 and
        551 Hz off
    * - ``tracking_sec_sync``
-     - L5 pilot at 45 dB-Hz from each of the 20 initial offsets, within the
-       bound of 20 (W + 66) epochs
-     - Fails (known issue). 19 offsets synchronized, offset 10 aligned but
-       not declared
+     - Every offset of the L5 pilot, E1-C and L5 data codes at 25 dB-Hz
+     - See `C/N0 acceptance and the review rows`_
    * - ``tracking_cn0_dip``
      - GPS C/A at 40 dB-Hz, 0.7 s at 15 dB-Hz, then 30 dB-Hz
-     - Fails (known issue). The channel cycles between adaptive and
-       fallback before the dip already
+     - See `C/N0 acceptance and the review rows`_
    * - ``tracking_lost_stop``
      - GPS C/A at 40 dB-Hz, then 10 dB-Hz for 6.8 s, then a stop. The meter
        averages over about 2^A epochs, so it falls below ``LOST_CN0`` about
@@ -720,16 +716,13 @@ shows bit sync no interval of a data channel straddles a bit edge.
        4,000 epochs
      - Pass. T stays at one epoch until bit sync at epoch 1,830, then 20
    * - ``tracking_weak_adaptive``
-     - GPS C/A with C/N0 falling from 30 to 25 dB-Hz over 12 s, ``PLL_CN0``
-       and ``REENTRY_CN0`` at 24 dB-Hz, Table III rows
-     - Fails (known issue). The channel goes from PLL start to fallback
-       and lost, so T never rises above one epoch. T stays at one epoch
-       before bit sync (checked)
+     - GPS C/A with C/N0 falling from 30 to 25 dB-Hz over 12 s, register
+       reset values
+     - See `C/N0 acceptance and the review rows`_
    * - ``tracking_ramp_515``
      - GPS C/A at 40 dB-Hz under +515 and -515 Hz/s from the start,
-       ``START_HOLD`` of 250 ms
-     - Pass. Both channels enter Adaptive once and end 1.41 and 1.52 Hz off
-       with 2.4 and 1.9 degrees rms phase
+       register reset values
+     - See `C/N0 acceptance and the review rows`_
    * - ``tracking_boost``
      - GPS C/A at 45 dB-Hz under 98 m/s^3 from the start, q_a from
        ``GAIN_JERK``
@@ -816,12 +809,11 @@ A cell passes when at least 95% of its 64 estimates are within 1 dB. Each
 cell prints that fraction with the mean, RMS and worst error.
 ``lock_cn0_stats`` and ``lock_cn0_stats_seed2`` differ only in the seed set
 (``+SEED``). ``lock_cn0_step`` runs eight channels of each kind at 40 dB-Hz
-for 3 s, then 30 dB-Hz for 5 s, then 40 dB-Hz again, and measures for each
+for 3 s, then 30 dB-Hz for 3 s, then 40 dB-Hz again, and measures for each
 step the time after which the estimate stays within 1 dB of the new level.
-The specification lets the linear ratio of the sums move by ``1 - 1/e`` of
-the difference per 2^A ms, which gives 3,632 ms for the step down and
-1,511 ms for the step up. Each must be met with 300 ms to spare for the
-spread of the estimate. ``lock_cn0`` and ``lock_cn0_presync`` read one
+By the specification the sums hold only epochs after the step once 2^A ms
+(1,024 ms) have passed, so each step must be followed within 1,124 ms,
+which leaves 100 ms for the spread of a fresh estimate. ``lock_cn0`` and ``lock_cn0_presync`` read one
 channel per cell, as before.
 
 Inside tracking, every adaptive test now starts from the register reset
@@ -883,6 +875,82 @@ what the test itself is about. ``tracking_weak_adaptive`` no longer lowers ``PLL
        sync declared within 1,000 ms and the bank's index right at the end.
        In the second test a host ``SEC_CORRECT`` with the right amount
        50 ms after the start must end the search (no slip after it)
+
+The figures below were measured with ``make test-sim`` on this branch with
+the work of the gain, mode and meter branches merged (``075df5a``),
+one or two tests at a time on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result
+   * - ``lock_cn0_stats``
+     - Fails. 23 of 25 cells pass. GPS C/A at 25 dB-Hz has 60 of 64 within
+       1 dB (mean -0.05 dB, RMS 0.52 dB, worst 1.50 dB, no bit sync within
+       the second) and the L5 pilot at 25 dB-Hz 60 of 64 (RMS 0.55 dB, worst
+       1.56 dB). Every pilot and L5 data channel has secondary sync after
+       1 s. From 30 to 45 dB-Hz every cell has 64 of 64, with RMS errors of
+       0.10 to 0.31 dB. 178 s
+   * - ``lock_cn0_stats_seed2``
+     - Fails. 23 of 25 cells pass. GPS C/A at 25 dB-Hz has 60 of 64 within
+       1 dB (mean +0.04 dB, RMS 0.59 dB, worst 1.56 dB) and L5 data at
+       25 dB-Hz 59 of 64 (mean -0.20 dB, RMS 0.57 dB, worst 1.38 dB). From
+       30 to 45 dB-Hz every cell has 64 of 64. 165 s
+   * - ``lock_cn0_step``
+     - Pass. The slowest channel of each kind is within 1 dB of 30 dB-Hz
+       840 ms after the step down and of 40 dB-Hz 656 ms after the step up
+   * - ``lock_cn0``, ``lock_cn0_presync``
+     - Pass (four-state simulator)
+   * - Verilator rows of the five lock tests (``make test-verilator``)
+     - ``lock_cn0``, ``lock_cn0_presync``, ``lock_cn0_step`` and
+       ``lock_cn0_stats_seed2`` pass. ``lock_cn0_stats`` fails in one cell,
+       E1-B at 25 dB-Hz with 60 of 64 (RMS 0.48 dB). The step test gives the
+       same 840 and 656 ms. ``lock_cn0_stats`` took 45 s and
+       ``lock_cn0_stats_seed2`` 50 s, against 61 to 178 s in the four-state
+       simulator
+   * - ``tracking_cn0_target``
+     - Pass. All 25 figures within 1 dB. The worst is the E1 pilot before
+       secondary sync at 25 dB-Hz (24.00, -1.00 dB), then the L5 pilot at
+       25 dB-Hz (-0.81 dB). GPS C/A is within 0.13 dB at every level
+   * - ``top_cn0_weak``
+     - Fails. The E1 record after 1 s reads 24.75 dB-Hz (-0.25 dB) and the
+       C/A record 23.50 dB-Hz (-1.50 dB). About 17 minutes
+   * - ``tracking_sec_sync``
+     - Fails. The channels stay in PullIn, and 17 of 20 L5 pilot offsets
+       and E1-C offsets 1, 12 and 21 are not declared within 1 s when the
+       run stops at 20 failed checks
+   * - ``tracking_sec_sync_host``
+     - Pass. Secondary sync set and the index right on all three channels,
+       no slip after the host correction
+   * - ``tracking_weak_start``
+     - Fails. 25 and 27 dB-Hz are lost in PullIn after 1.26 and 1.37 s,
+       30 dB-Hz stays in PullIn, 67 Hz off. Phase lock is claimed in 0%, 1%
+       and 10% of the epochs in which the carrier is over 50 Hz off
+   * - ``tracking_weak_slip``
+     - Fails. 39 half cycles slipped in the last 1.5 s at 20 dB-Hz, in
+       Fallback, with phase lock claimed in 39% of those epochs
+   * - ``tracking_weak_adaptive``
+     - Fails. The channel stays in PullIn and is lost at 3.56 s
+   * - ``tracking_reentry_hold``
+     - Pass. PullIn, PllStart, Adaptive, Fallback in the fade, Reentry and
+       Adaptive. No re-entry falls back at 40 dB-Hz
+   * - ``tracking_cn0_dip``
+     - Fails. Reentry 1.9 s after the dip, still in Reentry 4 s later,
+       2.0 Hz off with ``T`` of 5
+   * - ``tracking_ramp_515``
+     - Pass without ``START_HOLD``. Both channels enter Adaptive once and
+       end 1.41 and 1.52 Hz off with 2.4 and 1.9 degrees rms
+   * - ``tracking_ramp_515_pilot``
+     - Fails. Fallback at 3.11 s with ``T`` up to 20 epochs, lost at
+       5.34 s, 1,262 Hz off at the end
+   * - ``tracking_sec_wrong_offset``
+     - Pass. One ``SyncClear``, the new offset found and the index right
+   * - ``tracking_bit_wrong_phase``
+     - Pass. One ``SyncClear``, bit phase 10 found again (truth 10)
+   * - ``tracking_mode_sequence``
+     - Pass
 
 Continuity of the carrier phase and frequency at a change of mode, ``T`` or
 gain is checked only by the 100 Hz bound on consecutive NCO frequency words,

@@ -961,51 +961,58 @@ module tb_lock;
   endtask
 
   // Waits scaled from the settling time that the intervals carry. With a
-  // settling time of 400 ms and the default factors (1 for the FLL wait, 4
+  // settling time of 600 ms and the default factors (1 for the FLL wait, 2
   // for the time-outs) an E1 channel that never locks leaves PllStart after
-  // 1,600 ms (400 epochs of 4 ms), waits 400 ms in Fallback (100 epochs) and
-  // leaves Reentry after 1,600 ms again. A settling time of 0 leaves the
+  // 1,200 ms (300 epochs of 4 ms), waits 600 ms in Fallback (150 epochs) and
+  // leaves Reentry after 1,200 ms again. A settling time of 0 leaves the
   // floors, which the mode_timeout test checks.
   task automatic test_mode_settle();
     reg_write(32'h06000, 32'h100);
     setup(3, KindE1Pilot, 40.0, 12);
     model[3].bank_offset = model[3].true_offset;
     model[3].phase_step = 2.0 * Pi * 0.1;
-    model[3].settle = 400;
+    model[3].settle = 600;
     start(3, 12, 1'b1);
     expect_mode(3, ChanModePllStart, 800);
-    expect_mode(3, ChanModeFallback, 1700);
-    expect_mode(3, ChanModeReentry, 500);
-    expect_mode(3, ChanModeFallback, 1700);
-    check_spans(400, 100, 400);
+    expect_mode(3, ChanModeFallback, 1300);
+    expect_mode(3, ChanModeReentry, 700);
+    expect_mode(3, ChanModeFallback, 1300);
+    check_spans(300, 150, 300);
     // PullIn waited the settling time too. The few intervals before the
     // start's LOCK_CFG write count 1 ms each, so the entry can come a few
-    // epochs after epoch 100.
-    check(mode_epoch[0] >= 99 && mode_epoch[0] <= 104, $sformatf("PllStart entered at epoch %0d", mode_epoch[0]));
+    // epochs after epoch 150.
+    check(mode_epoch[0] >= 149 && mode_epoch[0] <= 154, $sformatf("PllStart entered at epoch %0d", mode_epoch[0]));
   endtask
 
   // Noise term of the phase-lock detector. A channel at 33 dB-Hz on 1 ms
   // intervals (C/N0 T = 2) in perfect lock reads cos(2 phi) = 1 with the
   // noise taken off, and about 0.6 without it, so thresholds of 0.8 and 0.7
-  // claim lock only with the noise term. The noise estimate is forced onto
-  // the interval pipeline's input at the model's own value, E|n|^2 = 2
-  // sigma^2 per epoch (720,000 = 22,500 x 2^5). Verilator cannot force an
-  // input port, so the test runs in the four-state simulator only.
+  // claim lock only with the noise term. The noise input is forced to zero
+  // first, then left to the meter, and then forced to the model's own value,
+  // E|n|^2 = 2 sigma^2 per epoch (720,000 = 22,500 x 2^5). Verilator cannot
+  // force an input port, so the test runs in the four-state simulator only.
   task automatic test_pld_noise();
 `ifdef VERILATOR
     check(1'b0, "pld_noise needs a force on an input port");
 `else
+    real meter_noise;
     reg_write(32'h06008, 32'hCCCD);
     reg_write(32'h0600C, 32'hB333);
     setup(6, KindGps, 33.0, 3);
     model[6].phase = 0.0;
     force dut.u_mode.state_i[6].noise = '0;
     start(6, 3, 1'b0);
+    force dut.u_mode.state_i[6].noise = '0;
     run_ms(400, 1'b1);
     check(!flags[6].phase_lock, "no lock claimed at 33 dB-Hz without the noise term");
+    release dut.u_mode.state_i[6].noise;
+    run_ms(400, 1'b1);
+    meter_noise = real'(dut.state_q[6].noise.mant) * (2.0 ** real'(dut.state_q[6].noise.expo));
+    $display("meter noise %.0f, model 720000", meter_noise);
+    check(flags[6].phase_lock, $sformatf("lock claimed at 33 dB-Hz with the meter's noise %.0f", meter_noise));
     force dut.u_mode.state_i[6].noise = '{mant: 16'd22500, expo: 6'd5};
     run_ms(400, 1'b1);
-    check(flags[6].phase_lock, "lock claimed at 33 dB-Hz with the noise term");
+    check(flags[6].phase_lock, "lock claimed at 33 dB-Hz with the model's noise");
     // Unlocked, 100 Hz off: cos(2 phi) averages to zero
     model[6].phase_step = 2.0 * Pi * 0.1;
     run_ms(400, 1'b1);
@@ -1056,8 +1063,8 @@ module tb_lock;
     check(rdata == 32'h0005_0001, "window 0 reads as 1");
     // Mode machine registers 0x40 to 0x48
     begin
-      int mode_resets[3] = '{1000, 32'h0040_1010, 3};
-      int mode_ones[3] = '{32'hFFFF, 32'h00FF_FFFF, 32'hF};
+      int mode_resets[3] = '{1000, 32'h0420_1010, 3};
+      int mode_ones[3] = '{32'hFFFF, 32'hFFFF_FFFF, 32'hF};
       for (int i = 0; i < 3; i++) begin
         reg_read(32'h06040 + 4 * i, rdata);
         check(rdata == mode_resets[i], $sformatf("reset value of 0x%02x: 0x%08x", 64 + 4 * i, rdata));
@@ -1067,7 +1074,13 @@ module tb_lock;
         reg_write(32'h06040 + 4 * i, mode_resets[i]);
       end
     end
-    reg_access(1'b0, 32'h0604C, 0, rdata, err);
+    reg_read(32'h06060, rdata);
+    check(rdata == 32'h0020_012C, $sformatf("reset value of SYNC_WATCH: 0x%08x", rdata));
+    reg_write(32'h06060, 32'hFFFF_FFFF);
+    reg_read(32'h06060, rdata);
+    check(rdata == 32'h00FF_0FFF, $sformatf("fields of SYNC_WATCH: 0x%08x", rdata));
+    reg_write(32'h06060, 32'h0020_012C);
+    reg_access(1'b0, 32'h06080, 0, rdata, err);
     check(err, "unmapped global offset answers an error");
     reg_access(1'b1, 32'h33F04, 1, rdata, err);
     check(err, "LOCK_STATE is read only");
