@@ -71,22 +71,11 @@ Targets
        The cells that miss are GPS C/A, E1-B, the L5 pilot and L5 data at
        25 dB-Hz, with 59 or 60 of 64. Inside tracking
        (``tracking_cn0_target``) all 25 figures are within 1 dB, the worst
-<<<<<<< ours
-       being the E1 pilot before secondary sync at 25 dB-Hz (-1.00 dB). The
-       meter's
-       study in the design notes expects 92 to 97% within 1 dB at 25 dB-Hz
-       before sync, depending on the kind. A noise estimate from more
-       samples per epoch than the halves of the prompts was not built, for
-       the reasons given there. In Verilator the first set misses only E1-B
-       at 25 dB-Hz (93.8%) and the second set meets every cell. The
-       top-level run from the front-end model was not made with this meter
-=======
        being the E1 pilot before secondary sync at 25 dB-Hz (-1.00 dB).
        From the front-end model (``top_cn0_weak``) the records of a C/A and
        an E1 channel at 25 dB-Hz read -1.50 and -0.25 dB after 1 s.
        The meter's study in the design notes expects 92 to 97% of the
        estimates at 25 dB-Hz within 1 dB before sync, depending on the kind
->>>>>>> theirs
    * - 1-sigma phase jitter at 30 dB-Hz within 0.5 degrees of the
        floating-point model
      - Met, with a host set (6.1054 degrees against 6.1057,
@@ -125,39 +114,6 @@ Targets
 Failing tests
 -------------
 
-<<<<<<< ours
-* ``test:lock_cn0_stats`` and ``test:lock_cn0_stats_seed2`` run 64
-  channels per kind and level in operation (sync as it happens, intervals
-  and a loop's phase error) and need 95% of each cell within 1 dB after
-  1 s. With the meter of both components, the windowed sums and the
-  correlation search (``make test-sim``) 23 of 25 cells pass in each. The
-  first misses GPS C/A (60 of 64, RMS 0.52 dB, worst 1.50 dB) and the L5
-  pilot (60 of 64, RMS 0.55 dB, worst 1.56 dB) at 25 dB-Hz, the second GPS
-  C/A (60 of 64, RMS 0.59 dB, worst 1.56 dB) and L5 data (59 of 64, RMS
-  0.57 dB, worst 1.38 dB) at 25 dB-Hz. Every cell from 30 dB-Hz up has all
-  64 estimates within 1 dB. GPS C/A has no bit sync within the first
-  second at these levels, so it rests on consecutive products of one
-  component, for which the meter's study expects 96% within 1 dB. In
-  Verilator (``make test-verilator``), whose noise differs, the first set
-  misses only E1-B at 25 dB-Hz (60 of 64) and the second set passes.
-* ``test:lock_cn0_step`` steps 40 dB-Hz to 30 and back after 3 s. Its
-  bounds (3,934 ms down, 1,812 ms up) follow the earlier leaky sums, not
-  the window of the interface section, which forgets a step after
-  1,024 ms. E1-B, E1-C, the L5 pilot and L5 data settle within 840 ms down
-  and 704 ms up, but one of the eight GPS C/A channels leaves the 1 dB band
-  again 4.55 s after the step down, which fails the test in the four-state
-  simulator. It passes in Verilator. The cause was not found.
-* The adaptive tests of the review rows fail on the RTL of the main branch,
-  which has no re-entry state, no watch on a declared sync and no secondary
-  search below ``SEC_CN0``. The runs and what each saw are in the test plan
-  (``verification_tracking.rst``):
-  ``test:tracking_sec_sync`` (every offset of the three codes at 25 dB-Hz),
-  ``test:tracking_sec_sync_host``, ``test:tracking_weak_start``,
-  ``test:tracking_weak_slip``, ``test:tracking_reentry_hold``,
-  ``test:tracking_ramp_515_pilot``, ``test:tracking_sec_wrong_offset``,
-  ``test:tracking_bit_wrong_phase`` and ``test:tracking_cn0_dip``, which now
-  also asks for the re-entry state.
-=======
 * ``test:lock_cn0_stats`` and ``test:sim/lock_cn0_stats_seed2`` run 64
   channels per kind and level in adaptive operation (sync as it happens,
   both components, a loop's phase error) and need 95% of each cell within
@@ -188,7 +144,6 @@ Failing tests
   20 dB-Hz. The loop slips 39 half cycles in the last 1.5 s and the channel
   is in Fallback, but phase lock is claimed in 39% of those epochs, for the
   same reason.
->>>>>>> theirs
 * ``test:top_cn0_weak`` reads the measurement records of a C/A channel and
   an E1 channel at 25 dB-Hz from the front-end model after 1 s of the
   meter. The E1 record reads 24.75 dB-Hz (-0.25 dB), the C/A record
