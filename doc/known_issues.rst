@@ -265,9 +265,12 @@ Weaknesses
   at 1 ms) sits only 1.8 of its standard deviations below ``PLD_ON`` of
   0.3 when unlocked, so brief false claims are likely there. The holds of
   PllStart and Reentry cover them, which has been reasoned, not measured.
-* ``SyncClear`` handling in the loop engine (sync withdrawn, interval in
-  progress dropped, open-loop set until a one-epoch set is taken) has no
-  test of its own. No test drives a ``SyncClear`` into the loop engine.
+* Once the noise is taken off, the phase-lock detector has no margin where
+  C/N0 T is small. In ``tracking_weak_slip`` a channel in Fallback at
+  20 dB-Hz that slipped 39 half cycles still claimed phase lock in 0.39 of
+  the last 1.5 s, because its C/N0 sat at ``LOST_CN0``, the level that gates
+  a claim. A margin of part of the noise in the threshold was considered
+  and not built.
 * The failed re-entry count and its sync clear request are tested in the
   lock unit only (``lock_mode_timeout``), with no settling time on the
   intervals. ``lock_mode_settle`` checks the settle-scaled waits with a
@@ -281,12 +284,12 @@ Weaknesses
 * A channel in host operation declares secondary sync only at offset 0,
   because tracking drops its sync events. Its search goes on until the host
   corrects the code.
-* The mode machine's request to clear every sync (``sync_reset``) is tied to
-  zero in ``lgn_mode.sv``, so the unit's answer to it (a ``SyncClear``, the
-  cleared histogram and search) has not been run. The secondary and bit-sync
-  watches send ``SyncClear``, which ``lgn_track_sync.sv`` does not take yet
-  (its assertion ``a_sync_kind`` fails on it), so a watch that fires in a
-  tracking or top-level run stops that run until tracking takes the event.
+* The mode machine's request to clear every sync (``sync_reset``, after
+  ``REENTRY_FAILS`` failed re-entries) is checked in the lock unit only as
+  the request (``lock_mode_timeout``). The epoch pipeline's answer to it (a
+  ``SyncClear``, the cleared histogram and search) has not been run.
+  Tracking takes ``SyncClear`` from the watches, which
+  ``tracking_sec_wrong_offset`` and ``tracking_bit_wrong_phase`` run.
 * The lock unit's epoch pipeline has not been synthesized since the meter's
   second component, the secondary scores and the window sums were added.
   Its row RAM is now four ``fakeram7_64x256`` columns (977 bits a row).
