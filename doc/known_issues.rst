@@ -144,12 +144,17 @@ Failing tests
   follows their dynamics, and ``tracking_cn0_dip`` failed as well. A pull-in bandwidth that follows
   C/N0, or a longer FLL segment at low C/N0, is not specified. With a
   one-state pull-in FLL and a two-state start-up PLL (see Weaknesses) the
-  test passed in a probe, again through Fallback.
-* ``test:tracking_gain_bandwidth`` fails in ``make test-sim`` on its
-  update-step check. All 22 loops that it measures are within 3% of their
-  ``BN``, but the NCO frequency of channel 2 (GPS C/A at 39 dB-Hz) steps by
-  100.93 Hz between two updates, over the 100 Hz bound of the adaptive
-  checks, and that channel ends lost. A probe of that channel found its
+  test passed in a probe, again through Fallback. With the re-entry state,
+  the gain unit's pull-in table and the meter's noise term the channel
+  stays in PullIn, because ``PLL_CN0`` (31 dB-Hz) is above its C/N0, and is
+  lost at 3.56 s. A probe with ``PLL_CN0`` at 26 dB-Hz entered PllStart at
+  257 ms, claimed no lock within the 1 s start-up time-out and was lost at
+  2.02 s, so the reset value was not changed.
+* ``test:tracking_gain_bandwidth`` failed before the re-entry state on its
+  update-step check. All 22 loops that it measured were within 3% of their
+  ``BN``, but the NCO frequency of channel 2 (GPS C/A at 39 dB-Hz) stepped
+  by 100.93 Hz between two updates, over the 100 Hz bound of the adaptive
+  checks, and that channel ended lost. A probe of that channel found its
   start-up PLL (three states, 50 Hz, two-state FLL assist) with phase
   outputs of about +70 and -70 degrees on successive 1 ms updates, near the
   90-degree null of the two-quadrant discriminator, so the proportional
@@ -162,7 +167,12 @@ Failing tests
   frequency noise holds the 50 Hz PLL near 90 degrees (the lock unit's
   design notes give the model and the probe). With ``start_fll`` of 0 in
   those words the test passed in a probe (25 loops within 3%, largest step
-  69.5 Hz). The one-epoch start-up set still accepts that assist.
+  69.5 Hz). The one-epoch start-up set still accepts that assist. With the
+  gain unit's start-up and re-entry sets at the adaptive ``T`` and ``BN``
+  the largest step is 88.5 Hz and no channel is lost, and the test now
+  fails only on two Fallback FLL sets at ``T`` = 20 whose measured noise
+  bandwidth is 4.1% and 3.1% above their ``BN`` of 0.066 and 0.059 Hz
+  (43 of 45 loops within 3%).
 
 * ``test:verilator/top_acq_memory`` fails in Verilator only, where the
   front-end noise differs. The engine's peak and second peak agree with the
@@ -203,27 +213,21 @@ Weaknesses
   20 minutes on a quieter machine), so it alone sets the floor. Its row
   has a wall-clock limit of 3,600 s. In Verilator the same test ran about
   ten times slower, so moving it there does not help.
-* Re-entry from Fallback is weak where it runs the narrow adaptive PIF
-  loop. After a re-entry that loop often claims no lock before its time-out
-  and falls back again, about every 0.5 s, even at 40 dB-Hz
-  (``tracking_lost_stop`` and ``tracking_cn0_dip`` before their drops).
-  Re-entry now passes through the Reentry state, whose loop, hold and
-  time-out come from the gain unit's re-entry set and its settling time. A
+* Re-entry at 40 dB-Hz now holds (``tracking_reentry_hold`` passes), but
+  re-entry at 30 dB-Hz after a dip does not complete. In
+  ``tracking_cn0_dip`` the channel enters Reentry at 4.98 s, runs the gain
+  unit's re-entry set at ``T`` = 4 to 5 whose settling time is about 1.9 s,
+  claims lock only in stretches shorter than the re-entry hold (a quarter
+  of that), and ends in Reentry 2.03 Hz off against the 2 Hz limit. A
   floating-point model of the loop equations settled a Kalman re-entry loop
   within 21 ms at 40 dB-Hz where the 18 Hz PIF loop took 314 to 492 ms (the
-  lock unit's design notes), but the RTL runs of the tracking tests with
-  that set have not been made. At 40 dB-Hz with the ``q_a`` floor the adaptive set
-  is a three-state loop at ``T`` = 1 and about 17 Hz, and the one-epoch
-  Fallback FLL at the Table V bandwidth (about 2.4 Hz) leaves about 10 Hz
-  of frequency noise. The slow pole pair of that loop decays with a time
-  constant of about 300 ms, so the phase swings past the lock threshold
-  for most of the 500 ms. ``tracking_cn0_dip`` passes only by the end of
-  its trace (it ends in Adaptive 1.88 Hz off against the 2 Hz limit).
-  Running the two-state Fallback FLL at the fitted ``T`` of the adaptive
-  row was tried: after bit sync it ran at ``T`` = 2 to 5, and re-entry
-  still failed in the same way, and ``tracking_cn0_dip`` then ended 8.9 Hz
-  off, so the change was not kept. A re-entry through a two-state PLL or a
-  damped third-order design is not specified.
+  lock unit's design notes). The slow pole pair of the three-state PIF loop
+  (damping 0.22) rings for most of a time constant, and at 30 dB-Hz the
+  phase swings past the lock threshold. A hold of one settling time was
+  tried first and failed the same test in the same way.
+* ``top_adaptive_modes`` was not run to its end on the merged design. Two
+  runs were started on a loaded machine and had reached 31 ms of simulated
+  time after 30 minutes, so they were stopped.
 * ``tracking_adaptive_data`` and ``tracking_adaptive_pilot`` pass on the
   noise of their own channels. The other seeds that failed before the FLL
   assist and the false-lock exit (channels 9 and 11 for the data test, 7
