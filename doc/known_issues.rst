@@ -256,10 +256,6 @@ Weaknesses
   515 Hz/s of the ramp and falls back, and after the dip
   ``tracking_cn0_dip`` still cycles through Fallback as the re-entry entry
   above describes. The defaults were therefore not changed.
-* ``tracking_ramp_515`` passes with a ``START_HOLD`` of 250 ms, which it
-  programs. At the reset value of 75 ms both channels fall back within
-  120 ms of first entering Adaptive and then cycle between Adaptive and
-  Fallback.
 * The C/N0 noise term assumes a small residual frequency error (0.1 dB low
   at 2.5 Hz on 4 ms epochs at 45 dB-Hz).
 * The phase-lock detector's noise term is tested in the lock unit at one
