@@ -176,11 +176,31 @@ Failing tests
   with the notch filters off. The swept tone breaks phase lock (40.5 degrees
   rms, the carrier count 1.2 cycles off), which is the outcome the run
   reports, so its lock checks fail by design of the comparison.
-* ``test:tracking_gain_bandwidth`` fails in ``make test-sim`` on its
-  update-step check. All 22 loops that it measures are within 3% of their
-  ``BN``, but the NCO frequency of channel 2 (GPS C/A at 39 dB-Hz) steps by
-  100.93 Hz between two updates, over the 100 Hz bound of the adaptive
-  checks, and that channel ends lost. A probe of that channel found its
+* ``test:tracking_weak_adaptive`` starts a channel at 30 dB-Hz. The pull-in
+  FLL at one epoch (0.5 ms halves, 10 Hz) is below its threshold there.
+  With ``sigma2`` of the gain unit's one-state FLL at 30 dB-Hz (about
+  4 x 10^5 Hz^2) a 10 Hz loop updated every 1 ms carries about 90 Hz rms of
+  frequency noise. In the failing run it ran 174 Hz off with a rate of
+  -1,950 Hz/s within 240 ms, PllStart never claimed lock, and the channel
+  went to Fallback and was lost, so ``T`` never rose. Probes with a
+  pull-in bandwidth of 2 or 3 Hz passed the test, but only through
+  Fallback, because the start-up PLL at 30 dB-Hz sits at the 0.30
+  threshold of ``PLD_ON`` and never claimed lock. At 3 Hz ``tracking_boost``
+  and ``tracking_jerk_gain`` failed, because the pull-in loop no longer
+  follows their dynamics, and ``tracking_cn0_dip`` failed as well. A pull-in bandwidth that follows
+  C/N0, or a longer FLL segment at low C/N0, is not specified. With a
+  one-state pull-in FLL and a two-state start-up PLL (see Weaknesses) the
+  test passed in a probe, again through Fallback. With the re-entry state,
+  the gain unit's pull-in table and the meter's noise term the channel
+  stays in PullIn, because ``PLL_CN0`` (31 dB-Hz) is above its C/N0, and is
+  lost at 3.56 s. A probe with ``PLL_CN0`` at 26 dB-Hz entered PllStart at
+  257 ms, claimed no lock within the 1 s start-up time-out and was lost at
+  2.02 s, so the reset value was not changed.
+* ``test:tracking_gain_bandwidth`` failed before the re-entry state on its
+  update-step check. All 22 loops that it measured were within 3% of their
+  ``BN``, but the NCO frequency of channel 2 (GPS C/A at 39 dB-Hz) stepped
+  by 100.93 Hz between two updates, over the 100 Hz bound of the adaptive
+  checks, and that channel ended lost. A probe of that channel found its
   start-up PLL (three states, 50 Hz, two-state FLL assist) with phase
   outputs of about +70 and -70 degrees on successive 1 ms updates, near the
   90-degree null of the two-quadrant discriminator, so the proportional
@@ -193,11 +213,13 @@ Failing tests
   frequency noise holds the 50 Hz PLL near 90 degrees (the lock unit's
   design notes give the model and the probe). With ``start_fll`` of 0 in
   those words the test passed in a probe (25 loops within 3%, largest step
-  69.5 Hz). The one-epoch start-up set still accepts that assist. On the
-  branch with the three designers' work merged the test no longer steps
-  over 100 Hz, but a one-state FLL set at T = 20 with BN of 0.059 Hz
-  (BN T = 0.0012) measures +5.08%, over the 3% bound (40 of 41 loops within
-  3%).
+  69.5 Hz). The one-epoch start-up set still accepts that assist. With the
+  gain unit's start-up and re-entry sets at the adaptive ``T`` and ``BN``
+  the largest step is 88.5 Hz and no channel is lost, and the test now
+  fails only on two Fallback FLL sets at ``T`` = 20 whose measured noise
+  bandwidth is 4.1% and 3.1% above their ``BN`` of 0.066 and 0.059 Hz
+  (43 of 45 loops within 3%).
+
 
 Weaknesses
 ----------
@@ -244,27 +266,21 @@ Weaknesses
   run, so the testbench has little left to give, and the 30-minute aim is
   likely missed by the length of that one run. Its row has a wall-clock
   limit of 3,600 s.
-* Re-entry from Fallback is weak where it runs the narrow adaptive PIF
-  loop. After a re-entry that loop often claims no lock before its time-out
-  and falls back again, about every 0.5 s, even at 40 dB-Hz
-  (``tracking_lost_stop`` and ``tracking_cn0_dip`` before their drops).
-  Re-entry now passes through the Reentry state, whose loop, hold and
-  time-out come from the gain unit's re-entry set and its settling time. A
+* Re-entry at 40 dB-Hz now holds (``tracking_reentry_hold`` passes), but
+  re-entry at 30 dB-Hz after a dip does not complete. In
+  ``tracking_cn0_dip`` the channel enters Reentry at 4.98 s, runs the gain
+  unit's re-entry set at ``T`` = 4 to 5 whose settling time is about 1.9 s,
+  claims lock only in stretches shorter than the re-entry hold (a quarter
+  of that), and ends in Reentry 2.03 Hz off against the 2 Hz limit. A
   floating-point model of the loop equations settled a Kalman re-entry loop
   within 21 ms at 40 dB-Hz where the 18 Hz PIF loop took 314 to 492 ms (the
-  lock unit's design notes), but the RTL runs of the tracking tests with
-  that set have not been made. At 40 dB-Hz with the ``q_a`` floor the adaptive set
-  is a three-state loop at ``T`` = 1 and about 17 Hz, and the one-epoch
-  Fallback FLL at the Table V bandwidth (about 2.4 Hz) leaves about 10 Hz
-  of frequency noise. The slow pole pair of that loop decays with a time
-  constant of about 300 ms, so the phase swings past the lock threshold
-  for most of the 500 ms. ``tracking_cn0_dip`` passes only by the end of
-  its trace (it ends in Adaptive 1.88 Hz off against the 2 Hz limit).
-  Running the two-state Fallback FLL at the fitted ``T`` of the adaptive
-  row was tried: after bit sync it ran at ``T`` = 2 to 5, and re-entry
-  still failed in the same way, and ``tracking_cn0_dip`` then ended 8.9 Hz
-  off, so the change was not kept. A re-entry through a two-state PLL or a
-  damped third-order design is not specified.
+  lock unit's design notes). The slow pole pair of the three-state PIF loop
+  (damping 0.22) rings for most of a time constant, and at 30 dB-Hz the
+  phase swings past the lock threshold. A hold of one settling time was
+  tried first and failed the same test in the same way.
+* ``top_adaptive_modes`` was not run to its end on the merged design. Two
+  runs were started on a loaded machine and had reached 31 ms of simulated
+  time after 30 minutes, so they were stopped.
 * ``tracking_adaptive_data`` and ``tracking_adaptive_pilot`` pass on the
   noise of their own channels. The other seeds that failed before the FLL
   assist and the false-lock exit (channels 9 and 11 for the data test, 7
@@ -323,9 +339,12 @@ Weaknesses
   at 1 ms) sits only 1.8 of its standard deviations below ``PLD_ON`` of
   0.3 when unlocked, so brief false claims are likely there. The holds of
   PllStart and Reentry cover them, which has been reasoned, not measured.
-* ``SyncClear`` handling in the loop engine (sync withdrawn, interval in
-  progress dropped, open-loop set until a one-epoch set is taken) has no
-  test of its own. No test drives a ``SyncClear`` into the loop engine.
+* Once the noise is taken off, the phase-lock detector has no margin where
+  C/N0 T is small. In ``tracking_weak_slip`` a channel in Fallback at
+  20 dB-Hz that slipped 39 half cycles still claimed phase lock in 0.39 of
+  the last 1.5 s, because its C/N0 sat at ``LOST_CN0``, the level that gates
+  a claim. A margin of part of the noise in the threshold was considered
+  and not built.
 * The failed re-entry count and its sync clear request are tested in the
   lock unit only (``lock_mode_timeout``), with no settling time on the
   intervals. ``lock_mode_settle`` checks the settle-scaled waits with a
@@ -339,12 +358,12 @@ Weaknesses
 * A channel in host operation declares secondary sync only at offset 0,
   because tracking drops its sync events. Its search goes on until the host
   corrects the code.
-* The mode machine's request to clear every sync (``sync_reset``) is tied to
-  zero in ``lgn_mode.sv``, so the unit's answer to it (a ``SyncClear``, the
-  cleared histogram and search) has not been run. The secondary and bit-sync
-  watches send ``SyncClear``, which ``lgn_track_sync.sv`` does not take yet
-  (its assertion ``a_sync_kind`` fails on it), so a watch that fires in a
-  tracking or top-level run stops that run until tracking takes the event.
+* The mode machine's request to clear every sync (``sync_reset``, after
+  ``REENTRY_FAILS`` failed re-entries) is checked in the lock unit only as
+  the request (``lock_mode_timeout``). The epoch pipeline's answer to it (a
+  ``SyncClear``, the cleared histogram and search) has not been run.
+  Tracking takes ``SyncClear`` from the watches, which
+  ``tracking_sec_wrong_offset`` and ``tracking_bit_wrong_phase`` run.
 * The lock unit's epoch pipeline has not been synthesized since the meter's
   second component, the secondary scores and the window sums were added.
   Its row RAM is now four ``fakeram7_64x256`` columns (977 bits a row).
