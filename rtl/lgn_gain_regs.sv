@@ -79,7 +79,7 @@ module lgn_gain_regs
   // GAIN_CTRL: enabled, two-state pull-in and fallback FLLs, two-state
   // start-up PLL without an assist at START_BN, and a two-state PIF PLL with a
   // two-state assist below START_CN0 and in re-entry
-  localparam logic [31:0] CtrlReset = 32'h8200_2001;
+  localparam logic [31:0] CtrlReset = 32'h8200_2000;
   localparam real_word_t KReset = 24'hF1_8000;
   localparam real_word_t FloorReset = 24'hEA_A3D7;
   localparam real_word_t TolReset = 24'hE8_4000;

@@ -419,7 +419,7 @@ bandwidth where the noise of the halves stays small. Kalman gains
 (``start_kalman``) are the other choice. The measurements behind the choice
 are in the lock unit's design notes.
 
-.. list-table:: Reset value of ``GAIN_CTRL`` (0x8200_2001)
+.. list-table:: Reset value of ``GAIN_CTRL`` (0x8200_2000)
    :header-rows: 1
    :widths: 22 12 66
 
@@ -427,8 +427,8 @@ are in the lock unit's design notes.
      - Reset
      - Reading
    * - ``enable``
-     - 1
-     - Solves for every active channel
+     - 0
+     - No solves until software sets it
    * - ``osc``
      - 0
      - Rows of the low-quality oscillator
@@ -521,7 +521,7 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
    * - 0x000
      - ``GAIN_CTRL``
      - RW
-     - 0x8200_2001
+     - 0x8200_2000
      - [0] ``enable``, [1] ``osc`` (0 low, 1 high oscillator quality), [5:4]
        ``pll_states`` (0 reads as 3), [9:8] ``start_fll`` (0 to 2, 3 reads as 2), [13:12]
        ``fallback_fll`` (1 or 2, 0 and 3 read as 2), [17:16]
@@ -648,11 +648,12 @@ q_a = 0 or 100 and none for 1000 at high quality, and those rows repeat the
 row of the next lower q_a that it has (0.1 for 0). The offsets 0x098 to
 0x0BC are reserved and answer with an error.
 
-The reset values let adaptive operation run without any register
-write. ``enable`` resets to 1 because the unit's sets only take effect on
-channels that tracking runs in adaptive mode, and a channel with fixed
-host gains ignores them. Software that wants no solves at all clears
-``enable``. The
+The reset values let adaptive operation run with one register write,
+the one that sets ``enable``. ``enable`` resets to 0 because the unit
+serves every active channel whose ``GAIN_CHAN_CFG.host`` bit is clear,
+also one that tracking runs on host gains, and tracking drops such a set
+and records the drop in ``GAIN_EVENTS[4]``. A block in host operation
+therefore sees no gain-unit traffic until software enables the unit. The
 unit is busy while a request flag is set, a solve runs or a result waits.
 A busy period counts from the cycle the unit leaves idle to the cycle it
 returns to idle. A real of zero has a logarithm of -2^9, so a zero

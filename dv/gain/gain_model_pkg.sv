@@ -300,7 +300,7 @@ package gain_model_pkg;
     endfunction
 
     function void reset_registers();
-      write_ctrl(32'h8200_2001);
+      write_ctrl(32'h8200_2000);
       for (int i = 1; i <= 7; i++) pullin_table[i] = hz_word((i == 1) ? 4.0 : (i == 2) ? 8.0 : 12.0);
       start_cn0 = 560;
       fallback_half = 10;

@@ -1419,7 +1419,7 @@ module tb_gain_checks #(
     repeat (2000) @(negedge clk);
     check(!result_valid && dut.seq_idle && dut.req_q == '0, "idle after reset");
     reg_access(1'b0, 20'h05000, '0, rdata, error);
-    check(rdata == 32'h8200_2001, "GAIN_CTRL back to its reset value");
+    check(rdata == 32'h8200_2000, "GAIN_CTRL back to its reset value");
     results.delete();
     write_ctrl();
     setup(2, 3);

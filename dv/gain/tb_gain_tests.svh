@@ -5,7 +5,7 @@
     logic [31:0] word;
     int bounds[5] = '{-1276, -425, 425, 1276, 2126};
     reg_read(CtrlAddr, word);
-    check((word & 32'hD333_3333) == 32'h8200_2001, $sformatf("GAIN_CTRL resets to 0x%08x", word));
+    check((word & 32'hD333_3333) == 32'h8200_2000, $sformatf("GAIN_CTRL resets to 0x%08x", word));
     reg_read(Cn0StepAddr, word);
     check(word[9:0] == 10'd8, $sformatf("GAIN_CN0_STEP resets to %0d", word[9:0]));
     reg_read(KAddr, word);
@@ -200,7 +200,7 @@
     mode_round(20, 10, 4'b1100);
     reg_write(CtrlAddr, ctrl_word(1, 1, 0, 3, 0, 3, 3, 1));
     mode_round(30, 10, 4'b0011);
-    // Reset values of GAIN_CTRL and the pull-in and start-up registers
+    // Reset values of GAIN_CTRL with enable set, and of the pull-in and start-up registers
     reg_write(CtrlAddr, 32'h8200_2001);
     mode_round(40, 10, 4'b0101);
   endtask
