@@ -22,7 +22,7 @@ localparam int AdaptSettleMs = 16;
 localparam int AdaptLeakShift = 7;
 localparam int AdaptCn0From = 64;
 // GAIN_CTRL at its reset value but for the enable
-localparam logic [31:0] AdaptGainCtrl = 32'h0000_0001;
+localparam logic [31:0] AdaptGainCtrl = 32'h8200_2001;
 localparam logic [24:0] AdaptE1Secondary = 25'b0011100000001010110110010;
 localparam int unsigned AdaptRingSize = 32'h8000;
 
