@@ -524,6 +524,10 @@
 #define LGN_GAIN_CTRL_PULLIN_FLL_SHIFT 20
 #define LGN_GAIN_CTRL_START_PLL_MASK   0x03000000u
 #define LGN_GAIN_CTRL_START_PLL_SHIFT  24
+#define LGN_GAIN_CTRL_START_KALMAN     (1u << 28)
+#define LGN_GAIN_CTRL_ENTRY_FLL_MASK   0xC0000000u
+#define LGN_GAIN_CTRL_ENTRY_FLL_SHIFT  30
+#define LGN_GAIN_CTRL_RESET            0x82002000u
 #define LGN_GAIN_CN0_STEP              0x004u
 #define LGN_GAIN_K                     0x008u
 #define LGN_GAIN_JERK                  0x00Cu
@@ -540,6 +544,10 @@
 #define LGN_GAIN_SOLVE_COUNT           0x064u
 #define LGN_GAIN_DROP_COUNT            0x068u
 #define LGN_GAIN_LIMIT_COUNT           0x06Cu
+#define LGN_GAIN_PULLIN_TABLE(k)       (0x070u + 4u * ((k) - 1u))
+#define LGN_GAIN_START_CN0             0x08Cu
+#define LGN_GAIN_FALLBACK_HALF         0x090u
+#define LGN_GAIN_ENTRY_QA              0x094u
 #define LGN_GAIN_COEF(r, w)            (0x100u + 0x20u * (r) + 4u * (w))
 #define LGN_GAIN_COEF_B1_PIF           0u
 #define LGN_GAIN_COEF_MU1_PIF          1u
@@ -598,5 +606,36 @@
 #define LGN_LOCK_LOST_TIME             0x34u
 #define LGN_LOCK_SEC_CN0               0x38u
 #define LGN_LOCK_START_HOLD            0x3Cu
+#define LGN_LOCK_START_TIMEOUT         0x40u
+#define LGN_LOCK_SETTLE_SCALE          0x44u
+#define LGN_LOCK_REENTRY_FAILS         0x48u
+#define LGN_LOCK_SYNC_WATCH            0x60u
+
+/* Lock unit, channel block, offsets from LGN_LOCK_CH_BASE(c) */
+#define LGN_LOCK_CH_BASE(c)            (LGN_REGION_LOCK_CHANNEL + LGN_CHANNEL_STRIDE * (c))
+#define LGN_LOCK_CH_CFG                0x00u
+#define LGN_LOCK_CH_CFG_EPOCH_MASK     0x00000003u
+#define LGN_LOCK_CH_CFG_BOTH           (1u << 4)
+#define LGN_LOCK_CH_STATE              0x04u
+#define LGN_LOCK_CH_STATE_CN0_MASK     0x000003FFu
+#define LGN_LOCK_CH_STATE_CN0_VALID    (1u << 10)
+#define LGN_LOCK_CH_STATE_PHASE_LOCK   (1u << 16)
+#define LGN_LOCK_CH_STATE_FALSE_LOCK   (1u << 17)
+#define LGN_LOCK_CH_STATE_BIT_SYNC     (1u << 18)
+#define LGN_LOCK_CH_STATE_SEC_SYNC     (1u << 19)
+#define LGN_LOCK_CH_STATE_MODE_MASK    0x00700000u
+#define LGN_LOCK_CH_STATE_MODE_SHIFT   20
+#define LGN_LOCK_CH_STATE_RUNNING      (1u << 31)
+#define LGN_LOCK_CH_TIME               0x08u
+#define LGN_LOCK_CH_EVENTS             0x0Cu
+
+/* Mode-machine states of LOCK_STATE and the lock status word */
+#define LGN_MODE_IDLE                  0u
+#define LGN_MODE_PULLIN                1u
+#define LGN_MODE_PLL_START             2u
+#define LGN_MODE_ADAPTIVE              3u
+#define LGN_MODE_FALLBACK              4u
+#define LGN_MODE_LOST                  5u
+#define LGN_MODE_REENTRY               6u
 
 #endif
