@@ -28,13 +28,20 @@ Features not built yet
   ``verification.rst``), and the full build is not laid out as one block.
   The core's own logic between the units (reset synchronizer, sample bus,
   code RAM, dump arbiter, aiding receiver and the per-bank copies of the
-  broadcasts) is in no layout unit, and neither is the compact build.
+  broadcasts) is in no layout unit, and neither is the compact build. Only
+  bank 0 is laid out, as the eight banks differ by their number alone.
 * ``make gates`` passed on the compact build synthesized from the RTL of
   commit f8a2fb8 and has not been run on the RTL since channel control
   keeps its start parameters in a RAM.
 * ``make equiv`` proves unit netlists, and ``make equiv-routed`` the routed
   netlists of the layout units. The netlist of a full top is not proved
-  (see ``tools/README.rst``).
+  (see ``tools/README.rst``). Six of the seven routed netlists are proved.
+  That of ``tracking`` (404,438 cells) had no answer within a budget of 1,200 s
+  with one thread (118,653 compare points undecided) and is not proved. It
+  has not been run with a larger budget.
+* ``lgn_tracking`` at 24 channels, a row of the compact build in ``make
+  equiv``, had no answer after 2,340 s of its 3,600 s budget and was
+  stopped, so it is not proved.
 
 Targets
 -------

@@ -1340,6 +1340,16 @@ flow on a shared machine, with one or two threads each.
      - 0
      - 110,683
      - 79 + 1,229
+   * - ``tracking``
+     - 399,336
+     - 75,342
+     - +392.2 / 0
+     - +20.9 / 0
+     - +1,025.8 / 0
+     - +5.5 / 0
+     - 0
+     - 417,005
+     - 753 + 3,950
    * - ``acq``
      - 312,760
      - 66,086
@@ -1391,6 +1401,11 @@ flow on a shared machine, with one or two threads each.
      - 27,742
      - 24 + 366
 
+The first run of ``tracking`` was ended by the machine's out-of-memory
+killer in the detailed router (5.6 GB, with other jobs on the machine), and
+the flow was started again from its global route with the same settings.
+Its time is the sum of both runs.
+
 The acquisition engine holds five snapshot macros and the 512 lanes. The
 noncoherent ring runs from lane 511 down to lane 0 and from the squarer at
 lane 0 back into lane 511, so a placement in a line would stretch that last
@@ -1408,8 +1423,8 @@ Equivalence of routed netlists
 ``make equiv-routed`` proves the netlist that the flow writes after routing
 (``6_final.v``) equal to the RTL of its unit, as ``make equiv`` does for the
 synthesized netlists. The figures are those of ``make equiv-routed
-UNIT=name`` on the same layouts as above. The cell counts include the tie
-cells.
+UNIT=name`` on the same layouts as above, with one or two threads a proof
+on a shared machine. The cell counts include the tie cells.
 
 .. list-table::
    :header-rows: 1
@@ -1423,11 +1438,27 @@ cells.
      - 107,170
      - 456
      - proved
+   * - ``tracking``
+     - 404,438
+     - 1,192
+     - no answer (exit 2, budget 1,200 s)
+   * - ``acq``
+     - 313,380
+     - 529
+     - proved
    * - ``regs``
      - 3,037
      - 9
      - proved
+   * - ``chan_ctrl``
+     - 50,795
+     - 1,213
+     - proved
    * - ``input_cond``
      - 24,760
      - 141
+     - proved
+   * - ``meas``
+     - 34,331
+     - 316
      - proved
