@@ -18,20 +18,24 @@ Features not built yet
 * ``make formal`` is not part of ``make ci`` yet. It proves the FIFO, the
   aiding receiver, the dump arbiter, the record FIFO, the DMA ring writer,
   the code RAM arbiter and the register sequencer with both slaves (see the
-  formal proofs in ``verification.rst``). Two properties have no proof: that
-  no slot of a correlator bank touches another slot's context, and that a
-  write-back, gain set or update of an old generation never lands in a
-  restarted channel (the rows of the loop engine, the lock rows and the gain
-  unit's pending slot). The bank takes its eight slots and its widths from
-  the packages, and a reduced bank needs size parameters through
-  ``lgn_corr_bank`` and its stage, fetch, pending and accumulator modules,
-  which was not done. The generation checks were written for the loop
+  formal proofs in ``verification.rst``). The slot isolation job of a
+  correlator bank (``lgn_corr_bank``, tasks ``cut`` and ``full``) is in
+  ``make formal`` but has not closed within its time limit, so the step
+  fails. Its checker holds in the bank unit tests. One property has no
+  proof: that a write-back, gain
+  set or update of an old generation never lands in a restarted channel
+  (the rows of the loop engine, the lock rows and the gain unit's pending
+  slot). The generation checks were written for the loop
   engine's outputs only (``lgn_loop_gen_props``), and they hold in the loop
   unit tests but have no proof. A PDR proof of the loop engine at two
   channels, with every input free, was stopped by its 900 s time-out after
   six minutes of search at frame 89, the rest having gone to building the
   model on a loaded machine, and it is not in ``make formal``. The lock and
   gain units have no generation checker.
+* The bank's slot isolation proof trusts the code RAM response tag. Which
+  slot a refill is requested for, and that the response names that slot, is
+  not proved, so a refill is taken to belong to the slot in its tag. The
+  proof covers which entries change, not the values written.
 * The proofs run close to their time-out on a busy machine. With a load
   average near 50 on eight cores, ``make formal`` took 1,795 s with
   ``JOBS=2``, and its slowest tasks took up to 792 s of their 900 s. A time-out

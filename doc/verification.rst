@@ -1125,6 +1125,17 @@ checkers count from the ports.
      - APB slave of the compact build, units free
      - as above
      - PDR, 348 s
+   * - ``lgn_corr_bank`` ``full``
+     - One bank as built (eight slots), every input free, one watched slot
+     - Every per-slot entry of the watched slot changes only in a cycle in
+       which its own slot writes it (see below), and the write-back and code
+       frequency slots of the pass are the slots read three and seven cycles
+       earlier
+     - Not closed, see below
+   * - ``lgn_corr_bank`` ``cut``
+     - as above, with stages 1 and 2, the NCO and the accumulators cut out
+     - The same entries, with the two slot relations taken as assumptions
+     - Not closed, see below
 
 The times are those of one ``make formal`` run with ``JOBS=2``, 1,795 s in
 all, on a machine loaded by other runs (a load average near 50 on eight
@@ -1159,6 +1170,70 @@ refills of its eight channels through that one port, and its own queue
 refill when every channel asks at once (about 600 cycles in the design
 description) is not proved.
 
+The bank proof shows that no channel slot touches another slot's
+context. The checker (``lgn_corr_bank_props``, with ``lgn_bank_pending_props``
+and ``lgn_bank_cfg_props`` bound into the pending store and the
+configuration) watches one slot, which the proof leaves free and constant
+after the first cycle, so one pass covers all eight. It keeps the value of
+each of that slot's entries from the cycle before and asserts that an entry
+changed only if one of its writers named the watched slot in that cycle.
+The writers are the slot read by stage 0 three cycles earlier (write-back),
+the slot read seven cycles earlier (code frequency and the primed flag), the
+slot of a start or stop, the slot tagged on a code RAM response, the stage 1
+slot (taking a pending update, correction or aiding term), the slot of an
+update or command, and the slot of a configuration write. The reference
+slots come from the checker's own copy of the bank's slot register, not from
+the stage registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Entries
+     - Writers allowed
+   * - Context (``ctx_q``, the NCO state included) without the primed flag
+     - Write-back, start or stop
+   * - Primed flag
+     - Code frequency, write-back, start or stop
+   * - Code step (``code_step_q``)
+     - Code frequency
+   * - Code generator state (``code_q``)
+     - Write-back, start, code RAM response
+   * - Secondary bit (``sec_bit_q``)
+     - Code RAM response
+   * - Loaded words (``have_q`` of the fetch unit)
+     - Write-back, start or stop, code RAM response
+   * - Pending update flag
+     - Stage 1, command, update
+   * - Pending update words
+     - Update
+   * - Host corrections, aiding flag
+     - Stage 1, command
+   * - Aiding terms
+     - Command
+   * - Configuration
+     - Configuration write
+
+The ``full`` task reads the whole bank and also proves that the write-back
+slot equals the slot read three cycles earlier and the code frequency slot
+the one read seven cycles earlier. The ``cut`` task leaves out stages 1 and
+2, the NCO and the accumulators, whose outputs become free, and takes those
+two slot relations as assumptions, which the ``full`` task and the bank
+testbench check. The proof does not cover the request side of the fetch
+unit (which slot a code RAM read is issued for) nor that the response tag
+names the slot that asked, so a refill is trusted to carry its own slot's
+tag. It says nothing about the values written, which the unit tests compare
+with the channel model.
+
+Neither task has closed yet, so ``make formal`` fails on them. Building
+the model of the bank takes about five of the task's minutes on a loaded
+machine. With a 600 s limit, PDR stopped at frame 3 in both tasks, with 5
+of the 13 properties of ``cut`` and 5 of the 15 of ``full`` proved, and
+k-induction of depth 8 (yices) was still in its base case at step 3 after
+five minutes of solving. The job now runs PDR with the usual 900 s limit.
+The checker holds in all 27 bank unit tests in the four-state simulator
+(``make test-sim``, ``dv/tests/bank.list``), where it watches every slot.
+
 The same properties run as concurrent assertions in the four-state
 simulator. ``tb_aid_rx`` (FIFO and aiding receiver, eight-record FIFO) and
 ``tb_dump_arb`` (64 channels, eight-entry FIFOs) bind the ``_sva`` checkers,
@@ -1166,8 +1241,9 @@ in both simulators, and there every entry becomes the tracked one in turn. A
 reset that is low from time zero has no falling edge in simulation, so the
 simulation checker takes tready low from the second clock edge of a reset.
 ``tb_record_fifo`` (64 records), ``tb_meas`` (the ring writer), ``tb_code_ram``,
-``tb_regs_axil`` and ``tb_regs_axil_compact`` (the sequencer) and ``tb_loop``
-(the loop engine) bind the ``_props`` checkers at the built sizes. The APB
+``tb_regs_axil`` and ``tb_regs_axil_compact`` (the sequencer), ``tb_loop``
+(the loop engine) and ``tb_corr_bank`` (the bank, every slot watched) bind
+the ``_props`` checkers at the built sizes. The APB
 slave is proved but runs in no unit testbench, so its checker is not bound
 in simulation. The loop engine's checker (``lgn_loop_gen_props``: NCO
 updates only for running channels of their current generation, interval

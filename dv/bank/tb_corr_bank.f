@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/formal
 rtl/lgn_pkg.sv
 rtl/lgn_bank_pkg.sv
 rtl/lgn_wipe_table.sv
@@ -14,3 +15,4 @@ rtl/lgn_corr_acc.sv
 rtl/lgn_corr_bank.sv
 dv/bank/bank_model_pkg.sv
 dv/bank/tb_corr_bank.sv
+dv/formal/corr_bank/lgn_corr_bank_props.sv
