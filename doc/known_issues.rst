@@ -20,9 +20,13 @@ Features not built yet
   the code RAM arbiter and the register sequencer with both slaves (see the
   formal proofs in ``verification.rst``). The slot isolation job of a
   correlator bank (``lgn_corr_bank``, tasks ``cut`` and ``full``) is in
-  ``make formal`` but has not closed within its time limit, so the step
-  fails. Its checker holds in the bank unit tests. One property has no
-  proof: that a write-back, gain
+  ``make formal`` but none of its three tasks closed within its time
+  limit, so the step fails. After two attempts (PDR and k-induction) PDR
+  proved the slot relations of the pass and the narrow per-slot flags one by
+  one, but not the wide entries (context, code generator state, code step,
+  pending update words and configuration). A smaller model of each array's
+  write logic on its own was not built. The checker holds in the bank unit
+  tests. One property has no proof: that a write-back, gain
   set or update of an old generation never lands in a restarted channel
   (the rows of the loop engine, the lock rows and the gain unit's pending
   slot). The generation checks were written for the loop

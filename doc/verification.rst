@@ -1127,15 +1127,20 @@ checkers count from the ports.
      - PDR, 348 s
    * - ``lgn_corr_bank`` ``full``
      - One bank as built (eight slots), every input free, one watched slot
-     - Every per-slot entry of the watched slot changes only in a cycle in
-       which its own slot writes it (see below), and the write-back and code
-       frequency slots of the pass are the slots read three and seven cycles
-       earlier
-     - Not closed, see below
+     - The watched slot's context, code step, code generator state,
+       secondary bits and loaded-word flags change only when their own slot
+       writes them (see below), and the write-back and code frequency slots
+       are the slots read three and seven cycles earlier
+     - Not closed, PDR time-out
    * - ``lgn_corr_bank`` ``cut``
      - as above, with stages 1 and 2, the NCO and the accumulators cut out
      - The same entries, with the two slot relations taken as assumptions
-     - Not closed, see below
+     - Not closed, PDR time-out
+   * - ``lgn_corr_bank`` ``stores``
+     - as ``cut``
+     - The watched slot's pending update, corrections, aiding terms and
+       configuration change only when their own slot writes them
+     - Not closed, PDR time-out
 
 The times are those of one ``make formal`` run with ``JOBS=2``, 1,795 s in
 all, on a machine loaded by other runs (a load average near 50 on eight
@@ -1216,21 +1221,46 @@ the stage registers.
 
 The ``full`` task reads the whole bank and also proves that the write-back
 slot equals the slot read three cycles earlier and the code frequency slot
-the one read seven cycles earlier. The ``cut`` task leaves out stages 1 and
-2, the NCO and the accumulators, whose outputs become free, and takes those
-two slot relations as assumptions, which the ``full`` task and the bank
-testbench check. The proof does not cover the request side of the fetch
+the one read seven cycles earlier. The ``cut`` and ``stores`` tasks leave
+out stages 1 and 2, the NCO and the accumulators, whose outputs become
+free, and ``cut`` takes those two slot relations as assumptions, which the
+``full`` task and the bank testbench check. The context and the two stores
+are proved in tasks of their own to keep each model small. The proof does not cover the request side of the fetch
 unit (which slot a code RAM read is issued for) nor that the response tag
 names the slot that asked, so a refill is trusted to carry its own slot's
 tag. It says nothing about the values written, which the unit tests compare
 with the channel model.
 
-Neither task has closed yet, so ``make formal`` fails on them. Building
-the model of the bank takes about five of the task's minutes on a loaded
-machine. With a 600 s limit, PDR stopped at frame 3 in both tasks, with 5
-of the 13 properties of ``cut`` and 5 of the 15 of ``full`` proved, and
-k-induction of depth 8 (yices) was still in its base case at step 3 after
-five minutes of solving. The job now runs PDR with the usual 900 s limit.
+No task has closed yet, so ``make formal`` fails on them. Building the
+model of the bank takes two to five minutes of the task's time on a loaded
+machine. PDR works on all properties of a task at once and proves them one
+by one, and the narrow flags close first. The properties that PDR proved
+within runs that then ended in a time-out are listed below. None of them
+counts as a pass of ``make formal``, and the wide entries (context, code
+generator state, code step, pending update words and configuration) are
+not proved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Task
+     - Limit
+     - Properties proved before the time-out
+   * - ``full``
+     - 600 s
+     - ``p_s1_slot``, ``p_wb_slot``, ``p_sec_bit``, ``p_pend_valid``,
+       ``p_aid_valid`` (5 of 15)
+   * - ``cut``, with the stores in the same task
+     - 900 s
+     - ``p_s1_slot``, ``p_primed``, ``p_have``, ``p_sec_bit``,
+       ``p_pend_valid``, ``p_aid_valid``, ``p_host_corr`` (7 of 13)
+   * - ``stores``
+     - 900 s
+     - ``p_pend_valid``, ``p_aid_valid``, ``p_host_corr``, ``p_aid`` (4 of 6)
+
+K-induction of depth 8 with yices was tried on ``cut`` and ``full`` with a
+600 s limit, and was still in its base case at step 3 when it was stopped.
 The checker holds in all 27 bank unit tests in the four-state simulator
 (``make test-sim``, ``dv/tests/bank.list``), where it watches every slot.
 

@@ -262,6 +262,11 @@ module lgn_bank_cfg_props
 
 endmodule
 
+// The proof takes the context and the two stores in tasks of their own
+`ifndef BANK_STORES_ONLY
 bind lgn_corr_bank lgn_corr_bank_props u_corr_bank_props (.*);
+`endif
+`ifndef BANK_CONTEXT_ONLY
 bind lgn_bank_pending lgn_bank_pending_props u_pending_props (.*);
 bind lgn_bank_cfg lgn_bank_cfg_props u_cfg_props (.*);
+`endif
