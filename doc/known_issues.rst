@@ -19,18 +19,18 @@ Features not built yet
   aiding receiver, the dump arbiter, the record FIFO, the DMA ring writer,
   the code RAM arbiter and the register sequencer with both slaves (see the
   formal proofs in ``verification.rst``). The slot isolation job of a
-  correlator bank (``lgn_corr_bank``, tasks ``cut`` and ``full``) is in
-  ``make formal`` but none of its three tasks closed within its time
-  limit, so the step fails. After two attempts (PDR and k-induction) PDR
-  proved the slot relations of the pass and the narrow per-slot flags one by
-  one, but not the wide entries (context, code generator state, code step,
-  pending update words and configuration). A smaller model of each array's
-  write logic on its own was not built. The checker holds in the bank unit
-  tests. One property has no proof: that a write-back, gain
-  set or update of an old generation never lands in a restarted channel
-  (the rows of the loop engine, the lock rows and the gain unit's pending
-  slot). The generation checks were written for the loop
-  engine's outputs only (``lgn_loop_gen_props``), and they hold in the loop
+  correlator bank (``lgn_corr_bank``, tasks ``full``, ``cut`` and
+  ``stores``) is in ``make formal``, but none of its tasks closed within
+  its time limit, so the step fails. After two attempts (PDR and
+  k-induction) PDR proved the write-back slot relation, the per-slot flags
+  and the pending store one property at a time, but not the context, code
+  generator state, code step, configuration or code frequency slot. A
+  smaller model of each array's write logic on its own was not built. The
+  checker holds in the bank unit tests. One property has no proof: that a
+  write-back, gain set or update of an old generation never lands in a
+  restarted channel (the rows of the loop engine, the lock rows and the
+  gain unit's pending slot). The generation checks were written for the
+  loop engine's outputs only (``lgn_loop_gen_props``), and they hold in the loop
   unit tests but have no proof. A PDR proof of the loop engine at two
   channels, with every input free, was stopped by its 900 s time-out after
   six minutes of search at frame 89, the rest having gone to building the

@@ -1225,20 +1225,20 @@ the one read seven cycles earlier. The ``cut`` and ``stores`` tasks leave
 out stages 1 and 2, the NCO and the accumulators, whose outputs become
 free, and ``cut`` takes those two slot relations as assumptions, which the
 ``full`` task and the bank testbench check. The context and the two stores
-are proved in tasks of their own to keep each model small. The proof does not cover the request side of the fetch
-unit (which slot a code RAM read is issued for) nor that the response tag
-names the slot that asked, so a refill is trusted to carry its own slot's
-tag. It says nothing about the values written, which the unit tests compare
+are proved in tasks of their own to keep each model small. The proof does
+not cover the request side of the fetch unit (which slot a code RAM read is
+issued for) nor that the response tag names the slot that asked, so a
+refill is trusted to carry its own slot's tag. It says nothing about the values written, which the unit tests compare
 with the channel model.
 
 No task has closed yet, so ``make formal`` fails on them. Building the
 model of the bank takes two to five minutes of the task's time on a loaded
 machine. PDR works on all properties of a task at once and proves them one
-by one, and the narrow flags close first. The properties that PDR proved
+by one, and the narrow flags and the stores close first. The properties that PDR proved
 within runs that then ended in a time-out are listed below. None of them
-counts as a pass of ``make formal``, and the wide entries (context, code
-generator state, code step, pending update words and configuration) are
-not proved.
+counts as a pass of ``make formal``. The context, code generator state,
+code step and configuration and the code frequency slot (``p_step_slot``)
+are not proved.
 
 .. list-table::
    :header-rows: 1
@@ -1257,7 +1257,8 @@ not proved.
        ``p_pend_valid``, ``p_aid_valid``, ``p_host_corr`` (7 of 13)
    * - ``stores``
      - 900 s
-     - ``p_pend_valid``, ``p_aid_valid``, ``p_host_corr``, ``p_aid`` (4 of 6)
+     - ``p_pend_valid``, ``p_aid_valid``, ``p_host_corr``, ``p_aid``,
+       ``p_pend`` (5 of 6)
 
 K-induction of depth 8 with yices was tried on ``cut`` and ``full`` with a
 600 s limit, and was still in its base case at step 3 when it was stopped.
