@@ -410,3 +410,72 @@ no RTL. The rows below are the faults it showed with a worked case.
      - Each is stated in the specification (aiding, channel and tracking
        sections).
      - ``chan_handover_cancel``, ``chan_aid``
+
+Lock and mode rework
+--------------------
+
+After the first implementation of adaptive operation failed at weak signals
+and on re-entry, the lock and mode part of the plan was rewritten and
+reviewed again against the requirements. These rows are the faults that
+review showed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - L1
+     - One phase-lock threshold cannot serve every C/N0·T. A 30 dB-Hz
+       start at ``T`` = 1 ms and 50 Hz reads 0.43 in perfect lock, a
+       27 dB-Hz start 0.22, and a slipping 25 dB-Hz loop at 20 ms reads
+       0.50, and a weak start could stay in start-up.
+     - high
+     - The detector subtracts the meter's noise from its power term and so
+       measures cos 2 phi. Start-up has its own time-out into Fallback, and
+       below ``GAIN_START_CN0`` it runs the gain unit's ``T`` and ``BN``.
+     - ``lock_pld_noise``, ``lock_mode_timeout``, ``tracking_weak_start``
+       (25, 27 and 30 dB-Hz), ``tracking_weak_slip``,
+       ``tracking_weak_adaptive`` (the last four fail, see the known issues)
+   * - L2
+     - Fallback's FLL on the longest halves that sync allows aliases. With
+       100 ms halves the FLL sees only ±5 Hz, while a 515 Hz/s ramp moves
+       51 Hz per half after a loss of lock.
+     - high
+     - Fallback halves are capped by ``GAIN_FALLBACK_HALF`` (10 ms), and
+       the meter uses per-epoch terms in FLL modes.
+     - ``tracking_ramp_515_pilot`` (fails, see the known issues),
+       ``loop_fll_long``, ``tracking_ramp_515``
+   * - L3
+     - "Every channel within 1 dB" at 25 dB-Hz cannot be met by any
+       estimator: even with a perfect noise estimate some channels in a
+       hundred miss 1 dB.
+     - high
+     - The 1 dB figure is tested as a confidence level: 95% of 64 channels
+       per kind and level, with mean, RMS and worst error reported. The
+       meter uses both components and the in-phase prompt under lock.
+     - ``lock_cn0_stats``, ``lock_cn0_stats_seed2`` (both miss at 25 dB-Hz,
+       see the known issues), ``tracking_cn0_target``, ``top_cn0_weak``
+   * - L4
+     - The closed-form one-state FLL bandwidth of the adaptive paper's
+       Appendix A has a sign error (0.83 against the true 0.52 at b = 1,
+       unstable above b = 5.9), and the true optimum is far too narrow for
+       pull-in.
+     - high
+     - Ferrari's root of the corrected quartic, and a pull-in bandwidth
+       table indexed by C/N0.
+     - ``gain_checks_alpha`` (501 values of b against a bisection root),
+       ``tracking_weak_start``
+   * - L5
+     - A wrong secondary offset or bit phase was kept for ever, so the
+       channel cycled through Fallback or was lost until the host
+       restarted it.
+     - medium
+     - Both syncs stay under watch and are cleared (``SyncClear``) when
+       another offset or bin wins or after ``REENTRY_FAILS`` failed
+       re-entries.
+     - ``tracking_sec_wrong_offset``, ``tracking_bit_wrong_phase``,
+       ``lock_bit_watch``

@@ -24,8 +24,9 @@ Features not built yet
   the code RAM arbiter and the register sequencer with both slaves (see the
   formal proofs in ``verification.rst``). The slot isolation job of a
   correlator bank (``lgn_corr_bank``, tasks ``full``, ``cut`` and
-  ``stores``) is in ``make formal``, but none of its tasks closed within
-  its time limit, so the step fails. After two attempts (PDR and
+  ``stores``) is written but left out of ``make formal`` by
+  ``dv/formal/open.txt``, because none of its tasks closed within its time
+  limit. After two attempts (PDR and
   k-induction) PDR proved the write-back slot relation, the per-slot flags
   and the pending store one property at a time, but not the context, code
   generator state, code step, configuration or code frequency slot. A

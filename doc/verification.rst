@@ -1162,16 +1162,16 @@ checkers count from the ports.
        secondary bits and loaded-word flags change only when their own slot
        writes them (see below), and the write-back and code frequency slots
        are the slots read three and seven cycles earlier
-     - Not closed, PDR time-out
+     - Not closed, PDR time-out, left out of ``make formal``
    * - ``lgn_corr_bank`` ``cut``
      - as above, with stages 1 and 2, the NCO and the accumulators cut out
      - The same entries, with the two slot relations taken as assumptions
-     - Not closed, PDR time-out
+     - Not closed, PDR time-out, left out of ``make formal``
    * - ``lgn_corr_bank`` ``stores``
      - as ``cut``
      - The watched slot's pending update, corrections, aiding terms and
        configuration change only when their own slot writes them
-     - Not closed, PDR time-out
+     - Not closed, PDR time-out, left out of ``make formal``
 
 The times are those of one ``make formal`` run with ``JOBS=2``, 1,795 s in
 all, on a machine loaded by other runs (a load average near 50 on eight

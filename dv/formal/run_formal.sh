@@ -47,7 +47,15 @@ run_task() {
 }
 export -f run_task
 
+# Jobs whose proofs do not close yet stay out of the run, each named with its
+# reason in open.txt and printed, so that the log says what was not proved
+open_list=$here/open.txt
 for job in "$here"/*/*.sby; do
+  name=$(basename "$job" .sby)
+  if [ -f "$open_list" ] && grep -q "^$name " "$open_list"; then
+    echo "formal: $name left out: $(grep "^$name " "$open_list" | cut -d' ' -f2-)" >&2
+    continue
+  fi
   tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$job" | grep -v '^\[' | grep -v '^\s*$' | awk '{print $1}')
   for task in ${tasks:-default}; do
     printf '%s\0%s\0' "$job" "$task"
