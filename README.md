@@ -60,14 +60,25 @@ What the RTL does today:
   on every cycle. Each channel takes its gain sets from the host
   (fixed-gain operation) or from the gain and lock units (adaptive
   operation).
-- Lock and quality unit: C/N0 without bit sync, phase-lock, false-lock and
-  cycle-slip detectors, bit sync by histogram, a secondary-code search with
-  slips through the NCO update, and the per-channel mode machine (pull-in,
-  PLL start, adaptive, fallback, lost).
+- Lock and quality unit: a C/N0 meter that needs no bit sync, uses both
+  components of a two-component channel, the in-phase prompt under phase
+  lock and consecutive products once sync is known, and forgets a step of
+  C/N0 within 2^A ms; a phase-lock detector that subtracts the meter's
+  noise and so measures cos 2φ at every C/N0·T; false-lock and cycle-slip
+  detectors; bit sync by histogram; secondary-code sync by a correlation
+  of soft prompt products against every offset of the code, applied
+  through the NCO update; watches that clear a bit or secondary sync that
+  stops winning; and the per-channel mode machine (pull-in, PLL start,
+  adaptive, fallback, re-entry, lost) whose waits follow each gain set's
+  settling time.
 - Gain unit: per-channel T and loop gains from C/N0, mode and q_a (PIF
   gains with a bandwidth correction table, Kalman gains by warm Riccati and
-  cold doubling recursions, the one-state FLL closed form) on one shared
-  micro-sequenced datapath, with a per-channel host override.
+  cold doubling recursions, the one-state FLL bandwidth by Ferrari's root
+  of the corrected quartic of the adaptive paper's Appendix A), a pull-in
+  FLL bandwidth table indexed by C/N0, start-up below `GAIN_START_CN0` and
+  re-entry at the adaptive T and BN, Fallback FLL halves of up to 10 ms,
+  and the settling time of every set, on one shared micro-sequenced
+  datapath, with a per-channel host override.
 - Measurement latch of all channels on one sample, 128-byte measurement and
   dump records, and an AXI4 DMA ring writer with eight outstanding bursts
   (full build) or a 64-record FIFO read through APB (compact build).
@@ -97,30 +108,31 @@ What the RTL does today:
 | `rtl/` | The RTL, one module per file, the core's file list (`lgn_core.f`) and one per build (`lgn_gnss_top.f`, `lgn_gnss_compact_top.f`) |
 | `dv/` | Unit, tracking and top-level testbenches, models, the mutant table and the test lists in `dv/tests/` |
 | `doc/` | The interface specification (`interface.rst`), design notes, the test plans, the design review record and the known issues |
-| `syn/` | Timing constraints |
+| `syn/` | Timing constraints, the layout configuration and the check of the layout reports |
 | `sw/` | Register headers |
 | `tools/` | Everything that names the simulator and synthesis tools, see `tools/README.rst` |
 
 ## Running
 
 The test command is `make ci`, which runs lint (Verilator and slang) and
-the elaboration check on both builds, the tests in both simulators and the
-mutants of the units in CI, all side by side and the longest tests first.
-`.ci/run` installs what it needs and calls it. `make lint` and `make elab`
-check both builds. A clean run of `.ci/run` on a fresh clone with an empty
-home folder took 34 min 7 s on eight cores, past the ten-minute aim. The
-four-state run of `top_adaptive_modes` (160 epochs of two channels at the
-top level) took about 32 minutes of that and sets the floor, while the
-other tests and steps had finished after about 21 minutes.
+the elaboration check on both builds, the tests in both simulators,
+line, branch and cover-point coverage from the Verilator runs, the formal
+proofs of `dv/formal` and every row of the mutant table, all side by side
+and the longest tests first. `.ci/run` installs what it needs and calls
+it. The time of a clean run is given under the measured results.
+
 Outside CI, `make test-long` runs `top_acq_if0`, the full 20 ms capture and
 search at the top level (about five minutes), `make mutants-equiv` proves
-the equivalence rows of the mutant table, `make coverage` measures line,
-branch and cover-point coverage of `rtl/` over the Verilator lists,
-`make formal` runs the proofs in `dv/formal`, `make synth` synthesizes the
+the equivalence rows of the mutant table, `make synth` synthesizes the
 full top (`TOP=compact` the compact one, `TOP=notch` one notch filter
-pair, `TOP=bank` one correlator bank), and `make eqcheck` proves unit
-netlists equivalent to their RTL (see `tools/README.rst`). Coverage and
-formal do not run in CI yet (see the known issues).
+pair, `TOP=bank` one correlator bank, `TOP=lgn_NAME` one unit), `make pnr`
+lays out the units of `syn/units.txt` one by one (`UNIT=name` one of them)
+with `syn/config.mk` and `syn/constraints.sdc`, `make equiv` and
+`make equiv-routed` prove unit netlists and routed netlists equivalent to
+their RTL, and `make gates` runs the compact build's netlist in the
+four-state simulator (see `tools/README.rst`). The full build is synthesized
+and timed whole, and laid out unit by unit, because it is far past the
+size that one layout run takes.
 
 ## Measured results
 
