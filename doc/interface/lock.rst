@@ -286,9 +286,9 @@ is declared on such a component.
 
 The sync settles when the dumps follow the declared offset: once the index
 jumps of consecutive epochs since the decision add up to ``o`` modulo ``L``
-and a pair with consecutive indices follows. When that has not happened 63
-epochs after the declaration, the bank did not move as asked, and the unit
-sends ``SyncClear``, clears ``sec sync`` and searches again. From then on the C/N0 meter wipes the secondary code, and the
+and a pair with consecutive indices follows. When that has not happened by
+the 63rd epoch counted from the declaring epoch itself (62 epochs after it),
+the bank did not move as asked, and the unit sends ``SyncClear``, clears ``sec sync`` and searches again. From then on the C/N0 meter wipes the secondary code, and the
 scores start again from zero as a watch. When a check of the watch finds
 that an offset other than 0 leads by at least ``MS`` (``SYNC_WATCH``), the
 unit sends ``SyncClear`` for the tracked component, clears ``sec sync`` (and

@@ -47,6 +47,7 @@ module tb_lock;
     int skip_at;
     int skip_len;
     int lose_slips;
+    int keep_every;
     int declare_epoch;
     int stray_phase;
     int settle;
@@ -141,10 +142,14 @@ module tb_lock;
   always @(posedge clk) if (rst_n && dut.sync_count > 4) queue_high <= 1'b1;
 
   int mode_epoch[$];
+  int sync_epoch[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (sync_valid && sync_ready) sync_seen.push_back(sync_ev);
+      if (sync_valid && sync_ready) begin
+        sync_seen.push_back(sync_ev);
+        sync_epoch.push_back(model[sync_ev.chan].epoch);
+      end
       if (mode_valid) begin
         mode_seen.push_back(mode_ev);
         mode_epoch.push_back(model[mode_ev.chan].epoch);
@@ -216,6 +221,7 @@ module tb_lock;
     m.bit_phase = $urandom_range(0, 19);
     m.symbol = 1;
     m.skip_at = -1;
+    m.keep_every = 0;
     m.stray_phase = -1;
     m.settle = 0;
     code = "";
@@ -375,6 +381,7 @@ module tb_lock;
           e = make_epoch(c, ph);
           if (model[c].skip_at >= 0 && model[c].epoch > model[c].skip_at &&
               model[c].epoch <= model[c].skip_at + model[c].skip_len) continue;
+          if (model[c].keep_every > 0 && ((model[c].epoch - 1) % model[c].keep_every) != 0) continue;
           send(e, with_itv, make_interval(e, ph, model[c].freq, model[c].settle));
         end
       end
@@ -594,7 +601,9 @@ module tb_lock;
   // few epochs between a decision and its event on the port add less than
   // 12 epochs.
   task automatic test_sec_wait();
-    int declares, clears;
+    int declares, clears, declare_epoch, clear_epoch;
+    sync_seen.delete();
+    sync_epoch.delete();
     setup(0, KindL5Pilot, 45.0, 6);
     model[0].true_offset = 3;
     model[0].bank_offset = 0;
@@ -606,10 +615,16 @@ module tb_lock;
       run_ms(100, 1'b0);
       while (sync_seen.size() > 0) begin
         sync_event_t ev;
+        int at;
         ev = sync_seen.pop_front();
-        if (ev.kind == SyncSecDeclare) declares++;
+        at = sync_epoch.pop_front();
+        if (ev.kind == SyncSecDeclare) begin
+          declares++;
+          if (declares == 1) declare_epoch = at;
+        end
         if (ev.kind == SyncClear) begin
           clears++;
+          clear_epoch = at;
           check(ev.pilot, "the clear names the pilot");
           check(declares == 1, "the watch clears the first declaration");
         end
@@ -620,6 +635,41 @@ module tb_lock;
     check(declares == 2 && clears == 1, "a lost slip is cleared by the watch and declared again");
     check(flags[0].sec_sync, "secondary sync after a lost slip");
     check((model[0].bank_offset % 20) == 3, "bank offset after the search");
+
+    // The unit gives up on a bank that did not move with the 63rd epoch
+    // counted from the declaring one
+    $display("sec_wait: declaration at epoch %0d, clear at epoch %0d", declare_epoch, clear_epoch);
+    check(clear_epoch - declare_epoch == 62, $sformatf("clear %0d epochs after the declaration, expected 62",
+                                                       clear_epoch - declare_epoch));
+  endtask
+
+  // Dumps with a gap of L epochs after each: every index follows the last,
+  // but no two epochs are consecutive, so no pair may count and nothing is
+  // declared, although C/N0 becomes valid
+  task automatic test_sec_gaps();
+    int events;
+    sync_seen.delete();
+    sync_epoch.delete();
+    setup(0, KindL5Pilot, 45.0, 5);
+    model[0].true_offset = 7;
+    model[0].bank_offset = 0;
+    model[0].keep_every = 21;
+    start(0, 5, 1'b1);
+    events = 0;
+    for (int t = 0; t < 80; t++) begin
+      run_ms(100, 1'b0);
+      while (sync_seen.size() > 0) begin
+        sync_event_t ev;
+        ev = sync_seen.pop_front();
+        void'(sync_epoch.pop_front());
+        if (ev.kind == SyncSecDeclare || ev.kind == SyncSecSlip) events++;
+      end
+    end
+    repeat (20) @(posedge clk);
+    $display("sec_gaps: C/N0 %.2f dB-Hz, %0d search events, sec sync %0b", cn0_of(0), events, flags[0].sec_sync);
+    check(cn0_of(0) > 30.0, "C/N0 valid on the gapped dumps");
+    check(events == 0, "no pair of epochs that are not consecutive counts");
+    check(!flags[0].sec_sync, "no secondary sync without consecutive epochs");
   endtask
 
   // Secondary sync at 25 dB-Hz: every offset of the L5 pilot code, and
@@ -1190,6 +1240,7 @@ module tb_lock;
         check(queue_high, "the sync queue filled so far that decisions waited");
       end
       "sec_wait": test_sec_wait();
+      "sec_gaps": test_sec_gaps();
       "sec_sync_weak": test_sec_sync_weak();
       "sec_host": test_sec_host();
       "bit_watch": test_bit_watch();
