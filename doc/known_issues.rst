@@ -55,9 +55,15 @@ Features not built yet
   code RAM, dump arbiter, aiding receiver and the per-bank copies of the
   broadcasts) is in no layout unit, and neither is the compact build. Only
   bank 0 is laid out, as the eight banks differ by their number alone.
-* ``make gates`` passed on the compact build synthesized from the RTL of
-  commit f8a2fb8 and has not been run on the RTL since channel control
-  keeps its start parameters in a RAM.
+* ``make gates`` passed on the compact build synthesized from the RTL
+  before this release's changes to channel control, the lock and mode
+  machine and the gain unit, and has not been run on the present RTL.
+* The tracking unit of ``make pnr`` (with the gain and lock units) was laid
+  out and its routed netlist checked on the RTL before the lock, mode and
+  gain changes of this release. It has not been laid out again, which
+  takes about 80 minutes. The unit netlists of ``make equiv`` for the gain,
+  lock, mode and loop units were not proved again on the present RTL
+  either.
 * ``make equiv`` proves unit netlists, and ``make equiv-routed`` the routed
   netlists of the layout units. The netlist of a full top is not proved
   (see ``tools/README.rst``). Six of the seven routed netlists are proved.
@@ -98,24 +104,20 @@ Targets
        ``tracking_jitter_30dbhz``) and with a gain-unit set (5.7178 degrees
        against 5.7181, ``tracking_jitter_gain``), ``make test``
    * - 384 MHz at the ASAP7 slow corner
-     - Missed by 23.7 ps after synthesis of the full build with the aiding
-       and handover logic (``make synth``), with 15 failing endpoints, all
-       in a multiplier stage of the L5 band's notch filter pair
-       (``step_q`` to ``prod_q``). Every other unit has +55.6 ps or more.
-       The first synthesis of this RTL missed by 42.7 ps in stage 2 of the
-       gain unit's floating-point pipeline and by 18.8 ps in the lock
-       unit's epoch pipeline. Both stages were restructured (+120.7 ps and
-       +62.5 ps after the change), and the notch path, whose RTL did not
-       change, then came out at -23.7 ps where it had +37.9 ps before. The
-       slack of unchanged paths moves by up to about 60 ps between builds
-       of nearly the same RTL (earlier builds gave +97.1, +66.7, +42.5 and
-       +14.9 ps). One bank on its own meets the clock with +44.1 ps
-       (``make synth TOP=bank``). These figures leave out real wires and
-       the clock tree. The layout units of ``make pnr`` (a bank, tracking,
-       acquisition, input conditioning with the notch filters, registers,
-       channel control and measurement) are timed after routing with both,
-       at both corners, in the layout section of the verification notes,
-       but the full build is not laid out as one block
+     - Met after synthesis of the full build on the present RTL with
+       +17.9 ps (``make synth``, 1,694,351 cells, every per-bank copy
+       kept), but two units stay within the 60 ps of the clock that the
+       layout should start with: input conditioning with its notch filters
+       (+17.9 ps, a product register of the L1 band's first notch filter)
+       and the lock unit's epoch pipeline (+31.3 ps). The gain unit's
+       sequencer follows at +66.3 ps. Neither path was mended, because the
+       full build was synthesized only once with this RTL. Builds of nearly
+       the same RTL have moved the slack of unchanged paths by up to about
+       60 ps. After routing, the seven layout units of ``make pnr`` meet it
+       at both corners (see the layout section of the verification notes),
+       but the tracking unit was laid out before the lock, mode and gain
+       changes of this release, and the full build is not laid out as one
+       block
    * - 90% of the lines and 90% of the branches of the RTL in Verilator
      - Met with 98.5% of the lines and 95.2% of the branches, and 32 of 34
        cover points hit, in the last full run (``make coverage`` with
@@ -170,7 +172,10 @@ Failing tests
   run takes about 17 minutes of the four-state simulator on a loaded
   machine.
 * ``test:tracking_weak_adaptive`` (30 dB-Hz falling to 25 dB-Hz over 12 s)
-  stays in PullIn until it is lost at 3.56 s, so ``T`` never rises.
+  stays in PullIn until it is lost at 3.56 s, because ``PLL_CN0``
+  (31 dB-Hz) is above its C/N0, so ``T`` never rises. A probe with ``PLL_CN0`` at 26 dB-Hz entered PllStart at
+  257 ms, claimed no lock within the 1 s start-up time-out and was lost at
+  2.02 s, so the reset value was not changed.
 * ``test:tracking_cn0_dip`` (GPS C/A at 40 dB-Hz, 0.7 s at 15 dB-Hz, then
   30 dB-Hz) enters Reentry 1.9 s after the dip and is still there at the end
   of the run, 4 s later, 2.0 Hz off with ``T`` of 5, so it neither claims
@@ -181,37 +186,6 @@ Failing tests
   40 dB-Hz into a 30 Hz step and 515 Hz/s for 2 s. It falls back at 3.11 s,
   runs the Fallback FLL at up to 20 epochs, and is lost at 5.34 s, 1,262 Hz
   off at the end.
-* Continuity of the carrier phase and frequency at each change of mode,
-  ``T`` or gain is not checked against the reference model in adaptive
-  operation, because that model is not driven with the gain unit's sets.
-  Only the bound of 100 Hz between consecutive NCO frequency words is
-  checked.
-* ``test:top_adaptive_modes`` now writes ``GAIN_CTRL`` with only the enable
-  set. It has not been run since that change.
-* ``test:top_notch_sweep_off`` is the comparison run of ``top_notch_sweep``
-  with the notch filters off. The swept tone breaks phase lock (40.5 degrees
-  rms, the carrier count 1.2 cycles off), which is the outcome the run
-  reports, so its lock checks fail by design of the comparison.
-* ``test:tracking_weak_adaptive`` starts a channel at 30 dB-Hz. The pull-in
-  FLL at one epoch (0.5 ms halves, 10 Hz) is below its threshold there.
-  With ``sigma2`` of the gain unit's one-state FLL at 30 dB-Hz (about
-  4 x 10^5 Hz^2) a 10 Hz loop updated every 1 ms carries about 90 Hz rms of
-  frequency noise. In the failing run it ran 174 Hz off with a rate of
-  -1,950 Hz/s within 240 ms, PllStart never claimed lock, and the channel
-  went to Fallback and was lost, so ``T`` never rose. Probes with a
-  pull-in bandwidth of 2 or 3 Hz passed the test, but only through
-  Fallback, because the start-up PLL at 30 dB-Hz sits at the 0.30
-  threshold of ``PLD_ON`` and never claimed lock. At 3 Hz ``tracking_boost``
-  and ``tracking_jerk_gain`` failed, because the pull-in loop no longer
-  follows their dynamics, and ``tracking_cn0_dip`` failed as well. A pull-in bandwidth that follows
-  C/N0, or a longer FLL segment at low C/N0, is not specified. With a
-  one-state pull-in FLL and a two-state start-up PLL (see Weaknesses) the
-  test passed in a probe, again through Fallback. With the re-entry state,
-  the gain unit's pull-in table and the meter's noise term the channel
-  stays in PullIn, because ``PLL_CN0`` (31 dB-Hz) is above its C/N0, and is
-  lost at 3.56 s. A probe with ``PLL_CN0`` at 26 dB-Hz entered PllStart at
-  257 ms, claimed no lock within the 1 s start-up time-out and was lost at
-  2.02 s, so the reset value was not changed.
 * ``test:tracking_gain_bandwidth`` failed before the re-entry state on its
   update-step check. All 22 loops that it measured were within 3% of their
   ``BN``, but the NCO frequency of channel 2 (GPS C/A at 39 dB-Hz) stepped
@@ -236,10 +210,14 @@ Failing tests
   bandwidth is 4.1% and 3.1% above their ``BN`` of 0.066 and 0.059 Hz
   (43 of 45 loops within 3%).
 
-
 Weaknesses
 ----------
 
+* Continuity of the carrier phase and frequency at each change of mode,
+  ``T`` or gain is not checked against the reference model in adaptive
+  operation, because that model is not driven with the gain unit's sets.
+  Only the bound of 100 Hz between consecutive NCO frequency words is
+  checked.
 * Channel control and the measurement unit are laid out on dies sized for
   their 19,000 and 17,000 ports, with cells on 13% and 10% of the core. In
   the core these ports are wires between units, so the unit layouts of
@@ -342,10 +320,6 @@ Weaknesses
 * The settling time of a Kalman set is taken at the PIF bandwidth of its
   row with the two-state constant. The Kalman loop's own poles were not
   computed.
-* ``tracking_ramp_515`` passes with a ``START_HOLD`` of 250 ms, which it
-  programs. At the reset value of 75 ms both channels fall back within
-  120 ms of first entering Adaptive and then cycle between Adaptive and
-  Fallback.
 * The C/N0 noise term assumes a small residual frequency error (0.1 dB low
   at 2.5 Hz on 4 ms epochs at 45 dB-Hz).
 * The phase-lock detector's noise term is tested in the lock unit at one
@@ -391,13 +365,6 @@ Weaknesses
   the pending slot drops leaves that T in use until the next set.
 * A level check that moves every channel's q_a level in one epoch could
   exceed the one-epoch budget of the gain unit. It has not been measured.
-* Channel control keeps the start parameters, correction amounts,
-  generations and start fields of 64 channels in flops (25,792 register
-  bits after synthesis). Moving the configuration into the banks did not
-  make the block smaller, because the configuration bits moved rather than
-  went away.
-* The start picker of tracking holds the start values of every channel in
-  about 10,900 flops. A RAM version was not tried.
 * Every unit must answer a register access within 64 cycles. The sequencer
   and both slaves are proved to answer every access within 64 cycles when
   the units keep that bound, but the units' own bound is asserted in
@@ -408,15 +375,14 @@ Weaknesses
 * ``notch_jump`` and ``notch_close`` run with pole and step settings of 6,
   because at the reset settings of 8 they drift further from the model.
 * The compact build's elaboration check reports reads of 24-entry
-  per-channel arrays with 5-bit channel indices (SV-276 warnings) in channel
-  control, the gain unit, the lock unit's wrapper (``lgn_lock.sv``) and its
-  interval pipeline (``lgn_mode.sv``), and a read of the three dump FIFOs
-  with a 2-bit bank index in the dump arbiter. The lock unit's epoch
-  pipeline, its registers and their RAMs read through 2^n entries.
-  Channel numbers of 24 and above never reach them, because the register
-  block refuses those channels, but the netlist would give any value there.
-  The loop engine, the tracking registers and sync, and the record builder
-  read through views of 2^n entries that are zero past the last channel.
+  per-channel arrays with 5-bit channel indices (SV-276 warnings) in the
+  lock unit's wrapper (``lgn_lock.sv``) and its interval pipeline
+  (``lgn_mode.sv``). Channel control, the dump arbiter, the gain unit, the
+  lock unit's epoch pipeline and registers, the loop engine, the tracking
+  registers and sync, and the record builder read through views of 2^n
+  entries that are zero past the last channel. Channel numbers of 24 and
+  above never reach the two remaining reads, because the register block
+  refuses those channels, but the netlist would give any value there.
 * The epoch dump FIFOs are flops, eight banks of eight dumps of 725 bits
   (about 47,000 registers), as the architecture asks. A shared RAM would be
   far smaller but needs staging for up to eight pushes per cycle.
