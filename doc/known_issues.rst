@@ -135,20 +135,24 @@ Failing tests
 * ``test:lock_cn0_stats`` and ``test:sim/lock_cn0_stats_seed2`` run 64
   channels per kind and level in adaptive operation (sync as it happens,
   both components, a loop's phase error) and need 95% of each cell within
-  1 dB after 1 s. Each misses in one or two cells at 25 dB-Hz by one or two
-  channels: seed set 11 has GPS C/A and the L5 pilot at 60 of 64 in the
-  four-state simulator and E1-B at 60 of 64 in Verilator, and seed set 29
-  has GPS C/A at 60 and L5 data at 59 of 64 in the four-state simulator and
-  passes in Verilator. GPS C/A has no bit sync within the second, and for
+  1 dB after 1 s. In the last ``make ci`` seed set 11 had GPS C/A (60 of 64,
+  RMS 0.52 dB, worst 1.50 dB) and the L5 pilot (60 of 64, RMS 0.55 dB,
+  worst 1.56 dB) at 25 dB-Hz below 95% in the four-state simulator and E1-B
+  (60 of 64, RMS 0.48 dB) in Verilator, and seed set 29 had GPS C/A (60) and
+  L5 data (59) at 25 dB-Hz below it in the four-state simulator and every
+  cell at 95% or more in Verilator. Every cell from 30 dB-Hz up has all 64
+  estimates within 1 dB. GPS C/A has no bit sync within the second, and for
   it the review of the criterion expected about 7.6% of the channels
   outside 1 dB even with a perfect noise estimate.
 * ``test:tracking_sec_sync`` starts every offset of the L5 pilot, E1-C and
   L5 data codes at 25 dB-Hz in adaptive operation from reset values. The
-  channels stay in PullIn (``PLL_CN0`` resets to 31 dB-Hz), and 17 of the 20
-  L5 pilot offsets and E1-C offsets 1, 12 and 21 had no declaration within
-  1 s when the run stopped at 20 failed checks. On the lock unit alone, with
-  a steady carrier, ``lock_cn0_stats`` synchronizes every such channel within
-  the second, so the pull-in loop's frequency noise is the likely cause.
+  channels stay in PullIn (``PLL_CN0`` resets to 31 dB-Hz), and in the last
+  ``make ci`` none of the 20 L5 pilot offsets and three of the E1-C offsets
+  had declared secondary sync after 1 s, when the run stopped at its error
+  limit. On the lock unit alone, with a steady carrier,
+  ``lock_sec_sync_weak`` declares every offset of these codes within 0.8 s,
+  so the pull-in loop's frequency noise is the likely cause. The host
+  correction case (``tracking_sec_sync_host``) passes.
 * ``test:tracking_weak_start`` starts GPS C/A 1 Hz off at 25, 27 and
   30 dB-Hz. The 25 and 27 dB-Hz channels are lost after 1.26 and 1.37 s
   in PullIn and then run 12 and 34 kHz off, and the 30 dB-Hz channel never
@@ -171,6 +175,16 @@ Failing tests
   low reading, which the lock unit alone does not show, was not found. The
   run takes about 17 minutes of the four-state simulator on a loaded
   machine.
+* ``test:top_adaptive_modes`` passed before this release, with its own
+  ``GAIN_CTRL`` (a one-state pull-in FLL and a two-state start-up PLL) and
+  the single pull-in wait of ``PULLIN_TIME``, and now fails. It runs a C/A
+  and an E1 channel at 45 dB-Hz for 175 ms with the reset ``GAIN_CTRL`` and
+  the enable. Both channels read C/N0 within 0.2 dB but stay in PullIn for
+  the whole run, because the pull-in wait now follows the settling time of
+  the reset two-state pull-in FLL at the 12 Hz of the pull-in table (about
+  190 ms), which is longer than the run. The test was not run again with a
+  longer scenario or a one-state pull-in FLL, because one run takes about
+  37 minutes of the four-state simulator.
 * ``test:tracking_weak_adaptive`` (30 dB-Hz falling to 25 dB-Hz over 12 s)
   stays in PullIn until it is lost at 3.56 s, because ``PLL_CN0``
   (31 dB-Hz) is above its C/N0, so ``T`` never rises. A probe with ``PLL_CN0`` at 26 dB-Hz entered PllStart at
@@ -245,21 +259,18 @@ Weaknesses
   level check that the jerk starts still uses ``GAIN_JERK``. The aided jerk
   counts only from the level check that the status word with the new
   ``aid_on`` queues, up to about one epoch after the switch.
-* The CI time is not measured for the present ``make ci``. The last clean
-  run of ``.ci/run`` (``env -i PATH="$PATH" HOME=<empty folder> CI=true
-  TERM=dumb bash .ci/run`` on a fresh clone) took 34 min 7 s on eight
-  cores, before coverage and the formal proofs joined it, and all tests
-  and steps but one had finished after about 21 minutes. The four-state
-  run of ``top_adaptive_modes`` took about 32 minutes of it and sets the
-  floor. Coverage adds about a minute after the Verilator runs, and the
-  proofs up to 10 minutes of two cores beside the tests. The testbench now
-  skips idle channel models, but no gain could be shown: run alone on a
-  machine shared with other jobs at a load of 30 to 60, the test took
-  2,365 s before the change and 2,782 s after it (see the CI section of the
-  verification notes). The design's own evaluation takes about 75% of the
-  run, so the testbench has little left to give, and the 30-minute aim is
-  likely missed by the length of that one run. Its row has a wall-clock
-  limit of 3,600 s.
+* CI misses its aim of about half an hour. A clean run of ``.ci/run``
+  (``env -i PATH="$PATH" HOME=<empty folder> CI=true TERM=dumb bash
+  .ci/run`` on a fresh clone, eight cores) with all six steps took 44 min
+  24 s, with a synthesis run of three threads beside it. The four-state run
+  of ``top_adaptive_modes`` (2,252 s in that run) sets the floor, and the
+  Verilator run of ``top_cn0_weak`` comes next. The testbench now skips idle
+  channel models, but no gain could be shown: run alone on a machine shared
+  with other jobs at a load of 30 to 60, the test took 2,365 s before the
+  change and 2,782 s after it (see the CI section of the verification
+  notes). The design's own evaluation takes about 75% of the run, so the
+  testbench has little left to give. The row has a wall-clock limit of
+  3,600 s.
 * Re-entry at 40 dB-Hz now holds (``tracking_reentry_hold`` passes), but
   re-entry at 30 dB-Hz after a dip does not complete. In
   ``tracking_cn0_dip`` the channel enters Reentry at 4.98 s, runs the gain

@@ -1436,7 +1436,10 @@ test steps run their rows longest first, by the times in
 short ones fill the cores around them. ``make test-long`` keeps only
 ``top_acq_if0``, the full 20 ms acquisition, outside CI.
 
-The aim is about 30 minutes on eight cores. The table gives the work of
+The aim is about 30 minutes on eight cores. A clean run of ``.ci/run``
+with all six steps took 44 min 24 s on eight cores, with a synthesis run of
+three threads beside it, and ``top_adaptive_modes`` (2,252 s in the
+four-state simulator) set its floor. The table gives the work of
 each step as the last CI run recorded it (the times of ``times.txt``, which
 were taken with every step running side by side, so they overstate the CPU
 time) and the budgets given for the steps that were not in CI then.

@@ -147,23 +147,37 @@ measured and unmeasured targets is in
 | Phase error of a 3rd-order PLL at BN = 18 Hz, T = 1 ms, 98 m/s³ jerk at L1, host gain set | 13.82° to 16.89° (15.35° ± 10%) | 15.60° | `tracking_jerk_1ms`, `make test` |
 | The same with the gain unit's set | 13.82° to 16.89° | 16.07° | `tracking_jerk_gain`, `make test` |
 | The same at T = 20 ms, reported only | none | 15.35° | `tracking_jerk_20ms`, `make test` |
-| 64 channels dumping on one sample: last sample of the epoch to the NCO update at its bank | 768 cycles (2 µs) | 358 cycles (0.93 µs) | `top_loop_updates`, `make test` |
+| 64 channels dumping on one sample: last sample of the epoch to the NCO update at its bank | 768 cycles (2 µs) | 366 cycles (0.95 µs) | `top_loop_updates`, `make test` |
 | Update rate of the tracking datapath, 64 channels on aligned epochs | one per 4 cycles | one per 4.00 cycles, worst latency 88 cycles | `tracking_throughput`, `make test` |
-| Closed-loop noise bandwidth of every host gain set | within 3% of BN | +2.00% to +2.30% | `tracking_bandwidth`, `make test` |
-| Closed-loop noise bandwidth of the gain unit's own sets | within 3% of BN | +1.95% to +2.05% | `gain_checks_bandwidth`, `tracking_gain_bandwidth`, `make test` |
-| Gain unit, all 64 channels asking at once | 384,000 cycles (one epoch) | 296,192 cycles worst case | `gain_checks_budget`, `make test` |
-| C/N0 within 1 dB from 25 to 45 dB-Hz after 1 s | 1 dB | met from 35 to 45 dB-Hz on every signal kind; missed by single estimates at 25 dB-Hz (RMS 0.37 to 0.84 dB) and by one channel of 20 on E1-C and the L5 pilot at 30 dB-Hz | `lock_cn0_stats`, `make test` |
+| Closed-loop noise bandwidth of every host gain set (SciPy state-space model, impulse-response sum as a second check) | within 3% of BN | +2.00% to +2.30%, 79 loops | `tracking_bandwidth`, `make test` |
+| Closed-loop noise bandwidth of the gain unit's own sets | within 3% of BN | +1.95% to +2.02%, 114 loops on the unit; inside tracking 2 of 45 loops miss (Fallback FLL sets at T = 20, +4.1% and +3.1%) | `gain_checks_bandwidth`, `tracking_gain_bandwidth`, `make test` |
+| Gain unit, all 64 channels asking at once | 384,000 cycles (one epoch) | 301,248 cycles worst case | `gain_checks_budget`, `make test` |
+| One-state FLL bandwidth (Ferrari's root of the corrected quartic) against a bisection root, b from 2^-87.5 to 2^164.5 | 2^-14 relative | 3.9 × 10^-6 worst | `gain_checks_alpha`, `make test` |
+| C/N0 within 1 dB after 1 s, 95% of 64 channels per kind and level, GPS C/A, E1-B, E1-C, L5 pilot, L5 data at 25 to 45 dB-Hz | 1 dB | missed in 2 of 25 cells at 25 dB-Hz with each seed set (59 or 60 of 64 within 1 dB, RMS 0.52 to 0.59 dB); every cell from 30 dB-Hz up 64 of 64 | `lock_cn0_stats`, `lock_cn0_stats_seed2`, `make test` |
+| The same inside tracking, one channel per kind and level | 1 dB | 25 of 25 within 1 dB, worst -1.00 dB | `tracking_cn0_target`, `make test` |
+| The same from the front-end model at the top level, a C/A and an E1 channel at 25 dB-Hz, measurement records after 1 s | 1 dB | missed: C/A -1.50 dB, E1 -0.25 dB | `top_cn0_weak`, `make test` |
+| C/N0 step 40 to 30 dB-Hz and back | within 1 dB after 2^A ms + 100 ms (1,124 ms) | 840 ms down, 656 ms up | `lock_cn0_step`, `make test` |
+| Secondary sync at 25 dB-Hz, every offset of the L5 pilot code and offsets of the E1-C and L5 data codes, lock unit | well inside the first second | declared at the true offset within 0.8 s | `lock_sec_sync_weak`, `make test` |
 | 1-sigma phase jitter at 30 dB-Hz against the floating-point model, 3-state PLL at BN = 10 Hz, T = 20 ms | 0.5° | 6.1054° against 6.1057° | `tracking_jitter_30dbhz`, `make test` |
 | The same on a gain-unit set (T = 20 ms) | 0.5° | 5.7178° against 5.7181° | `tracking_jitter_gain`, `make test` |
-| One C/A channel closing its own loops (FLL, then FLL-assisted PLL) on a Doppler ramp | rms phase below 15° | 3.6° | `top_closed_loop`, `make test` |
-| A C/A and an E1 style channel started in adaptive operation at 45 dB-Hz, one-state pull-in FLL and two-state start-up PLL | PullIn, PllStart, Adaptive under phase lock, carrier within 0.125 cycles | Adaptive at epochs 120 and 147, carrier within 0.044 and 0.013 cycles, frequency within 2.8 and 4 Hz | `top_adaptive_modes`, `make test` |
-| Aided tracking of a C/A channel through boost (98 m/s² and 98 m/s³) with the inertial source's records | no cycle slip | 2.9° rms, 7.1° largest, no slip | `top_aid_boost`, `make test` |
+| One C/A channel closing its own loops (FLL, then FLL-assisted PLL) on a Doppler ramp | rms phase below 15° | 3.57° | `top_closed_loop`, `make test` |
+| Re-entry from Fallback at 40 dB-Hz through the re-entry stage | no repeated fallback | held | `tracking_reentry_hold`, `make test` |
+| A C/A and an E1 style channel started in adaptive operation at 45 dB-Hz with the reset GAIN_CTRL and enable | PullIn, PllStart, Adaptive under phase lock, carrier within 0.125 cycles | missed: both channels read C/N0 within 0.2 dB but stay in PullIn over the 175 ms run (see the known issues) | `top_adaptive_modes`, `make test` |
+| Adaptive starts at 25, 27 and 30 dB-Hz, a weak slipping loop, a C/N0 dip through the PLL threshold, loss of lock under 515 Hz/s on a synchronized pilot | phase lock, re-entry to Adaptive | missed, see the known issues | `tracking_weak_start`, `tracking_weak_slip`, `tracking_weak_adaptive`, `tracking_cn0_dip`, `tracking_ramp_515_pilot`, `make test` |
+| Aided tracking of a C/A channel through boost (98 m/s² and 98 m/s³) with the inertial source's records | no cycle slip | 2.87° rms, 7.05° largest, no slip | `top_aid_boost`, `make test` |
 | Aiding switched on and off at 515 Hz/s, 3-state PLL at BN = 18 Hz (review row S4) | no slip, phase within 45°, NCO frequency and rate unchanged at each fold | 6.33° worst, no slip, every fold exact | `tracking_aid_toggle_515`, `make test` |
-| L1 to L5 handover from a tracking C/A channel | L5 start as specified, phase lock | start sample, frequency and secondary index as the model gives; L5 phase lock at 3.3° rms, 0.10 chip off the code at the end | `top_handover`, `make test` |
-| CW jammer swept ±100 kHz across a tracked C/A channel, notch filters on | phase lock held | 7.0° rms, 15.6° peak (40.5° rms and a slip with the filters off) | `top_notch_sweep`, `top_notch_sweep_off`, `make test` |
+| L1 to L5 handover from a tracking C/A channel | L5 start as specified, phase lock | start sample, frequency and secondary index as the model gives; L5 phase lock at 3.30° rms, 0.10 chip off the code at the end | `top_handover`, `make test` |
+| CW jammer swept ±100 kHz across a tracked C/A channel | lock held with the notch filters on, slip and loss of lock reported without them | on: 7.64° rms, 17.98° peak, no lock event; off: 34.4° rms, slip and loss of lock in `LOCK_EVENTS` and in the records | `top_notch_sweep`, `top_notch_sweep_off`, `make test` |
 | Full GPS C/A search (2,046 cells, 21 bins, ten 1 ms sums) | about 1.7 million cycles (4.5 ms) | 1,719,679 cycles (4.48 ms) | `acq_full_ca`, `make test` |
 | GPS C/A acquired at an L1 IF of 0, 1 MHz and 2.046 MHz | half a chip, one bin | exact cell, Doppler 120 to 240 Hz off in 500 Hz bins | `top_acq_if0` (`make test-long`), `top_acq_if1m`, `top_acq_if2m` (`make test`) |
-| Planted faults (deliberate test bugs) in the eleven units whose mutants run in CI | every row closed | 56 killed by their tests, 8 proved equivalent, 2 waived with reasons (row M66 of the notch filters, outside CI, is open) | `make mutants`, `make mutants-equiv` |
-| Line and branch coverage of `rtl/` over the Verilator lists | 90% each | 98.5% of lines, 95.2% of branches, 32 of 34 cover points (a lower bound: three failing C/N0 tests wrote no data) | `make coverage` |
-| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | missed: -23.7 ps, 15 failing endpoints, all in the L5 notch filter pair (a multiplier stage); every other unit +55.6 ps or more | `make synth` |
-| Size of the full build after synthesis | none | 1,762,090 cells, 440,948 of them registers, 343,093 µm² | `make synth` |
+| BOC(1,1) memory-code search, engine against the model | detection at 55 dB-Hz, none at 39 dB-Hz, peak and decision equal to the model's | equal, detected and not detected | `top_acq_memory`, `top_acq_memory_weak`, `make test` |
+| Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 72 rows: 60 killed by their tests, 10 proved equivalent outside CI, 2 waived with reasons, 0 open (M34 and M36 were run with their new tests on their own after the last full run) | `make mutants`, `make mutants-equiv` |
+| Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.4% of lines, 95.3% of branches, 33 of 33 cover points, 2 more excluded with reasons | `make coverage` |
+| Formal proofs at small sizes: FIFO, aiding receiver, dump arbiter, record FIFO, DMA ring writer, code RAM arbiter, register answer bound through both slaves | every task proved | 10 of 10 tasks proved, each unbounded (PDR or k-induction); the slot isolation of a correlator bank and the generation checks have no closed proof | `make formal` |
+| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | +17.9 ps (input conditioning), lock epoch pipeline +31.3 ps, gain sequencer +66.3 ps, every other unit +76.9 ps or more | `make synth` |
+| The same for the compact build (RTL before the lock, mode and gain changes) | 0 ps or more | +21.4 ps | `make synth TOP=compact` |
+| Size of the full build after synthesis | none | 1,694,351 cells, 425,840 of them registers, 340,448 µm² | `make synth` |
+| Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers, channel control, measurement and DMA) at 384 MHz, WC and BC corners | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven; worst setup +345.1 ps (channel control, WC), worst hold +4.9 ps (measurement, BC); tracking on the RTL before the lock, mode and gain changes | `make pnr` |
+| Routed netlists equal to their RTL | every unit proved | 6 of 7 proved; tracking gave no answer within 1,200 s | `make equiv-routed` |
+| Compact netlist: one top-level test, and reset from unknown state with every control output known | pass | both pass (on the RTL before this release's changes to channel control and tracking) | `make gates` |
+| Clean `.ci/run` on eight cores, empty home folder | about 30 minutes | 44 min 24 s with a synthesis run beside it, past the aim; the four-state run of top_adaptive_modes (2,252 s) sets the floor | `.ci/run` |
