@@ -335,10 +335,17 @@ and it rings on its poorly damped pole pair for longer than the old
 its FLL on 0.5 ms halves is as noisy as above. The Kalman loop has about
 the noise of the 50 Hz PIF loop (proportional gains of 100 and 122 Hz per
 cycle at 35 and 40 dB-Hz against 153, and the same rms error), but it is
-better damped and settled sooner. We therefore choose Kalman gains for the
-start-up and re-entry loops, and leave the two-state form as an option. The gain
-unit carries the settling time of the set it sends, and the mode machine
-scales its hold and time-outs from it.
+better damped and settled sooner. On this model alone Kalman gains look
+like the better start-up and re-entry loop. The RTL runs of the tracking
+tests below did not bear that out: under Kalman entry sets three of four
+probes failed, and the two-state PIF loop with a two-state assist passed
+three of four. The reset values therefore select the two-state PIF loop,
+and Kalman gains stay an option (``GAIN_CTRL.start_kalman``). The two
+disagree because the model leaves out the gain unit's fitted ``T``, the
+pull-in hand-over and the meter's noise, and the choice rests on single
+runs of one noise seed each. The gain unit carries the settling time of
+the set it sends, and the mode machine scales its hold and time-outs from
+it.
 
 Outputs
 -------
