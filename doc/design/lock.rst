@@ -340,10 +340,10 @@ like the better start-up and re-entry loop. The RTL runs of the tracking
 tests below did not bear that out: under Kalman entry sets three of four
 probes failed, and the two-state PIF loop with a two-state assist passed
 three of four. The reset values therefore select the two-state PIF loop,
-and Kalman gains stay an option (``GAIN_CTRL.start_kalman``). The two
-disagree because the model leaves out the gain unit's fitted ``T``, the
-pull-in hand-over and the meter's noise, and the choice rests on single
-runs of one noise seed each. The gain unit carries the settling time of
+and Kalman gains stay an option (``GAIN_CTRL.start_kalman``). The model
+leaves out the gain unit's fitted ``T``, the pull-in hand-over and the
+meter's noise, which may explain the difference, and the choice rests on
+single runs of one noise seed each. The gain unit carries the settling time of
 the set it sends, and the mode machine scales its hold and time-outs from
 it.
 
