@@ -404,6 +404,8 @@ module lgn_chan_ctrl
           rec_new.cfg_written = 1'b1;
         end
         OffCodeLen: rec_new.code_len_written = 1'b1;
+        OffCompCfg + OffData: rec_new.track.data_on = (wdata_q[1:0] != 2'd0);
+        OffCompCfg + OffPilot: rec_new.track.pilot_on = (wdata_q[1:0] != 2'd0);
         OffCompSec + OffData: rec_new.track.data_sec_len = wdata_q[16+:SecLenW];
         OffCompSec + OffPilot: rec_new.track.pilot_sec_len = wdata_q[16+:SecLenW];
         default: ;

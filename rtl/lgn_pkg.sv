@@ -184,6 +184,8 @@ package lgn_pkg;
   // Configuration fields that tracking keeps in its own rows, sent with a start
   typedef struct packed {
     band_e band;
+    logic data_on;
+    logic pilot_on;
     logic [SecLenW-1:0] data_sec_len;
     logic [SecLenW-1:0] pilot_sec_len;
   } track_start_t;

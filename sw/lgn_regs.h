@@ -615,7 +615,7 @@
 #define LGN_LOCK_CH_BASE(c)            (LGN_REGION_LOCK_CHANNEL + LGN_CHANNEL_STRIDE * (c))
 #define LGN_LOCK_CH_CFG                0x00u
 #define LGN_LOCK_CH_CFG_EPOCH_MASK     0x00000003u
-#define LGN_LOCK_CH_CFG_BOTH           (1u << 4)
+#define LGN_LOCK_CH_CFG_ONE            (1u << 4)
 #define LGN_LOCK_CH_STATE              0x04u
 #define LGN_LOCK_CH_STATE_CN0_MASK     0x000003FFu
 #define LGN_LOCK_CH_STATE_CN0_VALID    (1u << 10)

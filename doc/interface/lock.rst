@@ -117,18 +117,22 @@ component's prompt ``p`` and first-half prompt ``h`` as dumped, with ``g = p
 so their difference ``h - g`` holds noise only, and ``|h - g|^2`` has the
 mean of the noise power of a full epoch's prompt.
 
-A channel whose ``LOCK_CFG.BOTH`` is set has two components of equal power
-(E1-B with E1-C, L5 data with the L5 pilot), and the unit then also takes
+A channel that is started with both its data and its pilot source on
+(``COMP_CFG`` source not 0) is taken to have two components of equal power
+(E1-B with E1-C, L5 data with the L5 pilot), and unless ``LOCK_CFG.ONE`` is
+set the unit then also takes
 the other component's prompt ``p'`` and first-half prompt ``h'`` (``g' = p' -
 h'``). Every term below is then the mean of the tracked component's term and
 the other component's half product, so that both components enter the sums
 and each term still stands for the power of one component. Such a channel
 reports the C/N0 of one component, that is the carrier power of the tracked
-component over N0, which is also that of the other. ``BOTH`` must be clear
-on a channel with one component, whose other taps are zero.
+component over N0, which is also that of the other. A channel with one
+component, or with ``ONE`` set, uses the tracked component alone. Both
+components are used from the reset value, and the C/N0 figures of the
+verification notes are measured that way.
 
 The noise term is ``x_n = |h - g|^2``, or ``(|h - g|^2 + |h' - g'|^2) / 2``
-with ``BOTH``. The signal term ``x_s`` of the tracked component is, in this
+when both components are used. The signal term ``x_s`` of the tracked component is, in this
 order of preference:
 
 * the consecutive product ``Re(w_k p_k conj(w_j p_j))`` when the previous
@@ -144,7 +148,7 @@ order of preference:
   otherwise, so also for a symbol of one epoch (E1-B, ``Pb = 1``) and for a
   component whose secondary code is not yet synchronized.
 
-With ``BOTH`` the signal term is the mean of that term and the other
+When both components are used the signal term is the mean of that term and the other
 component's half product ``4 Re(h'_k conj(g'_k))``. Each product is divided
 by 1,024 with rounding, ``round(x / 1024) = floor((x + 512) / 1024)``, and
 saturated to a 38-bit signed value, and a mean of two is their sum shifted
@@ -274,9 +278,11 @@ sets ``LOCK_EVENTS[8]``. Note that the bank marks its dumps synchronized at
 the first correction, so ``sec sync`` of the unit, not the dump flag, tells
 that the search has ended.
 
-Tracking drops the sync events of a channel in host operation, so there
-only an offset of 0 is declared, and a channel whose code is off waits for
-the host's correction while its search goes on.
+The sync events act in host operation as in adaptive operation, so the
+winning offset is applied through the NCO update and declared with
+``LOCK_EVENTS[5]`` whichever operation the channel is in. Software in host
+operation reads the declaration from ``LOCK_STATE`` and may then raise the
+channel's ``T``.
 
 A data component whose ``Pb`` equals ``sec_len`` gets bit sync with the
 declaration. The epoch that declares offset ``o``, with bank index ``i`` and
@@ -666,8 +672,9 @@ Registers, channel blocks 0x30000 + 0x100 c
      - RW
      - 0
      - [1:0] epoch length code ``E``, the epoch lasting ``2^E`` ms (0 for
-       GPS C/A and L5, 2 for E1), [4] ``BOTH``, the C/N0 meter uses both
-       components. Written while the channel is stopped.
+       GPS C/A and L5, 2 for E1), [4] ``ONE``, the C/N0 meter uses the
+       tracked component alone even when the channel has two. Written while
+       the channel is stopped.
    * - 0x04
      - ``LOCK_STATE``
      - RO

@@ -257,9 +257,9 @@ of its phases it may carry over.
        lock status word. The lock unit keeps both flags in host and adaptive
        operation alike
    * - ``sec_sync``
-     - In adaptive operation, the lock unit has declared secondary sync on
-       the tracked component (``sec sync`` of ``LOCK_STATE``). A slip does
-       not set it. In host operation it is 1
+     - The lock unit has declared secondary sync on the tracked component
+       (``sec sync`` of ``LOCK_STATE``), in host and adaptive operation
+       alike. A slip does not set it
    * - ``bit_sync``
      - Bit sync used by the loop: ``TRACK_CFG`` bit 8 in host operation,
        the lock unit's in adaptive operation
@@ -285,9 +285,7 @@ The bank marks a component synchronized at its first secondary correction,
 and in adaptive operation that is the first slip of the search, long before
 the search ends. Only the lock unit's declaration says that the secondary
 index is right, so channel control takes a secondary index as a phase only
-when ``sec_sync`` and the bank's flag are both set. In host operation only
-the host's corrections set the bank's flags, so ``sec_sync`` is 1 and the
-bank's flag decides alone. ``sec_sync`` refers to the tracked component
+when ``sec_sync`` and the bank's flag are both set. ``sec_sync`` refers to the tracked component
 (the pilot when ``TRACK_CFG`` bit 0 is set) and says nothing about the
 other one.
 

@@ -467,7 +467,7 @@ module tb_chan_aid;
                count_a: model[t].data_start2[13:0], sec_index: model[t].data_start2[25:16]};
     e.pilot = '{state_a: model[t].pilot_start[15:0], state_b: model[t].pilot_start[31:16],
                 count_a: model[t].pilot_start2[13:0], sec_index: model[t].pilot_start2[25:16]};
-    e.track = '{band: BandL5, data_sec_len: model[t].data_sec_len,
+    e.track = '{band: BandL5, data_on: 1'b0, pilot_on: 1'b0, data_sec_len: model[t].data_sec_len,
                 pilot_sec_len: model[t].pilot_sec_len};
     if (cap.pilot_sec_sync && v.sec_sync) p = cap.pilot_sec_index;
     else if (cap.data_sec_sync && v.sec_sync) p = cap.data_sec_index;

@@ -343,6 +343,8 @@ module tb_chan_ctrl;
       e.pilot = comp_start_of(c, 1);
       if (bits[0]) begin
         e.track.band = band_e'(model_reg[c][0][1:0]);
+        e.track.data_on = model_reg[c][8'h20>>2][1:0] != 2'd0;
+        e.track.pilot_on = model_reg[c][8'h40>>2][1:0] != 2'd0;
         e.track.data_sec_len = model_reg[c][8'h34>>2][26:16];
         e.track.pilot_sec_len = model_reg[c][8'h54>>2][26:16];
       end

@@ -756,7 +756,8 @@ module tb_loop;
   // Configuration fields that a start carries to tracking
   function automatic track_start_t start_fields(int c);
     return
-    '{band: cfg[c].band, data_sec_len: cfg[c].data.sec_len, pilot_sec_len: cfg[c].pilot.sec_len}
+    '{band: cfg[c].band, data_on: 1'b1, pilot_on: cfg[c].pilot.sec_len != '0,
+      data_sec_len: cfg[c].data.sec_len, pilot_sec_len: cfg[c].pilot.sec_len}
     ;
   endfunction
 

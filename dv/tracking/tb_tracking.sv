@@ -455,6 +455,8 @@ module tb_tracking;
     command.pilot.sec_index = '0;
     command.track = '{
         band: cfg[c].band,
+        data_on: cfg[c].data.src != SrcOff,
+        pilot_on: cfg[c].pilot.src != SrcOff,
         data_sec_len: cfg[c].data.sec_len,
         pilot_sec_len: cfg[c].pilot.sec_len
     };

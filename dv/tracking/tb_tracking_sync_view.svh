@@ -385,7 +385,7 @@
     command.chan = chan_t'(SmallChannels - 1);
     command.gen = 4'd1;
     command.start_index = sample_index_t'(5000);
-    command.track = '{band: BandL1, data_sec_len: '0, pilot_sec_len: '0};
+    command.track = '{band: BandL1, data_on: 1'b1, pilot_on: 1'b0, data_sec_len: '0, pilot_sec_len: '0};
     @(negedge clk);
     small_cmd <= command;
     small_cmd_valid <= 1'b1;
