@@ -45,6 +45,13 @@ package lgn_host_pkg;
   localparam logic [31:0] BlockId = 32'h4C47_4E53;
   localparam logic [31:0] BlockVersion = 32'h0001_0000;
 
+  // Bits of a channel's COMMAND register
+  localparam int unsigned CmdBitStart = 0;
+  localparam int unsigned CmdBitStop = 1;
+  localparam int unsigned CmdBitHandover = 2;
+  localparam int unsigned CmdBitSecData = 8;
+  localparam int unsigned CmdBitSecPilot = 9;
+
   // Start parameters of one channel
   typedef struct packed {
     sample_index_t start_index;

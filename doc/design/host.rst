@@ -176,6 +176,17 @@ first and the correction one cycle later, and is answered after both. A
 ``START`` of a channel whose ``CFG`` or ``CODE_LEN`` has not been written is
 refused with SLVERR and issues nothing.
 
+Channel control is built from four modules. ``lgn_chan_ctrl`` runs the
+access pipeline (accept, select, wait, execute and answer) and connects the
+others and the aiding and handover paths. ``lgn_chan_store`` keeps the
+records, both the flops and the RAM, and looks up the state, band and
+generation of the handover source and of a waiting aiding record.
+``lgn_chan_access`` checks and decodes an access, reads and writes the
+bank's configuration words and keeps the ``STATUS`` snapshot.
+``lgn_chan_issue`` builds the host's commands, holds the command register
+that the handover and aiding paths share, and keeps the handover refusal
+flags.
+
 We count the generation of every channel here. Every start and stop
 increments it, and the command carries the new value. A correction command
 carries the current generation. Configuration writes are refused unless the

@@ -10,5 +10,8 @@ rtl/lgn_aid_scale.sv
 rtl/lgn_serial_rem.sv
 rtl/lgn_aid_cmd.sv
 rtl/lgn_handover.sv
+rtl/lgn_chan_store.sv
+rtl/lgn_chan_access.sv
+rtl/lgn_chan_issue.sv
 rtl/lgn_chan_ctrl.sv
 dv/aid/tb_chan_aid.sv
