@@ -3,7 +3,8 @@
 // rate by 115/154, carries its bit or secondary phase over to the target's secondary
 // indices, and starts the target at chip 0 a programmed offset after the capture. Only
 // one handover runs at a time, and a capture that is still outstanding after a cancel
-// is waited for, because the banks answer every capture command.
+// is waited for, because the banks answer every capture command. A capture of epoch 0
+// or 1 is never used, and the next epoch is captured instead.
 `include "lgn_assert.svh"
 
 module lgn_handover
@@ -336,6 +337,7 @@ module lgn_handover
 
   assign cmd_req_o = (state_q == StateCapture) || (state_q == StateStart);
 
+  `LGN_ASSERT(a_start_after_wrap, cmd_gnt_i && cmd_o.op == CmdStart |-> capture_q.epoch >= 2)
   `LGN_ASSERT(a_scaled_first, state_q == StatePhase |-> !freq_valid && !rate_valid)
   `LGN_ASSERT(a_capture_expected, capture_valid_i |-> state_q == StateWait || state_q == StateDrain)
   `LGN_ASSERT(a_start_idle, start_i |-> state_q == StateIdle)

@@ -250,9 +250,12 @@ the next cycle, and refuses at once or sends ``CmdCapture`` with the
 source's generation. A capture is refused when the bank says the source no
 longer runs or the sync view says it is not tracking. When the bank's capture arrives it registers the
 capture and the sync view of the source (``sync_chan_o`` names the source
-for the whole handover, so the view of the previous cycle is the source's),
-starts both scalers and the bit-phase remainder, and then the two secondary
-remainders. The remainders are restoring, one dividend bit per cycle, in
+for the whole handover, so the view of the previous cycle is the source's).
+A capture whose epoch count is 0 or 1 sends it back to ask for the next
+epoch, and an assertion checks that no target is started from such a
+capture. Otherwise it starts both scalers and the bit-phase remainder, and
+then the two secondary remainders. The remainders are restoring, one
+dividend bit per cycle, in
 ``lgn_serial_rem``: 16 cycles for ``E mod P`` and 14 for ``p_L5 mod
 SEC_LEN``. From the capture to the request for ``CmdStart`` takes about 35
 cycles, and the grant waits at most for the access in progress. On the

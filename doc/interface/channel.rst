@@ -426,10 +426,8 @@ The sequence is:
    also refused when tracking's sync view of the source, read in the cycle
    the capture arrives, does not show it tracking (phase lock claimed and no
    false lock, see the tracking interface). A source in pull-in, fallback or
-   lost therefore cannot hand over. A capture whose
-   epoch count is 0 or 1 is not used, and channel control sends another
-   ``CmdCapture`` for the next epoch, because tracking counts the wrap of the
-   16-bit epoch count only when the dump of epoch 0 reaches it.
+   lost therefore cannot hand over. A capture whose epoch count is 0 or 1
+   is not used (see the captures at the epoch wrap below).
 3. Channel control reads the source's bit sync from tracking and computes
    the target's start (below).
 4. It issues ``CmdStart`` for the target with a new generation, exactly as
@@ -489,9 +487,9 @@ component with a 10-bit Neumann-Hoffman code starts at index 7 and an L5
 pilot component with a 20-bit code at index 17.
 
 ``CmdStart`` leaves channel control at most 96 cycles after the bank's
-capture answer. The target must then read its code RAM words before its
-first sample, which takes up to about 600 cycles when every channel of its
-bank refills at once. The start is therefore never late for
+capture answer that it uses. The target must then read its code RAM words
+before its first sample, which takes up to about 600 cycles when every
+channel of its bank refills at once. The start is therefore never late for
 ``HANDOVER_OFFSET`` of 32 samples or more when the target's components read
 nothing from the code RAM (LFSR codes and ``SEC_LEN`` below 2), and of 128
 samples or more otherwise. GPS L5 and Galileo E5a always have secondary
@@ -510,6 +508,27 @@ the handover stays in flight until the bank has answered the capture,
 which takes at most one source epoch. ``HANDOVER_BUSY`` in the target's
 ``STATUS`` shows the handover in flight, and ``HANDOVER_REFUSED`` is cleared
 by the next accepted ``START``, ``STOP`` or handover write to the target.
+
+Captures at the epoch wrap
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Tracking counts a wrap of the 16-bit epoch count only when the dump of
+epoch 0 reaches it, so the bit phase of its sync view can still be one wrap
+behind while the captured epoch count is 0 or 1. For GPS C/A (``P`` 20)
+that puts ``p`` off by 16. Channel control therefore never starts a target
+from such a capture. It sends another ``CmdCapture`` to the source instead,
+and again after that, until a capture arrives whose epoch count is 2 or
+more. Every capture is checked as in step 2 and can refuse the handover,
+and the one that is used gives ``s``, ``E``, ``f(s)``, the rate, the
+secondary indices and the sync view read with it. A bank answers a capture
+command at the source's next epoch start, so when the first capture reads 0
+or 1 the target starts from epoch 2. For example, with its first capture at
+epoch 65,535 a handover uses that capture, and with its first capture at
+epoch 0 it captures epochs 1 and 2 and starts the target at ``s +
+HANDOVER_OFFSET`` with ``s`` the first sample of epoch 2, two source epochs
+later than the first capture. The handover stays in flight through the
+extra captures, and the cancel and refusal rules above hold for all of
+them.
 
 Handover capture
 ~~~~~~~~~~~~~~~~

@@ -278,8 +278,9 @@ For example, a GPS C/A channel (``Pb = 20``) with ``Bp = 3`` that has
 tracked through one wrap has ``o = 16`` and a view phase of 7. The loop
 engine counts a wrap when the first dump after it arrives, one epoch after
 the field wrapped, so an epoch field of 0 or 1 can belong to a wrap that
-the view does not include yet. Channel control must not use the view with
-such an epoch.
+the view does not include yet. Channel control uses no capture with such
+an epoch for a handover and captures a later epoch instead (see the
+handover in the channel interface).
 
 The bank marks a component synchronized at its first secondary correction,
 and in adaptive operation that is the first slip of the search, long before

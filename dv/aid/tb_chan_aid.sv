@@ -472,8 +472,9 @@ module tb_chan_aid;
     if (cap.pilot_sec_sync && v.sec_sync) p = cap.pilot_sec_index;
     else if (cap.data_sec_sync && v.sec_sync) p = cap.data_sec_index;
     else if (v.bit_sync && v.bit_period >= 2) begin
-      p = (longint'(cap.epoch) - longint'(v.bit_phase)) % v.bit_period;
-      if (p < 0) p += v.bit_period;
+      // Signed throughout, so that an epoch count below the phase wraps upward
+      p = (longint'(cap.epoch) - longint'(v.bit_phase)) % longint'(v.bit_period);
+      if (p < 0) p += longint'(v.bit_period);
     end else have = 0;
     if (have) begin
       longint pl5 = p * l + skip;
@@ -618,6 +619,133 @@ module tb_chan_aid;
       wait_state(t, ChanRunning);
       command(t, 32'h2);
       wait_state(t, ChanIdle);
+    end
+  endtask
+
+  // Handovers whose first capture falls at the wrap of the source's 16-bit epoch field.
+  // Tracking counts a wrap when the dump of epoch 0 arrives, so the view below keeps the
+  // old wrap count at epochs 0 and 1, the latest the interface allows.
+  localparam int unsigned WrapPb = 20;
+  localparam int unsigned WrapOffset = 65536 % WrapPb;
+  localparam longint EpochSamples = 48_000;
+
+  function automatic int wrap_view_phase(int bp, int wraps_seen);
+    int phase = (bp - wraps_seen * int'(WrapOffset)) % int'(WrapPb);
+    return (phase < 0) ? phase + int'(WrapPb) : phase;
+  endfunction
+
+  task automatic test_handover_wrap();
+    int s = 2;
+    int t = 9;
+    logic [31:0] st;
+    bit got;
+    band_if[BandL1] = {$urandom(), $urandom()};
+    band_if[BandL5] = {$urandom(), $urandom()};
+    configure(s, BandL1);
+    configure(t, BandL5);
+    command(s, 32'h1);
+    wait_state(s, ChanRunning);
+    // Bit sync of a GPS C/A source first, then secondary sync of a Galileo E1 source
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int first = 0; first < 5; first++) begin
+        int wraps = $urandom_range(1, 9);
+        int bp = $urandom_range(0, WrapPb - 1);
+        int sec_len = 25;
+        int sec_at_zero = $urandom_range(0, sec_len - 1);
+        logic [3:0] len = (mode == 0) ? 4'd1 : 4'd4;
+        logic [7:0] skip = 8'($urandom_range(0, 3));
+        logic [31:0] offset = 32'($urandom_range(40_000, 50_000));
+        logic [63:0] base = {$urandom(), $urandom()};
+        logic [47:0] freq = {$urandom(), $urandom()};
+        logic [31:0] rate = $urandom();
+        longint count0 = longint'(wraps) * 65536 + longint'(first) - 2;
+        longint count = count0;
+        int captures = 0;
+        capture_t cap;
+        sync_view_t v;
+        chan_cmd_t e;
+        longint first_cycle;
+        int data_len = (mode == 0) ? 10 : 20;
+        int pilot_len = (mode == 0) ? 20 : 100;
+
+        // Target with the L5 secondary lengths of the source's system
+        write_ok(t, 8'h34, {5'd0, 11'(data_len), 16'd0});
+        write_ok(t, 8'h54, {5'd0, 11'(pilot_len), 16'd0});
+        model[t].data_sec_len = 11'(data_len);
+        model[t].pilot_sec_len = 11'(pilot_len);
+        program_handover(t, s, len, skip, offset);
+        seen_cmds.delete();
+        cmd_cycle.delete();
+        capture_cmds.delete();
+        command(t, 32'h4);
+
+        // Answer every capture with the source's next epoch until one is used
+        forever begin
+          logic [15:0] field = 16'(count % 65536);
+          int wraps_seen = int'(count / 65536) - ((field < 2) ? 1 : 0);
+          wait_capture_cmd(s, got);
+          check(got, $sformatf("capture %0d asked for at epoch field %0d", captures, field));
+          if (!got) break;
+          foreach (seen_cmds[i]) begin
+            check(seen_cmds[i].op == CmdCapture, "no start before a capture with field 2 or more");
+          end
+          captures++;
+          cap = '0;
+          cap.chan = 6'(s);
+          cap.gen = model[s].gen;
+          cap.running = 1'b1;
+          cap.index = base + 64'((count - count0) * EpochSamples);
+          cap.epoch = field;
+          cap.carr_freq = freq;
+          cap.carr_rate = rate;
+          cap.pilot_sec_index = 10'((sec_at_zero + count) % sec_len);
+          cap.pilot_sec_sync = (mode == 1);
+          v = '0;
+          v.tracking = 1'b1;
+          v.sec_sync = (mode == 1);
+          v.bit_sync = (mode == 0);
+          v.bit_period = 5'(WrapPb);
+          v.bit_phase = 5'(wrap_view_phase(bp, wraps_seen));
+          view[s] = v;
+          if (field >= 2) seen_cmds.delete();
+          cmd_cycle.delete();
+          answer_capture(cap);
+          first_cycle = cycle;
+          if (field >= 2) break;
+          count++;
+        end
+        check(captures == ((first == 2) ? 3 : (first == 3) ? 2 : 1), $sformatf(
+              "first epoch field %0d: %0d captures", 16'(count0 % 65536), captures));
+
+        // Expected start from the interface, and the phase it must carry over
+        e = handover_start(t, s, cap, v, len, skip, offset);
+        begin
+          longint p = (mode == 0) ? (count - longint'(bp)) % longint'(WrapPb) :
+              (longint'(sec_at_zero) + count) % longint'(sec_len);
+          longint pl5 = p * longint'((len == 0) ? 1 : len) + skip;
+          check(e.data.sec_index == 10'(pl5 % data_len) && e.pilot.sec_index == 10'(pl5 % pilot_len),
+                $sformatf("model indices %0d %0d at epoch %0d, source phase %0d", e.data.sec_index,
+                          e.pilot.sec_index, cap.epoch, p));
+        end
+        check(e.start_index == base + 64'((count - count0) * EpochSamples) + 64'(offset),
+              "model start sample at the used capture");
+        repeat (100) @(posedge clk);
+        check(seen_cmds.size() == 1, $sformatf("handover at the wrap gave %0d commands",
+                                             seen_cmds.size()));
+        if (seen_cmds.size() > 0) begin
+          check(seen_cmds[0] == e, $sformatf("mode %0d first epoch field %0d: start %p, expected %p",
+                                             mode, 16'(count0 % 65536), seen_cmds[0], e));
+          check(cmd_cycle[0] - first_cycle <= 96, "start within 96 cycles of the used capture");
+        end
+        model[t].gen = e.gen;
+        status_of(t, st);
+        check(!st[11] && !st[9] && st[7:4] == e.gen, $sformatf("STATUS %08h after the start", st));
+        seen_cmds.delete();
+        cmd_cycle.delete();
+        wait_state(t, ChanRunning);
+        command(t, 32'h2);
+        wait_state(t, ChanIdle);
+      end
     end
   endtask
 
@@ -816,6 +944,7 @@ module tb_chan_aid;
       "handover": test_handover();
       "handover_refused": test_handover_refused();
       "handover_cancel": test_handover_cancel();
+      "handover_wrap": test_handover_wrap();
       default: $fatal(1, "unknown test %s", name);
     endcase
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
