@@ -146,14 +146,15 @@ parameters, the correction amounts and the handover settings
 (``chan_stored_t``, 436 bits per channel) are only ever read by a register
 access, so they sit in a RAM of one word per channel behind ``lgn_ram_sp``,
 which builds two ``fakeram7_64x256`` macros in the full build and two in the
-compact build. The generation, the three configuration fields that a start
-sends to tracking in ``chan_cmd_t.track`` (band and both secondary lengths)
-and one flag each for ``CFG`` and ``CODE_LEN`` (``chan_held_t``) stay in
-flops, because the handover and aiding paths read the band and generation of
-any channel at any time. The flags tell whether the register has been
-written since reset. Channel control updates them from the configuration
-writes it accepts, and refused writes change nothing, so a set flag means
-that the register holds a value in its range.
+compact build. The generation, the configuration fields that a start sends
+to tracking in ``chan_cmd_t.track`` (band, whether each component's source
+is on and both secondary lengths) and one flag each for ``CFG`` and
+``CODE_LEN`` (``chan_held_t``) stay in flops, because the handover and
+aiding paths read the band and generation of any channel at any time. The
+flags tell whether the register has been written since reset. Channel
+control updates them from the configuration writes it accepts, and refused
+writes change nothing, so a set flag means that the register holds a value
+in its range.
 
 The RAM has no reset. A flop per channel records that its word has been
 written since reset, and a word without it reads as zero, so every register

@@ -414,8 +414,8 @@ The sequence is:
    A refusal answers OKAY, sets ``HANDOVER_REFUSED`` in the target's
    ``STATUS`` and the ``HANDOVER_REFUSED`` status bit (12), and leaves the
    target untouched. The target's start registers (``CODE_FREQ``, the
-   component start words and their ``SEC_LEN``) and the two handover
-   registers are read at the write.
+   component start words, the ``COMP_CFG`` sources and ``SEC_LEN``) and the
+   two handover registers are read at the write.
 2. Channel control sends ``CmdCapture`` to the source with the source's
    generation. The source's bank answers at the first sample ``s`` after
    the command at which the source starts a primary epoch, with ``s``, the
@@ -457,6 +457,9 @@ The target's start parameters are:
      - 0 and 0
    * - LFSR states and counts
      - The target's own ``COMP_START`` and ``COMP_START2`` of each component
+   * - Band, components and secondary lengths
+     - The target's own, as a ``START`` sends them (whether each
+       ``COMP_CFG`` source is on, and each ``SEC_LEN``)
    * - Secondary indices
      - ``p_L5 mod SEC_LEN`` of each component, or the target's own
        ``SEC_INDEX`` without sync (below); 0 for a component whose

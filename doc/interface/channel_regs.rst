@@ -17,6 +17,12 @@ and the handover registers (0x90, 0x94) can be written at any time. The
 start parameters are copied into the channel when ``START`` is written, and
 both sets are read when a handover is written. All reset to zero.
 
+A start, from ``START`` or from a handover, also tells tracking and the
+lock unit the channel's band, the ``SEC_LEN`` of each component and whether
+each component's ``COMP_CFG`` source is on (not 0), as last written. The
+lock unit takes a channel started with both sources on as one with two
+components (see the C/N0 estimate of the lock interface).
+
 .. list-table::
    :header-rows: 1
    :widths: 10 20 10 60
@@ -41,8 +47,9 @@ both sets are read when a handover is written. All reset to zero.
    * - 0x20, 0x40
      - ``COMP_CFG``
      - RW
-     - [1:0] source (0 off, 1 LFSR, 2 memory), [4] BOC(1,1), [20:16]
-       ``STAGES_A``, [28:24] ``STAGES_B``
+     - [1:0] source (0 off, 1 LFSR, 2 memory, which a start also sends to
+       the lock unit), [4] BOC(1,1), [20:16] ``STAGES_A``, [28:24]
+       ``STAGES_B``
    * - 0x24, 0x44
      - ``COMP_TAPS``
      - RW

@@ -136,9 +136,9 @@ with no limit on how starts and stops follow one another.
 
 A ``CmdStart`` sets the channel's generation to ``cmd_i.gen`` and marks it
 running in that cycle. It also writes the channel's row of start fields from
-``cmd_i.track`` (band and the data and pilot secondary lengths), which
-tracking uses in place of the channel configuration, and marks a start
-pending for the channel. A pending start holds the start values of the
+``cmd_i.track`` (band, whether the data and pilot sources are on, and the
+data and pilot secondary lengths), which tracking uses in place of the
+channel configuration, and marks a start pending for the channel. A pending start holds the start values of the
 command. The loop engine serves the pending starts round-robin, one every
 four cycles, and a start that enters writes the channel's initial loop
 context, so that nothing depends on RAM contents after reset:

@@ -188,6 +188,8 @@ module tb_chan_aid;
   // Channel setup from the register map
   typedef struct {
     band_e band;
+    logic [1:0] data_source;
+    logic [1:0] pilot_source;
     logic [10:0] data_sec_len;
     logic [10:0] pilot_sec_len;
     logic [31:0] data_start;
@@ -202,6 +204,8 @@ module tb_chan_aid;
 
   task automatic configure(int c, band_e band);
     model[c].band = band;
+    model[c].data_source = 2'($urandom_range(0, 2));
+    model[c].pilot_source = 2'($urandom_range(0, 2));
     model[c].data_sec_len = 11'($urandom_range(0, 1024));
     model[c].pilot_sec_len = 11'($urandom_range(0, 1024));
     if ($urandom_range(0, 3) == 0) model[c].data_sec_len = 11'($urandom_range(0, 1));
@@ -212,6 +216,8 @@ module tb_chan_aid;
     model[c].code_freq = {$urandom(), $urandom()};
     write_ok(c, 8'h00, {11'd0, 5'd4, 3'd0, 5'd2, 6'd0, 2'(band)});
     write_ok(c, 8'h04, 32'd1023);
+    write_ok(c, 8'h20, 32'(model[c].data_source));
+    write_ok(c, 8'h40, 32'(model[c].pilot_source));
     write_ok(c, 8'h34, {5'd0, model[c].data_sec_len, 16'd0});
     write_ok(c, 8'h54, {5'd0, model[c].pilot_sec_len, 16'd0});
     write_ok(c, 8'h38, model[c].data_start);
@@ -467,8 +473,13 @@ module tb_chan_aid;
                count_a: model[t].data_start2[13:0], sec_index: model[t].data_start2[25:16]};
     e.pilot = '{state_a: model[t].pilot_start[15:0], state_b: model[t].pilot_start[31:16],
                 count_a: model[t].pilot_start2[13:0], sec_index: model[t].pilot_start2[25:16]};
-    e.track = '{band: BandL5, data_on: 1'b0, pilot_on: 1'b0, data_sec_len: model[t].data_sec_len,
-                pilot_sec_len: model[t].pilot_sec_len};
+    e.track = '{
+        band: BandL5,
+        data_on: model[t].data_source != 2'd0,
+        pilot_on: model[t].pilot_source != 2'd0,
+        data_sec_len: model[t].data_sec_len,
+        pilot_sec_len: model[t].pilot_sec_len
+    };
     if (cap.pilot_sec_sync && v.sec_sync) p = cap.pilot_sec_index;
     else if (cap.data_sec_sync && v.sec_sync) p = cap.data_sec_index;
     else if (v.bit_sync && v.bit_period >= 2) begin
