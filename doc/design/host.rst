@@ -146,14 +146,15 @@ parameters, the correction amounts and the handover settings
 (``chan_stored_t``, 436 bits per channel) are only ever read by a register
 access, so they sit in a RAM of one word per channel behind ``lgn_ram_sp``,
 which builds two ``fakeram7_64x256`` macros in the full build and two in the
-compact build. The generation, the three configuration fields that a start
-sends to tracking in ``chan_cmd_t.track`` (band and both secondary lengths)
-and one flag each for ``CFG`` and ``CODE_LEN`` (``chan_held_t``) stay in
-flops, because the handover and aiding paths read the band and generation of
-any channel at any time. The flags tell whether the register has been
-written since reset. Channel control updates them from the configuration
-writes it accepts, and refused writes change nothing, so a set flag means
-that the register holds a value in its range.
+compact build. The generation, the configuration fields that a start sends
+to tracking in ``chan_cmd_t.track`` (band, whether each component's source
+is on and both secondary lengths) and one flag each for ``CFG`` and
+``CODE_LEN`` (``chan_held_t``) stay in flops, because the handover and
+aiding paths read the band and generation of any channel at any time. The
+flags tell whether the register has been written since reset. Channel
+control updates them from the configuration writes it accepts, and refused
+writes change nothing, so a set flag means that the register holds a value
+in its range.
 
 The RAM has no reset. A flop per channel records that its word has been
 written since reset, and a word without it reads as zero, so every register
@@ -175,6 +176,17 @@ channel and also asks for a secondary correction issues the start or stop
 first and the correction one cycle later, and is answered after both. A
 ``START`` of a channel whose ``CFG`` or ``CODE_LEN`` has not been written is
 refused with SLVERR and issues nothing.
+
+Channel control is built from four modules. ``lgn_chan_ctrl`` runs the
+access pipeline (accept, select, wait, execute and answer) and connects the
+others and the aiding and handover paths. ``lgn_chan_store`` keeps the
+records, both the flops and the RAM, and looks up the state, band and
+generation of the handover source and of a waiting aiding record.
+``lgn_chan_access`` checks and decodes an access, reads and writes the
+bank's configuration words and keeps the ``STATUS`` snapshot.
+``lgn_chan_issue`` builds the host's commands, holds the command register
+that the handover and aiding paths share, and keeps the handover refusal
+flags.
 
 We count the generation of every channel here. Every start and stop
 increments it, and the command carries the new value. A correction command
@@ -239,9 +251,12 @@ the next cycle, and refuses at once or sends ``CmdCapture`` with the
 source's generation. A capture is refused when the bank says the source no
 longer runs or the sync view says it is not tracking. When the bank's capture arrives it registers the
 capture and the sync view of the source (``sync_chan_o`` names the source
-for the whole handover, so the view of the previous cycle is the source's),
-starts both scalers and the bit-phase remainder, and then the two secondary
-remainders. The remainders are restoring, one dividend bit per cycle, in
+for the whole handover, so the view of the previous cycle is the source's).
+A capture whose epoch count is 0 or 1 sends it back to ask for the next
+epoch, and an assertion checks that no target is started from such a
+capture. Otherwise it starts both scalers and the bit-phase remainder, and
+then the two secondary remainders. The remainders are restoring, one
+dividend bit per cycle, in
 ``lgn_serial_rem``: 16 cycles for ``E mod P`` and 14 for ``p_L5 mod
 SEC_LEN``. From the capture to the request for ``CmdStart`` takes about 35
 cycles, and the grant waits at most for the access in progress. On the
