@@ -538,8 +538,13 @@ results are exact.
      - The full GPS C/A search of 2,046 cells, 21 bins and ten 1 ms sums,
        with its ``SEARCH_CYCLES``
      - acquisition model, specification budget
+   * - ``acq_saturation``
+     - A strong C/A signal over the full snapshot in twenty 1 ms sums, five
+       bins: the peak cell's sum passes 2^32 - 1 and reads 2^32 - 1, with
+       its cell, bin and ``PASS``, while every other cell stays below
+     - acquisition model
 
-``dv/tests/acq.vlist`` runs seven of these tests in Verilator as well,
+``dv/tests/acq.vlist`` runs eight of these tests in Verilator as well,
 named with a ``_vl`` suffix.
 
 Every search also checks ``SEARCH_CYCLES`` against ``B Q K C`` plus at
@@ -1518,10 +1523,9 @@ test plan.
 The target is 90% of the lines and 90% of the branches, and every cover
 point hit. Points can be excluded only through
 ``dv/tests/coverage_exclusions.txt``, one line each with its reason, and the
-report lists every exclusion. Two cover points are excluded because no test
-reaches them yet, as the known issues say: ``c_ring_saturates`` in
-``lgn_acq_power.sv`` (a noncoherent sum past 2^32 - 1) and ``c_all_pending``
-in ``lgn_loop_starts.sv`` (a start sum pending on all 64 channels). No line
+report lists every exclusion. One cover point is excluded because no test
+reaches it yet, as the known issues say: ``c_all_pending`` in
+``lgn_loop_starts.sv`` (a start sum pending on all 64 channels). No line
 or branch is excluded. The step fails below the
 target, on a cover point that was never hit, on an exclusion that matches
 no point, and when a row leaves no database.

@@ -595,6 +595,32 @@ task automatic test_full_ca();
                 $sformatf("scenario: the model misses the signal (%s)", model.describe()));
 endtask
 
+// A strong signal and the full 20 ms snapshot in twenty 1 ms sums. The peak cell's sum
+// passes 2^32 - 1 and must read as 2^32 - 1, while its half-chip neighbours and the next
+// bins stay below, so the peak is found by value and not by the tie rule.
+task automatic test_saturation();
+  lgn_code code;
+  lgn_acq_echo echoes[$];
+  lgn_acq_config c;
+  int unsigned saturated;
+  code = lgn_ca_codes::make(24, 1023);
+  echoes.push_back(echo(code, 0, 1301, 500.0, 1.2));
+  synth_snapshot(model, echoes, 1.0, 40920, rng);
+  load_snapshot(10230);
+  c = lfsr_config(code, 2046, 20);
+  c.center_bins(5, 500.0);
+  search(c, "saturated peak");
+
+  saturated = 0;
+  for (int b = 0; b < 5; b++)
+  for (int unsigned n = 0; n < c.cells(); n++)
+  if (model.grid_value(b, n) == 32'hFFFF_FFFF) saturated++;
+  results.check(model.result.peak == 32'hFFFF_FFFF && saturated == 1 &&
+                model.result.peak_cell == 1301 && model.result.peak_bin == 3 &&
+                model.result.pass, $sformatf(
+                "scenario: %0d saturated cells, the model gives %s", saturated, model.describe()));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "acq_lanes": test_lanes();
@@ -607,6 +633,7 @@ task automatic run_test(string name);
     "acq_errors": test_errors();
     "acq_back_to_back": test_back_to_back();
     "acq_full_ca": test_full_ca();
+    "acq_saturation": test_saturation();
     default: results.fail($sformatf("no test named %s", name));
   endcase
 endtask
