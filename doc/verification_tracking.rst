@@ -41,7 +41,9 @@ Noise is Gaussian at the scale the bank gives: a 4-bit sample with a standard
 deviation of 3 LSB per component, wiped by the 7-level table, is 21 per
 component and sample, so an epoch of ``N`` samples has ``21 sqrt(N)`` per
 accumulator component. The carrier amplitude per sample follows from C/N0
-as ``21 sqrt(2 C/N0 / 48e6)``, and each component gets that C/N0.
+as ``21 sqrt(2 C/N0 / 48e6)``, and each component gets that C/N0. A
+component whose source is off dumps zero on every tap, noise included,
+because the bank's replica is 0 there.
 
 The plant also holds the bank's aiding state as :doc:`interface/channel`
 gives it: ``ON``, the aiding term ``A`` at 2^-58 cycles/sample and the
@@ -193,10 +195,11 @@ noise-free where the table says so, else at the C/N0 given.
      - Result
    * - ``tracking_plant``
      - Plant correlation with a locked carrier, with 180 Hz, 515 Hz/s and
-       98 m/s^3 dynamics, NCO update timing, stale updates, noise scale
+       98 m/s^3 dynamics, NCO update timing, stale updates, noise scale,
+       zero pilot taps with the pilot off
      - Per-sample sums, closed forms, sample statistics
      - Prompt within 0.2% of N, noise variance 7%, C/N0 0.3 dB
-     - Pass (17 checks)
+     - Pass (18 checks)
    * - ``tracking_discrim``
      - ``lgn_discrim`` alone: 20,000 updates over the whole 32-bit range,
        axes, -2^31, zero power, saturated angles, latency of 63 cycles
@@ -686,8 +689,8 @@ shows bit sync no interval of a data channel straddles a bit edge.
    * - ``tracking_cn0_target``
      - GPS C/A, E1 data, E1 pilot before and after secondary sync and L5
        pilot at 25, 30, 35, 40 and 45 dB-Hz, host operation with a fixed
-       5 Hz PLL, ``LOCK_CFG.BOTH`` on E1 and L5, ``LOCK_STATE`` read after
-       1 s of signal
+       5 Hz PLL, ``LOCK_CFG`` at its reset value (both components on E1 and
+       L5), ``LOCK_STATE`` read after 1 s of signal
      - See `C/N0 acceptance and the review rows`_
    * - ``tracking_bit_sync_25``
      - GPS C/A at 25 dB-Hz with bit phases 0, 7, 13 and 19, fixed 5 Hz PLL,

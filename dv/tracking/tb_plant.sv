@@ -45,6 +45,7 @@ module tb_plant;
     nco_update_t update;
     real phase_before, phase_after;
     int epochs;
+    int pilot_taps;
 
     epochs = 2000;
     void'($value$plusargs("EPOCHS=%d", epochs));
@@ -121,11 +122,16 @@ module tb_plant;
     void'(plant.make_dump());
     sum_sq = 0.0;
     mean_power = 0.0;
+    pilot_taps = 0;
     for (int k = 0; k < epochs; k++) begin
       dump = plant.make_dump();
       sum_sq += real'(dump.acc[TapDataP].q) ** 2;
       mean_power += real'(dump.acc[TapDataP].i) / real'(epochs);
+      for (int t = TapPilotVe; t <= TapPilotVl; t++)
+        if (dump.acc[t].i != 0 || dump.acc[t].q != 0) pilot_taps++;
+      if (dump.acc[TapPilotHalf].i != 0 || dump.acc[TapPilotHalf].q != 0) pilot_taps++;
     end
+    check(pilot_taps == 0, $sformatf("%0d pilot taps with noise while the pilot is off", pilot_taps));
     sum_sq /= real'(epochs);
     mag_ref = 21.0 * 21.0 * 48000.0;
     check(sum_sq > 0.93 * mag_ref && sum_sq < 1.07 * mag_ref,

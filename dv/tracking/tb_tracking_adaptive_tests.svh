@@ -16,7 +16,9 @@
 
   // C/N0 target: five signals at 25 to 45 dB-Hz, read after one second. The channels run in
   // host operation with a fixed 5 Hz PLL, so that the figure is the estimator's and not the
-  // mode machine's.
+  // mode machine's. E1 and L5 start with both sources on and LOCK_CFG.ONE clear, so their meter
+  // takes both components and reports the C/N0 of one. The plant gives each component the
+  // level's C/N0, which is therefore the truth for every kind.
   task automatic test_cn0_target();
     real levels[5] = '{25.0, 30.0, 35.0, 40.0, 45.0};
     string names[5] = '{"GPS C/A", "E1 data", "E1 pilot, no secondary sync", "E1 pilot, secondary sync", "L5 pilot"};

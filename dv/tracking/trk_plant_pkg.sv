@@ -762,6 +762,16 @@ package trk_plant_pkg;
         tap_value[TapPilotP][1] = g * (s_q * rot_i + s_i * rot_q) + n1_q + n2_q;
       end
 
+      // A component whose source is off has replica 0, so the bank dumps zero on its taps. The
+      // noise above is still drawn, which keeps the other component's noise as it was.
+      for (int t = 0; t < NumTaps; t++) begin
+        bit pilot_tap = (t >= int'(TapPilotVe) && t <= int'(TapPilotVl)) || t == int'(TapPilotHalf);
+        if (pilot_tap ? !pilot_on : !data_on) begin
+          tap_value[t][0] = 0.0;
+          tap_value[t][1] = 0.0;
+        end
+      end
+
       // Accumulator words
       for (int t = 0; t < NumTaps; t++) begin
         dump.acc[t].i = saturate(tap_value[t][0]);
