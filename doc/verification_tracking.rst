@@ -762,11 +762,26 @@ shows bit sync no interval of a data channel straddles a bit edge.
        against the floating-point loop on the model's real gains for the
        same set
      - Pass. 5.7178 deg against 5.7181 deg, a difference of -0.0003 deg
+   * - ``tracking_gain_limit_normal``
+     - All 64 channels in adaptive operation on Kalman gains, GPS C/A, E1
+       pilot, L5 pilot and L5 data at 25 to 50 dB-Hz with the registers at
+       their reset values. After 2 s every C/N0 moves 4 dB towards
+       37.5 dB-Hz for 1.5 s and then back for 1.5 s. No solve may stop at
+       the iteration limit (``GAIN_LIMIT_COUNT``, ``gain_limit_o``,
+       ``GAIN_CHAN_FLAGS[0]`` and bit 19 of the lock status word), and at
+       least 16 adaptive channels must get two or more warm Kalman sets
+     - Fails (known issue). On the RTL of ``bc77334``, 145 of the solves
+       stopped at the limit of 48 on 23 channels from 33.7 dB-Hz up (GPS
+       C/A and L5, and two of the E1 channels), with 347 warm Kalman sets
+       in all. The gain model stops 124 of those sets at the limit as well,
+       so the warm recursion of the specification itself does not converge
+       within 48 iterations there
 
 These figures were measured with ``make test-sim`` on the same merge
 (tracking ``bd5222d``, gain ``94bfe21``, lock ``d9bac50``). Each test takes 10 to 45 s in the
 simulator, and ``tracking_gain_bandwidth`` about a minute with its script.
-The adaptive tests run in the simulator only.
+The adaptive tests run in the simulator only, except
+``tracking_gain_limit_normal``, which also runs in Verilator.
 
 Most failures share one cause: channels that reach the adaptive state lose
 phase lock again and cycle between adaptive and fallback, and a weak channel

@@ -1745,6 +1745,7 @@ module tb_tracking;
   endtask
 
   `include "tb_tracking_adaptive.svh"
+  `include "tb_tracking_gain_limit.svh"
   `include "tb_tracking_aiding.svh"
   `include "tb_tracking_sync_view.svh"
 
@@ -1806,6 +1807,7 @@ module tb_tracking;
       "adaptive_pilot": fork test_adaptive_pilot(); join
       "adaptive_data": fork test_adaptive_data(); join
       "sync_view": fork test_sync_view(); join
+      "gain_limit_normal": fork test_gain_limit_normal(); join
       default: begin
         bit known;
         run_adaptive_test(test_name, known);

@@ -44,6 +44,13 @@
   int adaptive_intervals = 0;
   int last_end_epoch[NumChannels];
 
+  // Kalman sets of the gain unit per channel, those the model runs from a stored covariance,
+  // and results with the limit flag
+  int kalman_sets[NumChannels];
+  int warm_sets[NumChannels];
+  int limit_sets[NumChannels];
+  int model_limit_sets = 0;
+
   // A set of the gain unit kept for a later host load
   int capture_chan = -1;
   int capture_t = 0;
@@ -134,6 +141,12 @@
         c = int'(r.chan);
         if (r.gen == generation[c]) begin
           bit check_level;
+          if (gain_pending[c].kalman) begin
+            kalman_sets[c]++;
+            if (gain_pending[c].warm) warm_sets[c]++;
+            if (gain_pending[c].limit && gain_pending[c].limit_sure) model_limit_sets++;
+          end
+          if (r.limit) limit_sets[c]++;
           check_level = gmodel.commit(gain_pending[c], int'(r.set.t), gain_pending[c].level);
           log_unit_set(c, r, gain_pending[c]);
           gain_hold[c] = 0;
@@ -257,6 +270,9 @@
       gain_hold[c] = 0;
       have_update[c] = 0;
       last_end_epoch[c] = -1;
+      kalman_sets[c] = 0;
+      warm_sets[c] = 0;
+      limit_sets[c] = 0;
       sync_count[c] = 0;
       sec_declare_epoch[c] = -1;
       sync_clears[c] = 0;
