@@ -41,7 +41,9 @@ Noise is Gaussian at the scale the bank gives: a 4-bit sample with a standard
 deviation of 3 LSB per component, wiped by the 7-level table, is 21 per
 component and sample, so an epoch of ``N`` samples has ``21 sqrt(N)`` per
 accumulator component. The carrier amplitude per sample follows from C/N0
-as ``21 sqrt(2 C/N0 / 48e6)``, and each component gets that C/N0.
+as ``21 sqrt(2 C/N0 / 48e6)``, and each component gets that C/N0. A
+component whose source is off dumps zero on every tap, noise included,
+because the bank's replica is 0 there.
 
 The plant also holds the bank's aiding state as :doc:`interface/channel`
 gives it: ``ON``, the aiding term ``A`` at 2^-58 cycles/sample and the
@@ -193,10 +195,11 @@ noise-free where the table says so, else at the C/N0 given.
      - Result
    * - ``tracking_plant``
      - Plant correlation with a locked carrier, with 180 Hz, 515 Hz/s and
-       98 m/s^3 dynamics, NCO update timing, stale updates, noise scale
+       98 m/s^3 dynamics, NCO update timing, stale updates, noise scale,
+       zero pilot taps with the pilot off
      - Per-sample sums, closed forms, sample statistics
      - Prompt within 0.2% of N, noise variance 7%, C/N0 0.3 dB
-     - Pass (17 checks)
+     - Pass (18 checks)
    * - ``tracking_discrim``
      - ``lgn_discrim`` alone: 20,000 updates over the whole 32-bit range,
        axes, -2^31, zero power, saturated angles, latency of 63 cycles
@@ -686,8 +689,8 @@ shows bit sync no interval of a data channel straddles a bit edge.
    * - ``tracking_cn0_target``
      - GPS C/A, E1 data, E1 pilot before and after secondary sync and L5
        pilot at 25, 30, 35, 40 and 45 dB-Hz, host operation with a fixed
-       5 Hz PLL, ``LOCK_CFG.BOTH`` on E1 and L5, ``LOCK_STATE`` read after
-       1 s of signal
+       5 Hz PLL, ``LOCK_CFG`` at its reset value (both components on E1 and
+       L5), ``LOCK_STATE`` read after 1 s of signal
      - See `C/N0 acceptance and the review rows`_
    * - ``tracking_bit_sync_25``
      - GPS C/A at 25 dB-Hz with bit phases 0, 7, 13 and 19, fixed 5 Hz PLL,
@@ -759,11 +762,26 @@ shows bit sync no interval of a data channel straddles a bit edge.
        against the floating-point loop on the model's real gains for the
        same set
      - Pass. 5.7178 deg against 5.7181 deg, a difference of -0.0003 deg
+   * - ``tracking_gain_limit_normal``
+     - All 64 channels in adaptive operation on Kalman gains, GPS C/A, E1
+       pilot, L5 pilot and L5 data at 25 to 50 dB-Hz with the registers at
+       their reset values. After 2 s every C/N0 moves 4 dB towards
+       37.5 dB-Hz for 1.5 s and then back for 1.5 s. No solve may stop at
+       the iteration limit (``GAIN_LIMIT_COUNT``, ``gain_limit_o``,
+       ``GAIN_CHAN_FLAGS[0]`` and bit 19 of the lock status word), and at
+       least 16 adaptive channels must get two or more warm Kalman sets
+     - Fails (known issue). On the RTL of ``bc77334``, 145 of the solves
+       stopped at the limit of 48 on 23 channels from 33.7 dB-Hz up (GPS
+       C/A and L5, and two of the E1 channels), with 347 warm Kalman sets
+       in all. The gain model stops 124 of those sets at the limit as well,
+       so the warm recursion of the specification itself does not converge
+       within 48 iterations there
 
 These figures were measured with ``make test-sim`` on the same merge
 (tracking ``bd5222d``, gain ``94bfe21``, lock ``d9bac50``). Each test takes 10 to 45 s in the
 simulator, and ``tracking_gain_bandwidth`` about a minute with its script.
-The adaptive tests run in the simulator only.
+The adaptive tests run in the simulator only, except
+``tracking_gain_limit_normal``, which also runs in Verilator.
 
 Most failures share one cause: channels that reach the adaptive state lose
 phase lock again and cycle between adaptive and fallback, and a weak channel

@@ -44,6 +44,13 @@
   int adaptive_intervals = 0;
   int last_end_epoch[NumChannels];
 
+  // Kalman sets of the gain unit per channel, those the model runs from a stored covariance,
+  // and results with the limit flag
+  int kalman_sets[NumChannels];
+  int warm_sets[NumChannels];
+  int limit_sets[NumChannels];
+  int model_limit_sets = 0;
+
   // A set of the gain unit kept for a later host load
   int capture_chan = -1;
   int capture_t = 0;
@@ -63,9 +70,10 @@
     return RegionLockChannel + RegAddrW'(c * 256) + offset;
   endfunction
 
-  // LOCK_CFG of a kind: the epoch length code, and BOTH where the signal has two components
+  // LOCK_CFG of a kind: the epoch length code only. ONE stays at its reset value, so E1 and L5
+  // channels, started with both sources on, run the two-component meter.
   function automatic logic [31:0] lock_cfg_word(signal_kind_e kind);
-    return ((kind == SignalE1) ? 32'd2 : 32'd0) | ((kind == SignalGpsCa) ? 32'd0 : 32'h10);
+    return (kind == SignalE1) ? 32'd2 : 32'd0;
   endfunction
 
   function automatic logic [RegAddrW-1:0] gain_chan_addr(int c, logic [RegAddrW-1:0] offset);
@@ -133,6 +141,12 @@
         c = int'(r.chan);
         if (r.gen == generation[c]) begin
           bit check_level;
+          if (gain_pending[c].kalman) begin
+            kalman_sets[c]++;
+            if (gain_pending[c].warm) warm_sets[c]++;
+            if (gain_pending[c].limit && gain_pending[c].limit_sure) model_limit_sets++;
+          end
+          if (r.limit) limit_sets[c]++;
           check_level = gmodel.commit(gain_pending[c], int'(r.set.t), gain_pending[c].level);
           log_unit_set(c, r, gain_pending[c]);
           gain_hold[c] = 0;
@@ -256,6 +270,9 @@
       gain_hold[c] = 0;
       have_update[c] = 0;
       last_end_epoch[c] = -1;
+      kalman_sets[c] = 0;
+      warm_sets[c] = 0;
+      limit_sets[c] = 0;
       sync_count[c] = 0;
       sec_declare_epoch[c] = -1;
       sync_clears[c] = 0;
