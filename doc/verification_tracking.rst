@@ -553,15 +553,14 @@ gain unit section of :doc:`interface`.
 
 The model keeps each channel's state as the specification does (generation,
 mode, band, the last status word, ``T`` and ``cn0`` of the last set, q_a
-level, covariance and aided jerk) and decides for every status word, jerk,
+level and aided jerk) and decides for every status word, jerk,
 command and ``GAIN_CHAN_CFG`` write whether it asks for a solve. The
 testbench keeps at most one request outstanding per channel, so the state
 that a solve reads is known without modelling the round-robin order. The
 arithmetic runs in double precision: the power laws in the log domain with
 the Table III and Table V rows, ``T`` fitted to the period, PIF gains with
 the correction table ``dv/gain/pif_table.csv`` (which is part of the
-specification), Kalman gains by the plain recursion from a stored covariance
-or by the doubling recursion from a cold start with the same stopping rule,
+specification), Kalman gains by the doubling recursion with its stopping rule,
 the Appendix A bandwidth and q_a with its floor and hysteresis. Table V has
 no rows for q_a of 0 and 100 or for the high-quality oscillator at 1000, so
 those rows repeat the next lower row that it has.
@@ -629,11 +628,10 @@ expects that set from the result that caused it.
        status word gives 2 sets (T 4 and 2), the second from the level check
        that a change of T asks for
    * - ``gain_kalman``
-     - 1, 2 and 3 states from cold and warm starts on 24 channels, the
+     - 1, 2 and 3 states on 24 channels, each after C/N0 steps, the
        iteration limit at 3 and at 0 (read as 2), ``limit_o``, the flags and
        ``GAIN_LIMIT_COUNT``
-     - Pass. 8 to 23 doubling steps from a cold start, 2 to 48 iterations for a
-       warm one (the default limit is now 48)
+     - Pass. 8 to 26 doubling steps, none at the default limit of 48
    * - ``gain_restart``
      - A restart, a stop and a restart status while a solve is in flight, a
        finished result that waits at the output when the restart comes, a
@@ -642,11 +640,11 @@ expects that set from the result that caused it.
      - Pass. 4 results dropped, one waiting result left with its old
        generation
    * - ``gain_budget``
-     - All 64 channels ask at once, Kalman sets cold and then warm, then PIF
-       sets, against one epoch (384,000 cycles)
-     - Pass. 239,043 cycles cold, 197,435 warm, 19,267 PIF, each to the last
-       set. ``GAIN_BUSY_CYCLES`` reads 245,120 for the warm burst, which
-       includes the level checks after the last set
+     - All 64 channels ask at once, Kalman sets at 30 dB-Hz and then after a
+       0.6 dB step, then PIF sets, against one epoch (384,000 cycles)
+     - Pass. 251,011 cycles for each Kalman burst and 30,787 for the PIF
+       burst, each to the last set. ``GAIN_BUSY_CYCLES`` reads 257,152 for
+       the second burst, which includes the level checks after the last set
    * - ``gain_random``
      - 32 channels in four rounds of random statuses, jerks, restarts,
        register settings and host bits, result ready 60% of cycles

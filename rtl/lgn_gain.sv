@@ -2,8 +2,7 @@
 // aided jerk calls for a new gain set, and one shared micro-sequenced
 // datapath serves the flags in round-robin order. A finished set goes to the
 // pending slot of tracking only if the channel's generation and mode are
-// still those the solve started from. Kalman covariances stay per channel in
-// a RAM for the next warm start.
+// still those the solve started from.
 `include "lgn_assert.svh"
 
 module lgn_gain
@@ -104,7 +103,7 @@ module lgn_gain
 
   // Channel state
   logic [NumSlots-1:0] active_q, seen_q, pilot_q, synced_q, aid_on_q, set_valid_q;
-  logic [NumSlots-1:0] level_valid_q, cov_valid_q, jerk_held_q, req_q, row_check_q;
+  logic [NumSlots-1:0] level_valid_q, jerk_held_q, req_q, row_check_q;
   logic [NumSlots-1:0] limit_flag_q, drop_flag_q;
   gen_t [NumSlots-1:0] gen_q;
   band_e [NumSlots-1:0] band_q;
@@ -113,7 +112,6 @@ module lgn_gain
   logic [NumSlots-1:0][Cn0W-1:0] cn0_q, cn0_set_q;
   logic [NumSlots-1:0][IntervalW-1:0] t_cur_q;
   logic [NumSlots-1:0][LevelW-1:0] level_q;
-  logic [NumSlots-1:0][1:0] cov_states_q;
   logic [NumSlots-1:0][JerkW-1:0] aided_jerk_q;
   logic [NumSlots-1:0][IterW-1:0] iter_q;
   logic [NumSlots-1:0][HzW-1:0] bn_q;
@@ -220,29 +218,11 @@ module lgn_gain
     ctx.jerk = (aid_on_q[pick_q] && jerk_held_q[pick_q]) ? aided_jerk_q[pick_q] : cfg.jerk;
     ctx.level_valid = level_valid_q[pick_q];
     ctx.level = level_q[pick_q];
-    ctx.warm = cov_valid_q[pick_q] &&
-               cov_states_q[pick_q] == (start_mode ? cfg.start_pll : cfg.pll_states);
   end
-
-  // Covariance RAM
-  logic cov_we;
-  logic [CovW-1:0] cov_wdata, cov_rdata;
-  logic [AddrW-1:0] emit_chan;
-
-  lgn_ram_sp #(
-      .Depth(NumChannels),
-      .Width(CovW)
-  ) u_cov (
-      .clk_i  (clk_i),
-      .req_i  (start || cov_we),
-      .we_i   (cov_we),
-      .addr_i (cov_we ? emit_chan : pick_q),
-      .wdata_i(cov_wdata),
-      .rdata_o(cov_rdata)
-  );
 
   // Datapath
   logic emit_valid, emit_accept, emit_keep, seq_done, seq_limit, t_moved;
+  logic [AddrW-1:0] emit_chan;
   gain_set_t emit_set;
   solve_done_t emit_info;
   logic [NumSlots-1:0] in_flight_q;
@@ -257,14 +237,10 @@ module lgn_gain
       .idle_o      (seq_idle),
       .cfg_i       (cfg),
       .coef_i      (coef),
-      .cov_rdata_i (cov_rdata),
-      .cov_we_o    (cov_we),
-      .cov_wdata_o (cov_wdata),
       .emit_valid_o(emit_valid),
       .emit_set_o  (emit_set),
       .emit_info_o (emit_info),
       .emit_ready_i(emit_accept),
-      .emit_keep_i (emit_keep),
       .done_o      (seq_done),
       .limit_o     (seq_limit)
   );
@@ -316,7 +292,6 @@ module lgn_gain
       aid_on_q <= '0;
       set_valid_q <= '0;
       level_valid_q <= '0;
-      cov_valid_q <= '0;
       jerk_held_q <= '0;
       req_q <= '0;
       row_check_q <= '0;
@@ -332,7 +307,6 @@ module lgn_gain
       cn0_set_q <= '0;
       t_cur_q <= '0;
       level_q <= '0;
-      cov_states_q <= '0;
       aided_jerk_q <= '0;
       iter_q <= '0;
       bn_q <= '0;
@@ -373,7 +347,6 @@ module lgn_gain
           if (status_q.restart) begin
             set_valid_q[c] <= 1'b0;
             level_valid_q[c] <= 1'b0;
-            cov_valid_q[c] <= 1'b0;
             jerk_held_q[c] <= 1'b0;
             t_cur_q[c] <= IntervalW'(1);
           end
@@ -422,11 +395,7 @@ module lgn_gain
               level_q[c] <= emit_info.level;
               qa_q[c] <= emit_info.qa;
             end
-            if (emit_info.kalman) begin
-              cov_valid_q[c] <= 1'b1;
-              cov_states_q[c] <= emit_info.states;
-              iter_q[c] <= emit_info.iterations;
-            end
+            if (emit_info.kalman) iter_q[c] <= emit_info.iterations;
           end else begin
             drop_flag_q[c] <= 1'b1;
           end
@@ -445,7 +414,6 @@ module lgn_gain
           seen_q[c] <= 1'b0;
           set_valid_q[c] <= 1'b0;
           level_valid_q[c] <= 1'b0;
-          cov_valid_q[c] <= 1'b0;
           jerk_held_q[c] <= 1'b0;
           synced_q[c] <= 1'b0;
           period_q[c] <= '0;
@@ -496,7 +464,6 @@ module lgn_gain
     view.level = level_q[view_chan];
     view.requested = req_q[view_chan];
     view.in_flight = in_flight_q[view_chan];
-    view.cov_valid = cov_valid_q[view_chan];
     view.jerk_held = jerk_held_q[view_chan];
     view.active = active_q[view_chan];
     view.gen = gen_q[view_chan];
@@ -514,7 +481,6 @@ module lgn_gain
   assign unused_inputs = ^{cmd_i};
 
   `LGN_ASSERT_STABLE(a_result_stable, result_valid_o, result_ready_i, result_o)
-  `LGN_ASSERT_NEVER(a_ram_port_clash, start && cov_we)
   `LGN_ASSERT_NEVER(a_start_busy, start && !seq_idle)
   `LGN_ASSERT_NEVER(a_emit_not_running, emit_valid && seq_idle)
   `LGN_ASSERT_NEVER(a_two_in_flight, $countones(in_flight_q) > 1)

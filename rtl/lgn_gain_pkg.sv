@@ -102,7 +102,6 @@ package lgn_gain_pkg;
   localparam cond_t CondStartFll0 = 5'd7;
   localparam cond_t CondStates1 = 5'd8;
   localparam cond_t CondStates2 = 5'd9;
-  localparam cond_t CondWarm = 5'd10;
   localparam cond_t CondDone = 5'd11;
   localparam cond_t CondSameLevel = 5'd12;
   localparam cond_t CondAssist = 5'd13;
@@ -151,12 +150,6 @@ package lgn_gain_pkg;
   localparam param_t ParPullInBw = 5'd14;
   localparam param_t ParWaveInv2 = 5'd15;
   localparam param_t ParTol = 5'd16;
-  localparam param_t ParCov0 = 5'd17;
-  localparam param_t ParCov1 = 5'd18;
-  localparam param_t ParCov2 = 5'd19;
-  localparam param_t ParCov3 = 5'd20;
-  localparam param_t ParCov4 = 5'd21;
-  localparam param_t ParCov5 = 5'd22;
   localparam param_t ParPeriod = 5'd23;
   localparam param_t ParFallbackHalf = 5'd24;
   localparam param_t ParEntryQa = 5'd25;
@@ -193,7 +186,6 @@ package lgn_gain_pkg;
     logic [JerkW-1:0] jerk;
     logic level_valid;
     logic [LevelW-1:0] level;
-    logic warm;
   } solve_ctx_t;
 
   // Outcome of a solve for the channel state
@@ -253,7 +245,6 @@ package lgn_gain_pkg;
     logic [LevelW-1:0] level;
     logic requested;
     logic in_flight;
-    logic cov_valid;
     logic jerk_held;
     logic active;
     gen_t gen;
@@ -265,9 +256,6 @@ package lgn_gain_pkg;
     logic synced;
     logic [PeriodW-1:0] period;
   } chan_view_t;
-
-  // Covariance of one channel, six floats of the upper triangle
-  localparam int unsigned CovW = 6 * FloatW;
 
   // Helpers
 

@@ -240,7 +240,7 @@ module lgn_gain_regs
                              host_q[chan_index]});
         end
         OffChanStatus: begin
-          rdata = {4'd0, view_i.gen, 3'd0, view_i.active, view_i.jerk_held, view_i.cov_valid,
+          rdata = {4'd0, view_i.gen, 3'd0, view_i.active, view_i.jerk_held, 1'b0,
                    view_i.in_flight, view_i.requested, 1'b0, view_i.level, 1'b0, view_i.mode,
                    view_i.t};
           read_only = 1'b1;

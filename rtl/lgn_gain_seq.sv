@@ -21,15 +21,10 @@ module lgn_gain_seq
     input gain_cfg_t   cfg_i,
     input coef_table_t coef_i,
 
-    input  logic [CovW-1:0] cov_rdata_i,
-    output logic            cov_we_o,
-    output logic [CovW-1:0] cov_wdata_o,
-
     output logic        emit_valid_o,
     output gain_set_t   emit_set_o,
     output solve_done_t emit_info_o,
     input  logic        emit_ready_i,
-    input  logic        emit_keep_i,
 
     output logic done_o,
     output logic limit_o
@@ -178,12 +173,6 @@ module lgn_gain_seq
       ParPullInBw: load_value = raw_int(MantW'(pullin_bw), -ExpW'(HzFrac));
       ParWaveInv2: load_value = gfloat_t'((ctx_q.band == BandL5) ? WaveInv2L5 : WaveInv2L1);
       ParTol: load_value = raw_real(cfg_i.tol);
-      ParCov0: load_value = gfloat_t'(cov_rdata_i[0*FloatW+:FloatW]);
-      ParCov1: load_value = gfloat_t'(cov_rdata_i[1*FloatW+:FloatW]);
-      ParCov2: load_value = gfloat_t'(cov_rdata_i[2*FloatW+:FloatW]);
-      ParCov3: load_value = gfloat_t'(cov_rdata_i[3*FloatW+:FloatW]);
-      ParCov4: load_value = gfloat_t'(cov_rdata_i[4*FloatW+:FloatW]);
-      ParCov5: load_value = gfloat_t'(cov_rdata_i[5*FloatW+:FloatW]);
       ParFallbackHalf: load_value = raw_int(MantW'(cfg_i.fallback_half), '0);
       ParEntryQa: load_value = raw_real(cfg_i.entry_qa);
       ParPeriod: load_value = raw_int((ctx_q.period == '0) ? MantW'(1) : MantW'(ctx_q.period), '0);
@@ -229,7 +218,6 @@ module lgn_gain_seq
     conditions[CondEntryFll0] = cfg_i.entry_fll == 2'd0;
     conditions[CondStates1] = states_q == 2'd1;
     conditions[CondStates2] = states_q == 2'd2;
-    conditions[CondWarm] = ctx_q.warm;
     conditions[CondDone] = flag_q || iter_q >= cfg_i.limit;
     conditions[CondSameLevel] = level_same_q;
     conditions[CondAssist] = (ctx_q.mode == ChanModePllStart || ctx_q.mode == ChanModeAdaptive ||
@@ -599,16 +587,6 @@ module lgn_gain_seq
     emit_info_o.bn = bn_q;
     emit_info_o.qa = qa_q;
   end
-
-  assign cov_we_o = emit_valid_o && emit_ready_i && emit_keep_i && kalman_done_q;
-  assign cov_wdata_o = {
-    regs_q[RegP33[RegIndexW-1:0]],
-    regs_q[RegP23[RegIndexW-1:0]],
-    regs_q[RegP22[RegIndexW-1:0]],
-    regs_q[RegP13[RegIndexW-1:0]],
-    regs_q[RegP12[RegIndexW-1:0]],
-    regs_q[RegP11[RegIndexW-1:0]]
-  };
 
   assign idle_o = !busy_q;
   assign done_o = busy_q && finish;

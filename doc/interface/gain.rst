@@ -56,14 +56,12 @@ Ports
      - out
      - 1
      - One-cycle pulse when a Kalman solve stops at its iteration limit
-       (interrupt source ``IrqGainLimit``)
+       (interrupt source ``IrqGainLimit``), an error
 
 While ``rst_ni`` is low ``result_valid_o``, ``limit_o`` and the register
 response are low, and the inputs are ignored. A reset ends a solve in flight
 and drops a result that waits. After it every channel is inactive, with no
-request, level or covariance, and the registers hold their reset values. The
-covariance RAM is not cleared, and a covariance is only read after a set of
-the channel's current generation has written it.
+request or level, and the registers hold their reset values.
 
 Number formats
 ~~~~~~~~~~~~~~
@@ -114,8 +112,8 @@ channels, only while ``GAIN_CTRL.enable`` is set and the channel's
 
 * ``CmdStart`` (a start or a handover). It also clears the channel's state:
   mode pull-in, current ``T`` of one epoch, no C/N0 (a ``cn0`` of 0 until
-  the next status word), no C/N0 of the last set, no q_a level, no
-  covariance and no aided jerk. The band is taken from
+  the next status word), no C/N0 of the last set, no q_a level and no
+  aided jerk. The band is taken from
   ``cmd_i.track.band``.
 * A status word of the channel's generation, when ``restart`` is set (which
   clears the state as a start does, keeping the band), when its mode,
@@ -270,22 +268,50 @@ and ``R = (1 + 1/(2 Ti c)) / (2 Ti c) / (4 pi^2)`` in cycles^2. ``A`` and
 ``A`` is the identity and ``Q`` zero elsewhere, so the recursion always runs
 on 3 by 3 matrices.
 
-A warm start runs the plain recursion from the channel's stored covariance
-``P``, when it is valid and has ``n`` states. An iteration computes
-``M = A P A' + Q``, ``K = M[:, 1] / (M11 + R)`` and ``P = M - K M[1, :]``.
+Every Kalman solve runs the doubling recursion from a zero covariance, so
+its gains depend only on the solve's own ``n``, ``Ti``, ``q_a``, ``c`` and
+band, never on an earlier solve of the channel. It starts from ``Ak = A'``,
+``G = e1 e1' / R`` and ``H = Q``, and a step computes
+``W = (I + G H)^-1``, then ``Ak+ = Ak W Ak``, ``G+ = G + Ak W G Ak'`` and
+``H+ = H + Ak' H W Ak`` from the old values, and
+``K = H+[:, 1] / (H+11 + R)``.
 
-A cold start runs the doubling recursion, which reaches the steady state in
-about a dozen steps where the plain recursion from zero would take hundreds
-of iterations. It starts from ``Ak = A'``, ``G = e1 e1' / R`` and ``H = Q``,
-and a step computes ``W = (I + G H)^-1``, then ``Ak+ = Ak W Ak``,
-``G+ = G + Ak W G Ak'`` and ``H+ = H + Ak' H W Ak`` from the old values, and
-``K = H+[:, 1] / (H+11 + R)``. After the last step ``P = H - K H[1, :]``.
+Each step counts one against ``GAIN_KF_LIMIT``. The solve stops after step
+``i >= 2`` when ``|K_j - K'_j| <= GAIN_KF_TOL |K_j|`` for every ``j``, with
+``K'`` of step ``i - 1``, or when it reaches the limit. Stopping at the
+limit keeps the last ``K``, sets the channel's limit flag and pulses
+``limit_o``.
 
-Each iteration or step counts one against ``GAIN_KF_LIMIT``. The solve stops
-after iteration ``i >= 2`` when ``|K_j - K'_j| <= GAIN_KF_TOL |K_j|`` for
-every ``j``, with ``K'`` of iteration ``i - 1``, or when it reaches the
-limit. Stopping at the limit keeps the last ``K``, sets the channel's limit
-flag and pulses ``limit_o``. The last ``P`` is stored for the next solve.
+The number of steps grows with the span of the steady state, the inverse of
+the loop's bandwidth in intervals, which is largest at a low C/N0, a small
+``q_a`` and ``T`` of one epoch. With ``GAIN_QA_FLOOR`` at 0.01 or above and
+``GAIN_KF_TOL`` at its reset value, the solve stops within the steps below
+for C/N0 from 0 to 64 dB-Hz, ``Ti`` from 1 to 200 ms, ``q_a`` from the
+floor to 10^5 m^2/s^5 and both bands (``dv/gain/kalman_steps.py`` in real
+arithmetic, and ``gain_checks_sweep`` of ``make test-sim`` on the unit). The
+limit of 48 therefore means an error, such as a limit or tolerance set
+outside the reset values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - PLL states
+     - Most steps
+     - Where
+   * - 3
+     - 15
+     - C/N0 code 0, ``Ti`` = 1 ms, ``q_a`` at the floor
+   * - 2
+     - 21
+     - same
+   * - 1
+     - 38
+     - same
+
+A floor below 0.01 lengthens the one-state solve the most. At the smallest
+floor (2^-24) the three cases take up to 18, 25 and 47 steps.
+
 The register gains are ``Gc = K1 Ts / Ti``, ``Gf = K2 Ts`` and
 ``Gr = K3 Ts^2`` (those beyond ``n`` zero), and the set's ``bn`` is zero.
 
@@ -473,7 +499,7 @@ carries them to its result. When it finishes, the result is sent only if the
 channel's generation and mode are still the same and the channel is still
 active. A command in the cycle of that check counts as later, and the
 pending slot drops such a set by its generation. Otherwise it is dropped, the channel's dropped flag is set and
-``GAIN_DROP_COUNT`` counts it. Its covariance is then not stored either. A
+``GAIN_DROP_COUNT`` counts it. A
 restart or a stop during a solve therefore never lands a set of the old
 generation, and the trigger that came with the restart has already queued
 the new solve. After a dropped solve the channel's ``T``, ``cn0_set`` and
@@ -497,12 +523,14 @@ are within 4 ``GAIN_KF_TOL`` + 2^-10, relative. ``T`` and the level are
 exact, except where ``t`` is within 2^-12 relative of a whole number or
 ``y`` within 2^-10 of a boundary, where either neighbour may result.
 
-A PIF set takes about 300 cycles. A Kalman set takes about 500 cycles plus
-84 per three-state iteration of a warm start, or about 4,400 cycles from a
-cold start. Requests from all 64 channels at once finish within one epoch
-(384,000 cycles), even when every solve runs to the default limit of 48
-iterations (301,248 cycles, ``gain_checks_budget``). ``GAIN_BUSY_CYCLES``
-holds the length of the last period in which the unit was busy.
+A PIF set takes about 300 cycles. A Kalman set takes about 400 cycles plus
+340 per step, about 4,400 cycles at 40 dB-Hz. Requests from all 64 channels
+at once, each a three-state Kalman solve, finish within one epoch
+(384,000 cycles). The most steps, 15 at a C/N0 of 0 and ``T`` of one epoch,
+take 355,840 cycles (``gain_checks_budget``). Solves of one or two states
+at the lowest C/N0 take up to 38 and 21 steps, and 64 of them at once can
+take more than one epoch. ``GAIN_BUSY_CYCLES`` holds the length of the last
+period in which the unit was busy.
 
 Registers, global block 0x05000
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -563,7 +591,7 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - ``GAIN_KF_LIMIT``
      - RW
      - 48
-     - [9:0] iteration limit (values below 2 act as 2)
+     - [9:0] step limit of the Kalman solve (values below 2 act as 2)
    * - 0x020
      - ``GAIN_PULLIN_BW``
      - RW
@@ -683,8 +711,8 @@ Registers, channel block 0x50000 + 0x100 c
      - RO
      - 0
      - [7:0] ``T`` of the last set, [10:8] mode of the last set, [14:12]
-       level, [16] request flag, [17] solve in flight, [18] covariance
-       valid, [19] aided jerk held, [20] active, [27:24] generation
+       level, [16] request flag, [17] solve in flight, [19] aided jerk
+       held, [20] active, [27:24] generation
    * - 0x08
      - ``GAIN_CHAN_BN``
      - RO
@@ -699,7 +727,7 @@ Registers, channel block 0x50000 + 0x100 c
      - ``GAIN_CHAN_ITER``
      - RO
      - 0
-     - [9:0] iterations of the last Kalman set sent
+     - [9:0] steps of the last Kalman set sent
    * - 0x14
      - ``GAIN_CHAN_QA``
      - RO

@@ -218,9 +218,6 @@ package gain_model_pkg;
     int level;
     int level_alt;
     real cn0;
-    mat_t p;
-    int cov_n;
-    bit warm;
     bit enable;
     bit from_check;
   } gain_expect_t;
@@ -244,9 +241,6 @@ package gain_model_pkg;
     int cn0_set;
     bit has_level;
     int level;
-    bit cov_valid;
-    int cov_n;
-    mat_t p;
     bit jerk_held;
     int jerk;
     real qa_last;
@@ -574,22 +568,20 @@ package gain_model_pkg;
       return real'(segment) * epoch / 2.0;
     endfunction
 
-    // Steady-state Kalman gain: the plain recursion from a stored covariance, else doubling.
-    // The recursion runs four steps past the stop, only to tell whether a unit that rounds to
-    // 24 bits might stop on the other side of the limit.
+    // Steady-state Kalman gain by the doubling recursion. It runs four steps past the stop,
+    // only to tell whether a unit that rounds to 24 bits might stop on the other side of the
+    // limit.
     function void riccati(int c, int n, real ti, real qa, real cn0_hz, ref gain_expect_t e);
-      mat_t a, q, p, ak, g, h, m;
+      mat_t a, q, ak, g, h;
       real kg[3];
       real kprev[3];
       real k_stop[3];
-      mat_t p_stop;
       real tol = real_value(tol_word);
       int limit = (kf_limit < 2) ? 2 : kf_limit;
       real scale = qa / (lambda(c) * lambda(c));
       real r = (1.0 + 1.0 / (2.0 * ti * cn0_hz)) / (2.0 * ti * cn0_hz) / (4.0 * Pi * Pi);
       real ti2 = ti * ti;
       real q3[3][3];
-      bit warm = chan[c].cov_valid && chan[c].cov_n == n;
       int converged_at = 0;
       q3 = '{'{ti2 * ti2 * ti / 20.0, ti2 * ti2 / 8.0, ti2 * ti / 6.0},
              '{ti2 * ti2 / 8.0, ti2 * ti / 3.0, ti2 / 2.0},
@@ -602,7 +594,6 @@ package gain_model_pkg;
         a[1][2] = ti;
       end
       for (int i = 0; i < n; i++) for (int j = 0; j < n; j++) q[i][j] = scale * q3[i][j];
-      p = warm ? chan[c].p : mat_zero();
       ak = mat_transpose(a);
       g = mat_zero();
       g[0][0] = 1.0 / r;
@@ -612,24 +603,16 @@ package gain_model_pkg;
         kprev[i] = 0.0;
         k_stop[i] = 0.0;
       end
-      p_stop = mat_zero();
       for (int iteration = 1; iteration <= limit + 4; iteration++) begin
         bit close = (iteration >= 2);
-        if (warm) begin
-          m = mat_add(mat_mul(mat_mul(a, p), mat_transpose(a)), q);
-          for (int i = 0; i < 3; i++) kg[i] = m[i][0] / (m[0][0] + r);
-          for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) p[i][j] = m[i][j] - kg[i] * m[0][j];
-        end else begin
-          mat_t w = mat_inverse(mat_add(mat_identity(), mat_mul(g, h)));
-          mat_t ak_next = mat_mul(mat_mul(ak, w), ak);
-          mat_t g_next = mat_add(g, mat_mul(mat_mul(mat_mul(ak, w), g), mat_transpose(ak)));
-          mat_t h_next = mat_add(h, mat_mul(mat_mul(mat_mul(mat_transpose(ak), h), w), ak));
-          ak = ak_next;
-          g = g_next;
-          h = h_next;
-          for (int i = 0; i < 3; i++) kg[i] = h[i][0] / (h[0][0] + r);
-          for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) p[i][j] = h[i][j] - kg[i] * h[0][j];
-        end
+        mat_t w = mat_inverse(mat_add(mat_identity(), mat_mul(g, h)));
+        mat_t ak_next = mat_mul(mat_mul(ak, w), ak);
+        mat_t g_next = mat_add(g, mat_mul(mat_mul(mat_mul(ak, w), g), mat_transpose(ak)));
+        mat_t h_next = mat_add(h, mat_mul(mat_mul(mat_mul(mat_transpose(ak), h), w), ak));
+        ak = ak_next;
+        g = g_next;
+        h = h_next;
+        for (int i = 0; i < 3; i++) kg[i] = h[i][0] / (h[0][0] + r);
         for (int i = 0; i < 3; i++) begin
           real diff = kg[i] - kprev[i];
           real mag = (kg[i] < 0.0) ? -kg[i] : kg[i];
@@ -637,10 +620,7 @@ package gain_model_pkg;
           if (diff > tol * mag) close = 0;
           kprev[i] = kg[i];
         end
-        if (iteration <= limit && converged_at == 0) begin
-          k_stop = kg;
-          p_stop = p;
-        end
+        if (iteration <= limit && converged_at == 0) k_stop = kg;
         if (close && converged_at == 0) converged_at = iteration;
         if (converged_at != 0 && iteration >= limit) break;
       end
@@ -650,9 +630,6 @@ package gain_model_pkg;
       e.gc = k_stop[0] * SamplePeriod / ti;
       e.gf = (n >= 2) ? k_stop[1] * SamplePeriod : 0.0;
       e.gr = (n >= 3) ? k_stop[2] * SamplePeriod * SamplePeriod : 0.0;
-      e.cov_n = n;
-      e.p = p_stop;
-      e.warm = warm;
     endfunction
 
     // A forced T or level replaces the model's where the specification lets either neighbour
@@ -793,11 +770,6 @@ package gain_model_pkg;
         chan[c].has_level = 1;
         chan[c].level = level_seen;
       end
-      if (e.kalman) begin
-        chan[c].cov_valid = 1;
-        chan[c].cov_n = e.cov_n;
-        chan[c].p = e.p;
-      end
       return check_level;
     endfunction
 
@@ -823,7 +795,6 @@ package gain_model_pkg;
       chan[c].t_prev = 1;
       chan[c].has_set = 0;
       chan[c].has_level = 0;
-      chan[c].cov_valid = 0;
       chan[c].jerk_held = 0;
       chan[c].has_status = 0;
     endfunction

@@ -4,10 +4,6 @@ rtl/lgn_track_pkg.sv
 rtl/lgn_gain_pkg.sv
 rtl/lgn_gain_table_pkg.sv
 rtl/lgn_gain_ucode_pkg.sv
-rtl/macros/fakeram_model.sv
-rtl/macros/fakeram7_64x256.sv
-rtl/lgn_ram_macro.sv
-rtl/lgn_ram_sp.sv
 rtl/lgn_gain_fpu.sv
 rtl/lgn_gain_quant.sv
 rtl/lgn_gain_seq.sv

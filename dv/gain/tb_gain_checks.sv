@@ -149,9 +149,6 @@ module tb_gain_checks #(
     bit kalman;
     int epoch_ms;
     int band;
-    mat3_t p;
-    bit cov_valid;
-    int cov_states;
     real aided_jerk;
     bit jerk_held;
     bit aid_on;
@@ -292,8 +289,7 @@ module tb_gain_checks #(
       return n;
     endfunction
 
-    // Kalman recursion of the specification: the doubling recursion from a cold
-    // start, the plain recursion from a warm one
+    // Doubling recursion of the specification
     static function automatic mat3_t mul3(mat3_t a, mat3_t b);
       mat3_t r;
       for (int i = 0; i < 3; i++) begin
@@ -339,9 +335,9 @@ module tb_gain_checks #(
       return 1;
     endfunction
 
-    static function automatic void kalman(int n, real qa, real wave, real ti, real c, bit warm,
-                                   inout mat3_t p, output real k[3], output int iterations,
-                                   output bit limited);
+    static function automatic void kalman(int n, real qa, real wave, real ti, real c,
+                                          output real k[3], output int iterations,
+                                          output bit limited);
       mat3_t a, q, m, ak, g, h, w, x, y, ak_next, g_next, h_next;
       real qc, r;
       real kp[3];
@@ -364,38 +360,26 @@ module tb_gain_checks #(
       k = '{0.0, 0.0, 0.0};
       done = 0;
       iterations = 0;
-      if (!warm) begin
-        ak = transpose3(a);
-        g = '{default: '{default: 0.0}};
-        g[0][0] = 1.0 / r;
-        h = q;
-        while (!done && iterations < iter_limit) begin
-          m = mul3(g, h);
-          for (int i = 0; i < 3; i++) m[i][i] += 1.0;
-          w = inverse3(m);
-          x = mul3(w, ak);
-          y = mul3(w, g);
-          ak_next = mul3(ak, x);
-          g_next = add3(g, mul3(mul3(ak, y), transpose3(ak)));
-          h_next = add3(h, mul3(transpose3(ak), mul3(h, x)));
-          ak = ak_next;
-          g = g_next;
-          h = h_next;
-          iterations++;
-          kp = k;
-          for (int i = 0; i < 3; i++) k[i] = h[i][0] / (h[0][0] + r);
-          done = iterations >= 2 && settled(k, kp);
-        end
-        for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) p[i][j] = h[i][j] - k[i] * h[0][j];
-      end else begin
-        while (!done && iterations < iter_limit) begin
-          m = add3(mul3(mul3(a, p), transpose3(a)), q);
-          kp = k;
-          for (int i = 0; i < 3; i++) k[i] = m[i][0] / (m[0][0] + r);
-          for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) p[i][j] = m[i][j] - k[i] * m[0][j];
-          iterations++;
-          done = iterations >= 2 && settled(k, kp);
-        end
+      ak = transpose3(a);
+      g = '{default: '{default: 0.0}};
+      g[0][0] = 1.0 / r;
+      h = q;
+      while (!done && iterations < iter_limit) begin
+        m = mul3(g, h);
+        for (int i = 0; i < 3; i++) m[i][i] += 1.0;
+        w = inverse3(m);
+        x = mul3(w, ak);
+        y = mul3(w, g);
+        ak_next = mul3(ak, x);
+        g_next = add3(g, mul3(mul3(ak, y), transpose3(ak)));
+        h_next = add3(h, mul3(transpose3(ak), mul3(h, x)));
+        ak = ak_next;
+        g = g_next;
+        h = h_next;
+        iterations++;
+        kp = k;
+        for (int i = 0; i < 3; i++) k[i] = h[i][0] / (h[0][0] + r);
+        done = iterations >= 2 && settled(k, kp);
       end
       limited = !done;
     endfunction
@@ -443,7 +427,8 @@ module tb_gain_checks #(
     // The set that the specification gives for a solve, and the channel state
     // after it
     static function automatic expected_t predict(int c, chan_mode_e mode, real cn0_dbhz,
-                                                 bit synced, int period, real rel);
+                                                 bit synced, int period, real rel,
+                                                 int t_seen = 0);
       expected_t x;
       real e, l, ti, qa, t_s, c_lin;
       int level, row, n, cn0_code;
@@ -505,13 +490,16 @@ module tb_gain_checks #(
               t_s = 2.0 ** (log2r(rows[row].b1_pif) - rows[row].mu1_pif * l);
             end
             x.t = fit_interval(t_s / e, synced, period);
+            // Within 2^-12 of a whole number either neighbour may result
+            if (t_seen != x.t && (t_seen == fit_interval(t_s / e * (1.0 - 2.0 ** -12), synced, period) ||
+                                  t_seen == fit_interval(t_s / e * (1.0 + 2.0 ** -12), synced, period))) begin
+              x.t = t_seen;
+            end
             ti = x.t * e;
             x.mode_bits = ModePll;
             x.pll = n;
             if (use_kalman) begin
-              kalman(n, qa, chans[c].band ? WaveL5 : WaveL1, ti, c_lin,
-                     chans[c].cov_valid && chans[c].cov_states == n, chans[c].p, k, x.iterations,
-                     x.limited);
+              kalman(n, qa, chans[c].band ? WaveL5 : WaveL1, ti, c_lin, k, x.iterations, x.limited);
               x.g.gc = k[0] * Ts / ti;
               x.g.gf = (n >= 2) ? k[1] * Ts : 0.0;
               x.g.gr = (n >= 3) ? k[2] * Ts * Ts : 0.0;
@@ -521,8 +509,6 @@ module tb_gain_checks #(
                 real row_bn = 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l);
                 if (settle_time(1, row_bn) > x.g.settle) x.g.settle = settle_time(1, row_bn);
               end
-              chans[c].cov_valid = 1;
-              chans[c].cov_states = n;
             end else begin
               pif(n - 1, 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l), ti, x.g, 1);
             end
@@ -636,7 +622,6 @@ module tb_gain_checks #(
     gain_model::chans[c].active = 1;
     gain_model::chans[c].t = 1;
     gain_model::chans[c].level_valid = 0;
-    gain_model::chans[c].cov_valid = 0;
     gain_model::chans[c].jerk_held = 0;
     gain_model::chans[c].band = band;
   endtask
@@ -769,7 +754,7 @@ module tb_gain_checks #(
       take_result(c, r, found);
       check(found, $sformatf("channel %0d: no set in mode %0d", c, mode));
       if (!found) return;
-      x = gain_model::predict(c, mode, cn0_dbhz, synced, period, rel);
+      x = gain_model::predict(c, mode, cn0_dbhz, synced, period, rel, int'(r.set.t));
       check(x.known, "no model for the mode");
       compare_set(c, r, mode, x.t, x.mode_bits, x.pll, x.fll, x.g, x.rel);
       if (x.kalman) begin
@@ -1228,12 +1213,11 @@ module tb_gain_checks #(
     reg_write(20'h0501C, 48);
   endtask
 
-  // Cycles of a PIF solve, of a doubling step and of a plain iteration
+  // Cycles of a PIF solve and of a doubling step
   task automatic test_cycles();
     logic [31:0] word;
-    int cold[2], warm[2];
+    int steps[2];
     int limits[2] = '{4, 8};
-    int warm_limits[2] = '{8, 40};
     setup(5, 1, 0);
     expect_set(5, ChanModePullIn, 0.0, 0, 1);
     reg_read(20'h05060, word);
@@ -1261,24 +1245,9 @@ module tb_gain_checks #(
         send_status(6 + i, ChanModeAdaptive, 40.0, 1, 1);
         expect_set(6 + i, ChanModeAdaptive, 40.0, 1, 1);
         reg_read(20'h05060, word);
-        cold[i] = word;
+        steps[i] = word;
       end
-      foreach (warm_limits[i]) begin
-        gain_model::iter_limit = warm_limits[i];
-        reg_write(20'h0501C, 32'(warm_limits[i]));
-        send_status(6, ChanModeAdaptive, (i == 0) ? 31.0 : 40.0, 1, 1);
-        expect_set(6, ChanModeAdaptive, (i == 0) ? 31.0 : 40.0, 1, 1);
-        reg_read(20'h05060, word);
-        warm[i] = word;
-        reg_read(chan_addr(6, 16), word);
-        // The one-state recursion settles within the smaller limit
-        if (n > 1) check(word == 32'(warm_limits[i]), $sformatf("warm solve ran %0d iterations", word));
-      end
-      $display("cycles: %0d states, doubling step %0d", n, (cold[1] - cold[0]) / (limits[1] - limits[0]));
-      if (n > 1) begin
-        $display("cycles: %0d states, plain iteration %0d", n,
-                 (warm[1] - warm[0]) / (warm_limits[1] - warm_limits[0]));
-      end
+      $display("cycles: %0d states, doubling step %0d", n, (steps[1] - steps[0]) / (limits[1] - limits[0]));
     end
     gain_model::pll_states = 3;
     write_ctrl();
@@ -1286,60 +1255,98 @@ module tb_gain_checks #(
     reg_write(20'h0501C, 48);
   endtask
 
-  // All channels at once, within one epoch: the first Kalman solves from a
-  // zero covariance, which stop at the iteration limit, and then warm solves
-  // after a C/N0 step
-  task automatic test_budget();
-    logic [31:0] word;
+  // All channels at once, with every set checked against the model and none at the limit
+  task automatic budget_round(string what, real cn0_dbhz, bit synced, int period, inout int worst);
+    logic [31:0] word, count_before, count;
     int iterations;
+    reg_read(20'h0506C, count_before);
+    for (int c = 0; c < NumChannels; c++) send_status(c, ChanModeAdaptive, cn0_dbhz, synced, period);
+    wait_idle();
+    reg_read(20'h05060, word);
+    iterations = 0;
+    for (int c = 0; c < NumChannels; c++) begin
+      reg_read(chan_addr(c, 16), count);
+      iterations += int'(count[9:0]);
+    end
+    $display("budget: %0d solves %s took %0d cycles, %0d steps on average (budget %0d)",
+             NumChannels, what, word, iterations / NumChannels, EpochBudget);
+    check(word > 0 && word <= EpochBudget, $sformatf("solves %s in %0d cycles", what, word));
+    if (int'(word) > worst) worst = int'(word);
+    for (int c = 0; c < NumChannels; c++) expect_set(c, ChanModeAdaptive, cn0_dbhz, synced, period);
+    reg_read(20'h0506C, count);
+    check(count == count_before, $sformatf("solves %s: limit count %0d", what, count[15:0]));
+  endtask
+
+  task automatic test_budget();
+    int worst = 0;
     ready_percent = 100;
     // With the FLL assist on, the most work a solve can carry
     gain_model::adaptive_fll = 2;
     write_ctrl();
     for (int c = 0; c < NumChannels; c++) setup(c, 7, 1);
-    wait_idle();
-    results.delete();
-    for (int c = 0; c < NumChannels; c++) send_status(c, ChanModeAdaptive, 40.0, 1, 1);
-    wait_idle();
-    reg_read(20'h05060, word);
-    $display("budget: %0d cold Kalman solves took %0d cycles (budget %0d)", NumChannels, word,
-             EpochBudget);
-    check(word > 0 && word <= EpochBudget, $sformatf("cold solves in %0d cycles", word));
-    for (int c = 0; c < NumChannels; c++) begin
-      bit found;
-      gain_result_t r;
-      take_result(c, r, found);
-      check(found, $sformatf("channel %0d: no adaptive set", c));
-    end
+    for (int c = 0; c < NumChannels; c++) expect_set(c, ChanModePullIn, 0.0, 0, 1);
+    budget_round("at 40 dB-Hz", 40.0, 1, 1, worst);
     for (int step = 0; step < 6; step++) begin
-      for (int c = 0; c < NumChannels; c++) begin
-        send_status(c, ChanModeAdaptive, 40.0 - 0.75 * ((step + 1) % 2), 1, 1);
-      end
-      wait_idle();
-      reg_read(20'h05060, word);
-      iterations = 0;
-      for (int c = 0; c < NumChannels; c++) begin
-        logic [31:0] count;
-        reg_read(chan_addr(c, 16), count);
-        iterations += int'(count[9:0]);
-      end
-      $display("budget: %0d warm solves after a 0.75 dB step took %0d cycles, %0d iterations on average",
-               NumChannels, word, iterations / NumChannels);
-      check(word > 0 && word <= EpochBudget, $sformatf("warm solves in %0d cycles", word));
+      real cn0 = 40.0 - 0.75 * ((step + 1) % 2);
+      budget_round($sformatf("after a step to %.2f dB-Hz", cn0), cn0, 1, 1, worst);
     end
-
-    // A 9 dB step puts every warm solve at the iteration limit
-    for (int c = 0; c < NumChannels; c++) send_status(c, ChanModeAdaptive, 31.0, 1, 1);
-    wait_idle();
-    reg_read(20'h05060, word);
-    reg_read(20'h0506C, iterations);
-    $display("budget: %0d warm solves after a 9 dB step took %0d cycles (limit count %0d)",
-             NumChannels, word,
-             iterations);
-    check(word > 0 && word <= EpochBudget, $sformatf("solves at the limit in %0d cycles", word));
+    budget_round("after a 9 dB step", 31.0, 1, 1, worst);
+    // One epoch before sync and no C/N0 take the most doubling steps
+    budget_round("at 0 dB-Hz before sync", 0.0, 0, 20, worst);
+    budget_round("at 63.9 dB-Hz", 63.9, 1, 1, worst);
+    $display("budget: worst %0d cycles", worst);
     gain_model::adaptive_fll = 0;
     write_ctrl();
     results.delete();
+  endtask
+
+  // Kalman solves over every state count, oscillator row, q_a level, interval and C/N0,
+  // each after a change of C/N0, none at the limit
+  task automatic test_sweep();
+    real cn0s[12] = '{0.0, 10.0, 20.0, 25.0, 30.0, 35.0, 40.0, 45.0, 50.0, 55.0, 60.0, 63.9};
+    real jerks[5] = '{0.0, 10.0, 40.0, 120.0, 250.0};
+    int levels[6];
+    int most_steps[4];
+    int solves = 0;
+    logic [31:0] count_before, count;
+    levels = '{default: 0};
+    most_steps = '{default: 0};
+    reg_read(20'h0506C, count_before);
+    for (int n = 3; n >= 1; n--) begin
+      for (int osc = 0; osc < 2; osc++) begin
+        gain_model::pll_states = n;
+        gain_model::osc = osc;
+        write_ctrl();
+        foreach (jerks[j]) begin
+          int c = 2 * (n - 1) + osc;
+          gain_model::jerk_default = jerks[j];
+          reg_write(20'h0500C, 32'($rtoi(jerks[j] * 256.0)));
+          setup(c, 1 + j, 1);
+          expect_set(c, ChanModePullIn, 0.0, 0, 1);
+          foreach (cn0s[i]) begin
+            for (int synced = 0; synced < 2; synced++) begin
+              send_status(c, ChanModeAdaptive, cn0s[i], synced, synced ? 1 : 20);
+              expect_set(c, ChanModeAdaptive, cn0s[i], synced, synced ? 1 : 20);
+              levels[gain_model::chans[c].level]++;
+              reg_read(chan_addr(c, 16), count);
+              if (int'(count[9:0]) > most_steps[n]) most_steps[n] = int'(count[9:0]);
+              solves++;
+            end
+          end
+        end
+      end
+    end
+    reg_read(20'h0506C, count);
+    check(count == count_before, $sformatf("%0d of %0d solves stopped at the limit", count - count_before, solves));
+    for (int level = 0; level < 6; level++) begin
+      $display("sweep: %0d solves at level %0d", levels[level], level);
+    end
+    for (int n = 1; n <= 3; n++) $display("sweep: %0d states, at most %0d steps", n, most_steps[n]);
+    gain_model::pll_states = 3;
+    gain_model::osc = 0;
+    gain_model::jerk_default = 0.0;
+    reg_write(20'h0500C, 0);
+    write_ctrl();
   endtask
 
   // Register reset values, read-back and error answers
@@ -1554,6 +1561,7 @@ module tb_gain_checks #(
       "limit": test_limit();
       "budget": test_budget();
       "cycles": test_cycles();
+      "sweep": test_sweep();
       "registers": test_registers();
       "reset": test_reset();
       "bandwidth": test_bandwidth();

@@ -442,11 +442,11 @@
     check(results_seen == sets, "a switch that keeps the level sends no set");
   endtask
 
-  // Kalman forms, warm start and the iteration limit
+  // Kalman forms, C/N0 steps and the iteration limit
   task automatic test_kalman();
     logic [31:0] word;
-    int cold_iter[8];
-    int warm_iter[8];
+    int first_iter[8];
+    int last_iter[8];
     int limit_before;
     program_tables();
     reg_write(CtrlAddr, ctrl_word(1, 0, 3, 0, 2));
@@ -466,7 +466,7 @@
             send_status(chan, ChanModeAdaptive, 25.0 + 0.5 * real'(index), 1, period, index % 4 != 2);
             settle(chan);
             reg_read(chan_addr(chan, ChanIterOffset), iter);
-            cold_iter[index] = int'(iter[9:0]);
+            first_iter[index] = int'(iter[9:0]);
             for (int step = 1; step <= 8; step++) begin
               send_status(chan, ChanModeAdaptive, 25.0 + 0.5 * real'(index) + 2.5 * real'(step), 1, period, index % 4 != 2);
               settle(chan);
@@ -474,15 +474,15 @@
             send_status(chan, ChanModeAdaptive, 45.6 + 0.5 * real'(index), 1, period, index % 4 != 2);
             settle(chan);
             reg_read(chan_addr(chan, ChanIterOffset), iter);
-            warm_iter[index] = int'(iter[9:0]);
+            last_iter[index] = int'(iter[9:0]);
           end
         join_none
       end
       wait fork;
       for (int c = 0; c < 8; c++) begin
-        $display("gain kalman: %0d states, channel %0d: %0d steps from a cold start, %0d iterations of the last warm start",
-                 n, c + 8 * n, cold_iter[c], warm_iter[c]);
-        check(cold_iter[c] > 0 && warm_iter[c] > 0, "iteration counts of Kalman solves are read back");
+        $display("gain kalman: %0d states, channel %0d: %0d steps in the first solve, %0d after the last step",
+                 n, c + 8 * n, first_iter[c], last_iter[c]);
+        check(first_iter[c] > 0 && last_iter[c] > 0, "iteration counts of Kalman solves are read back");
       end
     end
 
@@ -640,7 +640,7 @@
   endtask
 
   task automatic test_budget();
-    longint cold_cycles, warm_cycles, pif_cycles;
+    longint first_cycles, step_cycles, pif_cycles;
     logic [31:0] word;
     program_tables();
     reg_write(CtrlAddr, ctrl_word(1, 0, 3, 0, 2));
@@ -648,18 +648,18 @@
     cmd_burst(CmdStart, 0, NumChannels, 1, BandL1);
     settle_all();
 
-    burst(30.0, cold_cycles);
+    burst(30.0, first_cycles);
     settle_all();
-    burst(30.6, warm_cycles);
+    burst(30.6, step_cycles);
     reg_read(BusyAddr, word);
     settle_all();
-    $display("gain budget: 64 Kalman solves, 3 states: %0d cycles cold, %0d cycles warm (budget %0d), GAIN_BUSY_CYCLES %0d",
-             cold_cycles, warm_cycles, EpochCycles, word[23:0]);
-    check(cold_cycles <= EpochCycles, $sformatf("64 cold solves took %0d cycles, over one epoch", cold_cycles));
-    check(warm_cycles <= EpochCycles, $sformatf("64 warm solves took %0d cycles, over one epoch", warm_cycles));
+    $display("gain budget: 64 Kalman solves, 3 states: %0d cycles first, %0d cycles after a 0.6 dB step (budget %0d), GAIN_BUSY_CYCLES %0d",
+             first_cycles, step_cycles, EpochCycles, word[23:0]);
+    check(first_cycles <= EpochCycles, $sformatf("64 first solves took %0d cycles, over one epoch", first_cycles));
+    check(step_cycles <= EpochCycles, $sformatf("64 solves after a step took %0d cycles, over one epoch", step_cycles));
     // The unit stays busy after the last set while it checks the levels of sets that changed T
-    check(int'(word[23:0]) >= warm_cycles - 16 && int'(word[23:0]) <= EpochCycles,
-          $sformatf("GAIN_BUSY_CYCLES %0d against %0d measured to the last set", word[23:0], warm_cycles));
+    check(int'(word[23:0]) >= step_cycles - 16 && int'(word[23:0]) <= EpochCycles,
+          $sformatf("GAIN_BUSY_CYCLES %0d against %0d measured to the last set", word[23:0], step_cycles));
 
     for (int c = 0; c < NumChannels; c++) reg_write(chan_addr(c, ChanCfgOffset), chan_cfg_word(0, 0, 1));
     settle_all();
