@@ -1,3 +1,5 @@
 -f dv/gain/lgn_gain.f
++incdir+dv/formal
+dv/formal/gain_gen/lgn_gain_gen_props.sv
 dv/gain/gain_model_pkg.sv
 dv/gain/tb_gain_checks.sv

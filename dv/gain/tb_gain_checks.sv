@@ -1193,6 +1193,94 @@ module tb_gain_checks #(
     check(found && r.mode == ChanModeAdaptive, "a set after the host bit is cleared");
   endtask
 
+  // A start or stop of the channel at points through its Kalman solve: early,
+  // in the middle, a few cycles before the check, in the cycle of the check,
+  // and while the set waits at the output. Sets of the ended generation may
+  // leave only in the last two cases, where the pending slot drops them by
+  // their generation, and the new generation's set follows a start.
+  task automatic drive_cmd(chan_op_e op, int c, int gen);
+    cmd = '0;
+    cmd.op = op;
+    cmd.chan = chan_t'(c);
+    cmd.gen = gen_t'(gen);
+    cmd_valid = 1'b1;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    gain_model::chans[c].gen = gen;
+    gain_model::chans[c].active = (op == CmdStart);
+    if (op == CmdStart) begin
+      gain_model::chans[c].t = 1;
+      gain_model::chans[c].level_valid = 0;
+      gain_model::chans[c].jerk_held = 0;
+    end
+  endtask
+
+  task automatic test_restart_points();
+    // Cycles after the solve starts, then -1 for the cycle of the check and -2
+    // for a set that waits at the output
+    int points[12] = '{0, 1, 2, 7, 60, 500, 1500, 2500, 3500, 4000, -1, -2};
+    int gen = 10;
+    int c = 33;
+    int dropped = 0;
+    int stale_left = 0;
+    logic [31:0] word;
+    ready_percent = 100;
+    setup(c, gen, 1);
+    expect_set(c, ChanModePullIn, 0.0, 0, 1);
+    foreach (points[i]) begin
+      for (int stop = 0; stop < 2; stop++) begin
+        int old_gen = gen;
+        int cycles = 0;
+        gain_result_t r;
+        bit found;
+        reg_write(chan_addr(c, 12), 32'h2);
+        send_status(c, ChanModeAdaptive, 38.0 + 0.25 * real'(i), 1, 1);
+        while (!dut.in_flight_q[c]) @(negedge clk);
+        if (points[i] >= 0) begin
+          while (cycles < points[i]) begin
+            @(negedge clk);
+            cycles++;
+          end
+          check(dut.in_flight_q[c], $sformatf("point %0d: solve still in flight", points[i]));
+        end else if (points[i] == -1) begin
+          while (!(dut.emit_accept && 32'(dut.emit_chan) == c)) @(negedge clk);
+        end else begin
+          ready_percent = 0;
+          while (!(result_valid && int'(result.chan) == c)) @(negedge clk);
+          repeat (5) @(negedge clk);
+        end
+        gen = (gen + 1) % 16;
+        drive_cmd(stop ? CmdStop : CmdStart, c, gen);
+        ready_percent = 100;
+        wait_idle();
+        // Sets of the ended generation
+        for (int k = results.size() - 1; k >= 0; k--) begin
+          if (int'(results[k].chan) == c && int'(results[k].gen) == old_gen) begin
+            check(points[i] < 0, $sformatf("point %0d: a set of the ended generation %0d left the unit",
+                                           points[i], old_gen));
+            stale_left++;
+            results.delete(k);
+          end
+        end
+        reg_read(chan_addr(c, 12), word);
+        if (points[i] >= 0) begin
+          check(word[1], $sformatf("point %0d: dropped flag", points[i]));
+          dropped++;
+        end
+        if (stop) begin
+          take_result(c, r, found);
+          check(!found, $sformatf("point %0d: a set after the stop", points[i]));
+          gen = (gen + 1) % 16;
+          setup(c, gen, 1);
+        end
+        expect_set(c, ChanModePullIn, 0.0, 0, 1);
+      end
+    end
+    $display("restart points: %0d sets dropped in the unit, %0d of an ended generation left it",
+             dropped, stale_left);
+    check(stale_left > 0, "no set waited at the output across a command");
+  endtask
+
   // Iteration limit, flag and interrupt pulse
   task automatic test_limit();
     logic [31:0] word;
@@ -1562,6 +1650,7 @@ module tb_gain_checks #(
       "budget": test_budget();
       "cycles": test_cycles();
       "sweep": test_sweep();
+      "restart_points": test_restart_points();
       "registers": test_registers();
       "reset": test_reset();
       "bandwidth": test_bandwidth();
