@@ -206,11 +206,11 @@ module lgn_gain_fpu
         s2_d.log_int = wide_exp_t'(s1_q.a.expo) + wide_exp_t'(23);
       end
       UopExp: begin
-        s2_d.texp = wide_exp_t'(fixed >>> 24) - wide_exp_t'(23);
+        // The exponent and the range test follow in stage 3 from the
+        // registered fixed point, because after the shift and the negation
+        // they miss the clock here.
         s2_d.index = IndexW'(fixed[23:18]);
         s2_d.frac = fixed[17:0];
-        s2_d.special = fixed >= $signed(FixW'(ExpMax - 24) <<< 24) ||
-                       fixed < -$signed(FixW'(ExpMax) <<< 24);
         s2_d.odd = fixed >= 0;
       end
       UopRcpSeed: s2_d.texp = -wide_exp_t'(s1_q.a.expo) - wide_exp_t'(47);
@@ -340,6 +340,11 @@ module lgn_gain_fpu
     s3_d.odd = s2_q.odd;
     s3_d.special = s2_q.special;
     s3_d.texp = s2_q.texp;
+    if (s2_q.tag.op == UopExp) begin
+      s3_d.texp = wide_exp_t'(s2_q.fixed >>> 24) - wide_exp_t'(23);
+      s3_d.special = s2_q.fixed >= $signed(FixW'(ExpMax - 24) <<< 24) ||
+                     s2_q.fixed < -$signed(FixW'(ExpMax) <<< 24);
+    end
     s3_d.log_int = s2_q.log_int;
     s3_d.value = s2_q.value;
     s3_d.plan = s2_q.plan;
