@@ -17,7 +17,6 @@ package lgn_gain_pkg;
     logic [MantW-1:0] mant;
   } gfloat_t;
 
-  localparam int unsigned FloatW = $bits(gfloat_t);
   localparam gfloat_t FloatZero = '{sign: 1'b0, expo: '0, mant: '0};
 
   // Register file and operand space
@@ -199,7 +198,6 @@ package lgn_gain_pkg;
     logic level_valid;
     logic [LevelW-1:0] level;
     logic kalman;
-    logic [1:0] states;
     logic limit;
     logic [IterW-1:0] iterations;
     logic [HzW-1:0] bn;

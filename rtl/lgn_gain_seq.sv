@@ -581,7 +581,6 @@ module lgn_gain_seq
     emit_info_o.level_valid = level_valid_q;
     emit_info_o.level = level_q;
     emit_info_o.kalman = kalman_done_q;
-    emit_info_o.states = states_q;
     emit_info_o.limit = limit_q;
     emit_info_o.iterations = iter_q;
     emit_info_o.bn = bn_q;

@@ -147,7 +147,6 @@ package lgn_gain_ucode_pkg;
   localparam logic [PcW-1:0] LabSda1 = 10'd192;
   localparam logic [PcW-1:0] LabSda2 = 10'd195;
   localparam logic [PcW-1:0] LabSda = 10'd201;
-  localparam logic [PcW-1:0] LabKfout = 10'd454;
   localparam logic [PcW-1:0] LabAssist = 10'd472;
   localparam logic [PcW-1:0] LabAdaptAssist = 10'd473;
   localparam logic [PcW-1:0] LabOptAssist = 10'd477;
