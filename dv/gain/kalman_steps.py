@@ -2,10 +2,11 @@
 """Steps of the Kalman solve over the range the gain unit meets.
 
 For each PLL state count, prints the most doubling steps that the stop rule
-of the specification takes over C/N0, interval, q_a and band, and for
-comparison the iterations that the plain recursion took from the steady
-state of a neighbouring C/N0 (the warm start the unit no longer uses). Real
-arithmetic, NumPy only, run from the repository root.
+of the specification takes over C/N0, interval, q_a and band, with the
+reset floor of q_a and with the smallest one, and for comparison the
+iterations that the plain recursion took from the steady state of a
+neighbouring C/N0 (the warm start the unit no longer uses). Real arithmetic,
+NumPy only, run from the repository root.
 """
 
 import math
@@ -17,7 +18,8 @@ TOL = 2.0 ** -10
 LIMIT = 48
 CN0_CODES = range(0, 1024, 32)
 INTERVALS_MS = (1, 2, 3, 5, 10, 20, 40, 80, 120, 200)
-QA_LEVELS = (0.01, 0.1, 1.0, 10.0, 100.0, 1.0e3, 1.0e4, 1.0e5)
+QA_LEVELS = (0.1, 1.0, 10.0, 100.0, 1.0e3, 1.0e4, 1.0e5)
+QA_FLOORS = (0.01, 2.0 ** -24)
 
 
 def model(n, ti, qa, cn0_code, band):
@@ -68,23 +70,35 @@ def plain(a, q, r, m, limit=500):
     return limit
 
 
+def most_steps(n, floor):
+    worst = (0, None)
+    for band in WAVELENGTH:
+        for code in CN0_CODES:
+            for ti_ms in INTERVALS_MS:
+                for qa in (floor,) + QA_LEVELS:
+                    steps, _ = doubling(*model(n, ti_ms * 1.0e-3, qa, code, band))
+                    steps = steps or 999
+                    if steps > worst[0]:
+                        worst = (steps, (band, code / 16.0, ti_ms, qa))
+    return worst
+
+
 def main():
     for n in (3, 2, 1):
-        worst = (0, None)
+        for floor in QA_FLOORS:
+            steps, where = most_steps(n, floor)
+            print(f"{n} states, floor {floor:.3g}: doubling at most {steps} steps {where}")
+    for n in (3, 2, 1):
         warm_worst = (0, None)
         warm_at_limit = 0
         warm_count = 0
         for band in WAVELENGTH:
             for code in CN0_CODES:
                 for ti_ms in INTERVALS_MS:
-                    for qa in QA_LEVELS:
-                        a, q, r = model(n, ti_ms * 1.0e-3, qa, code, band)
-                        steps, _ = doubling(a, q, r)
-                        steps = steps or 999
-                        if steps > worst[0]:
-                            worst = (steps, (band, code / 16.0, ti_ms, qa))
+                    for qa in (QA_FLOORS[0],) + QA_LEVELS:
                         if code < 16:
                             continue
+                        a, q, r = model(n, ti_ms * 1.0e-3, qa, code, band)
                         # Warm start from the prior covariance one 1 dB-Hz step lower
                         a0, q0, r0 = model(n, ti_ms * 1.0e-3, qa, code - 16, band)
                         _, m0 = doubling(a0, q0, r0, tol_stop=False, steps=60)
@@ -93,7 +107,6 @@ def main():
                         warm_at_limit += iterations >= LIMIT
                         if iterations > warm_worst[0]:
                             warm_worst = (iterations, (band, code / 16.0, ti_ms, qa))
-        print(f"{n} states: doubling at most {worst[0]} steps {worst[1]}")
         print(f"{n} states: plain recursion after 1 dB-Hz at most {warm_worst[0]} iterations "
               f"{warm_worst[1]}, {warm_at_limit} of {warm_count} at {LIMIT} or more")
 
