@@ -47,7 +47,7 @@
   // Kalman sets of the gain unit per channel, those the model runs from a stored covariance,
   // and results with the limit flag
   int kalman_sets[NumChannels];
-  int warm_sets[NumChannels];
+  int repeat_sets[NumChannels];
   int limit_sets[NumChannels];
   int model_limit_sets = 0;
 
@@ -143,7 +143,7 @@
           bit check_level;
           if (gain_pending[c].kalman) begin
             kalman_sets[c]++;
-            if (gain_pending[c].warm) warm_sets[c]++;
+            if (kalman_sets[c] > 1) repeat_sets[c]++;
             if (gain_pending[c].limit && gain_pending[c].limit_sure) model_limit_sets++;
           end
           if (r.limit) limit_sets[c]++;
@@ -271,7 +271,7 @@
       have_update[c] = 0;
       last_end_epoch[c] = -1;
       kalman_sets[c] = 0;
-      warm_sets[c] = 0;
+      repeat_sets[c] = 0;
       limit_sets[c] = 0;
       sync_count[c] = 0;
       sec_declare_epoch[c] = -1;

@@ -2,7 +2,7 @@
 
   // All 64 channels on Kalman gains over GPS C/A, E1 and L5 at 25 to 50 dB-Hz. Each channel
   // steps its C/N0 by 4 dB once it has had time to reach the adaptive state and steps back
-  // later, so that the meter, T and the warm solves move while the loops run. No solve may
+  // later, so that the meter, T and the repeated solves move while the loops run. No solve may
   // stop at its iteration limit.
   task automatic test_gain_limit_normal();
     real base_cn0[NumChannels];
@@ -11,8 +11,8 @@
     int epochs[$];
     string flagged_channels = "";
     string status_channels = "";
-    int warm_total = 0;
-    int warm_channels = 0;
+    int repeat_total = 0;
+    int repeat_channels = 0;
     int t_changes_total = 0;
     logic [31:0] word;
 
@@ -63,16 +63,16 @@
       reg_read(gain_chan_addr(c, gain_model_pkg::ChanIterOffset), iter);
       if (flags[0]) flagged_channels = $sformatf("%s %0d", flagged_channels, c);
       if (epochs_flagged > 0) status_channels = $sformatf("%s %0d", status_channels, c);
-      if (visited(c, lgn_track_pkg::ChanModeAdaptive) && warm_sets[c] >= 2) warm_channels++;
-      warm_total += warm_sets[c];
+      if (visited(c, lgn_track_pkg::ChanModeAdaptive) && repeat_sets[c] >= 2) repeat_channels++;
+      repeat_total += repeat_sets[c];
       t_changes_total += t_changes;
-      $display("gain_limit_normal: channel %2d %-11s %4.1f dB-Hz: %s; T %0d, %0d changes of T in adaptive, %0d Kalman sets, %0d warm, last %0d iterations, %0d limit results, GAIN_CHAN_FLAGS 0x%0x, %0d epochs with the limit bit",
+      $display("gain_limit_normal: channel %2d %-11s %4.1f dB-Hz: %s; T %0d, %0d changes of T in adaptive, %0d Kalman sets, %0d after the first, last %0d iterations, %0d limit results, GAIN_CHAN_FLAGS 0x%0x, %0d epochs with the limit bit",
                c, plant[c].kind.name(), base_cn0[c], sequence_text(c), status_t(status_trace[c][$]), t_changes,
-               kalman_sets[c], warm_sets[c], iter[9:0], limit_sets[c], flags[1:0], epochs_flagged);
+               kalman_sets[c], repeat_sets[c], iter[9:0], limit_sets[c], flags[1:0], epochs_flagged);
     end
     reg_read(gain_model_pkg::LimitCountAddr, word);
-    $display("gain_limit_normal: %0d warm Kalman sets, %0d adaptive channels with two or more, %0d changes of T in adaptive",
-             warm_total, warm_channels, t_changes_total);
+    $display("gain_limit_normal: %0d repeated Kalman sets, %0d adaptive channels with two or more, %0d changes of T in adaptive",
+             repeat_total, repeat_channels, t_changes_total);
     $display("gain_limit_normal: GAIN_LIMIT_COUNT %0d, %0d gain_limit_o pulses, %0d sets that the model stops at the limit",
              word[15:0], gain_limit_pulses, model_limit_sets);
     check(word[15:0] == 0, $sformatf("GAIN_LIMIT_COUNT reads %0d", word[15:0]));
@@ -81,8 +81,8 @@
     check(status_channels == "", {"limit bit of the lock status word seen on channels", status_channels});
 
     // The run must have done what it is for
-    check(warm_channels >= 16, $sformatf("only %0d adaptive channels with two or more warm Kalman sets",
-                                         warm_channels));
+    check(repeat_channels >= 16, $sformatf("only %0d adaptive channels with two or more repeated Kalman sets",
+                                         repeat_channels));
     check(t_changes_total > 0, "no change of T in the adaptive state");
     adaptive_report();
   endtask
