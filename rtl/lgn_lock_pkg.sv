@@ -125,6 +125,83 @@ package lgn_lock_pkg;
     logic sync_reset;
   } itv_result_t;
 
+  // Epoch pipeline: item carried down the stages and the row of each channel
+  localparam int unsigned EpochStages = 14;
+  localparam int unsigned SecIdxW = $clog2(SecMax);
+  localparam int unsigned SecWaitW = 6;
+  localparam int unsigned Cn0Blocks = 4;
+  localparam int unsigned Cn0BlockW = 9;
+  localparam int unsigned HistVecW = HistBins * HistW;
+  localparam int unsigned ScoreVecW = SecMax * ScoreW;
+  localparam int unsigned OverlayW = (HistVecW > ScoreVecW) ? HistVecW : ScoreVecW;
+
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    logic [EpochW-1:0] epoch;
+    logic pilot;
+    logic [SecIndexW-1:0] sec_index;
+    logic sec_chip;
+    logic [PeriodW-1:0] sec_len;
+    logic [BitPeriodW-1:0] period;
+    logic aid_on;
+    logic [EpochLenW-1:0] epoch_len;
+  } lock_item_t;
+
+  typedef logic signed [Cn0SumW-1:0] cn0_sum_t;
+
+  // Window sums of the C/N0 meter
+  typedef struct packed {
+    cn0_sum_t signal;
+    cn0_sum_t noise;
+    cn0_sum_t [Cn0Blocks-1:0] signal_block;
+    cn0_sum_t [Cn0Blocks-1:0] noise_block;
+    logic [Cn0BlockW-1:0] block_count;
+    logic [11:0] count;
+    cn0_sum_t noise_snap;
+    logic [3:0] snap_shift;
+  } cn0_sums_t;
+
+  // Secondary search and watch. The chips are learned by bank index.
+  typedef struct packed {
+    logic [SecMax-1:0] code;
+    logic [SecMax-1:0] known;
+    logic [SecCountW-1:0] pairs;
+    logic [SecIdxW-1:0] offset;
+    logic [SecIdxW-1:0] slips;
+    logic [SecIdxW-1:0] moved;
+    logic declare;
+    logic follow;
+    logic [BitPeriodW-1:0] follow_phase;
+    logic waiting;
+    logic host;
+    logic [SecWaitW-1:0] wait_count;
+    logic [SecIndexW-1:0] last_index;
+    logic last_chip;
+  } sec_row_t;
+
+  // The scores of the offsets share the overlay with the bit-sync histogram
+  typedef struct packed {
+    cn0_sums_t sums;
+    logic [EpochW-1:0] last_epoch;
+    logic seen;
+    logic [BitPeriodW-1:0] wrap;
+    logic sec_done;
+    sec_row_t sec;
+    logic [OverlayW-1:0] overlay;
+  } lock_row_t;
+
+  // Terms of one epoch for the C/N0 sums and the secondary search
+  typedef struct packed {
+    logic signed [Cn0TermW-1:0] noise;
+    logic signed [Cn0TermW-1:0] half;
+    logic signed [Cn0TermW-1:0] cons;
+    logic signed [Cn0TermW-1:0] cons_neg;
+    logic signed [Cn0TermW-1:0] inphase;
+    logic change;
+    logic signed [SoftW-1:0] soft_product;
+  } epoch_terms_t;
+
   // An item is current while its channel runs in the item's generation
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic gen_current(chan_state_t st, gen_t gen);

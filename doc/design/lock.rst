@@ -112,6 +112,40 @@ Epoch pipeline
    * - 13
      - C/N0, noise power and flags to the wrapper
 
+The pipeline is split into modules along its functions, and
+``lgn_lock_epoch`` keeps the items, the row RAM, the epoch count, the peak
+finder, the sync events and the result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Stages
+     - Work
+   * - ``lgn_lock_terms``
+     - 0 to 4
+     - previous prompt RAM, products and the terms of the C/N0 sums, the
+       means of the two components and the soft product
+   * - ``lgn_lock_window``
+     - 5, 6 and 7 to 13
+     - window sums, blocks and noise snapshot, and the noise power of one
+       prompt
+   * - ``lgn_lock_hist``
+     - 6 and 10
+     - bit-sync histogram, its decision and watch
+   * - ``lgn_lock_sec``
+     - 5, 6, 7 and 10
+     - secondary scores, slips, declarations and clears, the watch, and the
+       channel's request flops (found offset, host correction, reset served)
+   * - ``lgn_lock_cn0``
+     - 7 to 13
+     - C/N0 logarithm
+
+The row is one packed ``lock_row_t`` of ``lgn_lock_pkg``, and each module
+works on its part of it (``cn0_sums_t``, the overlay, ``sec_row_t``). The
+histogram writes the overlay first and the secondary search second, which
+is harmless because a component uses one or the other.
+
 The epoch count modulo ``Pb`` is a restoring remainder of the 16-bit epoch
 field, four bits per stage. Each channel keeps ``(wraps x 65536) mod Pb``
 in its row and adds ``65536 mod Pb`` (a constant table) whenever the epoch
