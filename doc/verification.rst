@@ -1312,6 +1312,10 @@ updates only for running channels of their current generation, interval
 observations for the generation of the cycle before they leave) runs in
 simulation only, because its proof did not finish (see
 ``doc/known_issues.rst``).
+The lock unit's checker (``lgn_lock_gen_props``, in ``dv/lock``) is bound
+into ``tb_lock`` in both simulators and has no proof. Its properties are
+listed in the lock design notes, and ``lock_gen_flight`` drives the stops
+and restarts around observations of the old generation that it watches.
 
 Planted faults
 --------------

@@ -600,6 +600,31 @@ section, not from the RTL.
        and 0.25
    * - ``lock_latency``
      - One gain status per epoch, at most 26 cycles after the observation
+   * - ``lock_gen_flight``
+     - A stop or a restart of an adaptive channel in every cycle from 4
+       before to 28 after the arrival of an epoch and an interval of its
+       old generation, at each of the four grid phases: the flags read the
+       cleared state, no status or mode event of the old generation leaves
+       after the next cycle, and a restarted channel counts its C/N0 settle
+       time from its first new epoch
+
+The generation checker ``dv/lock/lgn_lock_gen_props.sv`` is bound into
+``lgn_lock`` in every test of the unit, in both simulators. It keeps the
+generation and running bit of each channel from the commands and asserts
+that the row writes of both pipelines (epoch row, previous prompt, interval
+row) and the secondary requests are of the current generation, that a
+start or stop marks both rows fresh in the next cycle (which discards a
+write of the command's own cycle), that no result or event is taken into
+the flags of a channel that a command of the same cycle ends, that sync
+requests enter the queue with the current generation, and that gain
+statuses and mode events carry the generation of the cycle before they
+leave. Sync events that wait in the queue across a command keep their old
+generation, and tracking drops them. The checker counts the commands that
+meet an observation of their channel in flight, and ``lock_gen_flight``
+requires at least 200 of each stream. A copy of the RTL with the
+generation check of the epoch row write, of the interval row write or of
+the same-cycle command on a taken result removed failed the test on the
+checker in each case.
 
 
 C/N0 spread

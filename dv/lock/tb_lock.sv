@@ -1206,6 +1206,77 @@ module tb_lock;
           "current generation taken after the stale ones");
   endtask
 
+  // Stops and restarts of a channel in every cycle around the arrival of an
+  // epoch and an interval of its old generation, at each grid phase. After
+  // the command the flags read the cleared state, no status or mode event of
+  // the old generation leaves later than the next cycle, and a restarted
+  // channel counts its settle time from its first new epoch.
+  task automatic test_gen_flight();
+    int gen, rdata;
+    gen = 1;
+    reg_write(32'h06004, 32'h0010_000A);
+    setup(5, KindGps, 42.0, gen);
+    for (int d = -4; d <= 28; d++) begin
+      for (int phase = 0; phase < 4; phase++) begin
+        for (int restart = 0; restart < 2; restart++) begin
+          epoch_obs_t e;
+          interval_obs_t itv;
+          real ph;
+          int old_gen;
+          bit stale;
+          old_gen = gen;
+          start(5, old_gen, 1'b1);
+          reg_read(32'h30504, rdata);
+          check(rdata[31], $sformatf("channel running after its start (offset %0d)", d));
+          run_ms(24, 1'b1);
+          check(flags[5].cn0 != 0, $sformatf("C/N0 valid before the command (offset %0d)", d));
+          e = make_epoch(5, ph);
+          itv = make_interval(e, ph, 0.0, 0);
+          gen = (gen + 1) % (2 ** GenW);
+          while (dut.grid_q != 2'(phase)) @(posedge clk);
+          fork
+            begin
+              if (d > 0) repeat (d) @(posedge clk);
+              command(restart ? CmdStart : CmdStop, 5, gen);
+              if (restart) adaptive[5] = 1'b1;
+              @(posedge clk);
+              #0.1;
+              status_seen.delete();
+              mode_seen.delete();
+            end
+            begin
+              if (d < 0) repeat (-d) @(posedge clk);
+              send(e, 1'b1, itv);
+            end
+          join
+          repeat (40) @(posedge clk);
+          stale = 1'b0;
+          foreach (status_seen[i]) stale |= (status_seen[i].gen == GenW'(old_gen));
+          foreach (mode_seen[i]) stale |= (mode_seen[i].gen == GenW'(old_gen));
+          check(!stale, $sformatf("no output of the old generation after the command (offset %0d, grid %0d)", d, phase));
+          check(flags[5] == '{mode: restart ? ChanModePullIn : ChanModeIdle, default: '0},
+                $sformatf("flags cleared by the command (offset %0d, grid %0d, restart %0d)", d, phase, restart));
+          if (restart) begin
+            model[5].gen = gen;
+            status_seen.delete();
+            run_ms(8, 1'b1);
+            repeat (40) @(posedge clk);
+            check(flags[5].cn0 == 0, $sformatf("settle time counted from the restart (offset %0d)", d));
+            check(status_seen.size() > 0 && status_seen[0].restart && status_seen[0].gen == GenW'(gen),
+                  $sformatf("first status of the new generation (offset %0d)", d));
+            command(CmdStop, 5, gen);
+            @(posedge clk);
+          end
+          gen = (gen + 1) % (2 ** GenW);
+          model[5].gen = gen;
+        end
+      end
+    end
+    check(dut.u_lock_gen_props.epoch_hits_q >= 200 && dut.u_lock_gen_props.itv_hits_q >= 200,
+          $sformatf("commands met observations in flight (%0d epochs, %0d intervals)",
+                    dut.u_lock_gen_props.epoch_hits_q, dut.u_lock_gen_props.itv_hits_q));
+  endtask
+
   initial begin
     string test;
     rst_n = 1'b0;
@@ -1255,6 +1326,7 @@ module tb_lock;
       "mode_timeout": test_mode_timeout();
       "regs": test_regs();
       "reset": test_reset();
+      "gen_flight": test_gen_flight();
       default: begin
         bit known;
         run_cn0_test(test, known);
