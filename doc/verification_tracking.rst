@@ -686,7 +686,7 @@ shows bit sync no interval of a data channel straddles a bit edge.
    * - ``tracking_cn0_target``
      - GPS C/A, E1 data, E1 pilot before and after secondary sync and L5
        pilot at 25, 30, 35, 40 and 45 dB-Hz, host operation with a fixed
-       5 Hz PLL, ``LOCK_CFG.BOTH`` on E1 and L5, ``LOCK_STATE`` read after
+       5 Hz PLL, both components in the meter on E1 and L5, ``LOCK_STATE`` read after
        1 s of signal
      - See `C/N0 acceptance and the review rows`_
    * - ``tracking_bit_sync_25``
@@ -800,10 +800,11 @@ epochs. The channels meet their signal as in operation:
 * the carrier phase wanders like that of a 5 Hz PLL, a first-order process
   with the loop's correlation time and the rule-of-thumb thermal jitter
   (about 12 degrees at 25 dB-Hz on 1 ms epochs);
-* E1-B, E1-C, the L5 pilot and L5 data carry the other component of the
-  channel in ``other_prompt`` and ``other_half`` with ``LOCK_CFG.BOTH``
-  set, at the same C/N0 with its own symbols, in phase on E1 and 90 degrees
-  off on L5 (``+ONE_COMPONENT`` turns this off).
+* E1-B, E1-C, the L5 pilot and L5 data are started with both components
+  and carry the other one in ``other_prompt`` and ``other_half``, at the
+  same C/N0 with its own symbols, in phase on E1 and 90 degrees off on L5,
+  so the meter takes both by default (``+ONE_COMPONENT`` starts them with
+  one component and no other taps).
 
 A cell passes when at least 95% of its 64 estimates are within 1 dB. Each
 cell prints that fraction with the mean, RMS and worst error.
@@ -842,8 +843,8 @@ what the test itself is about. ``tracking_weak_adaptive`` no longer lowers ``PLL
      - As above. ``top_cn0_weak`` runs one C/A channel and one E1 channel
        (tracked on its pilot, 4 ms epochs in the meter) at 25 dB-Hz from the
        front-end model, in host operation with the open-loop set on the
-       signal's own carrier and code, with ``LOCK_CFG.BOTH`` on the E1
-       channel, and compares the C/N0 of the first measurement record after
+       signal's own carrier and code, with both components of the E1
+       channel in the meter, and compares the C/N0 of the first measurement record after
        1 s of the meter's epochs with the input's 25 dB-Hz (the quantizer
        takes 0.09 dB, which counts against the estimate). Codes of 16 chips
        keep that second to 0.75M samples

@@ -22,7 +22,8 @@ module lgn_lock
     input logic          itv_valid_i,
     input interval_obs_t itv_obs_i,
 
-    // Only the operation, channel and generation of a command are used
+    // Only the operation, channel, generation, the components of a start
+    // and the secondary corrections of a command are used
     input logic      cmd_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input chan_cmd_t cmd_i,
@@ -62,7 +63,7 @@ module lgn_lock
   // Settings
   lock_cfg_t cfg;
   logic [NumChannels-1:0][EpochLenW-1:0] epoch_len;
-  logic [NumChannels-1:0] both;
+  logic [NumChannels-1:0] one, two_q, both;
 
   // Channel state
   chan_state_t [NumChannels-1:0] state_q;
@@ -75,6 +76,15 @@ module lgn_lock
   assign cmd_start = cmd_valid_i && (cmd_i.op == CmdStart);
   assign cmd_clear = cmd_valid_i && (cmd_i.op == CmdStart || cmd_i.op == CmdStop);
   assign cmd_chan  = cmd_i.chan[AddrW-1:0];
+
+  // The meter takes both components of a channel started with both, unless
+  // ONE is set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) two_q <= '0;
+    else if (cmd_start) two_q[cmd_chan] <= cmd_i.track.data_on && cmd_i.track.pilot_on;
+  end
+
+  assign both = two_q & ~one;
 
   // Pipelines
   logic epoch_res_valid, itv_res_valid;
@@ -370,7 +380,7 @@ module lgn_lock
       .reg_rsp_o      (reg_rsp_o),
       .cfg_o          (cfg),
       .epoch_len_o    (epoch_len),
-      .both_o         (both),
+      .one_o          (one),
       .state_i        (state_q),
       .events_i       (events_q),
       .events_clear_o (events_clear),

@@ -19,7 +19,7 @@ module lgn_lock_regs
 
     output lock_cfg_t                             cfg_o,
     output logic      [NumChannels-1:0][EpochLenW-1:0] epoch_len_o,
-    output logic      [NumChannels-1:0]                both_o,
+    output logic      [NumChannels-1:0]                one_o,
 
     input chan_state_t  [NumChannels-1:0] state_i,
     input lock_events_t [NumChannels-1:0] events_i,
@@ -107,7 +107,7 @@ module lgn_lock_regs
   reg_rsp_t rsp_q;
   lock_cfg_t cfg_q;
   logic [NumChannels-1:0][EpochLenW-1:0] epoch_len_q;
-  logic [NumChannels-1:0] both_q;
+  logic [NumChannels-1:0] one_q;
 
   assign is_global = reg_req_i.addr[RegAddrW-1:12] == RegionLock[RegAddrW-1:12];
   assign is_channel = reg_req_i.addr[RegAddrW-1:14] == RegionLockChannel[RegAddrW-1:14];
@@ -123,19 +123,19 @@ module lgn_lock_regs
   chan_state_t [Slots-1:0] state_all;
   lock_events_t [Slots-1:0] events_all;
   logic [Slots-1:0][EpochLenW-1:0] epoch_len_all;
-  logic [Slots-1:0] both_all;
+  logic [Slots-1:0] one_all;
 
   for (genvar c = 0; c < Slots; c++) begin : g_slot
     if (c < NumChannels) begin : g_channel
       assign state_all[c] = state_i[c];
       assign events_all[c] = events_i[c];
       assign epoch_len_all[c] = epoch_len_q[c];
-      assign both_all[c] = both_q[c];
+      assign one_all[c] = one_q[c];
     end else begin : g_none
       assign state_all[c] = '0;
       assign events_all[c] = '0;
       assign epoch_len_all[c] = '0;
-      assign both_all[c] = 1'b0;
+      assign one_all[c] = 1'b0;
     end
   end
 
@@ -176,7 +176,7 @@ module lgn_lock_regs
       endcase
     end else if (is_channel && chan_ok) begin
       case (chan_off)
-        OffLockCfg: rdata = {27'd0, both_all[chan[AddrW-1:0]], 2'd0, epoch_len_all[chan[AddrW-1:0]]};
+        OffLockCfg: rdata = {27'd0, one_all[chan[AddrW-1:0]], 2'd0, epoch_len_all[chan[AddrW-1:0]]};
         OffLockState: begin
           rdata = {
             st.running,
@@ -215,7 +215,7 @@ module lgn_lock_regs
       waiting_q <= 1'b0;
       cfg_q <= CfgReset;
       epoch_len_q <= '0;
-      both_q <= '0;
+      one_q <= '0;
     end else begin
       rsp_q <= '0;
       if (waiting_q) begin
@@ -280,7 +280,7 @@ module lgn_lock_regs
             endcase
           end else if (chan_off == OffLockCfg) begin
             epoch_len_q[chan[AddrW-1:0]] <= reg_req_i.wdata[EpochLenW-1:0];
-            both_q[chan[AddrW-1:0]] <= reg_req_i.wdata[4];
+            one_q[chan[AddrW-1:0]] <= reg_req_i.wdata[4];
           end
         end
       end
@@ -296,7 +296,7 @@ module lgn_lock_regs
   assign reg_rsp_o = rsp_q;
   assign cfg_o = cfg_q;
   assign epoch_len_o = epoch_len_q;
-  assign both_o = both_q;
+  assign one_o = one_q;
 
   // Assertions
   `LGN_ASSERT(a_one_response, rsp_q.ready |=> !rsp_q.ready)

@@ -446,6 +446,16 @@ secondary sync, or a pilot without a secondary code), the in-phase prompt
 while phase lock holds, and the half product otherwise. Every channel with
 two components averages its terms with the other component's half product.
 
+Whether a channel has two components comes with its start. Channel control
+fills ``data_on`` and ``pilot_on`` of the start's tracking fields from each
+component's ``COMP_CFG`` source, and the wrapper keeps their AND in a flop
+per channel. The meter takes the other component's taps while that flop is
+set and ``LOCK_CFG.ONE`` is clear, so two-component channels use both from
+the reset value, and a channel with one component never reads its other
+taps, whatever they hold. ``lock_cn0_components`` checks both cases with an
+other component that carries no signal, where a meter that takes it reads
+3 dB low.
+
 We took the noise from the halves of the prompts, which the dump already
 carries, and not from other taps or the input. The very-early and
 very-late taps hold signal at the spacings that E1 uses (the side peaks of
@@ -553,6 +563,12 @@ section, not from the RTL.
        45 dB-Hz, with and without secondary sync, one channel per cell
    * - ``lock_cn0_stats``
      - The same cells with 20 channels each, without secondary sync
+   * - ``lock_cn0_components``
+     - Both components by default on an L5 pilot and E1-B, ``ONE`` on an L5
+       pilot and E1-C, and an L5 pilot and GPS C/A started with one
+       component whose other taps are fed, at 40 dB-Hz. With an other
+       component that carries no signal the default reads 3.01 dB low, and
+       the rest read the truth, within 1 dB after 1 s
    * - ``lock_bit_sync``
      - Bit sync at 25 dB-Hz at eight phases, with lost stretches of dumps
    * - ``lock_epoch_wrap``

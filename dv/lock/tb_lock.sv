@@ -40,6 +40,9 @@ module tb_lock;
     real freq;
     real phase_step;
     bit other_on;
+    bit one;
+    bit other_taps;
+    bit other_dark;
     real other_phase;
     int bit_phase;
     int symbol;
@@ -318,11 +321,14 @@ module tb_lock;
     obs.pilot = m.pilot;
     noisy_halves(ci, cs, obs.half, obs.prompt);
     // The other component of E1 and L5, at the same power with its own
-    // symbols, which the meter sees only through its power
-    if (m.other_on) begin
-      real sign;
+    // symbols, which the meter sees only through its power. Its taps can
+    // also be fed on a channel started with one component, and its signal
+    // left out.
+    if (m.other_on || m.other_taps) begin
+      real sign, other_amp;
       sign = ($urandom_range(0, 1) == 1) ? 1.0 : -1.0;
-      noisy_halves(sign * amp * $cos(m.phase + m.other_phase), sign * amp * $sin(m.phase + m.other_phase),
+      other_amp = m.other_dark ? 0.0 : amp;
+      noisy_halves(sign * other_amp * $cos(m.phase + m.other_phase), sign * other_amp * $sin(m.phase + m.other_phase),
                    obs.other_half, obs.other_prompt);
     end
     obs.comp.sec_index = SecIndexW'(bank_index);
@@ -388,11 +394,21 @@ module tb_lock;
     end
   endtask
 
+  // LOCK_CFG is written while the channel is stopped, and the start names
+  // the components that the channel has
   task automatic start(int chan, int gen, bit adapt);
     adaptive[chan] = adapt;
     model[chan].gen = gen;
-    command(CmdStart, chan, gen);
-    reg_write(32'h30000 + 32'h100 * chan, model[chan].e | (model[chan].other_on << 4));
+    reg_write(32'h30000 + 32'h100 * chan, model[chan].e | (model[chan].one << 4));
+    cmd <= '0;
+    cmd.op <= CmdStart;
+    cmd.chan <= ChanW'(chan);
+    cmd.gen <= GenW'(gen);
+    cmd.track.data_on <= !model[chan].pilot || model[chan].other_on;
+    cmd.track.pilot_on <= model[chan].pilot || model[chan].other_on;
+    cmd_valid <= 1'b1;
+    @(posedge clk);
+    cmd_valid <= 1'b0;
   endtask
 
   function automatic real cn0_of(int chan);

@@ -17,7 +17,7 @@
   real jitter_sigma[N];
   real cn0_trace[N][$];
 
-  // Two-component channels feed both components to the meter unless +ONE_COMPONENT
+  // Two-component channels are started with both components unless +ONE_COMPONENT
   bit both_components = 1'b1;
 
   function automatic string kind_name(kind_e kind);
@@ -209,6 +209,58 @@
     $display("cn0 step: slowest response %0d ms down and %0d ms up, bound %.0f ms", worst_down, worst_up, bound_down);
   endtask
 
+  // Which components the meter takes. The other component of channels 0, 1, 2
+  // and 3 carries no signal, so a meter that takes it reads the mean of the
+  // two signal powers, 10 log10(2) below the truth. Channel 0 uses both by
+  // default, ONE selects the tracked component alone on channels 1 and 4, and
+  // channels 2 and 3 are started with one component and their other taps fed.
+  task automatic test_cn0_components();
+    localparam real Level = 40.0;
+    real expected[6];
+    int rdata;
+    setup(0, KindL5Pilot, Level, 1);
+    model[0].other_dark = 1'b1;
+    expected[0] = Level - 10.0 * $log10(2.0);
+    setup(1, KindL5Pilot, Level, 1);
+    model[1].other_dark = 1'b1;
+    model[1].one = 1'b1;
+    expected[1] = Level;
+    setup(2, KindL5Pilot, Level, 1);
+    model[2].other_on = 1'b0;
+    model[2].other_taps = 1'b1;
+    model[2].other_dark = 1'b1;
+    expected[2] = Level;
+    setup(3, KindGps, Level, 1);
+    model[3].other_taps = 1'b1;
+    model[3].other_dark = 1'b1;
+    expected[3] = Level;
+    setup(4, KindE1Pilot, Level, 1);
+    model[4].one = 1'b1;
+    expected[4] = Level;
+    setup(5, KindE1Data, Level, 1);
+    expected[5] = Level;
+    for (int c = 0; c < 6; c++) begin
+      if (model[c].sec_len >= 2) model[c].true_offset = $urandom_range(0, model[c].sec_len - 1);
+      model[c].bank_offset = model[c].true_offset;
+      align_symbols(c);
+      start(c, 1, 1'b0);
+    end
+    reg_read(32'h30100, rdata);
+    check(rdata == 32'h10, $sformatf("LOCK_CFG of channel 1 reads ONE: 0x%08x", rdata));
+    reg_read(32'h30000, rdata);
+    check(rdata == 32'h0, $sformatf("LOCK_CFG of channel 0 reads its reset value: 0x%08x", rdata));
+    run_ms(1000, 1'b0);
+    repeat (40) @(posedge clk);
+    for (int c = 0; c < 6; c++) begin
+      real err;
+      err = cn0_of(c) - expected[c];
+      $display("cn0 components chan %0d %s truth %.1f expected %.2f estimate %.2f", c, kind_name(model[c].kind),
+               model[c].cn0, expected[c], cn0_of(c));
+      check(err <= Cn0Tolerance && err >= -Cn0Tolerance,
+            $sformatf("C/N0 of channel %0d (%s) %.2f, expected %.2f", c, kind_name(model[c].kind), cn0_of(c), expected[c]));
+    end
+  endtask
+
   // Dispatch of the tests above, with the seed set of the row
   task automatic run_cn0_test(string test, output bit known);
     int seed;
@@ -220,6 +272,7 @@
       "cn0_presync": test_cn0(1'b1);
       "cn0_stats": test_cn0_stats();
       "cn0_step": test_cn0_step();
+      "cn0_components": test_cn0_components();
       default: known = 1'b0;
     endcase
   endtask
