@@ -139,7 +139,7 @@ task automatic test_cn0_weak();
   e1_setup.comp[1].sec_index = 0;
   configure(e1_setup);
   host.write_ok(RegionTrackChannel + 20'(e1.chan * 'h100) + 20'h00, {11'd0, 5'd1, 15'd0, 1'b1});
-  host.write_ok(RegionLockChannel + 20'(e1.chan * 'h100) + 20'h00, 32'(e1.epoch_code) | 32'h10);
+  host.write_ok(RegionLockChannel + 20'(e1.chan * 'h100) + 20'h00, 32'(e1.epoch_code));
   start_channel(ca_setup);
   start_channel(e1_setup);
   host.write_ok(RegionMeasDma + 20'h000, 32'h1);

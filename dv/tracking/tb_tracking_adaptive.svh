@@ -63,9 +63,10 @@
     return RegionLockChannel + RegAddrW'(c * 256) + offset;
   endfunction
 
-  // LOCK_CFG of a kind: the epoch length code, and BOTH where the signal has two components
+  // LOCK_CFG of a kind: the epoch length code. ONE stays clear, so the meter
+  // takes both components of a signal that has two.
   function automatic logic [31:0] lock_cfg_word(signal_kind_e kind);
-    return ((kind == SignalE1) ? 32'd2 : 32'd0) | ((kind == SignalGpsCa) ? 32'd0 : 32'h10);
+    return (kind == SignalE1) ? 32'd2 : 32'd0;
   endfunction
 
   function automatic logic [RegAddrW-1:0] gain_chan_addr(int c, logic [RegAddrW-1:0] offset);
