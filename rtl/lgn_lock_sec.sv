@@ -199,11 +199,6 @@ module lgn_lock_sec
         sec.declare = 1'b0;
         sec.pairs = '0;
         for (int unsigned o = 0; o < SecMax; o++) score[o] = '0;
-      end else if (found_all[chan] && !done_i && !found_clear_all[chan] && !st.adaptive &&
-                   found_offset_all[chan] != '0) begin
-        // Tracking drops the sync events of a channel in host operation,
-        // so only an offset of 0 can be declared there
-        found_used6 = 1'b1;
       end else if (found_all[chan] && !done_i && !sec.declare && sec.slips == '0 && !found_clear_all[chan]) begin
         found_used6 = 1'b1;
         sec.host = 1'b0;

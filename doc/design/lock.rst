@@ -524,6 +524,11 @@ unit follows the bank's index jumps until they add up to the declared
 offset before it trusts the sync. The sync watch uses the same scores, and
 the bit-sync watch keeps the histogram running after the declaration.
 
+The epoch pipeline does not look at the channel's operation. A pilot in
+host operation searches, slips and declares as one in adaptive operation,
+and only the wrapper's gain statuses and the mode machine are limited to
+adaptive channels.
+
 Timing
 ------
 
@@ -590,8 +595,11 @@ section, not from the RTL.
      - A slip that never lands: the bank does not follow, the sync is
        cleared and declared again
    * - ``lock_sec_host``
-     - A host correction ends the search without events, and a channel in
-       host operation declares no offset but 0
+     - A host correction ends the search without events
+   * - ``lock_sec_host_declare``
+     - An L5 pilot and an E1-C pilot at 38 dB-Hz in host and in adaptive
+       operation find the same nonzero offset: as many slips as the offset,
+       one declaration, ``sec sync`` and ``LOCK_EVENTS[5]`` in both
    * - ``lock_bit_watch``
      - A bit phase that moves after bit sync is cleared and declared again
    * - ``lock_cn0_follow``

@@ -738,10 +738,6 @@ module tb_lock;
     model[0].true_offset = 7;
     model[0].bank_offset = 0;
     start(0, 8, 1'b0);
-    setup(1, KindL5Pilot, 35.0, 8);
-    model[1].true_offset = 5;
-    model[1].bank_offset = 0;
-    start(1, 8, 1'b0);
     run_ms(10, 1'b0);
     cmd <= '0;
     cmd.op <= CmdSecCorrect;
@@ -759,7 +755,45 @@ module tb_lock;
     foreach (sync_seen[i]) check(sync_seen[i].kind != SyncSecSlip && sync_seen[i].kind != SyncSecDeclare,
                                  "no search events after the host correction");
     check((model[0].bank_offset % 20) == 7, "bank offset after the host correction");
-    check(!flags[1].sec_sync, "no declaration of an offset in host operation");
+  endtask
+
+  // The search of a pilot in host operation runs as in adaptive operation:
+  // the same offset, one slip per chip of it, one declaration, sec sync and
+  // LOCK_EVENTS[5], on an L5 pilot and an E1-C pilot in each operation
+  task automatic test_sec_host_declare();
+    int slips[4], declares[4], rdata;
+    kind_e kinds[4] = '{KindL5Pilot, KindL5Pilot, KindE1Pilot, KindE1Pilot};
+    int offsets[4] = '{13, 13, 9, 9};
+    sync_seen.delete();
+    for (int c = 0; c < 4; c++) begin
+      setup(c, kinds[c], 38.0, 2);
+      model[c].true_offset = offsets[c];
+      model[c].bank_offset = 0;
+      start(c, 2, c % 2 == 1);
+      slips[c] = 0;
+      declares[c] = 0;
+    end
+    run_ms(2000, 1'b0);
+    repeat (40) @(posedge clk);
+    foreach (sync_seen[i]) begin
+      check(sync_seen[i].gen == 2 && sync_seen[i].pilot, "event of the pilot's generation");
+      if (sync_seen[i].kind == SyncSecSlip) slips[sync_seen[i].chan]++;
+      if (sync_seen[i].kind == SyncSecDeclare) declares[sync_seen[i].chan]++;
+      check(sync_seen[i].kind != SyncClear, "no sync clear");
+    end
+    for (int c = 0; c < 4; c++) begin
+      string operation;
+      operation = (c % 2 == 1) ? "adaptive" : "host";
+      reg_read(32'h3000C + 32'h100 * c, rdata);
+      $display("sec host declare chan %0d %s operation: %0d slips, %0d declarations, bank offset %0d, LOCK_EVENTS 0x%03x",
+               c, operation, slips[c], declares[c], model[c].bank_offset % model[c].sec_len, rdata);
+      check(slips[c] == offsets[c], $sformatf("%0d slips in %s operation (channel %0d)", slips[c], operation, c));
+      check(declares[c] == 1, $sformatf("one declaration in %s operation (channel %0d)", operation, c));
+      check((model[c].bank_offset % model[c].sec_len) == offsets[c],
+            $sformatf("bank offset in %s operation (channel %0d)", operation, c));
+      check(flags[c].sec_sync, $sformatf("sec sync in %s operation (channel %0d)", operation, c));
+      check(rdata[5], $sformatf("LOCK_EVENTS[5] in %s operation (channel %0d)", operation, c));
+    end
   endtask
 
   // Steps of C/N0 leave the sums within 2^A ms: 10 dB down and up again on
@@ -1330,6 +1364,7 @@ module tb_lock;
       "sec_gaps": test_sec_gaps();
       "sec_sync_weak": test_sec_sync_weak();
       "sec_host": test_sec_host();
+      "sec_host_declare": test_sec_host_declare();
       "bit_watch": test_bit_watch();
       "cn0_follow": test_cn0_follow();
       "epoch_wrap": test_epoch_wrap();
