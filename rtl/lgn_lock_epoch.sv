@@ -238,20 +238,28 @@ module lgn_lock_epoch
 
   assign row5 = fresh5_q ? '0 : row_rdata;
 
-  // Stage 5: row, continuity and the epoch count wrap
+  // Stage 5: row, continuity and the epoch count. The count is registered
+  // here because its two modular adds in stage 6 sat in front of the
+  // histogram, the bit edge test and the 48-bit sums.
   lock_row_t row6_q;
   epoch_terms_t terms6_q;
-  logic consec6_q, wrapped6_q;
-  logic [BitPeriodW-1:0] emod6_q, wrap_step6_q;
+  logic consec6_q;
+  logic [BitPeriodW-1:0] wrap_next5, count5, wrap_next6_q, count6_q;
+
+  always_comb begin
+    wrap_next5 = row5.wrap;
+    if (row5.seen && (item_q[5].epoch < row5.last_epoch))
+      wrap_next5 = mod_add(row5.wrap, WrapTable[item_q[5].period], item_q[5].period);
+    count5 = mod_add(emod5_q, wrap_next5, item_q[5].period);
+  end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
       row6_q <= row5;
       terms6_q <= terms5;
       consec6_q <= row5.seen && (item_q[5].epoch == row5.last_epoch + EpochW'(1'b1));
-      wrapped6_q <= row5.seen && (item_q[5].epoch < row5.last_epoch);
-      emod6_q <= emod5_q;
-      wrap_step6_q <= WrapTable[item_q[5].period];
+      wrap_next6_q <= wrap_next5;
+      count6_q <= count5;
     end
   end
 
@@ -259,7 +267,6 @@ module lgn_lock_epoch
   lock_row_t row6_d;
   chan_state_t state6;
   logic hist_mode6, bias6, room6, settled6;
-  logic [BitPeriodW-1:0] wrap_next6, count6;
   cn0_sums_t sums6;
   logic [OverlayW-1:0] hist_overlay6, overlay6;
   sec_row_t sec6;
@@ -268,8 +275,6 @@ module lgn_lock_epoch
   assign state6 = state_all[item_q[6].chan[AddrW-1:0]];
   assign room6 = sync_room_i >= RoomW'(3'd4);
   assign settled6 = row6_q.sec_done && !row6_q.sec.waiting;
-  assign wrap_next6 = wrapped6_q ? mod_add(row6_q.wrap, wrap_step6_q, item_q[6].period) : row6_q.wrap;
-  assign count6 = mod_add(emod6_q, wrap_next6, item_q[6].period);
 
   assign hist_mode6 = !item_q[6].pilot && (item_q[6].sec_len < PeriodW'(2'd2)) &&
                       (item_q[6].period >= BitPeriodW'(2'd2)) && (item_q[6].period <= BitPeriodW'(HistBins));
@@ -292,7 +297,7 @@ module lgn_lock_epoch
       .consec_i    (consec6_q),
       .settled_i   (settled6),
       .last_chip_i (row6_q.sec.last_chip),
-      .count_i     (count6),
+      .count_i     (count6_q),
       .sums_o      (sums6),
       .write_sums_i(row7_q.sums),
       .noise_o     (result_noise)
@@ -312,7 +317,7 @@ module lgn_lock_epoch
       .mode_i   (hist_mode6),
       .consec_i (consec6_q),
       .change_i (terms6_q.change),
-      .count_i  (count6),
+      .count_i  (count6_q),
       .overlay_i(row6_q.overlay),
       .overlay_o(hist_overlay6),
       .state_i  (state_all[item_q[9].chan[AddrW-1:0]]),
@@ -324,7 +329,8 @@ module lgn_lock_epoch
       .clear_o  (bit_clear10)
   );
 
-  // Secondary search and watch
+  // Secondary search and watch. The scores are read from the row, not from
+  // the histogram's update, which keeps the epoch count away from their adds.
   logic sec_declare7, sec_slip7, sec_clear7, sec_search7, bit_follow7, sec_nowin10, item10_current;
   logic [BitPeriodW-1:0] follow_phase7;
 
@@ -347,8 +353,9 @@ module lgn_lock_epoch
       .sec_i         (row6_q.sec),
       .done_i        (row6_q.sec_done),
       .consec_i      (consec6_q),
-      .count_i       (count6),
+      .count_i       (count6_q),
       .soft_i        (terms6_q.soft_product),
+      .scores_i      (row6_q.overlay),
       .overlay_i     (hist_overlay6),
       .sec_o         (sec6),
       .done_o        (sec_done6),
@@ -373,7 +380,7 @@ module lgn_lock_epoch
     row6_d.sums = sums6;
     row6_d.last_epoch = item_q[6].epoch;
     row6_d.seen = 1'b1;
-    row6_d.wrap = wrap_next6;
+    row6_d.wrap = wrap_next6_q;
     row6_d.sec_done = sec_done6;
     row6_d.sec = sec6;
     row6_d.overlay = overlay6;

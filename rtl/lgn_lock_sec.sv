@@ -42,6 +42,7 @@ module lgn_lock_sec
     input  logic                  consec_i,
     input  logic [BitPeriodW-1:0] count_i,
     input  logic signed [SoftW-1:0] soft_i,
+    input  logic [  OverlayW-1:0] scores_i,
     input  logic [  OverlayW-1:0] overlay_i,
     output sec_row_t              sec_o,
     output logic                  done_o,
@@ -177,7 +178,7 @@ module lgn_lock_sec
     sec_mode = (item_i.sec_len >= PeriodW'(2'd2)) && (item_i.sec_len <= PeriodW'(SecMax));
     settled = done_i && !sec.waiting;
 
-    for (int unsigned o = 0; o < SecMax; o++) score[o] = signed'(overlay_i[o*ScoreW+:ScoreW]);
+    for (int unsigned o = 0; o < SecMax; o++) score[o] = signed'(scores_i[o*ScoreW+:ScoreW]);
     pair_ok = consec_i && index_next6_q;
     moved_next = {1'b0, sec.moved} + (SecIdxW + 1)'(jump6_q);
     if (moved_next >= (SecIdxW + 1)'(item_i.sec_len)) moved_next = moved_next - (SecIdxW + 1)'(item_i.sec_len);

@@ -96,8 +96,9 @@ Epoch pipeline
      - row read, means of the two components' terms, soft product of the
        search
    * - 5
-     - row, block end, wrap and continuity checks, the chip change that
-       each offset of the secondary code expects
+     - row, block end, continuity checks, the epoch count modulo ``Pb``
+       with its wrap, the chip change that each offset of the secondary
+       code expects
    * - 6
      - window sums and blocks, noise snapshot, histogram count, secondary
        scores, slips, declarations and clears
@@ -150,7 +151,10 @@ The epoch count modulo ``Pb`` is a restoring remainder of the 16-bit epoch
 field, four bits per stage. Each channel keeps ``(wraps x 65536) mod Pb``
 in its row and adds ``65536 mod Pb`` (a constant table) whenever the epoch
 field is lower than the previous one. A loss of dumps therefore leaves the
-count right, and only the pairs that straddle the gap are left out.
+count right, and only the pairs that straddle the gap are left out. The
+wrap and the count are added and registered in stage 5, from the row as it
+is read, so that stage 6 starts the histogram, the bit edge test and the
+follow phase from a register.
 
 The C/N0 logarithm (``lgn_lock_cn0``) takes six cycles: signs, leading
 ones, a 64-entry mantissa table for both sums, their difference, the
@@ -538,10 +542,19 @@ stage 3, the means of the two components' terms are one add in stage 4, and
 the soft product's shift and clamp are in stage 4 as well. Stage 6 keeps
 its one 48-bit add per sum, and the 25 score adds of 12 bits run beside
 it. The leading-one search and shift of the noise power take stages 8 and
-9, outside the row's loop. A synthesis of ``lgn_lock`` on its own (64
-channels, run by hand with the project's script and constraints) met the
-clock with +101.0 ps at the slow corner, the worst path in the product
-stage.
+9, outside the row's loop.
+
+``make synth TOP=lgn_lock`` (64 channels, slow corner) first reported
+-37.9 ps on the row's stage 6, from the wrap step register through the two
+modular adds of the epoch count, the histogram's update and the secondary
+score adds. The split into modules had chained the histogram's output into
+the scores. With the scores read from the row again and the epoch count
+registered in stage 5, the second run met the clock with +46.5 ps. The row
+stage then had +130.5 ps, and the worst paths were the squares and products
+of stage 3 (``lgn_lock_terms``, +46.5 ps) and the interval pipeline
+(``lgn_mode``, +57.0 ps). An earlier synthesis of the unit gave +101.0 ps
+in the same product stage, so that stage moves by about 55 ps between
+builds.
 
 Verification
 ------------
