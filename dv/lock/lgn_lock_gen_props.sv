@@ -33,14 +33,14 @@ module lgn_lock_gen_props
     input lock_item_t             sec_request_item_i,
 
     // Results taken into the flags and events, and sync requests
-    input logic          epoch_take,
-    input epoch_result_t epoch_res,
-    input logic          itv_take,
-    input itv_result_t   itv_res,
-    input lock_events_t  epoch_events,
-    input lock_events_t  itv_events,
-    input logic          sync_push,
-    input sync_event_t   sync_push_event,
+    input logic          epoch_take_i,
+    input epoch_result_t epoch_res_i,
+    input logic          itv_take_i,
+    input itv_result_t   itv_res_i,
+    input lock_events_t  epoch_events_i,
+    input lock_events_t  itv_events_i,
+    input logic          sync_push_i,
+    input sync_event_t   sync_event_i,
 
     // Outputs
     input logic         gain_status_valid_o,
@@ -100,9 +100,9 @@ module lgn_lock_gen_props
   assign prompt_ok = current(prompt_item_i.chan, prompt_item_i.gen);
   assign mode_row_ok = current(mode_row_chan_i, mode_row_gen_i);
   assign sec_request_ok = current(sec_request_item_i.chan, sec_request_item_i.gen);
-  assign epoch_take_ok = held(epoch_res.chan, epoch_res.gen);
-  assign itv_take_ok = held(itv_res.chan, itv_res.gen);
-  assign sync_push_ok = current(sync_push_event.chan, sync_push_event.gen);
+  assign epoch_take_ok = held(epoch_res_i.chan, epoch_res_i.gen);
+  assign itv_take_ok = held(itv_res_i.chan, itv_res_i.gen);
+  assign sync_push_ok = current(sync_event_i.chan, sync_event_i.gen);
   assign gain_status_ok = current_before(gain_status_o.chan, gain_status_o.gen);
   assign mode_event_ok = current_before(mode_o.chan, mode_o.gen);
 
@@ -117,14 +117,14 @@ module lgn_lock_gen_props
   `LGN_PROP(p_sec_request, !sec_request_i || sec_request_ok)
 
   // Flags, C/N0 and events take nothing that a command of the cycle ends
-  `LGN_PROP(p_epoch_take, !epoch_take || epoch_take_ok)
-  `LGN_PROP(p_itv_take, !itv_take || itv_take_ok)
-  `LGN_PROP(p_epoch_events, epoch_events == '0 || epoch_take_ok)
-  `LGN_PROP(p_itv_events, itv_events == '0 || itv_take_ok)
+  `LGN_PROP(p_epoch_take, !epoch_take_i || epoch_take_ok)
+  `LGN_PROP(p_itv_take, !itv_take_i || itv_take_ok)
+  `LGN_PROP(p_epoch_events, epoch_events_i == '0 || epoch_take_ok)
+  `LGN_PROP(p_itv_events, itv_events_i == '0 || itv_take_ok)
 
   // A sync request enters the queue for the current generation and carries
   // it. Tracking drops an event that a later command has ended.
-  `LGN_PROP(p_sync_push, !sync_push || sync_push_ok)
+  `LGN_PROP(p_sync_push, !sync_push_i || sync_push_ok)
 
   // Outputs carry the generation of the cycle before they leave
   `LGN_PROP(p_gain_status, !gain_status_valid_o || gain_status_ok)
@@ -177,14 +177,14 @@ bind lgn_lock lgn_lock_gen_props #(
     .mode_fresh_i       (u_mode.fresh_q),
     .sec_request_i      (u_epoch.u_sec.decide_i && (u_epoch.u_sec.sec_found10_q || u_epoch.u_sec.sec_lost10_q)),
     .sec_request_item_i (u_epoch.item_q[10]),
-    .epoch_take         (epoch_take),
-    .epoch_res          (epoch_res),
-    .itv_take           (itv_take),
-    .itv_res            (itv_res),
-    .epoch_events       (epoch_events),
-    .itv_events         (itv_events),
-    .sync_push          (sync_push),
-    .sync_push_event    (sync_push_event),
+    .epoch_take_i       (epoch_take),
+    .epoch_res_i        (epoch_res),
+    .itv_take_i         (itv_take),
+    .itv_res_i          (itv_res),
+    .epoch_events_i     (epoch_events),
+    .itv_events_i       (itv_events),
+    .sync_push_i        (sync_push),
+    .sync_event_i       (sync_push_event),
     .gain_status_valid_o(gain_status_valid_o),
     .gain_status_o      (gain_status_o),
     .mode_valid_o       (mode_valid_o),
