@@ -145,7 +145,9 @@ finder, the sync events and the result:
 The row is one packed ``lock_row_t`` of ``lgn_lock_pkg``, and each module
 works on its part of it (``cn0_sums_t``, the overlay, ``sec_row_t``). The
 histogram writes the overlay first and the secondary search second, which
-is harmless because a component uses one or the other.
+is harmless because a component uses one or the other. The search reads its
+scores from the row as registered, not from the histogram's output, so the
+epoch count does not reach the score adds.
 
 The epoch count modulo ``Pb`` is a restoring remainder of the 16-bit epoch
 field, four bits per stage. Each channel keeps ``(wraps x 65536) mod Pb``
@@ -552,9 +554,9 @@ the scores. With the scores read from the row again and the epoch count
 registered in stage 5, the second run met the clock with +46.5 ps. The row
 stage then had +130.5 ps, and the worst paths were the squares and products
 of stage 3 (``lgn_lock_terms``, +46.5 ps) and the interval pipeline
-(``lgn_mode``, +57.0 ps). An earlier synthesis of the unit gave +101.0 ps
-in the same product stage, so that stage moves by about 55 ps between
-builds.
+(``lgn_mode``, +57.0 ps). Both are within the 60 ps that the layout
+should start with, and neither has been mended, because the products
+cannot leave stage 3 without a stage in front of the row read.
 
 Verification
 ------------
