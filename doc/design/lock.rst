@@ -96,8 +96,9 @@ Epoch pipeline
      - row read, means of the two components' terms, soft product of the
        search
    * - 5
-     - row, block end, wrap and continuity checks, the chip change that
-       each offset of the secondary code expects
+     - row, block end, continuity checks, the epoch count modulo ``Pb``
+       with its wrap, the chip change that each offset of the secondary
+       code expects
    * - 6
      - window sums and blocks, noise snapshot, histogram count, secondary
        scores, slips, declarations and clears
@@ -112,11 +113,50 @@ Epoch pipeline
    * - 13
      - C/N0, noise power and flags to the wrapper
 
+The pipeline is split into modules along its functions, and
+``lgn_lock_epoch`` keeps the items, the row RAM, the epoch count, the peak
+finder, the sync events and the result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Stages
+     - Work
+   * - ``lgn_lock_terms``
+     - 0 to 4
+     - previous prompt RAM, products and the terms of the C/N0 sums, the
+       means of the two components and the soft product
+   * - ``lgn_lock_window``
+     - 5, 6 and 7 to 13
+     - window sums, blocks and noise snapshot, and the noise power of one
+       prompt
+   * - ``lgn_lock_hist``
+     - 6 and 10
+     - bit-sync histogram, its decision and watch
+   * - ``lgn_lock_sec``
+     - 5, 6, 7 and 10
+     - secondary scores, slips, declarations and clears, the watch, and the
+       channel's request flops (found offset, host correction, reset served)
+   * - ``lgn_lock_cn0``
+     - 7 to 13
+     - C/N0 logarithm
+
+The row is one packed ``lock_row_t`` of ``lgn_lock_pkg``, and each module
+works on its part of it (``cn0_sums_t``, the overlay, ``sec_row_t``). The
+histogram writes the overlay first and the secondary search second, which
+is harmless because a component uses one or the other. The search reads its
+scores from the row as registered, not from the histogram's output, so the
+epoch count does not reach the score adds.
+
 The epoch count modulo ``Pb`` is a restoring remainder of the 16-bit epoch
 field, four bits per stage. Each channel keeps ``(wraps x 65536) mod Pb``
 in its row and adds ``65536 mod Pb`` (a constant table) whenever the epoch
 field is lower than the previous one. A loss of dumps therefore leaves the
-count right, and only the pairs that straddle the gap are left out.
+count right, and only the pairs that straddle the gap are left out. The
+wrap and the count are added and registered in stage 5, from the row as it
+is read, so that stage 6 starts the histogram, the bit edge test and the
+follow phase from a register.
 
 The C/N0 logarithm (``lgn_lock_cn0``) takes six cycles: signs, leading
 ones, a 64-entry mantissa table for both sums, their difference, the
@@ -412,6 +452,16 @@ secondary sync, or a pilot without a secondary code), the in-phase prompt
 while phase lock holds, and the half product otherwise. Every channel with
 two components averages its terms with the other component's half product.
 
+Whether a channel has two components comes with its start. Channel control
+fills ``data_on`` and ``pilot_on`` of the start's tracking fields from each
+component's ``COMP_CFG`` source, and the wrapper keeps their AND in a flop
+per channel. The meter takes the other component's taps while that flop is
+set and ``LOCK_CFG.ONE`` is clear, so two-component channels use both from
+the reset value, and a channel with one component never reads its other
+taps, whatever they hold. ``lock_cn0_components`` checks both cases with an
+other component that carries no signal, where a meter that takes it reads
+3 dB low.
+
 We took the noise from the halves of the prompts, which the dump already
 carries, and not from other taps or the input. The very-early and
 very-late taps hold signal at the spacings that E1 uses (the side peaks of
@@ -480,6 +530,11 @@ unit follows the bank's index jumps until they add up to the declared
 offset before it trusts the sync. The sync watch uses the same scores, and
 the bit-sync watch keeps the histogram running after the declaration.
 
+The epoch pipeline does not look at the channel's operation. A pilot in
+host operation searches, slips and declares as one in adaptive operation,
+and only the wrapper's gain statuses and the mode machine are limited to
+adaptive channels.
+
 Timing
 ------
 
@@ -489,10 +544,19 @@ stage 3, the means of the two components' terms are one add in stage 4, and
 the soft product's shift and clamp are in stage 4 as well. Stage 6 keeps
 its one 48-bit add per sum, and the 25 score adds of 12 bits run beside
 it. The leading-one search and shift of the noise power take stages 8 and
-9, outside the row's loop. A synthesis of ``lgn_lock`` on its own (64
-channels, run by hand with the project's script and constraints) met the
-clock with +101.0 ps at the slow corner, the worst path in the product
-stage.
+9, outside the row's loop.
+
+``make synth TOP=lgn_lock`` (64 channels, slow corner) first reported
+-37.9 ps on the row's stage 6, from the wrap step register through the two
+modular adds of the epoch count, the histogram's update and the secondary
+score adds. The split into modules had chained the histogram's output into
+the scores. With the scores read from the row again and the epoch count
+registered in stage 5, the second run met the clock with +46.5 ps. The row
+stage then had +130.5 ps, and the worst paths were the squares and products
+of stage 3 (``lgn_lock_terms``, +46.5 ps) and the interval pipeline
+(``lgn_mode``, +57.0 ps). Both are within the 60 ps that the layout
+should start with, and neither has been mended, because the products
+cannot leave stage 3 without a stage in front of the row read.
 
 Verification
 ------------
@@ -519,6 +583,12 @@ section, not from the RTL.
        45 dB-Hz, with and without secondary sync, one channel per cell
    * - ``lock_cn0_stats``
      - The same cells with 20 channels each, without secondary sync
+   * - ``lock_cn0_components``
+     - Both components by default on an L5 pilot and E1-B, ``ONE`` on an L5
+       pilot and E1-C, and an L5 pilot and GPS C/A started with one
+       component whose other taps are fed, at 40 dB-Hz. With an other
+       component that carries no signal the default reads 3.01 dB low, and
+       the rest read the truth, within 1 dB after 1 s
    * - ``lock_bit_sync``
      - Bit sync at 25 dB-Hz at eight phases, with lost stretches of dumps
    * - ``lock_epoch_wrap``
@@ -540,8 +610,11 @@ section, not from the RTL.
      - A slip that never lands: the bank does not follow, the sync is
        cleared and declared again
    * - ``lock_sec_host``
-     - A host correction ends the search without events, and a channel in
-       host operation declares no offset but 0
+     - A host correction ends the search without events
+   * - ``lock_sec_host_declare``
+     - An L5 pilot and an E1-C pilot at 38 dB-Hz in host and in adaptive
+       operation find the same nonzero offset: as many slips as the offset,
+       one declaration, ``sec sync`` and ``LOCK_EVENTS[5]`` in both
    * - ``lock_bit_watch``
      - A bit phase that moves after bit sync is cleared and declared again
    * - ``lock_cn0_follow``
@@ -566,6 +639,31 @@ section, not from the RTL.
        and 0.25
    * - ``lock_latency``
      - One gain status per epoch, at most 26 cycles after the observation
+   * - ``lock_gen_flight``
+     - A stop or a restart of an adaptive channel in every cycle from 4
+       before to 28 after the arrival of an epoch and an interval of its
+       old generation, at each of the four grid phases: the flags read the
+       cleared state, no status or mode event of the old generation leaves
+       after the next cycle, and a restarted channel counts its C/N0 settle
+       time from its first new epoch
+
+The generation checker ``dv/lock/lgn_lock_gen_props.sv`` is bound into
+``lgn_lock`` in every test of the unit, in both simulators. It keeps the
+generation and running bit of each channel from the commands and asserts
+that the row writes of both pipelines (epoch row, previous prompt, interval
+row) and the secondary requests are of the current generation, that a
+start or stop marks both rows fresh in the next cycle (which discards a
+write of the command's own cycle), that no result or event is taken into
+the flags of a channel that a command of the same cycle ends, that sync
+requests enter the queue with the current generation, and that gain
+statuses and mode events carry the generation of the cycle before they
+leave. Sync events that wait in the queue across a command keep their old
+generation, and tracking drops them. The checker counts the commands that
+meet an observation of their channel in flight, and ``lock_gen_flight``
+requires at least 200 of each stream. A copy of the RTL with the
+generation check of the epoch row write, of the interval row write or of
+the same-cycle command on a taken result removed failed the test on the
+checker in each case.
 
 
 C/N0 spread

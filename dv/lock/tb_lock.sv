@@ -40,6 +40,9 @@ module tb_lock;
     real freq;
     real phase_step;
     bit other_on;
+    bit one;
+    bit other_taps;
+    bit other_dark;
     real other_phase;
     int bit_phase;
     int symbol;
@@ -318,11 +321,14 @@ module tb_lock;
     obs.pilot = m.pilot;
     noisy_halves(ci, cs, obs.half, obs.prompt);
     // The other component of E1 and L5, at the same power with its own
-    // symbols, which the meter sees only through its power
-    if (m.other_on) begin
-      real sign;
+    // symbols, which the meter sees only through its power. Its taps can
+    // also be fed on a channel started with one component, and its signal
+    // left out.
+    if (m.other_on || m.other_taps) begin
+      real sign, other_amp;
       sign = ($urandom_range(0, 1) == 1) ? 1.0 : -1.0;
-      noisy_halves(sign * amp * $cos(m.phase + m.other_phase), sign * amp * $sin(m.phase + m.other_phase),
+      other_amp = m.other_dark ? 0.0 : amp;
+      noisy_halves(sign * other_amp * $cos(m.phase + m.other_phase), sign * other_amp * $sin(m.phase + m.other_phase),
                    obs.other_half, obs.other_prompt);
     end
     obs.comp.sec_index = SecIndexW'(bank_index);
@@ -388,11 +394,21 @@ module tb_lock;
     end
   endtask
 
+  // LOCK_CFG is written while the channel is stopped, and the start names
+  // the components that the channel has
   task automatic start(int chan, int gen, bit adapt);
     adaptive[chan] = adapt;
     model[chan].gen = gen;
-    command(CmdStart, chan, gen);
-    reg_write(32'h30000 + 32'h100 * chan, model[chan].e | (model[chan].other_on << 4));
+    reg_write(32'h30000 + 32'h100 * chan, model[chan].e | (model[chan].one << 4));
+    cmd <= '0;
+    cmd.op <= CmdStart;
+    cmd.chan <= ChanW'(chan);
+    cmd.gen <= GenW'(gen);
+    cmd.track.data_on <= !model[chan].pilot || model[chan].other_on;
+    cmd.track.pilot_on <= model[chan].pilot || model[chan].other_on;
+    cmd_valid <= 1'b1;
+    @(posedge clk);
+    cmd_valid <= 1'b0;
   endtask
 
   function automatic real cn0_of(int chan);
@@ -722,10 +738,6 @@ module tb_lock;
     model[0].true_offset = 7;
     model[0].bank_offset = 0;
     start(0, 8, 1'b0);
-    setup(1, KindL5Pilot, 35.0, 8);
-    model[1].true_offset = 5;
-    model[1].bank_offset = 0;
-    start(1, 8, 1'b0);
     run_ms(10, 1'b0);
     cmd <= '0;
     cmd.op <= CmdSecCorrect;
@@ -743,7 +755,45 @@ module tb_lock;
     foreach (sync_seen[i]) check(sync_seen[i].kind != SyncSecSlip && sync_seen[i].kind != SyncSecDeclare,
                                  "no search events after the host correction");
     check((model[0].bank_offset % 20) == 7, "bank offset after the host correction");
-    check(!flags[1].sec_sync, "no declaration of an offset in host operation");
+  endtask
+
+  // The search of a pilot in host operation runs as in adaptive operation:
+  // the same offset, one slip per chip of it, one declaration, sec sync and
+  // LOCK_EVENTS[5], on an L5 pilot and an E1-C pilot in each operation
+  task automatic test_sec_host_declare();
+    int slips[4], declares[4], rdata;
+    kind_e kinds[4] = '{KindL5Pilot, KindL5Pilot, KindE1Pilot, KindE1Pilot};
+    int offsets[4] = '{13, 13, 9, 9};
+    sync_seen.delete();
+    for (int c = 0; c < 4; c++) begin
+      setup(c, kinds[c], 38.0, 2);
+      model[c].true_offset = offsets[c];
+      model[c].bank_offset = 0;
+      start(c, 2, c % 2 == 1);
+      slips[c] = 0;
+      declares[c] = 0;
+    end
+    run_ms(2000, 1'b0);
+    repeat (40) @(posedge clk);
+    foreach (sync_seen[i]) begin
+      check(sync_seen[i].gen == 2 && sync_seen[i].pilot, "event of the pilot's generation");
+      if (sync_seen[i].kind == SyncSecSlip) slips[sync_seen[i].chan]++;
+      if (sync_seen[i].kind == SyncSecDeclare) declares[sync_seen[i].chan]++;
+      check(sync_seen[i].kind != SyncClear, "no sync clear");
+    end
+    for (int c = 0; c < 4; c++) begin
+      string operation;
+      operation = (c % 2 == 1) ? "adaptive" : "host";
+      reg_read(32'h3000C + 32'h100 * c, rdata);
+      $display("sec host declare chan %0d %s operation: %0d slips, %0d declarations, bank offset %0d, LOCK_EVENTS 0x%03x",
+               c, operation, slips[c], declares[c], model[c].bank_offset % model[c].sec_len, rdata);
+      check(slips[c] == offsets[c], $sformatf("%0d slips in %s operation (channel %0d)", slips[c], operation, c));
+      check(declares[c] == 1, $sformatf("one declaration in %s operation (channel %0d)", operation, c));
+      check((model[c].bank_offset % model[c].sec_len) == offsets[c],
+            $sformatf("bank offset in %s operation (channel %0d)", operation, c));
+      check(flags[c].sec_sync, $sformatf("sec sync in %s operation (channel %0d)", operation, c));
+      check(rdata[5], $sformatf("LOCK_EVENTS[5] in %s operation (channel %0d)", operation, c));
+    end
   endtask
 
   // Steps of C/N0 leave the sums within 2^A ms: 10 dB down and up again on
@@ -1206,6 +1256,77 @@ module tb_lock;
           "current generation taken after the stale ones");
   endtask
 
+  // Stops and restarts of a channel in every cycle around the arrival of an
+  // epoch and an interval of its old generation, at each grid phase. After
+  // the command the flags read the cleared state, no status or mode event of
+  // the old generation leaves later than the next cycle, and a restarted
+  // channel counts its settle time from its first new epoch.
+  task automatic test_gen_flight();
+    int gen, rdata;
+    gen = 1;
+    reg_write(32'h06004, 32'h0010_000A);
+    setup(5, KindGps, 42.0, gen);
+    for (int d = -4; d <= 28; d++) begin
+      for (int phase = 0; phase < 4; phase++) begin
+        for (int restart = 0; restart < 2; restart++) begin
+          epoch_obs_t e;
+          interval_obs_t itv;
+          real ph;
+          int old_gen;
+          bit stale;
+          old_gen = gen;
+          start(5, old_gen, 1'b1);
+          reg_read(32'h30504, rdata);
+          check(rdata[31], $sformatf("channel running after its start (offset %0d)", d));
+          run_ms(24, 1'b1);
+          check(flags[5].cn0 != 0, $sformatf("C/N0 valid before the command (offset %0d)", d));
+          e = make_epoch(5, ph);
+          itv = make_interval(e, ph, 0.0, 0);
+          gen = (gen + 1) % (2 ** GenW);
+          while (dut.grid_q != 2'(phase)) @(posedge clk);
+          fork
+            begin
+              if (d > 0) repeat (d) @(posedge clk);
+              command(restart ? CmdStart : CmdStop, 5, gen);
+              if (restart) adaptive[5] = 1'b1;
+              @(posedge clk);
+              #0.1;
+              status_seen.delete();
+              mode_seen.delete();
+            end
+            begin
+              if (d < 0) repeat (-d) @(posedge clk);
+              send(e, 1'b1, itv);
+            end
+          join
+          repeat (40) @(posedge clk);
+          stale = 1'b0;
+          foreach (status_seen[i]) stale |= (status_seen[i].gen == GenW'(old_gen));
+          foreach (mode_seen[i]) stale |= (mode_seen[i].gen == GenW'(old_gen));
+          check(!stale, $sformatf("no output of the old generation after the command (offset %0d, grid %0d)", d, phase));
+          check(flags[5] == '{mode: restart ? ChanModePullIn : ChanModeIdle, default: '0},
+                $sformatf("flags cleared by the command (offset %0d, grid %0d, restart %0d)", d, phase, restart));
+          if (restart) begin
+            model[5].gen = gen;
+            status_seen.delete();
+            run_ms(8, 1'b1);
+            repeat (40) @(posedge clk);
+            check(flags[5].cn0 == 0, $sformatf("settle time counted from the restart (offset %0d)", d));
+            check(status_seen.size() > 0 && status_seen[0].restart && status_seen[0].gen == GenW'(gen),
+                  $sformatf("first status of the new generation (offset %0d)", d));
+            command(CmdStop, 5, gen);
+            @(posedge clk);
+          end
+          gen = (gen + 1) % (2 ** GenW);
+          model[5].gen = gen;
+        end
+      end
+    end
+    check(dut.u_lock_gen_props.epoch_hits_q >= 200 && dut.u_lock_gen_props.itv_hits_q >= 200,
+          $sformatf("commands met observations in flight (%0d epochs, %0d intervals)",
+                    dut.u_lock_gen_props.epoch_hits_q, dut.u_lock_gen_props.itv_hits_q));
+  endtask
+
   initial begin
     string test;
     rst_n = 1'b0;
@@ -1243,6 +1364,7 @@ module tb_lock;
       "sec_gaps": test_sec_gaps();
       "sec_sync_weak": test_sec_sync_weak();
       "sec_host": test_sec_host();
+      "sec_host_declare": test_sec_host_declare();
       "bit_watch": test_bit_watch();
       "cn0_follow": test_cn0_follow();
       "epoch_wrap": test_epoch_wrap();
@@ -1255,6 +1377,7 @@ module tb_lock;
       "mode_timeout": test_mode_timeout();
       "regs": test_regs();
       "reset": test_reset();
+      "gen_flight": test_gen_flight();
       default: begin
         bit known;
         run_cn0_test(test, known);
