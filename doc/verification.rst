@@ -1308,10 +1308,10 @@ simulation checker takes tready low from the second clock edge of a reset.
 the ``_props`` checkers at the built sizes. The APB
 slave is proved but runs in no unit testbench, so its checker is not bound
 in simulation. The loop engine's checker (``lgn_loop_gen_props``: NCO
-updates only for running channels of their current generation, interval
-observations for the generation of the cycle before they leave) runs in
-simulation only, because its proof did not finish (see
-``doc/known_issues.rst``).
+updates, epoch observations and interval observations only for running
+channels of their generation in the cycle they leave, and never in the
+cycle of a start or stop of their channel) runs in simulation only, because
+its proof did not finish (see ``doc/known_issues.rst``).
 
 Planted faults
 --------------

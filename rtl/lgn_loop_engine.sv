@@ -2,7 +2,8 @@
 // Channel commands set the generation table at once and leave pending starts
 // for both context RAMs. The closed intervals travel through the
 // discriminators, and their gain sets wait beside them in a FIFO that is as
-// deep as the discriminator latency needs.
+// deep as the discriminator latency needs. No observation or update leaves
+// for a generation that is no longer its channel's in the cycle it leaves.
 `include "lgn_assert.svh"
 
 module lgn_loop_engine
@@ -67,8 +68,10 @@ module lgn_loop_engine
   localparam int unsigned SideDepth = 1 << $clog2((lgn_discrim_pkg::Latency + 3) / 4 + 1);
 
   // Generation table and pending starts
-  gen_t [NumChannels-1:0] gen_q;
-  logic [NumChannels-1:0] running_q, init_pending;
+  gen_t [NumChannels-1:0] gen_q, gen_next;
+  logic [NumChannels-1:0] running_q, running_next, init_pending;
+  logic end_valid;
+  logic [AddrW-1:0] end_chan;
   logic start_valid, start_ready, init_valid, init_ready;
   chan_t start_chan;
   gen_t start_gen;
@@ -83,6 +86,10 @@ module lgn_loop_engine
       .cmd_i          (cmd_i),
       .gen_o          (gen_q),
       .running_o      (running_q),
+      .gen_next_o     (gen_next),
+      .running_next_o (running_next),
+      .end_valid_o    (end_valid),
+      .end_chan_o     (end_chan),
       .start_pending_o(start_pending_o),
       .init_pending_o (init_pending),
       .start_valid_o  (start_valid),
@@ -100,21 +107,25 @@ module lgn_loop_engine
   // Reads by channel number see 2^AddrW entries, zero past the last channel
   localparam int unsigned Slots = 2 ** AddrW;
 
-  gen_t [Slots-1:0] gen_all;
-  logic [Slots-1:0] running_all;
+  gen_t [Slots-1:0] gen_all, gen_next_all;
+  logic [Slots-1:0] running_all, running_next_all;
 
   for (genvar c = 0; c < Slots; c++) begin : g_slot
     if (c < NumChannels) begin : g_channel
       assign gen_all[c] = gen_q[c];
       assign running_all[c] = running_q[c];
+      assign gen_next_all[c] = gen_next[c];
+      assign running_next_all[c] = running_next[c];
     end else begin : g_none
       assign gen_all[c] = '0;
       assign running_all[c] = '0;
+      assign gen_next_all[c] = '0;
+      assign running_next_all[c] = '0;
     end
   end
 
   // Sums
-  logic sum_valid;
+  logic sum_valid, epoch_valid;
   discrim_in_t sum_out;
   interval_t sum_interval;
 
@@ -147,7 +158,7 @@ module lgn_loop_engine
       .status_o        (status_o),
       .mode_change_o   (mode_change_o),
       .stale_dump_o    (stale_dump_o),
-      .epoch_valid_o   (epoch_valid_o),
+      .epoch_valid_o   (epoch_valid),
       .epoch_obs_o     (epoch_obs_o),
       .discrim_valid_o (sum_valid),
       .discrim_o       (sum_out),
@@ -197,6 +208,8 @@ module lgn_loop_engine
   );
 
   // Estimator
+  logic update_valid;
+
   lgn_estimator #(
       .NumChannels(NumChannels)
   ) u_estimator (
@@ -208,17 +221,17 @@ module lgn_loop_engine
       .init_valid_i   (init_valid),
       .init_i         (init_head),
       .init_ready_o   (init_ready),
-      .gen_i          (gen_all),
-      .running_i      (running_all),
+      .gen_i          (gen_next_all),
+      .running_i      (running_next_all),
       .corr_take_o    (corr_take_o),
       .corr_chan_o    (corr_chan_o),
       .data_corr_i    (data_corr_i),
       .pilot_corr_i   (pilot_corr_i),
-      .update_valid_o (update_valid_o),
+      .update_valid_o (update_valid),
       .update_o       (update_o)
   );
 
-  // Interval observations for the lock unit, for current generations only
+  // Interval observations for the lock unit
   logic itv_valid_q;
   interval_obs_t itv_obs_q;
 
@@ -227,8 +240,8 @@ module lgn_loop_engine
       itv_valid_q <= 1'b0;
       itv_obs_q   <= '0;
     end else begin
-      itv_valid_q <= disc_valid && running_all[side_head.chan[AddrW-1:0]] &&
-          (gen_all[side_head.chan[AddrW-1:0]] == side_head.gen);
+      itv_valid_q <= disc_valid && running_next_all[side_head.chan[AddrW-1:0]] &&
+          (gen_next_all[side_head.chan[AddrW-1:0]] == side_head.gen);
       if (disc_valid) begin
         itv_obs_q <= '{
             chan: side_head.chan,
@@ -244,8 +257,22 @@ module lgn_loop_engine
     end
   end
 
-  assign itv_valid_o = itv_valid_q;
-  assign itv_obs_o   = itv_obs_q;
+  // Generation at the send cycle. Each stream was checked a cycle early
+  // against the table as this cycle's command leaves it, so only a command of
+  // the send cycle itself can still end the item's generation.
+  logic epoch_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) epoch_live_q <= 1'b0;
+    else epoch_live_q <= running_next_all[dump_i.chan[AddrW-1:0]] &&
+        (gen_next_all[dump_i.chan[AddrW-1:0]] == dump_i.gen);
+  end
+
+  assign epoch_valid_o = epoch_valid && epoch_live_q &&
+      !(end_valid && end_chan == epoch_obs_o.chan[AddrW-1:0]);
+  assign update_valid_o = update_valid && !(end_valid && end_chan == update_o.chan[AddrW-1:0]);
+  assign itv_valid_o = itv_valid_q && !(end_valid && end_chan == itv_obs_q.chan[AddrW-1:0]);
+  assign itv_obs_o = itv_obs_q;
 
   // Assertions
   `LGN_ASSERT(a_itv_rate, itv_valid_o |=> !itv_valid_o ##1 !itv_valid_o ##1 !itv_valid_o)
@@ -254,6 +281,8 @@ module lgn_loop_engine
   `LGN_ASSERT(a_side_bound, side_count <= ($bits(side_count))'((lgn_discrim_pkg::Latency + 3) / 4))
   `LGN_ASSERT_NEVER(a_side_never_full, side_full)
   `LGN_ASSERT(a_side_ready, disc_valid |-> !side_empty)
+  `LGN_ASSERT(a_epoch_of_dump, epoch_valid |-> epoch_obs_o.chan == $past(dump_i.chan) &&
+                                               epoch_obs_o.gen == $past(dump_i.gen))
   `LGN_ASSERT(a_tag_matches,
               disc_valid |-> disc_out.tag == DiscrimTagW'({side_head.gen, side_head.chan}))
   `LGN_ASSERT(

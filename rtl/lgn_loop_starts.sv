@@ -23,6 +23,10 @@ module lgn_loop_starts
 
     output gen_t [NumChannels-1:0] gen_o,
     output logic [NumChannels-1:0] running_o,
+    output gen_t [NumChannels-1:0] gen_next_o,
+    output logic [NumChannels-1:0] running_next_o,
+    output logic end_valid_o,
+    output logic [AddrW-1:0] end_chan_o,
     output logic [NumChannels-1:0] start_pending_o,
     output logic [NumChannels-1:0] init_pending_o,
 
@@ -71,21 +75,34 @@ module lgn_loop_starts
   assign cmd_chan = cmd_i.chan[AddrW-1:0];
 
   // Generation table
-  gen_t [NumChannels-1:0] gen_q;
-  logic [NumChannels-1:0] running_q;
+  gen_t [NumChannels-1:0] gen_d, gen_q;
+  logic [NumChannels-1:0] running_d, running_q;
+
+  always_comb begin
+    gen_d = gen_q;
+    running_d = running_q;
+    if (cmd_known) begin
+      gen_d[cmd_chan] = cmd_i.gen;
+      running_d[cmd_chan] = cmd_start;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_q <= '0;
       running_q <= '0;
-    end else if (cmd_known) begin
-      gen_q[cmd_chan] <= cmd_i.gen;
-      running_q[cmd_chan] <= cmd_start;
+    end else begin
+      gen_q <= gen_d;
+      running_q <= running_d;
     end
   end
 
   assign gen_o = gen_q;
   assign running_o = running_q;
+  assign gen_next_o = gen_d;
+  assign running_next_o = running_d;
+  assign end_valid_o = cmd_known;
+  assign end_chan_o = cmd_chan;
 
   // Reads by channel number see 2^AddrW entries, zero past the last channel
   localparam int unsigned Slots = 2 ** AddrW;

@@ -170,11 +170,11 @@ arrives in the same cycle. This adds up to two cycles before the estimator
 row is written, and does not change the bound above.
 
 Work in flight for an old generation (sums, pending writes, updates) is
-dropped by the generation check. The check in tracking is made a few cycles
-before the update leaves, so an update of the old generation can still
-appear on ``update_o`` in the cycle after the command. The bank compares the
-update's generation with the channel's own and drops it there (see
-:doc:`/interface/channel`).
+dropped by the generation check. An update, an epoch observation or an
+interval observation leaves only while its generation is the channel's, and
+never in the cycle of a start or stop of its channel. The bank still
+compares an update's generation with the channel's own and drops a stale
+one there (see :doc:`/interface/channel`).
 
 Aiding
 ~~~~~~

@@ -419,6 +419,19 @@ path is needed. The generation of each row is also kept in flops, where the
 decision, write and update stages compare it without a read. An item of an
 old generation takes no gain set, writes nothing and sends nothing.
 
+The epoch observation, the interval observation and the update are each
+registered once more before they leave, so their check is made a cycle
+early against the generation table as that cycle's command will leave it.
+A start or stop in the send cycle itself is then caught at the output by a
+comparison of the item's channel with the command's channel. An item
+therefore never leaves while its generation is no longer the channel's, nor
+in the cycle of a start or stop of its channel. For example, a stop that
+arrives 77 cycles after a dump, in the cycle the interval observation would
+leave, withholds the observation and the update, and a stop at 78 cycles
+lets the observation out and withholds the update only. The estimator's
+row write and its take of the waiting corrections use the same early
+check.
+
 The pending gain slots sit in a RAM of their own. The loop engine reads a
 channel's slot when the item enters and decides two cycles later, and the
 registers write a slot only in the fourth cycle of the grid, after any

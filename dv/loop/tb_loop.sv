@@ -150,6 +150,9 @@ module tb_loop;
   interval_t exp_est[$];
   expect_upd_t exp_upd[$];
   longint restart_cycle[N];
+  bit m_free[N];
+  bit free_running = 1'b0;
+  longint seen_at[string];
   bit expect_stale = 1'b0;
   bit expect_error = 1'b0;
   bit expect_mode = 1'b0;
@@ -337,7 +340,7 @@ module tb_loop;
       expect_stale = 1'b1;
       return;
     end
-    if (d.partial) return;
+    if (d.partial || m_free[c]) return;
     comp = tcfg[c].pilot ? d.pilot : d.data;
     sign = comp.sec_chip ? -1 : 1;
     p = acc_of(d.acc[tcfg[c].pilot?TapPilotP : TapDataP], sign);
@@ -588,6 +591,29 @@ module tb_loop;
     end
   endfunction
 
+  // Generation of an item at the lock or gain interface, in the cycle it
+  // arrives. The loop engine's own items must also not meet a start or stop
+  // of their channel in that cycle.
+  task automatic check_generation(bit valid, chan_t chan, gen_t gen, bit strict, string what);
+    int  c = int'(chan);
+    bit ended = cmd_valid && (cmd.op == CmdStart || cmd.op == CmdStop) && int'(cmd.chan) == c;
+    if (!valid) return;
+    check(c < N && m_running[c] && m_gen[c] == int'(gen) && !(strict && ended), $sformatf(
+          "%s of channel %0d generation %0d (channel generation %0d, running %0b, command %0b)",
+          what, c, gen, m_gen[c], m_running[c], ended));
+    seen_at[$sformatf("%s %0d", what, c)] = cycle;
+  endtask
+
+  task automatic check_generations();
+    check_generation(dut.epoch_valid, dut.epoch_obs.chan, dut.epoch_obs.gen, 1'b1,
+                     "epoch observation");
+    check_generation(dut.itv_valid, dut.itv_obs.chan, dut.itv_obs.gen, 1'b1,
+                     "interval observation");
+    check_generation(update_valid, update.chan, update.gen, 1'b1, "update");
+    check_generation(dut.gain_status_valid, dut.gain_status.chan, dut.gain_status.gen, 1'b0,
+                     "gain status");
+  endtask
+
   // Monitor: everything is sampled at the rising edge
   always @(posedge clk) begin
     cycle++;
@@ -595,7 +621,7 @@ module tb_loop;
       // Stale pulse one cycle after the transfer
       check(stale_dump == expect_stale, "stale dump pulse");
       expect_stale = 1'b0;
-      check(mode_change == expect_mode, "mode change pulse");
+      if (!free_running) check(mode_change == expect_mode, "mode change pulse");
       if (mode_change) mode_changes++;
       expect_mode = 1'b0;
 
@@ -620,7 +646,7 @@ module tb_loop;
         model_dump(dump, cycle);
       end
 
-      if (dut.u_engine.sum_valid) begin
+      if (dut.u_engine.sum_valid && !m_free[int'(dut.u_engine.sum_interval.chan)]) begin
         discrim_in_t got;
         bit matched;
         got = dut.u_engine.sum_out;
@@ -640,7 +666,7 @@ module tb_loop;
         check(matched, "discriminator input was expected");
       end
 
-      if (dut.u_engine.disc_valid) begin
+      if (dut.u_engine.disc_valid && !m_free[int'(dut.u_engine.side_head.chan)]) begin
         if (exp_est.size() == 0) begin
           check(1'b0, "discriminator result without an interval");
         end else begin
@@ -651,7 +677,7 @@ module tb_loop;
         end
       end
 
-      if (update_valid) begin
+      if (update_valid && !m_free[int'(update.chan)]) begin
         bit matched;
         matched = 1'b0;
         updates_seen++;
@@ -660,9 +686,8 @@ module tb_loop;
           x = exp_upd.pop_front();
           if (x.upd == update) begin
             matched = 1'b1;
-            if (x.optional)
-              check(cycle <= restart_cycle[x.chan] + 2,
-                    "old-generation update only before the restart");
+            check(!x.optional, $sformatf("update of channel %0d after the command that ended its generation",
+                                         x.chan));
             if (cycle - x.t_dump > max_latency) max_latency = int'(cycle - x.t_dump);
             check(cycle - x.t_dump <= MaxLatency, $sformatf("update latency %0d", cycle - x.t_dump
                   ));
@@ -675,6 +700,7 @@ module tb_loop;
         check(matched, "update was expected");
       end
 
+      check_generations();
       if (cmd_valid) model_cmd(cmd, cycle);
     end
   end
@@ -1273,6 +1299,138 @@ module tb_loop;
     check(updates_seen == 3 * (N - 2) + 2, $sformatf("updates seen %0d", updates_seen));
   endtask
 
+  // A dump on the grid, and a command of the same channel a given number of
+  // cycles after the dump transfers
+  task automatic dump_then_command(epoch_dump_t d, int delay, chan_cmd_t k, output longint t_dump);
+    do @(negedge clk); while (dut.u_engine.u_sum.slot_q != 2'd0 || dump_valid || cmd_valid);
+    dump = d;
+    dump_valid = 1'b1;
+    t_dump = cycle + 1;
+    repeat (delay) @(negedge clk);
+    cmd = k;
+    cmd_valid = 1'b1;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+  endtask
+
+  function automatic chan_cmd_t make_cmd(chan_op_e op, int c, int gen, longint start_index);
+    chan_cmd_t k = '0;
+    k.op = op;
+    k.chan = chan_t'(c);
+    k.gen = gen_t'(gen);
+    k.start_index = sample_index_t'(start_index);
+    k.carr_freq = CarrFreqW'(48'h0200_0000);
+    k.code_freq = CodeFreqW'(48'h0057_4000_0000);
+    k.track = start_fields(c);
+    return k;
+  endfunction
+
+  // Test: a stop or a restart in the send cycle of each stream that leaves the
+  // loop engine with a generation, and in the cycles around it. A channel in
+  // host operation gives the epoch and interval observations and the update,
+  // one in adaptive operation the lock unit's gain status as well.
+  task automatic test_send_cycle();
+    int host = 23;
+    int adaptive = 24;
+    string streams[4] = '{"epoch observation", "interval observation", "update", "gain status"};
+    set_t s1 = make_set(1, 1, 1'b1, 18.0, 10.0, 1.0);
+    longint index = 4000;
+    int epoch = 0;
+    int gain_seen = 0;
+    int gain_missed = 0;
+
+    set_tcfg(host, 1'b0, 1, 1'b0, 20, 0);
+    reg_write(chan_reg(adaptive, 0), 32'h0014_1000);
+    m_free[adaptive] = 1'b1;
+    for (int pass = 0; pass < 2; pass++) begin
+      int c = (pass == 0) ? host : adaptive;
+      int gen = 1;
+      int send[string];
+      int offsets[$];
+      bit running = 1'b0;
+      longint t_dump;
+      free_running = (c == adaptive);
+
+      for (int round = -1; round < 2 * offsets.size() || round < 0; round++) begin
+        int delay;
+        chan_op_e op;
+        epoch_dump_t d;
+        // Start the channel again after a stop, and give it a closed loop
+        if (!running) begin
+          send_cmd(CmdStart, c, gen, index, 48'h0200_0000, 0, 48'h0057_4000_0000);
+          running = 1'b1;
+          epoch = 0;
+        end
+        if (c == host) load_set(c, s1, gen);
+        idle(300);
+        repeat (2) begin
+          index += 48000;
+          dump_queue.push_back(make_dump(c, gen, index, epoch++, 1'b0, 200000));
+          wait_dumps_taken();
+          idle(120);
+        end
+
+        // The first round has no command and gives the send cycles
+        seen_at.delete();
+        index += 48000;
+        d = make_dump(c, gen, index, epoch++, 1'b0, 200000);
+        if (round < 0) begin
+          dump_queue.push_back(d);
+          wait_dumps_taken();
+          t_dump = last_transfer;
+          idle(150);
+          foreach (streams[s]) begin
+            string key = $sformatf("%s %0d", streams[s], c);
+            if (seen_at.exists(key)) begin
+              send[streams[s]] = int'(seen_at[key] - t_dump);
+              for (int k = send[streams[s]] - 3; k <= send[streams[s]] + 3; k++)
+                if (k >= 0) offsets.push_back(k);
+            end
+          end
+          check(send.exists("epoch observation"), "epoch observation seen");
+          if (c == host) begin
+            check(send.exists("interval observation") && send.exists("update"),
+                  "interval observation and update seen");
+          end else begin
+            check(send.exists("gain status"), "gain status seen");
+          end
+          offsets.push_back(0);
+          offsets = offsets.unique();
+          foreach (send[s]) $display("send cycle of the %s on channel %0d: %0d", s, c, send[s]);
+          continue;
+        end
+
+        delay = offsets[round / 2];
+        op = (round % 2 == 0) ? CmdStop : CmdStart;
+        gen = (gen + 1) % 16;
+        dump_then_command(d, delay, make_cmd(op, c, gen, index + 100), t_dump);
+        idle(150);
+        check(last_transfer == t_dump, "dump transferred in its grid cycle");
+        check(restart_cycle[c] == t_dump + delay, "command cycle");
+        foreach (send[s]) begin
+          string key = $sformatf("%s %0d", s, c);
+          if (s == "gain status") begin
+            if (seen_at.exists(key)) gain_seen++;
+            else gain_missed++;
+          end else begin
+            check(seen_at.exists(key) == (send[s] < delay), $sformatf(
+                  "%s of channel %0d with a command %0d cycles after the dump", s, c, delay));
+            if (seen_at.exists(key))
+              check(seen_at[key] - t_dump == send[s], $sformatf("%s in its send cycle", s));
+          end
+        end
+        running = (op == CmdStart);
+        if (op == CmdStop) gen = (gen + 1) % 16;
+      end
+      send_cmd(CmdStop, c, (gen + 1) % 16, 0, 0, 0, 0);
+      idle(MaxLatency);
+    end
+    free_running = 1'b0;
+    check(gain_seen > 0 && gain_missed > 0, $sformatf(
+          "gain status both sent and withheld around its send cycle (%0d, %0d)", gain_seen,
+          gain_missed));
+  endtask
+
   initial begin
     string test;
     test = "throughput";
@@ -1284,6 +1442,7 @@ module tb_loop;
       m_events[c] = 0;
       p_valid[c] = 1'b0;
       restart_cycle[c] = 0;
+      m_free[c] = 1'b0;
       cfg[c].pilot.sec_len = (c == 12) ? SecLenW'(25) : SecLenW'(0);
     end
     stage   = open_set();
@@ -1302,6 +1461,7 @@ module tb_loop;
       "saturate": test_saturate();
       "cmd_burst": test_cmd_burst();
       "gap_long": test_gap_long();
+      "send_cycle": test_send_cycle();
       default: check(1'b0, {"unknown test ", test});
     endcase
     idle(MaxLatency);
