@@ -472,7 +472,7 @@ module lgn_track_regs
         track_cfg_o[c].bit_phase = lock_bit_phase_i[c];
       end
       track_cfg_o[c].mode_state = mode_state_i[c];
-      track_cfg_o[c].sec_clear = track_cfg_q[c].adaptive && sec_clear_i[c];
+      track_cfg_o[c].sec_clear = sec_clear_i[c];
       track_cfg_o[c].sec_len = track_cfg_q[c].pilot ? start_row_q[c].pilot_sec_len
                                                     : start_row_q[c].data_sec_len;
       adaptive_o[c] = track_cfg_q[c].adaptive;
@@ -484,9 +484,7 @@ module lgn_track_regs
 
   // Sync view of one channel. The phase is moved from the count c to the count
   // of the epoch field as it stands since the channel's last wrap, so that a
-  // captured epoch field gives the bit position without the wrap offset. In
-  // host operation only host corrections set the bank's sync flags, so the
-  // view's secondary sync is 1 there and the bank flag alone decides.
+  // captured epoch field gives the bit position without the wrap offset.
   sync_view_t view_d, view_q;
 
   always_comb begin
@@ -499,7 +497,7 @@ module lgn_track_regs
     if (period == '0) period = BitPeriodW'(1'b1);
     view_d = '{
         tracking: lock_flags_all[view_chan].phase_lock && !lock_flags_all[view_chan].false_lock,
-        sec_sync: !track_cfg_out_all[view_chan].adaptive || lock_flags_all[view_chan].sec_sync,
+        sec_sync: lock_flags_all[view_chan].sec_sync,
         bit_sync: track_cfg_out_all[view_chan].bit_sync,
         bit_period: period,
         bit_phase: phase - offset + ((phase >= offset) ? '0 : period)

@@ -1,9 +1,11 @@
 // Sync and mode-machine state that the lock unit gives the loop engine.
-// Events of adaptive channels set the bit sync in use, the mode-machine state
-// for the gain-set check, and secondary corrections that wait for the
-// channel's next NCO update. A sync clear takes back the bit sync of the data
+// Sync events set the lock unit's bit sync and secondary corrections that
+// wait for the channel's next NCO update, in host and adaptive operation
+// alike, and mode events of adaptive channels set the mode-machine state for
+// the gain-set check. A sync clear takes back the bit sync of the data
 // component or the secondary sync of the pilot until the lock unit declares
-// again. Events of old generations or host channels, and events that meet a
+// again. Only adaptive channels use the lock unit's bit sync, as the
+// registers choose. Events of old generations, and events that meet a
 // command of their channel, are dropped.
 `include "lgn_assert.svh"
 
@@ -73,8 +75,7 @@ module lgn_track_sync
   assign sync_chan = sync_i.chan[AddrW-1:0];
   assign mode_chan = mode_i.chan[AddrW-1:0];
   assign sync_ok = sync_valid_i && (32'(sync_i.chan) < NumChannels) && running_all[sync_chan] &&
-      adaptive_all[sync_chan] && (gen_all[sync_chan] == sync_i.gen) &&
-      !(cmd_valid_i && cmd_chan_i == sync_chan);
+      (gen_all[sync_chan] == sync_i.gen) && !(cmd_valid_i && cmd_chan_i == sync_chan);
   assign mode_ok = mode_valid_i && (32'(mode_i.chan) < NumChannels) && running_all[mode_chan] &&
       adaptive_all[mode_chan] && (gen_all[mode_chan] == mode_i.gen) &&
       !(cmd_valid_i && cmd_chan_i == mode_chan);

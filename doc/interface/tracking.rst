@@ -282,12 +282,12 @@ the view does not include yet. Channel control must not use the view with
 such an epoch.
 
 The bank marks a component synchronized at its first secondary correction,
-and in adaptive operation that is the first slip of the search, long before
-the search ends. Only the lock unit's declaration says that the secondary
-index is right, so channel control takes a secondary index as a phase only
-when ``sec_sync`` and the bank's flag are both set. ``sec_sync`` refers to the tracked component
-(the pilot when ``TRACK_CFG`` bit 0 is set) and says nothing about the
-other one.
+and in either operation that can be the first slip of the search, long
+before the search ends. Only the lock unit's declaration says that the
+secondary index is right, so channel control takes a secondary index as a
+phase only when ``sec_sync`` and the bank's flag are both set. ``sec_sync``
+refers to the tracked component (the pilot when ``TRACK_CFG`` bit 0 is set)
+and says nothing about the other one.
 
 Gain sets
 ~~~~~~~~~
@@ -328,14 +328,16 @@ The component is synchronized when it has bit sync (data) or secondary sync
 (pilot with a secondary code). Bit sync and its phase come from
 ``TRACK_CFG`` in host operation and from the lock unit in adaptive
 operation. Secondary sync of a pilot is the ``sec_sync`` flag of the dump
-in both kinds of operation, and the lock unit's declaration does not enter.
-A pilot without a secondary code (``sec_len`` below 2) counts as
-synchronized. In adaptive operation the bank sets the dump flag at the
-first slip of the search, so this check alone would let a pilot take a set
-with ``T`` above one epoch while its index is still being searched. The
-gain unit asks for such a set only once its status shows the pilot
-synchronized, and that status follows the lock unit's declaration (see
-:doc:`/interface/lock`).
+in both kinds of operation, and the lock unit's declaration does not enter,
+except that a ``SyncClear`` hides the flag until the next declaration (see
+`Sync from the lock unit`_). A pilot without a secondary code (``sec_len``
+below 2) counts as synchronized. The bank sets the dump flag at the first
+slip of the search in either operation, so this check alone would let a
+pilot take a set with ``T`` above one epoch while its index is still being
+searched. The gain unit asks for such a set only once its status shows the
+pilot synchronized, and that status follows the lock unit's declaration
+(see :doc:`/interface/lock`). In host operation the host waits for the
+declaration in ``LOCK_STATE`` before it loads such a set.
 
 A taken set is active from the next epoch, and the interval that has just
 closed still uses the previous set. Taking a set whose loop mode differs
@@ -380,13 +382,15 @@ Sync from the lock unit
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The lock unit sends sync events (``sync_event_t``), and tracking takes one
-in every cycle. An event whose generation is not the channel's, or whose
-channel is in host operation, is dropped.
+in every cycle, in host and adaptive operation alike. An event whose
+generation is not the channel's, or that arrives in the cycle of a start or
+stop of its channel, is dropped.
 
 * ``SyncBit`` sets the channel's bit sync and its bit phase to
-  ``bit_phase``, used by the loop from the next dump. The phase is in the
-  same count ``c`` as the ``TRACK_CFG`` bit phase (see
-  :doc:`/tracking/loop`).
+  ``bit_phase``, used by the loop from the next dump in adaptive operation.
+  The phase is in the same count ``c`` as the ``TRACK_CFG`` bit phase (see
+  :doc:`/tracking/loop`). In host operation the loop keeps the bit sync and
+  phase of ``TRACK_CFG``, so the event changes nothing there.
 * ``SyncSecSlip`` adds one to the waiting correction of the component named
   by ``pilot``, modulo that component's secondary length, and marks it
   valid.
@@ -397,15 +401,25 @@ channel is in host operation, is dropped.
   correction of that component is dropped. For a pilot, tracking ignores
   the bank's synchronized flag from then on until the next
   ``SyncSecDeclare``, because the bank keeps its flag. The loop runs that
-  component at one epoch again. When the channel's set has ``T`` above one
-  epoch, the interval in progress is dropped at the channel's next epoch,
-  because its sums mix wiped and unwiped epochs, and the open-loop set runs
-  until the gain unit's set of one epoch is taken. Its frequency state is
-  kept, so the NCO holds its frequency for those epochs.
+  component at one epoch again. In adaptive operation, when the channel's
+  set has ``T`` above one epoch, the interval in progress is dropped at the
+  channel's next epoch, because its sums mix wiped and unwiped epochs, and
+  the open-loop set runs until the gain unit's set of one epoch is taken.
+  Its frequency state is kept, so the NCO holds its frequency for those
+  epochs. In host operation the host's set stays active and its intervals
+  go on. A set with ``T`` above one epoch that the host loads is then
+  dropped until the next declaration (see `Gain sets`_), so the host
+  should load a set of one epoch when ``LOCK_STATE`` shows the clear. A
+  clear of a data component changes nothing in the loop in host operation,
+  where the bit sync is that of ``TRACK_CFG``.
 
 A valid waiting correction goes out with the channel's next update and is
 then cleared. The bank applies it at the update's sample and marks that
-component's later dumps synchronized.
+component's later dumps synchronized. A pilot in host operation whose
+secondary offset is unknown thus gets the lock unit's winning offset
+applied and declared without the host. The host reads the declaration
+(``sec sync`` of ``LOCK_STATE``, ``LOCK_EVENTS[5]``) and may then load a
+set with a longer ``T``.
 
 The lock unit also sends mode-machine state changes (``mode_event_t``).
 Tracking keeps the latest state of each channel for the gain-set check,

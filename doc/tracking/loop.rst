@@ -205,6 +205,12 @@ loop ignore the bank's secondary sync flag of the pilot until the next
 sums mix wiped and unwiped epochs), installs the open-loop set and starts
 again at one epoch, so the NCO holds its frequency until the gain unit's
 one-epoch set arrives and passes the T rule.
+
+The secondary corrections and the clear of a pilot's sync work the same way
+in host operation, so a host pilot gets its secondary index from the lock
+unit's search. The bit sync stays that of ``TRACK_CFG`` there, and a clear
+neither drops the interval nor replaces the host's set, because only the
+host loads sets in that operation.
 Secondary corrections wait per channel and component in flops. The
 estimator reads them in its last stage and clears them when it sends the
 update, so a correction always rides on the first update after its event.

@@ -571,8 +571,13 @@ module tb_tracking;
           $sformatf("channel %0d apply index %0d, expected %0d", c, got.apply_index,
                     entry.pred.apply_index));
     check(got.aid_on == entry.aid_on, $sformatf("channel %0d aid_on %0d", c, got.aid_on));
-    check(!got.data_corr.valid && !got.pilot_corr.valid,
-          $sformatf("channel %0d secondary correction in host operation", c));
+    // The lock unit's secondary corrections ride on updates in host operation too, only for a
+    // component with a secondary code and within its length
+    check((!got.data_corr.valid || (start_cmd[c].track.data_sec_len >= 2 &&
+                                    int'(got.data_corr.amount) < int'(start_cmd[c].track.data_sec_len))) &&
+          (!got.pilot_corr.valid || (start_cmd[c].track.pilot_sec_len >= 2 &&
+                                     int'(got.pilot_corr.amount) < int'(start_cmd[c].track.pilot_sec_len))),
+          $sformatf("channel %0d secondary correction outside its code", c));
 
     // Discriminator outputs are known to one LSB, so try each within that window
     near_integers(entry.pred.phase_real, -16384, 16383, thetas);

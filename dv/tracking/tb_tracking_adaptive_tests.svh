@@ -459,6 +459,7 @@
   endtask
 
   `include "tb_tracking_review_tests.svh"
+  `include "tb_tracking_loop_tests.svh"
 
   // Tests of adaptive operation, by name; returns 0 for a name it does not know
   task automatic run_adaptive_test(string name, output bit known);
@@ -479,6 +480,9 @@
       "gain_bandwidth": fork test_gain_bandwidth(); join
       "false_lock_mode": fork test_false_lock_mode(); join
       "jitter_gain": fork test_jitter_gain(); join
-      default: run_review_test(name, known);
+      default: begin
+        run_review_test(name, known);
+        if (!known) run_loop_test(name, known);
+      end
     endcase
   endtask

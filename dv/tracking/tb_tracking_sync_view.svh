@@ -82,7 +82,7 @@
   int view_slips[NumChannels];
   longint view_first_slip[NumChannels];
 
-  // Steps of the sec_sync answers of adaptive channels, judged at the end against LOCK_STATE
+  // Steps of the sec_sync answers, judged at the end against LOCK_STATE
   typedef struct {
     longint at;
     bit value;
@@ -109,7 +109,7 @@
   endfunction
 
   // Expected view from TRACK_CFG, the lock status word, the lock unit's bit phase and the wrap
-  // offset. The sec_sync of an adaptive channel is judged apart.
+  // offset. The sec_sync is the lock unit's declaration in both operations and is judged apart.
   function automatic sync_view_t view_expect(logic [31:0] track_cfg, logic [31:0] status,
                                              int lock_phase, int offset);
     sync_view_t v = '0;
@@ -119,7 +119,7 @@
     if (adaptive) phase = status[3] ? lock_phase : 0;
     else phase = int'(track_cfg[28:24]);
     v.tracking = status[1] & ~status[2];
-    v.sec_sync = !adaptive;
+    v.sec_sync = 0;
     v.bit_sync = adaptive ? status[3] : track_cfg[8];
     v.bit_period = BitPhaseW'(period);
     v.bit_phase = BitPhaseW'(view_mod(phase - offset, period));
@@ -130,7 +130,7 @@
     if (got.tracking !== want.tracking || got.bit_sync !== want.bit_sync
         || got.bit_period !== want.bit_period)
       return 0;
-    if (!adaptive && got.sec_sync !== want.sec_sync) return 0;
+    if ($isunknown(got.sec_sync)) return 0;
     if (phase_known && got.bit_phase !== want.bit_phase) return 0;
     return 1;
   endfunction
@@ -186,7 +186,7 @@
     if (adaptive && during[4] && !got.sec_sync) view_bank_ahead[c]++;
     if (view_wraps[c] > 0 && got.bit_sync && cycle - view_offset_cycle[c] >= WrapSettle)
       view_after_wrap[c]++;
-    if (adaptive && (sec_steps[c].size() == 0 || sec_steps[c][$].value != got.sec_sync))
+    if (sec_steps[c].size() == 0 || sec_steps[c][$].value != got.sec_sync)
       sec_steps[c].push_back('{at: asked, value: got.sec_sync});
     view_last[c] = got;
     view_have_last[c] = 1;
@@ -534,7 +534,7 @@
     load_design(host_pilot, plan, next_generation(host_pilot, 1));
 
     view_chans = '{pilot, host, data, host_pilot, idle};
-    poll_chans = '{pilot, data, host_pilot};
+    poll_chans = '{pilot, host, data, host_pilot};
     all = '{pilot, host, data, host_pilot};
     view_on = 1;
     poll_on = 1;
@@ -582,7 +582,7 @@
     view_on = 0;
 
     // Verdicts
-    foreach (all[i]) if (view_cfg[all[i]][12]) judge_sec_sync(all[i], agreed[all[i]], rises[all[i]], falls[all[i]]);
+    foreach (all[i]) judge_sec_sync(all[i], agreed[all[i]], rises[all[i]], falls[all[i]]);
     for (int r = 0; r < lock_reads[host_pilot].size(); r++)
       if (lock_reads[host_pilot][r].word[31] && !lock_reads[host_pilot][r].word[19]) host_pilot_unsynced++;
     declared = first_read_with(pilot, 19, 0);
@@ -598,8 +598,11 @@
     $display("sync_view: adaptive C/A: tracking in %0d answers, lock unit's bit phase %0d (truth %0d), %0d wraps (jumped %0d), phase lock and false lock together in %0d answers, fallback in %0d, LOCK_STATE reads agreeing %0d of %0d",
              view_tracking[data], data_phase, data_truth, data_wraps, data_jumped,
              view_both_flags[data], view_fallback[data], agreed[data], lock_reads[data].size());
-    $display("sync_view: host pilot: tracking in %0d answers, %0d LOCK_STATE reads of the running channel without secondary sync, sec_sync always 1 in the view",
-             view_tracking[host_pilot], host_pilot_unsynced);
+    $display("sync_view: host pilot: tracking in %0d answers, %0d LOCK_STATE reads of the running channel without secondary sync, LOCK_STATE reads agreeing %0d of %0d, rises %0d, falls %0d",
+             view_tracking[host_pilot], host_pilot_unsynced, agreed[host_pilot],
+             lock_reads[host_pilot].size(), rises[host_pilot], falls[host_pilot]);
+    $display("sync_view: host: LOCK_STATE reads agreeing %0d of %0d, rises %0d",
+             agreed[host], lock_reads[host].size(), rises[host]);
     $display("sync_view: %0d bit starts judged against the plant, %0d wrong, %0d answers moved inside their cycle",
              view_edge_checks, view_edge_errors, view_unstable);
 
@@ -612,12 +615,16 @@
     check(view_slips[pilot] > 0 && declared > 0 && view_first_slip[pilot] < declared,
           "the pilot's first window slips before the declaration");
     check(view_bank_ahead[pilot] > 0, "the bank's sync flag is set before sec_sync");
-    check(agreed[pilot] == lock_reads[pilot].size() && agreed[data] == lock_reads[data].size(),
-          "sec_sync agrees with every LOCK_STATE read");
+    foreach (all[i])
+      check(lock_reads[all[i]].size() > 0 && agreed[all[i]] == lock_reads[all[i]].size(),
+            $sformatf("sec_sync of channel %0d agrees with every LOCK_STATE read", all[i]));
     check(rises[pilot] == 1 && falls[pilot] == 1 && sec_at(pilot, restart_cycle + 8) == 0,
           "sec_sync rises once at the declaration and falls at the restart");
     check(word[5], "LOCK_EVENTS records the secondary sync");
-    check(host_pilot_unsynced > 0, "a host pilot shows sec_sync while the lock unit has not declared");
+    check(host_pilot_unsynced > 0 && rises[host_pilot] == 1 && falls[host_pilot] == 0,
+          "a host pilot's sec_sync rises once, with the lock unit's declaration");
+    check(rises[host] == 0 && sec_at(host, cycle) == 0,
+          "no sec_sync on a host channel without a secondary code");
     check(view_wraps[host] == 1 && view_after_wrap[host] > 0
           && int'(view_last[host].bit_phase) == view_mod(host_phase - 65536 % 20, 20),
           "host channel's bit phase follows the wrap");
