@@ -1073,3 +1073,46 @@ phase lock alone and once with ``sec_sync`` following the bank's flag, and
 both runs failed. The bit phase of a stopped adaptive channel is not
 judged, because the interface does not say whether a stop clears it. E1
 pilots (25-chip code, 4 ms epochs) are not run here.
+
+Loop engine unit tests
+----------------------
+
+``dv/loop/tb_loop.sv`` runs ``lgn_tracking`` with a model of the loop
+engine section alone: the sums, the pending-set decisions and the estimator,
+bit for bit, with no plant. Its tests are in ``dv/tests/loop.list`` and
+``loop.vlist``. Besides the model it checks every item that reaches the lock
+and gain units. An epoch observation, an interval observation or an update
+must carry the channel's generation of the cycle it arrives in, and must not
+arrive in the cycle of a start or stop of its channel. The lock unit's gain
+status must carry the generation of its cycle. The checker
+``lgn_loop_gen_props`` holds the same rules for the loop engine's outputs.
+
+``loop_send_cycle`` measures the send cycle of each stream on a reference
+dump, then stops or restarts the channel in every cycle from three before to
+three after it, and in the cycle of the dump itself. A channel in host
+operation gives the epoch observation (one cycle after the dump), the
+interval observation (77 cycles) and the update (88 cycles). A channel in
+adaptive operation, which the model does not predict, gives the lock unit's
+gain status (18 cycles). An item of the loop engine must arrive exactly when
+the command came after its send cycle, and in its send cycle then. On the
+RTL before the send-cycle check, the same test failed 19 checks, each an
+observation of the old generation at the lock unit's input.
+
+Two groups of assertions in the RTL run in every loop and tracking test:
+
+* the estimator row of a channel keeps its ``f``, ``r``, ``p`` and ``R`` over
+  the cycle of every take of a gain set and every change of ``T`` or mode
+  (``a_set_change_keeps_carrier``, ``a_set_change_writes_nothing`` in
+  ``lgn_loop_engine.sv``, with the cover point ``c_set_change``). Only an
+  interval's own update and a start write the row;
+* a pending set is taken only while its generation is the channel's, its
+  mode matches ``TRACK_CFG`` (host operation) or the latest mode-machine
+  state (adaptive operation), and its ``T`` passes the T rule
+  (``a_take_generation``, ``a_take_mode``, ``a_take_t`` in
+  ``lgn_epoch_sum.sv``, with ``c_take_adaptive`` for a take in adaptive
+  operation).
+
+To see that these can fail, we ran the tests on a copy of the RTL with a
+planted fault. With the generation drop removed, ``loop_restart_set``
+failed ``a_take_generation``. With an extra estimator write at every take,
+``loop_tchange`` failed ``a_set_change_writes_nothing``.

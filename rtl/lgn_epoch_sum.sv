@@ -321,6 +321,7 @@ module lgn_epoch_sum
   logic [IntervalW-1:0] seg_len, seg_index, seg_half, interval_t_len;
   logic interval_end, seg_end, bit_end, add_full, add_half;
   logic take, pend_seen;
+  track_cfg_t cfg2;
   drop_e drop;
   gain_set_t set_next;
   sum_row_t row3_d;
@@ -372,14 +373,15 @@ module lgn_epoch_sum
     summing = !item2_q.start && !row2_q.wait_edge && !gap && !sync_gone;
     boundary = item2_q.start || (!summing && last_of_period) || (summing && interval_end && last_of_period);
 
-    // Pending gain set
+    // Pending gain set. The mode is compared with the channel's configuration
+    // of this cycle, because a mode event may have landed since the item entered.
+    cfg2 = track_cfg_all[item2_q.chan[AddrW-1:0]];
     pend_seen = item2_current && boundary && pend_valid_all[item2_q.chan[AddrW-1:0]];
     take = 1'b0;
     drop = DropNone;
     if (pend_seen) begin
       if (pend2_q.gen != item2_q.gen) drop = DropGen;
-      else if (item2_q.tcfg.adaptive ? (pend2_q.cmode != item2_q.tcfg.mode_state)
-                                      : (pend2_q.set.mode != item2_q.tcfg.mode))
+      else if (cfg2.adaptive ? (pend2_q.cmode != cfg2.mode_state) : (pend2_q.set.mode != cfg2.mode))
         drop = DropMode;
       else if (pend2_q.set.t == '0) drop = DropT;
       else if ((item2_q.start || !sync) && (pend2_q.set.t != IntervalW'(1'b1))) drop = DropT;
@@ -587,6 +589,20 @@ module lgn_epoch_sum
   `LGN_ASSERT(a_interval_on_bit_edge,
               valid_q[3] && ctrl3_q.interval_end && ctrl3_q.wipe |-> ctrl3_q.bit_end)
   `LGN_ASSERT(a_active_t_nonzero, valid_q[2] && !item2_q.start |-> row2_q.set.t != '0)
+
+  // A pending set is taken only while its generation, mode and T still match
+  logic [AddrW-1:0] chan2;
+
+  assign chan2 = item2_q.chan[AddrW-1:0];
+
+  `LGN_ASSERT(a_take_generation, valid_q[2] && take |->
+              running_i[chan2] && gen_i[chan2] == item2_q.gen && pend2_q.gen == item2_q.gen)
+  `LGN_ASSERT(a_take_mode, valid_q[2] && take |->
+              (track_cfg_all[chan2].adaptive ? pend2_q.cmode == track_cfg_all[chan2].mode_state
+                                             : pend2_q.set.mode == track_cfg_all[chan2].mode))
+  `LGN_ASSERT(a_take_t, valid_q[2] && take |-> pend2_q.set.t == IntervalW'(1'b1) ||
+              (pend2_q.set.t != '0 && !item2_q.start && sync && pend2_q.aligned))
+  `LGN_COVER(c_take_adaptive, valid_q[2] && take && track_cfg_all[chan2].adaptive)
   `LGN_ASSERT_KNOWN(a_ready_known, dump_ready_o)
   `LGN_ASSERT(a_epoch_obs_known, epoch_valid_o |-> !$isunknown(epoch_obs_o))
   `LGN_ASSERT(a_row_known, valid_q[2] && !item2_q.start |-> !$isunknown(row2_q))

@@ -274,7 +274,56 @@ module lgn_loop_engine
   assign itv_valid_o = itv_valid_q && !(end_valid && end_chan == itv_obs_q.chan[AddrW-1:0]);
   assign itv_obs_o = itv_obs_q;
 
+  // Carrier state across a change of set. A take, and a change of T or mode,
+  // happen in the sum part only, so the estimator row of the channel must keep
+  // its frequency, rate and phase terms over that cycle. Only an interval's
+  // own update or a start may write them. The rows are mirrored as written.
+`ifndef SYNTHESIS
+  typedef struct packed {
+    logic signed [FreqStateW-1:0] freq;
+    logic signed [RateStateW-1:0] rate;
+    logic signed [PropW-1:0] prop;
+    logic signed [CarrRateW-1:0] rate_word;
+  } carrier_t;
+
+  carrier_t carrier_q[Slots];
+  carrier_t carrier_before_q;
+  logic est_we, set_event, own_write, carrier_kept;
+  logic [AddrW-1:0] est_addr, set_chan, set_chan_q;
+  est_row_t est_wdata;
+
+  assign est_we = u_estimator.ram_we;
+  assign est_addr = u_estimator.ram_addr;
+  assign est_wdata = u_estimator.ram_wdata;
+  assign set_chan = u_sum.item2_q.chan[AddrW-1:0];
+  assign set_event = u_sum.valid_q[2] && u_sum.item2_current && !u_sum.item2_q.start &&
+      (u_sum.take || u_sum.set_next.t != u_sum.row2_q.set.t ||
+       u_sum.set_next.mode != u_sum.row2_q.set.mode);
+  assign own_write = (u_estimator.write11 && u_estimator.iv_q[11].chan[AddrW-1:0] == set_chan) ||
+      (init_valid && init_ready && init_head.chan[AddrW-1:0] == set_chan);
+
+  always_ff @(posedge clk_i) begin
+    if (est_we) begin
+      carrier_q[est_addr] <= '{
+          freq: est_wdata.freq,
+          rate: est_wdata.rate,
+          prop: est_wdata.prop,
+          rate_word: est_wdata.rate_word
+      };
+    end
+    carrier_before_q <= carrier_q[set_chan];
+    set_chan_q <= set_chan;
+  end
+
+  assign carrier_kept = (carrier_q[set_chan_q] === carrier_before_q);
+`endif
+
   // Assertions
+  `LGN_ASSERT(a_set_change_keeps_carrier,
+              set_event && !own_write |=> carrier_kept)
+  `LGN_ASSERT(a_set_change_writes_nothing,
+              set_event && est_we && est_addr == set_chan |-> own_write)
+  `LGN_COVER(c_set_change, set_event)
   `LGN_ASSERT(a_itv_rate, itv_valid_o |=> !itv_valid_o ##1 !itv_valid_o ##1 !itv_valid_o)
   `LGN_ASSERT(a_epoch_rate, epoch_valid_o |=> !epoch_valid_o ##1 !epoch_valid_o ##1 !epoch_valid_o)
   `LGN_ASSERT_NEVER(a_side_overflow, side_overflow)

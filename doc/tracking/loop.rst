@@ -198,6 +198,8 @@ sum waits for it in the same FIFO as the interval's gain set.
 A channel in adaptive operation takes its bit sync and bit phase from the
 lock unit's ``SyncBit`` instead of ``TRACK_CFG``, and a pending set must carry
 the mode-machine state that the lock unit last reported for the channel.
+The decision compares that state as it stands in the decision cycle, so a
+mode event that lands while the epoch is in the sum part already counts.
 A ``SyncClear`` takes back the bit sync of the data component, or makes the
 loop ignore the bank's secondary sync flag of the pilot until the next
 ``SyncSecDeclare``. The sum part then sees no sync. If the channel's set has
@@ -211,6 +213,7 @@ in host operation, so a host pilot gets its secondary index from the lock
 unit's search. The bit sync stays that of ``TRACK_CFG`` there, and a clear
 neither drops the interval nor replaces the host's set, because only the
 host loads sets in that operation.
+
 Secondary corrections wait per channel and component in flops. The
 estimator reads them in its last stage and clears them when it sends the
 update, so a correction always rides on the first update after its event.
@@ -223,7 +226,10 @@ Estimator
 
 The estimator keeps the carrier and code loops in physical units, never in
 units of ``T``. A change of ``T``, gain or mode therefore needs no rescaling
-and cannot step the phase or the frequency. The row holds:
+and cannot step the phase or the frequency. The take of a set happens in the sum
+part only, and an assertion of the loop engine holds that the estimator row
+of the channel keeps ``f``, ``r``, ``p`` and ``R`` over the cycle of every
+take and every change of ``T`` or mode. The row holds:
 
 .. list-table::
    :header-rows: 1
