@@ -1518,11 +1518,11 @@ test plan.
 The target is 90% of the lines and 90% of the branches, and every cover
 point hit. Points can be excluded only through
 ``dv/tests/coverage_exclusions.txt``, one line each with its reason, and the
-report lists every exclusion. Two cover points are excluded because no test
-reaches them yet, as the known issues say: ``c_ring_saturates`` in
-``lgn_acq_power.sv`` (a noncoherent sum past 2^32 - 1) and ``c_all_pending``
-in ``lgn_loop_starts.sv`` (a start sum pending on all 64 channels). No line
-or branch is excluded. The step fails below the
+report lists every exclusion. One cover point is excluded because no test
+reaches it yet, as the known issues say: ``c_ring_saturates`` in
+``lgn_acq_power.sv`` (a noncoherent sum past 2^32 - 1). ``c_all_pending``
+in ``lgn_loop_starts.sv`` (a start sum pending on all 64 channels) is hit
+by ``loop_all_pending``. No line or branch is excluded. The step fails below the
 target, on a cover point that was never hit, on an exclusion that matches
 no point, and when a row leaves no database.
 

@@ -1098,6 +1098,15 @@ the command came after its send cycle, and in its send cycle then. On the
 RTL before the send-cycle check, the same test failed 19 checks, each an
 observation of the old generation at the lock unit's input.
 
+``loop_all_pending`` puts a start on every channel at once. It sends one
+start a cycle, each for a channel whose last start has already entered, so
+the starts arrive four times as fast as the loop engine takes them. All 64
+were pending after 84 starts, which hits the cover point ``c_all_pending``
+of ``lgn_loop_starts.sv``, and the last of them entered 253 cycles later,
+within the bound of ``4 N + 8 = 264`` cycles. Every channel must then show
+its last generation in ``TRACK_STATUS`` and run with the values of its last
+start, which the model checks on 64 updates.
+
 Two groups of assertions in the RTL run in every loop and tracking test:
 
 * the estimator row of a channel keeps its ``f``, ``r``, ``p`` and ``R`` over

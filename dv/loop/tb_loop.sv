@@ -1431,6 +1431,68 @@ module tb_loop;
           gain_missed));
   endtask
 
+  // Test: a start sum pending on every channel at once. Starts come one a
+  // cycle, each for a channel whose last start has already entered, faster
+  // than the loop engine takes them, until all 64 wait. Every channel must
+  // then enter in time and run with the values of its last start.
+  task automatic test_all_pending();
+    int gen[N];
+    int commands = 0;
+    longint full_at = -1;
+    longint drained_at = -1;
+    logic [31:0] value;
+    set_t s1 = make_set(1, 1, 1'b1, 18.0, 10.0, 1.0);
+
+    for (int c = 0; c < N; c++) begin
+      set_tcfg(c, 1'b0, 1, 1'b0, 20, 0);
+      gen[c] = 0;
+    end
+    @(negedge clk);
+    while (full_at < 0 && commands < 8 * N) begin
+      int c = -1;
+      for (int j = 0; j < N && c < 0; j++)
+        if (!dut.start_pending[(commands + j) % N]) c = (commands + j) % N;
+      if (c < 0) c = commands % N;
+      gen[c] = (gen[c] + 1) % 16;
+      cmd = make_cmd(CmdStart, c, gen[c], 1000 + 7 * commands);
+      cmd.carr_freq = CarrFreqW'(48'h0100_0000 + 4096 * commands);
+      cmd.carr_rate = CarrRateW'(commands - 100);
+      cmd_valid = 1'b1;
+      commands++;
+      @(negedge clk);
+      cmd_valid = 1'b0;
+      if (&dut.start_pending) full_at = cycle;
+    end
+    check(full_at >= 0, $sformatf("a start pending on every channel after %0d commands", commands));
+
+    // Every pending start enters within 4 N + 8 cycles of its last command
+    while (drained_at < 0 && cycle < full_at + 8 * N) begin
+      @(negedge clk);
+      if (dut.start_pending == '0) drained_at = cycle;
+    end
+    $display("all_pending: %0d starts, all 64 pending at cycle %0d, none pending from cycle %0d",
+             commands, full_at, drained_at);
+    check(drained_at >= 0 && drained_at - full_at <= 4 * N + 8, $sformatf(
+          "the pending starts entered within %0d cycles", drained_at - full_at));
+    idle(20);
+    for (int c = 0; c < N; c++) begin
+      reg_read(chan_reg(c, 8), value);
+      check(value[25:20] == {1'b0, 1'b1, 4'(gen[c])}, $sformatf(
+            "TRACK_STATUS of channel %0d: %h, generation %0d", c, value, gen[c]));
+    end
+
+    // Each channel's last start values carry its loop, checked update by update
+    for (int c = 0; c < N; c++) load_set(c, s1, gen[c]);
+    for (int round = 0; round < 2; round++) begin
+      for (int c = 0; c < N; c++)
+        dump_queue.push_back(make_dump(c, gen[c], 48000 * (round + 1) + 4000 + c, round, 1'b0,
+                                       4_000_000));
+      wait_dumps_taken();
+      idle(MaxLatency + 20);
+    end
+    check(updates_seen == N, $sformatf("updates seen %0d", updates_seen));
+  endtask
+
   initial begin
     string test;
     test = "throughput";
@@ -1462,6 +1524,7 @@ module tb_loop;
       "cmd_burst": test_cmd_burst();
       "gap_long": test_gap_long();
       "send_cycle": test_send_cycle();
+      "all_pending": test_all_pending();
       default: check(1'b0, {"unknown test ", test});
     endcase
     idle(MaxLatency);
