@@ -320,8 +320,9 @@ module lgn_epoch_sum
   logic sync, last_of_period, wipe_on, gap, summing, boundary, sync_gone;
   logic [IntervalW-1:0] seg_len, seg_index, seg_half, interval_t_len;
   logic interval_end, seg_end, bit_end, add_full, add_half;
-  logic take, pend_seen;
-  track_cfg_t cfg2;
+  logic take, pend_seen, adaptive2;
+  logic [1:0] mode2;
+  chan_mode_e mode_state2;
   drop_e drop;
   gain_set_t set_next;
   sum_row_t row3_d;
@@ -375,13 +376,15 @@ module lgn_epoch_sum
 
     // Pending gain set. The mode is compared with the channel's configuration
     // of this cycle, because a mode event may have landed since the item entered.
-    cfg2 = track_cfg_all[item2_q.chan[AddrW-1:0]];
+    adaptive2 = track_cfg_all[item2_q.chan[AddrW-1:0]].adaptive;
+    mode2 = track_cfg_all[item2_q.chan[AddrW-1:0]].mode;
+    mode_state2 = track_cfg_all[item2_q.chan[AddrW-1:0]].mode_state;
     pend_seen = item2_current && boundary && pend_valid_all[item2_q.chan[AddrW-1:0]];
     take = 1'b0;
     drop = DropNone;
     if (pend_seen) begin
       if (pend2_q.gen != item2_q.gen) drop = DropGen;
-      else if (cfg2.adaptive ? (pend2_q.cmode != cfg2.mode_state) : (pend2_q.set.mode != cfg2.mode))
+      else if (adaptive2 ? (pend2_q.cmode != mode_state2) : (pend2_q.set.mode != mode2))
         drop = DropMode;
       else if (pend2_q.set.t == '0) drop = DropT;
       else if ((item2_q.start || !sync) && (pend2_q.set.t != IntervalW'(1'b1))) drop = DropT;

@@ -287,14 +287,18 @@ module lgn_loop_engine
   } carrier_t;
 
   carrier_t carrier_q[Slots];
-  carrier_t carrier_before_q;
+  carrier_t carrier_before_q, est_carrier;
   logic est_we, set_event, own_write, carrier_kept;
   logic [AddrW-1:0] est_addr, set_chan, set_chan_q;
-  est_row_t est_wdata;
 
   assign est_we = u_estimator.ram_we;
   assign est_addr = u_estimator.ram_addr;
-  assign est_wdata = u_estimator.ram_wdata;
+  assign est_carrier = '{
+          freq: u_estimator.ram_wdata.freq,
+          rate: u_estimator.ram_wdata.rate,
+          prop: u_estimator.ram_wdata.prop,
+          rate_word: u_estimator.ram_wdata.rate_word
+      };
   assign set_chan = u_sum.item2_q.chan[AddrW-1:0];
   assign set_event = u_sum.valid_q[2] && u_sum.item2_current && !u_sum.item2_q.start &&
       (u_sum.take || u_sum.set_next.t != u_sum.row2_q.set.t ||
@@ -303,14 +307,7 @@ module lgn_loop_engine
       (init_valid && init_ready && init_head.chan[AddrW-1:0] == set_chan);
 
   always_ff @(posedge clk_i) begin
-    if (est_we) begin
-      carrier_q[est_addr] <= '{
-          freq: est_wdata.freq,
-          rate: est_wdata.rate,
-          prop: est_wdata.prop,
-          rate_word: est_wdata.rate_word
-      };
-    end
+    if (est_we) carrier_q[est_addr] <= est_carrier;
     carrier_before_q <= carrier_q[set_chan];
     set_chan_q <= set_chan;
   end
