@@ -362,7 +362,8 @@ prompt and first-half prompt of the other component (``other_prompt``,
 and the bit period field of ``TRACK_CFG`` as written (``bit_period``, where
 0 means 1),
 and the dump's ``aid_on``. A dump with ``partial`` set or of an old
-generation gives no observation.
+generation gives no observation, and neither does a dump whose channel is
+started or stopped in the cycle it transfers or in the next.
 
 An interval observation (``interval_obs_t``) is sent for every interval
 that a running channel closes, whether its loop is enabled or not, when the
@@ -372,7 +373,8 @@ outputs, the interval's prompt sum ``S.P`` and the settling time
 ``settle`` of the gain set that ran the interval (in ms, from
 ``gain_set_t.settle``, 0 for a host set). It leaves one cycle after the
 discriminator result, 77 cycles after the interval's last dump
-transferred.
+transferred. It is not sent when its channel is started or stopped from
+the cycle in which that dump transferred up to the cycle it would leave.
 
 Channel commands go to the lock and gain units in the cycle they arrive.
 The gain unit also receives the lock unit's gain status stream and the aided
