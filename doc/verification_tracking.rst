@@ -976,8 +976,8 @@ view is built from what the testbench knows without the view:
    * - ``tracking``
      - Bits 1 and 2 of the lock status word in the cycle of the question
    * - ``sec_sync``
-     - 1 in host operation. In adaptive operation, ``LOCK_STATE[19]`` as
-       read over the register bus (see below)
+     - ``LOCK_STATE[19]`` as read over the register bus, in host and
+       adaptive operation alike (see below)
    * - ``bit_sync``
      - ``TRACK_CFG`` bit 8 as written in host operation, bit 3 of the lock
        status word in adaptive operation
@@ -994,12 +994,12 @@ counted as an edge. Right after putting a question, the monitor also checks
 that the answer on ``sync_view_o`` does not move, so a view that follows
 ``sync_chan_i`` without a register fails.
 
-``LOCK_STATE`` cannot be read in every cycle, so ``sec_sync`` of an
-adaptive channel is judged at the end of the run. A poller reads
-``LOCK_STATE`` of the adaptive channels back to back, and every read must
-find an answer with the same secondary sync bit within the cycles the read
-took, widened by one round of questions. The answers must also rise once,
-at the declaration, and fall once, at the restart.
+``LOCK_STATE`` cannot be read in every cycle, so ``sec_sync`` is judged at
+the end of the run. A poller reads ``LOCK_STATE`` of the four running
+channels back to back, and every read must find an answer with the same
+secondary sync bit within the cycles the read took, widened by one round of
+questions. The adaptive pilot's answers must also rise once, at the
+declaration, and fall once, at the restart.
 
 The test runs four channels in the 64-channel build for about 2,300
 epochs, with channel 0 idle and asked as well:
@@ -1013,7 +1013,9 @@ epochs, with channel 0 idle and asked as well:
   ``NB = 16`` and ``MB = 8`` so that its bit sync comes within the first
   second;
 * channel 9, an L5 pilot in host operation with a fixed 5 Hz PLL. Its
-  ``sec_sync`` must be 1 also while ``LOCK_STATE`` shows no secondary sync.
+  ``sec_sync`` must be 0 while ``LOCK_STATE`` shows no secondary sync and
+  rise once, with the lock unit's declaration. Channel 5, which has no
+  secondary code, must never show it.
 
 After 1,600 epochs the ``FALSE_LOCK`` threshold is set to 0 for 600 epochs,
 so false lock is set whenever phase lock is claimed and the adaptive
@@ -1043,23 +1045,24 @@ Numbers 8 to 63 must answer all zeros.
    * - Check
      - Result
    * - Answers judged in the 64-channel build
-     - 842,326, no mismatch. 2 matched at an edge, and 1 was judged
+     - 842,326, no mismatch. 2 matched at an edge, and 3 were judged
        without the bit phase because the poller had not read it yet
    * - Registered answer
      - It never moved within its cycle
    * - Pilot
-     - Phase lock claimed, 2 slips, the first at cycle 116,020 and the
-       declaration read by cycle 181,405. ``sec_sync`` was 0 in 13,030
-       answers while the lock status word showed the bank's sync flag. All
-       70,192 ``LOCK_STATE`` reads agreed, ``LOCK_EVENTS`` 0x06b
+     - Phase lock claimed, 2 slips, the first at cycle 94,644 and the
+       declaration read by cycle 95,229. ``sec_sync`` was 0 in 69 answers
+       while the lock status word showed the bank's sync flag. All 52,644
+       ``LOCK_STATE`` reads agreed, ``LOCK_EVENTS`` 0x06f
    * - Host channel
-     - One wrap, view phase 9 before and 13 after it
+     - One wrap, view phase 9 before and 13 after it. ``sec_sync`` 0
+       throughout, all 52,644 ``LOCK_STATE`` reads agreed
    * - Adaptive C/A channel
      - Lock unit's bit phase 13 as in the plant, one wrap. Phase lock and
-       false lock together in 9,072 answers, fallback in 9,720
+       false lock together in 51,840 answers, fallback in 31,104
    * - Host pilot
-     - ``sec_sync`` 1 throughout, while 9,615 reads of ``LOCK_STATE`` showed
-       no secondary sync
+     - ``sec_sync`` rose once, with the declaration. All 52,644
+       ``LOCK_STATE`` reads agreed, 5,876 of them before the declaration
    * - Bit starts against the plant
      - 4,559 dumps, none wrong
    * - 8-channel build
@@ -1070,7 +1073,8 @@ These figures were measured with ``make test-sim`` for this row alone, and
 simulator. To see that the checks can fail, we ran the test twice on a copy
 with a deliberately wrong expectation, once with ``tracking`` taken as
 phase lock alone and once with ``sec_sync`` following the bank's flag, and
-both runs failed. The bit phase of a stopped adaptive channel is not
+both runs failed. That was before ``sec_sync`` became the declaration in
+host operation too, and it was not repeated since. The bit phase of a stopped adaptive channel is not
 judged, because the interface does not say whether a stop clears it. E1
 pilots (25-chip code, 4 ms epochs) are not run here.
 
@@ -1106,6 +1110,19 @@ of ``lgn_loop_starts.sv``, and the last of them entered 253 cycles later,
 within the bound of ``4 N + 8 = 264`` cycles. Every channel must then show
 its last generation in ``TRACK_STATUS`` and run with the values of its last
 start, which the model checks on 64 updates.
+
+``tracking_host_sec_sync`` (in ``tracking.list``, with the unit probes)
+starts two L5 pilots and two E1 pilots in host operation at 40 dB-Hz with a
+fixed 5 Hz PLL at ``T = 1``, their secondary codes 13, 4, 17 and 7 chips
+off, and never sends a ``CmdSecCorrect``. After 1 s of signal each channel
+must show ``sec sync`` in ``LOCK_STATE``, ``LOCK_EVENTS[5]``, ``sec_sync``
+in the sync view and bit 4 of the lock status word, the bank's index must
+follow the code, and the lock unit must have sent one slip per chip of the
+offset and no clear. The test needs the lock unit to declare a winning
+offset other than 0 in host operation. The lock unit of this branch does
+not, so the test fails here. On a copy of the tree with that condition of
+the lock unit's epoch pipeline removed, it passed, with the declarations
+at epochs 304, 295, 116 and 106.
 
 Two groups of assertions in the RTL run in every loop and tracking test:
 
