@@ -1120,9 +1120,9 @@ in the sync view and bit 4 of the lock status word, the bank's index must
 follow the code, and the lock unit must have sent one slip per chip of the
 offset and no clear. The test needs the lock unit to declare a winning
 offset other than 0 in host operation. The lock unit of this branch does
-not, so the test fails here. On a copy of the tree with that condition of
-the lock unit's epoch pipeline removed, it passed, with the declarations
-at epochs 304, 295, 116 and 106.
+not, so the test fails here. In one run with that condition of the lock
+unit's epoch pipeline removed, which was not kept, it passed, with the
+declarations at epochs 304, 295, 116 and 106.
 
 Two groups of assertions in the RTL run in every loop and tracking test:
 
