@@ -161,8 +161,13 @@ A second start of a channel whose start is still pending replaces the
 first, values and generation, so only the last one enters the loop engine.
 A ``CmdStop`` sets the channel's generation to ``cmd_i.gen``, marks it not
 running and cancels a pending start. ``CmdSecCorrect``, ``CmdAid`` and
-``CmdCapture`` are ignored by tracking, and by the lock and gain units. A pending start enters the loop engine within ``4 N + 8``
-cycles of the last command of its channel, where ``N`` is the channel count
+``CmdCapture`` are ignored by the loop engine and the gain unit. The lock
+unit takes a ``CmdSecCorrect`` as the end of a secondary search (see
+:doc:`/interface/lock`), but it sends no sync event for it, so such a
+correction does not lift a pilot's ``SyncClear`` in tracking.
+
+A pending start enters the loop engine within ``4 N + 8`` cycles of the
+last command of its channel, where ``N`` is the channel count
 (264 cycles for 64 channels), and an assertion holds it to that. The start
 values wait in a RAM, so the estimator row of a start is offered one cycle
 after its channel is picked, and a pick waits one cycle when a start command
