@@ -1304,7 +1304,8 @@ reset that is low from time zero has no falling edge in simulation, so the
 simulation checker takes tready low from the second clock edge of a reset.
 ``tb_record_fifo`` (64 records), ``tb_meas`` (the ring writer), ``tb_code_ram``,
 ``tb_regs_axil`` and ``tb_regs_axil_compact`` (the sequencer), ``tb_loop``
-(the loop engine) and ``tb_corr_bank`` (the bank, every slot watched) bind
+and ``tb_tracking`` (the loop engine, the latter also in its 8-channel
+build) and ``tb_corr_bank`` (the bank, every slot watched) bind
 the ``_props`` checkers at the built sizes. The APB
 slave is proved but runs in no unit testbench, so its checker is not bound
 in simulation. The loop engine's checker (``lgn_loop_gen_props``: NCO

@@ -1089,7 +1089,9 @@ and gain units. An epoch observation, an interval observation or an update
 must carry the channel's generation of the cycle it arrives in, and must not
 arrive in the cycle of a start or stop of its channel. The lock unit's gain
 status must carry the generation of its cycle. The checker
-``lgn_loop_gen_props`` holds the same rules for the loop engine's outputs.
+``lgn_loop_gen_props`` holds the same rules for the loop engine's outputs,
+bound in ``tb_loop`` and in ``tb_tracking``, so in every loop and tracking
+test.
 
 ``loop_send_cycle`` measures the send cycle of each stream on a reference
 dump, then stops or restarts the channel in every cycle from three before to
