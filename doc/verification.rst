@@ -1309,14 +1309,15 @@ reset that is low from time zero has no falling edge in simulation, so the
 simulation checker takes tready low from the second clock edge of a reset.
 ``tb_record_fifo`` (64 records), ``tb_meas`` (the ring writer), ``tb_code_ram``,
 ``tb_regs_axil`` and ``tb_regs_axil_compact`` (the sequencer), ``tb_loop``
-(the loop engine) and ``tb_corr_bank`` (the bank, every slot watched) bind
+and ``tb_tracking`` (the loop engine, the latter also in its 8-channel
+build) and ``tb_corr_bank`` (the bank, every slot watched) bind
 the ``_props`` checkers at the built sizes. The APB
 slave is proved but runs in no unit testbench, so its checker is not bound
 in simulation. The loop engine's checker (``lgn_loop_gen_props``: NCO
-updates only for running channels of their current generation, interval
-observations for the generation of the cycle before they leave) runs in
-simulation only, because its proof did not finish (see
-``doc/known_issues.rst``).
+updates, epoch observations and interval observations only for running
+channels of their generation in the cycle they leave, and never in the
+cycle of a start or stop of their channel) runs in simulation only, because
+its proof did not finish (see ``doc/known_issues.rst``).
 The lock unit's checker (``lgn_lock_gen_props``, in ``dv/lock``) is bound
 into ``tb_lock`` in both simulators and has no proof. Its properties are
 listed in the lock design notes, and ``lock_gen_flight`` drives the stops
@@ -1527,10 +1528,9 @@ test plan.
 The target is 90% of the lines and 90% of the branches, and every cover
 point hit. Points can be excluded only through
 ``dv/tests/coverage_exclusions.txt``, one line each with its reason, and the
-report lists every exclusion. One cover point is excluded because no test
-reaches it yet, as the known issues say: ``c_all_pending`` in
-``lgn_loop_starts.sv`` (a start sum pending on all 64 channels). No line
-or branch is excluded. The step fails below the
+report lists every exclusion. Nothing is excluded now: ``acq_saturation``
+hits ``c_ring_saturates`` in ``lgn_acq_power.sv`` and ``loop_all_pending``
+hits ``c_all_pending`` in ``lgn_loop_starts.sv``. The step fails below the
 target, on a cover point that was never hit, on an exclusion that matches
 no point, and when a row leaves no database.
 

@@ -993,8 +993,8 @@ view is built from what the testbench knows without the view:
    * - ``tracking``
      - Bits 1 and 2 of the lock status word in the cycle of the question
    * - ``sec_sync``
-     - 1 in host operation. In adaptive operation, ``LOCK_STATE[19]`` as
-       read over the register bus (see below)
+     - ``LOCK_STATE[19]`` as read over the register bus, in host and
+       adaptive operation alike (see below)
    * - ``bit_sync``
      - ``TRACK_CFG`` bit 8 as written in host operation, bit 3 of the lock
        status word in adaptive operation
@@ -1011,12 +1011,12 @@ counted as an edge. Right after putting a question, the monitor also checks
 that the answer on ``sync_view_o`` does not move, so a view that follows
 ``sync_chan_i`` without a register fails.
 
-``LOCK_STATE`` cannot be read in every cycle, so ``sec_sync`` of an
-adaptive channel is judged at the end of the run. A poller reads
-``LOCK_STATE`` of the adaptive channels back to back, and every read must
-find an answer with the same secondary sync bit within the cycles the read
-took, widened by one round of questions. The answers must also rise once,
-at the declaration, and fall once, at the restart.
+``LOCK_STATE`` cannot be read in every cycle, so ``sec_sync`` is judged at
+the end of the run. A poller reads ``LOCK_STATE`` of the four running
+channels back to back, and every read must find an answer with the same
+secondary sync bit within the cycles the read took, widened by one round of
+questions. The adaptive pilot's answers must also rise once, at the
+declaration, and fall once, at the restart.
 
 The test runs four channels in the 64-channel build for about 2,300
 epochs, with channel 0 idle and asked as well:
@@ -1030,7 +1030,9 @@ epochs, with channel 0 idle and asked as well:
   ``NB = 16`` and ``MB = 8`` so that its bit sync comes within the first
   second;
 * channel 9, an L5 pilot in host operation with a fixed 5 Hz PLL. Its
-  ``sec_sync`` must be 1 also while ``LOCK_STATE`` shows no secondary sync.
+  ``sec_sync`` must be 0 while ``LOCK_STATE`` shows no secondary sync and
+  rise once, with the lock unit's declaration. Channel 5, which has no
+  secondary code, must never show it.
 
 After 1,600 epochs the ``FALSE_LOCK`` threshold is set to 0 for 600 epochs,
 so false lock is set whenever phase lock is claimed and the adaptive
@@ -1060,23 +1062,24 @@ Numbers 8 to 63 must answer all zeros.
    * - Check
      - Result
    * - Answers judged in the 64-channel build
-     - 842,326, no mismatch. 2 matched at an edge, and 1 was judged
+     - 842,326, no mismatch. 2 matched at an edge, and 3 were judged
        without the bit phase because the poller had not read it yet
    * - Registered answer
      - It never moved within its cycle
    * - Pilot
-     - Phase lock claimed, 2 slips, the first at cycle 116,020 and the
-       declaration read by cycle 181,405. ``sec_sync`` was 0 in 13,030
-       answers while the lock status word showed the bank's sync flag. All
-       70,192 ``LOCK_STATE`` reads agreed, ``LOCK_EVENTS`` 0x06b
+     - Phase lock claimed, 2 slips, the first at cycle 94,644 and the
+       declaration read by cycle 95,229. ``sec_sync`` was 0 in 69 answers
+       while the lock status word showed the bank's sync flag. All 52,644
+       ``LOCK_STATE`` reads agreed, ``LOCK_EVENTS`` 0x06f
    * - Host channel
-     - One wrap, view phase 9 before and 13 after it
+     - One wrap, view phase 9 before and 13 after it. ``sec_sync`` 0
+       throughout, all 52,644 ``LOCK_STATE`` reads agreed
    * - Adaptive C/A channel
      - Lock unit's bit phase 13 as in the plant, one wrap. Phase lock and
-       false lock together in 9,072 answers, fallback in 9,720
+       false lock together in 51,840 answers, fallback in 31,104
    * - Host pilot
-     - ``sec_sync`` 1 throughout, while 9,615 reads of ``LOCK_STATE`` showed
-       no secondary sync
+     - ``sec_sync`` rose once, with the declaration. All 52,644
+       ``LOCK_STATE`` reads agreed, 5,876 of them before the declaration
    * - Bit starts against the plant
      - 4,559 dumps, none wrong
    * - 8-channel build
@@ -1087,6 +1090,74 @@ These figures were measured with ``make test-sim`` for this row alone, and
 simulator. To see that the checks can fail, we ran the test twice on a copy
 with a deliberately wrong expectation, once with ``tracking`` taken as
 phase lock alone and once with ``sec_sync`` following the bank's flag, and
-both runs failed. The bit phase of a stopped adaptive channel is not
+both runs failed. That was before ``sec_sync`` became the declaration in
+host operation too, and it was not repeated since. The bit phase of a stopped adaptive channel is not
 judged, because the interface does not say whether a stop clears it. E1
 pilots (25-chip code, 4 ms epochs) are not run here.
+
+Loop engine unit tests
+----------------------
+
+``dv/loop/tb_loop.sv`` runs ``lgn_tracking`` with a model of the loop
+engine section alone: the sums, the pending-set decisions and the estimator,
+bit for bit, with no plant. Its tests are in ``dv/tests/loop.list`` and
+``loop.vlist``. Besides the model it checks every item that reaches the lock
+and gain units. An epoch observation, an interval observation or an update
+must carry the channel's generation of the cycle it arrives in, and must not
+arrive in the cycle of a start or stop of its channel. The lock unit's gain
+status must carry the generation of its cycle. The checker
+``lgn_loop_gen_props`` holds the same rules for the loop engine's outputs,
+bound in ``tb_loop`` and in ``tb_tracking``, so in every loop and tracking
+test.
+
+``loop_send_cycle`` measures the send cycle of each stream on a reference
+dump, then stops or restarts the channel in every cycle from three before to
+three after it, and in the cycle of the dump itself. A channel in host
+operation gives the epoch observation (one cycle after the dump), the
+interval observation (77 cycles) and the update (88 cycles). A channel in
+adaptive operation, which the model does not predict, gives the lock unit's
+gain status (18 cycles). An item of the loop engine must arrive exactly when
+the command came after its send cycle, and in its send cycle then. On the
+RTL before the send-cycle check, the same test failed 19 checks, each an
+observation of the old generation at the lock unit's input.
+
+``loop_all_pending`` puts a start on every channel at once. It sends one
+start a cycle, each for a channel whose last start has already entered, so
+the starts arrive four times as fast as the loop engine takes them. All 64
+were pending after 84 starts, which hits the cover point ``c_all_pending``
+of ``lgn_loop_starts.sv``, and the last of them entered 253 cycles later,
+within the bound of ``4 N + 8 = 264`` cycles. Every channel must then show
+its last generation in ``TRACK_STATUS`` and run with the values of its last
+start, which the model checks on 64 updates.
+
+``tracking_host_sec_sync`` (in ``tracking.list``, with the unit probes)
+starts two L5 pilots and two E1 pilots in host operation at 40 dB-Hz with a
+fixed 5 Hz PLL at ``T = 1``, their secondary codes 13, 4, 17 and 7 chips
+off, and never sends a ``CmdSecCorrect``. After 1 s of signal each channel
+must show ``sec sync`` in ``LOCK_STATE``, ``LOCK_EVENTS[5]``, ``sec_sync``
+in the sync view and bit 4 of the lock status word, the bank's index must
+follow the code, and the lock unit must have sent one slip per chip of the
+offset and no clear. The test needs the lock unit to declare a winning
+offset other than 0 in host operation. The lock unit of this branch does
+not, so the test fails here. In one run with that condition of the lock
+unit's epoch pipeline removed, which was not kept, it passed, with the
+declarations at epochs 304, 295, 116 and 106.
+
+Two groups of assertions in the RTL run in every loop and tracking test:
+
+* the estimator row of a channel keeps its ``f``, ``r``, ``p`` and ``R`` over
+  the cycle of every take of a gain set and every change of ``T`` or mode
+  (``a_set_change_keeps_carrier``, ``a_set_change_writes_nothing`` in
+  ``lgn_loop_engine.sv``, with the cover point ``c_set_change``). Only an
+  interval's own update and a start write the row;
+* a pending set is taken only while its generation is the channel's, its
+  mode matches ``TRACK_CFG`` (host operation) or the latest mode-machine
+  state (adaptive operation), and its ``T`` passes the T rule
+  (``a_take_generation``, ``a_take_mode``, ``a_take_t`` in
+  ``lgn_epoch_sum.sv``, with ``c_take_adaptive`` for a take in adaptive
+  operation).
+
+To see that these can fail, we ran the tests on a copy of the RTL with a
+planted fault. With the generation drop removed, ``loop_restart_set``
+failed ``a_take_generation``. With an extra estimator write at every take,
+``loop_tchange`` failed ``a_set_change_writes_nothing``.

@@ -198,6 +198,8 @@ sum waits for it in the same FIFO as the interval's gain set.
 A channel in adaptive operation takes its bit sync and bit phase from the
 lock unit's ``SyncBit`` instead of ``TRACK_CFG``, and a pending set must carry
 the mode-machine state that the lock unit last reported for the channel.
+The decision compares that state as it stands in the decision cycle, so a
+mode event that lands while the epoch is in the sum part already counts.
 A ``SyncClear`` takes back the bit sync of the data component, or makes the
 loop ignore the bank's secondary sync flag of the pilot until the next
 ``SyncSecDeclare``. The sum part then sees no sync. If the channel's set has
@@ -205,6 +207,13 @@ loop ignore the bank's secondary sync flag of the pilot until the next
 sums mix wiped and unwiped epochs), installs the open-loop set and starts
 again at one epoch, so the NCO holds its frequency until the gain unit's
 one-epoch set arrives and passes the T rule.
+
+The secondary corrections and the clear of a pilot's sync work the same way
+in host operation, so a host pilot gets its secondary index from the lock
+unit's search. The bit sync stays that of ``TRACK_CFG`` there, and a clear
+neither drops the interval nor replaces the host's set, because only the
+host loads sets in that operation.
+
 Secondary corrections wait per channel and component in flops. The
 estimator reads them in its last stage and clears them when it sends the
 update, so a correction always rides on the first update after its event.
@@ -217,7 +226,10 @@ Estimator
 
 The estimator keeps the carrier and code loops in physical units, never in
 units of ``T``. A change of ``T``, gain or mode therefore needs no rescaling
-and cannot step the phase or the frequency. The row holds:
+and cannot step the phase or the frequency. The take of a set happens in the sum
+part only, and an assertion of the loop engine holds that the estimator row
+of the channel keeps ``f``, ``r``, ``p`` and ``R`` over the cycle of every
+take and every change of ``T`` or mode. The row holds:
 
 .. list-table::
    :header-rows: 1
@@ -418,6 +430,19 @@ one, which covers the read-to-write window of both RAMs, so no forwarding
 path is needed. The generation of each row is also kept in flops, where the
 decision, write and update stages compare it without a read. An item of an
 old generation takes no gain set, writes nothing and sends nothing.
+
+The epoch observation, the interval observation and the update are each
+registered once more before they leave, so their check is made a cycle
+early against the generation table as that cycle's command will leave it.
+A start or stop in the send cycle itself is then caught at the output by a
+comparison of the item's channel with the command's channel. An item
+therefore never leaves while its generation is no longer the channel's, nor
+in the cycle of a start or stop of its channel. For example, a stop that
+arrives 77 cycles after a dump, in the cycle the interval observation would
+leave, withholds the observation and the update, and a stop at 78 cycles
+lets the observation out and withholds the update only. The estimator's
+row write and its take of the waiting corrections use the same early
+check.
 
 The pending gain slots sit in a RAM of their own. The loop engine reads a
 channel's slot when the item enters and decides two cycles later, and the
