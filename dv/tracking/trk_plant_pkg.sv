@@ -444,7 +444,61 @@ package trk_plant_pkg;
     endfunction
 
     function real phase_error(longint index);
-      return traj.phase(sample_time(index)) - nco_phase(index);
+      return traj.phase(sample_time(index)) - nco_phase(index) + osc_phase(index);
+    endfunction
+
+    // Receiver oscillator, off unless set_oscillator is called
+    bit osc_on = 0;
+    trk_random osc_rng;
+    real osc_white;
+    real osc_walk;
+    real osc_carrier_hz;
+    longint osc_first;
+    real osc_phase0;
+    real osc_slope;
+    real osc_x;
+    real osc_y;
+
+    // h0 and h-2 of the fractional frequency, the carrier the clock error multiplies, and a
+    // seed of the oscillator's own so that the thermal noise draws do not move
+    function void set_oscillator(real h0, real h_minus2, real carrier_hz, longint unsigned seed);
+      osc_on = 1;
+      osc_rng = new(seed ^ 64'h6F73_6369_6C6C_6174);
+      osc_white = h0 / 2.0;
+      osc_walk = 2.0 * Pi * Pi * h_minus2;
+      osc_carrier_hz = carrier_hz;
+      osc_first = 0;
+      osc_phase0 = 0.0;
+      osc_slope = 0.0;
+      osc_x = 0.0;
+      osc_y = 0.0;
+    endfunction
+
+    // Clock phase in carrier cycles, linear within the epoch being made
+    function real osc_phase(longint index);
+      if (!osc_on) return 0.0;
+      return osc_phase0 + osc_slope * real'(index - osc_first);
+    endfunction
+
+    // Two-state clock model (phase x in s, frequency y) over one epoch of count samples
+    function void osc_advance(longint first, longint count);
+      real dt = real'(count) / SampleRate;
+      real q11 = osc_white * dt + osc_walk * dt * dt * dt / 3.0;
+      real q12 = osc_walk * dt * dt / 2.0;
+      real q22 = osc_walk * dt;
+      real l11 = $sqrt(q11);
+      real l21 = (l11 > 0.0) ? q12 / l11 : 0.0;
+      real l22 = $sqrt((q22 - l21 * l21 > 0.0) ? q22 - l21 * l21 : 0.0);
+      real g1, g2, x_next;
+      if (!osc_on) return;
+      g1 = osc_rng.gaussian();
+      g2 = osc_rng.gaussian();
+      x_next = osc_x + osc_y * dt + l11 * g1;
+      osc_y = osc_y + l21 * g1 + l22 * g2;
+      osc_first = first;
+      osc_phase0 = osc_x * osc_carrier_hz;
+      osc_slope = (x_next - osc_x) * osc_carrier_hz / real'(count);
+      osc_x = x_next;
     endfunction
 
     // Frequency error in cycles per sample
@@ -686,6 +740,7 @@ package trk_plant_pkg;
       apply_pending(last);
 
       // Carrier
+      osc_advance(first, count);
       carrier_sum(first, half, h1_i, h1_q);
       carrier_sum(first + half, count - half, h2_i, h2_q);
       last_phase_error = phase_error(first + count / 2);
