@@ -32,6 +32,7 @@ module tb_campaign;
   ad_params_t base;
   int fd;
   int checks = 0;
+  bit trace = 0;
   int failures = 0;
 
   function automatic void check(bit ok, string what);
@@ -42,12 +43,12 @@ module tb_campaign;
     end
   endfunction
 
-  // Option strings: key=value pairs separated by commas, applied over the reset values
+  // Option strings: key=value pairs separated by semicolons, applied over the reset values
   function automatic void apply_option(ref ad_params_t prm, input string option);
     string items[$];
     string item = "";
     for (int i = 0; i <= option.len(); i++) begin
-      if (i == option.len() || option[i] == ",") begin
+      if (i == option.len() || option[i] == ";") begin
         if (item.len() > 0) items.push_back(item);
         item = "";
       end else item = {item, option[i]};
@@ -73,6 +74,7 @@ module tb_campaign;
         "margin": prm.hold_margin_deg = v;
         "ksigma": prm.pld_k_sigma = v;
         "fll_fraction": prm.fll_fraction = v;
+        "fll_sigma": prm.fll_sigma_max = v;
         "assist_fraction": prm.assist_fraction = v;
         "force_assist": prm.force_assist = (v != 0.0);
         "coast": prm.coast_absent = (v != 0.0);
@@ -289,6 +291,12 @@ module tb_campaign;
       if (chan.take_epoch(ep, freq, rate, code) && tr.scenario != "claim")
         plant.take_real_update(longint'(dump.index) + UpdateDelay, freq, rate, code);
 
+      if (trace && chan.count == 0 && chan.intervals > 0)
+        $display("%0.3f %s T=%0d pll=%0d bn=%0.2f fll=%0d bw=%0.2f cn0=%0.1f valid=%0d present=%0d claim=%0d fl=%0d ferr=%0.2f phase=%0.1f",
+                 t_now, chan.mode.name(), chan.active.t, chan.active.pll_states, chan.active.pll_bn,
+                 chan.active.fll_states, chan.active.fll_bw, chan.cn0, chan.cn0_valid, chan.present,
+                 chan.claimed, chan.false_lock, plant.last_freq_error * SampleRate,
+                 360.0 * wrap_half(phase));
       if (chan.mode != last_mode) begin
         if (event_done && last_mode == AdAdaptive && t_drop < 0.0) t_drop = t_now;
         if (event_done && chan.mode == AdAdaptive && t_drop >= 0.0 && t_back < 0.0) t_back = t_now;
@@ -412,6 +420,7 @@ module tb_campaign;
     void'($value$plusargs("SEEDS=%d", seeds));
     void'($value$plusargs("SEED0=%d", seed0));
     ad_tables::load_pif(pif);
+    trace = $test$plusargs("TRACE");
     fd = $fopen(out, "a");
     if (fd == 0) $fatal(1, "cannot open %s", out);
 

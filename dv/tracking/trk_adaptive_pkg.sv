@@ -93,6 +93,8 @@ package trk_adaptive_pkg;
     int fallback_fll;
     real pullin_bw[8];
     real fallback_half_s;
+    real fll_bw_min;
+    real fll_sigma_max;
     bit force_assist;
     bit coast_absent;
     bit pullin_before_valid;
@@ -356,6 +358,8 @@ package trk_adaptive_pkg;
     prm.fallback_fll = 2;
     prm.pullin_bw = '{10.0, 4.0, 8.0, 12.0, 12.0, 12.0, 12.0, 12.0};
     prm.fallback_half_s = 0.010;
+    prm.fll_bw_min = 0.5;
+    prm.fll_sigma_max = 5.0;
     prm.force_assist = 1;
     prm.coast_absent = 1;
     prm.pullin_before_valid = 0;
@@ -670,14 +674,26 @@ package trk_adaptive_pkg;
         if (k > 7) k = 7;
         bw = prm.pullin_bw[k];
       end
-      if (cn0_valid && fll_error_hz(prm, cn0, set.fll_spacing, bw, states)
-                       > prm.fll_fraction / (12.0 * set.fll_spacing)) bw = 0.0;
+      // The widest bandwidth up to that one which passes the FLL test
+      bw = fll_widest(bw, set.fll_spacing, states);
       if (prm.coast_absent && present_known && !present) bw = 0.0;
       set.fll_bw = bw;
       if (bw == 0.0) set.fll_states = 0;
       set.settle = settle_of(states, bw);
       gains_of(set);
       return set;
+    endfunction
+
+    // The widest FLL bandwidth up to bw whose predicted jitter passes the FLL test
+    function real fll_widest(real bw, real th, int states);
+      real limit = prm.fll_fraction / (12.0 * th);
+      if (limit > prm.fll_sigma_max) limit = prm.fll_sigma_max;
+      if (!cn0_valid) return bw;
+      while (bw > 0.0 && fll_error_hz(prm, cn0, th, bw, states) > limit) begin
+        bw *= 0.8;
+        if (bw < prm.fll_bw_min) bw = 0.0;
+      end
+      return bw;
     endfunction
 
     // Does a PLL at ti and bn hold, by the rule of thumb and the C/N0 T floor
@@ -892,8 +908,8 @@ package trk_adaptive_pkg;
         if (k < 1) k = 1;
         if (k > 7) k = 7;
         set_fll_spacing(set);
-        set.fll_states = prm.pullin_fll;
-        set.fll_bw = prm.pullin_bw[k];
+        set.fll_bw = fll_widest(prm.pullin_bw[k], set.fll_spacing, prm.pullin_fll);
+        set.fll_states = (set.fll_bw > 0.0) ? prm.pullin_fll : 0;
         gains_of(set);
       end
 

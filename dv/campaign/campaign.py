@@ -1,0 +1,154 @@
+#!/usr/bin/env python3
+"""Runs the Monte Carlo campaigns of the adaptive channel model and tabulates them.
+
+Usage: campaign.py BINARY OUTDIR [CAMPAIGN ...] [--jobs N] [--seeds N] [--summary]
+Every option of a campaign runs on the same seeds, so the options see the same noise.
+An option is a list of model parameters, key=value separated by semicolons.
+"""
+import argparse
+import csv
+import math
+import os
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+COLUMNS = ["scenario", "option", "kind", "cn0", "err", "seed", "osc", "t", "offset",
+           "t_bit", "t_sec", "t_claim", "t_adaptive", "t_raised", "t_lost", "mode",
+           "fallbacks", "reentries", "claims", "intervals", "claim_intervals", "max_t",
+           "t_drop", "t_back", "t_refuse", "cn0_refuse", "ferr", "tail_deg", "ferr_dip",
+           "held", "max_phase"]
+
+KINDS = {0: "GPS C/A", 1: "E1 pilot", 2: "L5 pilot"}
+
+
+def clopper_pearson(k, n, alpha=0.05):
+    """Exact two-sided 95% interval of a binomial rate k / n."""
+    def cdf(k, p):
+        if k < 0:
+            return 0.0
+        if p <= 0.0:
+            return 1.0
+        if p >= 1.0:
+            return 1.0 if k >= n else 0.0
+        return min(1.0, sum(math.exp(math.lgamma(n + 1) - math.lgamma(i + 1) - math.lgamma(n - i + 1)
+                                     + i * math.log(p) + (n - i) * math.log1p(-p))
+                            for i in range(k + 1)))
+
+    def rising(g, target):
+        low, high = 0.0, 1.0
+        for _ in range(60):
+            mid = (low + high) / 2
+            if g(mid) < target:
+                low = mid
+            else:
+                high = mid
+        return (low + high) / 2
+
+    lower = 0.0 if k == 0 else rising(lambda p: 1.0 - cdf(k - 1, p), alpha / 2)
+    upper = 1.0 if k == n else rising(lambda p: 1.0 - cdf(k, p), 1.0 - alpha / 2)
+    return lower, upper
+
+
+# Campaigns: name -> (runs, options). A run is a dict of plusargs; every option runs every run.
+START_OPTS = ["", "fll_fraction=0.3", "pullin_before_valid=1"]
+
+
+def campaigns(seeds):
+    c = {}
+    runs = []
+    for cn0 in (25, 27, 30):
+        for err in (1, 10, 25):
+            runs.append(dict(SCENARIO="start", KIND=0, CN0=cn0, ERR=err, SECONDS=15))
+    for kind in (1, 2):
+        for cn0 in (25, 27):
+            runs.append(dict(SCENARIO="start", KIND=kind, CN0=cn0, ERR=1, SECONDS=15))
+    c["start"] = (runs, ["", "fll_fraction=0.5"])
+
+    runs = []
+    for cn0 in (25, 27, 30, 33):
+        for t in (1, 2, 4, 5, 10, 20):
+            runs.append(dict(SCENARIO="hold", KIND=0, CN0=cn0, T=t, SECONDS=5, ERR=0))
+    c["hold"] = (runs, ["order=2", "order=3", "order=2;kalman=1;entry_qa=3621",
+                        "order=3;kalman=1;entry_qa=3621"])
+
+    runs = []
+    for after in (40, 30):
+        runs.append(dict(SCENARIO="reentry", KIND=0, CN0=40, ERR=1, SECONDS=15, EVENT=6,
+                         VALUE=0.3, AFTER=after))
+    runs.append(dict(SCENARIO="dip", KIND=0, CN0=40, ERR=1, SECONDS=15, EVENT=6, DIP=0.7,
+                     DIPCN0=15, AFTER=30))
+    c["reentry"] = (runs, ["", "coast=0"])
+
+    runs = []
+    for t in (1, 4, 20):
+        for cn0 in (20, 30, 45):
+            for frac in (0.0, 0.125, 0.25, 0.375, 0.5, 0.625, 0.75, 0.875):
+                runs.append(dict(SCENARIO="claim", KIND=0, CN0=cn0, T=t, SECONDS=2, ERR=0,
+                                 OFFSET=frac / (t * 1e-3)))
+    c["claim"] = (runs, ["ksigma=0", "ksigma=2", "ksigma=3"])
+
+    runs = []
+    for t in (1, 4, 20):
+        runs.append(dict(SCENARIO="falselock", KIND=0, CN0=38, T=t, SECONDS=5,
+                         ERR=0.5 / (t * 1e-3)))
+    c["falselock"] = (runs, ["force_assist=1", "force_assist=0"])
+
+    runs = [dict(SCENARIO="ramp", KIND=0, CN0=40, ERR=1, SECONDS=15, EVENT=6, VALUE=515),
+            dict(SCENARIO="ramp", KIND=2, CN0=40, ERR=1, SECONDS=15, EVENT=6, VALUE=515)]
+    c["ramp"] = (runs, ["", "half=0.05"])
+
+    runs = [dict(SCENARIO="weakhold", KIND=k, CN0=40, ERR=1, SECONDS=15, EVENT=3, FALL=3,
+                 AFTER=20, OSC=2) for k in (1, 2)]
+    c["weakhold"] = (runs, [""])
+
+    runs = [dict(SCENARIO="jerk", KIND=0, CN0=c0, ERR=1, SECONDS=12, EVENT=5, VALUE=0.3,
+                 AFTER=c0, JERK=515.0) for c0 in (30, 40)]
+    c["jerk"] = (runs, [""])
+    return c
+
+
+def run_one(binary, outdir, name, index, run, option, seeds, seed0):
+    out = os.path.join(outdir, f"{name}_{index}_{abs(hash(option)) % 10**8}.csv")
+    if os.path.exists(out):
+        os.remove(out)
+    args = [binary, f"+OUT={out}", f"+OPTION={option}", f"+SEEDS={seeds}", f"+SEED0={seed0}"]
+    args += [f"+{k}={v}" for k, v in run.items()]
+    result = subprocess.run(args, capture_output=True, text=True)
+    if "TEST PASSED" not in result.stdout:
+        raise RuntimeError(f"{' '.join(args)} failed:\n{result.stdout}\n{result.stderr}")
+    with open(out) as f:
+        rows = list(csv.reader(f))
+    os.remove(out)
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("binary")
+    parser.add_argument("outdir")
+    parser.add_argument("names", nargs="*")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--seeds", type=int, default=20)
+    parser.add_argument("--seed0", type=int, default=1)
+    args = parser.parse_args()
+    os.makedirs(args.outdir, exist_ok=True)
+    plan = campaigns(args.seeds)
+    names = args.names or list(plan)
+    for name in names:
+        runs, options = plan[name]
+        work = [(i, run, opt) for i, run in enumerate(runs) for opt in options]
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            results = list(pool.map(lambda w: run_one(args.binary, args.outdir, name, w[0], w[1],
+                                                      w[2], args.seeds, args.seed0), work))
+        path = os.path.join(args.outdir, f"{name}.csv")
+        with open(path, "w", newline="") as f:
+            writer = csv.writer(f)
+            writer.writerow(COLUMNS)
+            for rows in results:
+                writer.writerows(rows)
+        print(f"{name}: {sum(len(r) for r in results)} trials in {path}")
+
+
+if __name__ == "__main__":
+    sys.exit(main())
