@@ -45,6 +45,8 @@ package trk_adaptive_pkg;
     real pld_k_sigma;
     real false_lock_thr;
     int false_lock_shift;
+    bit fl_products;
+    bit fl_drops;
     real slip_thr;
 
     // Syncs
@@ -311,6 +313,8 @@ package trk_adaptive_pkg;
     prm.pld_k_sigma = 3.0;
     prm.false_lock_thr = 4096.0 / 65536.0;
     prm.false_lock_shift = 5;
+    prm.fl_products = 1;
+    prm.fl_drops = 0;
     prm.slip_thr = 13107.0 / 65536.0;
 
     prm.bit_nb = 48;
@@ -425,6 +429,8 @@ package trk_adaptive_pkg;
     bit claimed_once;
     real lock_time;
     real f_lock;
+    real f_cross;
+    real f_dot;
     bit false_lock;
     int slips;
 
@@ -552,6 +558,8 @@ package trk_adaptive_pkg;
       claimed_once = 0;
       lock_time = 0.0;
       f_lock = 0.0;
+      f_cross = 0.0;
+      f_dot = 0.0;
       false_lock = 0;
     endfunction
 
@@ -1083,12 +1091,16 @@ package trk_adaptive_pkg;
       n_eff = (1.0 - a ** (2 * pld_count)) / (1.0 - a * a);
       sigma = $sqrt(var_z * n_eff);
 
-      // False lock on the filtered FLL discriminator
+      // False lock on the filtered FLL discriminator, or on the angle of the filtered half
+      // products, whose noise averages out where the angle of each product is noise alone
       f_lock = f_lock + nu - f_lock / real'(1 << prm.false_lock_shift);
-      if (active.pll_states > 0)
-        false_lock = ((f_lock < 0.0) ? -f_lock : f_lock) / real'(1 << prm.false_lock_shift)
-                     > prm.false_lock_thr;
-      else false_lock = 0;
+      f_cross = f_cross + x_sum / norm - f_cross / real'(1 << prm.false_lock_shift);
+      f_dot = f_dot + d_sum / norm - f_dot / real'(1 << prm.false_lock_shift);
+      if (active.pll_states > 0) begin
+        real angle = prm.fl_products ? angle_cycles(f_cross, f_dot)
+                                     : f_lock / real'(1 << prm.false_lock_shift);
+        false_lock = ((angle < 0.0) ? -angle : angle) > prm.false_lock_thr;
+      end else false_lock = 0;
 
       if (claimed) begin
         real jump = theta - theta_prev;
@@ -1103,7 +1115,7 @@ package trk_adaptive_pkg;
           && (!cn0_valid || cn0 >= prm.lost_cn0) && !false_lock) begin
         claimed = 1;
         claims++;
-      end else if (claimed && (d_off < 0.0 || false_lock || (cn0_valid && cn0 < prm.lost_cn0))) begin
+      end else if (claimed && (d_off < 0.0 || (false_lock && prm.fl_drops) || (cn0_valid && cn0 < prm.lost_cn0))) begin
         claimed = 0;
         lock_time = 0.0;
       end
