@@ -17,7 +17,7 @@ COLUMNS = ["scenario", "option", "kind", "cn0", "err", "seed", "osc", "t", "offs
            "t_bit", "t_sec", "t_claim", "t_adaptive", "t_raised", "t_lost", "mode",
            "fallbacks", "reentries", "claims", "intervals", "claim_intervals", "max_t",
            "t_drop", "t_back", "t_refuse", "cn0_refuse", "ferr", "tail_deg", "ferr_dip",
-           "held", "max_phase"]
+           "held", "max_phase", "hold_bn", "hold_valid", "t_end"]
 
 KINDS = {0: "GPS C/A", 1: "E1 pilot", 2: "L5 pilot"}
 
@@ -63,10 +63,10 @@ def campaigns(seeds):
     for kind in (1, 2):
         for cn0 in (25, 27):
             runs.append(dict(SCENARIO="start", KIND=kind, CN0=cn0, ERR=1, SECONDS=15))
-    c["start"] = (runs, ["", "fll_fraction=0.5"])
+    c["start"] = (runs, ["", "floor2=0;floor3=0", "fll_sigma=2"])
 
     runs = []
-    for cn0 in (25, 27, 30, 33):
+    for cn0 in (25, 27, 30, 33, 36):
         for t in (1, 2, 4, 5, 10, 20):
             runs.append(dict(SCENARIO="hold", KIND=0, CN0=cn0, T=t, SECONDS=5, ERR=0))
     c["hold"] = (runs, ["order=2", "order=3", "order=2;kalman=1;entry_qa=3621",
@@ -75,7 +75,7 @@ def campaigns(seeds):
     runs = []
     for after in (40, 30):
         runs.append(dict(SCENARIO="reentry", KIND=0, CN0=40, ERR=1, SECONDS=15, EVENT=6,
-                         VALUE=0.3, AFTER=after))
+                         VALUE=0.25, AFTER=after))
     runs.append(dict(SCENARIO="dip", KIND=0, CN0=40, ERR=1, SECONDS=15, EVENT=6, DIP=0.7,
                      DIPCN0=15, AFTER=30))
     c["reentry"] = (runs, ["", "coast=0"])
@@ -96,15 +96,15 @@ def campaigns(seeds):
 
     runs = [dict(SCENARIO="ramp", KIND=0, CN0=40, ERR=1, SECONDS=15, EVENT=6, VALUE=515),
             dict(SCENARIO="ramp", KIND=2, CN0=40, ERR=1, SECONDS=15, EVENT=6, VALUE=515)]
-    c["ramp"] = (runs, ["", "half=0.05"])
+    c["ramp"] = (runs, ["", "half=0.002", "half=0.001"])
 
     runs = [dict(SCENARIO="weakhold", KIND=k, CN0=40, ERR=1, SECONDS=15, EVENT=3, FALL=3,
-                 AFTER=20, OSC=2) for k in (1, 2)]
+                 AFTER=20, OSC=osc) for k in (1, 2) for osc in (1, 2)]
     c["weakhold"] = (runs, [""])
 
-    runs = [dict(SCENARIO="jerk", KIND=0, CN0=c0, ERR=1, SECONDS=12, EVENT=5, VALUE=0.3,
+    runs = [dict(SCENARIO="jerk", KIND=0, CN0=c0, ERR=1, SECONDS=12, EVENT=6, VALUE=0.25,
                  AFTER=c0, JERK=515.0) for c0 in (30, 40)]
-    c["jerk"] = (runs, [""])
+    c["jerk"] = (runs, ["", "fll_sigma=50"])
     return c
 
 

@@ -27,6 +27,7 @@ module tb_campaign;
     real fall_db_s;
     int fixed_t;
     real offset_hz;
+    real freq_step;
   } trial_t;
 
   ad_params_t base;
@@ -76,9 +77,11 @@ module tb_campaign;
         "fll_fraction": prm.fll_fraction = v;
         "fll_sigma": prm.fll_sigma_max = v;
         "fl_products": prm.fl_products = (v != 0.0);
+        "force_fll": prm.force_fll = int'(v);
         "fl_drops": prm.fl_drops = (v != 0.0);
         "fl_shift": prm.false_lock_shift = int'(v);
         "assist_fraction": prm.assist_fraction = v;
+        "assist_sigma": prm.assist_sigma_max = v;
         "force_assist": prm.force_assist = (v != 0.0);
         "coast": prm.coast_absent = (v != 0.0);
         "presence_s": prm.presence_s = v;
@@ -164,6 +167,8 @@ module tb_campaign;
     real cn0_now = tr.cn0;
     bit event_done = 0;
     int entries_before = 0;
+    real hold_bn = 0.0;
+    bit hold_valid = 0;
 
     prm.jerk = tr.jerk_hz_s2 * prm.lambda;
     prm.osc = (tr.osc == 2) ? 1 : 0;
@@ -184,8 +189,9 @@ module tb_campaign;
     plant.bit_offset = (tr.kind == 0) ? bit_offset : 0;
     if (pilot) sec_true = int'(tr.seed % longint'(plant.pilot_sec.size()));
     doppler = -3000.0 + real'(tr.seed % 64'd997) * 6.0;
-    plant.traj = new(real'(tr.seed % 64'd100) / 100.0, doppler, 0.0, 0.0);
-    if (tr.jerk_hz_s2 != 0.0 && tr.scenario != "jerk") plant.traj.add_jerk(0.0, tr.jerk_hz_s2);
+    plant.traj = new((tr.scenario == "hold") ? 0.0 : real'(tr.seed % 64'd100) / 100.0, doppler, 0.0, 0.0);
+    // The jerk starts once the channel has had time to lock
+    if (tr.jerk_hz_s2 != 0.0) plant.traj.add_jerk(3.0, tr.jerk_hz_s2);
     if (tr.osc != 0)
       plant.set_oscillator(prm.h0, prm.h_minus2, prm.carrier_hz, tr.seed);
 
@@ -206,23 +212,27 @@ module tb_campaign;
     // Scenario set-up
     if (tr.scenario == "hold" || tr.scenario == "falselock") begin
       ad_set_t set;
-      chan.give_sync(pilot ? (plant.pilot_sec.size() - sec_true) % plant.pilot_sec.size()
+      chan.give_sync(pilot ? sec_true
                            : (20 - bit_offset) % 20);
       chan.cn0 = tr.cn0;
       chan.cn0_valid = 1;
-      set = chan.entry_at(tr.fixed_t, 0);
+      set = chan.entry_at(tr.fixed_t, tr.scenario == "hold");
       chan.cn0_valid = 0;
-      chan.force_entry(set, 0);
+      if (tr.scenario == "hold")
+        chan.load_fixed(set.t, set.g, set.pll_states, set.fll_states, set.fll_spacing);
+      else chan.force_entry(set, 0);
+      hold_bn = set.pll_bn;
+      hold_valid = set.valid;
     end
     if (tr.scenario == "claim") begin
       gain_values_t g = '{default: 0.0};
-      chan.give_sync(pilot ? (plant.pilot_sec.size() - sec_true) % plant.pilot_sec.size()
+      chan.give_sync(pilot ? sec_true
                            : (20 - bit_offset) % 20);
       chan.load_fixed(tr.fixed_t, g, 2, 0, real'(tr.fixed_t) * prm.epoch_s / 2.0);
     end
     if (tr.scenario == "reentry" || tr.scenario == "dip" || tr.scenario == "ramp"
         || tr.scenario == "weakhold" || tr.scenario == "jerk")
-      chan.give_sync(pilot ? (plant.pilot_sec.size() - sec_true) % plant.pilot_sec.size()
+      chan.give_sync(pilot ? sec_true
                            : (20 - bit_offset) % 20);
 
     last_mode = chan.mode;
@@ -257,8 +267,7 @@ module tb_campaign;
         entries_before = chan.reentries;
         if (tr.scenario == "reentry" || tr.scenario == "jerk") begin
           phase_step(plant.traj, plant.sample_time(plant.next_first), tr.event_value);
-          if (tr.scenario == "jerk") plant.traj.add_jerk(plant.sample_time(plant.next_first) + 1.0e-6,
-                                                        tr.jerk_hz_s2);
+          if (tr.freq_step != 0.0) plant.traj.add_step(plant.sample_time(plant.next_first) + 1.0e-6, tr.freq_step);
           cn0_now = tr.cn0_after;
           plant.set_cn0(cn0_now, 1);
         end else if (tr.scenario == "dip") begin
@@ -315,14 +324,14 @@ module tb_campaign;
     end
 
     // One row per trial
-    $fdisplay(fd, "%s,%s,%0d,%0.2f,%0.2f,%0d,%0d,%0d,%0.4f,%0.3f,%0.3f,%0.3f,%0.3f,%0.3f,%0.3f,%s,%0d,%0d,%0d,%0d,%0d,%0.4f,%0.3f,%0.3f,%0.3f,%0.3f,%0.2f,%0.3f,%0.2f,%0d,%0.2f",
+    $fdisplay(fd, "%s,%s,%0d,%0.2f,%0.2f,%0d,%0d,%0d,%0.4f,%0.3f,%0.3f,%0.3f,%0.3f,%0.3f,%0.3f,%s,%0d,%0d,%0d,%0d,%0d,%0.4f,%0.3f,%0.3f,%0.3f,%0.3f,%0.2f,%0.3f,%0.2f,%0d,%0.2f,%0.3f,%0d,%0d",
               tr.scenario, tr.option, tr.kind, tr.cn0, tr.start_err_hz, tr.seed, tr.osc, tr.fixed_t,
               tr.offset_hz, chan.t_bit_sync, chan.t_sec_sync, chan.t_first_claim, chan.t_adaptive,
               chan.t_raised, chan.t_lost, chan.mode.name(), chan.fallbacks, chan.reentries,
               chan.claims, chan.intervals, chan.claim_intervals, chan.max_t,
               t_drop, t_back, t_refuse, cn0_refuse, plant.last_freq_error * SampleRate,
               (tail_n > 0) ? $sqrt(tail_sq / real'(tail_n)) : -1.0, max_ferr_dip, held,
-              360.0 * max_phase);
+              360.0 * max_phase, hold_bn, hold_valid, chan.active.t);
   endtask
 
   // The 30 dB-Hz jitter case of the tracking testbench: the floating-point loop and the
@@ -435,7 +444,7 @@ module tb_campaign;
       tr = '{scenario: scenario, option: option, kind: 0, cn0: 30.0, start_err_hz: 1.0,
              seconds: 10.0, seed: 1, osc: 1, jerk_hz_s2: 0.0, event_s: 0.0, event_value: 0.0,
              cn0_after: 30.0, dip_s: 0.0, dip_cn0: 15.0, fall_db_s: 0.0, fixed_t: 1,
-             offset_hz: 0.0};
+             offset_hz: 0.0, freq_step: 0.0};
       void'($value$plusargs("KIND=%d", tr.kind));
       void'($value$plusargs("CN0=%f", tr.cn0));
       void'($value$plusargs("ERR=%f", tr.start_err_hz));
@@ -450,6 +459,7 @@ module tb_campaign;
       void'($value$plusargs("FALL=%f", tr.fall_db_s));
       void'($value$plusargs("T=%d", tr.fixed_t));
       void'($value$plusargs("OFFSET=%f", tr.offset_hz));
+      void'($value$plusargs("FSTEP=%f", tr.freq_step));
       for (int s = 0; s < seeds; s++) begin
         tr.seed = longint'(seed0 + s) * 64'd1000003;
         run_trial(tr);

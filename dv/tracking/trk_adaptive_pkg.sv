@@ -76,6 +76,7 @@ package trk_adaptive_pkg;
     real cn0t_floor[4];
     real fll_fraction;
     real assist_fraction;
+    real assist_sigma_max;
     real bn_max;
     real bn_min;
     real bnt_max;
@@ -95,9 +96,11 @@ package trk_adaptive_pkg;
     int fallback_fll;
     real pullin_bw[8];
     real fallback_half_s;
+    real pullin_half_s;
     real fll_bw_min;
     real fll_sigma_max;
     bit force_assist;
+    int force_fll;
     bit coast_absent;
     bit pullin_before_valid;
 
@@ -196,7 +199,9 @@ package trk_adaptive_pkg;
     endfunction
   endclass
 
-  // Clopper-Pearson bounds are computed by the campaign script; the model only counts
+  function automatic real min_real(real a, real b);
+    return (a < b) ? a : b;
+  endfunction
 
   // Rule-of-thumb errors of the FLL-assisted-PLL paper
 
@@ -344,6 +349,7 @@ package trk_adaptive_pkg;
     prm.cn0t_floor[3] = 2.0;
     prm.fll_fraction = 0.3;
     prm.assist_fraction = 0.15;
+    prm.assist_sigma_max = 2.0;
     prm.bn_max = 50.0;
     prm.bn_min = 1.0;
     prm.bnt_max = 2.0 ** -2.5;
@@ -362,9 +368,11 @@ package trk_adaptive_pkg;
     prm.fallback_fll = 2;
     prm.pullin_bw = '{10.0, 4.0, 8.0, 12.0, 12.0, 12.0, 12.0, 12.0};
     prm.fallback_half_s = 0.010;
+    prm.pullin_half_s = 0.010;
     prm.fll_bw_min = 0.5;
     prm.fll_sigma_max = 5.0;
     prm.force_assist = 1;
+    prm.force_fll = 1;
     prm.coast_absent = 1;
     prm.pullin_before_valid = 0;
 
@@ -661,7 +669,7 @@ package trk_adaptive_pkg;
     // signal is absent
     function ad_set_t fll_set(bit fallback);
       ad_set_t set = '{default: 0};
-      int request = $rtoi(2.0 * prm.fallback_half_s / prm.epoch_s + 0.001);
+      int request = $rtoi(2.0 * (fallback ? prm.fallback_half_s : prm.pullin_half_s) / prm.epoch_s + 0.001);
       real bw;
       int states = fallback ? prm.fallback_fll : prm.pullin_fll;
       set.valid = 1;
@@ -722,7 +730,8 @@ package trk_adaptive_pkg;
       if (states == 0) return;
       set.fll_bw = ad_tables::b3[row] * (c ** ad_tables::mu3[row]);
       if (fll_error_hz(prm, cn0, set.fll_spacing, set.fll_bw, states)
-          <= prm.assist_fraction / (12.0 * set.fll_spacing)) set.fll_states = states;
+          <= min_real(prm.assist_fraction / (12.0 * set.fll_spacing), prm.assist_sigma_max))
+        set.fll_states = states;
       else set.fll_bw = 0.0;
     endfunction
 
@@ -916,8 +925,8 @@ package trk_adaptive_pkg;
         if (k < 1) k = 1;
         if (k > 7) k = 7;
         set_fll_spacing(set);
-        set.fll_bw = fll_widest(prm.pullin_bw[k], set.fll_spacing, prm.pullin_fll);
-        set.fll_states = (set.fll_bw > 0.0) ? prm.pullin_fll : 0;
+        set.fll_bw = fll_widest(prm.pullin_bw[k], set.fll_spacing, prm.force_fll);
+        set.fll_states = (set.fll_bw > 0.0) ? prm.force_fll : 0;
         gains_of(set);
       end
 
@@ -1031,9 +1040,10 @@ package trk_adaptive_pkg;
       int len = prm.period;
       real d, q;
       bit all_seen = 1;
-      if (!prm.sec_code || sec_sync) return;
+      if (!prm.sec_code) return;
       chip_seen[ep.sec_index] = 1;
       chip_of[ep.sec_index] = ep.sec_chip;
+      if (sec_sync) return;
       for (int k = 0; k < len; k++) if (!chip_seen[k]) all_seen = 0;
       if (!have_last || !all_seen || !cn0_valid || prev_sec_index < 0
           || ep.sec_index != (prev_sec_index + 1) % len || noise <= 0.0) return;
