@@ -30,7 +30,10 @@ endif
 
 include tools/flow.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test test-sim test-verilator test-long test-times elab formal mutants mutants-equiv coverage synth equiv equiv-routed pnr gates clean
+SEEDS ?= 100
+CAMPAIGNS ?=
+
+.PHONY: campaign all ci lint lint-verilator lint-slang test test-sim test-verilator test-long test-times elab formal mutants mutants-equiv coverage synth equiv equiv-routed pnr gates clean
 
 all: lint test elab
 
@@ -115,3 +118,8 @@ gates:
 
 clean:
 	rm -rf $(BUILD)
+
+# Not part of ci: the Monte Carlo campaigns of the adaptive channel model, with the
+# results in $(BUILD)/campaign. CAMPAIGNS names some of them, SEEDS sets the seeds of a run.
+campaign:
+	dv/campaign/run_campaign.sh $(BUILD) $(JOBS) $(SEEDS) $(CAMPAIGNS)

@@ -17,7 +17,7 @@ COLUMNS = ["scenario", "option", "kind", "cn0", "err", "seed", "osc", "t", "offs
            "t_bit", "t_sec", "t_claim", "t_adaptive", "t_raised", "t_lost", "mode",
            "fallbacks", "reentries", "claims", "intervals", "claim_intervals", "max_t",
            "t_drop", "t_back", "t_refuse", "cn0_refuse", "ferr", "tail_deg", "ferr_dip",
-           "held", "max_phase", "hold_bn", "hold_valid", "t_end"]
+           "held", "max_phase", "hold_bn", "hold_valid", "t_end", "cn0_after"]
 
 KINDS = {0: "GPS C/A", 1: "E1 pilot", 2: "L5 pilot"}
 
@@ -50,7 +50,8 @@ def clopper_pearson(k, n, alpha=0.05):
     return lower, upper
 
 
-# Campaigns: name -> (runs, options). A run is a dict of plusargs; every option runs every run.
+# Campaigns: name -> (runs, options[, least seeds]). A run is a dict of plusargs, and every
+# option runs every run. Rates claimed at 1% or below take at least 300 seeds.
 START_OPTS = ["", "fll_fraction=0.3", "pullin_before_valid=1"]
 
 
@@ -59,11 +60,11 @@ def campaigns(seeds):
     runs = []
     for cn0 in (25, 27, 30):
         for err in (1, 10, 25):
-            runs.append(dict(SCENARIO="start", KIND=0, CN0=cn0, ERR=err, SECONDS=15))
+            runs.append(dict(SCENARIO="start", KIND=0, CN0=cn0, ERR=err, SECONDS=12))
     for kind in (1, 2):
         for cn0 in (25, 27):
-            runs.append(dict(SCENARIO="start", KIND=kind, CN0=cn0, ERR=1, SECONDS=15))
-    c["start"] = (runs, ["", "floor2=0;floor3=0", "fll_sigma=2"])
+            runs.append(dict(SCENARIO="start", KIND=kind, CN0=cn0, ERR=1, SECONDS=12))
+    c["start"] = (runs, ["", "floor2=0;floor3=0"])
 
     runs = []
     for cn0 in (25, 27, 30, 33, 36):
@@ -75,7 +76,7 @@ def campaigns(seeds):
     runs = []
     for after in (40, 30):
         runs.append(dict(SCENARIO="reentry", KIND=0, CN0=40, ERR=1, SECONDS=15, EVENT=6,
-                         VALUE=0.25, AFTER=after))
+                         VALUE=0.25, FSTEP=40, AFTER=after))
     runs.append(dict(SCENARIO="dip", KIND=0, CN0=40, ERR=1, SECONDS=15, EVENT=6, DIP=0.7,
                      DIPCN0=15, AFTER=30))
     c["reentry"] = (runs, ["", "coast=0"])
@@ -83,10 +84,10 @@ def campaigns(seeds):
     runs = []
     for t in (1, 4, 20):
         for cn0 in (20, 30, 45):
-            for frac in (0.0, 0.125, 0.25, 0.375, 0.5, 0.625, 0.75, 0.875):
-                runs.append(dict(SCENARIO="claim", KIND=0, CN0=cn0, T=t, SECONDS=2, ERR=0,
-                                 OFFSET=frac / (t * 1e-3)))
-    c["claim"] = (runs, ["ksigma=0", "ksigma=2", "ksigma=3"])
+            for frac in (0.0, 0.125, 0.25, 0.5, 0.75):
+                runs.append(dict(SCENARIO="claim", KIND=0, CN0=cn0, T=t, ERR=0,
+                                 SECONDS=max(2, 0.2 * t), OFFSET=frac / (t * 1e-3)))
+    c["claim"] = (runs, ["ksigma=0", "ksigma=3"], 300)
 
     runs = []
     for t in (1, 4, 20):
@@ -103,7 +104,7 @@ def campaigns(seeds):
     c["weakhold"] = (runs, [""])
 
     runs = [dict(SCENARIO="jerk", KIND=0, CN0=c0, ERR=1, SECONDS=12, EVENT=6, VALUE=0.25,
-                 AFTER=c0, JERK=515.0) for c0 in (30, 40)]
+                 FSTEP=40, AFTER=c0, JERK=515.0) for c0 in (30, 40)]
     c["jerk"] = (runs, ["", "fll_sigma=50"])
     return c
 
@@ -136,11 +137,12 @@ def main():
     plan = campaigns(args.seeds)
     names = args.names or list(plan)
     for name in names:
-        runs, options = plan[name]
+        runs, options = plan[name][:2]
+        seeds = max(args.seeds, plan[name][2]) if len(plan[name]) > 2 else args.seeds
         work = [(i, run, opt) for i, run in enumerate(runs) for opt in options]
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
             results = list(pool.map(lambda w: run_one(args.binary, args.outdir, name, w[0], w[1],
-                                                      w[2], args.seeds, args.seed0), work))
+                                                      w[2], seeds, args.seed0), work))
         path = os.path.join(args.outdir, f"{name}.csv")
         with open(path, "w", newline="") as f:
             writer = csv.writer(f)

@@ -545,6 +545,8 @@ package trk_adaptive_pkg;
       entry.valid = 0;
       adaptive.valid = 0;
       adaptive_cn0 = -100.0;
+      entry_memo_cn0 = -100.0;
+      fll_memo_cn0 = '{-100.0, -100.0};
       active = fll_set(1);
     endfunction
 
@@ -789,6 +791,39 @@ package trk_adaptive_pkg;
       return set;
     endfunction
 
+    // The search is repeated only when C/N0 has moved by a step or sync has changed
+    ad_set_t entry_memo;
+    real entry_memo_cn0 = -100.0;
+    bit entry_memo_sync = 0;
+    function ad_set_t cached_entry();
+      real move = cn0 - entry_memo_cn0;
+      if (move < 0.0) move = -move;
+      if (move > prm.cn0_step / 4.0 || entry_memo_sync != synced()) begin
+        entry_memo = entry_search();
+        entry_memo_cn0 = cn0;
+        entry_memo_sync = synced();
+      end
+      return entry_memo;
+    endfunction
+
+    // FLL-only sets, likewise
+    ad_set_t fll_memo[2];
+    real fll_memo_cn0[2] = '{-100.0, -100.0};
+    bit fll_memo_key[2][3];
+    function ad_set_t cached_fll(bit fallback);
+      real move = cn0 - fll_memo_cn0[fallback];
+      if (move < 0.0) move = -move;
+      if (move > 0.1 || fll_memo_key[fallback][0] != synced() || fll_memo_key[fallback][1] != present
+          || fll_memo_key[fallback][2] != cn0_valid || fll_memo_cn0[fallback] < -50.0) begin
+        fll_memo[fallback] = fll_set(fallback);
+        fll_memo_cn0[fallback] = cn0;
+        fll_memo_key[fallback][0] = synced();
+        fll_memo_key[fallback][1] = present;
+        fll_memo_key[fallback][2] = cn0_valid;
+      end
+      return fll_memo[fallback];
+    endfunction
+
     // Adaptive set at T_opt and BN_opt, or the entry set where that does not hold
     function ad_set_t adaptive_set();
       ad_set_t set = '{default: 0};
@@ -859,7 +894,7 @@ package trk_adaptive_pkg;
           bit ready = cn0_valid && cn0 >= prm.pll_cn0 && fll_time >= w_pull
                       && (!present_known || present);
           if (ready) begin
-            entry = entry_search();
+            entry = cached_entry();
             entry_cn0 = cn0;
             if (entry.valid) enter((mode == AdPullIn) ? AdStart : AdReentry);
           end
@@ -898,8 +933,8 @@ package trk_adaptive_pkg;
     function ad_set_t next_set();
       ad_set_t set;
       case (mode)
-        AdPullIn: set = fll_set(0);
-        AdFallback: set = fll_set(1);
+        AdPullIn: set = cached_fll(0);
+        AdFallback: set = cached_fll(1);
         AdStart, AdReentry: set = entry;
         AdAdaptive: begin
           real move = cn0 - adaptive_cn0;
@@ -916,8 +951,8 @@ package trk_adaptive_pkg;
           set.ti = prm.epoch_s;
         end
       endcase
-      if (mode == AdAdaptive && !adaptive.valid) set = fll_set(1);
-      if (!set.valid) set = fll_set(mode == AdFallback);
+      if (mode == AdAdaptive && !adaptive.valid) set = cached_fll(1);
+      if (!set.valid) set = cached_fll(mode == AdFallback);
 
       // While false lock is flagged the assist runs at the pull-in gain
       if (set.pll_states > 0 && false_lock && prm.force_assist) begin

@@ -1,0 +1,184 @@
+#!/usr/bin/env python3
+"""Tables of the campaign results with 95% Clopper-Pearson intervals.
+
+Usage: summarize.py RESULTDIR [CAMPAIGN ...]
+Reads RESULTDIR/CAMPAIGN.csv as written by campaign.py and prints one reStructuredText
+list-table per campaign.
+"""
+import csv
+import os
+import statistics
+import sys
+from collections import OrderedDict
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from campaign import KINDS, clopper_pearson  # noqa: E402
+
+
+def rate(k, n):
+    low, high = clopper_pearson(k, n)
+    return f"{k}/{n} = {100.0 * k / n:.1f}% [{100.0 * low:.1f}, {100.0 * high:.1f}]"
+
+
+def median(values):
+    return f"{statistics.median(values):.2f}" if values else "-"
+
+
+def quantile(values, q):
+    if not values:
+        return "-"
+    values = sorted(values)
+    return f"{values[min(len(values) - 1, int(q * len(values)))]:.2f}"
+
+
+def table(title, header, rows):
+    print(f".. list-table:: {title}")
+    print("   :header-rows: 1")
+    print()
+    for row in [header] + rows:
+        print(f"   * - {row[0]}")
+        for cell in row[1:]:
+            print(f"     - {cell}")
+    print()
+
+
+def groups(rows, keys):
+    out = OrderedDict()
+    for r in rows:
+        out.setdefault(tuple(r[k] for k in keys), []).append(r)
+    return out
+
+
+def option(text):
+    return text.replace(";", ", ") if text else "reset values"
+
+
+def f(r, key):
+    return float(r[key])
+
+
+def start(rows):
+    body = []
+    for key, g in groups(rows, ["kind", "cn0", "err", "option"]).items():
+        n = len(g)
+        sync = sum(1 for r in g if f(r, "t_bit") >= 0 or f(r, "t_sec") >= 0)
+        adaptive = [f(r, "t_adaptive") for r in g if f(r, "t_adaptive") >= 0]
+        raised = sum(1 for r in g if f(r, "t_raised") >= 0)
+        end = sum(1 for r in g if r["mode"] == "AdAdaptive")
+        lost = sum(1 for r in g if r["mode"] == "AdLost")
+        body.append([KINDS[int(key[0])], f"{float(key[1]):.0f}", f"{float(key[2]):.0f}",
+                     option(key[3]), rate(sync, n), rate(len(adaptive), n), rate(raised, n),
+                     rate(end, n), rate(lost, n),
+                     f"{median(adaptive)} / {quantile(adaptive, 0.9)}"])
+    table("Weak starts (15 s, low-quality oscillator)",
+          ["Signal", "C/N0", "Start error (Hz)", "Option", "Sync", "Reached Adaptive",
+           "Adaptive at T > 1 epoch", "Adaptive at 15 s", "Lost",
+           "Time to Adaptive (s), median / 90%"], body)
+
+
+def hold(rows):
+    body = []
+    for key, g in groups(rows, ["option", "cn0", "t"]).items():
+        n = len(g)
+        held = sum(int(r["held"]) for r in g)
+        cn0t = 10 ** (float(key[1]) / 10) * int(key[2]) * 1e-3
+        body.append([option(key[0]), f"{float(key[1]):.0f}", key[2], f"{cn0t:.2f}",
+                     f"{statistics.median(f(r, 'hold_bn') for r in g):.1f}",
+                     "yes" if g[0]["hold_valid"] == "1" else "no", rate(held, n)])
+    table("Entry loops held for 5 s from the exact frequency and phase (GPS C/A, low-quality "
+          "oscillator)",
+          ["Loop", "C/N0", "T (ms)", "C/N0 T", "BN (Hz)", "Rule of thumb passes", "Held"], body)
+
+
+def claim(rows):
+    body = []
+    for key, g in groups(rows, ["option", "t", "cn0", "offset"]).items():
+        n = len(g)
+        any_claim = sum(1 for r in g if int(r["claims"]) > 0)
+        intervals = sum(int(r["intervals"]) for r in g)
+        claimed = sum(int(r["claim_intervals"]) for r in g)
+        frac = float(key[3]) * int(key[1]) * 1e-3
+        body.append([option(key[0]), key[1], f"{float(key[2]):.0f}", f"{frac:.3f}",
+                     rate(any_claim, n), f"{100.0 * claimed / max(1, intervals):.2f}%"])
+    table("Phase-lock claims of an open loop held off the carrier (GPS C/A, 2 s)",
+          ["Option", "T (ms)", "C/N0", "Offset (1/T)", "Trials with a claim",
+           "Intervals claimed"], body)
+
+
+def falselock(rows):
+    body = []
+    for key, g in groups(rows, ["t", "option"]).items():
+        n = len(g)
+        corrected = sum(1 for r in g if r["mode"] == "AdAdaptive" and abs(f(r, "ferr")) < 250.0 / int(key[0]))
+        direct = sum(1 for r in g if r["mode"] == "AdAdaptive" and int(r["fallbacks"]) == 0)
+        times = [f(r, "t_adaptive") for r in g if f(r, "t_adaptive") >= 0]
+        body.append([key[0], option(key[1]), rate(corrected, n), rate(direct, n), median(times)])
+    table("180-degree false lock: entry loop started 1/(2T) off at 38 dB-Hz (5 s)",
+          ["T (ms)", "Option", "In Adaptive on the signal at 5 s", "Without a fallback",
+           "Time to Adaptive (s), median"], body)
+
+
+def reentry(rows):
+    body = []
+    for key, g in groups(rows, ["scenario", "option"]).items():
+        for sub, h in groups(g, ["cn0_after"]).items():
+            n = len(h)
+            dropped = sum(1 for r in h if f(r, "t_drop") >= 0)
+            back = [f(r, "t_back") - f(r, "t_drop") for r in h if f(r, "t_back") >= 0]
+            end = sum(1 for r in h if r["mode"] == "AdAdaptive")
+            lost = sum(1 for r in h if r["mode"] == "AdLost")
+            far = sum(1 for r in h if abs(f(r, "ferr_dip")) > 50.0)
+            body.append([f"{key[0]}, then {float(sub[0]):.0f} dB-Hz", option(key[1]), rate(dropped, n), rate(len(back), n),
+                         f"{median(back)} / {quantile(back, 0.9)}", rate(end, n), rate(lost, n),
+                         rate(far, n) if key[0] == "dip" else "-"])
+    table("Re-entry after a fallback, and the C/N0 dip",
+          ["Case", "Option", "Fell back", "Back in Adaptive", "Re-entry time (s), median / 90%",
+           "Adaptive at the end", "Lost", "More than 50 Hz off after the dip"], body)
+
+
+def simple(rows, title):
+    body = []
+    for key, g in groups(rows, ["kind", "scenario", "option", "osc", "cn0_after"]).items():
+        n = len(g)
+        end = sum(1 for r in g if r["mode"] == "AdAdaptive")
+        lost = sum(1 for r in g if r["mode"] == "AdLost")
+        dropped = sum(1 for r in g if f(r, "t_drop") >= 0)
+        refuse = [f(r, "cn0_refuse") for r in g if f(r, "cn0_refuse") >= 0]
+        t_end = [int(r["t_end"]) for r in g]
+        body.append([KINDS[int(key[0])], key[1], option(key[2]),
+                     {"0": "none", "1": "low", "2": "high"}[key[3]], rate(dropped, n),
+                     rate(end, n), rate(lost, n), median(refuse), median(t_end)])
+    table(title, ["Signal", "Case", "Option", "Oscillator", "Left Adaptive", "Adaptive at the end",
+                  "Lost", "C/N0 on leaving Adaptive, median", "T at the end (epochs), median"],
+          body)
+
+
+def main():
+    resultdir = sys.argv[1]
+    names = sys.argv[2:] or ["start", "hold", "claim", "falselock", "reentry", "ramp",
+                             "weakhold", "jerk"]
+    for name in names:
+        path = os.path.join(resultdir, f"{name}.csv")
+        if not os.path.exists(path):
+            print(f"{name}: not run\n")
+            continue
+        with open(path) as fd:
+            rows = list(csv.DictReader(fd))
+        if name == "start":
+            start(rows)
+        elif name == "hold":
+            hold(rows)
+        elif name == "claim":
+            claim(rows)
+        elif name == "falselock":
+            falselock(rows)
+        elif name == "reentry":
+            reentry(rows)
+        else:
+            simple(rows, {"ramp": "515 Hz/s ramp after lock (40 dB-Hz)",
+                          "weakhold": "Weak hold: 40 dB-Hz falling 3 dB/s to 20 dB-Hz",
+                          "jerk": "Frequency and phase step under 98 m/s^3 jerk, aiding off"}[name])
+
+
+if __name__ == "__main__":
+    sys.exit(main())
