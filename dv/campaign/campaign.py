@@ -64,7 +64,7 @@ def campaigns(seeds):
     for kind in (1, 2):
         for cn0 in (25, 27):
             runs.append(dict(SCENARIO="start", KIND=kind, CN0=cn0, ERR=1, SECONDS=12))
-    c["start"] = (runs, ["", "floor2=0;floor3=0"])
+    c["start"] = (runs, ["", "floor2=0;floor3=0", "floor2=5;floor3=5"])
 
     runs = []
     for cn0 in (25, 27, 30, 33, 36):
@@ -79,7 +79,7 @@ def campaigns(seeds):
                          VALUE=0.25, FSTEP=40, AFTER=after))
     runs.append(dict(SCENARIO="dip", KIND=0, CN0=40, ERR=1, SECONDS=15, EVENT=6, DIP=0.7,
                      DIPCN0=15, AFTER=30))
-    c["reentry"] = (runs, ["", "coast=0"])
+    c["reentry"] = (runs, ["", "coast=0", "floor2=5;floor3=5"])
 
     runs = []
     for t in (1, 4, 20):
@@ -105,7 +105,7 @@ def campaigns(seeds):
 
     runs = [dict(SCENARIO="jerk", KIND=0, CN0=c0, ERR=1, SECONDS=12, EVENT=6, VALUE=0.25,
                  FSTEP=40, AFTER=c0, JERK=515.0) for c0 in (30, 40)]
-    c["jerk"] = (runs, ["", "fll_sigma=50"])
+    c["jerk"] = (runs, ["", "fll_sigma=50", "half=0.002", "half=0.002;floor2=5;floor3=5"])
     return c
 
 
@@ -132,6 +132,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seeds", type=int, default=20)
     parser.add_argument("--seed0", type=int, default=1)
+    parser.add_argument("--only", action="append",
+                        help="run only this option, and add its rows to the campaign's file")
     args = parser.parse_args()
     os.makedirs(args.outdir, exist_ok=True)
     plan = campaigns(args.seeds)
@@ -139,14 +141,18 @@ def main():
     for name in names:
         runs, options = plan[name][:2]
         seeds = max(args.seeds, plan[name][2]) if len(plan[name]) > 2 else args.seeds
+        if args.only:
+            options = [o for o in options if o in args.only]
         work = [(i, run, opt) for i, run in enumerate(runs) for opt in options]
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
             results = list(pool.map(lambda w: run_one(args.binary, args.outdir, name, w[0], w[1],
                                                       w[2], seeds, args.seed0), work))
         path = os.path.join(args.outdir, f"{name}.csv")
-        with open(path, "w", newline="") as f:
+        append = bool(args.only) and os.path.exists(path)
+        with open(path, "a" if append else "w", newline="") as f:
             writer = csv.writer(f)
-            writer.writerow(COLUMNS)
+            if not append:
+                writer.writerow(COLUMNS)
             for rows in results:
                 writer.writerows(rows)
         print(f"{name}: {sum(len(r) for r in results)} trials in {path}")

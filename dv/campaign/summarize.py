@@ -70,7 +70,7 @@ def start(rows):
                      option(key[3]), rate(sync, n), rate(len(adaptive), n), rate(raised, n),
                      rate(end, n), rate(lost, n),
                      f"{median(adaptive)} / {quantile(adaptive, 0.9)}"])
-    table("Weak starts (15 s, low-quality oscillator)",
+    table("Weak starts (12 s, low-quality oscillator)",
           ["Signal", "C/N0", "Start error (Hz)", "Option", "Sync", "Reached Adaptive",
            "Adaptive at T > 1 epoch", "Adaptive at 15 s", "Lost",
            "Time to Adaptive (s), median / 90%"], body)
@@ -88,6 +88,25 @@ def hold(rows):
     table("Entry loops held for 5 s from the exact frequency and phase (GPS C/A, low-quality "
           "oscillator)",
           ["Loop", "C/N0", "T (ms)", "C/N0 T", "BN (Hz)", "Rule of thumb passes", "Held"], body)
+
+
+def short(k, n):
+    low, high = clopper_pearson(k, n)
+    return f"{100.0 * k / n:.0f} [{100.0 * low:.0f}, {100.0 * high:.0f}]"
+
+
+def hold_matrix(rows):
+    ts = sorted({int(r["t"]) for r in rows})
+    body = []
+    for key, g in groups(rows, ["option", "cn0"]).items():
+        cells = []
+        for t in ts:
+            h = [r for r in g if int(r["t"]) == t]
+            bn = statistics.median(f(r, "hold_bn") for r in h)
+            cells.append(f"{short(sum(int(r['held']) for r in h), len(h))} at {bn:.0f} Hz")
+        body.append([option(key[0]), f"{float(key[1]):.0f}"] + cells)
+    table("Held for 5 s, % of 100 seeds [95% interval], at the loop's BN",
+          ["Loop", "C/N0"] + [f"T = {t} ms" for t in ts], body)
 
 
 def claim(rows):
@@ -144,18 +163,18 @@ def simple(rows, title):
         lost = sum(1 for r in g if r["mode"] == "AdLost")
         dropped = sum(1 for r in g if f(r, "t_drop") >= 0)
         refuse = [f(r, "cn0_refuse") for r in g if f(r, "cn0_refuse") >= 0]
-        t_end = [int(r["t_end"]) for r in g]
+        t_max = [1000.0 * f(r, "max_t") for r in g]
         body.append([KINDS[int(key[0])], key[1], option(key[2]),
                      {"0": "none", "1": "low", "2": "high"}[key[3]], rate(dropped, n),
-                     rate(end, n), rate(lost, n), median(refuse), median(t_end)])
+                     rate(end, n), rate(lost, n), median(refuse), median(t_max)])
     table(title, ["Signal", "Case", "Option", "Oscillator", "Left Adaptive", "Adaptive at the end",
-                  "Lost", "C/N0 on leaving Adaptive, median", "T at the end (epochs), median"],
+                  "Lost", "C/N0 on leaving Adaptive, median", "Longest T (ms), median"],
           body)
 
 
 def main():
     resultdir = sys.argv[1]
-    names = sys.argv[2:] or ["start", "hold", "claim", "falselock", "reentry", "ramp",
+    names = [a for a in sys.argv[2:] if not a.startswith("--")] or ["start", "hold", "claim", "falselock", "reentry", "ramp",
                              "weakhold", "jerk"]
     for name in names:
         path = os.path.join(resultdir, f"{name}.csv")
@@ -167,7 +186,7 @@ def main():
         if name == "start":
             start(rows)
         elif name == "hold":
-            hold(rows)
+            hold_matrix(rows) if "--long" not in sys.argv else hold(rows)
         elif name == "claim":
             claim(rows)
         elif name == "falselock":
