@@ -64,7 +64,8 @@ def campaigns(seeds):
     for kind in (1, 2):
         for cn0 in (25, 27):
             runs.append(dict(SCENARIO="start", KIND=kind, CN0=cn0, ERR=1, SECONDS=12))
-    c["start"] = (runs, ["", "floor2=0;floor3=0", "floor2=5;floor3=5"])
+    c["start"] = (runs, ["", "floor2=0;floor3=0", "floor2=5;floor3=5",
+                         "floor2=5;floor3=5;adaptive_floor=0"])
 
     runs = []
     for cn0 in (25, 27, 30, 33, 36):
@@ -79,7 +80,8 @@ def campaigns(seeds):
                          VALUE=0.25, FSTEP=40, AFTER=after))
     runs.append(dict(SCENARIO="dip", KIND=0, CN0=40, ERR=1, SECONDS=15, EVENT=6, DIP=0.7,
                      DIPCN0=15, AFTER=30))
-    c["reentry"] = (runs, ["", "coast=0", "floor2=5;floor3=5"])
+    c["reentry"] = (runs, ["", "coast=0", "floor2=5;floor3=5", "half=0.002",
+                           "half=0.002;floor2=5;floor3=5", "half_min=0.002"])
 
     runs = []
     for t in (1, 4, 20):
@@ -97,7 +99,7 @@ def campaigns(seeds):
 
     runs = [dict(SCENARIO="ramp", KIND=0, CN0=40, ERR=1, SECONDS=15, EVENT=6, VALUE=515),
             dict(SCENARIO="ramp", KIND=2, CN0=40, ERR=1, SECONDS=15, EVENT=6, VALUE=515)]
-    c["ramp"] = (runs, ["", "half=0.002", "half=0.001"])
+    c["ramp"] = (runs, ["", "half=0.002", "half=0.001", "half_min=0.002"])
 
     runs = [dict(SCENARIO="weakhold", KIND=k, CN0=40, ERR=1, SECONDS=15, EVENT=3, FALL=3,
                  AFTER=20, OSC=osc) for k in (1, 2) for osc in (1, 2)]
@@ -105,7 +107,8 @@ def campaigns(seeds):
 
     runs = [dict(SCENARIO="jerk", KIND=0, CN0=c0, ERR=1, SECONDS=12, EVENT=6, VALUE=0.25,
                  FSTEP=40, AFTER=c0, JERK=515.0) for c0 in (30, 40)]
-    c["jerk"] = (runs, ["", "fll_sigma=50", "half=0.002", "half=0.002;floor2=5;floor3=5"])
+    c["jerk"] = (runs, ["", "fll_sigma=50", "half=0.002", "half=0.002;floor2=5;floor3=5",
+                        "half_min=0.002"])
     return c
 
 

@@ -109,6 +109,25 @@ def hold_matrix(rows):
           ["Loop", "C/N0"] + [f"T = {t} ms" for t in ts], body)
 
 
+def claim_compact(rows):
+    body = []
+    for key, g in groups(rows, ["option", "t", "cn0"]).items():
+        on = [r for r in g if float(r["offset"]) == 0.0]
+        off = groups([r for r in g if float(r["offset"]) > 0.0], ["offset"])
+        worst = max(off.values(), key=lambda h: sum(1 for r in h if int(r["claims"]) > 0))
+        frac = float(worst[0]["offset"]) * int(key[1]) * 1e-3
+        n_off = sum(len(h) for h in off.values())
+        intervals = sum(int(r["intervals"]) for h in off.values() for r in h)
+        claimed = sum(int(r["claim_intervals"]) for h in off.values() for r in h)
+        body.append([option(key[0]), key[1], f"{float(key[2]):.0f}",
+                     short(sum(1 for r in on if int(r["claims"]) > 0), len(on)),
+                     f"{short(sum(1 for r in worst if int(r['claims']) > 0), len(worst))} at {frac:.3f}/T",
+                     f"{100.0 * claimed / max(1, intervals):.2f}% of {intervals}"])
+    table("Claims of an open loop, % of 300 trials [95% interval]",
+          ["Claim margin", "T (ms)", "C/N0", "On the carrier", "Worst offset off the carrier",
+           "Intervals claimed off the carrier"], body)
+
+
 def claim(rows):
     body = []
     for key, g in groups(rows, ["option", "t", "cn0", "offset"]).items():
@@ -188,7 +207,7 @@ def main():
         elif name == "hold":
             hold_matrix(rows) if "--long" not in sys.argv else hold(rows)
         elif name == "claim":
-            claim(rows)
+            claim(rows) if "--long" in sys.argv else claim_compact(rows)
         elif name == "falselock":
             falselock(rows)
         elif name == "reentry":

@@ -74,6 +74,7 @@ package trk_adaptive_pkg;
     real hold_limit_deg;
     real hold_margin_deg;
     real cn0t_floor[4];
+    bit adaptive_floor;
     real fll_fraction;
     real assist_fraction;
     real assist_sigma_max;
@@ -97,6 +98,8 @@ package trk_adaptive_pkg;
     real pullin_bw[8];
     real fallback_half_s;
     real pullin_half_s;
+    real fallback_half_min_s;
+    real fallback_bw_need;
     real fll_bw_min;
     real fll_sigma_max;
     bit force_assist;
@@ -347,6 +350,7 @@ package trk_adaptive_pkg;
     prm.cn0t_floor[1] = 0.0;
     prm.cn0t_floor[2] = 2.0;
     prm.cn0t_floor[3] = 2.0;
+    prm.adaptive_floor = 1;
     prm.fll_fraction = 0.3;
     prm.assist_fraction = 0.15;
     prm.assist_sigma_max = 2.0;
@@ -369,6 +373,8 @@ package trk_adaptive_pkg;
     prm.pullin_bw = '{10.0, 4.0, 8.0, 12.0, 12.0, 12.0, 12.0, 12.0};
     prm.fallback_half_s = 0.010;
     prm.pullin_half_s = 0.010;
+    prm.fallback_half_min_s = 0.010;
+    prm.fallback_bw_need = 4.0;
     prm.fll_bw_min = 0.5;
     prm.fll_sigma_max = 5.0;
     prm.force_assist = 1;
@@ -670,8 +676,20 @@ package trk_adaptive_pkg;
     // FLL-only set of pull-in and fallback, gain zero where the FLL fails the test or the
     // signal is absent
     function ad_set_t fll_set(bit fallback);
+      ad_set_t set;
+      // Fallback halves: the shortest from the least half up that keeps the bandwidth it needs
+      if (fallback && prm.fallback_half_min_s < prm.fallback_half_s && cn0_valid) begin
+        for (real half = prm.fallback_half_min_s; half < prm.fallback_half_s; half *= 2.0) begin
+          set = fll_set_at(1, half);
+          if (set.fll_bw >= prm.fallback_bw_need) return set;
+        end
+      end
+      return fll_set_at(fallback, fallback ? prm.fallback_half_s : prm.pullin_half_s);
+    endfunction
+
+    function ad_set_t fll_set_at(bit fallback, real half);
       ad_set_t set = '{default: 0};
-      int request = $rtoi(2.0 * (fallback ? prm.fallback_half_s : prm.pullin_half_s) / prm.epoch_s + 0.001);
+      int request = $rtoi(2.0 * half / prm.epoch_s + 0.001);
       real bw;
       int states = fallback ? prm.fallback_fll : prm.pullin_fll;
       set.valid = 1;
@@ -715,10 +733,10 @@ package trk_adaptive_pkg;
     endfunction
 
     // Does a PLL at ti and bn hold, by the rule of thumb and the C/N0 T floor
-    function bit holds(real ti, real bn, int order, output real predicted);
+    function bit holds(real ti, real bn, int order, output real predicted, input bit floor = 1);
       real c = 10.0 ** (cn0 / 10.0);
       predicted = pll_error_deg(prm, cn0, ti, bn, order);
-      if (c * ti < prm.cn0t_floor[order]) return 0;
+      if (floor && c * ti < prm.cn0t_floor[order]) return 0;
       return predicted <= prm.hold_limit_deg - prm.hold_margin_deg;
     endfunction
 
@@ -842,7 +860,7 @@ package trk_adaptive_pkg;
       set.pll_states = prm.adaptive_order;
       set.kalman = prm.adaptive_kalman;
       set.pll_bn = prm.adaptive_kalman ? kalman_bn(set.pll_states, set.ti, qa_now(set.ti)) : bn;
-      if (!holds(set.ti, set.pll_bn, set.pll_states, predicted)) begin
+      if (!holds(set.ti, set.pll_bn, set.pll_states, predicted, prm.adaptive_floor)) begin
         set = entry_search();
         return set;
       end
