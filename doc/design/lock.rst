@@ -695,3 +695,1726 @@ to 0. No row passed ``tracking_cn0_dip``, whose channel fails to re-enter
 at 30 dB-Hz after the dip. These were single runs on one noise seed each,
 so the table separates loops that fail outright and not loops that pass by
 a margin.
+
+Campaigns of the mode rules
+---------------------------
+
+The rules of the mode machine, their thresholds, the entry loop and the
+reset values below were chosen on Monte Carlo campaigns of the reference
+model, not on single runs of the RTL. The model of one adaptive channel
+(``dv/tracking/trk_adaptive_pkg.sv``) runs in real arithmetic: the C/N0
+meter with the terms and blocks of the specification, the signal-presence
+test, the phase-lock detector with its noise term and claim margin, the
+false-lock and cycle-slip detectors, bit sync by histogram, secondary sync
+by soft products, the mode machine, the gain rules and the estimator of
+the floating-point loop. It is closed around the correlation-domain plant,
+which now adds the receiver oscillator's phase noise from the h-parameters
+of the adaptive paper. ``make campaign`` builds a testbench of the model and
+the plant alone with Verilator, outside CI, and runs every campaign
+(``CAMPAIGNS=start hold`` picks some, ``SEEDS`` and ``JOBS`` set the seeds
+and processes). A channel runs about 150 simulated seconds per second of one
+core, so a campaign of 100 seeds takes minutes. The tables here are the
+output of ``dv/campaign/summarize.py`` on those runs. The result files are
+not kept, because the target regenerates them exactly.
+
+Before any campaign the model was checked against the floating-point loop.
+On the fixed set of ``tracking_jitter_30dbhz`` (three-state PLL, ``T`` =
+20 ms, ``BN`` = 10 Hz, 30 dB-Hz, the test's 16 plant seeds and start
+commands) the channel model reads 6.1058 degrees of 1-sigma jitter where the
+floating-point loop reads 6.1057 degrees on the same noise. The target
+prints both and fails on a difference above 0.01 degree.
+
+How the campaigns are run
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every option of a campaign runs on the same seeds. A seed fixes the
+thermal noise, the oscillator's noise, the data bits, the bit phase, the
+secondary-code offset and the Doppler, so two options see exactly the same
+signal and differ only in what the channel does with it. Each rate is given
+with its 95% Clopper-Pearson interval. The campaigns use 100 seeds per
+C/N0 level, and 300 where a rate at or below 1% is claimed. A seed gives
+GPS C/A a bit phase of ``seed mod 20`` and a pilot a secondary offset of
+``seed mod L``, and every run has the low-quality oscillator (h0 = 1e-21,
+h-2 = 2e-20) unless a table says otherwise.
+
+The model takes the rules of the plan where the specification does not yet
+have them, and every threshold is a parameter (``ad_params_t``). The rules
+as modelled:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Rule
+     - Model
+   * - Hold test
+     - A PLL set passes when the rule-of-thumb 1-sigma error of the
+       FLL-assisted-PLL paper, ``sqrt(thermal^2 + oscillator^2) + dynamic /
+       3``, is at most 15 degrees less the margin, and C/N0 T is at least
+       the floor of the loop's order. The thermal term has the squaring
+       loss ``1 + 1/(2 T C/N0)``, the oscillator term is 144 (two states)
+       or 160 (three states) times the Allan deviation at ``1/BN`` times
+       the carrier over ``BN``, and the dynamic term is the jerk stress of
+       ``GAIN_JERK`` over ``w0^3``.
+   * - Entry set
+     - From the longest ``T`` that sync allows (at most 20 ms) down to one
+       epoch, the first ``T`` with a passing ``BN``. ``BN`` steps down by a
+       factor of 0.917 from the smaller of 50 Hz and ``2^-2.5 / T`` to the
+       larger of 1 Hz and ``2^-10 / T``. The search is repeated when C/N0
+       moves by 0.125 dB or sync changes.
+   * - Adaptive set
+     - ``T_opt`` and ``BN_opt`` of the Table III row, fitted to sync. When
+       it fails the hold test the entry set runs instead, and when that
+       fails too the channel falls back.
+   * - FLL test
+     - The FLL's rule-of-thumb jitter on its halves ``Th`` (F = 2, plus a
+       third of its jerk stress) must be at most the smaller of 0.3 times
+       the threshold ``1/(12 Th)`` and 5 Hz. The pull-in and fallback FLLs
+       take the widest bandwidth up to the table's (pull-in) or Table V's
+       (fallback, at least 4 Hz) that passes, in steps of 0.8 down to
+       0.5 Hz, and otherwise run at gain zero and coast.
+   * - Assist
+     - Table V bandwidth, and only where the same jitter is at most the
+       smaller of 0.15 times the threshold and 2 Hz. At one epoch and weak
+       signals the PLL runs alone.
+   * - Presence
+     - Mean of ``|P|^2 / noise - 1`` of both components over 100 ms,
+       present from 22 dB-Hz and absent below 19 dB-Hz. While absent every
+       loop gain is zero and the channel coasts on its frequency and rate.
+   * - Claim
+     - ``D_on`` above ``k`` times its standard deviation, which the model
+       takes as ``sqrt((Nn^2 + 4 Sn Nn) (1 + t_on^2) (1 - a^(2n)) / (1 -
+       a^2))`` from the normalized noise ``Nn``, the meter's signal ``Sn``,
+       the filter ``a = 1 - 2^-b`` and the ``n`` intervals since the
+       restart, and no false lock.
+   * - False lock
+     - The angle of the filtered half products (cross and dot, filter shift
+       5) above 0.0625 cycle. It blocks a new claim and forces a one-state
+       assist at the pull-in bandwidth that passes the FLL test, and it
+       does not drop a claim already made.
+   * - Sync
+     - Bit sync at ``NB`` = 48 and ``MB`` = 16, secondary sync with ``W``
+       = 32 and ``M`` = 200, both as specified.
+   * - Waits
+     - As specified, from the settling time of the set, with
+       ``PULLIN_TIME`` counted only while the FLL runs. ``PLL_CN0`` is a
+       floor of 20 dB-Hz.
+
+In single screening runs of an L5 pilot at 27 dB-Hz and ``T`` = 5 ms, the
+filtered angle of the specification's false-lock detector read false lock
+in true lock and sent the channel to Fallback. There the angle of each half product is noise alone and
+its filtered mean wanders past 0.0625 cycle, while the products themselves
+average out. The model therefore filters the products.
+
+Weak starts
+~~~~~~~~~~~
+
+Each start is 12 s of GPS C/A at a bit phase and Doppler of its seed, or an
+E1 or L5 pilot with an unknown secondary offset, the NCO started 1 Hz (or
+10 or 25 Hz) off. The option rows change the C/N0 T floor of the hold test
+(``floor2`` and ``floor3``, removed or raised to 5, with
+``adaptive_floor=0`` applying it to entry sets only) or put a margin of
+5 degrees on the 15 degrees (``margin``). The model defaults are the rules
+of the table above. A channel counts as in Adaptive at 12 s when it is there at the end
+of the run, and the time to Adaptive is that of its first entry.
+
+.. list-table:: Weak starts, channels of 100 [95% interval]
+   :header-rows: 1
+
+   * - Signal
+     - C/N0
+     - Start error (Hz)
+     - Option
+     - Reached Adaptive
+     - Adaptive at T above one epoch
+     - Adaptive at 12 s
+     - Lost
+     - Time to Adaptive (s), median / 90%
+   * - GPS C/A
+     - 25
+     - 1
+     - model defaults
+     - 86/100 [78, 92]
+     - 86/100 [78, 92]
+     - 81/100 [72, 88]
+     - 0/100 [0, 4]
+     - 7.24 / 10.21
+   * - GPS C/A
+     - 25
+     - 1
+     - floor2=0, floor3=0
+     - 86/100 [78, 92]
+     - 86/100 [78, 92]
+     - 78/100 [69, 86]
+     - 0/100 [0, 4]
+     - 7.24 / 10.21
+   * - GPS C/A
+     - 25
+     - 1
+     - floor2=5, floor3=5
+     - 86/100 [78, 92]
+     - 82/100 [73, 89]
+     - 40/100 [30, 50]
+     - 0/100 [0, 4]
+     - 7.67 / 10.91
+   * - GPS C/A
+     - 25
+     - 1
+     - floor2=5, floor3=5, adaptive_floor=0
+     - 86/100 [78, 92]
+     - 86/100 [78, 92]
+     - 76/100 [66, 84]
+     - 0/100 [0, 4]
+     - 7.67 / 10.91
+   * - GPS C/A
+     - 25
+     - 1
+     - margin=5
+     - 68/100 [58, 77]
+     - 24/100 [16, 34]
+     - 1/100 [0, 5]
+     - 0/100 [0, 4]
+     - 8.57 / 10.79
+   * - GPS C/A
+     - 25
+     - 10
+     - model defaults
+     - 85/100 [76, 91]
+     - 85/100 [76, 91]
+     - 81/100 [72, 88]
+     - 0/100 [0, 4]
+     - 7.73 / 10.73
+   * - GPS C/A
+     - 25
+     - 10
+     - floor2=0, floor3=0
+     - 85/100 [76, 91]
+     - 85/100 [76, 91]
+     - 77/100 [68, 85]
+     - 0/100 [0, 4]
+     - 7.73 / 10.73
+   * - GPS C/A
+     - 25
+     - 10
+     - floor2=5, floor3=5
+     - 79/100 [70, 87]
+     - 77/100 [68, 85]
+     - 43/100 [33, 53]
+     - 0/100 [0, 4]
+     - 7.51 / 11.03
+   * - GPS C/A
+     - 25
+     - 10
+     - floor2=5, floor3=5, adaptive_floor=0
+     - 79/100 [70, 87]
+     - 79/100 [70, 87]
+     - 65/100 [55, 74]
+     - 0/100 [0, 4]
+     - 7.51 / 11.03
+   * - GPS C/A
+     - 25
+     - 10
+     - margin=5
+     - 52/100 [42, 62]
+     - 24/100 [16, 34]
+     - 2/100 [0, 7]
+     - 0/100 [0, 4]
+     - 8.83 / 11.09
+   * - GPS C/A
+     - 25
+     - 25
+     - model defaults
+     - 57/100 [47, 67]
+     - 57/100 [47, 67]
+     - 55/100 [45, 65]
+     - 0/100 [0, 4]
+     - 9.38 / 11.32
+   * - GPS C/A
+     - 25
+     - 25
+     - floor2=0, floor3=0
+     - 57/100 [47, 67]
+     - 57/100 [47, 67]
+     - 53/100 [43, 63]
+     - 0/100 [0, 4]
+     - 9.38 / 11.32
+   * - GPS C/A
+     - 25
+     - 25
+     - floor2=5, floor3=5
+     - 58/100 [48, 68]
+     - 54/100 [44, 64]
+     - 33/100 [24, 43]
+     - 0/100 [0, 4]
+     - 9.52 / 11.58
+   * - GPS C/A
+     - 25
+     - 25
+     - floor2=5, floor3=5, adaptive_floor=0
+     - 58/100 [48, 68]
+     - 58/100 [48, 68]
+     - 55/100 [45, 65]
+     - 0/100 [0, 4]
+     - 9.52 / 11.58
+   * - GPS C/A
+     - 25
+     - 25
+     - margin=5
+     - 51/100 [41, 61]
+     - 25/100 [17, 35]
+     - 7/100 [3, 14]
+     - 0/100 [0, 4]
+     - 9.50 / 11.53
+   * - GPS C/A
+     - 27
+     - 1
+     - model defaults
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 98/100 [93, 100]
+     - 0/100 [0, 4]
+     - 5.28 / 7.47
+   * - GPS C/A
+     - 27
+     - 1
+     - floor2=0, floor3=0
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 98/100 [93, 100]
+     - 0/100 [0, 4]
+     - 5.28 / 7.47
+   * - GPS C/A
+     - 27
+     - 1
+     - floor2=5, floor3=5
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 0/100 [0, 4]
+     - 5.28 / 7.47
+   * - GPS C/A
+     - 27
+     - 1
+     - floor2=5, floor3=5, adaptive_floor=0
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 98/100 [93, 100]
+     - 0/100 [0, 4]
+     - 5.28 / 7.47
+   * - GPS C/A
+     - 27
+     - 1
+     - margin=5
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 97/100 [91, 99]
+     - 0/100 [0, 4]
+     - 5.28 / 7.47
+   * - GPS C/A
+     - 27
+     - 10
+     - model defaults
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 96/100 [90, 99]
+     - 0/100 [0, 4]
+     - 5.23 / 7.05
+   * - GPS C/A
+     - 27
+     - 10
+     - floor2=0, floor3=0
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 96/100 [90, 99]
+     - 0/100 [0, 4]
+     - 5.23 / 7.05
+   * - GPS C/A
+     - 27
+     - 10
+     - floor2=5, floor3=5
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 0/100 [0, 4]
+     - 5.23 / 7.05
+   * - GPS C/A
+     - 27
+     - 10
+     - floor2=5, floor3=5, adaptive_floor=0
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 96/100 [90, 99]
+     - 0/100 [0, 4]
+     - 5.23 / 7.05
+   * - GPS C/A
+     - 27
+     - 10
+     - margin=5
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 96/100 [90, 99]
+     - 0/100 [0, 4]
+     - 5.23 / 7.05
+   * - GPS C/A
+     - 27
+     - 25
+     - model defaults
+     - 95/100 [89, 98]
+     - 95/100 [89, 98]
+     - 93/100 [86, 97]
+     - 0/100 [0, 4]
+     - 5.66 / 8.48
+   * - GPS C/A
+     - 27
+     - 25
+     - floor2=0, floor3=0
+     - 95/100 [89, 98]
+     - 95/100 [89, 98]
+     - 93/100 [86, 97]
+     - 0/100 [0, 4]
+     - 5.66 / 8.48
+   * - GPS C/A
+     - 27
+     - 25
+     - floor2=5, floor3=5
+     - 95/100 [89, 98]
+     - 95/100 [89, 98]
+     - 95/100 [89, 98]
+     - 0/100 [0, 4]
+     - 5.66 / 8.48
+   * - GPS C/A
+     - 27
+     - 25
+     - floor2=5, floor3=5, adaptive_floor=0
+     - 95/100 [89, 98]
+     - 95/100 [89, 98]
+     - 93/100 [86, 97]
+     - 0/100 [0, 4]
+     - 5.66 / 8.48
+   * - GPS C/A
+     - 27
+     - 25
+     - margin=5
+     - 95/100 [89, 98]
+     - 95/100 [89, 98]
+     - 93/100 [86, 97]
+     - 0/100 [0, 4]
+     - 5.66 / 8.48
+   * - GPS C/A
+     - 30
+     - 1
+     - model defaults
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 3.49 / 5.01
+   * - GPS C/A
+     - 30
+     - 1
+     - floor2=0, floor3=0
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 3.49 / 5.01
+   * - GPS C/A
+     - 30
+     - 1
+     - floor2=5, floor3=5
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 3.49 / 5.01
+   * - GPS C/A
+     - 30
+     - 1
+     - floor2=5, floor3=5, adaptive_floor=0
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 3.49 / 5.01
+   * - GPS C/A
+     - 30
+     - 1
+     - margin=5
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 3.49 / 5.01
+   * - GPS C/A
+     - 30
+     - 10
+     - model defaults
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 1/100 [0, 5]
+     - 3.57 / 5.09
+   * - GPS C/A
+     - 30
+     - 10
+     - floor2=0, floor3=0
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 1/100 [0, 5]
+     - 3.57 / 5.09
+   * - GPS C/A
+     - 30
+     - 10
+     - floor2=5, floor3=5
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 1/100 [0, 5]
+     - 3.57 / 5.09
+   * - GPS C/A
+     - 30
+     - 10
+     - floor2=5, floor3=5, adaptive_floor=0
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 1/100 [0, 5]
+     - 3.57 / 5.09
+   * - GPS C/A
+     - 30
+     - 10
+     - margin=5
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 1/100 [0, 5]
+     - 3.57 / 5.09
+   * - GPS C/A
+     - 30
+     - 25
+     - model defaults
+     - 96/100 [90, 99]
+     - 96/100 [90, 99]
+     - 96/100 [90, 99]
+     - 4/100 [1, 10]
+     - 3.59 / 5.23
+   * - GPS C/A
+     - 30
+     - 25
+     - floor2=0, floor3=0
+     - 96/100 [90, 99]
+     - 96/100 [90, 99]
+     - 96/100 [90, 99]
+     - 4/100 [1, 10]
+     - 3.59 / 5.23
+   * - GPS C/A
+     - 30
+     - 25
+     - floor2=5, floor3=5
+     - 96/100 [90, 99]
+     - 96/100 [90, 99]
+     - 96/100 [90, 99]
+     - 4/100 [1, 10]
+     - 3.59 / 5.23
+   * - GPS C/A
+     - 30
+     - 25
+     - floor2=5, floor3=5, adaptive_floor=0
+     - 96/100 [90, 99]
+     - 96/100 [90, 99]
+     - 96/100 [90, 99]
+     - 4/100 [1, 10]
+     - 3.59 / 5.23
+   * - GPS C/A
+     - 30
+     - 25
+     - margin=5
+     - 96/100 [90, 99]
+     - 96/100 [90, 99]
+     - 96/100 [90, 99]
+     - 4/100 [1, 10]
+     - 3.59 / 5.23
+   * - E1 pilot
+     - 25
+     - 1
+     - model defaults
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 0/100 [0, 4]
+     - 4.62 / 6.16
+   * - E1 pilot
+     - 25
+     - 1
+     - floor2=0, floor3=0
+     - 99/100 [95, 100]
+     - 0/100 [0, 4]
+     - 48/100 [38, 58]
+     - 0/100 [0, 4]
+     - 4.62 / 6.16
+   * - E1 pilot
+     - 25
+     - 1
+     - floor2=5, floor3=5
+     - 92/100 [85, 96]
+     - 90/100 [82, 95]
+     - 54/100 [44, 64]
+     - 0/100 [0, 4]
+     - 4.71 / 5.76
+   * - E1 pilot
+     - 25
+     - 1
+     - floor2=5, floor3=5, adaptive_floor=0
+     - 92/100 [85, 96]
+     - 0/100 [0, 4]
+     - 42/100 [32, 52]
+     - 0/100 [0, 4]
+     - 4.71 / 5.76
+   * - E1 pilot
+     - 25
+     - 1
+     - margin=5
+     - 79/100 [70, 87]
+     - 36/100 [27, 46]
+     - 6/100 [2, 13]
+     - 0/100 [0, 4]
+     - 6.11 / 10.40
+   * - E1 pilot
+     - 27
+     - 1
+     - model defaults
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 0/100 [0, 4]
+     - 3.22 / 3.51
+   * - E1 pilot
+     - 27
+     - 1
+     - floor2=0, floor3=0
+     - 99/100 [95, 100]
+     - 0/100 [0, 4]
+     - 97/100 [91, 99]
+     - 0/100 [0, 4]
+     - 3.22 / 3.51
+   * - E1 pilot
+     - 27
+     - 1
+     - floor2=5, floor3=5
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 0/100 [0, 4]
+     - 3.22 / 3.51
+   * - E1 pilot
+     - 27
+     - 1
+     - floor2=5, floor3=5, adaptive_floor=0
+     - 99/100 [95, 100]
+     - 0/100 [0, 4]
+     - 97/100 [91, 99]
+     - 0/100 [0, 4]
+     - 3.22 / 3.51
+   * - E1 pilot
+     - 27
+     - 1
+     - margin=5
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 0/100 [0, 4]
+     - 3.22 / 3.51
+   * - L5 pilot
+     - 25
+     - 1
+     - model defaults
+     - 97/100 [91, 99]
+     - 97/100 [91, 99]
+     - 96/100 [90, 99]
+     - 0/100 [0, 4]
+     - 3.95 / 5.47
+   * - L5 pilot
+     - 25
+     - 1
+     - floor2=0, floor3=0
+     - 97/100 [91, 99]
+     - 97/100 [91, 99]
+     - 95/100 [89, 98]
+     - 0/100 [0, 4]
+     - 3.95 / 5.47
+   * - L5 pilot
+     - 25
+     - 1
+     - floor2=5, floor3=5
+     - 94/100 [87, 98]
+     - 91/100 [84, 96]
+     - 37/100 [28, 47]
+     - 0/100 [0, 4]
+     - 4.51 / 6.58
+   * - L5 pilot
+     - 25
+     - 1
+     - floor2=5, floor3=5, adaptive_floor=0
+     - 94/100 [87, 98]
+     - 94/100 [87, 98]
+     - 88/100 [80, 94]
+     - 0/100 [0, 4]
+     - 4.51 / 6.58
+   * - L5 pilot
+     - 25
+     - 1
+     - margin=5
+     - 89/100 [81, 94]
+     - 80/100 [71, 87]
+     - 30/100 [21, 40]
+     - 0/100 [0, 4]
+     - 4.75 / 8.91
+   * - L5 pilot
+     - 27
+     - 1
+     - model defaults
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 98/100 [93, 100]
+     - 0/100 [0, 4]
+     - 3.12 / 3.50
+   * - L5 pilot
+     - 27
+     - 1
+     - floor2=0, floor3=0
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 97/100 [91, 99]
+     - 0/100 [0, 4]
+     - 3.12 / 3.50
+   * - L5 pilot
+     - 27
+     - 1
+     - floor2=5, floor3=5
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 0/100 [0, 4]
+     - 3.12 / 3.50
+   * - L5 pilot
+     - 27
+     - 1
+     - floor2=5, floor3=5, adaptive_floor=0
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 97/100 [91, 99]
+     - 0/100 [0, 4]
+     - 3.12 / 3.50
+   * - L5 pilot
+     - 27
+     - 1
+     - margin=5
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 98/100 [93, 100]
+     - 0/100 [0, 4]
+     - 3.12 / 3.50
+
+Every start reached its sync. GPS C/A took 1.4 to 10 s for bit sync at
+25 dB-Hz (median 3.9 s) and 1.5 to 2.6 s at 30 dB-Hz, and the pilots took
+0.35 to 0.9 s for secondary sync. At one epoch the
+rule-of-thumb test alone would admit a PLL that does not hold (see the
+next table), and the one-epoch FLL fails the FLL test below about 35 dB-Hz,
+so weak GPS C/A channels coast on their start frequency until bit sync and
+enter at ``T`` = 20 ms. A start error of 25 Hz costs GPS C/A at 25 dB-Hz a
+third of its entries within 12 s. Bit sync takes as long as at 1 Hz, but
+the FLL that the test allows there on 10 ms halves is well under 1 Hz
+wide, and 25 Hz is a quarter cycle per half, so the pull-in takes seconds. Without the floor, E1 at 25 dB-Hz
+runs its adaptive set at one 4 ms epoch (C/N0 T = 1.3) and half the
+channels are out of Adaptive at 12 s. With a floor of 5 the sets at
+``T`` = 20 ms sit at the floor at 24 dB-Hz, the meter's spread moves them
+in and out of the test, and the channels fall back. A floor of 2 is the
+best of the three at 25 dB-Hz on every signal.
+
+Entry loop
+~~~~~~~~~~
+
+The entry loop was run on its own for 5 s from the exact frequency and
+phase, with sync given, at the widest ``BN`` that passes the
+rule-of-thumb test at that ``T`` (PIF), or at the Kalman gains for
+``GAIN_ENTRY_QA`` = 3,621 (Kalman, whose ``BN`` is the equivalent of its
+gains). A loop holds when the true phase error never passes 90 degrees.
+In the rows, ``order`` is the number of PLL states and ``kalman=1``
+selects Kalman gains at ``entry_qa``. The margin row runs the two-state
+PIF loop with a margin of 5 degrees on the 15 degrees.
+
+.. list-table:: Held for 5 s, % of 100 seeds [95% interval], at the loop's BN
+   :header-rows: 1
+
+   * - Loop
+     - C/N0
+     - T = 1 ms
+     - T = 2 ms
+     - T = 4 ms
+     - T = 5 ms
+     - T = 10 ms
+     - T = 20 ms
+   * - order=2
+     - 25
+     - 24 [16, 34] at 7 Hz
+     - 58 [48, 68] at 11 Hz
+     - 53 [43, 63] at 14 Hz
+     - 60 [50, 70] at 16 Hz
+     - 82 [73, 89] at 18 Hz
+     - 100 [96, 100] at 9 Hz
+   * - order=3
+     - 25
+     - 0 [0, 4] at 7 Hz
+     - 3 [1, 9] at 11 Hz
+     - 41 [31, 51] at 14 Hz
+     - 48 [38, 58] at 15 Hz
+     - 76 [66, 84] at 18 Hz
+     - 100 [96, 100] at 9 Hz
+   * - order=2, kalman=1, entry_qa=3621
+     - 25
+     - 0 [0, 4] at 2 Hz
+     - 9 [4, 16] at 3 Hz
+     - 91 [84, 96] at 5 Hz
+     - 96 [90, 99] at 6 Hz
+     - 98 [93, 100] at 8 Hz
+     - 91 [84, 96] at 11 Hz
+   * - order=3, kalman=1, entry_qa=3621
+     - 25
+     - 0 [0, 4] at 24 Hz
+     - 0 [0, 4] at 26 Hz
+     - 0 [0, 4] at 26 Hz
+     - 0 [0, 4] at 26 Hz
+     - 0 [0, 4] at 25 Hz
+     - 0 [0, 4] at 22 Hz
+   * - order=2
+     - 27
+     - 48 [38, 58] at 16 Hz
+     - 37 [28, 47] at 21 Hz
+     - 45 [35, 55] at 26 Hz
+     - 61 [51, 71] at 27 Hz
+     - 99 [95, 100] at 18 Hz
+     - 100 [96, 100] at 9 Hz
+   * - order=3
+     - 27
+     - 0 [0, 4] at 16 Hz
+     - 14 [8, 22] at 21 Hz
+     - 37 [28, 47] at 26 Hz
+     - 46 [36, 56] at 27 Hz
+     - 99 [95, 100] at 18 Hz
+     - 100 [96, 100] at 9 Hz
+   * - order=2, kalman=1, entry_qa=3621
+     - 27
+     - 1 [0, 5] at 3 Hz
+     - 71 [61, 80] at 4 Hz
+     - 100 [96, 100] at 6 Hz
+     - 100 [96, 100] at 7 Hz
+     - 100 [96, 100] at 9 Hz
+     - 99 [95, 100] at 12 Hz
+   * - order=3, kalman=1, entry_qa=3621
+     - 27
+     - 0 [0, 4] at 27 Hz
+     - 0 [0, 4] at 28 Hz
+     - 3 [1, 9] at 29 Hz
+     - 4 [1, 10] at 28 Hz
+     - 14 [8, 22] at 27 Hz
+     - 0 [0, 4] at 24 Hz
+   * - order=2
+     - 30
+     - 25 [17, 35] at 42 Hz
+     - 29 [20, 39] at 50 Hz
+     - 81 [72, 88] at 44 Hz
+     - 97 [91, 99] at 35 Hz
+     - 100 [96, 100] at 18 Hz
+     - 100 [96, 100] at 9 Hz
+   * - order=3
+     - 30
+     - 5 [2, 11] at 42 Hz
+     - 24 [16, 34] at 50 Hz
+     - 83 [74, 90] at 44 Hz
+     - 96 [90, 99] at 35 Hz
+     - 100 [96, 100] at 18 Hz
+     - 100 [96, 100] at 9 Hz
+   * - order=2, kalman=1, entry_qa=3621
+     - 30
+     - 51 [41, 61] at 3 Hz
+     - 100 [96, 100] at 5 Hz
+     - 100 [96, 100] at 7 Hz
+     - 100 [96, 100] at 8 Hz
+     - 100 [96, 100] at 11 Hz
+     - 100 [96, 100] at 13 Hz
+   * - order=3, kalman=1, entry_qa=3621
+     - 30
+     - 18 [11, 27] at 32 Hz
+     - 62 [52, 72] at 33 Hz
+     - 82 [73, 89] at 32 Hz
+     - 84 [75, 91] at 32 Hz
+     - 89 [81, 94] at 30 Hz
+     - 0 [0, 4] at 26 Hz
+   * - order=2
+     - 33
+     - 100 [96, 100] at 50 Hz
+     - 100 [96, 100] at 50 Hz
+     - 100 [96, 100] at 44 Hz
+     - 100 [96, 100] at 35 Hz
+     - 100 [96, 100] at 18 Hz
+     - 99 [95, 100] at 9 Hz
+   * - order=3
+     - 33
+     - 95 [89, 98] at 50 Hz
+     - 100 [96, 100] at 50 Hz
+     - 100 [96, 100] at 44 Hz
+     - 100 [96, 100] at 35 Hz
+     - 100 [96, 100] at 18 Hz
+     - 100 [96, 100] at 9 Hz
+   * - order=2, kalman=1, entry_qa=3621
+     - 33
+     - 100 [96, 100] at 4 Hz
+     - 100 [96, 100] at 6 Hz
+     - 100 [96, 100] at 9 Hz
+     - 100 [96, 100] at 10 Hz
+     - 100 [96, 100] at 13 Hz
+     - 100 [96, 100] at 15 Hz
+   * - order=3, kalman=1, entry_qa=3621
+     - 33
+     - 100 [96, 100] at 37 Hz
+     - 100 [96, 100] at 37 Hz
+     - 100 [96, 100] at 36 Hz
+     - 100 [96, 100] at 36 Hz
+     - 100 [96, 100] at 33 Hz
+     - 0 [0, 4] at 28 Hz
+   * - order=2
+     - 36
+     - 100 [96, 100] at 50 Hz
+     - 100 [96, 100] at 50 Hz
+     - 100 [96, 100] at 44 Hz
+     - 100 [96, 100] at 35 Hz
+     - 100 [96, 100] at 18 Hz
+     - 99 [95, 100] at 9 Hz
+   * - order=3
+     - 36
+     - 100 [96, 100] at 50 Hz
+     - 100 [96, 100] at 50 Hz
+     - 100 [96, 100] at 44 Hz
+     - 100 [96, 100] at 35 Hz
+     - 100 [96, 100] at 18 Hz
+     - 100 [96, 100] at 9 Hz
+   * - order=2, kalman=1, entry_qa=3621
+     - 36
+     - 100 [96, 100] at 5 Hz
+     - 100 [96, 100] at 7 Hz
+     - 100 [96, 100] at 10 Hz
+     - 100 [96, 100] at 11 Hz
+     - 100 [96, 100] at 15 Hz
+     - 100 [96, 100] at 17 Hz
+   * - order=3, kalman=1, entry_qa=3621
+     - 36
+     - 100 [96, 100] at 42 Hz
+     - 100 [96, 100] at 42 Hz
+     - 100 [96, 100] at 41 Hz
+     - 100 [96, 100] at 40 Hz
+     - 100 [96, 100] at 36 Hz
+     - 0 [0, 4] at 30 Hz
+   * - order=2, margin=5
+     - 25
+     - 0 [0, 4] at 50 Hz
+     - 0 [0, 4] at 50 Hz
+     - 0 [0, 4] at 44 Hz
+     - 0 [0, 4] at 35 Hz
+     - 82 [73, 89] at 18 Hz
+     - 100 [96, 100] at 9 Hz
+   * - order=2, margin=5
+     - 27
+     - 0 [0, 4] at 50 Hz
+     - 99 [95, 100] at 9 Hz
+     - 99 [95, 100] at 11 Hz
+     - 100 [96, 100] at 11 Hz
+     - 100 [96, 100] at 12 Hz
+     - 100 [96, 100] at 9 Hz
+   * - order=2, margin=5
+     - 30
+     - 99 [95, 100] at 19 Hz
+     - 100 [96, 100] at 23 Hz
+     - 98 [93, 100] at 26 Hz
+     - 99 [95, 100] at 27 Hz
+     - 100 [96, 100] at 18 Hz
+     - 100 [96, 100] at 9 Hz
+   * - order=2, margin=5
+     - 33
+     - 100 [96, 100] at 46 Hz
+     - 100 [96, 100] at 50 Hz
+     - 100 [96, 100] at 44 Hz
+     - 100 [96, 100] at 35 Hz
+     - 100 [96, 100] at 18 Hz
+     - 99 [95, 100] at 9 Hz
+   * - order=2, margin=5
+     - 36
+     - 100 [96, 100] at 50 Hz
+     - 100 [96, 100] at 50 Hz
+     - 100 [96, 100] at 44 Hz
+     - 100 [96, 100] at 35 Hz
+     - 100 [96, 100] at 18 Hz
+     - 99 [95, 100] at 9 Hz
+
+At one epoch no loop that the rule of thumb admits holds below 33 dB-Hz,
+as the review found, and the two-state PIF loop holds in every cell where
+C/N0 T is 5 or more (at least 97 of 100). Between C/N0 T of 2 and 5 the
+PIF loops at their widest ``BN`` hold in 24 to 100% of the seeds. The
+three-state loop is never better than the two-state loop at the same
+``BN`` by more than two seeds, and much worse at short ``T`` (3% against 58% at 25 dB-Hz and
+2 ms). The two-state Kalman loop holds better at short ``T`` because it is
+narrower (2 to 7 Hz there), but it held only 91 of 100 at 25 dB-Hz and
+20 ms where the PIF loop held all, and its narrow band pulls in less. The
+three-state Kalman loop at that q_a is wider than the discrete loop can
+carry at 20 ms and never holds there.
+
+With a margin of 5 degrees every cell that passes the test holds in at
+least 98 of 100, even 30 dB-Hz at one epoch (19 Hz, 99 of 100), so the
+margin does what the floor was meant to do. With the low-quality
+oscillator, however, no set passes at 25 dB-Hz then (its oscillator term
+alone is about 3.6 degrees at 8.8 Hz), and in the start campaign only 1 to
+7 GPS C/A channels and 6 E1 channels of 100 at 25 dB-Hz are in Adaptive at
+12 s. A margin between 0 and 5 degrees was not run.
+
+Phase-lock claims
+~~~~~~~~~~~~~~~~~
+
+An open loop held at a fixed offset from the carrier (0, 1/8, 1/4, 1/2 and
+3/4 of ``1/T``) ran the detectors for 2 s (4 s at 20 ms), 300 seeds per
+cell, with the claim margin ``k`` at 0 and at 3. On the carrier the phase
+is that of the seed, so a claim is expected in most trials there. The
+worst offset off the carrier is the one with the most trials that claimed.
+
+.. list-table:: Claims of an open loop, % of 300 trials [95% interval]
+   :header-rows: 1
+
+   * - Claim margin
+     - T (ms)
+     - C/N0
+     - On the carrier
+     - Worst offset off the carrier
+     - Intervals claimed off the carrier
+   * - ksigma=0
+     - 1
+     - 20
+     - 99 [97, 100]
+     - 91 [88, 94] at 0.125/T
+     - 3.00% of 2389800
+   * - ksigma=3
+     - 1
+     - 20
+     - 5 [3, 9]
+     - 1 [0, 3] at 0.500/T
+     - 0.04% of 2389800
+   * - ksigma=0
+     - 1
+     - 30
+     - 99 [97, 100]
+     - 99 [97, 100] at 0.125/T
+     - 1.81% of 2389800
+   * - ksigma=3
+     - 1
+     - 30
+     - 94 [90, 96]
+     - 3 [1, 5] at 0.125/T
+     - 0.03% of 2389800
+   * - ksigma=0
+     - 1
+     - 45
+     - 99 [97, 100]
+     - 0 [0, 1] at 0.125/T
+     - 0.00% of 2389800
+   * - ksigma=3
+     - 1
+     - 45
+     - 99 [97, 100]
+     - 0 [0, 1] at 0.125/T
+     - 0.00% of 2389800
+   * - ksigma=0
+     - 4
+     - 20
+     - 86 [82, 90]
+     - 74 [69, 79] at 0.125/T
+     - 3.43% of 597000
+   * - ksigma=3
+     - 4
+     - 20
+     - 10 [7, 14]
+     - 1 [0, 3] at 0.125/T
+     - 0.06% of 597000
+   * - ksigma=0
+     - 4
+     - 30
+     - 85 [81, 89]
+     - 6 [3, 9] at 0.125/T
+     - 0.04% of 597000
+   * - ksigma=3
+     - 4
+     - 30
+     - 70 [64, 75]
+     - 1 [0, 3] at 0.125/T
+     - 0.01% of 597000
+   * - ksigma=0
+     - 4
+     - 45
+     - 81 [76, 85]
+     - 0 [0, 1] at 0.125/T
+     - 0.00% of 597000
+   * - ksigma=3
+     - 4
+     - 45
+     - 77 [71, 81]
+     - 0 [0, 1] at 0.125/T
+     - 0.00% of 597000
+   * - ksigma=0
+     - 20
+     - 20
+     - 47 [41, 52]
+     - 12 [8, 16] at 0.125/T
+     - 0.20% of 238920
+   * - ksigma=3
+     - 20
+     - 20
+     - 7 [4, 11]
+     - 0 [0, 1] at 0.125/T
+     - 0.00% of 238920
+   * - ksigma=0
+     - 20
+     - 30
+     - 54 [49, 60]
+     - 0 [0, 1] at 0.125/T
+     - 0.00% of 238920
+   * - ksigma=3
+     - 20
+     - 30
+     - 35 [30, 41]
+     - 0 [0, 1] at 0.125/T
+     - 0.00% of 238920
+   * - ksigma=0
+     - 20
+     - 45
+     - 53 [48, 59]
+     - 0 [0, 1] at 0.125/T
+     - 0.00% of 238920
+   * - ksigma=3
+     - 20
+     - 45
+     - 50 [44, 56]
+     - 0 [0, 1] at 0.125/T
+     - 0.00% of 238920
+
+With ``k`` = 3 no cell off the carrier claims in more than 0.06% of its
+intervals, against up to 3.4% without the margin, and at most 3 in 100
+trials claim at all (the loop 1/8 of ``1/T`` off at 30 dB-Hz and 1 ms),
+against 99 in 100. The target of under 1% of intervals is met in every
+cell. The price is at ``LOST_CN0``, where an open loop on the carrier
+claims in 5 to 10% of the trials instead of 47 to 99%.
+
+False lock
+~~~~~~~~~~
+
+The entry loop was started exactly ``1/(2T)`` off at 38 dB-Hz, where a
+two-quadrant PLL settles in false lock, with and without the forced assist.
+
+.. list-table:: 180-degree false lock, channels of 100 [95% interval]
+   :header-rows: 1
+
+   * - T (ms)
+     - Option
+     - In Adaptive on the signal at 5 s
+     - Without a fallback
+     - Time to Adaptive (s), median
+   * - 1
+     - force_assist=1
+     - 94/100 [87, 98]
+     - 89/100 [81, 94]
+     - 0.37
+   * - 1
+     - force_assist=0
+     - 0/100 [0, 4]
+     - 0/100 [0, 4]
+     - -
+   * - 4
+     - force_assist=1
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 0.21
+   * - 4
+     - force_assist=0
+     - 0/100 [0, 4]
+     - 0/100 [0, 4]
+     - -
+   * - 20
+     - force_assist=1
+     - 97/100 [91, 99]
+     - 60/100 [50, 70]
+     - 0.81
+   * - 20
+     - force_assist=0
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 1.97
+
+Without the forced assist the channel stays in false lock at 1 and 4 ms.
+At 20 ms the PLL alone cannot hold the false lock, the channel falls back
+and re-enters, and all 100 end in Adaptive. The forced assist corrects 94,
+100 and 97 of 100 channels, and 89, 100 and 60 of them without a mode
+change.
+
+Re-entry, fades and the ramp
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A GPS C/A channel started at 40 dB-Hz with bit sync given ran 6 s. Then a
+phase step of 90 degrees with a frequency step of 40 Hz provoked the
+fallback (a phase step alone did not make the two-quadrant loop at 40 dB-Hz
+fall back), with the signal staying at 40 dB-Hz or dropping to 30 dB-Hz.
+The dip case is 40 dB-Hz, 0.7 s at 15 dB-Hz from 6 s, and then 30 dB-Hz.
+Runs last 15 s. The ramp case adds 515 Hz/s of rate within 10 ms at 6 s
+to a GPS C/A channel and an L5 pilot with sync given. The options are
+coasting while the signal is absent (reset) or not, the fallback halves
+fixed at 10 ms (reset), 2 or 1 ms, and the search for the shortest half
+from 2 ms up to 10 ms that keeps 4 Hz of FLL bandwidth (``half_min``).
+
+.. list-table:: Re-entry and the C/N0 dip, channels of 100 [95% interval]
+   :header-rows: 1
+
+   * - Case
+     - Option
+     - Fell back
+     - Back in Adaptive
+     - Re-entry time (s), median / 90%
+     - Adaptive at the end
+     - Lost
+     - More than 50 Hz off after the dip
+   * - reentry, then 40 dB-Hz
+     - model defaults
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 0.96 / 2.05
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - -
+   * - reentry, then 30 dB-Hz
+     - model defaults
+     - 100/100 [96, 100]
+     - 85/100 [76, 91]
+     - 2.36 / 3.85
+     - 85/100 [76, 91]
+     - 13/100 [7, 21]
+     - -
+   * - reentry, then 40 dB-Hz
+     - coast=0
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 0.96 / 2.05
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - -
+   * - reentry, then 30 dB-Hz
+     - coast=0
+     - 100/100 [96, 100]
+     - 85/100 [76, 91]
+     - 2.36 / 3.85
+     - 85/100 [76, 91]
+     - 13/100 [7, 21]
+     - -
+   * - dip, then 30 dB-Hz
+     - model defaults
+     - 100/100 [96, 100]
+     - 84/100 [75, 91]
+     - 2.09 / 3.78
+     - 84/100 [75, 91]
+     - 15/100 [9, 24]
+     - 12/100 [6, 20]
+   * - dip, then 30 dB-Hz
+     - coast=0
+     - 100/100 [96, 100]
+     - 53/100 [43, 63]
+     - 2.54 / 3.89
+     - 53/100 [43, 63]
+     - 44/100 [34, 54]
+     - 43/100 [33, 53]
+   * - reentry, then 40 dB-Hz
+     - floor2=5, floor3=5
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 0.96 / 2.05
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - -
+   * - reentry, then 30 dB-Hz
+     - floor2=5, floor3=5
+     - 100/100 [96, 100]
+     - 85/100 [76, 91]
+     - 2.36 / 3.85
+     - 85/100 [76, 91]
+     - 13/100 [7, 21]
+     - -
+   * - dip, then 30 dB-Hz
+     - floor2=5, floor3=5
+     - 100/100 [96, 100]
+     - 84/100 [75, 91]
+     - 2.11 / 3.82
+     - 84/100 [75, 91]
+     - 15/100 [9, 24]
+     - 12/100 [6, 20]
+   * - reentry, then 40 dB-Hz
+     - half=0.002
+     - 99/100 [95, 100]
+     - 98/100 [93, 100]
+     - 1.39 / 5.88
+     - 96/100 [90, 99]
+     - 0/100 [0, 4]
+     - -
+   * - reentry, then 30 dB-Hz
+     - half=0.002
+     - 98/100 [93, 100]
+     - 0/100 [0, 4]
+     - - / -
+     - 0/100 [0, 4]
+     - 97/100 [91, 99]
+     - -
+   * - reentry, then 40 dB-Hz
+     - half=0.002, floor2=5, floor3=5
+     - 99/100 [95, 100]
+     - 98/100 [93, 100]
+     - 1.39 / 5.88
+     - 96/100 [90, 99]
+     - 0/100 [0, 4]
+     - -
+   * - reentry, then 30 dB-Hz
+     - half=0.002, floor2=5, floor3=5
+     - 98/100 [93, 100]
+     - 0/100 [0, 4]
+     - - / -
+     - 0/100 [0, 4]
+     - 97/100 [91, 99]
+     - -
+   * - dip, then 30 dB-Hz
+     - half=0.002
+     - 98/100 [93, 100]
+     - 1/100 [0, 5]
+     - 0.84 / 0.84
+     - 1/100 [0, 5]
+     - 32/100 [23, 42]
+     - 13/100 [7, 21]
+   * - dip, then 30 dB-Hz
+     - half=0.002, floor2=5, floor3=5
+     - 98/100 [93, 100]
+     - 1/100 [0, 5]
+     - 0.84 / 0.84
+     - 1/100 [0, 5]
+     - 32/100 [23, 42]
+     - 13/100 [7, 21]
+   * - reentry, then 40 dB-Hz
+     - half_min=0.002
+     - 99/100 [95, 100]
+     - 98/100 [93, 100]
+     - 1.39 / 5.88
+     - 94/100 [87, 98]
+     - 0/100 [0, 4]
+     - -
+   * - reentry, then 30 dB-Hz
+     - half_min=0.002
+     - 98/100 [93, 100]
+     - 97/100 [91, 99]
+     - 2.38 / 3.98
+     - 99/100 [95, 100]
+     - 0/100 [0, 4]
+     - -
+   * - dip, then 30 dB-Hz
+     - half_min=0.002
+     - 98/100 [93, 100]
+     - 79/100 [70, 87]
+     - 2.08 / 3.84
+     - 81/100 [72, 88]
+     - 18/100 [11, 27]
+     - 14/100 [8, 22]
+
+.. list-table:: 515 Hz/s ramp at 40 dB-Hz, channels of 100 [95% interval]
+   :header-rows: 1
+
+   * - Signal
+     - Case
+     - Option
+     - Oscillator
+     - Left Adaptive
+     - Adaptive at the end
+     - Lost
+     - C/N0 on leaving Adaptive, median
+     - Longest T (ms), median
+   * - GPS C/A
+     - ramp
+     - model defaults
+     - low
+     - 100/100 [96, 100]
+     - 62/100 [52, 72]
+     - 24/100 [16, 34]
+     - -
+     - 20.00
+   * - GPS C/A
+     - ramp
+     - half=0.002
+     - low
+     - 98/100 [93, 100]
+     - 93/100 [86, 97]
+     - 1/100 [0, 5]
+     - -
+     - 20.00
+   * - GPS C/A
+     - ramp
+     - half=0.001
+     - low
+     - 97/100 [91, 99]
+     - 7/100 [3, 14]
+     - 90/100 [82, 95]
+     - -
+     - 20.00
+   * - L5 pilot
+     - ramp
+     - model defaults
+     - low
+     - 100/100 [96, 100]
+     - 52/100 [42, 62]
+     - 48/100 [38, 58]
+     - -
+     - 20.00
+   * - L5 pilot
+     - ramp
+     - half=0.002
+     - low
+     - 99/100 [95, 100]
+     - 97/100 [91, 99]
+     - 0/100 [0, 4]
+     - -
+     - 20.00
+   * - L5 pilot
+     - ramp
+     - half=0.001
+     - low
+     - 96/100 [90, 99]
+     - 1/100 [0, 5]
+     - 99/100 [95, 100]
+     - -
+     - 20.00
+   * - GPS C/A
+     - ramp
+     - half_min=0.002
+     - low
+     - 98/100 [93, 100]
+     - 95/100 [89, 98]
+     - 0/100 [0, 4]
+     - -
+     - 20.00
+   * - L5 pilot
+     - ramp
+     - half_min=0.002
+     - low
+     - 99/100 [95, 100]
+     - 97/100 [91, 99]
+     - 0/100 [0, 4]
+     - -
+     - 20.00
+
+Coasting keeps 84 of 100 channels through the dip against 53, and leaves
+12 more than 50 Hz off after it against 43. Halves of 10 ms alias once the
+ramp has moved the loop more than 50 Hz before the detector declares the
+loss, and a quarter to a half of the ramp channels are lost. Halves of
+2 ms save the ramp but cannot run at 30 dB-Hz, where the FLL test then
+leaves the channel coasting and every re-entry at 30 dB-Hz fails. The
+search for the half takes 2 ms while the signal allows 4 Hz there and
+10 ms otherwise. It keeps 95 and 97 of 100 ramp channels and 97 of 100
+re-entries at 30 dB-Hz (against 85 with fixed halves), at a cost of a few
+channels at 40 dB-Hz and in the dip.
+
+Weak hold and jerk
+~~~~~~~~~~~~~~~~~~
+
+A pilot with sync given locks at 40 dB-Hz and from 3 s falls 3 dB/s to
+20 dB-Hz (15 s runs), with either oscillator. The jerk case runs GPS C/A
+at 30 and 40 dB-Hz with a jerk of 98 m/s^3 from 3 s (``GAIN_JERK`` set, so
+the hold test sees it) and the steps of the re-entry case at 6 s.
+
+.. list-table:: Weak hold, channels of 100 [95% interval]
+   :header-rows: 1
+
+   * - Signal
+     - Case
+     - Option
+     - Oscillator
+     - Left Adaptive
+     - Adaptive at the end
+     - Lost
+     - C/N0 on leaving Adaptive, median
+     - Longest T (ms), median
+   * - E1 pilot
+     - weakhold
+     - model defaults
+     - low
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 90/100 [82, 95]
+     - 20.00
+     - 20.00
+   * - E1 pilot
+     - weakhold
+     - model defaults
+     - high
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 98/100 [93, 100]
+     - 25.95
+     - 20.00
+   * - L5 pilot
+     - weakhold
+     - model defaults
+     - low
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 88/100 [80, 94]
+     - 20.00
+     - 20.00
+   * - L5 pilot
+     - weakhold
+     - model defaults
+     - high
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 93/100 [86, 97]
+     - 23.42
+     - 20.00
+
+.. list-table:: Steps under 98 m/s^3 of jerk, channels of 100 [95% interval]
+   :header-rows: 1
+
+   * - Signal
+     - Case
+     - Option
+     - Oscillator
+     - Left Adaptive
+     - Adaptive at the end
+     - Lost
+     - C/N0 on leaving Adaptive, median
+     - Longest T (ms), median
+   * - GPS C/A
+     - jerk
+     - model defaults
+     - low
+     - 0/100 [0, 4]
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+     - -
+     - 20.00
+   * - GPS C/A
+     - jerk
+     - fll_sigma=50
+     - low
+     - 0/100 [0, 4]
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+     - -
+     - 20.00
+   * - GPS C/A
+     - jerk
+     - model defaults
+     - low
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+     - -
+     - 20.00
+   * - GPS C/A
+     - jerk
+     - fll_sigma=50
+     - low
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+     - -
+     - 20.00
+   * - GPS C/A
+     - jerk
+     - half=0.002
+     - low
+     - 0/100 [0, 4]
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+     - -
+     - 20.00
+   * - GPS C/A
+     - jerk
+     - half=0.002, floor2=5, floor3=5
+     - low
+     - 0/100 [0, 4]
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+     - -
+     - 20.00
+   * - GPS C/A
+     - jerk
+     - half=0.002
+     - low
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+     - -
+     - 20.00
+   * - GPS C/A
+     - jerk
+     - half=0.002, floor2=5, floor3=5
+     - low
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+     - -
+     - 20.00
+   * - GPS C/A
+     - jerk
+     - half_min=0.002
+     - low
+     - 0/100 [0, 4]
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+     - -
+     - 20.00
+   * - GPS C/A
+     - jerk
+     - half_min=0.002
+     - low
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+     - -
+     - 20.00
+
+With the low-quality oscillator both pilots stay in Adaptive down to
+20 dB-Hz, at ``T`` up to 20 ms, and are then lost by ``LOST_CN0``, as
+specified. With the high-quality oscillator as the adaptive paper prints
+its h-parameters (h0 = 6.4e-20, h-2 = 4.3e-23), the test refuses the PLL
+at 26 dB-Hz on E1 and 23 dB-Hz on L5. That h0 gives 64 times the white
+frequency noise of the low-quality oscillator, which contradicts the
+paper's own finding that the better oscillator gains about 9 dB, so the
+printed values are probably in error, and the model keeps them as
+parameters.
+
+Under the jerk no channel survives. At 30 dB-Hz the channel never reaches
+Adaptive before the steps, and at 40 dB-Hz every channel falls back at the
+steps and is lost, with every option tried. After the loss the frequency
+error grows with the square of time, the fallback FLL of Table V is far
+too narrow to follow it, and the channel is more than 50 Hz off before any
+re-entry. The re-entry at a shorter ``T`` that the plan describes was
+therefore never reached, and the case stays open.
+
+Choices and proposed reset values
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The campaigns support these choices:
+
+* The entry loop is the two-state PIF PLL with the two-state assist at
+  ``BW`` where the assist test allows it, as ``GAIN_CTRL`` resets today.
+* The hold test keeps a C/N0 T floor of 2 for both loop orders. The
+  margin on 15 degrees stays at 0, because 5 degrees refuses every set at
+  25 dB-Hz with the low-quality oscillator.
+* Phase lock is claimed only 3 standard deviations above the threshold.
+* The false-lock flag forces the assist and blocks a claim without
+  dropping one, and the detector filters the half products, not their
+  angle.
+* The channel coasts while the presence test says the signal is absent.
+* Fallback takes the shortest half from 2 ms up to ``GAIN_FALLBACK_HALF``
+  that keeps 4 Hz of FLL bandwidth.
+
+.. list-table:: Proposed reset values
+   :header-rows: 1
+   :widths: 26 18 20 36
+
+   * - Register or field
+     - Reset today
+     - Proposed
+     - From
+   * - ``GAIN_CTRL`` ``start_pll``, ``start_kalman``, ``entry_fll``
+     - 2, 0, 2
+     - 2, 0, 2 (unchanged)
+     - Entry loop campaign
+   * - ``GAIN_ENTRY_QA``
+     - 0
+     - 0 (unchanged)
+     - Entry loop campaign, Kalman not chosen
+   * - ``GAIN_START_BN``
+     - 50 Hz
+     - 50 Hz, as the widest ``BN`` of the entry search
+     - Plan
+   * - ``HOLD_MARGIN`` (new), margin on 15 degrees
+     - \-
+     - 0 degrees
+     - Entry loop and start campaigns
+   * - ``HOLD_FLOOR`` (new), C/N0 T floor of two- and three-state loops
+     - \-
+     - 2.0 and 2.0
+     - Start campaign
+   * - ``PLD_SIGMA`` (new), claim margin ``k``
+     - \-
+     - 3
+     - Claim campaign
+   * - ``FALSE_LOCK``
+     - 0x5_1000 on the filtered ``nu``
+     - 0x5_1000 on the angle of the filtered half products
+     - False-lock campaign, screening runs
+   * - ``FL_ASSIST`` (new), assist while false lock is flagged
+     - \-
+     - one state at the pull-in table, within the FLL test
+     - False-lock campaign
+   * - ``MODE_CN0`` ``PLL_CN0``
+     - 31 dB-Hz
+     - 20 dB-Hz, a floor only
+     - Every campaign ran with it
+   * - ``MODE_CN0`` ``REENTRY_CN0``
+     - 26 dB-Hz
+     - not used, the hold test and the presence test decide
+     - Re-entry campaign
+   * - ``GAIN_FALLBACK_HALF``
+     - 10 ms
+     - 10 ms, as the longest half
+     - Ramp and re-entry campaigns
+   * - ``FALLBACK_HALF_MIN`` (new), shortest half and its bandwidth
+     - \-
+     - 2 ms, 4 Hz
+     - Ramp and re-entry campaigns
+   * - ``PRESENCE_CFG`` (new), window, present and absent levels
+     - \-
+     - 100 ms, 22 dB-Hz, 19 dB-Hz
+     - Not screened, coasting chosen on the dip
+   * - ``FLL_TEST`` (new), fraction of ``1/(12 Th)``, cap, least bandwidth
+     - \-
+     - 0.3, 5 Hz, 0.5 Hz
+     - Not screened
+   * - ``ASSIST_TEST`` (new), fraction and cap
+     - \-
+     - 0.15, 2 Hz
+     - Not screened, set from single runs
+   * - ``GAIN_PULLIN_TABLE``
+     - 4, 8, 12, 12, 12, 12, 12 Hz
+     - unchanged, as the widest the FLL test may give
+     - Not screened
+   * - ``PLD_ON``, ``PLD_OFF``, ``PLD_CFG``, ``SLIP_THR``, ``BIT_SYNC``,
+       ``SEC_SYNC``, ``LOST_CN0``, ``LOST_TIME``, the waits,
+       ``REENTRY_FAILS``
+     - as specified
+     - unchanged
+     - Not screened
+
+What was not run
+~~~~~~~~~~~~~~~~
+
+* The RTL was not run against the model. The lock-step check of the
+  adaptive tracking tests is still to be written.
+* The FLL test fraction and cap, the assist test, the presence window and
+  thresholds, ``PLD_ON``, ``PLD_OFF``, the filter lengths, the sync
+  counts, the waits and ``REENTRY_FAILS`` were not screened. Their values
+  are those above, set from single runs or taken from the specification.
+* Wrong bit or secondary sync and the sync watches, tracked data
+  components (E1-B, L5 data), aiding, the q_a rows and their hysteresis,
+  and the adaptive PLL with Kalman gains were not run.
+* The jerk case fails in every option, and no rule here fixes it.
+* Every run used the low-quality oscillator except the weak hold. The
+  high-quality oscillator's printed h-parameters look wrong (see above).
+* Trials are 12 to 15 s, so a start that needs longer counts as a failure.

@@ -17,7 +17,7 @@ from campaign import KINDS, clopper_pearson  # noqa: E402
 
 def rate(k, n):
     low, high = clopper_pearson(k, n)
-    return f"{k}/{n} = {100.0 * k / n:.1f}% [{100.0 * low:.1f}, {100.0 * high:.1f}]"
+    return f"{k}/{n} [{100.0 * low:.0f}, {100.0 * high:.0f}]"
 
 
 def median(values):
@@ -50,7 +50,7 @@ def groups(rows, keys):
 
 
 def option(text):
-    return text.replace(";", ", ") if text else "reset values"
+    return text.replace(";", ", ") if text else "model defaults"
 
 
 def f(r, key):
@@ -66,13 +66,16 @@ def start(rows):
         raised = sum(1 for r in g if f(r, "t_raised") >= 0)
         end = sum(1 for r in g if r["mode"] == "AdAdaptive")
         lost = sum(1 for r in g if r["mode"] == "AdLost")
+        if sync != n:
+            raise SystemExit(f"start {key}: {n - sync} channels without sync, add a column")
         body.append([KINDS[int(key[0])], f"{float(key[1]):.0f}", f"{float(key[2]):.0f}",
-                     option(key[3]), rate(sync, n), rate(len(adaptive), n), rate(raised, n),
+                     option(key[3]), rate(len(adaptive), n), rate(raised, n),
                      rate(end, n), rate(lost, n),
                      f"{median(adaptive)} / {quantile(adaptive, 0.9)}"])
-    table("Weak starts (12 s, low-quality oscillator)",
-          ["Signal", "C/N0", "Start error (Hz)", "Option", "Sync", "Reached Adaptive",
-           "Adaptive at T > 1 epoch", "Adaptive at 15 s", "Lost",
+    body.sort(key=lambda r: (list(KINDS.values()).index(r[0]), float(r[1]), float(r[2])))
+    table("Weak starts, channels of 100 [95% interval]",
+          ["Signal", "C/N0", "Start error (Hz)", "Option", "Reached Adaptive",
+           "Adaptive at T above one epoch", "Adaptive at 12 s", "Lost",
            "Time to Adaptive (s), median / 90%"], body)
 
 
@@ -138,7 +141,7 @@ def claim(rows):
         frac = float(key[3]) * int(key[1]) * 1e-3
         body.append([option(key[0]), key[1], f"{float(key[2]):.0f}", f"{frac:.3f}",
                      rate(any_claim, n), f"{100.0 * claimed / max(1, intervals):.2f}%"])
-    table("Phase-lock claims of an open loop held off the carrier (GPS C/A, 2 s)",
+    table("Phase-lock claims of an open loop held off the carrier, trials of 300",
           ["Option", "T (ms)", "C/N0", "Offset (1/T)", "Trials with a claim",
            "Intervals claimed"], body)
 
@@ -151,7 +154,7 @@ def falselock(rows):
         direct = sum(1 for r in g if r["mode"] == "AdAdaptive" and int(r["fallbacks"]) == 0)
         times = [f(r, "t_adaptive") for r in g if f(r, "t_adaptive") >= 0]
         body.append([key[0], option(key[1]), rate(corrected, n), rate(direct, n), median(times)])
-    table("180-degree false lock: entry loop started 1/(2T) off at 38 dB-Hz (5 s)",
+    table("180-degree false lock, channels of 100 [95% interval]",
           ["T (ms)", "Option", "In Adaptive on the signal at 5 s", "Without a fallback",
            "Time to Adaptive (s), median"], body)
 
@@ -169,7 +172,7 @@ def reentry(rows):
             body.append([f"{key[0]}, then {float(sub[0]):.0f} dB-Hz", option(key[1]), rate(dropped, n), rate(len(back), n),
                          f"{median(back)} / {quantile(back, 0.9)}", rate(end, n), rate(lost, n),
                          rate(far, n) if key[0] == "dip" else "-"])
-    table("Re-entry after a fallback, and the C/N0 dip",
+    table("Re-entry and the C/N0 dip, channels of 100 [95% interval]",
           ["Case", "Option", "Fell back", "Back in Adaptive", "Re-entry time (s), median / 90%",
            "Adaptive at the end", "Lost", "More than 50 Hz off after the dip"], body)
 
@@ -213,9 +216,9 @@ def main():
         elif name == "reentry":
             reentry(rows)
         else:
-            simple(rows, {"ramp": "515 Hz/s ramp after lock (40 dB-Hz)",
-                          "weakhold": "Weak hold: 40 dB-Hz falling 3 dB/s to 20 dB-Hz",
-                          "jerk": "Frequency and phase step under 98 m/s^3 jerk, aiding off"}[name])
+            simple(rows, {"ramp": "515 Hz/s ramp at 40 dB-Hz, channels of 100 [95% interval]",
+                          "weakhold": "Weak hold, channels of 100 [95% interval]",
+                          "jerk": "Steps under 98 m/s^3 of jerk, channels of 100 [95% interval]"}[name])
 
 
 if __name__ == "__main__":
