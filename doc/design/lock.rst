@@ -777,6 +777,10 @@ as modelled:
      - Table V bandwidth, and only where the same jitter is at most the
        smaller of 0.15 times the threshold and 2 Hz. At one epoch and weak
        signals the PLL runs alone.
+   * - Fallback halves
+     - 10 ms where sync allows, one epoch before sync. With ``half_min``
+       set, the shortest half from ``half_min`` up to 10 ms, doubling,
+       whose FLL keeps 4 Hz of bandwidth under the FLL test.
    * - Presence
      - Mean of ``|P|^2 / noise - 1`` of both components over 100 ms,
        present from 22 dB-Hz and absent below 19 dB-Hz. While absent every

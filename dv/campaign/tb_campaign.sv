@@ -161,15 +161,11 @@ module tb_campaign;
     real t_refuse = -1.0;
     real cn0_refuse = -1.0;
     real t_back = -1.0;
-    real t_after_event = -1.0;
-    int t_after = 0;
     real max_ferr_dip = 0.0;
-    int mode_trace_t[$];
     bit pilot = (tr.kind != 0);
     ad_mode_e last_mode;
     real cn0_now = tr.cn0;
     bit event_done = 0;
-    int entries_before = 0;
     real hold_bn = 0.0;
     bit hold_valid = 0;
 
@@ -267,7 +263,6 @@ module tb_campaign;
       // Events of the scenario
       if (!event_done && tr.event_s > 0.0 && t_now >= tr.event_s) begin
         event_done = 1;
-        entries_before = chan.reentries;
         if (tr.scenario == "reentry" || tr.scenario == "jerk") begin
           phase_step(plant.traj, plant.sample_time(plant.next_first), tr.event_value);
           if (tr.freq_step != 0.0) plant.traj.add_step(plant.sample_time(plant.next_first) + 1.0e-6, tr.freq_step);
@@ -321,9 +316,7 @@ module tb_campaign;
         end
         last_mode = chan.mode;
       end
-      if (tr.scenario == "claim" || tr.scenario == "hold") begin
-        if (tr.scenario == "hold" && !held) break;
-      end
+      if (tr.scenario == "hold" && !held) break;
     end
 
     // One row per trial

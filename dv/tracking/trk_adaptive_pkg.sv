@@ -1398,7 +1398,6 @@ package trk_adaptive_pkg;
         set.pll_bn = bn;
         set.valid = !check;
         while (check && bn >= prm.bn_min && bn * ti >= prm.bnt_min) begin
-          real c = 10.0 ** (cn0 / 10.0);
           predicted = pll_error_deg(prm, cn0, ti, bn, prm.entry_order);
           if (predicted <= prm.hold_limit_deg - prm.hold_margin_deg) begin
             set.valid = 1;
