@@ -806,9 +806,10 @@ as modelled:
 
 In single screening runs of an L5 pilot at 27 dB-Hz and ``T`` = 5 ms, the
 filtered angle of the specification's false-lock detector read false lock
-in true lock and sent the channel to Fallback. There the angle of each half product is noise alone and
-its filtered mean wanders past 0.0625 cycle, while the products themselves
-average out. The model therefore filters the products.
+in true lock and sent the channel to Fallback. There the angle of each half
+product is noise alone and its filtered mean wanders past 0.0625 cycle,
+while the products themselves average out. The model therefore filters the
+products.
 
 Weak starts
 ~~~~~~~~~~~
@@ -817,10 +818,10 @@ Each start is 12 s of GPS C/A at a bit phase and Doppler of its seed, or an
 E1 or L5 pilot with an unknown secondary offset, the NCO started 1 Hz (or
 10 or 25 Hz) off. The option rows change the C/N0 T floor of the hold test
 (``floor2`` and ``floor3``, removed or raised to 5, with
-``adaptive_floor=0`` applying it to entry sets only) or put a margin of
-5 degrees on the 15 degrees (``margin``). The model defaults are the rules
-of the table above. A channel counts as in Adaptive at 12 s when it is there at the end
-of the run, and the time to Adaptive is that of its first entry.
+``adaptive_floor=0`` applying it to entry sets only) or put a margin of 5
+degrees on the 15 degrees (``margin``). The model defaults are the rules of
+the table above. A channel counts as in Adaptive at 12 s when it is there
+at the end of the run, and the time to Adaptive is that of its first entry.
 
 .. list-table:: Weak starts, channels of 100 [95% interval]
    :header-rows: 1
@@ -1420,21 +1421,21 @@ of the run, and the time to Adaptive is that of its first entry.
      - 0/100 [0, 4]
      - 3.12 / 3.50
 
-Every start reached its sync. GPS C/A took 1.4 to 10 s for bit sync at
-25 dB-Hz (median 3.9 s) and 1.5 to 2.6 s at 30 dB-Hz, and the pilots took
-0.35 to 0.9 s for secondary sync. At one epoch the
-rule-of-thumb test alone would admit a PLL that does not hold (see the
-next table), and the one-epoch FLL fails the FLL test below about 35 dB-Hz,
-so weak GPS C/A channels coast on their start frequency until bit sync and
-enter at ``T`` = 20 ms. A start error of 25 Hz costs GPS C/A at 25 dB-Hz a
-third of its entries within 12 s. Bit sync takes as long as at 1 Hz, but
-the FLL that the test allows there on 10 ms halves is well under 1 Hz
-wide, and 25 Hz is a quarter cycle per half, so the pull-in takes seconds. Without the floor, E1 at 25 dB-Hz
-runs its adaptive set at one 4 ms epoch (C/N0 T = 1.3) and half the
-channels are out of Adaptive at 12 s. With a floor of 5 the sets at
-``T`` = 20 ms sit at the floor at 24 dB-Hz, the meter's spread moves them
-in and out of the test, and the channels fall back. A floor of 2 is the
-best of the three at 25 dB-Hz on every signal.
+Every start reached its sync. GPS C/A took 1.4 to 10 s for bit sync at 25
+dB-Hz (median 3.9 s) and 1.5 to 2.6 s at 30 dB-Hz, and the pilots took 0.35
+to 0.9 s for secondary sync. At one epoch the hold test admits a PLL only
+from about 33 dB-Hz (C/N0 T of 2), and the one-epoch FLL passes the FLL
+test only above about 42 dB-Hz, so weak GPS C/A channels coast on their
+start frequency until bit sync and enter at ``T`` = 20 ms. A start error of
+25 Hz costs GPS C/A at 25 dB-Hz a third of its entries within 12 s. Bit
+sync takes as long as at 1 Hz, but the FLL that the test allows there on 10
+ms halves is well under 1 Hz wide, and 25 Hz is a quarter cycle per half,
+so the pull-in takes seconds. Without the floor, E1 at 25 dB-Hz runs its
+adaptive set at one 4 ms epoch (C/N0 T = 1.3) and half the channels are out
+of Adaptive at 12 s. With a floor of 5 the sets at ``T`` = 20 ms sit at the
+floor at 24 dB-Hz, the meter's spread moves them in and out of the test,
+and the channels fall back. A floor of 2 is the best of the three at 25
+dB-Hz on every signal.
 
 Entry loop
 ~~~~~~~~~~
@@ -1660,17 +1661,17 @@ PIF loop with a margin of 5 degrees on the 15 degrees.
      - 100 [96, 100] at 18 Hz
      - 99 [95, 100] at 9 Hz
 
-At one epoch no loop that the rule of thumb admits holds below 33 dB-Hz,
-as the review found, and the two-state PIF loop holds in every cell where
-C/N0 T is 5 or more (at least 97 of 100). Between C/N0 T of 2 and 5 the
-PIF loops at their widest ``BN`` hold in 24 to 100% of the seeds. The
-three-state loop is never better than the two-state loop at the same
-``BN`` by more than two seeds, and much worse at short ``T`` (3% against 58% at 25 dB-Hz and
-2 ms). The two-state Kalman loop holds better at short ``T`` because it is
-narrower (2 to 7 Hz there), but it held only 91 of 100 at 25 dB-Hz and
-20 ms where the PIF loop held all, and its narrow band pulls in less. The
-three-state Kalman loop at that q_a is wider than the discrete loop can
-carry at 20 ms and never holds there.
+At one epoch no loop that the rule of thumb admits holds below 33 dB-Hz, as
+the review found, and the two-state PIF loop holds in every cell where C/N0
+T is 5 or more (at least 97 of 100). Between C/N0 T of 2 and 5 the PIF
+loops at their widest ``BN`` hold in 24 to 100% of the seeds. The
+three-state loop is never better than the two-state loop at the same ``BN``
+by more than two seeds, and much worse at short ``T`` (3% against 58% at 25
+dB-Hz and 2 ms). The two-state Kalman loop holds better at short ``T``
+because it is narrower (2 to 7 Hz there), but it held only 91 of 100 at 25
+dB-Hz and 20 ms where the PIF loop held all, and its narrow band pulls in
+less. The three-state Kalman loop at that q_a is wider than the discrete
+loop can carry at 20 ms and never holds there.
 
 With a margin of 5 degrees every cell that passes the test holds in at
 least 98 of 100, even 30 dB-Hz at one epoch (19 Hz, 99 of 100), so the
