@@ -715,7 +715,11 @@ the plant alone with Verilator, outside CI, and runs every campaign
 and processes). A channel runs about 150 simulated seconds per second of one
 core, so a campaign of 100 seeds takes minutes. The tables here are the
 output of ``dv/campaign/summarize.py`` on those runs. The result files are
-not kept, because the target regenerates them exactly.
+not kept, because the seeds fix every draw and the target regenerates
+them. The tables were gathered over several runs of the campaign runner,
+adding options on the same seeds (``campaign.py --only``), and the whole
+target was not run in one piece. A fresh ``make campaign
+CAMPAIGNS="falselock weakhold"`` reproduced those two tables exactly.
 
 Before any campaign the model was checked against the floating-point loop.
 On the fixed set of ``tracking_jitter_30dbhz`` (three-state PLL, ``T`` =
