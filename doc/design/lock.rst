@@ -822,10 +822,12 @@ Each start is 12 s of GPS C/A at a bit phase and Doppler of its seed, or an
 E1 or L5 pilot with an unknown secondary offset, the NCO started 1 Hz (or
 10 or 25 Hz) off. The option rows change the C/N0 T floor of the hold test
 (``floor2`` and ``floor3``, removed or raised to 5, with
-``adaptive_floor=0`` applying it to entry sets only) or put a margin of 5
-degrees on the 15 degrees (``margin``). The model defaults are the rules of
-the table above. A channel counts as in Adaptive at 12 s when it is there
-at the end of the run, and the time to Adaptive is that of its first entry.
+``adaptive_floor=0`` applying it to entry sets only), put a margin of 2.5
+or 5 degrees on the 15 degrees (``margin``), or loosen the FLL test to the
+whole threshold and a cap of 50 Hz (``fll_fraction=1, fll_sigma=50``). The
+model defaults are the rules of the table above. A channel counts as in
+Adaptive at 12 s when it is there at the end of the run, and the time to
+Adaptive is that of its first entry.
 
 .. list-table:: Weak starts, channels of 100 [95% interval]
    :header-rows: 1
@@ -886,6 +888,24 @@ at the end of the run, and the time to Adaptive is that of its first entry.
      - 8.57 / 10.79
    * - GPS C/A
      - 25
+     - 1
+     - margin=2.5
+     - 85/100 [76, 91]
+     - 85/100 [76, 91]
+     - 79/100 [70, 87]
+     - 0/100 [0, 4]
+     - 7.30 / 10.21
+   * - GPS C/A
+     - 25
+     - 1
+     - fll_fraction=1, fll_sigma=50
+     - 35/100 [26, 45]
+     - 35/100 [26, 45]
+     - 29/100 [20, 39]
+     - 17/100 [10, 26]
+     - 6.70 / 9.34
+   * - GPS C/A
+     - 25
      - 10
      - model defaults
      - 85/100 [76, 91]
@@ -929,6 +949,24 @@ at the end of the run, and the time to Adaptive is that of its first entry.
      - 2/100 [0, 7]
      - 0/100 [0, 4]
      - 8.83 / 11.09
+   * - GPS C/A
+     - 25
+     - 10
+     - margin=2.5
+     - 83/100 [74, 90]
+     - 83/100 [74, 90]
+     - 79/100 [70, 87]
+     - 0/100 [0, 4]
+     - 7.54 / 10.62
+   * - GPS C/A
+     - 25
+     - 10
+     - fll_fraction=1, fll_sigma=50
+     - 33/100 [24, 43]
+     - 33/100 [24, 43]
+     - 25/100 [17, 35]
+     - 8/100 [4, 15]
+     - 6.80 / 10.36
    * - GPS C/A
      - 25
      - 25
@@ -975,6 +1013,24 @@ at the end of the run, and the time to Adaptive is that of its first entry.
      - 0/100 [0, 4]
      - 9.50 / 11.53
    * - GPS C/A
+     - 25
+     - 25
+     - margin=2.5
+     - 55/100 [45, 65]
+     - 55/100 [45, 65]
+     - 53/100 [43, 63]
+     - 0/100 [0, 4]
+     - 9.48 / 11.32
+   * - GPS C/A
+     - 25
+     - 25
+     - fll_fraction=1, fll_sigma=50
+     - 28/100 [19, 38]
+     - 28/100 [19, 38]
+     - 25/100 [17, 35]
+     - 21/100 [13, 30]
+     - 7.25 / 10.06
+   * - GPS C/A
      - 27
      - 1
      - model defaults
@@ -1021,6 +1077,24 @@ at the end of the run, and the time to Adaptive is that of its first entry.
      - 5.28 / 7.47
    * - GPS C/A
      - 27
+     - 1
+     - margin=2.5
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 98/100 [93, 100]
+     - 0/100 [0, 4]
+     - 5.28 / 7.47
+   * - GPS C/A
+     - 27
+     - 1
+     - fll_fraction=1, fll_sigma=50
+     - 35/100 [26, 45]
+     - 35/100 [26, 45]
+     - 17/100 [10, 26]
+     - 49/100 [39, 59]
+     - 5.54 / 10.75
+   * - GPS C/A
+     - 27
      - 10
      - model defaults
      - 99/100 [95, 100]
@@ -1064,6 +1138,24 @@ at the end of the run, and the time to Adaptive is that of its first entry.
      - 96/100 [90, 99]
      - 0/100 [0, 4]
      - 5.23 / 7.05
+   * - GPS C/A
+     - 27
+     - 10
+     - margin=2.5
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 96/100 [90, 99]
+     - 0/100 [0, 4]
+     - 5.23 / 7.05
+   * - GPS C/A
+     - 27
+     - 10
+     - fll_fraction=1, fll_sigma=50
+     - 37/100 [28, 47]
+     - 37/100 [28, 47]
+     - 20/100 [13, 29]
+     - 44/100 [34, 54]
+     - 5.74 / 10.74
    * - GPS C/A
      - 27
      - 25
@@ -1110,6 +1202,24 @@ at the end of the run, and the time to Adaptive is that of its first entry.
      - 0/100 [0, 4]
      - 5.66 / 8.48
    * - GPS C/A
+     - 27
+     - 25
+     - margin=2.5
+     - 95/100 [89, 98]
+     - 95/100 [89, 98]
+     - 93/100 [86, 97]
+     - 0/100 [0, 4]
+     - 5.66 / 8.48
+   * - GPS C/A
+     - 27
+     - 25
+     - fll_fraction=1, fll_sigma=50
+     - 48/100 [38, 58]
+     - 48/100 [38, 58]
+     - 26/100 [18, 36]
+     - 41/100 [31, 51]
+     - 5.56 / 9.64
+   * - GPS C/A
      - 30
      - 1
      - model defaults
@@ -1156,6 +1266,24 @@ at the end of the run, and the time to Adaptive is that of its first entry.
      - 3.49 / 5.01
    * - GPS C/A
      - 30
+     - 1
+     - margin=2.5
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 3.49 / 5.01
+   * - GPS C/A
+     - 30
+     - 1
+     - fll_fraction=1, fll_sigma=50
+     - 56/100 [46, 66]
+     - 56/100 [46, 66]
+     - 56/100 [46, 66]
+     - 40/100 [30, 50]
+     - 4.86 / 9.62
+   * - GPS C/A
+     - 30
      - 10
      - model defaults
      - 99/100 [95, 100]
@@ -1201,6 +1329,24 @@ at the end of the run, and the time to Adaptive is that of its first entry.
      - 3.57 / 5.09
    * - GPS C/A
      - 30
+     - 10
+     - margin=2.5
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 1/100 [0, 5]
+     - 3.57 / 5.09
+   * - GPS C/A
+     - 30
+     - 10
+     - fll_fraction=1, fll_sigma=50
+     - 66/100 [56, 75]
+     - 66/100 [56, 75]
+     - 65/100 [55, 74]
+     - 28/100 [19, 38]
+     - 5.04 / 9.33
+   * - GPS C/A
+     - 30
      - 25
      - model defaults
      - 96/100 [90, 99]
@@ -1244,6 +1390,24 @@ at the end of the run, and the time to Adaptive is that of its first entry.
      - 96/100 [90, 99]
      - 4/100 [1, 10]
      - 3.59 / 5.23
+   * - GPS C/A
+     - 30
+     - 25
+     - margin=2.5
+     - 96/100 [90, 99]
+     - 96/100 [90, 99]
+     - 96/100 [90, 99]
+     - 4/100 [1, 10]
+     - 3.59 / 5.23
+   * - GPS C/A
+     - 30
+     - 25
+     - fll_fraction=1, fll_sigma=50
+     - 62/100 [52, 72]
+     - 62/100 [52, 72]
+     - 61/100 [51, 71]
+     - 33/100 [24, 43]
+     - 4.76 / 6.43
    * - E1 pilot
      - 25
      - 1
@@ -1290,6 +1454,24 @@ at the end of the run, and the time to Adaptive is that of its first entry.
      - 0/100 [0, 4]
      - 6.11 / 10.40
    * - E1 pilot
+     - 25
+     - 1
+     - margin=2.5
+     - 98/100 [93, 100]
+     - 98/100 [93, 100]
+     - 98/100 [93, 100]
+     - 0/100 [0, 4]
+     - 4.62 / 5.98
+   * - E1 pilot
+     - 25
+     - 1
+     - fll_fraction=1, fll_sigma=50
+     - 51/100 [41, 61]
+     - 51/100 [41, 61]
+     - 46/100 [36, 56]
+     - 10/100 [5, 18]
+     - 5.10 / 10.64
+   * - E1 pilot
      - 27
      - 1
      - model defaults
@@ -1334,6 +1516,24 @@ at the end of the run, and the time to Adaptive is that of its first entry.
      - 99/100 [95, 100]
      - 0/100 [0, 4]
      - 3.22 / 3.51
+   * - E1 pilot
+     - 27
+     - 1
+     - margin=2.5
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 0/100 [0, 4]
+     - 3.22 / 3.51
+   * - E1 pilot
+     - 27
+     - 1
+     - fll_fraction=1, fll_sigma=50
+     - 76/100 [66, 84]
+     - 72/100 [62, 81]
+     - 62/100 [52, 72]
+     - 16/100 [9, 25]
+     - 4.91 / 9.11
    * - L5 pilot
      - 25
      - 1
@@ -1380,6 +1580,24 @@ at the end of the run, and the time to Adaptive is that of its first entry.
      - 0/100 [0, 4]
      - 4.75 / 8.91
    * - L5 pilot
+     - 25
+     - 1
+     - margin=2.5
+     - 97/100 [91, 99]
+     - 97/100 [91, 99]
+     - 96/100 [90, 99]
+     - 0/100 [0, 4]
+     - 3.95 / 5.47
+   * - L5 pilot
+     - 25
+     - 1
+     - fll_fraction=1, fll_sigma=50
+     - 52/100 [42, 62]
+     - 52/100 [42, 62]
+     - 45/100 [35, 55]
+     - 13/100 [7, 21]
+     - 4.63 / 11.09
+   * - L5 pilot
      - 27
      - 1
      - model defaults
@@ -1424,6 +1642,24 @@ at the end of the run, and the time to Adaptive is that of its first entry.
      - 98/100 [93, 100]
      - 0/100 [0, 4]
      - 3.12 / 3.50
+   * - L5 pilot
+     - 27
+     - 1
+     - margin=2.5
+     - 99/100 [95, 100]
+     - 99/100 [95, 100]
+     - 98/100 [93, 100]
+     - 0/100 [0, 4]
+     - 3.12 / 3.50
+   * - L5 pilot
+     - 27
+     - 1
+     - fll_fraction=1, fll_sigma=50
+     - 74/100 [64, 82]
+     - 74/100 [64, 82]
+     - 37/100 [28, 47]
+     - 27/100 [19, 37]
+     - 3.26 / 9.58
 
 Every start reached its sync. GPS C/A took 1.4 to 10 s for bit sync at 25
 dB-Hz (median 3.9 s) and 1.5 to 2.6 s at 30 dB-Hz, and the pilots took 0.35
@@ -1450,8 +1686,8 @@ rule-of-thumb test at that ``T`` (PIF), or at the Kalman gains for
 ``GAIN_ENTRY_QA`` = 3,621 (Kalman, whose ``BN`` is the equivalent of its
 gains). A loop holds when the true phase error never passes 90 degrees.
 In the rows, ``order`` is the number of PLL states and ``kalman=1``
-selects Kalman gains at ``entry_qa``. The margin row runs the two-state
-PIF loop with a margin of 5 degrees on the 15 degrees.
+selects Kalman gains at ``entry_qa``. The margin rows run the two-state
+PIF loop with a margin of 2.5 or 5 degrees on the 15 degrees.
 
 .. list-table:: Held for 5 s, % of 100 seeds [95% interval], at the loop's BN
    :header-rows: 1
@@ -1664,6 +1900,46 @@ PIF loop with a margin of 5 degrees on the 15 degrees.
      - 100 [96, 100] at 35 Hz
      - 100 [96, 100] at 18 Hz
      - 99 [95, 100] at 9 Hz
+   * - order=2, margin=2.5
+     - 25
+     - 0 [0, 4] at 50 Hz
+     - 70 [60, 79] at 7 Hz
+     - 82 [73, 89] at 10 Hz
+     - 93 [86, 97] at 11 Hz
+     - 94 [87, 98] at 12 Hz
+     - 100 [96, 100] at 9 Hz
+   * - order=2, margin=2.5
+     - 27
+     - 86 [78, 92] at 11 Hz
+     - 84 [75, 91] at 15 Hz
+     - 90 [82, 95] at 19 Hz
+     - 93 [86, 97] at 19 Hz
+     - 99 [95, 100] at 18 Hz
+     - 100 [96, 100] at 9 Hz
+   * - order=2, margin=2.5
+     - 30
+     - 86 [78, 92] at 30 Hz
+     - 85 [76, 91] at 35 Hz
+     - 88 [80, 94] at 41 Hz
+     - 97 [91, 99] at 35 Hz
+     - 100 [96, 100] at 18 Hz
+     - 100 [96, 100] at 9 Hz
+   * - order=2, margin=2.5
+     - 33
+     - 100 [96, 100] at 50 Hz
+     - 100 [96, 100] at 50 Hz
+     - 100 [96, 100] at 44 Hz
+     - 100 [96, 100] at 35 Hz
+     - 100 [96, 100] at 18 Hz
+     - 99 [95, 100] at 9 Hz
+   * - order=2, margin=2.5
+     - 36
+     - 100 [96, 100] at 50 Hz
+     - 100 [96, 100] at 50 Hz
+     - 100 [96, 100] at 44 Hz
+     - 100 [96, 100] at 35 Hz
+     - 100 [96, 100] at 18 Hz
+     - 99 [95, 100] at 9 Hz
 
 At one epoch no loop that the rule of thumb admits holds below 33 dB-Hz, as
 the review found, and the two-state PIF loop holds in every cell where C/N0
@@ -1683,7 +1959,15 @@ margin does what the floor was meant to do. With the low-quality
 oscillator, however, no set passes at 25 dB-Hz then (its oscillator term
 alone is about 3.6 degrees at 8.8 Hz), and in the start campaign only 1 to
 7 GPS C/A channels and 6 E1 channels of 100 at 25 dB-Hz are in Adaptive at
-12 s. A margin between 0 and 5 degrees was not run.
+12 s.
+
+A margin of 2.5 degrees keeps the 25 dB-Hz entries at 20 ms and raises
+the hold rate of every admitted cell below C/N0 T of 5, for example
+30 dB-Hz at 2 ms from 29 to 85 of 100 and 27 dB-Hz at 4 ms from 45 to 90,
+while the starts stay as they are with no margin (79 against 81 GPS C/A
+channels at 25 dB-Hz and 1 Hz in Adaptive at 12 s, 98 against 99 on E1).
+Some admitted cells still hold in fewer than 95 of 100 (85 at 30 dB-Hz and
+2 ms).
 
 Phase-lock claims
 ~~~~~~~~~~~~~~~~~
@@ -2295,6 +2579,24 @@ the hold test sees it) and the steps of the re-entry case at 6 s.
      - 100/100 [96, 100]
      - -
      - 20.00
+   * - GPS C/A
+     - jerk
+     - fll_fraction=1, fll_sigma=50
+     - low
+     - 0/100 [0, 4]
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+     - -
+     - 20.00
+   * - GPS C/A
+     - jerk
+     - fll_fraction=1, fll_sigma=50
+     - low
+     - 100/100 [96, 100]
+     - 99/100 [95, 100]
+     - 0/100 [0, 4]
+     - -
+     - 20.00
 
 With the low-quality oscillator both pilots stay in Adaptive down to
 20 dB-Hz, at ``T`` up to 20 ms, and are then lost by ``LOST_CN0``, as
@@ -2306,13 +2608,18 @@ paper's own finding that the better oscillator gains about 9 dB, so the
 printed values are probably in error, and the model keeps them as
 parameters.
 
-Under the jerk no channel survives. At 30 dB-Hz the channel never reaches
-Adaptive before the steps, and at 40 dB-Hz every channel falls back at the
-steps and is lost, with every option tried. After the loss the frequency
-error grows with the square of time, the fallback FLL of Table V is far
-too narrow to follow it, and the channel is more than 50 Hz off before any
-re-entry. The re-entry at a shorter ``T`` that the plan describes was
-therefore never reached, and the case stays open.
+With the rules as modelled no channel survives the jerk. At 30 dB-Hz the
+channel never reaches Adaptive before the steps, and at 40 dB-Hz every
+channel falls back at the steps and is lost. In Fallback the jerk term of
+the FLL test refuses every bandwidth, so the channel coasts while its
+frequency error grows with the square of time. With the FLL test loosened
+to the whole threshold and 50 Hz, 99 of 100 channels at 40 dB-Hz re-enter
+Adaptive, but the same test lets the one-epoch FLL run at weak starts, and
+there 8 to 49 of 100 GPS C/A starts are lost (the start table). A test that
+weighs the FLL's predicted error against the error that coasting builds up
+under the known jerk may serve both, and was not run. The re-entry at a
+shorter ``T`` that the plan describes was reached only with the loosened
+test, and the case stays open at 30 dB-Hz.
 
 Choices and proposed reset values
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2321,9 +2628,9 @@ The campaigns support these choices:
 
 * The entry loop is the two-state PIF PLL with the two-state assist at
   ``BW`` where the assist test allows it, as ``GAIN_CTRL`` resets today.
-* The hold test keeps a C/N0 T floor of 2 for both loop orders. The
-  margin on 15 degrees stays at 0, because 5 degrees refuses every set at
-  25 dB-Hz with the low-quality oscillator.
+* The hold test keeps a C/N0 T floor of 2 for both loop orders and takes
+  a margin of 2.5 degrees on the 15 degrees. A margin of 5 degrees refuses
+  every set at 25 dB-Hz with the low-quality oscillator.
 * Phase lock is claimed only 3 standard deviations above the threshold.
 * The false-lock flag forces the assist and blocks a claim without
   dropping one, and the detector filters the half products, not their
@@ -2354,7 +2661,7 @@ The campaigns support these choices:
      - Plan
    * - ``HOLD_MARGIN`` (new), margin on 15 degrees
      - \-
-     - 0 degrees
+     - 2.5 degrees
      - Entry loop and start campaigns
    * - ``HOLD_FLOOR`` (new), C/N0 T floor of two- and three-state loops
      - \-
@@ -2395,7 +2702,8 @@ The campaigns support these choices:
    * - ``FLL_TEST`` (new), fraction of ``1/(12 Th)``, cap, least bandwidth
      - \-
      - 0.3, 5 Hz, 0.5 Hz
-     - Not screened
+     - Start campaign against one looser setting, which loses the jerk
+       case instead
    * - ``ASSIST_TEST`` (new), fraction and cap
      - \-
      - 0.15, 2 Hz
@@ -2416,14 +2724,15 @@ What was not run
 
 * The RTL was not run against the model. The lock-step check of the
   adaptive tracking tests is still to be written.
-* The FLL test fraction and cap, the assist test, the presence window and
-  thresholds, ``PLD_ON``, ``PLD_OFF``, the filter lengths, the sync
+* The FLL test was tried against one looser setting only. The assist
+  test, the presence window and thresholds, ``PLD_ON``, ``PLD_OFF``, the filter lengths, the sync
   counts, the waits and ``REENTRY_FAILS`` were not screened. Their values
   are those above, set from single runs or taken from the specification.
 * Wrong bit or secondary sync and the sync watches, tracked data
   components (E1-B, L5 data), aiding, the q_a rows and their hysteresis,
   and the adaptive PLL with Kalman gains were not run.
-* The jerk case fails in every option, and no rule here fixes it.
+* No option tried keeps both the jerk case at 30 dB-Hz and the weak
+  starts, and a rule for that is still to be found.
 * Every run used the low-quality oscillator except the weak hold. The
   high-quality oscillator's printed h-parameters look wrong (see above).
 * Trials are 12 to 15 s, so a start that needs longer counts as a failure.

@@ -65,14 +65,16 @@ def campaigns(seeds):
         for cn0 in (25, 27):
             runs.append(dict(SCENARIO="start", KIND=kind, CN0=cn0, ERR=1, SECONDS=12))
     c["start"] = (runs, ["", "floor2=0;floor3=0", "floor2=5;floor3=5",
-                         "floor2=5;floor3=5;adaptive_floor=0", "margin=5"])
+                         "floor2=5;floor3=5;adaptive_floor=0", "margin=5", "margin=2.5",
+                         "fll_fraction=1;fll_sigma=50"])
 
     runs = []
     for cn0 in (25, 27, 30, 33, 36):
         for t in (1, 2, 4, 5, 10, 20):
             runs.append(dict(SCENARIO="hold", KIND=0, CN0=cn0, T=t, SECONDS=5, ERR=0))
     c["hold"] = (runs, ["order=2", "order=3", "order=2;kalman=1;entry_qa=3621",
-                        "order=3;kalman=1;entry_qa=3621", "order=2;margin=5"])
+                        "order=3;kalman=1;entry_qa=3621", "order=2;margin=5",
+                        "order=2;margin=2.5"])
 
     runs = []
     for after in (40, 30):
@@ -108,7 +110,7 @@ def campaigns(seeds):
     runs = [dict(SCENARIO="jerk", KIND=0, CN0=c0, ERR=1, SECONDS=12, EVENT=6, VALUE=0.25,
                  FSTEP=40, AFTER=c0, JERK=515.0) for c0 in (30, 40)]
     c["jerk"] = (runs, ["", "fll_sigma=50", "half=0.002", "half=0.002;floor2=5;floor3=5",
-                        "half_min=0.002"])
+                        "half_min=0.002", "fll_fraction=1;fll_sigma=50"])
     return c
 
 
