@@ -2725,9 +2725,10 @@ What was not run
 * The RTL was not run against the model. The lock-step check of the
   adaptive tracking tests is still to be written.
 * The FLL test was tried against one looser setting only. The assist
-  test, the presence window and thresholds, ``PLD_ON``, ``PLD_OFF``, the filter lengths, the sync
-  counts, the waits and ``REENTRY_FAILS`` were not screened. Their values
-  are those above, set from single runs or taken from the specification.
+  test, the presence window and thresholds, ``PLD_ON``, ``PLD_OFF``, the
+  filter lengths, the sync counts, the waits and ``REENTRY_FAILS`` were
+  not screened. Their values are those above, set from single runs or
+  taken from the specification.
 * Wrong bit or secondary sync and the sync watches, tracked data
   components (E1-B, L5 data), aiding, the q_a rows and their hysteresis,
   and the adaptive PLL with Kalman gains were not run.
