@@ -820,22 +820,24 @@ Weak starts
 
 Each start is 12 s of GPS C/A at a bit phase and Doppler of its seed, or an
 E1 or L5 pilot with an unknown secondary offset, the NCO started 1 Hz (or
-10 or 25 Hz) off. The option rows change the C/N0 T floor of the hold test
-(``floor2`` and ``floor3``, removed or raised to 5, with
-``adaptive_floor=0`` applying it to entry sets only), put a margin of 2.5
-or 5 degrees on the 15 degrees (``margin``), or loosen the FLL test to the
-whole threshold and a cap of 50 Hz (``fll_fraction=1, fll_sigma=50``). The
-model defaults are the rules of the table above. A channel counts as in
+10 or 25 Hz) off. The first table gives the model defaults and the proposed
+margin in full, and the second every option. The options change the C/N0 T
+floor of the hold test (``floor2`` and ``floor3``, removed or raised to 5,
+with ``adaptive_floor=0`` applying it to entry sets only), put a margin of
+2.5 or 5 degrees on the 15 degrees (``margin``), or loosen the FLL test to
+the whole threshold and a cap of 50 Hz (``fll_fraction=1, fll_sigma=50``).
+The model defaults are the rules of the table above. A channel counts as in
 Adaptive at 12 s when it is there at the end of the run, and the time to
 Adaptive is that of its first entry.
 
-.. list-table:: Weak starts, channels of 100 [95% interval]
+.. list-table:: Weak starts, % of 100 channels [95% interval]
    :header-rows: 1
 
    * - Signal
      - C/N0
      - Start error (Hz)
      - Option
+     - Claimed lock
      - Reached Adaptive
      - Adaptive at T above one epoch
      - Adaptive at 12 s
@@ -845,821 +847,406 @@ Adaptive is that of its first entry.
      - 25
      - 1
      - model defaults
-     - 86/100 [78, 92]
-     - 86/100 [78, 92]
-     - 81/100 [72, 88]
-     - 0/100 [0, 4]
+     - 92 [85, 96]
+     - 86 [78, 92]
+     - 86 [78, 92]
+     - 81 [72, 88]
+     - 0 [0, 4]
      - 7.24 / 10.21
-   * - GPS C/A
-     - 25
-     - 1
-     - floor2=0, floor3=0
-     - 86/100 [78, 92]
-     - 86/100 [78, 92]
-     - 78/100 [69, 86]
-     - 0/100 [0, 4]
-     - 7.24 / 10.21
-   * - GPS C/A
-     - 25
-     - 1
-     - floor2=5, floor3=5
-     - 86/100 [78, 92]
-     - 82/100 [73, 89]
-     - 40/100 [30, 50]
-     - 0/100 [0, 4]
-     - 7.67 / 10.91
-   * - GPS C/A
-     - 25
-     - 1
-     - floor2=5, floor3=5, adaptive_floor=0
-     - 86/100 [78, 92]
-     - 86/100 [78, 92]
-     - 76/100 [66, 84]
-     - 0/100 [0, 4]
-     - 7.67 / 10.91
-   * - GPS C/A
-     - 25
-     - 1
-     - margin=5
-     - 68/100 [58, 77]
-     - 24/100 [16, 34]
-     - 1/100 [0, 5]
-     - 0/100 [0, 4]
-     - 8.57 / 10.79
    * - GPS C/A
      - 25
      - 1
      - margin=2.5
-     - 85/100 [76, 91]
-     - 85/100 [76, 91]
-     - 79/100 [70, 87]
-     - 0/100 [0, 4]
+     - 92 [85, 96]
+     - 85 [76, 91]
+     - 85 [76, 91]
+     - 79 [70, 87]
+     - 0 [0, 4]
      - 7.30 / 10.21
    * - GPS C/A
      - 25
-     - 1
-     - fll_fraction=1, fll_sigma=50
-     - 35/100 [26, 45]
-     - 35/100 [26, 45]
-     - 29/100 [20, 39]
-     - 17/100 [10, 26]
-     - 6.70 / 9.34
-   * - GPS C/A
-     - 25
      - 10
      - model defaults
-     - 85/100 [76, 91]
-     - 85/100 [76, 91]
-     - 81/100 [72, 88]
-     - 0/100 [0, 4]
+     - 91 [84, 96]
+     - 85 [76, 91]
+     - 85 [76, 91]
+     - 81 [72, 88]
+     - 0 [0, 4]
      - 7.73 / 10.73
-   * - GPS C/A
-     - 25
-     - 10
-     - floor2=0, floor3=0
-     - 85/100 [76, 91]
-     - 85/100 [76, 91]
-     - 77/100 [68, 85]
-     - 0/100 [0, 4]
-     - 7.73 / 10.73
-   * - GPS C/A
-     - 25
-     - 10
-     - floor2=5, floor3=5
-     - 79/100 [70, 87]
-     - 77/100 [68, 85]
-     - 43/100 [33, 53]
-     - 0/100 [0, 4]
-     - 7.51 / 11.03
-   * - GPS C/A
-     - 25
-     - 10
-     - floor2=5, floor3=5, adaptive_floor=0
-     - 79/100 [70, 87]
-     - 79/100 [70, 87]
-     - 65/100 [55, 74]
-     - 0/100 [0, 4]
-     - 7.51 / 11.03
-   * - GPS C/A
-     - 25
-     - 10
-     - margin=5
-     - 52/100 [42, 62]
-     - 24/100 [16, 34]
-     - 2/100 [0, 7]
-     - 0/100 [0, 4]
-     - 8.83 / 11.09
    * - GPS C/A
      - 25
      - 10
      - margin=2.5
-     - 83/100 [74, 90]
-     - 83/100 [74, 90]
-     - 79/100 [70, 87]
-     - 0/100 [0, 4]
+     - 90 [82, 95]
+     - 83 [74, 90]
+     - 83 [74, 90]
+     - 79 [70, 87]
+     - 0 [0, 4]
      - 7.54 / 10.62
    * - GPS C/A
      - 25
-     - 10
-     - fll_fraction=1, fll_sigma=50
-     - 33/100 [24, 43]
-     - 33/100 [24, 43]
-     - 25/100 [17, 35]
-     - 8/100 [4, 15]
-     - 6.80 / 10.36
-   * - GPS C/A
-     - 25
      - 25
      - model defaults
-     - 57/100 [47, 67]
-     - 57/100 [47, 67]
-     - 55/100 [45, 65]
-     - 0/100 [0, 4]
+     - 67 [57, 76]
+     - 57 [47, 67]
+     - 57 [47, 67]
+     - 55 [45, 65]
+     - 0 [0, 4]
      - 9.38 / 11.32
-   * - GPS C/A
-     - 25
-     - 25
-     - floor2=0, floor3=0
-     - 57/100 [47, 67]
-     - 57/100 [47, 67]
-     - 53/100 [43, 63]
-     - 0/100 [0, 4]
-     - 9.38 / 11.32
-   * - GPS C/A
-     - 25
-     - 25
-     - floor2=5, floor3=5
-     - 58/100 [48, 68]
-     - 54/100 [44, 64]
-     - 33/100 [24, 43]
-     - 0/100 [0, 4]
-     - 9.52 / 11.58
-   * - GPS C/A
-     - 25
-     - 25
-     - floor2=5, floor3=5, adaptive_floor=0
-     - 58/100 [48, 68]
-     - 58/100 [48, 68]
-     - 55/100 [45, 65]
-     - 0/100 [0, 4]
-     - 9.52 / 11.58
-   * - GPS C/A
-     - 25
-     - 25
-     - margin=5
-     - 51/100 [41, 61]
-     - 25/100 [17, 35]
-     - 7/100 [3, 14]
-     - 0/100 [0, 4]
-     - 9.50 / 11.53
    * - GPS C/A
      - 25
      - 25
      - margin=2.5
-     - 55/100 [45, 65]
-     - 55/100 [45, 65]
-     - 53/100 [43, 63]
-     - 0/100 [0, 4]
+     - 65 [55, 74]
+     - 55 [45, 65]
+     - 55 [45, 65]
+     - 53 [43, 63]
+     - 0 [0, 4]
      - 9.48 / 11.32
    * - GPS C/A
-     - 25
-     - 25
-     - fll_fraction=1, fll_sigma=50
-     - 28/100 [19, 38]
-     - 28/100 [19, 38]
-     - 25/100 [17, 35]
-     - 21/100 [13, 30]
-     - 7.25 / 10.06
-   * - GPS C/A
      - 27
      - 1
      - model defaults
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 98/100 [93, 100]
-     - 0/100 [0, 4]
-     - 5.28 / 7.47
-   * - GPS C/A
-     - 27
-     - 1
-     - floor2=0, floor3=0
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 98/100 [93, 100]
-     - 0/100 [0, 4]
-     - 5.28 / 7.47
-   * - GPS C/A
-     - 27
-     - 1
-     - floor2=5, floor3=5
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 0/100 [0, 4]
-     - 5.28 / 7.47
-   * - GPS C/A
-     - 27
-     - 1
-     - floor2=5, floor3=5, adaptive_floor=0
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 98/100 [93, 100]
-     - 0/100 [0, 4]
-     - 5.28 / 7.47
-   * - GPS C/A
-     - 27
-     - 1
-     - margin=5
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 97/100 [91, 99]
-     - 0/100 [0, 4]
+     - 100 [96, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 98 [93, 100]
+     - 0 [0, 4]
      - 5.28 / 7.47
    * - GPS C/A
      - 27
      - 1
      - margin=2.5
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 98/100 [93, 100]
-     - 0/100 [0, 4]
+     - 100 [96, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 98 [93, 100]
+     - 0 [0, 4]
      - 5.28 / 7.47
    * - GPS C/A
      - 27
-     - 1
-     - fll_fraction=1, fll_sigma=50
-     - 35/100 [26, 45]
-     - 35/100 [26, 45]
-     - 17/100 [10, 26]
-     - 49/100 [39, 59]
-     - 5.54 / 10.75
-   * - GPS C/A
-     - 27
      - 10
      - model defaults
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 96/100 [90, 99]
-     - 0/100 [0, 4]
-     - 5.23 / 7.05
-   * - GPS C/A
-     - 27
-     - 10
-     - floor2=0, floor3=0
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 96/100 [90, 99]
-     - 0/100 [0, 4]
-     - 5.23 / 7.05
-   * - GPS C/A
-     - 27
-     - 10
-     - floor2=5, floor3=5
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 0/100 [0, 4]
-     - 5.23 / 7.05
-   * - GPS C/A
-     - 27
-     - 10
-     - floor2=5, floor3=5, adaptive_floor=0
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 96/100 [90, 99]
-     - 0/100 [0, 4]
-     - 5.23 / 7.05
-   * - GPS C/A
-     - 27
-     - 10
-     - margin=5
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 96/100 [90, 99]
-     - 0/100 [0, 4]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 96 [90, 99]
+     - 0 [0, 4]
      - 5.23 / 7.05
    * - GPS C/A
      - 27
      - 10
      - margin=2.5
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 96/100 [90, 99]
-     - 0/100 [0, 4]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 96 [90, 99]
+     - 0 [0, 4]
      - 5.23 / 7.05
    * - GPS C/A
      - 27
-     - 10
-     - fll_fraction=1, fll_sigma=50
-     - 37/100 [28, 47]
-     - 37/100 [28, 47]
-     - 20/100 [13, 29]
-     - 44/100 [34, 54]
-     - 5.74 / 10.74
-   * - GPS C/A
-     - 27
      - 25
      - model defaults
-     - 95/100 [89, 98]
-     - 95/100 [89, 98]
-     - 93/100 [86, 97]
-     - 0/100 [0, 4]
-     - 5.66 / 8.48
-   * - GPS C/A
-     - 27
-     - 25
-     - floor2=0, floor3=0
-     - 95/100 [89, 98]
-     - 95/100 [89, 98]
-     - 93/100 [86, 97]
-     - 0/100 [0, 4]
-     - 5.66 / 8.48
-   * - GPS C/A
-     - 27
-     - 25
-     - floor2=5, floor3=5
-     - 95/100 [89, 98]
-     - 95/100 [89, 98]
-     - 95/100 [89, 98]
-     - 0/100 [0, 4]
-     - 5.66 / 8.48
-   * - GPS C/A
-     - 27
-     - 25
-     - floor2=5, floor3=5, adaptive_floor=0
-     - 95/100 [89, 98]
-     - 95/100 [89, 98]
-     - 93/100 [86, 97]
-     - 0/100 [0, 4]
-     - 5.66 / 8.48
-   * - GPS C/A
-     - 27
-     - 25
-     - margin=5
-     - 95/100 [89, 98]
-     - 95/100 [89, 98]
-     - 93/100 [86, 97]
-     - 0/100 [0, 4]
+     - 97 [91, 99]
+     - 95 [89, 98]
+     - 95 [89, 98]
+     - 93 [86, 97]
+     - 0 [0, 4]
      - 5.66 / 8.48
    * - GPS C/A
      - 27
      - 25
      - margin=2.5
-     - 95/100 [89, 98]
-     - 95/100 [89, 98]
-     - 93/100 [86, 97]
-     - 0/100 [0, 4]
+     - 97 [91, 99]
+     - 95 [89, 98]
+     - 95 [89, 98]
+     - 93 [86, 97]
+     - 0 [0, 4]
      - 5.66 / 8.48
    * - GPS C/A
-     - 27
-     - 25
-     - fll_fraction=1, fll_sigma=50
-     - 48/100 [38, 58]
-     - 48/100 [38, 58]
-     - 26/100 [18, 36]
-     - 41/100 [31, 51]
-     - 5.56 / 9.64
-   * - GPS C/A
      - 30
      - 1
      - model defaults
-     - 100/100 [96, 100]
-     - 100/100 [96, 100]
-     - 100/100 [96, 100]
-     - 0/100 [0, 4]
-     - 3.49 / 5.01
-   * - GPS C/A
-     - 30
-     - 1
-     - floor2=0, floor3=0
-     - 100/100 [96, 100]
-     - 100/100 [96, 100]
-     - 100/100 [96, 100]
-     - 0/100 [0, 4]
-     - 3.49 / 5.01
-   * - GPS C/A
-     - 30
-     - 1
-     - floor2=5, floor3=5
-     - 100/100 [96, 100]
-     - 100/100 [96, 100]
-     - 100/100 [96, 100]
-     - 0/100 [0, 4]
-     - 3.49 / 5.01
-   * - GPS C/A
-     - 30
-     - 1
-     - floor2=5, floor3=5, adaptive_floor=0
-     - 100/100 [96, 100]
-     - 100/100 [96, 100]
-     - 100/100 [96, 100]
-     - 0/100 [0, 4]
-     - 3.49 / 5.01
-   * - GPS C/A
-     - 30
-     - 1
-     - margin=5
-     - 100/100 [96, 100]
-     - 100/100 [96, 100]
-     - 100/100 [96, 100]
-     - 0/100 [0, 4]
+     - 100 [96, 100]
+     - 100 [96, 100]
+     - 100 [96, 100]
+     - 100 [96, 100]
+     - 0 [0, 4]
      - 3.49 / 5.01
    * - GPS C/A
      - 30
      - 1
      - margin=2.5
-     - 100/100 [96, 100]
-     - 100/100 [96, 100]
-     - 100/100 [96, 100]
-     - 0/100 [0, 4]
+     - 100 [96, 100]
+     - 100 [96, 100]
+     - 100 [96, 100]
+     - 100 [96, 100]
+     - 0 [0, 4]
      - 3.49 / 5.01
    * - GPS C/A
      - 30
-     - 1
-     - fll_fraction=1, fll_sigma=50
-     - 56/100 [46, 66]
-     - 56/100 [46, 66]
-     - 56/100 [46, 66]
-     - 40/100 [30, 50]
-     - 4.86 / 9.62
-   * - GPS C/A
-     - 30
      - 10
      - model defaults
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 1/100 [0, 5]
-     - 3.57 / 5.09
-   * - GPS C/A
-     - 30
-     - 10
-     - floor2=0, floor3=0
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 1/100 [0, 5]
-     - 3.57 / 5.09
-   * - GPS C/A
-     - 30
-     - 10
-     - floor2=5, floor3=5
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 1/100 [0, 5]
-     - 3.57 / 5.09
-   * - GPS C/A
-     - 30
-     - 10
-     - floor2=5, floor3=5, adaptive_floor=0
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 1/100 [0, 5]
-     - 3.57 / 5.09
-   * - GPS C/A
-     - 30
-     - 10
-     - margin=5
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 1/100 [0, 5]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 1 [0, 5]
      - 3.57 / 5.09
    * - GPS C/A
      - 30
      - 10
      - margin=2.5
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 1/100 [0, 5]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 1 [0, 5]
      - 3.57 / 5.09
-   * - GPS C/A
-     - 30
-     - 10
-     - fll_fraction=1, fll_sigma=50
-     - 66/100 [56, 75]
-     - 66/100 [56, 75]
-     - 65/100 [55, 74]
-     - 28/100 [19, 38]
-     - 5.04 / 9.33
    * - GPS C/A
      - 30
      - 25
      - model defaults
-     - 96/100 [90, 99]
-     - 96/100 [90, 99]
-     - 96/100 [90, 99]
-     - 4/100 [1, 10]
-     - 3.59 / 5.23
-   * - GPS C/A
-     - 30
-     - 25
-     - floor2=0, floor3=0
-     - 96/100 [90, 99]
-     - 96/100 [90, 99]
-     - 96/100 [90, 99]
-     - 4/100 [1, 10]
-     - 3.59 / 5.23
-   * - GPS C/A
-     - 30
-     - 25
-     - floor2=5, floor3=5
-     - 96/100 [90, 99]
-     - 96/100 [90, 99]
-     - 96/100 [90, 99]
-     - 4/100 [1, 10]
-     - 3.59 / 5.23
-   * - GPS C/A
-     - 30
-     - 25
-     - floor2=5, floor3=5, adaptive_floor=0
-     - 96/100 [90, 99]
-     - 96/100 [90, 99]
-     - 96/100 [90, 99]
-     - 4/100 [1, 10]
-     - 3.59 / 5.23
-   * - GPS C/A
-     - 30
-     - 25
-     - margin=5
-     - 96/100 [90, 99]
-     - 96/100 [90, 99]
-     - 96/100 [90, 99]
-     - 4/100 [1, 10]
+     - 96 [90, 99]
+     - 96 [90, 99]
+     - 96 [90, 99]
+     - 96 [90, 99]
+     - 4 [1, 10]
      - 3.59 / 5.23
    * - GPS C/A
      - 30
      - 25
      - margin=2.5
-     - 96/100 [90, 99]
-     - 96/100 [90, 99]
-     - 96/100 [90, 99]
-     - 4/100 [1, 10]
+     - 96 [90, 99]
+     - 96 [90, 99]
+     - 96 [90, 99]
+     - 96 [90, 99]
+     - 4 [1, 10]
      - 3.59 / 5.23
-   * - GPS C/A
-     - 30
-     - 25
-     - fll_fraction=1, fll_sigma=50
-     - 62/100 [52, 72]
-     - 62/100 [52, 72]
-     - 61/100 [51, 71]
-     - 33/100 [24, 43]
-     - 4.76 / 6.43
    * - E1 pilot
      - 25
      - 1
      - model defaults
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 0/100 [0, 4]
+     - 100 [96, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 0 [0, 4]
      - 4.62 / 6.16
    * - E1 pilot
      - 25
      - 1
-     - floor2=0, floor3=0
-     - 99/100 [95, 100]
-     - 0/100 [0, 4]
-     - 48/100 [38, 58]
-     - 0/100 [0, 4]
-     - 4.62 / 6.16
-   * - E1 pilot
-     - 25
-     - 1
-     - floor2=5, floor3=5
-     - 92/100 [85, 96]
-     - 90/100 [82, 95]
-     - 54/100 [44, 64]
-     - 0/100 [0, 4]
-     - 4.71 / 5.76
-   * - E1 pilot
-     - 25
-     - 1
-     - floor2=5, floor3=5, adaptive_floor=0
-     - 92/100 [85, 96]
-     - 0/100 [0, 4]
-     - 42/100 [32, 52]
-     - 0/100 [0, 4]
-     - 4.71 / 5.76
-   * - E1 pilot
-     - 25
-     - 1
-     - margin=5
-     - 79/100 [70, 87]
-     - 36/100 [27, 46]
-     - 6/100 [2, 13]
-     - 0/100 [0, 4]
-     - 6.11 / 10.40
-   * - E1 pilot
-     - 25
-     - 1
      - margin=2.5
-     - 98/100 [93, 100]
-     - 98/100 [93, 100]
-     - 98/100 [93, 100]
-     - 0/100 [0, 4]
+     - 100 [96, 100]
+     - 98 [93, 100]
+     - 98 [93, 100]
+     - 98 [93, 100]
+     - 0 [0, 4]
      - 4.62 / 5.98
    * - E1 pilot
-     - 25
-     - 1
-     - fll_fraction=1, fll_sigma=50
-     - 51/100 [41, 61]
-     - 51/100 [41, 61]
-     - 46/100 [36, 56]
-     - 10/100 [5, 18]
-     - 5.10 / 10.64
-   * - E1 pilot
      - 27
      - 1
      - model defaults
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 0/100 [0, 4]
-     - 3.22 / 3.51
-   * - E1 pilot
-     - 27
-     - 1
-     - floor2=0, floor3=0
-     - 99/100 [95, 100]
-     - 0/100 [0, 4]
-     - 97/100 [91, 99]
-     - 0/100 [0, 4]
-     - 3.22 / 3.51
-   * - E1 pilot
-     - 27
-     - 1
-     - floor2=5, floor3=5
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 0/100 [0, 4]
-     - 3.22 / 3.51
-   * - E1 pilot
-     - 27
-     - 1
-     - floor2=5, floor3=5, adaptive_floor=0
-     - 99/100 [95, 100]
-     - 0/100 [0, 4]
-     - 97/100 [91, 99]
-     - 0/100 [0, 4]
-     - 3.22 / 3.51
-   * - E1 pilot
-     - 27
-     - 1
-     - margin=5
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 0/100 [0, 4]
+     - 100 [96, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 0 [0, 4]
      - 3.22 / 3.51
    * - E1 pilot
      - 27
      - 1
      - margin=2.5
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 0/100 [0, 4]
+     - 100 [96, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 0 [0, 4]
      - 3.22 / 3.51
+   * - L5 pilot
+     - 25
+     - 1
+     - model defaults
+     - 99 [95, 100]
+     - 97 [91, 99]
+     - 97 [91, 99]
+     - 96 [90, 99]
+     - 0 [0, 4]
+     - 3.95 / 5.47
+   * - L5 pilot
+     - 25
+     - 1
+     - margin=2.5
+     - 99 [95, 100]
+     - 97 [91, 99]
+     - 97 [91, 99]
+     - 96 [90, 99]
+     - 0 [0, 4]
+     - 3.95 / 5.47
+   * - L5 pilot
+     - 27
+     - 1
+     - model defaults
+     - 100 [96, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 98 [93, 100]
+     - 0 [0, 4]
+     - 3.12 / 3.50
+   * - L5 pilot
+     - 27
+     - 1
+     - margin=2.5
+     - 100 [96, 100]
+     - 99 [95, 100]
+     - 99 [95, 100]
+     - 98 [93, 100]
+     - 0 [0, 4]
+     - 3.12 / 3.50
+
+.. list-table:: Weak starts in Adaptive at 12 s by option, % of 100 channels [95% interval], and channels lost
+   :header-rows: 1
+
+   * - Signal
+     - C/N0
+     - Start error (Hz)
+     - model defaults
+     - floor2=0, floor3=0
+     - floor2=5, floor3=5
+     - floor2=5, floor3=5, adaptive_floor=0
+     - margin=5
+     - margin=2.5
+     - fll_fraction=1, fll_sigma=50
+   * - GPS C/A
+     - 25
+     - 1
+     - 81 [72, 88], 0 lost
+     - 78 [69, 86], 0 lost
+     - 40 [30, 50], 0 lost
+     - 76 [66, 84], 0 lost
+     - 1 [0, 5], 0 lost
+     - 79 [70, 87], 0 lost
+     - 29 [20, 39], 17 lost
+   * - GPS C/A
+     - 25
+     - 10
+     - 81 [72, 88], 0 lost
+     - 77 [68, 85], 0 lost
+     - 43 [33, 53], 0 lost
+     - 65 [55, 74], 0 lost
+     - 2 [0, 7], 0 lost
+     - 79 [70, 87], 0 lost
+     - 25 [17, 35], 8 lost
+   * - GPS C/A
+     - 25
+     - 25
+     - 55 [45, 65], 0 lost
+     - 53 [43, 63], 0 lost
+     - 33 [24, 43], 0 lost
+     - 55 [45, 65], 0 lost
+     - 7 [3, 14], 0 lost
+     - 53 [43, 63], 0 lost
+     - 25 [17, 35], 21 lost
+   * - GPS C/A
+     - 27
+     - 1
+     - 98 [93, 100], 0 lost
+     - 98 [93, 100], 0 lost
+     - 99 [95, 100], 0 lost
+     - 98 [93, 100], 0 lost
+     - 97 [91, 99], 0 lost
+     - 98 [93, 100], 0 lost
+     - 17 [10, 26], 49 lost
+   * - GPS C/A
+     - 27
+     - 10
+     - 96 [90, 99], 0 lost
+     - 96 [90, 99], 0 lost
+     - 99 [95, 100], 0 lost
+     - 96 [90, 99], 0 lost
+     - 96 [90, 99], 0 lost
+     - 96 [90, 99], 0 lost
+     - 20 [13, 29], 44 lost
+   * - GPS C/A
+     - 27
+     - 25
+     - 93 [86, 97], 0 lost
+     - 93 [86, 97], 0 lost
+     - 95 [89, 98], 0 lost
+     - 93 [86, 97], 0 lost
+     - 93 [86, 97], 0 lost
+     - 93 [86, 97], 0 lost
+     - 26 [18, 36], 41 lost
+   * - GPS C/A
+     - 30
+     - 1
+     - 100 [96, 100], 0 lost
+     - 100 [96, 100], 0 lost
+     - 100 [96, 100], 0 lost
+     - 100 [96, 100], 0 lost
+     - 100 [96, 100], 0 lost
+     - 100 [96, 100], 0 lost
+     - 56 [46, 66], 40 lost
+   * - GPS C/A
+     - 30
+     - 10
+     - 99 [95, 100], 1 lost
+     - 99 [95, 100], 1 lost
+     - 99 [95, 100], 1 lost
+     - 99 [95, 100], 1 lost
+     - 99 [95, 100], 1 lost
+     - 99 [95, 100], 1 lost
+     - 65 [55, 74], 28 lost
+   * - GPS C/A
+     - 30
+     - 25
+     - 96 [90, 99], 4 lost
+     - 96 [90, 99], 4 lost
+     - 96 [90, 99], 4 lost
+     - 96 [90, 99], 4 lost
+     - 96 [90, 99], 4 lost
+     - 96 [90, 99], 4 lost
+     - 61 [51, 71], 33 lost
+   * - E1 pilot
+     - 25
+     - 1
+     - 99 [95, 100], 0 lost
+     - 48 [38, 58], 0 lost
+     - 54 [44, 64], 0 lost
+     - 42 [32, 52], 0 lost
+     - 6 [2, 13], 0 lost
+     - 98 [93, 100], 0 lost
+     - 46 [36, 56], 10 lost
    * - E1 pilot
      - 27
      - 1
-     - fll_fraction=1, fll_sigma=50
-     - 76/100 [66, 84]
-     - 72/100 [62, 81]
-     - 62/100 [52, 72]
-     - 16/100 [9, 25]
-     - 4.91 / 9.11
+     - 99 [95, 100], 0 lost
+     - 97 [91, 99], 0 lost
+     - 99 [95, 100], 0 lost
+     - 97 [91, 99], 0 lost
+     - 99 [95, 100], 0 lost
+     - 99 [95, 100], 0 lost
+     - 62 [52, 72], 16 lost
    * - L5 pilot
      - 25
      - 1
-     - model defaults
-     - 97/100 [91, 99]
-     - 97/100 [91, 99]
-     - 96/100 [90, 99]
-     - 0/100 [0, 4]
-     - 3.95 / 5.47
-   * - L5 pilot
-     - 25
-     - 1
-     - floor2=0, floor3=0
-     - 97/100 [91, 99]
-     - 97/100 [91, 99]
-     - 95/100 [89, 98]
-     - 0/100 [0, 4]
-     - 3.95 / 5.47
-   * - L5 pilot
-     - 25
-     - 1
-     - floor2=5, floor3=5
-     - 94/100 [87, 98]
-     - 91/100 [84, 96]
-     - 37/100 [28, 47]
-     - 0/100 [0, 4]
-     - 4.51 / 6.58
-   * - L5 pilot
-     - 25
-     - 1
-     - floor2=5, floor3=5, adaptive_floor=0
-     - 94/100 [87, 98]
-     - 94/100 [87, 98]
-     - 88/100 [80, 94]
-     - 0/100 [0, 4]
-     - 4.51 / 6.58
-   * - L5 pilot
-     - 25
-     - 1
-     - margin=5
-     - 89/100 [81, 94]
-     - 80/100 [71, 87]
-     - 30/100 [21, 40]
-     - 0/100 [0, 4]
-     - 4.75 / 8.91
-   * - L5 pilot
-     - 25
-     - 1
-     - margin=2.5
-     - 97/100 [91, 99]
-     - 97/100 [91, 99]
-     - 96/100 [90, 99]
-     - 0/100 [0, 4]
-     - 3.95 / 5.47
-   * - L5 pilot
-     - 25
-     - 1
-     - fll_fraction=1, fll_sigma=50
-     - 52/100 [42, 62]
-     - 52/100 [42, 62]
-     - 45/100 [35, 55]
-     - 13/100 [7, 21]
-     - 4.63 / 11.09
+     - 96 [90, 99], 0 lost
+     - 95 [89, 98], 0 lost
+     - 37 [28, 47], 0 lost
+     - 88 [80, 94], 0 lost
+     - 30 [21, 40], 0 lost
+     - 96 [90, 99], 0 lost
+     - 45 [35, 55], 13 lost
    * - L5 pilot
      - 27
      - 1
-     - model defaults
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 98/100 [93, 100]
-     - 0/100 [0, 4]
-     - 3.12 / 3.50
-   * - L5 pilot
-     - 27
-     - 1
-     - floor2=0, floor3=0
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 97/100 [91, 99]
-     - 0/100 [0, 4]
-     - 3.12 / 3.50
-   * - L5 pilot
-     - 27
-     - 1
-     - floor2=5, floor3=5
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 0/100 [0, 4]
-     - 3.12 / 3.50
-   * - L5 pilot
-     - 27
-     - 1
-     - floor2=5, floor3=5, adaptive_floor=0
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 97/100 [91, 99]
-     - 0/100 [0, 4]
-     - 3.12 / 3.50
-   * - L5 pilot
-     - 27
-     - 1
-     - margin=5
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 98/100 [93, 100]
-     - 0/100 [0, 4]
-     - 3.12 / 3.50
-   * - L5 pilot
-     - 27
-     - 1
-     - margin=2.5
-     - 99/100 [95, 100]
-     - 99/100 [95, 100]
-     - 98/100 [93, 100]
-     - 0/100 [0, 4]
-     - 3.12 / 3.50
-   * - L5 pilot
-     - 27
-     - 1
-     - fll_fraction=1, fll_sigma=50
-     - 74/100 [64, 82]
-     - 74/100 [64, 82]
-     - 37/100 [28, 47]
-     - 27/100 [19, 37]
-     - 3.26 / 9.58
+     - 98 [93, 100], 0 lost
+     - 97 [91, 99], 0 lost
+     - 99 [95, 100], 0 lost
+     - 97 [91, 99], 0 lost
+     - 98 [93, 100], 0 lost
+     - 98 [93, 100], 0 lost
+     - 37 [28, 47], 27 lost
 
 Every start reached its sync. GPS C/A took 1.4 to 10 s for bit sync at 25
 dB-Hz (median 3.9 s) and 1.5 to 2.6 s at 30 dB-Hz, and the pilots took 0.35

@@ -57,6 +57,41 @@ def f(r, key):
     return float(r[key])
 
 
+DETAIL = ("", "margin=2.5")
+
+
+def start_compact(rows):
+    body = []
+    for key, g in groups([r for r in rows if r["option"] in DETAIL], ["kind", "cn0", "err", "option"]).items():
+        n = len(g)
+        claimed = sum(1 for r in g if f(r, "t_claim") >= 0)
+        adaptive = [f(r, "t_adaptive") for r in g if f(r, "t_adaptive") >= 0]
+        raised = sum(1 for r in g if f(r, "t_raised") >= 0)
+        end = sum(1 for r in g if r["mode"] == "AdAdaptive")
+        lost = sum(1 for r in g if r["mode"] == "AdLost")
+        body.append([KINDS[int(key[0])], f"{float(key[1]):.0f}", f"{float(key[2]):.0f}",
+                     option(key[3]), short(claimed, n), short(len(adaptive), n), short(raised, n),
+                     short(end, n), short(lost, n), f"{median(adaptive)} / {quantile(adaptive, 0.9)}"])
+    body.sort(key=lambda r: (list(KINDS.values()).index(r[0]), float(r[1]), float(r[2])))
+    table("Weak starts, % of 100 channels [95% interval]",
+          ["Signal", "C/N0", "Start error (Hz)", "Option", "Claimed lock", "Reached Adaptive",
+           "Adaptive at T above one epoch", "Adaptive at 12 s", "Lost",
+           "Time to Adaptive (s), median / 90%"], body)
+    options = list(OrderedDict.fromkeys(r["option"] for r in rows))
+    body = []
+    for key, g in groups(rows, ["kind", "cn0", "err"]).items():
+        cells = []
+        for o in options:
+            h = [r for r in g if r["option"] == o]
+            lost = sum(1 for r in h if r["mode"] == "AdLost")
+            cells.append(f"{short(sum(1 for r in h if r['mode'] == 'AdAdaptive'), len(h))}, {lost} lost")
+        body.append([KINDS[int(key[0])], f"{float(key[1]):.0f}", f"{float(key[2]):.0f}"] + cells)
+    body.sort(key=lambda r: (list(KINDS.values()).index(r[0]), float(r[1]), float(r[2])))
+    table("Weak starts in Adaptive at 12 s by option, % of 100 channels [95% interval], and "
+          "channels lost",
+          ["Signal", "C/N0", "Start error (Hz)"] + [option(o) for o in options], body)
+
+
 def start(rows):
     body = []
     for key, g in groups(rows, ["kind", "cn0", "err", "option"]).items():
@@ -206,7 +241,7 @@ def main():
         with open(path) as fd:
             rows = list(csv.DictReader(fd))
         if name == "start":
-            start(rows)
+            start(rows) if "--long" in sys.argv else start_compact(rows)
         elif name == "hold":
             hold_matrix(rows) if "--long" not in sys.argv else hold(rows)
         elif name == "claim":
