@@ -479,3 +479,171 @@ review showed.
        re-entries.
      - ``tracking_sec_wrong_offset``, ``tracking_bit_wrong_phase``,
        ``lock_bit_watch``
+
+Entry-loop rule review
+----------------------
+
+The lock and mode part of the plan was rewritten once more around one test
+that sizes every loop from its predicted error, after the first rework
+still failed weak starts, re-entry at 30 dB-Hz and the top-level adaptive
+run. One reviewer worked cases through the rewrite with a small Monte Carlo
+model of its own. The rules below are now chosen on the reference model's
+campaigns (``make campaign``, tables in the lock unit's design notes), and
+the RTL does not carry them yet, so the RTL tests named here fail as the
+known issues say.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - L6
+     - The rule-of-thumb jitter test admits one-epoch PLLs that cannot hold.
+       GPS C/A at 25, 27 and 30 dB-Hz before bit sync gets third-order
+       loops of 8.4, 17.2 and 45.7 Hz, which held 5 s in almost no seed
+       even when started on the exact frequency, so a 27 dB-Hz channel
+       cycles between entry and Fallback.
+     - critical
+     - The hold test also needs C/N0·T above a floor per loop order. Weak
+       starts stay FLL-only, coasting where the one-epoch FLL fails, until
+       bit or secondary sync allows a longer ``T``.
+     - Start and entry-loop campaigns of ``make campaign`` (100 seeds a
+       cell). In the RTL ``tracking_weak_start``, ``tracking_sec_sync``
+       and ``tracking_weak_adaptive`` (fail, the rule is not built)
+   * - L7
+     - A 180° false lock at one epoch is never corrected. The two-quadrant
+       PLL 500 Hz off held for 5 s in almost every seed at 35 and 38 dB-Hz,
+       the noise-corrected detector read about 0.94 and the assist rule
+       kept the FLL at zero.
+     - critical
+     - While false lock is flagged the assist runs at the pull-in gain and
+       phase lock is never claimed.
+     - False-lock and claim campaigns of ``make campaign`` (300 trials for
+       the claim rate). In the RTL ``tracking_false_lock_mode`` at one
+       ``T``, and ``tracking_weak_start`` and ``tracking_weak_slip`` for
+       the claims (fail)
+   * - L8
+     - A 0.7 s fade to 15 dB-Hz lost a third of the channels, because the
+       Fallback FLL ran on noise while the meter lagged, and re-entries in
+       the fade counted toward clearing a good sync.
+     - high
+     - A fast signal-presence test drives coasting and re-entry, the FLL
+       gain is zero while the signal is absent, and failed re-entries count
+       toward the sync clear only while it is present.
+     - Re-entry and dip campaigns of ``make campaign``. In the RTL
+       ``tracking_cn0_dip`` (fails, the rule is not built)
+   * - L9
+     - Under boost-phase jerk no entry set passes at the ``T`` that sync
+       allows (about 15° from the jerk alone at 20 ms), so the channel
+       would stay in Fallback for the whole boost.
+     - high
+     - The entry set takes ``T`` and ``BN`` together, the longest
+       sync-legal ``T`` with a passing ``BN``, searched again whenever q_a
+       changes.
+     - Jerk campaign of ``make campaign``, in which the reference model
+       still loses every channel (see the known issues). No RTL test yet
+   * - L10
+     - Twenty seeds cannot choose between rules, and a model that adopts
+       the RTL's choice near a threshold takes an expected value from the
+       design.
+     - high
+     - Options are compared on paired seeds, screened on 20 and decided on
+       at least 100 per level, with 300 trials for any rate at 1% or below
+       and Clopper-Pearson intervals. Near a threshold the model accepts
+       either admissible outcome of the RTL and follows it.
+     - ``make campaign`` and the campaign tables of the lock unit's design
+       notes. The lock-step check of the RTL against the model is not
+       built yet
+
+Review of the closure landing
+-----------------------------
+
+A read of the RTL, the tests and the known issues after the closure
+landing found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - C9
+     - The loop engine sent an interval observation a cycle after it
+       checked the channel's generation, so a stop or start in that cycle
+       let an observation of the ended generation leave, and only the lock
+       unit's own check dropped it.
+     - medium
+     - Every output of the loop engine is checked against the generation
+       of the cycle it leaves in, and a start or stop of its channel in
+       that cycle withholds it. The lock and gain units have generation
+       checkers of their own, bound in their testbenches.
+     - ``loop_send_cycle``, ``lock_gen_flight``,
+       ``gain_checks_restart_points``, with ``lgn_loop_gen_props``,
+       ``lgn_lock_gen_props`` and ``lgn_gain_gen_props`` in simulation
+   * - C10
+     - The sync view can be one epoch-field wrap behind when the captured
+       epoch field reads 0 or 1, which puts a handover's bit phase off by
+       ``65536 mod Pb`` (16 epochs for GPS C/A). Only a rule in the known
+       issues kept channel control from it.
+     - medium
+     - Channel control never starts a handover from a capture at epoch 0
+       or 1 and captures the next epoch instead, as the specification now
+       says, with the assertion ``a_start_after_wrap``.
+     - ``chan_handover_wrap`` (epochs 65,534 to 2 with bit and secondary
+       sync)
+   * - C11
+     - A pilot in host operation never applied the secondary offset that
+       the lock unit found, and its search ran until the host corrected the
+       code.
+     - medium
+     - The sync events act in host operation as in adaptive operation, and
+       the sync view's secondary sync is the lock unit's declaration in
+       both.
+     - ``lock_sec_host_declare``, ``tracking_host_sec_sync``,
+       ``tracking_sync_view``
+   * - C12
+     - Warm Kalman solves of quiet channels at high C/N0 took up to the
+       iteration limit, so ``GAIN_LIMIT`` fired in normal operation.
+     - medium
+     - Every Kalman set is solved by the doubling recursion from zero,
+       which takes at most 15 steps for three states, and the covariance
+       RAM is gone.
+     - ``gain_checks_sweep``, ``gain_checks_budget``,
+       ``tracking_gain_limit_normal``
+   * - C13
+     - ``LOCK_CFG.BOTH`` reset to the one-component meter, while the C/N0
+       figures were measured with both components.
+     - low
+     - The meter uses both components of a channel started with both
+       sources on, unless ``LOCK_CFG.ONE`` is set.
+     - ``lock_cn0_components``, ``tracking_cn0_target`` from the reset
+       value
+   * - C14
+     - Each bank's dump FIFO held eight dumps in flops, about 47,000
+       registers over the eight banks.
+     - low
+     - The FIFOs sit in 1R1W register files behind the RAM wrapper, with a
+       one-dump bypass so the arbiter sees the same head in the same cycle.
+     - ``ram_1r1w``, the dump arbiter tests and proofs, ``make synth
+       TOP=lgn_dump_arb`` for the area
+   * - C15
+     - Two cover points of the test plan were excluded because no test
+       reached them.
+     - low
+     - Tests were written and the exclusions removed.
+     - ``acq_saturation``, ``loop_all_pending``
+   * - C16
+     - ``lgn_lock_epoch.sv`` and ``lgn_chan_ctrl.sv`` were past the split
+       at about 600 lines of logic.
+     - low
+     - Both are split along their functions (C/N0 terms, window sums,
+       bit-sync histogram and secondary search; record store, access
+       decoder and command issue).
+     - The lock, host and aiding unit lists, unchanged
