@@ -12,7 +12,7 @@ foreach group {AO INVBUF OA SIMPLE} {
 }
 lappend cell_libs [glob $libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
 set macro_libs [glob $libdir/fakeram7_2048x39.lib $libdir/fakeram7_64x256.lib $libdir/fakeram7_256x256.lib \
-                  $libdir/fakeram7_256x32.lib $libdir/fakeram7_128x64.lib]
+                  $libdir/fakeram7_256x32.lib $libdir/fakeram7_128x64.lib $libdir/fakeregfile_32x46.lib]
 
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$cell_libs {*}$macro_libs
 
