@@ -17,9 +17,13 @@ rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_256x32.sv
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram7_64x256.sv
+rtl/macros/fakeregfile_model.sv
+rtl/macros/fakeregfile_32x46.sv
 rtl/lgn_ram_macro.sv
 rtl/lgn_ram_sp.sv
+rtl/lgn_ram_1r1w.sv
 rtl/lgn_fifo.sv
+rtl/lgn_fifo_ram.sv
 rtl/lgn_rst_sync.sv
 rtl/lgn_notch.sv
 rtl/lgn_notch_pair.sv

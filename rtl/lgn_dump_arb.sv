@@ -1,8 +1,9 @@
 // Epoch dump FIFOs and arbiter. Each bank pushes its dumps into its own
-// eight-entry FIFO, and a round-robin arbiter moves one dump at a time into
-// the output register towards tracking. After a transfer the register holds
-// for three more cycles, so the record builder can read the dump over four
-// cycles and tracking sees at most one dump every four cycles.
+// eight-entry FIFO, kept in register file macros, and a round-robin arbiter
+// moves one dump at a time into the output register towards tracking. After
+// a transfer the register holds for three more cycles, so the record builder
+// can read the dump over four cycles and tracking sees at most one dump
+// every four cycles.
 `include "lgn_assert.svh"
 
 module lgn_dump_arb
@@ -33,57 +34,38 @@ module lgn_dump_arb
   localparam int unsigned HoldCycles = 3;
   localparam int unsigned PendingW = 16;
 
-  // Bank FIFOs. Each FIFO is built from slices of at most 4,096 bits,
-  // because synthesis refuses larger inferred arrays. The slices share push
-  // and pop, so they move in step and slice 0 gives the status.
-  localparam int unsigned SliceMaxW = 4096 / FifoDepth;
-  localparam int unsigned NumSlices = (DumpW + SliceMaxW - 1) / SliceMaxW;
-  localparam int unsigned SliceW = (DumpW + NumSlices - 1) / NumSlices;
+  // Bank FIFOs
   localparam int unsigned CountW = $clog2(FifoDepth + 1);
 
-  logic [NumBanks-1:0] fifo_empty, fifo_full, fifo_pop, fifo_overflow;
+  logic [NumBanks-1:0] fifo_empty, fifo_full, fifo_pop, fifo_overflow, fifo_filled_d;
   epoch_dump_t [NumBanks-1:0] fifo_head;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_fifo
-    logic [NumSlices*SliceW-1:0] push_wide;
-    // Equal slices can round the dump up by a bit that is never read
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [NumSlices*SliceW-1:0] head_wide;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [NumSlices-1:0] empty, full, overflow;
-    logic [NumSlices*CountW-1:0] count;
+    logic [DumpW-1:0] head;
+    logic [CountW-1:0] count;
 
-    assign push_wide = (NumSlices * SliceW)'(dump_i[bank]);
+    lgn_fifo_ram #(
+        .Width(DumpW),
+        .Depth(FifoDepth)
+    ) u_fifo (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .push_i    (dump_valid_i[bank]),
+        .data_i    (dump_i[bank]),
+        .pop_i     (fifo_pop[bank]),
+        .data_o    (head),
+        .empty_o   (fifo_empty[bank]),
+        .full_o    (fifo_full[bank]),
+        .overflow_o(fifo_overflow[bank]),
+        .count_o   (count)
+    );
 
-    for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
-      lgn_fifo #(
-          .Width(SliceW),
-          .Depth(FifoDepth)
-      ) u_fifo (
-          .clk_i     (clk_i),
-          .rst_ni    (rst_ni),
-          .push_i    (dump_valid_i[bank]),
-          .data_i    (push_wide[slice*SliceW+:SliceW]),
-          .pop_i     (fifo_pop[bank]),
-          .data_o    (head_wide[slice*SliceW+:SliceW]),
-          .empty_o   (empty[slice]),
-          .full_o    (full[slice]),
-          .overflow_o(overflow[slice]),
-          .count_o   (count[slice*CountW+:CountW])
-      );
-    end
+    assign fifo_head[bank] = epoch_dump_t'(head);
+    assign fifo_filled_d[bank] = dump_valid_i[bank] || (count > CountW'(1'b1)) ||
+                                 (count == CountW'(1'b1) && !fifo_pop[bank]);
 
-    assign fifo_empty[bank] = empty[0];
-    assign fifo_full[bank] = full[0];
-    assign fifo_overflow[bank] = overflow[0];
-    assign fifo_head[bank] = epoch_dump_t'(head_wide[DumpW-1:0]);
-
-    `LGN_ASSERT(a_counts_in_step, count == {NumSlices{count[CountW-1:0]}})
-    `LGN_ASSERT(a_flags_in_step,
-                {empty, full, overflow} == {{NumSlices{empty[0]}},
-                                 {NumSlices{full[0]}}, {NumSlices{overflow[0]}}})
     `LGN_ASSERT(a_overflow_full, fifo_overflow[bank] |-> fifo_full[bank])
-    `LGN_COVER(c_fifo_full, 32'(count[CountW-1:0]) == FifoDepth)
+    `LGN_COVER(c_fifo_full, 32'(count) == FifoDepth)
   end
 
   // Output register and hold-off
@@ -91,31 +73,47 @@ module lgn_dump_arb
   logic [1:0] hold_q;
   epoch_dump_t dump_q;
   logic transfer;
+  logic [BankIdxW-1:0] last_q, pick_q;
+  logic any_q;
 
   assign transfer = valid_q && dump_ready_i;
-  assign load = !valid_q && (hold_q == '0) && !(&fifo_empty);
-
-  // Round robin over non-empty FIFOs, starting after the last bank served
-  logic [BankIdxW-1:0] last_q, pick;
-
-  logic pick_found;
+  assign load = !valid_q && (hold_q == '0) && any_q;
 
   always_comb begin
-    pick = '0;
-    pick_found = 1'b0;
+    fifo_pop = '0;
+    if (load) fifo_pop[pick_q] = 1'b1;
+  end
+
+  // Round robin over the FIFOs that are not empty, starting after the bank
+  // loaded last. We pick a cycle ahead, from the state that the FIFOs and
+  // the last bank will have in the next cycle, so that the pop is a register
+  // away from the read ports of the register files.
+  logic [BankIdxW-1:0] last_d, pick_d;
+  logic any_d;
+
+  assign last_d = load ? pick_q : last_q;
+
+  always_comb begin
+    pick_d = '0;
+    any_d  = 1'b0;
     for (int unsigned step = 1; step <= NumBanks; step++) begin
       logic [BankIdxW-1:0] bank;
-      bank = BankIdxW'((32'(last_q) + step) % NumBanks);
-      if (!pick_found && !fifo_empty[bank]) begin
-        pick = bank;
-        pick_found = 1'b1;
+      bank = BankIdxW'((32'(last_d) + step) % NumBanks);
+      if (!any_d && fifo_filled_d[bank]) begin
+        pick_d = bank;
+        any_d  = 1'b1;
       end
     end
   end
 
-  always_comb begin
-    fifo_pop = '0;
-    if (load) fifo_pop[pick] = 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= '0;
+      any_q  <= 1'b0;
+    end else begin
+      pick_q <= pick_d;
+      any_q  <= any_d;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -129,7 +127,7 @@ module lgn_dump_arb
         hold_q  <= 2'(HoldCycles - 1);
       end else if (load) begin
         valid_q <= 1'b1;
-        last_q  <= pick;
+        last_q  <= pick_q;
       end else if (hold_q != '0) begin
         hold_q <= hold_q - 1'b1;
       end
@@ -146,7 +144,7 @@ module lgn_dump_arb
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) dump_q <= head_view[pick];
+    if (load) dump_q <= head_view[pick_q];
   end
 
   assign dump_valid_o = valid_q;
@@ -189,7 +187,28 @@ module lgn_dump_arb
   `LGN_ASSERT(a_hold_after_transfer, transfer |=> !dump_valid_o && hold_q == 2'(HoldCycles - 1))
   `LGN_ASSERT(a_hold_blocks_load, hold_q != '0 |-> !load)
   `LGN_ASSERT(a_out_only_on_load, !load |=> $stable(dump_o))
-  `LGN_ASSERT(a_load_from_full, load |-> pick_found && !fifo_empty[pick])
+  `LGN_ASSERT(a_load_from_full, load |-> !fifo_empty[pick_q])
+
+  // The pick made ahead is the round robin over the FIFOs as they stand
+`ifndef SYNTHESIS
+  logic [BankIdxW-1:0] pick_now;
+  logic any_now;
+
+  always_comb begin
+    pick_now = '0;
+    any_now  = 1'b0;
+    for (int unsigned step = 1; step <= NumBanks; step++) begin
+      logic [BankIdxW-1:0] bank;
+      bank = BankIdxW'((32'(last_q) + step) % NumBanks);
+      if (!any_now && !fifo_empty[bank]) begin
+        pick_now = bank;
+        any_now  = 1'b1;
+      end
+    end
+  end
+
+  `LGN_ASSERT(a_pick_ahead, any_q == any_now && (!any_q || pick_q == pick_now))
+`endif
   `LGN_ASSERT_KNOWN(a_ctrl_known, {dump_valid_i, dump_ready_i, valid_q})
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_assert
     `LGN_ASSERT(a_bank_channel,

@@ -12,8 +12,9 @@ export SDC_FILE = $(abspath $(LAYOUT_DIR)constraints.sdc)
 export CORNER = WC
 export CORNERS = WC BC
 
-# RAM macros behind lgn_ram_macro
-RAM_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256
+# RAM macros behind lgn_ram_macro and lgn_ram_1r1w
+RAM_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 \
+             fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -1,7 +1,9 @@
 RAM wrapper and macro mapping
 =============================
 
-Every RAM of the block is an ``lgn_ram_sp`` with one port. A read
+Every RAM of the block but the dump FIFOs is an ``lgn_ram_sp`` with one
+port. The dump FIFOs use the two-port wrapper ``lgn_ram_1r1w`` described
+below. A read
 (``req_i`` high, ``we_i`` low) returns its word on ``rdata_o`` in the next
 cycle, and ``rdata_o`` holds that word until the next read. Writes and idle
 cycles leave it unchanged. The contents are not reset.
@@ -55,11 +57,116 @@ and writes against a word model on the code RAM shape, the snapshot shape,
 a four-column context shape, the record buffer, two narrow macro shapes and
 a flop array.
 
+Two-port RAM
+------------
+
+``lgn_ram_1r1w`` has one write port and one read port on the same clock.
+A write (``we_i``) and a read (``re_i``) can take place in the same cycle at
+different addresses. The read returns its word on ``rdata_o`` in the next
+cycle, and ``rdata_o`` is defined only in that cycle. Reading the address
+that is written in the same cycle is not allowed, and an assertion checks
+it. Unlike ``lgn_ram_sp``, the wrapper keeps no copy of the last word read,
+because its one user reads in every cycle that needs the data.
+
+Arrays of up to 4,096 bits are flops with a registered read. Larger ones
+are tiled from ``fakeregfile_32x46`` macros in rows of 32 words and columns
+of 46 bits, with unused data bits written as zero and the write mask tied
+high. Of the platform's register files (``fakeregfile_32x46``,
+``fakeregfile_64x64`` and ``fakeregfile_128x64``), the 32 x 46 one gives
+the least macro area for a FIFO of eight dumps, 17 macros of 82.4 um2
+(Liberty area) against 12 of 229.3 um2 for the 64 x 64 one.
+
+The model ``rtl/macros/fakeregfile_32x46.sv`` has the pins of the platform's
+LEF (``wclk``, ``wen_in``, ``waddr_in``, ``wdata_in``, ``wmask_in``,
+``rclk``, ``ren_in``, ``raddr_in``, ``rdata_out``). The enables and the mask
+are taken as active high, as their names carry no inverted suffix. The
+model writes the bits whose mask bit is set, makes ``rdata_out`` unknown
+after a cycle without a read and for a read of the word written on the same
+edge, and corrupts the array on an unknown write enable or address.
+
+The wrapper test (``ram_1r1w`` in ``dv/tests/infra.list``) runs random
+writes and reads on both ports against a word model on the dump FIFO shape
+(8 x 765, one row of 17 macros), a shape of three rows (70 x 100), two rows
+of one column (64 x 46) and a flop array. It also runs ``lgn_fifo_ram``
+beside the flop FIFO ``lgn_fifo`` on the same random pushes and pops at
+8 x 765, 3 x 16 (flops) and 48 x 100 (two rows) and compares the flags,
+the count and the head in every cycle.
+
 Dump FIFO storage
 -----------------
 
-The eight dump FIFOs are flops, eight dumps of 724 bits per bank, or about
-46,000 flops in the full build. Synthesis refuses an inferred array of more
-than 4,096 bits, so each bank FIFO is built from two ``lgn_fifo`` slices of
-362 bits that share push and pop. Assertions check that the slices stay in
-step.
+Each bank's dump FIFO (``lgn_fifo_ram``, eight dumps of 765 bits) keeps its
+dumps in an ``lgn_ram_1r1w``, which maps it to 17 ``fakeregfile_32x46``
+macros, so the full build has 136 of them and the compact build 51. The
+FIFO has the ports and the cycle behaviour of the flop FIFO ``lgn_fifo``,
+so the arbiter sees the same head in the same cycle as before.
+
+The RAM reads in every cycle the word that will be at the head in the next
+cycle, at the read pointer after this cycle's pop, and its read data is the
+head. A dump pushed in cycle ``c`` is written at the end of ``c`` and can be
+read only from ``c + 1``, so its data would reach the head in ``c + 2``.
+When the FIFO holds nothing else after the pop of cycle ``c``, the pushed
+dump is the head in ``c + 1``, so the FIFO also copies it into a bypass
+register of 765 flops and shows that register for one cycle. That is also
+the only case where the read address would equal the write address, so the
+RAM is not read in that cycle. Each bank thus keeps one dump in flops
+instead of eight.
+
+Synthesis of the arbiter on its own gives these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth TOP=lgn_dump_arb`` (slow corner)
+     - Flop FIFOs
+     - Register file FIFOs
+   * - Cells
+     - 178,179
+     - 27,267
+   * - Registers
+     - 49,972
+     - 7,000
+   * - Macros
+     - 0
+     - 136
+   * - Area (um2, macros included)
+     - 26,692
+     - 15,241
+   * - Worst setup slack (ps)
+     - +184.0
+     - -438.5
+
+The registers fall from 49,972 (64 dumps of 765 bits in the FIFOs and one
+in the output register) to 7,000 (the eight bypass registers, the output
+register and the control). The macros take 11,208 um2 of the new area and
+the flops 2,051 um2, against 14,588 um2 of flops before. The macro area is
+the Liberty area. The LEF outline of a ``fakeregfile_32x46`` is 6.08 x
+16.8 um (102.1 um2), and the layout adds the macro halo of
+``syn/config.mk`` (2 um) around each.
+
+The pop comes from the arbiter's pick. With the pick made in the cycle of
+the load, the round robin over the eight FIFOs, the pop, the read pointer
+and the read enable formed one path into the macro pins, which missed the
+clock by 409 ps (``make synth TOP=lgn_dump_arb``). The arbiter therefore
+picks one cycle ahead, from the FIFO levels and the last bank that the next
+cycle will have, and keeps the pick in a register. The pick equals the
+round robin over the FIFOs as they stand, which an assertion checks in
+every cycle.
+
+The unit still misses the clock by 438.5 ps at the slow corner. The
+failing paths (16 bits of the overflow backlog and the overflow pulse)
+run from the output register's valid bit through the load and the pop to a
+bank's write enable, which drives the ``wen_in`` pins of its 17 macros
+(about 95 fF) and which synthesis leaves on one unbuffered gate of 680 ps,
+and from there through the drop count and the backlog adder. Without that
+gate and the two fanout stages of the load before it the path is about
+2.0 ns, so buffering in placement may close it, but that has not been run.
+The read ports, which failed before the pick was registered, now have
++359.1 ps.
+
+The FIFO behaviour is checked in three ways. ``dump_arb`` and
+``dump_arb_saturate`` compare the arbiter with a cycle model of the
+interface specification, unchanged from the flop FIFOs. The wrapper test
+above compares ``lgn_fifo_ram`` with ``lgn_fifo``. The formal proof of
+the arbiter (``dv/formal/dump_arb``) runs at ``FifoDepth`` 2, where the
+RAM is flops with the same registered read.

@@ -206,14 +206,24 @@ module lgn_dump_arb_formal
     always_ff @(posedge clk_i) pop_q <= u_dut.fifo_pop;
 
     for (genvar bank = 0; bank < NumBanks; bank++) begin : g_count
-      always_ff @(posedge clk_i) count_q[bank] <= u_dut.g_fifo[bank].g_slice[0].u_fifo.count_q;
+      always_ff @(posedge clk_i) count_q[bank] <= u_dut.g_fifo[bank].u_fifo.count_q;
 
       always_comb begin
         if (rst_ni && !init_q) begin
-          p_fifo_count: assert (u_dut.g_fifo[bank].g_slice[0].u_fifo.count_q <= LevelW'(FifoDepth));
-          p_fifo_pointers: assert (32'(u_dut.g_fifo[bank].g_slice[0].u_fifo.wr_ptr_q) ==
-              (32'(u_dut.g_fifo[bank].g_slice[0].u_fifo.rd_ptr_q) +
-               32'(u_dut.g_fifo[bank].g_slice[0].u_fifo.count_q)) % FifoDepth);
+          p_fifo_count: assert (u_dut.g_fifo[bank].u_fifo.count_q <= LevelW'(FifoDepth));
+          p_fifo_pointers: assert (32'(u_dut.g_fifo[bank].u_fifo.wr_ptr_q) ==
+              (32'(u_dut.g_fifo[bank].u_fifo.rd_ptr_q) +
+               32'(u_dut.g_fifo[bank].u_fifo.count_q)) % FifoDepth);
+        end
+      end
+
+      // The head shown by the bypass or the read port is the entry at the
+      // read pointer
+      always_comb begin
+        if (rst_ni && !init_q) begin
+          p_fifo_head: assert (u_dut.g_fifo[bank].u_fifo.count_q == '0 ||
+              u_dut.g_fifo[bank].u_fifo.data_o ==
+              u_dut.g_fifo[bank].u_fifo.u_ram.g_flops.mem_q[u_dut.g_fifo[bank].u_fifo.rd_ptr_q]);
         end
       end
 
@@ -221,16 +231,16 @@ module lgn_dump_arb_formal
       for (genvar slot = 0; slot < FifoDepth; slot++) begin : g_slot
         logic held;
         epoch_dump_t entry;
-        assign held = LevelW'((slot + FifoDepth - 32'(u_dut.g_fifo[bank].g_slice[0].u_fifo.rd_ptr_q))
-            % FifoDepth) < u_dut.g_fifo[bank].g_slice[0].u_fifo.count_q;
-        assign entry = epoch_dump_t'(u_dut.g_fifo[bank].g_slice[0].u_fifo.mem_q[slot][$bits(epoch_dump_t)-1:0]);
+        assign held = LevelW'((slot + FifoDepth - 32'(u_dut.g_fifo[bank].u_fifo.rd_ptr_q))
+            % FifoDepth) < u_dut.g_fifo[bank].u_fifo.count_q;
+        assign entry = epoch_dump_t'(u_dut.g_fifo[bank].u_fifo.u_ram.g_flops.mem_q[slot]);
         always_comb if (rst_ni && !init_q) p_entry_bank: assert (!held || entry.chan[ChanW-1:3] == BankW'(bank));
 
         // The tracked dump sits ahead_q entries behind the head
         logic tracked_here;
         assign tracked_here = tracked_q && tracked_bank_q == BankW'(bank) &&
             (ahead_q != '0 || !popped[bank]) &&
-            32'(slot) == (32'(u_dut.g_fifo[bank].g_slice[0].u_fifo.rd_ptr_q) + 32'(ahead_q) -
+            32'(slot) == (32'(u_dut.g_fifo[bank].u_fifo.rd_ptr_q) + 32'(ahead_q) -
                           32'(popped[bank])) % FifoDepth;
         always_comb if (rst_ni && !init_q) p_tracked_slot: assert (!tracked_here || entry == tracked_dump_q);
       end
