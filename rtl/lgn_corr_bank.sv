@@ -633,6 +633,80 @@ module lgn_corr_bank
   end
 
   `LGN_ASSERT(SecondaryInTimeA, commit && s3.epoch_cross |-> sec_missing == '0)
+  // Carrier continuity. The phase {cycles, theta} of a slot moves only when its pass writes
+  // back, and then by exactly the frequency word T >>> 10 that the pass read. Only a start
+  // writes it otherwise. T and Rt integrate as T + Rt and Rt, folds of the aiding term
+  // included. A move of the aiding term (on to on) steps T, and then the loop terms T - A
+  // and Rt - Ra integrate instead. Only an applied update and a start set them anew.
+  typedef logic [CarrCycleW+CarrPhaseW-1:0] carr_pos_t;
+  typedef logic [FreqExtW-1:0] carr_freq_t;
+  typedef logic [TotalRateW-1:0] carr_rate_t;
+
+  // The functions read a few fields of whole states
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic carr_pos_t carr_pos(nco_state_t nco);
+    return {nco.cycles, nco.theta};
+  endfunction
+
+  function automatic carr_pos_t carr_advance(nco_state_t nco);
+    return carr_pos(nco) + carr_pos_t'($signed(nco.freq[FreqExtW-1:CarrFreqExtW]));
+  endfunction
+
+  function automatic logic carr_freq_ok(nco_state_t prior, nco_state_t later);
+    carr_freq_t freq_prior, freq_later;
+    carr_rate_t rate_prior, rate_later;
+    freq_prior = $unsigned(prior.freq) + carr_freq_t'(prior.rate);
+    freq_later = $unsigned(later.freq);
+    rate_prior = $unsigned(prior.rate);
+    rate_later = $unsigned(later.rate);
+    if (prior.aid_on && later.aid_on) begin
+      freq_prior = freq_prior - $unsigned(prior.aid_freq) - carr_freq_t'(prior.aid_rate);
+      freq_later = freq_later - $unsigned(later.aid_freq);
+      rate_prior = rate_prior - carr_rate_t'(prior.aid_rate);
+      rate_later = rate_later - carr_rate_t'(later.aid_rate);
+    end
+    return freq_later == freq_prior && rate_later == rate_prior;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The checks compare each slot's state with its state and events of the cycle before,
+  // kept in registers of their own, from the second cycle after reset on
+  logic carr_checks_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) carr_checks_q <= 1'b0;
+    else carr_checks_q <= 1'b1;
+  end
+
+  for (genvar s = 0; s < Slots; s++) begin : g_carrier
+    logic start_here, commit_here;
+    logic start_prior_q, commit_prior_q, due_prior_q;
+    nco_state_t nco_prior_q;
+    carr_pos_t pos_expected;
+
+    assign start_here = cmd_start && cmd_slot == SlotW'(unsigned'(s));
+    assign commit_here = commit && s3.slot == SlotW'(unsigned'(s));
+
+    always_ff @(posedge clk_i) begin
+      start_prior_q <= start_here;
+      commit_prior_q <= commit_here;
+      due_prior_q <= s3.due;
+      nco_prior_q <= ctx_q[s].nco;
+    end
+
+    assign pos_expected = start_prior_q ? '0 :
+                          commit_prior_q ? carr_advance(nco_prior_q) : carr_pos(nco_prior_q);
+
+    `LGN_ASSERT(CarrPhaseA, carr_checks_q |-> carr_pos(ctx_q[s].nco) == pos_expected)
+    `LGN_ASSERT(CarrFreqA, carr_checks_q && commit_prior_q && !due_prior_q |->
+                carr_freq_ok(nco_prior_q, ctx_q[s].nco))
+    `LGN_ASSERT(CarrFreqHeldA, carr_checks_q && !commit_prior_q && !start_prior_q |->
+                {ctx_q[s].nco.freq, ctx_q[s].nco.rate, ctx_q[s].nco.aid_on,
+                 ctx_q[s].nco.aid_freq, ctx_q[s].nco.aid_rate} ==
+                {nco_prior_q.freq, nco_prior_q.rate, nco_prior_q.aid_on,
+                 nco_prior_q.aid_freq, nco_prior_q.aid_rate})
+  end
+
   `LGN_ASSERT_NEVER(StaleOwedA, stale_total > 3'd3)
   `LGN_ASSERT_NEVER(CaptureOutstandingA, cmd_capture && capture_armed_q)
   `LGN_ASSERT_NEVER(CaptureCollisionA, capture_take && capture_cancel)

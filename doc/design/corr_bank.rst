@@ -196,6 +196,47 @@ counts nothing. The bank has one stale pulse output, and an update dropped
 on arrival can coincide with one dropped by a pass. The second pulse is
 then owed and sent in a later cycle.
 
+Carrier continuity
+------------------
+
+The carrier phase and frequency of a channel must stay continuous across
+every change of loop mode, integration time or gain. In the bank that means
+the carrier context is only ever advanced after a start, never rewritten. Three assertions in
+``lgn_corr_bank`` check this for every slot in every cycle, whatever the
+channel's state:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Assertion
+     - Rule
+   * - ``CarrPhaseA``
+     - The 80-bit phase ``{cycles, theta}`` changes only at the write-back
+       of a pass, by exactly ``f = T >>> 10`` of the state that the pass
+       read, sign-extended, and at a start, which sets it to zero.
+   * - ``CarrFreqA``
+     - A write-back that applies no update writes ``T + Rt`` as the new
+       ``T`` and keeps ``Rt``, also when the pass folds aiding on or off. When
+       aiding is on before and after the pass, the loop terms ``T - A`` and
+       ``Rt - Ra`` follow the same rule instead, so a move of the aiding
+       term steps ``T`` by the change of the term and nothing else.
+   * - ``CarrFreqHeldA``
+     - Outside a write-back and a start, ``T``, ``Rt``, ``ON``, ``A`` and
+       ``Ra`` keep their values.
+
+The state that a write-back replaces is the state its pass read in stage
+0, because a start kills the passes in flight and passes of one slot are
+eight cycles apart. Each slot keeps its state, start and write-back of the
+previous cycle in registers of its own, and the checks compare every
+cycle's state with them, using direct 80-bit and 58-bit sums rather than
+the split adds of ``lgn_nco``. The registers replace ``$past`` and
+``$stable`` of the combinational start and write-back signals, which the
+second simulator sampled differently and flagged at every start. An applied update (``s3.due``)
+sets ``T`` and ``Rt`` anew, so ``CarrFreqA`` leaves it out, and the loop
+keeps its frequency continuous by the words it sends. The assertions run
+in every test that contains a bank.
+
 Handover capture
 ----------------
 
