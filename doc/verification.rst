@@ -1106,21 +1106,22 @@ checkers count from the ports.
        saturation
      - PDR, 435 s
    * - ``lgn_dump_arb`` ``control``
-     - 16 channels (2 banks), ``FifoDepth`` 2
+     - 16 channels (2 banks), ``FifoDepth`` 2 (the FIFO RAMs are flops)
      - Loads only from a bank with dumps, ``rec_valid_o``, and progress: a
        bank with dumps is loaded within ``NumBanks * 5`` cycles in which
        tracking does not hold a dump back
-     - PDR, 164 s
+     - PDR, 24 s
    * - ``lgn_dump_arb`` ``order``
      - as above
      - Every dump taken into a bank FIFO reaches ``dump_o`` once and in
-       its bank's order
-     - k-induction, depth 8, 792 s
+       its bank's order, with the FIFO head (bypass or read data) equal to
+       the entry at the read pointer
+     - k-induction, depth 8, 637 s
    * - ``lgn_dump_arb`` ``overflow``
      - as above
      - One ``overflow_o`` pulse per refused dump, the backlog saturating at
        65,535
-     - k-induction, depth 8, 335 s
+     - k-induction, depth 8, 789 s
    * - ``lgn_record_fifo``
      - ``Records`` 2 (eight RAM lines)
      - A record is taken only into a free slot and dropped only when both
@@ -1178,7 +1179,10 @@ all, on a machine loaded by other runs (a load average near 50 on eight
 cores). An earlier ``make formal`` run of the first five tasks alone, on a
 lighter load, took 6 s, 25 s, 9 s, 110 s and 82 s for them. The slowest
 tasks here (``order``, ``axil`` and the record FIFO) came within 240 s of
-the 900 s time-out. The environment assumes a stream source
+the 900 s time-out. The three dump arbiter times are from ``sby`` runs of
+their tasks after the FIFOs moved into register files, on a machine with a
+load average near 20. An ``order`` run under a load near 30 reached the
+900 s time-out in the induction step. The environment assumes a stream source
 that holds a beat until it is taken, channel control that never accepts and
 drops in one cycle, and banks that push only dumps of their own channels. In
 the dump arbiter the fields other than the bank bits of the channel, the
