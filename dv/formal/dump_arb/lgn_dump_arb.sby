@@ -6,8 +6,8 @@ overflow
 [options]
 mode prove
 timeout 900
-order: depth 8
-overflow: depth 8
+order: depth 3
+overflow: depth 3
 
 [engines]
 control: abc pdr

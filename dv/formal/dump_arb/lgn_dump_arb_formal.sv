@@ -217,13 +217,33 @@ module lgn_dump_arb_formal
         end
       end
 
-      // The head shown by the bypass or the read port is the entry at the
-      // read pointer
+      // A pushed dump waits a cycle in the stage register before its RAM
+      // write, so a slot's content is the stage while that write is pending
+      epoch_dump_t [FifoDepth-1:0] stored;
+      for (genvar slot = 0; slot < FifoDepth; slot++) begin : g_stored
+        assign stored[slot] = (u_dut.g_fifo[bank].u_fifo.write_q &&
+                               32'(u_dut.g_fifo[bank].u_fifo.write_addr_q) == slot) ?
+            epoch_dump_t'(u_dut.g_fifo[bank].u_fifo.stage_q) :
+            epoch_dump_t'(u_dut.g_fifo[bank].u_fifo.u_ram.g_flops.mem_q[slot]);
+      end
+
+      // The pending write is the newest entry, and the head shown by the
+      // stage, its copy or the read port is the entry at the read pointer
       always_comb begin
         if (rst_ni && !init_q) begin
+          p_fifo_write: assert (!u_dut.g_fifo[bank].u_fifo.write_q ||
+              (u_dut.g_fifo[bank].u_fifo.count_q != '0 &&
+               (32'(u_dut.g_fifo[bank].u_fifo.write_addr_q) + 1) % FifoDepth ==
+               32'(u_dut.g_fifo[bank].u_fifo.wr_ptr_q)));
+          p_fifo_stage_head: assert (!u_dut.g_fifo[bank].u_fifo.stage_head_q ||
+              (u_dut.g_fifo[bank].u_fifo.write_q && u_dut.g_fifo[bank].u_fifo.count_q == 1));
+          p_fifo_stage_second: assert (!u_dut.g_fifo[bank].u_fifo.stage_second_q ||
+              (u_dut.g_fifo[bank].u_fifo.write_q && u_dut.g_fifo[bank].u_fifo.count_q == 2));
+          p_fifo_copy_head: assert (!u_dut.g_fifo[bank].u_fifo.copy_head_q ||
+              (!u_dut.g_fifo[bank].u_fifo.stage_head_q && u_dut.g_fifo[bank].u_fifo.count_q != '0));
           p_fifo_head: assert (u_dut.g_fifo[bank].u_fifo.count_q == '0 ||
-              u_dut.g_fifo[bank].u_fifo.data_o ==
-              u_dut.g_fifo[bank].u_fifo.u_ram.g_flops.mem_q[u_dut.g_fifo[bank].u_fifo.rd_ptr_q]);
+              epoch_dump_t'(u_dut.g_fifo[bank].u_fifo.data_o) ==
+              stored[u_dut.g_fifo[bank].u_fifo.rd_ptr_q]);
         end
       end
 
@@ -233,7 +253,7 @@ module lgn_dump_arb_formal
         epoch_dump_t entry;
         assign held = LevelW'((slot + FifoDepth - 32'(u_dut.g_fifo[bank].u_fifo.rd_ptr_q))
             % FifoDepth) < u_dut.g_fifo[bank].u_fifo.count_q;
-        assign entry = epoch_dump_t'(u_dut.g_fifo[bank].u_fifo.u_ram.g_flops.mem_q[slot]);
+        assign entry = stored[slot];
         always_comb if (rst_ni && !init_q) p_entry_bank: assert (!held || entry.chan[ChanW-1:3] == BankW'(bank));
 
         // The tracked dump sits ahead_q entries behind the head
