@@ -60,18 +60,22 @@ module fifo_ram_driver #(
     return word;
   endfunction
 
-  int unsigned drops, bypasses;
+  int unsigned drops, bypasses, delayed_heads;
 
   initial begin
     int unsigned push_pct, pop_pct;
+    logic first, second;
     drops = 0;
     bypasses = 0;
+    delayed_heads = 0;
     checks_o = 0;
     errors_o = 0;
     done_o = 0;
     push = 0;
     pop = 0;
     data = '0;
+    first = 0;
+    second = 0;
     @(posedge rst_ni);
 
     for (int unsigned op = 0; op < Ops; op++) begin
@@ -107,6 +111,12 @@ module fifo_ram_driver #(
       end
       drops += ref_overflow;
       bypasses += push && (ref_count == CountW'(pop));
+
+      // Pushes that reach the head two cycles after the push: they stay at
+      // the head, or land second behind a head popped in the next cycle
+      delayed_heads += (first && !pop) || (second && pop);
+      first = push && !ref_overflow && (ref_count == CountW'(pop));
+      second = push && !ref_overflow && (ref_count == CountW'(1 + pop));
       if (!ref_empty && head !== ref_head) begin
         errors_o++;
         $error("fifo %0dx%0d: head %h, expected %h", Depth, Width, head, ref_head);
@@ -114,9 +124,10 @@ module fifo_ram_driver #(
     end
 
     checks_o++;
-    if (drops == 0 || bypasses == 0) begin
+    if (drops == 0 || bypasses == 0 || delayed_heads == 0) begin
       errors_o++;
-      $error("fifo %0dx%0d: %0d drops and %0d pushes to the head", Depth, Width, drops, bypasses);
+      $error("fifo %0dx%0d: %0d drops, %0d pushes to the head and %0d two cycles later", Depth,
+             Width, drops, bypasses, delayed_heads);
     end
 
     @(negedge clk_i);
