@@ -1110,18 +1110,19 @@ checkers count from the ports.
      - Loads only from a bank with dumps, ``rec_valid_o``, and progress: a
        bank with dumps is loaded within ``NumBanks * 5`` cycles in which
        tracking does not hold a dump back
-     - PDR, 24 s
+     - PDR, 7 s
    * - ``lgn_dump_arb`` ``order``
      - as above
      - Every dump taken into a bank FIFO reaches ``dump_o`` once and in
-       its bank's order, with the FIFO head (bypass or read data) equal to
-       the entry at the read pointer
-     - k-induction, depth 8, 637 s
+       its bank's order, with the FIFO head (stage register, its copy or
+       read data) equal to the entry at the read pointer, where a slot
+       whose RAM write is under way holds the stage register
+     - k-induction, depth 3, 346 s
    * - ``lgn_dump_arb`` ``overflow``
      - as above
      - One ``overflow_o`` pulse per refused dump, the backlog saturating at
        65,535
-     - k-induction, depth 8, 789 s
+     - k-induction, depth 3, 206 s
    * - ``lgn_record_fifo``
      - ``Records`` 2 (eight RAM lines)
      - A record is taken only into a free slot and dropped only when both
@@ -1180,16 +1181,21 @@ cores). An earlier ``make formal`` run of the first five tasks alone, on a
 lighter load, took 6 s, 25 s, 9 s, 110 s and 82 s for them. The slowest
 tasks here (``order``, ``axil`` and the record FIFO) came within 240 s of
 the 900 s time-out. The three dump arbiter times are from ``sby`` runs of
-their tasks after the FIFOs moved into register files, on a machine with a
-load average near 20. An ``order`` run under a load near 30 reached the
-900 s time-out in the induction step. The environment assumes a stream source
-that holds a beat until it is taken, channel control that never accepts and
-drops in one cycle, and banks that push only dumps of their own channels. In
+their tasks after the FIFO writes were staged, two tasks at a time, on a
+machine with a load average near 10. The induction of ``order`` and
+``overflow`` closes at depth 3 and fails at depth 2 (on the bank levels
+that the environment keeps a cycle behind), so their depth is 3. At depth
+4 they took 377 s and 237 s. At depth 8, before the writes were staged,
+they took 637 s and 789 s under a load near 20, and an ``order`` run under
+a load near 30 reached the 900 s time-out. The environment assumes a
+stream source that holds a beat until it is taken, channel control that
+never accepts and drops in one cycle, and banks that push only dumps of their own channels. In
 the dump arbiter the fields other than the bank bits of the channel, the
 record enable and one epoch bit are held at zero, to keep the proof small.
 The FIFOs copy a dump whole, and the FIFO proof covers the copy. The
 k-induction tasks also assert invariants on the unit's own state (FIFO
-pointers and levels, the channel of every held dump, the place of the
+pointers and levels, the pending RAM write of each dump FIFO and the source
+of its head, the channel of every held dump, the place of the
 tracked dump, and in the ring writer the slots in flight between the
 answered and the issued slot), which are needed for the induction step and
 are proved with the rest.

@@ -90,7 +90,9 @@ writes and reads on both ports against a word model on the dump FIFO shape
 of one column (64 x 46) and a flop array. It also runs ``lgn_fifo_ram``
 beside the flop FIFO ``lgn_fifo`` on the same random pushes and pops at
 8 x 765, 3 x 16 (flops) and 48 x 100 (two rows) and compares the flags,
-the count and the head in every cycle.
+the count and the head in every cycle. Each FIFO run fails unless it saw a
+drop, a push that is the head in the next cycle and a push that reaches the
+head two cycles later.
 
 Dump FIFO storage
 -----------------
@@ -101,16 +103,43 @@ macros, so the full build has 136 of them and the compact build 51. The
 FIFO has the ports and the cycle behaviour of the flop FIFO ``lgn_fifo``,
 so the arbiter sees the same head in the same cycle as before.
 
+Every push is first held in a stage register of 765 flops. A dump taken in
+cycle ``c`` is written into the RAM in ``c + 1``, with the data from the
+stage register and the write enable and address from two small registers,
+so the macro pins are driven by flops and load none of the push, pop and
+drop logic. In every cycle the stage register is also copied into a second
+register of 765 flops.
+
 The RAM reads in every cycle the word that will be at the head in the next
 cycle, at the read pointer after this cycle's pop, and its read data is the
-head. A dump pushed in cycle ``c`` is written at the end of ``c`` and can be
-read only from ``c + 1``, so its data would reach the head in ``c + 2``.
-When the FIFO holds nothing else after the pop of cycle ``c``, the pushed
-dump is the head in ``c + 1``, so the FIFO also copies it into a bypass
-register of 765 flops and shows that register for one cycle. That is also
-the only case where the read address would equal the write address, so the
-RAM is not read in that cycle. Each bank thus keeps one dump in flops
-instead of eight.
+head. A dump taken in cycle ``c`` is in the RAM from ``c + 2``, so the RAM
+can show it at the head from ``c + 3``. Before that the head comes from the
+registers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Head in cycle
+     - Condition
+     - Source
+   * - ``c + 1``
+     - nothing else is left after the pop of ``c``
+     - stage register
+   * - ``c + 2``
+     - the dump stays at the head in ``c + 1``, or is second in ``c + 1``
+       and the head is popped
+     - copy of the stage register
+   * - ``c + 3`` and later
+     -
+     - RAM read data
+
+These are the only cycles in which the read address would equal the address
+being written, so the RAM is not read in them. For example, with the FIFO
+empty, dump A is pushed in cycle 10 and dump B in cycle 11, and A is popped
+in cycle 12. A is the head in cycle 11 from the stage register and in cycle
+12 from the copy, because the stage register then holds B. B is second in
+12 behind a popped head, so it is the head in 13, again from the copy. Each
+bank thus keeps two dumps in flops instead of eight.
 
 Synthesis of the arbiter on its own gives these figures:
 
@@ -119,30 +148,36 @@ Synthesis of the arbiter on its own gives these figures:
 
    * - ``make synth TOP=lgn_dump_arb`` (slow corner)
      - Flop FIFOs
-     - Register file FIFOs
+     - Register file FIFOs, write from the push
+     - Register file FIFOs, staged write
    * - Cells
      - 178,179
      - 27,267
+     - 40,040
    * - Registers
      - 49,972
      - 7,000
+     - 13,168
    * - Macros
      - 0
+     - 136
      - 136
    * - Area (um2, macros included)
      - 26,692
      - 15,241
+     - 17,599
    * - Worst setup slack (ps)
      - +184.0
      - -438.5
+     - +227.4
 
-The registers fall from 49,972 (64 dumps of 765 bits in the FIFOs and one
-in the output register) to 7,000 (the eight bypass registers, the output
-register and the control). The macros take 11,208 um2 of the new area and
-the flops 2,051 um2, against 14,588 um2 of flops before. The macro area is
-the Liberty area. The LEF outline of a ``fakeregfile_32x46`` is 6.08 x
-16.8 um (102.1 um2), and the layout adds the macro halo of
-``syn/config.mk`` (2 um) around each.
+With the staged write the 13,168 registers are the arbiter's output
+register and control (880), the stage and copy registers of the eight
+banks (12,240) and six control bits per bank. The macros take 11,208 um2 of the
+area and the flops 3,852 um2, against 14,588 um2 of flops with the flop
+FIFOs. The macro area is the Liberty area. The LEF outline of a
+``fakeregfile_32x46`` is 6.08 x 16.8 um (102.1 um2), and the layout adds
+the macro halo of ``syn/config.mk`` (2 um) around each.
 
 The pop comes from the arbiter's pick. With the pick made in the cycle of
 the load, the round robin over the eight FIFOs, the pop, the read pointer
@@ -153,20 +188,24 @@ cycle will have, and keeps the pick in a register. The pick equals the
 round robin over the FIFOs as they stand, which an assertion checks in
 every cycle.
 
-The unit still misses the clock by 438.5 ps at the slow corner. The
-failing paths (16 bits of the overflow backlog and the overflow pulse)
-run from the output register's valid bit through the load and the pop to a
-bank's write enable, which drives the ``wen_in`` pins of its 17 macros
-(about 95 fF) and which synthesis leaves on one unbuffered gate of 680 ps,
-and from there through the drop count and the backlog adder. Without that
-gate and the two fanout stages of the load before it the path is about
-2.0 ns, so buffering in placement may close it, but that has not been run.
-The read ports, which failed before the pick was registered, now have
-+359.1 ps.
+When the RAM was written in the cycle of the push, its write enable was
+the push decision itself, which depends on the pop of the same cycle. That
+gate drove the ``wen_in`` pins of 17 macros (about 95 fF), and synthesis
+left it unbuffered at 680 ps, with the drop count and the overflow backlog
+behind it, so the unit missed the clock by 438.5 ps. With the staged write
+the unit meets the clock with +227.4 ps. Its worst path now runs from a
+bank's ``dump_valid_i`` through the drop count and the backlog adder, and
+the read ports of the macros have +493.3 ps. A static timing run on the
+synthesized netlist with the same constraints gives +1,869 ps at
+``wen_in``, +1,882 ps at ``waddr_in`` and +2,369 ps at ``wdata_in``. The
+write enable register drives its 17 pins through one inverter (85 fF, 558
+ps), above the 46 fF maximum load of that cell. The layout's design repair
+buffers such a net. Only macro pins hang on it, so no logic path waits for
+it, and the enable is not replicated per group of macros. The layout of the unit has not been run.
 
 The FIFO behaviour is checked in three ways. ``dump_arb`` and
 ``dump_arb_saturate`` compare the arbiter with a cycle model of the
 interface specification, unchanged from the flop FIFOs. The wrapper test
 above compares ``lgn_fifo_ram`` with ``lgn_fifo``. The formal proof of
 the arbiter (``dv/formal/dump_arb``) runs at ``FifoDepth`` 2, where the
-RAM is flops with the same registered read.
+RAM is flops with the same registered read and staged write.
