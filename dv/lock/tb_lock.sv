@@ -452,6 +452,31 @@ module tb_lock;
 
   // Bit sync across a wrap of the 16-bit epoch field: the channels start
   // 1,000 epochs before the wrap and declare after it, at 40 dB-Hz
+  // Rounding of the noise term: a noiseless C/A channel whose half-epoch
+  // prompts differ by 22 LSB has |h - g|^2 = 484, which rounds to 0 after the
+  // divide by 1,024. With N = 0 and S > 0 the specification reports 1,023.
+  task automatic test_cn0_rounding();
+    int state;
+    setup(0, KindGps, 40.0, 1);
+    start(0, 1, 1'b0);
+    for (int k = 0; k < 1100; k++) begin
+      epoch_obs_t e;
+      interval_obs_t itv;
+      real ph;
+      e = make_epoch(0, ph);
+      e.prompt = '{i: 1000, q: 0};
+      e.half = '{i: 511, q: 0};
+      itv = '0;
+      send(e, 1'b0, itv);
+    end
+    repeat (64) @(posedge clk);
+    reg_read(32'h30004, state);
+    $display("cn0_rounding: LOCK_STATE %08h", state);
+    check(state[10], "C/N0 valid after 1.1 s");
+    check(state[9:0] == 10'd1023, $sformatf("C/N0 %0d with a noise term that rounds to zero, expected 1023",
+                                             state[9:0]));
+  endtask
+
   task automatic test_epoch_wrap();
     int done[N];
     for (int c = 0; c < 6; c++) begin
@@ -1368,6 +1393,7 @@ module tb_lock;
       "bit_watch": test_bit_watch();
       "cn0_follow": test_cn0_follow();
       "epoch_wrap": test_epoch_wrap();
+      "cn0_rounding": test_cn0_rounding();
       "bit_halving": test_bit_halving();
       "latency": test_latency();
       "modes": test_modes();
