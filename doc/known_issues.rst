@@ -9,12 +9,6 @@ and is reported, but its failure does not fail the run.
 Features not built yet
 ----------------------
 
-* Two cover points of the test plan are never hit and are excluded from
-  ``make coverage`` in ``dv/tests/coverage_exclusions.txt``, so the step
-  passes without them: ``c_ring_saturates`` in ``lgn_acq_power.sv``, which
-  needs a noncoherent sum past 2^32 - 1, and ``c_all_pending`` in
-  ``lgn_loop_starts.sv``, which needs a start sum pending on all 64
-  channels at once. No test drives either case yet.
 * ``make coverage`` now runs in ``make ci`` on the databases of ``make
   test-verilator``, but has been run on a few rows only, not on the full
   lists, so its figures under Targets are still those of the last full run
@@ -33,37 +27,47 @@ Features not built yet
   smaller model of each array's write logic on its own was not built. The
   checker holds in the bank unit tests. One property has no proof: that a
   write-back, gain set or update of an old generation never lands in a
-  restarted channel (the rows of the loop engine, the lock rows and the
-  gain unit's pending slot). The generation checks were written for the
-  loop engine's outputs only (``lgn_loop_gen_props``), and they hold in the loop
-  unit tests but have no proof. A PDR proof of the loop engine at two
+  restarted channel. The loop engine, the lock unit and the gain unit each
+  have a generation checker (``lgn_loop_gen_props``, ``lgn_lock_gen_props``
+  and ``lgn_gain_gen_props``), bound in their own testbenches in both
+  simulators, and the loop engine's is also bound in the tracking
+  testbench. None has a proof. A PDR proof of the loop engine at two
   channels, with every input free, was stopped by its 900 s time-out after
-  six minutes of search at frame 89, the rest having gone to building the
-  model on a loaded machine, and it is not in ``make formal``. The lock and
-  gain units have no generation checker.
+  six minutes of search at frame 89 on a loaded machine, and it is not in
+  ``make formal``.
 * The bank's slot isolation proof trusts the code RAM response tag. Which
   slot a refill is requested for, and that the response names that slot, is
   not proved, so a refill is taken to belong to the slot in its tag. The
   proof covers which entries change, not the values written.
 * The proofs run close to their time-out on a busy machine. With a load
   average near 50 on eight cores, ``make formal`` took 1,795 s with
-  ``JOBS=2``, and its slowest tasks took up to 792 s of their 900 s. A time-out
-  fails the step.
+  ``JOBS=2``, and its slowest tasks took up to 792 s of their 900 s. The
+  dump arbiter's ``order`` and ``overflow`` tasks now close at induction
+  depth 3 in 346 s and 206 s (load near 10) since the FIFOs moved into
+  register files. A time-out fails the step.
 * ``make pnr`` lays out the core unit by unit (see the layout section of
   ``verification.rst``), and the full build is not laid out as one block.
   The core's own logic between the units (reset synchronizer, sample bus,
-  code RAM, dump arbiter, aiding receiver and the per-bank copies of the
-  broadcasts) is in no layout unit, and neither is the compact build. Only
-  bank 0 is laid out, as the eight banks differ by their number alone.
+  code RAM, dump arbiter with its register-file FIFOs, aiding receiver and
+  the per-bank copies of the broadcasts) is in no layout unit, and neither
+  is the compact build. Only bank 0 is laid out, as the eight banks differ
+  by their number alone. In the synthesized ``lgn_dump_arb`` the dump FIFO
+  macros' write-enable and write-address nets (17 pins, about 85 fF per
+  bank) exceed the 46 fF maximum load of their driving cells, so placement
+  repair must buffer them, and hold at those macro pins is unchecked.
 * ``make gates`` passed on the compact build synthesized from the RTL
-  before this release's changes to channel control, the lock and mode
-  machine and the gain unit, and has not been run on the present RTL.
+  before the changes to channel control, the lock and mode machine, the
+  gain unit, the loop engine and the dump FIFOs of the last two releases,
+  and has not been run on the present RTL.
 * The tracking unit of ``make pnr`` (with the gain and lock units) was laid
   out and its routed netlist checked on the RTL before the lock, mode and
-  gain changes of this release. It has not been laid out again, which
-  takes about 80 minutes. The unit netlists of ``make equiv`` for the gain,
-  lock, mode and loop units were not proved again on the present RTL
-  either.
+  gain changes of the last two releases, and channel control was laid out
+  before its split into the record store, access decoder and command issue.
+  Neither has been laid out again (tracking takes about 80 minutes). The
+  unit netlists of ``make equiv`` for the gain, lock, mode, loop, channel
+  control and dump arbiter units were not proved again on the present RTL
+  either, and the ``lgn_dump_arb`` row of ``tools/README.rst`` is from the
+  flop FIFOs.
 * ``make equiv`` proves unit netlists, and ``make equiv-routed`` the routed
   netlists of the layout units. The netlist of a full top is not proved
   (see ``tools/README.rst``). Six of the seven routed netlists are proved.
@@ -92,8 +96,10 @@ Targets
        in ``make test-sim``, and 24 and 25 of 25 in ``make test-verilator``.
        The cells that miss are GPS C/A, E1-B, the L5 pilot and L5 data at
        25 dB-Hz, with 59 or 60 of 64. Inside tracking
-       (``tracking_cn0_target``) all 25 figures are within 1 dB, the worst
-       being the E1 pilot before secondary sync at 25 dB-Hz (-1.00 dB).
+       (``tracking_cn0_target``, ``LOCK_CFG`` at its reset value, so E1 and
+       L5 channels use both components) all 25 figures are within 1 dB, the
+       worst being the E1 pilot before secondary sync and the L5 pilot at
+       25 dB-Hz (-0.94 dB each).
        From the front-end model (``top_cn0_weak``) the records of a C/A and
        an E1 channel at 25 dB-Hz read -1.50 and -0.25 dB after 1 s.
        The meter's study in the design notes expects 92 to 97% of the
@@ -104,16 +110,21 @@ Targets
        ``tracking_jitter_30dbhz``) and with a gain-unit set (5.7178 degrees
        against 5.7181, ``tracking_jitter_gain``), ``make test``
    * - 384 MHz at the ASAP7 slow corner
-     - Met after synthesis of the full build on the present RTL with
-       +17.9 ps (``make synth``, 1,694,351 cells, every per-bank copy
-       kept), but two units stay within the 60 ps of the clock that the
-       layout should start with: input conditioning with its notch filters
-       (+17.9 ps, a product register of the L1 band's first notch filter)
-       and the lock unit's epoch pipeline (+31.3 ps). The gain unit's
-       sequencer follows at +66.3 ps. Neither path was mended, because the
-       full build was synthesized only once with this RTL. Builds of nearly
-       the same RTL have moved the slack of unchanged paths by up to about
-       60 ps. After routing, the seven layout units of ``make pnr`` meet it
+     - Met after synthesis of the full build with +17.9 ps (``make synth``,
+       1,694,351 cells, every per-bank copy kept) on the RTL before the
+       changes of this release, which has not been synthesized whole. The
+       changed units were synthesized alone: the lock unit with +46.5 ps
+       (``make synth TOP=lgn_lock``, a square of the C/N0 terms, and the
+       mode machine at +57.0 ps), the gain unit with +54.6 ps (``make synth
+       TOP=lgn_gain``, the FPU's normalize stage, which read +125.7 ps in the
+       run before), the dump arbiter with its register-file FIFOs with
+       +227.4 ps (``make synth TOP=lgn_dump_arb``) and the notch filter pair
+       with +98.5 ps (``make synth TOP=notch``). The lock and gain paths are
+       within the 60 ps of the clock that the layout should start with and
+       were not mended. The +17.9 ps of input conditioning in the full build
+       does not show when the notch pair is synthesized alone, and builds of
+       nearly the same RTL have moved the slack of unchanged paths by up to
+       about 60 ps. After routing, the seven layout units of ``make pnr`` meet it
        at both corners (see the layout section of the verification notes),
        but the tracking unit was laid out before the lock, mode and gain
        changes of this release, and the full build is not laid out as one
@@ -153,6 +164,11 @@ Failing tests
   ``lock_sec_sync_weak`` declares every offset of these codes within 0.8 s,
   so the pull-in loop's frequency noise is the likely cause. The host
   correction case (``tracking_sec_sync_host``) passes.
+  The rules of the entry-loop review that this scenario needs (the hold
+  test with its C/N0·T floors, coasting, signal presence, the forced
+  assist under false lock and the detector's margin) were chosen on the
+  reference model's campaigns (``make campaign``, tables in the lock
+  unit's design notes) but are not yet in the specification or the RTL.
 * ``test:tracking_weak_start`` starts GPS C/A 1 Hz off at 25, 27 and
   30 dB-Hz. The 25 and 27 dB-Hz channels are lost after 1.26 and 1.37 s
   in PullIn and then run 12 and 34 kHz off, and the 30 dB-Hz channel never
@@ -162,10 +178,20 @@ Failing tests
   ``LOST_CN0``). With the noise term subtracted, the power term of a prompt
   without signal has a mean near zero, so ``D_on`` takes a random sign
   whenever C/N0 still reads above ``LOST_CN0``.
+  The rules of the entry-loop review that this scenario needs (the hold
+  test with its C/N0·T floors, coasting, signal presence, the forced
+  assist under false lock and the detector's margin) were chosen on the
+  reference model's campaigns (``make campaign``, tables in the lock
+  unit's design notes) but are not yet in the specification or the RTL.
 * ``test:tracking_weak_slip`` drops a channel in Adaptive at 40 dB-Hz to
   20 dB-Hz. The loop slips 39 half cycles in the last 1.5 s and the channel
   is in Fallback, but phase lock is claimed in 39% of those epochs, for the
   same reason.
+  The rules of the entry-loop review that this scenario needs (the hold
+  test with its C/N0·T floors, coasting, signal presence, the forced
+  assist under false lock and the detector's margin) were chosen on the
+  reference model's campaigns (``make campaign``, tables in the lock
+  unit's design notes) but are not yet in the specification or the RTL.
 * ``test:top_cn0_weak`` reads the measurement records of a C/A channel and
   an E1 channel at 25 dB-Hz from the front-end model after 1 s of the
   meter. The E1 record reads 24.75 dB-Hz (-0.25 dB), the C/A record
@@ -185,21 +211,39 @@ Failing tests
   190 ms), which is longer than the run. The test was not run again with a
   longer scenario or a one-state pull-in FLL, because one run takes about
   37 minutes of the four-state simulator.
+  Under the present specification its waits add up to at least about
+  232 ms (the pull-in wait of about 187 ms and the start-up hold of about
+  45 ms), past the 160 epochs in which the test expects Adaptive.
 * ``test:tracking_weak_adaptive`` (30 dB-Hz falling to 25 dB-Hz over 12 s)
   stays in PullIn until it is lost at 3.56 s, because ``PLL_CN0``
   (31 dB-Hz) is above its C/N0, so ``T`` never rises. A probe with ``PLL_CN0`` at 26 dB-Hz entered PllStart at
   257 ms, claimed no lock within the 1 s start-up time-out and was lost at
   2.02 s, so the reset value was not changed.
+  The rules of the entry-loop review that this scenario needs (the hold
+  test with its C/N0·T floors, coasting, signal presence, the forced
+  assist under false lock and the detector's margin) were chosen on the
+  reference model's campaigns (``make campaign``, tables in the lock
+  unit's design notes) but are not yet in the specification or the RTL.
 * ``test:tracking_cn0_dip`` (GPS C/A at 40 dB-Hz, 0.7 s at 15 dB-Hz, then
   30 dB-Hz) enters Reentry 1.9 s after the dip and is still there at the end
   of the run, 4 s later, 2.0 Hz off with ``T`` of 5, so it neither claims
   lock nor times out into Fallback. The probes of the start-up and re-entry
   loop in the lock unit's design notes found no control word under which
   this test passes.
+  The rules of the entry-loop review that this scenario needs (the hold
+  test with its C/N0·T floors, coasting, signal presence, the forced
+  assist under false lock and the detector's margin) were chosen on the
+  reference model's campaigns (``make campaign``, tables in the lock
+  unit's design notes) but are not yet in the specification or the RTL.
 * ``test:tracking_ramp_515_pilot`` runs an L5 pilot in Adaptive at
   40 dB-Hz into a 30 Hz step and 515 Hz/s for 2 s. It falls back at 3.11 s,
   runs the Fallback FLL at up to 20 epochs, and is lost at 5.34 s, 1,262 Hz
   off at the end.
+  The rules of the entry-loop review that this scenario needs (the hold
+  test with its C/N0·T floors, coasting, signal presence, the forced
+  assist under false lock and the detector's margin) were chosen on the
+  reference model's campaigns (``make campaign``, tables in the lock
+  unit's design notes) but are not yet in the specification or the RTL.
 * ``test:tracking_gain_bandwidth`` failed before the re-entry state on its
   update-step check. All 22 loops that it measured were within 3% of their
   ``BN``, but the NCO frequency of channel 2 (GPS C/A at 39 dB-Hz) stepped
@@ -222,16 +266,32 @@ Failing tests
   the largest step is 88.5 Hz and no channel is lost, and the test now
   fails only on two Fallback FLL sets at ``T`` = 20 whose measured noise
   bandwidth is 4.1% and 3.1% above their ``BN`` of 0.066 and 0.059 Hz
-  (43 of 45 loops within 3%).
+  (43 of 45 loops within 3%). In the last run of the present RTL it failed
+  on one such set (``BN`` 0.059 Hz, 5.08% above), with 42 loops within 3%.
+* ``test:tracking_gain_limit_normal`` runs all 64 channels in adaptive
+  operation on Kalman gains (GPS C/A, E1 pilot, L5 pilot and L5 data at 25
+  to 50 dB-Hz, each C/N0 moved by 4 dB and back) and checks that no solve
+  stops at its iteration limit. In the four-state simulator the run ends
+  with ``GAIN_LIMIT_COUNT`` at 0, no limit pulse and no limit flag over 330
+  repeated Kalman sets on 37 adaptive channels, but fails one check of the
+  adaptive runs: the NCO frequency of channel 8 (an L5 pilot at
+  28.2 dB-Hz, which enters PllStart at 2.67 s and is lost at 4.61 s) steps
+  by 181.65 Hz between two updates, over the 100 Hz bound. Verilator stops
+  at that check, before the limit checks. It is the weak-signal start of
+  the failing adaptive tests above.
 
 Weaknesses
 ----------
 
-* Continuity of the carrier phase and frequency at each change of mode,
-  ``T`` or gain is not checked against the reference model in adaptive
-  operation, because that model is not driven with the gain unit's sets.
-  Only the bound of 100 Hz between consecutive NCO frequency words is
-  checked.
+* Continuity of the carrier at each change of mode, ``T`` or gain is
+  asserted in the RTL, not checked against the reference model. The banks
+  assert that a running slot's phase advances by exactly the frequency word
+  of each pass and that frequency and rate integrate across aiding folds,
+  and the loop engine asserts that no take of a gain set and no change of
+  ``T`` or mode writes the estimator's phase, frequency or rate. Both hold
+  in every test. The adaptive runs of tracking still bound consecutive NCO
+  frequency words by 100 Hz, and the lock-step check of the RTL against the
+  adaptive channel model is not built.
 * Channel control and the measurement unit are laid out on dies sized for
   their 19,000 and 17,000 ports, with cells on 13% and 10% of the core. In
   the core these ports are wires between units, so the unit layouts of
@@ -245,11 +305,11 @@ Weaknesses
   started 0.15 chip off, and its 20 Hz DLL had pulled in only to 0.10 chip
   after 6 ms.
 * The sync view gives the bit phase against the epoch field as it stands
-  after the wraps that the loop engine has counted, and the loop engine
-  counts a wrap only when the first dump after it arrives. An epoch field
-  of 0 or 1 can therefore be one wrap ahead of the view, which puts the bit
-  phase off by ``65536 mod Pb`` (16 epochs for GPS C/A). Channel control
-  must not use the view with such an epoch.
+  after the wraps that the loop engine has counted, and can be one wrap
+  behind when the field reads 0 or 1. Channel control never starts a
+  handover from a capture at those epochs and captures the next epoch
+  instead (``a_start_after_wrap``, ``chan_handover_wrap``). The top-level
+  handover tests do not reach an epoch wrap.
 * The estimator's aiding rebase is exact only when aiding changes at most
   once per interval and its terms hold from the previous interval's last
   dump to the interval's last dump. Other changes leave a frequency error
@@ -291,12 +351,26 @@ Weaknesses
   assist and the false-lock exit (channels 9 and 11 for the data test, 7
   and 9 for the pilot test) were not run again.
 * Adaptive operation is tested inside tracking on the correlation-domain
-  plant with one fixed noise seed, mostly one or two channels per test. The
-  pending-set drops of adaptive operation are not checked. The continuity
-  check of those runs is a bound of 100 Hz between consecutive NCO updates,
-  not a check at each change of T or gain, and there is no separate
-  carrier-phase check. The adaptive tests run in the four-state simulator
-  only.
+  plant with one fixed noise seed, mostly one or two channels per test,
+  while the reference model's campaigns run 100 to 300 seeds per cell
+  (``make campaign``, outside CI). The pending-set drops of adaptive
+  operation are asserted in the loop engine (``a_take_generation``,
+  ``a_take_mode``, ``a_take_t``). The adaptive tests run in the four-state
+  simulator only.
+* The reference model's campaigns propose the mode rules of the entry-loop
+  review (``HOLD_MARGIN``, ``HOLD_FLOOR``, ``PLD_SIGMA``, the forced
+  assist under false lock, ``FALLBACK_HALF_MIN``, signal presence and the
+  FLL and assist tests, with false lock taken on filtered half products).
+  None of them is in the specification or the RTL yet, and the RTL has no
+  lock-step check against the model.
+* Under 98 m/s³ jerk with aiding off, the reference model loses every GPS
+  C/A channel after a phase step at 30 and 40 dB-Hz with the proposed rules
+  (``make campaign``, the jerk campaign). A looser FLL test saves 99% at
+  40 dB-Hz but loses 8 to 49% of the weak starts.
+* The adaptive paper's printed h-parameters of the high-quality oscillator
+  give more phase noise than those of the low-quality one (h0 is 64 times
+  larger). The campaigns use them as printed, and with them the hold test
+  refuses the PLL at 26 dB-Hz on E1 and 23 dB-Hz on L5.
 * The three-state start-up PLL at 50 Hz rings for about 100 ms on the
   frequency and rate errors that the pull-in FLL hands over, because the
   loop's slow pole pair has a damping of 0.22. With a two-state pull-in FLL
@@ -352,26 +426,25 @@ Weaknesses
   fixed settling time of 600 ms.
 * Bit sync on a data component with a secondary code is declared only when
   the bit period equals the code length.
-* The C/N0 meter uses both components of a channel only when the host sets
-  ``LOCK_CFG.BOTH``. The tracking testbench does not set it, so the tracking
-  tests measure the one-component meter, and its plant adds noise to the
-  taps of a component whose source is off, where the bank dumps zero.
-* A channel in host operation declares secondary sync only at offset 0,
-  because tracking drops its sync events. Its search goes on until the host
-  corrects the code.
+* A host ``CmdSecCorrect`` after a pilot's ``SyncClear`` does not lift the
+  clear in tracking, because the lock unit sends no event for it, so the
+  loop ignores the bank's flag until the next declaration. In host
+  operation a pilot ``SyncClear`` under ``T`` above one epoch keeps the
+  host's set running. No test covers either case.
 * The mode machine's request to clear every sync (``sync_reset``, after
   ``REENTRY_FAILS`` failed re-entries) is checked in the lock unit only as
   the request (``lock_mode_timeout``). The epoch pipeline's answer to it (a
   ``SyncClear``, the cleared histogram and search) has not been run.
   Tracking takes ``SyncClear`` from the watches, which
   ``tracking_sec_wrong_offset`` and ``tracking_bit_wrong_phase`` run.
-* The lock unit's epoch pipeline has not been synthesized since the meter's
-  second component, the secondary scores and the window sums were added.
-  Its row RAM is now four ``fakeram7_64x256`` columns (977 bits a row).
-* Warm Kalman solves of quiet channels at high C/N0 take 36 to 48
-  iterations, and some stop at the limit of 48, so the limit flag and
-  ``GAIN_LIMIT`` fire in normal operation. The next solve continues from
-  the stored covariance.
+* Every Kalman set is solved by the doubling recursion from zero, in at
+  most 15 steps for three states, 21 for two and 38 for one over the range
+  that ``gain_checks_sweep`` covers. Two- and one-state solves at a C/N0
+  near 0 with ``T`` of one epoch take the most steps, and 64 of them at once
+  would take about 480,000 and 850,000 cycles by the cycles per step, over
+  the one-epoch budget. That was not measured. With ``GAIN_QA_FLOOR`` at
+  its smallest value (2^-24) a one-state solve can take 47 steps in real
+  arithmetic, one short of the limit, and the unit was not run there.
 * The gain unit computes q_a with the T of the last set it sent. A set that
   the pending slot drops leaves that T in use until the next set.
 * A level check that moves every channel's q_a level in one epoch could
@@ -394,9 +467,6 @@ Weaknesses
   entries that are zero past the last channel. Channel numbers of 24 and
   above never reach the two remaining reads, because the register block
   refuses those channels, but the netlist would give any value there.
-* The epoch dump FIFOs are flops, eight banks of eight dumps of 725 bits
-  (about 47,000 registers), as the architecture asks. A shared RAM would be
-  far smaller but needs staging for up to eight pushes per cycle.
 * Only the L1 instance of input conditioning is tested at unit level. The L5
   instance is the same module at another register base.
 * The code RAM grants in the cycle of the request, so request to grant is a
@@ -481,9 +551,7 @@ Weaknesses
   bound. The code RAM proof cuts the RAM out and bounds one port's wait, not
   a channel's refill through its bank (see the code RAM proof in
   ``verification.rst``). The APB slave's checker is bound in no testbench.
-* The loop engine sends an interval observation a cycle after it checked
-  its generation, so an observation can leave carrying the generation that a
-  stop or start of that cycle ended. The loop unit tests showed it
-  (``lgn_loop_gen_props`` checks the observation against the generation of
-  the cycle before). The lock unit must drop such an observation by its own
-  generation check, which no proof or checker here covers.
+* In Verilator, two calls of the lock testbench's command task in
+  successive cycles lost the second command, which the four-state simulator
+  took. ``lock_gen_flight`` waits a cycle between them, and ``stop_all`` of
+  the C/N0 tests still issues commands back to back.
