@@ -32,14 +32,20 @@ fi
 [ -s "$rows" ] || { echo "no tests selected"; exit 1; }
 
 # Longest first. A row without a time goes ahead of them, because a new test
-# may be a long one, and rows of equal time keep their list order.
+# may be a long one, and rows of equal time keep their list order. Each row
+# keeps its time in front for the priority below.
 times_file=dv/tests/times.txt
-if [ -f "$times_file" ]; then
-  awk -v label="$label" 'NR == FNR { if ($1 == label) seconds[$2] = $3; next }
-    { print (($1 in seconds) ? seconds[$1] : 1e9), $0 }' "$times_file" "$rows" |
-    sort -s -k1,1gr | cut -d' ' -f2- > "$rows.sorted"
-  mv "$rows.sorted" "$rows"
-fi
+[ -f "$times_file" ] || times_file=/dev/null
+awk -v label="$label" 'NR == FNR { if ($1 == label) seconds[$2] = $3; next }
+  { print (($1 in seconds) ? seconds[$1] : 1e9), $0 }' "$times_file" "$rows" |
+  sort -s -k1,1gr > "$rows.sorted"
+mv "$rows.sorted" "$rows"
+
+# Rows of LONG_ROW_SECONDS or more, and rows without a time, run at the normal
+# priority and the others at nice 10. In make ci the three runners start far
+# more jobs than there are cores, and the long rows, which set the wall time,
+# then keep a whole core while the short ones share the rest.
+long_row=${LONG_ROW_SECONDS:-300}
 
 # Verilator model of one testbench, built once per run, with coverage. Long functions of
 # the model are split and spread over many C++ files, which compile in parallel on JOBS
@@ -68,7 +74,7 @@ if command -v ccache > /dev/null; then
 fi
 
 run_one() {
-  local sim=$1 build=$2 name=$3 flist=$4 top=$5; shift 5
+  local niceness=$1 sim=$2 build=$3 name=$4 flist=$5 top=$6; shift 6
   local dir=$build/$name log=$build/$name/run.log start=$SECONDS
   mkdir -p "$dir"
   set -- "${@//@RUN@/$dir}"
@@ -83,7 +89,8 @@ run_one() {
   set -- "${args[@]}"
   local rc
   if [ "$sim" = poppy ]; then
-    timeout "$limit" poppy sim -f "$flist" --top "$top" --seed 1 --stop-after-errors 20 "$@" > "$log" 2>&1
+    timeout "$limit" nice -n "$niceness" poppy sim -f "$flist" --top "$top" --seed 1 \
+      --stop-after-errors 20 "$@" > "$log" 2>&1
     rc=$?
   else
     local key; key=$(echo "$flist-$top" | tr '/.' '__')
@@ -93,7 +100,7 @@ run_one() {
     if [ -x "$bin" ]; then
       set -- "$@" "+verilator+coverage+file+$dir/coverage.dat"
       rm -f "$dir/coverage.dat"
-      timeout "$limit" "$bin" +verilator+seed+1 "$@" > "$log" 2>&1
+      timeout "$limit" nice -n "$niceness" "$bin" +verilator+seed+1 "$@" > "$log" 2>&1
       rc=$?
     else
       cp "$build/vl_$key.log" "$log"; rc=99
@@ -114,14 +121,16 @@ export -f run_one
 # as soon as it is built rather than after the last build.
 builder=
 if [ "$sim" = verilator ]; then
-  awk '!seen[$2 " " $3]++ { print $2; print $3 }' "$rows" | \
+  awk '!seen[$3 " " $4]++ { print $3; print $4 }' "$rows" | \
     xargs -P "$jobs" -n 2 bash -c 'build_model "$0" "$1" "$2"' "$build" &
   builder=$!
 fi
 
 results=$build/results.txt
-while read -r name flist top args; do
-  echo "$sim $build $name $flist $top${args:+ $args}"
+while read -r seconds name flist top args; do
+  niceness=10
+  awk -v s="$seconds" -v l="$long_row" 'BEGIN { exit !(s >= l) }' && niceness=0
+  echo "$niceness $sim $build $name $flist $top${args:+ $args}"
 done < "$rows" | xargs -P "$jobs" -d '\n' -n 1 bash -c 'run_one $0' > "$results"
 [ -z "$builder" ] || wait "$builder"
 
