@@ -42,9 +42,10 @@ awk -v label="$label" 'NR == FNR { if ($1 == label) seconds[$2] = $3; next }
 mv "$rows.sorted" "$rows"
 
 # Rows of LONG_ROW_SECONDS or more, and rows without a time, run at the normal
-# priority and the others at nice 10. In make ci the three runners start far
-# more jobs than there are cores, and the long rows, which set the wall time,
-# then keep a whole core while the short ones share the rest.
+# priority, the Verilator model builds at nice 5 and the other rows at nice 10.
+# In make ci the three runners start far more jobs than there are cores, and
+# the long rows, which set the wall time, then keep a whole core while the
+# short ones share the rest.
 long_row=${LONG_ROW_SECONDS:-300}
 
 # Verilator model of one testbench, built once per run, with coverage. Long functions of
@@ -59,7 +60,7 @@ build_model() {
     if [ ! -f "$build/vl_$key.done" ]; then
       local start=$SECONDS
       rm -f "$build/vl_$key/V$top"
-      verilator --cc --exe --build --timing --assert -j "$VL_JOBS" -Wno-fatal -Wno-lint -Wno-style \
+      nice -n 5 verilator --cc --exe --build --timing --assert -j "$VL_JOBS" -Wno-fatal -Wno-lint -Wno-style \
         --coverage-line --coverage-user --output-split 20000 --output-split-cfuncs 5000 \
         "$PWD/dv/common/lgn_vl_main.cpp" -CFLAGS "-DLGN_VL_TOP=V$top" \
         -f "$flist" --top-module "$top" -Mdir "$build/vl_$key" > "$build/vl_$key.log" 2>&1
