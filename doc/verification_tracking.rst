@@ -816,6 +816,32 @@ By the specification the sums hold only epochs after the step once 2^A ms
 which leaves 100 ms for the spread of a fresh estimate. ``lock_cn0`` and ``lock_cn0_presync`` read one
 channel per cell, as before.
 
+At the top level the truth is the C/N0 after the front end's 4-bit
+quantizer (see the lock interface), which the model gives from the signal
+amplitude and the noise: 24.91 dB-Hz for a 25 dB-Hz input at a noise of
+2 LSB rms. We split the C/A error of ``top_cn0_weak`` into its parts:
+
+* the quantizer takes 0.09 dB, which is now part of the truth;
+* the estimate spreads. ``dv/top/cn0_spread.py`` runs the same signal,
+  noise, quantizer and carrier table through the meter's sums, with
+  consecutive products and the bias term of ``Pb = 20``, for 300 noise
+  seeds. A 1-second estimate at 25 dB-Hz has a mean 0.03 dB below the
+  truth and an RMS spread of 0.56 dB, and 91.7% of the seeds are within
+  1 dB (92.7% without the quantizer). The requirement's 1 dB at 25 dB-Hz
+  after 1 s is therefore met by about nine runs in ten of an exact meter,
+  and a single run cannot show it;
+* in the run of ``top_cn0_weak`` (seed 1) the meter's sums taken by the
+  testbench from the dumps up to the checked record give 24.03 dB-Hz, so
+  the noise of this seed takes 0.88 dB;
+* the record reads 23.50 dB-Hz, 0.53 dB below those sums. The record's
+  quarter-dB step and the log table explain at most 0.375 dB of that. The
+  value lies between the consecutive products (24.03) and the in-phase
+  term ``Re(p)^2 - |h - g|^2 / 2`` of the same dumps (22.34), as if the
+  in-phase term had been taken in about a quarter to a third of the epochs.
+  The channel runs open loop, so its carrier phase is not that of the
+  signal and the in-phase term loses power;
+* the code is not tracked in host operation, so no DLL error enters.
+
 Inside tracking, every adaptive test now starts from the register reset
 values and writes only ``GAIN_CTRL.enable``, which a user must set, before
 what the test itself is about. ``tracking_weak_adaptive`` no longer lowers ``PLL_CN0`` and
@@ -840,13 +866,14 @@ what the test itself is about. ``tracking_weak_adaptive`` no longer lowers ``PLL
        ``lock_cn0_presync``, ``lock_cn0_step`` (both simulators),
        ``tracking_cn0_target``, ``top_cn0_weak``
      - As above. ``top_cn0_weak`` runs one C/A channel and one E1 channel
-       (tracked on its pilot, 4 ms epochs in the meter) at 25 dB-Hz from the
-       front-end model, in host operation with the open-loop set on the
-       signal's own carrier and code, with ``LOCK_CFG.BOTH`` on the E1
-       channel, and compares the C/N0 of the first measurement record after
-       1 s of the meter's epochs with the input's 25 dB-Hz (the quantizer
-       takes 0.09 dB, which counts against the estimate). Codes of 16 chips
-       keep that second to 0.75M samples
+       (tracked on its pilot, 4 ms epochs in the meter, both components as
+       from reset) at 25 dB-Hz from the front-end model, in host operation
+       with the open-loop set on the signal's own carrier and code. It
+       compares the C/N0 of the first measurement record after 1 s of the
+       meter's epochs with the truth after the quantizer (24.91 dB-Hz), and
+       the C/A record with the meter's sums taken by the testbench from the
+       dumps of the same run, within 0.5 dB. Codes of 16 chips keep that
+       second to 0.75M samples
    * - L1
      - ``tracking_weak_start``, ``tracking_weak_slip``,
        ``tracking_weak_adaptive``
@@ -915,8 +942,13 @@ one or two tests at a time on a loaded machine.
        secondary sync at 25 dB-Hz (24.00, -1.00 dB), then the L5 pilot at
        25 dB-Hz (-0.81 dB). GPS C/A is within 0.13 dB at every level
    * - ``top_cn0_weak``
-     - Fails. The E1 record after 1 s reads 24.75 dB-Hz (-0.25 dB) and the
-       C/A record 23.50 dB-Hz (-1.50 dB). About 17 minutes
+     - Fails. The C/A record after 1 s reads 23.50 dB-Hz (-1.41 dB), and
+       the meter's sums over the same run's dumps give 24.03 dB-Hz with the
+       consecutive products, 23.92 with the half products and 22.34 with the
+       in-phase term. The E1 record reads 25.25 dB-Hz (+0.34 dB) with the
+       lock unit of this RTL, which still reads bit 4 of ``LOCK_CFG`` as
+       ``BOTH`` and so uses the pilot alone. 174 to 247 s in the four-state
+       simulator on the shared machine
    * - ``tracking_sec_sync``
      - Fails. The channels stay in PullIn, and 17 of 20 L5 pilot offsets
        and E1-C offsets 1, 12 and 21 are not declared within 1 s when the

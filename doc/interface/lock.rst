@@ -184,9 +184,11 @@ for it. The noise term assumes a small residual frequency error. An error
 ``df`` adds ``|A|^2 sin^2(pi df T / 2)`` to ``x_n`` (``T`` the epoch length),
 which at 45 dB-Hz and 4 ms epochs costs 0.1 dB at 2.5 Hz.
 
-The truth of an estimate is the C/N0 of the tracked component's signal in
-the input, in dB-Hz, without the losses of the receiver (quantization,
-filters, blanking and code or carrier errors), which the estimate contains.
+The truth of an estimate is the C/N0 of the tracked component's signal at
+the correlator input, in dB-Hz, that is after the 4-bit quantizer of the
+front end, whose rounding adds 1/12 LSB^2 of noise on each rail (0.09 dB at
+a noise of 2 LSB rms). The estimate contains the other losses of the
+receiver (filters, blanking and code or carrier errors).
 After a step of C/N0 the sums hold only epochs after the step once ``4B``
 epochs have passed, ``2^A`` ms (1.024 s by default), so the estimate then
 reads the new level with the spread of a fresh 1-second estimate. Before
