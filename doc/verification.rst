@@ -1475,27 +1475,46 @@ time) and the budgets given for the steps that were not in CI then.
      -
 
 The floor is ``top_adaptive_modes`` in the four-state simulator, 160 epochs
-of 48,000 samples, about 62 million cycles of the full top. To find where
-its time goes, we profiled the first 400,000 cycles of the run in Verilator
-(``perf record``, 28,000 samples): the design's own evaluation took about
-75% and the testbench's models, coroutines and class handling about 11 to
-15%. Those cycles took 56 s of CPU time there, against about 100 s for the
-first million cycles in the four-state simulator, so the tenfold slowdown
-that the whole run showed in Verilator before did not appear in that window.
-The whole run was not repeated in Verilator. Timed runs in the four-state
-simulator show a fixed start-up cost of about 100 s of CPU time in the first
-million cycles and about 37 s per million cycles after it. Runs of the
-first two million cycles with the front-end model, the conditioning models
-or the channel models switched off were inconclusive, because the machine was shared with other jobs at a load
-of 30 to 60 and the differences stayed within that noise. The testbench now
-skips the channel models that are neither armed nor running, which were 62
-of the 64 calls per sample in this test, and which the models' own
-processing returns from at once. The scenario and its checks are
-unchanged. The whole test, run alone with the command of ``make test-sim``
-on the shared machine, took 2,365 s (about 1,650 s of CPU time) before that
-change and 2,782 s (1,732 s of CPU time) after it, with the same 9,723
-checks passed. The load differed between the two runs, so no gain is shown,
-and the run still sets the floor of CI.
+of 48,000 samples, about 62 million cycles of the full top. We timed where
+the run goes on the shared machine at loads of 15 to 30, so the figures
+below are rough, and we compared runs side by side where we could:
+
+* the first 600,000 samples took 110 s of CPU time, and 105 s with the
+  channel models switched off. The first 300,000 samples took 84 s with
+  noise on both bands and 86 s with the idle L5 band held at zero;
+* the front-end model alone, with a C/A and an E1 signal and noise on both
+  bands, gives 6 million samples in 2.2 s, against about 1,650 s of CPU
+  time for the 7.7 million samples of the whole test. The channel models and
+  the conditioning models of two channels take 0.3 s for 600,000 samples;
+* with the design replaced by a stub that only answers the register bus,
+  the whole testbench (front end, models, bus models, monitors and the
+  strobe loop) runs 100,000 samples in about 2 s of wall time, against
+  12 to 20 s with the design. Almost all of that is the per-cycle work of
+  the bus models and monitors;
+* the four-state simulator on one thread or on four stayed within the
+  noise of the machine, and a Verilator model of ``tb_top`` built with ``-O2`` instead of the default ``-Os`` took
+  145 s of CPU time for 1.5 million cycles of the same test, against 144 s.
+
+The design's own evaluation therefore takes about 90% of the run in the
+four-state simulator. Verilator does about 10,000 cycles of the full top a
+second here, against about 40,000 in the four-state simulator, because it
+evaluates the whole design every cycle, and its profile gives about 75% to
+the design and 7% to the run-time checks of the assertions. No testbench
+change can make the long runs much shorter, and the scenario and checks of
+every test stay as they were.
+
+What CI can change is who waits. ``make ci`` runs the three runners side
+by side with eight jobs each, so a long row used to share its core with
+two others for much of the run.
+The runner now starts every row of 300 s or more, and every row without a
+time, at the normal priority, builds the Verilator models at ``nice 5``
+and runs the short rows at ``nice 10``, so the long rows keep their cores
+and the short rows fill the rest. All the steps together are about
+12,000 s of CPU time (the runs of ``times.txt`` scaled by the 1.6 that
+load added to ``top_adaptive_modes``, the model builds, the formal proofs
+and the mutants), or 25 minutes on eight cores, and ``top_adaptive_modes``
+alone needs about 28 minutes of one core. We expect a clean ``.ci/run``
+of about 30 minutes. It was not run here.
 
 Coverage
 --------
