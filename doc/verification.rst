@@ -1495,6 +1495,12 @@ below are rough, and we compared runs side by side where we could:
   noise of the machine, and a Verilator model of ``tb_top`` built with ``-O2`` instead of the default ``-Os`` took
   145 s of CPU time for 1.5 million cycles of the same test, against 144 s.
 
+* the simulator's profile of value changes over the first 2 million
+  cycles counts 320 changes per cycle in the design and 3.4 in the
+  testbench. The six correlator banks without a running channel make 38%
+  of the design's changes, 20 per cycle each, and the two bands' input
+  conditioning another 12%, whatever the input.
+
 The design's own evaluation therefore takes about 90% of the run in the
 four-state simulator. Verilator does about 10,000 cycles of the full top a
 second here, against about 40,000 in the four-state simulator, because it
