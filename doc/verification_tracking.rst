@@ -839,7 +839,9 @@ amplitude and the noise: 24.91 dB-Hz for a 25 dB-Hz input at a noise of
   term ``Re(p)^2 - |h - g|^2 / 2`` of the same dumps (22.34), as if the
   in-phase term had been taken in about a quarter to a third of the epochs.
   The channel runs open loop, so its carrier phase is not that of the
-  signal and the in-phase term loses power;
+  signal and the in-phase term loses power. The Verilator run draws other
+  noise and shows the same gap: its sums give 24.76 dB-Hz (in-phase
+  24.26) and its record reads 24.25 dB-Hz, 0.51 dB below;
 * the code is not tracked in host operation, so no DLL error enters.
 
 Inside tracking, every adaptive test now starts from the register reset
@@ -948,7 +950,9 @@ one or two tests at a time on a loaded machine.
        in-phase term. The E1 record reads 25.25 dB-Hz (+0.34 dB) with the
        lock unit of this RTL, which still reads bit 4 of ``LOCK_CFG`` as
        ``BOTH`` and so uses the pilot alone. 174 to 247 s in the four-state
-       simulator on the shared machine
+       simulator on the shared machine. In Verilator the C/A record reads
+       24.25 dB-Hz against 24.76 from its dumps, and the E1 record
+       23.50 dB-Hz (-1.41 dB), in 723 s
    * - ``tracking_sec_sync``
      - Fails. The channels stay in PullIn, and 17 of 20 L5 pilot offsets
        and E1-C offsets 1, 12 and 21 are not declared within 1 s when the
