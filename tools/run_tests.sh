@@ -32,14 +32,16 @@ fi
 [ -s "$rows" ] || { echo "no tests selected"; exit 1; }
 
 # Longest first. A row without a time goes ahead of them, because a new test
-# may be a long one, and rows of equal time keep their list order. Each row
-# keeps its time in front for the priority below.
+# may be a long one, and rows of equal time keep their list order. The rows
+# with their times in front go to rows_timed.txt for the priority below, and
+# rows.txt, which the coverage step reads, keeps the rows alone.
 times_file=dv/tests/times.txt
 [ -f "$times_file" ] || times_file=/dev/null
+timed=$build/rows_timed.txt
 awk -v label="$label" 'NR == FNR { if ($1 == label) seconds[$2] = $3; next }
   { print (($1 in seconds) ? seconds[$1] : 1e9), $0 }' "$times_file" "$rows" |
-  sort -s -k1,1gr > "$rows.sorted"
-mv "$rows.sorted" "$rows"
+  sort -s -k1,1gr > "$timed"
+cut -d' ' -f2- "$timed" > "$rows"
 
 # Rows of LONG_ROW_SECONDS or more, and rows without a time, run at the normal
 # priority, the Verilator model builds at nice 5 and the other rows at nice 10.
@@ -122,7 +124,7 @@ export -f run_one
 # as soon as it is built rather than after the last build.
 builder=
 if [ "$sim" = verilator ]; then
-  awk '!seen[$3 " " $4]++ { print $3; print $4 }' "$rows" | \
+  awk '!seen[$2 " " $3]++ { print $2; print $3 }' "$rows" | \
     xargs -P "$jobs" -n 2 bash -c 'build_model "$0" "$1" "$2"' "$build" &
   builder=$!
 fi
@@ -132,7 +134,7 @@ while read -r seconds name flist top args; do
   niceness=10
   awk -v s="$seconds" -v l="$long_row" 'BEGIN { exit !(s >= l) }' && niceness=0
   echo "$niceness $sim $build $name $flist $top${args:+ $args}"
-done < "$rows" | xargs -P "$jobs" -d '\n' -n 1 bash -c 'run_one $0' > "$results"
+done < "$timed" | xargs -P "$jobs" -d '\n' -n 1 bash -c 'run_one $0' > "$results"
 [ -z "$builder" ] || wait "$builder"
 
 sort "$results"
