@@ -1483,8 +1483,8 @@ below are rough, and we compared runs side by side where we could:
   channel models switched off. The first 300,000 samples took 84 s with
   noise on both bands and 86 s with the idle L5 band held at zero;
 * the front-end model alone, with a C/A and an E1 signal and noise on both
-  bands, gives 6 million samples in 2.2 s, against about 1,650 s of CPU
-  time for the 7.7 million samples of the whole test. The channel models and
+  bands, gives 6 million samples in 2.2 s, against 1,175 s for the
+  7.7 million samples of the whole test on the quiet machine. The channel models and
   the conditioning models of two channels take 0.3 s for 600,000 samples;
 * with the design replaced by a stub that only answers the register bus,
   the whole testbench (front end, models, bus models, monitors and the
@@ -1509,18 +1509,55 @@ the design and 7% to the run-time checks of the assertions. No testbench
 change can make the long runs much shorter, and the scenario and checks of
 every test stay as they were.
 
-What CI can change is who waits. ``make ci`` runs the three runners side
-by side with eight jobs each, so a long row used to share its core with
-two others for much of the run.
-The runner now starts every row of 300 s or more, and every row without a
-time, at the normal priority, builds the Verilator models at ``nice 5``
-and runs the short rows at ``nice 10``, so the long rows keep their cores
-and the short rows fill the rest. All the steps together are about
-12,000 s of CPU time (the runs of ``times.txt`` scaled by the 1.6 that
-load added to ``top_adaptive_modes``, the model builds, the formal proofs
-and the mutants), or 25 minutes on eight cores, and ``top_adaptive_modes``
-alone needs about 28 minutes of one core. We expect a clean ``.ci/run``
-of about 30 minutes. It was not run here.
+What CI can change is who waits. Run two at a time on the same machine
+once it was quiet (load 1 to 10), the long four-state rows took far less
+than in the last CI run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Row
+     - Last CI run (s)
+     - Two at a time (s)
+   * - ``top_adaptive_modes``
+     - 2,782
+     - 1,175 (fails, known issue)
+   * - ``top_notch_sweep``
+     - 1,781
+     - 195
+   * - ``top_notch_sweep_off``
+     - 1,011
+     - 224
+   * - ``top_acq_track``
+     - 641
+     - 108
+   * - ``top_acq_memory``
+     - 527
+     - 40
+   * - ``top_acq_memory_weak``
+     - 511
+     - 29
+   * - ``top_closed_loop``
+     - 261
+     - 128
+   * - ``top_cn0_weak``
+     - about 1,000
+     - 174
+
+The code of these rows is the same in both columns, so the CI run's times
+were set by the sharing of the cores. ``make ci`` runs the three runners
+side by side with eight jobs each, and every Verilator model is built with
+eight compile jobs, so a long row had a small share of a core for much of
+the run. The runner now starts every row of 300 s or more, and every row
+without a time, at the normal priority, builds the Verilator models at
+``nice 5`` and runs the short rows at ``nice 10``, so the long rows keep
+their cores and the short rows fill the rest. ``times.txt`` now holds a
+time for every row, so no untimed row starts ahead of the long ones. The
+floor is then ``top_adaptive_modes`` at about 20 minutes, and the Verilator
+rows of ``tb_top`` (``top_cn0_weak`` 723 s, the three acquisition rows
+about 640 s each) behind a model build of about 7 minutes. We expect a
+clean ``.ci/run`` of 25 to 30 minutes. It was not run here.
 
 Coverage
 --------
