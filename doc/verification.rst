@@ -1555,8 +1555,10 @@ without a time, at the normal priority, builds the Verilator models at
 their cores and the short rows fill the rest. ``times.txt`` now holds a
 time for every row, so no untimed row starts ahead of the long ones. The
 floor is then ``top_adaptive_modes`` at about 20 minutes, and the Verilator
-rows of ``tb_top`` (``top_cn0_weak`` 723 s, the three acquisition rows
-about 640 s each) behind a model build of about 7 minutes. We expect a
+rows of ``tb_top`` come next behind a model build of about 7 minutes:
+``top_cn0_weak`` took 723 s, and ``top_acq_memory``,
+``top_acq_memory_weak`` and ``top_acq_no_signal`` took 220, 225 and 223 s
+two at a time, against 645, 632 and 632 s in the last CI run. We expect a
 clean ``.ci/run`` of 25 to 30 minutes. It was not run here.
 
 Coverage
