@@ -32,14 +32,23 @@ fi
 [ -s "$rows" ] || { echo "no tests selected"; exit 1; }
 
 # Longest first. A row without a time goes ahead of them, because a new test
-# may be a long one, and rows of equal time keep their list order.
+# may be a long one, and rows of equal time keep their list order. The rows
+# with their times in front go to rows_timed.txt for the priority below, and
+# rows.txt, which the coverage step reads, keeps the rows alone.
 times_file=dv/tests/times.txt
-if [ -f "$times_file" ]; then
-  awk -v label="$label" 'NR == FNR { if ($1 == label) seconds[$2] = $3; next }
-    { print (($1 in seconds) ? seconds[$1] : 1e9), $0 }' "$times_file" "$rows" |
-    sort -s -k1,1gr | cut -d' ' -f2- > "$rows.sorted"
-  mv "$rows.sorted" "$rows"
-fi
+[ -f "$times_file" ] || times_file=/dev/null
+timed=$build/rows_timed.txt
+awk -v label="$label" 'NR == FNR { if ($1 == label) seconds[$2] = $3; next }
+  { print (($1 in seconds) ? seconds[$1] : 1e9), $0 }' "$times_file" "$rows" |
+  sort -s -k1,1gr > "$timed"
+cut -d' ' -f2- "$timed" > "$rows"
+
+# Rows of LONG_ROW_SECONDS or more, and rows without a time, run at the normal
+# priority, the Verilator model builds at nice 5 and the other rows at nice 10.
+# In make ci the three runners start far more jobs than there are cores, and
+# the long rows, which set the wall time, then keep a whole core while the
+# short ones share the rest.
+long_row=${LONG_ROW_SECONDS:-300}
 
 # Verilator model of one testbench, built once per run, with coverage. Long functions of
 # the model are split and spread over many C++ files, which compile in parallel on JOBS
@@ -53,7 +62,7 @@ build_model() {
     if [ ! -f "$build/vl_$key.done" ]; then
       local start=$SECONDS
       rm -f "$build/vl_$key/V$top"
-      verilator --cc --exe --build --timing --assert -j "$VL_JOBS" -Wno-fatal -Wno-lint -Wno-style \
+      nice -n 5 verilator --cc --exe --build --timing --assert -j "$VL_JOBS" -Wno-fatal -Wno-lint -Wno-style \
         --coverage-line --coverage-user --output-split 20000 --output-split-cfuncs 5000 \
         "$PWD/dv/common/lgn_vl_main.cpp" -CFLAGS "-DLGN_VL_TOP=V$top" \
         -f "$flist" --top-module "$top" -Mdir "$build/vl_$key" > "$build/vl_$key.log" 2>&1
@@ -68,7 +77,7 @@ if command -v ccache > /dev/null; then
 fi
 
 run_one() {
-  local sim=$1 build=$2 name=$3 flist=$4 top=$5; shift 5
+  local niceness=$1 sim=$2 build=$3 name=$4 flist=$5 top=$6; shift 6
   local dir=$build/$name log=$build/$name/run.log start=$SECONDS
   mkdir -p "$dir"
   set -- "${@//@RUN@/$dir}"
@@ -83,7 +92,8 @@ run_one() {
   set -- "${args[@]}"
   local rc
   if [ "$sim" = poppy ]; then
-    timeout "$limit" poppy sim -f "$flist" --top "$top" --seed 1 --stop-after-errors 20 "$@" > "$log" 2>&1
+    timeout "$limit" nice -n "$niceness" poppy sim -f "$flist" --top "$top" --seed 1 \
+      --stop-after-errors 20 "$@" > "$log" 2>&1
     rc=$?
   else
     local key; key=$(echo "$flist-$top" | tr '/.' '__')
@@ -93,7 +103,7 @@ run_one() {
     if [ -x "$bin" ]; then
       set -- "$@" "+verilator+coverage+file+$dir/coverage.dat"
       rm -f "$dir/coverage.dat"
-      timeout "$limit" "$bin" +verilator+seed+1 "$@" > "$log" 2>&1
+      timeout "$limit" nice -n "$niceness" "$bin" +verilator+seed+1 "$@" > "$log" 2>&1
       rc=$?
     else
       cp "$build/vl_$key.log" "$log"; rc=99
@@ -120,9 +130,11 @@ if [ "$sim" = verilator ]; then
 fi
 
 results=$build/results.txt
-while read -r name flist top args; do
-  echo "$sim $build $name $flist $top${args:+ $args}"
-done < "$rows" | xargs -P "$jobs" -d '\n' -n 1 bash -c 'run_one $0' > "$results"
+while read -r seconds name flist top args; do
+  niceness=10
+  awk -v s="$seconds" -v l="$long_row" 'BEGIN { exit !(s >= l) }' && niceness=0
+  echo "$niceness $sim $build $name $flist $top${args:+ $args}"
+done < "$timed" | xargs -P "$jobs" -d '\n' -n 1 bash -c 'run_one $0' > "$results"
 [ -z "$builder" ] || wait "$builder"
 
 sort "$results"
