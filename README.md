@@ -50,8 +50,8 @@ What the RTL does today:
   short cycles, memory codes from a shared 512 Kbit code RAM, BOC(1,1),
   secondary codes up to 1,024 bits, VE/E/P/L/VL taps at programmable
   spacings, half-epoch prompts, 24-bit saturating accumulators.
-- Epoch dumps with generation tags through per-bank FIFOs and a round-robin
-  arbiter at one dump per four cycles.
+- Epoch dumps with generation tags through per-bank FIFOs in 1R1W register
+  files and a round-robin arbiter at one dump per four cycles.
 - Tracking: coherent sums over T epochs with secondary-code and data-bit
   wipe-off, half-interval FLL samples, a pipelined CORDIC and divider for
   the discriminators, and a state-space estimator in physical units (1-, 2-
@@ -59,21 +59,23 @@ What the RTL does today:
   carrier-aided DLL), with NCO updates at sample n_e + 80 and commands taken
   on every cycle. Each channel takes its gain sets from the host
   (fixed-gain operation) or from the gain and lock units (adaptive
-  operation).
+  operation). Every output of the loop engine carries the generation of
+  the cycle it leaves in, and the estimator's carrier state is never
+  written by a change of gain set, T or mode.
 - Lock and quality unit: a C/N0 meter that needs no bit sync, uses both
-  components of a two-component channel, the in-phase prompt under phase
+  components of a channel started with both (unless `LOCK_CFG.ONE` is set), the in-phase prompt under phase
   lock and consecutive products once sync is known, and forgets a step of
   C/N0 within 2^A ms; a phase-lock detector that subtracts the meter's
   noise and so measures cos 2φ at every C/N0·T; false-lock and cycle-slip
   detectors; bit sync by histogram; secondary-code sync by a correlation
   of soft prompt products against every offset of the code, applied
-  through the NCO update; watches that clear a bit or secondary sync that
+  through the NCO update in host and adaptive operation alike; watches that clear a bit or secondary sync that
   stops winning; and the per-channel mode machine (pull-in, PLL start,
   adaptive, fallback, re-entry, lost) whose waits follow each gain set's
   settling time.
 - Gain unit: per-channel T and loop gains from C/N0, mode and q_a (PIF
-  gains with a bandwidth correction table, Kalman gains by warm Riccati and
-  cold doubling recursions, the one-state FLL bandwidth by Ferrari's root
+  gains with a bandwidth correction table, Kalman gains by the doubling
+  recursion in at most 15 steps, the one-state FLL bandwidth by Ferrari's root
   of the corrected quartic of the adaptive paper's Appendix A), a pull-in
   FLL bandwidth table indexed by C/N0, start-up below `GAIN_START_CN0` and
   re-entry at the adaptive T and BN, Fallback FLL halves of up to 10 ms,
@@ -94,7 +96,8 @@ What the RTL does today:
   115/154, the loop engine rebases its frequency and rate states, and the
   jerk sets the gain unit's q_a.
 - L1 to L5 handover: the L5 channel starts at chip 0 on the source's next
-  primary epoch plus a programmed offset, with the scaled carrier
+  primary epoch (never one whose 16-bit epoch field reads 0 or 1) plus a
+  programmed offset, with the scaled carrier
   frequency and rate and its secondary index from the source's declared
   bit or secondary sync. A source that is not phase-locked is refused.
 - Compact build `lgn_gnss_compact_top`: 24 channels in three banks, L1/E1
@@ -121,7 +124,10 @@ proofs of `dv/formal` and every row of the mutant table, all side by side
 and the longest tests first. `.ci/run` installs what it needs and calls
 it. The time of a clean run is given under the measured results.
 
-Outside CI, `make test-long` runs `top_acq_if0`, the full 20 ms capture and
+Outside CI, `make campaign` runs the reference model's adaptive channel
+on the correlation-domain plant over paired seeds and writes the rate
+tables of the mode rules with their confidence intervals (the lock unit's
+design notes hold the results), `make test-long` runs `top_acq_if0`, the full 20 ms capture and
 search at the top level (about five minutes), `make mutants-equiv` proves
 the equivalence rows of the mutant table, `make synth` synthesizes the
 full top (`TOP=compact` the compact one, `TOP=notch` one notch filter
