@@ -647,3 +647,15 @@ landing found the faults below.
        bit-sync histogram and secondary search; record store, access
        decoder and command issue).
      - The lock, host and aiding unit lists, unchanged
+   * - C17
+     - ``top_cn0_weak`` read the C/A record 1.5 dB low after 1 s, and the
+       cause was not known.
+     - medium
+     - The truth is now the C/N0 after the quantizer (0.09 dB below the
+       input). A 300-seed study of the same signal chain puts an exact
+       meter within 1 dB in about 92% of seeds, and in the test's own noise
+       the sums read 0.88 dB low. The remaining 0.5 dB, between the
+       record and the meter's own inputs, is not explained (see the known
+       issues).
+     - ``top_cn0_weak`` with its check against the sums of its own dumps
+       (fails), ``dv/top/cn0_spread.py``

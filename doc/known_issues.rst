@@ -193,14 +193,22 @@ Failing tests
   reference model's campaigns (``make campaign``, tables in the lock
   unit's design notes) but are not yet in the specification or the RTL.
 * ``test:top_cn0_weak`` reads the measurement records of a C/A channel and
-  an E1 channel at 25 dB-Hz from the front-end model after 1 s of the
-  meter. The E1 record reads 24.75 dB-Hz (-0.25 dB), the C/A record
-  23.50 dB-Hz (-1.50 dB), and ``LOCK_STATE`` of both reads 23.81 dB-Hz at
-  the end of the run. The quantizer takes 0.09 dB. With the meter before its
-  block sums the C/A record read 24.00 dB-Hz. The cause of the C/A channel's
-  low reading, which the lock unit alone does not show, was not found. The
-  run takes about 17 minutes of the four-state simulator on a loaded
-  machine.
+  an E1 channel at 25 dB-Hz from the front-end model after 1 s of the meter
+  and compares them with the C/N0 after the quantizer (24.91 dB-Hz, the
+  truth that the lock unit's specification now names). The E1 record, on
+  both components as from reset, reads 24.75 dB-Hz (-0.16 dB). The C/A
+  record reads 23.50 dB-Hz (-1.41 dB), and the test also fails its check
+  against the meter's sums computed by the testbench from the same run's
+  dumps (24.03 dB-Hz by consecutive products, 23.92 by half products), so
+  the lock unit reads about 0.5 dB below its own inputs here. The Verilator
+  run, on other noise, shows the same gap (24.25 against 24.76). The
+  record's quarter-dB step and the logarithm table account for at most
+  0.375 dB. A probe that never takes the in-phase term gave the same C/A
+  record, so that term is not the cause, which was not found. On top of
+  that, an exact meter meets 1 dB at 25 dB-Hz after 1 s in only about 92%
+  of seeds (``dv/top/cn0_spread.py``, 300 seeds, 0.56 dB rms), and in this
+  run's noise the sums alone sit 0.88 dB low, so one run cannot show the
+  requirement. The DLL plays no part, because the channel runs open loop.
 * ``test:top_adaptive_modes`` passed before this release, with its own
   ``GAIN_CTRL`` (a one-state pull-in FLL and a two-state start-up PLL) and
   the single pull-in wait of ``PULLIN_TIME``, and now fails. It runs a C/A
