@@ -157,11 +157,12 @@ measured and unmeasured targets is in
 | Update rate of the tracking datapath, 64 channels on aligned epochs | one per 4 cycles | one per 4.00 cycles, worst latency 88 cycles | `tracking_throughput`, `make test` |
 | Closed-loop noise bandwidth of every host gain set (SciPy state-space model, impulse-response sum as a second check) | within 3% of BN | +2.00% to +2.30%, 79 loops | `tracking_bandwidth`, `make test` |
 | Closed-loop noise bandwidth of the gain unit's own sets | within 3% of BN | +1.95% to +2.02%, 114 loops on the unit; inside tracking 2 of 45 loops miss (Fallback FLL sets at T = 20, +4.1% and +3.1%) | `gain_checks_bandwidth`, `tracking_gain_bandwidth`, `make test` |
-| Gain unit, all 64 channels asking at once | 384,000 cycles (one epoch) | 301,248 cycles worst case | `gain_checks_budget`, `make test` |
+| Gain unit, all 64 channels asking at once | 384,000 cycles (one epoch) | 355,840 cycles worst case (0 dB-Hz before sync), 284,417 at 40 dB-Hz | `gain_checks_budget`, `make test` |
+| Kalman solves within the iteration limit of 48, 720 solves over 1 to 3 states, both oscillator rows, every q_a level, 0 to 63.9 dB-Hz | no solve at the limit | at most 15, 21 and 38 steps for three, two and one states; no limit in 64 adaptive channels over 330 repeated solves inside tracking | `gain_checks_sweep`, `tracking_gain_limit_normal` (fails on another check, see the known issues), `make test` |
 | One-state FLL bandwidth (Ferrari's root of the corrected quartic) against a bisection root, b from 2^-87.5 to 2^164.5 | 2^-14 relative | 3.9 × 10^-6 worst | `gain_checks_alpha`, `make test` |
 | C/N0 within 1 dB after 1 s, 95% of 64 channels per kind and level, GPS C/A, E1-B, E1-C, L5 pilot, L5 data at 25 to 45 dB-Hz | 1 dB | missed in 2 of 25 cells at 25 dB-Hz with each seed set (59 or 60 of 64 within 1 dB, RMS 0.52 to 0.59 dB); every cell from 30 dB-Hz up 64 of 64 | `lock_cn0_stats`, `lock_cn0_stats_seed2`, `make test` |
-| The same inside tracking, one channel per kind and level | 1 dB | 25 of 25 within 1 dB, worst -1.00 dB | `tracking_cn0_target`, `make test` |
-| The same from the front-end model at the top level, a C/A and an E1 channel at 25 dB-Hz, measurement records after 1 s | 1 dB | missed: C/A -1.50 dB, E1 -0.25 dB | `top_cn0_weak`, `make test` |
+| The same inside tracking, one channel per kind and level, `LOCK_CFG` at its reset value | 1 dB | 25 of 25 within 1 dB, worst -0.94 dB | `tracking_cn0_target`, `make test` |
+| The same from the front-end model at the top level, a C/A and an E1 channel at 25 dB-Hz, measurement records after 1 s, against the C/N0 after the quantizer (24.91 dB-Hz) | 1 dB | missed: C/A -1.41 dB (0.5 dB below the meter's sums of its own dumps, cause not found), E1 -0.16 dB | `top_cn0_weak`, `make test` |
 | C/N0 step 40 to 30 dB-Hz and back | within 1 dB after 2^A ms + 100 ms (1,124 ms) | 840 ms down, 656 ms up | `lock_cn0_step`, `make test` |
 | Secondary sync at 25 dB-Hz, every offset of the L5 pilot code and offsets of the E1-C and L5 data codes, lock unit | well inside the first second | declared at the true offset within 0.8 s | `lock_sec_sync_weak`, `make test` |
 | 1-sigma phase jitter at 30 dB-Hz against the floating-point model, 3-state PLL at BN = 10 Hz, T = 20 ms | 0.5° | 6.1054° against 6.1057° | `tracking_jitter_30dbhz`, `make test` |
@@ -170,6 +171,9 @@ measured and unmeasured targets is in
 | Re-entry from Fallback at 40 dB-Hz through the re-entry stage | no repeated fallback | held | `tracking_reentry_hold`, `make test` |
 | A C/A and an E1 style channel started in adaptive operation at 45 dB-Hz with the reset GAIN_CTRL and enable | PullIn, PllStart, Adaptive under phase lock, carrier within 0.125 cycles | missed: both channels read C/N0 within 0.2 dB but stay in PullIn over the 175 ms run (see the known issues) | `top_adaptive_modes`, `make test` |
 | Adaptive starts at 25, 27 and 30 dB-Hz, a weak slipping loop, a C/N0 dip through the PLL threshold, loss of lock under 515 Hz/s on a synchronized pilot | phase lock, re-entry to Adaptive | missed, see the known issues | `tracking_weak_start`, `tracking_weak_slip`, `tracking_weak_adaptive`, `tracking_cn0_dip`, `tracking_ramp_515_pilot`, `make test` |
+| Reference model's adaptive channel with the rules proposed by the entry-loop review, 100 seeds a cell: GPS C/A started 1 Hz off in Adaptive after 12 s | none set yet | 81% at 25 dB-Hz, 93 to 98% at 27, 96 to 100% at 30; E1 and L5 pilots 96 to 99% at 25 and 27 dB-Hz | `make campaign` (outside CI) |
+| The same: phase lock claimed off the carrier, offset swept from 0 to 1/T at T = 1, 4 and 20 ms, 300 trials a cell | under 1% of intervals | at most 0.06% with a margin of 3 standard deviations (3.4% without) | `make campaign` |
+| The same: 180° false lock corrected by the forced assist at T = 1, 4 and 20 ms | corrected | 94%, 100% and 97% of 100 seeds (0% at 1 and 4 ms without the assist) | `make campaign` |
 | Aided tracking of a C/A channel through boost (98 m/s² and 98 m/s³) with the inertial source's records | no cycle slip | 2.87° rms, 7.05° largest, no slip | `top_aid_boost`, `make test` |
 | Aiding switched on and off at 515 Hz/s, 3-state PLL at BN = 18 Hz (review row S4) | no slip, phase within 45°, NCO frequency and rate unchanged at each fold | 6.33° worst, no slip, every fold exact | `tracking_aid_toggle_515`, `make test` |
 | L1 to L5 handover from a tracking C/A channel | L5 start as specified, phase lock | start sample, frequency and secondary index as the model gives; L5 phase lock at 3.30° rms, 0.10 chip off the code at the end | `top_handover`, `make test` |
@@ -180,9 +184,11 @@ measured and unmeasured targets is in
 | Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 72 rows: 60 killed by their tests, 10 proved equivalent outside CI, 2 waived with reasons, 0 open (M34 and M36 were run with their new tests on their own after the last full run) | `make mutants`, `make mutants-equiv` |
 | Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.4% of lines, 95.3% of branches, 33 of 33 cover points, 2 more excluded with reasons | `make coverage` |
 | Formal proofs at small sizes: FIFO, aiding receiver, dump arbiter, record FIFO, DMA ring writer, code RAM arbiter, register answer bound through both slaves | every task proved | 10 of 10 tasks proved, each unbounded (PDR or k-induction); the slot isolation of a correlator bank and the generation checks have no closed proof | `make formal` |
-| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | +17.9 ps (input conditioning), lock epoch pipeline +31.3 ps, gain sequencer +66.3 ps, every other unit +76.9 ps or more | `make synth` |
-| The same for the compact build (RTL before the lock, mode and gain changes) | 0 ps or more | +21.4 ps | `make synth TOP=compact` |
+| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build (RTL before this release's changes) | 0 ps or more | +17.9 ps (input conditioning), lock epoch pipeline +31.3 ps, gain sequencer +66.3 ps, every other unit +76.9 ps or more | `make synth` |
+| The same for the compact build (RTL before the lock, mode and gain changes of the last two releases) | 0 ps or more | +21.4 ps | `make synth TOP=compact` |
 | Size of the full build after synthesis | none | 1,694,351 cells, 425,840 of them registers, 340,448 µm² | `make synth` |
+| Worst setup slack of the units changed in this release, synthesized alone | 0 ps or more | lock unit +46.5 ps, gain unit +54.6 ps, dump arbiter with register-file FIFOs +227.4 ps, notch filter pair +98.5 ps | `make synth TOP=lgn_lock`, `TOP=lgn_gain`, `TOP=lgn_dump_arb`, `TOP=notch` |
+| Dump arbiter with its eight dump FIFOs, flops against 1R1W register files | none | 26,692 µm² and 49,972 registers before, 17,599 µm² (136 macros) and 13,168 registers after | `make synth TOP=lgn_dump_arb` |
 | Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers, channel control, measurement and DMA) at 384 MHz, WC and BC corners | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven; worst setup +345.1 ps (channel control, WC), worst hold +4.9 ps (measurement, BC); tracking on the RTL before the lock, mode and gain changes | `make pnr` |
 | Routed netlists equal to their RTL | every unit proved | 6 of 7 proved; tracking gave no answer within 1,200 s | `make equiv-routed` |
 | Compact netlist: one top-level test, and reset from unknown state with every control output known | pass | both pass (on the RTL before this release's changes to channel control and tracking) | `make gates` |
