@@ -9,10 +9,6 @@ and is reported, but its failure does not fail the run.
 Features not built yet
 ----------------------
 
-* ``make coverage`` now runs in ``make ci`` on the databases of ``make
-  test-verilator``, but has been run on a few rows only, not on the full
-  lists, so its figures under Targets are still those of the last full run
-  with separate coverage models.
 * ``make formal`` proves the FIFO, the
   aiding receiver, the dump arbiter, the record FIFO, the DMA ring writer,
   the code RAM arbiter and the register sequencer with both slaves (see the
@@ -130,15 +126,9 @@ Targets
        changes of this release, and the full build is not laid out as one
        block
    * - 90% of the lines and 90% of the branches of the RTL in Verilator
-     - Met with 98.5% of the lines and 95.2% of the branches, and 32 of 34
-       cover points hit, in the last full run (``make coverage`` with
-       separate coverage models, all 178 rows of the Verilator lists then,
-       nothing excluded). ``lock_cn0``, ``lock_cn0_presync`` and
-       ``lock_cn0_stats`` stopped with an error, and Verilator's own main
-       wrote no database for them, so their hits are not counted. Counting
-       them can only raise the figures. The step as it now runs in
-       ``make ci`` has not been run on the full lists. The ten least
-       covered files are listed in the verification notes
+     - Met with 98.4% of the lines and 95.6% of the branches, and 37 of 37
+       cover points hit with nothing excluded, over the 205 databases of
+       the Verilator rows of a clean ``.ci/run`` (``make coverage``)
 
 Failing tests
 -------------
@@ -329,16 +319,14 @@ Weaknesses
   ``aid_on`` queues, up to about one epoch after the switch.
 * CI misses its aim of about half an hour. A clean run of ``.ci/run``
   (``env -i PATH="$PATH" HOME=<empty folder> CI=true TERM=dumb bash
-  .ci/run`` on a fresh clone, eight cores) with all six steps took 44 min
-  24 s, with a synthesis run of three threads beside it. The four-state run
-  of ``top_adaptive_modes`` (2,252 s in that run) sets the floor, and the
-  Verilator run of ``top_cn0_weak`` comes next. The testbench now skips idle
-  channel models, but no gain could be shown: run alone on a machine shared
-  with other jobs at a load of 30 to 60, the test took 2,365 s before the
-  change and 2,782 s after it (see the CI section of the verification
-  notes). The design's own evaluation takes about 75% of the run, so the
-  testbench has little left to give. The row has a wall-clock limit of
-  3,600 s.
+  .ci/run`` on a fresh clone, eight cores, nothing else running) with all
+  six steps took 34 min 51 s, against 44 min 24 s before the runner gave
+  the long rows priority and every row a time. The four-state runs of
+  ``top_adaptive_modes`` (1,170 s) and ``top_cn0_weak`` (997 s) set the
+  floor. A profile of the top-level runs puts about 90% of their time in
+  the design's own evaluation (the six idle correlator banks alone make 38%
+  of the value changes), so a faster front-end model would save under 1%
+  and was not built.
 * Re-entry at 40 dB-Hz now holds (``tracking_reentry_hold`` passes), but
   re-entry at 30 dB-Hz after a dip does not complete. In
   ``tracking_cn0_dip`` the channel enters Reentry at 4.98 s, runs the gain

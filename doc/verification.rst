@@ -1342,10 +1342,10 @@ under ``build/`` only. ``dv/mutants/README.rst`` describes how the rows were
 drawn and how each was closed. ``make mutants`` runs every row: a test row
 is killed when its test fails on the copy, an ``eqy:`` row only has its line
 checked (``make mutants-equiv`` runs its equivalence proof), and at most two
-rows may be waived. The last ``make mutants`` run with ``JOBS=2`` took
-985 s on a machine loaded by other runs (an earlier run of the same 72 rows
-took 196 s) and ended with ``mutants: 60 killed, 12 not killed (10 eqy rows
-not run here, proved by make mutants-equiv; 2 waived; 0 open)``.
+rows may be waived. In the last clean ``.ci/run`` the 81 rows ended with
+``mutants: 67 killed, 14 not killed (12 eqy rows not run here, proved by
+make mutants-equiv; 2 waived; 0 open)``. The proofs of the two newest
+``eqy:`` rows, M73 and M75, were run one by one with ``prove_equiv.sh``.
 
 .. list-table::
    :header-rows: 1

@@ -181,8 +181,8 @@ measured and unmeasured targets is in
 | Full GPS C/A search (2,046 cells, 21 bins, ten 1 ms sums) | about 1.7 million cycles (4.5 ms) | 1,719,679 cycles (4.48 ms) | `acq_full_ca`, `make test` |
 | GPS C/A acquired at an L1 IF of 0, 1 MHz and 2.046 MHz | half a chip, one bin | exact cell, Doppler 120 to 240 Hz off in 500 Hz bins | `top_acq_if0` (`make test-long`), `top_acq_if1m`, `top_acq_if2m` (`make test`) |
 | BOC(1,1) memory-code search, engine against the model | detection at 55 dB-Hz, none at 39 dB-Hz, peak and decision equal to the model's | equal, detected and not detected | `top_acq_memory`, `top_acq_memory_weak`, `make test` |
-| Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 72 rows: 60 killed by their tests, 10 proved equivalent outside CI, 2 waived with reasons, 0 open (M34 and M36 were run with their new tests on their own after the last full run) | `make mutants`, `make mutants-equiv` |
-| Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.4% of lines, 95.3% of branches, 33 of 33 cover points, 2 more excluded with reasons | `make coverage` |
+| Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 81 rows: 67 killed by their tests, 12 proved equivalent outside CI, 2 waived with reasons, 0 open | `make mutants`, `make mutants-equiv` |
+| Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.4% of lines, 95.6% of branches, 37 of 37 cover points, nothing excluded, 205 databases | `make coverage` |
 | Formal proofs at small sizes: FIFO, aiding receiver, dump arbiter, record FIFO, DMA ring writer, code RAM arbiter, register answer bound through both slaves | every task proved | 10 of 10 tasks proved, each unbounded (PDR or k-induction); the slot isolation of a correlator bank and the generation checks have no closed proof | `make formal` |
 | Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build (RTL before this release's changes) | 0 ps or more | +17.9 ps (input conditioning), lock epoch pipeline +31.3 ps, gain sequencer +66.3 ps, every other unit +76.9 ps or more | `make synth` |
 | The same for the compact build (RTL before the lock, mode and gain changes of the last two releases) | 0 ps or more | +21.4 ps | `make synth TOP=compact` |
@@ -192,4 +192,4 @@ measured and unmeasured targets is in
 | Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers, channel control, measurement and DMA) at 384 MHz, WC and BC corners | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven; worst setup +345.1 ps (channel control, WC), worst hold +4.9 ps (measurement, BC); tracking on the RTL before the lock, mode and gain changes | `make pnr` |
 | Routed netlists equal to their RTL | every unit proved | 6 of 7 proved; tracking gave no answer within 1,200 s | `make equiv-routed` |
 | Compact netlist: one top-level test, and reset from unknown state with every control output known | pass | both pass (on the RTL before this release's changes to channel control and tracking) | `make gates` |
-| Clean `.ci/run` on eight cores, empty home folder | about 30 minutes | 44 min 24 s with a synthesis run beside it, past the aim; the four-state run of top_adaptive_modes (2,252 s) sets the floor | `.ci/run` |
+| Clean `.ci/run` on eight cores, empty home folder | about 30 minutes | 34 min 51 s, past the aim; the four-state runs of top_adaptive_modes (1,170 s) and top_cn0_weak (997 s) set the floor | `.ci/run` |
