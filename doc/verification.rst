@@ -1578,8 +1578,11 @@ floor is then ``top_adaptive_modes`` at about 20 minutes, and the Verilator
 rows of ``tb_top`` come next behind a model build of about 7 minutes:
 ``top_cn0_weak`` took 723 s, and ``top_acq_memory``,
 ``top_acq_memory_weak`` and ``top_acq_no_signal`` took 220, 225 and 223 s
-two at a time, against 645, 632 and 632 s in the last CI run. We expect a
-clean ``.ci/run`` of 25 to 30 minutes. It was not run here.
+two at a time, against 645, 632 and 632 s in the CI run before. A clean
+``.ci/run`` with these priorities, on a fresh clone with an empty home
+folder and nothing else running, then took 34 min 51 s, with
+``top_adaptive_modes`` at 1,170 s and ``top_cn0_weak`` at 997 s in the
+four-state simulator.
 
 Coverage
 --------
@@ -1608,15 +1611,9 @@ hits ``c_all_pending`` in ``lgn_loop_starts.sv``. The step fails below the
 target, on a cover point that was never hit, on an exclusion that matches
 no point, and when a row leaves no database.
 
-The figures below are from the last full run of the coverage step, which
-built separate coverage models and covered all 178 rows of the 15 lists
-then. 175 rows wrote a database. ``lock_cn0``, ``lock_cn0_presync`` and
-``lock_cn0_stats`` are known failures that ended the simulation with an
-error, and Verilator's own main then wrote no database, so their hits are
-missing from the figures below. The figures can only rise with them. The
-step as it now runs, on the databases of ``make test-verilator``, has been
-run on a few rows only, not on the full lists, so no figure of it is given
-yet.
+The figures below are from the coverage step of the last clean
+``.ci/run``, over the databases of all 205 Verilator rows (the known
+failures write theirs too).
 
 .. list-table::
    :header-rows: 1
@@ -1626,10 +1623,10 @@ yet.
      - Lines
      - Branches
      - Cover points
-   * - ``rtl/``, 67 files with points
-     - 6,483 of 6,584 (98.5%)
-     - 1,964 of 2,062 (95.2%)
-     - 32 of 34 (94.1%)
+   * - ``rtl/``
+     - 6,978 of 7,091 (98.4%)
+     - 2,171 of 2,270 (95.6%)
+     - 37 of 37
 
 The ten files with the lowest share of lines and branches together are
 these:
@@ -1644,38 +1641,36 @@ these:
    * - ``lgn_ram_sp.sv``
      - 19 of 25 (76.0%)
      - 11 of 22 (50.0%)
+   * - ``macros/fakeregfile_model.sv``
+     - 8 of 12 (66.7%)
+     - 2 of 2
    * - ``macros/fakeram_model.sv``
      - 9 of 12 (75.0%)
      - 2 of 2
    * - ``lgn_lock_cn0.sv``
      - 59 of 67 (88.1%)
      - 19 of 20 (95.0%)
+   * - ``lgn_gain_fpu.sv``
+     - 330 of 358 (92.2%)
+     - 78 of 86 (90.7%)
    * - ``lgn_acq_power.sv``
      - 25 of 25
-     - 7 of 10 (70.0%)
-   * - ``lgn_gain_fpu.sv``
-     - 325 of 353 (92.1%)
-     - 76 of 84 (90.5%)
+     - 8 of 10 (80.0%)
    * - ``lgn_gain_regs.sv``
-     - 176 of 186 (94.6%)
-     - 35 of 40 (87.5%)
+     - 210 of 220 (95.5%)
+     - 41 of 46 (89.1%)
    * - ``lgn_gain.sv``
-     - 222 of 230 (96.5%)
-     - 77 of 88 (87.5%)
+     - 215 of 223 (96.4%)
+     - 81 of 90 (90.0%)
    * - ``lgn_corr_acc.sv``
      - 38 of 38
      - 15 of 18 (83.3%)
    * - ``lgn_notch.sv``
-     - 172 of 174 (98.9%)
-     - 56 of 66 (84.8%)
-   * - ``lgn_gain_seq.sv``
-     - 316 of 319 (99.1%)
-     - 70 of 80 (87.5%)
+     - 173 of 175 (98.9%)
+     - 58 of 68 (85.3%)
 
-The lines of ``lgn_lock_cn0.sv`` are low partly because the three C/N0
-tests above count for nothing. Two cover points were never hit:
-``c_ring_saturates`` in ``lgn_acq_power.sv`` and ``c_all_pending`` in
-``lgn_loop_starts.sv``. The packages, the two tops (``lgn_gnss_top.sv``
+The uncovered lines of the two RAM wrappers and the macro models are the
+branches for sizes and unknown inputs that no build uses. The packages, the two tops (``lgn_gnss_top.sv``
 and ``lgn_gnss_compact_top.sv``, which only connect the core),
 ``lgn_ram_macro.sv``, which picks its macro when it is elaborated, and the
 constant table ``lgn_wipe_table.sv`` hold no coverage points and are left
