@@ -1669,8 +1669,7 @@ these:
      - 173 of 175 (98.9%)
      - 58 of 68 (85.3%)
 
-The uncovered lines of the two RAM wrappers and the macro models are the
-branches for sizes and unknown inputs that no build uses. The packages, the two tops (``lgn_gnss_top.sv``
+The packages, the two tops (``lgn_gnss_top.sv``
 and ``lgn_gnss_compact_top.sv``, which only connect the core),
 ``lgn_ram_macro.sv``, which picks its macro when it is elaborated, and the
 constant table ``lgn_wipe_table.sv`` hold no coverage points and are left
