@@ -51,10 +51,6 @@ Features not built yet
   macros' write-enable and write-address nets (17 pins, about 85 fF per
   bank) exceed the 46 fF maximum load of their driving cells, so placement
   repair must buffer them, and hold at those macro pins is unchecked.
-* ``make gates`` passed on the compact build synthesized from the RTL
-  before the changes to channel control, the lock and mode machine, the
-  gain unit, the loop engine and the dump FIFOs of the last two releases,
-  and has not been run on the present RTL.
 * The tracking unit of ``make pnr`` (with the gain and lock units) was laid
   out and its routed netlist checked on the RTL before the lock, mode and
   gain changes of the last two releases, and channel control was laid out
@@ -117,7 +113,10 @@ Targets
        +227.4 ps (``make synth TOP=lgn_dump_arb``) and the notch filter pair
        with +98.5 ps (``make synth TOP=notch``). The lock and gain paths are
        within the 60 ps of the clock that the layout should start with and
-       were not mended. The +17.9 ps of input conditioning in the full build
+       were not mended. The compact build, synthesized on this release's
+       RTL by ``make gates``, meets it with +28.7 ps (the lock unit's C/N0
+       terms) and the gain sequencer at +58.5 ps, both within 60 ps. The
+       +17.9 ps of input conditioning in the full build
        does not show when the notch pair is synthesized alone, and builds of
        nearly the same RTL have moved the slack of unchanged paths by up to
        about 60 ps. After routing, the seven layout units of ``make pnr`` meet it

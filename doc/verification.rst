@@ -1709,21 +1709,22 @@ FIFO is read through APB, so its handshakes are inside the netlist.
      - Result
    * - ``compact_apb`` on the netlist
      - 697
-     - 130
+     - 15
      - passed
    * - ``compact_reset_x`` on the netlist
      - 2,016
-     - 64
+     - 4
      - passed
    * - ``compact_reset_x`` on the RTL (``make test-sim``)
      - 2,016
      - 3
      - passed
 
-The netlist had 983,604 cells, 247,374 of them registers. It was
-synthesized from the RTL of commit f8a2fb8, before channel control kept its
-start parameters in a RAM, and ``make gates`` has not been run again on the
-later RTL.
+The netlist had 931,702 cells, 230,580 of them registers, and was
+synthesized from the RTL of this release, with the dump FIFOs in register
+files, the split lock unit and channel control, and the doubling Kalman
+solve. Its worst slack after synthesis was +28.7 ps, in the lock unit's
+C/N0 terms.
 
 Layout
 ------
