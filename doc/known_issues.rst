@@ -102,28 +102,24 @@ Targets
        ``tracking_jitter_30dbhz``) and with a gain-unit set (5.7178 degrees
        against 5.7181, ``tracking_jitter_gain``), ``make test``
    * - 384 MHz at the ASAP7 slow corner
-     - Met after synthesis of the full build with +17.9 ps (``make synth``,
-       1,694,351 cells, every per-bank copy kept) on the RTL before the
-       changes of this release, which has not been synthesized whole. The
-       changed units were synthesized alone: the lock unit with +46.5 ps
-       (``make synth TOP=lgn_lock``, a square of the C/N0 terms, and the
-       mode machine at +57.0 ps), the gain unit with +54.6 ps (``make synth
-       TOP=lgn_gain``, the FPU's normalize stage, which read +125.7 ps in the
-       run before), the dump arbiter with its register-file FIFOs with
-       +227.4 ps (``make synth TOP=lgn_dump_arb``) and the notch filter pair
-       with +98.5 ps (``make synth TOP=notch``). The lock and gain paths are
-       within the 60 ps of the clock that the layout should start with and
-       were not mended. The compact build, synthesized on this release's
-       RTL by ``make gates``, meets it with +28.7 ps (the lock unit's C/N0
-       terms) and the gain sequencer at +58.5 ps, both within 60 ps. The
-       +17.9 ps of input conditioning in the full build
-       does not show when the notch pair is synthesized alone, and builds of
-       nearly the same RTL have moved the slack of unchanged paths by up to
-       about 60 ps. After routing, the seven layout units of ``make pnr`` meet it
-       at both corners (see the layout section of the verification notes),
-       but the tracking unit was laid out before the lock, mode and gain
-       changes of this release, and the full build is not laid out as one
-       block
+     - Missed after synthesis of the full build on this release's RTL
+       (``make synth``, 1,541,702 cells, every per-bank copy kept) by
+       40.5 ps on the gain unit's request pick (``last_q`` to ``pick_q`` in
+       ``lgn_gain.sv``), 36.6 ps on a product register of the L5 band's first
+       notch filter (``mul_a_q`` to ``prod_q``, a multiply from registered
+       operands) and 6.3 ps on an FLL product of the loop engine's epoch sums
+       (``scaled2_q`` to ``part_iq_q`` in ``lgn_sum_fll.sv``). The lock unit's
+       epoch pipeline follows at +16.8 ps and its mode machine at +38.5 ps.
+       The RTL before this release met the clock with +17.9 ps, and none of
+       the three paths was mended: the full build was synthesized once, at
+       the end. Synthesized alone, the lock unit gives +46.5 ps, the gain
+       unit +54.6 ps, the dump arbiter +227.4 ps and the notch pair
+       +98.5 ps, and the compact build (by ``make gates``) +28.7 ps, so
+       builds of nearly the same RTL still move the slack of unchanged paths
+       by up to about 60 ps. After routing, the seven layout units of
+       ``make pnr`` met the clock at both corners, but on older RTL (see the
+       layout section of the verification notes), and the full build is not
+       laid out as one block
    * - 90% of the lines and 90% of the branches of the RTL in Verilator
      - Met with 98.4% of the lines and 95.6% of the branches, and 37 of 37
        cover points hit with nothing excluded, over the 205 databases of

@@ -184,9 +184,9 @@ measured and unmeasured targets is in
 | Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 81 rows: 67 killed by their tests, 12 proved equivalent outside CI, 2 waived with reasons, 0 open | `make mutants`, `make mutants-equiv` |
 | Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.4% of lines, 95.6% of branches, 37 of 37 cover points, nothing excluded, 205 databases | `make coverage` |
 | Formal proofs at small sizes: FIFO, aiding receiver, dump arbiter, record FIFO, DMA ring writer, code RAM arbiter, register answer bound through both slaves | every task proved | 10 of 10 tasks proved, each unbounded (PDR or k-induction); the slot isolation of a correlator bank and the generation checks have no closed proof | `make formal` |
-| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build (RTL before this release's changes) | 0 ps or more | +17.9 ps (input conditioning), lock epoch pipeline +31.3 ps, gain sequencer +66.3 ps, every other unit +76.9 ps or more | `make synth` |
+| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | missed on this release's RTL: -40.5 ps (the gain unit's request pick), -36.6 ps (a product register of the L5 band's first notch filter), -6.3 ps (an FLL product of the loop engine's epoch sums); the lock unit's epoch pipeline +16.8 ps, every other unit +38.5 ps or more. The RTL before this release met it with +17.9 ps | `make synth` |
 | The same for the compact build, on this release's RTL | 0 ps or more | +28.7 ps (the lock unit's C/N0 terms), gain sequencer +58.5 ps, every other unit +74.6 ps or more; 931,702 cells, 230,580 of them registers | `make gates` (its synthesis step, as `make synth TOP=compact`) |
-| Size of the full build after synthesis | none | 1,694,351 cells, 425,840 of them registers, 340,448 µm² | `make synth` |
+| Size of the full build after synthesis | none | 1,541,702 cells, 388,977 of them registers, 328,146 µm² (1,694,351 cells before the dump FIFOs moved into register files and the Kalman covariance RAM went) | `make synth` |
 | Worst setup slack of the units changed in this release, synthesized alone | 0 ps or more | lock unit +46.5 ps, gain unit +54.6 ps, dump arbiter with register-file FIFOs +227.4 ps, notch filter pair +98.5 ps | `make synth TOP=lgn_lock`, `TOP=lgn_gain`, `TOP=lgn_dump_arb`, `TOP=notch` |
 | Dump arbiter with its eight dump FIFOs, flops against 1R1W register files | none | 26,692 µm² and 49,972 registers before, 17,599 µm² (136 macros) and 13,168 registers after | `make synth TOP=lgn_dump_arb` |
 | Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers, channel control, measurement and DMA) at 384 MHz, WC and BC corners | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven; worst setup +345.1 ps (channel control, WC), worst hold +4.9 ps (measurement, BC); tracking on the RTL before the lock, mode and gain changes | `make pnr` |
