@@ -20,7 +20,7 @@ package lgn_gain_pkg;
   localparam gfloat_t FloatZero = '{sign: 1'b0, expo: '0, mant: '0};
 
   // Register file and operand space
-  localparam int unsigned NumRegs = 94;
+  localparam int unsigned NumRegs = 122;
   localparam int unsigned RegIndexW = $clog2(NumRegs);
   localparam int unsigned OperandW = 8;
   localparam int unsigned ConstBase = 128;
@@ -88,17 +88,19 @@ package lgn_gain_pkg;
   localparam op_t UopKfEnd = 5'd24;
   localparam op_t UopEmit = 5'd25;
   localparam op_t UopEnd = 5'd26;
+  localparam op_t UopFlagSet = 5'd27;
+  localparam op_t UopHold = 5'd28;
+  localparam op_t UopClear = 5'd29;
+  localparam op_t UopMode = 5'd30;
 
   // Branch conditions
   typedef logic [4:0] cond_t;
   localparam cond_t CondAlways = 5'd0;
   localparam cond_t CondQuiet = 5'd1;
   localparam cond_t CondPullIn = 5'd2;
-  localparam cond_t CondStart = 5'd3;
   localparam cond_t CondFallback = 5'd4;
   localparam cond_t CondKalman = 5'd5;
   localparam cond_t CondFallbackFll1 = 5'd6;
-  localparam cond_t CondStartFll0 = 5'd7;
   localparam cond_t CondStates1 = 5'd8;
   localparam cond_t CondStates2 = 5'd9;
   localparam cond_t CondDone = 5'd11;
@@ -113,6 +115,14 @@ package lgn_gain_pkg;
   localparam cond_t CondSegmented = 5'd20;
   localparam cond_t CondOpt = 5'd21;
   localparam cond_t CondEntryFll0 = 5'd22;
+  localparam cond_t CondFlag = 5'd23;
+  localparam cond_t CondOneEpoch = 5'd24;
+  localparam cond_t CondStates3 = 5'd25;
+  localparam cond_t CondStartMode = 5'd26;
+  localparam cond_t CondForce = 5'd27;
+  localparam cond_t CondFllTwo = 5'd28;
+  localparam cond_t CondNoLoop = 5'd29;
+  localparam cond_t CondNoCn0 = 5'd30;
 
   // Loop forms of the PIF correction table
   typedef logic [2:0] form_t;
@@ -124,34 +134,57 @@ package lgn_gain_pkg;
 
   // Form operand of UopForm
   localparam logic [9:0] FormFromStates = 10'd5;
-  localparam logic [9:0] FormFromStartFll = 10'd6;
   localparam logic [9:0] FormFromFallback = 10'd7;
   localparam logic [9:0] FormFromAdaptFll = 10'd8;
   localparam logic [9:0] FormFromPullinFll = 10'd9;
   localparam logic [9:0] FormFromEntryFll = 10'd10;
+  localparam logic [9:0] FormFromForce = 10'd11;
+
+  // Operand of UopMode: the entry search's PLL states, the entry set standing in, the
+  // fallback set standing in, and no FLL assist
+  localparam logic [9:0] ModeSearch = 10'd1;
+  localparam logic [9:0] ModeEntry = 10'd2;
+  localparam logic [9:0] ModeFllOnly = 10'd3;
+  localparam logic [9:0] ModeNoAssist = 10'd4;
 
   // Parameters that UopLoad reads
-  typedef logic [4:0] param_t;
-  localparam param_t ParCn0 = 5'd0;
-  localparam param_t ParEpochMs = 5'd1;
-  localparam param_t ParJerk = 5'd2;
-  localparam param_t ParK = 5'd3;
-  localparam param_t ParTPrev = 5'd4;
-  localparam param_t ParFloor = 5'd5;
-  localparam param_t ParB1 = 5'd6;
-  localparam param_t ParMu1 = 5'd7;
-  localparam param_t ParB2 = 5'd8;
-  localparam param_t ParE2 = 5'd9;
-  localparam param_t ParB3 = 5'd10;
-  localparam param_t ParE3 = 5'd11;
-  localparam param_t ParTNew = 5'd12;
-  localparam param_t ParStartBn = 5'd13;
-  localparam param_t ParPullInBw = 5'd14;
-  localparam param_t ParWaveInv2 = 5'd15;
-  localparam param_t ParTol = 5'd16;
-  localparam param_t ParPeriod = 5'd23;
-  localparam param_t ParFallbackHalf = 5'd24;
-  localparam param_t ParEntryQa = 5'd25;
+  typedef logic [5:0] param_t;
+  localparam param_t ParCn0 = 6'd0;
+  localparam param_t ParEpochMs = 6'd1;
+  localparam param_t ParJerk = 6'd2;
+  localparam param_t ParK = 6'd3;
+  localparam param_t ParTPrev = 6'd4;
+  localparam param_t ParFloor = 6'd5;
+  localparam param_t ParB1 = 6'd6;
+  localparam param_t ParMu1 = 6'd7;
+  localparam param_t ParB2 = 6'd8;
+  localparam param_t ParE2 = 6'd9;
+  localparam param_t ParB3 = 6'd10;
+  localparam param_t ParE3 = 6'd11;
+  localparam param_t ParTNew = 6'd12;
+  localparam param_t ParStartBn = 6'd13;
+  localparam param_t ParPullInBw = 6'd14;
+  localparam param_t ParWaveInv2 = 6'd15;
+  localparam param_t ParTol = 6'd16;
+  localparam param_t ParPullInHalf = 6'd17;
+  localparam param_t ParPeriod = 6'd23;
+  localparam param_t ParFallbackHalf = 6'd24;
+  localparam param_t ParEntryQa = 6'd25;
+  localparam param_t ParHoldMargin = 6'd26;
+  localparam param_t ParHoldFloor = 6'd27;
+  localparam param_t ParOscH0 = 6'd28;
+  localparam param_t ParOscHm2 = 6'd29;
+  localparam param_t ParCarrier2 = 6'd30;
+  localparam param_t ParWaveInv = 6'd31;
+  localparam param_t ParFllFraction = 6'd32;
+  localparam param_t ParFllCap = 6'd33;
+  localparam param_t ParFllMin = 6'd34;
+  localparam param_t ParAssistFraction = 6'd35;
+  localparam param_t ParAssistCap = 6'd36;
+  localparam param_t ParForceBw = 6'd37;
+  localparam param_t ParFallbackMin = 6'd38;
+  localparam param_t ParFallbackNeed = 6'd39;
+  localparam param_t ParForceCap = 6'd40;
 
   localparam int unsigned ImmW = 10;
 
@@ -175,6 +208,7 @@ package lgn_gain_pkg;
     chan_mode_e mode;
     logic [Cn0W-1:0] cn0;
     logic pilot;
+    logic seen;
     logic synced;
     logic [PeriodW-1:0] period;
     band_e band;
@@ -185,6 +219,8 @@ package lgn_gain_pkg;
     logic [JerkW-1:0] jerk;
     logic level_valid;
     logic [LevelW-1:0] level;
+    logic absent;
+    logic false_lock;
   } solve_ctx_t;
 
   // Outcome of a solve for the channel state
@@ -202,6 +238,8 @@ package lgn_gain_pkg;
     logic [IterW-1:0] iterations;
     logic [HzW-1:0] bn;
     real_word_t qa;
+    logic hold_valid;
+    logic hold_ok;
   } solve_done_t;
 
   // Global registers as the datapath sees them
@@ -232,6 +270,21 @@ package lgn_gain_pkg;
     gain_t dll_prop;
     gain_t dll_int;
     logic [NumBounds-1:0][LogW-1:0] bounds;
+    logic [7:0] hold_margin;
+    logic [7:0] hold_floor2;
+    logic [7:0] hold_floor3;
+    logic [7:0] fll_fraction;
+    logic [7:0] fll_cap;
+    logic [7:0] fll_min;
+    logic [7:0] assist_fraction;
+    logic [7:0] assist_cap;
+    logic [7:0] force_cap;
+    logic fl_assist;
+    logic [1:0] force_fll;
+    logic [7:0] fallback_min;
+    logic [7:0] fallback_need;
+    real_word_t [1:0] osc_h0;
+    real_word_t [1:0] osc_hm2;
   } gain_cfg_t;
 
   typedef logic [NumRows-1:0][CoefWords-1:0][RealExpW+RealMantW-1:0] coef_table_t;
@@ -245,6 +298,7 @@ package lgn_gain_pkg;
     logic in_flight;
     logic jerk_held;
     logic active;
+    logic hold;
     gen_t gen;
     logic [HzW-1:0] bn;
     logic limit_flag;

@@ -13,6 +13,7 @@ package lgn_lock_pkg;
   localparam int unsigned SyncQueueDepth = 8;
   localparam int unsigned Cn0SumW = 48;
   localparam int unsigned Cn0TermW = 38;
+  localparam int unsigned PowerW = 48;
 
   // Secondary-code correlation: one score per code offset
   localparam int unsigned SecMax = 25;
@@ -63,9 +64,20 @@ package lgn_lock_pkg;
     logic [7:0] timeout_scale;
     logic [7:0] rehold_scale;
     logic [3:0] reentry_fails;
+    logic [7:0] pld_sigma;
+    logic [Cn0W-1:0] present_cn0;
+    logic [Cn0W-1:0] absent_cn0;
+    logic [MsW-1:0] presence_ms;
     logic [ScoreW-1:0] sec_watch;
     logic [HistW-1:0] bit_watch;
   } lock_cfg_t;
+
+  // Hold state of a channel's PLL, as read in LOCK_STATE
+  typedef enum logic [1:0] {
+    HoldUnknown = 2'd0,
+    HoldPass = 2'd1,
+    HoldFail = 2'd2
+  } hold_state_e;
 
   // Noise power of one epoch's prompt of the tracked component,
   // E|n|^2 = mant 2^expo in dump LSB^2, from the C/N0 meter
@@ -93,6 +105,9 @@ package lgn_lock_pkg;
     chan_mode_e mode;
     noise_t noise;
     logic sync_reset;
+    hold_state_e hold;
+    logic presence_known;
+    logic absent;
   } chan_state_t;
 
   // Result of one epoch observation
@@ -110,6 +125,7 @@ package lgn_lock_pkg;
     logic sec_sync;
     logic sec_wrap;
     noise_t noise;
+    logic [PowerW-1:0] power;
     logic sync_clear;
   } epoch_result_t;
 
@@ -200,6 +216,7 @@ package lgn_lock_pkg;
     logic signed [Cn0TermW-1:0] inphase;
     logic change;
     logic signed [SoftW-1:0] soft_product;
+    logic [PowerW-1:0] power;
   } epoch_terms_t;
 
   // An item is current while its channel runs in the item's generation
@@ -234,6 +251,29 @@ package lgn_lock_pkg;
 
   function automatic logic [LogFracW:0] log_entry(int unsigned index);
     return (LogFracW + 1)'((log2_q16(64'(128 + 2 * index + 1), 64'd128) + 128) >> 8);
+  endfunction
+
+  // Tables of the claim margin, 128 entries each with 10 fractional bits of
+  // log2: round(1024 log2(1 + (i + 0.5) / 128)) and round(2^15 2^((i + 0.5) / 128))
+  localparam int unsigned MarginIndexW = 7;
+  localparam int unsigned MarginFracW = 10;
+
+  function automatic logic [MarginFracW:0] margin_log_entry(int unsigned index);
+    return (MarginFracW + 1)'((log2_q16(64'(256 + 2 * index + 1), 64'd256) + 32) >> 6);
+  endfunction
+
+  // Smallest mantissa whose log2 reaches the target, by bisection
+  function automatic logic [15:0] margin_exp_entry(int unsigned index);
+    int unsigned target, low, high, middle;
+    target = 512 * index + 256;
+    low = 32768;
+    high = 65535;
+    while (low < high) begin
+      middle = (low + high) / 2;
+      if (log2_q16(64'(middle), 64'd32768) >= target) high = middle;
+      else low = middle + 1;
+    end
+    return 16'(low);
   endfunction
 
   // Bias of products across bit edges, round(160 log10(Pb / (Pb - 1))) in 1/16 dB

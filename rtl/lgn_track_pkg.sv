@@ -252,7 +252,16 @@ package lgn_track_pkg;
     logic synced;
     logic [PeriodW-1:0] period;
     logic aid_on;
+    logic absent;
+    logic false_lock;
   } gain_status_t;
+
+  // Hold test of a channel's PLL, from the gain unit to the mode machine
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    logic ok;
+  } hold_result_t;
 
   // Gain set computed by the gain unit, for the pending slot
   typedef struct packed {

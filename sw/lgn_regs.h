@@ -539,6 +539,15 @@
 #define LGN_GAIN_START_BN              0x024u
 #define LGN_GAIN_DLL_PROP              0x028u
 #define LGN_GAIN_DLL_INT               0x02Cu
+#define LGN_GAIN_HOLD                  0x030u
+#define LGN_GAIN_HOLD_RESET            0x00202028u
+#define LGN_GAIN_FLL_TEST              0x034u
+#define LGN_GAIN_FLL_TEST_RESET        0x0008F04Du
+#define LGN_GAIN_ASSIST_TEST           0x038u
+#define LGN_GAIN_ASSIST_TEST_FL_ASSIST (1u << 16)
+#define LGN_GAIN_ASSIST_TEST_RESET     0x50112026u
+#define LGN_GAIN_FALLBACK_MIN          0x03Cu
+#define LGN_GAIN_FALLBACK_MIN_RESET    0x00004002u
 #define LGN_GAIN_ROW_BOUND(i)          (0x040u + 4u * ((i) - 1u))
 #define LGN_GAIN_BUSY_CYCLES           0x060u
 #define LGN_GAIN_SOLVE_COUNT           0x064u
@@ -548,6 +557,8 @@
 #define LGN_GAIN_START_CN0             0x08Cu
 #define LGN_GAIN_FALLBACK_HALF         0x090u
 #define LGN_GAIN_ENTRY_QA              0x094u
+#define LGN_GAIN_OSC_H0(o)             (0x098u + 8u * (o))
+#define LGN_GAIN_OSC_HM2(o)            (0x09Cu + 8u * (o))
 #define LGN_GAIN_COEF(r, w)            (0x100u + 0x20u * (r) + 4u * (w))
 #define LGN_GAIN_COEF_B1_PIF           0u
 #define LGN_GAIN_COEF_MU1_PIF          1u
@@ -576,6 +587,7 @@
 #define LGN_GAIN_CH_STATUS_IN_FLIGHT   (1u << 17)
 #define LGN_GAIN_CH_STATUS_JERK_HELD   (1u << 19)
 #define LGN_GAIN_CH_STATUS_ACTIVE      (1u << 20)
+#define LGN_GAIN_CH_STATUS_HOLD        (1u << 21)
 #define LGN_GAIN_CH_STATUS_GEN_MASK    0x0F000000u
 #define LGN_GAIN_CH_STATUS_GEN_SHIFT   24
 #define LGN_GAIN_CH_BN                 0x08u
@@ -599,6 +611,7 @@
 #define LGN_LOCK_BIT_SYNC_CFG          0x1Cu
 #define LGN_LOCK_SEC_SYNC_CFG          0x20u
 #define LGN_LOCK_MODE_CN0              0x24u
+#define LGN_LOCK_MODE_CN0_RESET        0x01400140u
 #define LGN_LOCK_LOST_CN0              0x28u
 #define LGN_LOCK_PULLIN_TIME           0x2Cu
 #define LGN_LOCK_TIMEOUT               0x30u
@@ -608,6 +621,9 @@
 #define LGN_LOCK_START_TIMEOUT         0x40u
 #define LGN_LOCK_SETTLE_SCALE          0x44u
 #define LGN_LOCK_REENTRY_FAILS         0x48u
+#define LGN_LOCK_PLD_SIGMA             0x4Cu
+#define LGN_LOCK_PRESENCE_CFG          0x50u
+#define LGN_LOCK_PRESENCE_TIME         0x54u
 #define LGN_LOCK_SYNC_WATCH            0x60u
 
 /* Lock unit, channel block, offsets from LGN_LOCK_CH_BASE(c) */
@@ -618,6 +634,8 @@
 #define LGN_LOCK_CH_STATE              0x04u
 #define LGN_LOCK_CH_STATE_CN0_MASK     0x000003FFu
 #define LGN_LOCK_CH_STATE_CN0_VALID    (1u << 10)
+#define LGN_LOCK_CH_STATE_HOLD_MASK    0x00001800u
+#define LGN_LOCK_CH_STATE_HOLD_SHIFT   11
 #define LGN_LOCK_CH_STATE_PHASE_LOCK   (1u << 16)
 #define LGN_LOCK_CH_STATE_FALSE_LOCK   (1u << 17)
 #define LGN_LOCK_CH_STATE_BIT_SYNC     (1u << 18)
@@ -625,6 +643,7 @@
 #define LGN_LOCK_CH_STATE_MODE_MASK    0x00700000u
 #define LGN_LOCK_CH_STATE_MODE_SHIFT   20
 #define LGN_LOCK_CH_STATE_RUNNING      (1u << 31)
+#define LGN_LOCK_CH_STATE_ABSENT       (1u << 29)
 #define LGN_LOCK_CH_TIME               0x08u
 #define LGN_LOCK_CH_EVENTS             0x0Cu
 

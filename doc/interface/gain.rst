@@ -47,6 +47,14 @@ Ports
      - Gain set for a pending slot. A result transfers when valid and ready
        are both high. ``result_o`` is stable while valid is high and ready
        low.
+   * - ``hold_valid_o``, ``hold_o``
+     - out, out
+     - 1, ``hold_result_t``
+     - Outcome of the hold test of a full solve in pull-in, fallback or
+       adaptive mode, for the mode machine (see "Hold test and entry
+       search"). One pulse per such solve, in the cycle its result is
+       checked against the channel's generation and mode, never more than
+       one every four cycles
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``reg_req_t``, ``reg_rsp_t``
@@ -58,7 +66,7 @@ Ports
      - One-cycle pulse when a Kalman solve stops at its iteration limit
        (interrupt source ``IrqGainLimit``), an error
 
-While ``rst_ni`` is low ``result_valid_o``, ``limit_o`` and the register
+While ``rst_ni`` is low ``result_valid_o``, ``hold_valid_o``, ``limit_o`` and the register
 response are low, and the inputs are ignored. A reset ends a solve in flight
 and drops a result that waits. After it every channel is inactive, with no
 request or level, and the registers hold their reset values.
@@ -368,82 +376,92 @@ enable set.
      - Loop mode
      - Loops
    * - pull-in
-     - 1
+     - pull-in ``T``
      - FLL-only
      - FLL of ``GAIN_CTRL.pullin_fll`` states (1 or 2) at the pull-in
-       bandwidth. PLL states 0.
-   * - PLL start-up, C/N0 of 0 or at least ``GAIN_START_CN0``
-     - 1
+       bandwidth after the FLL test on the half spacing of its ``T``. PLL
+       states 0. Without a C/N0, or with no bandwidth left by the FLL test,
+       no loop runs.
+   * - PLL start-up and re-entry
+     - entry ``T``
      - FLL-assisted PLL
-     - PIF PLL of ``GAIN_CTRL.start_pll`` states at ``GAIN_START_BN``, and
-       an FLL of ``GAIN_CTRL.start_fll`` states (0 to 2) at the pull-in
-       bandwidth.
-   * - PLL start-up below ``GAIN_START_CN0``, and re-entry
-     - fitted ``T``
-     - FLL-assisted PLL
-     - PLL of ``GAIN_CTRL.start_pll`` states, PIF at ``BN`` or Kalman as
-       ``GAIN_CTRL.start_kalman`` selects. With ``GAIN_CTRL.entry_fll`` of 1
-       or 2 an FLL assist of that many states at ``BW`` at every ``T``, and
-       with 0 the assist of the adaptive row.
+     - The entry set: PIF PLL of ``GAIN_CTRL.start_pll`` states at the
+       searched ``BN``, with an assist of ``GAIN_CTRL.entry_fll`` states
+       (1 or 2) where the assist test passes. With ``entry_fll`` at 0 the
+       assist follows the adaptive rule. A failed search sends the fallback
+       set as an FLL-only set.
    * - adaptive
      - fitted ``T``
      - FLL-assisted PLL
      - PLL of ``GAIN_CTRL.pll_states`` states, PIF at ``BN`` or Kalman as
-       ``GAIN_CHAN_CFG.kalman`` selects. With ``T`` above one epoch an FLL
-       assist of ``GAIN_CTRL.adaptive_fll`` states (1 or 2) at ``BW``, and
-       with ``T`` of one epoch FLL states 0.
+       ``GAIN_CHAN_CFG.kalman`` selects, when it passes the hold test. With
+       ``T`` above one epoch an FLL assist of ``GAIN_CTRL.adaptive_fll``
+       states (1 or 2) at ``BW`` where the assist test passes, and FLL states
+       0 otherwise. A set that fails the hold test is replaced by the entry
+       set, and where the search fails too, by the fallback set.
    * - fallback
      - fallback ``T``
      - FLL-only
      - FLL of ``GAIN_CTRL.fallback_fll`` states, one-state at the Appendix A
-       bandwidth or two-state at ``BW``. PLL states 0.
+       bandwidth or two-state at ``BW``, at the fallback half and after the
+       FLL test. PLL states 0. Without a C/N0, or with no bandwidth left, no
+       loop runs.
    * - lost
      - 1
      - FLL-only
      - The open-loop set: loop enable clear, PLL and FLL states 0, every
        gain zero, ``bn`` zero
 
-The start-up sets below ``GAIN_START_CN0`` and the re-entry sets use the
-q_a level, ``T`` and ``BN`` of the adaptive rule for the current C/N0,
-with ``q_a`` raised to at least ``GAIN_ENTRY_QA``, and they move the
-channel's level as adaptive and fallback sets do. ``GAIN_ENTRY_QA`` resets
-to 0, which leaves q_a as it is. A Kalman loop sized for a quiet channel's
-q_a (the floor of 0.01) is a few hertz wide, and 3,621 m^2/s^5 (a
-phase-rate noise density of 10^5 Hz^2/s^5 on L1) puts these sets in the
-top row with a loop about as wide as the 50 Hz start-up PLL. Only the
-PLL form, the gain method and the FLL assist differ from an adaptive set.
-The frequency state is kept by the loop engine on every change of set.
-Gains of loops that a set does not use are zero.
+A set without a loop has FLL states 0, every gain zero, ``settle`` 0 and
+``bn`` 0. While the status word has ``absent`` set, FLL-only sets run no
+loop and a set with a PLL keeps its ``T``, its forms, ``settle`` and ``bn``
+with every gain zero. The forced assist of a false lock replaces the assist
+of every set with a PLL (see "Hold test and entry search").
 
-The fallback ``T`` is the request ``floor(2 GAIN_FALLBACK_HALF / E)``
-(with ``E`` in ms), clamped to 1 to 200 and fitted to the period as the
-adaptive ``T`` is. Before sync it is therefore one epoch, and after it the
-FLL halves grow up to ``GAIN_FALLBACK_HALF`` (10 ms, so ``T`` = 20 on GPS
-C/A after bit sync). The FLL half spacing follows the rule of the adaptive
-assist, and the one-state bandwidth is taken at ``Ti = T E``.
+Start-up and re-entry sets take q_a and its level from the q_a rule at
+``T_prev``, with ``q_a`` raised to at least ``GAIN_ENTRY_QA``, and they move
+the channel's level as adaptive and fallback sets do. The level gives the
+row of their assist bandwidth. ``GAIN_ENTRY_QA`` resets to 0, which leaves
+q_a as it is. An entry set that stands in for a failed adaptive set takes
+the level of the adaptive solve. The frequency state is kept by the loop
+engine on every change of set. Gains of loops that a set does not use are
+zero.
+
+The fallback ``T`` of a half ``H`` (in ms) is the request
+``floor(2 H / E)`` (with ``E`` in ms), clamped to 1 to 200 and fitted to
+the period as the adaptive ``T`` is. Before sync it is therefore one epoch,
+and after it the FLL halves grow up to ``GAIN_FALLBACK_HALF`` (10 ms, so
+``T`` = 20 on GPS C/A after bit sync). The FLL half spacing follows the rule
+of the adaptive assist, and the one-state bandwidth is taken at
+``Ti = T E``.
+
+The pull-in ``T`` is the fallback ``T`` of the half ``GAIN_FALLBACK_HALF``,
+with no search over shorter halves. On a component with a period it is one
+epoch before sync, like the adaptive ``T``, and once bit or secondary sync
+is declared the pull-in FLL runs on the longer halves (10 ms at reset, so
+``T`` = 20 on GPS C/A). On
+0.5 ms halves the FLL test at reset refuses every bandwidth below about
+42.5 dB-Hz, and a synced channel would coast in pull-in. A solve before the
+channel's first status word since a start knows no period or sync, so its
+pull-in ``T`` is one epoch. The bandwidth follows the pull-in rule above,
+and the FLL half spacing the same rule as the fallback set's.
+
+``GAIN_START_CN0`` and ``GAIN_CTRL.start_fll`` are kept as registers and
+have no effect. ``GAIN_START_BN`` is the top of the entry search.
 
 The start-up loop takes over whatever the pull-in FLL leaves. On 1 ms
 epochs the FLL halves are 0.5 ms long, and the rate state of a two-state
 pull-in loop there is mostly noise (about 700 Hz/s rms at 45 dB-Hz and
 25 Hz, and it was seen 1,100 Hz/s off a 20 Hz/s ramp at the end of
 pull-in). A one-state pull-in FLL (``pullin_fll`` = 1) leaves the rate state
-at its start value and lags a ramp ``a`` (Hz/s) by ``a / (4 BW)``. The
-three-state start-up PLL has a pair of poles at
-``w0 (-0.15 +/- 0.67j)``, which at 50 Hz decay with a time constant of about
-100 ms, so a frequency or rate error at the handover keeps its phase 40 to
-100 degrees off for tens of milliseconds and it claims no lock. A two-state
-start-up PLL (``start_pll`` = 2, damping 0.707) settles a 30 Hz step within
-about 20 ms and follows a ramp with a phase error of ``2 pi a / w0^2``
-(about one degree at 20 Hz/s). It learns no rate of its own, and an FLL
-assist at the pull-in bandwidth on the 0.5 ms halves of one epoch adds more
-noise than it removes. The reset value of ``GAIN_CTRL`` keeps the two-state
-pull-in FLL, which learns the rate, and selects a two-state start-up PLL
-without an assist. Start-up sets below ``GAIN_START_CN0`` and re-entry sets
-run a two-state PIF PLL at ``BN`` with a two-state FLL assist at ``BW``
-(about 1 to 3 Hz between 30 and 45 dB-Hz), which learns the rate at a
-bandwidth where the noise of the halves stays small. Kalman gains
-(``start_kalman``) are the other choice. The measurements behind the choice
-are in the lock unit's design notes.
+at its start value and lags a ramp ``a`` (Hz/s) by ``a / (4 BW)``. A
+two-state entry PLL (``start_pll`` = 2, damping 0.707) settles a 30 Hz step
+within about 20 ms and follows a ramp with a phase error of
+``2 pi a / w0^2`` (about one degree at 20 Hz/s). The reset value of
+``GAIN_CTRL`` keeps the two-state pull-in FLL, which learns the rate, and
+selects a two-state entry PLL with a two-state assist where the assist test
+passes. The measurements behind the choice are in the lock unit's design
+notes.
 
 .. list-table:: Reset value of ``GAIN_CTRL`` (0x8200_2000)
    :header-rows: 1
@@ -457,13 +475,13 @@ are in the lock unit's design notes.
      - No solves until software sets it
    * - ``osc``
      - 0
-     - Rows of the low-quality oscillator
+     - Rows and oscillator words of the low-quality oscillator
    * - ``pll_states``
      - 0
      - Three-state adaptive PLL
    * - ``start_fll``
      - 0
-     - No assist on the one-epoch start-up set at ``GAIN_START_BN``
+     - No effect
    * - ``fallback_fll``
      - 2
      - Two-state fallback FLL at ``BW``
@@ -475,21 +493,119 @@ are in the lock unit's design notes.
      - Two-state pull-in FLL
    * - ``start_pll``
      - 2
-     - Two-state PLL in start-up and re-entry sets
+     - Two-state PLL in entry sets
    * - ``start_kalman``
      - 0
-     - PIF gains below ``GAIN_START_CN0`` and in re-entry
+     - PIF entry sets (a Kalman entry set is not built, see below)
    * - ``entry_fll``
      - 2
-     - Two-state assist at ``BW`` below ``GAIN_START_CN0`` and in re-entry
+     - Two-state assist of entry sets where the assist test passes
 
-An adaptive set always has its FLL assist once ``T`` exceeds one epoch. A
-PLL alone at ``T`` = 20 ms and a few hertz of ``BN`` cannot pull back a
-frequency error of a few hertz or the rate error that the start-up loop
-leaves, and it can settle a multiple of ``1/(2T)`` off. With 1 ms epochs
-the FLL halves of a one-epoch set are 0.5 ms long, and a two-state assist
-there carries a rate noise of several hundred Hz/s at 40 dB-Hz, more than
-the adaptive PLL can hold, so that set runs the PLL alone.
+An adaptive set of one epoch runs the PLL alone. With 1 ms epochs its FLL
+halves are 0.5 ms long, and a two-state assist there carries a rate noise
+of several hundred Hz/s at 40 dB-Hz, more than the adaptive PLL can hold.
+
+Hold test and entry search
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A loop runs only where it can hold. For a PLL of ``n`` states (2 or 3) at
+``Ti`` seconds and ``BN`` Hz the unit predicts the 1-sigma phase error in
+degrees by the rule-of-thumb formulas of the FLL-assisted-PLL paper
+(sections "Rule-of-thumb PLL analysis" and "Rule-of-thumb FLL analysis").
+With ``c`` the C/N0 as a ratio, ``fc`` the band's carrier (1575.42 MHz for
+L1/E1, 1176.45 MHz for L5), ``lambda`` its wavelength, ``h0`` and ``h-2``
+of the ``GAIN_CTRL.osc`` row and ``j`` the jerk of the q_a rule above:
+
+* thermal ``Et = (180/pi) sqrt(BN/c (1 + 1/(2 Ti c)))``
+* oscillator ``Eo = Kn sA fc / BN`` with
+  ``sA = sqrt(h0 BN / 2 + 2 pi^2 h-2 / (3 BN))``, ``K2 = 144`` and
+  ``K3 = 160``
+* stress ``Es = 360 (j / lambda) / w0^3`` with ``w0 = BN / 0.53`` for two
+  states and ``BN / 0.7845`` for three
+* predicted ``Ep = sqrt(Et^2 + Eo^2) + Es / 3``
+
+The set passes when ``Ep <= 15 - Mh`` and ``c Ti`` is at least the floor
+``F2`` or ``F3`` of its order (``GAIN_HOLD``). The floor is there because
+the formulas are optimistic near ``c Ti = 1``. A one-state PLL is tested as
+a two-state one (``K2``, ``BN / 0.53`` and ``F2``).
+
+The adaptive set is tested at the ``BN`` of its row clamped as in its PIF
+gains (``x / Ti``), or for a Kalman set at the bandwidth of its gains,
+``0.7845 (K3 / Ti)^(1/3)`` for three states, ``0.53 sqrt(K2 / Ti)`` for
+two and ``K1 / (4 Ti)`` for one. An adaptive ``T`` whose ``c Ti`` is below
+the floor fails at every bandwidth, so such a solve goes to the entry search
+without forming its loop, and its Kalman recursion does not run.
+
+The FLL's predicted 1-sigma error in Hz on halves ``Th`` at bandwidth
+``BW`` with ``s`` states is
+``Ef = sqrt(8 BW/c (1 + 1/(Th c))) / (2 pi Th) + Esf / 3`` with
+``Esf = (j / lambda) / w0^2``, ``w0 = BW / 0.53`` for two states and
+``Esf = 0`` for one. ``Th`` is the set's FLL half spacing.
+
+Entry search. The entry set of PllStart and Reentry, and the adaptive
+set's stand-in, takes ``T`` and ``BN`` together. The candidates are the
+``T`` that the fit of the adaptive rule leaves unchanged (so one epoch
+before sync) with ``T E`` at most 20 ms, longest first. At each the unit
+tries ``BN`` from ``min(GAIN_START_BN, 2^-2.5 / Ti)`` down in steps of a
+factor 0.917 while ``BN >= max(1 Hz, 2^-10 / Ti)``, and the first that
+passes is taken: a PIF PLL of ``GAIN_CTRL.start_pll`` states with the
+assist below. When no candidate passes, the entry search fails. The
+search of a pull-in, fallback or adaptive solve also uses
+``GAIN_CTRL.start_pll`` states.
+
+The Kalman entry set is not built. The rule for it would try each ``T``
+once with the Kalman set's own ``BN`` when ``start_kalman`` is set. The
+unit ignores ``start_kalman`` and always searches and sends PIF entry
+sets.
+
+Assist. The entry and adaptive sets take an FLL assist of their states
+(``entry_fll``, ``adaptive_fll``) at ``BW = b3 c^e3`` of their row only
+when ``Ef <= min(aa / (12 Th), sa)`` (``GAIN_ASSIST_TEST``), and run the
+PLL alone otherwise. A set of one epoch has no adaptive assist, as before,
+and an entry set with ``entry_fll`` at 0 follows the adaptive rule. ``Th``
+is the FLL half spacing of the set's ``T``.
+
+FLL test. Pull-in and fallback sets run the widest bandwidth
+``BW 0.8^i`` (``i = 0, 1, ...``) with
+``Ef <= min(af / (12 Th), sf)`` (``GAIN_FLL_TEST``) below the bandwidth
+of their rule, and a bandwidth below ``Bmin`` is zero. The rule's bandwidth
+is the pull-in table's for pull-in sets and ``BW`` or the Appendix A
+bandwidth for fallback sets. A bandwidth at or below ``Bmin`` that passes is
+kept. With a bandwidth of zero, or a C/N0 of 0, a set runs no loop: FLL
+states 0, every gain zero, ``settle`` 0 and ``bn`` 0, so the NCO coasts.
+``GAIN_PULLIN_BW`` therefore has no effect.
+
+Fallback half. Once C/N0 is valid and ``Hmin`` is below
+``GAIN_FALLBACK_HALF``, the fallback set takes the first half of ``Hmin``,
+``2 Hmin``, ``4 Hmin`` and so on below ``GAIN_FALLBACK_HALF`` whose
+bandwidth after the FLL test is at least ``Bneed``, and the set at
+``GAIN_FALLBACK_HALF`` when none is. Each half gives ``T`` as the fallback
+rule does. A fallback set that stands in for a failed entry or adaptive set
+takes its half the same way.
+
+False lock and presence. While the status word has ``false_lock`` set and
+``fl_assist`` is set, a set with a PLL carries the forced assist: the
+states of ``GAIN_ASSIST_TEST`` at the pull-in table's bandwidth for the
+C/N0 bin (``k = floor((cn0 - 22) / 2)`` clamped to 1 to 7, with ``cn0``
+in dB-Hz) after the FLL test with the cap ``sx`` in place of ``sf``, on the
+half spacing of the set's ``T``. The forced assist keeps a narrower cap
+because at 27 dB-Hz noise also raises the flag in true lock, and an assist
+let through by the 15 Hz cap of the pull-in FLL then disturbs the PLL. It
+replaces the entry or adaptive assist, also at one epoch, and where the FLL
+test leaves no bandwidth the set runs its PLL alone. While ``absent`` is
+set every FLL-only set runs no loop as above, and a set with a PLL keeps its
+``T`` and forms with every gain zero.
+
+Hold results. A full solve in pull-in or fallback runs the entry search
+besides its own set and sends ``hold_o.ok`` set when the search found a
+set. A full solve in adaptive mode sends ``ok`` set when its adaptive set
+or, failing that, the entry set passes; when neither passes it sends the
+fallback set and ``ok`` clear. The hold result leaves with the same
+generation and mode check as the set, in the cycle of that check, and is
+not sent when the set is dropped. A level check that sends no set sends no
+hold result. A change of ``absent`` or ``false_lock`` in a status word also
+triggers a solve. ``GAIN_CHAN_STATUS[21]`` holds ``ok`` of the channel's
+last hold result sent, and a start or stop leaves it as it was.
 
 Results, generations and restarts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -523,14 +639,38 @@ are within 4 ``GAIN_KF_TOL`` + 2^-10, relative. ``T`` and the level are
 exact, except where ``t`` is within 2^-12 relative of a whole number or
 ``y`` within 2^-10 of a boundary, where either neighbour may result.
 
-A PIF set takes about 300 cycles. A Kalman set takes about 400 cycles plus
-340 per step, about 4,400 cycles at 40 dB-Hz. Requests from all 64 channels
-at once, each a three-state Kalman solve, finish within one epoch
-(384,000 cycles). The most steps, 15 at a C/N0 of 0 and ``T`` of one epoch,
-take 355,840 cycles (``gain_checks_budget``). Solves of one or two states
-at the lowest C/N0 take up to 38 and 21 steps, and 64 of them at once can
-take more than one epoch. ``GAIN_BUSY_CYCLES`` holds the length of the last
-period in which the unit was busy.
+The hold test and the FLL tests work on ``c = 2^l`` from the exp2 table
+and on 24-bit floats. Their outcomes are those of the real values above,
+except where ``Ep`` or ``Ef`` lies within 2^-10 of its limit, relative, or
+``c Ti`` within 2^-10 of its floor, where either outcome may result. The
+entry search then takes the candidate that one of the two outcomes gives.
+
+An adaptive PIF solve with its hold and assist tests took 996 cycles, and
+a one-state fallback solve 3,739, most of them in the entry search, on 1 ms
+epochs without a period (``gain_checks_cycles``). A Kalman set takes about
+400 cycles plus 340 per step, about 4,400 cycles at 40 dB-Hz. Requests from
+all 64 channels at once, each a three-state Kalman solve that passes the
+hold test, finish within one epoch (384,000 cycles): at 40 dB-Hz with 12
+steps they took 303,553 cycles. At a
+C/N0 of 0 the floor of ``c Ti`` ends an adaptive solve before its recursion,
+and 64 such solves took 32,128 cycles (both ``gain_checks_budget``). Solves
+of one or two states at the lowest C/N0 that pass the floor take up to 38
+and 21 steps, and 64 of them at once can take more than one epoch.
+
+The entry search runs in every full solve of pull-in, fallback, start-up and
+re-entry, and in an adaptive solve whose set fails the hold test. It tries
+two bandwidths per pass and leaves a ``T`` once the oscillator and stress
+terms alone fail, so it is bounded by 20 intervals of at most 46
+bandwidths. With the
+registers at reset the longest solve of the ``gain_checks_hold`` sweep took
+10,780 cycles (a start-up solve at 29 dB-Hz on 1 ms epochs without a
+period, under 120 m/s^3, with the high-quality oscillator row), and 64 of
+them at once 689,666 cycles, about 1.8 epochs. With the floors and the
+oscillator words at zero and a C/N0 of 4 dB-Hz every candidate is tried,
+which took 31,780 cycles for one solve and 2,033,857 cycles (5.3 epochs)
+for 64 at once. The figures are from ``gain_checks_hold`` in
+``make test-sim``. ``GAIN_BUSY_CYCLES`` holds the length of the last period
+in which the unit was busy.
 
 Registers, global block 0x05000
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -551,7 +691,7 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - RW
      - 0x8200_2000
      - [0] ``enable``, [1] ``osc`` (0 low, 1 high oscillator quality), [5:4]
-       ``pll_states`` (0 reads as 3), [9:8] ``start_fll`` (0 to 2, 3 reads as 2), [13:12]
+       ``pll_states`` (0 reads as 3), [9:8] ``start_fll`` (no effect), [13:12]
        ``fallback_fll`` (1 or 2, 0 and 3 read as 2), [17:16]
        ``adaptive_fll`` (1 or 2, 0 and 3 read as 2), [21:20]
        ``pullin_fll`` (1 or 2, 0 and 3 read as 2), [25:24] ``start_pll``
@@ -596,12 +736,12 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - ``GAIN_PULLIN_BW``
      - RW
      - 10 Hz
-     - Hz
+     - Hz, no effect
    * - 0x024
      - ``GAIN_START_BN``
      - RW
      - 50 Hz
-     - Hz
+     - Hz, top ``BN`` of the entry search
    * - 0x028
      - ``GAIN_DLL_PROP``
      - RW
@@ -612,6 +752,35 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - RW
      - 0
      - gain, ``Di`` of every set
+   * - 0x030
+     - ``GAIN_HOLD``
+     - RW
+     - 0x0020_2028
+     - [7:0] margin ``Mh`` on the 15-degree limit, LSB 1/16 degree (2.5),
+       [15:8] floor ``F2`` of ``c T`` for two-state PLLs, LSB 1/16 (2.0),
+       [23:16] floor ``F3`` for three-state PLLs, LSB 1/16 (2.0)
+   * - 0x034
+     - ``GAIN_FLL_TEST``
+     - RW
+     - 0x0008_F04D
+     - [7:0] fraction ``af`` of ``1/(12 Th)``, LSB 1/256 (0.30), [15:8] cap
+       ``sf``, LSB 1/16 Hz (15 Hz), [23:16] least bandwidth ``Bmin``, LSB
+       1/16 Hz (0.5 Hz)
+   * - 0x038
+     - ``GAIN_ASSIST_TEST``
+     - RW
+     - 0x5011_2026
+     - [7:0] fraction ``aa``, LSB 1/256 (0.15), [15:8] cap ``sa``, LSB
+       1/16 Hz (2 Hz), [16] ``fl_assist`` (assist forced while false lock
+       is flagged), [21:20] states of the forced assist (1 or 2, 0 and 3
+       read as 2), [31:24] cap ``sx`` of the forced assist's FLL test, LSB
+       1/16 Hz (5 Hz)
+   * - 0x03C
+     - ``GAIN_FALLBACK_MIN``
+     - RW
+     - 0x4002
+     - [7:0] shortest FLL half ``Hmin`` of a fallback set in ms, [15:8]
+       bandwidth ``Bneed`` that it must keep, LSB 1/16 Hz (4 Hz)
    * - 0x040 + 4 (i - 1)
      - ``GAIN_ROW_BOUND`` i = 1 to 5
      - RW
@@ -646,8 +815,7 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - ``GAIN_START_CN0``
      - RW
      - 560
-     - [9:0] C/N0 below which start-up sets use the adaptive rule, LSB
-       1/16 dB-Hz (35 dB-Hz)
+     - [9:0] no effect
    * - 0x090
      - ``GAIN_FALLBACK_HALF``
      - RW
@@ -657,8 +825,17 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - ``GAIN_ENTRY_QA``
      - RW
      - 0
-     - real, least q_a of start-up sets below ``GAIN_START_CN0`` and of
-       re-entry sets, m^2/s^5
+     - real, least q_a of start-up and re-entry sets, m^2/s^5
+   * - 0x098 + 8 o
+     - ``GAIN_OSC_H0`` o = 0, 1
+     - RW
+     - see text
+     - real, ``h0`` of oscillator quality ``o`` (s)
+   * - 0x09C + 8 o
+     - ``GAIN_OSC_HM2`` o = 0, 1
+     - RW
+     - see text
+     - real, ``h-2`` of oscillator quality ``o`` (1/s)
    * - 0x100 + 0x20 r + 4 w
      - ``GAIN_COEF`` r = 0 to 11, w = 0 to 7
      - RW
@@ -673,8 +850,12 @@ q_a values 0, 0.1, 1, 10, 100 and 1000 of the tables on a log scale. The
 coefficient rows reset to Tables III and V at those levels, for the low
 (even rows) and high (odd rows) oscillator quality. Table V has no row for
 q_a = 0 or 100 and none for 1000 at high quality, and those rows repeat the
-row of the next lower q_a that it has (0.1 for 0). The offsets 0x098 to
-0x0BC are reserved and answer with an error.
+row of the next lower q_a that it has (0.1 for 0). The oscillator rows
+reset to the h-parameters that the adaptive paper prints: ``h0`` = 1e-21
+(0x00AB_971E) and ``h-2`` = 2e-20 (0x00AF_BCE5) for the low quality, and
+6.4e-20 (0x00B1_971E) and 4.3e-23 (0x00A6_CFEF) for the high quality. The
+offsets 0x030 to 0x03C and 0x098 to 0x0A4 are read by the hold test only.
+The offsets 0x0A8 to 0x0BC are reserved and answer with an error.
 
 The reset values let adaptive operation run with one register write,
 the one that sets ``enable``. ``enable`` resets to 0 because the unit
@@ -712,7 +893,8 @@ Registers, channel block 0x50000 + 0x100 c
      - 0
      - [7:0] ``T`` of the last set, [10:8] mode of the last set, [14:12]
        level, [16] request flag, [17] solve in flight, [19] aided jerk
-       held, [20] active, [27:24] generation
+       held, [20] active, [21] hold flag of the last hold result, [27:24]
+       generation
    * - 0x08
      - ``GAIN_CHAN_BN``
      - RO

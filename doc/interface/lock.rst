@@ -52,6 +52,11 @@ Ports
      - out
      - 1, ``gain_status_t``
      - Channel state for the gain unit, one cycle per status
+   * - ``hold_valid_i``, ``hold_i``
+     - in
+     - 1, ``hold_result_t``
+     - Hold test outcome of the gain unit, taken in the cycle it is valid,
+       at most one every four cycles
    * - ``lock_flags_o``
      - out
      - ``lock_flags_t`` x ``NumChannels``
@@ -102,7 +107,8 @@ Timing
 
 The unit serves each stream on a four-cycle grid and holds one item of
 each stream while it waits for its grid cycle. Flags, C/N0 and sticky
-events reflect an observation at most 24 cycles after it arrived, and the
+events reflect an observation at most 24 cycles after it arrived (the
+presence state 26 cycles after the epoch that fills a window), and the
 events it causes leave within 26 cycles while ``sync_ready_i`` is high. Two
 observations of one channel may follow each other in successive grid
 periods.
@@ -341,10 +347,29 @@ the unit keeps two leaky sums with the shift ``b`` of ``PLD_CFG``:
 ``D_off`` with ``t_off``, where ``t_on`` and ``t_off`` are ``PLD_ON`` and
 ``PLD_OFF``.
 
-Phase lock is claimed when ``D_on > 0`` and at least ``NL`` intervals have
-been seen since the detector started, and is lost when ``D_off < 0``. Once
-C/N0 is valid, a claim also needs C/N0 of at least ``LOST_CN0``, and phase
-lock is lost below it. Without a signal both parts of the detector average
+Phase lock is claimed when ``D_on`` exceeds ``k`` of its own standard
+deviations (``k`` from ``PLD_SIGMA``), at least ``NL`` intervals have been
+seen since the detector started and false lock is clear. It is lost when
+``D_off < 0``. Once C/N0 is valid, a claim also needs C/N0 of at least
+``LOST_CN0``, and phase lock is lost below it.
+
+The spread of ``D_on`` follows from the meter's noise estimate and the
+filter length. Each channel keeps an effective count ``n``, cleared with
+the detector and updated after every interval as
+``n = (1 - 2^-b)^2 n + 1``. With the interval's ``Nn``, the channel's C/N0
+``c`` as a ratio (0 while the meter is not valid) and the epoch length
+``2^E`` ms, the signal power of the interval in the same scale is
+``Sn = c T 2^E 10^-3 Nn``, and
+
+``V = (Nn^2 + 4 Sn Nn) (1 + t_on^2) n``
+
+with ``t_on`` as a fraction. The claim needs ``D_on > 0`` and
+``D_on^2 > k^2 V``. ``V`` may be computed within 2^-4 of its value,
+relative, so near the boundary either outcome is correct. A ``k`` of 0
+gives the plain ``D_on > 0`` of earlier releases. Without the margin a
+carrier well outside the loop's lock-in range claims lock in a few percent
+of its intervals at low C/N0, because ``D_on`` crosses zero by noise
+alone. Without a signal both parts of the detector average
 to zero once the noise is taken off, so the detector alone would claim lock
 about half the time. The
 detector thus compares the filtered ``IP^2 - QP^2`` with a threshold times
@@ -363,15 +388,51 @@ the normalized prompts, which reads low by the noise.
 
 The false-lock detector keeps ``F = F + nu - (F >>> Cf)`` of the
 discriminator frequency output ``nu`` (LSB ``2^-16`` cycle per half
-interval). False lock is set while phase lock is claimed and ``|F >>> Cf|``
-exceeds the ``FALSE_LOCK`` threshold, and cleared otherwise. A 180-degree
-false lock of the two-quadrant PLL reads about 16,384 there.
+interval), restarted with the phase-lock detector. False lock is set after
+an interval that ran the PLL (loop mode PLL) when ``|F >>> Cf|`` exceeds
+the ``FALSE_LOCK`` threshold, and cleared after every other interval. A
+180-degree false lock of the two-quadrant PLL reads about 16,384 there.
+While false lock is set no phase lock is claimed, but a claim already made
+is kept, and the gain unit forces the FLL assist (``GAIN_ASSIST_TEST``), so
+the assist pulls the frequency back without leaving the PLL.
 
 A cycle slip is flagged when phase lock was claimed before the interval and
 the wrapped 16-bit difference of the discriminator phase output from the
 previous interval's exceeds ``SLIP_THR`` in magnitude. The lock time
 (``LOCK_TIME``) counts the epochs of intervals in phase lock and restarts at
 zero on a slip and whenever phase lock is not claimed.
+
+Signal presence
+~~~~~~~~~~~~~~~
+
+The meter needs about a second to follow a loss of signal, which is too
+slow to stop the loops from walking away on noise. A presence test
+therefore looks at the prompt power over short windows. Each window holds
+``L = max(1, PRESENCE_TIME >> E)`` epochs of the channel in which the
+meter's noise estimate is above zero. For each such epoch the unit adds
+``|P|^2`` of the tracked prompt (the mean of both components' ``|P|^2``
+when the meter uses both) to ``Sp`` and the noise estimate ``m 2^e`` to
+``Sn``. When the window is full the level is
+
+``Lp = 10 log10((Sp - Sn) / Sn) - 10 log10(2^E 10^-3)`` dB-Hz,
+
+or minus infinity when ``Sp <= Sn``, and both sums restart. The first level
+of a generation decides the state: present when ``Lp`` is at least the
+present level of ``PRESENCE_CFG``, absent otherwise. After that a present
+channel becomes absent when ``Lp`` is below the absent level, and an absent
+channel present when ``Lp`` is at least the present level. The noise
+estimate of an epoch is the one the meter reports with that epoch's own
+result. The level is taken with the meter's logarithm, in steps of
+1/16 dB-Hz and clamped to 0 to 1,023 as the C/N0 (minus infinity stays
+below every level), and it can differ from the exact expression by 2 steps,
+so within 2/16 dB-Hz of a level either outcome is correct. The test runs on
+every running channel, and ``LOCK_STATE`` shows its state for host channels
+too. A start clears the sums and leaves the state unknown, which counts as
+present everywhere below.
+
+While a channel is absent the gain unit gives it sets without a running
+loop, so its NCO coasts on the frequency and rate it has, and the mode
+machine neither starts the PLL nor counts failed re-entries.
 
 Mode machine
 ~~~~~~~~~~~~
@@ -382,7 +443,19 @@ the channel goes to Fallback and comes back through Reentry, which is the
 same FLL-assisted start-up stage as PllStart with the loop that Adaptive
 will use. Each interval adds its length ``T 2^E`` ms to the time in the
 current state, and to the low time while C/N0 is valid and below
-``LOST_CN0`` (the low time restarts otherwise).
+``LOST_CN0`` (the low time restarts otherwise). The FLL time adds the
+length of intervals that ran the FLL alone with a running loop (loop mode
+FLL and ``settle`` above 0), so an interval that coasted does not count.
+Like the time in state, it restarts with every transition.
+
+Each channel also keeps the hold state of its PLL: unknown, pass or fail.
+A start and every transition set it to unknown, and a hold result of the
+channel's generation (``hold_i``) sets it to pass or fail. A result that
+arrives in the cycle in which a transition of its channel is written is
+dropped, because it was solved for the state being left. The gain unit
+sends one with every full solve in PullIn, Fallback and Adaptive, which
+tells whether a PLL set passes its hold test at the channel's C/N0 (see
+the gain unit's hold test).
 
 The waits scale with the settling time ``S`` of the gain set that ran the
 interval (``interval_obs_t.settle``, in ms, 0 for a host set). Each wait is
@@ -400,7 +473,7 @@ of ``SETTLE_SCALE``, saturated to 65,535 ms:
    * - ``W_pull``
      - ``PULLIN_TIME``
      - ``k_pull``
-     - time in PullIn and in Fallback before the PLL is tried
+     - FLL time in PullIn and in Fallback before the PLL is tried
    * - ``W_hold``
      - ``START_HOLD``
      - ``k_hold``
@@ -431,8 +504,8 @@ The checks are made after each interval's detector update, in this order:
      - low time reaches ``LOST_TIME``
      - Lost
    * - PullIn
-     - C/N0 valid and at least ``PLL_CN0``, and the time in state at least
-       ``W_pull``
+     - C/N0 valid and at least ``PLL_CN0``, the FLL time at least
+       ``W_pull``, the channel not absent and its hold state pass
      - PllStart
    * - PllStart
      - phase lock claimed, and the lock time in milliseconds (``LOCK_TIME``
@@ -446,18 +519,19 @@ The checks are made after each interval's detector update, in this order:
        once the time in state reaches ``LOCK_TIMEOUT``
      - Fallback
    * - Adaptive
-     - false lock set
+     - hold state fail
      - Fallback
    * - Fallback
-     - C/N0 valid and at least ``REENTRY_CN0``, and the time in state at
-       least ``W_pull``
+     - C/N0 valid and at least ``REENTRY_CN0``, the FLL time at least
+       ``W_pull``, the channel not absent and its hold state pass
      - Reentry
    * - Reentry
      - phase lock claimed, and the lock time in milliseconds at least
        ``W_rehold``
      - Adaptive
    * - Reentry
-     - time in state reaches ``W_re`` (a failed re-entry)
+     - time in state reaches ``W_re`` (a failed re-entry, counted only
+       while the channel is not absent)
      - Fallback
 
 A transition into PllStart or Reentry restarts the phase-lock detector:
@@ -477,16 +551,17 @@ by default. A slip or a lost claim restarts the lock time and with it the
 hold.
 
 A PLL that settles a multiple of ``1/(2T)`` away from the signal still sees
-a steady prompt and claims phase lock, so Adaptive also ends on false lock.
-Fallback then brings the frequency back with the FLL before the PLL is
-tried again.
+a steady prompt. The false-lock flag blocks a claim and forces the FLL
+assist, which brings the frequency back while the PLL keeps running. A
+channel whose claim is lost on the way leaves Adaptive as any other.
 
-The gain unit gives each state its loop. PullIn runs FLL-only at one epoch
-with the pull-in bandwidth. PllStart after a start runs the FLL-assisted PLL
-at one epoch and ``GAIN_START_BN``, or the set for the current C/N0 below
-the gain unit's start threshold. Adaptive runs ``T_opt`` and ``BN_opt`` for
-the current C/N0, Fallback FLL-only with the frequency state kept, and
-Reentry the FLL-assisted loop at ``T_opt`` and ``BN_opt``. Bit and
+The gain unit gives each state its loop. PullIn runs FLL-only on the fallback's half, so at
+one epoch before sync and on 10 ms halves after it, with the widest pull-in
+bandwidth that passes the FLL test, or coasts.
+PllStart and Reentry run the entry set, the longest sync-legal ``T`` and
+widest ``BN`` that pass the hold test. Adaptive runs ``T_opt`` and
+``BN_opt`` for the current C/N0, or the entry set where those fail the
+test, and Fallback FLL-only with the frequency state kept. Bit and
 secondary sync are kept through Fallback and Reentry.
 
 Each channel counts its failed re-entries. A re-entry that reaches Adaptive
@@ -509,6 +584,148 @@ set, so the loop stops sending updates and the NCO holds its frequency. The
 host sees the interrupt, reads ``LOCK_STATE`` and stops the channel through
 channel control. C/N0 and the detectors keep running until then.
 
+Bounds of adaptive operation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With every mode and gain register at its reset value, an adaptive channel
+must reach each event below within its bound. The bounds come from the
+reference model of one adaptive channel (``dv/tracking/trk_adaptive_pkg.sv``)
+on the correlation-domain plant with the low-quality oscillator, over 100
+seeds per case (``make campaign CAMPAIGNS=bounds SEEDS=100``, tables of
+``dv/campaign/summarize.py``). A bound is the 95th percentile of the
+model's times with a margin of a quarter, rounded up to 0.5 s and at most
+the model's run. When fewer than 95% of the model's trials get there, the
+percentile is taken over those that do, so the bound holds for a channel
+whose trial reaches the event in the model. Times count from the start, or
+from the event of the case.
+
+A weak start begins 1 Hz off the carrier, or at the largest start error
+accepted at its C/N0. That is the largest of 1, 10 and 25 Hz at which the
+model reaches Adaptive at a raised ``T`` in at least 90% of its trials. GPS
+C/A at 25 dB-Hz reaches 85% at 1 Hz and 83% at 10 Hz, within each other's
+95% intervals, so 10 Hz is accepted there too. Sync is bit sync for GPS C/A
+and secondary sync for a pilot, and a raised ``T`` is Adaptive with a PLL
+at ``T`` above one epoch.
+
+.. list-table:: Weak starts, bounds in s
+   :header-rows: 1
+
+   * - Signal
+     - C/N0 (dB-Hz)
+     - Start error (Hz)
+     - Sync
+     - Phase lock
+     - Adaptive
+     - Raised ``T``
+     - Model trials at a raised ``T``
+   * - GPS C/A
+     - 25
+     - 1, 10
+     - 9.5, 10.5
+     - 12.0
+     - 12.0
+     - 12.0
+     - 85%, 83%
+   * - GPS C/A
+     - 27
+     - 1, 25
+     - 6.0, 5.0
+     - 11.0, 12.0
+     - 11.5, 12.0
+     - 11.5, 12.0
+     - 99%, 95%
+   * - GPS C/A
+     - 30
+     - 1, 25
+     - 3.0, 3.0
+     - 7.0, 8.5
+     - 7.0, 10.5
+     - 7.0, 10.5
+     - 100%, 96%
+   * - E1 pilot
+     - 25
+     - 1, 10
+     - 1.0, 1.0
+     - 6.5, 12.0
+     - 11.5, 12.0
+     - 11.5, 12.0
+     - 98%, 92%
+   * - E1 pilot
+     - 27
+     - 1, 25
+     - 1.0, 1.0
+     - 4.5, 8.0
+     - 5.0, 11.0
+     - 8.0, 11.0
+     - 99%, 98%
+   * - L5 pilot
+     - 25
+     - 1, 10
+     - 1.0, 1.0
+     - 11.5, 12.0
+     - 12.0, 12.0
+     - 12.0, 12.0
+     - 97%, 99%
+   * - L5 pilot
+     - 27
+     - 1, 25
+     - 1.0, 1.0
+     - 4.5, 7.5
+     - 8.0, 8.0
+     - 8.0, 8.0
+     - 99%, 99%
+
+The other cases run GPS C/A at 40 dB-Hz started 1 Hz off, with the event
+at 6 s. The re-entry case steps the carrier phase by a quarter cycle and
+its frequency by 40 Hz and leaves C/N0 at 40 or sets it to 30 dB-Hz. The
+ramp is 515 Hz/s, reached within 10 ms. The false-lock case runs a loop
+exactly ``1/(2T)`` off at 38 dB-Hz and counts as corrected when the channel
+is in Adaptive within ``1/(4T)`` of the carrier at the end. The loss takes
+the signal away for good.
+
+.. list-table:: Events, bounds in s from the event
+   :header-rows: 1
+
+   * - Case
+     - Event
+     - Bound
+     - Model trials within it
+   * - Step, then 40 dB-Hz
+     - Back in Adaptive after the fallback
+     - 9.0
+     - 98%
+   * - Step, then 30 dB-Hz
+     - Back in Adaptive after the fallback
+     - 9.0
+     - 97%
+   * - Ramp from the start
+     - Adaptive
+     - 9.5
+     - 74%
+   * - Ramp from the start
+     - Adaptive at 12 s
+     - \-
+     - 72%
+   * - Ramp from 6 s
+     - Adaptive at 12 s
+     - \-
+     - 84%
+   * - False lock at ``T`` = 1, 4, 20 ms
+     - Corrected
+     - 5.0
+     - 96%, 100%, 88%
+   * - Loss of the signal
+     - Lost
+     - 2.5
+     - 100%
+
+A loss ends in Lost about ``LOST_TIME`` after the meter falls below
+``LOST_CN0``, 1.91 s after the loss at the 95th percentile. An open loop
+held away from the carrier (1/8 and 1/2 of ``1/T`` at ``T`` of 1, 4 and
+20 ms) must claim phase lock in under 1% of its intervals. The model's
+claim campaign (``make campaign CAMPAIGNS=claim``, 300 seeds) claims in at
+most 0.06% of them with ``PLD_SIGMA`` at its reset value.
+
 Gain status
 ~~~~~~~~~~~
 
@@ -517,8 +734,12 @@ observation, once its C/N0 is written, and after every transition. It
 carries the channel, generation, mode, C/N0 (0 while not valid), the
 tracked component, ``aid_on`` of the last epoch, ``synced`` (bit sync for
 data, and for a pilot secondary sync or ``sec_len`` below 2), the period
-(``Pb`` for data, ``sec_len`` for a pilot or 1 when it is below 2) and
-``restart``, which is set only in the first status of a generation.
+(``Pb`` for data, ``sec_len`` for a pilot or 1 when it is below 2),
+``absent`` (the presence test's state is absent), ``false_lock`` and
+``restart``, which is set only in the first status of a generation. A
+gain status is also sent after an interval whose false lock differs from
+the previous interval's, and after the first interval that follows a change
+of ``absent``.
 
 Registers, global block 0x06000
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -591,8 +812,9 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
    * - 0x24
      - ``MODE_CN0``
      - RW
-     - 0x01A0_01F0
-     - [9:0] ``PLL_CN0`` (31 dB-Hz), [25:16] ``REENTRY_CN0`` (26 dB-Hz)
+     - 0x0140_0140
+     - [9:0] ``PLL_CN0`` (20 dB-Hz), [25:16] ``REENTRY_CN0`` (20 dB-Hz),
+       floors only, as the hold test decides
    * - 0x28
      - ``LOST_CN0``
      - RW
@@ -640,6 +862,22 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
      - RW
      - 3
      - [3:0] failed re-entries that ask for a sync clear, 0 for never
+   * - 0x4C
+     - ``PLD_SIGMA``
+     - RW
+     - 0x30
+     - [7:0] claim margin ``k`` in standard deviations of ``D_on``, LSB
+       1/16 (3.0)
+   * - 0x50
+     - ``PRESENCE_CFG``
+     - RW
+     - 0x0130_0160
+     - [9:0] present level (22 dB-Hz), [25:16] absent level (19 dB-Hz)
+   * - 0x54
+     - ``PRESENCE_TIME``
+     - RW
+     - 100
+     - [15:0] window of the presence test in ms (0 acts as one epoch)
    * - 0x60
      - ``SYNC_WATCH``
      - RW
@@ -681,9 +919,10 @@ Registers, channel blocks 0x30000 + 0x100 c
      - ``LOCK_STATE``
      - RO
      - 0
-     - [9:0] C/N0, [10] C/N0 valid, [16] phase lock, [17] false lock, [18]
-       bit sync, [19] secondary sync, [22:20] mode (``chan_mode_e``), [28:24]
-       bit phase, [31] running
+     - [9:0] C/N0, [10] C/N0 valid, [12:11] hold state (0 unknown, 1
+       pass, 2 fail), [16] phase lock, [17] false lock, [18] bit sync, [19]
+       secondary sync, [22:20] mode (``chan_mode_e``), [28:24] bit phase,
+       [29] absent, [31] running
    * - 0x08
      - ``LOCK_TIME``
      - RO
