@@ -25,6 +25,7 @@ rtl/lgn_ram_1r1w.sv
 rtl/lgn_fifo.sv
 rtl/lgn_fifo_ram.sv
 rtl/lgn_rst_sync.sv
+rtl/lgn_multiplier.sv
 rtl/lgn_notch.sv
 rtl/lgn_notch_pair.sv
 rtl/lgn_input_cond.sv
@@ -60,11 +61,13 @@ rtl/lgn_gain.sv
 rtl/lgn_lock_hold.sv
 rtl/lgn_lock_peak.sv
 rtl/lgn_lock_cn0.sv
+rtl/lgn_lock_presence.sv
 rtl/lgn_lock_terms.sv
 rtl/lgn_lock_window.sv
 rtl/lgn_lock_hist.sv
 rtl/lgn_lock_sec.sv
 rtl/lgn_lock_epoch.sv
+rtl/lgn_lock_margin.sv
 rtl/lgn_mode.sv
 rtl/lgn_lock_regs.sv
 rtl/lgn_lock.sv

@@ -156,10 +156,25 @@ module lgn_notch
         pick(step_q[3], operand_t'(tone_d.im)) | pick(step_q[5], operand_t'(cand_im_d));
   end
 
+  // Products written out as gates, as synthesis sized a * too lightly here
+  product_t prod_d[4];
+
+  for (genvar k = 0; k < 4; k++) begin : g_mul
+    lgn_multiplier #(
+        .AW   (MulW),
+        .BW   (MulW),
+        .ProdW(ProdW)
+    ) u_mul (
+        .a_i   (mul_a_q[k]),
+        .b_i   (mul_b_q[k]),
+        .prod_o(prod_d[k])
+    );
+  end
+
   always_ff @(posedge clk_i) begin
     mul_a_q <= mul_a_d;
     mul_b_q <= mul_b_d;
-    for (int unsigned k = 0; k < 4; k++) prod_q[k] <= mul_a_q[k] * mul_b_q[k];
+    prod_q <= prod_d;
   end
 
   // Step 1: p = z s

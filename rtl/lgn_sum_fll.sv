@@ -113,17 +113,6 @@ module lgn_sum_fll
     logic signed [PartW-1:0] low;
   } partial_t;
 
-  function automatic partial_t partial(logic signed [ScaledW-1:0] a, logic signed [ScaledW-1:0] b);
-    logic signed [DigitW:0] b_low, b_mid;
-    logic signed [DigitW-1:0] b_high;
-    b_low = $signed({1'b0, b[DigitW-1:0]});
-    b_mid = $signed({1'b0, b[2*DigitW-1:DigitW]});
-    b_high = $signed(b[ScaledW-1:2*DigitW]);
-    partial.low = PartW'(a) * PartW'(b_low);
-    partial.mid = PartW'(a) * PartW'(b_mid);
-    partial.high = PartW'(a) * PartW'(b_high);
-  endfunction
-
   function automatic logic signed [ProdW-1:0] combine(partial_t part);
     return ProdW'(part.low) + (ProdW'(part.mid) <<< DigitW) + (ProdW'(part.high) <<< (2 * DigitW));
   endfunction
@@ -230,10 +219,40 @@ module lgn_sum_fll
 
   partial_t part_ii_d, part_qq_d, part_iq_d, part_qi_d;
 
-  assign part_ii_d = partial(scaled1_q.i, scaled2_q.i);
-  assign part_qq_d = partial(scaled1_q.q, scaled2_q.q);
-  assign part_iq_d = partial(scaled1_q.i, scaled2_q.q);
-  assign part_qi_d = partial(scaled1_q.q, scaled2_q.i);
+  // Digit products written out as gates, as synthesis sized a * too lightly here
+  logic signed [ScaledW-1:0] mul_a[4], mul_b[4];
+  partial_t part_d[4];
+
+  assign mul_a = '{scaled1_q.i, scaled1_q.q, scaled1_q.i, scaled1_q.q};
+  assign mul_b = '{scaled2_q.i, scaled2_q.q, scaled2_q.q, scaled2_q.i};
+
+  for (genvar k = 0; k < 4; k++) begin : g_part
+    logic signed [DigitW:0] digit[3];
+    logic signed [PartW-1:0] prod[3];
+
+    assign digit[0] = $signed({1'b0, mul_b[k][DigitW-1:0]});
+    assign digit[1] = $signed({1'b0, mul_b[k][2*DigitW-1:DigitW]});
+    assign digit[2] = (DigitW + 1)'($signed(mul_b[k][ScaledW-1:2*DigitW]));
+
+    for (genvar d = 0; d < 3; d++) begin : g_digit
+      lgn_multiplier #(
+          .AW   (ScaledW),
+          .BW   (DigitW + 1),
+          .ProdW(PartW)
+      ) u_mul (
+          .a_i   (mul_a[k]),
+          .b_i   (digit[d]),
+          .prod_o(prod[d])
+      );
+    end
+
+    assign part_d[k] = '{low: prod[0], mid: prod[1], high: prod[2]};
+  end
+
+  assign part_ii_d = part_d[0];
+  assign part_qq_d = part_d[1];
+  assign part_iq_d = part_d[2];
+  assign part_qi_d = part_d[3];
 
   // Cycle 7: products, zero outside a segment end
   interval_t item7_q;

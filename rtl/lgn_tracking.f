@@ -14,6 +14,7 @@ rtl/lgn_fifo.sv
 rtl/lgn_cordic_vec.sv
 rtl/lgn_divider.sv
 rtl/lgn_discrim.sv
+rtl/lgn_multiplier.sv
 rtl/lgn_sum_fll.sv
 rtl/lgn_epoch_sum.sv
 rtl/lgn_estimator.sv
@@ -29,11 +30,13 @@ rtl/lgn_gain.sv
 rtl/lgn_lock_hold.sv
 rtl/lgn_lock_peak.sv
 rtl/lgn_lock_cn0.sv
+rtl/lgn_lock_presence.sv
 rtl/lgn_lock_terms.sv
 rtl/lgn_lock_window.sv
 rtl/lgn_lock_hist.sv
 rtl/lgn_lock_sec.sv
 rtl/lgn_lock_epoch.sv
+rtl/lgn_lock_margin.sv
 rtl/lgn_mode.sv
 rtl/lgn_lock_regs.sv
 rtl/lgn_lock.sv

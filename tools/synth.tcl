@@ -71,3 +71,12 @@ report_checks -path_count 3
 puts "=== summary"
 report_wns
 report_tns
+# SYNTH_PATHS names registers by patterns of their instance paths (such as
+# u_first.prod_q*), and the log shows the worst path into each apart, since
+# they may lie beyond the endpoints listed above
+if {[info exists ::env(SYNTH_PATHS)]} {
+  foreach pattern $::env(SYNTH_PATHS) {
+    puts "=== path to $pattern"
+    report_checks -to [get_pins $pattern/D] -path_count 1 -format end
+  }
+}

@@ -78,17 +78,26 @@ every idle cycle, and a start is at least eight cycles after the one before,
 so the operands are in place whenever it comes. The selection is an
 AND-OR of the one-hot step flags.
 
+The multipliers themselves are written out (``lgn_multiplier``) as rows of AND
+gates in Baugh-Wooley form, a carry-save tree that takes three rows into two
+at each level, and a Kogge-Stone adder. Synthesis builds a ``*`` no faster
+than its own layout estimate asks for, and in the full build that estimate
+was kinder to the product registers than the timing report, which then had
+them 36.6 ps short of 384 MHz. Written out, the products are optimized as
+plain logic, and in one pair on its own (``make synth TOP=notch``) their
+slack went from 98.5 ps to 530.4 ps, for about 660 um2 more area per pair.
+
 The spacing check for a sample is made a cycle ahead, from the valid flag of
 the blanking step, so that the start flag comes from a flop. In a synthesis
 of the whole full build an earlier version, whose step 0 came from a
 comparison of the gap count, missed 384 MHz by 96.5 ps on that path, and the
 version with the selection in front of the multipliers missed by 23.7 ps.
 
-Synthesis of one pair on its own (``make synth TOP=notch``) gives 18,111
-cells, 1,715 of them registers, and meets 384 MHz at the ASAP7 slow corner
-with 96.5 ps of setup slack, from the step flag through the operand
-selection into a multiplier. The full build has not been synthesized again
-since.
+Synthesis of one pair on its own (``make synth TOP=notch``) gives 24,807
+cells, 2,075 of them registers, and 3,275.5 um2, and meets 384 MHz at the
+ASAP7 slow corner with 124.4 ps of setup slack, from the second filter's
+pole shift through the tone into ``a``. The full build has not been
+synthesized with the written-out multipliers.
 
 Compact build
 -------------

@@ -3,6 +3,7 @@
 +incdir+dv/notch
 rtl/lgn_pkg.sv
 rtl/lgn_notch_pkg.sv
+rtl/lgn_multiplier.sv
 rtl/lgn_notch.sv
 rtl/lgn_notch_pair.sv
 dv/common/lgn_axil_if.sv
