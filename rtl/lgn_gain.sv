@@ -32,6 +32,9 @@ module lgn_gain
     output gain_result_t result_o,
     input  logic         result_ready_i,
 
+    output logic         hold_valid_o,
+    output hold_result_t hold_o,
+
     input  reg_req_t reg_req_i,
     output reg_rsp_t reg_rsp_o,
 
@@ -104,7 +107,7 @@ module lgn_gain
   // Channel state
   logic [NumSlots-1:0] active_q, seen_q, pilot_q, synced_q, aid_on_q, set_valid_q;
   logic [NumSlots-1:0] level_valid_q, jerk_held_q, req_q, row_check_q;
-  logic [NumSlots-1:0] limit_flag_q, drop_flag_q;
+  logic [NumSlots-1:0] limit_flag_q, drop_flag_q, absent_q, false_lock_q, hold_q;
   gen_t [NumSlots-1:0] gen_q;
   band_e [NumSlots-1:0] band_q;
   chan_mode_e [NumSlots-1:0] mode_q, set_mode_q;
@@ -139,6 +142,8 @@ module lgn_gain
                      status_q.mode != mode_q[status_chan] ||
                      status_q.synced != synced_q[status_chan] ||
                      status_q.period != period_q[status_chan] || !set_valid_q[status_chan] ||
+                     status_q.absent != absent_q[status_chan] ||
+                     status_q.false_lock != false_lock_q[status_chan] ||
                      cn0_diff > {1'b0, cfg.cn0_step};
     aid_trigger = status_q.aid_on != aid_on_q[status_chan] &&
                   (status_q.mode == ChanModeAdaptive || status_q.mode == ChanModeFallback);
@@ -166,18 +171,26 @@ module lgn_gain
     end
   end
 
+  // Requests after last_q fill the lower half of the order and the others the
+  // upper half, and a tree of pairs finds the first. A scan from last_q, as
+  // the order reads, was built as a chain of 64 steps.
   always_comb begin
-    int unsigned index;
-    pick_found = 1'b0;
-    pick_next = '0;
-    for (int unsigned step = NumChannels; step >= 1; step--) begin
-      index = 32'(last_q) + step;
-      if (index >= NumChannels) index = index - NumChannels;
-      if (req_q[AddrW'(index)]) begin
-        pick_found = 1'b1;
-        pick_next = AddrW'(index);
+    logic [2*NumSlots-1:0] order, found;
+    logic [2*NumSlots-1:0][AddrW:0] index;
+    for (int unsigned c = 0; c < NumSlots; c++) begin
+      order[c] = req_q[c] && c > 32'(last_q) && c < NumChannels;
+      order[NumSlots+c] = req_q[c] && c <= 32'(last_q) && c + NumChannels > 32'(last_q);
+    end
+    found = order;
+    for (int unsigned k = 0; k < 2 * NumSlots; k++) index[k] = (AddrW + 1)'(k);
+    for (int unsigned width = 2 * NumSlots; width > 1; width = width / 2) begin
+      for (int unsigned k = 0; k < width / 2; k++) begin
+        index[k] = found[2*k+1] && !found[2*k] ? index[2*k+1] : index[2*k];
+        found[k] = found[2*k] || found[2*k+1];
       end
     end
+    pick_found = found[0];
+    pick_next = index[0][AddrW-1:0];
   end
 
   assign start = pick_valid_q && req_q[pick_q] && seq_idle;
@@ -208,6 +221,7 @@ module lgn_gain
     ctx.mode = pick_mode;
     ctx.cn0 = cn0_q[pick_q];
     ctx.pilot = pilot_q[pick_q];
+    ctx.seen = seen_q[pick_q];
     ctx.synced = synced_q[pick_q];
     ctx.period = period_q[pick_q];
     ctx.band = band_q[pick_q];
@@ -218,6 +232,8 @@ module lgn_gain
     ctx.jerk = (aid_on_q[pick_q] && jerk_held_q[pick_q]) ? aided_jerk_q[pick_q] : cfg.jerk;
     ctx.level_valid = level_valid_q[pick_q];
     ctx.level = level_q[pick_q];
+    ctx.absent = absent_q[pick_q];
+    ctx.false_lock = false_lock_q[pick_q];
   end
 
   // Datapath
@@ -277,6 +293,10 @@ module lgn_gain
     end
   end
 
+  // Hold result, in the cycle of the generation and mode check
+  assign hold_valid_o = emit_accept && emit_keep && emit_info.hold_valid;
+  assign hold_o = '{chan: emit_info.chan, gen: emit_info.gen, ok: emit_info.hold_ok};
+
   assign result_valid_o = result_valid_q;
   assign result_o = result_q;
   assign limit_o = seq_limit;
@@ -297,6 +317,9 @@ module lgn_gain
       row_check_q <= '0;
       limit_flag_q <= '0;
       drop_flag_q <= '0;
+      absent_q <= '0;
+      false_lock_q <= '0;
+      hold_q <= '0;
       in_flight_q <= '0;
       gen_q <= '0;
       band_q <= '{default: BandL1};
@@ -344,6 +367,8 @@ module lgn_gain
           period_q[c] <= status_q.period;
           cn0_q[c] <= status_q.cn0;
           aid_on_q[c] <= status_q.aid_on;
+          absent_q[c] <= status_q.absent;
+          false_lock_q[c] <= status_q.false_lock;
           if (status_q.restart) begin
             set_valid_q[c] <= 1'b0;
             level_valid_q[c] <= 1'b0;
@@ -396,6 +421,7 @@ module lgn_gain
               qa_q[c] <= emit_info.qa;
             end
             if (emit_info.kalman) iter_q[c] <= emit_info.iterations;
+            if (emit_info.hold_valid) hold_q[c] <= emit_info.hold_ok;
           end else begin
             drop_flag_q[c] <= 1'b1;
           end
@@ -417,6 +443,8 @@ module lgn_gain
           jerk_held_q[c] <= 1'b0;
           synced_q[c] <= 1'b0;
           period_q[c] <= '0;
+          absent_q[c] <= 1'b0;
+          false_lock_q[c] <= 1'b0;
           cn0_q[c] <= '0;
           t_cur_q[c] <= IntervalW'(1);
           row_check_q[c] <= 1'b0;
@@ -466,6 +494,7 @@ module lgn_gain
     view.in_flight = in_flight_q[view_chan];
     view.jerk_held = jerk_held_q[view_chan];
     view.active = active_q[view_chan];
+    view.hold = hold_q[view_chan];
     view.gen = gen_q[view_chan];
     view.bn = bn_q[view_chan];
     view.limit_flag = limit_flag_q[view_chan];
@@ -488,6 +517,9 @@ module lgn_gain
   `LGN_ASSERT(a_sent_generation, emit_accept && emit_keep |-> emit_info.gen == gen_q[emit_chan])
   `LGN_ASSERT_NEVER(a_in_flight_idle, seq_idle && |in_flight_q)
   `LGN_ASSERT_KNOWN(a_result_valid_known, result_valid_o)
+  `LGN_ASSERT_KNOWN(a_hold_valid_known, hold_valid_o)
+  `LGN_ASSERT(a_hold_with_set, hold_valid_o |-> emit_accept && emit_keep &&
+                                                emit_info.mode inside {ChanModePullIn, ChanModeFallback, ChanModeAdaptive})
   `LGN_ASSERT_KNOWN(a_limit_known, limit_o)
 
 endmodule

@@ -52,6 +52,10 @@ module lgn_gain_regs
   localparam logic [11:0] OffStartBn = 12'h024;
   localparam logic [11:0] OffDllProp = 12'h028;
   localparam logic [11:0] OffDllInt = 12'h02C;
+  localparam logic [11:0] OffHold = 12'h030;
+  localparam logic [11:0] OffFllTest = 12'h034;
+  localparam logic [11:0] OffAssistTest = 12'h038;
+  localparam logic [11:0] OffFallbackMin = 12'h03C;
   localparam logic [11:0] OffBoundFirst = 12'h040;
   localparam logic [11:0] OffBoundLast = 12'h050;
   localparam logic [11:0] OffBusy = 12'h060;
@@ -63,6 +67,8 @@ module lgn_gain_regs
   localparam logic [11:0] OffStartCn0 = 12'h08C;
   localparam logic [11:0] OffFallbackHalf = 12'h090;
   localparam logic [11:0] OffEntryQa = 12'h094;
+  localparam logic [11:0] OffOscFirst = 12'h098;
+  localparam logic [11:0] OffOscLast = 12'h0A4;
   localparam logic [11:0] OffCoefFirst = 12'h100;
   localparam logic [11:0] OffCoefLast = 12'h27C;
 
@@ -95,6 +101,18 @@ module lgn_gain_regs
   localparam logic [Cn0W-1:0] StartCn0Reset = 10'd560;
   localparam logic [FallbackHalfW-1:0] FallbackHalfReset = 8'd10;
   localparam real_word_t EntryQaReset = '0;
+  // Hold test: margin 2.5 degrees and floors of c T at 2.0. FLL test: 0.30 of 1/(12 Th),
+  // capped at 15 Hz, least bandwidth 0.5 Hz. Assist test: 0.15 and 2 Hz, forced one-state
+  // assist on with its FLL test capped at 5 Hz. Fallback halves from 2 ms while they keep
+  // 4 Hz.
+  localparam logic [23:0] HoldReset = 24'h20_2028;
+  localparam logic [23:0] FllTestReset = 24'h08_F04D;
+  localparam logic [31:0] AssistTestReset = 32'h5011_2026;
+  localparam logic [15:0] FallbackMinReset = 16'h4002;
+  // Oscillator h0 and h-2 of the low (0) and high (1) quality: 1e-21 and 2e-20, 6.4e-20
+  // and 4.3e-23
+  localparam real_word_t [1:0] OscH0Reset = {24'hB1_971E, 24'hAB_971E};
+  localparam real_word_t [1:0] OscHm2Reset = {24'hA6_CFEF, 24'hAF_BCE5};
   localparam logic [NumBounds-1:0][LogW-1:0] BoundReset = {
     16'sd2126, 16'sd1276, 16'sd425, -16'sd425, -16'sd1276
   };
@@ -117,6 +135,10 @@ module lgn_gain_regs
   logic [HzW-1:0] pullin_q, start_bn_q;
   gain_t dll_prop_q, dll_int_q;
   logic [NumBounds-1:0][LogW-1:0] bounds_q;
+  logic [23:0] hold_q, fll_test_q;
+  logic [31:0] assist_test_q;
+  logic [15:0] fallback_min_q;
+  real_word_t [1:0] osc_h0_q, osc_hm2_q;
   coef_table_t coef_q;
   logic [CountW-1:0] solve_count_q, drop_count_q, limit_count_q;
   logic [NumSlots-1:0] host_q, kalman_q;
@@ -130,6 +152,7 @@ module lgn_gain_regs
   logic [AddrW-1:0] chan_index;
   logic [2:0] bound_index;
   logic [2:0] pullin_index;
+  logic osc_index, osc_hm2;
   logic [3:0] coef_row;
   logic [2:0] coef_word;
 
@@ -145,6 +168,7 @@ module lgn_gain_regs
   assign pullin_index = 3'((global_off - OffPullInFirst) >> 2);
   assign coef_row = 4'((global_off - OffCoefFirst) >> 5);
   assign coef_word = global_off[4:2];
+  assign {osc_index, osc_hm2} = 2'((global_off[3:0] - OffOscFirst[3:0]) >> 2);
   assign view_chan_o = chan_index;
 
   function automatic logic [RegDataW-1:0] gain_word(gain_t gain);
@@ -206,6 +230,14 @@ module lgn_gain_regs
         rdata = gain_word(dll_prop_q);
       end else if (global_off == OffDllInt) begin
         rdata = gain_word(dll_int_q);
+      end else if (global_off == OffHold) begin
+        rdata = RegDataW'(hold_q);
+      end else if (global_off == OffFllTest) begin
+        rdata = RegDataW'(fll_test_q);
+      end else if (global_off == OffAssistTest) begin
+        rdata = assist_test_q;
+      end else if (global_off == OffFallbackMin) begin
+        rdata = RegDataW'(fallback_min_q);
       end else if (global_off >= OffBoundFirst && global_off <= OffBoundLast &&
                    global_off[1:0] == '0) begin
         rdata = RegDataW'(bound_word);
@@ -227,6 +259,9 @@ module lgn_gain_regs
         rdata = RegDataW'(fallback_half_q);
       end else if (global_off == OffEntryQa) begin
         rdata = RegDataW'(entry_qa_q);
+      end else if (global_off >= OffOscFirst && global_off <= OffOscLast &&
+                   global_off[1:0] == '0) begin
+        rdata = RegDataW'(osc_hm2 ? osc_hm2_q[osc_index] : osc_h0_q[osc_index]);
       end else if (global_off >= OffCoefFirst && global_off <= OffCoefLast &&
                    global_off[1:0] == '0) begin
         rdata = RegDataW'(coef_word_value);
@@ -240,7 +275,7 @@ module lgn_gain_regs
                              host_q[chan_index]});
         end
         OffChanStatus: begin
-          rdata = {4'd0, view_i.gen, 3'd0, view_i.active, view_i.jerk_held, 1'b0,
+          rdata = {4'd0, view_i.gen, 2'd0, view_i.hold, view_i.active, view_i.jerk_held, 1'b0,
                    view_i.in_flight, view_i.requested, 1'b0, view_i.level, 1'b0, view_i.mode,
                    view_i.t};
           read_only = 1'b1;
@@ -302,6 +337,12 @@ module lgn_gain_regs
       start_bn_q <= StartBnReset;
       dll_prop_q <= '0;
       dll_int_q <= '0;
+      hold_q <= HoldReset;
+      fll_test_q <= FllTestReset;
+      assist_test_q <= AssistTestReset;
+      fallback_min_q <= FallbackMinReset;
+      osc_h0_q <= OscH0Reset;
+      osc_hm2_q <= OscHm2Reset;
       bounds_q <= BoundReset;
       coef_q <= coef_table_t'(CoefReset);
     end else if (write && is_global) begin
@@ -332,7 +373,15 @@ module lgn_gain_regs
         OffStartBn: start_bn_q <= reg_req_i.wdata[HzW-1:0];
         OffDllProp: dll_prop_q <= '{mant: reg_req_i.wdata[15:0], expo: reg_req_i.wdata[21:16]};
         OffDllInt: dll_int_q <= '{mant: reg_req_i.wdata[15:0], expo: reg_req_i.wdata[21:16]};
+        OffHold: hold_q <= reg_req_i.wdata[23:0];
+        OffFllTest: fll_test_q <= reg_req_i.wdata[23:0];
+        OffAssistTest: assist_test_q <= {reg_req_i.wdata[31:24], 2'd0, reg_req_i.wdata[21:20], 3'd0, reg_req_i.wdata[16:0]};
+        OffFallbackMin: fallback_min_q <= reg_req_i.wdata[15:0];
         default: begin
+          if (global_off >= OffOscFirst && global_off <= OffOscLast) begin
+            if (osc_hm2) osc_hm2_q[osc_index] <= reg_req_i.wdata[23:0];
+            else osc_h0_q[osc_index] <= reg_req_i.wdata[23:0];
+          end
           for (int unsigned i = 0; i < NumBounds; i++) begin
             if (global_off >= OffBoundFirst && global_off <= OffBoundLast &&
                 32'(bound_index) == i) begin
@@ -439,6 +488,21 @@ module lgn_gain_regs
     cfg_o.dll_prop = dll_prop_q;
     cfg_o.dll_int = dll_int_q;
     cfg_o.bounds = bounds_q;
+    cfg_o.hold_margin = hold_q[7:0];
+    cfg_o.hold_floor2 = hold_q[15:8];
+    cfg_o.hold_floor3 = hold_q[23:16];
+    cfg_o.fll_fraction = fll_test_q[7:0];
+    cfg_o.fll_cap = fll_test_q[15:8];
+    cfg_o.fll_min = fll_test_q[23:16];
+    cfg_o.assist_fraction = assist_test_q[7:0];
+    cfg_o.assist_cap = assist_test_q[15:8];
+    cfg_o.force_cap = assist_test_q[31:24];
+    cfg_o.fl_assist = assist_test_q[16];
+    cfg_o.force_fll = (assist_test_q[21:20] == 2'd1) ? 2'd1 : 2'd2;
+    cfg_o.fallback_min = fallback_min_q[7:0];
+    cfg_o.fallback_need = fallback_min_q[15:8];
+    cfg_o.osc_h0 = osc_h0_q;
+    cfg_o.osc_hm2 = osc_hm2_q;
   end
 
   assign coef_o = coef_q;

@@ -72,6 +72,7 @@ module lgn_gain_seq
   logic [LevelW-1:0] level_q;
   logic [IterW-1:0] iter_q;
   logic limit_q, kalman_done_q, quant_wait_q;
+  logic hold_valid_q, hold_ok_q, entry_q, fll_only_q;
 
   // FPU
   logic fpu_valid;
@@ -93,7 +94,7 @@ module lgn_gain_seq
     if (32'(index) < NumRegs) begin
       return (forward && forward_dst == index) ? forward_value : regs[index[RegIndexW-1:0]];
     end
-    if (32'(index) >= ConstBase) return gfloat_t'(ConstTable[5'(index - OperandW'(ConstBase))]);
+    if (32'(index) >= ConstBase) return gfloat_t'(ConstTable[6'(index - OperandW'(ConstBase))]);
     return FloatZero;
   endfunction
 
@@ -122,7 +123,7 @@ module lgn_gain_seq
   // Pull-in bandwidth by C/N0: the base register before the first estimate,
   // then one bin per 2 dB-Hz from 26 dB-Hz, with the first and last bins open
   localparam logic [Cn0W-1:0] PullInFirstEdge = Cn0W'(352);
-  logic [HzW-1:0] pullin_bw;
+  logic [HzW-1:0] pullin_bw, force_bw;
 
   always_comb begin
     logic [Cn0W-1:0] above;
@@ -132,17 +133,15 @@ module lgn_gain_seq
     if (bin == '0) bin = (Cn0W - 5)'(1'b1);
     if (32'(bin) > PullInBins) bin = (Cn0W - 5)'(PullInBins);
     pullin_bw = cfg_i.pullin_bw;
+    force_bw = cfg_i.pullin_table[0];
     for (int unsigned i = 0; i < PullInBins; i++) begin
       if (ctx_q.cn0 != '0 && 32'(bin) == i + 1) pullin_bw = cfg_i.pullin_table[i];
+      if (32'(bin) == i + 1) force_bw = cfg_i.pullin_table[i];
     end
   end
 
-  // Start-up sets below START_CN0 and re-entry sets run at the adaptive T and
-  // bandwidth of the current C/N0
-  logic start_opt, opt_set;
-  assign start_opt = ctx_q.mode == ChanModePllStart && ctx_q.cn0 != '0 &&
-                     ctx_q.cn0 < cfg_i.start_cn0;
-  assign opt_set = start_opt || ctx_q.mode == ChanModeReentry;
+  logic start_mode;
+  assign start_mode = ctx_q.mode == ChanModePllStart || ctx_q.mode == ChanModeReentry;
 
   always_comb begin
     coef_row = '0;
@@ -155,7 +154,7 @@ module lgn_gain_seq
     logic [2:0] b1_word, mu1_word;
     b1_word = ctx_q.kalman ? 3'd2 : 3'd0;
     mu1_word = ctx_q.kalman ? 3'd3 : 3'd1;
-    case (param_t'(instr_q.imm[4:0]))
+    case (param_t'(instr_q.imm[5:0]))
       ParCn0: load_value = raw_int(MantW'(ctx_q.cn0), '0);
       ParEpochMs: load_value = raw_int(MantW'(ctx_q.epoch_ms), '0);
       ParJerk: load_value = raw_int(MantW'(ctx_q.jerk), -ExpW'(8));
@@ -174,8 +173,30 @@ module lgn_gain_seq
       ParWaveInv2: load_value = gfloat_t'((ctx_q.band == BandL5) ? WaveInv2L5 : WaveInv2L1);
       ParTol: load_value = raw_real(cfg_i.tol);
       ParFallbackHalf: load_value = raw_int(MantW'(cfg_i.fallback_half), '0);
+      ParPullInHalf: begin
+        load_value = ctx_q.seen ? raw_int(MantW'(cfg_i.fallback_half), '0) :
+                                  raw_int(MantW'(ctx_q.epoch_ms), -ExpW'(1));
+      end
       ParEntryQa: load_value = raw_real(cfg_i.entry_qa);
       ParPeriod: load_value = raw_int((ctx_q.period == '0) ? MantW'(1) : MantW'(ctx_q.period), '0);
+      ParHoldMargin: load_value = raw_int(MantW'(cfg_i.hold_margin), -ExpW'(4));
+      ParHoldFloor: begin
+        load_value = raw_int(MantW'((states_q == 2'd3) ? cfg_i.hold_floor3 : cfg_i.hold_floor2),
+                             -ExpW'(4));
+      end
+      ParOscH0: load_value = raw_real(cfg_i.osc_h0[cfg_i.osc]);
+      ParOscHm2: load_value = raw_real(cfg_i.osc_hm2[cfg_i.osc]);
+      ParCarrier2: load_value = gfloat_t'((ctx_q.band == BandL5) ? Carrier2L5 : Carrier2L1);
+      ParWaveInv: load_value = gfloat_t'((ctx_q.band == BandL5) ? WaveInvL5 : WaveInvL1);
+      ParFllFraction: load_value = raw_int(MantW'(cfg_i.fll_fraction), -ExpW'(8));
+      ParFllCap: load_value = raw_int(MantW'(cfg_i.fll_cap), -ExpW'(4));
+      ParFllMin: load_value = raw_int(MantW'(cfg_i.fll_min), -ExpW'(4));
+      ParAssistFraction: load_value = raw_int(MantW'(cfg_i.assist_fraction), -ExpW'(8));
+      ParAssistCap: load_value = raw_int(MantW'(cfg_i.assist_cap), -ExpW'(4));
+      ParForceBw: load_value = raw_int(MantW'(force_bw), -ExpW'(HzFrac));
+      ParFallbackMin: load_value = raw_int(MantW'(cfg_i.fallback_min), '0);
+      ParFallbackNeed: load_value = raw_int(MantW'(cfg_i.fallback_need), -ExpW'(4));
+      ParForceCap: load_value = raw_int(MantW'(cfg_i.force_cap), -ExpW'(4));
       default: load_value = FloatZero;
     endcase
   end
@@ -209,19 +230,25 @@ module lgn_gain_seq
     conditions[CondQuiet] = ctx_q.mode == ChanModeIdle;
     conditions[CondLost] = ctx_q.mode == ChanModeLost;
     conditions[CondPullIn] = ctx_q.mode == ChanModePullIn;
-    conditions[CondStart] = ctx_q.mode == ChanModePllStart && !start_opt;
-    conditions[CondOpt] = opt_set;
+    conditions[CondOpt] = entry_q;
+    conditions[CondStartMode] = start_mode;
+    conditions[CondFlag] = flag_q;
+    conditions[CondOneEpoch] = t_new_q == IntervalW'(1'b1);
+    conditions[CondStates3] = states_q == 2'd3;
+    conditions[CondForce] = ctx_q.false_lock && cfg_i.fl_assist;
+    conditions[CondFllTwo] = form_q == FormFll2;
+    conditions[CondNoLoop] = ctx_q.absent || ctx_q.cn0 == '0;
+    conditions[CondNoCn0] = ctx_q.cn0 == '0;
     conditions[CondFallback] = ctx_q.mode == ChanModeFallback;
     conditions[CondKalman] = ctx_q.kalman;
     conditions[CondFallbackFll1] = cfg_i.fallback_fll == 2'd1;
-    conditions[CondStartFll0] = cfg_i.start_fll == 2'd0;
     conditions[CondEntryFll0] = cfg_i.entry_fll == 2'd0;
     conditions[CondStates1] = states_q == 2'd1;
     conditions[CondStates2] = states_q == 2'd2;
     conditions[CondDone] = flag_q || iter_q >= cfg_i.limit;
     conditions[CondSameLevel] = level_same_q;
     conditions[CondAssist] = (ctx_q.mode == ChanModePllStart || ctx_q.mode == ChanModeAdaptive ||
-                              ctx_q.mode == ChanModeReentry) &&
+                              ctx_q.mode == ChanModeReentry) && !fll_only_q &&
                              (form_q == FormFll1 || form_q == FormFll2);
     // No assist in one-epoch adaptive sets. Its rate noise over such short FLL
     // halves would pull the narrow PLL off.
@@ -280,6 +307,7 @@ module lgn_gain_seq
         case (instr_q.op)
           UopBranch: begin
             ready = !(instr_q.cond == CondDone && flag_count_q != '0);
+            if (instr_q.cond == CondFlag && flag_count_q != '0) ready = 1'b0;
             jump = conditions[instr_q.cond] ^ instr_q.invert;
             target = instr_q.imm;
           end
@@ -298,7 +326,8 @@ module lgn_gain_seq
             ready = quant_wait_q && quant_done;
           end
           UopLevel: ready = !level_busy_q;
-          UopFlagInit, UopKfEnd: ready = flag_count_q == '0;
+          UopFlagInit, UopKfEnd, UopFlagSet: ready = flag_count_q == '0;
+          UopClear: ready = inflight_q == '0;
           UopEmit: begin
             emit_valid_o = inflight_q == '0;
             ready = emit_valid_o && emit_ready_i;
@@ -378,6 +407,10 @@ module lgn_gain_seq
       kalman_done_q <= 1'b0;
       quant_wait_q <= 1'b0;
       t_new_q <= IntervalW'(1);
+      hold_valid_q <= 1'b0;
+      hold_ok_q <= 1'b0;
+      entry_q <= 1'b0;
+      fll_only_q <= 1'b0;
     end else if (start_i && !busy_q) begin
       busy_q <= 1'b1;
       ctx_q <= ctx_i;
@@ -397,6 +430,10 @@ module lgn_gain_seq
       kalman_done_q <= 1'b0;
       quant_wait_q <= 1'b0;
       t_new_q <= IntervalW'(1);
+      hold_valid_q <= 1'b0;
+      hold_ok_q <= 1'b0;
+      entry_q <= 1'b0;
+      fll_only_q <= 1'b0;
     end else if (busy_q) begin
       // Fetch
       if (jump) begin
@@ -443,19 +480,19 @@ module lgn_gain_seq
           UopForm: begin
             case (instr_q.imm)
               FormFromStates: form_q <= form_t'(3'(states_q) - 3'd1);
-              FormFromStartFll: form_q <= (cfg_i.start_fll == 2'd1) ? FormFll1 : FormFll2;
               FormFromFallback: form_q <= (cfg_i.fallback_fll == 2'd1) ? FormFll1 : FormFll2;
               FormFromAdaptFll: form_q <= (cfg_i.adaptive_fll == 2'd1) ? FormFll1 : FormFll2;
               FormFromPullinFll: form_q <= (cfg_i.pullin_fll == 2'd1) ? FormFll1 : FormFll2;
               FormFromEntryFll: form_q <= (cfg_i.entry_fll == 2'd1) ? FormFll1 : FormFll2;
+              FormFromForce: form_q <= (cfg_i.force_fll == 2'd1) ? FormFll1 : FormFll2;
               default: form_q <= form_t'(instr_q.imm[2:0]);
             endcase
-            if (instr_q.imm == FormFromStartFll) begin
-              fll_states_q <= (cfg_i.start_fll == 2'd1) ? 2'd1 : 2'd2;
-            end else if (instr_q.imm == FormFromAdaptFll) begin
+            if (instr_q.imm == FormFromAdaptFll) begin
               fll_states_q <= (cfg_i.adaptive_fll == 2'd1) ? 2'd1 : 2'd2;
             end else if (instr_q.imm == FormFromEntryFll) begin
               fll_states_q <= (cfg_i.entry_fll == 2'd1) ? 2'd1 : 2'd2;
+            end else if (instr_q.imm == FormFromForce) begin
+              fll_states_q <= cfg_i.force_fll;
             end else if (instr_q.imm == FormFromPullinFll) begin
               fll_states_q <= (cfg_i.pullin_fll == 2'd1) ? 2'd1 : 2'd2;
             end else if (instr_q.imm == ImmW'(FormFll1)) begin
@@ -465,6 +502,23 @@ module lgn_gain_seq
             end
           end
           UopIter: iter_q <= iter_q + 1'b1;
+          UopHold: begin
+            hold_valid_q <= 1'b1;
+            hold_ok_q <= instr_q.imm[0];
+          end
+          UopClear: begin
+            fll_states_q <= '0;
+            kalman_done_q <= 1'b0;
+          end
+          UopMode: begin
+            case (instr_q.imm)
+              ModeSearch: states_q <= cfg_i.start_pll;
+              ModeEntry: entry_q <= 1'b1;
+              ModeFllOnly: fll_only_q <= 1'b1;
+              ModeNoAssist: fll_states_q <= '0;
+              default: ;
+            endcase
+          end
           UopKfEnd: begin
             kalman_done_q <= 1'b1;
             limit_q <= !flag_q;
@@ -517,6 +571,12 @@ module lgn_gain_seq
         flag_q <= 1'b0;
       end
       if (advance && instr_q.op == UopFlagInit) flag_q <= iter_q >= IterW'(2'd2);
+      if (advance && instr_q.op == UopFlagSet) flag_q <= 1'b1;
+      if (advance && instr_q.op == UopClear) begin
+        gains_q <= '0;
+        bn_q <= '0;
+        settle_q <= '0;
+      end
 
       if (wb_valid) begin
         if (32'(wb_dst) < NumRegs) begin
@@ -550,8 +610,12 @@ module lgn_gain_seq
     return '{mant: word[GainMantW-1:0], expo: word[GainWordW-1:GainMantW]};
   endfunction
 
-  logic fll_only;
-  assign fll_only = ctx_q.mode == ChanModePullIn || ctx_q.mode == ChanModeFallback;
+  // An FLL-only set without C/N0 or while the signal is absent runs no loop, and a PLL
+  // set while it is absent keeps its T and forms with every gain zero
+  logic fll_only, no_loop, no_gains;
+  assign fll_only = ctx_q.mode == ChanModePullIn || ctx_q.mode == ChanModeFallback || fll_only_q;
+  assign no_loop = fll_only && (ctx_q.absent || ctx_q.cn0 == '0);
+  assign no_gains = ctx_q.absent || no_loop;
 
   always_comb begin
     emit_set_o = '0;
@@ -561,14 +625,16 @@ module lgn_gain_seq
       emit_set_o.t = t_new_q;
       emit_set_o.mode = fll_only ? ModeFll : ModePll;
       emit_set_o.pll_states = fll_only ? 2'd0 : states_q;
-      emit_set_o.fll_states = fll_states_q;
+      emit_set_o.fll_states = no_loop ? 2'd0 : fll_states_q;
       emit_set_o.enable = 1'b1;
-      emit_set_o.gc = gain_of(gains_q[0]);
-      emit_set_o.gf = gain_of(gains_q[1]);
-      emit_set_o.gr = gain_of(gains_q[2]);
-      emit_set_o.hf = gain_of(gains_q[3]);
-      emit_set_o.hr = gain_of(gains_q[4]);
-      emit_set_o.settle = settle_q;
+      if (!no_gains) begin
+        emit_set_o.gc = gain_of(gains_q[0]);
+        emit_set_o.gf = gain_of(gains_q[1]);
+        emit_set_o.gr = gain_of(gains_q[2]);
+        emit_set_o.hf = gain_of(gains_q[3]);
+        emit_set_o.hr = gain_of(gains_q[4]);
+      end
+      emit_set_o.settle = no_loop ? '0 : settle_q;
     end
 
     emit_info_o = '0;
@@ -583,8 +649,10 @@ module lgn_gain_seq
     emit_info_o.kalman = kalman_done_q;
     emit_info_o.limit = limit_q;
     emit_info_o.iterations = iter_q;
-    emit_info_o.bn = bn_q;
+    emit_info_o.bn = no_loop ? '0 : bn_q;
     emit_info_o.qa = qa_q;
+    emit_info_o.hold_valid = hold_valid_q;
+    emit_info_o.hold_ok = hold_ok_q;
   end
 
   assign idle_o = !busy_q;
@@ -594,7 +662,7 @@ module lgn_gain_seq
   // Fields of the configuration that other units of the gain block use
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.enable, cfg_i.start_kalman, cfg_i.cn0_step, cfg_i.jerk, cfg_i.dll_prop, cfg_i.dll_int,
-                        wb_word[31:24]};
+                        wb_word[31:24], cfg_i.start_cn0, cfg_i.start_fll};
 
   `LGN_ASSERT_NEVER(a_inflight_overflow, inflight_q == '1 && fpu_valid)
   `LGN_ASSERT_NEVER(a_wb_without_issue, wb_valid && inflight_q == '0)

@@ -1372,9 +1372,56 @@ package lgn_gain_table_pkg;
   localparam int unsigned ConstSettle1 = 28;  // 2.9296875
   localparam int unsigned ConstSettle2 = 29;  // 8.78491867
   localparam int unsigned ConstSettle3 = 30;  // 61.9206532
+  localparam int unsigned ConstFifteen = 31;  // 15
+  localparam int unsigned ConstRadSquared = 32;  // 3282.80635
+  localparam int unsigned ConstOscK2 = 33;  // 20736
+  localparam int unsigned ConstOscK3 = 34;  // 25600
+  localparam int unsigned ConstTwoPiSquaredThird = 35;  // 6.57973627
+  localparam int unsigned ConstStress2 = 36;  // 17.86524
+  localparam int unsigned ConstStress3 = 37;  // 57.9375451
+  localparam int unsigned ConstBnStep = 38;  // 0.917
+  localparam int unsigned ConstBnStepInv = 39;  // 1.09051254
+  localparam int unsigned ConstEntrySpan = 40;  // 0.02
+  localparam int unsigned ConstFllStep = 41;  // 0.8
+  localparam int unsigned ConstTwelfth = 42;  // 0.0833333333
+  localparam int unsigned ConstFllStress = 43;  // 0.0936333333
+  localparam int unsigned ConstPll3 = 44;  // 0.7845
+  localparam int unsigned ConstPll2 = 45;  // 0.53
 
-  localparam logic [31:0][34:0] ConstTable = {
+  localparam logic [63:0][34:0] ConstTable = {
     35'd0,
+    35'd0,
+    35'd0,
+    35'd0,
+    35'd0,
+    35'd0,
+    35'd0,
+    35'd0,
+    35'd0,
+    35'd0,
+    35'd0,
+    35'd0,
+    35'd0,
+    35'd0,
+    35'd0,
+    35'd0,
+    35'd0,
+    35'd0,
+    35'd16786107924,
+    35'd16790377726,
+    35'd16739451605,
+    35'd16738069163,
+    35'd16790637773,
+    35'd16704067338,
+    35'd16803141098,
+    35'd16792600707,
+    35'd16893067276,
+    35'd16870468611,
+    35'd16841346355,
+    35'd17041981440,
+    35'd17039491072,
+    35'd16991988967,
+    35'd16860053504,
     35'd16894111424,
     35'd16853536519,
     35'd16823058432,
@@ -1511,5 +1558,10 @@ package lgn_gain_table_pkg;
   // 1/lambda^2 of the bands in 1/m^2
   localparam logic [34:0] WaveInv2L1 = 35'd16875580502;  // 27.6153978
   localparam logic [34:0] WaveInv2L5 = 35'd16860472370;  // 15.3994618
+  // 1/lambda in 1/m and the carrier squared in Hz^2 of the bands
+  localparam logic [34:0] WaveInvL1 = 35'd16838568256;  // 5.25503547
+  localparam logic [34:0] WaveInvL5 = 35'd16827229782;  // 3.9242148
+  localparam logic [34:0] Carrier2L1 = 35'd646563483;  // 2.48194818e+18
+  localparam logic [34:0] Carrier2L5 = 35'd630827169;  // 1.3840346e+18
 
 endpackage

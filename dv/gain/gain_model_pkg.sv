@@ -632,6 +632,100 @@ package gain_model_pkg;
       e.gr = (n >= 3) ? k_stop[2] * SamplePeriod * SamplePeriod : 0.0;
     endfunction
 
+    // Hold test, entry search and FLL tests by the tracking reference model, with the
+    // unit's registers of those tests at their reset values
+    function gain_ref_pkg::ref_setup_t ref_setup(int c, int order);
+      gain_ref_pkg::ref_setup_t rs = gain_ref_pkg::reset_setup();
+      rs.band = chan[c].band;
+      rs.epoch_ms = chan[c].epoch_ms;
+      rs.period = (chan[c].last_period < 2) ? 1 : chan[c].last_period;
+      rs.pilot = chan[c].last_pilot;
+      rs.synced = chan[c].last_synced;
+      rs.cn0_code = chan[c].last_cn0;
+      rs.jerk = real'((chan[c].last_aid_on && chan[c].jerk_held) ? chan[c].jerk : jerk_reg) / 256.0;
+      rs.osc = osc;
+      rs.order = order;
+      rs.start_bn = hz_value(start_bn_word);
+      return rs;
+    endfunction
+
+    function void no_loop(ref gain_expect_t e);
+      e.fll_states = 0;
+      e.gc = 0.0;
+      e.gf = 0.0;
+      e.gr = 0.0;
+      e.hf = 0.0;
+      e.hr = 0.0;
+      e.bn = 0.0;
+      e.fll_bn = 0.0;
+      e.settle = 0.0;
+    endfunction
+
+    // Fallback set at one FLL half: its T and the FLL bandwidth of its rule after the FLL
+    // test
+    function real fallback_at(int c, ref gain_expect_t e, input int half, int row, real l, real cn0_hz);
+      real epoch = real'(chan[c].epoch_ms) * 1.0e-3;
+      real ti, tau, bw;
+      e.uses_row = 1;
+      e.gc = 0.0;
+      e.gf = 0.0;
+      e.gr = 0.0;
+      e.hf = 0.0;
+      e.hr = 0.0;
+      e.settle = 0.0;
+      e.t_low = fit_t(clamp_t(real'(2 * half) / real'(chan[c].epoch_ms)), chan[c].last_period,
+                      chan[c].last_synced);
+      e.t_high = e.t_low;
+      ti = real'(e.t_low) * epoch;
+      tau = half_spacing(c, e.t_low, epoch);
+      e.loop_mode = int'(ModeFll);
+      e.pll_states = 0;
+      e.kalman = 0;
+      e.fll_states = fallback_fll;
+      if (fallback_fll == 1) bw = appendix_bw(c, e.qa, cn0_hz, ti);
+      else bw = 2.0 ** (real_log2(coef[row][6]) + slope_value(coef[row][7]) * l);
+      bw = gain_ref_pkg::fll_widest(ref_setup(c, 2), 0.0, bw, tau, fallback_fll);
+      if (chan[c].last_cn0 == 0 || bw <= 0.0) begin
+        no_loop(e);
+        return bw;
+      end
+      e.bn = pif((fallback_fll == 1) ? FormFll1 : FormFll2, bw, ti, e, tau);
+      e.fll_bn = e.bn;
+      return bw;
+    endfunction
+
+    // Fallback set: halves from GAIN_FALLBACK_MIN up by factors of two while the FLL test
+    // leaves less than the bandwidth it needs, then the largest half
+    function void fallback_set(int c, ref gain_expect_t e, input int row, real l, real cn0_hz);
+      int half_min = 2;
+      real need = 4.0;
+      if (chan[c].last_cn0 != 0 && half_min < fallback_half) begin
+        for (int half = half_min; half < fallback_half; half *= 2) begin
+          if (fallback_at(c, e, half, row, l, cn0_hz) >= need) return;
+        end
+      end
+      void'(fallback_at(c, e, fallback_half, row, l, cn0_hz));
+    endfunction
+
+    // FLL assist of a PLL set where its assist test passes. Entry sets take entry_fll
+    // states at every T when it is 1 or 2, and the adaptive rule otherwise.
+    function void assist(int c, ref gain_expect_t e, input int row, real l, bit entry);
+      real epoch = real'(chan[c].epoch_ms) * 1.0e-3;
+      real ti = real'(e.t_low) * epoch;
+      real tau = half_spacing(c, e.t_low, epoch);
+      real bw = 2.0 ** (real_log2(coef[row][6]) + slope_value(coef[row][7]) * l);
+      real settle = e.settle;
+      int states;
+      e.fll_states = 0;
+      if (entry && entry_fll > 0) states = entry_fll;
+      else if (e.t_low > 1) states = adaptive_fll;
+      else return;
+      if (!gain_ref_pkg::assist_passes(ref_setup(c, 2), 0.0, bw, tau, states)) return;
+      e.fll_states = states;
+      e.fll_bn = pif((states == 1) ? FormFll1 : FormFll2, bw, ti, e, tau);
+      e.settle = settle;
+    endfunction
+
     // A forced T or level replaces the model's where the specification lets either neighbour
     // result.
     function automatic gain_expect_t predict(int c, int force_t = 0, int force_level = -1);
@@ -641,7 +735,8 @@ package gain_model_pkg;
       real l = cn0 * log2r(10.0) / 160.0;
       real cn0_hz = 10.0 ** (cn0 / 160.0);
       int row;
-      bit opt;
+      bit start_mode;
+      gain_ref_pkg::ref_entry_t entry;
       e = '{default: 0};
       e.chan = c;
       e.gen = chan[c].gen;
@@ -652,10 +747,9 @@ package gain_model_pkg;
       e.limit_sure = 1;
       e.send = chan[c].active && chan[c].mode != int'(ChanModeIdle);
       e.enable = 1;
-      opt = (chan[c].mode == int'(ChanModePllStart) && chan[c].last_cn0 != 0 && chan[c].last_cn0 < start_cn0) ||
-            chan[c].mode == int'(ChanModeReentry);
+      start_mode = chan[c].mode == int'(ChanModePllStart) || chan[c].mode == int'(ChanModeReentry);
       e.qa = find_qa(c);
-      if (opt && e.qa < real_value(entry_qa_word)) e.qa = real_value(entry_qa_word);
+      if (start_mode && e.qa < real_value(entry_qa_word)) e.qa = real_value(entry_qa_word);
       find_level(c, log2r(e.qa), e.level, e.level_alt);
       if (force_level >= 0) e.level = force_level;
       row = 2 * e.level + int'(osc);
@@ -663,36 +757,40 @@ package gain_model_pkg;
       e.t_high = 1;
       case (chan[c].mode)
         int'(ChanModePullIn): begin
+          real bandwidths[8];
+          gain_ref_pkg::ref_fll_t pull;
+          bandwidths[0] = hz_value(pullin_word);
+          for (int i = 1; i < 8; i++) bandwidths[i] = hz_value(pullin_table[i]);
+          pull = gain_ref_pkg::pullin_set(ref_setup(c, 2), 0.0, fallback_half, bandwidths, pullin_fll);
+          // Before the first status word the unit knows no period or sync
+          if (!chan[c].has_status) begin
+            pull.t = 1;
+            pull.spacing = epoch / 2.0;
+          end
+          e.t_low = pull.t;
+          e.t_high = pull.t;
           e.loop_mode = int'(ModeFll);
           e.fll_states = pullin_fll;
-          e.bn = pif((pullin_fll == 2) ? FormFll2 : FormFll1, pullin_hz(chan[c].last_cn0), epoch, e);
-          e.fll_bn = e.bn;
+          if (chan[c].last_cn0 == 0 || pull.bw <= 0.0) begin
+            no_loop(e);
+          end else begin
+            e.bn = pif((pullin_fll == 2) ? FormFll2 : FormFll1, pull.bw, real'(pull.t) * epoch, e,
+                       pull.spacing);
+            e.fll_bn = e.bn;
+          end
         end
         int'(ChanModePllStart), int'(ChanModeAdaptive), int'(ChanModeReentry): begin
-          if (chan[c].mode == int'(ChanModePllStart) && !opt) begin
-            e.loop_mode = int'(ModePll);
-            e.pll_states = start_pll;
-            e.fll_states = start_fll;
-            e.bn = pif((start_pll == 1) ? FormPll1 : (start_pll == 2) ? FormPll2 : FormPll3, hz_value(start_bn_word),
-                       epoch, e);
-            if (start_fll > 0) begin
-              // The assist settles behind its PLL and leaves the settling time alone
-              real settle = e.settle;
-              e.fll_bn = pif((start_fll == 2) ? FormFll2 : FormFll1, pullin_hz(chan[c].last_cn0), epoch, e);
-              e.settle = settle;
-            end
-          end else begin
-            bit kalman = opt ? start_kalman : chan[c].kalman;
+          bit holds = 0;
+          e.uses_row = 1;
+          if (chan[c].mode == int'(ChanModeAdaptive)) begin
+            bit kalman = chan[c].kalman;
             real lb1 = real_log2(coef[row][kalman ? 2 : 0]);
             real mu1 = slope_value(coef[row][kalman ? 3 : 1]);
             real t = (2.0 ** (lb1 - mu1 * l)) / epoch;
-            real ti;
-            int n = opt ? start_pll : pll_states;
-            bit opt_assist = opt && entry_fll > 0;
-            int assist = opt_assist ? entry_fll : adaptive_fll;
+            real ti, bn_hold;
+            int n = pll_states;
             int request_low = clamp_t(t * (1.0 - 2.0 ** -12));
             int request_high = clamp_t(t * (1.0 + 2.0 ** -12));
-            e.uses_row = 1;
             e.t_low = fit_t(request_low, chan[c].last_period, chan[c].last_synced);
             e.t_high = fit_t(request_high, chan[c].last_period, chan[c].last_synced);
             if (force_t > 0) begin
@@ -701,49 +799,53 @@ package gain_model_pkg;
             end
             e.loop_mode = int'(ModePll);
             e.pll_states = n;
-            e.fll_states = (opt_assist || e.t_low > 1) ? assist : 0;
             e.kalman = kalman;
             ti = real'(e.t_low) * epoch;
             if (kalman) begin
               real bn_row = 2.0 ** (real_log2(coef[row][4]) + slope_value(coef[row][5]) * l);
+              real k1, k3;
               riccati(c, n, ti, e.qa, cn0_hz, e);
               e.bn = 0.0;
               if (settle_ms(FormPll2, bn_row) > e.settle) e.settle = settle_ms(FormPll2, bn_row);
+              // Equivalent bandwidth of the Kalman gains
+              k1 = e.gc * ti / SamplePeriod;
+              k3 = e.gr / (SamplePeriod * SamplePeriod);
+              if (n >= 3) bn_hold = 0.7845 * ((k3 / ti) ** (1.0 / 3.0));
+              else if (n == 2) bn_hold = 0.53 * $sqrt(e.gf / SamplePeriod / ti);
+              else bn_hold = k1 / ti / 4.0;
             end else begin
               real bn = 2.0 ** (real_log2(coef[row][4]) + slope_value(coef[row][5]) * l);
               loop_form_e form = (n == 1) ? FormPll1 : (n == 2) ? FormPll2 : FormPll3;
               e.bn = pif(form, bn, ti, e);
+              bn_hold = e.bn;
             end
-            // FLL assist at the Table V bandwidth above one epoch, and at every T in start-up
-            // and re-entry sets with an entry_fll of 1 or 2, with halves of the bit under
-            // per-bit wipe-off
-            if (e.fll_states > 0) begin
-              real bw = 2.0 ** (real_log2(coef[row][6]) + slope_value(coef[row][7]) * l);
-              real settle = e.settle;
-              e.fll_bn = pif((assist == 1) ? FormFll1 : FormFll2, bw, ti, e, half_spacing(c, e.t_low, epoch));
-              e.settle = settle;
+            holds = gain_ref_pkg::holds(ref_setup(c, n), 0.0, ti, bn_hold);
+            if (holds) assist(c, e, row, l, 0);
+          end
+          if (!holds) begin
+            e.gc = 0.0;
+            e.gf = 0.0;
+            e.gr = 0.0;
+            e.hf = 0.0;
+            e.hr = 0.0;
+            e.settle = 0.0;
+            // The limit flag of a stopped Kalman solve goes with the set that stands in
+            e.kalman = 0;
+            entry = gain_ref_pkg::entry(ref_setup(c, start_pll), 0.0);
+            if (entry.valid) begin
+              e.t_low = entry.t;
+              e.t_high = entry.t;
+              e.loop_mode = int'(ModePll);
+              e.pll_states = start_pll;
+              e.bn = pif((start_pll == 1) ? FormPll1 : (start_pll == 2) ? FormPll2 : FormPll3, entry.bn,
+                         real'(entry.t) * epoch, e);
+              assist(c, e, row, l, 1);
+            end else begin
+              fallback_set(c, e, row, l, cn0_hz);
             end
           end
         end
-        int'(ChanModeFallback): begin
-          real ti;
-          real tau;
-          e.uses_row = 1;
-          e.t_low = fit_t(clamp_t(real'(2 * fallback_half / chan[c].epoch_ms)), chan[c].last_period,
-                          chan[c].last_synced);
-          e.t_high = e.t_low;
-          ti = real'(e.t_low) * epoch;
-          tau = half_spacing(c, e.t_low, epoch);
-          e.loop_mode = int'(ModeFll);
-          e.fll_states = fallback_fll;
-          if (fallback_fll == 1) begin
-            e.bn = pif(FormFll1, appendix_bw(c, e.qa, cn0_hz, ti), ti, e, tau);
-          end else begin
-            real bw = 2.0 ** (real_log2(coef[row][6]) + slope_value(coef[row][7]) * l);
-            e.bn = pif(FormFll2, bw, ti, e, tau);
-          end
-          e.fll_bn = e.bn;
-        end
+        int'(ChanModeFallback): fallback_set(c, e, row, l, cn0_hz);
         int'(ChanModeLost): begin
           e.enable = 0;
           e.loop_mode = int'(ModeFll);

@@ -209,8 +209,16 @@ CONSTANTS = [
     ("Gc2", 1.414 * TS), ("Ts", TS), ("Gc1", 4.0 * TS), ("FourPiSquared", 4.0 * math.pi ** 2), ("InvFourPiSquared", 1.0 / (4.0 * math.pi ** 2)),
     ("Sixth", 1.0 / 6.0), ("Third", 1.0 / 3.0), ("Eighth", 0.125), ("Twentieth", 0.05),
     ("Settle1", SETTLE_ONE / 256.0), ("Settle2", SETTLE_TWO / 256.0), ("Settle3", SETTLE_THREE / 256.0),
+    # Hold test and FLL test
+    ("Fifteen", 15.0), ("RadSquared", (180.0 / math.pi) ** 2), ("OscK2", 144.0 ** 2),
+    ("OscK3", 160.0 ** 2), ("TwoPiSquaredThird", 2.0 * math.pi ** 2 / 3.0),
+    ("Stress2", 120.0 * 0.53 ** 3), ("Stress3", 120.0 * 0.7845 ** 3), ("BnStep", 0.917),
+    ("BnStepInv", 1.0 / 0.917), ("EntrySpan", 0.020), ("FllStep", 0.8), ("Twelfth", 1.0 / 12.0),
+    ("FllStress", 0.53 ** 2 / 3.0), ("Pll3", 0.7845), ("Pll2", 0.53),
 ]
+CONST_SLOTS = 64
 WAVELENGTHS = [("WaveInv2L1", 299792458.0 / 1575.42e6), ("WaveInv2L5", 299792458.0 / 1176.45e6)]
+CARRIERS = [("L1", 1575.42e6), ("L5", 1176.45e6)]
 FLOAT_EXP_W = 10
 
 
@@ -296,7 +304,8 @@ def main():
         for i, (name, value) in enumerate(CONSTANTS):
             out.write(f"  localparam int unsigned Const{name} = {i};  // {value:.9g}\n")
         words = [float_word(v) for _, v in CONSTANTS]
-        words += [0] * (32 - len(words))
+        assert len(words) <= CONST_SLOTS
+        words += [0] * (CONST_SLOTS - len(words))
         out.write("\n" + sv_rom("ConstTable", 35, words) + "\n\n")
         out.write("  // Reset values of the coefficient rows, words 0 to 7 of each row\n")
         coef = []
@@ -306,6 +315,12 @@ def main():
         out.write("  // 1/lambda^2 of the bands in 1/m^2\n")
         for name, wave in WAVELENGTHS:
             out.write(f"  localparam logic [34:0] {name} = 35'd{float_word(1.0 / wave ** 2)};  // {1.0 / wave ** 2:.9g}\n")
+        out.write("  // 1/lambda in 1/m and the carrier squared in Hz^2 of the bands\n")
+        for name, wave in WAVELENGTHS:
+            band = name[-2:]
+            out.write(f"  localparam logic [34:0] WaveInv{band} = 35'd{float_word(1.0 / wave)};  // {1.0 / wave:.9g}\n")
+        for band, carrier in CARRIERS:
+            out.write(f"  localparam logic [34:0] Carrier2{band} = 35'd{float_word(carrier ** 2)};  // {carrier ** 2:.9g}\n")
         out.write("\nendpackage\n")
     return 0
 

@@ -2,5 +2,8 @@
 +incdir+dv/formal
 dv/formal/gain_gen/lgn_gain_gen_props.sv
 +incdir+dv/gain
+dv/tracking/trk_model_pkg.sv
+dv/tracking/trk_adaptive_pkg.sv
+dv/gain/gain_ref_pkg.sv
 dv/gain/gain_model_pkg.sv
 dv/gain/tb_gain.sv

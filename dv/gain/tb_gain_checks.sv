@@ -31,6 +31,8 @@ module tb_gain_checks #(
   gain_result_t result;
   reg_req_t reg_req;
   reg_rsp_t reg_rsp;
+  logic hold_valid;
+  hold_result_t hold_out;
 
   lgn_gain #(
       .NumChannels(NumChannels)
@@ -46,6 +48,8 @@ module tb_gain_checks #(
       .result_valid_o(result_valid),
       .result_o      (result),
       .result_ready_i(result_ready),
+      .hold_valid_o  (hold_valid),
+      .hold_o        (hold_out),
       .reg_req_i     (reg_req),
       .reg_rsp_o     (reg_rsp),
       .limit_o       (limit)
@@ -153,6 +157,9 @@ module tb_gain_checks #(
     bit jerk_held;
     bit aid_on;
     bit pilot;
+    bit absent;
+    bit false_lock;
+    bit has_status;
   } chan_model_t;
 
   // Expected set of one solve
@@ -168,6 +175,8 @@ module tb_gain_checks #(
     bit limited;
     int iterations;
     real spacing;
+    bit hold_valid;
+    bit hold_ok;
   } expected_t;
 
   // Real-arithmetic model of the specification, in a class of static
@@ -424,6 +433,111 @@ module tb_gain_checks #(
       return solve_level(c, solve_qa(c)) != chans[c].level;
     endfunction
 
+    // Hold test, entry search and FLL tests by the tracking reference model, with the
+    // gain unit's registers at their reset values
+    static function automatic gain_ref_pkg::ref_setup_t ref_setup(int c, int cn0_code, bit synced,
+                                                                  int period, int order);
+      gain_ref_pkg::ref_setup_t rs = gain_ref_pkg::reset_setup();
+      rs.band = chans[c].band;
+      rs.epoch_ms = chans[c].epoch_ms;
+      rs.period = (period < 2) ? 1 : period;
+      rs.pilot = chans[c].pilot;
+      rs.synced = synced;
+      rs.cn0_code = cn0_code;
+      rs.jerk = (chans[c].aid_on && chans[c].jerk_held) ? chans[c].aided_jerk : jerk_default;
+      rs.osc = osc;
+      rs.order = order;
+      rs.start_bn = start_bn;
+      return rs;
+    endfunction
+
+    static function automatic real half_of(int c, int t, bit synced, int period);
+      int p = (period < 2) ? 1 : period;
+      int segment = (!chans[c].pilot && synced && t > p) ? p : t;
+      return real'(segment) * real'(chans[c].epoch_ms) * 1.0e-3 / 2.0;
+    endfunction
+
+    // FLL-only set without a loop
+    static function automatic void no_loop(inout expected_t x);
+      x.g = '{default: 0.0};
+      x.fll = 0;
+    endfunction
+
+    static int fallback_min = 2;
+    static real fallback_need = 4.0;
+    static int short_halves = 0;
+    static bit fl_assist = 1;
+
+    // Fallback set at one FLL half, with the bandwidth that passes the FLL test
+    static function automatic real fallback_at(int c, inout expected_t x, input int half, int cn0_code,
+                                               bit synced, int period, real qa, int row, real l);
+      real e = real'(chans[c].epoch_ms) * 1.0e-3;
+      real ti, bw;
+      real c_lin = 2.0 ** l;
+      x.g = '{default: 0.0};
+      x.t = fit_interval(real'(2 * half) / real'(chans[c].epoch_ms), synced, period);
+      ti = x.t * e;
+      x.spacing = half_of(c, x.t, synced, period);
+      x.mode_bits = ModeFll;
+      x.pll = 0;
+      x.fll = fallback_fll;
+      if (fallback_fll == 1) begin
+        real b = gain_model_pkg::gain_model::appendix_b(qa, c_lin, ti, chans[c].band ? WaveL5 : WaveL1);
+        bw = gain_model_pkg::gain_model::alpha_root(b) / (4.0 * ti);
+      end else begin
+        bw = 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l);
+      end
+      bw = gain_ref_pkg::fll_widest(ref_setup(c, cn0_code, synced, period, 2), 0.0, bw, x.spacing,
+                                    fallback_fll);
+      if (cn0_code == 0 || chans[c].absent || bw <= 0.0) no_loop(x);
+      else pif(fallback_fll + 2, bw, ti, x.g, 1, ti / x.spacing);
+      return bw;
+    endfunction
+
+    // Fallback set: halves from the least one up by factors of two while the FLL test
+    // leaves less than the bandwidth it needs, then the largest half
+    static function automatic void fallback_into(int c, inout expected_t x, input int cn0_code, bit synced,
+                                                 int period, real qa, int row, real l);
+      if (cn0_code != 0 && fallback_min < fallback_half) begin
+        for (int half = fallback_min; half < fallback_half; half *= 2) begin
+          if (fallback_at(c, x, half, cn0_code, synced, period, qa, row, l) >= fallback_need) begin
+            short_halves++;
+            return;
+          end
+        end
+      end
+      void'(fallback_at(c, x, fallback_half, cn0_code, synced, period, qa, row, l));
+    endfunction
+
+    // FLL assist of a PLL set: forced while a false lock is flagged, else the entry or
+    // adaptive assist where its test passes
+    static function automatic void assist_into(int c, inout expected_t x, input int cn0_code, bit synced,
+                                               int period, int row, real l, bit entry);
+      real ti = x.t * real'(chans[c].epoch_ms) * 1.0e-3;
+      real bw;
+      int states;
+      gain_ref_pkg::ref_setup_t rs = ref_setup(c, cn0_code, synced, period, 2);
+      x.spacing = half_of(c, x.t, synced, period);
+      x.fll = 0;
+      if (chans[c].false_lock && fl_assist) begin
+        int k = $rtoi($floor((real'(cn0_code) / 16.0 - 22.0) / 2.0));
+        if (k < 1) k = 1;
+        if (k > 7) k = 7;
+        states = 1;
+        rs.fll_cap = rs.force_cap;
+        bw = gain_ref_pkg::fll_widest(rs, 0.0, pullin_table[k - 1], x.spacing, states);
+        if (bw <= 0.0) return;
+      end else begin
+        if (entry && entry_fll > 0) states = entry_fll;
+        else if (x.t > 1) states = (adaptive_fll == 1) ? 1 : 2;
+        else return;
+        bw = 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l);
+        if (!gain_ref_pkg::assist_passes(rs, 0.0, bw, x.spacing, states)) return;
+      end
+      pif(states + 2, bw, ti, x.g, 0, ti / x.spacing);
+      x.fll = states;
+    endfunction
+
     // The set that the specification gives for a solve, and the channel state
     // after it
     static function automatic expected_t predict(int c, chan_mode_e mode, real cn0_dbhz,
@@ -432,7 +546,8 @@ module tb_gain_checks #(
       expected_t x;
       real e, l, ti, qa, t_s, c_lin;
       int level, row, n, cn0_code;
-      bit opt;
+      bit start_mode, hold_ok;
+      gain_ref_pkg::ref_entry_t entry;
       real k[3];
       x = '{rel: rel, t: 1, known: 1, g: '{default: 0.0}, spacing: 0.0, default: 0};
       cn0_code = $rtoi(cn0_dbhz * 16.0 + 0.5);
@@ -440,89 +555,111 @@ module tb_gain_checks #(
       x.spacing = e / 2.0;
       l = real'($rtoi(cn0_dbhz * 16.0 + 0.5)) * log2r(10.0) / 160.0;
       c_lin = 2.0 ** l;
-      opt = (mode == ChanModePllStart && cn0_code != 0 && cn0_code < start_cn0) ||
-            mode == ChanModeReentry;
+      start_mode = mode == ChanModePllStart || mode == ChanModeReentry;
+      if (mode inside {ChanModePullIn, ChanModePllStart, ChanModeAdaptive, ChanModeFallback,
+                       ChanModeReentry}) begin
+        entry = gain_ref_pkg::entry(ref_setup(c, cn0_code, synced, period, start_pll), 0.0);
+      end
       case (mode)
         ChanModePullIn: begin
-          pif(pullin_fll + 2, pullin_at(cn0_code), e, x.g, 1);
+          real bandwidths[8];
+          gain_ref_pkg::ref_fll_t pull;
+          bandwidths[0] = pullin_bw;
+          for (int i = 1; i < 8; i++) bandwidths[i] = pullin_table[i - 1];
+          pull = gain_ref_pkg::pullin_set(ref_setup(c, cn0_code, synced, period, 2), 0.0,
+                                          fallback_half, bandwidths, pullin_fll);
+          // Before the first status word the unit knows no period or sync
+          if (!chans[c].has_status) begin
+            pull.t = 1;
+            pull.spacing = e / 2.0;
+          end
+          x.t = pull.t;
+          x.spacing = pull.spacing;
+          ti = x.t * e;
           x.mode_bits = ModeFll;
           x.fll = pullin_fll;
+          if (cn0_code == 0 || chans[c].absent || pull.bw <= 0.0) no_loop(x);
+          else pif(pullin_fll + 2, pull.bw, ti, x.g, 1, ti / x.spacing);
+          x.hold_valid = 1;
+          x.hold_ok = entry.valid;
         end
         ChanModePllStart, ChanModeAdaptive, ChanModeFallback, ChanModeReentry: begin
-          if (mode == ChanModePllStart && !opt) begin
-            pif(start_pll - 1, start_bn, e, x.g, 1);
-            if (start_fll > 0) pif(start_fll + 2, pullin_at(cn0_code), e, x.g, 0);
-            x.mode_bits = ModePll;
-            x.pll = start_pll;
-            x.fll = start_fll;
-            chans[c].t = x.t;
-            return x;
-          end
           qa = solve_qa(c);
-          if (opt && qa < entry_qa) qa = entry_qa;
+          if (start_mode && qa < entry_qa) qa = entry_qa;
           level = solve_level(c, qa);
           row = 2 * level + osc;
           if (mode == ChanModeFallback) begin
-            int segment;
-            x.t = fit_interval(real'(2 * fallback_half / chans[c].epoch_ms), synced, period);
-            ti = x.t * e;
-            segment = (!chans[c].pilot && synced && x.t > ((period < 2) ? 1 : period)) ?
-                      ((period < 2) ? 1 : period) : x.t;
-            x.spacing = real'(segment) * e / 2.0;
-            if (fallback_fll == 1) begin
-              real b = gain_model_pkg::gain_model::appendix_b(qa, c_lin, ti,
-                                                              chans[c].band ? WaveL5 : WaveL1);
-              real alpha = gain_model_pkg::gain_model::alpha_root(b);
-              pif(3, alpha / (4.0 * ti), ti, x.g, 1, ti / x.spacing);
-            end else begin
-              pif(4, 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l), ti, x.g, 1, ti / x.spacing);
-            end
-            x.mode_bits = ModeFll;
-            x.fll = fallback_fll;
+            fallback_into(c, x, cn0_code, synced, period, qa, row, l);
+            x.hold_valid = 1;
+            x.hold_ok = entry.valid;
           end else begin
-            bit use_kalman = opt ? start_kalman : chans[c].kalman;
-            bit opt_assist = opt && entry_fll > 0;
-            int assist = opt_assist ? entry_fll : ((adaptive_fll == 1) ? 1 : 2);
-            n = opt ? start_pll : pll_states;
-            if (use_kalman) begin
-              t_s = 2.0 ** (log2r(rows[row].b1_kf) - rows[row].mu1_kf * l);
-            end else begin
-              t_s = 2.0 ** (log2r(rows[row].b1_pif) - rows[row].mu1_pif * l);
-            end
-            x.t = fit_interval(t_s / e, synced, period);
-            // Within 2^-12 of a whole number either neighbour may result
-            if (t_seen != x.t && (t_seen == fit_interval(t_s / e * (1.0 - 2.0 ** -12), synced, period) ||
-                                  t_seen == fit_interval(t_s / e * (1.0 + 2.0 ** -12), synced, period))) begin
-              x.t = t_seen;
-            end
-            ti = x.t * e;
-            x.mode_bits = ModePll;
-            x.pll = n;
-            if (use_kalman) begin
-              kalman(n, qa, chans[c].band ? WaveL5 : WaveL1, ti, c_lin, k, x.iterations, x.limited);
-              x.g.gc = k[0] * Ts / ti;
-              x.g.gf = (n >= 2) ? k[1] * Ts : 0.0;
-              x.g.gr = (n >= 3) ? k[2] * Ts * Ts : 0.0;
-              x.kalman = 1;
-              x.rel = 4.0 * tol + 2.0 ** -10;
-              begin
-                real row_bn = 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l);
-                if (settle_time(1, row_bn) > x.g.settle) x.g.settle = settle_time(1, row_bn);
+            hold_ok = 0;
+            if (mode == ChanModeAdaptive) begin
+              bit use_kalman = chans[c].kalman;
+              real bn_hold;
+              n = pll_states;
+              if (use_kalman) begin
+                t_s = 2.0 ** (log2r(rows[row].b1_kf) - rows[row].mu1_kf * l);
+              end else begin
+                t_s = 2.0 ** (log2r(rows[row].b1_pif) - rows[row].mu1_pif * l);
               end
-            end else begin
-              pif(n - 1, 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l), ti, x.g, 1);
+              x.t = fit_interval(t_s / e, synced, period);
+              // Within 2^-12 of a whole number either neighbour may result
+              if (t_seen != x.t && (t_seen == fit_interval(t_s / e * (1.0 - 2.0 ** -12), synced, period) ||
+                                    t_seen == fit_interval(t_s / e * (1.0 + 2.0 ** -12), synced, period))) begin
+                x.t = t_seen;
+              end
+              ti = x.t * e;
+              x.mode_bits = ModePll;
+              x.pll = n;
+              if (use_kalman) begin
+                kalman(n, qa, chans[c].band ? WaveL5 : WaveL1, ti, c_lin, k, x.iterations, x.limited);
+                x.g.gc = k[0] * Ts / ti;
+                x.g.gf = (n >= 2) ? k[1] * Ts : 0.0;
+                x.g.gr = (n >= 3) ? k[2] * Ts * Ts : 0.0;
+                x.kalman = 1;
+                x.rel = 4.0 * tol + 2.0 ** -10;
+                begin
+                  real row_bn = 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l);
+                  if (settle_time(1, row_bn) > x.g.settle) x.g.settle = settle_time(1, row_bn);
+                end
+                if (n >= 3) bn_hold = 0.7845 * ((k[2] / ti) ** (1.0 / 3.0));
+                else if (n == 2) bn_hold = 0.53 * $sqrt(k[1] / ti);
+                else bn_hold = k[0] / ti / 4.0;
+              end else begin
+                real bn = 2.0 ** (log2r(rows[row].b2) + rows[row].e2 * l);
+                pif(n - 1, bn, ti, x.g, 1);
+                bn_hold = x.g.bn;
+              end
+              hold_ok = gain_ref_pkg::holds(ref_setup(c, cn0_code, synced, period, n), 0.0, ti,
+                                            bn_hold);
+              x.hold_valid = 1;
+              x.hold_ok = hold_ok || entry.valid;
+              if (hold_ok) assist_into(c, x, cn0_code, synced, period, row, l, 0);
             end
-            // FLL assist above one epoch, and at every T in start-up and re-entry sets with
-            // an entry_fll of 1 or 2, whose halves span one bit under per-bit wipe-off. A
-            // field of 0 or 3 reads as two states.
-            if (opt_assist || x.t > 1) begin
-              int segment;
-              segment = (!chans[c].pilot && synced && x.t > ((period < 2) ? 1 : period)) ?
-                        ((period < 2) ? 1 : period) : x.t;
-              x.spacing = real'(segment) * e / 2.0;
-              pif(assist + 2, 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l), ti, x.g, 0,
-                  ti / x.spacing);
-              x.fll = assist;
+            if (!hold_ok && entry.valid) begin
+              // The entry set, which stands in for an adaptive set that does not hold
+              x.g = '{default: 0.0};
+              x.kalman = 0;
+              x.rel = rel;
+              x.t = entry.t;
+              ti = x.t * e;
+              x.mode_bits = ModePll;
+              x.pll = start_pll;
+              pif(start_pll - 1, entry.bn, ti, x.g, 1);
+              assist_into(c, x, cn0_code, synced, period, row, l, 1);
+            end else if (!hold_ok) begin
+              x.kalman = 0;
+              x.rel = rel;
+              fallback_into(c, x, cn0_code, synced, period, qa, row, l);
+            end
+            // While the signal is absent a PLL set keeps its forms with every gain zero
+            if (chans[c].absent && x.pll > 0) begin
+              x.g.gc = 0.0;
+              x.g.gf = 0.0;
+              x.g.gr = 0.0;
+              x.g.hf = 0.0;
+              x.g.hr = 0.0;
             end
           end
           chans[c].level = level;
@@ -624,6 +761,7 @@ module tb_gain_checks #(
     gain_model::chans[c].level_valid = 0;
     gain_model::chans[c].jerk_held = 0;
     gain_model::chans[c].band = band;
+    gain_model::chans[c].has_status = 0;
   endtask
 
   task automatic stop_channel(int c, int gen);
@@ -640,7 +778,7 @@ module tb_gain_checks #(
   endtask
 
   task automatic send_status(int c, chan_mode_e mode, real cn0_dbhz, bit synced, int period,
-                             bit restart = 0);
+                             bit restart = 0, bit absent = 0, bit false_lock = 0);
     @(negedge clk);
     status = '0;
     status.chan = chan_t'(c);
@@ -652,6 +790,11 @@ module tb_gain_checks #(
     status.period = PeriodW'(period);
     status.aid_on = gain_model::chans[c].aid_on;
     status.pilot = gain_model::chans[c].pilot;
+    status.absent = absent;
+    status.false_lock = false_lock;
+    gain_model::chans[c].absent = absent;
+    gain_model::chans[c].false_lock = false_lock;
+    gain_model::chans[c].has_status = 1;
     status_valid = 1'b1;
     @(negedge clk);
     status_valid = 1'b0;
@@ -737,9 +880,35 @@ module tb_gain_checks #(
                $sformatf("channel %0d: bn %g, want %g", c, real'(r.bn) / 256.0, g.bn));
   endfunction
 
+  // The hold result that came with a channel's set
+  function automatic void check_hold(int c, expected_t x);
+    bit seen = 0;
+    bit ok = 0;
+    // Results of an ended generation may still leave the unit, and are dropped by it
+    for (int i = holds.size() - 1; i >= 0; i--) begin
+      if (int'(holds[i].chan) == c && int'(holds[i].gen) != gain_model::chans[c].gen) holds.delete(i);
+    end
+    foreach (holds[i]) begin
+      if (int'(holds[i].chan) == c) begin
+        seen = 1;
+        ok = holds[i].ok;
+        holds.delete(i);
+        break;
+      end
+    end
+    check(seen == x.hold_valid, $sformatf("channel %0d: hold result %0b, want %0b", c, seen,
+                                          x.hold_valid));
+    if (seen && x.hold_valid) begin
+      check(ok == x.hold_ok, $sformatf("channel %0d: hold ok %0b, want %0b", c, ok, x.hold_ok));
+    end
+  endfunction
+
   // Checks the next set of a channel against the model of its mode. An
   // adaptive set that changes T queues a level check, which sends a further
   // set only when the level moves, and a set from a level check queues none.
+  int model_sets = 0;
+  gain_result_t last_result;
+
   task automatic expect_set(int c, chan_mode_e mode, real cn0_dbhz, bit synced, int period,
                             real rel = 2.0 ** -10);
     gain_result_t r;
@@ -754,9 +923,12 @@ module tb_gain_checks #(
       take_result(c, r, found);
       check(found, $sformatf("channel %0d: no set in mode %0d", c, mode));
       if (!found) return;
+      model_sets++;
+      last_result = r;
       x = gain_model::predict(c, mode, cn0_dbhz, synced, period, rel, int'(r.set.t));
       check(x.known, "no model for the mode");
       compare_set(c, r, mode, x.t, x.mode_bits, x.pll, x.fll, x.g, x.rel);
+      check_hold(c, x);
       if (x.kalman) begin
         check(r.limit == x.limited, $sformatf("channel %0d: limit flag %0d, model %0d after %0d",
                                               c, r.limit, x.limited, x.iterations));
@@ -821,10 +993,15 @@ module tb_gain_checks #(
   // Bandwidth register of a one-state FLL solve, as the datapath writes it
   gfloat_t fll_alpha_word = '0;
 
+  // The first write of a solve, before the FLL test narrows it
+  bit fll_alpha_taken = 0;
+
   always @(posedge clk) begin
+    if (dut.u_seq.start_i && dut.u_seq.idle_o) fll_alpha_taken <= 0;
     if (dut.u_seq.wb_valid && dut.u_seq.wb_dst == lgn_gain_ucode_pkg::RegB &&
-        dut.u_seq.ctx_q.mode == ChanModeFallback) begin
+        dut.u_seq.ctx_q.mode == ChanModeFallback && !fll_alpha_taken) begin
       fll_alpha_word <= dut.u_seq.wb_value;
+      fll_alpha_taken <= 1;
     end
   end
 
@@ -852,12 +1029,16 @@ module tb_gain_checks #(
     int solves = 0;
     gain_model::fallback_fll = 1;
     write_ctrl();
+    // One half per solve, so the datapath's first bandwidth is that of the set
+    gain_model::fallback_min = 255;
+    reg_write(20'h0503C, 32'h40FF);
     for (int k = 0; k < 3; k++) begin
       gain_result_t r;
       bit found;
       setup(k, 1, 0, epochs[k], bands[k]);
       wait_idle();
       results.delete();
+      holds.delete();
       reg_write(20'h05090, 32'(halves[k]));
       for (int e = -24; e <= 142; e++) begin
         real ti, b, want, got, error_value, qa;
@@ -868,6 +1049,7 @@ module tb_gain_checks #(
         check(found, $sformatf("channel %0d: no fallback set at a floor of 2^%0d", k, e));
         if (!found) continue;
         results.delete();
+        holds.delete();
         ti = real'(r.set.t) * real'(epochs[k]) * 1.0e-3;
         qa = 2.0 ** e;
         b = gain_model_pkg::gain_model::appendix_b(qa, 2.0 ** (real'(codes[k]) * gain_model::log2r(10.0) / 160.0),
@@ -886,20 +1068,22 @@ module tb_gain_checks #(
         solves++;
       end
     end
+    gain_model::fallback_min = 2;
+    reg_write(20'h0503C, 32'h4002);
     check(b_low < 2.0 ** -80 && b_high > 2.0 ** 160, "sweep spans b from below 2^-80 to above 2^160");
     $display("alpha: %0d solves, b from %g to %g (log2 %.1f to %.1f), worst relative error %.3g at b = %g",
              solves, b_low, b_high, gain_model::log2r(b_low), gain_model::log2r(b_high), worst, worst_b);
     restore_start_regs();
   endtask
 
-  // Pull-in bandwidth from the base register and the C/N0 bins, at their edges
+  // Pull-in bandwidth from the C/N0 bins at their edges, after the FLL test, and no loop
+  // without a C/N0
   task automatic test_pullin();
     real cn0s[13] = '{0.0, 10.0, 24.0, 25.9375, 26.0, 27.9375, 28.0, 30.0, 32.5, 34.0, 35.9375, 36.0, 50.0};
-    gain_model::start_cn0 = 0;
-    reg_write(20'h0508C, 0);
     setup(4, 3);
     wait_idle();
     results.delete();
+    holds.delete();
     gain_model::pullin_bw = 6.0;
     reg_write(20'h05020, 32'(6 * 256));
     for (int i = 0; i < 7; i++) begin
@@ -913,30 +1097,40 @@ module tb_gain_checks #(
       foreach (cn0s[i]) begin
         send_status(4, ChanModePullIn, cn0s[i], 0, 20, 1);
         expect_set(4, ChanModePullIn, cn0s[i], 0, 20);
-        // The start-up set's FLL assist takes the same bandwidth
-        send_status(4, ChanModePllStart, cn0s[i], 0, 20);
-        expect_set(4, ChanModePllStart, cn0s[i], 0, 20);
       end
     end
+
+    // After sync the pull-in T follows the fallback rule at GAIN_FALLBACK_HALF, on a data
+    // component of 1 ms epochs and a pilot of 4 ms epochs with a period of 25
+    gain_model::chans[5].pilot = 1;
+    setup(5, 3, 0, 4, 1);
+    expect_set(5, ChanModePullIn, 0.0, 0, 25);
+    for (int half = 10; half >= 5; half -= 5) begin
+      gain_model::fallback_half = half;
+      reg_write(20'h05090, 32'(half));
+      foreach (cn0s[i]) begin
+        send_status(4, ChanModePullIn, cn0s[i], 1, 20, 1);
+        expect_set(4, ChanModePullIn, cn0s[i], 1, 20);
+        send_status(5, ChanModePullIn, cn0s[i], 1, 25, 1);
+        expect_set(5, ChanModePullIn, cn0s[i], 1, 25);
+      end
+    end
+    gain_model::chans[5].pilot = 0;
     restore_start_regs();
   endtask
 
-  // Start-up sets on both sides of START_CN0 and re-entry sets, PIF and Kalman, with
-  // and without their FLL assist
+  // Entry sets of start-up and re-entry solves, with an entry_fll of 0, 1 and 2, a
+  // raised q_a, and adaptive solves after them. The entry set is always PIF.
   task automatic test_startup();
     real cn0s[6] = '{25.0, 30.0, 34.9375, 35.0, 40.0, 45.0};
     program_tables();
     for (int variant = 0; variant < 4; variant++) begin
       gain_model::start_pll = (variant == 1) ? 2 : 3;
-      gain_model::start_fll = (variant == 1 || variant == 2) ? 0 : (variant == 3) ? 1 : 2;
       gain_model::entry_fll = (variant == 1) ? 2 : (variant == 2) ? 1 : 0;
-      gain_model::start_kalman = variant >= 2;
-      gain_model::start_cn0 = (variant == 3) ? 640 : 560;
       gain_model::entry_qa = (variant == 0) ? 0.0 : (variant == 1) ? 2.0 : 3621.0;
       reg_write(20'h05094, real_word(gain_model::entry_qa));
       gain_model::entry_qa = word_real(real_word(gain_model::entry_qa));
       write_ctrl();
-      reg_write(20'h0508C, 32'(gain_model::start_cn0));
       setup(8 + variant, 1, 0, (variant == 1) ? 4 : 1, variant % 2);
       expect_set(8 + variant, ChanModePullIn, 0.0, 0, 1);
       foreach (cn0s[i]) begin
@@ -952,9 +1146,11 @@ module tb_gain_checks #(
   endtask
 
   // Fallback T fitted to the period up to twice the largest half, for data and pilot
-  // components on 1 and 4 ms epochs, before and after sync, with both FLL forms
+  // components on 1 and 4 ms epochs, before and after sync, with both FLL forms, and
+  // the sets that a shorter half gives
   task automatic test_fallback();
     int halves[5] = '{0, 2, 10, 20, 255};
+    int short_before = gain_model::short_halves;
     program_tables();
     for (int fll = 1; fll <= 2; fll++) begin
       gain_model::fallback_fll = fll;
@@ -974,9 +1170,14 @@ module tb_gain_checks #(
           expect_set(c, ChanModeFallback, 38.0, 1, period);
           send_status(c, ChanModeFallback, 27.0, 1, period);
           expect_set(c, ChanModeFallback, 27.0, 1, period);
+          send_status(c, ChanModeFallback, 52.0, 1, period);
+          expect_set(c, ChanModeFallback, 52.0, 1, period);
         end
       end
     end
+    $display("fallback: %0d sets from a half below GAIN_FALLBACK_HALF",
+             gain_model::short_halves - short_before);
+    check(gain_model::short_halves > short_before, "some fallback sets take a shorter half");
     restore_start_regs();
   endtask
 
@@ -1021,6 +1222,13 @@ module tb_gain_checks #(
     expect_set(21, ChanModePullIn, 0.0, 0, 1);
     send_status(21, ChanModePllStart, 38.0, 1, 1, 1);
     expect_set(21, ChanModePllStart, 38.0, 1, 1);
+    // The entry set takes the level from q_a without hysteresis, the first of the channel
+    begin
+      logic [31:0] word;
+      reg_read(chan_addr(21, 4), word);
+      check(int'(word[14:12]) == gain_model::chans[21].level,
+            $sformatf("first level %0d, model %0d", word[14:12], gain_model::chans[21].level));
+    end
     send_status(21, ChanModeAdaptive, 35.0, 1, 1);
     expect_set(21, ChanModeAdaptive, 35.0, 1, 1);
     send_status(21, ChanModeAdaptive, 33.0, 1, 1);
@@ -1082,12 +1290,14 @@ module tb_gain_checks #(
   // flips the level and T. With it the channel keeps one level and one T.
   task automatic test_hysteresis();
     logic [31:0] word;
-    int first_t, first_level, first_sets;
+    int first_t, first_level, first_sets, first_model;
+    real with_rate;
     gain_model::jerk_default = 98.0;
     reg_write(20'h0500C, 32'($rtoi(gain_model::jerk_default * 256.0)));
     setup(30, 4);
     expect_set(30, ChanModePullIn, 0.0, 0, 1);
     first_sets = sent[30];
+    first_model = model_sets;
     for (int i = 0; i < 8; i++) begin
       real cn0 = 28.5 + ((i % 2) ? 0.75 : 0.0);
       send_status(30, ChanModeAdaptive, cn0, 1, 1);
@@ -1100,35 +1310,45 @@ module tb_gain_checks #(
         first_t = int'(word[7:0]);
         first_level = int'(word[14:12]);
       end else if (i > 1) begin
-        check(int'(word[7:0]) == first_t && int'(word[14:12]) == first_level,
+        // The hold test picks the adaptive or the entry set at these C/N0, so only the
+        // level has to stay, and T with it on every other trigger
+        check(int'(word[14:12]) == first_level && (i % 2 == 0 || int'(word[7:0]) == first_t),
               $sformatf("solve %0d: T %0d level %0d after T %0d level %0d", i, word[7:0],
                         word[14:12], first_t, first_level));
       end
     end
 
-    check(sent[30] - first_sets == 8, $sformatf("%0d sets for 8 triggers with hysteresis",
-                                                sent[30] - first_sets));
+    // The hold test alternates between the adaptive and the entry set here, and each
+    // change of T queues a level check, which sends a set only when the level moves
+    check(sent[30] - first_sets == model_sets - first_model,
+          $sformatf("%0d sets for 8 triggers with hysteresis, model %0d", sent[30] - first_sets,
+                    model_sets - first_model));
+    with_rate = real'(sent[30] - first_sets) / 8.0;
 
     // Without hysteresis, near 29.5 dB-Hz every new T moves the level back,
     // so each trigger costs two sets, while a level check asks for no second
     // check and the chain stops
     begin
-      int first;
+      int first, first_count;
       gain_model::hyst = 0.0;
       reg_write(20'h05014, 0);
       setup(31, 4);
       expect_set(31, ChanModePullIn, 0.0, 0, 1);
       first = sent[31];
+      first_count = model_sets;
       for (int i = 0; i < 6; i++) begin
         real cn0 = 29.25 + ((i % 2) ? 0.625 : 0.0);
         send_status(31, ChanModeAdaptive, cn0, 1, 1);
         expect_set(31, ChanModeAdaptive, cn0, 1, 1);
       end
       $display("hysteresis: without it, %0d sets for 6 triggers", sent[31] - first);
-      check(sent[31] - first >= 11, "the case flips the level on every trigger without hysteresis");
+      check(sent[31] - first == model_sets - first_count, "sets without hysteresis match the model");
+      check(real'(sent[31] - first) / 6.0 > with_rate,
+            "the level moves more often without hysteresis");
       gain_model::hyst = 0.5;
       reg_write(20'h05014, 32'h80);
       results.delete();
+      holds.delete();
     end
     gain_model::jerk_default = 0.0;
     reg_write(20'h0500C, 0);
@@ -1175,6 +1395,7 @@ module tb_gain_checks #(
     setup(41, 1, 0);
     wait_idle();
     results.delete();
+    holds.delete();
     send_status(40, ChanModeAdaptive, 40.0, 1, 1);
     send_status(41, ChanModeAdaptive, 40.0, 1, 1);
     reg_write(chan_addr(41, 0), 32'h0000_0101);
@@ -1212,6 +1433,7 @@ module tb_gain_checks #(
       gain_model::chans[c].t = 1;
       gain_model::chans[c].level_valid = 0;
       gain_model::chans[c].jerk_held = 0;
+      gain_model::chans[c].has_status = 0;
     end
   endtask
 
@@ -1285,23 +1507,41 @@ module tb_gain_checks #(
   task automatic test_limit();
     logic [31:0] word;
     int pulses;
-    gain_model::iter_limit = 3;
-    reg_write(20'h0501C, 3);
+    gain_model::iter_limit = 8;
+    reg_write(20'h0501C, 8);
     pulses = limit_pulses;
     setup(50, 1, 1);
     expect_set(50, ChanModePullIn, 0.0, 0, 1);
-    send_status(50, ChanModeAdaptive, 30.0, 1, 1);
-    expect_set(50, ChanModeAdaptive, 30.0, 1, 1);
+    send_status(50, ChanModeAdaptive, 45.0, 1, 1);
+    expect_set(50, ChanModeAdaptive, 45.0, 1, 1);
     check(limit_pulses == pulses + 1, "one limit pulse");
     reg_read(chan_addr(50, 12), word);
     check(word[0] == 1'b1, "limit flag");
     reg_read(chan_addr(50, 16), word);
-    check(word[9:0] == 10'd3, $sformatf("iterations %0d", word[9:0]));
+    check(word[9:0] == 10'd8, $sformatf("iterations %0d", word[9:0]));
     gain_model::iter_limit = 48;
     reg_write(20'h0501C, 48);
   endtask
 
   // Cycles of a PIF solve and of a doubling step
+  // Cycles between the first and the last doubling step of a solve, read at the step
+  // counter, since the hold test after the recursion differs between solves
+  longint step_first = 0;
+  longint step_last = 0;
+  int step_count = 0;
+
+  bit step_new = 0;
+
+  always @(posedge clk) begin
+    if (dut.u_seq.start_i && dut.u_seq.idle_o) step_new <= 1;
+    if (dut.u_seq.advance && dut.u_seq.instr_q.op == UopIter) begin
+      step_new <= 0;
+      if (step_new) step_first <= cycle;
+      step_last <= cycle;
+      step_count <= step_new ? 1 : step_count + 1;
+    end
+  end
+
   task automatic test_cycles();
     logic [31:0] word;
     int steps[2];
@@ -1332,8 +1572,8 @@ module tb_gain_checks #(
         expect_set(6 + i, ChanModePullIn, 0.0, 0, 1);
         send_status(6 + i, ChanModeAdaptive, 40.0, 1, 1);
         expect_set(6 + i, ChanModeAdaptive, 40.0, 1, 1);
-        reg_read(20'h05060, word);
-        steps[i] = word;
+        check(step_count == limits[i], $sformatf("%0d steps at a limit of %0d", step_count, limits[i]));
+        steps[i] = int'(step_last - step_first);
       end
       $display("cycles: %0d states, doubling step %0d", n, (steps[1] - steps[0]) / (limits[1] - limits[0]));
     end
@@ -1386,6 +1626,7 @@ module tb_gain_checks #(
     gain_model::adaptive_fll = 0;
     write_ctrl();
     results.delete();
+    holds.delete();
   endtask
 
   // Kalman solves over every state count, oscillator row, q_a level, interval and C/N0,
@@ -1438,6 +1679,45 @@ module tb_gain_checks #(
   endtask
 
   // Register reset values, read-back and error answers
+  // Hold-test registers: reset values, read-back of their fields and the hold bit of
+  // GAIN_CHAN_STATUS
+  task automatic test_hold_registers();
+    logic [31:0] rdata;
+    logic [19:0] offsets[8] = '{20'h030, 20'h034, 20'h038, 20'h03C, 20'h098, 20'h09C, 20'h0A0, 20'h0A4};
+    logic [31:0] resets[8] = '{32'h0020_2028, 32'h0008_F04D, 32'h5011_2026, 32'h4002,
+                               32'h00AB_971E, 32'h00AF_BCE5, 32'h00B1_971E, 32'h00A6_CFEF};
+    logic [31:0] masks[8] = '{32'hFF_FFFF, 32'hFF_FFFF, 32'hFF31_FFFF, 32'hFFFF,
+                              32'hFF_FFFF, 32'hFF_FFFF, 32'hFF_FFFF, 32'hFF_FFFF};
+    real osc_want[4] = '{1.0e-21, 2.0e-20, 6.4e-20, 4.3e-23};
+    foreach (offsets[i]) begin
+      logic [31:0] value;
+      reg_read(20'h05000 + offsets[i], rdata);
+      check(rdata == resets[i], $sformatf("register 0x%03h resets to 0x%08h, want 0x%08h",
+                                          offsets[i], rdata, resets[i]));
+      if (i >= 4) begin
+        check(gain_model::absr(word_real(rdata) / osc_want[i - 4] - 1.0) < 2.0 ** -15,
+              $sformatf("oscillator word 0x%03h is %g", offsets[i], word_real(rdata)));
+      end
+      value = $urandom();
+      reg_write(20'h05000 + offsets[i], value);
+      reg_read(20'h05000 + offsets[i], rdata);
+      check(rdata == (value & masks[i]), $sformatf("read-back of 0x%03h: 0x%08h for 0x%08h",
+                                                   offsets[i], rdata, value));
+      reg_write(20'h05000 + offsets[i], resets[i]);
+    end
+    // Fields in real units at reset: margin 2.5 degrees, floors 2.0, 0.30 and 15 Hz, 0.5 Hz,
+    // 0.15 and 2 Hz, forced one-state assist capped at 5 Hz, 2 ms and 4 Hz
+    check(resets[0][7:0] == 8'd40 && resets[0][15:8] == 8'd32 && resets[0][23:16] == 8'd32,
+          "hold fields");
+    check(gain_model::absr(real'(resets[1][7:0]) / 256.0 - 0.30) < 0.002 && resets[1][15:8] == 8'd240 &&
+          resets[1][23:16] == 8'd8, "FLL test fields");
+    check(gain_model::absr(real'(resets[2][7:0]) / 256.0 - 0.15) < 0.002 && resets[2][15:8] == 8'd32 &&
+          resets[2][16] && resets[2][21:20] == 2'd1 && resets[2][31:24] == 8'd80, "assist test fields");
+    check(resets[3][7:0] == 8'd2 && resets[3][15:8] == 8'd64, "fallback fields");
+    reg_read(chan_addr(9, 4), rdata);
+    check(!rdata[21], "hold bit clear at reset");
+  endtask
+
   task automatic test_registers();
     logic [31:0] rdata;
     logic error;
@@ -1480,8 +1760,11 @@ module tb_gain_checks #(
       reg_read(20'h05100 + 20'(r * 32 + 28), rdata);
       check(rdata == 32'(r * 4099), $sformatf("coefficient row %0d read-back", r));
     end
-    reg_access(1'b0, 20'h05030, '0, rdata, error);
+    reg_access(1'b0, 20'h050A8, '0, rdata, error);
     check(error, "unassigned global offset answers an error");
+    reg_access(1'b0, 20'h050BC, '0, rdata, error);
+    check(error, "last reserved global offset answers an error");
+    test_hold_registers();
     reg_access(1'b0, 20'h05280, '0, rdata, error);
     check(error, "offset after the coefficient table answers an error");
     reg_access(1'b1, 20'h05060, 32'd5, rdata, error);
@@ -1516,6 +1799,7 @@ module tb_gain_checks #(
     reg_access(1'b0, 20'h05000, '0, rdata, error);
     check(rdata == 32'h8200_2000, "GAIN_CTRL back to its reset value");
     results.delete();
+    holds.delete();
     write_ctrl();
     setup(2, 3);
     expect_set(2, ChanModePullIn, 0.0, 0, 1);
@@ -1621,6 +1905,8 @@ module tb_gain_checks #(
     check(summary && loops > 0, "bandwidth check gave no summary");
   endtask
 
+  `include "tb_gain_hold.svh"
+
   initial begin
     status_valid = 1'b0;
     cmd_valid = 1'b0;
@@ -1658,6 +1944,8 @@ module tb_gain_checks #(
       "pullin": test_pullin();
       "startup": test_startup();
       "fallback": test_fallback();
+      "hold": test_hold();
+      "presence": test_presence();
       default: check(0, {"unknown test ", test_name});
     endcase
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);

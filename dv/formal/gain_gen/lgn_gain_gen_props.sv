@@ -16,7 +16,11 @@ module lgn_gain_gen_props
 
     input logic         result_valid_o,
     input gain_result_t result_o,
-    input logic         result_ready_i
+    input logic         result_ready_i,
+
+    // The unit's own generation table
+    input gen_t [NumChannels-1:0] table_gen_i,
+    input logic [NumChannels-1:0] table_active_i
 );
 
   // Generation of every channel from its last start or stop, now and a cycle earlier
@@ -83,10 +87,20 @@ module lgn_gain_gen_props
   `LGN_PROP(p_transfer_gen, !(result_valid_o && result_ready_i) || !result_chan_ok || ended_now ||
                             (running_q[result_chan] && result_o.gen == gen_q[result_chan]))
 
+  // Induction invariants of the proof: the unit's table follows the
+  // commands, and a waiting result keeps its generation until a command ends it
+  `LGN_PROP(p_table, table_gen_i == gen_q && table_active_i == running_q)
+  `LGN_PROP(p_held_gen, !result_valid_o || !result_chan_ok || ended_now ||
+                        (running_q[result_chan] && result_o.gen == gen_q[result_chan]))
+
 endmodule
 
 `ifndef FORMAL
 bind lgn_gain lgn_gain_gen_props #(
     .NumChannels(NumChannels)
-) u_gain_gen_props (.*);
+) u_gain_gen_props (
+    .*,
+    .table_gen_i   (gen_q[NumChannels-1:0]),
+    .table_active_i(active_q[NumChannels-1:0])
+);
 `endif
