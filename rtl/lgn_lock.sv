@@ -1,7 +1,8 @@
 // Lock and quality unit. The epoch pipeline estimates C/N0 and finds bit and
 // secondary sync, and the interval pipeline runs the lock detectors and the
 // mode machine. Both serve their stream on a shared four-cycle grid with a
-// state RAM each, and this wrapper keeps the per-channel flags, the sticky
+// state RAM each. The presence test follows the epoch results. This wrapper
+// keeps the per-channel flags with the hold and presence states, the sticky
 // events, the sync event queue and the outputs to the loop engine and gain unit.
 `include "lgn_assert.svh"
 
@@ -41,6 +42,9 @@ module lgn_lock
     output logic         gain_status_valid_o,
     output gain_status_t gain_status_o,
 
+    input logic         hold_valid_i,
+    input hold_result_t hold_i,
+
     output lock_flags_t [NumChannels-1:0] lock_flags_o,
 
     input  reg_req_t reg_req_i,
@@ -68,6 +72,24 @@ module lgn_lock
   // Channel state
   chan_state_t [NumChannels-1:0] state_q;
   lock_events_t [NumChannels-1:0] events_q;
+
+  // Reads by channel number see 2^AddrW entries, zero past the last channel
+  localparam int unsigned Slots = 2 ** AddrW;
+  chan_state_t [Slots-1:0] state_all;
+  logic [Slots-1:0][EpochLenW-1:0] epoch_len_all;
+  logic [Slots-1:0] adaptive_all;
+
+  for (genvar c = 0; c < Slots; c++) begin : g_slot
+    if (c < NumChannels) begin : g_channel
+      assign state_all[c] = state_q[c];
+      assign epoch_len_all[c] = epoch_len[c];
+      assign adaptive_all[c] = adaptive_i[c];
+    end else begin : g_none
+      assign state_all[c] = '0;
+      assign epoch_len_all[c] = '0;
+      assign adaptive_all[c] = 1'b0;
+    end
+  end
 
   // Commands
   logic cmd_start, cmd_clear;
@@ -150,23 +172,66 @@ module lgn_lock
 
   assign epoch_chan = epoch_res.chan[AddrW-1:0];
   assign itv_chan = itv_res.chan[AddrW-1:0];
-  assign epoch_take = epoch_res_valid && state_q[epoch_chan].running &&
-                      (state_q[epoch_chan].gen == epoch_res.gen) &&
+  assign epoch_take = epoch_res_valid && state_all[epoch_chan].running &&
+                      (state_all[epoch_chan].gen == epoch_res.gen) &&
                       !(cmd_clear && cmd_chan == epoch_chan);
-  assign itv_take = itv_res_valid && state_q[itv_chan].running &&
-                    (state_q[itv_chan].gen == itv_res.gen) &&
+  assign itv_take = itv_res_valid && state_all[itv_chan].running &&
+                    (state_all[itv_chan].gen == itv_res.gen) &&
                     !(cmd_clear && cmd_chan == itv_chan);
+
+  // Signal presence
+  logic presence_valid, presence_absent, presence_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  chan_t presence_chan_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gen_t presence_gen;
+  logic [AddrW-1:0] presence_chan;
+
+  lgn_lock_presence #(
+      .NumChannels(NumChannels)
+  ) u_presence (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (epoch_take),
+      .chan_i         (epoch_res.chan),
+      .gen_i          (epoch_res.gen),
+      .power_i        (epoch_res.power),
+      .noise_i        (epoch_res.noise),
+      .epoch_len_i    (epoch_len_all[epoch_chan]),
+      .clear_valid_i  (cmd_clear),
+      .clear_chan_i   (cmd_chan),
+      .state_i        (state_q),
+      .cfg_i          (cfg),
+      .update_valid_o (presence_valid),
+      .update_chan_o  (presence_chan_full),
+      .update_gen_o   (presence_gen),
+      .update_absent_o(presence_absent)
+  );
+
+  assign presence_chan = presence_chan_full[AddrW-1:0];
+  assign presence_take = presence_valid && state_all[presence_chan].running &&
+                         (state_all[presence_chan].gen == presence_gen) && !(cmd_clear && cmd_chan == presence_chan);
+
+  // Hold results of the current generation. A transition of the same cycle
+  // wins, because the result was solved for the state being left.
+  logic hold_take;
+  logic [AddrW-1:0] hold_chan;
+
+  assign hold_chan = hold_i.chan[AddrW-1:0];
+  assign hold_take = hold_valid_i && 32'(hold_i.chan) < NumChannels && state_all[hold_chan].running &&
+                     (state_all[hold_chan].gen == hold_i.gen) && !(cmd_clear && cmd_chan == hold_chan) &&
+                     !(itv_take && itv_res.mode_change && itv_chan == hold_chan);
 
   // Events of this cycle
   lock_events_t epoch_events, itv_events;
   chan_mode_e itv_mode_old;
 
-  assign itv_mode_old = state_q[itv_chan].mode;
+  assign itv_mode_old = state_all[itv_chan].mode;
 
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     chan_state_t old;
-    old = state_q[epoch_chan];
+    old = state_all[epoch_chan];
     epoch_events = '0;
     epoch_events[EvBitSync] = epoch_take && epoch_res.bit_sync && !old.bit_sync;
     epoch_events[EvSecSync] = epoch_take && epoch_res.sec_sync && !old.sec_sync;
@@ -175,7 +240,7 @@ module lgn_lock
 
   always_comb begin
     chan_state_t old;
-    old = state_q[itv_chan];
+    old = state_all[itv_chan];
     itv_events = '0;
     itv_events[EvLockOn] = itv_take && itv_res.phase_lock && !old.phase_lock;
     itv_events[EvLockOff] = itv_take && !itv_res.phase_lock && old.phase_lock;
@@ -209,7 +274,7 @@ module lgn_lock
         state_q[epoch_chan].cn0_valid <= epoch_res.cn0_valid;
         state_q[epoch_chan].cn0 <= epoch_res.cn0;
         state_q[epoch_chan].restart <= 1'b0;
-        if (epoch_res.bit_sync && !state_q[epoch_chan].bit_sync) begin
+        if (epoch_res.bit_sync && !state_all[epoch_chan].bit_sync) begin
           state_q[epoch_chan].bit_sync  <= 1'b1;
           state_q[epoch_chan].bit_phase <= epoch_res.bit_phase;
         end
@@ -224,21 +289,30 @@ module lgn_lock
         end
       end
 
+      if (hold_take) state_q[hold_chan].hold <= hold_i.ok ? HoldPass : HoldFail;
+
+      if (presence_take) begin
+        state_q[presence_chan].presence_known <= 1'b1;
+        state_q[presence_chan].absent <= presence_absent;
+      end
+
       if (itv_take) begin
         state_q[itv_chan].phase_lock <= itv_res.phase_lock;
         state_q[itv_chan].false_lock <= itv_res.false_lock;
         state_q[itv_chan].mode <= itv_res.mode;
         if (itv_res.sync_reset) state_q[itv_chan].sync_reset <= 1'b1;
+        if (itv_res.mode_change) state_q[itv_chan].hold <= HoldUnknown;
       end
 
       // A start or stop clears the row and wins over results of the same cycle
       if (cmd_clear) begin
         state_q[cmd_chan] <= '{
             running: cmd_start,
-            adaptive: cmd_start && adaptive_i[cmd_chan],
+            adaptive: cmd_start && adaptive_all[cmd_chan],
             gen: cmd_i.gen,
             restart: cmd_start,
-            mode: (cmd_start && adaptive_i[cmd_chan]) ? ChanModePullIn : ChanModeIdle,
+            mode: (cmd_start && adaptive_all[cmd_chan]) ? ChanModePullIn : ChanModeIdle,
+            hold: HoldUnknown,
             default: '0
         };
       end
@@ -275,11 +349,44 @@ module lgn_lock
   gain_status_t itv_status_hold_q;
   logic itv_status_d_valid;
 
-  assign itv_status_d_valid = itv_take && itv_res.mode_change && state_q[itv_chan].adaptive;
+  // Besides transitions, an interval sends a status when false lock or the
+  // presence state has changed since the channel's previous interval
+  logic [NumChannels-1:0] absent_itv_q;
+  logic [Slots-1:0] absent_itv_all;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) absent_itv_q <= '0;
+    else begin
+      if (itv_take) absent_itv_q[itv_chan] <= state_all[itv_chan].absent;
+      if (cmd_clear) absent_itv_q[cmd_chan] <= 1'b0;
+    end
+  end
+
+  assign itv_status_d_valid = itv_take && state_all[itv_chan].adaptive &&
+                              (itv_res.mode_change || (itv_res.false_lock != state_all[itv_chan].false_lock) ||
+                               (state_all[itv_chan].absent != absent_itv_all[itv_chan]));
 
   // Last epoch view of each channel, for statuses sent on a transition
   logic [NumChannels-1:0] view_pilot_q, view_synced_q, view_aid_q;
   logic [NumChannels-1:0][PeriodW-1:0] view_period_q;
+  logic [Slots-1:0] view_pilot_all, view_synced_all, view_aid_all;
+  logic [Slots-1:0][PeriodW-1:0] view_period_all;
+
+  for (genvar c = 0; c < Slots; c++) begin : g_view
+    if (c < NumChannels) begin : g_channel
+      assign absent_itv_all[c] = absent_itv_q[c];
+      assign view_pilot_all[c] = view_pilot_q[c];
+      assign view_synced_all[c] = view_synced_q[c];
+      assign view_aid_all[c] = view_aid_q[c];
+      assign view_period_all[c] = view_period_q[c];
+    end else begin : g_none
+      assign absent_itv_all[c] = 1'b0;
+      assign view_pilot_all[c] = 1'b0;
+      assign view_synced_all[c] = 1'b0;
+      assign view_aid_all[c] = 1'b0;
+      assign view_period_all[c] = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -308,18 +415,20 @@ module lgn_lock
       mode_change_q <= 1'b0;
     end else begin
       gain_valid_q <= 1'b0;
-      if (epoch_take && state_q[epoch_chan].adaptive) begin
+      if (epoch_take && state_all[epoch_chan].adaptive) begin
         gain_valid_q <= 1'b1;
         gain_q <= '{
             chan: epoch_res.chan,
             gen: epoch_res.gen,
-            mode: (itv_take && itv_chan == epoch_chan) ? itv_res.mode : state_q[epoch_chan].mode,
-            restart: state_q[epoch_chan].restart,
+            mode: (itv_take && itv_chan == epoch_chan) ? itv_res.mode : state_all[epoch_chan].mode,
+            restart: state_all[epoch_chan].restart,
             cn0: epoch_res.cn0_valid ? epoch_res.cn0 : '0,
             pilot: epoch_res.pilot,
             synced: epoch_res.synced,
             period: epoch_res.period,
-            aid_on: epoch_res.aid_on
+            aid_on: epoch_res.aid_on,
+            absent: (presence_take && presence_chan == epoch_chan) ? presence_absent : state_all[epoch_chan].absent,
+            false_lock: (itv_take && itv_chan == epoch_chan) ? itv_res.false_lock : state_all[epoch_chan].false_lock
         };
       end else if (itv_status_q) begin
         gain_valid_q <= 1'b1;
@@ -333,11 +442,13 @@ module lgn_lock
             gen: itv_res.gen,
             mode: itv_res.mode,
             restart: 1'b0,
-            cn0: state_q[itv_chan].cn0_valid ? state_q[itv_chan].cn0 : '0,
-            pilot: view_pilot_q[itv_chan],
-            synced: view_synced_q[itv_chan],
-            period: view_period_q[itv_chan],
-            aid_on: view_aid_q[itv_chan]
+            cn0: state_all[itv_chan].cn0_valid ? state_all[itv_chan].cn0 : '0,
+            pilot: view_pilot_all[itv_chan],
+            synced: view_synced_all[itv_chan],
+            period: view_period_all[itv_chan],
+            aid_on: view_aid_all[itv_chan],
+            absent: state_all[itv_chan].absent,
+            false_lock: itv_res.false_lock
         };
       end
 
@@ -397,8 +508,9 @@ module lgn_lock
   `LGN_ASSERT_NEVER(a_sync_full_push, sync_full && sync_push && !sync_ready_i)
   `LGN_ASSERT(a_epoch_rate, epoch_valid_i |=> !epoch_valid_i ##1 !epoch_valid_i ##1 !epoch_valid_i)
   `LGN_ASSERT(a_itv_rate, itv_valid_i |=> !itv_valid_i ##1 !itv_valid_i ##1 !itv_valid_i)
+  `LGN_ASSERT(a_hold_rate, hold_valid_i |=> !hold_valid_i ##1 !hold_valid_i ##1 !hold_valid_i)
   `LGN_ASSERT_STABLE(a_sync_stable, sync_valid_o, sync_ready_i, sync_o)
-  `LGN_ASSERT_NEVER(a_status_clash, epoch_take && state_q[epoch_chan].adaptive && itv_status_q)
+  `LGN_ASSERT_NEVER(a_status_clash, epoch_take && state_all[epoch_chan].adaptive && itv_status_q)
   `LGN_ASSERT_NEVER(a_lost_final, itv_take && itv_mode_old == ChanModeLost && itv_res.mode != ChanModeLost)
   `LGN_ASSERT_KNOWN(a_outputs_known, {sync_valid_o, mode_valid_o, gain_status_valid_o, lock_event_o,
                                       mode_change_o})

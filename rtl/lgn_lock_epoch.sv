@@ -517,6 +517,14 @@ module lgn_lock_epoch
     for (int unsigned s = 12; s < Stages; s++) sec_wrap_q[s] <= sec_wrap_q[s-1];
   end
 
+  // Prompt power for the presence test
+  logic [PowerW-1:0] power_q[7:Stages-1];
+
+  always_ff @(posedge clk_i) begin
+    power_q[7] <= terms6_q.power;
+    for (int unsigned s = 8; s < Stages; s++) power_q[s] <= power_q[s-1];
+  end
+
   logic bit_declared11_q, bit_declared12_q, bit_declared13_q;
   logic [BitPeriodW-1:0] bit_phase11_q, bit_phase12_q, bit_phase13_q;
 
@@ -552,6 +560,7 @@ module lgn_lock_epoch
         sec_sync: sec_done_q[13],
         sec_wrap: sec_wrap_q[13],
         noise: result_noise,
+        power: power_q[13],
         sync_clear: clear_q[13]
     };
   end

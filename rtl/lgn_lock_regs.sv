@@ -54,6 +54,9 @@ module lgn_lock_regs
   localparam logic [11:0] OffStartTimeout = 12'h040;
   localparam logic [11:0] OffSettleScale = 12'h044;
   localparam logic [11:0] OffReentryFails = 12'h048;
+  localparam logic [11:0] OffPldSigma = 12'h04C;
+  localparam logic [11:0] OffPresenceCfg = 12'h050;
+  localparam logic [11:0] OffPresenceTime = 12'h054;
   localparam logic [11:0] OffSyncWatch = 12'h060;
   localparam logic [7:0] OffLockCfg = 8'h00;
   localparam logic [7:0] OffLockState = 8'h04;
@@ -76,8 +79,8 @@ module lgn_lock_regs
       sec_window: SecCountW'(6'd32),
       sec_mismatch: SecCountW'(8'd200),
       sec_cn0: Cn0W'(1'b0),
-      pll_cn0: Cn0W'(9'd496),
-      reentry_cn0: Cn0W'(9'd416),
+      pll_cn0: Cn0W'(9'd320),
+      reentry_cn0: Cn0W'(9'd320),
       lost_cn0: Cn0W'(9'd320),
       pullin_ms: MsW'(7'd75),
       timeout_ms: MsW'(9'd500),
@@ -89,6 +92,10 @@ module lgn_lock_regs
       timeout_scale: 8'd32,
       rehold_scale: 8'd4,
       reentry_fails: 4'd3,
+      pld_sigma: 8'h30,
+      present_cn0: Cn0W'(9'd352),
+      absent_cn0: Cn0W'(9'd304),
+      presence_ms: MsW'(7'd100),
       sec_watch: ScoreW'(9'd300),
       bit_watch: HistW'(6'd32)
   };
@@ -171,6 +178,9 @@ module lgn_lock_regs
         OffStartTimeout: rdata = RegDataW'(cfg_q.start_timeout_ms);
         OffSettleScale: rdata = {cfg_q.rehold_scale, cfg_q.timeout_scale, cfg_q.hold_scale, cfg_q.pullin_scale};
         OffReentryFails: rdata = RegDataW'(cfg_q.reentry_fails);
+        OffPldSigma: rdata = RegDataW'(cfg_q.pld_sigma);
+        OffPresenceCfg: rdata = {6'd0, cfg_q.absent_cn0, 6'd0, cfg_q.present_cn0};
+        OffPresenceTime: rdata = RegDataW'(cfg_q.presence_ms);
         OffSyncWatch: rdata = {8'd0, cfg_q.bit_watch, 4'd0, cfg_q.sec_watch};
         default: error = 1'b1;
       endcase
@@ -180,7 +190,8 @@ module lgn_lock_regs
         OffLockState: begin
           rdata = {
             st.running,
-            2'd0,
+            1'b0,
+            st.absent,
             st.bit_phase,
             1'b0,
             st.mode,
@@ -188,7 +199,8 @@ module lgn_lock_regs
             st.bit_sync,
             st.false_lock,
             st.phase_lock,
-            5'd0,
+            3'd0,
+            st.hold,
             st.cn0_valid,
             st.cn0_valid ? st.cn0 : Cn0W'(1'b0)
           };
@@ -272,6 +284,12 @@ module lgn_lock_regs
                 cfg_q.rehold_scale  <= reg_req_i.wdata[31:24];
               end
               OffReentryFails: cfg_q.reentry_fails <= reg_req_i.wdata[3:0];
+              OffPldSigma: cfg_q.pld_sigma <= reg_req_i.wdata[7:0];
+              OffPresenceCfg: begin
+                cfg_q.present_cn0 <= reg_req_i.wdata[9:0];
+                cfg_q.absent_cn0  <= reg_req_i.wdata[25:16];
+              end
+              OffPresenceTime: cfg_q.presence_ms <= reg_req_i.wdata[15:0];
               OffSyncWatch: begin
                 cfg_q.sec_watch <= reg_req_i.wdata[ScoreW-1:0];
                 cfg_q.bit_watch <= reg_req_i.wdata[16+:HistW];

@@ -144,9 +144,11 @@ module lgn_lock_terms
     end
   end
 
-  // Stage 4: sum terms
+  // Stage 4: sum terms. The prompt power |h + g|^2 is the half product
+  // plus the noise product, so it needs no squares of its own.
   logic signed [Cn0TermW-1:0] noise4_q, half4_q, cons4_q, other_noise4_q, other_half4_q, inphase4_q;
   logic change4_q, other_on4_q;
+  logic [ProdW-1:0] power4_q, other_power4_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i[2]) begin
@@ -158,6 +160,8 @@ module lgn_lock_terms
       other_noise4_q <= term(od_i3_q + od_q3_q);
       other_half4_q <= term((oh_i3_q + oh_q3_q) <<< 2);
       other_on4_q <= other_on3_q;
+      power4_q <= unsigned'(((ph_i3_q + ph_q3_q) <<< 2) + dd_i3_q + dd_q3_q);
+      other_power4_q <= unsigned'(((oh_i3_q + oh_q3_q) <<< 2) + od_i3_q + od_q3_q);
     end
   end
 
@@ -172,6 +176,7 @@ module lgn_lock_terms
       terms_o.cons_neg <= other_on4_q ? mean2(-cons4_q, other_half4_q) : -cons4_q;
       terms_o.change <= change4_q;
       terms_o.soft_product <= soft_product(cons4_q, noise_expo_i);
+      terms_o.power <= PowerW'(other_on4_q ? (power4_q + other_power4_q) >> 1 : power4_q);
     end
   end
 

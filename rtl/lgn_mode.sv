@@ -3,8 +3,9 @@
 // cycle 2, has its prompt normalized and squared, the meter's noise taken off
 // its power and its threshold products formed over eight cycles, and then
 // reads, updates and writes its row of the mode RAM in cycles 8 to 11. The
-// waits of the mode machine scale with the settling time of the set that ran
-// the interval. Register reads of the lock time use grid cycle 0.
+// claim margin is formed beside the front stages. The waits of the mode
+// machine scale with the settling time of the set that ran the interval.
+// Register reads of the lock time use grid cycle 0.
 `include "lgn_assert.svh"
 
 module lgn_mode
@@ -47,6 +48,9 @@ module lgn_mode
   localparam int unsigned TermW = SquareW + 2;
   localparam int unsigned DetW = TermW + 8;
   localparam int unsigned FreqW = DiscrimOutW + 9;
+  localparam int unsigned BoundW = FreqW + 2;
+  localparam int unsigned MarginW = DetW + 2;
+  localparam int unsigned ClaimW = MarginW + 2;
   localparam int unsigned PosW = $clog2(SumW);
   localparam int unsigned TmsW = IntervalW + 3;
   localparam int unsigned NoiseProdW = IntervalW + NoiseMantW;
@@ -62,6 +66,7 @@ module lgn_mode
     logic [7:0] intervals;
     logic [3:0] fails;
     logic [MsW-1:0] mode_time;
+    logic [MsW-1:0] fll_time;
     logic [MsW-1:0] low_time;
     logic [LockTimeW-1:0] lock_time;
     logic held;
@@ -75,6 +80,8 @@ module lgn_mode
     logic signed [DiscrimOutW-1:0] freq;
     logic [EpochLenW-1:0] epoch_len;
     logic [SettleW-1:0] settle;
+    logic pll;
+    logic fll;
   } item_t;
 
   function automatic logic [MsW-1:0] sat_add_ms(logic [MsW-1:0] a, logic [TmsW-1:0] b);
@@ -141,7 +148,22 @@ module lgn_mode
   item_t item0;
   logic valid0;
 
-  function automatic logic current(logic [AddrW-1:0] chan, gen_t gen, chan_state_t [NumChannels-1:0] state);
+  // Reads by channel number see 2^AddrW entries, zero past the last channel
+  localparam int unsigned Slots = 2 ** AddrW;
+  chan_state_t [Slots-1:0] state_all;
+  logic [Slots-1:0][EpochLenW-1:0] epoch_len_all;
+
+  for (genvar c = 0; c < Slots; c++) begin : g_slot
+    if (c < NumChannels) begin : g_channel
+      assign state_all[c] = state_i[c];
+      assign epoch_len_all[c] = epoch_len_i[c];
+    end else begin : g_none
+      assign state_all[c] = '0;
+      assign epoch_len_all[c] = '0;
+    end
+  end
+
+  function automatic logic current(logic [AddrW-1:0] chan, gen_t gen, chan_state_t [Slots-1:0] state);
     return gen_current(state[chan], gen);
   endfunction
 
@@ -151,10 +173,12 @@ module lgn_mode
           t: hold_q.t,
           phase: hold_q.phase,
           freq: hold_q.freq,
-          epoch_len: epoch_len_i[hold_q.chan[AddrW-1:0]],
-          settle: hold_q.settle
+          epoch_len: epoch_len_all[hold_q.chan[AddrW-1:0]],
+          settle: hold_q.settle,
+          pll: hold_q.loop_mode == 2'(ModePll),
+          fll: hold_q.loop_mode == 2'(ModeFll)
       };
-  assign valid0 = issue && current(item0.chan[AddrW-1:0], item0.gen, state_i);
+  assign valid0 = issue && current(item0.chan[AddrW-1:0], item0.gen, state_all);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= '0;
@@ -176,7 +200,7 @@ module lgn_mode
     if (valid0) begin
       logic [SumW-1:0] abs_i, abs_q;
       noise_t noise;
-      noise = state_i[item0.chan[AddrW-1:0]].noise;
+      noise = state_all[item0.chan[AddrW-1:0]].noise;
       noise1_q <= NoiseProdW'(hold_q.t) * NoiseProdW'(noise.mant);
       expo1_q <= noise.expo;
       abs_i = unsigned'(hold_q.prompt.i[SumW-1] ? -hold_q.prompt.i : hold_q.prompt.i);
@@ -303,10 +327,19 @@ module lgn_mode
   logic [AddrW-1:0] time_chan_q;
   mode_row_t row_rdata, row11_q;
   logic [NumChannels-1:0] fresh_q;
+  logic [Slots-1:0] fresh_all;
+
+  for (genvar c = 0; c < Slots; c++) begin : g_fresh
+    if (c < NumChannels) begin : g_channel
+      assign fresh_all[c] = fresh_q[c];
+    end else begin : g_none
+      assign fresh_all[c] = 1'b0;
+    end
+  end
   logic fresh9_q;
 
   assign row_read = valid_q[7];
-  assign row_we = valid_q[10] && current(item_q[11].chan[AddrW-1:0], item_q[11].gen, state_i);
+  assign row_we = valid_q[10] && current(item_q[11].chan[AddrW-1:0], item_q[11].gen, state_all);
   assign time_read = time_pending_q && (grid_i == 2'd0);
   assign row_req = row_read || row_we || time_read;
 
@@ -346,18 +379,50 @@ module lgn_mode
       end else if (time_read) begin
         time_pending_q <= 1'b0;
       end
-      if (time_read) time_fresh_q <= fresh_q[time_chan_q];
+      if (time_read) time_fresh_q <= fresh_all[time_chan_q];
     end
   end
 
   assign time_o = time_fresh_q ? '0 : row_rdata.lock_time;
+
+  // Claim margin beside stages 0 to 8
+  logic [MarginW-1:0] margin9;
+  logic margin_restart;
+  itv_result_t result11_q;
+
+  assign margin_restart = result11_q.mode_change &&
+                          (result11_q.mode == ChanModePllStart || result11_q.mode == ChanModeReentry);
+
+  lgn_lock_margin #(
+      .NumChannels(NumChannels),
+      .NoiseW     (SquareW),
+      .MarginW    (MarginW)
+  ) u_margin (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_i      (valid0),
+      .valid_i      (valid_q[7:0]),
+      .cn0_valid_i  (state_all[item0.chan[AddrW-1:0]].cn0_valid),
+      .cn0_i        (state_all[item0.chan[AddrW-1:0]].cn0),
+      .t_i          (hold_q.t),
+      .epoch_len_i  (item0.epoch_len),
+      .noise_i      (noise4_q),
+      .chan_i       (item_q[7].chan[AddrW-1:0]),
+      .write_i      (row_we),
+      .write_chan_i (item_q[11].chan[AddrW-1:0]),
+      .restart_i    (margin_restart),
+      .clear_valid_i(clear_valid_i),
+      .clear_chan_i (clear_chan_i),
+      .cfg_i        (cfg_i),
+      .margin_o     (margin9)
+  );
 
   logic signed [TermW-1:0] on9_q, off9_q;
   logic [MsW-1:0] pullin_wait9_q, hold_wait9_q, rehold_wait9_q, start_wait9_q, reentry_wait9_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[7]) begin
-      fresh9_q <= fresh_q[item_q[8].chan[AddrW-1:0]];
+      fresh9_q <= fresh_all[item_q[8].chan[AddrW-1:0]];
       pullin_wait9_q <= scaled_wait(item_q[8].settle, cfg_i.pullin_scale, cfg_i.pullin_ms);
       hold_wait9_q <= scaled_wait(item_q[8].settle, cfg_i.hold_scale, cfg_i.hold_ms);
       rehold_wait9_q <= scaled_wait(item_q[8].settle, cfg_i.rehold_scale, cfg_i.hold_ms);
@@ -372,11 +437,13 @@ module lgn_mode
   mode_row_t row9, row10_q;
   logic signed [DetW-1:0] on_leak10_q, off_leak10_q;
   logic signed [FreqW-1:0] freq_leak10_q;
-  logic [MsW-1:0] mode_time10_q, low_time10_q;
+  logic signed [BoundW-1:0] freq_high10_q, freq_low10_q;
+  logic [MsW-1:0] mode_time10_q, fll_time10_q, low_time10_q;
   logic [LockTimeW-1:0] lock_time10_q;
   logic jump10_q;
   logic [7:0] intervals10_q;
   logic signed [TermW-1:0] on10_q, off10_q;
+  logic signed [ClaimW-1:0] claim10_q;
   logic [MsW-1:0] pullin_wait10_q, hold_wait10_q, rehold_wait10_q, start_wait10_q, reentry_wait10_q;
 
   assign row9 = fresh9_q ? '0 : row_rdata;
@@ -398,12 +465,16 @@ module lgn_mode
       on_leak10_q <= row9.lock_on >>> cfg_i.pld_shift;
       off_leak10_q <= row9.lock_off >>> cfg_i.pld_shift;
       freq_leak10_q <= row9.freq >>> cfg_i.false_shift;
+      freq_high10_q <= BoundW'(it.freq) - signed'(BoundW'({1'b0, cfg_i.false_thr} + 17'd1) << cfg_i.false_shift);
+      freq_low10_q <= BoundW'(it.freq) + signed'(BoundW'(cfg_i.false_thr) << cfg_i.false_shift);
       mode_time10_q <= sat_add_ms(row9.mode_time, t_ms);
+      fll_time10_q <= (!it.fll || it.settle == '0) ? row9.fll_time : sat_add_ms(row9.fll_time, t_ms);
       low_time10_q <= sat_add_ms(row9.low_time, t_ms);
       lock_time10_q <= lock_sum[LockTimeW] ? '1 : lock_sum[LockTimeW-1:0];
       jump10_q <= row9.seen && (step_abs > cfg_i.slip_thr);
       intervals10_q <= (row9.intervals == '1) ? row9.intervals : row9.intervals + 8'd1;
       on10_q <= on9_q;
+      claim10_q <= ClaimW'(on9_q) - signed'(ClaimW'(margin9)) - ClaimW'(1);
       off10_q <= off9_q;
       pullin_wait10_q <= pullin_wait9_q;
       hold_wait10_q <= hold_wait9_q;
@@ -423,13 +494,14 @@ module lgn_mode
     item_t it;
     chan_state_t st;
     logic lock_new, slip, false_new, low, changed, fresh_pll, hold_done, failed, sync_reset, signal;
-    logic signed [FreqW-1:0] freq_mean;
-    logic [FreqW-1:0] freq_abs;
+    logic pll_ready;
+    logic signed [BoundW-1:0] freq_above, freq_below;
+    logic signed [ClaimW-1:0] claim_excess;
     logic [LockTimeW+2:0] lock_ms;
     chan_mode_e next;
 
     it = item_q[10];
-    st = state_i[it.chan[AddrW-1:0]];
+    st = state_all[it.chan[AddrW-1:0]];
     row10_d = row10_q;
     fresh_pll = 1'b0;
     failed = 1'b0;
@@ -443,22 +515,32 @@ module lgn_mode
     row10_d.last_phase = it.phase;
     row10_d.seen = 1'b1;
 
-    // Phase lock, false lock and slips
-    // With the noise taken off, both detector terms average to zero without a
-    // signal, so a claim also needs a C/N0 of at least LOST_CN0 once it is valid
+    // False lock, |F >>> Cf| above the threshold, is found by comparing the
+    // new sum with the threshold's bounds shifted up, which stage 9 took off
+    // the new input. The shift and the magnitude would otherwise follow the
+    // sum in this stage, ahead of the claim.
+    freq_above = BoundW'(row10_q.freq) - BoundW'(freq_leak10_q) + freq_high10_q;
+    freq_below = BoundW'(row10_q.freq) - BoundW'(freq_leak10_q) + freq_low10_q;
+    false_new = it.pll && (!freq_above[BoundW-1] || freq_below[BoundW-1]);
+    // The claim needs D_on above its margin. Stage 9 took the margin and one
+    // off the new input, so a sign tells D_on > margin, which for a margin of
+    // zero is the plain D_on > 0.
+    claim_excess = ClaimW'(row10_q.lock_on) - ClaimW'(on_leak10_q) + claim10_q;
+
+    // Phase lock and slips. With the noise taken off, both detector terms
+    // average to zero without a signal, so a claim also needs a C/N0 of at
+    // least LOST_CN0 once it is valid.
     signal = !st.cn0_valid || (st.cn0 >= cfg_i.lost_cn0);
     if (st.phase_lock) lock_new = signal && !row10_d.lock_off[DetW-1];
-    else lock_new = signal && (intervals10_q >= cfg_i.pld_settle) && !row10_d.lock_on[DetW-1] && (row10_d.lock_on != '0);
-    freq_mean = row10_d.freq >>> cfg_i.false_shift;
-    freq_abs = unsigned'(freq_mean[FreqW-1] ? -freq_mean : freq_mean);
-    false_new = lock_new && (freq_abs > FreqW'(cfg_i.false_thr));
+    else lock_new = signal && (intervals10_q >= cfg_i.pld_settle) && !claim_excess[ClaimW-1] && !false_new;
     slip = st.phase_lock && jump10_q;
     row10_d.lock_time = (slip || !lock_new) ? '0 : lock_time10_q;
     lock_ms = (LockTimeW + 3)'(row10_d.lock_time) << it.epoch_len;
     hold_done = lock_new && lock_ms >= (LockTimeW + 3)'((st.mode == ChanModeReentry) ? rehold_wait10_q : hold_wait10_q);
 
-    // Mode machine
+    // Mode machine. An unknown presence counts as present.
     low = st.cn0_valid && (st.cn0 < cfg_i.lost_cn0);
+    pll_ready = st.cn0_valid && (fll_time10_q >= pullin_wait10_q) && !st.absent && (st.hold == HoldPass);
     next = st.mode;
     if (st.adaptive && st.mode != ChanModeIdle && st.mode != ChanModeLost) begin
       if (low && low_time10_q >= cfg_i.lost_ms) begin
@@ -466,8 +548,7 @@ module lgn_mode
       end else begin
         case (st.mode)
           ChanModePullIn: begin
-            if (st.cn0_valid && st.cn0 >= cfg_i.pll_cn0 && mode_time10_q >= pullin_wait10_q)
-              next = ChanModePllStart;
+            if (pll_ready && st.cn0 >= cfg_i.pll_cn0) next = ChanModePllStart;
           end
           // The start-up PLL must hold lock long enough to settle the rate
           // state the pull-in FLL left, or the narrower adaptive loop slips on it
@@ -475,22 +556,19 @@ module lgn_mode
             if (hold_done) next = ChanModeAdaptive;
             else if (mode_time10_q >= start_wait10_q) next = ChanModeFallback;
           end
-          // A PLL locked a multiple of 1/(2T) off claims lock, so false lock
-          // must also end Adaptive
           ChanModeAdaptive: begin
-            if (false_new || (!lock_new && (row10_q.held || mode_time10_q >= cfg_i.timeout_ms)))
+            if (st.hold == HoldFail || (!lock_new && (row10_q.held || mode_time10_q >= cfg_i.timeout_ms)))
               next = ChanModeFallback;
           end
           // Re-entry waits for the FLL to settle, as after pull-in
           ChanModeFallback: begin
-            if (st.cn0_valid && st.cn0 >= cfg_i.reentry_cn0 && mode_time10_q >= pullin_wait10_q)
-              next = ChanModeReentry;
+            if (pll_ready && st.cn0 >= cfg_i.reentry_cn0) next = ChanModeReentry;
           end
           ChanModeReentry: begin
             if (hold_done) next = ChanModeAdaptive;
             else if (mode_time10_q >= reentry_wait10_q) begin
               next = ChanModeFallback;
-              failed = 1'b1;
+              failed = !st.absent;
             end
           end
           ChanModeIdle, ChanModeLost: next = st.mode;
@@ -500,6 +578,7 @@ module lgn_mode
       changed = (next != st.mode);
       row10_d.low_time = low ? low_time10_q : '0;
       row10_d.mode_time = changed ? '0 : mode_time10_q;
+      row10_d.fll_time = changed ? '0 : fll_time10_q;
       row10_d.held = changed ? lock_new : (row10_q.held || lock_new);
 
       // Failed re-entries, counted up to the sync clear
@@ -518,6 +597,7 @@ module lgn_mode
         row10_d.intervals = '0;
         row10_d.lock_time = '0;
         row10_d.held = 1'b0;
+        row10_d.freq = '0;
         lock_new = 1'b0;
         false_new = 1'b0;
       end
@@ -539,8 +619,6 @@ module lgn_mode
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Stage 11: row write and result
-  itv_result_t result11_q;
-
   always_ff @(posedge clk_i) begin
     if (valid_q[9]) begin
       row11_q <= row10_d;

@@ -10,11 +10,13 @@ rtl/lgn_fifo.sv
 rtl/lgn_lock_hold.sv
 rtl/lgn_lock_peak.sv
 rtl/lgn_lock_cn0.sv
+rtl/lgn_lock_presence.sv
 rtl/lgn_lock_terms.sv
 rtl/lgn_lock_window.sv
 rtl/lgn_lock_hist.sv
 rtl/lgn_lock_sec.sv
 rtl/lgn_lock_epoch.sv
+rtl/lgn_lock_margin.sv
 rtl/lgn_mode.sv
 rtl/lgn_lock_regs.sv
 rtl/lgn_lock.sv

@@ -18,6 +18,8 @@ module lgn_lock_gen_props
     input epoch_obs_t    epoch_obs_i,
     input logic          itv_valid_i,
     input interval_obs_t itv_obs_i,
+    input logic          hold_take_i,
+    input hold_result_t  hold_i,
 
     // Row writes of the two pipelines and their fresh marks
     input logic                   epoch_row_we_i,
@@ -46,7 +48,10 @@ module lgn_lock_gen_props
     input logic         gain_status_valid_o,
     input gain_status_t gain_status_o,
     input logic         mode_valid_o,
-    input mode_event_t  mode_o
+    input mode_event_t  mode_o,
+
+    // The unit's own channel table
+    input chan_state_t [NumChannels-1:0] table_i
 );
 
   localparam int unsigned FlightW = 5;
@@ -77,6 +82,30 @@ module lgn_lock_gen_props
     end
   end
 
+  // The command of the cycle before, for the fresh marks
+  logic clear_q;
+  logic [AddrW-1:0] clear_chan_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= 1'b0;
+      clear_chan_q <= '0;
+    end else begin
+      clear_q <= clear;
+      clear_chan_q <= clear_chan;
+    end
+  end
+
+  // The proof's induction invariant: the unit's table follows the commands,
+  // and every write and output is checked against it
+  logic [NumChannels-1:0] table_ok;
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_table
+    assign table_ok[c] = table_i[c].gen == gen_q[c] && table_i[c].running == running_q[c];
+  end
+
+  `LGN_PROP(p_table, &table_ok)
+
   function automatic logic current(chan_t chan, gen_t gen);
     return 32'(chan) < NumChannels && running_q[chan[AddrW-1:0]] && gen_q[chan[AddrW-1:0]] == gen;
   endfunction
@@ -94,7 +123,7 @@ module lgn_lock_gen_props
   // The properties sample these flags, because a function called in a
   // property would read the shadow after the clock edge
   logic epoch_row_ok, prompt_ok, mode_row_ok, sec_request_ok, epoch_take_ok, itv_take_ok, sync_push_ok;
-  logic gain_status_ok, mode_event_ok;
+  logic gain_status_ok, mode_event_ok, hold_take_ok;
 
   assign epoch_row_ok = current(epoch_row_item_i.chan, epoch_row_item_i.gen);
   assign prompt_ok = current(prompt_item_i.chan, prompt_item_i.gen);
@@ -105,13 +134,14 @@ module lgn_lock_gen_props
   assign sync_push_ok = current(sync_event_i.chan, sync_event_i.gen);
   assign gain_status_ok = current_before(gain_status_o.chan, gain_status_o.gen);
   assign mode_event_ok = current_before(mode_o.chan, mode_o.gen);
+  assign hold_take_ok = held(hold_i.chan, hold_i.gen);
 
   // A row is written for the current generation only. A start or stop of
   // the same cycle marks the row fresh, which discards the write.
   `LGN_PROP(p_epoch_row, !epoch_row_we_i || epoch_row_ok)
   `LGN_PROP(p_prompt_row, !prompt_we_i || prompt_ok)
   `LGN_PROP(p_mode_row, !mode_row_we_i || mode_row_ok)
-  `LGN_PROP(p_fresh, clear |=> epoch_fresh_i[$past(clear_chan)] && mode_fresh_i[$past(clear_chan)])
+  `LGN_PROP(p_fresh, !clear_q || (epoch_fresh_i[clear_chan_q] && mode_fresh_i[clear_chan_q]))
 
   // A secondary decision is kept for the channel's next epoch
   `LGN_PROP(p_sec_request, !sec_request_i || sec_request_ok)
@@ -121,6 +151,9 @@ module lgn_lock_gen_props
   `LGN_PROP(p_itv_take, !itv_take_i || itv_take_ok)
   `LGN_PROP(p_epoch_events, epoch_events_i == '0 || epoch_take_ok)
   `LGN_PROP(p_itv_events, itv_events_i == '0 || itv_take_ok)
+
+  // A hold result sets the hold state of the current generation only
+  `LGN_PROP(p_hold_take, !hold_take_i || hold_take_ok)
 
   // A sync request enters the queue for the current generation and carries
   // it. Tracking drops an event that a later command has ended.
@@ -155,6 +188,7 @@ module lgn_lock_gen_props
 
 endmodule
 
+`ifndef FORMAL
 bind lgn_lock lgn_lock_gen_props #(
     .NumChannels(NumChannels)
 ) u_lock_gen_props (
@@ -166,6 +200,8 @@ bind lgn_lock lgn_lock_gen_props #(
     .epoch_obs_i        (epoch_obs_i),
     .itv_valid_i        (itv_valid_i),
     .itv_obs_i          (itv_obs_i),
+    .hold_take_i        (hold_take),
+    .hold_i             (hold_i),
     .epoch_row_we_i     (u_epoch.row_we),
     .epoch_row_item_i   (u_epoch.item_q[7]),
     .prompt_we_i        (u_epoch.prompt_we),
@@ -188,5 +224,7 @@ bind lgn_lock lgn_lock_gen_props #(
     .gain_status_valid_o(gain_status_valid_o),
     .gain_status_o      (gain_status_o),
     .mode_valid_o       (mode_valid_o),
-    .mode_o             (mode_o)
+    .mode_o             (mode_o),
+    .table_i            (state_q)
 );
+`endif

@@ -54,6 +54,11 @@ module tb_lock;
     int declare_epoch;
     int stray_phase;
     int settle;
+    bit force_pll;
+    bit force_fll;
+    bit plain;
+    real plain_level;
+    real plain_other;
   } chan_model_t;
 
   logic clk, rst_n;
@@ -66,6 +71,8 @@ module tb_lock;
   sync_event_t sync_ev;
   mode_event_t mode_ev;
   gain_status_t gain_status;
+  logic hold_valid;
+  hold_result_t hold;
   lock_flags_t [N-1:0] flags;
   reg_req_t reg_req;
   reg_rsp_t reg_rsp;
@@ -89,6 +96,8 @@ module tb_lock;
       .mode_o             (mode_ev),
       .gain_status_valid_o(gain_valid),
       .gain_status_o      (gain_status),
+      .hold_valid_i       (hold_valid),
+      .hold_i             (hold),
       .lock_flags_o       (flags),
       .reg_req_i          (reg_req),
       .reg_rsp_o          (reg_rsp),
@@ -178,6 +187,38 @@ module tb_lock;
       model[sync_ev.chan].declare_epoch = model[sync_ev.chan].epoch;
   end
 
+  // Hold results in place of the gain unit: one per gain status of a channel
+  // in PullIn, Fallback or Adaptive, at most one every four cycles
+  bit hold_auto = 1'b1;
+  bit hold_ok[N];
+  hold_result_t hold_queue[$];
+  int holds_sent = 0;
+
+  initial foreach (hold_ok[c]) hold_ok[c] = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && gain_valid && hold_auto && hold_queue.size() < 16 &&
+        gain_status.mode inside {ChanModePullIn, ChanModeFallback, ChanModeAdaptive})
+      hold_queue.push_back('{chan: gain_status.chan, gen: gain_status.gen, ok: hold_ok[gain_status.chan]});
+  end
+
+  initial begin
+    hold_valid = 1'b0;
+    hold = '0;
+    forever begin
+      @(posedge clk);
+      hold_valid <= 1'b0;
+      if (rst_n && hold_queue.size() > 0) begin
+        hold <= hold_queue.pop_front();
+        hold_valid <= 1'b1;
+        holds_sent++;
+        @(posedge clk);
+        hold_valid <= 1'b0;
+        repeat (2) @(posedge clk);
+      end
+    end
+  end
+
   // Bus helpers
   task automatic reg_access(bit write, int addr, int wdata, output int rdata, output bit err);
     reg_req <= '{valid: 1'b1, write: write, addr: RegAddrW'(addr), wdata: wdata};
@@ -226,7 +267,7 @@ module tb_lock;
     m.skip_at = -1;
     m.keep_every = 0;
     m.stray_phase = -1;
-    m.settle = 0;
+    m.settle = 1;
     code = "";
     case (kind)
       KindGps: begin
@@ -280,6 +321,27 @@ module tb_lock;
     prompt.q = AccW'(clamp24(h_q + g_q));
   endfunction
 
+  // Prompt of a plain channel, both parts even
+  localparam int PlainNoiseAmp = 4096;
+  localparam real PlainNoise = 16777216.0;
+
+  function automatic cplx_acc_t plain_prompt(real level, int e, real phase);
+    cplx_acc_t p;
+    real amp;
+    p = '0;
+    if (level <= 0.0) return p;
+    amp = $sqrt(PlainNoise * (1.0 + 10.0 ** ((level - 30.0 + 3.0103 * real'(e)) / 10.0)));
+    p.i = AccW'(2 * $rtoi(amp * $cos(phase) / 2.0));
+    p.q = AccW'(2 * $rtoi(amp * $sin(phase) / 2.0));
+    return p;
+  endfunction
+
+  // Presence level of a window as specified, from the powers sent
+  function automatic real window_level(real power_sum, real noise_sum, int e);
+    if (power_sum <= noise_sum) return -1.0e9;
+    return 10.0 * $log10((power_sum - noise_sum) / noise_sum) - 10.0 * $log10((2.0 ** real'(e)) * 1.0e-3);
+  endfunction
+
   // One epoch of a channel: signal, noise, data and secondary chip
   function automatic epoch_obs_t make_epoch(int chan, output real phase_out);
     chan_model_t m;
@@ -331,6 +393,20 @@ module tb_lock;
       noisy_halves(sign * other_amp * $cos(m.phase + m.other_phase), sign * other_amp * $sin(m.phase + m.other_phase),
                    obs.other_half, obs.other_prompt);
     end
+    // A plain channel has no noise: the halves differ by exactly 4,096 on I,
+    // so the meter's noise estimate is 2^24, and the prompt's power gives the
+    // presence level plain_level in dB-Hz (plain_other for the other
+    // component). A zero level sends a zero prompt.
+    if (m.plain) begin
+      obs.prompt = plain_prompt(m.plain_level, m.e, m.phase);
+      obs.half.i = AccW'((obs.prompt.i + PlainNoiseAmp) / 2);
+      obs.half.q = AccW'(obs.prompt.q / 2);
+      if (m.other_on) begin
+        obs.other_prompt = plain_prompt(m.plain_other, m.e, m.phase);
+        obs.other_half.i = AccW'((obs.other_prompt.i + PlainNoiseAmp) / 2);
+        obs.other_half.q = AccW'(obs.other_prompt.q / 2);
+      end
+    end
     obs.comp.sec_index = SecIndexW'(bank_index);
     obs.comp.sec_chip = bank_chip[0];
     obs.sec_len = PeriodW'(m.sec_len);
@@ -350,7 +426,8 @@ module tb_lock;
     obs.chan = e.chan;
     obs.gen = e.gen;
     obs.t = IntervalW'(1);
-    obs.loop_mode = 2'(ModePll);
+    obs.loop_mode = ((flags[e.chan].mode inside {ChanModePullIn, ChanModeFallback} && !model[e.chan].force_pll) ||
+                     model[e.chan].force_fll) ? 2'(ModeFll) : 2'(ModePll);
     obs.prompt.i = SumW'(e.prompt.i);
     obs.prompt.q = SumW'(e.prompt.q);
     ph = $atan2(real'(e.prompt.q), real'(e.prompt.i)) / (2.0 * Pi);
@@ -363,6 +440,8 @@ module tb_lock;
   endfunction
 
   // Sends one epoch (and optionally its interval) every four cycles
+  bit fixed_spacing = 1'b0;
+
   task automatic send(epoch_obs_t e, bit with_itv, interval_obs_t itv);
     epoch_obs <= e;
     epoch_valid <= 1'b1;
@@ -371,7 +450,8 @@ module tb_lock;
     @(posedge clk);
     epoch_valid <= 1'b0;
     itv_valid <= 1'b0;
-    repeat (3 + $urandom_range(0, 1)) @(posedge clk);
+    if (fixed_spacing) repeat (4) @(posedge clk);
+    else repeat (3 + $urandom_range(0, 1)) @(posedge clk);
   endtask
 
   // Runs every active channel for a number of milliseconds
@@ -409,6 +489,8 @@ module tb_lock;
     cmd_valid <= 1'b1;
     @(posedge clk);
     cmd_valid <= 1'b0;
+    // The first interval picks its loop mode from the flags of the start
+    #0.1;
   endtask
 
   function automatic real cn0_of(int chan);
@@ -643,6 +725,7 @@ module tb_lock;
   // 12 epochs.
   task automatic test_sec_wait();
     int declares, clears, declare_epoch, clear_epoch;
+    fixed_spacing = 1'b1;
     sync_seen.delete();
     sync_epoch.delete();
     setup(0, KindL5Pilot, 45.0, 6);
@@ -926,6 +1009,7 @@ module tb_lock;
     int rdata;
     reg_write(32'h06000, 32'h13F);
     setup(0, KindGps, 40.0, 7);
+    model[0].phase = 0.1;
     start(0, 7, 1'b1);
     setup(1, KindGps, 40.0, 2);
     start(1, 2, 1'b0);
@@ -934,7 +1018,7 @@ module tb_lock;
 
     // Pull-in waits for the settled C/N0 meter and the pull-in time
     expect_mode(0, ChanModePllStart, 400);
-    check(flags[0].cn0 >= 10'd496, "PLL entered above the start threshold");
+    check(flags[0].cn0 >= 10'd320, "PLL entered above the start threshold");
     expect_mode(0, ChanModeAdaptive, 100);
     check(flags[0].phase_lock, "phase lock claimed in Adaptive");
     check(mode_epoch[1] - mode_epoch[0] >= 16, $sformatf("lock claimed afresh in PllStart after %0d intervals",
@@ -1006,7 +1090,10 @@ module tb_lock;
   endtask
 
   // Spans between the first four mode events (PllStart, Fallback, Reentry,
-  // Fallback) in epochs of 4 ms, each within one epoch of its expected value
+  // Fallback) in epochs of 4 ms, each within one epoch of its expected value.
+  // Fallback counts FLL intervals only, and the intervals still in flight when
+  // Fallback is seen carry the PLL, so that span may run up to four epochs
+  // long.
   task automatic check_spans(int start_left, int fallback_left, int reentry_left);
     string names[3] = '{"PllStart left", "Fallback re-entered", "Reentry left"};
     int expected[3] = '{start_left, fallback_left, reentry_left};
@@ -1014,8 +1101,9 @@ module tb_lock;
     if (mode_seen.size() < 4) return;
     for (int k = 0; k < 3; k++) begin
       int span = mode_epoch[k + 1] - mode_epoch[k];
+      int late = (k == 1) ? 4 : 1;
       $display("%s after %0d epochs", names[k], span);
-      check(span >= expected[k] - 1 && span <= expected[k] + 1,
+      check(span >= expected[k] - 1 && span <= expected[k] + late,
             $sformatf("%s after %0d epochs of 4 ms, expected %0d", names[k], span, expected[k]));
     end
   endtask
@@ -1034,12 +1122,21 @@ module tb_lock;
     expect_mode(3, ChanModePllStart, 400);
     expect_mode(3, ChanModeFallback, 1100);
     for (int r = 0; r < 3; r++) begin
-      check(!dut.state_q[3].sync_reset, $sformatf("no sync clear asked before failed re-entry %0d", r + 1));
+      int clears;
+      clears = 0;
+      foreach (sync_seen[i]) clears += (sync_seen[i].kind == SyncClear);
+      check(clears == 0, $sformatf("no sync clear before failed re-entry %0d", r + 1));
       expect_mode(3, ChanModeReentry, 100);
       expect_mode(3, ChanModeFallback, 600);
     end
-    repeat (4) @(posedge clk);
-    check(dut.state_q[3].sync_reset, "sync clear asked after three failed re-entries");
+    run_ms(8, 1'b1);
+    repeat (40) @(posedge clk);
+    begin
+      int clears;
+      clears = 0;
+      foreach (sync_seen[i]) clears += (sync_seen[i].kind == SyncClear && sync_seen[i].chan == 3);
+      check(clears == 1, $sformatf("one sync clear after three failed re-entries, %0d seen", clears));
+    end
     check(mode_seen.size() >= 8, "eight transitions");
     // PULLIN_TIME of 75 ms is 19 intervals of 4 ms
     check_spans(250, 19, 125);
@@ -1053,6 +1150,7 @@ module tb_lock;
     reg_write(32'h06000, 32'h03F);
     setup(4, KindL5Pilot, 45.0, 9);
     model[4].bank_offset = model[4].true_offset;
+    model[4].phase = 0.1;
     start(4, 9, 1'b0);
     run_ms(100, 1'b1);
     check(flags[4].phase_lock, "phase lock at 45 dB-Hz");
@@ -1159,7 +1257,7 @@ module tb_lock;
   task automatic test_regs();
     int rdata;
     int resets[16] = '{32'h0, 32'h0100_000A, 32'h4CCD, 32'h3333, 32'h1006, 32'h5_1000, 32'h3333, 32'h1030,
-                       32'h00C8_0020, 32'h01A0_01F0, 32'h140, 75, 500, 1000, 0, 75};
+                       32'h00C8_0020, 32'h0140_0140, 32'h140, 75, 500, 1000, 0, 75};
     bit err;
     for (int i = 0; i < 16; i++) begin
       reg_read(32'h06000 + 4 * i, rdata);
@@ -1186,11 +1284,11 @@ module tb_lock;
     reg_write(32'h06020, 32'h0005_0000);
     reg_read(32'h06020, rdata);
     check(rdata == 32'h0005_0001, "window 0 reads as 1");
-    // Mode machine registers 0x40 to 0x48
+    // Mode machine, claim margin and presence registers 0x40 to 0x54
     begin
-      int mode_resets[3] = '{1000, 32'h0420_1010, 3};
-      int mode_ones[3] = '{32'hFFFF, 32'hFFFF_FFFF, 32'hF};
-      for (int i = 0; i < 3; i++) begin
+      int mode_resets[6] = '{1000, 32'h0420_1010, 3, 32'h30, 32'h0130_0160, 100};
+      int mode_ones[6] = '{32'hFFFF, 32'hFFFF_FFFF, 32'hF, 32'hFF, 32'h03FF_03FF, 32'hFFFF};
+      for (int i = 0; i < 6; i++) begin
         reg_read(32'h06040 + 4 * i, rdata);
         check(rdata == mode_resets[i], $sformatf("reset value of 0x%02x: 0x%08x", 64 + 4 * i, rdata));
         reg_write(32'h06040 + 4 * i, 32'hFFFF_FFFF);
@@ -1207,6 +1305,10 @@ module tb_lock;
     reg_write(32'h06060, 32'h0020_012C);
     reg_access(1'b0, 32'h06080, 0, rdata, err);
     check(err, "unmapped global offset answers an error");
+    reg_access(1'b0, 32'h06058, 0, rdata, err);
+    check(err, "offset 0x58 answers an error");
+    reg_access(1'b1, 32'h0605C, 1, rdata, err);
+    check(err, "offset 0x5C answers an error");
     reg_access(1'b1, 32'h33F04, 1, rdata, err);
     check(err, "LOCK_STATE is read only");
     reg_access(1'b0, 32'h33F10, 0, rdata, err);
@@ -1352,6 +1454,552 @@ module tb_lock;
                     dut.u_lock_gen_props.epoch_hits_q, dut.u_lock_gen_props.itv_hits_q));
   endtask
 
+  // A hold result sent by hand while the stand-in is off
+  task automatic send_hold(int chan, int gen, bit ok);
+    while (hold_valid) @(posedge clk);
+    hold <= '{chan: ChanW'(chan), gen: GenW'(gen), ok: ok};
+    hold_valid <= 1'b1;
+    @(posedge clk);
+    hold_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  function automatic int hold_field(int state);
+    return (state >> 11) & 3;
+  endfunction
+
+  // Hold state gating of each transition. With the stand-in off, PullIn
+  // waits for a pass, a fail or a result of another generation does not
+  // let it go, and every transition leaves the hold state unknown. A fail
+  // ends Adaptive with phase lock still claimed, and Fallback waits for a
+  // pass too. A second channel shows that only FLL intervals with a settling
+  // time count towards the pull-in wait.
+  task automatic test_hold_gate();
+    int state;
+    hold_auto = 1'b0;
+    reg_write(32'h06000, 32'h100);
+    setup(8, KindGps, 40.0, 3);
+    model[8].phase = 0.1;
+    start(8, 3, 1'b1);
+    run_ms(400, 1'b1);
+    check(flags[8].mode == ChanModePullIn && flags[8].cn0 >= 10'd320, "PullIn waits for a hold result");
+    reg_read(32'h30804, state);
+    check(hold_field(state) == 0, $sformatf("hold state unknown after the start, LOCK_STATE 0x%08x", state));
+    send_hold(8, 3, 1'b0);
+    run_ms(20, 1'b1);
+    reg_read(32'h30804, state);
+    check(flags[8].mode == ChanModePullIn && hold_field(state) == 2, "a failed hold keeps PullIn");
+    send_hold(8, 2, 1'b1);
+    run_ms(20, 1'b1);
+    reg_read(32'h30804, state);
+    check(flags[8].mode == ChanModePullIn && hold_field(state) == 2, "a pass of another generation is dropped");
+    send_hold(8, 3, 1'b1);
+    expect_mode(8, ChanModePllStart, 4);
+    reg_read(32'h30804, state);
+    check(hold_field(state) == 0, "PllStart starts with the hold state unknown");
+    expect_mode(8, ChanModeAdaptive, 200);
+    run_ms(50, 1'b1);
+    check(flags[8].mode == ChanModeAdaptive && flags[8].phase_lock, "Adaptive holds without a hold result");
+    send_hold(8, 3, 1'b0);
+    expect_mode(8, ChanModeFallback, 4);
+    check(flags[8].phase_lock, "a failed hold ends Adaptive while phase lock is claimed");
+    reg_read(32'h30804, state);
+    check(hold_field(state) == 0, "Fallback starts with the hold state unknown");
+    run_ms(300, 1'b1);
+    check(flags[8].mode == ChanModeFallback, "Fallback waits for a hold result");
+    send_hold(8, 3, 1'b1);
+    expect_mode(8, ChanModeReentry, 4);
+
+    // FLL time: PLL intervals and intervals without a settling time do not count
+    setup(9, KindGps, 40.0, 5);
+    model[9].settle = 0;
+    start(9, 5, 1'b1);
+    run_ms(300, 1'b1);
+    send_hold(9, 5, 1'b1);
+    run_ms(200, 1'b1);
+    check(flags[9].mode == ChanModePullIn, "no FLL time without a settling time");
+    model[9].settle = 1;
+    model[9].force_pll = 1'b1;
+    run_ms(200, 1'b1);
+    check(flags[9].mode == ChanModePullIn, "no FLL time from PLL intervals");
+    model[9].force_pll = 1'b0;
+    begin
+      int t;
+      t = 0;
+      while (flags[9].mode == ChanModePullIn && t < 200) begin
+        run_ms(1, 1'b1);
+        t++;
+      end
+      // 75 FLL intervals, and up to four epochs until the flags show it
+      check(flags[9].mode == ChanModePllStart && t >= 74 && t <= 79,
+            $sformatf("PllStart after %0d ms of FLL intervals, expected 75", t));
+    end
+  endtask
+
+  // False lock on a host channel from its start. The filter of the
+  // frequency output is run here as specified, and its flag after each
+  // interval is compared with the unit's. A frequency output of a quarter
+  // cycle (the 180-degree false lock) sets the flag before NL intervals, so
+  // no phase lock is claimed while the prompt reads a perfect lock. With the
+  // output back at zero the flag clears and lock is claimed, and a new false
+  // lock then leaves the claim in place. FLL intervals clear the flag and a
+  // PLL interval sets it again.
+  int fl_sum;
+  bit fl_expected;
+  int fl_checks = 0;
+  int fl_misses = 0;
+
+  task automatic false_lock_step(int chan, int ms, bit force_fll);
+    for (int t = 0; t < ms; t++) begin
+      epoch_obs_t e;
+      interval_obs_t itv;
+      real ph;
+      int nu;
+      model[chan].force_fll = force_fll;
+      e = make_epoch(chan, ph);
+      itv = make_interval(e, ph, model[chan].freq, model[chan].settle);
+      nu = int'(itv.freq);
+      fl_sum = fl_sum + nu - (fl_sum >>> 5);
+      fl_expected = (itv.loop_mode == 2'(ModePll)) && (((fl_sum >>> 5) > 4096) || ((fl_sum >>> 5) < -4096));
+      send(e, 1'b1, itv);
+      repeat (24) @(posedge clk);
+      fl_checks++;
+      if (flags[chan].false_lock != fl_expected) fl_misses++;
+      now_ms++;
+    end
+  endtask
+
+  task automatic test_false_lock();
+    int rdata;
+    reg_write(32'h06000, 32'h03F);
+    setup(7, KindL5Pilot, 45.0, 6);
+    model[7].bank_offset = model[7].true_offset;
+    model[7].phase = 0.1;
+    model[7].phase_step = Pi;
+    model[7].freq = 0.25;
+    fl_sum = 0;
+    start(7, 6, 1'b0);
+    false_lock_step(7, 200, 1'b0);
+    check(flags[7].false_lock && !flags[7].phase_lock, "false lock from the start blocks the claim");
+    reg_read(32'h3070C, rdata);
+    check(rdata[2] && !rdata[0], $sformatf("false lock event without a claim, LOCK_EVENTS 0x%03x", rdata));
+    model[7].freq = 0.0;
+    model[7].phase_step = 0.0;
+    false_lock_step(7, 200, 1'b0);
+    check(!flags[7].false_lock && flags[7].phase_lock, "claim once the false lock has cleared");
+    model[7].phase_step = Pi;
+    model[7].freq = 0.25;
+    false_lock_step(7, 100, 1'b0);
+    check(flags[7].false_lock && flags[7].phase_lock, "false lock keeps a claim made before it");
+    false_lock_step(7, 3, 1'b1);
+    check(!flags[7].false_lock, "an FLL interval clears false lock");
+    false_lock_step(7, 1, 1'b0);
+    check(flags[7].false_lock, "the next PLL interval sets it again");
+    check(fl_misses == 0, $sformatf("false lock flag after each interval: %0d of %0d differ", fl_misses, fl_checks));
+
+    // An adaptive channel held in PullIn by a failed hold, with PLL
+    // intervals: each change of false lock sends one more gain status
+    begin
+      int first, epochs0, n, n_set, n_clear, flagged;
+      hold_ok[14] = 1'b0;
+      setup(14, KindL5Pilot, 45.0, 2);
+      model[14].bank_offset = model[14].true_offset;
+      model[14].phase = 0.1;
+      model[14].force_pll = 1'b1;
+      start(14, 2, 1'b1);
+      run_ms(100, 1'b1);
+      repeat (40) @(posedge clk);
+      first = status_seen.size();
+      epochs0 = model[14].epoch;
+      model[14].freq = 0.25;
+      model[14].phase_step = Pi;
+      run_ms(100, 1'b1);
+      model[14].freq = 0.0;
+      model[14].phase_step = 0.0;
+      run_ms(200, 1'b1);
+      repeat (40) @(posedge clk);
+      n = statuses_of(14, first, n_set, n_clear);
+      flagged = 0;
+      for (int i = first; i < status_seen.size(); i++) flagged += (status_seen[i].chan == 14 && status_seen[i].false_lock);
+      check(flags[14].mode == ChanModePullIn, "held in PullIn");
+      check(flagged > 0 && !flags[14].false_lock, "statuses carry false lock while it is set");
+      check(n == model[14].epoch - epochs0 + 2,
+            $sformatf("%0d statuses for %0d epochs and two changes of false lock", n, model[14].epoch - epochs0));
+    end
+  endtask
+
+  // Presence state expected from a steady level, as specified
+  real present_level = 22.0;
+  real absent_level = 19.0;
+
+  function automatic bit next_absent(bit known, bit absent, real level);
+    if (known && !absent) return level < absent_level;
+    return !(level >= present_level);
+  endfunction
+
+  // Level of the windows of a plain channel in steady state
+  function automatic real plain_window_level(int chan);
+    cplx_acc_t p, o;
+    real power;
+    p = plain_prompt(model[chan].plain_level, model[chan].e, model[chan].phase);
+    power = real'(p.i) * real'(p.i) + real'(p.q) * real'(p.q);
+    if (model[chan].other_on) begin
+      o = plain_prompt(model[chan].plain_other, model[chan].e, model[chan].phase);
+      power = (power + real'(o.i) * real'(o.i) + real'(o.q) * real'(o.q)) / 2.0;
+    end
+    return window_level(power, PlainNoise, model[chan].e);
+  endfunction
+
+  // Presence levels and hysteresis. A GPS channel steps through levels
+  // around both thresholds, and an E1 channel with both components (4 ms
+  // epochs, windows of 25 epochs) follows the mean of their powers. Each
+  // step runs two full windows and more, every level stays at least 0.15 dB
+  // from a threshold, and the state read from LOCK_STATE[29] must follow the
+  // rule. A restart leaves the state unknown (read as present) until its
+  // first window, which then compares with the present level alone.
+  task automatic presence_steps(real gps_levels[], real e1_levels[], ref bit known[2], ref bit absent[2]);
+    int chans[2] = '{10, 11};
+    for (int k = 0; k < gps_levels.size(); k++) begin
+      model[10].plain_level = gps_levels[k];
+      model[11].plain_level = e1_levels[k];
+      model[11].plain_other = e1_levels[k] - 1.0;
+      run_ms(250, 1'b1);
+      repeat (40) @(posedge clk);
+      foreach (chans[i]) begin
+        int c, state;
+        real level;
+        c = chans[i];
+        level = plain_window_level(c);
+        check(level < -1.0e6 || ((level - present_level > 0.15 || present_level - level > 0.15) &&
+                                 (level - absent_level > 0.15 || absent_level - level > 0.15)),
+              $sformatf("step %0d level %.3f dB-Hz clear of the thresholds", k, level));
+        absent[i] = next_absent(known[i], absent[i], level);
+        known[i] = 1'b1;
+        reg_read(32'h30000 + 32'h100 * c + 4, state);
+        check(state[29] == absent[i], $sformatf("channel %0d step %0d at %.3f dB-Hz: absent %0d, expected %0d", c, k,
+                                                 level, state[29], absent[i]));
+      end
+    end
+  endtask
+
+  task automatic test_presence();
+    bit known[2], absent[2];
+    int state;
+    setup(10, KindGps, 0.0, 3);
+    model[10].plain = 1'b1;
+    model[10].phase = 0.3;
+    setup(11, KindE1Data, 0.0, 4);
+    model[11].plain = 1'b1;
+    model[11].phase = 1.1;
+    model[10].plain_level = 20.5;
+    model[11].plain_level = 20.5;
+    model[11].plain_other = 19.5;
+    start(10, 3, 1'b0);
+    start(11, 4, 1'b0);
+    reg_read(32'h30A04, state);
+    check(!state[29], "unknown presence reads as present");
+    known = '{0, 0};
+    absent = '{0, 0};
+    presence_steps('{20.5, 21.75, 22.3, 19.3, 18.75, 21.0, 23.0, 20.5}, '{21.1, 22.3, 23.0, 19.9, 19.1, 21.7, 23.5, 21.2},
+                   known, absent);
+    check(!absent[0] && !absent[1], "present at 20.5 dB-Hz after the channels were present");
+
+    // Restart at 20.5 dB-Hz: the first level compares with the present level
+    start(10, 5, 1'b0);
+    model[10].gen = 5;
+    start(11, 6, 1'b0);
+    model[11].gen = 6;
+    reg_read(32'h30A04, state);
+    check(!state[29], "a restart leaves the state unknown");
+    known = '{0, 0};
+    presence_steps('{20.5, 0.0}, '{21.2, 0.0}, known, absent);
+    check(absent[0] && absent[1], "absent after the restart");
+
+    // Other levels and a window of 10 ms
+    reg_write(32'h06050, 32'h01E0_0200);
+    reg_write(32'h06054, 10);
+    present_level = 32.0;
+    absent_level = 30.0;
+    known = '{0, 0};
+    start(10, 7, 1'b0);
+    model[10].gen = 7;
+    start(11, 8, 1'b0);
+    model[11].gen = 8;
+    presence_steps('{31.0, 32.5, 30.5, 29.5}, '{32.0, 33.5, 31.0, 29.5}, known, absent);
+    check(absent[0] && absent[1], "absent below 30 dB-Hz with the levels moved");
+
+    // Windows of one epoch: the state follows an epoch within 26 cycles, at
+    // every grid phase of its arrival
+    reg_write(32'h06054, 0);
+    for (int phase = 0; phase < 4; phase++) begin
+      epoch_obs_t e;
+      real ph;
+      int waited;
+      model[10].plain_level = 40.0;
+      run_ms(4, 1'b0);
+      repeat (40) @(posedge clk);
+      check(!dut.state_q[10].absent, "present at 40 dB-Hz");
+      model[10].plain_level = 0.0;
+      e = make_epoch(10, ph);
+      while (dut.grid_q != 2'(phase)) @(posedge clk);
+      epoch_obs <= e;
+      epoch_valid <= 1'b1;
+      @(posedge clk);
+      epoch_valid <= 1'b0;
+      waited = 0;
+      #0.1;
+      while (!dut.state_q[10].absent && waited < 60) begin
+        @(posedge clk);
+        #0.1;
+        waited++;
+      end
+      $display("presence state after %0d cycles at grid %0d", waited, phase);
+      check(waited <= 26, $sformatf("presence state %0d cycles after the epoch at grid %0d", waited, phase));
+    end
+  endtask
+
+  // Gain statuses of a channel from a point in the list
+  function automatic int statuses_of(int chan, int from, output int absent_set, output int absent_clear);
+    int n;
+    n = 0;
+    absent_set = 0;
+    absent_clear = 0;
+    for (int i = from; i < status_seen.size(); i++) begin
+      if (status_seen[i].chan == chan) begin
+        n++;
+        if (status_seen[i].absent) absent_set++;
+        else absent_clear++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Presence in the mode machine, with present and absent levels of 30 and
+  // 27 dB-Hz so that C/N0 stays above LOST_CN0. An absent channel stays in
+  // PullIn with its hold state pass, and its gain statuses carry absent.
+  // The interval after a change of presence sends one more status, counted
+  // while a failed hold keeps the channel in PullIn. With REENTRY_FAILS
+  // at 1, a re-entry that times out while the channel is absent asks for no
+  // sync clear, and one that times out while it is present does.
+  task automatic test_presence_modes();
+    int first, n, n_set, n_clear, epochs0, modes0, clears;
+    reg_write(32'h06000, 32'h100);
+    reg_write(32'h06050, 32'h01B0_01E0);
+    reg_write(32'h06048, 1);
+    setup(12, KindGps, 0.0, 9);
+    model[12].plain = 1'b1;
+    model[12].plain_level = 25.0;
+    model[12].phase = 0.0;
+    start(12, 9, 1'b1);
+    run_ms(600, 1'b1);
+    check(flags[12].mode == ChanModePullIn && flags[12].cn0 >= 10'd320, "absent channel stays in PullIn");
+    hold_ok[12] = 1'b0;
+    begin
+      int state;
+      reg_read(32'h30C04, state);
+      check(hold_field(state) == 1 && state[29], $sformatf("with its hold state pass, LOCK_STATE 0x%08x", state));
+    end
+    n = statuses_of(12, 0, n_set, n_clear);
+    check(status_seen[$].absent, "its gain status carries absent");
+
+    // Present: one more status than epochs in the step
+    run_ms(20, 1'b1);
+    repeat (40) @(posedge clk);
+    first = status_seen.size();
+    epochs0 = model[12].epoch;
+    modes0 = mode_seen.size();
+    model[12].plain_level = 32.0;
+    run_ms(300, 1'b1);
+    repeat (40) @(posedge clk);
+    n = statuses_of(12, first, n_set, n_clear);
+    check(flags[12].mode == ChanModePullIn && mode_seen.size() == modes0, "failed hold keeps PullIn");
+    check(n == model[12].epoch - epochs0 + 1,
+          $sformatf("%0d statuses for %0d epochs and a change of presence", n, model[12].epoch - epochs0));
+    check(n_set > 0 && !status_seen[$].absent, "statuses carry the change");
+    hold_ok[12] = 1'b1;
+    expect_mode(12, ChanModePllStart, 10);
+    expect_mode(12, ChanModeAdaptive, 300);
+
+    // Re-entry that times out while absent, then while present
+    hold_ok[12] = 1'b0;
+    expect_mode(12, ChanModeFallback, 10);
+    model[12].phase_step = Pi / 3.0;
+    hold_ok[12] = 1'b1;
+    expect_mode(12, ChanModeReentry, 200);
+    model[12].plain_level = 25.0;
+    expect_mode(12, ChanModeFallback, 600);
+    check(flags[12].mode == ChanModeFallback, "Fallback after the re-entry timed out");
+    begin
+      int state;
+      reg_read(32'h30C04, state);
+      check(state[29], "absent when the re-entry timed out");
+    end
+    run_ms(10, 1'b1);
+    repeat (40) @(posedge clk);
+    clears = 0;
+    foreach (sync_seen[i]) clears += (sync_seen[i].kind == SyncClear && sync_seen[i].chan == 12);
+    check(clears == 0, "no sync clear for a re-entry failed while absent");
+    model[12].plain_level = 32.0;
+    expect_mode(12, ChanModeReentry, 400);
+    expect_mode(12, ChanModeFallback, 600);
+    run_ms(10, 1'b1);
+    repeat (40) @(posedge clk);
+    clears = 0;
+    foreach (sync_seen[i]) clears += (sync_seen[i].kind == SyncClear && sync_seen[i].chan == 12);
+    check(clears == 1, "a sync clear for a re-entry failed while present");
+  endtask
+
+  // Claim margin against the detector run here as specified, with V in
+  // real arithmetic. A plain GPS channel (no noise, a steady phase) is
+  // started for each case, and after each interval the unit's phase lock
+  // must equal the claim predicted here, except where D_on^2 lies within
+  // 2^-4 of k^2 V, where either outcome is correct.
+  typedef struct {
+    longint d_on;
+    longint d_off;
+    real n;
+    int count;
+    bit claimed;
+  } pld_model_t;
+
+  function automatic int lead_pos(longint value);
+    int pos;
+    pos = -1;
+    for (int i = 0; i < 63; i++) if (value[i]) pos = i;
+    return pos;
+  endfunction
+
+  // One interval of one epoch: the claim after it, or -1 near the boundary
+  function automatic int pld_interval(ref pld_model_t m, input longint i_sum, input longint q_sum, input int mant,
+                                      input int expo, input int cn0, input bit cn0_valid, input int k16,
+                                      input int t_on, input int t_off, input int shift, input int settle);
+    longint big, in_n, qn_n, nn, x, y, a_i, a_q;
+    int p, q, s, lead;
+    real c, v, a, kk, d2;
+    bit margin, boundary, signal;
+    a_i = (i_sum < 0) ? -i_sum : i_sum;
+    a_q = (q_sum < 0) ? -q_sum : q_sum;
+    big = (a_i > a_q) ? a_i : a_q;
+    p = (big == 0) ? 0 : lead_pos(big);
+    if (mant == 0) q = 0;
+    else begin
+      lead = lead_pos(longint'(mant));
+      q = (lead + expo) / 2 + 1;
+      if (q > 31) q = 31;
+    end
+    s = 14 - ((p > q) ? p : q);
+    if (big == 0) begin
+      in_n = 0;
+      qn_n = 0;
+      nn = 0;
+    end else begin
+      in_n = (s >= 0) ? (i_sum <<< s) : (i_sum >>> -s);
+      qn_n = (s >= 0) ? (q_sum <<< s) : (q_sum >>> -s);
+      if (expo + 2 * s >= 0) nn = longint'(mant) <<< (expo + 2 * s);
+      else nn = longint'(mant) >>> -(expo + 2 * s);
+      if (nn > 64'hFFFF_FFFF) nn = 64'hFFFF_FFFF;
+    end
+    x = in_n * in_n - qn_n * qn_n;
+    y = in_n * in_n + qn_n * qn_n - nn;
+    m.d_on = m.d_on + x - ((longint'(t_on) * y) >>> 16) - (m.d_on >>> shift);
+    m.d_off = m.d_off + x - ((longint'(t_off) * y) >>> 16) - (m.d_off >>> shift);
+    m.count++;
+    a = 1.0 - 1.0 / real'(1 << shift);
+    m.n = a * a * m.n + 1.0;
+    c = cn0_valid ? 10.0 ** (real'(cn0) / 160.0) : 0.0;
+    v = (real'(nn) * real'(nn) + 4.0 * c * 1.0e-3 * real'(nn) * real'(nn)) *
+        (1.0 + (real'(t_on) / 65536.0) ** 2) * m.n;
+    kk = (real'(k16) / 16.0) ** 2;
+    d2 = real'(m.d_on) * real'(m.d_on);
+    margin = (m.d_on > 0) && (d2 > kk * v);
+    boundary = (m.d_on > 0) && (d2 > kk * v * (1.0 - 1.0 / 16.0)) && (d2 <= kk * v * (1.0 + 1.0 / 16.0)) && k16 != 0;
+    signal = !cn0_valid || cn0 >= 320;
+    if (m.claimed) begin
+      m.claimed = signal && (m.d_off >= 0);
+      return m.claimed;
+    end
+    if (boundary && signal && m.count >= settle) return -1;
+    m.claimed = signal && m.count >= settle && margin;
+    return m.claimed;
+  endfunction
+
+  int margin_checks = 0;
+  bit claim_seen[$];
+
+  // Claim of each interval result of channel 13, in order
+  always @(posedge clk) if (rst_n && dut.itv_take && dut.itv_res.chan == 13) claim_seen.push_back(dut.itv_res.phase_lock);
+
+  // From interval fast_from on, the epochs of the case follow each other
+  // every four or five cycles, so that an interval reads the effective count
+  // as the previous one writes it
+  task automatic margin_case(int chan, int gen, real level, real phase_deg, int k16, int intervals, int fast_from,
+                             output int claim_at, output int differ);
+    pld_model_t m;
+    int cn0;
+    bit cn0_valid;
+    int expected_of[$];
+    m = '{d_on: 0, d_off: 0, n: 0.0, count: 0, claimed: 0};
+    reg_write(32'h0604C, k16);
+    setup(chan, KindGps, 0.0, gen);
+    model[chan].plain = 1'b1;
+    model[chan].plain_level = level;
+    model[chan].phase = phase_deg * Pi / 180.0;
+    start(chan, gen, 1'b0);
+    claim_seen.delete();
+    claim_at = -1;
+    differ = 0;
+    for (int t = 0; t < intervals; t++) begin
+      epoch_obs_t e;
+      interval_obs_t itv;
+      real ph;
+      int expected;
+      // The interval reads the meter's state as the previous epoch left it
+      cn0 = flags[chan].cn0;
+      cn0_valid = (t >= 9);
+      e = make_epoch(chan, ph);
+      itv = make_interval(e, ph, 0.0, model[chan].settle);
+      send(e, 1'b1, itv);
+      if (t < fast_from) repeat (24) @(posedge clk);
+      expected = pld_interval(m, longint'(itv.prompt.i), longint'(itv.prompt.q), (t == 0) ? 0 : 32768,
+                              (t == 0) ? 0 : 9, cn0, cn0_valid, k16, 32'h4CCD, 32'h3333, 6, 16);
+      expected_of.push_back(expected);
+      now_ms++;
+    end
+    repeat (40) @(posedge clk);
+    check(claim_seen.size() == intervals, $sformatf("%0d interval results of %0d", claim_seen.size(), intervals));
+    foreach (claim_seen[t]) begin
+      margin_checks++;
+      if (expected_of[t] >= 0 && claim_seen[t] != expected_of[t][0]) begin
+        differ++;
+        if (differ <= 5) $display("interval %0d: claim %0d, expected %0d", t + 1, claim_seen[t], expected_of[t]);
+      end
+      if (claim_seen[t] && claim_at < 0) claim_at = t + 1;
+    end
+    command(CmdStop, chan, gen);
+  endtask
+
+  task automatic test_claim_margin();
+    int claim_at, differ;
+    real phases[5] = '{25.0, 30.0, 30.0, 5.0, 20.0};
+    int margins[5] = '{32'h30, 32'h30, 0, 32'h50, 32'h30};
+    real levels[5] = '{30.0, 30.0, 30.0, 30.0, 24.0};
+    int claims[5];
+    // C/N0 valid after 8 ms, before the first claim can be made
+    reg_write(32'h06004, 32'h0008_000A);
+    for (int i = 0; i < 5; i++) begin
+      margin_case(13, i + 1, levels[i], phases[i], margins[i], 300, (i % 2 == 0) ? 300 : 20, claim_at, differ);
+      claims[i] = claim_at;
+      $display("margin case %0d: %.1f dB-Hz, %.1f degrees, k %.2f: claimed at interval %0d", i, levels[i], phases[i],
+               real'(margins[i]) / 16.0, claim_at);
+      check(differ == 0, $sformatf("case %0d: claim after each interval as computed, %0d differ", i, differ));
+    end
+    check(claims[0] > 16, "a steady 25 degrees claims later than NL with the margin");
+    check(claims[1] < 0, "a steady 30 degrees does not claim with k = 3");
+    check(claims[2] == 16, "k = 0 claims at NL");
+    check(claims[3] > 16 && claims[4] > 16, "other margins and levels claim after NL");
+    check(margin_checks > 0, "intervals checked");
+  endtask
+
   initial begin
     string test;
     rst_n = 1'b0;
@@ -1369,11 +2017,14 @@ module tb_lock;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // Backpressure on the sync queue in every test, heavy in one
+    // Backpressure on the sync queue in every test, heavy in one. The
+    // sec_wait test counts epochs between events as they leave the queue,
+    // so it runs without, and with its epochs evenly spaced.
     fork
       forever begin
         @(posedge clk);
         if (test == "sec_sync_stall") sync_ready <= ($urandom_range(0, 599) == 0);
+        else if (test == "sec_wait") sync_ready <= 1'b1;
         else sync_ready <= ($urandom_range(0, 3) != 0);
       end
     join_none
@@ -1404,6 +2055,11 @@ module tb_lock;
       "regs": test_regs();
       "reset": test_reset();
       "gen_flight": test_gen_flight();
+      "hold_gate": test_hold_gate();
+      "false_lock": test_false_lock();
+      "presence": test_presence();
+      "presence_modes": test_presence_modes();
+      "claim_margin": test_claim_margin();
       default: begin
         bit known;
         run_cn0_test(test, known);
