@@ -166,6 +166,8 @@ module lgn_tracking
   sync_event_t sync_event;
   mode_event_t mode_event;
   gain_status_t gain_status;
+  logic hold_valid;
+  hold_result_t hold;
   lock_flags_t [NumChannels-1:0] lock_flags;
 
   lgn_lock #(
@@ -187,6 +189,8 @@ module lgn_tracking
       .mode_o             (mode_event),
       .gain_status_valid_o(gain_status_valid),
       .gain_status_o      (gain_status),
+      .hold_valid_i       (hold_valid),
+      .hold_i             (hold),
       .lock_flags_o       (lock_flags),
       .reg_req_i          (lock_req),
       .reg_rsp_o          (lock_rsp),
@@ -214,6 +218,8 @@ module lgn_tracking
       .result_valid_o(result_valid),
       .result_o      (result),
       .result_ready_i(result_ready),
+      .hold_valid_o  (hold_valid),
+      .hold_o        (hold),
       .reg_req_i     (gain_req),
       .reg_rsp_o     (gain_rsp),
       .limit_o       (gain_limit_o)

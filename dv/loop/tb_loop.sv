@@ -1234,7 +1234,7 @@ module tb_loop;
     reg_read(20'h05004, value);
     check(value == 32'h8, $sformatf("GAIN_CN0_STEP through tracking %h", value));
     reg_read(20'h06024, value);
-    check(value == 32'h01A0_01F0, $sformatf("MODE_CN0 through tracking %h", value));
+    check(value == 32'h0140_0140, $sformatf("MODE_CN0 through tracking %h", value));
     expect_error = 1'b1;
     reg_read(20'h07000, value);
     reg_write(20'h0F000, 32'h1);

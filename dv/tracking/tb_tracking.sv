@@ -220,6 +220,7 @@ module tb_tracking;
       #10ps;
     end
     taken_cycle = cycle;
+    lockstep_dump(offered);
     @(negedge clk);
     dump_valid <= 1'b0;
   endtask
@@ -1610,6 +1611,7 @@ module tb_tracking;
     enable_gain_unit(32'h0);
     reg_write(chan_addr(c, TrackCfgOffset), {11'd0, 5'd20, 3'd0, 1'b1, 12'd0});
     start_channel(c, 10000, 3.0, 0, 0);
+    lockstep_start(c, SignalGpsCa, 0);
     run_free(c, 30);
     freq_error = recent_error(c);
     reg_read(chan_addr(c, GainEventsOffset), value);
@@ -1633,6 +1635,7 @@ module tb_tracking;
     check(free_corrections == 0, "secondary correction on a channel without a secondary code");
     $display("adaptive: mode %0d, C/N0 %0.2f dB-Hz, bit phase %0d, %0d updates, mean error %0.3f Hz",
              mode, real'(cn0_quarters) / 4.0, value[28:24], free_updates[c], freq_error);
+    lockstep_report();
   endtask
 
   // An L5 pilot in adaptive operation: the lock unit's secondary-code search
@@ -1652,6 +1655,7 @@ module tb_tracking;
     enable_gain_unit(32'h00EB_A3D7);
     reg_write(chan_addr(c, TrackCfgOffset), {11'd0, 5'd10, 3'd0, 1'b1, 11'd0, 1'b1});
     start_channel(c, 10000, 2.0, 0, 7);
+    lockstep_start(c, SignalL5, 1);
     run_free(c, 40);
     freq_error = recent_error(c);
     reg_read(LockStateAddr + RegAddrW'(c * 256), value);
@@ -1665,6 +1669,7 @@ module tb_tracking;
           $sformatf("mean frequency error %0.3f Hz over the last 100 epochs", freq_error));
     $display("adaptive_pilot: lock status 0x%08x, %0d corrections, %0d updates, mean error %0.3f Hz",
              value, free_corrections, free_updates[c], freq_error);
+    lockstep_report();
   endtask
 
   // The L5 data component in adaptive operation: the secondary search runs on
@@ -1686,6 +1691,7 @@ module tb_tracking;
     enable_gain_unit(32'h00EB_A3D7);
     reg_write(chan_addr(c, TrackCfgOffset), {11'd0, 5'd10, 3'd0, 1'b1, 12'd0});
     start_channel(c, 10000, 2.0, 3, 0);
+    lockstep_start(c, SignalL5, 0);
     run_free(c, 40);
     freq_error = recent_error(c);
     reg_read(LockStateAddr + RegAddrW'(c * 256), value);
@@ -1699,6 +1705,7 @@ module tb_tracking;
           $sformatf("mean frequency error %0.3f Hz over the last 100 epochs", freq_error));
     $display("adaptive_data: lock status 0x%08x, %0d corrections, %0d updates, mean error %0.3f Hz",
              value, free_corrections, free_updates[c], freq_error);
+    lockstep_report();
   endtask
 
   task automatic test_bandwidth();
@@ -1753,6 +1760,7 @@ module tb_tracking;
   `include "tb_tracking_gain_limit.svh"
   `include "tb_tracking_aiding.svh"
   `include "tb_tracking_sync_view.svh"
+  `include "tb_tracking_scenarios.svh"
 
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
@@ -1816,6 +1824,7 @@ module tb_tracking;
       default: begin
         bit known;
         run_adaptive_test(test_name, known);
+        if (!known) run_scenario_test(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase

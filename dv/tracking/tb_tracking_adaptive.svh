@@ -2,6 +2,8 @@
 
   localparam int GainHoldLimit = 20000;
 
+  `include "tb_tracking_lockstep.svh"
+
   // Lock unit registers
   localparam logic [RegAddrW-1:0] LockIrqEnAddr = RegionLock + 20'h00;
   localparam logic [RegAddrW-1:0] Cn0CfgAddr = RegionLock + 20'h04;
@@ -126,6 +128,7 @@
         int c;
         s = trk_probe_pkg::statuses.pop_front().status;
         c = int'(s.chan);
+        lockstep_status(s);
         if (gmodel.status(s)) begin
           gain_pending[c] = gmodel.predict(c);
           gain_hold[c] = gain_pending[c].send;
@@ -141,6 +144,7 @@
         c = int'(r.chan);
         if (r.gen == generation[c]) begin
           bit check_level;
+          lockstep_result(r);
           if (gain_pending[c].kalman) begin
             kalman_sets[c]++;
             if (kalman_sets[c] > 1) repeat_sets[c]++;
@@ -295,6 +299,7 @@
     reg_write(lock_addr(c, LockCfgOffset), lock_cfg_word(kind));
     gain_write(gain_chan_addr(c, 20'h00), {20'd0, 4'(epoch_ms), 6'd0, kalman, 1'b0});
     start_channel(c, 4000 + 97 * c, offset_hz, data_sec_offset, pilot_sec_offset);
+    lockstep_start(c, kind, pilot);
     gmodel.start(start_cmd[c]);
     sec_declare_epoch[c] = -1;
     sync_clears[c] = 0;
@@ -389,6 +394,7 @@
              test_name, adaptive_intervals, adaptive_straddles, gain_hold_timeouts);
     check(freq_steps == 0, "no NCO frequency step between updates");
     check(adaptive_straddles == 0, "no interval straddles a bit edge after bit sync");
+    lockstep_report();
   endtask
 
   `include "tb_tracking_adaptive_tests.svh"

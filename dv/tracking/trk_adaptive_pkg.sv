@@ -58,6 +58,7 @@ package trk_adaptive_pkg;
 
     // Mode machine
     real pll_cn0;
+    real reentry_cn0;
     real lost_cn0;
     real pullin_time_s;
     real start_hold_s;
@@ -102,10 +103,13 @@ package trk_adaptive_pkg;
     real fallback_bw_need;
     real fll_bw_min;
     real fll_sigma_max;
+    real force_sigma_max;
     bit force_assist;
     int force_fll;
     bit coast_absent;
     bit pullin_before_valid;
+    bit t_snap;
+    bit pullin_by_half;
 
     // Dynamics and oscillator
     real jerk;
@@ -182,6 +186,20 @@ package trk_adaptive_pkg;
       $fclose(fd);
       if (row != 61) $fatal(1, "%s: %0d rows, expected 61", path, row);
       pif_loaded = 1;
+    endfunction
+
+    // A coefficient register of row r, word w
+    static function void set_coefficient(int r, int w, real v);
+      case (w)
+        0: pif_b1[r] = v;
+        1: pif_mu1[r] = v;
+        2: kf_b1[r] = v;
+        3: kf_mu1[r] = v;
+        4: b2[r] = v;
+        5: mu2[r] = v;
+        6: b3[r] = v;
+        default: mu3[r] = v;
+      endcase
     endfunction
 
     // Design bandwidth of a form for a loop of bandwidth b at ti
@@ -314,14 +332,14 @@ package trk_adaptive_pkg;
     prm.presence_on = 22.0;
     prm.presence_off = 19.0;
 
-    prm.pld_on = 0.30;
-    prm.pld_off = 0.20;
+    prm.pld_on = real'(16'h4CCD) / 65536.0;
+    prm.pld_off = real'(16'h3333) / 65536.0;
     prm.pld_shift = 6;
     prm.pld_settle = 16;
     prm.pld_k_sigma = 3.0;
     prm.false_lock_thr = 4096.0 / 65536.0;
     prm.false_lock_shift = 5;
-    prm.fl_products = 1;
+    prm.fl_products = 0;
     prm.fl_drops = 0;
     prm.slip_thr = 13107.0 / 65536.0;
 
@@ -332,6 +350,7 @@ package trk_adaptive_pkg;
     prm.sec_m = 200.0;
 
     prm.pll_cn0 = 20.0;
+    prm.reentry_cn0 = 20.0;
     prm.lost_cn0 = 20.0;
     prm.pullin_time_s = 0.075;
     prm.start_hold_s = 0.075;
@@ -345,14 +364,14 @@ package trk_adaptive_pkg;
     prm.reentry_fails = 3;
 
     prm.hold_limit_deg = 15.0;
-    prm.hold_margin_deg = 0.0;
+    prm.hold_margin_deg = 40.0 / 16.0;
     prm.cn0t_floor[0] = 0.0;
     prm.cn0t_floor[1] = 0.0;
     prm.cn0t_floor[2] = 2.0;
     prm.cn0t_floor[3] = 2.0;
     prm.adaptive_floor = 1;
-    prm.fll_fraction = 0.3;
-    prm.assist_fraction = 0.15;
+    prm.fll_fraction = 77.0 / 256.0;
+    prm.assist_fraction = 38.0 / 256.0;
     prm.assist_sigma_max = 2.0;
     prm.bn_max = 50.0;
     prm.bn_min = 1.0;
@@ -373,14 +392,17 @@ package trk_adaptive_pkg;
     prm.pullin_bw = '{10.0, 4.0, 8.0, 12.0, 12.0, 12.0, 12.0, 12.0};
     prm.fallback_half_s = 0.010;
     prm.pullin_half_s = 0.010;
-    prm.fallback_half_min_s = 0.010;
+    prm.fallback_half_min_s = 0.002;
     prm.fallback_bw_need = 4.0;
     prm.fll_bw_min = 0.5;
-    prm.fll_sigma_max = 5.0;
+    prm.fll_sigma_max = 15.0;
+    prm.force_sigma_max = 5.0;
     prm.force_assist = 1;
     prm.force_fll = 1;
     prm.coast_absent = 1;
     prm.pullin_before_valid = 0;
+    prm.t_snap = 1;
+    prm.pullin_by_half = 1;
 
     prm.jerk = 0.0;
     prm.gain_k = 1.0;
@@ -411,6 +433,8 @@ package trk_adaptive_pkg;
     real s_p[2], s_e[2], s_l[2], h1[2], b_p[2], b_e[2], b_l[2];
     real x_sum, d_sum;
     int count;
+    real nu_spread;
+    real nu_rounding;
 
     // Discriminator outputs of the last interval, cycles
     real theta, nu, delta, theta_prev;
@@ -431,6 +455,8 @@ package trk_adaptive_pkg;
 
     // Presence test
     real pres_sum;
+    real pres_noise;
+    real pres_level;
     int pres_count;
     int pres_len;
     bit present;
@@ -439,6 +465,7 @@ package trk_adaptive_pkg;
     // Phase lock detector
     real d_on, d_off;
     int pld_count;
+    real n_eff;
     bit claimed;
     bit claimed_once;
     real lock_time;
@@ -469,6 +496,19 @@ package trk_adaptive_pkg;
     real time_s;
     int fails;
     bit fll_running;
+
+    // Hold state of the PLL: 0 unknown, 1 pass, 2 fail
+    int hold_state;
+
+    // Decisions of the last interval that fell within the specification's tolerance of a
+    // threshold, where either outcome is correct
+    bit near_presence;
+    bit near_claim;
+    bit near_hold;
+    bit near_wait;
+
+    // Decision that a lock-step check imposes on the next interval's checks, -1 for none
+    int forced_mode = -1;
 
     // Milestones, -1 until reached
     real t_bit_sync, t_sec_sync, t_first_claim, t_adaptive, t_raised, t_lost;
@@ -514,6 +554,8 @@ package trk_adaptive_pkg;
       noise = 0.0;
       prev_seen = 0;
       pres_sum = 0.0;
+      pres_noise = 0.0;
+      pres_level = 0.0;
       pres_count = 0;
       pres_len = $rtoi(prm.presence_s / prm.epoch_s + 0.5);
       if (pres_len < 1) pres_len = 1;
@@ -536,6 +578,8 @@ package trk_adaptive_pkg;
       time_s = 0.0;
       fails = 0;
       fll_running = 0;
+      hold_state = 0;
+      clear_near();
       t_bit_sync = -1.0;
       t_sec_sync = -1.0;
       t_first_claim = -1.0;
@@ -556,6 +600,13 @@ package trk_adaptive_pkg;
       active = fll_set(1);
     endfunction
 
+    function void clear_near();
+      near_presence = 0;
+      near_claim = 0;
+      near_hold = 0;
+      near_wait = 0;
+    endfunction
+
     function void clear_sums();
       for (int k = 0; k < 2; k++) begin
         s_p[k] = 0.0; s_e[k] = 0.0; s_l[k] = 0.0; h1[k] = 0.0;
@@ -564,12 +615,14 @@ package trk_adaptive_pkg;
       x_sum = 0.0;
       d_sum = 0.0;
       count = 0;
+      nu_spread = 0.0;
     endfunction
 
     function void restart_pld();
       d_on = 0.0;
       d_off = 0.0;
       pld_count = 0;
+      n_eff = 0.0;
       claimed = 0;
       claimed_once = 0;
       lock_time = 0.0;
@@ -586,9 +639,17 @@ package trk_adaptive_pkg;
       return bit_sync;
     endfunction
 
-    // Epochs from the start of the bit or secondary period
+    // Epochs from the start of the bit or secondary period. The secondary phase follows the
+    // dumps' code index, which the bank moves when the design corrects it.
+    longint index_epoch = 0;
+    int index_sec = 0;
     function int period_phase(longint epoch);
-      if (prm.sec_code) return int'((epoch + longint'(sec_offset)) % longint'(prm.period));
+      if (prm.sec_code) begin
+        longint at = longint'(index_sec) + (epoch - index_epoch) + longint'(sec_offset);
+        at = at % longint'(prm.period);
+        if (at < 0) at += longint'(prm.period);
+        return int'(at);
+      end
       return int'((epoch - longint'(bit_phase) + 64'd1000000 * longint'(prm.period)) % longint'(prm.period));
     endfunction
 
@@ -693,7 +754,7 @@ package trk_adaptive_pkg;
       real bw;
       int states = fallback ? prm.fallback_fll : prm.pullin_fll;
       set.valid = 1;
-      set.t = fit_t(request);
+      set.t = (fallback || prm.pullin_by_half) ? fit_t(request) : 1;
       set.ti = real'(set.t) * prm.epoch_s;
       set.pll_states = 0;
       set.fll_states = states;
@@ -703,7 +764,6 @@ package trk_adaptive_pkg;
         int row = table_row(set.ti);
         real c = 10.0 ** (cn0 / 10.0);
         bw = ad_tables::b3[row] * (c ** ad_tables::mu3[row]);
-        if (bw < prm.pullin_bw[1]) bw = prm.pullin_bw[1];
       end else begin
         int k = $rtoi($floor((cn0 - 22.0) / 2.0));
         if (k < 1) k = 1;
@@ -720,10 +780,12 @@ package trk_adaptive_pkg;
       return set;
     endfunction
 
-    // The widest FLL bandwidth up to bw whose predicted jitter passes the FLL test
-    function real fll_widest(real bw, real th, int states);
+    // The widest FLL bandwidth up to bw whose predicted jitter passes the FLL test, under its
+    // own cap unless another is given
+    function real fll_widest(real bw, real th, int states, real cap = 0.0);
       real limit = prm.fll_fraction / (12.0 * th);
-      if (limit > prm.fll_sigma_max) limit = prm.fll_sigma_max;
+      real sigma = (cap > 0.0) ? cap : prm.fll_sigma_max;
+      if (limit > sigma) limit = sigma;
       if (!cn0_valid) return bw;
       while (bw > 0.0 && fll_error_hz(prm, cn0, th, bw, states) > limit) begin
         bw *= 0.8;
@@ -813,6 +875,10 @@ package trk_adaptive_pkg;
     ad_set_t entry_memo;
     real entry_memo_cn0 = -100.0;
     bit entry_memo_sync = 0;
+    bit entry_memo_near = 0;
+
+    // Near-threshold marks cost extra hold tests, so only a lock-step check asks for them
+    bit mark_near = 0;
     function ad_set_t cached_entry();
       real move = cn0 - entry_memo_cn0;
       if (move < 0.0) move = -move;
@@ -820,6 +886,7 @@ package trk_adaptive_pkg;
         entry_memo = entry_search();
         entry_memo_cn0 = cn0;
         entry_memo_sync = synced();
+        entry_memo_near = mark_near && hold_margin_flips();
       end
       return entry_memo;
     endfunction
@@ -852,7 +919,15 @@ package trk_adaptive_pkg;
       t_opt = (prm.adaptive_kalman ? ad_tables::kf_b1[row] : ad_tables::pif_b1[row])
               * (c ** -(prm.adaptive_kalman ? ad_tables::kf_mu1[row] : ad_tables::pif_mu1[row]));
       set.valid = 1;
-      set.t = fit_t($rtoi($floor(t_opt / prm.epoch_s)));
+
+      // A request within 2^-12 of a whole number may round either way, and the model takes the
+      // whole number unless told otherwise
+      begin
+        real epochs = t_opt / prm.epoch_s;
+        int request = $rtoi($floor(epochs));
+        if (prm.t_snap && real'(request + 1) - epochs <= epochs * (2.0 ** -12)) request++;
+        set.t = fit_t(request);
+      end
       set.ti = real'(set.t) * prm.epoch_s;
       bn = ad_tables::b2[row] * (c ** ad_tables::mu2[row]);
       if (bn * set.ti > prm.bnt_max) bn = prm.bnt_max / set.ti;
@@ -883,6 +958,7 @@ package trk_adaptive_pkg;
       time_in_state = 0.0;
       fll_time = 0.0;
       adaptive_cn0 = -100.0;
+      hold_state = 0;
     endfunction
 
     function void clear_syncs();
@@ -894,66 +970,81 @@ package trk_adaptive_pkg;
       sec_pairs = 0;
     endfunction
 
-    // Checks after each interval's detector update
+    // Checks after each interval's detector update. The waits scale with the settling time
+    // of the set that ran the interval.
     function void step_mode(real ti);
       real w_pull, w_hold, w_out;
+      bit ready;
+      ad_mode_e next = mode;
       time_in_state += ti;
       if (fll_running) fll_time += ti;
       if (cn0_valid && cn0 < prm.lost_cn0) low_time += ti;
       else low_time = 0.0;
-      if (mode != AdLost && low_time >= prm.lost_time_s) begin
-        enter(AdLost);
-        return;
-      end
       w_pull = prm.k_pull * active.settle;
       if (w_pull < prm.pullin_time_s) w_pull = prm.pullin_time_s;
+      w_hold = ((mode == AdStart) ? prm.k_hold : prm.k_rehold) * active.settle;
+      if (w_hold < prm.start_hold_s) w_hold = prm.start_hold_s;
+      w_out = prm.k_out * active.settle;
+      if (mode == AdStart && w_out < prm.start_timeout_s) w_out = prm.start_timeout_s;
+      if (mode == AdReentry && w_out < prm.lock_timeout_s) w_out = prm.lock_timeout_s;
+      ready = cn0_valid && fll_time >= w_pull && (!present_known || present) && hold_state == 1;
+
+      // A wait that one interval decides may end an interval early or late, because the
+      // lock unit counts whole milliseconds of a settling time that the model keeps in full
+      if (near_bound(low_time, prm.lost_time_s, ti)) near_wait = 1;
       case (mode)
-        AdPullIn, AdFallback: begin
-          bit ready = cn0_valid && cn0 >= prm.pll_cn0 && fll_time >= w_pull
-                      && (!present_known || present);
-          if (ready) begin
-            entry = cached_entry();
-            entry_cn0 = cn0;
-            if (entry.valid) enter((mode == AdPullIn) ? AdStart : AdReentry);
-          end
-        end
+        AdPullIn, AdFallback: if (near_bound(fll_time, w_pull, ti)) near_wait = 1;
+        AdStart, AdReentry: if (near_bound(lock_time, w_hold, ti) || near_bound(time_in_state, w_out, ti))
+          near_wait = 1;
+        AdAdaptive: if (near_bound(time_in_state, prm.lock_timeout_s, ti)) near_wait = 1;
+        default: ;
+      endcase
+
+      if (mode != AdLost && mode != AdIdle && low_time >= prm.lost_time_s) next = AdLost;
+      else case (mode)
+        AdPullIn: if (ready && cn0 >= prm.pll_cn0) next = AdStart;
+        AdFallback: if (ready && cn0 >= prm.reentry_cn0) next = AdReentry;
         AdStart, AdReentry: begin
-          w_hold = ((mode == AdStart) ? prm.k_hold : prm.k_rehold) * entry.settle;
-          if (w_hold < prm.start_hold_s) w_hold = prm.start_hold_s;
-          w_out = prm.k_out * entry.settle;
-          if (mode == AdStart && w_out < prm.start_timeout_s) w_out = prm.start_timeout_s;
-          if (mode == AdReentry && w_out < prm.lock_timeout_s) w_out = prm.lock_timeout_s;
-          if (claimed && lock_time >= w_hold) begin
-            if (mode == AdReentry) fails = 0;
-            enter(AdAdaptive);
-          end else if (time_in_state >= w_out) begin
-            if (mode == AdReentry && (!present_known || present)) begin
-              fails++;
-              if (prm.reentry_fails > 0 && fails >= prm.reentry_fails) begin
-                fails = 0;
-                clear_syncs();
-              end
-            end
-            enter(AdFallback);
-          end
+          if (claimed && lock_time >= w_hold) next = AdAdaptive;
+          else if (time_in_state >= w_out) next = AdFallback;
         end
         AdAdaptive: begin
-          if ((claimed_once && !claimed) || (!claimed_once && time_in_state >= prm.lock_timeout_s))
-            enter(AdFallback);
-          else if (!adaptive.valid)
-            enter(AdFallback);
+          if (!claimed && (claimed_once || time_in_state >= prm.lock_timeout_s)) next = AdFallback;
+          else if (hold_state == 2) next = AdFallback;
         end
         default: ;
       endcase
+
+      // A lock-step check may steer the decision onto the one the design took
+      if (forced_mode >= 0) next = ad_mode_e'(forced_mode);
+      if (next == mode) return;
+      if (mode == AdReentry && next == AdAdaptive) fails = 0;
+      if (mode == AdReentry && next == AdFallback && (!present_known || present)) begin
+        fails++;
+        if (prm.reentry_fails > 0 && fails >= prm.reentry_fails) begin
+          fails = 0;
+          clear_syncs();
+        end
+      end
+      enter(next);
     endfunction
 
-    // Set for the next interval in the present mode
-    function ad_set_t next_set();
+    function bit near_bound(real value, real bound, real ti);
+      return value >= bound - ti - 1.0e-3 && value < bound + ti + 1.0e-3;
+    endfunction
+
+    // The full solve of a status: the set of the mode and, in PullIn, Fallback and Adaptive, the
+    // hold result. The hold test is repeated with the limits a little either side, so that a
+    // decision at a threshold is marked as one that may go either way.
+    function ad_set_t solve_set(ad_mode_e for_mode);
       ad_set_t set;
-      case (mode)
+      case (for_mode)
         AdPullIn: set = cached_fll(0);
         AdFallback: set = cached_fll(1);
-        AdStart, AdReentry: set = entry;
+        AdStart, AdReentry: begin
+          set = cached_entry();
+          if (!set.valid) set = cached_fll(1);
+        end
         AdAdaptive: begin
           real move = cn0 - adaptive_cn0;
           if (move < 0.0) move = -move;
@@ -961,7 +1052,7 @@ package trk_adaptive_pkg;
             adaptive = adaptive_set();
             adaptive_cn0 = cn0;
           end
-          set = adaptive;
+          set = adaptive.valid ? adaptive : cached_fll(1);
         end
         default: begin
           set = '{default: 0};
@@ -969,21 +1060,54 @@ package trk_adaptive_pkg;
           set.ti = prm.epoch_s;
         end
       endcase
-      if (mode == AdAdaptive && !adaptive.valid) set = cached_fll(1);
-      if (!set.valid) set = cached_fll(mode == AdFallback);
+      if (for_mode == AdPullIn || for_mode == AdFallback || for_mode == AdAdaptive) begin
+        bit ok = (for_mode == AdAdaptive) ? adaptive.valid : cached_entry().valid;
+        if (for_mode == mode) hold_state = ok ? 1 : 2;
+        if (entry_memo_near) near_hold = 1;
+      end
+      return finish_set(set);
+    endfunction
 
-      // While false lock is flagged the assist runs at the pull-in gain
+    // Does the hold result change with the limit 1/8 degree either side or C/N0 1/32 dB-Hz
+    // either side
+    function bit hold_margin_flips();
+      ad_params_t keep = prm;
+      real keep_cn0 = cn0;
+      bit outcome[5];
+      for (int k = 0; k < 5; k++) begin
+        prm = keep;
+        cn0 = keep_cn0;
+        case (k)
+          1: prm.hold_margin_deg = keep.hold_margin_deg + 0.125;
+          2: prm.hold_margin_deg = keep.hold_margin_deg - 0.125;
+          3: cn0 = keep_cn0 + 1.0 / 32.0;
+          4: cn0 = keep_cn0 - 1.0 / 32.0;
+          default: ;
+        endcase
+        outcome[k] = entry_search().valid;
+      end
+      prm = keep;
+      cn0 = keep_cn0;
+      for (int k = 1; k < 5; k++) if (outcome[k] != outcome[0]) return 1;
+      return 0;
+    endfunction
+
+    // Set for the next interval in the present mode
+    function ad_set_t next_set();
+      return solve_set(mode);
+    endfunction
+
+    // Forced assist while false lock is flagged, and no running loop while the signal is absent
+    function ad_set_t finish_set(ad_set_t set);
       if (set.pll_states > 0 && false_lock && prm.force_assist) begin
         int k = $rtoi($floor((cn0 - 22.0) / 2.0));
         if (k < 1) k = 1;
         if (k > 7) k = 7;
         set_fll_spacing(set);
-        set.fll_bw = fll_widest(prm.pullin_bw[k], set.fll_spacing, prm.force_fll);
+        set.fll_bw = fll_widest(prm.pullin_bw[k], set.fll_spacing, prm.force_fll, prm.force_sigma_max);
         set.fll_states = (set.fll_bw > 0.0) ? prm.force_fll : 0;
         gains_of(set);
       end
-
-      // The PLL coasts too while the signal is absent
       if (set.pll_states > 0 && prm.coast_absent && present_known && !present) begin
         set.g.gc = 0.0;
         set.g.gf = 0.0;
@@ -1040,24 +1164,31 @@ package trk_adaptive_pkg;
         else if (n <= 0.0) cn0 = 63.9;
         else cn0 = 10.0 * $log10(s / n) - 10.0 * $log10(prm.epoch_s) + bias;
         if (cn0 < 0.0) cn0 = 0.0;
+        if (cn0 > 1023.0 / 16.0) cn0 = 1023.0 / 16.0;
         if (real'(epochs_seen) * prm.epoch_s >= prm.cn0_settle_s - 1.0e-9) cn0_valid = 1;
       end
 
-      // Presence: noise-normalized prompt power of both components over the window
+      // Presence: prompt power and noise summed over the window, then their ratio
       ps = ep.p[0] * ep.p[0] + ep.p[1] * ep.p[1];
       if (prm.two_comp) ps = (ps + ep.po[0] * ep.po[0] + ep.po[1] * ep.po[1]) / 2.0;
       if (noise > 0.0) begin
-        pres_sum += ps / noise - 1.0;
+        pres_sum += ps;
+        pres_noise += noise;
         pres_count++;
       end
       if (pres_count >= pres_len) begin
-        real rho = pres_sum / real'(pres_count);
-        real level = (rho > 0.0) ? 10.0 * $log10(rho / prm.epoch_s) : 0.0;
+        real level = (pres_sum > pres_noise)
+                     ? 10.0 * $log10((pres_sum - pres_noise) / pres_noise) - 10.0 * $log10(prm.epoch_s)
+                     : -1000.0;
+        real level_edge = (present_known && present) ? prm.presence_off : prm.presence_on;
+        pres_level = level;
+        if (level - level_edge < 1.0 / 16.0 && level_edge - level < 1.0 / 16.0) near_presence = 1;
         if (!present_known) present = level >= prm.presence_on;
         else if (present && level < prm.presence_off) present = 0;
         else if (!present && level >= prm.presence_on) present = 1;
         present_known = 1;
         pres_sum = 0.0;
+        pres_noise = 0.0;
         pres_count = 0;
       end
     endfunction
@@ -1135,24 +1266,35 @@ package trk_adaptive_pkg;
     function void detectors(real ip, real qp, int t);
       real n_t = real'(t) * noise;
       real big = ((ip < 0.0) ? -ip : ip);
-      real norm, x, y, sn, nn, var_z, a, n_eff, sigma;
+      real norm, x, y, sn, nn, var_z, a, sigma;
+      int lead_p, lead_q;
       if (((qp < 0.0) ? -qp : qp) > big) big = (qp < 0.0) ? -qp : qp;
-      norm = big * big;
-      if (4.0 * n_t > norm) norm = 4.0 * n_t;
-      if (norm <= 0.0) norm = 1.0;
+
+      // Prompt and noise scaled by 2^s, s = 14 - max(p, q), as the lock unit does
+      lead_p = (big >= 1.0) ? $rtoi($floor($ln(big) / $ln(2.0) + 1.0e-12)) : 0;
+      lead_q = (n_t >= 1.0) ? $rtoi($floor($floor($ln(n_t) / $ln(2.0) + 1.0e-12) / 2.0)) + 1 : 0;
+      if (lead_q > 31) lead_q = 31;
+      norm = 2.0 ** (-2 * (14 - ((lead_p > lead_q) ? lead_p : lead_q)));
       x = (ip * ip - qp * qp) / norm;
       y = (ip * ip + qp * qp - n_t) / norm;
+      if (big == 0.0) y = 0.0;
       d_on = d_on + x - prm.pld_on * y - d_on / real'(1 << prm.pld_shift);
       d_off = d_off + x - prm.pld_off * y - d_off / real'(1 << prm.pld_shift);
       pld_count++;
 
-      // Spread of D_on from the meter's noise and the filter length
-      nn = n_t / norm;
+      // Spread of D_on from the meter's noise and the effective filter length
+      nn = (big == 0.0) ? 0.0 : n_t / norm;
       sn = (cn0_valid ? (10.0 ** (cn0 / 10.0)) * real'(t) * prm.epoch_s : 0.0) * nn;
       var_z = (nn * nn + 4.0 * sn * nn) * (1.0 + prm.pld_on * prm.pld_on);
       a = 1.0 - 1.0 / real'(1 << prm.pld_shift);
-      n_eff = (1.0 - a ** (2 * pld_count)) / (1.0 - a * a);
+      n_eff = a * a * n_eff + 1.0;
       sigma = $sqrt(var_z * n_eff);
+      if (!claimed && d_on > 0.0 && prm.pld_k_sigma > 0.0) begin
+        real bound = prm.pld_k_sigma * prm.pld_k_sigma * var_z * n_eff;
+        real gap = d_on * d_on - bound;
+        if (gap < 0.0) gap = -gap;
+        if (gap <= bound / 16.0) near_claim = 1;
+      end
 
       // False lock on the filtered FLL discriminator, or on the angle of the filtered half
       // products, whose noise averages out where the angle of each product is noise alone
@@ -1182,10 +1324,6 @@ package trk_adaptive_pkg;
         claimed = 0;
         lock_time = 0.0;
       end
-      if (active.pll_states == 0) begin
-        claimed = 0;
-        lock_time = 0.0;
-      end
       if (claimed) begin
         claimed_once = 1;
         lock_time += real'(t) * prm.epoch_s;
@@ -1196,15 +1334,19 @@ package trk_adaptive_pkg;
     // One epoch. Returns 1 with the loop words when an interval closes.
     function bit take_epoch(ad_epoch_t ep, output real carr_freq, output real carr_rate,
                             output real code_freq);
+      return take_wiped(epoch_front(ep), carr_freq, carr_rate, code_freq);
+    endfunction
+
+    // Per-epoch part: secondary wipe-off, syncs, meter and presence. Returns the epoch with the
+    // taps wiped, for the interval part.
+    function ad_epoch_t epoch_front(ad_epoch_t ep);
       real pw[2], hw[2], ew[2], lw[2], raw[2], last_raw[2];
       bit have_last = prev_seen;
       real sign;
-      int q, seg_len, j;
-      bit wipe, segment_end;
-      carr_freq = 0.0;
-      carr_rate = 0.0;
-      code_freq = 0.0;
+      ad_epoch_t wiped = ep;
       time_s += prm.epoch_s;
+      index_epoch = ep.epoch;
+      index_sec = ep.sec_index;
 
       // Secondary wipe-off with the model's own offset, learned chips
       sign = 1.0;
@@ -1228,6 +1370,26 @@ package trk_adaptive_pkg;
       prev_sec_index = ep.sec_index;
       prev_raw = raw;
       meter(ep, pw);
+      wiped.p = pw;
+      wiped.h = hw;
+      wiped.e = ew;
+      wiped.l = lw;
+      return wiped;
+    endfunction
+
+    // Interval part on a wiped epoch. Returns 1 with the loop words when an interval closes.
+    function bit take_wiped(ad_epoch_t ep, output real carr_freq, output real carr_rate,
+                            output real code_freq);
+      real pw[2], hw[2], ew[2], lw[2];
+      int q, seg_len, j;
+      bit wipe, segment_end;
+      carr_freq = 0.0;
+      carr_rate = 0.0;
+      code_freq = 0.0;
+      pw = ep.p;
+      hw = ep.h;
+      ew = ep.e;
+      lw = ep.l;
 
       // Fixed set: open loop up to the first period start
       if (fixed && waiting) begin
@@ -1273,6 +1435,16 @@ package trk_adaptive_pkg;
         end
         x_sum += a1[0] * a2[1] - a1[1] * a2[0];
         d_sum += a1[0] * a2[0] + a1[1] * a2[1];
+
+        // The loop engine rounds each half to 2^-(6 + log2 of the segment), which moves the
+        // angle by up to half an LSB over the half's magnitude
+        begin
+          real unit = real'(1 << (6 + clog2(seg_len)));
+          real m1 = $sqrt(a1[0] * a1[0] + a1[1] * a1[1]) / unit;
+          real m2 = $sqrt(a2[0] * a2[0] + a2[1] * a2[1]) / unit;
+          real spread = ((m1 > 0.5) ? 0.71 / m1 : 1.0) + ((m2 > 0.5) ? 0.71 / m2 : 1.0);
+          if (spread / TwoPi > nu_spread) nu_spread = spread / TwoPi;
+        end
       end
       if (wipe && q == prm.period - 1) begin
         real s = (b_p[0] < 0.0) ? -1.0 : 1.0;
@@ -1293,6 +1465,7 @@ package trk_adaptive_pkg;
         theta_prev = theta;
         theta = phase_cycles(s_p[0], s_p[1]);
         nu = angle_cycles(x_sum, d_sum);
+        nu_rounding = nu_spread;
         delta = (mag_e + mag_l > 0.0) ? (mag_e - mag_l) / (mag_e + mag_l) : 0.0;
       end
       intervals++;
@@ -1318,7 +1491,7 @@ package trk_adaptive_pkg;
         carr_rate = r;
         code_freq = w + active.g.dp * delta / 2.0;
       end
-      fll_running = (active.pll_states == 0 && active.fll_states > 0);
+      fll_running = (active.pll_states == 0 && active.fll_states > 0 && active.settle > 0.0);
       if (fixed) begin
         clear_sums();
         return 1;
