@@ -52,11 +52,33 @@ def clopper_pearson(k, n, alpha=0.05):
 
 # Campaigns: name -> (runs, options[, least seeds]). A run is a dict of plusargs, and every
 # option runs every run. Rates claimed at 1% or below take at least 300 seeds.
+# The model parameters that differ from the specification's reset values
+SPEC_OPTION = "margin=2.5;half_min=0.002"
+
 START_OPTS = ["", "fll_fraction=0.3", "pullin_before_valid=1"]
 
 
 def campaigns(seeds):
     c = {}
+    # Bounds of adaptive operation on the reset values of the specification, the model's
+    # defaults with the hold margin and the shortest fallback half that the registers reset to
+    runs = []
+    for kind, levels in ((0, (25, 27, 30)), (1, (25, 27)), (2, (25, 27))):
+        for cn0 in levels:
+            for err in (1, 10, 25):
+                runs.append(dict(SCENARIO="start", KIND=kind, CN0=cn0, ERR=err, SECONDS=12))
+    for after in (40, 30):
+        runs.append(dict(SCENARIO="reentry", KIND=0, CN0=40, ERR=1, SECONDS=15, EVENT=6,
+                         VALUE=0.25, FSTEP=40, AFTER=after))
+    for event in (0.001, 6):
+        runs.append(dict(SCENARIO="ramp", KIND=0, CN0=40, ERR=1, SECONDS=12, EVENT=event, VALUE=515))
+    for t in (1, 4, 20):
+        runs.append(dict(SCENARIO="falselock", KIND=0, CN0=38, T=t, SECONDS=5,
+                         ERR=0.5 / (t * 1e-3)))
+    runs.append(dict(SCENARIO="dip", KIND=0, CN0=40, ERR=1, SECONDS=12, EVENT=6, DIP=100,
+                     DIPCN0=-30, AFTER=40))
+    c["bounds"] = (runs, [SPEC_OPTION])
+
     runs = []
     for cn0 in (25, 27, 30):
         for err in (1, 10, 25):
@@ -111,6 +133,25 @@ def campaigns(seeds):
                  FSTEP=40, AFTER=c0, JERK=515.0) for c0 in (30, 40)]
     c["jerk"] = (runs, ["", "fll_sigma=50", "half=0.002", "half=0.002;floor2=5;floor3=5",
                         "half_min=0.002", "fll_fraction=1;fll_sigma=50"])
+
+    # Strong starts against the cap of the FLL test, and the weak starts, re-entry and ramp
+    # again on the same options
+    cap_options = ["", "fll_sigma=15", "fll_sigma=50", "pullin_before_valid=1",
+                   "fll_sigma=15;force_sigma=5"]
+    runs = [dict(SCENARIO="start", KIND=0, CN0=cn0, ERR=err, SECONDS=6)
+            for cn0 in (35, 40, 45) for err in (5, 25, 100)]
+    runs += [dict(SCENARIO="start", KIND=kind, CN0=40, ERR=25, SECONDS=6) for kind in (1, 2)]
+    c["strong"] = (runs, cap_options)
+    c["capweak"] = (c["start"][0], cap_options)
+    c["capreentry"] = (c["reentry"][0], cap_options)
+    c["capramp"] = (c["ramp"][0], cap_options)
+    c["capjerk"] = (c["jerk"][0] + c["weakhold"][0], ["", "fll_sigma=15", "fll_sigma=15;force_sigma=5"])
+
+    # Short screen of the model defaults: weak C/A and pilot starts, re-entry and the dip
+    runs = [dict(SCENARIO="start", KIND=0, CN0=cn0, ERR=1, SECONDS=12) for cn0 in (25, 30)]
+    runs += [dict(SCENARIO="start", KIND=kind, CN0=27, ERR=1, SECONDS=12) for kind in (1, 2)]
+    runs += c["reentry"][0]
+    c["screen"] = (runs, ["", "pullin_half=0"])
     return c
 
 

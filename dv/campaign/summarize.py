@@ -6,6 +6,7 @@ Reads RESULTDIR/CAMPAIGN.csv as written by campaign.py and prints one reStructur
 list-table per campaign.
 """
 import csv
+import math
 import os
 import statistics
 import sys
@@ -55,6 +56,76 @@ def option(text):
 
 def f(r, key):
     return float(r[key])
+
+
+def bound_of(values, trials, limit):
+    """95th percentile over every trial (a miss counts as never), or over the trials that got
+    there when fewer than 95% did, times 1.25, rounded up to 0.5 s and at most the trial length."""
+    if not values:
+        return "-", "-"
+    ordered = sorted(values)
+    if len(values) >= 0.95 * trials:
+        p95 = ordered[min(len(ordered) - 1, int(0.95 * trials))] if len(values) > int(0.95 * trials) else ordered[-1]
+    else:
+        p95 = ordered[min(len(ordered) - 1, int(0.95 * len(ordered)))]
+    return f"{p95:.2f}", f"{min(limit, math.ceil(2.5 * p95) / 2.0):.1f}"
+
+
+def runs_of(rows):
+    """Rows of one campaign split into its runs, each a block of consecutive seeds."""
+    blocks = []
+    for r in rows:
+        if not blocks or int(r["seed"]) <= int(blocks[-1][-1]["seed"]):
+            blocks.append([])
+        blocks[-1].append(r)
+    return blocks
+
+
+def bounds(rows):
+    starts = []
+    events = []
+    for g in runs_of(rows):
+        r0 = g[0]
+        n = len(g)
+        scenario = r0["scenario"]
+        if scenario == "start":
+            sync = "t_sec" if r0["kind"] != "0" else "t_bit"
+            row = [KINDS[int(r0["kind"])], f"{float(r0['cn0']):.0f}", f"{float(r0['err']):.0f}",
+                   rate(sum(1 for r in g if f(r, "t_raised") >= 0), n)]
+            for key in (sync, "t_claim", "t_adaptive", "t_raised"):
+                p95, bound = bound_of([f(r, key) for r in g if f(r, key) >= 0], n, 12.0)
+                row.append(f"{bound} ({p95})")
+            starts.append(row)
+            continue
+        if scenario == "reentry":
+            case = f"Phase and 40 Hz step at 40 dB-Hz, then {float(r0['cn0_after']):.0f} dB-Hz"
+            back = [f(r, "t_back") - f(r, "t_drop") for r in g if f(r, "t_back") >= 0 and f(r, "t_drop") >= 0]
+            p95, bound = bound_of(back, n, 9.0)
+            events.append([case, "Back in Adaptive after the fallback", rate(len(back), n), f"{bound} ({p95})"])
+            events.append([case, "One fallback in the whole run",
+                           rate(sum(1 for r in g if int(r["fallbacks"]) == 1), n), "-"])
+        elif scenario == "ramp":
+            start = f(r0, "t_drop") < 5.0
+            case = "515 Hz/s from the start" if start else "515 Hz/s from 6 s"
+            reached = [f(r, "t_adaptive") for r in g if f(r, "t_adaptive") >= 0]
+            if start:
+                p95, bound = bound_of(reached, n, 12.0)
+                events.append([case, "Adaptive", rate(len(reached), n), f"{bound} ({p95})"])
+            events.append([case, "Adaptive at 12 s", rate(sum(1 for r in g if r["mode"] == "AdAdaptive"), n), "-"])
+            events.append([case, "Lost", rate(sum(1 for r in g if r["mode"] == "AdLost"), n), "-"])
+        elif scenario == "falselock":
+            corrected = sum(1 for r in g if r["mode"] == "AdAdaptive" and abs(f(r, "ferr")) < 250.0 / int(r0["t"]))
+            events.append([f"180-degree false lock at T = {r0['t']} ms, 38 dB-Hz",
+                           "Adaptive, within 1/(4T) of the carrier", rate(corrected, n), "5.0"])
+        elif scenario == "dip":
+            lost = [f(r, "t_lost") - 6.0 for r in g if f(r, "t_lost") >= 6.0]
+            p95, bound = bound_of(lost, n, 6.0)
+            events.append(["Signal lost at 6 s from 40 dB-Hz", "Lost", rate(len(lost), n), f"{bound} ({p95})"])
+    table("Weak starts on the reset values, model trials, bound (95th percentile) in s",
+          ["Signal", "C/N0 (dB-Hz)", "Start error (Hz)", "Adaptive at raised T", "Sync", "Phase lock", "Adaptive",
+           "Raised T"], starts)
+    table("Events on the reset values, model trials, bound (95th percentile) in s from the event",
+          ["Case", "Event", "Trials", "Bound"], events)
 
 
 DETAIL = ("", "margin=2.5")
@@ -207,7 +278,7 @@ def reentry(rows):
             body.append([f"{key[0]}, then {float(sub[0]):.0f} dB-Hz", option(key[1]), rate(dropped, n), rate(len(back), n),
                          f"{median(back)} / {quantile(back, 0.9)}", rate(end, n), rate(lost, n),
                          rate(far, n) if key[0] == "dip" else "-"])
-    table("Re-entry and the C/N0 dip, channels of 100 [95% interval]",
+    table("Re-entry and the C/N0 dip, channels [95% interval]",
           ["Case", "Option", "Fell back", "Back in Adaptive", "Re-entry time (s), median / 90%",
            "Adaptive at the end", "Lost", "More than 50 Hz off after the dip"], body)
 
@@ -229,6 +300,66 @@ def simple(rows, title):
           body)
 
 
+def screen(rows):
+    body = []
+    starts = [r for r in rows if r["scenario"] == "start"]
+    for key, g in groups(starts, ["kind", "cn0", "err", "option"]).items():
+        n = len(g)
+        claimed = sum(1 for r in g if f(r, "t_claim") >= 0)
+        adaptive = [f(r, "t_adaptive") for r in g if f(r, "t_adaptive") >= 0]
+        end = sum(1 for r in g if r["mode"] == "AdAdaptive")
+        lost = sum(1 for r in g if r["mode"] == "AdLost")
+        body.append([KINDS[int(key[0])], f"{float(key[1]):.0f}", f"{float(key[2]):.0f}",
+                     option(key[3]), rate(claimed, n), rate(len(adaptive), n), rate(end, n), rate(lost, n),
+                     f"{median(adaptive)} / {quantile(adaptive, 0.9)}"])
+    table("Weak starts of the screen, channels [95% interval]",
+          ["Signal", "C/N0", "Start error (Hz)", "Option", "Claimed lock", "Reached Adaptive",
+           "Adaptive at 12 s", "Lost", "Time to Adaptive (s), median / 90%"], body)
+    reentry([r for r in rows if r["scenario"] != "start"])
+
+
+CAP_DETAIL = ("", "fll_sigma=15;force_sigma=5")
+
+
+def cap(rows, title):
+    body = []
+    for key, g in groups([r for r in rows if r["option"] in CAP_DETAIL],
+                         ["kind", "cn0", "err", "option"]).items():
+        n = len(g)
+        claims = [f(r, "t_claim") for r in g if f(r, "t_claim") >= 0]
+        adaptive = [f(r, "t_adaptive") for r in g if f(r, "t_adaptive") >= 0]
+        end = sum(1 for r in g if r["mode"] == "AdAdaptive")
+        lost = sum(1 for r in g if r["mode"] == "AdLost")
+        ferr = [abs(f(r, "ferr")) for r in g]
+        body.append([KINDS[int(key[0])], f"{float(key[1]):.0f}", f"{float(key[2]):.0f}",
+                     option(key[3]), rate(len(claims), n),
+                     f"{median(claims)} / {quantile(claims, 0.9)}", rate(len(adaptive), n),
+                     f"{median(adaptive)} / {quantile(adaptive, 0.9)}", rate(end, n),
+                     rate(lost, n), f"{median(ferr)} / {quantile(ferr, 0.9)}"])
+    body.sort(key=lambda r: (list(KINDS.values()).index(r[0]), float(r[1]), float(r[2])))
+    table(title, ["Signal", "C/N0", "Start error (Hz)", "Option", "Claimed lock",
+                  "Time to lock (s), median / 90%", "Reached Adaptive",
+                  "Time to Adaptive (s), median / 90%", "Adaptive at the end", "Lost",
+                  "Final frequency error (Hz), median / 90%"], body)
+
+
+def cap_matrix(rows, title):
+    options = list(OrderedDict.fromkeys(r["option"] for r in rows))
+    body = []
+    for key, g in groups(rows, ["kind", "cn0", "err"]).items():
+        cells = []
+        for o in options:
+            h = [r for r in g if r["option"] == o]
+            end = sum(1 for r in h if r["mode"] == "AdAdaptive")
+            lost = sum(1 for r in h if r["mode"] == "AdLost")
+            claims = [f(r, "t_claim") for r in h if f(r, "t_claim") >= 0]
+            locked = f"{median(claims)} s" if claims else "no lock"
+            cells.append(f"{short(end, len(h))}, {lost} lost, {locked}")
+        body.append([KINDS[int(key[0])], f"{float(key[1]):.0f}", f"{float(key[2]):.0f}"] + cells)
+    body.sort(key=lambda r: (list(KINDS.values()).index(r[0]), float(r[1]), float(r[2])))
+    table(title, ["Signal", "C/N0", "Start error (Hz)"] + [option(o) for o in options], body)
+
+
 def main():
     resultdir = sys.argv[1]
     names = [a for a in sys.argv[2:] if not a.startswith("--")] or ["start", "hold", "claim", "falselock", "reentry", "ramp",
@@ -240,6 +371,9 @@ def main():
             continue
         with open(path) as fd:
             rows = list(csv.DictReader(fd))
+        if name == "bounds":
+            bounds(rows)
+            continue
         if name == "start":
             start(rows) if "--long" in sys.argv else start_compact(rows)
         elif name == "hold":
@@ -250,10 +384,24 @@ def main():
             falselock(rows)
         elif name == "reentry":
             reentry(rows)
+        elif name == "screen":
+            screen(rows)
+        elif name == "strong":
+            cap_matrix(rows, "Strong starts in Adaptive at 6 s, % of 100 channels [95% interval], "
+                       "channels lost and median time to lock")
+            cap(rows, "Strong starts over 6 s on the reset and the proposed cap, channels of 100 "
+                "[95% interval]")
+        elif name == "capweak":
+            cap_matrix(rows, "Weak starts in Adaptive at 12 s by FLL cap, % of 100 channels "
+                       "[95% interval], channels lost and median time to lock")
+        elif name == "capreentry":
+            reentry(rows)
         else:
             simple(rows, {"ramp": "515 Hz/s ramp at 40 dB-Hz, channels of 100 [95% interval]",
                           "weakhold": "Weak hold, channels of 100 [95% interval]",
-                          "jerk": "Steps under 98 m/s^3 of jerk, channels of 100 [95% interval]"}[name])
+                          "jerk": "Steps under 98 m/s^3 of jerk, channels of 100 [95% interval]",
+                          "capramp": "515 Hz/s ramp at 40 dB-Hz by FLL cap, channels [95% interval]",
+                          "capjerk": "Jerk and weak hold by FLL cap, channels of 100 [95% interval]"}[name])
 
 
 if __name__ == "__main__":

@@ -77,6 +77,7 @@ module tb_campaign;
         "ksigma": prm.pld_k_sigma = v;
         "fll_fraction": prm.fll_fraction = v;
         "fll_sigma": prm.fll_sigma_max = v;
+        "force_sigma": prm.force_sigma_max = v;
         "fl_products": prm.fl_products = (v != 0.0);
         "force_fll": prm.force_fll = int'(v);
         "fl_drops": prm.fl_drops = (v != 0.0);
@@ -100,6 +101,7 @@ module tb_campaign;
         "k_hold": prm.k_hold = v;
         "reentry_fails": prm.reentry_fails = int'(v);
         "pullin_before_valid": prm.pullin_before_valid = (v != 0.0);
+        "pullin_half": prm.pullin_by_half = (v != 0.0);
         default: $fatal(1, "unknown option key %s", key);
       endcase
     end
