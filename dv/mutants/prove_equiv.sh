@@ -84,7 +84,9 @@ esac
 # inputs, and its reset is held low in the first cycle, so each copy starts
 # from its own reset state. The RAM wrapper is cut out of both: its read data
 # becomes one free input of both copies, and its address, controls and write
-# data are compared like outputs. Registers without a reset start at zero in
+# data are compared like outputs. Multipliers are cut out the same way, the
+# $mul cells and the product registers of the notch filter (prod_q), whose
+# products are written out as gates. Registers without a reset start at zero in
 # both copies, and undefined values are tied to zero. ABC's dprove then shows
 # the miter output zero in every reachable state, by register correspondence
 # (k-induction) and interpolation, so the proof is not bounded in depth.
@@ -100,6 +102,7 @@ opt_clean
 autoname t:\$mul %co:+[Y]
 submod -name multipliers t:\$mul
 expose -evert t:multipliers
+expose -cut w:prod_q*
 setundef -zero"
   cat > "$work/miter.ys" << EOF
 $read_gold
