@@ -488,9 +488,12 @@ that sizes every loop from its predicted error, after the first rework
 still failed weak starts, re-entry at 30 dB-Hz and the top-level adaptive
 run. One reviewer worked cases through the rewrite with a small Monte Carlo
 model of its own. The rules below are now chosen on the reference model's
-campaigns (``make campaign``, tables in the lock unit's design notes), and
-the RTL does not carry them yet, so the RTL tests named here fail as the
-known issues say.
+campaigns (``make campaign``, tables in the lock unit's design notes). The
+RTL carries them since this release: the gain unit's hold test, entry
+search, FLL and assist tests and forced assist, and the lock unit's hold
+state, presence test and claim margin. Every adaptive tracking test checks
+the RTL in lock step against the model, and the RTL tests that still fail
+are in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -512,8 +515,11 @@ known issues say.
        starts stay FLL-only, coasting where the one-epoch FLL fails, until
        bit or secondary sync allows a longer ``T``.
      - Start and entry-loop campaigns of ``make campaign`` (100 seeds a
-       cell). In the RTL ``tracking_weak_start``, ``tracking_sec_sync``
-       and ``tracking_weak_adaptive`` (fail, the rule is not built)
+       cell). In the RTL ``gain_checks_hold`` and ``lock_hold_gate`` for
+       the rule, and ``tracking_scen_weak_ca_s1`` to ``_s3``,
+       ``tracking_scen_weak_pilot_s1`` to ``_s3``, ``tracking_weak_start``,
+       ``tracking_sec_sync`` and ``tracking_weak_adaptive`` for the
+       scenarios (see the known issues)
    * - L7
      - A 180° false lock at one epoch is never corrected. The two-quadrant
        PLL 500 Hz off held for 5 s in almost every seed at 35 and 38 dB-Hz,
@@ -523,9 +529,11 @@ known issues say.
      - While false lock is flagged the assist runs at the pull-in gain and
        phase lock is never claimed.
      - False-lock and claim campaigns of ``make campaign`` (300 trials for
-       the claim rate). In the RTL ``tracking_false_lock_mode`` at one
-       ``T``, and ``tracking_weak_start`` and ``tracking_weak_slip`` for
-       the claims (fail)
+       the claim rate). In the RTL ``lock_false_lock``,
+       ``lock_claim_margin`` and ``gain_checks_presence`` for the rule,
+       and ``tracking_scen_false_lock_t1_s1`` to ``_t20_s3``,
+       ``tracking_scen_claims_s1`` to ``_s3``, ``tracking_false_lock_mode``
+       and ``tracking_weak_slip`` for the scenarios (see the known issues)
    * - L8
      - A 0.7 s fade to 15 dB-Hz lost a third of the channels, because the
        Fallback FLL ran on noise while the meter lagged, and re-entries in
@@ -535,7 +543,10 @@ known issues say.
        gain is zero while the signal is absent, and failed re-entries count
        toward the sync clear only while it is present.
      - Re-entry and dip campaigns of ``make campaign``. In the RTL
-       ``tracking_cn0_dip`` (fails, the rule is not built)
+       ``lock_presence``, ``lock_presence_modes`` and
+       ``gain_checks_presence`` for the rule, and ``tracking_cn0_dip`` and
+       ``tracking_scen_events_s1`` to ``_s3`` for the scenarios (see the
+       known issues)
    * - L9
      - Under boost-phase jerk no entry set passes at the ``T`` that sync
        allows (about 15° from the jerk alone at 20 ms), so the channel
@@ -545,7 +556,8 @@ known issues say.
        sync-legal ``T`` with a passing ``BN``, searched again whenever q_a
        changes.
      - Jerk campaign of ``make campaign``, in which the reference model
-       still loses every channel (see the known issues). No RTL test yet
+       still loses every channel (see the known issues). The entry search
+       over ``T`` and q_a in ``gain_checks_hold``. No RTL scenario test
    * - L10
      - Twenty seeds cannot choose between rules, and a model that adopts
        the RTL's choice near a threshold takes an expected value from the
@@ -556,8 +568,8 @@ known issues say.
        and Clopper-Pearson intervals. Near a threshold the model accepts
        either admissible outcome of the RTL and follows it.
      - ``make campaign`` and the campaign tables of the lock unit's design
-       notes. The lock-step check of the RTL against the model is not
-       built yet
+       notes. The lock-step check (``dv/tracking/trk_lockstep_pkg.sv``) in
+       every adaptive tracking test
 
 Review of the closure landing
 -----------------------------

@@ -1063,10 +1063,10 @@ Formal proofs
 time (``JOBS`` sets the number), and fails unless every task ends in a pass,
 so an error, a counterexample, an undecided induction or a time-out (900 s
 per task) fails it. Every proof is unbounded: PDR, or k-induction of the
-depth given in the job's ``.sby`` file. Each job proves a small instance of
-one unit through a wrapper module (``lgn_<unit>_formal``) that drives the
-unit from free inputs, holds reset low in the first cycle and constrains the
-inputs with assumptions. The RTL is read with ``SYNTHESIS`` defined, so the
+depth given in the job's ``.sby`` file. Each job proves an instance of one
+unit, small where the unit's size is a parameter, through a wrapper module
+(``lgn_<unit>_formal``) that drives the unit from free inputs, holds reset
+low in the first cycle and constrains the inputs with assumptions. The RTL is read with ``SYNTHESIS`` defined, so the
 units' own concurrent assertions are left out of the proofs.
 
 The first three jobs state their properties in the wrapper and again as
@@ -1179,13 +1179,43 @@ checkers count from the ports.
      - The watched slot's pending update, corrections, aiding terms and
        configuration change only when their own slot writes them
      - Not closed, PDR time-out, left out of ``make formal``
+   * - ``lgn_loop_gen``
+     - Loop engine at 64 channels, as built, with the discriminators and
+       every RAM cut out
+     - NCO updates, epoch observations and interval observations leave only
+       for a running channel of their own generation and never in the cycle
+       of a start or stop of that channel. A row of either context RAM is
+       written back, and an estimator row loaded with start values, only for
+       the channel's generation. A pending gain set is taken only into the
+       channel whose row was read for it, and only when the generation in
+       the row is the channel's.
+     - k-induction, depth 2, 46 s
+   * - ``lgn_gain_gen``
+     - Gain unit at 64 channels, with the sequencer and the register block
+       cut out
+     - A result is offered only for a running channel of the generation
+       checked in the cycle before. A result that waits or transfers is of
+       the current generation unless a start or stop of its channel came
+       since that check.
+     - k-induction, depth 2, 14 s
+   * - ``lgn_lock_gen``
+     - Lock unit at 64 channels, with the RAMs, the input holds, the meters,
+       the window, the histogram, the peak search and the registers cut out
+     - Row writes of both pipelines and secondary requests only for the
+       current generation, both rows marked fresh after a start or stop, no
+       result or event taken for a channel that a command of the cycle ends,
+       sync requests queued with the current generation, gain statuses and
+       mode events with the generation of the cycle before
+     - k-induction, depth 2, 57 s
 
 The times are those of one ``make formal`` run with ``JOBS=2``, 1,795 s in
 all, on a machine loaded by other runs (a load average near 50 on eight
 cores). An earlier ``make formal`` run of the first five tasks alone, on a
 lighter load, took 6 s, 25 s, 9 s, 110 s and 82 s for them. The slowest
 tasks here (``order``, ``axil`` and the record FIFO) came within 240 s of
-the 900 s time-out. The three dump arbiter times are from ``sby`` runs of
+the 900 s time-out. The three generation tasks took 46 s, 14 s and 57 s
+run one at a time through ``run_formal.sh`` at a load near 15, model
+building included. The three dump arbiter times are from ``sby`` runs of
 their tasks after the FIFO writes were staged, two tasks at a time, on a
 machine with a load average near 10. The induction of ``order`` and
 ``overflow`` closes at depth 3 and fails at depth 2 (on the bank levels
@@ -1323,15 +1353,76 @@ and ``tb_tracking`` (the loop engine, the latter also in its 8-channel
 build) and ``tb_corr_bank`` (the bank, every slot watched) bind
 the ``_props`` checkers at the built sizes. The APB
 slave is proved but runs in no unit testbench, so its checker is not bound
-in simulation. The loop engine's checker (``lgn_loop_gen_props``: NCO
-updates, epoch observations and interval observations only for running
-channels of their generation in the cycle they leave, and never in the
-cycle of a start or stop of their channel) runs in simulation only, because
-its proof did not finish (see ``doc/known_issues.rst``).
-The lock unit's checker (``lgn_lock_gen_props``, in ``dv/lock``) is bound
-into ``tb_lock`` in both simulators and has no proof. Its properties are
-listed in the lock design notes, and ``lock_gen_flight`` drives the stops
-and restarts around observations of the old generation that it watches.
+in simulation. The gain unit's checker is bound in ``tb_gain`` and
+``tb_gain_checks``, and the lock unit's (``lgn_lock_gen_props``, in
+``dv/lock``) in ``tb_lock``, where ``lock_gen_flight`` drives the stops and
+restarts around observations of the old generation that it watches.
+
+Generation proofs
+~~~~~~~~~~~~~~~~~
+
+A channel that is stopped and started again gets a new generation, and every
+unit that keeps results of a channel must drop those of the old one. The
+loop engine, the gain unit and the lock unit each keep their own table of
+the generation and running bit of every channel, and they check an item
+against that table in the cycle it is written or leaves, not when it enters
+the pipeline. The three checkers (``lgn_loop_gen_props``,
+``lgn_gain_gen_props`` and ``lgn_lock_gen_props``) keep a copy of the table
+from the commands alone and assert the properties listed above against it.
+
+The proofs run at the built size of 64 channels, where every channel number
+is a valid channel, so the range checks of the checkers hold by their width.
+We keep the proofs small by cutting out the parts that carry data but no
+generation. A cut module becomes a black box whose outputs are free in every
+cycle, which lets the proof consider any value they could take, so a proof
+with a cut holds for the real module too. What is cut is the arithmetic: the
+discriminators in the loop engine, the micro-sequenced solver in the gain
+unit, the meters, window, histogram, peak search, presence test and claim
+margin in the lock unit, the written-out multipliers of the FLL sums, and
+every context RAM and register block. The pipelines that carry the channel
+and generation, the tables and every check against them are proved as built.
+
+Each checker also asserts that the unit's own table equals its copy
+(``p_table``). The gain checker adds that a result that waits keeps its
+generation until a command ends it (``p_held_gen``), and the loop checker
+that a start is pending only for a running channel (``p_init_pending``) and
+that the estimator's head row waits with its channel's generation
+(``p_init_head``). These invariants make every other property inductive over
+two cycles, so each job proves them together by k-induction of depth 2 with
+yices. The same properties run as concurrent assertions in simulation.
+``p_fresh`` of the lock checker is written against the command of the cycle
+before rather than with ``|=>``, because the proofs take immediate
+assertions only. On a copy of the RTL, each of these changes made the proof
+fail: the loop engine's NCO update sent without the same-cycle command
+check, the estimator's update sent without its generation check, the sums
+taking a pending set without the generation check of its row, the sums
+writing back a row without the generation check of its item, the gain unit's
+result register loaded without the generation check, and the lock unit's
+epoch row written without its generation check.
+
+A proof could also hold because the checked items never come. Cover runs of
+the loop and lock harnesses, with cover statements added outside the
+repository and at two and four channels, reached every kind of item within
+18 cycles: NCO updates, both kinds of observation, a taken set and writes of
+both context RAMs, and row writes, taken results, sync pushes, gain statuses
+and mode events. The gain unit's planted fault above gave a counterexample
+from reset within three cycles.
+
+The sums write a row back when the item that closes it is of the channel's
+generation, and the proof checks that item and the row address. That the
+generation field in the row data equals the item's is the RTL's own
+assertion (``a_write_carried``), checked in simulation only, because the row
+travels through eight pipeline stages and the proof would need an invariant
+for each.
+
+The proofs do not cover the compact build, where the loop engine, gain and
+lock units have 24 channels and a channel number past the last channel would
+alias onto a real one. The inputs carry only valid channel numbers there,
+but this is not proved. The pending slot in ``lgn_track_regs`` is not in the
+proofs. Its read data is a free input of the loop engine's proof, so the
+take check holds whatever the slot holds. Sync events that wait in the lock
+unit's queue across a command keep their old generation, and their drop in
+tracking is checked in simulation only.
 
 Planted faults
 --------------
@@ -1439,7 +1530,11 @@ The proofs of the ``eqy:`` rows are listed in ``dv/mutants/README.rst``.
 ``make mutants-equiv`` was not run as one target on this RTL. Of its rows,
 ``prove_equiv.sh`` proved M58, M59, M62 and M66 again, one at a time on the
 loaded machine, in 74 s, 133 s, 543 s and 218 s (M66 with the multipliers
-cut out of its proof from reset). The other six were not run again.
+cut out of its proof from reset). The other six were not run again. Once
+the notch filter's products were written out as gates, there were no
+multiplier cells left to cut, and M66 had no answer after 1,722 s. Its proof
+now cuts the product registers instead, and proves it in seconds, while the
+reset fault of M65 is still refused. M62 was proved again on that RTL too.
 
 Continuous integration
 ----------------------
@@ -1478,7 +1573,7 @@ time) and the budgets given for the steps that were not in CI then.
        and ``gain_checks_bandwidth`` take 9 to 16 minutes each
    * - ``test-verilator``
      - 1,311 s of runs (179 rows now), plus the model builds
-     - The model of ``tb_top`` is about 45 MB of C++, and its build is the
+     - The model of ``tb_top`` is about 65 MB of C++, and its build is the
        longest step of the Verilator runs
    * - ``coverage``
      - about a minute
@@ -1583,6 +1678,48 @@ two at a time, against 645, 632 and 632 s in the CI run before. A clean
 folder and nothing else running, then took 34 min 51 s, with
 ``top_adaptive_modes`` at 1,170 s and ``top_cn0_weak`` at 997 s in the
 four-state simulator.
+
+The CPU time of a CI run is spent mostly on the long simulations and on
+compiling the Verilator models, whose build time grows with the size of the
+generated C++. We measured the options below on single models and rows, at
+loads of 10 to 22 on the shared machine, and none of them gave a saving worth
+its change, so the runner stays as it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 42 24
+
+   * - Change tried
+     - Measured
+     - Result
+   * - Four-state simulator on one simulation thread and one build thread
+       instead of its default
+     - ``top_closed_loop`` run alternately, twice each way: 211 and 209 s of
+       CPU time with the default, 184 and 227 s on one thread, wall times
+       following the load. ``gain_modes``: 9 to 12 s either way.
+     - No saving, default kept
+   * - Verilator coverage switched off for ``dv/``, which ``make coverage``
+       does not count
+     - C++ of ``tb_top`` 65.4 MB against 64.2 MB, of ``tb_tracking`` 38.5 MB
+       against 37.2 MB. ``tracking_sync_view`` 2 to 3% faster (two runs side
+       by side), the same 3,443 ``rtl/`` points in its database.
+     - Too small, not adopted
+   * - ``OPT_FAST=-O1`` instead of Verilator's ``-Os``
+     - ``tb_tracking`` built on one job in 355 s of CPU time against 334 s,
+       ``tracking_sync_view`` 67 to 69 s against 61 to 65 s
+     - Slower both ways, ``-Os`` kept
+
+The Verilator runs compile two tops twice. ``tb_top`` (65 MB of C++) and
+``tb_top_host`` (54 MB, for the one row ``top_host``, which runs for about a
+second) both
+contain the full top, and ``tb_compact`` (31 MB, two rows) and
+``tb_compact_build`` (29 MB, three rows) the compact top. At the 334 s that
+``tb_tracking`` (38 MB) took, the second model of each top costs roughly
+450 s and 250 s of CPU time in every CI run, about a minute and a half of the
+eight cores. Moving ``top_host`` into ``tb_top`` and the two ``tb_compact``
+rows into ``tb_compact_build`` would save it, but that moves test code
+between testbenches and has not been done. The three generation proofs
+add about two minutes of CPU time to ``make formal``.
 
 Coverage
 --------
@@ -1726,6 +1863,61 @@ files, the split lock unit and channel control, and the doubling Kalman
 solve. Its worst slack after synthesis was +28.7 ps, in the lock unit's
 C/N0 terms.
 
+Synthesis of single units
+-------------------------
+
+``make synth TOP=name`` synthesizes one unit of the core as its own top,
+with the constraints and the synthesis target of the full build. A path
+there usually has more slack than in the full build, where the same RTL
+gave the three paths below negative slack (``make synth``, commit 1da3951).
+They were mended in the RTL, with written-out products in the notch filters
+and the FLL sums and a tree in place of the scan of the gain unit's request
+pick. The table gives their slack in the unit synthesis, read with
+``SYNTH_PATHS`` on their registers, on the RTL before (commit 1da3951) and
+after (commit f26a8e2). On the RTL of this release the full build meets the
+clock on all three, and misses it by 20.1 ps on an unchanged path of the
+lock unit's C/N0 terms (``make synth``, see the README).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 13 13 13 13
+
+   * - Target
+     - Path
+     - Full build before (ps)
+     - Unit before (ps)
+     - Unit after (ps)
+     - Unit worst after (ps)
+   * - ``make synth TOP=notch``
+     - ``mul_a_q`` to ``prod_q`` in ``lgn_notch``
+     - -36.6
+     - +98.5
+     - +530.4
+     - +124.4
+   * - ``make synth TOP=lgn_gain``
+     - ``last_q`` to ``pick_q`` in ``lgn_gain``
+     - -40.5
+     - +564.9
+     - +1,228.5
+     - +89.9
+   * - ``make synth TOP=lgn_epoch_sum``
+     - ``scaled2_q`` to ``part_*_q`` in ``lgn_sum_fll``
+     - -6.3
+     - +208.6
+     - +762.8
+     - +51.4
+
+The worst path of the notch pair after the change runs from the second
+filter's pole shift through the tone into ``a``. That of the gain unit lies
+in ``lgn_gain_fpu``, which did not change (+54.6 ps before), so its slack
+moves with the choices of synthesis elsewhere. That of the epoch sums runs
+from the input ``start_valid_i``, whose budget of 20% of the period stands
+in for the loop engine in front of it (+76.1 ps before, from ``dump_i``).
+The written-out products cost area. The notch pair grew from 18,507 to
+24,807 cells (2,613.7 to 3,275.5 um2) and the epoch sums from 55,111 to
+57,161 cells (12,697.0 to 12,905.2 um2), while the gain unit went from
+82,741 to 83,353 cells (13,021.6 to 13,034.1 um2).
+
 Layout
 ------
 
@@ -1801,7 +1993,7 @@ or more at both corners. ``syn/check_layout.py`` reads the flow's final
 report and the router's DRC report, prints the figures and fails on
 anything missing or unparsed.
 
-The figures below are those of ``make pnr UNIT=name`` on this RTL. Slacks
+The figures below are those of ``make pnr UNIT=name``. Slacks
 are worst slack and total negative slack in ps, after extraction of the
 routed wires. Cells are the logic cells of the routed unit, without fill,
 tap and tie cells. The times are wall-clock seconds of synthesis and of the
@@ -1862,15 +2054,15 @@ flow on a shared machine, with one or two threads each.
      - 3,475
      - 2 + 123
    * - ``chan_ctrl``
-     - 49,316
-     - 10,024
-     - +345.1 / 0
-     - +25.5 / 0
-     - +1,216.2 / 0
-     - +6.5 / 0
+     - 50,731
+     - 10,163
+     - +388.6 / 0
+     - +15.0 / 0
+     - +1,232.5 / 0
+     - +7.2 / 0
      - 0
-     - 65,999
-     - 22 + 620
+     - 67,397
+     - 31 + 446
    * - ``meas``
      - 33,865
      - 6,610
@@ -1891,6 +2083,10 @@ flow on a shared machine, with one or two threads each.
      - 0
      - 27,742
      - 24 + 366
+
+The ``chan_ctrl`` row is from a layout of the split channel control
+(record store, access decoder and command issue), on the RTL of commit
+1da3951, with two threads. The other rows are from older RTL.
 
 The first run of ``tracking`` was ended by the machine's out-of-memory
 killer in the detailed router (5.6 GB, with other jobs on the machine), and
@@ -1942,8 +2138,8 @@ on a shared machine. The cell counts include the tie cells.
      - 9
      - proved
    * - ``chan_ctrl``
-     - 50,795
-     - 1,213
+     - 52,156
+     - 810
      - proved
    * - ``input_cond``
      - 24,760

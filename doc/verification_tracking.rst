@@ -667,7 +667,9 @@ probes into both units (``trk_unit_probes.sv``). The probes hand the gain
 unit's status words and results and the lock unit's mode and sync events to
 the testbench through ``trk_probe_pkg``. The loop model is not used, because
 the gain sets come from the unit, so these tests judge the plant's truth,
-the lock status word of every epoch and the registers.
+the lock status word of every epoch and the registers, and every adaptive
+channel also runs beside the channel model (`Lock-step check against the
+channel model`_).
 
 The plant offers a channel's next dump 120 cycles after the previous one
 (``+ADAPTIVE_GAP``), after its update has landed. When the gain model says
@@ -789,6 +791,430 @@ hundred Hz/s at 40 dB-Hz, and the PLL start-up and adaptive sets inherit
 that rate state. In the L5 trace of ``tracking_mode_sequence`` the rate
 state is 400 Hz/s when the adaptive state is entered and 340 Hz/s fifty
 epochs later, when a 25 Hz frequency jump drops phase lock.
+
+
+Lock-step check against the channel model
+-----------------------------------------
+
+Every adaptive channel of the tracking testbench also runs through the
+adaptive channel model (``dv/tracking/trk_adaptive_pkg.sv``, the same model
+that the campaigns of :doc:`design/lock` use). The check lives in
+``dv/tracking/trk_lockstep_pkg.sv`` with its glue in
+``dv/tracking/tb_tracking_lockstep.svh``. It keeps one model channel per
+channel under test and feeds it exactly what ``lgn_tracking`` received: the
+dumps that the testbench's ``offer_dump`` transferred on the dump input
+(partial dumps and dumps of another generation left out), and every
+register write to the gain and lock global blocks, which it turns into
+model parameters. The model never drives the plant. It is compared with the
+design at these points:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Point
+     - Design side
+     - Model side and tolerance
+   * - Interval
+     - An NCO update closes the interval whose last dump has sample index
+       ``apply_index - 80``. Its length is the number of dumps since the
+       last update
+     - The model's own ``T`` and loop mode for that interval, or its choice
+       before the last change during the first three intervals after it
+       (the solve and the pending slot lag the model's instant choice).
+       The first interval of a generation is not compared
+   * - NCO words
+     - ``carr_freq``, ``carr_rate`` and ``code_freq`` of the update
+     - The model closes the interval on the sets that may have run it,
+       newest first (the last four distinct gain results with that ``T``
+       taken before the interval began, then its own), and goes on with
+       the first whose words are within the tolerance, or else the
+       closest. Each word must be within its tolerance of the
+       design's: 0.02 Hz, 0.05 Hz/s and 0.01 chip/s, plus 2^-6 of the
+       word's step from the previous update, plus two discriminator LSBs
+       (2^-15 cycle) through each gain, plus, for the FLL terms, the angle
+       that the rounding of the FLL halves to 2^-(6 + log2 T) can move.
+       Intervals that ran a set no result carries, the first two intervals
+       of a generation and aided updates are counted but not compared.
+       After every update the model's estimator takes the design's words
+   * - Mode
+     - ``LOCK_STATE`` mode field of the lock status word at the dump after
+       the interval
+     - The model's mode after the same interval. A difference is admissible
+       when a decision of that interval was near a threshold (see below).
+       Either way the model closes the interval again from its state before
+       it with the design's mode imposed, so both go on from the same
+       branch
+   * - Phase lock and false lock
+     - Bits 1 and 2 of the same lock status word
+     - The model's claim and flag. A claim is admissible within the margin
+       below. The model then takes the design's flags
+   * - Gain result
+     - Every result of the channel's generation at the gain unit's output
+       (probe ``trk_gain_probe``)
+     - The model's set for the result's mode at the C/N0 of the last gain
+       status, on a copy of the model: enable, ``T``, loop mode, PLL and
+       FLL states exactly, ``bn``, ``gc``, ``gf``, ``gr``, ``hf``, ``hr``
+       within 2^-6 relative (``bn`` plus 1/256 Hz), ``settle`` within 1 ms
+       plus 2^-6. ``Dp`` and ``Di`` are copied from registers and not
+       compared. A set that matches at the C/N0 of the status before, at
+       C/N0 1/32 dB-Hz either side, with the hold margin 1/8 degree either
+       side, or with ``T`` rounded down where the rule's ``T`` lies within
+       2^-12 of a whole number (the model rounds up there) is admissible
+   * - C/N0
+     - ``cn0`` of every gain status (without the probes, bits 31:24 of the
+       lock status word)
+     - The model's own meter within 0.25 dB-Hz (0.375 dB-Hz against the
+       quarter-dB status word). The model's gain rules and mode machine
+       then take the design's C/N0, so a meter difference is reported once
+       and does not spread
+   * - Sync, presence
+     - ``synced`` and ``absent`` of every gain status
+     - The model's sync may trail or lead by 40 statuses. Past that it is a
+       mismatch and the model takes the design's sync (the bit phase or
+       secondary offset of its own scores). A pilot's secondary offset is
+       set to zero once the design declares, because its corrections then
+       move the bank's index. ``absent`` must agree, admissibly within
+       1/16 dB-Hz of the presence level in force, and the model then takes
+       the design's state
+   * - Gain status false lock
+     - ``false_lock`` of the status
+     - Taken by the model for the next solve, compared through the lock
+       status word above
+
+A decision is near a threshold, and either outcome admissible, when the
+specification says so or the arithmetic cannot settle it: a presence level
+within 1/16 dB-Hz of the present or absent level, a claim with ``D_on^2``
+within 2^-4 of ``k^2 V``, a hold test (entry search) whose outcome changes
+with the 15-degree limit 1/8 degree either side or C/N0 1/32 dB-Hz either
+side, and a wait (``W_pull``, ``W_hold``, ``W_rehold``, ``W_start``,
+``W_re``, ``LOCK_TIMEOUT`` in Adaptive, ``LOST_TIME``) that lies within one
+interval of the time it bounds. The lock unit counts whole milliseconds of
+a settling time that the model keeps in full, so a transition decided by a
+wait may come one interval early or late.
+
+Each compared channel prints one line at the end of the test with the
+intervals and transitions seen and, for every point above, the checks, the
+mismatches and the admissible differences (``checked/mismatched/admissible``),
+and the first six mismatches of each kind are logged as they happen. A
+mode or set mismatch that persists over consecutive intervals counts once.
+The line is also printed when the test stops at an earlier failed check. A
+channel with any mismatch fails one check of the test. The model has
+parameters for GPS C/A data, the E1 pilot and the L5 pilot. Channels of
+another component (E1 and L5 data) are named in the log and left out, and
+register writes the model does not read are listed. ``+NO_LOCKSTEP`` turns
+the check off, and no test in the lists uses it.
+
+Every channel started by ``adaptive_start`` is compared. A test that starts
+an adaptive channel another way calls ``lockstep_start(c, kind, pilot)``
+right after the start command, and ``lockstep_report()`` at its end
+(``adaptive_report`` calls it).
+
+
+Results on this release
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL of this release does not yet have the hold test, the entry search,
+the presence test, the claim margin or the new false-lock rule, so every
+adaptive test now fails its lock-step checks. The table gives the
+mismatches of every adaptive test in ``make test-sim``, with the
+admissible differences in parentheses. ``make test-verilator`` ran
+``tracking_adaptive``, ``tracking_adaptive_pilot``,
+``tracking_adaptive_data``, ``tracking_gain_limit_normal``,
+``tracking_mode_sequence``, ``tracking_reentry_hold``,
+``tracking_false_lock_mode``, ``tracking_weak_start``,
+``tracking_ramp_515`` and ``tracking_cn0_dip`` on the model before its
+pull-in set was moved to one epoch, and each gave the counts that the
+simulator gave on that model. Those runs were not repeated on the final
+model. ``tracking_adaptive_data`` and the host
+tests ``tracking_cn0_target``, ``tracking_bit_sync_25`` and
+``tracking_host_sec_sync`` compare no channel and pass.
+``tracking_sec_sync`` and ``tracking_gain_limit_normal`` stop at the
+simulator's error limit, so their rows cover the channels reported by then.
+In Verilator ``tracking_gain_limit_normal`` ran to its end (368 s) and
+compared 54 channels: 70 mode, 97 set, 1,502 result and 121 NCO mismatches
+in 141,787 compared updates. ``tracking_jitter_gain`` prints its helper channel's line
+but does not judge it, because the host takes the channel over once its
+set is captured.
+
+.. list-table:: Lock-step mismatches on the RTL of this release, ``make test-sim``
+   :header-rows: 1
+   :widths: 26 8 14 8 8 8 8 8 8 10
+
+   * - Test
+     - Channels
+     - Intervals, NCO compared
+     - Mode
+     - Set
+     - Gain result
+     - NCO
+     - C/N0
+     - Flags
+     - Presence, sync
+   * - ``tracking_adaptive``
+     - 1
+     - 2997, 0
+     - 3 (3)
+     - 0 (0)
+     - 0
+     - 0
+     - 0
+     - 5
+     - 0, 0
+   * - ``tracking_adaptive_pilot``
+     - 1
+     - 762, 0
+     - 2 (0)
+     - 0 (15)
+     - 0
+     - 0
+     - 0
+     - 4
+     - 0, 0
+   * - ``tracking_aid_boost``
+     - 1
+     - 3998, 7
+     - 1 (1)
+     - 1 (0)
+     - 6
+     - 0
+     - 0
+     - 5
+     - 0, 0
+   * - ``tracking_bit_wrong_phase``
+     - 1
+     - 9998, 9996
+     - 1 (1)
+     - 1 (0)
+     - 2
+     - 0
+     - 19
+     - 3
+     - 0, 2
+   * - ``tracking_boost``
+     - 1
+     - 3998, 3996
+     - 1 (1)
+     - 1 (0)
+     - 2
+     - 1
+     - 0
+     - 2
+     - 0, 0
+   * - ``tracking_cn0_dip``
+     - 1
+     - 3752, 3750
+     - 2 (2)
+     - 3 (0)
+     - 9
+     - 1
+     - 0
+     - 5
+     - 3, 0
+   * - ``tracking_false_lock_mode``
+     - 1
+     - 2189, 2187
+     - 1 (2)
+     - 2 (2)
+     - 5
+     - 0
+     - 0
+     - 5
+     - 0, 0
+   * - ``tracking_gain_bandwidth``
+     - 4
+     - 7013, 7004
+     - 7 (5)
+     - 8 (94)
+     - 336
+     - 5
+     - 1
+     - 51
+     - 34, 0
+   * - ``tracking_gain_limit_normal``
+     - 18
+     - 39902, 39848
+     - 20 (2)
+     - 20 (364)
+     - 700
+     - 70
+     - 1628
+     - 1997
+     - 174, 2
+   * - ``tracking_jerk_gain``
+     - 1
+     - 2498, 2496
+     - 1 (0)
+     - 1 (0)
+     - 2
+     - 0
+     - 0
+     - 2
+     - 0, 0
+   * - ``tracking_jitter_gain``
+     - 1
+     - 1800, 1798
+     - 2 (1)
+     - 1 (0)
+     - 2
+     - 0
+     - 0
+     - 5
+     - 0, 0
+   * - ``tracking_lost_stop``
+     - 1
+     - 2109, 2107
+     - 2 (1)
+     - 2 (1)
+     - 12
+     - 1
+     - 0
+     - 6
+     - 49, 0
+   * - ``tracking_mode_sequence``
+     - 3
+     - 6744, 6738
+     - 3 (2)
+     - 3 (39)
+     - 9
+     - 1
+     - 0
+     - 8
+     - 0, 0
+   * - ``tracking_ramp_515``
+     - 2
+     - 7996, 7992
+     - 2 (2)
+     - 2 (0)
+     - 4
+     - 1
+     - 1
+     - 4
+     - 0, 0
+   * - ``tracking_ramp_515_pilot``
+     - 1
+     - 3225, 3223
+     - 1 (1)
+     - 2 (36)
+     - 82
+     - 0
+     - 0
+     - 3
+     - 48, 0
+   * - ``tracking_reentry_hold``
+     - 1
+     - 8329, 8327
+     - 2 (2)
+     - 3 (13)
+     - 4
+     - 0
+     - 0
+     - 3
+     - 2, 0
+   * - ``tracking_restart_solve``
+     - 1
+     - 298, 296
+     - 1 (0)
+     - 1 (0)
+     - 2
+     - 1
+     - 0
+     - 3
+     - 0, 0
+   * - ``tracking_sec_sync``
+     - 45
+     - 26160, 26059
+     - 24 (9)
+     - 0 (0)
+     - 965
+     - 35
+     - 426
+     - 704
+     - 109, 2
+   * - ``tracking_sec_sync_host``
+     - 2
+     - 1309, 1304
+     - 3 (2)
+     - 0 (0)
+     - 35
+     - 1
+     - 386
+     - 94
+     - 10, 0
+   * - ``tracking_sec_wrong_offset``
+     - 1
+     - 7998, 7996
+     - 1 (1)
+     - 1 (15)
+     - 3
+     - 0
+     - 0
+     - 2
+     - 0, 1
+   * - ``tracking_t_before_bit_sync``
+     - 1
+     - 1955, 1953
+     - 1 (1)
+     - 2 (2)
+     - 5
+     - 0
+     - 0
+     - 4
+     - 0, 0
+   * - ``tracking_weak_adaptive``
+     - 1
+     - 3568, 3565
+     - 1 (0)
+     - 0 (0)
+     - 62
+     - 2
+     - 229
+     - 48
+     - 74, 0
+   * - ``tracking_weak_slip``
+     - 1
+     - 3199, 3197
+     - 2 (1)
+     - 2 (0)
+     - 21
+     - 0
+     - 0
+     - 27
+     - 8, 0
+   * - ``tracking_weak_start``
+     - 3
+     - 10618, 10609
+     - 3 (0)
+     - 0 (0)
+     - 346
+     - 5
+     - 0
+     - 89
+     - 123, 0
+
+Every difference seen follows from the rules that the RTL does not have
+yet. ``tracking_mode_sequence`` shows them all on its E1 pilot (channel
+1, 40 dB-Hz):
+
+* Before C/N0 is valid the gain unit sends a two-state pull-in FLL at
+  10 Hz (``settle`` 225 ms), where the specification's set runs no loop.
+* The lock unit claims phase lock in PullIn at epoch 25, where the claim
+  margin of three standard deviations keeps the model's ``D_on`` below its
+  bound.
+* The channel enters PllStart at epoch 63, and the gain unit's start-up
+  set is a three-state PLL at ``T`` = 1 and 44.2 Hz, where the entry search
+  gives ``T`` = 5 (20 ms) at 8.84 Hz.
+
+The NCO words agree on all but a few intervals of a test, mostly within a
+hundredth of a hertz. The exceptions are code words that moved by 0.4 to
+0.8 chip/s with no DLL gain in the set, and pairs of frequency gaps of
+about 60 Hz in ``tracking_gain_limit_normal``, where the set that ran was
+not among the check's candidates. Neither was analysed further. The C/N0
+of the model's meter is within 0.25 dB-Hz of the lock unit's on GPS C/A
+and most pilots, but reads up to 1.4 dB-Hz low on E1 pilots near
+24 dB-Hz (``tracking_sec_sync_host``) and 0.35 dB-Hz low near 13 dB-Hz
+(``tracking_weak_adaptive``). Which side departs from the specification
+there was not settled.
 
 
 C/N0 acceptance and the review rows
@@ -1130,6 +1556,179 @@ both runs failed. That was before ``sec_sync`` became the declaration in
 host operation too, and it was not repeated since. The bit phase of a stopped adaptive channel is not
 judged, because the interface does not say whether a stop clears it. E1
 pilots (25-chip code, 4 ms epochs) are not run here.
+
+Scenarios of adaptive operation
+-------------------------------
+
+The scenario tests (``dv/tracking/tb_tracking_scenarios.svh``) hold
+adaptive operation to the bounds of :doc:`interface/lock` ("Bounds of
+adaptive operation"), with every mode and gain register at its reset value
+and only the gain unit's enable written. Each row runs one seed
+(``+SEED=n``) in the correlation-domain testbench with the probes bound, and
+every case runs on seeds 1, 2 and 3 in both simulators. A channel starts
+as the bounds campaign (``make campaign CAMPAIGNS=bounds``) starts its trial
+with the same seed: the plant's noise, the Doppler, the carrier phase, the
+bit phase and the secondary offset come from the seed, and the plant adds
+the low-quality oscillator of the model's runs. The RTL and the model thus
+meet the same signal, though not the same noise draws, since the RTL's
+loop moves the NCO differently. Times are taken from the lock status word
+of every epoch and the mode events, as the model takes them: phase lock
+counts only outside PullIn and Fallback, and a raised ``T`` is Adaptive at
+``T`` above one epoch.
+
+Two cases program registers, and only the values under test. The false-lock
+case sets the ``b1`` word of every coefficient row to ``T`` (and ``mu1`` to
+0), so that the channel runs Adaptive at ``T`` = 1, 4 or 20 ms at 38 dB-Hz,
+and then steps the carrier by ``1/(2T)``. The model's case starts its entry
+loop exactly ``1/(2T)`` off instead, which the RTL cannot do from the
+registers. The case therefore also needs the false-lock flag in the lock
+status word after the step, so that a step which the loop pulls through
+without a false lock does not count as a correction. The claim case runs host open-loop sets (``T`` of 1, 4 and
+20 ms, every gain 0) ``1/(8T)`` and ``1/(2T)`` off at 20 and 30 dB-Hz with
+constant data bits, as the model's claim campaign holds its loop, and
+counts the intervals with phase lock in the lock status word.
+
+A miss is printed as a ``scenario`` line with ``NOT MET`` and counted as an
+error without ``$error``, because the four-state simulator stops at its
+error limit and would hide the lines after it. The lock-step check against
+the channel model is not called by these rows yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 34 38
+
+   * - Test (seeds 1 to 3)
+     - What it runs
+     - Bounds and the model on the same seeds
+   * - ``tracking_scen_weak_ca_s1`` to ``_s3``
+     - GPS C/A at 25, 27 and 30 dB-Hz, 1 Hz off and at the largest start
+       error (10, 25 and 25 Hz), 12 s
+     - Bit sync, phase lock, Adaptive and raised ``T`` within the weak
+       start table, never Lost. The model meets all of them on every seed
+       and case
+   * - ``tracking_scen_weak_pilot_s1`` to ``_s3``
+     - E1 pilot and L5 pilot at 25 and 27 dB-Hz, 1 Hz off and at the
+       largest start error (10 and 25 Hz), 12 s
+     - Secondary sync, phase lock, Adaptive and raised ``T`` within the
+       weak start table, never Lost. The model meets all of them except on
+       seed 3 of the L5 pilot at 27 dB-Hz and 25 Hz, which claims lock at
+       10.91 s and reaches Adaptive at 10.97 s, past 7.5 and 8.0 s
+   * - ``tracking_scen_events_s1`` to ``_s3``
+     - GPS C/A at 40 dB-Hz, five channels, 15 s: a quarter-cycle and 40 Hz
+       step at 6 s then 40 or 30 dB-Hz, the 515 Hz/s ramp from the start
+       and from 6 s, and the signal lost at 6 s
+     - Back in Adaptive within 9.0 s of the fallback and no fallback after
+       that, Adaptive within 9.5 s of a ramp from the start and in Adaptive
+       at 12 s, Lost within 2.5 s of the loss. The model falls back again
+       after the step on seed 2 at 40 dB-Hz and on every seed at 30 dB-Hz
+       (its run holds 1, 4, 1 and 3, 3, 5 fallbacks), is in Re-entry at
+       12 s on seed 3 of the ramp from 6 s, and meets the rest
+   * - ``tracking_scen_false_lock_t1_s1`` to ``_t20_s3``
+     - GPS C/A at 38 dB-Hz, Adaptive at ``T`` of 1, 4 or 20 ms, a step of
+       ``1/(2T)`` at 4 s
+     - False lock flagged after the step, and in Adaptive within
+       ``1/(4T)`` of the carrier 5 s after it. The model corrects its own
+       case on every seed
+   * - ``tracking_scen_claims_s1`` to ``_s3``
+     - Twelve open loops off the carrier, 2 s (4 s at 20 ms)
+     - Phase lock in under 1% of the intervals of each loop. The model's
+       claim campaign claims in at most 0.06% of them
+
+Present outcomes
+~~~~~~~~~~~~~~~~
+
+On this release's RTL the gain and lock units do not yet have the hold
+test, the entry search, signal presence, the forced assist or the claim
+margin, so most cases miss. Each cell gives the seeds 1, 2 and 3, and
+names the events missed: sync, phase lock (lock), Adaptive, raised ``T``,
+lost (the channel was lost), back (not back in Adaptive within the bound)
+again (a further fallback), flagged (no false lock shown after the step)
+and corrected (not corrected 5 s after it). The claim rows give the loops of the four
+that claimed in under 1% of their intervals. Both simulators give the same
+outcome on every row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Case
+     - Four-state simulator
+     - Verilator
+   * - Weak start GPS C/A 25 dB-Hz 1 Hz
+     - misses lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost
+     - misses lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost
+   * - Weak start GPS C/A 27 dB-Hz 1 Hz
+     - misses lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost; misses lock, Adaptive, raised T
+     - misses lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost; misses lock, Adaptive, raised T
+   * - Weak start GPS C/A 30 dB-Hz 1 Hz
+     - misses lock, Adaptive, raised T; misses lock, Adaptive, raised T; misses lock, Adaptive, raised T
+     - misses lock, Adaptive, raised T; misses lock, Adaptive, raised T; misses lock, Adaptive, raised T
+   * - Weak start GPS C/A 25 dB-Hz 10 Hz
+     - misses lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost
+     - misses lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost
+   * - Weak start GPS C/A 27 dB-Hz 25 Hz
+     - misses sync, lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T; misses sync, lock, Adaptive, raised T
+     - misses sync, lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T; misses sync, lock, Adaptive, raised T
+   * - Weak start GPS C/A 30 dB-Hz 25 Hz
+     - misses lock, Adaptive, raised T; misses lock, Adaptive, raised T; misses lock, Adaptive, raised T
+     - misses lock, Adaptive, raised T; misses lock, Adaptive, raised T; misses lock, Adaptive, raised T
+   * - Weak start E1 pilot 25 dB-Hz 1 Hz
+     - misses sync, lock, Adaptive, raised T; misses sync, lock, Adaptive, raised T; misses lock, Adaptive, raised T
+     - misses sync, lock, Adaptive, raised T; misses sync, lock, Adaptive, raised T; misses lock, Adaptive, raised T
+   * - Weak start E1 pilot 27 dB-Hz 1 Hz
+     - misses lock, Adaptive, raised T; misses lock, Adaptive, raised T, lost; misses lock, Adaptive, raised T
+     - misses lock, Adaptive, raised T; misses lock, Adaptive, raised T, lost; misses lock, Adaptive, raised T
+   * - Weak start E1 pilot 25 dB-Hz 10 Hz
+     - misses sync, lock, Adaptive, raised T; misses sync, lock, Adaptive, raised T; misses lock, Adaptive, raised T
+     - misses sync, lock, Adaptive, raised T; misses sync, lock, Adaptive, raised T; misses lock, Adaptive, raised T
+   * - Weak start E1 pilot 27 dB-Hz 25 Hz
+     - misses lock, Adaptive, raised T; misses lock, Adaptive, raised T; misses lock, Adaptive, raised T
+     - misses lock, Adaptive, raised T; misses lock, Adaptive, raised T; misses lock, Adaptive, raised T
+   * - Weak start L5 pilot 25 dB-Hz 1 Hz
+     - misses sync, lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost
+     - misses sync, lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost
+   * - Weak start L5 pilot 27 dB-Hz 1 Hz
+     - misses lock, Adaptive, raised T, lost; misses sync, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost
+     - misses lock, Adaptive, raised T, lost; misses sync, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost
+   * - Weak start L5 pilot 25 dB-Hz 10 Hz
+     - misses sync, lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost; misses lock, Adaptive, raised T, lost
+     - misses sync, lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost; misses lock, Adaptive, raised T, lost
+   * - Weak start L5 pilot 27 dB-Hz 25 Hz
+     - misses lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost
+     - misses lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost; misses sync, lock, Adaptive, raised T, lost
+   * - Re-entry at 40 dB-Hz
+     - met; met; met
+     - met; met; met
+   * - Re-entry at 30 dB-Hz
+     - misses back, again; misses back, again; misses again
+     - misses back, again; misses back, again; misses again
+   * - Ramp 515 Hz/s from the start
+     - met; met; met
+     - met; met; met
+   * - Ramp 515 Hz/s from 6 s
+     - not Adaptive at 12 s; not Adaptive at 12 s; not Adaptive at 12 s
+     - not Adaptive at 12 s; not Adaptive at 12 s; not Adaptive at 12 s
+   * - Loss of signal
+     - met; met; met
+     - met; met; met
+   * - False lock at T = 1 ms
+     - misses corrected; misses corrected; misses corrected
+     - misses corrected; misses corrected; misses corrected
+   * - False lock at T = 4 ms
+     - met; met; met
+     - met; met; met
+   * - False lock at T = 20 ms
+     - misses flagged; misses flagged; misses flagged
+     - misses flagged; misses flagged; misses flagged
+   * - Claims at T = 1 ms
+     - 3 of 4 under 1%; 1 of 4 under 1%; 0 of 4 under 1%
+     - 3 of 4 under 1%; 1 of 4 under 1%; 0 of 4 under 1%
+   * - Claims at T = 4 ms
+     - 2 of 4 under 1%; 0 of 4 under 1%; 0 of 4 under 1%
+     - 2 of 4 under 1%; 0 of 4 under 1%; 0 of 4 under 1%
+   * - Claims at T = 20 ms
+     - 0 of 4 under 1%; 0 of 4 under 1%; 0 of 4 under 1%
+     - 0 of 4 under 1%; 0 of 4 under 1%; 0 of 4 under 1%
 
 Loop engine unit tests
 ----------------------

@@ -6,10 +6,13 @@ streams and keeps a row of state per channel. It has two pipelines of the
 same shape. The epoch pipeline (``lgn_lock_epoch``) takes one item per dump
 and handles C/N0, bit sync and the secondary-code search. The interval
 pipeline (``lgn_mode``) takes one item per closed interval and handles the
-phase-lock, false-lock and cycle-slip detectors and the mode machine. The
+phase-lock, false-lock and cycle-slip detectors and the mode machine. Two
+smaller blocks hang off them: the presence test (``lgn_lock_presence``)
+after the epoch pipeline's result, and the claim margin
+(``lgn_lock_margin``) beside the interval pipeline's front stages. The
 wrapper holds everything that must be seen for all channels at once (flags,
-mode, C/N0, generation, sticky events), the sync event queue and the
-registers (``lgn_lock_regs``). What is seen at the ports is specified in
+mode, C/N0, generation, hold and presence state, sticky events), the sync
+event queue and the registers (``lgn_lock_regs``). What is seen at the ports is specified in
 :doc:`/interface`, section "Lock and quality".
 
 Service grid
@@ -94,7 +97,7 @@ Epoch pipeline
      - sums of products, rounding to 1/1,024 and saturation, count bits 3 to 0
    * - 4
      - row read, means of the two components' terms, soft product of the
-       search
+       search, prompt power ``|P|^2`` for the presence test
    * - 5
      - row, block end, continuity checks, the epoch count modulo ``Pb``
        with its wrap, the chip change that each offset of the secondary
@@ -111,7 +114,11 @@ Epoch pipeline
      - bit-sync decision, bit-sync watch and their events, secondary
        decisions into the channel's request flops
    * - 13
-     - C/N0, noise power and flags to the wrapper
+     - C/N0, noise power, prompt power and flags to the wrapper
+
+The prompt power needs two more squares per component in stage 2 and rides
+with the item from stage 6 to the result, where the noise estimate of the
+same epoch is known.
 
 The pipeline is split into modules along its functions, and
 ``lgn_lock_epoch`` keeps the items, the row RAM, the epoch count, the peak
@@ -208,7 +215,8 @@ Interval pipeline
    * - 8
      - row read, the settle-scaled waits
    * - 9
-     - row, leak shifts, timer sums, phase jump
+     - row, leak shifts, timer sums and FLL time, phase jump, the claim
+       margin and the false-lock bounds taken off the new inputs
    * - 10
      - leaky sums, lock decision, false lock, slip, mode machine
    * - 11
@@ -266,12 +274,84 @@ needs the meter's C/N0, once valid, at ``LOST_CN0`` or above. The
 input forced to zero, then with the meter's own estimate (within 4% of the
 model's noise in three seeds), and then forced to the model's value.
 
-The mode machine reads the channel's mode, phase lock, C/N0 and noise
-from the wrapper and keeps its time in state, low time, lock time, a
-"locked since entry" bit and the count of failed re-entries in the row.
+Stage 10 sits in the row's loop and had the least slack of the unit, so
+the new decisions there are each one sign of a three-input add, like the
+leaky sums beside them. False lock compares the new frequency sum ``F``
+with ``(thr + 1) 2^Cf`` and ``-thr 2^Cf``, which is ``|F >>> Cf| > thr``
+without the shift and the magnitude, and stage 9 has already taken both
+bounds off the interval's ``nu``. In the same way the claim compares the
+new ``D_on`` with the margin plus one, and stage 9 has taken those off the
+detector input. A margin of zero then reads ``D_on > 0``, so the old zero
+test is gone. False lock is computed after every PLL interval, and a claim
+needs it clear, so the claim now waits for the false-lock sign. The
+frequency sum restarts with ``D_on``.
+
+The claim margin ``k sqrt(V)`` is formed beside stages 0 to 8
+(``lgn_lock_margin``) as a base-2 logarithm with ten fractional bits, so
+the square root is a halving:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0 to 2
+     - ``log2(4 c 10^-3)`` from the channel's C/N0 (a constant multiply),
+       its power of two from a 128-entry table, times ``T``
+   * - 3
+     - ``1 + 4 Sn / Nn`` with twelve fractional bits, by the exponent and
+       ``E``
+   * - 4, 5
+     - leading ones and 128-entry logarithms of that factor, of
+       ``1 + t_on^2`` and of ``k Nn``
+   * - 6, 7
+     - their sum with half the factor's, and half ``log2 n`` of the channel
+   * - 8
+     - the margin from the table of powers, saturated, and the next ``n``
+
+The effective count ``n`` and half its logarithm sit in flops per channel,
+written with the mode row and reset to one by a start and by a restart of
+the detector. The next interval of a channel reads them in stage 7, which
+is the cycle in which an interval four cycles ahead writes them, so that
+write is forwarded. The tables hold the midpoints of their intervals, and
+by our count of the table errors the margin's logarithm is off by 0.02
+at most, which puts ``V`` within 3% (2^-4 is allowed). ``lock_claim_margin`` checks the claim after
+every interval against the detector and ``V`` computed in the testbench,
+in five cases with claims from the 16th to the 124th interval, and with
+intervals of one channel every four or five cycles in two of them.
+
+The mode machine reads the channel's mode, phase lock, C/N0, noise, hold
+state and presence from the wrapper and keeps its time in state, FLL time,
+low time, lock time, a "locked since entry" bit and the count of failed
+re-entries in the row.
 Its decisions follow the table of the interface section, one transition at
 most per interval. Only channels started with ``adaptive_i`` set run it.
-Lost is final until the next start or stop.
+Lost is final until the next start or stop. The hold state is kept in the
+wrapper's flops: a hold result of the current generation sets it, and a
+transition written in the same cycle wins and clears it, because that
+result was solved for the state being left. The PullIn and Fallback
+checks read the hold state and ``absent`` in stage 10 as they read C/N0,
+and the FLL time is compared with ``W_pull`` from registers.
+
+Presence
+--------
+
+``lgn_lock_presence`` takes each epoch result that the wrapper accepts,
+with the prompt power and the noise estimate of that epoch, and keeps the
+window sums ``Sp`` and ``Sn`` (64 bits each) and the epoch count of each
+channel in a row RAM of its own (144 bits, one ``fakeram7_64x256``). The
+row is read in the result's cycle, updated in the next and written in the
+one after, which the four-cycle spacing of the results allows. A full
+window restarts the row, and its sums are shifted right together until
+the leading one of ``Sp`` is at bit 45 or below. ``Sp - Sn`` and ``Sn`` then go
+through a second copy of the meter's logarithm (``lgn_lock_cn0``, no bias),
+whose epoch offset is exactly the ``- 10 log10(2^E 10^-3)`` of the level.
+Six cycles later the level meets the present or absent level, chosen by
+the channel's state, and the wrapper writes ``absent`` and marks the
+state known. Sharing the logarithm costs accuracy: the level can be two
+steps of 1/16 dB-Hz off, as the C/N0 can. The ``lock_presence`` test puts
+noise-free prompts with a known noise estimate (the halves differ by
+exactly 4,096) at levels at least 0.15 dB from the thresholds.
 
 The waits of PullIn, Fallback, PllStart and Reentry are formed for every
 interval from the settling time that the interval's gain set carries, so
@@ -391,7 +471,10 @@ Outputs
 -------
 
 The wrapper sends a gain status for every epoch result of an adaptive
-channel (grid 2) and one for every transition (grid 3). It sends mode events
+channel (grid 2) and one for every transition (grid 3). The interval
+status also goes out when false lock differs from the previous interval's,
+or when ``absent`` changed since the channel's previous interval, which
+one flop per channel remembers. It sends mode events
 in the cycle after the transition is written. The lock flags go to the lock
 status word as flops, with C/N0 forced to 0 while it is not valid.
 ``lock_event_o`` and ``mode_change_o`` are registered pulses, high in each
@@ -558,12 +641,28 @@ of stage 3 (``lgn_lock_terms``, +46.5 ps) and the interval pipeline
 should start with, and neither has been mended, because the products
 cannot leave stage 3 without a stage in front of the row read.
 
+The hold state, presence test, false-lock rules and claim margin were
+synthesized the same way (``make synth TOP=lgn_lock``, slow corner). A
+first run missed the clock by 2.1 ps on a square of stage 3, with the
+presence test's own squares of the prompts beside it, and had +2.0 ps on
+the margin's two-way shift of its C/N0 term. The prompt power now comes
+from the half and noise products that stage 3 already forms, and the shift
+goes one way from a biased exponent. The second run met the clock with
++136.6 ps, the worst path being that power's add in stage 4. The interval
+pipeline had +166.6 ps, the margin +234.8 ps and the presence test
++267.1 ps. The unit grew from 95,006 cells (18,636 registers, area 21,511)
+to 120,618 cells (23,724 registers, area 26,772), against the RTL before
+these rules synthesized on the same day.
+
 Verification
 ------------
 
 The unit testbench (``dv/lock/tb_lock.sv``, list ``dv/tests/lock.list``)
 drives ``lgn_lock`` alone from a correlation-domain signal model with
-Gaussian noise. Expected values come from the model's truth (C/N0 in dB-Hz,
+Gaussian noise. It stands in for the gain unit with a hold result (pass by
+default) for every gain status of a channel in PullIn, Fallback or
+Adaptive, and it gives each interval the loop mode FLL while the channel's
+flags show PullIn or Fallback. Expected values come from the model's truth (C/N0 in dB-Hz,
 bit edges, secondary code offsets) and from the rules of the interface
 section, not from the RTL.
 
@@ -625,13 +724,36 @@ section, not from the RTL.
        adaptive channel, a host channel left alone, events, gain status and
        ``restart``
    * - ``lock_mode_timeout``
-     - Time in state in ms on 4 ms epochs with no settling time: the
-       start-up and re-entry time-outs, the wait in Fallback, and the sync
-       clear request after three failed re-entries
+     - Time in state in ms on 4 ms epochs with a settling time of 1 ms
+       (the floors rule): the start-up and re-entry time-outs, the wait in
+       Fallback, and the sync clear after three failed re-entries
    * - ``lock_mode_settle``
      - The same waits scaled from a settling time of 600 ms
    * - ``lock_detectors``
      - Lock time, a cycle slip and the 180-degree false lock
+   * - ``lock_hold_gate``
+     - With the testbench's hold results off, PullIn waits for a pass, a
+       fail or a result of another generation keeps it, every transition
+       leaves the hold state unknown, a fail ends Adaptive while phase lock
+       is claimed, Fallback waits for a pass, and only FLL intervals with a
+       settling time count towards ``W_pull``
+   * - ``lock_false_lock``
+     - The false-lock filter run in the testbench after every interval: a
+       false lock from the start blocks the claim, a later one keeps it, and
+       FLL intervals clear it
+   * - ``lock_presence``
+     - Noise-free prompts at levels around both thresholds on GPS C/A and
+       on E1-B with both components (the mean of their powers), the first
+       level after a start, other levels and a 10 ms window, and the state
+       26 cycles at most after an epoch that fills a one-epoch window
+   * - ``lock_presence_modes``
+     - An absent channel stays in PullIn with its hold state pass, the
+       extra gain status of a change of presence, and a failed re-entry that
+       asks for a sync clear only while the channel is present
+   * - ``lock_claim_margin``
+     - The claim after every interval against the detector and ``V`` in
+       real arithmetic, at 24 and 30 dB-Hz, ``k`` of 0, 3 and 5, with
+       intervals of one channel four or five cycles apart in two cases
    * - ``lock_pld_noise``
      - The detector's noise term at 33 dB-Hz and ``T`` = 1 ms: no claim at
        0.8 without it, a claim with the meter's estimate and with the
@@ -653,7 +775,7 @@ generation and running bit of each channel from the commands and asserts
 that the row writes of both pipelines (epoch row, previous prompt, interval
 row) and the secondary requests are of the current generation, that a
 start or stop marks both rows fresh in the next cycle (which discards a
-write of the command's own cycle), that no result or event is taken into
+write of the command's own cycle), that no result, event or hold result is taken into
 the flags of a channel that a command of the same cycle ends, that sync
 requests enter the queue with the current generation, and that gain
 statuses and mode events carry the generation of the cycle before they
@@ -839,9 +961,12 @@ GPS C/A a bit phase of ``seed mod 20`` and a pilot a secondary offset of
 ``seed mod L``, and every run has the low-quality oscillator (h0 = 1e-21,
 h-2 = 2e-20) unless a table says otherwise.
 
-The model takes the rules of the plan where the specification does not yet
-have them, and every threshold is a parameter (``ad_params_t``). The rules
-as modelled:
+The model follows the rules and reset values of the specification
+(``GAIN_HOLD``, ``GAIN_FLL_TEST``, ``GAIN_ASSIST_TEST``,
+``GAIN_FALLBACK_MIN``, ``PLD_SIGMA``, ``PRESENCE_CFG`` and the mode
+machine of :doc:`/interface/lock`), with each fraction taken at its
+register's LSB, and every threshold is a parameter (``ad_params_t``). The
+rules as modelled:
 
 .. list-table::
    :header-rows: 1
@@ -867,51 +992,63 @@ as modelled:
    * - Adaptive set
      - ``T_opt`` and ``BN_opt`` of the Table III row, fitted to sync. When
        it fails the hold test the entry set runs instead, and when that
-       fails too the channel falls back.
+       fails too the hold state fails and the channel falls back.
    * - FLL test
      - The FLL's rule-of-thumb jitter on its halves ``Th`` (F = 2, plus a
-       third of its jerk stress) must be at most the smaller of 0.3 times
-       the threshold ``1/(12 Th)`` and 5 Hz. The pull-in and fallback FLLs
-       take the widest bandwidth up to the table's (pull-in) or Table V's
-       (fallback, at least 4 Hz) that passes, in steps of 0.8 down to
-       0.5 Hz, and otherwise run at gain zero and coast.
+       third of its jerk stress) must be at most the smaller of 77/256
+       (0.30) times the threshold ``1/(12 Th)`` and 5 Hz. The pull-in and
+       fallback FLLs take the widest bandwidth up to the table's (pull-in)
+       or Table V's (fallback) that passes, in steps of 0.8 down to 0.5 Hz,
+       and otherwise run at gain zero and coast. Before C/N0 is valid the
+       pull-in set coasts. The pull-in set runs at one epoch
+       (``pullin_half=1`` takes its ``T`` from the 10 ms half as the
+       fallback rule does).
    * - Assist
      - Table V bandwidth, and only where the same jitter is at most the
-       smaller of 0.15 times the threshold and 2 Hz. At one epoch and weak
+       smaller of 38/256 (0.15) times the threshold and 2 Hz. At one epoch and weak
        signals the PLL runs alone.
    * - Fallback halves
-     - 10 ms where sync allows, one epoch before sync. With ``half_min``
-       set, the shortest half from ``half_min`` up to 10 ms, doubling,
-       whose FLL keeps 4 Hz of bandwidth under the FLL test.
+     - Once C/N0 is valid, the shortest half from ``Hmin`` = 2 ms up,
+       doubling, below 10 ms, whose FLL keeps 4 Hz of bandwidth under the
+       FLL test, and otherwise 10 ms where sync allows (one epoch before
+       sync).
    * - Presence
-     - Mean of ``|P|^2 / noise - 1`` of both components over 100 ms,
-       present from 22 dB-Hz and absent below 19 dB-Hz. While absent every
+     - Prompt power ``Sp`` and noise ``Sn`` summed over 100 ms (both
+       components on a pilot), the level ``(Sp - Sn) / Sn`` over the epoch
+       length, present from 22 dB-Hz and absent below 19 dB-Hz. While absent every
        loop gain is zero and the channel coasts on its frequency and rate.
    * - Claim
      - ``D_on`` above ``k`` times its standard deviation, which the model
        takes as ``sqrt((Nn^2 + 4 Sn Nn) (1 + t_on^2) (1 - a^(2n)) / (1 -
        a^2))`` from the normalized noise ``Nn``, the meter's signal ``Sn``,
        the filter ``a = 1 - 2^-b`` and the ``n`` intervals since the
-       restart, and no false lock.
+       restart, and no false lock. The prompt and noise are scaled by
+       ``2^s`` as the lock unit scales them. A claim made under the FLL
+       stands until the detector restarts.
    * - False lock
-     - The angle of the filtered half products (cross and dot, filter shift
-       5) above 0.0625 cycle. It blocks a new claim and forces a one-state
-       assist at the pull-in bandwidth that passes the FLL test, and it
-       does not drop a claim already made.
+     - The filtered FLL output ``|F >>> Cf|`` (shift 5) above 0.0625 cycle
+       after an interval that ran the PLL. It blocks a new claim and forces
+       a one-state assist at the pull-in bandwidth that passes the FLL
+       test, and it does not drop a claim already made. The filtered half
+       products are an option (``fl_products=1``).
    * - Sync
      - Bit sync at ``NB`` = 48 and ``MB`` = 16, secondary sync with ``W``
        = 32 and ``M`` = 200, both as specified.
    * - Waits
-     - As specified, from the settling time of the set, with
-       ``PULLIN_TIME`` counted only while the FLL runs. ``PLL_CN0`` is a
-       floor of 20 dB-Hz.
+     - As specified, from the settling time of the set that ran the
+       interval, with the FLL time counted over intervals with a running
+       FLL. PullIn and Fallback leave only with the hold state at pass,
+       which the full solve of every interval sets, and Adaptive falls back
+       on a failed hold. ``PLL_CN0`` and ``REENTRY_CN0`` are floors of
+       20 dB-Hz.
 
 In single screening runs of an L5 pilot at 27 dB-Hz and ``T`` = 5 ms, the
 filtered angle of the specification's false-lock detector read false lock
 in true lock and sent the channel to Fallback. There the angle of each half
 product is noise alone and its filtered mean wanders past 0.0625 cycle,
-while the products themselves average out. The model therefore filters the
-products.
+while the products themselves average out. The model filtered the products
+in the campaigns below. The specification keeps the filtered output, so
+the model does too, and the screen at the end of this section runs it.
 
 Weak starts
 ~~~~~~~~~~~
@@ -924,7 +1061,12 @@ floor of the hold test (``floor2`` and ``floor3``, removed or raised to 5,
 with ``adaptive_floor=0`` applying it to entry sets only), put a margin of
 2.5 or 5 degrees on the 15 degrees (``margin``), or loosen the FLL test to
 the whole threshold and a cap of 50 Hz (``fll_fraction=1, fll_sigma=50``).
-The model defaults are the rules of the table above. A channel counts as in
+The tables above and below were taken on earlier model defaults: no hold
+margin, fractions of 0.3 and 0.15,
+fallback halves from 10 ms, presence on the mean of the noise-normalized
+powers, false lock on the filtered products, and a claim cleared under
+the FLL. Only the screen at the end of this section was rerun on the
+specified values. A channel counts as in
 Adaptive at 12 s when it is there at the end of the run, and the time to
 Adaptive is that of its first entry.
 
@@ -2323,6 +2465,13 @@ The campaigns support these choices:
 * The channel coasts while the presence test says the signal is absent.
 * Fallback takes the shortest half from 2 ms up to ``GAIN_FALLBACK_HALF``
   that keeps 4 Hz of FLL bandwidth.
+* The FLL test caps the pull-in and fallback FLLs at 15 Hz rather than
+  5 Hz, and the forced false-lock assist keeps a cap of 5 Hz (strong-start
+  campaign, ``make campaign CAMPAIGNS="strong capweak capreentry"
+  SEEDS=100``). GPS C/A starts at 40 dB-Hz then lock at 1.4 s instead
+  of 4.2 to 4.4 s, and every one of them reaches Adaptive at 100 Hz off
+  against 64 of 100, while the weak starts and re-entries stay as they
+  were.
 
 .. list-table:: Proposed reset values
    :header-rows: 1
@@ -2386,9 +2535,9 @@ The campaigns support these choices:
      - Not screened, coasting chosen on the dip
    * - ``FLL_TEST`` (new), fraction of ``1/(12 Th)``, cap, least bandwidth
      - \-
-     - 0.3, 5 Hz, 0.5 Hz
+     - 0.3, 15 Hz, 0.5 Hz, with the forced false-lock assist at 5 Hz
      - Start campaign against one looser setting, which loses the jerk
-       case instead
+       case instead, and the strong-start campaign
    * - ``ASSIST_TEST`` (new), fraction and cap
      - \-
      - 0.15, 2 Hz
@@ -2404,12 +2553,1062 @@ The campaigns support these choices:
      - unchanged
      - Not screened
 
+
+Screen on the specified reset values
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once the specification took up the rules, the model was brought to its
+reset values and rules (the table at the top of this section), and a short
+screen checked whether it still behaves: ``make campaign CAMPAIGNS=screen
+SEEDS=20`` runs weak GPS C/A starts at 25 and 30 dB-Hz, E1 and L5 pilot
+starts at 27 dB-Hz (all 1 Hz off, 12 s), and the three cases of the
+re-entry campaign, on 20 seeds each. The jitter check against the
+floating-point loop reads 6.1058 degrees against 6.1057 degrees, as before.
+
+With the pull-in set at one epoch, as the specification first had it, no
+channel leaves PullIn. The pull-in set ran at one epoch, and on halves of half an epoch no bandwidth down to 0.5 Hz
+passes the FLL test at these C/N0 (at 40 dB-Hz on GPS C/A the predicted
+error at 0.5 Hz is about 7 Hz against the cap of 5 Hz). The set coasts, its
+intervals add no FLL time, and ``W_pull`` is never reached. The re-entry
+cases start from PullIn too and never reach Adaptive. With the pull-in
+``T`` taken from the 10 ms half of the fallback rule instead
+(``pullin_half=1``, which gives 20 ms on GPS C/A once bit sync is found and
+the secondary period on a pilot once synced) the channels behave as in the
+campaigns above, and the specification now takes the pull-in ``T`` that way. Their rates overlap the intervals of the 100-seed tables,
+which were taken on the earlier defaults, and twenty seeds separate only
+failures that are common. One of the 20 L5 starts fell back once on the
+way, and every pilot start is in Adaptive at 12 s. The re-entry at
+40 dB-Hz takes 1.33 s at the median against 0.96 s before, and its 90%
+point drops from 2.05 s to 1.39 s.
+
+.. list-table:: Weak starts of the screen, channels [95% interval]
+   :header-rows: 1
+
+   * - Signal
+     - C/N0
+     - Start error (Hz)
+     - Option
+     - Claimed lock
+     - Reached Adaptive
+     - Adaptive at 12 s
+     - Lost
+     - Time to Adaptive (s), median / 90%
+   * - GPS C/A
+     - 25
+     - 1
+     - model defaults
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - - / -
+   * - GPS C/A
+     - 25
+     - 1
+     - pullin_half=1
+     - 19/20 [75, 100]
+     - 17/20 [62, 97]
+     - 14/20 [46, 88]
+     - 0/20 [0, 17]
+     - 6.07 / 9.34
+   * - GPS C/A
+     - 30
+     - 1
+     - model defaults
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - - / -
+   * - GPS C/A
+     - 30
+     - 1
+     - pullin_half=1
+     - 20/20 [83, 100]
+     - 20/20 [83, 100]
+     - 20/20 [83, 100]
+     - 0/20 [0, 17]
+     - 3.59 / 6.11
+   * - E1 pilot
+     - 27
+     - 1
+     - model defaults
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - - / -
+   * - E1 pilot
+     - 27
+     - 1
+     - pullin_half=1
+     - 20/20 [83, 100]
+     - 20/20 [83, 100]
+     - 20/20 [83, 100]
+     - 0/20 [0, 17]
+     - 3.19 / 3.40
+   * - L5 pilot
+     - 27
+     - 1
+     - model defaults
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - - / -
+   * - L5 pilot
+     - 27
+     - 1
+     - pullin_half=1
+     - 20/20 [83, 100]
+     - 20/20 [83, 100]
+     - 20/20 [83, 100]
+     - 0/20 [0, 17]
+     - 3.07 / 3.55
+
+.. list-table:: Re-entry and the C/N0 dip, channels [95% interval]
+   :header-rows: 1
+
+   * - Case
+     - Option
+     - Fell back
+     - Back in Adaptive
+     - Re-entry time (s), median / 90%
+     - Adaptive at the end
+     - Lost
+     - More than 50 Hz off after the dip
+   * - reentry, then 40 dB-Hz
+     - model defaults
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - - / -
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - -
+   * - reentry, then 30 dB-Hz
+     - model defaults
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - - / -
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - -
+   * - reentry, then 40 dB-Hz
+     - pullin_half=1
+     - 20/20 [83, 100]
+     - 20/20 [83, 100]
+     - 1.33 / 1.39
+     - 20/20 [83, 100]
+     - 0/20 [0, 17]
+     - -
+   * - reentry, then 30 dB-Hz
+     - pullin_half=1
+     - 20/20 [83, 100]
+     - 16/20 [56, 94]
+     - 2.39 / 4.81
+     - 16/20 [56, 94]
+     - 3/20 [3, 38]
+     - -
+   * - dip, then 30 dB-Hz
+     - model defaults
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - - / -
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+   * - dip, then 30 dB-Hz
+     - pullin_half=1
+     - 20/20 [83, 100]
+     - 18/20 [68, 99]
+     - 3.33 / 3.58
+     - 18/20 [68, 99]
+     - 2/20 [1, 32]
+     - 1/20 [0, 25]
+
+Strong starts
+~~~~~~~~~~~~~
+
+The campaigns above chose the FLL test on weak starts. At strong signals the
+5 Hz cap is the binding term of the test on the one-epoch halves of the
+pull-in FLL (0.5 ms, where the fraction term is 0.3 / (12 x 0.5 ms) = 50 Hz),
+and it refuses that FLL below about 44 dB-Hz. A GPS C/A start then coasts
+on its start frequency until bit sync, and the pull-in FLL runs only on
+10 ms halves after it. This campaign measures what that costs and which
+cap buys it back.
+
+``make campaign CAMPAIGNS=strong SEEDS=100 JOBS=4`` runs GPS C/A starts at
+35, 40 and 45 dB-Hz started 5, 25 and 100 Hz off, and E1 and L5 pilot
+starts at 40 dB-Hz started 25 Hz off, for 6 s each on the specified reset
+values. The options are the reset cap of 5 Hz, a cap of 15 Hz
+(``fll_sigma=15``, close to the 15.94 Hz that the ``GAIN_FLL_TEST`` cap
+field holds at most), a cap of 50 Hz at which the fraction term alone
+decides (``fll_sigma=50``), the pull-in bandwidth before C/N0 is valid
+with the reset cap (``pullin_before_valid=1``), and the 15 Hz cap with the
+forced false-lock assist still held to 5 Hz (``fll_sigma=15;
+force_sigma=5``). The last one is a model option and not a rule of the
+specification, which runs the forced assist under the FLL test. The same
+command with ``SEEDS=20`` screened the options first and ranked them as
+the 100 seeds do. ``CAMPAIGNS="capweak capreentry capramp"`` runs the weak
+starts of the start campaign (12 s), the re-entry campaign and the ramp on
+the same options and 100 seeds. The first four options ran in one
+``make campaign CAMPAIGNS="strong capweak capreentry capramp" SEEDS=100
+JOBS=4``, and the jitter check read 6.1058 degrees against 6.1057 degrees.
+The forced-assist option was added after the
+other four had run, on the same seeds (``campaign.py --only``), and the
+first 10 seeds of the reset and ``fll_sigma=15`` strong rows, rerun on the
+rebuilt model, gave the same rows exactly.
+
+With the reset cap a GPS C/A start at 40 dB-Hz locks at 4.2 to 4.4 s at the
+median, after bit sync at 1.9 s and a pull-in on 10 ms halves, where a 15
+Hz cap locks at 1.4 s. At 100 Hz off the coasting channel spoils bit sync
+and the pull-in: 64 of 100 reach Adaptive at 40 dB-Hz and 13 of 100 at 35
+dB-Hz, with 21 lost. The 15 Hz cap lets the one-epoch FLL run from about 34
+dB-Hz on the meter and takes every start at 40 and 45 dB-Hz to Adaptive by
+1.5 s at the median, and 96 to 100 of 100 at 35 dB-Hz with 5 and 25 Hz
+errors. At 35 dB-Hz and 100 Hz the meter read about 33.6 dB-Hz in the run
+traced, through the correlation loss of the error, the 15 Hz cap refuses
+the FLL, and the row is the same as the reset. The 50 Hz cap runs that FLL
+at every C/N0 of the campaign. It takes 82 of the 35 dB-Hz, 100 Hz starts
+to Adaptive, but at 35 and 40 dB-Hz with small errors its noisy FLL walks
+the channel off, and it loses up to 19 of 100 at 35 dB-Hz, 9 of 100 at 40
+dB-Hz and 8 of 100 L5 pilots. The pull-in bandwidth before C/N0 is valid
+runs a 4 Hz FLL with no test until C/N0 is valid (about 0.28 s) and loses
+32 to 88 of 100 starts at 35 and 40 dB-Hz. The pilots lock at 2.7 s, after
+secondary sync, under every cap.
+
+.. list-table:: Strong starts in Adaptive at 6 s, % of 100 channels [95% interval], channels lost and median time to lock
+   :header-rows: 1
+
+   * - Signal
+     - C/N0
+     - Start error (Hz)
+     - model defaults
+     - fll_sigma=15
+     - fll_sigma=50
+     - pullin_before_valid=1
+     - fll_sigma=15, force_sigma=5
+   * - GPS C/A
+     - 35
+     - 5
+     - 94 [87, 98], 4 lost, 4.57 s
+     - 100 [96, 100], 0 lost, 1.10 s
+     - 72 [62, 81], 19 lost, 0.81 s
+     - 14 [8, 22], 80 lost, 0.34 s
+     - 100 [96, 100], 0 lost, 1.10 s
+   * - GPS C/A
+     - 35
+     - 25
+     - 88 [80, 94], 6 lost, 4.46 s
+     - 96 [90, 99], 3 lost, 1.58 s
+     - 82 [73, 89], 11 lost, 0.79 s
+     - 14 [8, 22], 77 lost, 0.33 s
+     - 96 [90, 99], 3 lost, 1.58 s
+   * - GPS C/A
+     - 35
+     - 100
+     - 13 [7, 21], 21 lost, 3.17 s
+     - 13 [7, 21], 21 lost, 3.17 s
+     - 82 [73, 89], 11 lost, 0.88 s
+     - 7 [3, 14], 88 lost, 0.35 s
+     - 13 [7, 21], 21 lost, 3.17 s
+   * - GPS C/A
+     - 40
+     - 5
+     - 99 [95, 100], 0 lost, 4.23 s
+     - 100 [96, 100], 0 lost, 1.39 s
+     - 90 [82, 95], 9 lost, 0.50 s
+     - 49 [39, 59], 32 lost, 0.33 s
+     - 100 [96, 100], 0 lost, 1.39 s
+   * - GPS C/A
+     - 40
+     - 25
+     - 99 [95, 100], 1 lost, 4.38 s
+     - 100 [96, 100], 0 lost, 1.40 s
+     - 98 [93, 100], 0 lost, 0.50 s
+     - 39 [29, 49], 35 lost, 0.33 s
+     - 100 [96, 100], 0 lost, 1.40 s
+   * - GPS C/A
+     - 40
+     - 100
+     - 64 [54, 73], 4 lost, 4.40 s
+     - 100 [96, 100], 0 lost, 1.40 s
+     - 98 [93, 100], 0 lost, 0.49 s
+     - 43 [33, 53], 37 lost, 0.34 s
+     - 100 [96, 100], 0 lost, 1.40 s
+   * - GPS C/A
+     - 45
+     - 5
+     - 100 [96, 100], 0 lost, 2.81 s
+     - 100 [96, 100], 0 lost, 0.57 s
+     - 100 [96, 100], 0 lost, 0.47 s
+     - 99 [95, 100], 0 lost, 2.55 s
+     - 100 [96, 100], 0 lost, 0.57 s
+   * - GPS C/A
+     - 45
+     - 25
+     - 100 [96, 100], 0 lost, 2.44 s
+     - 100 [96, 100], 0 lost, 0.58 s
+     - 100 [96, 100], 0 lost, 0.46 s
+     - 99 [95, 100], 1 lost, 2.76 s
+     - 100 [96, 100], 0 lost, 0.58 s
+   * - GPS C/A
+     - 45
+     - 100
+     - 78 [69, 86], 0 lost, 4.10 s
+     - 100 [96, 100], 0 lost, 0.73 s
+     - 100 [96, 100], 0 lost, 0.47 s
+     - 99 [95, 100], 0 lost, 3.09 s
+     - 100 [96, 100], 0 lost, 0.73 s
+   * - E1 pilot
+     - 40
+     - 25
+     - 100 [96, 100], 0 lost, 2.73 s
+     - 100 [96, 100], 0 lost, 2.72 s
+     - 100 [96, 100], 0 lost, 2.72 s
+     - 100 [96, 100], 0 lost, 2.66 s
+     - 100 [96, 100], 0 lost, 2.72 s
+   * - L5 pilot
+     - 40
+     - 25
+     - 98 [93, 100], 2 lost, 2.76 s
+     - 98 [93, 100], 2 lost, 2.72 s
+     - 92 [85, 96], 8 lost, 2.72 s
+     - 82 [73, 89], 18 lost, 2.57 s
+     - 98 [93, 100], 2 lost, 2.72 s
+
+.. list-table:: Strong starts over 6 s on the reset and the proposed cap, channels of 100 [95% interval]
+   :header-rows: 1
+
+   * - Signal
+     - C/N0
+     - Start error (Hz)
+     - Option
+     - Claimed lock
+     - Time to lock (s), median / 90%
+     - Reached Adaptive
+     - Time to Adaptive (s), median / 90%
+     - Adaptive at the end
+     - Lost
+     - Final frequency error (Hz), median / 90%
+   * - GPS C/A
+     - 35
+     - 5
+     - model defaults
+     - 94/100 [87, 98]
+     - 4.57 / 5.05
+     - 94/100 [87, 98]
+     - 4.63 / 5.11
+     - 94/100 [87, 98]
+     - 4/100 [1, 10]
+     - 2.09 / 6.24
+   * - GPS C/A
+     - 35
+     - 5
+     - fll_sigma=15, force_sigma=5
+     - 100/100 [96, 100]
+     - 1.10 / 4.72
+     - 100/100 [96, 100]
+     - 2.15 / 4.79
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 1.94 / 5.41
+   * - GPS C/A
+     - 35
+     - 25
+     - model defaults
+     - 88/100 [80, 94]
+     - 4.46 / 5.03
+     - 88/100 [80, 94]
+     - 4.52 / 5.08
+     - 88/100 [80, 94]
+     - 6/100 [2, 13]
+     - 2.50 / 88.12
+   * - GPS C/A
+     - 35
+     - 25
+     - fll_sigma=15, force_sigma=5
+     - 96/100 [90, 99]
+     - 1.58 / 4.78
+     - 96/100 [90, 99]
+     - 2.14 / 4.84
+     - 96/100 [90, 99]
+     - 3/100 [1, 9]
+     - 2.45 / 6.89
+   * - GPS C/A
+     - 35
+     - 100
+     - model defaults
+     - 13/100 [7, 21]
+     - 3.17 / 5.04
+     - 13/100 [7, 21]
+     - 4.82 / 5.16
+     - 13/100 [7, 21]
+     - 21/100 [13, 30]
+     - 100.94 / 747.44
+   * - GPS C/A
+     - 35
+     - 100
+     - fll_sigma=15, force_sigma=5
+     - 13/100 [7, 21]
+     - 3.17 / 5.04
+     - 13/100 [7, 21]
+     - 4.82 / 5.16
+     - 13/100 [7, 21]
+     - 21/100 [13, 30]
+     - 100.94 / 747.44
+   * - GPS C/A
+     - 40
+     - 5
+     - model defaults
+     - 99/100 [95, 100]
+     - 4.23 / 4.62
+     - 99/100 [95, 100]
+     - 4.32 / 4.68
+     - 99/100 [95, 100]
+     - 0/100 [0, 4]
+     - 1.96 / 5.19
+   * - GPS C/A
+     - 40
+     - 5
+     - fll_sigma=15, force_sigma=5
+     - 100/100 [96, 100]
+     - 1.39 / 1.42
+     - 100/100 [96, 100]
+     - 1.47 / 1.50
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 2.12 / 5.74
+   * - GPS C/A
+     - 40
+     - 25
+     - model defaults
+     - 99/100 [95, 100]
+     - 4.38 / 4.64
+     - 99/100 [95, 100]
+     - 4.45 / 4.71
+     - 99/100 [95, 100]
+     - 1/100 [0, 5]
+     - 2.06 / 5.51
+   * - GPS C/A
+     - 40
+     - 25
+     - fll_sigma=15, force_sigma=5
+     - 100/100 [96, 100]
+     - 1.40 / 1.42
+     - 100/100 [96, 100]
+     - 1.48 / 1.50
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 2.12 / 5.39
+   * - GPS C/A
+     - 40
+     - 100
+     - model defaults
+     - 64/100 [54, 73]
+     - 4.40 / 4.65
+     - 64/100 [54, 73]
+     - 4.46 / 4.71
+     - 64/100 [54, 73]
+     - 4/100 [1, 10]
+     - 3.92 / 106.84
+   * - GPS C/A
+     - 40
+     - 100
+     - fll_sigma=15, force_sigma=5
+     - 100/100 [96, 100]
+     - 1.40 / 1.43
+     - 100/100 [96, 100]
+     - 1.48 / 1.50
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 2.06 / 5.54
+   * - GPS C/A
+     - 45
+     - 5
+     - model defaults
+     - 100/100 [96, 100]
+     - 2.81 / 4.02
+     - 100/100 [96, 100]
+     - 3.76 / 4.22
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 1.92 / 5.19
+   * - GPS C/A
+     - 45
+     - 5
+     - fll_sigma=15, force_sigma=5
+     - 100/100 [96, 100]
+     - 0.57 / 0.68
+     - 100/100 [96, 100]
+     - 0.64 / 0.76
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 2.06 / 4.67
+   * - GPS C/A
+     - 45
+     - 25
+     - model defaults
+     - 100/100 [96, 100]
+     - 2.44 / 4.02
+     - 100/100 [96, 100]
+     - 3.78 / 4.19
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 1.74 / 4.62
+   * - GPS C/A
+     - 45
+     - 25
+     - fll_sigma=15, force_sigma=5
+     - 100/100 [96, 100]
+     - 0.58 / 0.65
+     - 100/100 [96, 100]
+     - 0.66 / 0.73
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 1.71 / 4.66
+   * - GPS C/A
+     - 45
+     - 100
+     - model defaults
+     - 78/100 [69, 86]
+     - 4.10 / 4.40
+     - 78/100 [69, 86]
+     - 4.17 / 4.46
+     - 78/100 [69, 86]
+     - 0/100 [0, 4]
+     - 2.82 / 105.40
+   * - GPS C/A
+     - 45
+     - 100
+     - fll_sigma=15, force_sigma=5
+     - 100/100 [96, 100]
+     - 0.73 / 0.76
+     - 100/100 [96, 100]
+     - 0.81 / 0.84
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 1.76 / 5.38
+   * - E1 pilot
+     - 40
+     - 25
+     - model defaults
+     - 100/100 [96, 100]
+     - 2.73 / 2.75
+     - 100/100 [96, 100]
+     - 2.79 / 2.81
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 1.94 / 4.50
+   * - E1 pilot
+     - 40
+     - 25
+     - fll_sigma=15, force_sigma=5
+     - 100/100 [96, 100]
+     - 2.72 / 2.75
+     - 100/100 [96, 100]
+     - 2.78 / 2.81
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 1.92 / 4.85
+   * - L5 pilot
+     - 40
+     - 25
+     - model defaults
+     - 98/100 [93, 100]
+     - 2.76 / 2.77
+     - 98/100 [93, 100]
+     - 2.82 / 2.83
+     - 98/100 [93, 100]
+     - 2/100 [0, 7]
+     - 1.71 / 4.33
+   * - L5 pilot
+     - 40
+     - 25
+     - fll_sigma=15, force_sigma=5
+     - 98/100 [93, 100]
+     - 2.72 / 2.74
+     - 98/100 [93, 100]
+     - 2.78 / 2.80
+     - 98/100 [93, 100]
+     - 2/100 [0, 7]
+     - 1.79 / 4.81
+
+
+The cap acts only on halves under 5 ms, where the fraction term is above
+5 Hz, and only where an FLL on those halves can pass it. The weak starts at
+25 and 30 dB-Hz are the same as the reset under the 15 Hz cap, except one
+E1 channel at 25 dB-Hz that is out of Adaptive at 12 s. At 27 dB-Hz they
+are worse. There the false-lock detector flags now and then in true lock
+at ``T`` = 5 ms, and the forced one-state assist on 2.5 ms halves (fraction
+term 10 Hz) passes a 15 Hz cap where 5 Hz refused it. The assist pulls the
+PLL about, and the channel falls back. In Adaptive at 12 s this costs GPS
+C/A 4 to 11 channels of 100, E1 7 and L5 12. Holding the forced assist to
+5 Hz gives back the reset rows exactly, except the same E1 channel. The
+50 Hz cap also loses 9 to 10 of 100 GPS C/A starts at 30 dB-Hz.
+
+.. list-table:: Weak starts in Adaptive at 12 s by FLL cap, % of 100 channels [95% interval], channels lost and median time to lock
+   :header-rows: 1
+
+   * - Signal
+     - C/N0
+     - Start error (Hz)
+     - model defaults
+     - fll_sigma=15
+     - fll_sigma=50
+     - pullin_before_valid=1
+     - fll_sigma=15, force_sigma=5
+   * - GPS C/A
+     - 25
+     - 1
+     - 86 [78, 92], 0 lost, 6.62 s
+     - 86 [78, 92], 0 lost, 6.62 s
+     - 86 [78, 92], 0 lost, 6.62 s
+     - 0 [0, 4], 97 lost, no lock
+     - 86 [78, 92], 0 lost, 6.62 s
+   * - GPS C/A
+     - 25
+     - 10
+     - 77 [68, 85], 0 lost, 7.08 s
+     - 77 [68, 85], 0 lost, 7.08 s
+     - 77 [68, 85], 0 lost, 7.08 s
+     - 0 [0, 4], 100 lost, 3.95 s
+     - 77 [68, 85], 0 lost, 7.08 s
+   * - GPS C/A
+     - 25
+     - 25
+     - 57 [47, 67], 0 lost, 8.52 s
+     - 57 [47, 67], 0 lost, 8.52 s
+     - 57 [47, 67], 0 lost, 8.52 s
+     - 0 [0, 4], 100 lost, no lock
+     - 57 [47, 67], 0 lost, 8.52 s
+   * - GPS C/A
+     - 27
+     - 1
+     - 96 [90, 99], 0 lost, 4.97 s
+     - 89 [81, 94], 0 lost, 4.97 s
+     - 88 [80, 94], 2 lost, 4.97 s
+     - 1 [0, 5], 99 lost, 4.56 s
+     - 96 [90, 99], 0 lost, 4.97 s
+   * - GPS C/A
+     - 27
+     - 10
+     - 95 [89, 98], 0 lost, 5.02 s
+     - 91 [84, 96], 0 lost, 5.02 s
+     - 93 [86, 97], 0 lost, 5.03 s
+     - 1 [0, 5], 99 lost, 7.10 s
+     - 95 [89, 98], 0 lost, 5.02 s
+   * - GPS C/A
+     - 27
+     - 25
+     - 93 [86, 97], 0 lost, 5.21 s
+     - 82 [73, 89], 0 lost, 5.21 s
+     - 81 [72, 88], 1 lost, 5.21 s
+     - 3 [1, 9], 97 lost, 4.97 s
+     - 93 [86, 97], 0 lost, 5.21 s
+   * - GPS C/A
+     - 30
+     - 1
+     - 100 [96, 100], 0 lost, 3.22 s
+     - 100 [96, 100], 0 lost, 3.22 s
+     - 84 [75, 91], 10 lost, 5.24 s
+     - 1 [0, 5], 99 lost, 6.01 s
+     - 100 [96, 100], 0 lost, 3.22 s
+   * - GPS C/A
+     - 30
+     - 10
+     - 99 [95, 100], 1 lost, 3.29 s
+     - 99 [95, 100], 1 lost, 3.29 s
+     - 84 [75, 91], 9 lost, 5.21 s
+     - 3 [1, 9], 97 lost, 3.57 s
+     - 99 [95, 100], 1 lost, 3.29 s
+   * - GPS C/A
+     - 30
+     - 25
+     - 96 [90, 99], 4 lost, 3.37 s
+     - 96 [90, 99], 4 lost, 3.37 s
+     - 81 [72, 88], 10 lost, 5.21 s
+     - 2 [0, 7], 95 lost, 5.81 s
+     - 96 [90, 99], 4 lost, 3.37 s
+   * - E1 pilot
+     - 25
+     - 1
+     - 100 [96, 100], 0 lost, 4.25 s
+     - 99 [95, 100], 0 lost, 4.22 s
+     - 99 [95, 100], 0 lost, 4.22 s
+     - 6 [2, 13], 94 lost, 4.21 s
+     - 99 [95, 100], 0 lost, 4.22 s
+   * - E1 pilot
+     - 27
+     - 1
+     - 99 [95, 100], 0 lost, 2.96 s
+     - 92 [85, 96], 0 lost, 2.76 s
+     - 92 [85, 96], 0 lost, 2.76 s
+     - 23 [15, 32], 77 lost, 3.21 s
+     - 99 [95, 100], 0 lost, 2.76 s
+   * - L5 pilot
+     - 25
+     - 1
+     - 96 [90, 99], 1 lost, 3.65 s
+     - 96 [90, 99], 1 lost, 3.65 s
+     - 96 [90, 99], 1 lost, 3.65 s
+     - 1 [0, 5], 99 lost, 8.77 s
+     - 96 [90, 99], 1 lost, 3.65 s
+   * - L5 pilot
+     - 27
+     - 1
+     - 98 [93, 100], 0 lost, 2.87 s
+     - 86 [78, 92], 0 lost, 2.87 s
+     - 86 [78, 92], 0 lost, 2.87 s
+     - 1 [0, 5], 99 lost, 2.51 s
+     - 98 [93, 100], 0 lost, 2.87 s
+
+The re-entry at 40 dB-Hz is the same under every option. At 30 dB-Hz the
+15 Hz cap alone brings 84 of 100 channels back against 88, within the
+intervals, and with the forced assist at 5 Hz the rows are those of the
+reset. The 50 Hz cap keeps 70 of 100 channels through the dip against 92,
+and leaves 30 more than 50 Hz off after it.
+
+.. list-table:: Re-entry and the C/N0 dip, channels [95% interval]
+   :header-rows: 1
+
+   * - Case
+     - Option
+     - Fell back
+     - Back in Adaptive
+     - Re-entry time (s), median / 90%
+     - Adaptive at the end
+     - Lost
+     - More than 50 Hz off after the dip
+   * - reentry, then 40 dB-Hz
+     - model defaults
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 1.34 / 1.36
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - -
+   * - reentry, then 30 dB-Hz
+     - model defaults
+     - 100/100 [96, 100]
+     - 88/100 [80, 94]
+     - 2.37 / 4.77
+     - 88/100 [80, 94]
+     - 10/100 [5, 18]
+     - -
+   * - reentry, then 40 dB-Hz
+     - fll_sigma=15
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 1.34 / 1.36
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - -
+   * - reentry, then 30 dB-Hz
+     - fll_sigma=15
+     - 100/100 [96, 100]
+     - 84/100 [75, 91]
+     - 2.38 / 2.50
+     - 84/100 [75, 91]
+     - 12/100 [6, 20]
+     - -
+   * - reentry, then 40 dB-Hz
+     - fll_sigma=50
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 1.34 / 1.36
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - -
+   * - reentry, then 30 dB-Hz
+     - fll_sigma=50
+     - 100/100 [96, 100]
+     - 79/100 [70, 87]
+     - 2.37 / 4.77
+     - 79/100 [70, 87]
+     - 15/100 [9, 24]
+     - -
+   * - reentry, then 40 dB-Hz
+     - pullin_before_valid=1
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 1.33 / 1.36
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - -
+   * - reentry, then 30 dB-Hz
+     - pullin_before_valid=1
+     - 100/100 [96, 100]
+     - 81/100 [72, 88]
+     - 2.37 / 2.52
+     - 81/100 [72, 88]
+     - 18/100 [11, 27]
+     - -
+   * - dip, then 30 dB-Hz
+     - model defaults
+     - 100/100 [96, 100]
+     - 92/100 [85, 96]
+     - 3.06 / 3.59
+     - 92/100 [85, 96]
+     - 7/100 [3, 14]
+     - 4/100 [1, 10]
+   * - dip, then 30 dB-Hz
+     - fll_sigma=15
+     - 100/100 [96, 100]
+     - 92/100 [85, 96]
+     - 3.38 / 3.65
+     - 92/100 [85, 96]
+     - 6/100 [2, 13]
+     - 5/100 [2, 11]
+   * - dip, then 30 dB-Hz
+     - fll_sigma=50
+     - 100/100 [96, 100]
+     - 70/100 [60, 79]
+     - 3.42 / 3.59
+     - 70/100 [60, 79]
+     - 12/100 [6, 20]
+     - 30/100 [21, 40]
+   * - dip, then 30 dB-Hz
+     - pullin_before_valid=1
+     - 100/100 [96, 100]
+     - 93/100 [86, 97]
+     - 3.01 / 3.64
+     - 93/100 [86, 97]
+     - 7/100 [3, 14]
+     - 5/100 [2, 11]
+   * - reentry, then 40 dB-Hz
+     - fll_sigma=15, force_sigma=5
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+     - 1.34 / 1.36
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - -
+   * - reentry, then 30 dB-Hz
+     - fll_sigma=15, force_sigma=5
+     - 100/100 [96, 100]
+     - 88/100 [80, 94]
+     - 2.37 / 4.77
+     - 88/100 [80, 94]
+     - 10/100 [5, 18]
+     - -
+   * - dip, then 30 dB-Hz
+     - fll_sigma=15, force_sigma=5
+     - 100/100 [96, 100]
+     - 92/100 [85, 96]
+     - 3.06 / 3.59
+     - 92/100 [85, 96]
+     - 7/100 [3, 14]
+     - 4/100 [1, 10]
+
+The ramp case (``capramp``) is lost by all 100 GPS C/A and all 100 L5
+channels [96, 100] under every option, the reset included. In the one run
+traced, the fallback took 10 ms halves at 40 dB-Hz rather than the 2 ms
+halves that saved the ramp on the earlier defaults, and the FLL then
+aliased. The cap does not change this, and the cause was not looked into
+further.
+
+``CAMPAIGNS=capjerk`` runs the jerk and weak-hold cases on the reset, the
+15 Hz cap and the 15 Hz cap with the forced assist at 5 Hz (100 seeds, run
+with ``campaign.py`` on the rebuilt model). On the specified values the
+jerk case loses all 100 channels at 30 dB-Hz under every option, and at
+40 dB-Hz the 15 Hz cap keeps 3 of 100 where the reset keeps none. The weak
+hold, a fade to 20 dB-Hz, ends in loss for 83 to 94 of 100 channels under
+the reset, and the proposed cap with the forced assist at 5 Hz gives the
+same rows.
+
+.. list-table:: Jerk and weak hold by FLL cap, channels of 100 [95% interval]
+   :header-rows: 1
+
+   * - Signal
+     - Case
+     - Option
+     - Oscillator
+     - Left Adaptive
+     - Adaptive at the end
+     - Lost
+     - C/N0 on leaving Adaptive, median
+     - Longest T (ms), median
+   * - GPS C/A
+     - jerk
+     - model defaults
+     - low
+     - 0/100 [0, 4]
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+     - -
+     - 20.00
+   * - GPS C/A
+     - jerk
+     - fll_sigma=15
+     - low
+     - 0/100 [0, 4]
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+     - -
+     - 20.00
+   * - GPS C/A
+     - jerk
+     - fll_sigma=15, force_sigma=5
+     - low
+     - 0/100 [0, 4]
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+     - -
+     - 20.00
+   * - GPS C/A
+     - jerk
+     - model defaults
+     - low
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+     - -
+     - 20.00
+   * - GPS C/A
+     - jerk
+     - fll_sigma=15
+     - low
+     - 100/100 [96, 100]
+     - 3/100 [1, 9]
+     - 92/100 [85, 96]
+     - -
+     - 20.00
+   * - GPS C/A
+     - jerk
+     - fll_sigma=15, force_sigma=5
+     - low
+     - 100/100 [96, 100]
+     - 3/100 [1, 9]
+     - 92/100 [85, 96]
+     - -
+     - 20.00
+   * - E1 pilot
+     - weakhold
+     - model defaults
+     - low
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 91/100 [84, 96]
+     - 21.26
+     - 20.00
+   * - E1 pilot
+     - weakhold
+     - fll_sigma=15
+     - low
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 95/100 [89, 98]
+     - 21.27
+     - 20.00
+   * - E1 pilot
+     - weakhold
+     - fll_sigma=15, force_sigma=5
+     - low
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 91/100 [84, 96]
+     - 21.26
+     - 20.00
+   * - E1 pilot
+     - weakhold
+     - model defaults
+     - high
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 94/100 [87, 98]
+     - 28.35
+     - 20.00
+   * - E1 pilot
+     - weakhold
+     - fll_sigma=15
+     - high
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 94/100 [87, 98]
+     - 28.35
+     - 20.00
+   * - E1 pilot
+     - weakhold
+     - fll_sigma=15, force_sigma=5
+     - high
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 94/100 [87, 98]
+     - 28.35
+     - 20.00
+   * - L5 pilot
+     - weakhold
+     - model defaults
+     - low
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 83/100 [74, 90]
+     - 20.51
+     - 20.00
+   * - L5 pilot
+     - weakhold
+     - fll_sigma=15
+     - low
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 88/100 [80, 94]
+     - 20.57
+     - 20.00
+   * - L5 pilot
+     - weakhold
+     - fll_sigma=15, force_sigma=5
+     - low
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 83/100 [74, 90]
+     - 20.51
+     - 20.00
+   * - L5 pilot
+     - weakhold
+     - model defaults
+     - high
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 90/100 [82, 95]
+     - 25.90
+     - 20.00
+   * - L5 pilot
+     - weakhold
+     - fll_sigma=15
+     - high
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 90/100 [82, 95]
+     - 25.90
+     - 20.00
+   * - L5 pilot
+     - weakhold
+     - fll_sigma=15, force_sigma=5
+     - high
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+     - 90/100 [82, 95]
+     - 25.90
+     - 20.00
+
+The campaign supports a cap of 15 Hz on the pull-in and fallback FLLs
+(the field's 15.94 Hz was not run), provided that the forced false-lock
+assist keeps a cap of 5 Hz. Without the separate cap the 15 Hz cap costs
+the weak starts at 27 dB-Hz, and neither 50 Hz nor the pull-in before
+C/N0 is valid is supported.
+
 What was not run
 ~~~~~~~~~~~~~~~~
 
-* The RTL was not run against the model. The lock-step check of the
-  adaptive tracking tests is still to be written.
-* The FLL test was tried against one looser setting only. The assist
+* The model runs beside the RTL in the adaptive tracking tests (see the
+  lock-step check in :doc:`/verification_tracking`), but no campaign runs
+  the RTL.
+* The FLL test's cap was tried at 5, 15 and 50 Hz on starts and re-entry,
+  and on the jerk and weak hold at 15 Hz. The field's largest cap
+  (15.94 Hz) and strong pilot starts at other C/N0 and errors were not
+  run. The ramp and the jerk case are lost under every cap on the
+  specified values, and their cause was not looked into. The assist
   test, the presence window and thresholds, ``PLD_ON``, ``PLD_OFF``, the
   filter lengths, the sync counts, the waits and ``REENTRY_FAILS`` were
   not screened. Their values are those above, set from single runs or

@@ -408,7 +408,10 @@ conditional subtractions in each, so the bit count is ready for the decision
 in the third. Between the two,
 the FLL halves are scaled over two cycles, the cross and dot products are
 formed from partial products over two more, and the accumulation takes two
-halves with a registered carry. The cross and dot sums are scaled for the
+halves with a registered carry. The partial products are written out (``lgn_multiplier``) as
+AND rows, a carry-save tree and a Kogge-Stone adder, because synthesis builds
+a ``*`` only as fast as its own layout estimate asks, and in the full build
+these products then missed 384 MHz. The cross and dot sums are scaled for the
 discriminators beside the write, and the discriminator request leaves two
 cycles after it. The estimator reads its row when the discriminator result
 arrives and writes it eleven cycles later. Its gain products and the

@@ -67,20 +67,29 @@ What the RTL does today:
   lock and consecutive products once sync is known, and forgets a step of
   C/N0 within 2^A ms; a phase-lock detector that subtracts the meter's
   noise and so measures cos 2φ at every C/N0·T; false-lock and cycle-slip
-  detectors; bit sync by histogram; secondary-code sync by a correlation
+  detectors, where false lock blocks a claim and forces the FLL assist; a
+  claim margin of `PLD_SIGMA` standard deviations of the detector, known
+  from the meter's noise; a signal-presence test over 100 ms windows that
+  makes the loops coast while the signal is absent; bit sync by histogram;
+  secondary-code sync by a correlation
   of soft prompt products against every offset of the code, applied
   through the NCO update in host and adaptive operation alike; watches that clear a bit or secondary sync that
   stops winning; and the per-channel mode machine (pull-in, PLL start,
   adaptive, fallback, re-entry, lost) whose waits follow each gain set's
-  settling time.
+  settling time and which starts the PLL only where the gain unit's hold
+  test passes.
 - Gain unit: per-channel T and loop gains from C/N0, mode and q_a (PIF
   gains with a bandwidth correction table, Kalman gains by the doubling
   recursion in at most 15 steps, the one-state FLL bandwidth by Ferrari's root
-  of the corrected quartic of the adaptive paper's Appendix A), a pull-in
-  FLL bandwidth table indexed by C/N0, start-up below `GAIN_START_CN0` and
-  re-entry at the adaptive T and BN, Fallback FLL halves of up to 10 ms,
-  and the settling time of every set, on one shared micro-sequenced
-  datapath, with a per-channel host override.
+  of the corrected quartic of the adaptive paper's Appendix A), a hold test
+  that predicts each PLL's error from C/N0, T, BN, the oscillator and the
+  jerk by the rule-of-thumb formulas and a C/N0·T floor, an entry search for
+  PLL start and re-entry over T and BN together, FLL and assist tests that
+  give a loop only the bandwidth it can hold (coasting otherwise), a forced
+  assist under false lock, pull-in and Fallback FLL halves that grow with
+  sync, and the settling time of every set, on one shared micro-sequenced
+  datapath, with a per-channel host override. The rules and reset values
+  were chosen on the reference model's paired-seed campaigns.
 - Measurement latch of all channels on one sample, 128-byte measurement and
   dump records, and an AXI4 DMA ring writer with eight outstanding bursts
   (full build) or a 64-record FIFO read through APB (compact build).
@@ -151,13 +160,13 @@ measured and unmeasured targets is in
 | Target | Limit | Measured | Where |
 | --- | --- | --- | --- |
 | Phase error of a 3rd-order PLL at BN = 18 Hz, T = 1 ms, 98 m/s³ jerk at L1, host gain set | 13.82° to 16.89° (15.35° ± 10%) | 15.60° | `tracking_jerk_1ms`, `make test` |
-| The same with the gain unit's set | 13.82° to 16.89° | 16.07° | `tracking_jerk_gain`, `make test` |
+| The same with the gain unit's set | 13.82° to 16.89° | missed on this release's RTL: the channel is not in Adaptive before the jerk starts under the hold-test rules, and the error reads 3.49° (16.07° before) | `tracking_jerk_gain`, `make test` |
 | The same at T = 20 ms, reported only | none | 15.35° | `tracking_jerk_20ms`, `make test` |
 | 64 channels dumping on one sample: last sample of the epoch to the NCO update at its bank | 768 cycles (2 µs) | 366 cycles (0.95 µs) | `top_loop_updates`, `make test` |
 | Update rate of the tracking datapath, 64 channels on aligned epochs | one per 4 cycles | one per 4.00 cycles, worst latency 88 cycles | `tracking_throughput`, `make test` |
 | Closed-loop noise bandwidth of every host gain set (SciPy state-space model, impulse-response sum as a second check) | within 3% of BN | +2.00% to +2.30%, 79 loops | `tracking_bandwidth`, `make test` |
-| Closed-loop noise bandwidth of the gain unit's own sets | within 3% of BN | +1.95% to +2.02%, 114 loops on the unit; inside tracking 2 of 45 loops miss (Fallback FLL sets at T = 20, +4.1% and +3.1%) | `gain_checks_bandwidth`, `tracking_gain_bandwidth`, `make test` |
-| Gain unit, all 64 channels asking at once | 384,000 cycles (one epoch) | 355,840 cycles worst case (0 dB-Hz before sync), 284,417 at 40 dB-Hz | `gain_checks_budget`, `make test` |
+| Closed-loop noise bandwidth of the gain unit's own sets | within 3% of BN | +1.95% to +2.02%, 114 loops on the unit; inside tracking the test stops at its cycle watchdog on this release's RTL (see the known issues) | `gain_checks_bandwidth`, `tracking_gain_bandwidth`, `make test` |
+| Gain unit, all 64 channels asking at once | 384,000 cycles (one epoch) | Kalman solves 303,553 cycles at 40 dB-Hz; entry searches missed: 689,666 cycles (1.8 epochs) for the longest solves of the sweep at reset values, and up to 2,033,857 cycles (5.3 epochs) when every candidate is tried | `gain_checks_budget`, `gain_checks_hold`, `make test` |
 | Kalman solves within the iteration limit of 48, 720 solves over 1 to 3 states, both oscillator rows, every q_a level, 0 to 63.9 dB-Hz | no solve at the limit | at most 15, 21 and 38 steps for three, two and one states; no limit in 64 adaptive channels over 330 repeated solves inside tracking | `gain_checks_sweep`, `tracking_gain_limit_normal` (fails on another check, see the known issues), `make test` |
 | One-state FLL bandwidth (Ferrari's root of the corrected quartic) against a bisection root, b from 2^-87.5 to 2^164.5 | 2^-14 relative | 3.9 × 10^-6 worst | `gain_checks_alpha`, `make test` |
 | C/N0 within 1 dB after 1 s, 95% of 64 channels per kind and level, GPS C/A, E1-B, E1-C, L5 pilot, L5 data at 25 to 45 dB-Hz | 1 dB | missed in 2 of 25 cells at 25 dB-Hz with each seed set (59 or 60 of 64 within 1 dB, RMS 0.52 to 0.59 dB); every cell from 30 dB-Hz up 64 of 64 | `lock_cn0_stats`, `lock_cn0_stats_seed2`, `make test` |
@@ -169,9 +178,9 @@ measured and unmeasured targets is in
 | The same on a gain-unit set (T = 20 ms) | 0.5° | 5.7178° against 5.7181° | `tracking_jitter_gain`, `make test` |
 | One C/A channel closing its own loops (FLL, then FLL-assisted PLL) on a Doppler ramp | rms phase below 15° | 3.57° | `top_closed_loop`, `make test` |
 | Re-entry from Fallback at 40 dB-Hz through the re-entry stage | no repeated fallback | held | `tracking_reentry_hold`, `make test` |
-| A C/A and an E1 style channel started in adaptive operation at 45 dB-Hz with the reset GAIN_CTRL and enable | PullIn, PllStart, Adaptive under phase lock, carrier within 0.125 cycles | missed: both channels read C/N0 within 0.2 dB but stay in PullIn over the 175 ms run (see the known issues) | `top_adaptive_modes`, `make test` |
-| Adaptive starts at 25, 27 and 30 dB-Hz, a weak slipping loop, a C/N0 dip through the PLL threshold, loss of lock under 515 Hz/s on a synchronized pilot | phase lock, re-entry to Adaptive | missed, see the known issues | `tracking_weak_start`, `tracking_weak_slip`, `tracking_weak_adaptive`, `tracking_cn0_dip`, `tracking_ramp_515_pilot`, `make test` |
-| Reference model's adaptive channel with the rules proposed by the entry-loop review, 100 seeds a cell: GPS C/A started 1 Hz off in Adaptive after 12 s | none set yet | 81% at 25 dB-Hz, 93 to 98% at 27, 96 to 100% at 30; E1 and L5 pilots 96 to 99% at 25 and 27 dB-Hz | `make campaign` (outside CI) |
+| A C/A and an E1 style channel started in adaptive operation at 45 dB-Hz with the reset GAIN_CTRL and enable | PullIn, PllStart, Adaptive under phase lock, carrier within 0.125 cycles | missed: the test's check that the lock status word fits the mode fails, because a claim now stands through PullIn (see the known issues) | `top_adaptive_modes`, `make test` |
+| Adaptive operation from the reset values in the RTL: weak starts (GPS C/A at 25, 27 and 30 dB-Hz, E1 and L5 pilots at 25 and 27 dB-Hz), re-entry, the 515 Hz/s ramp, false lock at T = 1, 4 and 20 ms, loss of signal and claims off the carrier, three seeds each, checked in lock step against the reference model | the bounds of the lock unit's specification, no lock-step mismatch | missed in most rows, see the known issues; loss of signal met, claims met on 1 of 3 seeds | `tracking_scen_*`, `tracking_weak_*`, `tracking_cn0_dip`, `tracking_ramp_515*`, `make test` |
+| Reference model's adaptive channel with the specified reset values, 100 seeds a cell: GPS C/A started 1 Hz off in Adaptive after 12 s | none set | 81% at 25 dB-Hz, 93 to 98% at 27, 96 to 100% at 30; E1 and L5 pilots 96 to 99% at 25 and 27 dB-Hz; strong GPS C/A starts at 35 to 45 dB-Hz 100% from 5 Hz off and at 40 and 45 dB-Hz from 100 Hz off with the 15 Hz FLL-test cap (13% at 35 dB-Hz from 100 Hz off) | `make campaign` (outside CI) |
 | The same: phase lock claimed off the carrier, offset swept from 0 to 1/T at T = 1, 4 and 20 ms, 300 trials a cell | under 1% of intervals | at most 0.06% with a margin of 3 standard deviations (3.4% without) | `make campaign` |
 | The same: 180° false lock corrected by the forced assist at T = 1, 4 and 20 ms | corrected | 94%, 100% and 97% of 100 seeds (0% at 1 and 4 ms without the assist) | `make campaign` |
 | Aided tracking of a C/A channel through boost (98 m/s² and 98 m/s³) with the inertial source's records | no cycle slip | 2.87° rms, 7.05° largest, no slip | `top_aid_boost`, `make test` |
@@ -183,13 +192,13 @@ measured and unmeasured targets is in
 | BOC(1,1) memory-code search, engine against the model | detection at 55 dB-Hz, none at 39 dB-Hz, peak and decision equal to the model's | equal, detected and not detected | `top_acq_memory`, `top_acq_memory_weak`, `make test` |
 | Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 81 rows: 67 killed by their tests, 12 proved equivalent outside CI, 2 waived with reasons, 0 open | `make mutants`, `make mutants-equiv` |
 | Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.4% of lines, 95.6% of branches, 37 of 37 cover points, nothing excluded, 205 databases | `make coverage` |
-| Formal proofs at small sizes: FIFO, aiding receiver, dump arbiter, record FIFO, DMA ring writer, code RAM arbiter, register answer bound through both slaves | every task proved | 10 of 10 tasks proved, each unbounded (PDR or k-induction); the slot isolation of a correlator bank and the generation checks have no closed proof | `make formal` |
-| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | missed on this release's RTL: -40.5 ps (the gain unit's request pick), -36.6 ps (a product register of the L5 band's first notch filter), -6.3 ps (an FLL product of the loop engine's epoch sums); the lock unit's epoch pipeline +16.8 ps, every other unit +38.5 ps or more. The RTL before this release met it with +17.9 ps | `make synth` |
-| The same for the compact build, on this release's RTL | 0 ps or more | +28.7 ps (the lock unit's C/N0 terms), gain sequencer +58.5 ps, every other unit +74.6 ps or more; 931,702 cells, 230,580 of them registers | `make gates` (its synthesis step, as `make synth TOP=compact`) |
-| Size of the full build after synthesis | none | 1,541,702 cells, 388,977 of them registers, 328,146 µm² (1,694,351 cells before the dump FIFOs moved into register files and the Kalman covariance RAM went) | `make synth` |
-| Worst setup slack of the units changed in this release, synthesized alone | 0 ps or more | lock unit +46.5 ps, gain unit +54.6 ps, dump arbiter with register-file FIFOs +227.4 ps, notch filter pair +98.5 ps | `make synth TOP=lgn_lock`, `TOP=lgn_gain`, `TOP=lgn_dump_arb`, `TOP=notch` |
+| Formal proofs at small sizes: FIFO, aiding receiver, dump arbiter, record FIFO, DMA ring writer, code RAM arbiter, register answer bound through both slaves, and the generation checkers of the loop engine, gain and lock units at 64 channels | every task proved | 13 tasks, each unbounded (PDR or k-induction; the generation proofs at depth 2 with the datapaths cut out). On the final RTL the generation proofs were run one by one; in the last whole run the dump arbiter's order task timed out at 900 s under a load near 26. The slot isolation of a correlator bank has no closed proof | `make formal` |
+| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | missed on this release's RTL by 20.1 ps in the lock unit's C/N0 terms (`ph_i3_q` to `half4_q`, a path this release did not change, +16.8 ps in the build before); the three paths that missed before (gain request pick, L5 notch product, FLL product) and the new presence test now meet it, input conditioning +35.9 ps, mode machine +42.9 ps, every other unit +50.0 ps or more | `make synth` |
+| The same for the compact build, on the RTL before this release's rule and timing changes | 0 ps or more | +28.7 ps (the lock unit's C/N0 terms), gain sequencer +58.5 ps, every other unit +74.6 ps or more; 931,702 cells, 230,580 of them registers | `make gates` (its synthesis step, as `make synth TOP=compact`) |
+| Size of the full build after synthesis | none | 1,610,470 cells, 395,530 of them registers, 337,892 µm² | `make synth` |
+| Worst setup slack of the units changed in this release, synthesized alone | 0 ps or more | lock unit with the new rules +136.6 ps; gain unit +89.9 ps, notch filter pair +124.4 ps and epoch sums +51.4 ps (a port path) with the written-out products, before the hold test's micro-program | `make synth TOP=lgn_lock`, `TOP=lgn_gain`, `TOP=notch`, `TOP=lgn_epoch_sum` |
 | Dump arbiter with its eight dump FIFOs, flops against 1R1W register files | none | 26,692 µm² and 49,972 registers before, 17,599 µm² (136 macros) and 13,168 registers after | `make synth TOP=lgn_dump_arb` |
-| Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers, channel control, measurement and DMA) at 384 MHz, WC and BC corners | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven; worst setup +345.1 ps (channel control, WC), worst hold +4.9 ps (measurement, BC); tracking on the RTL before the lock, mode and gain changes | `make pnr` |
-| Routed netlists equal to their RTL | every unit proved | 6 of 7 proved; tracking gave no answer within 1,200 s | `make equiv-routed` |
-| Compact netlist: one top-level test, and reset from unknown state with every control output known | pass | both pass on this release's RTL (697 and 2,016 checks) | `make gates` |
+| Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers, channel control, measurement and DMA) at 384 MHz, WC and BC corners | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven; channel control laid out again on the RTL before this release's timing and rule changes (+388.6 ps setup and +15.0 ps hold at WC, +7.2 ps hold at BC); worst hold +4.9 ps (measurement, BC); tracking on the RTL before the last three releases' lock, mode and gain changes | `make pnr` |
+| Routed netlists equal to their RTL | every unit proved | 6 of 7 proved, channel control again on its new layout; tracking gave no answer within 1,200 s | `make equiv-routed` |
+| Compact netlist: one top-level test, and reset from unknown state with every control output known | pass | both pass on the RTL before this release's rule and timing changes (697 and 2,016 checks); not run again | `make gates` |
 | Clean `.ci/run` on eight cores, empty home folder | about 30 minutes | 34 min 51 s, past the aim; the four-state runs of top_adaptive_modes (1,170 s) and top_cn0_weak (997 s) set the floor | `.ci/run` |
