@@ -466,16 +466,6 @@ Weaknesses
   jitter. Software should average several reads.
 * ``notch_jump`` and ``notch_close`` run with pole and step settings of 6,
   because at the reset settings of 8 they drift further from the model.
-* The compact build's elaboration check reports reads of 24-entry
-  per-channel arrays with 5-bit channel indices (SV-276 warnings) in the
-  lock unit's presence test (``lgn_lock_presence.sv``) and claim margin
-  (``lgn_lock_margin.sv``). The lock unit's wrapper and interval pipeline
-  now read through views of 2^n entries. Channel control, the dump arbiter, the gain unit, the
-  lock unit's epoch pipeline and registers, the loop engine, the tracking
-  registers and sync, and the record builder read through views of 2^n
-  entries that are zero past the last channel. Channel numbers of 24 and
-  above never reach the two remaining reads, because the register block
-  refuses those channels, but the netlist would give any value there.
 * Only the L1 instance of input conditioning is tested at unit level. The L5
   instance is the same module at another register base.
 * The code RAM grants in the cycle of the request, so request to grant is a

@@ -62,6 +62,7 @@ module lgn_lock_margin
   localparam int unsigned NoisePosW = $clog2(ProductW);
   localparam int unsigned FixPosW = $clog2(FixW);
   localparam int unsigned CountPosW = $clog2(CountW);
+  localparam int unsigned Slots = 2 ** AddrW;
 
   // log2(10) / 160 with 20 fractional bits, and -log2(4e-3) with 20
   localparam logic [14:0] Cn0ToLog2 = 15'd21771;
@@ -217,6 +218,8 @@ module lgn_lock_margin
   // channel, and half its log2
   logic [NumChannels-1:0][CountW-1:0] count_q;
   logic [NumChannels-1:0][RootW-1:0] root_q;
+  logic [Slots-1:0][CountW-1:0] count_all;
+  logic [Slots-1:0][RootW-1:0] root_all;
   logic [CountW-1:0] count_write;
   logic [RootW-1:0] root_write;
   logic forward;
@@ -238,6 +241,17 @@ module lgn_lock_margin
     end
   end
 
+  // Reads by channel number see 2^AddrW entries, zero past the last channel
+  for (genvar c = 0; c < Slots; c++) begin : g_slot
+    if (c < NumChannels) begin : g_channel
+      assign count_all[c] = count_q[c];
+      assign root_all[c] = root_q[c];
+    end else begin : g_none
+      assign count_all[c] = '0;
+      assign root_all[c] = '0;
+    end
+  end
+
   // Stage 7: the channel's half log2 of n, and the next count
   logic [CountW-1:0] count7;
   logic [RootW-1:0] root7;
@@ -246,8 +260,8 @@ module lgn_lock_margin
   logic [CountW-1:0] count8_q;
 
   assign forward = write_i && write_chan_i == chan_i;
-  assign count7 = forward ? count_write : count_q[chan_i];
-  assign root7 = forward ? root_write : root_q[chan_i];
+  assign count7 = forward ? count_write : count_all[chan_i];
+  assign root7 = forward ? root_write : root_all[chan_i];
 
   always_ff @(posedge clk_i) begin
     if (valid_i[6]) begin

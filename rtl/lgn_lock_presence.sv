@@ -42,6 +42,7 @@ module lgn_lock_presence
   localparam int unsigned PosW = $clog2(PresSumW);
   localparam int unsigned LogLatency = 6;
   localparam int unsigned NormTop = Cn0SumW - 3;
+  localparam int unsigned Slots = 2 ** AddrW;
 
   typedef struct packed {
     logic [PresSumW-1:0] power;
@@ -62,9 +63,24 @@ module lgn_lock_presence
     return pos;
   endfunction
 
-  function automatic logic current(chan_t chan, gen_t gen, chan_state_t [NumChannels-1:0] state);
+  function automatic logic current(chan_t chan, gen_t gen, chan_state_t [Slots-1:0] state);
     return 32'(chan) < NumChannels && gen_current(state[chan[AddrW-1:0]], gen);
   endfunction
+
+  // Reads by channel number see 2^AddrW entries, zero past the last channel
+  chan_state_t [Slots-1:0] state_all;
+  logic [Slots-1:0] fresh_all;
+  logic [NumChannels-1:0] fresh_q;
+
+  for (genvar c = 0; c < Slots; c++) begin : g_slot
+    if (c < NumChannels) begin : g_channel
+      assign state_all[c] = state_i[c];
+      assign fresh_all[c] = fresh_q[c];
+    end else begin : g_none
+      assign state_all[c] = '0;
+      assign fresh_all[c] = 1'b0;
+    end
+  end
 
   // Stage 0: row read, the epoch's terms and the window length
   logic valid1_q;
@@ -73,7 +89,6 @@ module lgn_lock_presence
   logic [PresSumW-1:0] power1_q, noise1_q;
   logic counted1_q, fresh1_q;
   logic [CountW-1:0] length1_q;
-  logic [NumChannels-1:0] fresh_q;
   logic row_we;
   pres_row_t row_rdata, row2_q;
   chan_t chan2_q;
@@ -94,7 +109,7 @@ module lgn_lock_presence
       noise1_q <= noise_value(noise_i);
       counted1_q <= noise_i.mant != '0;
       length1_q <= (length == '0) ? CountW'(1'b1) : length;
-      fresh1_q <= fresh_q[chan_i[AddrW-1:0]];
+      fresh1_q <= fresh_all[chan_i[AddrW-1:0]];
     end
   end
 
@@ -152,7 +167,7 @@ module lgn_lock_presence
   logic [PosW-1:0] shift3_q;
   logic [PresSumW-1:0] excess3_q, noise3_q;
 
-  assign row_we = valid2_q && current(chan2_q, gen2_q, state_i);
+  assign row_we = valid2_q && current(chan2_q, gen2_q, state_all);
   assign eval2 = row_we && full2_q;
 
   // The excess is formed a stage after the sums, because the row RAM's
@@ -231,12 +246,12 @@ module lgn_lock_presence
   // the present level alone.
   logic was_present, below_present, below_absent;
 
-  assign was_present = state_i[chan_q[3+LogLatency][AddrW-1:0]].presence_known &&
-                       !state_i[chan_q[3+LogLatency][AddrW-1:0]].absent;
+  assign was_present = state_all[chan_q[3+LogLatency][AddrW-1:0]].presence_known &&
+                       !state_all[chan_q[3+LogLatency][AddrW-1:0]].absent;
   assign below_present = empty_q[3+LogLatency] || (level < cfg_i.present_cn0);
   assign below_absent = empty_q[3+LogLatency] || (level < cfg_i.absent_cn0);
 
-  assign update_valid_o = level_valid && current(chan_q[3+LogLatency], gen_q[3+LogLatency], state_i);
+  assign update_valid_o = level_valid && current(chan_q[3+LogLatency], gen_q[3+LogLatency], state_all);
   assign update_chan_o = chan_q[3+LogLatency];
   assign update_gen_o = gen_q[3+LogLatency];
   assign update_absent_o = was_present ? below_absent : below_present;
