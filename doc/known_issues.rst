@@ -104,7 +104,12 @@ Targets
        (``make synth``, 1,610,470 cells, every per-bank copy kept) by
        20.1 ps in the lock unit's C/N0 terms (``ph_i3_q`` to ``half4_q`` in
        ``lgn_lock_terms.sv``), a path that this release did not change and
-       that had +16.8 ps in the build before. The three paths that missed
+       that had +16.8 ps in the build before. That stage now takes the
+       rounding into its sum and leaves the saturation to the next stage,
+       and each product takes two stages. ``make synth TOP=lgn_lock`` gives
+       the path +321.9 ps (+318.9 ps before) and the unit +90.3 ps at worst
+       (+107.2 ps before), but the full build has not been synthesized with
+       it. The three paths that missed
        before (the gain unit's request pick, the L5 notch product and the
        FLL product of the epoch sums) were mended and now meet the clock,
        and so does the new presence test after its excess moved a stage

@@ -175,9 +175,9 @@ module lgn_lock_epoch
     end
   end
 
-  // Stages 1 to 4: terms of the C/N0 meter and the search
+  // Stages 1 to 5: terms of the C/N0 meter and the search
   logic prompt_we;
-  epoch_terms_t terms5;
+  epoch_terms_t terms6;
 
   assign prompt_we = valid_q[0] && current(item_q[1].chan[AddrW-1:0], item_q[1].gen, state_all);
 
@@ -187,13 +187,13 @@ module lgn_lock_epoch
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .issue_i     (valid0),
-      .valid_i     (valid_q[3:0]),
+      .valid_i     (valid_q[4:0]),
       .obs_i       (hold_q),
       .write_i     (prompt_we),
       .write_chan_i(item_q[1].chan[AddrW-1:0]),
       .other_on_i  (both_all[item_q[1].chan[AddrW-1:0]]),
       .noise_expo_i(state_all[item_q[4].chan[AddrW-1:0]].noise.expo),
-      .terms_o     (terms5)
+      .terms_o     (terms6)
   );
 
   logic [BitPeriodW-1:0] emod5_q;
@@ -242,7 +242,6 @@ module lgn_lock_epoch
   // here because its two modular adds in stage 6 sat in front of the
   // histogram, the bit edge test and the 48-bit sums.
   lock_row_t row6_q;
-  epoch_terms_t terms6_q;
   logic consec6_q;
   logic [BitPeriodW-1:0] wrap_next5, count5, wrap_next6_q, count6_q;
 
@@ -256,7 +255,6 @@ module lgn_lock_epoch
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
       row6_q <= row5;
-      terms6_q <= terms5;
       consec6_q <= row5.seen && (item_q[5].epoch == row5.last_epoch + EpochW'(1'b1));
       wrap_next6_q <= wrap_next5;
       count6_q <= count5;
@@ -292,7 +290,7 @@ module lgn_lock_epoch
       .read_sums_i (row5.sums),
       .item_i      (item_q[6]),
       .state_i     (state6),
-      .terms_i     (terms6_q),
+      .terms_i     (terms6),
       .sums_i      (row6_q.sums),
       .consec_i    (consec6_q),
       .settled_i   (settled6),
@@ -316,7 +314,7 @@ module lgn_lock_epoch
       .valid_i  (valid_q),
       .mode_i   (hist_mode6),
       .consec_i (consec6_q),
-      .change_i (terms6_q.change),
+      .change_i (terms6.change),
       .count_i  (count6_q),
       .overlay_i(row6_q.overlay),
       .overlay_o(hist_overlay6),
@@ -354,7 +352,7 @@ module lgn_lock_epoch
       .done_i        (row6_q.sec_done),
       .consec_i      (consec6_q),
       .count_i       (count6_q),
-      .soft_i        (terms6_q.soft_product),
+      .soft_i        (terms6.soft_product),
       .scores_i      (row6_q.overlay),
       .overlay_i     (hist_overlay6),
       .sec_o         (sec6),
@@ -521,7 +519,7 @@ module lgn_lock_epoch
   logic [PowerW-1:0] power_q[7:Stages-1];
 
   always_ff @(posedge clk_i) begin
-    power_q[7] <= terms6_q.power;
+    power_q[7] <= terms6.power;
     for (int unsigned s = 8; s < Stages; s++) power_q[s] <= power_q[s-1];
   end
 

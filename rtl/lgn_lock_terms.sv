@@ -1,7 +1,8 @@
-// Epoch terms of the C/N0 meter. The previous prompt of the channel is read
-// on issue and written a cycle later, and the second halves, eleven products
-// and their rounded sums follow in stages 1 to 3. Stage 4 averages the two
-// components' terms when the meter uses both.
+// Epoch terms of the C/N0 meter. The second halves are formed on issue, when
+// the previous prompt of the channel is read, and the eleven products take
+// stages 1 and 2. Stage 3 adds the products with their rounding, stage 4
+// saturates the terms, and stage 5 averages the two components' terms when
+// the meter uses both.
 `include "lgn_assert.svh"
 
 module lgn_lock_terms
@@ -16,7 +17,7 @@ module lgn_lock_terms
     input logic rst_ni,
 
     input logic       issue_i,
-    input logic [3:0] valid_i,
+    input logic [4:0] valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input epoch_obs_t obs_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -35,11 +36,39 @@ module lgn_lock_terms
   localparam logic signed [SoftW-1:0] SoftMax = {1'b0, {(SoftW - 1) {1'b1}}};
   localparam logic signed [Cn0TermW-1:0] TermMax = {1'b0, {(Cn0TermW - 1) {1'b1}}};
   localparam logic signed [Cn0TermW-1:0] TermMin = signed'({1'b1, {(Cn0TermW - 1) {1'b0}}});
+  localparam logic signed [ProdW-1:0] RoundPair = signed'(ProdW'(11'd1024));
 
-  // Round a product to 1/1024 and saturate it to the sum term width
+  // A product takes two cycles: two partial products on the low LowW bits of
+  // the second operand and on the rest, then their sum
+  localparam int unsigned OpW = AccW + 2;
+  localparam int unsigned LowW = 13;
+  localparam int unsigned PartW = OpW + LowW + 1;
+
+  typedef struct packed {
+    logic signed [PartW-1:0] high;
+    logic signed [PartW-1:0] low;
+  } part_t;
+
+  function automatic part_t partial(logic signed [OpW-1:0] a, logic signed [OpW-1:0] b);
+    part_t part;
+    part.high = PartW'(a) * PartW'($signed(b[OpW-1:LowW]));
+    part.low = PartW'(a) * PartW'(signed'({1'b0, b[LowW-1:0]}));
+    return part;
+  endfunction
+
+  function automatic logic signed [ProdW-1:0] product(part_t part);
+    return (ProdW'(part.high) <<< LowW) + ProdW'(part.low);
+  endfunction
+
+  // A product sum with its rounding to 1/1024, then saturated to the term
+  // width a stage later
+  function automatic logic signed [ProdW-1:0] rounded(logic signed [ProdW-1:0] value);
+    return value + signed'(ProdW'(10'd512));
+  endfunction
+
   function automatic logic signed [Cn0TermW-1:0] term(logic signed [ProdW-1:0] value);
     logic signed [ProdW-1:0] scaled;
-    scaled = (value + signed'(ProdW'(10'd512))) >>> 10;
+    scaled = value >>> 10;
     if (scaled > ProdW'(TermMax)) return TermMax;
     if (scaled < $signed(ProdW'(TermMin))) return TermMin;
     return Cn0TermW'(scaled);
@@ -69,16 +98,26 @@ module lgn_lock_terms
     return Cn0TermW'(sum >>> 1);
   endfunction
 
-  // Previous prompt of each channel, read on grid 0 and written on grid 1
+  // Stage 0: second halves. The previous prompt of each channel is read here
+  // and written on grid 1.
   cplx_acc_t prompt_prev;
-  cplx_acc_t prompt1_q, half1_q, other1_q, other_half1_q;
+  cplx_acc_t prompt1_q, half1_q, other_half1_q;
+  logic signed [AccW:0] second_i1_q, second_q1_q, other_second_i1_q, other_second_q1_q;
+  logic signed [AccW+1:0] split_i1_q, split_q1_q, other_split_i1_q, other_split_q1_q;
 
   always_ff @(posedge clk_i) begin
     if (issue_i) begin
       prompt1_q <= obs_i.prompt;
       half1_q <= obs_i.half;
-      other1_q <= obs_i.other_prompt;
       other_half1_q <= obs_i.other_half;
+      second_i1_q <= second_half(obs_i.prompt.i, obs_i.half.i);
+      second_q1_q <= second_half(obs_i.prompt.q, obs_i.half.q);
+      split_i1_q <= half_split(obs_i.prompt.i, obs_i.half.i);
+      split_q1_q <= half_split(obs_i.prompt.q, obs_i.half.q);
+      other_second_i1_q <= second_half(obs_i.other_prompt.i, obs_i.other_half.i);
+      other_second_q1_q <= second_half(obs_i.other_prompt.q, obs_i.other_half.q);
+      other_split_i1_q <= half_split(obs_i.other_prompt.i, obs_i.other_half.i);
+      other_split_q1_q <= half_split(obs_i.other_prompt.q, obs_i.other_half.q);
     end
   end
 
@@ -95,88 +134,103 @@ module lgn_lock_terms
       .rdata_o(prompt_prev)
   );
 
-  // Stage 2: operands
-  cplx_acc_t prompt2_q, prev2_q, half2_q;
-  logic signed [AccW:0] second_i2_q, second_q2_q;
-  logic signed [AccW+1:0] split_i2_q, split_q2_q;
-  cplx_acc_t other_half2_q;
-  logic signed [AccW:0] other_second_i2_q, other_second_q2_q;
-  logic signed [AccW+1:0] other_split_i2_q, other_split_q2_q;
+  // Stage 1: partial products
+  part_t dd_i2_q, dd_q2_q, pc_i2_q, pc_q2_q, ph_i2_q, ph_q2_q;
+  part_t od_i2_q, od_q2_q, oh_i2_q, oh_q2_q, ii2_q;
   logic other_on2_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i[0]) begin
-      prompt2_q <= prompt1_q;
-      prev2_q <= prompt_prev;
-      half2_q <= half1_q;
-      second_i2_q <= second_half(prompt1_q.i, half1_q.i);
-      second_q2_q <= second_half(prompt1_q.q, half1_q.q);
-      split_i2_q <= half_split(prompt1_q.i, half1_q.i);
-      split_q2_q <= half_split(prompt1_q.q, half1_q.q);
-      other_half2_q <= other_half1_q;
-      other_second_i2_q <= second_half(other1_q.i, other_half1_q.i);
-      other_second_q2_q <= second_half(other1_q.q, other_half1_q.q);
-      other_split_i2_q <= half_split(other1_q.i, other_half1_q.i);
-      other_split_q2_q <= half_split(other1_q.q, other_half1_q.q);
+      dd_i2_q <= partial(split_i1_q, split_i1_q);
+      dd_q2_q <= partial(split_q1_q, split_q1_q);
+      pc_i2_q <= partial(OpW'(prompt1_q.i), OpW'(prompt_prev.i));
+      pc_q2_q <= partial(OpW'(prompt1_q.q), OpW'(prompt_prev.q));
+      ph_i2_q <= partial(OpW'(half1_q.i), OpW'(second_i1_q));
+      ph_q2_q <= partial(OpW'(half1_q.q), OpW'(second_q1_q));
+      ii2_q <= partial(OpW'(prompt1_q.i), OpW'(prompt1_q.i));
+      od_i2_q <= partial(other_split_i1_q, other_split_i1_q);
+      od_q2_q <= partial(other_split_q1_q, other_split_q1_q);
+      oh_i2_q <= partial(OpW'(other_half1_q.i), OpW'(other_second_i1_q));
+      oh_q2_q <= partial(OpW'(other_half1_q.q), OpW'(other_second_q1_q));
       other_on2_q <= other_on_i;
     end
   end
 
-  // Stage 3: products
+  // Stage 2: products
   logic signed [ProdW-1:0] dd_i3_q, dd_q3_q, pc_i3_q, pc_q3_q, ph_i3_q, ph_q3_q;
   logic signed [ProdW-1:0] od_i3_q, od_q3_q, oh_i3_q, oh_q3_q, ii3_q;
   logic other_on3_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i[1]) begin
-      dd_i3_q <= ProdW'(split_i2_q) * ProdW'(split_i2_q);
-      dd_q3_q <= ProdW'(split_q2_q) * ProdW'(split_q2_q);
-      pc_i3_q <= ProdW'(prompt2_q.i) * ProdW'(prev2_q.i);
-      pc_q3_q <= ProdW'(prompt2_q.q) * ProdW'(prev2_q.q);
-      ph_i3_q <= ProdW'(half2_q.i) * ProdW'(second_i2_q);
-      ph_q3_q <= ProdW'(half2_q.q) * ProdW'(second_q2_q);
-      ii3_q <= ProdW'(prompt2_q.i) * ProdW'(prompt2_q.i);
-      od_i3_q <= ProdW'(other_split_i2_q) * ProdW'(other_split_i2_q);
-      od_q3_q <= ProdW'(other_split_q2_q) * ProdW'(other_split_q2_q);
-      oh_i3_q <= ProdW'(other_half2_q.i) * ProdW'(other_second_i2_q);
-      oh_q3_q <= ProdW'(other_half2_q.q) * ProdW'(other_second_q2_q);
+      dd_i3_q <= product(dd_i2_q);
+      dd_q3_q <= product(dd_q2_q);
+      pc_i3_q <= product(pc_i2_q);
+      pc_q3_q <= product(pc_q2_q);
+      ph_i3_q <= product(ph_i2_q);
+      ph_q3_q <= product(ph_q2_q);
+      ii3_q <= product(ii2_q);
+      od_i3_q <= product(od_i2_q);
+      od_q3_q <= product(od_q2_q);
+      oh_i3_q <= product(oh_i2_q);
+      oh_q3_q <= product(oh_q2_q);
       other_on3_q <= other_on2_q;
     end
   end
 
-  // Stage 4: sum terms. The prompt power |h + g|^2 is the half product
-  // plus the noise product, so it needs no squares of its own.
-  logic signed [Cn0TermW-1:0] noise4_q, half4_q, cons4_q, other_noise4_q, other_half4_q, inphase4_q;
+  // Stage 3: sums of the products, rounded. The prompt power |h + g|^2 is the
+  // half product plus the noise product, so it needs no squares of its own.
+  logic signed [ProdW-1:0] noise4_q, half4_q, cons4_q, inphase4_q, other_noise4_q, other_half4_q;
   logic change4_q, other_on4_q;
-  logic [ProdW-1:0] power4_q, other_power4_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i[2]) begin
-      noise4_q <= term(dd_i3_q + dd_q3_q);
-      half4_q <= term((ph_i3_q + ph_q3_q) <<< 2);
-      cons4_q <= term(pc_i3_q + pc_q3_q);
+      noise4_q <= rounded(dd_i3_q + dd_q3_q);
+      half4_q <= rounded((ph_i3_q + ph_q3_q) <<< 2);
+      cons4_q <= rounded(pc_i3_q + pc_q3_q);
       change4_q <= (pc_i3_q + pc_q3_q) < 0;
-      inphase4_q <= term(((ii3_q <<< 1) - dd_i3_q - dd_q3_q) >>> 1);
-      other_noise4_q <= term(od_i3_q + od_q3_q);
-      other_half4_q <= term((oh_i3_q + oh_q3_q) <<< 2);
+      inphase4_q <= rounded(((ii3_q <<< 1) - dd_i3_q - dd_q3_q) >>> 1);
+      other_noise4_q <= rounded(od_i3_q + od_q3_q);
+      other_half4_q <= rounded((oh_i3_q + oh_q3_q) <<< 2);
       other_on4_q <= other_on3_q;
-      power4_q <= unsigned'(((ph_i3_q + ph_q3_q) <<< 2) + dd_i3_q + dd_q3_q);
-      other_power4_q <= unsigned'(((oh_i3_q + oh_q3_q) <<< 2) + od_i3_q + od_q3_q);
     end
   end
 
-  // Both components of a two-component channel carry the same power, so
-  // their terms are averaged and each term stays that of one prompt
+  // Stage 4: terms and prompt powers. The power takes the two roundings
+  // back out of the half and noise sums.
+  logic signed [Cn0TermW-1:0] noise5_q, half5_q, cons5_q, inphase5_q, other_noise5_q, other_half5_q;
+  logic change5_q, other_on5_q;
+  logic [ProdW-1:0] power5_q, other_power5_q;
+  logic [NoiseExpW-1:0] noise_expo5_q;
+
   always_ff @(posedge clk_i) begin
     if (valid_i[3]) begin
-      terms_o.noise <= other_on4_q ? mean2(noise4_q, other_noise4_q) : noise4_q;
-      terms_o.half <= other_on4_q ? mean2(half4_q, other_half4_q) : half4_q;
-      terms_o.inphase <= other_on4_q ? mean2(inphase4_q, other_half4_q) : inphase4_q;
-      terms_o.cons <= other_on4_q ? mean2(cons4_q, other_half4_q) : cons4_q;
-      terms_o.cons_neg <= other_on4_q ? mean2(-cons4_q, other_half4_q) : -cons4_q;
-      terms_o.change <= change4_q;
-      terms_o.soft_product <= soft_product(cons4_q, noise_expo_i);
-      terms_o.power <= PowerW'(other_on4_q ? (power4_q + other_power4_q) >> 1 : power4_q);
+      noise5_q <= term(noise4_q);
+      half5_q <= term(half4_q);
+      cons5_q <= term(cons4_q);
+      inphase5_q <= term(inphase4_q);
+      other_noise5_q <= term(other_noise4_q);
+      other_half5_q <= term(other_half4_q);
+      change5_q <= change4_q;
+      other_on5_q <= other_on4_q;
+      power5_q <= unsigned'(half4_q + noise4_q - RoundPair);
+      other_power5_q <= unsigned'(other_half4_q + other_noise4_q - RoundPair);
+      noise_expo5_q <= noise_expo_i;
+    end
+  end
+
+  // Stage 5: both components of a two-component channel carry the same
+  // power, so their terms are averaged and each term stays that of one prompt
+  always_ff @(posedge clk_i) begin
+    if (valid_i[4]) begin
+      terms_o.noise <= other_on5_q ? mean2(noise5_q, other_noise5_q) : noise5_q;
+      terms_o.half <= other_on5_q ? mean2(half5_q, other_half5_q) : half5_q;
+      terms_o.inphase <= other_on5_q ? mean2(inphase5_q, other_half5_q) : inphase5_q;
+      terms_o.cons <= other_on5_q ? mean2(cons5_q, other_half5_q) : cons5_q;
+      terms_o.cons_neg <= other_on5_q ? mean2(-cons5_q, other_half5_q) : -cons5_q;
+      terms_o.change <= change5_q;
+      terms_o.soft_product <= soft_product(cons5_q, noise_expo5_q);
+      terms_o.power <= PowerW'(other_on5_q ? (power5_q + other_power5_q) >> 1 : power5_q);
     end
   end
 

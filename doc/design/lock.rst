@@ -86,22 +86,24 @@ Epoch pipeline
    * - Stage
      - Work
    * - 0
-     - issue on grid 0, previous prompt read, epoch count bits 15 to 12
+     - issue on grid 0, previous prompt read, second halves ``p - h`` and
+       ``2h - p`` of both components, epoch count bits 15 to 12
    * - 1
-     - prompt write, second halves ``p - h`` and ``2h - p`` of both
-       components, count bits 11 to 8
+     - prompt write, two partial products of each of the eleven products
+       (consecutive, in-phase, and the half and noise products of both
+       components), count bits 11 to 8
    * - 2
-     - eleven products (consecutive, in-phase, and the half and noise
-       products of both components), count bits 7 to 4
+     - the eleven products, count bits 7 to 4
    * - 3
-     - sums of products, rounding to 1/1,024 and saturation, count bits 3 to 0
+     - sums of products with their rounding to 1/1,024, count bits 3 to 0
    * - 4
-     - row read, means of the two components' terms, soft product of the
-       search, prompt power ``|P|^2`` for the presence test
+     - row read, saturation of the terms, prompt power ``|P|^2`` for the
+       presence test
    * - 5
      - row, block end, continuity checks, the epoch count modulo ``Pb``
        with its wrap, the chip change that each offset of the secondary
-       code expects
+       code expects, means of the two components' terms and the soft
+       product of the search
    * - 6
      - window sums and blocks, noise snapshot, histogram count, secondary
        scores, slips, declarations and clears
@@ -116,9 +118,9 @@ Epoch pipeline
    * - 13
      - C/N0, noise power, prompt power and flags to the wrapper
 
-The prompt power needs two more squares per component in stage 2 and rides
-with the item from stage 6 to the result, where the noise estimate of the
-same epoch is known.
+The prompt power is the half sum plus the noise sum of stage 3, with the
+two roundings taken back out in stage 4. It rides with the item from stage
+6 to the result, where the noise estimate of the same epoch is known.
 
 The pipeline is split into modules along its functions, and
 ``lgn_lock_epoch`` keeps the items, the row RAM, the epoch count, the peak
@@ -131,7 +133,7 @@ finder, the sync events and the result:
      - Stages
      - Work
    * - ``lgn_lock_terms``
-     - 0 to 4
+     - 0 to 5
      - previous prompt RAM, products and the terms of the C/N0 sums, the
        means of the two components and the soft product
    * - ``lgn_lock_window``
@@ -621,10 +623,13 @@ adaptive channels.
 Timing
 ------
 
-The new arithmetic keeps to one multiply or one wide add per stage. The
-products of the other component sit beside the tracked component's in
-stage 3, the means of the two components' terms are one add in stage 4, and
-the soft product's shift and clamp are in stage 4 as well. Stage 6 keeps
+The new arithmetic keeps to one multiply or one wide add per stage. Each
+product is split into two partial products in stage 1 and added in stage 2,
+and the products of the other component sit beside the tracked
+component's. The sums of stage 3 take their rounding as a constant of the
+same add, stage 4 only saturates the terms and forms the prompt power, and
+the means of the two components' terms (one add) and the soft product's
+shift and clamp follow in stage 5. Stage 6 keeps
 its one 48-bit add per sum, and the 25 score adds of 12 bits run beside
 it. The leading-one search and shift of the noise power take stages 8 and
 9, outside the row's loop.
@@ -653,6 +658,24 @@ pipeline had +166.6 ps, the margin +234.8 ps and the presence test
 +267.1 ps. The unit grew from 95,006 cells (18,636 registers, area 21,511)
 to 120,618 cells (23,724 registers, area 26,772), against the RTL before
 these rules synthesized on the same day.
+
+A later synthesis of the full build (``make synth``) missed the clock by
+20.1 ps from the half products to their term, where the sum, the rounding
+add and the saturation compare were in series, and the same path had
++16.8 ps in the build before. ``make synth TOP=lgn_lock`` on that RTL gave
+this path +318.9 ps, and its worst paths were the margin's product of
+``k`` and the noise (+107.2 ps) and the half products (+158.4 ps). We
+moved the rounding into the add of stage 3 and the saturation into stage
+4, and the means into stage 5 in place of a plain copy of the terms. A
+first unit run of that change met the clock with +58.8 ps on the half
+products, which had not changed, so the second halves then moved to stage 0
+and each product now takes stages 1 and 2. No port or record sees another
+cycle, and every test of ``dv/tests/lock.list`` writes the same log in
+the four-state simulator as before. ``make synth TOP=lgn_lock`` then met the clock with +90.3 ps on a
+partial product of stage 1, with +321.9 ps from the half products to
+their sum. The unit grew from 119,626 cells (23,723 registers, area
+26,738) to 125,434 cells (24,359 registers, area 27,469). The full build
+was not synthesized again.
 
 Verification
 ------------
