@@ -104,7 +104,12 @@ Targets
        (``make synth``, 1,610,470 cells, every per-bank copy kept) by
        20.1 ps in the lock unit's C/N0 terms (``ph_i3_q`` to ``half4_q`` in
        ``lgn_lock_terms.sv``), a path that this release did not change and
-       that had +16.8 ps in the build before. The three paths that missed
+       that had +16.8 ps in the build before. That stage now takes the
+       rounding into its sum and leaves the saturation to the next stage,
+       and each product takes two stages. ``make synth TOP=lgn_lock`` gives
+       the path +321.9 ps (+318.9 ps before) and the unit +90.3 ps at worst
+       (+107.2 ps before), but the full build has not been synthesized with
+       it. The three paths that missed
        before (the gain unit's request pick, the L5 notch product and the
        FLL product of the epoch sums) were mended and now meet the clock,
        and so does the new presence test after its excess moved a stage
@@ -466,16 +471,6 @@ Weaknesses
   jitter. Software should average several reads.
 * ``notch_jump`` and ``notch_close`` run with pole and step settings of 6,
   because at the reset settings of 8 they drift further from the model.
-* The compact build's elaboration check reports reads of 24-entry
-  per-channel arrays with 5-bit channel indices (SV-276 warnings) in the
-  lock unit's presence test (``lgn_lock_presence.sv``) and claim margin
-  (``lgn_lock_margin.sv``). The lock unit's wrapper and interval pipeline
-  now read through views of 2^n entries. Channel control, the dump arbiter, the gain unit, the
-  lock unit's epoch pipeline and registers, the loop engine, the tracking
-  registers and sync, and the record builder read through views of 2^n
-  entries that are zero past the last channel. Channel numbers of 24 and
-  above never reach the two remaining reads, because the register block
-  refuses those channels, but the netlist would give any value there.
 * Only the L1 instance of input conditioning is tested at unit level. The L5
   instance is the same module at another register base.
 * The code RAM grants in the cycle of the request, so request to grant is a
