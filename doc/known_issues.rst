@@ -37,7 +37,10 @@ Features not built yet
   ``JOBS=2``, and its slowest tasks took up to 792 s of their 900 s. The
   dump arbiter's ``order`` and ``overflow`` tasks now close at induction
   depth 3 in 346 s and 206 s (load near 10) since the FIFOs moved into
-  register files. A time-out fails the step.
+  register files. In a ``make ci`` run beside every other step (load near
+  60), ``order`` was still in its induction step at 900 s, so the time-out
+  of every task is now 1,800 s and the slowest jobs start first. A time-out
+  fails the step.
 * ``make pnr`` lays out the core unit by unit (see the layout section of
   ``verification.rst``), and the full build is not laid out as one block.
   The core's own logic between the units (reset synchronizer, sample bus,

@@ -1061,8 +1061,8 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys jobs in ``dv/formal``, two tasks at a
 time (``JOBS`` sets the number), and fails unless every task ends in a pass,
-so an error, a counterexample, an undecided induction or a time-out (900 s
-per task) fails it. Every proof is unbounded: PDR, or k-induction of the
+so an error, a counterexample, an undecided induction or a time-out (1,800 s
+per task) fails it. The slowest jobs start first. Every proof is unbounded: PDR, or k-induction of the
 depth given in the job's ``.sby`` file. Each job proves an instance of one
 unit, small where the unit's size is a parameter, through a wrapper module
 (``lgn_<unit>_formal``) that drives the unit from free inputs, holds reset

@@ -50,7 +50,18 @@ export -f run_task
 # Jobs whose proofs do not close yet stay out of the run, each named with its
 # reason in open.txt and printed, so that the log says what was not proved
 open_list=$here/open.txt
-for job in "$here"/*/*.sby; do
+# The slowest jobs go first, so that they do not start last on a busy machine
+first="dump_arb regs lock_gen loop_gen record_fifo"
+jobs_in_order() {
+  local name
+  for name in $first; do ls "$here"/$name/*.sby; done
+  for job in "$here"/*/*.sby; do
+    name=$(basename "$(dirname "$job")")
+    case " $first " in *" $name "*) ;; *) echo "$job" ;; esac
+  done
+}
+
+for job in $(jobs_in_order); do
   name=$(basename "$job" .sby)
   if [ -f "$open_list" ] && grep -q "^$name " "$open_list"; then
     echo "formal: $name left out: $(grep "^$name " "$open_list" | cut -d' ' -f2-)" >&2

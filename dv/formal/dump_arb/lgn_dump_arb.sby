@@ -5,7 +5,7 @@ overflow
 
 [options]
 mode prove
-timeout 900
+timeout 1800
 order: depth 3
 overflow: depth 3
 

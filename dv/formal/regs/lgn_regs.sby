@@ -4,7 +4,7 @@ apb
 
 [options]
 mode prove
-timeout 900
+timeout 1800
 
 [engines]
 abc pdr
