@@ -216,6 +216,7 @@ module tb_gain_checks #(
     static int pullin_fll = 2;
     static int start_pll = 3;
     static int osc = 0;
+    static bit osc_small = 0;
     static real corr_table[61][5];
 
     // Channel state of the model
@@ -434,7 +435,7 @@ module tb_gain_checks #(
     endfunction
 
     // Hold test, entry search and FLL tests by the tracking reference model, with the
-    // gain unit's registers at their reset values
+    // gain unit's registers at their reset values, or the oscillator words set small
     static function automatic gain_ref_pkg::ref_setup_t ref_setup(int c, int cn0_code, bit synced,
                                                                   int period, int order);
       gain_ref_pkg::ref_setup_t rs = gain_ref_pkg::reset_setup();
@@ -446,6 +447,10 @@ module tb_gain_checks #(
       rs.cn0_code = cn0_code;
       rs.jerk = (chans[c].aid_on && chans[c].jerk_held) ? chans[c].aided_jerk : jerk_default;
       rs.osc = osc;
+      if (osc_small) begin
+        rs.h0 = '{2.0 ** -113, 2.0 ** -113};
+        rs.hm2 = '{0.0, 0.0};
+      end
       rs.order = order;
       rs.start_bn = start_bn;
       return rs;
@@ -1266,6 +1271,27 @@ module tb_gain_checks #(
       send_status(c, ChanModeAdaptive, 36.0, 1, 1);
       expect_set(c, ChanModeAdaptive, 36.0, 1, 1);
     end
+
+    // A one-state set is hold-tested at K1 / (4 Ti), a bandwidth so narrow that
+    // it fails on the oscillator terms at every C/N0 with the reset words. With
+    // h0 at 2^-113 and h-2 at zero it holds, but the oscillator term still
+    // fails a bandwidth far below it.
+    for (int o = 0; o < 2; o++) begin
+      reg_write(20'h05098 + 20'(8 * o), 32'h0080_8000);
+      reg_write(20'h0509C + 20'(8 * o), 0);
+    end
+    gain_model::osc_small = 1;
+    setup(14, 2, 1);
+    expect_set(14, ChanModePullIn, 0.0, 0, 1);
+    for (int cn = 45; cn >= 30; cn -= 5) begin
+      send_status(14, ChanModeAdaptive, real'(cn), 1, 1);
+      expect_set(14, ChanModeAdaptive, real'(cn), 1, 1);
+    end
+    gain_model::osc_small = 0;
+    reg_write(20'h05098, 32'h00AB_971E);
+    reg_write(20'h0509C, 32'h00AF_BCE5);
+    reg_write(20'h050A0, 32'h00B1_971E);
+    reg_write(20'h050A4, 32'h00A6_CFEF);
     gain_model::pll_states = 3;
     write_ctrl();
   endtask

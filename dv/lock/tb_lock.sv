@@ -59,6 +59,7 @@ module tb_lock;
     bit plain;
     real plain_level;
     real plain_other;
+    int plain_step;
   } chan_model_t;
 
   logic clk, rst_n;
@@ -396,10 +397,12 @@ module tb_lock;
     // A plain channel has no noise: the halves differ by exactly 4,096 on I,
     // so the meter's noise estimate is 2^24, and the prompt's power gives the
     // presence level plain_level in dB-Hz (plain_other for the other
-    // component). A zero level sends a zero prompt.
+    // component). A zero level sends a zero prompt. A nonzero plain_step
+    // replaces the 4,096 on the tracked component, and the presence level
+    // then no longer follows plain_level.
     if (m.plain) begin
       obs.prompt = plain_prompt(m.plain_level, m.e, m.phase);
-      obs.half.i = AccW'((obs.prompt.i + PlainNoiseAmp) / 2);
+      obs.half.i = AccW'((obs.prompt.i + ((m.plain_step != 0) ? m.plain_step : PlainNoiseAmp)) / 2);
       obs.half.q = AccW'(obs.prompt.q / 2);
       if (m.other_on) begin
         obs.other_prompt = plain_prompt(m.plain_other, m.e, m.phase);
@@ -1933,17 +1936,31 @@ module tb_lock;
   // every four or five cycles, so that an interval reads the effective count
   // as the previous one writes it
   task automatic margin_case(int chan, int gen, real level, real phase_deg, int k16, int intervals, int fast_from,
-                             output int claim_at, output int differ);
+                             output int claim_at, output int differ, input int cn0_from = 9,
+                             input int step = PlainNoiseAmp);
     pld_model_t m;
     int cn0;
     bit cn0_valid;
     int expected_of[$];
+    longint noise;
+    int noise_mant, noise_expo;
     m = '{d_on: 0, d_off: 0, n: 0.0, count: 0, claimed: 0};
     reg_write(32'h0604C, k16);
     setup(chan, KindGps, 0.0, gen);
     model[chan].plain = 1'b1;
     model[chan].plain_level = level;
+    model[chan].plain_step = step;
     model[chan].phase = phase_deg * Pi / 180.0;
+
+    // Noise of the halves' step as a 16-bit mantissa and an exponent
+    noise = longint'(step) * longint'(step);
+    noise_expo = 0;
+    while (noise >= 65536) begin
+      noise = noise >> 1;
+      noise_expo++;
+    end
+    noise_mant = int'(noise);
+
     start(chan, gen, 1'b0);
     claim_seen.delete();
     claim_at = -1;
@@ -1955,13 +1972,13 @@ module tb_lock;
       int expected;
       // The interval reads the meter's state as the previous epoch left it
       cn0 = flags[chan].cn0;
-      cn0_valid = (t >= 9);
+      cn0_valid = (t >= cn0_from);
       e = make_epoch(chan, ph);
       itv = make_interval(e, ph, 0.0, model[chan].settle);
       send(e, 1'b1, itv);
       if (t < fast_from) repeat (24) @(posedge clk);
-      expected = pld_interval(m, longint'(itv.prompt.i), longint'(itv.prompt.q), (t == 0) ? 0 : 32768,
-                              (t == 0) ? 0 : 9, cn0, cn0_valid, k16, 32'h4CCD, 32'h3333, 6, 16);
+      expected = pld_interval(m, longint'(itv.prompt.i), longint'(itv.prompt.q), (t == 0) ? 0 : noise_mant,
+                              (t == 0) ? 0 : noise_expo, cn0, cn0_valid, k16, 32'h4CCD, 32'h3333, 6, 16);
       expected_of.push_back(expected);
       now_ms++;
     end
@@ -1997,6 +2014,17 @@ module tb_lock;
     check(claims[1] < 0, "a steady 30 degrees does not claim with k = 3");
     check(claims[2] == 16, "k = 0 claims at NL");
     check(claims[3] > 16 && claims[4] > 16, "other margins and levels claim after NL");
+
+    // Margin below one LSB of D_on. A step of 256 between the halves gives a
+    // noise of 2^16, and a prompt near 2^22 brings Nn down to 1. With the
+    // meter held invalid, c is 0 and k sqrt(V) stays under 0.4, so the claim
+    // comes at NL as with k = 0.
+    reg_write(32'h06004, 32'h0FFF_000A);
+    margin_case(13, 6, 92.0, 5.0, 1, 40, 40, claim_at, differ, 4096, 256);
+    $display("margin case 5: 92.0 dB-Hz, Nn 1, k 1/16: claimed at interval %0d", claim_at);
+    check(differ == 0, $sformatf("case 5: claim after each interval as computed, %0d differ", differ));
+    check(claim_at == 16, "a margin below one LSB claims at NL");
+    reg_write(32'h06004, 32'h0008_000A);
     check(margin_checks > 0, "intervals checked");
   endtask
 
