@@ -8,6 +8,9 @@
 # takes too long for CI: the default mode only checks that their line is still
 # there and lists them as not run, and the mode "equiv" runs their proofs.
 # A WAIVED row is checked the same way and counts as waived (at most two).
+# Every test of the table first runs once on the unmutated tree, and a row
+# whose test does not pass there is open (BASEFAIL), because its failure on the
+# copy would say nothing about the mutant.
 # Usage: run_mutants.sh BUILD_DIR JOBS [tests|equiv]
 set -u
 build=$1; jobs=$2; mode=${3:-tests}
@@ -40,6 +43,7 @@ run_row() {
   local lists
   lists=$(grep -l "^$test[[:space:]]" dv/tests/*.list | head -1)
   [ -n "$lists" ] || { echo "$id NOTEST $test"; return; }
+  grep -q "^PASS $test " "$build/base/results.txt" || { echo "$id BASEFAIL $test fails on the unmutated design"; return; }
   mkdir -p "$dir"
   cp -r rtl dv tools "$dir/"
   mkdir -p "$dir/doc" "$dir/build"; cp doc/known_issues.rst "$dir/doc/" 2>/dev/null || true
@@ -63,6 +67,17 @@ awk -F'\t' -v mode="$mode" 'NR==FNR { ci[$1] = 1; next }
   /^#/ || NF < 9 { next }
   ($2 in ci) && (mode == "tests" || $9 ~ /^eqy:/) { print }' "$units" "$table" > "$build/rows.tsv"
 [ -s "$build/rows.tsv" ] || { echo "no mutant rows of mode $mode for the units in CI"; exit 1; }
+
+# The tests of the test rows on the unmutated tree
+if [ "$mode" = tests ]; then
+  base_tests=$(awk -F'\t' '$9 !~ /^eqy:/ && $9 != "WAIVED" { print $9 }' "$build/rows.tsv" | sort -u | paste -sd' ')
+  mkdir -p "$build/base"
+  : > "$build/base/results.txt"
+  if [ -n "$base_tests" ]; then
+    TESTS="$base_tests" tools/run_tests.sh poppy "$build/base" "$jobs" dv/tests/*.list > "$build/base.txt" 2>&1
+    grep -q '^poppy: [0-9]* passed' "$build/base.txt" || { echo "the unmutated run did not finish, see $build/base.txt"; exit 1; }
+  fi
+fi
 
 while IFS=$'\t' read -r id unit file line kind op old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
