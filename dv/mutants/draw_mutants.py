@@ -5,6 +5,8 @@ Lines are drawn once with shuf from a fixed random source, half from control
 logic and half from datapath logic, and each drawn line gets the first
 operator of operators.txt that applies to it. Rows already in the table are
 kept; a later draw only adds rows for files that the table does not cover.
+A draw with --since covers the lines changed after that commit instead, in
+files with rows too, and leaves out lines that already have a row.
 """
 import argparse
 import re
@@ -59,6 +61,12 @@ def candidates(files, ops):
     return rows
 
 
+def changed_lines(path, since):
+    blame = subprocess.run(["git", "blame", "-s", f"{since}..HEAD", "--", str(path)], cwd=ROOT,
+                           capture_output=True, check=True, text=True).stdout
+    return {n for n, text in enumerate(blame.splitlines(), 1) if not text.startswith("^")}
+
+
 def shuf(items, count, seed):
     work = HERE / ".draw"
     work.mkdir(exist_ok=True)
@@ -82,6 +90,7 @@ def main():
                         help="file=test;... the test each file's mutants run against")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="lourdes")
+    parser.add_argument("--since", help="draw from the lines changed after this commit")
     args = parser.parse_args()
 
     ops = load_operators()
@@ -93,19 +102,29 @@ def main():
     tests = dict(item.split("=") for item in args.tests.split(";"))
 
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
-    covered = {line.split("\t")[2] for line in existing if line and not line.startswith("#")}
-    files = [ROOT / name for name in unit_of if name not in covered]
+    table_rows = [line.split("\t") for line in existing if line and not line.startswith("#")]
+    covered = {row[2] for row in table_rows}
+    if args.since:
+        files = [ROOT / name for name in unit_of]
+    else:
+        files = [ROOT / name for name in unit_of if name not in covered]
     if not files:
         print("every file is covered by the table already")
         return 0
     rows = candidates(files, ops)
+    if args.since:
+        taken = {(row[2], int(row[3])) for row in table_rows}
+        changed = {path: changed_lines(path, args.since) for path in files}
+        rows = [r for r in rows if r[1] in changed[r[0]]
+                and (str(r[0].relative_to(ROOT)), r[1]) not in taken]
     keyed = {f"{r[0].relative_to(ROOT)}:{r[1]}": r for r in rows}
     control = sorted(k for k, r in keyed.items() if r[2] == "control")
     data = sorted(k for k, r in keyed.items() if r[2] == "data")
     half = args.count // 2
     picked = shuf(control, half, args.seed) + shuf(data, args.count - half, args.seed + "-data")
 
-    next_id = 1 + sum(1 for line in existing if line and not line.startswith("#"))
+    # Ids go on from the highest, because a row that left the table keeps its id
+    next_id = 1 + max((int(row[0][1:]) for row in table_rows), default=0)
     out = existing if existing else HEADER.rstrip("\n").split("\n")
     for key in picked:
         path, number, kind, op, old, new = keyed[key]

@@ -158,6 +158,33 @@ EOF
   return 1
 }
 
+# A change that leaves the elaborated module as it was, such as a generate
+# condition that holds either way at the module's parameters, is settled by
+# comparing the two netlists after elaboration, without their source
+# locations. Any difference falls through to the proofs below.
+same_netlist() {
+  local side sources
+  for side in gold gate; do
+    sources=$gold_sources
+    [ "$side" = gate ] && sources=$gate_sources
+    cat > "$work/$side-netlist.ys" << EOF
+read_slang $slang_args $sources --top $module
+hierarchy -top $module
+proc
+opt_clean
+write_rtlil $side.il
+EOF
+    (cd "$work" && timeout 900 yosys -q -l "$side-netlist.log" "$side-netlist.ys" > /dev/null 2>&1) || return 1
+    grep -v 'attribute .src' "$work/$side.il" > "$work/$side-plain.il" || return 1
+  done
+  cmp -s "$work/gold-plain.il" "$work/gate-plain.il"
+}
+
+if same_netlist; then
+  echo "$id EQUIVALENT $module (same netlist after elaboration)"
+  exit 0
+fi
+
 if [ "$in_reset" = yes ]; then
   prove_from_reset
   exit
