@@ -292,6 +292,20 @@ Weaknesses
 * The Verilator runs compile the full top twice (``tb_top``,
   ``tb_top_host``) and the compact top twice, about 700 s of CPU time per CI
   run.
+* A one-state Kalman set is hold-tested at ``K1 / (4 Ti)``, as specified,
+  and that bandwidth is so narrow that the oscillator terms of the reset
+  words fail it at every C/N0. Every one of the 275 one-state Kalman hold
+  tests of ``gain_checks_sweep`` failed, so with the reset words such a
+  channel never runs its Kalman set in Adaptive and takes the entry
+  search's or the fallback set instead. Only ``gain_checks_kalman``, with
+  ``h0`` at 2^-113 and ``h-2`` at zero, reaches a one-state set that holds.
+* Three of the mutant table's equivalence proofs hold for one set of
+  parameters only: M85 (``lgn_lock`` at 64 channels, where the mutant's
+  generate condition changes nothing, while at 24 channels it reads past
+  the channel array) and M93 and M95 (``lgn_multiplier`` at its default
+  16 by 16 bits, not at the widths of the notch filter and the FLL sums).
+  ``make mutants-equiv`` was not run as one target on this release's RTL,
+  and twelve of its fifteen rows were not proved again on it.
 
 * Continuity of the carrier at each change of mode, ``T`` or gain is
   asserted in the RTL, not checked against the reference model. The banks

@@ -1430,13 +1430,23 @@ Planted faults
 The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs,
 each one changed line of the RTL that is applied to a copy of the tree
 under ``build/`` only. ``dv/mutants/README.rst`` describes how the rows were
-drawn and how each was closed. ``make mutants`` runs every row: a test row
-is killed when its test fails on the copy, an ``eqy:`` row only has its line
-checked (``make mutants-equiv`` runs its equivalence proof), and at most two
-rows may be waived. In the last clean ``.ci/run`` the 81 rows ended with
-``mutants: 67 killed, 14 not killed (12 eqy rows not run here, proved by
-make mutants-equiv; 2 waived; 0 open)``. The proofs of the two newest
-``eqy:`` rows, M73 and M75, were run one by one with ``prove_equiv.sh``.
+drawn and how each was closed. ``make mutants`` first runs every test of the
+table on the unmutated tree, and a row whose test fails there is open. It
+then runs every row: a test row is killed when its test fails on the copy,
+an ``eqy:`` row only has its line checked (``make mutants-equiv`` runs its
+equivalence proof), and at most two rows may be waived. On this release's
+RTL, outside CI, ``make mutants JOBS=2`` ended the 94 rows with
+``mutants: 77 killed, 17 not killed (15 eqy rows not run here, proved by
+make mutants-equiv; 2 waived; 0 open)``.
+
+Rows M83 to M95 were drawn over the lines that this release changed. Two of
+them, M88 in the claim margin and M92 in the gain unit's micro-program,
+survived every unit test of their lists and are killed since
+``lock_claim_margin`` and ``gain_checks_kalman`` gained a case each. Three
+are proved equivalent with ``prove_equiv.sh``: M93 and M95 in
+``lgn_multiplier`` at its default widths, and M85, whose generate condition
+holds either way at 64 channels, by the two netlists being the same after
+elaboration.
 
 .. list-table::
    :header-rows: 1
@@ -1479,33 +1489,33 @@ make mutants-equiv; 2 waived; 0 open)``. The proofs of the two newest
      - 0
      - 0
    * - ``gain``
-     - 6
-     - 6
+     - 10
+     - 10
      - 0
      - 0
      - 0
    * - ``host``
-     - 5
-     - 5
+     - 7
+     - 7
      - 0
      - 0
      - 0
    * - ``infra``
+     - 7
      - 6
-     - 6
-     - 0
-     - 0
-     - 0
-   * - ``lock``
-     - 6
-     - 5
      - 1
      - 0
      - 0
-   * - ``loop``
-     - 6
-     - 4
+   * - ``lock``
+     - 16
+     - 14
      - 2
+     - 0
+     - 0
+   * - ``loop``
+     - 8
+     - 5
+     - 3
      - 0
      - 0
    * - ``meas``
@@ -1515,26 +1525,31 @@ make mutants-equiv; 2 waived; 0 open)``. The proofs of the two newest
      - 1
      - 0
    * - ``notch``
-     - 6
+     - 9
+     - 5
      - 4
-     - 2
      - 0
      - 0
    * - All
-     - 72
-     - 60
-     - 10
+     - 94
+     - 77
+     - 15
      - 2
      - 0
+
 The proofs of the ``eqy:`` rows are listed in ``dv/mutants/README.rst``.
-``make mutants-equiv`` was not run as one target on this RTL. Of its rows,
-``prove_equiv.sh`` proved M58, M59, M62 and M66 again, one at a time on the
-loaded machine, in 74 s, 133 s, 543 s and 218 s (M66 with the multipliers
-cut out of its proof from reset). The other six were not run again. Once
-the notch filter's products were written out as gates, there were no
-multiplier cells left to cut, and M66 had no answer after 1,722 s. Its proof
-now cuts the product registers instead, and proves it in seconds, while the
-reset fault of M65 is still refused. M62 was proved again on that RTL too.
+``make mutants-equiv`` was not run as one target on this RTL. For the rows
+drawn on it, ``prove_equiv.sh`` proved M93 and M95 (about 2 and 3 minutes)
+and M85 (12 s). A first eqy run of M85 was stopped by the system after
+11 minutes while it split ``lgn_lock`` into partitions, which led to the
+netlist comparison. Earlier, ``prove_equiv.sh`` proved M58, M59, M62 and
+M66 again, one at a time on the loaded machine, in 74 s, 133 s, 543 s and
+218 s (M66 with the multipliers cut out of its proof from reset). The other
+six were not run again. Once the notch filter's products were written out
+as gates, there were no multiplier cells left to cut, and M66 had no answer
+after 1,722 s. Its proof now cuts the product registers instead, and proves
+it in seconds, while the reset fault of M65 is still
+refused. M62 was proved again on that RTL too.
 
 Continuous integration
 ----------------------
@@ -1582,9 +1597,9 @@ time) and the budgets given for the steps that were not in CI then.
      - up to 10 minutes on two cores
      - budget
    * - ``mutants``
-     - about 470 s of test runs
-     - the rows of the units in ``dv/mutants/ci_units.txt``. The notch rows
-       would add about 2 s of test runs
+     - about 470 s of test runs for 81 rows, not timed again at 94
+     - the rows of the units in ``dv/mutants/ci_units.txt``, after one run
+       of each of the table's 45 tests on the unmutated tree
    * - ``lint``, ``elab``
      - a few minutes
      -

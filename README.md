@@ -190,7 +190,7 @@ measured and unmeasured targets is in
 | Full GPS C/A search (2,046 cells, 21 bins, ten 1 ms sums) | about 1.7 million cycles (4.5 ms) | 1,719,679 cycles (4.48 ms) | `acq_full_ca`, `make test` |
 | GPS C/A acquired at an L1 IF of 0, 1 MHz and 2.046 MHz | half a chip, one bin | exact cell, Doppler 120 to 240 Hz off in 500 Hz bins | `top_acq_if0` (`make test-long`), `top_acq_if1m`, `top_acq_if2m` (`make test`) |
 | BOC(1,1) memory-code search, engine against the model | detection at 55 dB-Hz, none at 39 dB-Hz, peak and decision equal to the model's | equal, detected and not detected | `top_acq_memory`, `top_acq_memory_weak`, `make test` |
-| Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 81 rows: 67 killed by their tests, 12 proved equivalent outside CI, 2 waived with reasons, 0 open | `make mutants`, `make mutants-equiv` |
+| Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 94 rows: 77 killed by their tests, 15 proved equivalent outside CI (three of them on this release's RTL), 2 waived with reasons, 0 open | `make mutants`, `make mutants-equiv` |
 | Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.4% of lines, 95.6% of branches, 37 of 37 cover points, nothing excluded, 205 databases | `make coverage` |
 | Formal proofs at small sizes: FIFO, aiding receiver, dump arbiter, record FIFO, DMA ring writer, code RAM arbiter, register answer bound through both slaves, and the generation checkers of the loop engine, gain and lock units at 64 channels | every task proved | 13 tasks, each unbounded (PDR or k-induction; the generation proofs at depth 2 with the datapaths cut out). On the final RTL the generation proofs were run one by one; in the last whole run the dump arbiter's order task timed out at 900 s under a load near 26. The slot isolation of a correlator bank has no closed proof | `make formal` |
 | Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | missed on this release's RTL by 20.1 ps in the lock unit's C/N0 terms (`ph_i3_q` to `half4_q`, a path this release did not change, +16.8 ps in the build before); the three paths that missed before (gain request pick, L5 notch product, FLL product) and the new presence test now meet it, input conditioning +35.9 ps, mode machine +42.9 ps, every other unit +50.0 ps or more | `make synth` |
