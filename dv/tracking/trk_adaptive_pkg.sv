@@ -53,6 +53,7 @@ package trk_adaptive_pkg;
     int bit_nb;
     int bit_mb;
     int bit_watch;
+    real sec_watch;
     int sec_w;
     real sec_m;
 
@@ -130,6 +131,7 @@ package trk_adaptive_pkg;
     real pll_bn;
     int fll_states;
     real fll_bw;
+    real fll_tested;
     int fll_segment;
     real fll_spacing;
     gain_values_t g;
@@ -346,6 +348,7 @@ package trk_adaptive_pkg;
     prm.bit_nb = 48;
     prm.bit_mb = 16;
     prm.bit_watch = 32;
+    prm.sec_watch = 300.0;
     prm.sec_w = 32;
     prm.sec_m = 200.0;
 
@@ -447,6 +450,11 @@ package trk_adaptive_pkg;
     longint epochs_seen;
     real cn0;
     bit cn0_valid;
+
+    // C/N0 of the epoch with the bit sync it started with. The specification leaves open
+    // whether a declaration or a watch clear reaches the meter in its own epoch.
+    real cn0_before_sync;
+    bit bit_sync_before;
     real noise;
     real prev_p[2];
     real prev_raw[2];
@@ -483,6 +491,7 @@ package trk_adaptive_pkg;
     // Secondary sync
     bit sec_sync;
     int sec_offset;
+    int sec_slips_left;
     real score[32];
     int sec_pairs;
     bit chip_seen[32];
@@ -509,6 +518,13 @@ package trk_adaptive_pkg;
 
     // Decision that a lock-step check imposes on the next interval's checks, -1 for none
     int forced_mode = -1;
+
+    // Extra width of the FLL wait's tolerance, for a check that cannot see which set ran
+    real fll_slack = 0.0;
+
+    // Beside a design, the bank applies the declared offset, and the dump's own chip wipes the
+    // code. Alone, the model wipes with its own offset instead.
+    bit wipe_by_dump = 0;
 
     // Milestones, -1 until reached
     real t_bit_sync, t_sec_sync, t_first_claim, t_adaptive, t_raised, t_lost;
@@ -568,6 +584,7 @@ package trk_adaptive_pkg;
       bit_phase = 0;
       sec_sync = 0;
       sec_offset = 0;
+      sec_slips_left = 0;
       foreach (score[k]) score[k] = 0.0;
       foreach (chip_seen[k]) chip_seen[k] = 0;
       sec_pairs = 0;
@@ -742,7 +759,7 @@ package trk_adaptive_pkg;
       if (fallback && prm.fallback_half_min_s < prm.fallback_half_s && cn0_valid) begin
         for (real half = prm.fallback_half_min_s; half < prm.fallback_half_s; half *= 2.0) begin
           set = fll_set_at(1, half);
-          if (set.fll_bw >= prm.fallback_bw_need) return set;
+          if (set.fll_tested >= prm.fallback_bw_need) return set;
         end
       end
       return fll_set_at(fallback, fallback ? prm.fallback_half_s : prm.pullin_half_s);
@@ -773,6 +790,15 @@ package trk_adaptive_pkg;
       // The widest bandwidth up to that one which passes the FLL test
       bw = fll_widest(bw, set.fll_spacing, states);
       if (prm.coast_absent && present_known && !present) bw = 0.0;
+      set.fll_tested = bw;
+
+      // The set's bandwidth and settling time are those of the clamped design product
+      if (bw > 0.0) begin
+        real x = bw * set.ti;
+        if (x < prm.bnt_min) x = prm.bnt_min;
+        if (x > prm.bnt_max) x = prm.bnt_max;
+        bw = x / set.ti;
+      end
       set.fll_bw = bw;
       if (bw == 0.0) set.fll_states = 0;
       set.settle = settle_of(states, bw);
@@ -800,6 +826,13 @@ package trk_adaptive_pkg;
       predicted = pll_error_deg(prm, cn0, ti, bn, order);
       if (floor && c * ti < prm.cn0t_floor[order]) return 0;
       return predicted <= prm.hold_limit_deg - prm.hold_margin_deg;
+    endfunction
+
+    // States of an entry set's assist. With entry_fll at 0 it follows the adaptive rule, so a
+    // set of one epoch has none.
+    function int entry_assist_states(int t);
+      if (prm.entry_fll != 0) return prm.entry_fll;
+      return (t > 1) ? prm.adaptive_fll : 0;
     endfunction
 
     // Assist of a PLL set, where its own jitter on the halves is small
@@ -863,7 +896,7 @@ package trk_adaptive_pkg;
       if (!set.valid) return set;
       set.pll_states = prm.entry_order;
       set.kalman = prm.entry_kalman;
-      add_assist(set, prm.entry_fll);
+      add_assist(set, entry_assist_states(set.t));
       set.settle = settle_of(set.kalman ? 2 : set.pll_states, set.pll_bn);
       entry_gains = 1;
       gains_of(set);
@@ -961,10 +994,17 @@ package trk_adaptive_pkg;
       hold_state = 0;
     endfunction
 
+    // Sync dropped by a watch: the histogram is kept, the secondary search starts again
+    function void drop_sync();
+      if (prm.sec_code) clear_syncs();
+      else bit_sync = 0;
+    endfunction
+
     function void clear_syncs();
       bit_sync = 0;
       sec_sync = 0;
       sec_offset = 0;
+      sec_slips_left = 0;
       foreach (hist[k]) hist[k] = 0;
       foreach (score[k]) score[k] = 0.0;
       sec_pairs = 0;
@@ -993,7 +1033,7 @@ package trk_adaptive_pkg;
       // lock unit counts whole milliseconds of a settling time that the model keeps in full
       if (near_bound(low_time, prm.lost_time_s, ti)) near_wait = 1;
       case (mode)
-        AdPullIn, AdFallback: if (near_bound(fll_time, w_pull, ti)) near_wait = 1;
+        AdPullIn, AdFallback: if (near_bound(fll_time, w_pull, ti + fll_slack)) near_wait = 1;
         AdStart, AdReentry: if (near_bound(lock_time, w_hold, ti) || near_bound(time_in_state, w_out, ti))
           near_wait = 1;
         AdAdaptive: if (near_bound(time_in_state, prm.lock_timeout_s, ti)) near_wait = 1;
@@ -1143,6 +1183,14 @@ package trk_adaptive_pkg;
       blk_s[blk_fill % 4] += xs;
       blk_n[blk_fill % 4] += xn;
       epochs_seen++;
+
+      // Noise power of one epoch's prompt, held between the epoch counts 1, 2, 4 and so on
+      // up to a block, and then between block ends, where it is the last block's mean
+      if (epochs_seen <= blk_len && (epochs_seen & (epochs_seen - 1)) == 0) begin
+        real n_all = 0.0;
+        foreach (blk_n[k]) n_all += blk_n[k];
+        noise = n_all / real'(epochs_seen);
+      end else if (epochs_seen % blk_len == 0) noise = blk_n[blk_fill % 4] / real'(blk_len);
       if (epochs_seen % blk_len == 0) begin
         blk_fill++;
         blk_s[blk_fill % 4] = 0.0;
@@ -1150,21 +1198,23 @@ package trk_adaptive_pkg;
       end
       begin
         real s = 0.0, n = 0.0;
-        longint held = (epochs_seen < 4 * blk_len) ? epochs_seen
-                       : 3 * blk_len + epochs_seen % blk_len;
         real bias = 0.0;
+        real bias_before = 0.0;
         foreach (blk_s[k]) begin
           s += blk_s[k];
           n += blk_n[k];
         end
-        if (held > 0) noise = n / real'(held);
         if (!prm.sec_code && prm.period >= 2 && !bit_sync)
           bias = 10.0 * $log10(real'(prm.period) / real'(prm.period - 1));
+        if (!prm.sec_code && prm.period >= 2 && !bit_sync_before)
+          bias_before = 10.0 * $log10(real'(prm.period) / real'(prm.period - 1));
         if (s <= 0.0) cn0 = 0.0;
         else if (n <= 0.0) cn0 = 63.9;
         else cn0 = 10.0 * $log10(s / n) - 10.0 * $log10(prm.epoch_s) + bias;
         if (cn0 < 0.0) cn0 = 0.0;
         if (cn0 > 1023.0 / 16.0) cn0 = 1023.0 / 16.0;
+        cn0_before_sync = cn0;
+        if (cn0 > 0.0 && cn0 < 1023.0 / 16.0) cn0_before_sync = cn0 - bias + bias_before;
         if (real'(epochs_seen) * prm.epoch_s >= prm.cn0_settle_s - 1.0e-9) cn0_valid = 1;
       end
 
@@ -1198,10 +1248,11 @@ package trk_adaptive_pkg;
       int c, best, second, best_k;
       if (prm.sec_code || prm.period < 2 || !have_last) return;
       c = int'(ep.epoch % longint'(prm.period));
-      if (pw[0] * last[0] + pw[1] * last[1] < 0.0) begin
-        if (hist[c] >= 255) foreach (hist[k]) hist[k] = hist[k] >> 1;
-        hist[c]++;
-      end
+      if (pw[0] * last[0] + pw[1] * last[1] >= 0.0) return;
+      if (hist[c] >= 255) foreach (hist[k]) hist[k] = hist[k] >> 1;
+      hist[c]++;
+
+      // Declaration and watch look at the bins only after a count
       best = -1;
       best_k = 0;
       for (int k = 0; k < prm.period; k++) if (hist[k] > best) begin
@@ -1227,16 +1278,32 @@ package trk_adaptive_pkg;
       if (!prm.sec_code) return;
       chip_seen[ep.sec_index] = 1;
       chip_of[ep.sec_index] = ep.sec_chip;
-      if (sec_sync) return;
+
+      // A declaration of offset o sends o slips, one per epoch, and sets sync with the last
+      if (sec_slips_left > 0) begin
+        sec_slips_left--;
+        if (sec_slips_left == 0) begin
+          sec_sync = 1;
+          restart_watch();
+        end
+        return;
+      end
       for (int k = 0; k < len; k++) if (!chip_seen[k]) all_seen = 0;
       if (!have_last || !all_seen || !cn0_valid || prev_sec_index < 0
           || ep.sec_index != (prev_sec_index + 1) % len || noise <= 0.0) return;
-      d = raw[0] * last[0] + raw[1] * last[1];
-      q = 5.66 * d / noise;
-      q = (q > 15.0) ? 15.0 : (q < -15.0) ? -15.0 : $floor(q);
+
+      // Soft product in units of 1,024, scaled by the noise exponent of a 16-bit mantissa
+      d = $floor((raw[0] * last[0] + raw[1] * last[1]) / 1024.0 + 0.5);
+      begin
+        int expo = (noise >= 65536.0) ? $rtoi($floor($ln(noise) / $ln(2.0) + 1.0e-12)) - 15 : 0;
+        q = $floor(d / (2.0 ** (expo + 3)));
+      end
+      q = (q > 15.0) ? 15.0 : (q < -15.0) ? -15.0 : q;
+
+      // Offsets count from the declared one, so that the watch looks for 0
       for (int o = 0; o < len; o++) begin
-        int now = (ep.sec_index + o) % len;
-        int prior = (ep.sec_index + o - 1 + len) % len;
+        int now = (ep.sec_index + sec_offset + o) % len;
+        int prior = (ep.sec_index + sec_offset + o - 1 + len) % len;
         score[o] += (chip_of[now] == chip_of[prior]) ? q : -q;
       end
       sec_pairs++;
@@ -1248,18 +1315,34 @@ package trk_adaptive_pkg;
           best_o = o;
         end
         for (int o = 0; o < len; o++) if (o != best_o && score[o] > second) second = score[o];
-        if (best - second >= prm.sec_m) begin
-          sec_sync = 1;
+        if (!sec_sync && best - second >= prm.sec_m) begin
           sec_offset = best_o;
+          sec_slips_left = best_o;
+          sec_sync = (best_o == 0);
+          restart_watch();
           if (t_sec_sync < 0.0) t_sec_sync = time_s;
+          return;
+        end
+        if (sec_sync && best_o != 0 && best - second >= prm.sec_watch) begin
+          sec_sync = 0;
+          sec_offset = 0;
+          restart_watch();
+          return;
         end
       end
       begin
         real top = 0.0;
         for (int o = 0; o < len; o++) if ((score[o] < 0.0 ? -score[o] : score[o]) > top)
           top = (score[o] < 0.0) ? -score[o] : score[o];
-        if (top >= 1024.0) for (int o = 0; o < len; o++) score[o] = score[o] / 2.0;
+        if (top >= 1024.0) for (int o = 0; o < len; o++) score[o] = $floor(score[o] / 2.0);
       end
+    endfunction
+
+    // Scores from zero, for a new search or for the watch after a declaration. Pairs across the
+    // bank's index slips are not consecutive, so the watch counts only after them.
+    function void restart_watch();
+      foreach (score[k]) score[k] = 0.0;
+      sec_pairs = 0;
     endfunction
 
     // Phase lock, false lock and slips, every interval
@@ -1353,7 +1436,7 @@ package trk_adaptive_pkg;
       if (prm.sec_code) begin
         int len = prm.period;
         int idx = (ep.sec_index + sec_offset) % len;
-        if (sec_sync ? chip_of[idx] : ep.sec_chip) sign = -1.0;
+        if ((sec_sync && !wipe_by_dump) ? chip_of[idx] : ep.sec_chip) sign = -1.0;
       end
       for (int k = 0; k < 2; k++) begin
         raw[k] = ep.p[k];
@@ -1365,6 +1448,7 @@ package trk_adaptive_pkg;
       last_raw = prev_raw;
 
       // Syncs look at consecutive prompts before the meter moves them on
+      bit_sync_before = bit_sync;
       if (prm.sec_code) sec_sync_epoch(ep, raw, last_raw, have_last);
       else bit_sync_epoch(ep, pw, last_raw, have_last);
       prev_sec_index = ep.sec_index;
@@ -1538,6 +1622,8 @@ package trk_adaptive_pkg;
       if (prm.sec_code) begin
         sec_sync = 1;
         sec_offset = phase_or_offset;
+        sec_slips_left = 0;
+        restart_watch();
       end else begin
         bit_sync = 1;
         bit_phase = phase_or_offset;
@@ -1582,7 +1668,7 @@ package trk_adaptive_pkg;
       end
       set.predicted_deg = pll_error_deg(prm, cn0, ti, set.pll_bn, prm.entry_order);
       entry_gains = 1;
-      add_assist(set, prm.entry_fll);
+      add_assist(set, entry_assist_states(set.t));
       set.settle = settle_of(set.kalman ? 2 : set.pll_states, set.pll_bn);
       gains_of(set);
       entry_gains = 0;

@@ -192,6 +192,10 @@ package trk_lockstep_pkg;
           prm.presence_on = real'(field(d, 0, 10)) / 16.0;
           prm.presence_off = real'(field(d, 16, 10)) / 16.0;
         end
+        'h60: begin
+          prm.sec_watch = real'(field(d, 0, 12));
+          prm.bit_watch = field(d, 16, 8);
+        end
         'h54: prm.presence_s = real'((field(d, 0, 16) == 0) ? 1 : field(d, 0, 16)) * 1.0e-3;
         default: known = 0;
       endcase
@@ -227,6 +231,7 @@ package trk_lockstep_pkg;
     longint index;
     longint cycle;
     logic [31:0] word;
+    bit period_end;
   } queued_epoch_t;
 
   typedef struct {
@@ -257,6 +262,11 @@ package trk_lockstep_pkg;
     bit decision_open = 0;
     queued_epoch_t last_epoch;
     ad_set_t ran;
+    bit ran_unit = 0;
+
+    // The loop engine takes a new set only after an interval that closed on the last epoch
+    // of a period, so elsewhere the set of the last interval runs on
+    bit boundary = 1;
     int decided_mode;
 
     // Estimator words of the design
@@ -275,6 +285,7 @@ package trk_lockstep_pkg;
     bit mode_apart = 0;
     bit set_apart = 0;
     int sec_led = 0;
+    bit bank_synced = 0;
     int updates = 0;
     bit absent_apart = 0;
 
@@ -300,6 +311,7 @@ package trk_lockstep_pkg;
       ensure_templates();
       m = new(template_prm[kind]);
       m.mark_near = 1;
+      m.wipe_by_dump = 1;
       modes = '{default: 0};
       sets = '{default: 0};
       results_tally = '{default: 0};
@@ -364,27 +376,77 @@ package trk_lockstep_pkg;
       queued_epoch_t q;
       if (decision_open) resolve(word);
 
-      // A bank index that the design's corrections aligned wipes the code at offset zero
-      if (m.prm.sec_code && (pilot ? d.pilot.sec_sync : d.data.sec_sync)
+      // A bank index that the design's corrections aligned wipes the code at offset zero. The
+      // bank keeps its flag through a clear of the lock unit, so only its rise counts.
+      if (m.prm.sec_code && (pilot ? d.pilot.sec_sync : d.data.sec_sync) && !bank_synced
           && !(m.sec_sync && m.sec_offset == 0)) begin
-        if (!m.sec_sync) sec_led++;
-        m.give_sync(0);
+        if (m.sec_slips_left > 0) m.sec_offset = 0;
+        else begin
+          if (!m.sec_sync) sec_led++;
+          m.give_sync(0);
+        end
       end
+      bank_synced = pilot ? d.pilot.sec_sync : d.data.sec_sync;
       q.wiped = m.epoch_front(epoch_of(d));
       q.index = longint'(d.index);
       q.word = word;
       q.cycle = cycle;
+      // The loop's own sync follows the lock status word, because after a clear of the lock
+      // unit the loop ignores the bank's flag
+      if (pilot) q.period_end = !(word[4] && d.pilot.sec_sync) || int'(d.pilot.sec_index) == m.prm.period - 1;
+      else q.period_end = !word[3] || m.period_phase(q.wiped.epoch) == m.prm.period - 1;
       open.push_back(q);
+      if (!word[0] && open.size() >= ((word[15:8] == 0) ? 1 : int'(word[15:8]))) close_open_loop();
       if (!probes && m.cn0_valid && word[31:24] != 0) begin
         real gap = m.cn0 - real'(word[31:24]) / 4.0;
+        real other = m.cn0_before_sync - real'(word[31:24]) / 4.0;
         if (gap < 0.0) gap = -gap;
+        if (other < 0.0) other = -other;
         cn0.checked++;
-        if (gap > worst_cn0) worst_cn0 = gap;
-        if (gap > Cn0Tol + 0.125) begin
-          cn0.mismatched++;
-          note("C/N0", $sformatf("C/N0 %0.2f dB-Hz, model %0.2f", real'(word[31:24]) / 4.0, m.cn0));
+        if (gap > Cn0Tol + 0.125 && other <= Cn0Tol + 0.125) cn0.admissible++;
+        else begin
+          if (gap > worst_cn0) worst_cn0 = gap;
+          if (gap > Cn0Tol + 0.125) begin
+            cn0.mismatched++;
+            note("C/N0", $sformatf("epoch %0d: C/N0 %0.2f dB-Hz, model %0.2f", m.index_epoch, real'(word[31:24]) / 4.0, m.cn0));
+          end
         end
       end
+    endfunction
+
+    // An interval of the open-loop set closes without an update, as after a start before the
+    // first gain set and in Lost. The model runs it on a set with every gain zero, so that its
+    // detectors, times and mode machine count the interval as the lock unit does.
+    function void close_open_loop();
+      ad_set_t coast = '{default: 0};
+      real words[3];
+      int last = open.size() - 1;
+      coast.valid = 1;
+      coast.t = open.size();
+      coast.ti = real'(coast.t) * m.prm.epoch_s;
+      m.set_fll_spacing(coast);
+      if (decision_open) resolve(open[last].word);
+      intervals++;
+      m.active.t = coast.t;
+      m.count = 0;
+      for (int k = 0; k < last; k++) begin
+        real unused[3];
+        if (m.take_wiped(open[k].wiped, unused[0], unused[1], unused[2])) stray_epochs++;
+      end
+      snap = new m;
+      last_epoch = open[last];
+      boundary = last_epoch.period_end;
+      open.delete();
+      m.active = coast;
+      m.count = coast.t - 1;
+      m.fll_slack = 0.0;
+      void'(m.take_wiped(last_epoch.wiped, words[0], words[1], words[2]));
+      ran = coast;
+      ran_unit = 0;
+      decided_mode = chan_mode_of(m.mode);
+      decision_open = 1;
+      choice_prev = m.active;
+      since_change = 0;
     endfunction
 
     // The design's mode after the interval that closed last, its phase-lock and false-lock
@@ -431,14 +493,22 @@ package trk_lockstep_pkg;
     function void replay(int design_mode);
       real words[3];
       trk_adaptive_chan keep = m;
+      ad_set_t own_choice = m.active;
       m = new snap;
       snap = keep;
       m.active = ran;
       m.count = ran.t - 1;
+      m.fll_slack = own_slack(ran_unit, ran.t);
       m.forced_mode = int'(ad_mode_of(design_mode));
       void'(m.take_wiped(last_epoch.wiped, words[0], words[1], words[2]));
       m.forced_mode = -1;
       steer_words(words);
+
+      // The design's branch moves the model's choice, which the set check then follows
+      if (m.active.t != own_choice.t || (m.active.pll_states > 0) != (own_choice.pll_states > 0)) begin
+        choice_prev = own_choice;
+        since_change = 0;
+      end
     endfunction
 
     function void steer_words(real words[3]);
@@ -470,11 +540,22 @@ package trk_lockstep_pkg;
       return set;
     endfunction
 
+    // The model's own set leads the design's by the solve and the pending slot, up to SetLag
+    // intervals, and its FLL time with it
+    function real own_slack(bit from_unit, int t);
+      return from_unit ? 0.0 : real'(SetLag * t) * m.prm.epoch_s;
+    endfunction
+
     // Candidates for the set that ran an interval of t epochs: the latest results of the gain
     // unit with that T that arrived before the interval began, then the model's own choice
-    function void candidates(int t, longint first_cycle, ref ad_set_t sets[$], ref bit from_unit[$]);
+    function void candidates(int t, longint first_cycle, bit at_boundary, ref ad_set_t sets[$],
+                             ref bit from_unit[$]);
       ad_set_t own = m.active;
-      for (int k = results.size() - 1; k >= 0 && sets.size() < 4; k--) begin
+      if (!at_boundary && ran_unit && ran.t == t) begin
+        sets.push_back(ran);
+        from_unit.push_back(1);
+      end
+      else for (int k = results.size() - 1; k >= 0 && sets.size() < 4; k--) begin
         lgn_track_pkg::gain_set_t s = results[k].result.set;
         bit seen = 0;
         if (int'(s.t) != t || !s.enable || results[k].cycle >= first_cycle) continue;
@@ -558,7 +639,8 @@ package trk_lockstep_pkg;
       last_epoch = open[last];
       first_cycle = open[0].cycle;
       for (int k = 0; k <= last; k++) void'(open.pop_front());
-      candidates(t, first_cycle, cands, from_unit);
+      candidates(t, first_cycle, boundary, cands, from_unit);
+      boundary = last_epoch.period_end;
       best = 0;
       best_ratio = 1.0e30;
       foreach (cands[k]) begin
@@ -567,6 +649,7 @@ package trk_lockstep_pkg;
         real ratio;
         trial.active = cands[k];
         trial.count = t - 1;
+        trial.fll_slack = own_slack(from_unit[k], t);
         void'(trial.take_wiped(last_epoch.wiped, words[0], words[1], words[2]));
         ratio = have_words ? word_gap(words, got, cands[k], trial.nu_rounding, gap, step) : 0.0;
         trials.push_back(trial);
@@ -579,6 +662,7 @@ package trk_lockstep_pkg;
       end
       m = trials[best];
       ran = cands[best];
+      ran_unit = from_unit[best];
       decided_mode = chan_mode_of(m.mode);
       decision_open = 1;
 
@@ -635,18 +719,24 @@ package trk_lockstep_pkg;
         real gap = m.cn0 - design_cn0;
         if (gap < 0.0) gap = -gap;
         cn0.checked++;
-        if (gap > worst_cn0) worst_cn0 = gap;
-        if (gap > Cn0Tol) begin
-          cn0.mismatched++;
-          note("C/N0", $sformatf("C/N0 %0.3f dB-Hz, model meter %0.3f", design_cn0, m.cn0));
+        if (gap > Cn0Tol && m.cn0_before_sync - design_cn0 <= Cn0Tol
+            && design_cn0 - m.cn0_before_sync <= Cn0Tol) cn0.admissible++;
+        else begin
+          if (gap > worst_cn0) worst_cn0 = gap;
+          if (gap > Cn0Tol) begin
+            cn0.mismatched++;
+            note("C/N0", $sformatf("epoch %0d: C/N0 %0.3f dB-Hz, model meter %0.3f", m.index_epoch, design_cn0, m.cn0));
+          end
         end
       end
       m.cn0 = design_cn0;
       m.cn0_valid = (s.cn0 != 0);
 
       // Once the design declares secondary sync it corrects the bank's index, so from then on
-      // the dumps' own index wipes the code and the model's offset is zero
-      if (m.prm.sec_code && s.synced && !(m.sec_sync && m.sec_offset == 0)) begin
+      // the dumps' own index wipes the code and the model's offset is zero. A declaration that
+      // the model's watch has since cleared stays cleared until the design's own clear.
+      if (m.prm.sec_code && s.synced && !(statuses > 1 && status_before.synced)
+          && !(m.sec_sync && m.sec_offset == 0)) begin
         if (!m.sec_sync) sec_led++;
         m.give_sync(0);
       end
@@ -655,9 +745,9 @@ package trk_lockstep_pkg;
         sync_apart++;
         if (sync_apart > SyncLag) begin
           syncs.mismatched++;
-          note("sync", $sformatf("sync %0d, model %0d for %0d statuses", s.synced, m.synced(), sync_apart));
+          note("sync", $sformatf("epoch %0d: sync %0d, model %0d for %0d statuses", m.index_epoch, s.synced, m.synced(), sync_apart));
           if (s.synced) force_sync();
-          else m.clear_syncs();
+          else m.drop_sync();
           sync_apart = 0;
         end
       end else sync_apart = 0;
