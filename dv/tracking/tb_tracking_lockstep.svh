@@ -49,6 +49,8 @@
   always @(posedge clk) begin
     if (rst_n && update_valid && lockstep_live(int'(update.chan), int'(update.gen)))
       lockstep[int'(update.chan)].take_update(update);
+    if (rst_n && cmd_valid && lockstep_live(int'(cmd.chan), int'(cmd.gen)))
+      lockstep[int'(cmd.chan)].take_command(cmd);
     if (rst_n && reg_req.valid && reg_req.write && reg_rsp.ready) begin
       trk_lockstep_pkg::take_register(reg_req.addr, reg_req.wdata);
       foreach (lockstep[c]) if (lockstep[c] != null) lockstep[c].take_register(reg_req.addr, reg_req.wdata);

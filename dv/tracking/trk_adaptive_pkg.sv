@@ -470,6 +470,13 @@ package trk_adaptive_pkg;
     bit present;
     bit present_known;
 
+    // The gain status of the epoch that fills a window still shows the state before it, so the
+    // state that a status reports is kept beside the decision that set it
+    bit absent_reported;
+    bit near_reported;
+    bit near_last_window;
+    bit pres_decided;
+
     // Phase lock detector
     real d_on, d_off;
     int pld_count;
@@ -492,6 +499,12 @@ package trk_adaptive_pkg;
     bit sec_sync;
     int sec_offset;
     int sec_slips_left;
+
+    // A host correction ends the search at the next epoch, and its sync counts as settled, for
+    // the meter and the watch, 63 epochs later
+    bit host_pending;
+    bit host_corrected;
+    int sec_settle_wait;
     real score[32];
     int sec_pairs;
     bit chip_seen[32];
@@ -577,6 +590,10 @@ package trk_adaptive_pkg;
       if (pres_len < 1) pres_len = 1;
       present = 0;
       present_known = 0;
+      absent_reported = 0;
+      near_reported = 0;
+      near_last_window = 0;
+      pres_decided = 0;
       restart_pld();
       slips = 0;
       foreach (hist[k]) hist[k] = 0;
@@ -585,6 +602,9 @@ package trk_adaptive_pkg;
       sec_sync = 0;
       sec_offset = 0;
       sec_slips_left = 0;
+      host_pending = 0;
+      host_corrected = 0;
+      sec_settle_wait = 0;
       foreach (score[k]) score[k] = 0.0;
       foreach (chip_seen[k]) chip_seen[k] = 0;
       sec_pairs = 0;
@@ -1005,6 +1025,9 @@ package trk_adaptive_pkg;
       sec_sync = 0;
       sec_offset = 0;
       sec_slips_left = 0;
+      host_pending = 0;
+      host_corrected = 0;
+      sec_settle_wait = 0;
       foreach (hist[k]) hist[k] = 0;
       foreach (score[k]) score[k] = 0.0;
       sec_pairs = 0;
@@ -1168,7 +1191,7 @@ package trk_adaptive_pkg;
         go[k] = ep.po[k] - ep.ho[k];
       end
       xn = (ep.h[0] - g[0]) ** 2 + (ep.h[1] - g[1]) ** 2;
-      consecutive = prev_seen && (prm.sec_code ? sec_sync : (prm.period >= 2))
+      consecutive = prev_seen && (prm.sec_code ? (sec_sync && sec_settle_wait == 0) : (prm.period >= 2))
                     && !(!prm.sec_code && bit_sync && period_phase(ep.epoch) == 0);
       if (consecutive) xs = pw[0] * prev_p[0] + pw[1] * prev_p[1];
       else if (claimed) xs = pw[0] * pw[0] - xn / 2.0;
@@ -1226,13 +1249,18 @@ package trk_adaptive_pkg;
         pres_noise += noise;
         pres_count++;
       end
+      absent_reported = present_known && !present;
+      near_reported = near_last_window;
+      pres_decided = 0;
       if (pres_count >= pres_len) begin
         real level = (pres_sum > pres_noise)
                      ? 10.0 * $log10((pres_sum - pres_noise) / pres_noise) - 10.0 * $log10(prm.epoch_s)
                      : -1000.0;
         real level_edge = (present_known && present) ? prm.presence_off : prm.presence_on;
         pres_level = level;
-        if (level - level_edge < 1.0 / 16.0 && level_edge - level < 1.0 / 16.0) near_presence = 1;
+        near_last_window = level - level_edge < 2.0 / 16.0 && level_edge - level < 2.0 / 16.0;
+        if (near_last_window) near_presence = 1;
+        pres_decided = 1;
         if (!present_known) present = level >= prm.presence_on;
         else if (present && level < prm.presence_off) present = 0;
         else if (!present && level >= prm.presence_on) present = 1;
@@ -1278,6 +1306,22 @@ package trk_adaptive_pkg;
       if (!prm.sec_code) return;
       chip_seen[ep.sec_index] = 1;
       chip_of[ep.sec_index] = ep.sec_chip;
+
+      if (host_pending) begin
+        host_pending = 0;
+        if (!sec_sync && sec_slips_left == 0) begin
+          sec_sync = 1;
+          sec_offset = 0;
+          host_corrected = 1;
+          sec_settle_wait = 63;
+          if (t_sec_sync < 0.0) t_sec_sync = time_s;
+        end
+      end
+      if (sec_settle_wait > 0) begin
+        sec_settle_wait--;
+        if (sec_settle_wait == 0) restart_watch();
+        return;
+      end
 
       // A declaration of offset o sends o slips, one per epoch, and sets sync with the last
       if (sec_slips_left > 0) begin
@@ -1326,6 +1370,7 @@ package trk_adaptive_pkg;
         if (sec_sync && best_o != 0 && best - second >= prm.sec_watch) begin
           sec_sync = 0;
           sec_offset = 0;
+          host_corrected = 0;
           restart_watch();
           return;
         end
@@ -1617,12 +1662,18 @@ package trk_adaptive_pkg;
       waiting = 1;
     endfunction
 
+    // A host CmdSecCorrect of the tracked component
+    function void host_sec_correct();
+      if (prm.sec_code) host_pending = 1;
+    endfunction
+
     // Syncs given, as by the host
     function void give_sync(int phase_or_offset);
       if (prm.sec_code) begin
         sec_sync = 1;
         sec_offset = phase_or_offset;
         sec_slips_left = 0;
+        sec_settle_wait = 0;
         restart_watch();
       end else begin
         bit_sync = 1;

@@ -337,6 +337,11 @@ package trk_lockstep_pkg;
       choice_prev = m.active;
     endfunction
 
+    // A host secondary correction of the tracked component
+    function void take_command(chan_cmd_t cmd);
+      if (cmd.op == CmdSecCorrect && (pilot ? cmd.pilot_corr.valid : cmd.data_corr.valid)) m.host_sec_correct();
+    endfunction
+
     // Registers written after the start reach the running model too
     function void take_register(logic [RegAddrW-1:0] addr, logic [31:0] d);
       bit known;
@@ -379,7 +384,7 @@ package trk_lockstep_pkg;
       // A bank index that the design's corrections aligned wipes the code at offset zero. The
       // bank keeps its flag through a clear of the lock unit, so only its rise counts.
       if (m.prm.sec_code && (pilot ? d.pilot.sec_sync : d.data.sec_sync) && !bank_synced
-          && !(m.sec_sync && m.sec_offset == 0)) begin
+          && !m.host_pending && !m.host_corrected && !(m.sec_sync && m.sec_offset == 0)) begin
         if (m.sec_slips_left > 0) m.sec_offset = 0;
         else begin
           if (!m.sec_sync) sec_led++;
@@ -551,6 +556,7 @@ package trk_lockstep_pkg;
     function void candidates(int t, longint first_cycle, bit at_boundary, ref ad_set_t sets[$],
                              ref bit from_unit[$]);
       ad_set_t own = m.active;
+      lgn_track_pkg::gain_set_t kept[$];
       if (!at_boundary && ran_unit && ran.t == t) begin
         sets.push_back(ran);
         from_unit.push_back(1);
@@ -559,8 +565,9 @@ package trk_lockstep_pkg;
         lgn_track_pkg::gain_set_t s = results[k].result.set;
         bit seen = 0;
         if (int'(s.t) != t || !s.enable || results[k].cycle >= first_cycle) continue;
-        for (int j = results.size() - 1; j > k; j--) if (results[j].result.set == s) seen = 1;
+        foreach (kept[j]) if (kept[j] == s) seen = 1;
         if (seen) continue;
+        kept.push_back(s);
         sets.push_back(set_of_result(s, int'(results[k].result.bn)));
         from_unit.push_back(1);
       end
@@ -711,7 +718,7 @@ package trk_lockstep_pkg;
     // sync, presence and false lock against the model's
     function void take_status(lgn_track_pkg::gain_status_t s);
       real design_cn0 = real'(s.cn0) / 16.0;
-      bit model_absent = m.present_known && !m.present;
+      bit model_absent = m.absent_reported;
       status_before = (statuses > 0) ? status_now : s;
       status_now = s;
       statuses++;
@@ -736,7 +743,7 @@ package trk_lockstep_pkg;
       // the dumps' own index wipes the code and the model's offset is zero. A declaration that
       // the model's watch has since cleared stays cleared until the design's own clear.
       if (m.prm.sec_code && s.synced && !(statuses > 1 && status_before.synced)
-          && !(m.sec_sync && m.sec_offset == 0)) begin
+          && !m.host_pending && !m.host_corrected && !(m.sec_sync && m.sec_offset == 0)) begin
         if (!m.sec_sync) sec_led++;
         m.give_sync(0);
       end
@@ -755,15 +762,18 @@ package trk_lockstep_pkg;
       presence.checked++;
       if (s.absent != model_absent) begin
         if (!absent_apart) begin
-          if (m.near_presence) presence.admissible++;
+          if (m.near_reported) presence.admissible++;
           else begin
             presence.mismatched++;
-            note("presence", $sformatf("absent %0d, model %0d (level %0.2f dB-Hz)", s.absent, model_absent, m.pres_level));
+            note("presence", $sformatf("epoch %0d: absent %0d, model %0d (level %0.2f dB-Hz)", m.index_epoch, s.absent, model_absent, m.pres_level));
           end
         end
         absent_apart = 1;
-        m.present = !s.absent;
-        m.present_known = 1;
+        m.absent_reported = s.absent;
+        if (!m.pres_decided) begin
+          m.present = !s.absent;
+          m.present_known = 1;
+        end
       end else absent_apart = 0;
       if (s.false_lock != m.false_lock) m.false_lock = s.false_lock;
     endfunction
