@@ -430,6 +430,7 @@ package trk_adaptive_pkg;
     ad_set_t entry;
     real entry_cn0;
     real adaptive_cn0;
+    bit adaptive_sync;
     ad_set_t adaptive;
 
     // Interval sums
@@ -470,8 +471,8 @@ package trk_adaptive_pkg;
     bit present;
     bit present_known;
 
-    // The gain status of the epoch that fills a window still shows the state before it, so the
-    // state that a status reports is kept beside the decision that set it
+    // The gain status of the epoch that fills a window can still show the state before it, so
+    // that state is kept beside the decision that set it
     bit absent_reported;
     bit near_reported;
     bit near_last_window;
@@ -1111,9 +1112,10 @@ package trk_adaptive_pkg;
         AdAdaptive: begin
           real move = cn0 - adaptive_cn0;
           if (move < 0.0) move = -move;
-          if (move > prm.cn0_step) begin
+          if (move > prm.cn0_step || adaptive_sync != synced()) begin
             adaptive = adaptive_set();
             adaptive_cn0 = cn0;
+            adaptive_sync = synced();
           end
           set = adaptive.valid ? adaptive : cached_fll(1);
         end
@@ -1628,17 +1630,11 @@ package trk_adaptive_pkg;
       step_mode(real'(active.t) * prm.epoch_s);
       clear_sums();
 
-      // Next set, at one epoch until the period phase lets its T start
+      // Once synchronized, a new set starts only after the last epoch of a period, and the
+      // active set runs on until then
       begin
         ad_set_t next = next_set();
-        int phase_next = period_phase(ep.epoch + 1);
-        if (next.t > 1 && (phase_next % ((next.t < prm.period) ? next.t : prm.period)) != 0) begin
-          next.t = 1;
-          next.ti = prm.epoch_s;
-          set_fll_spacing(next);
-          gains_of(next);
-        end
-        active = next;
+        if (!synced() || period_phase(ep.epoch + 1) == 0) active = next;
         if (mode == AdAdaptive && active.pll_states > 0 && active.t > 1 && t_raised < 0.0)
           t_raised = time_s;
         if (active.ti > max_t) max_t = active.ti;

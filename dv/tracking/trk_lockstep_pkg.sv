@@ -17,6 +17,7 @@ package trk_lockstep_pkg;
   localparam int SyncLag = 40;
   localparam int SetLag = 3;
   localparam int ShownMismatches = 6;
+  localparam int MaxChannels = 64;
 
   // Adaptive channel parameters of every channel, kept up to date from the register writes
   ad_params_t template_prm[3];
@@ -214,9 +215,19 @@ package trk_lockstep_pkg;
     ad_tables::set_coefficient(r, w, v);
   endfunction
 
+  // Kalman bit of each channel's GAIN_CHAN_CFG, which is written ahead of the start
+  bit chan_kalman[int];
+
+  function automatic int gain_channel_of(logic [RegAddrW-1:0] addr);
+    if (addr < RegionGainChannel || addr >= RegionGainChannel + RegAddrW'(MaxChannels * 'h100)) return -1;
+    if (((addr - RegionGainChannel) & 'hFF) != 0) return -1;
+    return int'((addr - RegionGainChannel) >> 8);
+  endfunction
+
   // Register writes seen on the bus, for the templates of channels started later
   function automatic void take_register(logic [RegAddrW-1:0] addr, logic [31:0] d);
     bit known;
+    if (gain_channel_of(addr) >= 0) chan_kalman[gain_channel_of(addr)] = d[1];
     if (!((addr >= RegionGain && addr < RegionGain + 20'h400)
           || (addr >= RegionLock && addr < RegionLock + 20'h100))) return;
     ensure_templates();
@@ -276,10 +287,13 @@ package trk_lockstep_pkg;
     // Set choices of the model: the last one and the one before it
     ad_set_t choice_prev;
     int since_change = 0;
+    longint change_cycle = 0;
+    int change_mode = 0;
 
     // Latest gain statuses
     lgn_track_pkg::gain_status_t status_now;
     lgn_track_pkg::gain_status_t status_before;
+    real cn0_since[$];
     int statuses = 0;
     int sync_apart = 0;
     bit mode_apart = 0;
@@ -310,6 +324,7 @@ package trk_lockstep_pkg;
       this.probes = probes;
       ensure_templates();
       m = new(template_prm[kind]);
+      if (chan_kalman.exists(chan)) m.prm.adaptive_kalman = chan_kalman[chan];
       m.mark_near = 1;
       m.wipe_by_dump = 1;
       modes = '{default: 0};
@@ -345,6 +360,7 @@ package trk_lockstep_pkg;
     // Registers written after the start reach the running model too
     function void take_register(logic [RegAddrW-1:0] addr, logic [31:0] d);
       bit known;
+      if (gain_channel_of(addr) == chan) m.prm.adaptive_kalman = d[1];
       m.prm = apply_register(m.prm, addr, d, known);
     endfunction
 
@@ -513,6 +529,8 @@ package trk_lockstep_pkg;
       if (m.active.t != own_choice.t || (m.active.pll_states > 0) != (own_choice.pll_states > 0)) begin
         choice_prev = own_choice;
         since_change = 0;
+        change_cycle = last_epoch.cycle;
+        change_mode = chan_mode_of(m.mode);
       end
     endfunction
 
@@ -543,6 +561,17 @@ package trk_lockstep_pkg;
       set.settle = real'(s.settle) * 1.0e-3;
       m.set_fll_spacing(set);
       return set;
+    endfunction
+
+    // With the gain probe the set check waits for the gain unit's answer to a change of mode,
+    // a result of the new mode that arrived before the interval began. The solves of many
+    // channels can take longer than the three intervals allowed otherwise.
+    function bit answered(longint first_cycle);
+      if (!probes) return 1;
+      foreach (results[k])
+        if (results[k].cycle > change_cycle && results[k].cycle < first_cycle
+            && int'(results[k].result.mode) == change_mode) return 1;
+      return 0;
     endfunction
 
     // The model's own set leads the design's by the solve and the pending slot, up to SetLag
@@ -677,7 +706,8 @@ package trk_lockstep_pkg;
       // the design's solve and pending slot catch up
       if (intervals > 1) sets.checked++;
       if (intervals > 1 && !(choice.t == t && (choice.pll_states > 0) == (ran.pll_states > 0))) begin
-        if (since_change <= SetLag && choice_prev.t == t && (choice_prev.pll_states > 0) == (ran.pll_states > 0))
+        if ((since_change <= SetLag || !answered(first_cycle)) && choice_prev.t == t
+            && (choice_prev.pll_states > 0) == (ran.pll_states > 0))
           sets.admissible++;
         else if (!set_apart) begin
           set_apart = 1;
@@ -690,6 +720,8 @@ package trk_lockstep_pkg;
       if (m.active.t != choice.t || m.active.pll_states != choice.pll_states) begin
         choice_prev = choice;
         since_change = 0;
+        change_cycle = last_epoch.cycle;
+        change_mode = chan_mode_of(m.mode);
       end else since_change++;
 
       // Words of the set that ran, within the tolerance of their step from the last update.
@@ -737,7 +769,10 @@ package trk_lockstep_pkg;
         end
       end
       m.cn0 = design_cn0;
-      m.cn0_valid = (s.cn0 != 0);
+      if (s.cn0 != 0 && (cn0_since.size() == 0 || cn0_since[$] != design_cn0) && cn0_since.size() < 64)
+        cn0_since.push_back(design_cn0);
+      // A valid C/N0 can read 0, so the model keeps its own validity, which counts epochs
+      if (s.cn0 != 0) m.cn0_valid = 1;
 
       // Once the design declares secondary sync it corrects the bank's index, so from then on
       // the dumps' own index wipes the code and the model's offset is zero. A declaration that
@@ -760,7 +795,10 @@ package trk_lockstep_pkg;
       end else sync_apart = 0;
 
       presence.checked++;
-      if (s.absent != model_absent) begin
+      if (s.absent != model_absent && s.absent == (m.present_known && !m.present)) begin
+        absent_apart = 0;
+        m.absent_reported = s.absent;
+      end else if (s.absent != model_absent) begin
         if (!absent_apart) begin
           if (m.near_reported) presence.admissible++;
           else begin
@@ -853,15 +891,30 @@ package trk_lockstep_pkg;
       if (results.size() > 16) void'(results.pop_front());
       results_tally.checked++;
       want = expected(int'(r.mode), base, 0.0);
-      if (set_matches(r, want, why)) return;
+      if (set_matches(r, want, why)) begin
+        cn0_since = '{base};
+        return;
+      end
       others = '{real'(status_before.cn0) / 16.0, base + 1.0 / 32.0, base - 1.0 / 32.0, base, base, base};
       for (int k = 0; k < 6; k++) begin
         ad_set_t alt = expected(int'(r.mode), others[k], (k == 3) ? 0.125 : (k == 4) ? -0.125 : 0.0, k != 5);
         if (set_matches(r, alt, unused)) begin
           results_tally.admissible++;
+          cn0_since = '{base};
           return;
         end
       end
+
+      // The solve read the C/N0 of some status since the channel's last result
+      foreach (cn0_since[k]) begin
+        ad_set_t alt = expected(int'(r.mode), cn0_since[k], 0.0);
+        if (set_matches(r, alt, unused)) begin
+          results_tally.admissible++;
+          cn0_since = '{base};
+          return;
+        end
+      end
+      cn0_since = '{base};
       results_tally.mismatched++;
       note("result", $sformatf("gain result for mode %0d at C/N0 %0.3f: T %0d loop mode %0d PLL %0d FLL %0d bn %0.3f settle %0d; model %s; differ in%s",
                      r.mode, base, r.set.t, r.set.mode, r.set.pll_states, r.set.fll_states,
