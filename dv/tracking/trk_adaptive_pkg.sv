@@ -995,7 +995,10 @@ package trk_adaptive_pkg;
       end
       set.predicted_deg = predicted;
       add_assist(set, (set.t > 1) ? prm.adaptive_fll : 0);
-      set.settle = settle_of(set.kalman ? 2 : set.pll_states, set.pll_bn);
+
+      // A Kalman PLL settles as a two-state loop at the unclamped bandwidth of its row
+      set.settle = set.kalman ? settle_of(2, ad_tables::b2[row] * (c ** ad_tables::mu2[row]))
+                              : settle_of(set.pll_states, set.pll_bn);
       gains_of(set);
       return set;
     endfunction

@@ -98,7 +98,6 @@ package trk_lockstep_pkg;
           prm.adaptive_fll = states_field(field(d, 16, 2), 2);
           prm.pullin_fll = states_field(field(d, 20, 2), 2);
           prm.entry_order = (field(d, 24, 2) == 0) ? 3 : field(d, 24, 2);
-          prm.entry_kalman = d[28];
           prm.entry_fll = (field(d, 30, 2) == 3) ? 2 : field(d, 30, 2);
         end
         'h004: prm.cn0_step = real'(field(d, 0, 10)) / 16.0;
@@ -841,6 +840,12 @@ package trk_lockstep_pkg;
       work.fll_memo_cn0 = '{-100.0, -100.0};
       work.adaptive_cn0 = -100.0;
       work.mode = ad_mode_of(chan_mode);
+
+      // The gain unit fits T to the sync of the status, which the model's may trail or lead
+      if (statuses > 0 && status_now.synced != work.synced()) begin
+        if (work.prm.sec_code) work.sec_sync = status_now.synced;
+        else work.bit_sync = status_now.synced;
+      end
       if (chan_mode == 5) begin
         ad_set_t lost = '{default: 0};
         lost.t = 1;
@@ -869,7 +874,8 @@ package trk_lockstep_pkg;
       if ((s.mode == lgn_track_pkg::ModePll) != pll) why = {why, " loop mode"};
       else if (pll && int'(s.pll_states) != e.pll_states) why = {why, " PLL states"};
       if (int'(s.fll_states) != e.fll_states) why = {why, " FLL states"};
-      if (!near_rel(real'(r.bn) / 256.0, bn, GainTol, 1.0 / 256.0)) why = {why, " bn"};
+      // The specification gives a Kalman set no bn of its own
+      if (!(pll && e.kalman) && !near_rel(real'(r.bn) / 256.0, bn, GainTol, 1.0 / 256.0)) why = {why, " bn"};
       if (!near_rel(design_gain(s.gc), e.g.gc, GainTol, 0.0)) why = {why, " gc"};
       if (!near_rel(design_gain(s.gf), e.g.gf, GainTol, 0.0)) why = {why, " gf"};
       if (!near_rel(design_gain(s.gr), e.g.gr, GainTol, 0.0)) why = {why, " gr"};
