@@ -158,19 +158,30 @@ Failing tests
   in the tracking test plan), and most of the failures below are that
   check's: a mode transition, a set or an NCO word of the RTL outside the
   tolerance of the model's, seen in the log as "lock-step mismatches with
-  the adaptive channel model". The mismatches were not analysed one by one.
-  Where a line below names another message, it is the test's own check.
+  the adaptive channel model". The first mismatch of each test named in
+  the tracking test plan ("First mismatches and their causes") was
+  analysed, and the others were not analysed one by one. Where a line
+  below names another message, it is the test's own check.
 
-  * ``test:tracking_adaptive``, ``test:tracking_adaptive_pilot``,
-    ``test:tracking_false_lock_mode``, ``test:tracking_weak_adaptive``,
-    ``test:tracking_gain_limit_normal``, ``test:tracking_scen_events_s1``,
-    ``test:tracking_scen_events_s2``, ``test:tracking_scen_events_s3``:
-    lock-step mismatches (for example 2 on channel 3 of
-    ``tracking_adaptive_pilot``, 25 to 39 per channel in
-    ``tracking_gain_limit_normal``). The scenario rows also show, on the
-    model itself, that re-entry at 30 dB-Hz falls back again after the
-    step in most trials, so their "no further fallback" is unmet by the
-    specified rules too.
+  * ``test:tracking_weak_adaptive``: lock-step mismatches.
+  * ``test:tracking_gain_limit_normal``: 84 lock-step mismatches on 18 of
+    its 54 compared channels (3 mode, 10 set and 71 NCO, in 109,453
+    intervals), where there were 25 to 39 per channel before the
+    corrections of the test plan. The first ones, near epoch 116, are set
+    and mode differences in which the RTL runs the previous set, or stays
+    in Fallback, longer than the model. With 64 channels the gain unit's
+    solves span many epochs of this testbench, and the model takes its hold
+    state from its own solve at once, because the check has no probe of
+    the hold results. That is a likely cause in the check, not confirmed,
+    and the NCO mismatches were not analysed.
+  * ``test:tracking_scen_events_s1``, ``test:tracking_scen_events_s2`` and
+    ``test:tracking_scen_events_s3``: the outcome "ramp 515 Hz/s from 6 s,
+    Adaptive at 12 s" is unmet in all three seeds, with the channel Lost at
+    12 s. The lock-step check has no mismatch in ``_s1`` and ``_s3``, so
+    the model, fed the same dumps, loses that channel by the specified
+    rules too. ``_s2`` also has 5 lock-step NCO mismatches, not analysed:
+    channel 3 at epoch 7,113 (5.1 Hz, during that ramp) and channel 1 at
+    epochs 11,108 to 11,133 (0.05 to 0.06 Hz).
   * ``test:tracking_scen_weak_ca_s1``, ``test:tracking_scen_weak_ca_s2``,
     ``test:tracking_scen_weak_ca_s3``, ``test:tracking_scen_weak_pilot_s1``,
     ``test:tracking_scen_weak_pilot_s2``: weak starts from the reset values
@@ -215,9 +226,6 @@ Failing tests
     requirement's jerk figure is therefore unmet with the gain unit's set
     on this release's RTL (it is met with a host set,
     ``tracking_jerk_1ms``).
-  * ``test:tracking_bit_wrong_phase``, ``test:tracking_restart_solve``,
-    ``test:tracking_sec_sync_host`` and ``test:tracking_sec_wrong_offset``:
-    lock-step mismatches only (2 to 196 per channel).
   * ``test:tracking_reentry_hold``, ``test:tracking_weak_slip`` and
     ``test:tracking_weak_start`` stop at the testbench's cycle watchdog, as
     the rows above.
@@ -358,6 +366,29 @@ Weaknesses
   noise of their own channels. The other seeds that failed before the FLL
   assist and the false-lock exit (channels 9 and 11 for the data test, 7
   and 9 for the pilot test) were not run again.
+* The channel model now holds the noise power between the meter's epoch
+  counts, scores secondary offsets with the noise exponent, runs the
+  secondary watch, sets secondary sync with the last slip, starts a new set
+  only after the last epoch of a period and clamps the bandwidth of an
+  FLL-only set, as the lock and gain units' specifications say. The bounds
+  of adaptive operation in the lock unit's specification come from the
+  campaigns of the model before these changes, and the campaigns were not
+  run again beyond a build and a five-seed run of ``strong``.
+* The specification leaves three points open that the lock-step check
+  admits either way: whether a bit-sync declaration or watch clear changes
+  the meter's bias in its own epoch (the RTL's C/N0 keeps the old bias
+  there), which ``bn`` a Kalman set carries (the RTL sends 0, and the check
+  does not compare it), and, for a lock unit declaration seen first in the
+  dumps, when the model's sync settles (the model takes the first corrected
+  dump, up to ``o - 1`` epochs before the RTL sets sync).
+* In ``tracking_sec_wrong_offset`` the RTL's secondary watch cleared the
+  moved offset one watch check (32 pairs) after the model's, and declared
+  again 41 statuses after the model once the model waited for its slips.
+  That is inside the check's lag of 40 statuses after the model's
+  correction, and the cause of the later clear was not found.
+* The lock-step check sees no hold results of the gain unit, so the model's
+  hold state follows its own solve and can lead the RTL's by the solve
+  time, which in the 64-channel tests spans many epochs.
 * Adaptive operation is tested inside tracking on the correlation-domain
   plant with one fixed noise seed, mostly one or two channels per test,
   while the reference model's campaigns run 100 to 300 seeds per cell

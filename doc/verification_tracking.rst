@@ -818,18 +818,27 @@ design at these points:
    * - Interval
      - An NCO update closes the interval whose last dump has sample index
        ``apply_index - 80``. Its length is the number of dumps since the
-       last update
+       last update. An interval of the open-loop set (bit 0 of the lock
+       status word clear at its dumps, as after a start before the first
+       gain set and in Lost) sends no update and closes after the word's
+       ``T`` dumps
      - The model's own ``T`` and loop mode for that interval, or its choice
-       before the last change during the first three intervals after it
-       (the solve and the pending slot lag the model's instant choice).
-       The first interval of a generation is not compared
+       before the last change (the solve and the pending slot lag the
+       model's instant choice) during the first three intervals after it,
+       and with the gain probe until a result of the new mode has arrived
+       before the interval began. The model runs an open-loop interval on
+       a set with every gain zero. The first interval of a generation is
+       not compared
    * - NCO words
      - ``carr_freq``, ``carr_rate`` and ``code_freq`` of the update
      - The model closes the interval on the sets that may have run it,
        newest first (the last four distinct gain results with that ``T``
        taken before the interval began, then its own), and goes on with
        the first whose words are within the tolerance, or else the
-       closest. Each word must be within its tolerance of the
+       closest. An interval that does not follow the last epoch of a
+       period (the boundary rule of the loop, with the loop's sync from
+       bits 3 and 4 of the lock status word) can only have run the set of
+       the interval before it, so that set is the only result tried. Each word must be within its tolerance of the
        design's: 0.02 Hz, 0.05 Hz/s and 0.01 chip/s, plus 2^-6 of the
        word's step from the previous update, plus two discriminator LSBs
        (2^-15 cycle) through each gain, plus, for the FLL terms, the angle
@@ -857,26 +866,41 @@ design at these points:
        FLL states exactly, ``bn``, ``gc``, ``gf``, ``gr``, ``hf``, ``hr``
        within 2^-6 relative (``bn`` plus 1/256 Hz), ``settle`` within 1 ms
        plus 2^-6. ``Dp`` and ``Di`` are copied from registers and not
-       compared. A set that matches at the C/N0 of the status before, at
-       C/N0 1/32 dB-Hz either side, with the hold margin 1/8 degree either
-       side, or with ``T`` rounded down where the rule's ``T`` lies within
-       2^-12 of a whole number (the model rounds up there) is admissible
+       compared, and neither is the ``bn`` of a Kalman set, which the
+       specification does not define. The model's copy takes ``synced``
+       from the status. A set that matches at the C/N0 of the status
+       before, or of any status since the channel's last result (the solve
+       reads the C/N0 when it starts), at C/N0 1/32 dB-Hz either side, with
+       the hold margin 1/8 degree either side, or with ``T`` rounded down
+       where the rule's ``T`` lies within 2^-12 of a whole number (the
+       model rounds up there) is admissible
    * - C/N0
      - ``cn0`` of every gain status (without the probes, bits 31:24 of the
        lock status word)
      - The model's own meter within 0.25 dB-Hz (0.375 dB-Hz against the
-       quarter-dB status word). The model's gain rules and mode machine
-       then take the design's C/N0, so a meter difference is reported once
-       and does not spread
+       quarter-dB status word). The specification does not say whether a
+       bit-sync declaration or watch clear changes the bias term of its own
+       epoch, so the model's estimate with the bit sync that the epoch
+       started with is admissible too. The model's gain rules and mode
+       machine then take the design's C/N0, so a meter difference is
+       reported once and does not spread. A status C/N0 of 0 leaves the
+       model's validity as its own epoch count gives it, because a valid
+       estimate reads 0 when ``S <= 0``
    * - Sync, presence
      - ``synced`` and ``absent`` of every gain status
      - The model's sync may trail or lead by 40 statuses. Past that it is a
        mismatch and the model takes the design's sync (the bit phase or
-       secondary offset of its own scores). A pilot's secondary offset is
-       set to zero once the design declares, because its corrections then
-       move the bank's index. ``absent`` must agree, admissibly within
-       1/16 dB-Hz of the presence level in force, and the model then takes
-       the design's state
+       secondary offset of its own scores, and a dropped bit sync keeps its
+       histogram as the watch does). A pilot's secondary offset is set to
+       zero when the design's declaration first shows, in the dumps' flag
+       or the status, because its corrections then move the bank's index,
+       and from then the model wipes with the dumps' chips as the loop
+       does. A host ``CmdSecCorrect`` reaches the model as it reaches the
+       lock unit. ``absent`` must agree with the model's state before or
+       after the epoch of the status, because the status of an epoch that
+       fills a window can leave before the presence state is written, and
+       it is admissible within 2/16 dB-Hz of the presence level in force.
+       The model then takes the design's state
    * - Gain status false lock
      - ``false_lock`` of the status
      - Taken by the model for the next solve, compared through the lock
@@ -884,14 +908,19 @@ design at these points:
 
 A decision is near a threshold, and either outcome admissible, when the
 specification says so or the arithmetic cannot settle it: a presence level
-within 1/16 dB-Hz of the present or absent level, a claim with ``D_on^2``
+within 2/16 dB-Hz of the present or absent level (the two steps of the
+logarithm that the lock unit's specification allows, where this plan gave
+1/16 before), a claim with ``D_on^2``
 within 2^-4 of ``k^2 V``, a hold test (entry search) whose outcome changes
 with the 15-degree limit 1/8 degree either side or C/N0 1/32 dB-Hz either
 side, and a wait (``W_pull``, ``W_hold``, ``W_rehold``, ``W_start``,
 ``W_re``, ``LOCK_TIMEOUT`` in Adaptive, ``LOST_TIME``) that lies within one
 interval of the time it bounds. The lock unit counts whole milliseconds of
 a settling time that the model keeps in full, so a transition decided by a
-wait may come one interval early or late.
+wait may come one interval early or late. In a test without the gain probe
+the check cannot see which set ran an interval, and the model's own set
+leads the design's by up to three intervals, so the FLL time behind
+``W_pull`` is admissible three intervals further on either side.
 
 Each compared channel prints one line at the end of the test with the
 intervals and transitions seen and, for every point above, the checks, the
@@ -911,14 +940,154 @@ right after the start command, and ``lockstep_report()`` at its end
 (``adaptive_report`` calls it).
 
 
+First mismatches and their causes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We went through the adaptive tests that failed on lock-step mismatches
+alone, took the first mismatch of each and judged it against the
+specification. Most of them were the check's or the model's, and each
+correction brought the next mismatch to the front. The table gives the
+first mismatch of every test on the check and model as they were, with the
+channel, the interval (by its last epoch), the field and both values.
+``tracking_adaptive``, ``tracking_scen_events_s1`` and
+``tracking_scen_events_s3`` were first run after the open-loop correction,
+so their rows give the first mismatch on that check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - First mismatch
+     - Cause
+   * - ``tracking_adaptive_pilot``
+     - Channel 3, interval to epoch 15, phase lock: RTL 1, model 0
+     - Check. The first interval after a start runs the open-loop set and
+       sends no update, and the check merged it into the next one, so the
+       model's detector counted one interval fewer and reached ``NL`` one
+       interval late
+   * - ``tracking_bit_wrong_phase``, ``tracking_restart_solve``
+     - Channel 0, update at epoch 3, code word 0.29 chip/s off
+     - Check, the same merged interval (its DLL closed on two epochs)
+   * - ``tracking_adaptive``
+     - Channel 0, interval to epoch 550, mode: RTL PullIn, model PllStart
+     - Check. Without the gain probe the model's own pull-in set starts its
+       FLL time up to three intervals ahead of the design's
+   * - ``tracking_false_lock_mode``
+     - Channel 0, update at epoch 3, code word 0.19 chip/s off. Once the
+       check was corrected, interval to epoch 1799: RTL ``T`` = 20, model
+       ``T`` = 1
+     - Check, then model. The model solved its adaptive set again only on
+       a C/N0 step, while the gain unit solves again when ``synced``
+       changes
+   * - ``tracking_sec_wrong_offset``
+     - Channel 0, pull-in result at 39.4 dB-Hz: RTL ``bn`` 8.840 Hz and
+       ``settle`` 254 ms, model 12.0 Hz and 187 ms
+     - Model. The ``bn`` and ``settle`` of an FLL-only set belong to the
+       clamped design product ``x / Ti``
+   * - ``tracking_sec_sync_host``
+     - Channel 0, status of epoch 99, ``absent``: RTL 0, model 1
+     - Check. The status of the epoch that fills a presence window can
+       leave before the presence state is written
+   * - ``tracking_gain_limit_normal``
+     - Channel 22, interval to epoch 15, phase lock, as above
+     - Check
+   * - ``tracking_scen_events_s2``
+     - Channels 0 to 4, interval to epoch 15, phase lock, as above
+     - Check
+   * - ``tracking_scen_events_s1``
+     - Channel 2, pull-in result at 36.7 dB-Hz: RTL ``bn`` 0.977 Hz and
+       ``settle`` 2,303 ms, model 0.825 Hz and 2,727 ms
+     - Model, the clamp of ``x / Ti`` as in ``tracking_sec_wrong_offset``
+   * - ``tracking_scen_events_s3``
+     - Channel 2, interval to epoch 1654: RTL FLL-only, model PLL of three
+       states
+     - Check. A replay onto the design's mode had left the set check on
+       the model's own earlier choice
+
+The corrections that followed, in the order the mismatches showed them:
+
+* Check. An interval that does not follow the last epoch of a period can
+  only have run the set of the interval before it. Without that rule the
+  check chose a newer set that fitted the words as well, and the split of
+  the estimator between its state and its proportional term went wrong at
+  the next interval (``tracking_bit_wrong_phase``, 0.053 Hz at epoch 9,790).
+* Check. A replay onto the design's mode moves the model's set choice, and
+  the set check now follows it.
+* Check. The duplicate test of the candidate sets compared with results
+  that arrived too late to run the interval, and so dropped the one that ran
+  (``tracking_sec_sync_host``, code word 0.12 chip/s off at epoch 126).
+* Check. After a mode change the design runs the old set until the gain
+  unit answers. With five channels the solves take longer than three
+  intervals of this testbench, so with the probe the check waits for a
+  result of the new mode.
+* Check. A solve reads the C/N0 when it starts, which the probe does not
+  show, so a result may match the C/N0 of any status since the channel's
+  last result (``tracking_scen_events_s2``, a fallback set 2.7% wider in
+  the RTL).
+* Check. ``GAIN_CHAN_CFG.kalman`` of the channel, the loop's sync from the
+  lock status word (the loop ignores the bank's flag after a clear), a
+  forced bit-sync clear that keeps the histogram, a status C/N0 of 0 that
+  no longer makes the model's estimate invalid, the expected set fitted to
+  the status's ``synced``, and ``start_kalman``, which the unit ignores.
+* Model. The noise power of the phase-lock detector, the presence test and
+  the secondary scores is held between the epoch counts 1, 2, 4 and so on
+  and then between block ends. The model used a running mean.
+* Model. Bit sync is declared or cleared only after a count. The model
+  declared again in the epoch after a watch clear.
+* Model. The secondary score ``q`` follows the noise exponent exactly, and
+  the secondary watch runs after a declaration. Sync is set with the last
+  of the ``o`` slips, and a host correction settles 63 epochs later, which
+  also delays the meter's consecutive products. The model had no watch.
+* Model. An entry set with ``entry_fll`` at 0 takes the adaptive rule's
+  assist, and a Kalman set settles as a two-state loop at its row's
+  bandwidth.
+* Model. Once synchronized, a new set starts only after the last epoch of
+  a period, and the active set runs on until then. The model started the
+  new set at one epoch instead.
+* Check and plan. The specification leaves open whether a bit-sync
+  declaration changes the bias of the meter's own epoch, and allows the
+  presence level two logarithm steps, so those are admissible now.
+
+No first mismatch was the RTL's. After the corrections,
+``make test-sim TESTS="..."`` on these tests gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - Outcome
+     - Lock-step mismatches
+   * - ``tracking_adaptive``, ``tracking_adaptive_pilot``,
+       ``tracking_bit_wrong_phase``, ``tracking_false_lock_mode``,
+       ``tracking_restart_solve``, ``tracking_sec_sync_host``,
+       ``tracking_sec_wrong_offset``
+     - Pass
+     - None
+   * - ``tracking_gain_limit_normal``
+     - Fail
+     - 84 on 18 of 54 channels (3 mode, 10 set, 71 NCO)
+   * - ``tracking_scen_events_s1``, ``tracking_scen_events_s3``
+     - Fail
+     - None. The test's outcome "ramp 515 Hz/s from 6 s, Adaptive at 12 s"
+       is unmet, and the model loses that channel too
+   * - ``tracking_scen_events_s2``
+     - Fail
+     - 5 NCO on two channels, and the same unmet outcome
+
+The mismatches that remain are listed in the known issues.
+
+
 Results on this release
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The RTL of this release does not yet have the hold test, the entry search,
-the presence test, the claim margin or the new false-lock rule, so every
-adaptive test now fails its lock-step checks. The table gives the
-mismatches of every adaptive test in ``make test-sim``, with the
-admissible differences in parentheses. ``make test-verilator`` ran
+The table below was taken on the RTL before the hold test, the entry
+search, the presence test, the claim margin and the new false-lock rule,
+and on the check and model before the corrections of the previous section,
+so the outcomes given there replace its rows of those tests. The other
+rows were not run again. It gives the mismatches of every adaptive test in
+``make test-sim``, with the admissible differences in parentheses. ``make test-verilator`` ran
 ``tracking_adaptive``, ``tracking_adaptive_pilot``,
 ``tracking_adaptive_data``, ``tracking_gain_limit_normal``,
 ``tracking_mode_sequence``, ``tracking_reentry_hold``,
