@@ -131,7 +131,7 @@ package trk_adaptive_pkg;
     real pll_bn;
     int fll_states;
     real fll_bw;
-    real fll_tested;
+    real fll_bn;
     int fll_segment;
     real fll_spacing;
     gain_values_t g;
@@ -780,7 +780,7 @@ package trk_adaptive_pkg;
       if (fallback && prm.fallback_half_min_s < prm.fallback_half_s && cn0_valid) begin
         for (real half = prm.fallback_half_min_s; half < prm.fallback_half_s; half *= 2.0) begin
           set = fll_set_at(1, half);
-          if (set.fll_tested >= prm.fallback_bw_need) return set;
+          if (set.fll_bw >= prm.fallback_bw_need) return set;
         end
       end
       return fll_set_at(fallback, fallback ? prm.fallback_half_s : prm.pullin_half_s);
@@ -811,18 +811,17 @@ package trk_adaptive_pkg;
       // The widest bandwidth up to that one which passes the FLL test
       bw = fll_widest(bw, set.fll_spacing, states);
       if (prm.coast_absent && present_known && !present) bw = 0.0;
-      set.fll_tested = bw;
+      set.fll_bw = bw;
 
-      // The set's bandwidth and settling time are those of the clamped design product
+      // The set's bn and settling time are those of the clamped design product
       if (bw > 0.0) begin
         real x = bw * set.ti;
         if (x < prm.bnt_min) x = prm.bnt_min;
         if (x > prm.bnt_max) x = prm.bnt_max;
-        bw = x / set.ti;
+        set.fll_bn = x / set.ti;
       end
-      set.fll_bw = bw;
       if (bw == 0.0) set.fll_states = 0;
-      set.settle = settle_of(states, bw);
+      set.settle = settle_of(states, set.fll_bn);
       gains_of(set);
       return set;
     endfunction

@@ -550,6 +550,7 @@ package trk_lockstep_pkg;
       set.fll_states = int'(s.fll_states);
       set.pll_bn = (set.pll_states > 0) ? real'(bn) / 256.0 : 0.0;
       set.fll_bw = (set.pll_states > 0) ? 0.0 : real'(bn) / 256.0;
+      set.fll_bn = set.fll_bw;
       set.g.gc = design_gain(s.gc);
       set.g.gf = design_gain(s.gf);
       set.g.gr = design_gain(s.gr);
@@ -856,13 +857,13 @@ package trk_lockstep_pkg;
 
     function string set_text(ad_set_t e);
       return $sformatf("T %0d PLL %0d BN %0.3f FLL %0d BW %0.3f settle %0.1f ms", e.t, e.pll_states,
-                       e.pll_bn, e.fll_states, e.fll_bw, e.settle * 1.0e3);
+                       e.pll_bn, e.fll_states, e.fll_bn, e.settle * 1.0e3);
     endfunction
 
     function bit set_matches(lgn_track_pkg::gain_result_t r, ad_set_t e, output string why);
       lgn_track_pkg::gain_set_t s = r.set;
       bit pll = e.pll_states > 0;
-      real bn = pll ? e.pll_bn : e.fll_bw;
+      real bn = pll ? e.pll_bn : e.fll_bn;
       bit lost = (r.mode == lgn_track_pkg::ChanModeLost);
       why = "";
       if (lost) begin
