@@ -17,6 +17,7 @@ package trk_lockstep_pkg;
   localparam int SyncLag = 40;
   localparam int SetLag = 3;
   localparam int ShownMismatches = 6;
+  localparam int MaxChannels = 64;
 
   // Adaptive channel parameters of every channel, kept up to date from the register writes
   ad_params_t template_prm[3];
@@ -97,7 +98,6 @@ package trk_lockstep_pkg;
           prm.adaptive_fll = states_field(field(d, 16, 2), 2);
           prm.pullin_fll = states_field(field(d, 20, 2), 2);
           prm.entry_order = (field(d, 24, 2) == 0) ? 3 : field(d, 24, 2);
-          prm.entry_kalman = d[28];
           prm.entry_fll = (field(d, 30, 2) == 3) ? 2 : field(d, 30, 2);
         end
         'h004: prm.cn0_step = real'(field(d, 0, 10)) / 16.0;
@@ -192,6 +192,10 @@ package trk_lockstep_pkg;
           prm.presence_on = real'(field(d, 0, 10)) / 16.0;
           prm.presence_off = real'(field(d, 16, 10)) / 16.0;
         end
+        'h60: begin
+          prm.sec_watch = real'(field(d, 0, 12));
+          prm.bit_watch = field(d, 16, 8);
+        end
         'h54: prm.presence_s = real'((field(d, 0, 16) == 0) ? 1 : field(d, 0, 16)) * 1.0e-3;
         default: known = 0;
       endcase
@@ -210,9 +214,19 @@ package trk_lockstep_pkg;
     ad_tables::set_coefficient(r, w, v);
   endfunction
 
+  // Kalman bit of each channel's GAIN_CHAN_CFG, which is written ahead of the start
+  bit chan_kalman[int];
+
+  function automatic int gain_channel_of(logic [RegAddrW-1:0] addr);
+    if (addr < RegionGainChannel || addr >= RegionGainChannel + RegAddrW'(MaxChannels * 'h100)) return -1;
+    if (((addr - RegionGainChannel) & 'hFF) != 0) return -1;
+    return int'((addr - RegionGainChannel) >> 8);
+  endfunction
+
   // Register writes seen on the bus, for the templates of channels started later
   function automatic void take_register(logic [RegAddrW-1:0] addr, logic [31:0] d);
     bit known;
+    if (gain_channel_of(addr) >= 0) chan_kalman[gain_channel_of(addr)] = d[1];
     if (!((addr >= RegionGain && addr < RegionGain + 20'h400)
           || (addr >= RegionLock && addr < RegionLock + 20'h100))) return;
     ensure_templates();
@@ -227,6 +241,7 @@ package trk_lockstep_pkg;
     longint index;
     longint cycle;
     logic [31:0] word;
+    bit period_end;
   } queued_epoch_t;
 
   typedef struct {
@@ -257,6 +272,11 @@ package trk_lockstep_pkg;
     bit decision_open = 0;
     queued_epoch_t last_epoch;
     ad_set_t ran;
+    bit ran_unit = 0;
+
+    // The loop engine takes a new set only after an interval that closed on the last epoch
+    // of a period, so elsewhere the set of the last interval runs on
+    bit boundary = 1;
     int decided_mode;
 
     // Estimator words of the design
@@ -266,15 +286,19 @@ package trk_lockstep_pkg;
     // Set choices of the model: the last one and the one before it
     ad_set_t choice_prev;
     int since_change = 0;
+    longint change_cycle = 0;
+    int change_mode = 0;
 
     // Latest gain statuses
     lgn_track_pkg::gain_status_t status_now;
     lgn_track_pkg::gain_status_t status_before;
+    real cn0_since[$];
     int statuses = 0;
     int sync_apart = 0;
     bit mode_apart = 0;
     bit set_apart = 0;
     int sec_led = 0;
+    bit bank_synced = 0;
     int updates = 0;
     bit absent_apart = 0;
 
@@ -299,7 +323,9 @@ package trk_lockstep_pkg;
       this.probes = probes;
       ensure_templates();
       m = new(template_prm[kind]);
+      if (chan_kalman.exists(chan)) m.prm.adaptive_kalman = chan_kalman[chan];
       m.mark_near = 1;
+      m.wipe_by_dump = 1;
       modes = '{default: 0};
       sets = '{default: 0};
       results_tally = '{default: 0};
@@ -325,9 +351,15 @@ package trk_lockstep_pkg;
       choice_prev = m.active;
     endfunction
 
+    // A host secondary correction of the tracked component
+    function void take_command(chan_cmd_t cmd);
+      if (cmd.op == CmdSecCorrect && (pilot ? cmd.pilot_corr.valid : cmd.data_corr.valid)) m.host_sec_correct();
+    endfunction
+
     // Registers written after the start reach the running model too
     function void take_register(logic [RegAddrW-1:0] addr, logic [31:0] d);
       bit known;
+      if (gain_channel_of(addr) == chan) m.prm.adaptive_kalman = d[1];
       m.prm = apply_register(m.prm, addr, d, known);
     endfunction
 
@@ -364,27 +396,77 @@ package trk_lockstep_pkg;
       queued_epoch_t q;
       if (decision_open) resolve(word);
 
-      // A bank index that the design's corrections aligned wipes the code at offset zero
-      if (m.prm.sec_code && (pilot ? d.pilot.sec_sync : d.data.sec_sync)
-          && !(m.sec_sync && m.sec_offset == 0)) begin
-        if (!m.sec_sync) sec_led++;
-        m.give_sync(0);
+      // A bank index that the design's corrections aligned wipes the code at offset zero. The
+      // bank keeps its flag through a clear of the lock unit, so only its rise counts.
+      if (m.prm.sec_code && (pilot ? d.pilot.sec_sync : d.data.sec_sync) && !bank_synced
+          && !m.host_pending && !m.host_corrected && !(m.sec_sync && m.sec_offset == 0)) begin
+        if (m.sec_slips_left > 0) m.sec_offset = 0;
+        else begin
+          if (!m.sec_sync) sec_led++;
+          m.give_sync(0);
+        end
       end
+      bank_synced = pilot ? d.pilot.sec_sync : d.data.sec_sync;
       q.wiped = m.epoch_front(epoch_of(d));
       q.index = longint'(d.index);
       q.word = word;
       q.cycle = cycle;
+      // The loop's own sync follows the lock status word, because after a clear of the lock
+      // unit the loop ignores the bank's flag
+      if (pilot) q.period_end = !(word[4] && d.pilot.sec_sync) || int'(d.pilot.sec_index) == m.prm.period - 1;
+      else q.period_end = !word[3] || m.period_phase(q.wiped.epoch) == m.prm.period - 1;
       open.push_back(q);
+      if (!word[0] && open.size() >= ((word[15:8] == 0) ? 1 : int'(word[15:8]))) close_open_loop();
       if (!probes && m.cn0_valid && word[31:24] != 0) begin
         real gap = m.cn0 - real'(word[31:24]) / 4.0;
+        real other = m.cn0_before_sync - real'(word[31:24]) / 4.0;
         if (gap < 0.0) gap = -gap;
+        if (other < 0.0) other = -other;
         cn0.checked++;
-        if (gap > worst_cn0) worst_cn0 = gap;
-        if (gap > Cn0Tol + 0.125) begin
-          cn0.mismatched++;
-          note("C/N0", $sformatf("C/N0 %0.2f dB-Hz, model %0.2f", real'(word[31:24]) / 4.0, m.cn0));
+        if (gap > Cn0Tol + 0.125 && other <= Cn0Tol + 0.125) cn0.admissible++;
+        else begin
+          if (gap > worst_cn0) worst_cn0 = gap;
+          if (gap > Cn0Tol + 0.125) begin
+            cn0.mismatched++;
+            note("C/N0", $sformatf("epoch %0d: C/N0 %0.2f dB-Hz, model %0.2f", m.index_epoch, real'(word[31:24]) / 4.0, m.cn0));
+          end
         end
       end
+    endfunction
+
+    // An interval of the open-loop set closes without an update, as after a start before the
+    // first gain set and in Lost. The model runs it on a set with every gain zero, so that its
+    // detectors, times and mode machine count the interval as the lock unit does.
+    function void close_open_loop();
+      ad_set_t coast = '{default: 0};
+      real words[3];
+      int last = open.size() - 1;
+      coast.valid = 1;
+      coast.t = open.size();
+      coast.ti = real'(coast.t) * m.prm.epoch_s;
+      m.set_fll_spacing(coast);
+      if (decision_open) resolve(open[last].word);
+      intervals++;
+      m.active.t = coast.t;
+      m.count = 0;
+      for (int k = 0; k < last; k++) begin
+        real unused[3];
+        if (m.take_wiped(open[k].wiped, unused[0], unused[1], unused[2])) stray_epochs++;
+      end
+      snap = new m;
+      last_epoch = open[last];
+      boundary = last_epoch.period_end;
+      open.delete();
+      m.active = coast;
+      m.count = coast.t - 1;
+      m.fll_slack = 0.0;
+      void'(m.take_wiped(last_epoch.wiped, words[0], words[1], words[2]));
+      ran = coast;
+      ran_unit = 0;
+      decided_mode = chan_mode_of(m.mode);
+      decision_open = 1;
+      choice_prev = m.active;
+      since_change = 0;
     endfunction
 
     // The design's mode after the interval that closed last, its phase-lock and false-lock
@@ -431,14 +513,24 @@ package trk_lockstep_pkg;
     function void replay(int design_mode);
       real words[3];
       trk_adaptive_chan keep = m;
+      ad_set_t own_choice = m.active;
       m = new snap;
       snap = keep;
       m.active = ran;
       m.count = ran.t - 1;
+      m.fll_slack = own_slack(ran_unit, ran.t);
       m.forced_mode = int'(ad_mode_of(design_mode));
       void'(m.take_wiped(last_epoch.wiped, words[0], words[1], words[2]));
       m.forced_mode = -1;
       steer_words(words);
+
+      // The design's branch moves the model's choice, which the set check then follows
+      if (m.active.t != own_choice.t || (m.active.pll_states > 0) != (own_choice.pll_states > 0)) begin
+        choice_prev = own_choice;
+        since_change = 0;
+        change_cycle = last_epoch.cycle;
+        change_mode = chan_mode_of(m.mode);
+      end
     endfunction
 
     function void steer_words(real words[3]);
@@ -458,6 +550,7 @@ package trk_lockstep_pkg;
       set.fll_states = int'(s.fll_states);
       set.pll_bn = (set.pll_states > 0) ? real'(bn) / 256.0 : 0.0;
       set.fll_bw = (set.pll_states > 0) ? 0.0 : real'(bn) / 256.0;
+      set.fll_bn = set.fll_bw;
       set.g.gc = design_gain(s.gc);
       set.g.gf = design_gain(s.gf);
       set.g.gr = design_gain(s.gr);
@@ -470,16 +563,40 @@ package trk_lockstep_pkg;
       return set;
     endfunction
 
+    // With the gain probe the set check waits for the gain unit's answer to a change of mode,
+    // a result of the new mode that arrived before the interval began. The solves of many
+    // channels can take longer than the three intervals allowed otherwise.
+    function bit answered(longint first_cycle);
+      if (!probes) return 1;
+      foreach (results[k])
+        if (results[k].cycle > change_cycle && results[k].cycle < first_cycle
+            && int'(results[k].result.mode) == change_mode) return 1;
+      return 0;
+    endfunction
+
+    // The model's own set leads the design's by the solve and the pending slot, up to SetLag
+    // intervals, and its FLL time with it
+    function real own_slack(bit from_unit, int t);
+      return from_unit ? 0.0 : real'(SetLag * t) * m.prm.epoch_s;
+    endfunction
+
     // Candidates for the set that ran an interval of t epochs: the latest results of the gain
     // unit with that T that arrived before the interval began, then the model's own choice
-    function void candidates(int t, longint first_cycle, ref ad_set_t sets[$], ref bit from_unit[$]);
+    function void candidates(int t, longint first_cycle, bit at_boundary, ref ad_set_t sets[$],
+                             ref bit from_unit[$]);
       ad_set_t own = m.active;
-      for (int k = results.size() - 1; k >= 0 && sets.size() < 4; k--) begin
+      lgn_track_pkg::gain_set_t kept[$];
+      if (!at_boundary && ran_unit && ran.t == t) begin
+        sets.push_back(ran);
+        from_unit.push_back(1);
+      end
+      else for (int k = results.size() - 1; k >= 0 && sets.size() < 4; k--) begin
         lgn_track_pkg::gain_set_t s = results[k].result.set;
         bit seen = 0;
         if (int'(s.t) != t || !s.enable || results[k].cycle >= first_cycle) continue;
-        for (int j = results.size() - 1; j > k; j--) if (results[j].result.set == s) seen = 1;
+        foreach (kept[j]) if (kept[j] == s) seen = 1;
         if (seen) continue;
+        kept.push_back(s);
         sets.push_back(set_of_result(s, int'(results[k].result.bn)));
         from_unit.push_back(1);
       end
@@ -558,7 +675,8 @@ package trk_lockstep_pkg;
       last_epoch = open[last];
       first_cycle = open[0].cycle;
       for (int k = 0; k <= last; k++) void'(open.pop_front());
-      candidates(t, first_cycle, cands, from_unit);
+      candidates(t, first_cycle, boundary, cands, from_unit);
+      boundary = last_epoch.period_end;
       best = 0;
       best_ratio = 1.0e30;
       foreach (cands[k]) begin
@@ -567,6 +685,7 @@ package trk_lockstep_pkg;
         real ratio;
         trial.active = cands[k];
         trial.count = t - 1;
+        trial.fll_slack = own_slack(from_unit[k], t);
         void'(trial.take_wiped(last_epoch.wiped, words[0], words[1], words[2]));
         ratio = have_words ? word_gap(words, got, cands[k], trial.nu_rounding, gap, step) : 0.0;
         trials.push_back(trial);
@@ -579,6 +698,7 @@ package trk_lockstep_pkg;
       end
       m = trials[best];
       ran = cands[best];
+      ran_unit = from_unit[best];
       decided_mode = chan_mode_of(m.mode);
       decision_open = 1;
 
@@ -586,7 +706,8 @@ package trk_lockstep_pkg;
       // the design's solve and pending slot catch up
       if (intervals > 1) sets.checked++;
       if (intervals > 1 && !(choice.t == t && (choice.pll_states > 0) == (ran.pll_states > 0))) begin
-        if (since_change <= SetLag && choice_prev.t == t && (choice_prev.pll_states > 0) == (ran.pll_states > 0))
+        if ((since_change <= SetLag || !answered(first_cycle)) && choice_prev.t == t
+            && (choice_prev.pll_states > 0) == (ran.pll_states > 0))
           sets.admissible++;
         else if (!set_apart) begin
           set_apart = 1;
@@ -599,6 +720,8 @@ package trk_lockstep_pkg;
       if (m.active.t != choice.t || m.active.pll_states != choice.pll_states) begin
         choice_prev = choice;
         since_change = 0;
+        change_cycle = last_epoch.cycle;
+        change_mode = chan_mode_of(m.mode);
       end else since_change++;
 
       // Words of the set that ran, within the tolerance of their step from the last update.
@@ -627,7 +750,7 @@ package trk_lockstep_pkg;
     // sync, presence and false lock against the model's
     function void take_status(lgn_track_pkg::gain_status_t s);
       real design_cn0 = real'(s.cn0) / 16.0;
-      bit model_absent = m.present_known && !m.present;
+      bit model_absent = m.absent_reported;
       status_before = (statuses > 0) ? status_now : s;
       status_now = s;
       statuses++;
@@ -635,18 +758,27 @@ package trk_lockstep_pkg;
         real gap = m.cn0 - design_cn0;
         if (gap < 0.0) gap = -gap;
         cn0.checked++;
-        if (gap > worst_cn0) worst_cn0 = gap;
-        if (gap > Cn0Tol) begin
-          cn0.mismatched++;
-          note("C/N0", $sformatf("C/N0 %0.3f dB-Hz, model meter %0.3f", design_cn0, m.cn0));
+        if (gap > Cn0Tol && m.cn0_before_sync - design_cn0 <= Cn0Tol
+            && design_cn0 - m.cn0_before_sync <= Cn0Tol) cn0.admissible++;
+        else begin
+          if (gap > worst_cn0) worst_cn0 = gap;
+          if (gap > Cn0Tol) begin
+            cn0.mismatched++;
+            note("C/N0", $sformatf("epoch %0d: C/N0 %0.3f dB-Hz, model meter %0.3f", m.index_epoch, design_cn0, m.cn0));
+          end
         end
       end
       m.cn0 = design_cn0;
-      m.cn0_valid = (s.cn0 != 0);
+      if (s.cn0 != 0 && (cn0_since.size() == 0 || cn0_since[$] != design_cn0) && cn0_since.size() < 64)
+        cn0_since.push_back(design_cn0);
+      // A valid C/N0 can read 0, so the model keeps its own validity, which counts epochs
+      if (s.cn0 != 0) m.cn0_valid = 1;
 
       // Once the design declares secondary sync it corrects the bank's index, so from then on
-      // the dumps' own index wipes the code and the model's offset is zero
-      if (m.prm.sec_code && s.synced && !(m.sec_sync && m.sec_offset == 0)) begin
+      // the dumps' own index wipes the code and the model's offset is zero. A declaration that
+      // the model's watch has since cleared stays cleared until the design's own clear.
+      if (m.prm.sec_code && s.synced && !(statuses > 1 && status_before.synced)
+          && !m.host_pending && !m.host_corrected && !(m.sec_sync && m.sec_offset == 0)) begin
         if (!m.sec_sync) sec_led++;
         m.give_sync(0);
       end
@@ -655,25 +787,31 @@ package trk_lockstep_pkg;
         sync_apart++;
         if (sync_apart > SyncLag) begin
           syncs.mismatched++;
-          note("sync", $sformatf("sync %0d, model %0d for %0d statuses", s.synced, m.synced(), sync_apart));
+          note("sync", $sformatf("epoch %0d: sync %0d, model %0d for %0d statuses", m.index_epoch, s.synced, m.synced(), sync_apart));
           if (s.synced) force_sync();
-          else m.clear_syncs();
+          else m.drop_sync();
           sync_apart = 0;
         end
       end else sync_apart = 0;
 
       presence.checked++;
-      if (s.absent != model_absent) begin
+      if (s.absent != model_absent && s.absent == (m.present_known && !m.present)) begin
+        absent_apart = 0;
+        m.absent_reported = s.absent;
+      end else if (s.absent != model_absent) begin
         if (!absent_apart) begin
-          if (m.near_presence) presence.admissible++;
+          if (m.near_reported) presence.admissible++;
           else begin
             presence.mismatched++;
-            note("presence", $sformatf("absent %0d, model %0d (level %0.2f dB-Hz)", s.absent, model_absent, m.pres_level));
+            note("presence", $sformatf("epoch %0d: absent %0d, model %0d (level %0.2f dB-Hz)", m.index_epoch, s.absent, model_absent, m.pres_level));
           end
         end
         absent_apart = 1;
-        m.present = !s.absent;
-        m.present_known = 1;
+        m.absent_reported = s.absent;
+        if (!m.pres_decided) begin
+          m.present = !s.absent;
+          m.present_known = 1;
+        end
       end else absent_apart = 0;
       if (s.false_lock != m.false_lock) m.false_lock = s.false_lock;
     endfunction
@@ -703,6 +841,12 @@ package trk_lockstep_pkg;
       work.fll_memo_cn0 = '{-100.0, -100.0};
       work.adaptive_cn0 = -100.0;
       work.mode = ad_mode_of(chan_mode);
+
+      // The gain unit fits T to the sync of the status, which the model's may trail or lead
+      if (statuses > 0 && status_now.synced != work.synced()) begin
+        if (work.prm.sec_code) work.sec_sync = status_now.synced;
+        else work.bit_sync = status_now.synced;
+      end
       if (chan_mode == 5) begin
         ad_set_t lost = '{default: 0};
         lost.t = 1;
@@ -713,13 +857,13 @@ package trk_lockstep_pkg;
 
     function string set_text(ad_set_t e);
       return $sformatf("T %0d PLL %0d BN %0.3f FLL %0d BW %0.3f settle %0.1f ms", e.t, e.pll_states,
-                       e.pll_bn, e.fll_states, e.fll_bw, e.settle * 1.0e3);
+                       e.pll_bn, e.fll_states, e.fll_bn, e.settle * 1.0e3);
     endfunction
 
     function bit set_matches(lgn_track_pkg::gain_result_t r, ad_set_t e, output string why);
       lgn_track_pkg::gain_set_t s = r.set;
       bit pll = e.pll_states > 0;
-      real bn = pll ? e.pll_bn : e.fll_bw;
+      real bn = pll ? e.pll_bn : e.fll_bn;
       bit lost = (r.mode == lgn_track_pkg::ChanModeLost);
       why = "";
       if (lost) begin
@@ -731,7 +875,8 @@ package trk_lockstep_pkg;
       if ((s.mode == lgn_track_pkg::ModePll) != pll) why = {why, " loop mode"};
       else if (pll && int'(s.pll_states) != e.pll_states) why = {why, " PLL states"};
       if (int'(s.fll_states) != e.fll_states) why = {why, " FLL states"};
-      if (!near_rel(real'(r.bn) / 256.0, bn, GainTol, 1.0 / 256.0)) why = {why, " bn"};
+      // The specification gives a Kalman set no bn of its own
+      if (!(pll && e.kalman) && !near_rel(real'(r.bn) / 256.0, bn, GainTol, 1.0 / 256.0)) why = {why, " bn"};
       if (!near_rel(design_gain(s.gc), e.g.gc, GainTol, 0.0)) why = {why, " gc"};
       if (!near_rel(design_gain(s.gf), e.g.gf, GainTol, 0.0)) why = {why, " gf"};
       if (!near_rel(design_gain(s.gr), e.g.gr, GainTol, 0.0)) why = {why, " gr"};
@@ -753,15 +898,30 @@ package trk_lockstep_pkg;
       if (results.size() > 16) void'(results.pop_front());
       results_tally.checked++;
       want = expected(int'(r.mode), base, 0.0);
-      if (set_matches(r, want, why)) return;
+      if (set_matches(r, want, why)) begin
+        cn0_since = '{base};
+        return;
+      end
       others = '{real'(status_before.cn0) / 16.0, base + 1.0 / 32.0, base - 1.0 / 32.0, base, base, base};
       for (int k = 0; k < 6; k++) begin
         ad_set_t alt = expected(int'(r.mode), others[k], (k == 3) ? 0.125 : (k == 4) ? -0.125 : 0.0, k != 5);
         if (set_matches(r, alt, unused)) begin
           results_tally.admissible++;
+          cn0_since = '{base};
           return;
         end
       end
+
+      // The solve read the C/N0 of some status since the channel's last result
+      foreach (cn0_since[k]) begin
+        ad_set_t alt = expected(int'(r.mode), cn0_since[k], 0.0);
+        if (set_matches(r, alt, unused)) begin
+          results_tally.admissible++;
+          cn0_since = '{base};
+          return;
+        end
+      end
+      cn0_since = '{base};
       results_tally.mismatched++;
       note("result", $sformatf("gain result for mode %0d at C/N0 %0.3f: T %0d loop mode %0d PLL %0d FLL %0d bn %0.3f settle %0d; model %s; differ in%s",
                      r.mode, base, r.set.t, r.set.mode, r.set.pll_states, r.set.fll_states,
