@@ -104,10 +104,10 @@ module lgn_notch
   notch_tone_t   tone_q;
   notch_sample_t y_q;
   ar_t a_re_q, a_im_q;
-  logic [ArPowerW-1:0] ar_square_q;
+  logic [ArPowerW-1:0] ar_square_q, ar_power_shift_q;
   logic signed [DeltaW-1:0] delta_re_q, delta_im_q;
   zero_t cand_re_q, cand_im_q;
-  logic [TonePowerW-1:0] tone_square_q;
+  logic [TonePowerW-1:0] tone_square_q, tone_power_shift_q;
 
   // Shared multipliers
   operand_t mul_a_d[4], mul_b_d[4], mul_a_q[4], mul_b_q[4];
@@ -223,7 +223,7 @@ module lgn_notch
       a_re_q <= sat_ar((ArProdW + 2)'(x_i.re) + (ArProdW + 2)'(p_re_q) - (ArProdW + 2)'(tone.re));
       a_im_q <= sat_ar((ArProdW + 2)'(x_i.im) + (ArProdW + 2)'(p_im_q) - (ArProdW + 2)'(tone.im));
       y_q <= y_d;
-      ar_square_q <= ArPowerW'($unsigned(prod_q[0])) + ArPowerW'($unsigned(prod_q[1]));
+      ar_square_q <= (ArPowerW'($unsigned(prod_q[0])) + ArPowerW'($unsigned(prod_q[1]))) >> cfg_i.avg;
     end
   end
 
@@ -250,7 +250,7 @@ module lgn_notch
     if (step_q[5]) begin
       cand_re_q <= cand_re_d;
       cand_im_q <= cand_im_d;
-      tone_square_q <= TonePowerW'($unsigned(prod_q[0])) + TonePowerW'($unsigned(prod_q[1]));
+      tone_square_q <= (TonePowerW'($unsigned(prod_q[0])) + TonePowerW'($unsigned(prod_q[1]))) >> cfg_i.avg;
     end
   end
 
@@ -279,10 +279,10 @@ module lgn_notch
     if (step_q[3]) begin
       ar_re_d = a_re_q;
       ar_im_d = a_im_q;
-      ar_power_d = ar_power_q + (ar_square_q >> cfg_i.avg) - (ar_power_q >> cfg_i.avg);
+      ar_power_d = ar_power_q + ar_square_q - ar_power_shift_q;
     end
     if (step_q[6]) begin
-      tone_power_d = tone_power_q + (tone_square_q >> cfg_i.avg) - (tone_power_q >> cfg_i.avg);
+      tone_power_d = tone_power_q + tone_square_q - tone_power_shift_q;
     end
     if (step_q[7]) begin
       if (cand_inside) begin
@@ -300,6 +300,14 @@ module lgn_notch
       tone_power_d = '0;
       lock_next = 1'b0;
     end
+  end
+
+  // Averaged powers shifted a cycle ahead of their updates, off the path from
+  // the averaging setting. A new setting reaches the shifted power a cycle
+  // late, and the powers only move every eight cycles.
+  always_ff @(posedge clk_i) begin
+    ar_power_shift_q <= ar_power_q >> cfg_i.avg;
+    tone_power_shift_q <= tone_power_q >> cfg_i.avg;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
