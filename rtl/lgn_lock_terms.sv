@@ -49,15 +49,8 @@ module lgn_lock_terms
     logic signed [PartW-1:0] low;
   } part_t;
 
-  function automatic part_t partial(logic signed [OpW-1:0] a, logic signed [OpW-1:0] b);
-    part_t part;
-    part.high = PartW'(a) * PartW'($signed(b[OpW-1:LowW]));
-    part.low = PartW'(a) * PartW'(signed'({1'b0, b[LowW-1:0]}));
-    return part;
-  endfunction
-
-  function automatic logic signed [ProdW-1:0] product(part_t part);
-    return (ProdW'(part.high) <<< LowW) + ProdW'(part.low);
+  function automatic logic signed [ProdW-1:0] product(part_t halves);
+    return (ProdW'(halves.high) <<< LowW) + ProdW'(halves.low);
   endfunction
 
   // A product sum with its rounding to 1/1024, then saturated to the term
@@ -134,24 +127,60 @@ module lgn_lock_terms
       .rdata_o(prompt_prev)
   );
 
-  // Stage 1: partial products
+  // Stage 1: partial products, as written-out multipliers because synthesis
+  // left the inferred ones a few picoseconds short in the full build
+  localparam int unsigned Products = 11;
+  localparam int unsigned HighW = OpW - LowW;
+
+  logic signed [OpW-1:0] mul_a[Products], mul_b[Products];
+  part_t part[Products];
+
+  assign mul_a = '{split_i1_q, split_q1_q, OpW'(prompt1_q.i), OpW'(prompt1_q.q), OpW'(half1_q.i),
+                   OpW'(half1_q.q), OpW'(prompt1_q.i), other_split_i1_q, other_split_q1_q,
+                   OpW'(other_half1_q.i), OpW'(other_half1_q.q)};
+  assign mul_b = '{split_i1_q, split_q1_q, OpW'(prompt_prev.i), OpW'(prompt_prev.q), OpW'(second_i1_q),
+                   OpW'(second_q1_q), OpW'(prompt1_q.i), other_split_i1_q, other_split_q1_q,
+                   OpW'(other_second_i1_q), OpW'(other_second_q1_q)};
+
+  for (genvar k = 0; k < Products; k++) begin : g_product
+    lgn_multiplier #(
+        .AW(OpW),
+        .BW(HighW),
+        .ProdW(PartW)
+    ) u_high (
+        .a_i(mul_a[k]),
+        .b_i($signed(mul_b[k][OpW-1:LowW])),
+        .prod_o(part[k].high)
+    );
+
+    lgn_multiplier #(
+        .AW(OpW),
+        .BW(LowW + 1),
+        .ProdW(PartW)
+    ) u_low (
+        .a_i(mul_a[k]),
+        .b_i(signed'({1'b0, mul_b[k][LowW-1:0]})),
+        .prod_o(part[k].low)
+    );
+  end
+
   part_t dd_i2_q, dd_q2_q, pc_i2_q, pc_q2_q, ph_i2_q, ph_q2_q;
   part_t od_i2_q, od_q2_q, oh_i2_q, oh_q2_q, ii2_q;
   logic other_on2_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i[0]) begin
-      dd_i2_q <= partial(split_i1_q, split_i1_q);
-      dd_q2_q <= partial(split_q1_q, split_q1_q);
-      pc_i2_q <= partial(OpW'(prompt1_q.i), OpW'(prompt_prev.i));
-      pc_q2_q <= partial(OpW'(prompt1_q.q), OpW'(prompt_prev.q));
-      ph_i2_q <= partial(OpW'(half1_q.i), OpW'(second_i1_q));
-      ph_q2_q <= partial(OpW'(half1_q.q), OpW'(second_q1_q));
-      ii2_q <= partial(OpW'(prompt1_q.i), OpW'(prompt1_q.i));
-      od_i2_q <= partial(other_split_i1_q, other_split_i1_q);
-      od_q2_q <= partial(other_split_q1_q, other_split_q1_q);
-      oh_i2_q <= partial(OpW'(other_half1_q.i), OpW'(other_second_i1_q));
-      oh_q2_q <= partial(OpW'(other_half1_q.q), OpW'(other_second_q1_q));
+      dd_i2_q <= part[0];
+      dd_q2_q <= part[1];
+      pc_i2_q <= part[2];
+      pc_q2_q <= part[3];
+      ph_i2_q <= part[4];
+      ph_q2_q <= part[5];
+      ii2_q <= part[6];
+      od_i2_q <= part[7];
+      od_q2_q <= part[8];
+      oh_i2_q <= part[9];
+      oh_q2_q <= part[10];
       other_on2_q <= other_on_i;
     end
   end

@@ -11,6 +11,7 @@ rtl/lgn_lock_hold.sv
 rtl/lgn_lock_peak.sv
 rtl/lgn_lock_cn0.sv
 rtl/lgn_lock_presence.sv
+rtl/lgn_multiplier.sv
 rtl/lgn_lock_terms.sv
 rtl/lgn_lock_window.sv
 rtl/lgn_lock_hist.sv
