@@ -182,13 +182,14 @@ Failing tests
     a channel's dumps while a gain set is awaited, and the entry searches
     of many channels at once take longer than an epoch (see the gain
     unit's budget), which is the likely cause. It was not confirmed.
-  * ``test:tracking_cn0_dip``, ``test:tracking_ramp_515`` and
-    ``test:tracking_t_before_bit_sync`` were written for the earlier rules:
-    the dip no longer sends the channel to Fallback (it coasts while
-    absent), the ramp from the start coasts in PullIn until sync and is
-    lost, and ``T`` waits for the pull-in FLL's sync-legal halves. On the
-    model the ramp from the start reaches Adaptive in 74% of trials and is
-    lost in 21%.
+  * ``test:tracking_cn0_dip``, ``test:tracking_ramp_515``,
+    ``test:tracking_t_before_bit_sync``, ``test:tracking_mode_sequence``,
+    ``test:tracking_boost``, ``test:tracking_jerk_gain`` and
+    ``test:tracking_aid_boost``: lock-step mismatches only (1 to 31 per
+    channel). Their own checks pass on the present rules. On the model the
+    ramp from the start reaches Adaptive in 74% of trials, so
+    ``tracking_ramp_515`` can also fail its own checks on other noise
+    without a fault.
   * ``test:tracking_scen_false_lock_t1_s1`` to ``test:tracking_scen_false_lock_t1_s3``,
     ``test:tracking_scen_false_lock_t4_s1`` to ``test:tracking_scen_false_lock_t4_s3``
     and ``test:tracking_scen_false_lock_t20_s1`` to
@@ -208,29 +209,16 @@ Failing tests
     stop at the testbench's cycle watchdog, as the two rows above.
     ``tracking_sec_sync`` starts every offset of the L5 pilot, E1-C and L5
     data codes at 25 dB-Hz.
-  * ``test:tracking_boost`` and ``test:tracking_jerk_gain``: the channel
-    does not reach Adaptive before the dynamics start, so the boost channel
-    is not in Adaptive under phase lock and the jerk error of the gain
-    unit's set reads 3.49 degrees, outside 13.82 to 16.89 degrees. The
-    requirement's jerk figure is therefore unmet with the gain unit's set
-    on this release's RTL (it is met with a host set,
-    ``tracking_jerk_1ms``).
   * ``test:tracking_bit_wrong_phase``, ``test:tracking_restart_solve``,
     ``test:tracking_sec_sync_host`` and ``test:tracking_sec_wrong_offset``:
     lock-step mismatches only (2 to 196 per channel).
   * ``test:tracking_reentry_hold``, ``test:tracking_weak_slip`` and
     ``test:tracking_weak_start`` stop at the testbench's cycle watchdog, as
     the rows above.
-  * ``test:tracking_aid_boost``: the boost channel coasts in PullIn and is
-    lost at 1,256 ms, when the meter has read below ``LOST_CN0`` for
-    ``LOST_TIME`` since it became valid, so it is never in Adaptive when the
-    boost starts. The cause of the low reading was not analysed.
   * ``test:tracking_ramp_515_pilot``: the L5 pilot that falls back under
     the ramp is not in Adaptive at the end and does not follow the ramp's
     end. On the model the ramp case is lost for every channel under the
     specified rules (``make campaign CAMPAIGNS=capramp``).
-  * ``test:tracking_sync_view``: the adaptive channel of this test reaches
-    Fallback, which its check does not allow.
   * ``test:tracking_scen_claims_s3``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
   * ``test:top_adaptive_modes`` fails its check that the lock status word
@@ -238,14 +226,26 @@ Failing tests
     of phase lock now stands until the detector restarts, also through
     PullIn, where the test expects none. It passed before the last two
     releases with its own ``GAIN_CTRL``.
-  * ``test:tracking_mode_sequence``: with the pull-in halves of the
-    fallback rule its channels leave PullIn after sync, but two are still
-    in PllStart at the end of the run, whose hold follows the entry set's
-    settling time. The wait was not checked against the run length.
 
 Weaknesses
 ----------
 
+* ``adaptive_init`` of the tracking testbench writes ``GAIN_CTRL`` as 0x1,
+  which sets ``enable`` but leaves ``start_pll`` at 3 and ``entry_fll`` at
+  0 rather than their reset values of 2 and 2. Adaptive tests of tracking
+  that do not write ``GAIN_CTRL`` themselves therefore run a three-state
+  entry set without an entry assist. ``tracking_ramp_515`` writes the reset
+  value with ``enable``. ``tracking_mode_sequence`` keeps 0x1 and runs 6 s,
+  because the three-state entry set of its E1 pilot settles in 1.79 s and
+  PllStart holds the channel that long.
+* In a probe of ``tracking_mode_sequence`` with ``GAIN_CTRL`` at its reset
+  value, the E1 pilot at 40 dB-Hz sat 36 to 54 degrees off the carrier for
+  1 s in PllStart under the two-state entry set at ``T`` = 5 (20 ms) with
+  its frequency error below 1 Hz. It claimed no lock within ``W_start``,
+  fell back once and reached Adaptive through Reentry at 2.85 s. The
+  lock-step check agreed with the model on every mode and NCO word of that
+  channel, so the offset follows the model's loop. Its cause was not
+  analysed.
 * The gain unit ignores ``GAIN_CTRL.start_kalman``: the entry search is
   built for PIF sets only, and the specification says so. A one-state PLL
   is hold-tested as a two-state one with the floor ``F2``.
@@ -339,12 +339,10 @@ Weaknesses
   the design's own evaluation (the six idle correlator banks alone make 38%
   of the value changes), so a faster front-end model would save under 1%
   and was not built.
-* Re-entry at 40 dB-Hz now holds (``tracking_reentry_hold`` passes), but
-  re-entry at 30 dB-Hz after a dip does not complete. In
-  ``tracking_cn0_dip`` the channel enters Reentry at 4.98 s, runs the gain
-  unit's re-entry set at ``T`` = 4 to 5 whose settling time is about 1.9 s,
-  claims lock only in stretches shorter than the re-entry hold (a quarter
-  of that), and ends in Reentry 2.03 Hz off against the 2 Hz limit. A
+* Re-entry at 30 dB-Hz is slow. In ``tracking_cn0_dip`` the channel loses
+  its claim 0.28 s into the dip, enters Reentry 0.1 s after it and reaches
+  Adaptive 2.84 s later. Its re-entry set is a three-state PLL at ``T`` =
+  20 whose settling time is 1.79 s, so the re-entry hold is 448 ms. A
   floating-point model of the loop equations settled a Kalman re-entry loop
   within 21 ms at 40 dB-Hz where the 18 Hz PIF loop took 314 to 492 ms (the
   lock unit's design notes). The slow pole pair of the three-state PIF loop

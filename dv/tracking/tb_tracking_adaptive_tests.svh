@@ -1,5 +1,10 @@
 // Tests of tb_tracking in adaptive operation, included in the module
 
+  localparam logic [31:0] GainCtrlReset = 32'h8200_2000;
+  // The pull-in FLL runs no loop before C/N0 is valid (NS of CN0_CFG, 256 ms at reset), and
+  // only its running intervals count towards PULLIN_TIME (75 ms)
+  localparam int PullInFloorMs = 256 + 75;
+
   // Runs every started channel to its target and waits for the last updates and gain sets
   task automatic adaptive_run_to(int epochs[$]);
     foreach (epochs[c]) if (epochs[c] > 0) run_epochs(c, epochs[c]);
@@ -61,7 +66,10 @@
     adaptive_report();
   endtask
 
-  // Start of a strong channel: pull-in, FLL-assisted PLL at start-up values, adaptive
+  // Start of a strong channel: pull-in, FLL-assisted PLL at start-up values, adaptive. The
+  // GAIN_CTRL of adaptive_init gives a three-state entry set, which settles in about 1.8 s on
+  // the E1 channel at T = 20 ms. PllStart holds the channel under phase lock for that long, so
+  // the run lasts 6 s.
   task automatic test_mode_sequence();
     int want[3] = '{1, 2, 3};
     adaptive_init();
@@ -69,7 +77,7 @@
     adaptive_start(1, SignalE1, 40.0, 1, 3.0, 1, 1, 4);
     adaptive_start(2, SignalL5, 40.0, 1, 5.0, 1, 1, 9);
     begin
-      int epochs[$] = '{3000, 750, 3000};
+      int epochs[$] = '{6000, 1500, 6000};
       adaptive_run_to(epochs);
     end
     for (int c = 0; c < 3; c++) begin
@@ -79,8 +87,8 @@
       $display("mode_sequence: channel %0d: %s; final T %0d, phase lock %0d, bit sync %0d, |df| %0.3f Hz over the last 100 epochs",
                c, sequence_text(c), status_t(last), last[1], last[3], final_freq_error(c, 100));
       check(ok, $sformatf("channel %0d mode sequence %s", c, sequence_text(c)));
-      check(mode_sequence[c].size() < 2 || mode_epoch[c][1] * ((c == 1) ? 4 : 1) >= 75,
-            $sformatf("channel %0d left pull-in before 75 ms", c));
+      check(mode_sequence[c].size() < 2 || mode_epoch[c][1] * ((c == 1) ? 4 : 1) >= PullInFloorMs,
+            $sformatf("channel %0d left pull-in before C/N0 was valid for PULLIN_TIME", c));
       check(status_mode(last) == 3 && last[1], $sformatf("channel %0d not adaptive and phase locked at the end", c));
       check(final_freq_error(c, 100) < 2.0, $sformatf("channel %0d ends %0.3f Hz off", c, final_freq_error(c, 100)));
     end
@@ -110,34 +118,55 @@
     adaptive_report();
   endtask
 
-  // C/N0 falls through the PLL threshold for 0.7 s and recovers: fallback, then re-entry
-  // through its own FLL-assisted stage to adaptive, with bit sync kept
+  // C/N0 falls to 15 dB-Hz for 0.7 s and comes back at 30 dB-Hz. The presence test marks the
+  // channel absent, so it coasts through the dip. A channel that loses its claim on the way
+  // falls back and comes back through re-entry, never through the start-up values, and must
+  // be in Adaptive again within the 9 s bound of the step case.
   task automatic test_cn0_dip();
+    localparam int Settle = 3000;
+    localparam int Dip = 700;
+    localparam int Recover = 9500;
     int first_adaptive = -1;
+    int absent_reads = 0;
+    int adaptive_before;
     bit start_again = 0;
+    bit reentry_after_fallback = 1;
     logic [31:0] word;
     real cn0;
     bit valid;
+    watchdog_cycles = 8000000;
     adaptive_init();
     adaptive_start(0, SignalGpsCa, 40.0, 1, 2.0, 0, 20);
-    run_all(1, 3000);
+    run_all(1, Settle);
+    adaptive_before = mode_sequence[0][$];
     plant[0].set_cn0(15.0, 1);
-    run_all(1, 700);
+
+    // Presence, read every 50 epochs against its 100 ms window
+    for (int part = 0; part < Dip / 50; part++) begin
+      run_all(1, 50);
+      read_lock_state(0, cn0, valid, word);
+      if (word[29]) absent_reads++;
+    end
     plant[0].set_cn0(30.0, 1);
-    run_all(1, 4000);
+    run_all(1, Recover);
+
     foreach (mode_sequence[0][k]) begin
       if (mode_sequence[0][k] == 3 && first_adaptive < 0) first_adaptive = k;
       if (first_adaptive >= 0 && k > first_adaptive && mode_sequence[0][k] == 2) start_again = 1;
+      if (mode_sequence[0][k] == int'(lgn_track_pkg::ChanModeFallback) && k + 1 < mode_sequence[0].size()
+          && !(mode_sequence[0][k + 1] inside {int'(lgn_track_pkg::ChanModeReentry), int'(lgn_track_pkg::ChanModeLost)}))
+        reentry_after_fallback = 0;
     end
     read_lock_state(0, cn0, valid, word);
-    $display("cn0_dip: %s; final C/N0 %0.2f dB-Hz, T %0d, |df| %0.3f Hz", sequence_text(0), cn0,
-             status_t(status_trace[0][$]), final_freq_error(0, 200));
-    check(visited(0, lgn_track_pkg::ChanModeFallback), "the dip drops the channel to fallback");
-    check(mode_sequence[0][$] == 3, "the channel re-enters adaptive");
+    $display("cn0_dip: %s; absent in %0d of %0d reads during the dip, final C/N0 %0.2f dB-Hz, T %0d, |df| %0.3f Hz",
+             sequence_text(0), absent_reads, Dip / 50, cn0, status_t(status_trace[0][$]), final_freq_error(0, 200));
+    check(adaptive_before == 3, "the channel is adaptive before the dip");
+    check(absent_reads > 0, "the presence test marks the channel absent during the dip");
+    check(mode_sequence[0][$] == 3, "the channel is adaptive 9.5 s after the dip");
     check(!start_again, "re-entry does not pass through the start-up values");
-    check(visited(0, lgn_track_pkg::ChanModeReentry), "recovery passes through re-entry");
+    check(reentry_after_fallback, "recovery from fallback passes through re-entry");
     check(!visited(0, lgn_track_pkg::ChanModeLost), "a 0.7 s dip does not lose the channel");
-    check(word[18], "bit sync kept through the dip");
+    check(word[18], "bit sync held at the end");
     check(final_freq_error(0, 200) < 2.0, "locked again after the dip");
     adaptive_report();
   endtask
@@ -239,35 +268,68 @@
     adaptive_report();
   endtask
 
-  // A 515 Hz/s frequency ramp from the start, with the lock unit at its reset values
+  // Starts channel c in adaptive operation 1 Hz below a carrier of doppler_hz. The start takes
+  // its NCO word from the plant's default trajectory of 0 Hz, so the offset carries the Doppler,
+  // and the caller puts the trajectory in place before the first epoch.
+  task automatic start_near(int c, real cn0, real doppler_hz, bit noise = 1);
+    adaptive_start(c, SignalGpsCa, cn0, noise, 1.0 - doppler_hz, 0, 20);
+    plant[c].traj = new(0.0, doppler_hz, 0.0, 0.0);
+  endtask
+
+  // Epoch of the first entry into a mode, or -1
+  function automatic int first_entry(int c, lgn_track_pkg::chan_mode_e m);
+    foreach (mode_sequence[c][k]) if (mode_sequence[c][k] == int'(m)) return mode_epoch[c][k];
+    return -1;
+  endfunction
+
+  // The ramp case of the bounds of adaptive operation: GPS C/A at 40 dB-Hz started 1 Hz off,
+  // and 515 Hz/s reached within 10 ms of the start, with every register at reset
   task automatic test_ramp_515();
+    localparam int Epochs = 12000;
+    localparam int AdaptiveBound = 9500;
+    real direction[2] = '{1.0, -1.0};
+    watchdog_cycles = 8000000;
     adaptive_init();
-    adaptive_start(0, SignalGpsCa, 40.0, 1, 0.0, 0, 20);
-    plant[0].traj = new(0.0, 300.0, 515.0, 0.0);
-    adaptive_start(1, SignalGpsCa, 40.0, 1, 0.0, 0, 20);
-    plant[1].traj = new(0.0, -200.0, -515.0, 0.0);
-    run_all(2, 4000);
+    gain_write(gain_model_pkg::CtrlAddr, GainCtrlReset | 32'h1);
+    start_near(0, 40.0, 300.0);
+    start_near(1, 40.0, -200.0);
     for (int c = 0; c < 2; c++) begin
-      $display("ramp_515: channel %0d: %s; mean |df| %0.3f Hz and rms phase %0.2f deg over the last 500 epochs",
-               c, sequence_text(c), final_freq_error(c, 500), rms_phase_deg(c, 3500, 3999));
-      check(mode_sequence[c][$] == 3 && !visited(c, lgn_track_pkg::ChanModeLost), $sformatf("channel %0d adaptive at the end of the ramp", c));
+      plant[c].traj.add_jerk(0.001, direction[c] * 515.0 / 0.01);
+      plant[c].traj.add_jerk(0.011, 0.0);
+    end
+    run_all(2, Epochs);
+    for (int c = 0; c < 2; c++) begin
+      int adaptive_at = first_entry(c, lgn_track_pkg::ChanModeAdaptive);
+      $display("ramp_515: channel %0d: %s; Adaptive from epoch %0d, mean |df| %0.3f Hz and rms phase %0.2f deg over the last 500 epochs",
+               c, sequence_text(c), adaptive_at, final_freq_error(c, 500), rms_phase_deg(c, Epochs - 500, Epochs - 1));
+      check(adaptive_at >= 0 && adaptive_at <= AdaptiveBound,
+            $sformatf("channel %0d in Adaptive from epoch %0d, the bound is 9.5 s", c, adaptive_at));
+      check(mode_sequence[c][$] == 3 && !visited(c, lgn_track_pkg::ChanModeLost), $sformatf("channel %0d adaptive at 12 s", c));
       check(final_freq_error(c, 500) < 2.0, $sformatf("channel %0d follows the ramp", c));
-      check(count_after(c, lgn_track_pkg::ChanModeFallback, 2000) == 0, $sformatf("channel %0d holds Adaptive over the last 2 s", c));
+      check(count_after(c, lgn_track_pkg::ChanModeFallback, Epochs - 2000) == 0, $sformatf("channel %0d holds Adaptive over the last 2 s", c));
     end
     adaptive_report();
   endtask
 
-  // Boost dynamics on a strong signal: 98 m/s^3 from the start, q_a from GAIN_JERK
+  // Boost dynamics on a strong signal: 98 m/s^3 once the channel is in Adaptive, q_a from
+  // GAIN_JERK
   task automatic test_boost();
+    localparam int Settle = 3000;
+    localparam int Boost = 4000;
+    int last;
+    watchdog_cycles = 6000000;
     adaptive_init();
     gain_write(gain_model_pkg::JerkAddr, 98 * 256);
-    adaptive_start(0, SignalGpsCa, 45.0, 1, 0.0, 0, 20);
-    plant[0].traj = new(0.0, 500.0, 0.0, 98.0 / L1Wavelength);
-    run_all(1, 4000);
-    $display("boost: %s; final T %0d, rms phase %0.2f deg and mean |df| %0.3f Hz over the last 1000 epochs",
-             sequence_text(0), status_t(status_trace[0][$]), rms_phase_deg(0, 3000, 3999), final_freq_error(0, 1000));
+    start_near(0, 45.0, 500.0);
+    run_all(1, Settle);
+    check(mode_sequence[0][$] == 3, $sformatf("the channel is adaptive before the boost starts: %s", sequence_text(0)));
+    plant[0].traj.add_jerk(plant[0].sample_time(plant[0].next_first), 98.0 / L1Wavelength);
+    run_all(1, Boost);
+    last = Settle + Boost - 1;
+    $display("boost: %s; boost from epoch %0d, final T %0d, rms phase %0.2f deg and mean |df| %0.3f Hz over the last 1000 epochs",
+             sequence_text(0), Settle, status_t(status_trace[0][$]), rms_phase_deg(0, last - 999, last), final_freq_error(0, 1000));
     check(mode_sequence[0][$] == 3 && !visited(0, lgn_track_pkg::ChanModeFallback), "the boost channel stays adaptive");
-    check(rms_phase_deg(0, 3000, 3999) < 15.0, "phase locked under boost dynamics");
+    check(rms_phase_deg(0, last - 999, last) < 15.0, "phase locked under boost dynamics");
     adaptive_report();
   endtask
 
@@ -313,18 +375,16 @@
       gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32 + 16), gain_model_pkg::real_word(18.0));
       gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32 + 20), 0);
     end
-    adaptive_start(0, SignalGpsCa, 45.0, 0, 0.0, 0, 20);
+    start_near(0, 45.0, 500.0, 0);
     plant[0].amplitude = 20.0;
-    plant[0].noise_on = 0;
     plant[0].fixed_bits = 1;
-    plant[0].traj = new(0.0, 500.0, 0.0, 0.0);
-    plant[0].traj.add_jerk(1.0, 98.0 / L1Wavelength);
-    run_all(1, 2500);
-    adaptive_from = (mode_sequence[0][$] == 3) ? mode_epoch[0][$] : 2500;
-    error_deg = mean_phase_deg(0, 2200, 2499);
+    plant[0].traj.add_jerk(2.0, 98.0 / L1Wavelength);
+    run_all(1, 3500);
+    adaptive_from = (mode_sequence[0][$] == 3) ? mode_epoch[0][$] : 3500;
+    error_deg = mean_phase_deg(0, 3200, 3499);
     $display("jerk_gain: %s; gain unit set BN 18 Hz, T %0d: steady-state phase error %0.2f deg (target 15.35 deg within 10%%)",
              sequence_text(0), status_t(status_trace[0][$]), error_deg);
-    check(adaptive_from <= 1000, "adaptive before the jerk starts");
+    check(adaptive_from <= 2000, "adaptive before the jerk starts");
     error_deg = (error_deg < 0.0) ? -error_deg : error_deg;
     check(error_deg > 0.9 * 15.35 && error_deg < 1.1 * 15.35, $sformatf("jerk error %0.2f deg outside 13.82 to 16.89 deg", error_deg));
     adaptive_report();

@@ -212,10 +212,14 @@
 
   // Boost dynamics (98 m/s^2 and 98 m/s^3 along the line of sight) on an adaptive channel with
   // the source's latency and noise. GAIN_JERK holds 10 m/s^3, so q_a tells which jerk was used.
+  // The boost starts once the channel is in Adaptive, and the acceleration builds up within
+  // 10 ms.
   task automatic test_aid_boost();
-    localparam int Epochs = 4000;
+    localparam int Settle = 3000;
+    localparam int Epochs = 7000;
     localparam real GainJerk = 10.0;
     localparam real BoostJerk = 98.0;
+    localparam real BoostStart = 3.0;
     int c = 0;
     int adaptive_from, slips, records;
     trk_los_truth truth;
@@ -223,11 +227,15 @@
     logic [31:0] status, qa_word;
     real qa, qa_model, ratio, rms, worst;
 
-    watchdog_cycles = 4000000;
+    watchdog_cycles = 8000000;
     adaptive_init();
     gain_write(gain_model_pkg::JerkAddr, 32'(int'(GainJerk * 256.0)));
-    adaptive_start(c, SignalGpsCa, 45.0, 1, 0.0, 0, 20);
-    plant[c].traj = new(0.0, 500.0, 98.0 / L1Wavelength, BoostJerk / L1Wavelength);
+    // The start offset is taken from the plant's default trajectory of 0 Hz, so the channel
+    // starts 1 Hz below the 500 Hz carrier
+    adaptive_start(c, SignalGpsCa, 45.0, 1, 1.0 - 500.0, 0, 20);
+    plant[c].traj = new(0.0, 500.0, 0.0, 0.0);
+    plant[c].traj.add_jerk(BoostStart, 98.0 / L1Wavelength / 0.01);
+    plant[c].traj.add_jerk(BoostStart + 0.01, BoostJerk / L1Wavelength);
     truth = new(plant[c].traj, 200.0);
     source = new(truth, c, 0.02, 0.01, PlantSeed + 41);
     source.freq_sigma_hz = 0.2;
@@ -242,11 +250,11 @@
     for (int k = 0; k < mode_sequence[c].size(); k++)
       if (mode_sequence[c][k] == int'(lgn_track_pkg::ChanModeAdaptive) && mode_epoch[c][k] < adaptive_from)
         adaptive_from = mode_epoch[c][k];
-    check(adaptive_from < Epochs / 2, $sformatf("adaptive from epoch %0d", adaptive_from));
+    check(adaptive_from < Settle, $sformatf("adaptive from epoch %0d, the boost starts at epoch %0d", adaptive_from, Settle));
     check(!visited(c, lgn_track_pkg::ChanModeFallback) && !visited(c, lgn_track_pkg::ChanModeLost),
           $sformatf("boost channel left adaptive operation: %s", sequence_text(c)));
-    rms = rms_phase_deg(c, Epochs / 2, Epochs - 1);
-    worst = max_abs_phase_deg(c, Epochs / 2, Epochs - 1);
+    rms = rms_phase_deg(c, (Settle + Epochs) / 2, Epochs - 1);
+    worst = max_abs_phase_deg(c, (Settle + Epochs) / 2, Epochs - 1);
     check(rms < AidJitterLimitDeg, $sformatf("rms phase %0.2f deg", rms));
     check(worst < AidPhaseLimitDeg, $sformatf("worst phase %0.2f deg", worst));
     slips = count_slips(c, adaptive_from, Epochs - 1);

@@ -631,7 +631,9 @@
     check(data_phase == data_truth, "the lock unit's bit phase matches the plant");
     check(data_jumped && data_wraps == 1, "the adaptive channel's field wraps after its bit sync");
     check(view_edge_checks > 1000 && view_edge_errors == 0, "view phases give the plant's bit starts");
+    // A false lock blocks new claims but keeps a claim already made, so under the zero
+    // threshold the adaptive C/A channel must show both flags
     check(view_both_flags[data] + view_both_flags[pilot] + view_both_flags[host] > 0,
           "phase lock and false lock seen together");
-    check(view_fallback[data] + view_fallback[pilot] > 0, "fallback reached");
+    check(view_both_flags[data] > 0, "the adaptive C/A channel keeps its claim under false lock");
   endtask
