@@ -983,13 +983,13 @@ set is captured.
      - 0, 0
    * - ``tracking_aid_boost``
      - 1
-     - 3998, 7
-     - 1 (1)
-     - 1 (0)
-     - 6
+     - 6998, 7
+     - 0 (0)
+     - 0 (2)
+     - 4
+     - 1
      - 0
-     - 0
-     - 5
+     - 1
      - 0, 0
    * - ``tracking_bit_wrong_phase``
      - 1
@@ -1003,23 +1003,23 @@ set is captured.
      - 0, 2
    * - ``tracking_boost``
      - 1
-     - 3998, 3996
-     - 1 (1)
-     - 1 (0)
-     - 2
-     - 1
+     - 6998, 6996
+     - 0 (0)
+     - 0 (2)
      - 0
-     - 2
+     - 1
+     - 1
+     - 1
      - 0, 0
    * - ``tracking_cn0_dip``
      - 1
-     - 3752, 3750
-     - 2 (2)
-     - 3 (0)
-     - 9
+     - 4755, 4752
+     - 1 (0)
+     - 3 (7)
      - 1
-     - 0
-     - 5
+     - 13
+     - 1
+     - 9
      - 3, 0
    * - ``tracking_false_lock_mode``
      - 1
@@ -1053,13 +1053,13 @@ set is captured.
      - 174, 2
    * - ``tracking_jerk_gain``
      - 1
-     - 2498, 2496
-     - 1 (0)
-     - 1 (0)
-     - 2
+     - 3498, 3496
+     - 0 (0)
+     - 0 (2)
      - 0
      - 0
-     - 2
+     - 0
+     - 1
      - 0, 0
    * - ``tracking_jitter_gain``
      - 1
@@ -1083,23 +1083,23 @@ set is captured.
      - 49, 0
    * - ``tracking_mode_sequence``
      - 3
-     - 6744, 6738
-     - 3 (2)
-     - 3 (39)
-     - 9
-     - 1
-     - 0
-     - 8
+     - 10671, 10665
+     - 0 (0)
+     - 1 (15)
+     - 5
+     - 2
+     - 2
+     - 6
      - 0, 0
    * - ``tracking_ramp_515``
      - 2
-     - 7996, 7992
-     - 2 (2)
-     - 2 (0)
-     - 4
+     - 21678, 21674
+     - 0 (1)
+     - 1 (4)
      - 1
      - 1
-     - 4
+     - 0
+     - 3
      - 0, 0
    * - ``tracking_ramp_515_pilot``
      - 1
@@ -1164,12 +1164,12 @@ set is captured.
    * - ``tracking_t_before_bit_sync``
      - 1
      - 1955, 1953
-     - 1 (1)
-     - 2 (2)
-     - 5
+     - 0 (1)
+     - 2 (0)
      - 0
+     - 1
      - 0
-     - 4
+     - 1
      - 0, 0
    * - ``tracking_weak_adaptive``
      - 1
