@@ -314,15 +314,21 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        (1,023-chip BOC memory codes for data and pilot, 25-chip secondary
        code on the tracked pilot, epochs of 1 ms) at 45 dB-Hz, both started
        in adaptive operation with the gain and lock units enabled and no
-       host gain set. The pull-in FLL has one state at 10 Hz with a
-       ``PULLIN_TIME`` of 75 ms (three time constants), the start-up PLL
-       two states, ``START_HOLD`` is 30 ms, and ``CN0_CFG`` has ``A`` = 7
-       and ``NS`` = 16 ms. Records are read every 16 ms until epoch 160 has
-       passed, so the run ends at epoch 176. Each measurement record must
-       give the mode sequence PullIn, PllStart, Adaptive, with no change
-       before ``PULLIN_TIME`` and no Adaptive before ``PULLIN_TIME`` and
-       ``START_HOLD`` have passed, phase lock and no
-       false lock in Adaptive, and the loop mode and ``T`` of each state.
+       host gain set. ``GAIN_CTRL`` has its reset value with ``enable``.
+       The lock unit's waits are cut: ``SETTLE_SCALE`` has ``k_pull`` and
+       ``k_hold`` at 0, so the waits are ``PULLIN_TIME`` (75 ms) and
+       ``START_HOLD`` (30 ms), ``PLD_CFG`` has ``NL`` = 4, and ``CN0_CFG``
+       has ``A`` = 7 and ``NS`` = 16 ms. Records are read every 16 ms until
+       epoch 190 has passed. Each measurement record must give the mode
+       sequence PullIn, PllStart, Adaptive, with no change before C/N0 has
+       been valid for ``PULLIN_TIME`` (the pull-in FLL runs no loop before)
+       and no Adaptive before ``START_HOLD`` has passed as well, phase lock
+       and no false lock in Adaptive, and the loop mode and ``T`` of each
+       state. ``T`` is one epoch before sync. After it PullIn must run the
+       pull-in ``T`` of the 10 ms half fitted to the period (20 for C/A, 5
+       for the 25-chip pilot), PllStart a fitted ``T`` of at most 20 ms and
+       Adaptive any fitted ``T``. A new state's set is judged once the
+       interval in flight at the change has ended.
        C/N0 is checked from epoch 64 in the records and in ``LOCK_STATE`` at
        the end. NCO words of every record are compared with the reference
        model, and in Adaptive the carrier count and frequency with the signal,

@@ -13,9 +13,17 @@ localparam real AdaptCaDoppler = 1200.0;
 localparam real AdaptE1Doppler = -2300.0;
 localparam real AdaptRamp = 20.0;
 localparam real AdaptStartError = 15.0;
-localparam int AdaptEpochs = 160;
+localparam int AdaptEpochs = 190;
 localparam int AdaptPullInMs = 75;
 localparam int AdaptHoldMs = 30;
+// SETTLE_SCALE with k_pull and k_hold at 0 and the time-out factors at reset
+localparam logic [31:0] AdaptSettleScale = 32'h0420_0000;
+// PLD_CFG with the filter shift at reset and NL of 4 intervals
+localparam logic [31:0] AdaptPldCfg = 32'h0000_0406;
+// Longest FLL half of pull-in and fallback sets (GAIN_FALLBACK_HALF at reset), in ms
+localparam int AdaptFallbackHalfMs = 10;
+// Longest entry interval, in ms
+localparam int AdaptEntryMaxMs = 20;
 localparam int AdaptPullInBw = 10;
 localparam real AdaptDllBn = 2.0;
 localparam int AdaptSettleMs = 16;
@@ -35,6 +43,7 @@ localparam real AdaptFreqBoundCycles = 300.0 * 2956.0 / LgnSampleRate;
 typedef struct {
   int chan;
   int comp;
+  int period;
   int epoch_code;
   int pullin_ms;
   int hold_ms;
@@ -48,6 +57,8 @@ typedef struct {
   real cn0;
   int records;
   int mode_prev;
+  int t_prev;
+  int t_wait;
   int modes_seen;
   bit offset_set;
   real cycle_offset;
@@ -97,10 +108,40 @@ function automatic void adapt_truth(ref adapt_run_t run, input lgn_signal s);
   run.rate = s.carrier_rate;
   run.records = 0;
   run.mode_prev = 0;
+  run.t_prev = 1;
+  run.t_wait = 1;
   run.in_state = 0;
   run.modes_seen = 0;
   run.offset_set = 0;
   run.cycle_offset = 0.0;
+endfunction
+
+// T fitted to the tracked component's period
+function automatic bit adapt_t_fits(int t, int period);
+  return t >= 1 && t <= 200 && (period < 2 || t % period == 0 || period % t == 0);
+endfunction
+
+function automatic int adapt_fit_t(int request, int period);
+  if (period < 2) return request;
+  if (request >= period) return period * (request / period);
+  for (int d = request; d > 1; d--) if (period % d == 0) return d;
+  return 1;
+endfunction
+
+// T that a mode may run: one epoch before sync, the pull-in T of the longest FLL half after
+// it, an entry T of at most 20 ms, and any fitted T in Adaptive
+function automatic bit adapt_t_legal(adapt_run_t run, int mode, int t, bit synced);
+  int epoch_ms;
+  epoch_ms = 1 << run.epoch_code;
+  if (t == 1) return 1;
+  if (!synced || !adapt_t_fits(t, run.period)) return 0;
+  case (mode)
+    lgn_track_pkg::ChanModePullIn:
+      return t == adapt_fit_t(2 * AdaptFallbackHalfMs / epoch_ms, run.period);
+    lgn_track_pkg::ChanModePllStart: return t * epoch_ms <= AdaptEntryMaxMs;
+    lgn_track_pkg::ChanModeAdaptive: return 1;
+    default: return 0;
+  endcase
 endfunction
 
 // Adaptive operation, lock unit epoch and gain unit epoch of one channel
@@ -179,23 +220,33 @@ function automatic void adapt_check_record(ref adapt_run_t run, input longint un
                 "chan %0d sample %0d: mode %0d after %0d", run.chan, n, mode, run.mode_prev));
   if (real'(since) < pullin_samples)
     results.check(mode == lgn_track_pkg::ChanModePullIn, $sformatf(
-                  "chan %0d left PullIn before PULLIN_TIME (sample %0d, mode %0d)", run.chan, n, mode));
+                  "chan %0d left PullIn before C/N0 was valid for PULLIN_TIME (sample %0d, mode %0d)",
+                  run.chan, n, mode));
   if (mode == lgn_track_pkg::ChanModeAdaptive)
     results.check(real'(since) >= pullin_samples + real'(run.hold_ms >> run.epoch_code) * run.epoch_len, $sformatf(
                   "chan %0d in Adaptive %0.1f epochs after its start, before PULLIN_TIME and START_HOLD",
                   run.chan, real'(since) / run.epoch_len));
 
-  // status bits of the active set, once the set of the state has had time to land
-  run.in_state = (mode == run.mode_prev) ? run.in_state + 1 : 0;
-  settled = run.in_state >= 2;
+  // Status bits of the active set, once the set of the state has had time to land. A new set
+  // starts at the end of the interval in flight, so the wait covers the T left behind.
+  if (mode == run.mode_prev) begin
+    run.in_state++;
+  end else begin
+    run.in_state = 0;
+    run.t_wait = run.t_prev;
+  end
+  settled = run.in_state >= 2 + int'($ceil(real'(run.t_wait) * run.epoch_len / real'(MeasPeriod)));
   if (settled) begin
-    int unsigned t;
-    t = lock[15:8];
+    int t;
+    bit synced;
+    t = int'(lock[15:8]);
+    synced = run.comp ? lock[4] : lock[3];
     results.check(lock[0] && lock[7] == 1'(run.comp) && lock[6:5] == ((mode == lgn_track_pkg::ChanModePullIn) ? 0 : 1) &&
-                  lock[23:19] == 0 && t >= 1 && (mode == lgn_track_pkg::ChanModeAdaptive || t == 1), $sformatf(
+                  lock[23:19] == 0 && adapt_t_legal(run, mode, t, synced), $sformatf(
                   "chan %0d sample %0d: lock status 0x%08h does not fit mode %0d",
                   run.chan, n, lock, mode));
   end
+  run.t_prev = int'(lock[15:8]);
   if (mode == lgn_track_pkg::ChanModeAdaptive)
     results.check(lock[1] && !lock[2], $sformatf(
                   "chan %0d sample %0d: Adaptive without phase lock or with false lock (0x%08h)",
@@ -304,6 +355,7 @@ task automatic test_adaptive_modes();
   // C/A signal with data bits
   ca.chan = AdaptCaChan;
   ca.comp = 0;
+  ca.period = 20;
   ca.epoch_code = 0;
   ca.epoch_len = epoch_samples(0, AdaptCaChips);
   code = lgn_ca_codes::make(5, AdaptCaChips);
@@ -318,6 +370,7 @@ task automatic test_adaptive_modes();
   // +1, -1, ... so that the two components cancel over each half epoch.
   e1.chan = AdaptE1Chan;
   e1.comp = 1;
+  e1.period = 25;
   e1.epoch_code = 0;
   e1.epoch_len = epoch_samples(0, AdaptE1Chips);
   pilot = lgn_memory_codes::make("e1c", AdaptE1Chips, 1, rng);
@@ -349,15 +402,18 @@ task automatic test_adaptive_modes();
   meas_first = start + 1000;
   foreach (models[c]) begin
     models[c].history_from = meas_first;
-    models[c].history_to = meas_first + 200 * MeasPeriod;
+    models[c].history_to = meas_first + longint'(AdaptEpochs + 40) * MeasPeriod;
     models[c].history_stride = MeasPeriod;
   end
   host.write_ok(RegionMeasDma + 20'h004, MeasPeriod);
   host.write_ok(RegionMeasDma + 20'h008, 32'(meas_first));
   host.write_ok(RegionMeasDma + 20'h00C, 32'(meas_first >> 32));
 
-  // gain unit and lock unit, with PULLIN_TIME three time constants of the pull-in FLL
-  // and a short PllStart hold, because the two-state start-up loop has no rate to settle
+  // Gain unit at its reset GAIN_CTRL, and the lock unit with short fixed waits. With k_pull
+  // and k_hold at 0 the waits are PULLIN_TIME and START_HOLD, because the pull-in FLL's own
+  // settling time (about 290 ms at 45 dB-Hz on 1 ms epochs) would not fit the run. The E1
+  // channel runs T = 5 in PllStart after its secondary sync, where 16 intervals before a
+  // claim would take 80 ms, so NL is 4.
   dll = 2.0 * (4.0 * AdaptDllBn) * 0.5 * ts;
   host.write_ok(RegionGain + 20'h020, 32'(AdaptPullInBw * 256));
   host.write_ok(RegionGain + 20'h028, gain_word(dll));
@@ -365,8 +421,11 @@ task automatic test_adaptive_modes();
   host.write_ok(RegionLock + 20'h04, {4'd0, 12'(AdaptSettleMs), 12'd0, 4'(AdaptLeakShift)});
   host.write_ok(RegionLock + 20'h2C, 32'(AdaptPullInMs));
   host.write_ok(RegionLock + 20'h3C, 32'(AdaptHoldMs));
-  ca.pullin_ms = AdaptPullInMs;
-  e1.pullin_ms = AdaptPullInMs;
+  host.write_ok(RegionLock + 20'h44, AdaptSettleScale);
+  host.write_ok(RegionLock + 20'h10, AdaptPldCfg);
+  // The FLL time counts only once C/N0 is valid, because the pull-in set runs no loop before
+  ca.pullin_ms = AdaptSettleMs + AdaptPullInMs;
+  e1.pullin_ms = AdaptSettleMs + AdaptPullInMs;
   ca.hold_ms = AdaptHoldMs;
   e1.hold_ms = AdaptHoldMs;
 
