@@ -221,11 +221,6 @@ Failing tests
     specified rules (``make campaign CAMPAIGNS=capramp``).
   * ``test:tracking_scen_claims_s3``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
-  * ``test:top_adaptive_modes`` fails its check that the lock status word
-    fits the mode (``lock status 0xb2010591 does not fit mode 1``): a claim
-    of phase lock now stands until the detector restarts, also through
-    PullIn, where the test expects none. It passed before the last two
-    releases with its own ``GAIN_CTRL``.
 
 Weaknesses
 ----------
@@ -349,9 +344,12 @@ Weaknesses
   (damping 0.22) rings for most of a time constant, and at 30 dB-Hz the
   phase swings past the lock threshold. A hold of one settling time was
   tried first and failed the same test in the same way.
-* ``top_adaptive_modes`` was not run to its end on the merged design. Two
-  runs were started on a loaded machine and had reached 31 ms of simulated
-  time after 30 minutes, so they were stopped.
+* ``top_adaptive_modes`` now runs 190 epochs, and its pass on this
+  release's RTL comes from one run of the simulator started by hand, which
+  took 29 minutes on a loaded machine. The run under the test runner
+  restarted itself after an internal fault of the simulator and could not
+  end within its 3,600 s limit, so it was stopped. The last CI run took
+  2,782 s for 160 epochs, so under that load the row can reach its limit.
 * ``tracking_adaptive_data`` and ``tracking_adaptive_pilot`` pass on the
   noise of their own channels. The other seeds that failed before the FLL
   assist and the false-lock exit (channels 9 and 11 for the data test, 7
@@ -386,7 +384,7 @@ Weaknesses
   pull-in, because ``tracking_ramp_515`` needs the rate that the pull-in
   loop learns (it failed with a one-state pull-in FLL in every probe), and
   starts with a two-state PLL without an assist. ``top_adaptive_modes``
-  programs its own control word and was not run with the reset one.
+  runs the reset control word with ``enable``.
 * The start-up and re-entry loop was chosen on a scratch merge of the mode
   machine's re-entry state with the gain unit, with probe runs of four
   adaptive tests of tracking under several control words (the lock unit's

@@ -781,19 +781,25 @@ in the pilot's C/N0.
 The model's C/N0 is that of the tracked component in the front-end model,
 with the quantizer's 1/12 LSB^2 added to the noise of each rail. It is 44.91
 dB-Hz for both channels. The specification's target is 1 dB after 1 s, with
-the meter summing 1,024 epochs. This run has 64 to 96 epochs, where the
-noise sum alone spreads by 4.34/sqrt(n) dB (one sigma), so the check uses
-the larger of 1 dB and three times that spread: 1.63 dB at epoch 64 and
-1.33 dB at epoch 96, plus one quarter-dB step for the lock status word. The
-1 dB target itself is therefore not measured here.
+the meter summing 1,024 epochs. The checks of this run see 64 to 190
+epochs, where the noise sum alone spreads by 4.34/sqrt(n) dB (one sigma),
+so the check uses the larger of 1 dB and three times that spread at the
+record's epoch: 1.63 dB at epoch 64, 1.33 dB at epoch 96 and 1 dB from
+epoch 170, plus one quarter-dB step for the lock status word. With ``A`` =
+7 the sums hold at most 128 epochs, so from epoch 128 the bound is tighter
+than three spreads of the sums. The 1 dB target itself is therefore not
+measured here.
 
-The test fails (see :doc:`known_issues`). The E1 style channel claims phase
-lock at epoch 80 and enters Adaptive at epoch 109, where its carrier count
-holds within 0.002 cycle. The GPS C/A channel enters PllStart at epoch 30 but
-claims no lock by epoch 112, and its carrier phase wanders between -27 and
-+78 degrees of the signal meanwhile. Both read C/N0 within 0.5 dB of the model
-(44.81 and 44.44 dB-Hz against 44.91 dB-Hz in ``LOCK_STATE``). The run took
-10.7 minutes in ``make test-sim``.
+The test passes on this release's RTL. The GPS C/A channel enters
+PllStart at epoch 92 and Adaptive at epoch 125, at ``T`` = 1, since its bit
+sync is not declared within the run. The E1 style channel declares its
+secondary sync in PullIn and runs the pull-in FLL at ``T`` = 5 from then
+on, enters PllStart at epoch 95 at ``T`` = 5 and Adaptive at epoch 140. In
+Adaptive the carrier counts hold within 0.060 and 0.017 cycle of their
+first value. Both read C/N0 within 0.3 dB of the model (45.06 and
+44.63 dB-Hz against 44.91 dB-Hz in ``LOCK_STATE``). The run of 10,713
+checks took 29 minutes in the four-state simulator on a loaded machine,
+started by hand with the row's options (see :doc:`known_issues`).
 
 Notch filter unit tests
 -----------------------
@@ -1595,8 +1601,10 @@ time) and the budgets given for the steps that were not in CI then.
      - a few minutes
      -
 
-The floor is ``top_adaptive_modes`` in the four-state simulator, 160 epochs
-of 48,000 samples, about 62 million cycles of the full top. We timed where
+The floor is ``top_adaptive_modes`` in the four-state simulator, then 160
+epochs of 48,000 samples, about 62 million cycles of the full top. It now
+runs 190 epochs, about 73 million cycles, and the times in this section
+were taken before that. We timed where
 the run goes on the shared machine at loads of 15 to 30, so the figures
 below are rough, and we compared runs side by side where we could:
 
@@ -1643,7 +1651,7 @@ than in the last CI run:
      - Two at a time (s)
    * - ``top_adaptive_modes``
      - 2,782
-     - 1,175 (fails, known issue)
+     - 1,175 (160 epochs)
    * - ``top_notch_sweep``
      - 1,781
      - 195
