@@ -334,8 +334,8 @@ Weaknesses
   the design's own evaluation (the six idle correlator banks alone make 38%
   of the value changes), so a faster front-end model would save under 1%
   and was not built.
-* Re-entry at 30 dB-Hz is slow. In ``tracking_cn0_dip`` the channel loses
-  its claim 0.28 s into the dip, enters Reentry 0.1 s after it and reaches
+* Re-entry at 30 dB-Hz is slow. In ``tracking_cn0_dip`` the channel falls
+  back 0.28 s into the dip, enters Reentry 0.1 s after it and reaches
   Adaptive 2.84 s later. Its re-entry set is a three-state PLL at ``T`` =
   20 whose settling time is 1.79 s, so the re-entry hold is 448 ms. A
   floating-point model of the loop equations settled a Kalman re-entry loop
