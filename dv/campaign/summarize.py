@@ -384,7 +384,7 @@ def main():
             falselock(rows)
         elif name == "reentry":
             reentry(rows)
-        elif name == "screen":
+        elif name in ("screen", "halfweak"):
             screen(rows)
         elif name == "strong":
             cap_matrix(rows, "Strong starts in Adaptive at 6 s, % of 100 channels [95% interval], "
@@ -401,7 +401,10 @@ def main():
                           "weakhold": "Weak hold, channels of 100 [95% interval]",
                           "jerk": "Steps under 98 m/s^3 of jerk, channels of 100 [95% interval]",
                           "capramp": "515 Hz/s ramp at 40 dB-Hz by FLL cap, channels [95% interval]",
-                          "capjerk": "Jerk and weak hold by FLL cap, channels of 100 [95% interval]"}[name])
+                          "capjerk": "Jerk and weak hold by FLL cap, channels of 100 [95% interval]",
+                          "halframp": "515 Hz/s ramp at 6 s by fallback half rule, channels [95% interval]",
+                          "halfstart": "515 Hz/s ramp from the start by fallback half rule, channels [95% interval]",
+                          "halfjerk": "Jerk and weak hold by fallback half rule, channels [95% interval]"}[name])
 
 
 if __name__ == "__main__":

@@ -92,6 +92,7 @@ module tb_campaign;
         "half": prm.fallback_half_s = v;
         "half_min": prm.fallback_half_min_s = v;
         "bw_need": prm.fallback_bw_need = v;
+        "need_rule": prm.fallback_need_rule = (v != 0.0);
         "adaptive_kalman": prm.adaptive_kalman = (v != 0.0);
         "pll_cn0": prm.pll_cn0 = v;
         "pld_shift": prm.pld_shift = int'(v);
@@ -304,10 +305,12 @@ module tb_campaign;
         plant.take_real_update(longint'(dump.index) + UpdateDelay, freq, rate, code);
 
       if (trace && chan.count == 0 && chan.intervals > 0)
-        $display("%0.3f %s T=%0d pll=%0d bn=%0.2f fll=%0d bw=%0.2f cn0=%0.1f valid=%0d present=%0d claim=%0d fl=%0d ferr=%0.2f phase=%0.1f",
-                 t_now, chan.mode.name(), chan.active.t, chan.active.pll_states, chan.active.pll_bn,
+        $display("%0.3f %s T=%0d half=%0.1f pll=%0d bn=%0.2f fll=%0d bw=%0.2f cn0=%0.1f valid=%0d present=%0d claim=%0d fl=%0d hold=%0d ferr=%0.2f rerr=%0.1f phase=%0.1f",
+                 t_now, chan.mode.name(), chan.active.t, 1.0e3 * chan.active.fll_spacing,
+                 chan.active.pll_states, chan.active.pll_bn,
                  chan.active.fll_states, chan.active.fll_bw, chan.cn0, chan.cn0_valid, chan.present,
-                 chan.claimed, chan.false_lock, plant.last_freq_error * SampleRate,
+                 chan.claimed, chan.false_lock, chan.hold_state, plant.last_freq_error * SampleRate,
+                 plant.traj.rate(t_now) - real'(plant.carr_rate_word) / Two58 * SampleRate * SampleRate,
                  360.0 * wrap_half(phase));
       if (chan.mode != last_mode) begin
         if (event_done && last_mode == AdAdaptive && t_drop < 0.0) t_drop = t_now;

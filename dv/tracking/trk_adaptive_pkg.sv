@@ -101,6 +101,7 @@ package trk_adaptive_pkg;
     real pullin_half_s;
     real fallback_half_min_s;
     real fallback_bw_need;
+    bit fallback_need_rule;
     real fll_bw_min;
     real fll_sigma_max;
     real force_sigma_max;
@@ -394,6 +395,7 @@ package trk_adaptive_pkg;
     prm.pullin_half_s = 0.010;
     prm.fallback_half_min_s = 0.002;
     prm.fallback_bw_need = 4.0;
+    prm.fallback_need_rule = 0;
     prm.fll_bw_min = 0.5;
     prm.fll_sigma_max = 15.0;
     prm.force_sigma_max = 5.0;
@@ -741,13 +743,17 @@ package trk_adaptive_pkg;
       // Fallback halves: the shortest from the least half up that keeps the bandwidth it needs
       if (fallback && prm.fallback_half_min_s < prm.fallback_half_s && cn0_valid) begin
         for (real half = prm.fallback_half_min_s; half < prm.fallback_half_s; half *= 2.0) begin
+          real need = prm.fallback_bw_need;
           set = fll_set_at(1, half);
-          if (set.fll_bw >= prm.fallback_bw_need) return set;
+          // Proposed: a rule bandwidth below Bneed is needed in full, else no short half could pass
+          if (prm.fallback_need_rule && rule_bw < need) need = rule_bw;
+          if (set.fll_bw > 0.0 && set.fll_bw >= need) return set;
         end
       end
       return fll_set_at(fallback, fallback ? prm.fallback_half_s : prm.pullin_half_s);
     endfunction
 
+    real rule_bw;
     function ad_set_t fll_set_at(bit fallback, real half);
       ad_set_t set = '{default: 0};
       int request = $rtoi(2.0 * half / prm.epoch_s + 0.001);
@@ -770,6 +776,8 @@ package trk_adaptive_pkg;
         if (k > 7) k = 7;
         bw = prm.pullin_bw[k];
       end
+      rule_bw = bw;
+
       // The widest bandwidth up to that one which passes the FLL test
       bw = fll_widest(bw, set.fll_spacing, states);
       if (prm.coast_absent && present_known && !present) bw = 0.0;
