@@ -147,14 +147,14 @@ def campaigns(seeds):
     c["capramp"] = (c["ramp"][0], cap_options)
     c["capjerk"] = (c["jerk"][0] + c["weakhold"][0], ["", "fll_sigma=15", "fll_sigma=15;force_sigma=5"])
 
-    # Fallback halves that keep a rule bandwidth below Bneed in full, on the ramp, the jerk and
-    # the weak starts and re-entry
-    half_options = ["", "need_rule=1"]
+    # Proposed fallback half searches: the rule's bandwidth where it is below Bneed, and with 2 a
+    # short half only where it meets the FLL test of the longest half
+    half_options = ["", "need_rule=1", "need_rule=2"]
     c["halframp"] = (c["ramp"][0], half_options)
     c["halfstart"] = ([dict(SCENARIO="ramp", KIND=kind, CN0=40, ERR=1, SECONDS=12, EVENT=0.001,
                             VALUE=515) for kind in (0, 2)], half_options)
     c["halfweak"] = (c["start"][0] + c["reentry"][0], half_options)
-    c["halfjerk"] = (c["jerk"][0] + c["weakhold"][0], half_options + ["order=3", "need_rule=1;order=3"])
+    c["halfjerk"] = (c["jerk"][0] + c["weakhold"][0], half_options + ["order=3"])
 
     # Short screen of the model defaults: weak C/A and pilot starts, re-entry and the dip
     runs = [dict(SCENARIO="start", KIND=0, CN0=cn0, ERR=1, SECONDS=12) for cn0 in (25, 30)]

@@ -92,7 +92,7 @@ module tb_campaign;
         "half": prm.fallback_half_s = v;
         "half_min": prm.fallback_half_min_s = v;
         "bw_need": prm.fallback_bw_need = v;
-        "need_rule": prm.fallback_need_rule = (v != 0.0);
+        "need_rule": prm.fallback_need_rule = int'(v);
         "adaptive_kalman": prm.adaptive_kalman = (v != 0.0);
         "pll_cn0": prm.pll_cn0 = v;
         "pld_shift": prm.pld_shift = int'(v);

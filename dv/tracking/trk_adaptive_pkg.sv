@@ -101,7 +101,7 @@ package trk_adaptive_pkg;
     real pullin_half_s;
     real fallback_half_min_s;
     real fallback_bw_need;
-    bit fallback_need_rule;
+    int fallback_need_rule;
     real fll_bw_min;
     real fll_sigma_max;
     real force_sigma_max;
@@ -742,11 +742,21 @@ package trk_adaptive_pkg;
       ad_set_t set;
       // Fallback halves: the shortest from the least half up that keeps the bandwidth it needs
       if (fallback && prm.fallback_half_min_s < prm.fallback_half_s && cn0_valid) begin
+        real quiet = 0.0;
+        if (prm.fallback_need_rule > 1) begin
+          quiet = fll_set_at(1, prm.fallback_half_s).fll_spacing;
+          quiet = min_real(prm.fll_fraction / (12.0 * quiet), prm.fll_sigma_max);
+        end
         for (real half = prm.fallback_half_min_s; half < prm.fallback_half_s; half *= 2.0) begin
           real need = prm.fallback_bw_need;
           set = fll_set_at(1, half);
-          // Proposed: a rule bandwidth below Bneed is needed in full, else no short half could pass
-          if (prm.fallback_need_rule && rule_bw < need) need = rule_bw;
+
+          // Proposed rules: a rule bandwidth below Bneed is needed in full, else no short half
+          // could pass, and with 2 the short half must also meet the FLL test of the longest
+          if (prm.fallback_need_rule > 0 && rule_bw < need) need = rule_bw;
+          if (prm.fallback_need_rule > 1
+              && fll_error_hz(prm, cn0, set.fll_spacing, set.fll_bw, set.fll_states) > quiet)
+            continue;
           if (set.fll_bw > 0.0 && set.fll_bw >= need) return set;
         end
       end
