@@ -236,7 +236,8 @@ Failing tests
   * ``test:tracking_ramp_515_pilot``: the L5 pilot that falls back under
     the ramp is not in Adaptive at the end and does not follow the ramp's
     end. On the model the ramp case is lost for every channel under the
-    specified rules (``make campaign CAMPAIGNS=capramp``).
+    specified rules (``make campaign CAMPAIGNS=capramp``), because the
+    fallback half search finds no half below 10 ms (see the weaknesses).
   * ``test:tracking_sync_view``: the adaptive channel of this test reaches
     Fallback, which its check does not allow.
   * ``test:tracking_scen_claims_s3``: more claims of phase lock off the
@@ -284,10 +285,38 @@ Weaknesses
   figure of its own.
 * On the specified rules the reference model reaches Adaptive in 74% of
   ramp-from-start trials (21% lost), loses every channel of the 515 Hz/s
-  ramp case at 40 dB-Hz (``make campaign CAMPAIGNS=capramp``, its fallback
-  takes 10 ms halves, cause not found) and every channel under the jerk
-  case, and re-enters at 30 dB-Hz without a further fallback in only 11%
-  of trials. These rules were not changed in this release.
+  ramp case at 40 dB-Hz (``make campaign CAMPAIGNS=capramp``) and every
+  channel under the jerk case, and re-enters at 30 dB-Hz without a further
+  fallback in only 11% of trials. These rules were not changed in this
+  release. The causes were traced on the model, and each is a specified
+  rule (the lock unit's design notes, "Ramp and jerk losses traced"):
+
+  * Ramp case: the fallback row at the q_a floor gives 2.37 Hz at
+    40 dB-Hz, below ``Bneed`` (4 Hz), and the FLL test only narrows it, so
+    the fallback half search finds no half and takes 10 ms halves. The
+    channel falls back 30 to 58 Hz off, beyond their 50 Hz range, and the
+    FLL aliases. A proposed search (``need_rule=2``: the rule's bandwidth
+    where it is below ``Bneed``, and a short half only where it meets the
+    FLL test of the 10 ms halves) keeps 100 of 100 ramp channels on both
+    signals and leaves every weak start as on the reset (``make campaign
+    CAMPAIGNS="halframp halfweak" SEEDS=100``).
+  * Ramp from the start: the pull-in FLL on 10 ms halves runs no loop
+    before C/N0 is valid and then settles 100 Hz off, on an alias. The
+    channel only gets out when ``REENTRY_FAILS`` clears sync. The proposed
+    search lowers this case on GPS C/A from 85 to 48 of 100 in Adaptive at
+    12 s (``CAMPAIGNS=halfstart``), so it is not a finished rule.
+  * Re-entry at 30 dB-Hz: the first fallback set starts 42 Hz off on
+    10 ms halves and aliases in the lost trials. The proposed search takes
+    5 ms halves there and brings 100 of 100 back to Adaptive (88 on the
+    reset).
+  * Jerk case: at 30 dB-Hz the FLL test with the jerk's stress term leaves
+    no bandwidth on any half, so the pull-in coasts, its FLL time never
+    grows and the channel is lost before the step. At 40 dB-Hz the
+    two-state entry PLL of re-entry has no rate state and no assist (the
+    stress term fails the assist test), and its rate error grows with the
+    jerk until every re-entry fails. A three-state entry PLL
+    (``start_pll`` = 3) keeps all 20 channels of a screen, though none is
+    back in Adaptive at 12 s. No rule for 30 dB-Hz was tried.
 * Strong GPS C/A starts 100 Hz off at 35 dB-Hz reach Adaptive in 13 of 100
   model trials even with the 15 Hz FLL-test cap, because the one-epoch FLL
   is still refused there.
@@ -396,7 +425,10 @@ Weaknesses
 * Under 98 m/s³ jerk with aiding off, the reference model loses every GPS
   C/A channel after a phase step at 30 and 40 dB-Hz with the proposed rules
   (``make campaign``, the jerk campaign). A looser FLL test saves 99% at
-  40 dB-Hz but loses 8 to 49% of the weak starts.
+  40 dB-Hz but loses 8 to 49% of the weak starts. At 30 dB-Hz the channel
+  never leaves PullIn, because the FLL test leaves no bandwidth, and at
+  40 dB-Hz the two-state entry PLL cannot follow the growing rate (causes
+  in the entry above).
 * The adaptive paper's printed h-parameters of the high-quality oscillator
   give more phase noise than those of the low-quality one (h0 is 64 times
   larger). The campaigns use them as printed, and with them the hold test

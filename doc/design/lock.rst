@@ -3428,8 +3428,8 @@ The ramp case (``capramp``) is lost by all 100 GPS C/A and all 100 L5
 channels [96, 100] under every option, the reset included. In the one run
 traced, the fallback took 10 ms halves at 40 dB-Hz rather than the 2 ms
 halves that saved the ramp on the earlier defaults, and the FLL then
-aliased. The cap does not change this, and the cause was not looked into
-further.
+aliased. The cap does not change this. The cause is traced under "Ramp and
+jerk losses traced" below.
 
 ``CAMPAIGNS=capjerk`` runs the jerk and weak-hold cases on the reset, the
 15 Hz cap and the 15 Hz cap with the forced assist at 5 Hz (100 seeds, run
@@ -3621,6 +3621,267 @@ assist keeps a cap of 5 Hz. Without the separate cap the 15 Hz cap costs
 the weak starts at 27 dB-Hz, and neither 50 Hz nor the pull-in before
 C/N0 is valid is supported.
 
+Ramp and jerk losses traced
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We traced seed 1 of the ramp case on both signals, of the ramp from the
+start on GPS C/A and of the jerk case at 30 and 40 dB-Hz interval by
+interval. ``+TRACE`` on the campaign testbench prints the mode, ``T``, the
+FLL half, ``BN``, the FLL bandwidth, the hold result and the frequency and
+rate errors of every interval. Each loss follows from a specified rule. No
+model bug was found, and the model was changed only by the option below.
+
+Ramp at 6 s. The three-state adaptive PLL (``T`` = 1 ms, ``BN`` near
+17 Hz) cannot follow the 515 Hz/s step, and the channel falls back 0.09 to
+0.11 s after it with 30 to 58 Hz of frequency error and 470 to 490 Hz/s
+of rate error. No jerk is set in this case, so the fallback row is the one
+of the q_a floor and gives a two-state FLL of 2.37 Hz at 40 dB-Hz. The
+fallback half search of the gain unit ("Fallback half" under "Hold test and
+entry search") takes the first half from 2 ms whose bandwidth after the FLL
+test is at least ``Bneed`` (4 Hz). The FLL test only narrows the rule's
+bandwidth, so no half reaches 4 Hz and the set takes the 10 ms halves.
+Their range (50 Hz either side) is already exceeded when the set starts,
+the FLL aliases, and the error runs off to several hundred Hz until the
+channel is lost. On the floor row the search is empty below about
+47 dB-Hz, so the 2 ms halves that saved the ramp earlier were only reached
+with ``half=0.002``.
+
+We propose that the search ask for the rule's bandwidth where it is below
+``Bneed`` (``need_rule=1``) and that a shorter half also pass the FLL test
+of the ``GAIN_FALLBACK_HALF`` halves, 2.5 Hz at reset (``need_rule=2``).
+The second condition keeps the search to signals where the short halves
+are as quiet as the long ones, which on the floor row is 4 ms halves from
+about 35.5 dB-Hz and 2 ms from about 44 dB-Hz. ``need_rule=1`` alone saves
+the ramp but takes 2 ms halves down to the weak starts' levels, where the
+noisier FLL costs up to 15 of 100 starts and 29 re-entries at 30 dB-Hz.
+The proposal is not in the specification. ``CAMPAIGNS="halframp halfstart
+halfweak"`` runs the ramp, the ramp from the start and the weak starts with
+re-entry and the dip on the three options (100 seeds, ``need_rule=2`` added
+with ``campaign.py --only``).
+
+.. list-table:: Ramp by fallback half rule, channels of 100 [95% interval]
+   :header-rows: 1
+
+   * - Case
+     - Signal
+     - Option
+     - Adaptive at the end
+     - Lost
+   * - ramp at 6 s
+     - GPS C/A
+     - model defaults
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+   * - ramp at 6 s
+     - GPS C/A
+     - need_rule=1
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+   * - ramp at 6 s
+     - GPS C/A
+     - need_rule=2
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+   * - ramp at 6 s
+     - L5 pilot
+     - model defaults
+     - 0/100 [0, 4]
+     - 100/100 [96, 100]
+   * - ramp at 6 s
+     - L5 pilot
+     - need_rule=1
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+   * - ramp at 6 s
+     - L5 pilot
+     - need_rule=2
+     - 100/100 [96, 100]
+     - 0/100 [0, 4]
+   * - ramp from the start
+     - GPS C/A
+     - model defaults
+     - 85/100 [76, 91]
+     - 15/100 [9, 24]
+   * - ramp from the start
+     - GPS C/A
+     - need_rule=1
+     - 86/100 [78, 92]
+     - 14/100 [8, 22]
+   * - ramp from the start
+     - GPS C/A
+     - need_rule=2
+     - 48/100 [38, 58]
+     - 37/100 [28, 47]
+   * - ramp from the start
+     - L5 pilot
+     - model defaults
+     - 5/100 [2, 11]
+     - 95/100 [89, 98]
+   * - ramp from the start
+     - L5 pilot
+     - need_rule=1
+     - 47/100 [37, 57]
+     - 53/100 [43, 63]
+   * - ramp from the start
+     - L5 pilot
+     - need_rule=2
+     - 24/100 [16, 34]
+     - 76/100 [66, 84]
+
+.. list-table:: Weak starts, re-entry and the dip by fallback half rule,
+   Adaptive at the end of 100 channels [95% interval] and channels lost
+   :header-rows: 1
+
+   * - Case
+     - model defaults
+     - need_rule=1
+     - need_rule=2
+   * - GPS C/A, 25 dB-Hz, 1 Hz
+     - 86/100 [78, 92], 0 lost
+     - 86/100 [78, 92], 0 lost
+     - 86/100 [78, 92], 0 lost
+   * - GPS C/A, 25 dB-Hz, 10 Hz
+     - 77/100 [68, 85], 0 lost
+     - 77/100 [68, 85], 0 lost
+     - 77/100 [68, 85], 0 lost
+   * - GPS C/A, 25 dB-Hz, 25 Hz
+     - 57/100 [47, 67], 0 lost
+     - 55/100 [45, 65], 0 lost
+     - 57/100 [47, 67], 0 lost
+   * - GPS C/A, 27 dB-Hz, 1 Hz
+     - 96/100 [90, 99], 0 lost
+     - 92/100 [85, 96], 0 lost
+     - 96/100 [90, 99], 0 lost
+   * - GPS C/A, 27 dB-Hz, 10 Hz
+     - 95/100 [89, 98], 0 lost
+     - 88/100 [80, 94], 0 lost
+     - 95/100 [89, 98], 0 lost
+   * - GPS C/A, 27 dB-Hz, 25 Hz
+     - 93/100 [86, 97], 0 lost
+     - 78/100 [69, 86], 0 lost
+     - 93/100 [86, 97], 0 lost
+   * - GPS C/A, 30 dB-Hz, 1 Hz
+     - 100/100 [96, 100], 0 lost
+     - 96/100 [90, 99], 0 lost
+     - 100/100 [96, 100], 0 lost
+   * - GPS C/A, 30 dB-Hz, 10 Hz
+     - 99/100 [95, 100], 1 lost
+     - 91/100 [84, 96], 1 lost
+     - 99/100 [95, 100], 1 lost
+   * - GPS C/A, 30 dB-Hz, 25 Hz
+     - 96/100 [90, 99], 4 lost
+     - 91/100 [84, 96], 4 lost
+     - 96/100 [90, 99], 4 lost
+   * - E1 pilot, 25 dB-Hz, 1 Hz
+     - 99/100 [95, 100], 0 lost
+     - 99/100 [95, 100], 0 lost
+     - 99/100 [95, 100], 0 lost
+   * - E1 pilot, 27 dB-Hz, 1 Hz
+     - 99/100 [95, 100], 0 lost
+     - 98/100 [93, 100], 0 lost
+     - 99/100 [95, 100], 0 lost
+   * - L5 pilot, 25 dB-Hz, 1 Hz
+     - 96/100 [90, 99], 1 lost
+     - 96/100 [90, 99], 1 lost
+     - 96/100 [90, 99], 1 lost
+   * - L5 pilot, 27 dB-Hz, 1 Hz
+     - 98/100 [93, 100], 0 lost
+     - 94/100 [87, 98], 0 lost
+     - 98/100 [93, 100], 0 lost
+   * - re-entry, then 40 dB-Hz
+     - 100/100 [96, 100], 0 lost
+     - 100/100 [96, 100], 0 lost
+     - 100/100 [96, 100], 0 lost
+   * - re-entry, then 30 dB-Hz
+     - 88/100 [80, 94], 10 lost
+     - 59/100 [49, 69], 0 lost
+     - 100/100 [96, 100], 0 lost
+   * - dip, then 30 dB-Hz
+     - 92/100 [85, 96], 7 lost
+     - 46/100 [36, 56], 4 lost
+     - 94/100 [87, 98], 6 lost
+
+With ``need_rule=2`` every weak start ends as on the reset, seed for seed,
+because no short half passes below about 35 dB-Hz. Re-entry at 30 dB-Hz
+improves to 100 of 100. In the trace of seed 1 the first fallback set is
+solved while the meter still reads 38.7 dB-Hz and runs 5 ms halves, whose
+range of 100 Hz either side pulls in the 40 Hz step, and the set goes back
+to 10 ms halves as the reading falls. On the reset the 10 ms halves start
+42 Hz off, alias, and the channel is lost at 9.7 s. The cost is
+the GPS C/A ramp from the start (48 of 100 where the reset keeps 85).
+
+Ramp from the start. Sync is given at the start, so the pull-in FLL runs on
+10 ms halves ("The pull-in ``T`` is the fallback ``T`` of the half
+``GAIN_FALLBACK_HALF``, with no search over shorter halves"), and it runs
+no loop until C/N0 is valid. By then the ramp has built more than 100 Hz
+of error, and the FLL settles on the alias 100 Hz
+off, which is a whole cycle per 10 ms half. PllStart and every re-entry
+fail there. On the reset the channel gets out only after
+``REENTRY_FAILS`` clears sync at 6.5 s and the one-epoch fallback (0.5 ms
+halves) pulls the 100 Hz, and it reaches Adaptive at 7.8 s. With
+``need_rule=2`` the fallback at 37 dB-Hz takes 5 ms halves, whose FLL walks
+to about 200 Hz off. The C/N0 reading then falls, and the channel
+is lost at 4.8 s before ``REENTRY_FAILS`` is reached. A ramp from the start
+therefore needs the pull-in to see the frequency it must cover, which no
+rule here does. We did not take this further.
+
+Jerk. The campaign sets ``GAIN_JERK`` to the case's 98 m/s^3, which moves
+the q_a level up and puts the FLL test's stress term ``Esf`` in play. At
+30 dB-Hz the channel is lost before the step. With ``Esf`` added to the
+thermal term, the smallest predicted error of a two-state FLL on 10 ms
+halves is about 4.9 Hz (near 7 Hz of bandwidth) against the 2.5 Hz limit,
+and narrowing the loop raises ``Esf``. The FLL test ("FLL test" under "Hold
+test and entry search") therefore leaves no bandwidth, the pull-in coasts,
+and its FLL time never grows, because only intervals with a running loop
+count (the FLL time in the lock unit's mode machine). The channel sits in
+PullIn until the jerk has moved the carrier away. On 2 and 4 ms halves the
+smallest predicted error is above the limit as well, so no half search
+would help. At 40 dB-Hz the fallback already takes 2 ms halves (the jerk
+row's bandwidth is 4.7 Hz) and pulls in. Re-entry then runs the entry set
+of a two-state PLL (``start_pll`` = 2, ``T`` = 10 ms, ``BN`` = 17.7 Hz)
+with no assist, because ``Esf`` fails the assist test. A two-state PLL has
+no rate state, so under the jerk its rate error grows by 515 Hz/s every
+second, and the hold test's stress term (``Es`` with ``w0^3``, as for three
+states) does not see that growth. Every re-entry fails within 0.5 s,
+``REENTRY_FAILS`` clears sync, and the one-epoch FLL set then fails the FLL
+test and coasts until the channel is lost. A three-state entry PLL
+(``order=3``, the register value ``start_pll`` = 3) keeps every channel at
+40 dB-Hz, though none is back in Adaptive at 12 s (20 seeds, ``make campaign
+CAMPAIGNS=halfjerk SEEDS=20``).
+
+.. list-table:: Jerk case by option, channels of 20 [95% interval]
+   :header-rows: 1
+
+   * - C/N0 (dB-Hz)
+     - Option
+     - Adaptive at the end
+     - Lost
+   * - 30
+     - model defaults, need_rule=1, need_rule=2 and order=3
+     - 0/20 [0, 17]
+     - 20/20 [83, 100]
+   * - 40
+     - model defaults
+     - 1/20 [0, 25]
+     - 18/20 [68, 99]
+   * - 40
+     - need_rule=1
+     - 1/20 [0, 25]
+     - 18/20 [68, 99]
+   * - 40
+     - need_rule=2
+     - 0/20 [0, 17]
+     - 20/20 [83, 100]
+   * - 40
+     - order=3
+     - 0/20 [0, 17]
+     - 0/20 [0, 17]
+
+With ``order=3`` all 20 channels at 40 dB-Hz end in Reentry after three
+fallbacks. The jerk case at 30 dB-Hz needs a rule for the FLL test under
+jerk, such as a bandwidth taken where the predicted error is least rather
+than none, and none was tried.
+
 What was not run
 ~~~~~~~~~~~~~~~~
 
@@ -3631,7 +3892,7 @@ What was not run
   and on the jerk and weak hold at 15 Hz. The field's largest cap
   (15.94 Hz) and strong pilot starts at other C/N0 and errors were not
   run. The ramp and the jerk case are lost under every cap on the
-  specified values, and their cause was not looked into. The assist
+  specified values (causes above). The assist
   test, the presence window and thresholds, ``PLD_ON``, ``PLD_OFF``, the
   filter lengths, the sync counts, the waits and ``REENTRY_FAILS`` were
   not screened. Their values are those above, set from single runs or
@@ -3640,7 +3901,10 @@ What was not run
   components (E1-B, L5 data), aiding, the q_a rows and their hysteresis,
   and the adaptive PLL with Kalman gains were not run.
 * No option tried keeps both the jerk case at 30 dB-Hz and the weak
-  starts, and a rule for that is still to be found.
+  starts, and a rule for that is still to be found. The fallback half
+  rules were run on 20 seeds only for the jerk case and not on the weak
+  hold's tables, the strong starts or the false-lock cases, and the ramp
+  from the start was traced on one seed.
 * Every run used the low-quality oscillator except the weak hold. The
   high-quality oscillator's printed h-parameters look wrong (see above).
 * Trials are 12 to 15 s, so a start that needs longer counts as a failure.
