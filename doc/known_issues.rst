@@ -304,11 +304,14 @@ Weaknesses
     before C/N0 is valid and then settles 100 Hz off, on an alias. The
     channel only gets out when ``REENTRY_FAILS`` clears sync. The proposed
     search lowers this case on GPS C/A from 85 to 48 of 100 in Adaptive at
-    12 s (``CAMPAIGNS=halfstart``), so it is not a finished rule.
+    12 s (``CAMPAIGNS=halfstart``, where the reset reads 85 rather than
+    74%), so it is not a finished rule.
   * Re-entry at 30 dB-Hz: the first fallback set starts 42 Hz off on
-    10 ms halves and aliases in the lost trials. The proposed search takes
-    5 ms halves there and brings 100 of 100 back to Adaptive (88 on the
-    reset).
+    10 ms halves and aliases in the lost trial traced. The proposed search
+    takes 5 ms halves there and brings 100 of 100 back to Adaptive (88 on
+    the reset). On the present model the reset re-enters with one fallback in
+    74 of 100 trials (``CAMPAIGNS=halfweak``), not 11%, and the run behind
+    the 11% was not found. ``CAMPAIGNS=bounds`` was not rerun.
   * Jerk case: at 30 dB-Hz the FLL test with the jerk's stress term leaves
     no bandwidth on any half, so the pull-in coasts, its FLL time never
     grows and the channel is lost before the step. At 40 dB-Hz the

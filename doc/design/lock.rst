@@ -3629,7 +3629,9 @@ start on GPS C/A and of the jerk case at 30 and 40 dB-Hz interval by
 interval. ``+TRACE`` on the campaign testbench prints the mode, ``T``, the
 FLL half, ``BN``, the FLL bandwidth, the hold result and the frequency and
 rate errors of every interval. Each loss follows from a specified rule. No
-model bug was found, and the model was changed only by the option below.
+model bug was found on the paths traced (the fallback half search, the FLL
+and assist tests, the entry search and the FLL time), and the model was
+changed only by the options below.
 
 Ramp at 6 s. The three-state adaptive PLL (``T`` = 1 ms, ``BN`` near
 17 Hz) cannot follow the 515 Hz/s step, and the channel falls back 0.09 to
@@ -3650,8 +3652,9 @@ We propose that the search ask for the rule's bandwidth where it is below
 ``Bneed`` (``need_rule=1``) and that a shorter half also pass the FLL test
 of the ``GAIN_FALLBACK_HALF`` halves, 2.5 Hz at reset (``need_rule=2``).
 The second condition keeps the search to signals where the short halves
-are as quiet as the long ones, which on the floor row is 4 ms halves from
-about 35.5 dB-Hz and 2 ms from about 44 dB-Hz. ``need_rule=1`` alone saves
+are as quiet as the long ones. On the floor row a GPS C/A fallback then
+runs 5 ms halves (``T`` = 10) from about 33 dB-Hz and 2 ms halves from
+about 44 dB-Hz. ``need_rule=1`` alone saves
 the ramp but takes 2 ms halves down to the weak starts' levels, where the
 noisier FLL costs up to 15 of 100 starts and 29 re-entries at 30 dB-Hz.
 The proposal is not in the specification. ``CAMPAIGNS="halframp halfstart
@@ -3802,12 +3805,14 @@ with ``campaign.py --only``).
      - 94/100 [87, 98], 6 lost
 
 With ``need_rule=2`` every weak start ends as on the reset, seed for seed,
-because no short half passes below about 35 dB-Hz. Re-entry at 30 dB-Hz
+because no short half passes below about 33 dB-Hz. Re-entry at 30 dB-Hz
 improves to 100 of 100. In the trace of seed 1 the first fallback set is
 solved while the meter still reads 38.7 dB-Hz and runs 5 ms halves, whose
 range of 100 Hz either side pulls in the 40 Hz step, and the set goes back
 to 10 ms halves as the reading falls. On the reset the 10 ms halves start
-42 Hz off, alias, and the channel is lost at 9.7 s. The cost is
+42 Hz off, alias, and the channel is lost at 9.7 s. One fallback in the
+whole run is seen in 74 of 100 trials on the reset and 82 with
+``need_rule=2``. The cost is
 the GPS C/A ramp from the start (48 of 100 where the reset keeps 85).
 
 Ramp from the start. Sync is given at the start, so the pull-in FLL runs on
