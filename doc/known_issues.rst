@@ -299,7 +299,10 @@ Weaknesses
     where it is below ``Bneed``, and a short half only where it meets the
     FLL test of the 10 ms halves) keeps 100 of 100 ramp channels on both
     signals and leaves every weak start as on the reset (``make campaign
-    CAMPAIGNS="halframp halfweak" SEEDS=100``).
+    CAMPAIGNS="halframp halfweak" SEEDS=100``). It costs GPS C/A starts at
+    35 dB-Hz (85 of 100 in Adaptive at 6 s where the reset has 96, 25 Hz
+    off) and the false lock at ``T`` = 20 ms (88 of 100 corrected against
+    100, ``CAMPAIGNS=halfstrong``), which were not traced.
   * Ramp from the start: the pull-in FLL on 10 ms halves runs no loop
     before C/N0 is valid and then settles 100 Hz off, on an alias. The
     channel only gets out when ``REENTRY_FAILS`` clears sync. The proposed

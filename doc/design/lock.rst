@@ -3815,6 +3815,49 @@ whole run is seen in 74 of 100 trials on the reset and 82 with
 ``need_rule=2``. The cost is
 the GPS C/A ramp from the start (48 of 100 where the reset keeps 85).
 
+The proposal is not free at the strong starts and the false-lock cases
+(``CAMPAIGNS=halfstrong``, 100 seeds), which run at 35 dB-Hz and above,
+where a fallback may now take 5 ms halves. At 35 dB-Hz fewer GPS C/A
+channels are in Adaptive at 6 s (94 and 85 of 100 against 100 and 96 at 5
+and 25 Hz), and the false lock at ``T`` = 20 ms is corrected within 5 s in
+88 of 100 rather than 100, while at ``T`` = 4 ms 21 of 100 are corrected
+where the reset corrects none. These trials end at 5 and 6 s, so part of
+the difference may be time. We did not trace them.
+
+.. list-table:: Strong starts and false lock by fallback half rule, channels of 100 [95% interval]
+   :header-rows: 1
+
+   * - Case
+     - model defaults
+     - need_rule=2
+   * - GPS C/A, 35 dB-Hz, 5 Hz, Adaptive at 6 s
+     - 100 [96, 100], 0 lost
+     - 94 [87, 98], 0 lost
+   * - GPS C/A, 35 dB-Hz, 25 Hz, Adaptive at 6 s
+     - 96 [90, 99], 3 lost
+     - 85 [76, 91], 3 lost
+   * - GPS C/A, 35 dB-Hz, 100 Hz, Adaptive at 6 s
+     - 13 [7, 21], 21 lost
+     - 14 [8, 22], 25 lost
+   * - GPS C/A, 40 and 45 dB-Hz, 5 to 100 Hz, Adaptive at 6 s
+     - 100 [96, 100] in each, 0 lost
+     - 99 [95, 100] to 100 [96, 100], 0 lost
+   * - E1 pilot, 40 dB-Hz, 25 Hz, Adaptive at 6 s
+     - 100 [96, 100], 0 lost
+     - 100 [96, 100], 0 lost
+   * - L5 pilot, 40 dB-Hz, 25 Hz, Adaptive at 6 s
+     - 98 [93, 100], 2 lost
+     - 98 [93, 100], 2 lost
+   * - False lock at ``T`` = 1 ms, corrected by 5 s
+     - 0/100 [0, 4]
+     - 0/100 [0, 4]
+   * - False lock at ``T`` = 4 ms, corrected by 5 s
+     - 0/100 [0, 4]
+     - 21/100 [13, 30]
+   * - False lock at ``T`` = 20 ms, corrected by 5 s
+     - 100/100 [96, 100]
+     - 88/100 [80, 94]
+
 Ramp from the start. Sync is given at the start, so the pull-in FLL runs on
 10 ms halves ("The pull-in ``T`` is the fallback ``T`` of the half
 ``GAIN_FALLBACK_HALF``, with no search over shorter halves"), and it runs
@@ -3908,8 +3951,9 @@ What was not run
 * No option tried keeps both the jerk case at 30 dB-Hz and the weak
   starts, and a rule for that is still to be found. The fallback half
   rules were run on 20 seeds only for the jerk case and not on the weak
-  hold's tables, the strong starts or the false-lock cases, and the ramp
-  from the start was traced on one seed.
+  hold's tables. The losses of ``need_rule=2`` at the strong starts and the
+  false lock at ``T`` = 20 ms were not traced, and the ramp from the start
+  was traced on one seed.
 * Every run used the low-quality oscillator except the weak hold. The
   high-quality oscillator's printed h-parameters look wrong (see above).
 * Trials are 12 to 15 s, so a start that needs longer counts as a failure.

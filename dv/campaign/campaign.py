@@ -154,6 +154,7 @@ def campaigns(seeds):
     c["halfstart"] = ([dict(SCENARIO="ramp", KIND=kind, CN0=40, ERR=1, SECONDS=12, EVENT=0.001,
                             VALUE=515) for kind in (0, 2)], half_options)
     c["halfweak"] = (c["start"][0] + c["reentry"][0], half_options)
+    c["halfstrong"] = (c["strong"][0] + c["falselock"][0], ["", "need_rule=2"])
     c["halfjerk"] = (c["jerk"][0] + c["weakhold"][0], half_options + ["order=3"])
 
     # Short screen of the model defaults: weak C/A and pilot starts, re-entry and the dip

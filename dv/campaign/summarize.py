@@ -391,6 +391,11 @@ def main():
                        "channels lost and median time to lock")
             cap(rows, "Strong starts over 6 s on the reset and the proposed cap, channels of 100 "
                 "[95% interval]")
+        elif name == "halfstrong":
+            cap_matrix([r for r in rows if r["scenario"] == "start"],
+                       "Strong starts in Adaptive at 6 s by fallback half rule, % of 100 channels "
+                       "[95% interval], channels lost and median time to lock")
+            falselock([r for r in rows if r["scenario"] == "falselock"])
         elif name == "capweak":
             cap_matrix(rows, "Weak starts in Adaptive at 12 s by FLL cap, % of 100 channels "
                        "[95% interval], channels lost and median time to lock")
