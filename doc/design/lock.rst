@@ -3654,9 +3654,9 @@ of the ``GAIN_FALLBACK_HALF`` halves, 2.5 Hz at reset (``need_rule=2``).
 The second condition keeps the search to signals where the short halves
 are as quiet as the long ones. On the floor row a GPS C/A fallback then
 runs 5 ms halves (``T`` = 10) from about 33 dB-Hz and 2 ms halves from
-about 44 dB-Hz. ``need_rule=1`` alone saves
-the ramp but takes 2 ms halves down to the weak starts' levels, where the
-noisier FLL costs up to 15 of 100 starts and 29 re-entries at 30 dB-Hz.
+about 44 dB-Hz. ``need_rule=1`` alone saves the ramp but takes 2 ms
+halves down to the weak starts' levels, where the noisier FLL costs up to
+15 of 100 starts and 29 re-entries at 30 dB-Hz.
 The proposal is not in the specification. ``CAMPAIGNS="halframp halfstart
 halfweak"`` runs the ramp, the ramp from the start and the weak starts with
 re-entry and the dip on the three options (100 seeds, ``need_rule=2`` added
@@ -3812,8 +3812,8 @@ range of 100 Hz either side pulls in the 40 Hz step, and the set goes back
 to 10 ms halves as the reading falls. On the reset the 10 ms halves start
 42 Hz off, alias, and the channel is lost at 9.7 s. One fallback in the
 whole run is seen in 74 of 100 trials on the reset and 82 with
-``need_rule=2``. The cost is
-the GPS C/A ramp from the start (48 of 100 where the reset keeps 85).
+``need_rule=2``. The ramp from the start loses (48 of 100 GPS C/A
+channels in Adaptive at 12 s where the reset has 85), as traced below.
 
 The proposal is not free at the strong starts and the false-lock cases
 (``CAMPAIGNS=halfstrong``, 100 seeds), which run at 35 dB-Hz and above,
@@ -3862,14 +3862,14 @@ Ramp from the start. Sync is given at the start, so the pull-in FLL runs on
 10 ms halves ("The pull-in ``T`` is the fallback ``T`` of the half
 ``GAIN_FALLBACK_HALF``, with no search over shorter halves"), and it runs
 no loop until C/N0 is valid. By then the ramp has built more than 100 Hz
-of error, and the FLL settles on the alias 100 Hz
-off, which is a whole cycle per 10 ms half. PllStart and every re-entry
+of error, and the FLL settles on the alias 100 Hz off, which is a whole
+cycle per 10 ms half. PllStart and every re-entry
 fail there. On the reset the channel gets out only after
 ``REENTRY_FAILS`` clears sync at 6.5 s and the one-epoch fallback (0.5 ms
 halves) pulls the 100 Hz, and it reaches Adaptive at 7.8 s. With
 ``need_rule=2`` the fallback at 37 dB-Hz takes 5 ms halves, whose FLL walks
-to about 200 Hz off. The C/N0 reading then falls, and the channel
-is lost at 4.8 s before ``REENTRY_FAILS`` is reached. A ramp from the start
+to about 200 Hz off. The C/N0 reading then falls, and the channel is lost
+at 4.8 s before ``REENTRY_FAILS`` is reached. A ramp from the start
 therefore needs the pull-in to see the frequency it must cover, which no
 rule here does. We did not take this further.
 
