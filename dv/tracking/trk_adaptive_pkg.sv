@@ -757,7 +757,7 @@ package trk_adaptive_pkg;
           if (prm.fallback_need_rule > 1
               && fll_error_hz(prm, cn0, set.fll_spacing, set.fll_bw, set.fll_states) > quiet)
             continue;
-          if (set.fll_bw > 0.0 && set.fll_bw >= need) return set;
+          if (set.fll_bw >= need && (prm.fallback_need_rule == 0 || set.fll_bw > 0.0)) return set;
         end
       end
       return fll_set_at(fallback, fallback ? prm.fallback_half_s : prm.pullin_half_s);
