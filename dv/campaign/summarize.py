@@ -384,13 +384,18 @@ def main():
             falselock(rows)
         elif name == "reentry":
             reentry(rows)
-        elif name == "screen":
+        elif name in ("screen", "halfweak"):
             screen(rows)
         elif name == "strong":
             cap_matrix(rows, "Strong starts in Adaptive at 6 s, % of 100 channels [95% interval], "
                        "channels lost and median time to lock")
             cap(rows, "Strong starts over 6 s on the reset and the proposed cap, channels of 100 "
                 "[95% interval]")
+        elif name == "halfstrong":
+            cap_matrix([r for r in rows if r["scenario"] == "start"],
+                       "Strong starts in Adaptive at 6 s by fallback half rule, % of 100 channels "
+                       "[95% interval], channels lost and median time to lock")
+            falselock([r for r in rows if r["scenario"] == "falselock"])
         elif name == "capweak":
             cap_matrix(rows, "Weak starts in Adaptive at 12 s by FLL cap, % of 100 channels "
                        "[95% interval], channels lost and median time to lock")
@@ -401,7 +406,10 @@ def main():
                           "weakhold": "Weak hold, channels of 100 [95% interval]",
                           "jerk": "Steps under 98 m/s^3 of jerk, channels of 100 [95% interval]",
                           "capramp": "515 Hz/s ramp at 40 dB-Hz by FLL cap, channels [95% interval]",
-                          "capjerk": "Jerk and weak hold by FLL cap, channels of 100 [95% interval]"}[name])
+                          "capjerk": "Jerk and weak hold by FLL cap, channels of 100 [95% interval]",
+                          "halframp": "515 Hz/s ramp at 6 s by fallback half rule, channels [95% interval]",
+                          "halfstart": "515 Hz/s ramp from the start by fallback half rule, channels [95% interval]",
+                          "halfjerk": "Jerk and weak hold by fallback half rule, channels [95% interval]"}[name])
 
 
 if __name__ == "__main__":
