@@ -7,7 +7,8 @@
 # "TEST PASSED checks=N" with N > 0. Tests named ``test:NAME`` in
 # doc/known_issues.rst are reported but do not fail the run; ``test:SIM/NAME``
 # (SIM sim for Poppy, or verilator) excuses the run in that simulator only.
-# Rows run longest first, by the times of dv/tests/times.txt (make test-times).
+# Rows run longest first, by the times of dv/tests/times.txt (make test-times),
+# and rows without a time right behind those of LONG_ROW_SECONDS or more.
 # Verilator models are built with line, branch and user coverage, and every
 # row writes its own coverage.dat, which make coverage merges.
 set -u
@@ -31,24 +32,26 @@ if [ -n "$only" ]; then
 fi
 [ -s "$rows" ] || { echo "no tests selected"; exit 1; }
 
-# Longest first. A row without a time goes ahead of them, because a new test
-# may be a long one, and rows of equal time keep their list order. The rows
-# with their times in front go to rows_timed.txt for the priority below, and
-# rows.txt, which the coverage step reads, keeps the rows alone.
-times_file=dv/tests/times.txt
-[ -f "$times_file" ] || times_file=/dev/null
-timed=$build/rows_timed.txt
-awk -v label="$label" 'NR == FNR { if ($1 == label) seconds[$2] = $3; next }
-  { print (($1 in seconds) ? seconds[$1] : 1e9), $0 }' "$times_file" "$rows" |
-  sort -s -k1,1gr > "$timed"
-cut -d' ' -f2- "$timed" > "$rows"
-
 # Rows of LONG_ROW_SECONDS or more, and rows without a time, run at the normal
 # priority, the Verilator model builds at nice 5 and the other rows at nice 10.
 # In make ci the three runners start far more jobs than there are cores, and
 # the long rows, which set the wall time, then keep a whole core while the
 # short ones share the rest.
 long_row=${LONG_ROW_SECONDS:-300}
+
+# Longest first, and rows of equal time keep their list order. A row without
+# a time may be a long one, so it goes right behind the long rows rather than
+# ahead of them, where a batch of new rows would hold back the longest run of
+# the step. The rows with their times in front go to rows_timed.txt for the
+# priority below, and rows.txt, which the coverage step reads, keeps the rows
+# alone.
+times_file=dv/tests/times.txt
+[ -f "$times_file" ] || times_file=/dev/null
+timed=$build/rows_timed.txt
+awk -v label="$label" -v long_row="$long_row" 'NR == FNR { if ($1 == label) seconds[$2] = $3; next }
+  { if ($1 in seconds) print seconds[$1], seconds[$1], $0; else print long_row - 0.5, "new", $0 }' \
+  "$times_file" "$rows" | sort -s -k1,1gr | cut -d' ' -f2- > "$timed"
+cut -d' ' -f2- "$timed" > "$rows"
 
 # Verilator model of one testbench, built once per run, with coverage. Long functions of
 # the model are split and spread over many C++ files, which compile in parallel on JOBS
@@ -132,7 +135,9 @@ fi
 results=$build/results.txt
 while read -r seconds name flist top args; do
   niceness=10
-  awk -v s="$seconds" -v l="$long_row" 'BEGIN { exit !(s >= l) }' && niceness=0
+  if [ "$seconds" = new ] || awk -v s="$seconds" -v l="$long_row" 'BEGIN { exit !(s >= l) }'; then
+    niceness=0
+  fi
   echo "$niceness $sim $build $name $flist $top${args:+ $args}"
 done < "$timed" | xargs -P "$jobs" -d '\n' -n 1 bash -c 'run_one $0' > "$results"
 [ -z "$builder" ] || wait "$builder"
