@@ -40,8 +40,19 @@ module tb_compact_build;
       .irq_o          (irq)
   );
 
+  // The benches of one top share a Verilator model, in which +BENCH names the
+  // one that runs. The others keep their clock stopped and start no test.
+  function automatic bit bench_selected();
+    string name;
+    return !$value$plusargs("BENCH=%s", name) || name == "tb_compact_build";
+  endfunction
+  bit selected = bench_selected();
+
   longint cycle;
-  lgn_dv_clock #(.DefaultWatchdog(4_000_000)) u_clock (
+  lgn_dv_clock #(
+      .DefaultWatchdog(4_000_000),
+      .Bench("tb_compact_build")
+  ) u_clock (
       .clk  (clk),
       .cycle(cycle)
   );
@@ -190,6 +201,7 @@ module tb_compact_build;
   initial begin
     string test;
     longint unsigned seed;
+    wait (selected);
     if (!$value$plusargs("TEST=%s", test)) test = "compact_apb";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     results = new();

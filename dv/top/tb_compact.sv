@@ -16,9 +16,17 @@ module tb_compact;
   localparam longint MeasPeriod = 48000;
   localparam longint MeasFirst = 20000;
 
+  // The benches of one top share a Verilator model, in which +BENCH names the
+  // one that runs. The others keep their clock stopped and start no test.
+  function automatic bit bench_selected();
+    string name;
+    return !$value$plusargs("BENCH=%s", name) || name == "tb_compact";
+  endfunction
+  bit selected = bench_selected();
+
   logic clk = 0;
   logic rst_n = 0;
-  always #1 clk = !clk;
+  initial if (selected) forever #1 clk = !clk;
 
   logic strobe = 0;
   logic [3:0] l1_i = '0, l1_q = '0;
@@ -309,6 +317,7 @@ module tb_compact;
   string test_name;
 
   initial begin
+    wait (selected);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
     release_reset();
     case (test_name)
