@@ -15,13 +15,17 @@ module trk_gain_probe
 
   longint cycle = 0;
 
-  initial trk_probe_pkg::gain_bound = 1;
+  // The rows of the bench without probes run on this model too, with the
+  // probes switched off by +NO_UNIT_PROBES
+  bit active = !$test$plusargs("NO_UNIT_PROBES");
+
+  initial trk_probe_pkg::gain_bound = active;
 
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
-    if (rst_ni && result_valid_o && result_ready_i)
+    if (active && rst_ni && result_valid_o && result_ready_i)
       trk_probe_pkg::results.push_back('{cycle: cycle, result: result_o});
-    if (rst_ni && status_valid_i)
+    if (active && rst_ni && status_valid_i)
       trk_probe_pkg::statuses.push_back('{cycle: cycle, status: status_i});
   end
 
@@ -42,12 +46,15 @@ module trk_lock_probe
 
   longint cycle = 0;
 
-  initial trk_probe_pkg::lock_bound = 1;
+  bit active = !$test$plusargs("NO_UNIT_PROBES");
+
+  initial trk_probe_pkg::lock_bound = active;
 
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
-    if (rst_ni && mode_valid_o) trk_probe_pkg::modes.push_back('{cycle: cycle, event_word: mode_o});
-    if (rst_ni && sync_valid_o && sync_ready_i)
+    if (active && rst_ni && mode_valid_o)
+      trk_probe_pkg::modes.push_back('{cycle: cycle, event_word: mode_o});
+    if (active && rst_ni && sync_valid_o && sync_ready_i)
       trk_probe_pkg::syncs.push_back('{cycle: cycle, event_word: sync_o});
   end
 
