@@ -289,9 +289,20 @@ Weaknesses
   paths (all from ``cfg_q``) went negative by up to 103 ps, which the full
   build did not show. Synthesis also reshaped a written-out Brent-Kung
   adder where its estimate left time.
-* The Verilator runs compile the full top twice (``tb_top``,
-  ``tb_top_host``) and the compact top twice, about 700 s of CPU time per CI
-  run.
+* The Verilator runs still compile the full top twice (``tb_top`` and
+  ``tb_top_host``). A shared model of both benches, as the compact top now
+  has, came to 184 MB of C++ with the top kept out of inlining, against
+  117 MB for ``tb_top`` alone. Its compile with ``JOBS=2`` was killed for
+  lack of memory on the loaded machine, so it was not measured or run. The
+  compact top's shared model runs ``compact_records`` about 3% slower than
+  the bench's own model, because its top is not inlined.
+* ``make ci`` is estimated at about 40 minutes from ``times.txt``, which holds
+  times taken under load, against the aim of about 30 minutes and the
+  34 min 51 s of the last clean ``.ci/run``. The run is bound by its CPU time,
+  and the shared Verilator models take off about 480 s of it, about a
+  minute. ``times.txt`` has no time for 20 four-state rows and 24
+  Verilator rows, which start right behind the long rows until a
+  ``make test-times`` after a full run records them.
 
 * Continuity of the carrier at each change of mode, ``T`` or gain is
   asserted in the RTL, not checked against the reference model. The banks

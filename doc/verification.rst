@@ -1548,7 +1548,8 @@ ended, because it merges their databases, and it runs no simulation of its
 own. ``-k`` lets every step finish and report even when another fails. The
 test steps run their rows longest first, by the times in
 ``dv/tests/times.txt``, so the long top-level runs start at once and the
-short ones fill the cores around them. ``make test-long`` keeps only
+short ones fill the cores around them. A row without a time starts right
+behind the rows of 300 s or more. ``make test-long`` keeps only
 ``top_acq_if0``, the full 20 ms acquisition, outside CI.
 
 The aim is about 30 minutes on eight cores. A clean run of ``.ci/run``
@@ -1667,8 +1668,7 @@ eight compile jobs, so a long row had a small share of a core for much of
 the run. The runner now starts every row of 300 s or more, and every row
 without a time, at the normal priority, builds the Verilator models at
 ``nice 5`` and runs the short rows at ``nice 10``, so the long rows keep
-their cores and the short rows fill the rest. ``times.txt`` now holds a
-time for every row, so no untimed row starts ahead of the long ones. The
+their cores and the short rows fill the rest. The
 floor is then ``top_adaptive_modes`` at about 20 minutes, and the Verilator
 rows of ``tb_top`` come next behind a model build of about 7 minutes:
 ``top_cn0_weak`` took 723 s, and ``top_acq_memory``,
@@ -1709,17 +1709,103 @@ its change, so the runner stays as it is.
        ``tracking_sync_view`` 67 to 69 s against 61 to 65 s
      - Slower both ways, ``-Os`` kept
 
-The Verilator runs compile two tops twice. ``tb_top`` (65 MB of C++) and
-``tb_top_host`` (54 MB, for the one row ``top_host``, which runs for about a
-second) both
-contain the full top, and ``tb_compact`` (31 MB, two rows) and
-``tb_compact_build`` (29 MB, three rows) the compact top. At the 334 s that
-``tb_tracking`` (38 MB) took, the second model of each top costs roughly
-450 s and 250 s of CPU time in every CI run, about a minute and a half of the
-eight cores. Moving ``top_host`` into ``tb_top`` and the two ``tb_compact``
-rows into ``tb_compact_build`` would save it, but that moves test code
-between testbenches and has not been done. The three generation proofs
-add about two minutes of CPU time to ``make formal``.
+The three generation proofs add about two minutes of CPU time to ``make
+formal``.
+
+We estimated ``make ci`` from the times of ``times.txt`` and the runners'
+order, with every job sharing the eight cores by its priority, 120 s of
+CPU time for each unit bench's model build and the larger builds from their
+size. The run comes to about 19,000 s of CPU time, or 40 minutes, against
+the 34 min 51 s measured, because ``times.txt`` holds times taken under
+load. It is bound by its CPU time rather than by one row.
+``top_adaptive_modes`` (1,175 s) ends about six minutes before the last
+row, and ``top_cn0_weak`` in Verilator, behind the build of ``tb_top``,
+about nine minutes before it. ``times.txt`` has no time for 44 rows (20 in
+the four-state simulator, 24 in Verilator), the rows added since the last
+``make test-times``. Started ahead of every other row, they held
+``top_adaptive_modes`` back by about ten minutes in the estimate, which is
+why they now start behind the long rows.
+
+The aim of 30 minutes therefore needs about 2,300 s less CPU time than the
+last clean run. The shared models below save about 480 s. The largest
+further savings that keep every row are these, none of them made:
+
+* the runs of the known failures that end at the cycle watchdog, about
+  460 s (319 s in the four-state simulator, 141 s in Verilator);
+* one compile of the bench for all rows of the four-state simulator, which
+  compiles each row's bench anew (about 2 s of the 6.3 s of CPU time of
+  ``top_host``), a few hundred seconds over the 305 rows;
+* a shared model of the full top's two benches, at most about 15% of their
+  two builds (see below).
+
+Shared Verilator models
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Both benches of the compact top run on one Verilator model.
+``dv/top/tb_compact_benches.sv`` instantiates ``tb_compact`` and
+``tb_compact_build``, and each row of ``compact.vlist`` and
+``compact_top.vlist`` names its bench with ``+BENCH=NAME``. The other bench
+keeps its clock stopped and starts no test, so its copy of the top stays in
+reset and adds only unhit points to the row's coverage database, which
+``make coverage`` counts per source point. The model stops at once when
+``+BENCH`` is missing or names no bench of it. A bench without the plusarg
+runs as it always did, so the four-state simulator still runs each bench
+from its own file list. ``compact_records`` wrote the same log on the
+shared model as on its own (7,214 checks), apart from the run times.
+
+Verilator inlines every instance of the top into its bench, so a shared
+model with both tops inlined is as large as the two models together
+(85 MB of C++ against 42 MB for ``tb_compact`` and 40 MB for
+``tb_compact_build``, counted over the ``.cpp`` and ``.h`` files of each
+model). ``tb_compact_benches.vlt`` therefore keeps ``lgn_gnss_compact_top``
+out of inlining, and its one class serves both instances. That class is
+larger than the inlined top (60 MB against 37 MB), but the model is still
+the smaller build:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measured with ``JOBS=2``, no ccache, load 45 to 85
+     - Own models
+     - Shared model
+   * - C++ of the compact top's benches
+     - 81 MB (42 and 40 MB)
+     - 64 MB
+   * - Compile, CPU time
+     - 235 s for ``tb_compact_build``, ``tb_compact`` not compiled
+     - 334 s
+   * - ``compact_records`` run side by side, CPU time
+     - 269 s
+     - 278 s
+
+With ``tb_compact`` taken at the 245 s that its size gives, the shared
+model saves about 145 s of CPU time per CI run, and in the one run side by
+side it cost about 3% on the run of a row.
+
+The full top keeps its two models. ``tb_top`` comes to 117 MB of C++ by the
+same count, and a shared model of both benches to 184 MB with the top kept
+out of inlining and 232 MB with it inlined. ``tb_top_host`` was not counted.
+At 54 against 65 MB, the older count's ratio, it would come to about 97 MB,
+so the shared model could save at most about 15% of the two builds. Its
+compile with ``JOBS=2`` was killed for lack of memory at 2 GB per compiler
+on the loaded machine, so it was neither measured nor run.
+
+The rows of ``tb_tracking`` without the gain and lock unit probes run on
+the model of ``tb_tracking_units.f`` with ``+NO_UNIT_PROBES``. The probes
+stay bound there, but they neither mark themselves bound nor queue events,
+so those rows see exactly the bench of ``tb_tracking.f``. This drops one
+build of ``tb_tracking``, 334 s of CPU time on one job (see the table
+above). The four-state lists keep both file lists, because there each row
+compiles its own bench.
+
+On the shared models, ``make test-verilator`` with ``JOBS=2`` passed the six
+rows of ``compact.vlist`` and ``compact_top.vlist`` and the rows of
+``tb_tracking.f`` that moved, apart from ``tracking_adaptive``,
+``tracking_adaptive_pilot`` and ``tracking_sync_view``, which fail as the
+known issues describe. ``tracking_scen_claims_s1`` passed with the probes
+bound. Each row left its coverage database, and ``run_coverage.sh`` merged
+them.
 
 Coverage
 --------
