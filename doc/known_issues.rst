@@ -296,13 +296,13 @@ Weaknesses
   lack of memory on the loaded machine, so it was not measured or run. The
   compact top's shared model runs ``compact_records`` about 3% slower than
   the bench's own model, because its top is not inlined.
-* ``make ci`` is estimated at about 40 minutes from ``times.txt``, which holds
-  times taken under load, against the aim of about 30 minutes and the
-  34 min 51 s of the last clean ``.ci/run``. The run is bound by its CPU time,
-  and the shared Verilator models take off about 480 s of it, about a
-  minute. ``times.txt`` has no time for 20 four-state rows and 24
-  Verilator rows, which start right behind the long rows until a
-  ``make test-times`` after a full run records them.
+* ``make ci`` is estimated at about 38 minutes from ``times.txt``, which
+  holds times taken under load, against the aim of about 30 minutes and the
+  34 min 51 s of the last clean ``.ci/run``. The run is bound by its CPU
+  time, and the shared Verilator models take off about 480 s of it, about
+  a minute. ``times.txt`` has no time for 4 four-state rows and 24
+  Verilator rows, which start right behind the long rows until a ``make
+  test-times`` after a full run records them.
 
 * Continuity of the carrier at each change of mode, ``T`` or gain is
   asserted in the RTL, not checked against the reference model. The banks

@@ -1714,17 +1714,23 @@ formal``.
 
 We estimated ``make ci`` from the times of ``times.txt`` and the runners'
 order, with every job sharing the eight cores by its priority, 120 s of
-CPU time for each unit bench's model build and the larger builds from their
-size. The run comes to about 19,000 s of CPU time, or 40 minutes, against
-the 34 min 51 s measured, because ``times.txt`` holds times taken under
-load. It is bound by its CPU time rather than by one row.
-``top_adaptive_modes`` (1,175 s) ends about six minutes before the last
-row, and ``top_cn0_weak`` in Verilator, behind the build of ``tb_top``,
-about nine minutes before it. ``times.txt`` has no time for 44 rows (20 in
-the four-state simulator, 24 in Verilator), the rows added since the last
-``make test-times``. Started ahead of every other row, they held
-``top_adaptive_modes`` back by about ten minutes in the estimate, which is
-why they now start behind the long rows.
+CPU time for each unit bench's model build, the larger builds from their
+size, and 60 s for each row still without a time. The run comes to about
+18,100 s of CPU time, or 38 minutes (18,600 s and 39 minutes before the
+shared models below), against the 34 min 51 s measured, because
+``times.txt`` holds times taken under load. It is bound by its CPU time
+rather than by one row. ``top_adaptive_modes`` (1,175 s) ends about six
+minutes before the last row, and ``top_cn0_weak`` in Verilator, behind the
+build of ``tb_top``, about nine minutes before it.
+
+``times.txt`` had no time for 44 rows, those added since the last ``make
+test-times``. Sixteen four-state rows now have theirs (0 to 21 s, from
+``make test-sim`` two at a time at loads of 50 to 80). Four four-state rows
+(``gain_checks_sweep``, ``gain_checks_hold``, ``ram_1r1w`` and
+``tracking_gain_limit_normal``) and 24 Verilator rows still have none.
+They start right behind the long rows, so they cannot hold back
+``top_adaptive_modes`` or ``top_cn0_weak``. In the estimate the order
+alone moves the end by less than a minute.
 
 The aim of 30 minutes therefore needs about 2,300 s less CPU time than the
 last clean run. The shared models below save about 480 s. The largest
