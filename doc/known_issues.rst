@@ -300,9 +300,11 @@ Weaknesses
   holds times taken under load, against the aim of about 30 minutes and the
   34 min 51 s of the last clean ``.ci/run``. The run is bound by its CPU
   time, and the shared Verilator models take off about 480 s of it, about
-  a minute. ``times.txt`` has no time for 4 four-state rows and 24
+  a minute. ``times.txt`` has no time for 4 four-state rows and 18
   Verilator rows, which start right behind the long rows until a ``make
-  test-times`` after a full run records them.
+  test-times`` after a full run records them. The known failure
+  ``tracking_gain_limit_normal`` took 1,361 s in Verilator, the longest
+  Verilator row, and runs to its end before it reports.
 
 * Continuity of the carrier at each change of mode, ``T`` or gain is
   asserted in the RTL, not checked against the reference model. The banks

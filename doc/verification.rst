@@ -1725,12 +1725,20 @@ build of ``tb_top``, about nine minutes before it.
 
 ``times.txt`` had no time for 44 rows, those added since the last ``make
 test-times``. Sixteen four-state rows now have theirs (0 to 21 s, from
-``make test-sim`` two at a time at loads of 50 to 80). Four four-state rows
-(``gain_checks_sweep``, ``gain_checks_hold``, ``ram_1r1w`` and
-``tracking_gain_limit_normal``) and 24 Verilator rows still have none.
-They start right behind the long rows, so they cannot hold back
-``top_adaptive_modes`` or ``top_cn0_weak``. In the estimate the order
-alone moves the end by less than a minute.
+``make test-sim`` two at a time at loads of 50 to 80), and so have six
+Verilator rows of ``tb_tracking`` (``make test-verilator`` two at a time at
+loads of 15 to 50). Four four-state rows (``gain_checks_sweep``,
+``gain_checks_hold``, ``ram_1r1w`` and ``tracking_gain_limit_normal``) and
+18 Verilator rows still have none. They start right behind the long rows,
+so they cannot hold back ``top_adaptive_modes`` or ``top_cn0_weak``. In the
+estimate the order alone moves the end by less than a minute.
+
+One of the six is the longest Verilator row: ``tracking_gain_limit_normal``
+took 1,361 s, and it is a known failure that reports its lock-step
+mismatches only at the end of the run. Behind the build of
+``tb_tracking``, it is probably the longest chain of the Verilator step,
+longer than ``top_cn0_weak`` behind ``tb_top``. The estimate above predates
+its time.
 
 The aim of 30 minutes therefore needs about 2,300 s less CPU time than the
 last clean run. The shared models below save about 480 s. The largest
