@@ -335,9 +335,6 @@ Weaknesses
   paths (all from ``cfg_q``) went negative by up to 103 ps, which the full
   build did not show. Synthesis also reshaped a written-out Brent-Kung
   adder where its estimate left time.
-* The Verilator runs compile the full top twice (``tb_top``,
-  ``tb_top_host``) and the compact top twice, about 700 s of CPU time per CI
-  run.
 * A one-state Kalman set is hold-tested at ``K1 / (4 Ti)``, as specified,
   and that bandwidth is so narrow that the oscillator terms of the reset
   words fail it at every C/N0. Every one of the 275 one-state Kalman hold
@@ -352,6 +349,22 @@ Weaknesses
   16 by 16 bits, not at the widths of the notch filter and the FLL sums).
   ``make mutants-equiv`` was not run as one target on this release's RTL,
   and twelve of its fifteen rows were not proved again on it.
+* The Verilator runs still compile the full top twice (``tb_top`` and
+  ``tb_top_host``). A shared model of both benches, as the compact top now
+  has, came to 184 MB of C++ with the top kept out of inlining, against
+  117 MB for ``tb_top`` alone. Its compile with ``JOBS=2`` was killed for
+  lack of memory on the loaded machine, so it was not measured or run. The
+  compact top's shared model runs ``compact_records`` about 3% slower than
+  the bench's own model, because its top is not inlined.
+* ``make ci`` is estimated at about 38 minutes from ``times.txt``, which
+  holds times taken under load, against the aim of about 30 minutes and the
+  34 min 51 s of the last clean ``.ci/run``. The run is bound by its CPU
+  time, and the shared Verilator models take off about 480 s of it, about
+  a minute. ``times.txt`` has no time for 4 four-state rows and 18
+  Verilator rows, which start right behind the long rows until a ``make
+  test-times`` after a full run records them. The known failure
+  ``tracking_gain_limit_normal`` took 1,361 s in Verilator, the longest
+  Verilator row, and runs to its end before it reports.
 
 * Continuity of the carrier at each change of mode, ``T`` or gain is
   asserted in the RTL, not checked against the reference model. The banks
