@@ -235,6 +235,8 @@ package gain_model_pkg;
     bit last_aid_on;
     bit aid_check;
     bit last_pilot;
+    bit last_absent;
+    bit last_false_lock;
     int last_cn0;
     int t_prev;
     bit has_set;
@@ -889,6 +891,8 @@ package gain_model_pkg;
       chan[c].gen = int'(cmd.gen);
       chan[c].band = int'(cmd.track.band);
       chan[c].last_cn0 = 0;
+      chan[c].last_absent = 0;
+      chan[c].last_false_lock = 0;
       clear_state(c);
     endfunction
 
@@ -905,6 +909,8 @@ package gain_model_pkg;
       int c = int'(cmd.chan);
       chan[c].active = 0;
       chan[c].gen = int'(cmd.gen);
+      chan[c].last_absent = 0;
+      chan[c].last_false_lock = 0;
     endfunction
 
     function bit may_trigger(int c);
@@ -924,7 +930,8 @@ package gain_model_pkg;
       if (diff < 0) diff = -diff;
       trigger = s.restart || !chan[c].has_set || !chan[c].has_status
              || int'(s.mode) != chan[c].last_mode || s.synced != chan[c].last_synced
-             || int'(s.period) != chan[c].last_period || diff > cn0_step;
+             || int'(s.period) != chan[c].last_period || diff > cn0_step
+             || s.absent != chan[c].last_absent || s.false_lock != chan[c].last_false_lock;
       aid_moved = chan[c].has_status && s.aid_on != chan[c].last_aid_on;
       chan[c].aid_check = !trigger && aid_moved && may_trigger(c) &&
                           (s.mode == ChanModeAdaptive || s.mode == ChanModeFallback);
@@ -935,6 +942,8 @@ package gain_model_pkg;
       chan[c].last_period = int'(s.period);
       chan[c].last_aid_on = s.aid_on;
       chan[c].last_pilot = s.pilot;
+      chan[c].last_absent = s.absent;
+      chan[c].last_false_lock = s.false_lock;
       chan[c].last_cn0 = int'(s.cn0);
       if (s.mode == ChanModeIdle) return 0;
       return trigger && may_trigger(c);

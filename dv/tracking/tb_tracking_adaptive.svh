@@ -1,6 +1,8 @@
 // Adaptive operation of tb_tracking, included in the module
 
-  localparam int GainHoldLimit = 20000;
+  // A dump waits for its gain set at most one epoch of the 384 MHz clock, as
+  // the next dump of the real channel does not wait
+  localparam real ClockHz = 384.0e6;
 
   `include "tb_tracking_lockstep.svh"
 
@@ -33,6 +35,7 @@
   bit gain_hold[NumChannels];
   longint gain_hold_since[NumChannels];
   int gain_hold_timeouts = 0;
+  int unasked_sets = 0;
   int unit_sets = 0;
   bit set_logged[string];
   int form_logged[string];
@@ -118,52 +121,115 @@
     unit_sets++;
   endfunction
 
+  // Gain-model bookkeeping in the unit's own order of events. A status word
+  // sampled at cycle p is compared with the last set during p + 1 and is read
+  // by a solve that starts at p + 2 or later. A result accepted at cycle r
+  // carries the state its solve read when it started.
+  typedef struct {
+    longint cycle;
+    int chan;
+  } solve_start_t;
+
+  trk_probe_pkg::probe_status_t model_statuses[$];
+  trk_probe_pkg::probe_result_t model_results[$];
+  solve_start_t solve_starts[$];
+  gain_model_pkg::gain_expect_t solve_expect[NumChannels];
+  longint solve_cycle[NumChannels];
+
+  always @(posedge clk) begin
+    if (adaptive_run && rst_n && dut.u_gain.start)
+      solve_starts.push_back('{cycle: cycle, chan: int'(dut.u_gain.pick_q)});
+  end
+
+  function automatic void model_status(trk_probe_pkg::probe_status_t entry);
+    lgn_track_pkg::gain_status_t s = entry.status;
+    int c = int'(s.chan);
+    if (gmodel.status(s)) begin
+      gain_pending[c] = gmodel.predict(c);
+      gain_hold[c] = gain_pending[c].send;
+      gain_hold_since[c] = entry.cycle;
+    end else if (s.mode == lgn_track_pkg::ChanModeIdle) begin
+      gain_hold[c] = 0;
+    end else if (gmodel.chan[c].aid_check && !gain_hold[c]) begin
+      gain_model_pkg::gain_expect_t check_expect;
+      if (gmodel.level_moves(c, check_expect)) begin
+        gain_pending[c] = check_expect;
+        gain_hold[c] = 1;
+        gain_hold_since[c] = entry.cycle;
+      end
+    end
+  endfunction
+
+  function automatic void model_solve(solve_start_t entry);
+    int c = entry.chan;
+    solve_expect[c] = gmodel.predict(c);
+    solve_expect[c].from_check = gain_pending[c].from_check;
+    solve_cycle[c] = entry.cycle;
+  endfunction
+
+  function automatic void model_result(trk_probe_pkg::probe_result_t entry);
+    lgn_track_pkg::gain_result_t r = entry.result;
+    int c = int'(r.chan);
+    gain_model_pkg::gain_expect_t e = solve_expect[c];
+    bit check_level;
+    if (r.gen != generation[c]) return;
+    if (!gain_hold[c] && gmodel.chan[c].active) unasked_sets++;
+    if (e.kalman) begin
+      kalman_sets[c]++;
+      if (kalman_sets[c] > 1) repeat_sets[c]++;
+      if (e.limit && e.limit_sure) model_limit_sets++;
+    end
+    if (r.limit) limit_sets[c]++;
+    check_level = gmodel.commit(e, int'(r.set.t), e.level);
+    log_unit_set(c, r, e);
+    // A trigger that the running solve did not see asks for one more
+    if (gain_hold[c] && gain_hold_since[c] < solve_cycle[c] - 1) gain_hold[c] = 0;
+    if (check_level && gmodel.level_moves(c, gain_pending[c])) begin
+      gain_hold[c] = 1;
+      gain_hold_since[c] = entry.cycle;
+    end
+    if (c == capture_chan && int'(r.set.t) == capture_t && r.mode == lgn_track_pkg::ChanModeAdaptive && !captured) begin
+      captured = 1;
+      captured_result = r;
+    end
+  endfunction
+
+  // Events up to cycle - 1 are all in the queues. Ties go result, solve start, status.
+  function automatic void model_events(longint horizon);
+    forever begin
+      real status_key = 1.0e30, result_key = 1.0e30, start_key = 1.0e30;
+      if (model_statuses.size() > 0) status_key = real'(model_statuses[0].cycle) + 1.5;
+      if (model_results.size() > 0) result_key = real'(model_results[0].cycle) - 0.25;
+      if (solve_starts.size() > 0) start_key = real'(solve_starts[0].cycle);
+      if (result_key <= start_key && result_key <= status_key && result_key <= real'(horizon))
+        model_result(model_results.pop_front());
+      else if (start_key <= status_key && start_key <= real'(horizon))
+        model_solve(solve_starts.pop_front());
+      else if (status_key <= real'(horizon))
+        model_status(model_statuses.pop_front());
+      else
+        break;
+    end
+  endfunction
+
   // Probe events
   // Block variables below are static in an always block, so each is assigned
   // apart from its declaration rather than initialized once at time zero
   always @(posedge clk) begin
     if (adaptive_run) begin
       while (trk_probe_pkg::statuses.size() > 0) begin
-        lgn_track_pkg::gain_status_t s;
-        int c;
-        s = trk_probe_pkg::statuses.pop_front().status;
-        c = int'(s.chan);
-        lockstep_status(s);
-        if (gmodel.status(s)) begin
-          gain_pending[c] = gmodel.predict(c);
-          gain_hold[c] = gain_pending[c].send;
-          gain_hold_since[c] = cycle;
-        end else if (s.mode == lgn_track_pkg::ChanModeIdle) begin
-          gain_hold[c] = 0;
-        end
+        trk_probe_pkg::probe_status_t entry;
+        entry = trk_probe_pkg::statuses.pop_front();
+        lockstep_status(entry.status);
+        model_statuses.push_back(entry);
       end
       while (trk_probe_pkg::results.size() > 0) begin
-        lgn_track_pkg::gain_result_t r;
-        int c;
-        r = trk_probe_pkg::results.pop_front().result;
-        c = int'(r.chan);
-        if (r.gen == generation[c]) begin
-          bit check_level;
-          lockstep_result(r);
-          if (gain_pending[c].kalman) begin
-            kalman_sets[c]++;
-            if (kalman_sets[c] > 1) repeat_sets[c]++;
-            if (gain_pending[c].limit && gain_pending[c].limit_sure) model_limit_sets++;
-          end
-          if (r.limit) limit_sets[c]++;
-          check_level = gmodel.commit(gain_pending[c], int'(r.set.t), gain_pending[c].level);
-          log_unit_set(c, r, gain_pending[c]);
-          gain_hold[c] = 0;
-          if (check_level && gmodel.level_moves(c, gain_pending[c])) begin
-            gain_hold[c] = 1;
-            gain_hold_since[c] = cycle;
-          end
-          if (c == capture_chan && int'(r.set.t) == capture_t && r.mode == lgn_track_pkg::ChanModeAdaptive && !captured) begin
-            captured = 1;
-            captured_result = r;
-          end
-        end
+        trk_probe_pkg::probe_result_t entry;
+        entry = trk_probe_pkg::results.pop_front();
+        if (entry.result.gen == generation[int'(entry.result.chan)]) lockstep_result(entry.result);
+        model_results.push_back(entry);
       end
+      model_events(cycle - 1);
       while (trk_probe_pkg::modes.size() > 0) begin
         lgn_track_pkg::mode_event_t m;
         int c;
@@ -196,7 +262,7 @@
     if (!plant[c].running || sent_epochs[c] >= target_epochs[c]) return 0;
     if (cycle - last_dump_cycle[c] < adaptive_gap) return 0;
     if (gain_hold[c]) begin
-      if (cycle - gain_hold_since[c] < GainHoldLimit) return 0;
+      if (real'(cycle - gain_hold_since[c]) < ClockHz * plant[c].epoch_seconds()) return 0;
       gain_hold_timeouts++;
       gain_hold[c] = 0;
     end
@@ -306,7 +372,8 @@
     slips_seen[c] = 0;
     gain_pending[c] = gmodel.predict(c);
     gain_hold[c] = gain_pending[c].send;
-    gain_hold_since[c] = cycle;
+    // A command acts in the cycle it is taken, a cycle ahead of a status word
+    gain_hold_since[c] = cmd_cycle[c] - 1;
     if (pilot_synced) plant[c].pilot_sync = 1;
     status_trace[c].delete();
     mode_sequence[c].delete();
@@ -390,8 +457,8 @@
     for (int c = 0; c < NumChannels; c++) if (status_trace[c].size() > 0) show_channel(c);
     $display("adaptive %s: %0d updates, %0d gain sets from the unit logged, worst frequency step %0.3f Hz between updates, %0d steps over %0.1f Hz",
              test_name, adaptive_updates, unit_sets, worst_freq_step, freq_steps, freq_step_limit);
-    $display("adaptive %s: %0d intervals after bit sync, %0d straddled an edge, %0d gain holds timed out",
-             test_name, adaptive_intervals, adaptive_straddles, gain_hold_timeouts);
+    $display("adaptive %s: %0d intervals after bit sync, %0d straddled an edge, %0d gain holds timed out, %0d sets not asked for by the gain model",
+             test_name, adaptive_intervals, adaptive_straddles, gain_hold_timeouts, unasked_sets);
     check(freq_steps == 0, "no NCO frequency step between updates");
     check(adaptive_straddles == 0, "no interval straddles a bit edge after bit sync");
     lockstep_report();
