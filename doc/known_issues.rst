@@ -177,11 +177,12 @@ Failing tests
     (GPS C/A at 25, 27 and 30 dB-Hz, E1 and L5 pilots at 25 and
     27 dB-Hz) that miss a bound of the table "Bounds of adaptive operation"
     or the lock-step check.
-  * ``test:tracking_lost_stop`` and ``test:tracking_gain_bandwidth`` stop at
-    the testbench's cycle watchdog of 2,000,000 cycles. The testbench holds
-    a channel's dumps while a gain set is awaited, and the entry searches
-    of many channels at once take longer than an epoch (see the gain
-    unit's budget), which is the likely cause. It was not confirmed.
+  * ``test:tracking_lost_stop`` and ``test:tracking_gain_bandwidth``:
+    lock-step mismatches only in ``make test-sim`` (46 on the channel of
+    ``tracking_lost_stop``, 3 to 6 per channel in
+    ``tracking_gain_bandwidth``). The channel of ``tracking_lost_stop`` is
+    lost at 4,501 ms and sends no update in its last 500 epochs, and all 29
+    loops of ``tracking_gain_bandwidth`` are within 3% of their ``BN``.
   * ``test:tracking_cn0_dip``, ``test:tracking_ramp_515`` and
     ``test:tracking_t_before_bit_sync`` were written for the earlier rules:
     the dip no longer sends the channel to Fallback (it coasts while
@@ -199,15 +200,22 @@ Failing tests
     ``test:tracking_scen_false_lock_t20_s1``, ``test:tracking_scen_false_lock_t20_s2``,
     ``test:tracking_scen_false_lock_t20_s3``): the 180-degree false lock is
     not corrected as the model corrects it (96 lock-step mismatches at
-    1 ms, 7 at 20 ms), and the 4 ms rows stop at the testbench's cycle
-    watchdog. The RTL case steps into false lock where the model starts in
-    it.
+    1 ms, 7 at 20 ms). The RTL case steps into false lock where the model
+    starts in it. The 4 ms rows have 14, 5 and 7 lock-step mismatches. On
+    seeds 1 and 3 the channel is still in PllStart at ``T`` = 20 when the
+    step comes and is in Reentry, 85 and 108 Hz off, 5 s after it, and on
+    seed 3 no false lock is flagged. Seed 2 meets its three outcomes.
   * ``test:tracking_scen_claims_s2``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
-  * ``test:tracking_scen_weak_pilot_s3`` and ``test:tracking_sec_sync``
-    stop at the testbench's cycle watchdog, as the two rows above.
-    ``tracking_sec_sync`` starts every offset of the L5 pilot, E1-C and L5
-    data codes at 25 dB-Hz.
+  * ``test:tracking_scen_weak_pilot_s3``: the L5 pilot at 25 dB-Hz started
+    10 Hz off never claims phase lock and is lost at 7,672 ms, so four of
+    its outcomes are unmet, and all eight channels have lock-step
+    mismatches (4 to 155).
+  * ``test:tracking_sec_sync`` starts every offset of the L5 pilot, E1-C and
+    L5 data codes at 25 dB-Hz. Every offset declares secondary sync,
+    aligned and within its bound (latest at 683, 812 and 683 ms), but 20
+    of the 55 channels have lock-step mismatches (1 to 16), and the run
+    stops at the runner's limit of 20 errors while it reports them.
   * ``test:tracking_boost`` and ``test:tracking_jerk_gain``: the channel
     does not reach Adaptive before the dynamics start, so the boost channel
     is not in Adaptive under phase lock and the jerk error of the gain
@@ -218,9 +226,12 @@ Failing tests
   * ``test:tracking_bit_wrong_phase``, ``test:tracking_restart_solve``,
     ``test:tracking_sec_sync_host`` and ``test:tracking_sec_wrong_offset``:
     lock-step mismatches only (2 to 196 per channel).
-  * ``test:tracking_reentry_hold``, ``test:tracking_weak_slip`` and
-    ``test:tracking_weak_start`` stop at the testbench's cycle watchdog, as
-    the rows above.
+  * ``test:tracking_reentry_hold`` and ``test:tracking_weak_slip``:
+    lock-step mismatches only (13 and 25).
+  * ``test:tracking_weak_start``: the channel at 25 dB-Hz enters PllStart at
+    6,076 ms and is still there at the end, with phase lock in 11% of the
+    last 2 s. The channels at 27 and 30 dB-Hz reach Adaptive and meet
+    their checks. All three have lock-step mismatches (25, 18 and 11).
   * ``test:tracking_aid_boost``: the boost channel coasts in PullIn and is
     lost at 1,256 ms, when the meter has read below ``LOST_CN0`` for
     ``LOST_TIME`` since it became valid, so it is never in Adaptive when the
@@ -339,7 +350,8 @@ Weaknesses
   the design's own evaluation (the six idle correlator banks alone make 38%
   of the value changes), so a faster front-end model would save under 1%
   and was not built.
-* Re-entry at 40 dB-Hz now holds (``tracking_reentry_hold`` passes), but
+* Re-entry at 40 dB-Hz now holds (``tracking_reentry_hold`` meets its own
+  checks and fails on the lock-step check only), but
   re-entry at 30 dB-Hz after a dip does not complete. In
   ``tracking_cn0_dip`` the channel enters Reentry at 4.98 s, runs the gain
   unit's re-entry set at ``T`` = 4 to 5 whose settling time is about 1.9 s,
@@ -400,8 +412,10 @@ Weaknesses
   bandwidth check on two fallback sets at ``T`` = 20 near the low clamp of
   ``BN T`` (0.0012 and 0.0011, measured 5.08% and 3.19% above ``BN``). The
   fallback sets ran at one epoch before the fallback interval was fitted to
-  sync, where the check passed. The PIF correction of the FLL forms near
-  ``BN T`` = 2^-10 has not been measured again.
+  sync, where the check passed. On this release all 29 loops of
+  ``tracking_gain_bandwidth`` are within 3% (``make test-sim``), the nearest to the clamp being
+  a two-state FLL at ``BN T`` = 0.0016 (+2.08%). No set at ``BN T`` =
+  2^-10 was measured.
 * A fallback set after sync runs FLL halves of up to ``GAIN_FALLBACK_HALF``
   (10 ms). The discriminator on halves of ``h`` seconds is unambiguous only
   within 1/(2 h), 50 Hz at 10 ms, so a channel that falls back with a larger
@@ -423,11 +437,13 @@ Weaknesses
   0.3 when unlocked, so brief false claims are likely there. The holds of
   PllStart and Reentry cover them, which has been reasoned, not measured.
 * Once the noise is taken off, the phase-lock detector has no margin where
-  C/N0 T is small. In ``tracking_weak_slip`` a channel in Fallback at
-  20 dB-Hz that slipped 39 half cycles still claimed phase lock in 0.39 of
-  the last 1.5 s, because its C/N0 sat at ``LOST_CN0``, the level that gates
-  a claim. A margin of part of the noise in the threshold was considered
-  and not built.
+  C/N0 T is small. In ``tracking_weak_slip`` on an earlier release a
+  channel in Fallback at 20 dB-Hz that slipped 39 half cycles still claimed
+  phase lock in 0.39 of the last 1.5 s, because its C/N0 sat at
+  ``LOST_CN0``, the level that gates a claim. On this release
+  (``make test-sim``) it slips 50 half cycles and claims no lock in that
+  window, which does not show that the margin is there. A margin of part of
+  the noise in the threshold was considered and not built.
 * The failed re-entry count and its sync clear request are tested in the
   lock unit only (``lock_mode_timeout``), with no settling time on the
   intervals. ``lock_mode_settle`` checks the settle-scaled waits with a

@@ -672,11 +672,24 @@ channel also runs beside the channel model (`Lock-step check against the
 channel model`_).
 
 The plant offers a channel's next dump 120 cycles after the previous one
-(``+ADAPTIVE_GAP``), after its update has landed. When the gain model says
-that the channel's last status word asked for a solve, the next dump also
-waits for the result, as the one-epoch budget of the gain unit guarantees in
-silicon. Two checks run on every update: consecutive NCO frequency words of
-a channel never differ by more than 100 Hz, and once the lock status word
+(``+ADAPTIVE_GAP``), after its update has landed. When the gain model
+(``dv/gain/gain_model_pkg.sv``) says that a start, a status word, a jerk or
+a change of ``T`` asked for a solve, the next dump also waits for the
+result, because in silicon that dump comes an epoch later and one solve
+takes at most a few tens of thousands of cycles. The wait ends after one
+epoch of the 384 MHz clock (384,000 cycles on 1 ms epochs) even without a
+result, as the real channel's next dump would not wait either, and the
+report counts such timeouts. The model follows the unit's events in the
+order the unit sees them. A solve takes the channel's state from the cycle
+in which it starts, which the testbench reads from the unit's dispatch
+(``start`` and ``pick_q`` of ``lgn_gain``), and a trigger that arrives
+during a solve keeps the dump waiting for the next result. The order
+matters, because a model that takes a result's C/N0 from the newest status
+word drifts away from the unit's C/N0 of the last set and then waits, epoch
+after epoch, for sets that the unit rightly never sends. No wait timed out
+in the adaptive tests of ``make test-sim`` on this release. Two checks run
+on every update: consecutive NCO frequency words of a channel never differ
+by more than 100 Hz, and once the lock status word
 shows bit sync no interval of a data channel straddles a bit edge.
 
 .. list-table::
