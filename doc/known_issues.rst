@@ -201,7 +201,8 @@ Failing tests
     ``test:tracking_scen_false_lock_t20_s3``): the 180-degree false lock is
     not corrected as the model corrects it (96 lock-step mismatches at
     1 ms, 7 at 20 ms). The RTL case steps into false lock where the model
-    starts in it. The 4 ms rows have 14, 5 and 7 lock-step mismatches. On
+    starts in it. The 4 ms rows have 14, 5 and 7 lock-step mismatches, the
+    same in ``make test-sim`` and ``make test-verilator``. On
     seeds 1 and 3 the channel is still in PllStart at ``T`` = 20 when the
     step comes and is in Reentry, 85 and 108 Hz off, 5 s after it, and on
     seed 3 no false lock is flagged. Seed 2 meets its three outcomes.
