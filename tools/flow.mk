@@ -21,8 +21,8 @@ elab_build = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
 ELAB = $(call elab_build,$(FULL_TOP),$(FULL_F)) && $(call elab_build,$(COMPACT_TOP),$(COMPACT_F))
 
 SYNTH = tools/synth.sh $(BUILD)/synth-$(SYNTH_TOP) $(SYNTH_TOP) $(SYNTH_F)
-# Unit netlists against the RTL, outside CI
-EQUIV = tools/eqcheck.sh $(BUILD)/equiv
+# Unit netlists against the RTL, outside CI, every unit or those of UNIT
+EQUIV = tools/eqcheck.sh $(BUILD)/equiv $(UNIT)
 
 # Layout with laypnr under the OpenROAD flow, one unit or all, outside CI
 PNR_UNITS = $(or $(UNIT),$(shell awk '!/^\#/ && NF { print $$1 }' syn/units.txt))
