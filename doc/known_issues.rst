@@ -53,11 +53,13 @@ Features not built yet
   gain changes of the last three releases, and has not been laid out again
   (it takes about 80 minutes). Channel control was laid out again after its
   split and its routed netlist proved (``make pnr UNIT=chan_ctrl``,
-  ``make equiv-routed UNIT=chan_ctrl``). The
-  unit netlists of ``make equiv`` for the gain, lock, mode, loop, channel
-  control and dump arbiter units were not proved again on the present RTL
-  either, and the ``lgn_dump_arb`` row of ``tools/README.rst`` is from the
-  flop FIFOs.
+  ``make equiv-routed UNIT=chan_ctrl``).
+* The unit netlists of the gain unit, the mode machine, the notch pair, the
+  epoch sums (with the FLL sum), the loop engine and the dump arbiter (with
+  its register-file FIFOs) were proved again on the present RTL (``make
+  equiv UNIT=...``, see ``tools/README.rst``). The lock unit, channel
+  control and the other units of ``make equiv`` were not run again on it,
+  and their rows are from older RTL.
 * ``make equiv`` proves unit netlists, and ``make equiv-routed`` the routed
   netlists of the layout units. The netlist of a full top is not proved
   (see ``tools/README.rst``). Six of the seven routed netlists are proved.
