@@ -119,7 +119,11 @@ Targets
        conditioning follows at +35.9 ps and the mode machine at +42.9 ps.
        Builds of nearly the same RTL still move the slack of unchanged
        paths by up to about 60 ps, so the layout does not start with that
-       margin. The compact build was not synthesized again
+       margin. The compact build misses the clock by 22.4 ps on this
+       release's RTL (``make synth TOP=compact``, 961,836 cells), on three
+       bits of the epoch sums' ``item1_q`` reached from the loop starts'
+       ``sum_head_q``, a path that the last full build did not show. Its
+       netlist passes both rows of ``make gates``, which run without timing
    * - 90% of the lines and 90% of the branches of the RTL in Verilator
      - Met with 98.4% of the lines and 95.6% of the branches, and 37 of 37
        cover points hit with nothing excluded, over the 205 databases of

@@ -1846,22 +1846,31 @@ FIFO is read through APB, so its handshakes are inside the netlist.
      - Result
    * - ``compact_apb`` on the netlist
      - 697
-     - 15
+     - 43
      - passed
    * - ``compact_reset_x`` on the netlist
      - 2,016
-     - 4
+     - 8
      - passed
    * - ``compact_reset_x`` on the RTL (``make test-sim``)
      - 2,016
      - 3
      - passed
 
-The netlist had 931,702 cells, 230,580 of them registers, and was
-synthesized from the RTL of this release, with the dump FIFOs in register
-files, the split lock unit and channel control, and the doubling Kalman
-solve. Its worst slack after synthesis was +28.7 ps, in the lock unit's
-C/N0 terms.
+The netlist rows are from ``make gates`` on the RTL of commit 0bb4cf2,
+with ``GATES_JOBS=1`` and the netlist that ``make synth TOP=compact`` had
+just written, placed in ``BUILD/gates/synth`` so that it was not
+synthesized twice. The RTL row is from an earlier ``make test-sim`` and was
+not run again here.
+
+The netlist has 961,836 cells, 235,987 of them registers, and an area of
+227,982.5 um2, with a worst slack after synthesis of -22.4 ps, so the
+compact build misses the 384 MHz clock. The total negative slack is
+-27.6 ps over three endpoints, every one of them a bit of ``item1_q`` in
+the epoch sums (``lgn_epoch_sum``), reached from ``sum_head_q`` of the loop
+starts. The lock unit's C/N0 terms follow at +18.2 ps and the mode machine
+at +19.0 ps. The gate-level rows run without timing, so the miss does not
+show in them.
 
 Synthesis of single units
 -------------------------
