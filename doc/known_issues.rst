@@ -54,16 +54,11 @@ Features not built yet
   (it takes about 80 minutes). Channel control was laid out again after its
   split and its routed netlist proved (``make pnr UNIT=chan_ctrl``,
   ``make equiv-routed UNIT=chan_ctrl``).
-* The unit netlists of ``make equiv`` were proved again on the present RTL
-  for the gain unit, the mode machine, the notch pair, input conditioning,
-  the epoch sums (with the FLL sum), the loop engine and its inner units,
-  channel control, the dump arbiter (with its register-file FIFOs), the
-  tracking registers and sync, the record FIFO and the measurement unit,
-  and for channel control and the dump arbiter at 24 channels (``make
-  equiv UNIT=...``, see ``tools/README.rst``). The lock unit, the eight
-  correlator banks, the acquisition units and the remaining rows of the
-  compact build were not run again on it, and their rows are from older
-  RTL.
+* Of the units of ``make equiv``, the lock unit, the eight correlator banks
+  and the acquisition units were not proved again on the present RTL, and
+  their rows in ``tools/README.rst`` are from older RTL. Every other unit,
+  and every row of the compact build but ``lgn_tracking``, was proved on it
+  (``make equiv UNIT=...``).
 * ``make equiv`` proves unit netlists, and ``make equiv-routed`` the routed
   netlists of the layout units. The netlist of a full top is not proved
   (see ``tools/README.rst``). Six of the seven routed netlists are proved.
