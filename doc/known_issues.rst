@@ -54,11 +54,11 @@ Features not built yet
   (it takes about 80 minutes). Channel control was laid out again after its
   split and its routed netlist proved (``make pnr UNIT=chan_ctrl``,
   ``make equiv-routed UNIT=chan_ctrl``).
-* Of the units of ``make equiv``, the lock unit, the eight correlator banks
-  and the acquisition units were not proved again on the present RTL, and
-  their rows in ``tools/README.rst`` are from older RTL. Every other unit,
-  and every row of the compact build but ``lgn_tracking``, was proved on it
-  (``make equiv UNIT=...``).
+* Of the units of ``make equiv``, the eight correlator banks and the
+  acquisition units were not proved again on the present RTL, and their
+  rows in ``tools/README.rst`` are from older RTL. Every other unit and
+  every row of the compact build was proved on it (``make equiv
+  UNIT=...``).
 * ``make equiv`` proves unit netlists, and ``make equiv-routed`` the routed
   netlists of the layout units. The netlist of a full top is not proved
   (see ``tools/README.rst``). Six of the seven routed netlists are proved.
@@ -66,8 +66,10 @@ Features not built yet
   with one thread (118,653 compare points undecided) and is not proved. It
   has not been run with a larger budget.
 * ``lgn_tracking`` at 24 channels, a row of the compact build in ``make
-  equiv``, had no answer after 2,340 s of its 3,600 s budget and was
-  stopped, so it is not proved.
+  equiv``, is proved on the present RTL in 789 s, on a machine with a load
+  average near 20. On older RTL and a busier machine it had no answer after
+  2,340 s, so its proof may run out of the 3,600 s budget where the machine
+  is loaded.
 
 Targets
 -------
