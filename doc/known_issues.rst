@@ -54,9 +54,6 @@ Features not built yet
   (it takes about 80 minutes). Channel control was laid out again after its
   split and its routed netlist proved (``make pnr UNIT=chan_ctrl``,
   ``make equiv-routed UNIT=chan_ctrl``).
-* Every unit and every compact-build row of ``make equiv`` but
-  ``lgn_acq_lanes`` was proved on the present RTL (``make equiv UNIT=...``,
-  see ``tools/README.rst``). The row of ``lgn_acq_lanes`` is from older RTL.
 * ``make equiv`` proves unit netlists, and ``make equiv-routed`` the routed
   netlists of the layout units. The netlist of a full top is not proved
   (see ``tools/README.rst``). Six of the seven routed netlists are proved.
