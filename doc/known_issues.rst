@@ -56,11 +56,7 @@ Features not built yet
   gain changes of the last three releases, and has not been laid out again
   (it takes about 80 minutes). Channel control was laid out again after its
   split and its routed netlist proved (``make pnr UNIT=chan_ctrl``,
-  ``make equiv-routed UNIT=chan_ctrl``). The
-  unit netlists of ``make equiv`` for the gain, lock, mode, loop, channel
-  control and dump arbiter units were not proved again on the present RTL
-  either, and the ``lgn_dump_arb`` row of ``tools/README.rst`` is from the
-  flop FIFOs.
+  ``make equiv-routed UNIT=chan_ctrl``).
 * ``make equiv`` proves unit netlists, and ``make equiv-routed`` the routed
   netlists of the layout units. The netlist of a full top is not proved
   (see ``tools/README.rst``). Six of the seven routed netlists are proved.
@@ -68,8 +64,10 @@ Features not built yet
   with one thread (118,653 compare points undecided) and is not proved. It
   has not been run with a larger budget.
 * ``lgn_tracking`` at 24 channels, a row of the compact build in ``make
-  equiv``, had no answer after 2,340 s of its 3,600 s budget and was
-  stopped, so it is not proved.
+  equiv``, is proved on the present RTL in 789 s, on a machine with a load
+  average near 20. On older RTL and a busier machine it had no answer after
+  2,340 s, so its proof may run out of the 3,600 s budget where the machine
+  is loaded.
 
 Targets
 -------
@@ -120,7 +118,11 @@ Targets
        conditioning follows at +35.9 ps and the mode machine at +42.9 ps.
        Builds of nearly the same RTL still move the slack of unchanged
        paths by up to about 60 ps, so the layout does not start with that
-       margin. The compact build was not synthesized again
+       margin. The compact build misses the clock by 22.4 ps on this
+       release's RTL (``make synth TOP=compact``, 961,836 cells), on three
+       bits of the epoch sums' ``item1_q`` reached from the loop starts'
+       ``sum_head_q``, a path that the last full build did not show. Its
+       netlist passes both rows of ``make gates``, which run without timing
    * - 90% of the lines and 90% of the branches of the RTL in Verilator
      - Met with 98.4% of the lines and 95.6% of the branches, and 37 of 37
        cover points hit with nothing excluded, over the 205 databases of
