@@ -183,24 +183,29 @@ module lgn_notch
   assign p_re_full = ProductW'(prod_q[0]) - ProductW'(prod_q[1]);
   assign p_im_full = ProductW'(prod_q[2]) + ProductW'(prod_q[3]);
 
+  // The pole's shift is taken here, a step early, to keep the pole setting's
+  // fanout off the AR output of step 2
+  logic signed [ArProdW-1:0] p_re, p_im, p_re_shift_q, p_im_shift_q;
+
+  assign p_re = ArProdW'(p_re_full >>> ZeroFracW);
+  assign p_im = ArProdW'(p_im_full >>> ZeroFracW);
+
   always_ff @(posedge clk_i) begin
     if (step_q[1]) begin
-      p_re_q <= ArProdW'(p_re_full >>> ZeroFracW);
-      p_im_q <= ArProdW'(p_im_full >>> ZeroFracW);
+      p_re_q <= p_re;
+      p_im_q <= p_im;
+      p_re_shift_q <= p_re >>> cfg_i.pole;
+      p_im_shift_q <= p_im >>> cfg_i.pole;
     end
   end
 
   // Step 2: tone, AR output and notch output
   notch_tone_t tone;
-  logic signed [ArProdW-1:0] p_re_shifted, p_im_shifted;
-
-  assign p_re_shifted = p_re_q >>> cfg_i.pole;
-  assign p_im_shifted = p_im_q >>> cfg_i.pole;
   always_comb begin
     tone = '0;
     if (cfg_i.enable) begin
-      tone.re = sat_tone(p_re_shifted);
-      tone.im = sat_tone(p_im_shifted);
+      tone.re = sat_tone(p_re_shift_q);
+      tone.im = sat_tone(p_im_shift_q);
     end
   end
 
