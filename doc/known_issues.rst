@@ -68,6 +68,12 @@ Features not built yet
   average near 20. On older RTL and a busier machine it had no answer after
   2,340 s, so its proof may run out of the 3,600 s budget where the machine
   is loaded.
+* Every row of ``make equiv`` was proved on the RTL before the last lock and
+  notch timing commits (the C/N0 terms' partial products on the written-out
+  multiplier, the notch filter's shifted powers and pole shift). The rows
+  that hold those files (``lgn_lock``, ``lgn_notch_pair``,
+  ``lgn_input_cond``, ``lgn_tracking`` and the compact build's tracking)
+  were not proved again after them.
 
 Targets
 -------
@@ -101,25 +107,24 @@ Targets
        ``tracking_jitter_30dbhz``) and with a gain-unit set (5.7178 degrees
        against 5.7181, ``tracking_jitter_gain``), ``make test``
    * - 384 MHz at the ASAP7 slow corner
-     - Missed after synthesis of the full build on this release's RTL
-       (``make synth``, 1,610,470 cells, every per-bank copy kept) by
-       20.1 ps in the lock unit's C/N0 terms (``ph_i3_q`` to ``half4_q`` in
-       ``lgn_lock_terms.sv``), a path that this release did not change and
-       that had +16.8 ps in the build before. That stage now takes the
-       rounding into its sum and leaves the saturation to the next stage,
-       and each product takes two stages. ``make synth TOP=lgn_lock`` gives
-       the path +321.9 ps (+318.9 ps before) and the unit +90.3 ps at worst
-       (+107.2 ps before), but the full build has not been synthesized with
-       it. The three paths that missed
-       before (the gain unit's request pick, the L5 notch product and the
-       FLL product of the epoch sums) were mended and now meet the clock,
-       and so does the new presence test after its excess moved a stage
-       later (a first build of this release had it at -92.2 ps). Input
-       conditioning follows at +35.9 ps and the mode machine at +42.9 ps.
-       Builds of nearly the same RTL still move the slack of unchanged
-       paths by up to about 60 ps, so the layout does not start with that
-       margin. The compact build misses the clock by 22.4 ps on this
-       release's RTL (``make synth TOP=compact``, 961,836 cells), on three
+     - Missed after synthesis of the full build (``make synth``, 1,612,168
+       cells, every per-bank copy kept) by 36.3 ps in the L5 notch filter's
+       AR output (``a_im_q``, from the pole setting through the pole's
+       shift), on the RTL before the last notch commit. A build before that
+       missed by 164.0 ps in the notch filter's averaged power (from the
+       averaging setting through two shifts) and by 20.1 ps in the lock
+       unit's C/N0 terms. The averaged powers are now shifted a cycle ahead
+       of their updates, and the C/N0 terms' products take two stages as
+       partial products of the written-out multiplier, which put the lock
+       unit at +127.0 ps. The last notch commit takes the pole's shift a
+       step early, at the products' sum, and has not been synthesized in
+       the full build. The mode machine follows at +69.0 ps and every other
+       unit at +72.2 ps or more. Builds of nearly the same RTL move the
+       slack of unchanged paths by up to about 100 ps, so the layout does
+       not start with that
+       margin. The compact build misses the clock by 22.4 ps on the RTL
+       before the last lock and notch timing commits (``make synth
+       TOP=compact``, 961,836 cells), on three
        bits of the epoch sums' ``item1_q`` reached from the loop starts'
        ``sum_head_q``, a path that the last full build did not show. Its
        netlist passes both rows of ``make gates``, which run without timing

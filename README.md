@@ -160,12 +160,12 @@ measured and unmeasured targets is in
 | Target | Limit | Measured | Where |
 | --- | --- | --- | --- |
 | Phase error of a 3rd-order PLL at BN = 18 Hz, T = 1 ms, 98 m/s³ jerk at L1, host gain set | 13.82° to 16.89° (15.35° ± 10%) | 15.60° | `tracking_jerk_1ms`, `make test` |
-| The same with the gain unit's set | 13.82° to 16.89° | missed on this release's RTL: the channel is not in Adaptive before the jerk starts under the hold-test rules, and the error reads 3.49° (16.07° before) | `tracking_jerk_gain`, `make test` |
+| The same with the gain unit's set | 13.82° to 16.89° | 16.07°, with the jerk started once the channel is in Adaptive; the test still fails its lock-step check against the reference model (see the known issues) | `tracking_jerk_gain`, `make test` |
 | The same at T = 20 ms, reported only | none | 15.35° | `tracking_jerk_20ms`, `make test` |
 | 64 channels dumping on one sample: last sample of the epoch to the NCO update at its bank | 768 cycles (2 µs) | 366 cycles (0.95 µs) | `top_loop_updates`, `make test` |
 | Update rate of the tracking datapath, 64 channels on aligned epochs | one per 4 cycles | one per 4.00 cycles, worst latency 88 cycles | `tracking_throughput`, `make test` |
 | Closed-loop noise bandwidth of every host gain set (SciPy state-space model, impulse-response sum as a second check) | within 3% of BN | +2.00% to +2.30%, 79 loops | `tracking_bandwidth`, `make test` |
-| Closed-loop noise bandwidth of the gain unit's own sets | within 3% of BN | +1.95% to +2.02%, 114 loops on the unit; inside tracking the test stops at its cycle watchdog on this release's RTL (see the known issues) | `gain_checks_bandwidth`, `tracking_gain_bandwidth`, `make test` |
+| Closed-loop noise bandwidth of the gain unit's own sets | within 3% of BN | +1.95% to +2.02%, 114 loops on the unit; inside tracking all 29 loops within 3%, and the test fails only its lock-step check (see the known issues) | `gain_checks_bandwidth`, `tracking_gain_bandwidth`, `make test` |
 | Gain unit, all 64 channels asking at once | 384,000 cycles (one epoch) | Kalman solves 303,553 cycles at 40 dB-Hz; entry searches missed: 689,666 cycles (1.8 epochs) for the longest solves of the sweep at reset values, and up to 2,033,857 cycles (5.3 epochs) when every candidate is tried | `gain_checks_budget`, `gain_checks_hold`, `make test` |
 | Kalman solves within the iteration limit of 48, 720 solves over 1 to 3 states, both oscillator rows, every q_a level, 0 to 63.9 dB-Hz | no solve at the limit | at most 15, 21 and 38 steps for three, two and one states; no limit in 64 adaptive channels over 330 repeated solves inside tracking | `gain_checks_sweep`, `tracking_gain_limit_normal` (fails on another check, see the known issues), `make test` |
 | One-state FLL bandwidth (Ferrari's root of the corrected quartic) against a bisection root, b from 2^-87.5 to 2^164.5 | 2^-14 relative | 3.9 × 10^-6 worst | `gain_checks_alpha`, `make test` |
@@ -193,12 +193,12 @@ measured and unmeasured targets is in
 | Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 94 rows: 77 killed by their tests, 15 proved equivalent outside CI (three of them on this release's RTL), 2 waived with reasons, 0 open | `make mutants`, `make mutants-equiv` |
 | Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.4% of lines, 95.6% of branches, 37 of 37 cover points, nothing excluded, 205 databases | `make coverage` |
 | Formal proofs at small sizes: FIFO, aiding receiver, dump arbiter, record FIFO, DMA ring writer, code RAM arbiter, register answer bound through both slaves, and the generation checkers of the loop engine, gain and lock units at 64 channels | every task proved | 13 tasks, each unbounded (PDR or k-induction; the generation proofs at depth 2 with the datapaths cut out). On the final RTL the generation proofs were run one by one; in the last whole run the dump arbiter's order task timed out at 900 s under a load near 26. The slot isolation of a correlator bank has no closed proof | `make formal` |
-| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | missed on this release's RTL by 20.1 ps in the lock unit's C/N0 terms (`ph_i3_q` to `half4_q`, a path this release did not change, +16.8 ps in the build before); the three paths that missed before (gain request pick, L5 notch product, FLL product) and the new presence test now meet it, input conditioning +35.9 ps, mode machine +42.9 ps, every other unit +50.0 ps or more | `make synth` |
-| The same for the compact build, on the RTL before this release's rule and timing changes | 0 ps or more | +28.7 ps (the lock unit's C/N0 terms), gain sequencer +58.5 ps, every other unit +74.6 ps or more; 931,702 cells, 230,580 of them registers | `make gates` (its synthesis step, as `make synth TOP=compact`) |
-| Size of the full build after synthesis | none | 1,610,470 cells, 395,530 of them registers, 337,892 µm² | `make synth` |
-| Worst setup slack of the units changed in this release, synthesized alone | 0 ps or more | lock unit with the new rules +136.6 ps; gain unit +89.9 ps, notch filter pair +124.4 ps and epoch sums +51.4 ps (a port path) with the written-out products, before the hold test's micro-program | `make synth TOP=lgn_lock`, `TOP=lgn_gain`, `TOP=notch`, `TOP=lgn_epoch_sum` |
+| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | missed by 36.3 ps in the L5 notch filter's AR output (`a_im_q`, from the pole setting through its shift), on the RTL before the last notch commit, which takes that shift a step early and was not synthesized; the lock unit's C/N0 terms (-20.1 ps a build before) now at +127.0 ps, mode machine +69.0 ps, every other unit +72.2 ps or more | `make synth` |
+| The same for the compact build | 0 ps or more | missed by 22.4 ps in tracking's epoch sums (`sum_head_q` to `item1_q`, three endpoints), on the RTL before the last lock and notch timing commits; 961,836 cells, 235,987 of them registers | `make gates` (its synthesis step, as `make synth TOP=compact`) |
+| Size of the full build after synthesis | none | 1,612,168 cells, 396,531 of them registers, 338,625 µm² | `make synth` |
+| Worst setup slack of the units changed in this release, synthesized alone | 0 ps or more | lock unit with the C/N0 terms over one more stage +90.3 ps; gain unit +89.9 ps, notch filter pair +124.4 ps and epoch sums +51.4 ps (a port path) with the written-out products, before the hold test's micro-program | `make synth TOP=lgn_lock`, `TOP=lgn_gain`, `TOP=notch`, `TOP=lgn_epoch_sum` |
 | Dump arbiter with its eight dump FIFOs, flops against 1R1W register files | none | 26,692 µm² and 49,972 registers before, 17,599 µm² (136 macros) and 13,168 registers after | `make synth TOP=lgn_dump_arb` |
 | Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers, channel control, measurement and DMA) at 384 MHz, WC and BC corners | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven; channel control laid out again on the RTL before this release's timing and rule changes (+388.6 ps setup and +15.0 ps hold at WC, +7.2 ps hold at BC); worst hold +4.9 ps (measurement, BC); tracking on the RTL before the last three releases' lock, mode and gain changes | `make pnr` |
 | Routed netlists equal to their RTL | every unit proved | 6 of 7 proved, channel control again on its new layout; tracking gave no answer within 1,200 s | `make equiv-routed` |
-| Compact netlist: one top-level test, and reset from unknown state with every control output known | pass | both pass on the RTL before this release's rule and timing changes (697 and 2,016 checks); not run again | `make gates` |
+| Compact netlist: one top-level test, and reset from unknown state with every control output known | pass | both pass on this release's RTL before the last lock and notch timing commits (697 and 2,016 checks) | `make gates` |
 | Clean `.ci/run` on eight cores, empty home folder | about 30 minutes | 34 min 51 s, past the aim; the four-state runs of top_adaptive_modes (1,170 s) and top_cn0_weak (997 s) set the floor | `.ci/run` |
