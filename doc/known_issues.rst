@@ -70,10 +70,10 @@ Features not built yet
   is loaded.
 * Every row of ``make equiv`` was proved on the RTL before the last lock and
   notch timing commits (the C/N0 terms' partial products on the written-out
-  multiplier, the notch filter's shifted powers and pole shift). The rows
-  that hold those files (``lgn_lock``, ``lgn_notch_pair``,
-  ``lgn_input_cond``, ``lgn_tracking`` and the compact build's tracking)
-  were not proved again after them.
+  multiplier, the notch filter's shifted powers and pole shift). After them
+  ``lgn_lock`` and ``lgn_notch_pair`` were proved again, but the rows that
+  hold them (``lgn_input_cond``, ``lgn_tracking`` and the compact build's
+  tracking) were not.
 
 Targets
 -------
