@@ -107,30 +107,26 @@ Targets
        ``tracking_jitter_30dbhz``) and with a gain-unit set (5.7178 degrees
        against 5.7181, ``tracking_jitter_gain``), ``make test``
    * - 384 MHz at the ASAP7 slow corner
-     - Missed after synthesis of the full build (``make synth``, 1,612,168
-       cells, every per-bank copy kept) by 36.3 ps in the L5 notch filter's
-       AR output (``a_im_q``, from the pole setting through the pole's
-       shift), on the RTL before the last notch commit. A build before that
-       missed by 164.0 ps in the notch filter's averaged power (from the
-       averaging setting through two shifts) and by 20.1 ps in the lock
-       unit's C/N0 terms. The averaged powers are now shifted a cycle ahead
-       of their updates, and the C/N0 terms' products take two stages as
-       partial products of the written-out multiplier, which put the lock
-       unit at +127.0 ps. The last notch commit takes the pole's shift a
-       step early, at the products' sum, and has not been synthesized in
-       the full build. The mode machine follows at +69.0 ps and every other
-       unit at +72.2 ps or more. Builds of nearly the same RTL move the
-       slack of unchanged paths by up to about 100 ps, so the layout does
-       not start with that
-       margin. The compact build misses the clock by 22.4 ps on the RTL
+     - Met after synthesis of the full build on the final RTL (``make
+       synth``, 1,644,300 cells, every per-bank copy kept). The gain
+       sequencer has +55.2 ps and the mode machine +63.7 ps. Builds of
+       nearly the same RTL moved unchanged paths by up to about 100 ps in
+       this release, so the layout does not start with a sure margin. The two builds before missed by 164.0 ps in the notch
+       filter's averaged power (from the averaging setting through two
+       shifts), 36.3 ps in its AR output (from the pole setting through the
+       pole's shift) and 20.1 ps in the lock unit's C/N0 terms. The powers
+       are now shifted a cycle ahead of their updates, the pole's shift is
+       taken a step early, and the C/N0 terms' products take two stages as
+       partial products of the written-out multiplier (+103.6 ps now). The
+       compact build misses the clock by 22.4 ps on the RTL
        before the last lock and notch timing commits (``make synth
        TOP=compact``, 961,836 cells), on three
        bits of the epoch sums' ``item1_q`` reached from the loop starts'
        ``sum_head_q``, a path that the last full build did not show. Its
        netlist passes both rows of ``make gates``, which run without timing
    * - 90% of the lines and 90% of the branches of the RTL in Verilator
-     - Met with 98.4% of the lines and 95.6% of the branches, and 37 of 37
-       cover points hit with nothing excluded, over the 205 databases of
+     - Met with 98.4% of the lines and 95.7% of the branches, and 37 of 37
+       cover points hit with nothing excluded, over the 233 databases of
        the Verilator rows of a clean ``.ci/run`` (``make coverage``)
 
 Failing tests
@@ -424,10 +420,13 @@ Weaknesses
 * CI misses its aim of about half an hour. A clean run of ``.ci/run``
   (``env -i PATH="$PATH" HOME=<empty folder> CI=true TERM=dumb bash
   .ci/run`` on a fresh clone, eight cores, nothing else running) with all
-  six steps took 34 min 51 s, against 44 min 24 s before the runner gave
-  the long rows priority and every row a time. The four-state runs of
-  ``top_adaptive_modes`` (1,170 s) and ``top_cn0_weak`` (997 s) set the
-  floor. A profile of the top-level runs puts about 90% of their time in
+  six steps took 34 min 51 s on the release before, against 44 min 24 s
+  before the runner gave the long rows priority and every row a time. On
+  this release's RTL one ``.ci/run`` of that kind ended with rc 0 in
+  49 min 56 s, but a synthesis and an equivalence run shared the machine
+  for part of it, so that time is not a clean figure. In it the four-state
+  runs of ``top_adaptive_modes`` (1,493 s) and ``top_cn0_weak`` (1,205 s)
+  were the longest rows. A profile of the top-level runs puts about 90% of their time in
   the design's own evaluation (the six idle correlator banks alone make 38%
   of the value changes), so a faster front-end model would save under 1%
   and was not built.
