@@ -2012,9 +2012,10 @@ They were mended in the RTL, with written-out products in the notch filters
 and the FLL sums and a tree in place of the scan of the gain unit's request
 pick. The table gives their slack in the unit synthesis, read with
 ``SYNTH_PATHS`` on their registers, on the RTL before (commit 1da3951) and
-after (commit f26a8e2). On the RTL of this release the full build meets the
-clock on all three, and misses it by 20.1 ps on an unchanged path of the
-lock unit's C/N0 terms (``make synth``, see the README).
+after (commit f26a8e2). On the final RTL of this release the full build
+meets the clock (``make synth``, see the README), after two more builds
+had missed it in the notch filters' averaging and pole shifts and in the
+lock unit's C/N0 terms.
 
 .. list-table::
    :header-rows: 1

@@ -674,8 +674,11 @@ cycle, and every test of ``dv/tests/lock.list`` writes the same log in
 the four-state simulator as before. ``make synth TOP=lgn_lock`` then met the clock with +90.3 ps on a
 partial product of stage 1, with +321.9 ps from the half products to
 their sum. The unit grew from 119,626 cells (23,723 registers, area
-26,738) to 125,434 cells (24,359 registers, area 27,469). The full build
-was not synthesized again.
+26,738) to 125,434 cells (24,359 registers, area 27,469). In the full
+build that followed, a stage-1 partial product from the prompt RAM's read
+register missed by 13.2 ps, so the partial products now use the
+written-out multiplier (``lgn_multiplier``), and the next full build met
+the clock with +103.6 ps in the lock unit's epoch pipeline.
 
 Verification
 ------------
