@@ -114,7 +114,7 @@
 #define LGN_NOTCH_CTRL_STEP_SHIFT  8
 #define LGN_NOTCH_CTRL_AVG_SHIFT   12
 #define LGN_NOTCH_CTRL_FIELD_MASK  0xFu
-#define LGN_NOTCH_CTRL_RESET       0x00008660u
+#define LGN_NOTCH_CTRL_RESET       0x00008880u
 #define LGN_NOTCH_THRESH           0x04u
 #define LGN_NOTCH_THRESH_MASK      0x003FFFFFu
 #define LGN_NOTCH_STATUS           0x08u
@@ -457,7 +457,7 @@
 /* Measurement record */
 #define LGN_MEAS_W0_SPACING_MASK       0x000000001F000000ull
 #define LGN_MEAS_W0_SPACING_SHIFT      24
-#define LGN_MEAS_W0_LOCK_MASK          0x0000FFFF00000000ull
+#define LGN_MEAS_W0_LOCK_MASK          0xFFFFFFFF00000000ull
 #define LGN_MEAS_W0_LOCK_SHIFT         32
 #define LGN_MEAS_W_INDEX               1u
 #define LGN_MEAS_W_CODE                2u
@@ -487,9 +487,10 @@
 #define LGN_DUMP_W2_PILOT_INDEX_SHIFT  16
 #define LGN_DUMP_W2_PILOT_BIT          (1ull << 28)
 #define LGN_DUMP_W2_PILOT_SYNC         (1ull << 29)
-#define LGN_DUMP_W2_AID_FREQ_MASK      0xFFFFFFFF00000000ull
-#define LGN_DUMP_W2_AID_FREQ_SHIFT     32
+#define LGN_DUMP_W2_AID_RATE_MASK      0xFFFFFFFF00000000ull
+#define LGN_DUMP_W2_AID_RATE_SHIFT     32
 #define LGN_DUMP_W_ACC(k)              (3u + (k))
+#define LGN_DUMP_W_AID_FREQ            15u
 #define LGN_DUMP_ACC_I_MASK            0x00000000FFFFFFFFull
 #define LGN_DUMP_ACC_Q_MASK            0xFFFFFFFF00000000ull
 #define LGN_DUMP_ACC_Q_SHIFT           32
