@@ -42,9 +42,17 @@ The access is decoded when it leaves the slots:
    * - 0x02000 to 0x02FFF
      - Measurements and DMA
      - ``PortMeasDma``
-   * - 0x04000 to 0x04FFF, 0x20000 + 0x100 c
-     - Tracking
+   * - 0x03000 to 0x03FFF
+     - Acquisition engine
+     - ``PortAcq``
+   * - 0x04000 to 0x06FFF, 0x20000 + 0x100 c, 0x30000 + 0x100 c,
+       0x50000 + 0x100 c
+     - Tracking, with the gain (0x05000, 0x50000) and lock (0x06000,
+       0x30000) regions
      - ``PortTracking``
+   * - 0x07000 to 0x07FFF
+     - Aiding receiver (full build)
+     - ``PortAid``
    * - 0x10000 + 0x100 c
      - Channel control
      - ``PortChannel``
@@ -52,9 +60,9 @@ The access is decoded when it leaves the slots:
      - Code RAM window
      - ``PortCodeRam``
 
-Every other address, the acquisition region, channels beyond the build's
-channel count and any write whose ``WSTRB`` is not all ones are answered
-with SLVERR without a register bus access. A unit sees the full 20-bit
+Every other address, channels beyond the build's channel count and any
+write whose ``WSTRB`` is not all ones are answered with SLVERR without a
+register bus access. A unit sees the full 20-bit
 address and decodes its own offsets. The request stays valid until the unit
 answers with ``rsp.ready`` for one cycle, so a unit may take any number of
 cycles up to the answer bound of 64 (``RegAnswerCycles``). A unit must not
