@@ -629,11 +629,14 @@ Weaknesses
   event.
 * ``top_cmd_epoch_edge`` lands starts, stops and host corrections on
   epoch ends of one channel. It finds the sample a command lands on from the
-  bank's command timing in the design description, because the interface
-  does not give the cycles from a register write to the bank. Its commands all
-  arrive at one phase of the slot count, which never puts the pass of the
-  last sample of an epoch among the passes a stop discards. The other
-  top-level tests keep commands 40 samples from epoch ends.
+  command on the core's command stream and the bank's command timing in the
+  design description. Its commands all arrive at one phase of the slot
+  count, which never puts the pass of the last sample of an epoch among the
+  passes a stop discards. The other top-level tests keep commands 40 samples
+  from epoch ends.
+* No test checks that the command of a ``COMMAND`` write is on the bank's
+  port in the cycle in which the write's answer is given, as the channel
+  registers state for both builds.
 * ``top_notch_sweep_off`` checks the slip and the loss of phase lock in
   ``LOCK_EVENTS`` and in the records' lock status word, but not the mode
   machine's fall back to Fallback. Its channel runs on host gain sets, as

@@ -212,14 +212,6 @@ replica of a component that is not off is +1, with no subcarrier. This
 affects the late taps of the first samples after a start, which can fall in
 the first whole epoch.
 
-The reset value of ``CFG`` has ``d = D = 0``, and a channel started before
-``CFG`` is written runs with it. All five taps are then at ``G``, but the
-epochs do not follow the rule given under epochs and dumps below. The
-prompt epoch ends on a sample whose VE step is one or two eighth-chips when
-``G - 15`` is the first eighth-chip of an epoch, and on a step of two also
-when ``G + 1`` is. The dumps of such a channel therefore lag the VE epochs
-by 15 eighth-chips and can skip or add an epoch.
-
 Code sources
 ~~~~~~~~~~~~
 

@@ -150,7 +150,8 @@ components (see the C/N0 estimate of the lock interface).
    * - 0xB4, 0xB8
      - ``CARR_FREQ_NOW``
      - RO
-     - Total frequency ``f``, 48-bit signed (snapshot)
+     - Total frequency ``f``, 48-bit signed; low word, then [15:0] of the
+       high word (snapshot)
    * - 0xBC
      - ``SEC_POS``
      - RO
@@ -159,14 +160,15 @@ components (see the C/N0 estimate of the lock interface).
 Requests that meet
 ^^^^^^^^^^^^^^^^^^
 
-* A ``COMMAND`` write takes effect in the channel's bank a fixed number of
-  cycles later, independent of the slot. A command that reaches the bank in
-  cycle ``t`` discards the channel's samples in flight in the bank's pipeline,
-  and the pass that reads the channel's slot in cycle ``t + 2`` sees the new
-  state. A start and a stop of one channel
-  are executed in the order their writes complete on the register bus, so a
-  stop written after a start always leaves the channel idle, whatever the
-  start index.
+* The command of a ``COMMAND`` write is on the port of the channel's bank
+  in the cycle in which the write's answer is given, that is the cycle in
+  which ``BVALID`` rises (``PREADY`` in the compact build), independent of
+  the slot. A command that reaches the bank in cycle ``t`` discards the
+  channel's samples in flight in the bank's pipeline, and the pass that
+  reads the channel's slot in cycle ``t + 2`` sees the new state. A start
+  and a stop of one channel are executed in the order their writes
+  complete on the register bus, so a stop written after a start always
+  leaves the channel idle, whatever the start index.
 * A ``SEC_CORRECT`` command waits in the bank for the channel's next prompt
   epoch boundary (see the secondary codes of the channel interface). An NCO
   update correction applied on that boundary is added with it.
@@ -175,7 +177,9 @@ Requests that meet
   0xA4 to 0xBC of any channel return the snapshot of the channel whose
   ``STATUS`` was read last.
 * A ``COMMAND`` write that starts or stops the channel and also sets bit 8 or
-  9 issues the start or stop first and the correction in the next cycle.
+  9 issues the start or stop first and the correction in the next cycle, so
+  the start or stop reaches the bank one cycle before the answer and the
+  correction in the cycle of the answer.
 * A handover takes the command output only in cycles in which no register
   access issues a command, so its ``CmdCapture`` and ``CmdStart`` never
   displace a host command. Its cancel and refusal rules are given in the
