@@ -20,6 +20,9 @@ Conventions
 * Access types: RW (read and write), RO (read only, writes answer SLVERR),
   WO (write only, reads return zero), W1C (write one to clear), W1S (write
   one to trigger).
+* A field value that "is used as" another value reads back as written, and
+  only the unit's use of it changes. For example, a bit period of 0 in
+  ``TRACK_CFG`` is used as 1 and reads back as 0.
 * Fixed-point words give their LSB weight. "cycles/sample" is carrier
   cycles per front-end sample, "chips/sample" is code chips per sample.
 * Samples are 4-bit two's complement, ``I`` and ``Q``, at 48 Msps.

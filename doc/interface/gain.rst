@@ -691,12 +691,12 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - RW
      - 0x8200_2000
      - [0] ``enable``, [1] ``osc`` (0 low, 1 high oscillator quality), [5:4]
-       ``pll_states`` (0 reads as 3), [9:8] ``start_fll`` (no effect), [13:12]
-       ``fallback_fll`` (1 or 2, 0 and 3 read as 2), [17:16]
-       ``adaptive_fll`` (1 or 2, 0 and 3 read as 2), [21:20]
-       ``pullin_fll`` (1 or 2, 0 and 3 read as 2), [25:24] ``start_pll``
-       (0 reads as 3), [28] ``start_kalman``, [31:30] ``entry_fll`` (0 to
-       2, 3 reads as 2)
+       ``pll_states`` (0 is used as 3), [9:8] ``start_fll`` (no effect),
+       [13:12] ``fallback_fll`` (1 or 2, 0 and 3 are used as 2), [17:16]
+       ``adaptive_fll`` (1 or 2, 0 and 3 are used as 2), [21:20]
+       ``pullin_fll`` (1 or 2, 0 and 3 are used as 2), [25:24]
+       ``start_pll`` (0 is used as 3), [28] ``start_kalman``, [31:30]
+       ``entry_fll`` (0 to 2, 3 is used as 2)
    * - 0x004
      - ``GAIN_CN0_STEP``
      - RW
@@ -773,7 +773,7 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - [7:0] fraction ``aa``, LSB 1/256 (0.15), [15:8] cap ``sa``, LSB
        1/16 Hz (2 Hz), [16] ``fl_assist`` (assist forced while false lock
        is flagged), [21:20] states of the forced assist (1 or 2, 0 and 3
-       read as 2), [31:24] cap ``sx`` of the forced assist's FLL test, LSB
+       are used as 2), [31:24] cap ``sx`` of the forced assist's FLL test, LSB
        1/16 Hz (5 Hz)
    * - 0x03C
      - ``GAIN_FALLBACK_MIN``
@@ -885,8 +885,8 @@ Registers, channel block 0x50000 + 0x100 c
      - RW
      - 0
      - [0] ``host`` (the host programs this channel's sets), [1] ``kalman``
-       (Kalman gains in adaptive mode), [11:8] epoch length in ms (0 reads
-       as 1)
+       (Kalman gains in adaptive mode), [11:8] epoch length in ms (0 is
+       used as 1)
    * - 0x04
      - ``GAIN_CHAN_STATUS``
      - RO

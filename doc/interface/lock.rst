@@ -807,8 +807,8 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
      - ``SEC_SYNC``
      - RW
      - 0x00C8_0020
-     - [9:0] pairs ``W`` between checks of the secondary scores (0 reads as
-       1), [25:16] margin ``M`` of a declaration
+     - [9:0] pairs ``W`` between checks of the secondary scores (0 is stored
+       as 1), [25:16] margin ``M`` of a declaration
    * - 0x24
      - ``MODE_CN0``
      - RW

@@ -564,7 +564,7 @@ Registers, channel block 0x20000 + 0x100 c
      - [0] tracked component (0 data, 1 pilot), [5:4] loop mode that a
        host pending set must match, [8] bit sync, [12] ``ADAPTIVE``
        (1 adaptive operation, 0 host operation), [20:16] bit period ``Pb``
-       in epochs (0 reads as 1), [28:24] bit phase ``Bp``, the count ``c``
+       in epochs (0 is used as 1), [28:24] bit phase ``Bp``, the count ``c``
        of an epoch that starts a bit. Bits 8 and 28:24 are used in host
        operation only.
    * - 0x04
