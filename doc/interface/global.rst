@@ -46,13 +46,15 @@ then holds that cycle's events.
      - ``IRQ_RAW``
      - RO
      - 0
-     - ``IRQ_STATUS`` and ``IRQ_ENABLE``
+     - ``IRQ_STATUS`` AND ``IRQ_ENABLE``, bit by bit (the bits that drive
+       ``irq_o``)
    * - 0x020, 0x024
      - ``SAMPLE_INDEX``
      - RO
      - 0
-     - Current sample index; reading the low word takes a snapshot of the
-       high word, which the next read of 0x024 returns
+     - Index of the sample on the sample bus (0 also before the first
+       sample); reading the low word takes a snapshot of the high word,
+       which the next read of 0x024 returns
    * - 0x030, 0x034
      - ``IF_L1``
      - RW
