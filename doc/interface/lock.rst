@@ -164,11 +164,11 @@ The sums ``S`` of ``x_s`` and ``N`` of ``x_n`` cover whole blocks of ``B =
 2^b`` epochs, with ``b = a - 2`` (0 when ``a`` is below 2), ``a = A - E``
 (``A`` from ``CN0_CFG``, ``E`` the channel's epoch length code from
 ``LOCK_CFG``, and ``a`` at least 1). Both start at zero, and every epoch
-adds its terms. When an epoch completes a block, the block that is then four
-blocks old leaves both sums. For the first ``2^a`` epochs of the generation
-the sums therefore hold every epoch, and from then on the last three full
-blocks and the current one, between ``3B`` and ``4B`` epochs, all with the
-same weight. With the default ``A = 10`` the sums hold the first 1,024 ms,
+adds its terms. When an epoch completes block ``j`` (counted from 0 in the
+generation), block ``j - 3`` leaves both sums. The sums therefore hold every
+epoch until block 3 completes, and from then on the last three full blocks
+and the current one, between ``3B`` and ``4B`` epochs, all with the same
+weight. With the default ``A = 10`` the sums hold the first 1,024 ms,
 and later the last 768 to 1,024 ms. The estimate in dB-Hz is
 
 ``C/N0 = 10 log10(S / N) + 30 - 10 log10(2^E) + B``
@@ -329,8 +329,9 @@ Phase lock, false lock and cycle slips
 
 For each interval, the prompt sum ``S.P = I + jQ`` and the noise of the
 sum are scaled by powers of two. The noise is ``T m 2^e``, with ``T`` the
-interval's length in epochs and ``m 2^e`` the channel's last noise estimate
-from the C/N0 meter (``E|n|^2`` of one epoch's prompt in dump LSB^2). Let
+interval's length in epochs and ``m 2^e`` the noise estimate that the C/N0
+meter gives with the interval's last epoch (``E|n|^2`` of one epoch's
+prompt in dump LSB^2). Let
 ``p`` be the bit position of the leading one of the larger of ``|I|`` and
 ``|Q|``, and ``q = floor((k + e) / 2) + 1`` with ``k`` the leading one of
 ``T m`` (``q = 0`` for a zero noise, and at most 31), which is the leading
@@ -348,8 +349,9 @@ the unit keeps two leaky sums with the shift ``b`` of ``PLD_CFG``:
 ``PLD_OFF``.
 
 Phase lock is claimed when ``D_on`` exceeds ``k`` of its own standard
-deviations (``k`` from ``PLD_SIGMA``), at least ``NL`` intervals have been
-seen since the detector started and false lock is clear. It is lost when
+deviations (``k`` from ``PLD_SIGMA``), at least ``NL`` intervals, the
+present one included, have been seen since the detector started and false
+lock is clear. It is lost when
 ``D_off < 0``. Once C/N0 is valid, a claim also needs C/N0 of at least
 ``LOST_CN0``, and phase lock is lost below it.
 
@@ -399,8 +401,9 @@ the assist pulls the frequency back without leaving the PLL.
 A cycle slip is flagged when phase lock was claimed before the interval and
 the wrapped 16-bit difference of the discriminator phase output from the
 previous interval's exceeds ``SLIP_THR`` in magnitude. The lock time
-(``LOCK_TIME``) counts the epochs of intervals in phase lock and restarts at
-zero on a slip and whenever phase lock is not claimed.
+(``LOCK_TIME``) counts the epochs of the intervals in phase lock, the
+interval that makes the claim included. An interval with a slip, or after
+which phase lock is not claimed, leaves it at zero.
 
 Signal presence
 ~~~~~~~~~~~~~~~

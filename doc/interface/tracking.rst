@@ -443,7 +443,9 @@ Lock status word
    * - Bits
      - Meaning
    * - 0
-     - Loop enabled in the active gain set and channel running
+     - Loop enabled in the active gain set and channel running, where
+       running counts from the start command, also while the channel is
+       armed
    * - 1
      - Phase lock, from the lock unit
    * - 2
