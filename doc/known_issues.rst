@@ -619,6 +619,11 @@ Weaknesses
 * The estimator leaves out the change of NCO rate over the 80 samples
   between the dump and the apply sample (below 10^-3 Hz at the specified
   dynamics).
+* A closed loop is specified for intervals, and so epochs, of at least 80
+  samples only. Shorter epochs are legal (a ``CODE_LEN`` of 8 at 0.25
+  chips/sample gives 32 samples), but an update can then be replaced by the
+  next one before its apply sample and never reach the NCO. No test runs a
+  closed loop on such epochs.
 * The banks must present their measurement shadows within 32 cycles of the
   measurement sample. Only the top-level record tests run the measurement
   unit against the bank RTL.

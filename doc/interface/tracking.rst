@@ -115,6 +115,12 @@ carries the new state. The update leaves ``update_o`` at most 300 cycles after
 its dump transferred on the dump input. The loop engine takes 88 cycles,
 63 of them in the discriminators.
 
+A closed loop is supported with intervals of at least 80 samples, and,
+because every channel starts at ``T = 1``, with epochs of at least 80
+samples. With a shorter interval the next update can reach the bank before
+the apply sample of the previous one and replace it, so every update of
+such a loop may be lost (see :doc:`/tracking/loop`).
+
 An update also carries the secondary-index corrections that the lock unit
 asked for since the channel's previous update (see `Sync from the lock
 unit`_). A correction with ``valid`` set and amount 0 only marks the

@@ -339,6 +339,19 @@ predicted error rather than the measured one. The change of the NCO rate
 over the same 80 samples (``80 R``) is below 10^-3 Hz at the specified
 dynamics and is left out.
 
+The bank holds one pending update per channel and takes it in the pass of
+sample ``n_e + 79``. The next update is computed from the dump that the
+bank makes in the pass of the next interval's last sample, so with
+intervals of 80 samples or more every update has been taken before the next
+one exists, whatever the update latency. With shorter intervals it depends
+on that latency (up to 300 cycles in tracking, plus any wait at the dump
+input) whether the next update arrives first. An update replaced before its
+apply sample never reaches the NCO, while the estimator goes on as if it
+had, so the loop is specified for intervals of 80 samples or more only.
+For example, a code of 8 chips at 0.25 chips/sample has 32-sample epochs,
+and at ``T = 1`` an update is replaced whenever the next update takes less
+than about 47 samples (376 cycles) from its dump to the bank.
+
 The FLL-assisted-PLL mode feeds one state from both discriminators, as in
 Figure 1(b) of "Performance Comparisons Between FLL, PLL and a Novel
 FLL-Assisted-PLL Carrier Tracking Loop Under RF Interference Conditions":
