@@ -619,6 +619,11 @@ Weaknesses
 * The estimator leaves out the change of NCO rate over the 80 samples
   between the dump and the apply sample (below 10^-3 Hz at the specified
   dynamics).
+* A closed loop is specified for intervals, and so epochs, of at least 80
+  samples only. Shorter epochs are legal (a ``CODE_LEN`` of 8 at 0.25
+  chips/sample gives 32 samples), but an update can then be replaced by the
+  next one before its apply sample and never reach the NCO. No test runs a
+  closed loop on such epochs.
 * The banks must present their measurement shadows within 32 cycles of the
   measurement sample. Only the top-level record tests run the measurement
   unit against the bank RTL.
@@ -629,11 +634,14 @@ Weaknesses
   event.
 * ``top_cmd_epoch_edge`` lands starts, stops and host corrections on
   epoch ends of one channel. It finds the sample a command lands on from the
-  bank's command timing in the design description, because the interface
-  does not give the cycles from a register write to the bank. Its commands all
-  arrive at one phase of the slot count, which never puts the pass of the
-  last sample of an epoch among the passes a stop discards. The other
-  top-level tests keep commands 40 samples from epoch ends.
+  command on the core's command stream and the bank's command timing in the
+  design description. Its commands all arrive at one phase of the slot
+  count, which never puts the pass of the last sample of an epoch among the
+  passes a stop discards. The other top-level tests keep commands 40 samples
+  from epoch ends.
+* No test checks that the command of a ``COMMAND`` write is on the bank's
+  port in the cycle in which the write's answer is given, as the channel
+  registers state for both builds.
 * ``top_notch_sweep_off`` checks the slip and the loss of phase lock in
   ``LOCK_EVENTS`` and in the records' lock status word, but not the mode
   machine's fall back to Fallback. Its channel runs on host gain sets, as

@@ -115,6 +115,12 @@ carries the new state. The update leaves ``update_o`` at most 300 cycles after
 its dump transferred on the dump input. The loop engine takes 88 cycles,
 63 of them in the discriminators.
 
+A closed loop is supported with intervals of at least 80 samples, and,
+because every channel starts at ``T = 1``, with epochs of at least 80
+samples. With a shorter interval the next update can reach the bank before
+the apply sample of the previous one and replace it, so every update of
+such a loop may be lost (see :doc:`/tracking/loop`).
+
 An update also carries the secondary-index corrections that the lock unit
 asked for since the channel's previous update (see `Sync from the lock
 unit`_). A correction with ``valid`` set and amount 0 only marks the
@@ -443,7 +449,9 @@ Lock status word
    * - Bits
      - Meaning
    * - 0
-     - Loop enabled in the active gain set and channel running
+     - Loop enabled in the active gain set and channel running, where
+       running counts from the start command, also while the channel is
+       armed
    * - 1
      - Phase lock, from the lock unit
    * - 2
@@ -564,7 +572,7 @@ Registers, channel block 0x20000 + 0x100 c
      - [0] tracked component (0 data, 1 pilot), [5:4] loop mode that a
        host pending set must match, [8] bit sync, [12] ``ADAPTIVE``
        (1 adaptive operation, 0 host operation), [20:16] bit period ``Pb``
-       in epochs (0 reads as 1), [28:24] bit phase ``Bp``, the count ``c``
+       in epochs (0 is used as 1), [28:24] bit phase ``Bp``, the count ``c``
        of an epoch that starts a bit. Bits 8 and 28:24 are used in host
        operation only.
    * - 0x04
