@@ -486,6 +486,14 @@ Weaknesses
   FLL and assist tests, with false lock taken on filtered half products).
   None of them is in the specification or the RTL yet, and the RTL has no
   lock-step check against the model.
+* The jerk target is met at ``T`` = 1 ms only. At ``T`` = 20 ms
+  (``BN T`` = 0.36) the host set whose noise bandwidth is on target
+  (18.29 Hz, +1.59%) has a design bandwidth near 10.5 Hz, and so a ``Gr``
+  that leaves a steady-state error of 78 degrees under 98 m/s³ in the linear
+  loop. In ``tracking_jerk_20ms`` (``make test``) its phase error passes 90
+  degrees at epoch 252 and the loop loses lock, so that row is reported only
+  and gives no steady-state figure. A set with the 15.35 degrees at this
+  ``T`` would need a noise bandwidth near 70 Hz and fail the 3% check.
 * Under 98 m/s³ jerk with aiding off, the reference model loses every GPS
   C/A channel after a phase step at 30 and 40 dB-Hz with the proposed rules
   (``make campaign``, the jerk campaign). A looser FLL test saves 99% at

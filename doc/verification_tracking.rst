@@ -154,8 +154,13 @@ design value as ``BN T`` grows, which the fixed-gain host must allow for. The
 testbench therefore scales each design bandwidth until the discrete loop
 lands 2% above its target (``correct_design`` in the model package, which
 evaluates the closed loop's impulse response with the estimator arithmetic).
-Only the jerk figure's own setup (``jerk_1ms`` and ``jerk_20ms``) uses the
-formulas unscaled.
+Every set that the tests program is made this way. Each step
+multiplies the design bandwidth by the ratio of the aim to the measured
+bandwidth. After six steps the scaling stops once the loop is within 0.5% of
+its aim, so the loops at ``BN T`` = 0.2 keep the +2.3% they reach there. At
+``BN T`` = 0.36 (the 18 Hz set at ``T`` = 20 ms) the bandwidth rises so
+steeply with the design value that each step overshoots, and the set needs
+many more steps. It ends at a design bandwidth near 10.5 Hz.
 
 ``check_bandwidth.py`` recomputes, independently and with SciPy, the closed
 loop noise bandwidth of every gain set the tests program, from the register
@@ -172,8 +177,9 @@ fails. As a second check the impulse response is also summed over a span
 of at least 200 time constants, which must have settled and must agree
 with the Lyapunov figure within 0.1%. For a first-order PLL this gives ``K
 / (2 T (2 - K))``, the known result for the discrete loop. The test
-``tracking_bandwidth`` writes all sets, runs the script, counts each loop
-line as a check and fails on a missing summary line.
+``tracking_bandwidth`` writes all sets, runs the script and counts each
+loop line as a check. It fails on a loop outside 3% of its ``BN``, on a
+line it cannot parse and on a missing summary line, and no set is exempt.
 
 Test plan
 ---------
@@ -219,21 +225,19 @@ noise-free where the table says so, else at the C/N0 given.
        zero-power channel coasts at its start frequency
    * - ``tracking_jerk_1ms``
      - 3rd-order PLL, BN = 18 Hz, T = 1 ms, 98 m/s^3 at L1, noise off,
-       standard formula unscaled
+       host gains (noise bandwidth 18.36 Hz)
      - 15.35 deg from the FLL-assisted-PLL paper, section "Tracking Loop
        Design"
-     - 10% (13.82 to 16.89 deg)
-     - Pass, 15.60 deg
-   * - ``tracking_jerk_1ms_host``
-     - The same with the host gains (bandwidth 2% high)
-     - 15.35 deg
-     - 10%
-     - Pass, 16.47 deg
+     - 10% (13.82 to 16.89 deg), and the phase error within 90 deg over
+       the whole run
+     - Pass, 16.47 deg, worst 17.95 deg over the last 300 epochs
    * - ``tracking_jerk_20ms``
-     - The same at T = 20 ms, standard formula
+     - The same at T = 20 ms, host gains (noise bandwidth 18.29 Hz)
      - Reported only
      - None
-     - 15.35 deg, this set's noise bandwidth is 69.7 Hz, not 18 Hz
+     - Lock lost. The phase error passes 90 deg at epoch 252, so the
+       printed mean (-1.78 deg) is no steady-state error (see the known
+       issues)
    * - ``tracking_false_lock``
      - 180-degree false lock: GPS C/A, bit sync, T = 20 ms, started 25 Hz
        (1/(2T)) off at 45 dB-Hz, FLL-assisted PLL and a PLL-alone control
@@ -383,8 +387,7 @@ noise-free where the table says so, else at the C/N0 given.
      - Noise bandwidth of every gain set the tests program
      - ``check_bandwidth.py``
      - 3% of the set's BN
-     - Pass. 79 loops, +2.00% to +2.30%, the unscaled jerk sets are
-       reported (+3.75% at T = 1 ms, +287% at T = 20 ms)
+     - Pass. 83 loops, +1.59% to +2.30%
    * - ``tracking_jitter_30dbhz``
      - 1-sigma phase jitter at 30 dB-Hz with 16 channels of GPS C/A and bit
        sync, 3-state PLL at T = 20 ms and BN = 10 Hz (host gains), Doppler

@@ -321,7 +321,7 @@ module tb_gain;
     $fwrite(fd, "gain_%s %0d %0d %0d %0d 0 %.9e %.9e %.6f %.6f 0 %0d 1",
             test_name, e.chan, r.set.mode, r.set.pll_states, r.set.fll_states, ti, ti / 2.0,
             pll ? bn : 0.0, e.fll_bn, r.set.t);
-    $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d 0 0 0 0 1\n",
+    $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d 0 0 0 0\n",
             r.set.gc.mant, r.set.gc.expo, r.set.gf.mant, r.set.gf.expo, r.set.gr.mant,
             r.set.gr.expo, r.set.hf.mant, r.set.hf.expo, r.set.hr.mant, r.set.hr.expo);
     $fclose(fd);

@@ -3,8 +3,8 @@
 
 Input lines, as the testbench writes them: test, channel, mode, PLL states,
 FLL states, DLL states, interval (s), FLL half spacing (s), PLL BN, FLL BW,
-DLL BN (Hz), T (epochs), code slope, mantissa and exponent of Gc, Gf, Gr,
-Hf, Hr, Dp and Di, and 1 when the set is held to the 3% limit (0: reported).
+DLL BN (Hz), T (epochs), code slope, and the mantissa and exponent of Gc,
+Gf, Gr, Hf, Hr, Dp and Di. Every loop of every set is held to the 3% limit.
 """
 
 import sys
@@ -19,6 +19,7 @@ warnings.simplefilter("error", scipy.linalg.LinAlgWarning)
 SAMPLE_RATE = 48.0e6
 UPDATE_DELAY = 80
 TOLERANCE = 0.03
+FIELDS = 27
 # The impulse response summed over its span must agree with the Lyapunov solution
 AGREEMENT = 0.001
 
@@ -240,6 +241,8 @@ def lyapunov_bandwidth(step, states, interval):
 
 def parse(line):
     words = line.split()
+    if len(words) != FIELDS:
+        raise ValueError(f"{len(words)} fields, not {FIELDS}")
     values = [float(v) for v in words[2:13]]
     gains = [int(v) for v in words[13:27]]
     s = {
@@ -259,7 +262,6 @@ def parse(line):
     names = ["gc", "gf", "gr", "hf", "hr", "dp", "di"]
     for i, name in enumerate(names):
         s[name] = gain(gains[2 * i], gains[2 * i + 1])
-    s["checked"] = int(words[27]) == 1
     return s
 
 
@@ -275,7 +277,12 @@ def main():
     checked = 0
     failed = 0
     for line in lines:
-        s = parse(line)
+        try:
+            s = parse(line)
+        except ValueError as error:
+            failed += 1
+            print(f"FAIL unparsed gain set ({error}): {line.strip()}")
+            continue
         loops = []
         if s["mode"] == 1 and s["pll_bn"] > 0:
             loops.append(("pll", s["pll_bn"]))
@@ -293,19 +300,15 @@ def main():
             measured = lyapunov_bandwidth(step, states, s["interval"])
             span = min(400000, max(4000, int(200.0 / (target * s["interval"]))))
             summed = impulse_bandwidth(impulse_response(step, states, span), s["interval"])
-            if s["checked"]:
-                checked += 1
+            checked += 1
             if measured is None or summed is None:
-                verdict = "FAIL" if s["checked"] else "REPORT"
-                failed += s["checked"]
-                print(f"{verdict} {s['name']} {loop} T={s['t']} BN={target:.3f} Hz: unstable or not settled")
+                failed += 1
+                print(f"FAIL {s['name']} {loop} T={s['t']} BN={target:.3f} Hz: unstable or not settled")
                 continue
             error = measured / target - 1.0
             agree = abs(summed / measured - 1.0) <= AGREEMENT
             verdict = "PASS" if abs(error) <= TOLERANCE and agree else "FAIL"
-            if not s["checked"]:
-                verdict = "REPORT"
-            elif verdict == "FAIL":
+            if verdict == "FAIL":
                 failed += 1
             print(f"{verdict} {s['name']} {loop} T={s['t']} BN={target:.3f} Hz "
                   f"BN*T={target * s['interval']:.4f}: measured {measured:.3f} Hz ({100 * error:+.2f}%), "

@@ -267,11 +267,10 @@ module tb_tracking;
             test_name, c, plan.mode, plan.pll_states, plan.fll_states, plan.dll_states,
             plan.interval_s, plan.fll_spacing_s, plan.pll_goal, plan.fll_goal, plan.dll_goal,
             plan.t, plan.code_slope);
-    $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+    $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
             set.gc.mantissa, set.gc.exponent, set.gf.mantissa, set.gf.exponent, set.gr.mantissa,
             set.gr.exponent, set.hf.mantissa, set.hf.exponent, set.hr.mantissa, set.hr.exponent,
-            set.dp.mantissa, set.dp.exponent, set.di.mantissa, set.di.exponent,
-            test_plans::plan_checked(test_name));
+            set.dp.mantissa, set.dp.exponent, set.di.mantissa, set.di.exponent);
     $fclose(fd);
   endfunction
 
@@ -346,11 +345,10 @@ module tb_tracking;
             default: return host_design(1, 1.0e-3, 1, 3, 15.0, assist_states, assist_bw, 1);
           endcase
         end
-        "jerk_1ms": return make_design(1, 1.0e-3, 1, 3, 18.0, 0, 0.0, 1);
-        "jerk_1ms_host": return host_design(1, 1.0e-3, 1, 3, 18.0, 0, 0.0, 1);
+        "jerk_1ms": return host_design(1, 1.0e-3, 1, 3, 18.0, 0, 0.0, 1);
         "jerk_20ms": begin
-          if (k == 0) return make_design(1, 1.0e-3, 1, 3, 18.0, 0, 0.0, 1);
-          return make_design(20, 1.0e-3, 1, 3, 18.0, 0, 0.0, 20);
+          if (k == 0) return host_design(1, 1.0e-3, 1, 3, 18.0, 0, 0.0, 1);
+          return host_design(20, 1.0e-3, 1, 3, 18.0, 0, 0.0, 20);
         end
         "false_lock": begin
           if (k == 0) return host_design(20, 1.0e-3, 1, 3, 10.0, 2, 4.0, 20);
@@ -394,11 +392,6 @@ module tb_tracking;
         "t_change": return 7;
         default: return 1;
       endcase
-    endfunction
-
-    // Only the jerk figure's literal setup uses the standard formulas unscaled
-    static function automatic bit plan_checked(string test);
-      return !(test == "jerk_1ms" || test == "jerk_20ms");
     endfunction
   endclass
 
@@ -932,6 +925,7 @@ module tb_tracking;
     real jerk = 98.0 / L1Wavelength;
     real error_deg;
     int total;
+    int lost;
     configure(0, SignalGpsCa);
     plant[0].amplitude = 20.0;
     plant[0].noise_on = 0;
@@ -960,8 +954,17 @@ module tb_tracking;
     $display("jerk: T = %0d ms, BN = 18 Hz, 98 m/s^3: steady-state phase error %0.2f deg (target 15.35 deg within 10%%, %s)",
              t_epochs, error_deg, pass_criterion ? "pass criterion" : "reported only");
     $display("jerk: worst phase over the last 300 epochs %0.2f deg", max_abs_phase_deg(0, total - 300, total - 2));
+
+    // The trace is not wrapped, so a slip shows as a phase error past 90 deg
+    lost = -1;
+    for (int k = 0; k < phase_trace[0].size() && lost < 0; k++)
+      if (phase_trace[0][k] > 0.25 || phase_trace[0][k] < -0.25) lost = k;
+    if (lost < 0) $display("jerk: phase error within 90 deg over all %0d epochs", phase_trace[0].size());
+    else $display("jerk: phase error past 90 deg from epoch %0d on, lock lost", lost);
+
     if (pass_criterion) begin
       real magnitude = (error_deg < 0.0) ? -error_deg : error_deg;
+      check(lost < 0, $sformatf("jerk run lost lock at epoch %0d", lost));
       check(magnitude > 0.9 * 15.35 && magnitude < 1.1 * 15.35,
             $sformatf("jerk steady-state error %0.2f deg outside 13.82 to 16.89 deg", error_deg));
     end else begin
@@ -1709,7 +1712,7 @@ module tb_tracking;
   endtask
 
   task automatic test_bandwidth();
-    string tests[$] = '{"loop_forms", "jerk_1ms", "jerk_1ms_host", "jerk_20ms", "false_lock",
+    string tests[$] = '{"loop_forms", "jerk_1ms", "jerk_20ms", "false_lock",
                         "fll_pullin", "t_change", "restart", "throughput", "reentry", "lost_epochs",
                         "jitter_30dbhz", "l5_data_host", "aid_toggle_515", "aid_rate_only",
                         "aid_toggle_t20", "aid_open_loop"};
@@ -1747,7 +1750,7 @@ module tb_tracking;
           check(0, {"bandwidth: ", line});
         end else if (line.substr(0, 9) == "bandwidth:") begin
           summary = 1;
-        end else if (line.substr(0, 5) != "REPORT") begin
+        end else begin
           check(0, {"bandwidth: unparsed line ", line});
         end
       end
@@ -1795,7 +1798,6 @@ module tb_tracking;
     case (test_name)
       "loop_forms": fork test_loop_forms(); join
       "jerk_1ms": fork test_jerk(1, 1, "jerk_1ms"); join
-      "jerk_1ms_host": fork test_jerk(1, 1, "jerk_1ms_host"); join
       "jerk_20ms": fork test_jerk(20, 0, "jerk_20ms"); join
       "false_lock": fork test_false_lock(); join
       "fll_pullin": fork test_fll_pullin(); join

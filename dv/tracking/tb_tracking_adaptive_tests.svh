@@ -421,7 +421,7 @@
       if (line.substr(0, 4) == "PASS ") loops++;
       else if (line.substr(0, 4) == "FAIL ") check(0, {"bandwidth: ", line});
       else if (line.substr(0, 9) == "bandwidth:") summary = 1;
-      else if (line.substr(0, 5) != "REPORT") check(0, {"bandwidth: unparsed line ", line});
+      else check(0, {"bandwidth: unparsed line ", line});
     end
     if (fd != 0) $fclose(fd);
     check(summary && loops > 0, $sformatf("bandwidth check: %0d loops within 3%%, summary %0d", loops, summary));

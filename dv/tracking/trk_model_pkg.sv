@@ -397,7 +397,9 @@ package trk_model_pkg;
       return sum_sq / (sum * sum) / (2.0 * d.interval_s);
     endfunction
 
-    // Standard gains with the design bandwidths scaled until each discrete loop is on target
+    // Standard gains with the design bandwidths scaled until each discrete loop is on target.
+    // Near BN T = 0.36 the bandwidth rises so steeply with the design value that each step
+    // overshoots, so the scaling goes on past six steps while a loop is 0.5% off its aim.
     static function automatic loop_design_t correct_design(loop_design_t d, real aim);
       loop_design_t plan = d;
       for (int loop = 0; loop < 3; loop++) begin
@@ -405,11 +407,12 @@ package trk_model_pkg;
         bit active = (loop == 0) ? (d.mode == 1 && d.pll_bn > 0.0)
                    : (loop == 1) ? (d.fll_states > 0 && d.fll_bw > 0.0) : (d.dll_states > 0 && d.dll_bn > 0.0);
         if (!active) continue;
-        for (int step = 0; step < 6; step++) begin
+        for (int step = 0; step < 60; step++) begin
           real measured = loop_bandwidth(design_gains(plan), plan, loop);
           real scale;
           if (measured <= 0.0) break;
           scale = target * aim / measured;
+          if (step >= 6 && scale > 1.0 / 1.005 && scale < 1.005) break;
           if (loop == 0) plan.pll_bn *= scale;
           else if (loop == 1) plan.fll_bw *= scale;
           else plan.dll_bn *= scale;
