@@ -1761,6 +1761,7 @@ module tb_tracking;
   `include "tb_tracking_aiding.svh"
   `include "tb_tracking_sync_view.svh"
   `include "tb_tracking_scenarios.svh"
+  `include "tb_tracking_false_lock.svh"
 
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
@@ -1825,6 +1826,7 @@ module tb_tracking;
         bit known;
         run_adaptive_test(test_name, known);
         if (!known) run_scenario_test(test_name, known);
+        if (!known) run_false_lock_step_test(test_name, known);
         check(known, $sformatf("unknown test %s", test_name));
       end
     endcase

@@ -71,6 +71,10 @@
   int sync_clears[NumChannels];
   int slips_seen[NumChannels];
 
+  // Gain sets of the channel's generation, with the epoch count when each came
+  lgn_track_pkg::gain_result_t set_trace[NumChannels][$];
+  int set_epoch[NumChannels][$];
+
   function automatic logic [RegAddrW-1:0] lock_addr(int c, logic [RegAddrW-1:0] offset);
     return RegionLockChannel + RegAddrW'(c * 256) + offset;
   endfunction
@@ -181,6 +185,8 @@
     end
     if (r.limit) limit_sets[c]++;
     check_level = gmodel.commit(e, int'(r.set.t), e.level);
+    set_trace[c].push_back(r);
+    set_epoch[c].push_back(status_trace[c].size());
     log_unit_set(c, r, e);
     // A trigger that the running solve did not see asks for one more
     if (gain_hold[c] && gain_hold_since[c] < solve_cycle[c] - 1) gain_hold[c] = 0;
@@ -380,6 +386,8 @@
     mode_epoch[c].delete();
     mode_sequence[c].push_back(int'(lgn_track_pkg::ChanModePullIn));
     mode_epoch[c].push_back(0);
+    set_trace[c].delete();
+    set_epoch[c].delete();
     have_update[c] = 0;
     last_end_epoch[c] = -1;
   endtask
