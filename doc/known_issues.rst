@@ -253,10 +253,29 @@ Failing tests
     fallback half search finds no half below 10 ms (see the weaknesses).
   * ``test:tracking_scen_claims_s3``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
+  * ``test:tracking_false_lock_step_t1`` and
+    ``test:tracking_false_lock_step_t4``: the 180-degree false lock of a
+    strong data channel at ``T`` = 1 and 4 ms meets every outcome of the
+    rows, and fails on lock-step mismatches. At ``T`` = 1 the first gain set
+    under false lock (52.188 dB-Hz) has FLL states 0 in the RTL and FLL
+    states 1 at a bandwidth of 0 in the model. At ``T`` = 4 two NCO updates
+    about 1 s after the step are 0.026 and 0.011 Hz off the model's.
 
 Weaknesses
 ----------
 
+* A one-epoch false lock of a data channel without bit sync that stays in
+  Adaptive for more than about 100 ms takes the C/N0 meter down, because
+  the consecutive product of alternating prompts is negative. As the C/N0
+  falls, the FLL test on 0.5 ms halves leaves the forced assist at ``T`` = 1
+  no bandwidth, and once the meter reads too low for the fallback FLL test
+  no set runs a loop, so
+  the NCO coasts at the false frequency and the channel can only end in
+  Lost. This was found by reasoning from the gain and lock rules. The
+  ``tracking_false_lock_step_t1`` row does not show it, because in the
+  correlation-domain plant the flag comes 10 ms after the step and the
+  channel falls back 84 to 124 ms after it, while the meter still reads
+  about 42 dB-Hz and the fallback FLL runs.
 * ``adaptive_init`` of the tracking testbench writes ``GAIN_CTRL`` as 0x1,
   which sets ``enable`` but leaves ``start_pll`` at 3 and ``entry_fll`` at
   0 rather than their reset values of 2 and 2. Adaptive tests of tracking

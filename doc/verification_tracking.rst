@@ -769,6 +769,12 @@ shows bit sync no interval of a data channel straddles a bit edge.
      - GPS C/A at 45 dB-Hz at T = 20 ms in the adaptive state, then a 25 Hz
        step
      - Pass. Ends 0.053 Hz off
+   * - ``tracking_false_lock_step_t1``, ``_t4``, ``_t20``
+     - 180-degree false lock of a strong GPS C/A data channel at ``T`` of
+       1, 4 and 20 ms, a step of ``1/(2T)`` in Adaptive (`False lock of a
+       strong data channel`_)
+     - ``_t1`` and ``_t4`` fail on lock-step mismatches only (known issue),
+       ``_t20`` passes. Every outcome of the three rows is met
    * - ``tracking_aid_boost``
      - GPS C/A at 45 dB-Hz started 1 Hz off, aiding from the source from
        epoch 10, 98 m/s^2 and 98 m/s^3 from 3 s, ``GAIN_JERK`` at
@@ -1937,6 +1943,130 @@ outcome on every row.
    * - Claims at T = 20 ms
      - 0 of 4 under 1%; 0 of 4 under 1%; 0 of 4 under 1%
      - 0 of 4 under 1%; 0 of 4 under 1%; 0 of 4 under 1%
+
+False lock of a strong data channel
+-----------------------------------
+
+These rows (``dv/tracking/tb_tracking_false_lock.svh``) run one adaptive
+GPS C/A channel on its data component, ``TRACK_CFG`` adaptive with ``Pb`` =
+20 and the epoch length registers at 1 ms, at 59 dB-Hz, which is 29 dB of
+S/N per epoch. ``GAIN_CTRL`` is 0x8200_2001 and ``CN0_CFG`` 0x0000_000A
+(``A`` = 10, ``NS`` = 0). To reach Adaptive quickly ``SETTLE_SCALE`` is 0,
+``PULLIN_TIME`` 10, ``START_HOLD`` 5 and ``PLD_CFG`` 0x0206, and all four
+are written back to their reset values as soon as the lock status word
+shows Adaptive. Once the channel runs Adaptive at the ``T`` of the row, we
+give the meter one more second and wait for a bit edge. The carrier then
+steps by exactly ``1/(2T)`` at the start of the next epoch, with its phase
+taken a quarter cycle back, so that the first interval after the step has
+no mean phase error and the two-quadrant PLL sees no phase step.
+
+At ``T`` = 1 the data bits never change, so no bit sync is declared and the
+gain unit keeps one epoch. This is the case as it was filed. The gain unit
+does not choose a longer ``T`` for a data component without bit sync, so
+the ``_t4`` and ``_t20`` rows let the data carry bits, which gives bit sync,
+and write the ``b1`` word of every coefficient row as ``T`` + 0.5 ms (with
+``mu1`` at 0). At those ``T`` the adaptive set carries its own assist, which
+pulls a ``1/(2T)`` step through before any false lock shows, so these two
+rows also write the cap ``sa`` of ``GAIN_ASSIST_TEST`` as 0 (0x5011_0026).
+The adaptive sets then run their PLL alone, while the forced assist of a
+false lock, which takes ``sx`` and the FLL test, is as at reset.
+
+.. list-table:: Outcomes of each row
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Outcome
+     - Rule
+   * - Adaptive at ``T`` before the step
+     - Mode Adaptive, the row's ``T`` and phase lock in the last lock
+       status word before the step
+   * - C/N0 before the step
+     - ``LOCK_STATE`` valid and within 1 dB of 59 dB-Hz
+   * - False lock flagged
+     - False lock in the lock status word of at least one epoch within
+       5.0 s of the step. Without it the row has not tested a false lock
+   * - Corrected within 5.0 s
+     - Mode Adaptive 5.0 s after the step, and the mean carrier error of
+       the plant over the last 100 epochs of those 5.0 s below ``1/(4T)``
+   * - Phase lock claimed again
+     - Phase lock set and false lock clear 5.0 s after the step
+   * - A loop in every set
+     - The gain set in force at the step and every set sent within 5.0 s
+       after it have the loop enable, the PLL or FLL states of their loop
+       mode, a nonzero gain and a nonzero ``bn``
+   * - C/N0 after the step
+     - ``LOCK_STATE``, read every 50 ms for 5.0 s, always valid, never
+       below 25 dB-Hz and never more than 1 dB above 59 dB-Hz
+   * - C/N0 6.1 s after the step
+     - ``LOCK_STATE`` valid and within 1 dB of 59 dB-Hz
+
+The C/N0 tolerances come from the C/N0 target of 1 dB from 25 to 45 dB-Hz
+after 1 s. We hold the meter to 1 dB in steady tracking, also at 59 dB-Hz,
+since none of its terms loses accuracy with the level. Under the false lock
+the meter's noise term takes in the carrier error, as the lock interface
+notes for a residual frequency error. At ``1/(2T)`` with ``T`` = 1 ms the
+two halves of an epoch are 90 degrees apart, so ``|h - g|^2`` holds about
+0.4 of the prompt power of a locked epoch, and an exact meter reads about
+27 to 34 dB-Hz there. We therefore ask only that the estimate stays valid and at or above
+25 dB-Hz, the bottom of the range of the target, until the meter holds
+epochs after the correction again. The reading 6.1 s after the step is
+taken 1.1 s after the bound, past the 1,024 ms of the meter's window.
+
+Every row also runs the lock-step check against the channel model and the
+NCO step and bit-edge checks of the adaptive tests. The log prints the mode,
+``T``, phase lock, false lock, C/N0, carrier error and ``GAIN_CHAN_BN``
+every 250 ms after the step.
+
+On the RTL of this release every outcome of the three rows is met.
+``make test-verilator`` gave the same figures as ``make test-sim`` below,
+and each row takes under 15 s in the four-state simulator and about 30 s in
+Verilator.
+
+.. list-table:: Results of ``make test-sim``
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Row
+     - Outcome
+   * - ``_t1``
+     - False lock flagged 10 ms after the step, with the C/N0 near
+       52 dB-Hz. The gain unit's first set under the flag has FLL states 0,
+       and the later ones carry the forced assist (FLL states 1), while the
+       C/N0 falls and the PLL's ``BN`` with it (55 to 24 Hz). The forced
+       assist does not bring the carrier within ``1/(4T)`` before the
+       channel leaves Adaptive. The channel falls
+       back 96 ms after the step, when the meter reads about 42 dB-Hz, and
+       the fallback FLL (two states, 2.9 to 3.4 Hz) pulls it in. Re-entry
+       follows at 899 ms and Adaptive at 999 ms. 5.0 s after the step the
+       channel is 0.48 Hz off with phase lock, and the C/N0 stayed between
+       41.75 and 59.25 dB-Hz. Fails on one lock-step mismatch: at the first
+       gain set under false lock (52.188 dB-Hz) the RTL sends FLL states 0,
+       where the model sends FLL states 1 at a bandwidth of 0
+   * - ``_t4``
+     - False lock flagged 40 ms after the step. The forced assist pulls the
+       carrier back without leaving Adaptive (within ``1/(4T)`` from 76 ms),
+       0.21 Hz off at the end, C/N0 53.06 to 59.19 dB-Hz. Fails on two
+       lock-step mismatches of the NCO about 1 s after the step (the
+       model's frequency 0.026 and 0.011 Hz off)
+   * - ``_t20``
+     - False lock flagged 200 ms after the step, corrected by the forced
+       assist without leaving Adaptive (within ``1/(4T)`` from 240 ms),
+       0.01 Hz off at the end, C/N0 57.75 to 59.19 dB-Hz. Passes
+
+The filed case saw the false lock flagged about 95 epochs after the step,
+by when its meter had fallen to 41.4 dB-Hz, so the forced assist was
+refused, and the channel fell back only 100 to 200 epochs later with the
+meter too low for a fallback loop. In this plant the flag comes after 10
+intervals, as the detector's filter predicts for a reading near 16,384, and
+the channel falls back while the meter still allows the fallback FLL. So
+these rows do not show the loss of every loop that the filed case shows. A
+one-epoch false lock that lasts longer in Adaptive, by a later flag or a
+claim that holds longer, would still take the meter's consecutive product
+negative and the C/N0 down with it. Runs of the ``_t1`` row at 58 and
+60 dB-Hz and with two other noise seeds (``+STEP_CN0``, ``+SEED``) gave the
+same course, with the fallback 84 to 124 ms after the step. The run at
+58 dB-Hz had no lock-step mismatch and passed, the others had one or two
+of the kind above.
 
 Loop engine unit tests
 ----------------------
