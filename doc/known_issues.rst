@@ -269,13 +269,13 @@ Weaknesses
   the consecutive product of alternating prompts is negative. As the C/N0
   falls, the FLL test on 0.5 ms halves leaves the forced assist at ``T`` = 1
   no bandwidth, and once the meter reads too low for the fallback FLL test
-  no set runs a loop, so
-  the NCO coasts at the false frequency and the channel can only end in
-  Lost. This was found by reasoning from the gain and lock rules. The
-  ``tracking_false_lock_step_t1`` row does not show it, because in the
-  correlation-domain plant the flag comes 10 ms after the step and the
-  channel falls back 84 to 124 ms after it, while the meter still reads
-  about 42 dB-Hz and the fallback FLL runs.
+  no set runs a loop, so the NCO coasts at the false frequency and the
+  channel can only end in Lost. This was found by reasoning from the gain
+  and lock rules. The ``tracking_false_lock_step_t1`` row does not show
+  it, because in the correlation-domain plant the flag comes 10 ms after
+  the step and the forced assist runs until the channel falls back 84 to
+  124 ms after it (at 44.75 dB-Hz in the lock status word on the row's own
+  seed), and the fallback FLL then pulls the carrier in.
 * ``adaptive_init`` of the tracking testbench writes ``GAIN_CTRL`` as 0x1,
   which sets ``enable`` but leaves ``start_pll`` at 3 and ``entry_fll`` at
   0 rather than their reset values of 2 and 2. Adaptive tests of tracking

@@ -2033,9 +2033,9 @@ Verilator.
        52 dB-Hz. The gain unit's first set under the flag has FLL states 0,
        and the later ones carry the forced assist (FLL states 1), while the
        C/N0 falls and the PLL's ``BN`` with it (55 to 24 Hz). The forced
-       assist does not bring the carrier within ``1/(4T)`` before the
-       channel leaves Adaptive. The channel falls
-       back 96 ms after the step, when the meter reads about 42 dB-Hz, and
+       assist moves the carrier from 500 to about 290 Hz off in 85 ms. The
+       channel leaves Adaptive 95 ms after the step, with phase lock
+       claimed 3 ms before and the lock status word at 44.75 dB-Hz, and
        the fallback FLL (two states, 2.9 to 3.4 Hz) pulls it in. Re-entry
        follows at 899 ms and Adaptive at 999 ms. 5.0 s after the step the
        channel is 0.48 Hz off with phase lock, and the C/N0 stayed between
@@ -2058,7 +2058,8 @@ by when its meter had fallen to 41.4 dB-Hz, so the forced assist was
 refused, and the channel fell back only 100 to 200 epochs later with the
 meter too low for a fallback loop. In this plant the flag comes after 10
 intervals, as the detector's filter predicts for a reading near 16,384, and
-the channel falls back while the meter still allows the fallback FLL. So
+the forced assist runs at once and the channel falls back while the meter
+still allows the fallback FLL. So
 these rows do not show the loss of every loop that the filed case shows. A
 one-epoch false lock that lasts longer in Adaptive, by a later flag or a
 claim that holds longer, would still take the meter's consecutive product
