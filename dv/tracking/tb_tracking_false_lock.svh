@@ -60,7 +60,8 @@
   // There the cap sa of the assist test is 0, because an adaptive set above one epoch would
   // otherwise carry its own assist, which pulls the step through before any false lock.
   // In Adaptive at T the carrier steps by 1/(2T) at an interval edge with its phase a quarter
-  // cycle back, so the interval after the step has no mean phase error.
+  // cycle back, so the interval after the step has no mean phase error. +FALSE_LOCK_REG writes
+  // FALSE_LOCK, where a longer filter shift delays the flag.
   task automatic test_false_lock_step();
     int t = 1;
     int step_epoch, end_epoch;
@@ -73,7 +74,9 @@
     real t0;
     real bound_hz;
     int seed = 0;
+    logic [31:0] false_lock_word = FalseLockDefault;
     void'($value$plusargs("FALSE_LOCK_T=%d", t));
+    void'($value$plusargs("FALSE_LOCK_REG=%h", false_lock_word));
     void'($value$plusargs("STEP_CN0=%f", truth));
     void'($value$plusargs("SEED=%d", seed));
     bound_hz = 250.0 / real'(t);
@@ -85,6 +88,7 @@
     reg_write(PullInTimeAddr, 32'd10);
     reg_write(StartHoldAddr, 32'd5);
     reg_write(PldCfgAddr, 32'h0206);
+    if (false_lock_word != FalseLockDefault) reg_write(FalseLockAddr, false_lock_word);
     if (t > 1) begin
       gain_write(AssistTestAddr, AssistTestReset & ~32'h0000_FF00);
       for (int r = 0; r < gain_model_pkg::NumRows; r++) begin
