@@ -253,6 +253,15 @@ Failing tests
     fallback half search finds no half below 10 ms (see the weaknesses).
   * ``test:tracking_scen_claims_s3``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
+  * ``test:tracking_false_lock_step_t1_late``: the 180-degree false lock
+    of a strong data channel at ``T`` = 1 without bit sync, flagged 74 ms
+    after the step (``FALSE_LOCK`` filter shift 8), is not corrected and the
+    channel ends in Lost 3.01 s after the step. The meter's consecutive
+    product is negative under the false lock, so the C/N0 falls to a valid
+    0, the forced assist and then the fallback and re-entry sets lose their
+    bandwidth (no loop from 1,571 ms), and the NCO coasts away. The
+    lock-step check agrees, so the rules of the gain and lock interfaces
+    give this end.
   * ``test:tracking_false_lock_step_t1`` and
     ``test:tracking_false_lock_step_t4``: the 180-degree false lock of a
     strong data channel at ``T`` = 1 and 4 ms meets every outcome of the
@@ -264,18 +273,13 @@ Failing tests
 Weaknesses
 ----------
 
-* A one-epoch false lock of a data channel without bit sync that stays in
-  Adaptive for more than about 100 ms takes the C/N0 meter down, because
-  the consecutive product of alternating prompts is negative. As the C/N0
-  falls, the FLL test on 0.5 ms halves leaves the forced assist at ``T`` = 1
-  no bandwidth, and once the meter reads too low for the fallback FLL test
-  no set runs a loop, so the NCO coasts at the false frequency and the
-  channel can only end in Lost. This was found by reasoning from the gain
-  and lock rules. The ``tracking_false_lock_step_t1`` row does not show
-  it, because in the correlation-domain plant the flag comes 10 ms after
-  the step and the forced assist runs until the channel falls back 84 to
-  124 ms after it (at 44.75 dB-Hz in the lock status word on the row's own
-  seed), and the fallback FLL then pulls the carrier in.
+* ``tracking_false_lock_step_t1`` with ``FALSE_LOCK`` at reset does not
+  show the loss of every loop that ``tracking_false_lock_step_t1_late``
+  shows. In the correlation-domain plant its flag comes 10 ms after the
+  step, the forced assist runs while the meter still allows it, and the
+  channel falls back 84 to 124 ms after the step while the fallback FLL
+  still runs. Whether a channel escapes thus depends on how soon the flag
+  comes.
 * ``adaptive_init`` of the tracking testbench writes ``GAIN_CTRL`` as 0x1,
   which sets ``enable`` but leaves ``start_pll`` at 3 and ``entry_fll`` at
   0 rather than their reset values of 2 and 2. Adaptive tests of tracking

@@ -769,12 +769,14 @@ shows bit sync no interval of a data channel straddles a bit edge.
      - GPS C/A at 45 dB-Hz at T = 20 ms in the adaptive state, then a 25 Hz
        step
      - Pass. Ends 0.053 Hz off
-   * - ``tracking_false_lock_step_t1``, ``_t4``, ``_t20``
+   * - ``tracking_false_lock_step_t1``, ``_t4``, ``_t20``,
+       ``_t1_late``
      - 180-degree false lock of a strong GPS C/A data channel at ``T`` of
-       1, 4 and 20 ms, a step of ``1/(2T)`` in Adaptive (`False lock of a
-       strong data channel`_)
-     - ``_t1`` and ``_t4`` fail on lock-step mismatches only (known issue),
-       ``_t20`` passes. Every outcome of the three rows is met
+       1, 4 and 20 ms, a step of ``1/(2T)`` in Adaptive, and at 1 ms with
+       a later false-lock flag (`False lock of a strong data channel`_)
+     - ``_t1_late`` fails five of its eight outcomes and ends in Lost
+       (known issue). ``_t1`` and ``_t4`` meet every outcome and fail on
+       lock-step mismatches (known issue), ``_t20`` passes
    * - ``tracking_aid_boost``
      - GPS C/A at 45 dB-Hz started 1 Hz off, aiding from the source from
        epoch 10, 98 m/s^2 and 98 m/s^3 from 3 s, ``GAIN_JERK`` at
@@ -1961,8 +1963,7 @@ taken a quarter cycle back, so that the first interval after the step has
 no mean phase error and the two-quadrant PLL sees no phase step.
 
 At ``T`` = 1 the data bits never change, so no bit sync is declared and the
-gain unit keeps one epoch. This is the case as it was filed. The gain unit
-does not choose a longer ``T`` for a data component without bit sync, so
+gain unit keeps one epoch. The gain unit does not choose a longer ``T`` for a data component without bit sync, so
 the ``_t4`` and ``_t20`` rows let the data carry bits, which gives bit sync,
 and write the ``b1`` word of every coefficient row as ``T`` + 0.5 ms (with
 ``mu1`` at 0). At those ``T`` the adaptive set carries its own assist, which
@@ -2007,20 +2008,28 @@ the meter's noise term takes in the carrier error, as the lock interface
 notes for a residual frequency error. At ``1/(2T)`` with ``T`` = 1 ms the
 two halves of an epoch are 90 degrees apart, so ``|h - g|^2`` holds about
 0.4 of the prompt power of a locked epoch, and an exact meter reads about
-27 to 34 dB-Hz there. We therefore ask only that the estimate stays valid and at or above
-25 dB-Hz, the bottom of the range of the target, until the meter holds
-epochs after the correction again. The reading 6.1 s after the step is
+27 to 34 dB-Hz there. We therefore ask only that the estimate stays valid
+and at or above 25 dB-Hz, the bottom of the range of the target, until the
+meter holds epochs after the correction again. The reading 6.1 s after the step is
 taken 1.1 s after the bound, past the 1,024 ms of the meter's window.
+
+The ``_t1_late`` row is the ``_t1`` row with ``FALSE_LOCK`` at 0x0008_1000
+(filter shift ``Cf`` of 8 in place of 5, the threshold at reset), written
+with the other registers before the start. With the reset value the flag
+comes 10 ms after the step in this plant, and the forced assist then runs
+while the meter still reads about 52 dB-Hz. The shift of 8 delays the flag
+to 74 ms and lets the meter fall first, as a slower detector or a weaker
+FLL reading would.
 
 Every row also runs the lock-step check against the channel model and the
 NCO step and bit-edge checks of the adaptive tests. The log prints the mode,
 ``T``, phase lock, false lock, C/N0, carrier error and ``GAIN_CHAN_BN``
 every 250 ms after the step.
 
-On the RTL of this release every outcome of the three rows is met.
-``make test-verilator`` gave the same figures as ``make test-sim`` below,
-and each row takes under 15 s in the four-state simulator and about 30 s in
-Verilator.
+On the RTL of this release the ``_t1_late`` row misses five outcomes, and
+every outcome of the other three rows is met. ``make test-verilator`` gave
+the same figures as ``make test-sim`` below, and each row takes under 15 s
+in the four-state simulator and about 30 s in Verilator.
 
 .. list-table:: Results of ``make test-sim``
    :header-rows: 1
@@ -2052,22 +2061,36 @@ Verilator.
      - False lock flagged 200 ms after the step, corrected by the forced
        assist without leaving Adaptive (within ``1/(4T)`` from 240 ms),
        0.01 Hz off at the end, C/N0 57.75 to 59.19 dB-Hz. Passes
+   * - ``_t1_late``
+     - False lock flagged 74 ms after the step. Of the 15 gain sets sent
+       under the flag, 6 carry the forced assist. The channel falls back
+       163 ms after the step, and the fallback FLL (1.0 to 1.4 Hz) does not
+       bring the carrier in. It passes through Reentry twice, and from
+       1,571 ms the gain unit sends sets without a loop (18 of the 73 sets
+       after the step). The C/N0 reads a valid 0 at 2.25 s and stays near
+       0, the NCO coasts away on its rate state (about 400 Hz/s) and
+       the channel is Lost 3.01 s after the step, 1,525 Hz off at 5.0 s.
+       Misses corrected, claimed again, a loop in every set and both C/N0
+       outcomes after the step. The lock-step check finds no mismatch, so
+       the channel model follows the same rules to the same end
 
-The filed case saw the false lock flagged about 95 epochs after the step,
-by when its meter had fallen to 41.4 dB-Hz, so the forced assist was
-refused, and the channel fell back only 100 to 200 epochs later with the
-meter too low for a fallback loop. In this plant the flag comes after 10
-intervals, as the detector's filter predicts for a reading near 16,384, and
-the forced assist runs at once and the channel falls back while the meter
-still allows the fallback FLL. So
-these rows do not show the loss of every loop that the filed case shows. A
-one-epoch false lock that lasts longer in Adaptive, by a later flag or a
-claim that holds longer, would still take the meter's consecutive product
-negative and the C/N0 down with it. Runs of the ``_t1`` row at 58 and
-60 dB-Hz and with two other noise seeds (``+STEP_CN0``, ``+SEED``) gave the
-same course, with the fallback 84 to 124 ms after the step. The run at
-58 dB-Hz had no lock-step mismatch and passed, the others had one or two
-of the kind above.
+At ``T`` = 1 without bit sync the meter takes the consecutive product,
+which the alternating prompts of the false lock make negative, so the C/N0
+falls from the step on. With ``FALSE_LOCK`` at reset the flag comes after
+10 intervals, as the detector's filter predicts for a reading near 16,384,
+the forced assist runs while the meter still allows it, and the channel
+falls back while the meter still allows the fallback FLL. With the later
+flag of ``_t1_late`` the meter has fallen below 46 dB-Hz when the flag
+comes, and it keeps falling until no set runs a loop. Runs of the ``_t1``
+row at 58 and 60 dB-Hz and with two other noise seeds (``+STEP_CN0``, ``+SEED``)
+took the course of ``_t1``, with the fallback 84 to 124 ms after the step.
+The run at 58 dB-Hz had no lock-step mismatch and passed, the others had
+one or two of the kind above. With ``Cf`` of 7 the flag came 37 ms after the
+step and the channel was back in Adaptive 2.0 s after it. The ``_t4`` and
+``_t20`` cases with ``Cf`` of 8 were flagged 296 and 1,480 ms after the
+step and met every outcome. There the step of ``1/(2T)`` turns the
+carrier by only 1/8 or 1/40 of a cycle per 1 ms epoch, so the meter's
+consecutive products stay positive.
 
 Loop engine unit tests
 ----------------------
