@@ -812,7 +812,8 @@ These figures were measured with ``make test-sim`` on the same merge
 (tracking ``bd5222d``, gain ``94bfe21``, lock ``d9bac50``). Each test takes 10 to 45 s in the
 simulator, and ``tracking_gain_bandwidth`` about a minute with its script.
 The adaptive tests run in the simulator only, except
-``tracking_gain_limit_normal``, which also runs in Verilator.
+``tracking_gain_limit_normal`` and the ``tracking_false_lock_step`` rows,
+which also run in Verilator.
 
 Most failures share one cause: channels that reach the adaptive state lose
 phase lock again and cycle between adaptive and fallback, and a weak channel
