@@ -253,10 +253,33 @@ Failing tests
     fallback half search finds no half below 10 ms (see the weaknesses).
   * ``test:tracking_scen_claims_s3``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
+  * ``test:tracking_false_lock_step_t1_late``: the 180-degree false lock
+    of a strong data channel at ``T`` = 1 without bit sync, flagged 74 ms
+    after the step (``FALSE_LOCK`` filter shift 8), is not corrected and the
+    channel ends in Lost 3.01 s after the step. The meter's consecutive
+    product is negative under the false lock, so the C/N0 falls to a valid
+    0, the forced assist and then the fallback and re-entry sets lose their
+    bandwidth (no loop from 1,571 ms), and the NCO coasts away. The
+    lock-step check agrees, so the rules of the gain and lock interfaces
+    give this end.
+  * ``test:tracking_false_lock_step_t1`` and
+    ``test:tracking_false_lock_step_t4``: the 180-degree false lock of a
+    strong data channel at ``T`` = 1 and 4 ms meets every outcome of the
+    rows, and fails on lock-step mismatches. At ``T`` = 1 the first gain set
+    under false lock (52.188 dB-Hz) has FLL states 0 in the RTL and FLL
+    states 1 at a bandwidth of 0 in the model. At ``T`` = 4 two NCO updates
+    about 1 s after the step are 0.026 and 0.011 Hz off the model's.
 
 Weaknesses
 ----------
 
+* ``tracking_false_lock_step_t1`` with ``FALSE_LOCK`` at reset does not
+  show the loss of every loop that ``tracking_false_lock_step_t1_late``
+  shows. In the correlation-domain plant its flag comes 10 ms after the
+  step, the forced assist runs while the meter still allows it, and the
+  channel falls back 84 to 124 ms after the step while the fallback FLL
+  still runs. Whether a channel escapes thus depends on how soon the flag
+  comes.
 * ``adaptive_init`` of the tracking testbench writes ``GAIN_CTRL`` as 0x1,
   which sets ``enable`` but leaves ``start_pll`` at 3 and ``entry_fll`` at
   0 rather than their reset values of 2 and 2. Adaptive tests of tracking

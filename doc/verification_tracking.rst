@@ -772,6 +772,14 @@ shows bit sync no interval of a data channel straddles a bit edge.
      - GPS C/A at 45 dB-Hz at T = 20 ms in the adaptive state, then a 25 Hz
        step
      - Pass. Ends 0.053 Hz off
+   * - ``tracking_false_lock_step_t1``, ``_t4``, ``_t20``,
+       ``_t1_late``
+     - 180-degree false lock of a strong GPS C/A data channel at ``T`` of
+       1, 4 and 20 ms, a step of ``1/(2T)`` in Adaptive, and at 1 ms with
+       a later false-lock flag (`False lock of a strong data channel`_)
+     - ``_t1_late`` fails five of its eight outcomes and ends in Lost
+       (known issue). ``_t1`` and ``_t4`` meet every outcome and fail on
+       lock-step mismatches (known issue), ``_t20`` passes
    * - ``tracking_aid_boost``
      - GPS C/A at 45 dB-Hz started 1 Hz off, aiding from the source from
        epoch 10, 98 m/s^2 and 98 m/s^3 from 3 s, ``GAIN_JERK`` at
@@ -807,7 +815,8 @@ These figures were measured with ``make test-sim`` on the same merge
 (tracking ``bd5222d``, gain ``94bfe21``, lock ``d9bac50``). Each test takes 10 to 45 s in the
 simulator, and ``tracking_gain_bandwidth`` about a minute with its script.
 The adaptive tests run in the simulator only, except
-``tracking_gain_limit_normal``, which also runs in Verilator.
+``tracking_gain_limit_normal`` and the ``tracking_false_lock_step`` rows,
+which also run in Verilator.
 
 Most failures share one cause: channels that reach the adaptive state lose
 phase lock again and cycle between adaptive and fallback, and a weak channel
@@ -1940,6 +1949,152 @@ outcome on every row.
    * - Claims at T = 20 ms
      - 0 of 4 under 1%; 0 of 4 under 1%; 0 of 4 under 1%
      - 0 of 4 under 1%; 0 of 4 under 1%; 0 of 4 under 1%
+
+False lock of a strong data channel
+-----------------------------------
+
+These rows (``dv/tracking/tb_tracking_false_lock.svh``) run one adaptive
+GPS C/A channel on its data component, ``TRACK_CFG`` adaptive with ``Pb`` =
+20 and the epoch length registers at 1 ms, at 59 dB-Hz, which is 29 dB of
+S/N per epoch. ``GAIN_CTRL`` is 0x8200_2001 and ``CN0_CFG`` 0x0000_000A
+(``A`` = 10, ``NS`` = 0). To reach Adaptive quickly ``SETTLE_SCALE`` is 0,
+``PULLIN_TIME`` 10, ``START_HOLD`` 5 and ``PLD_CFG`` 0x0206, and all four
+are written back to their reset values as soon as the lock status word
+shows Adaptive. Once the channel runs Adaptive at the ``T`` of the row, we
+give the meter one more second and wait for a bit edge. The carrier then
+steps by exactly ``1/(2T)`` at the start of the next epoch, with its phase
+taken a quarter cycle back, so that the first interval after the step has
+no mean phase error and the two-quadrant PLL sees no phase step.
+
+At ``T`` = 1 the data bits never change, so no bit sync is declared and the
+gain unit keeps one epoch. The gain unit does not choose a longer ``T`` for a data component without bit sync, so
+the ``_t4`` and ``_t20`` rows let the data carry bits, which gives bit sync,
+and write the ``b1`` word of every coefficient row as ``T`` + 0.5 ms (with
+``mu1`` at 0). At those ``T`` the adaptive set carries its own assist, which
+pulls a ``1/(2T)`` step through before any false lock shows, so these two
+rows also write the cap ``sa`` of ``GAIN_ASSIST_TEST`` as 0 (0x5011_0026).
+The adaptive sets then run their PLL alone, while the forced assist of a
+false lock, which takes ``sx`` and the FLL test, is as at reset.
+
+.. list-table:: Outcomes of each row
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Outcome
+     - Rule
+   * - Adaptive at ``T`` before the step
+     - Mode Adaptive, the row's ``T`` and phase lock in the last lock
+       status word before the step
+   * - C/N0 before the step
+     - ``LOCK_STATE`` valid and within 1 dB of 59 dB-Hz
+   * - False lock flagged
+     - False lock in the lock status word of at least one epoch within
+       5.0 s of the step. Without it the row has not tested a false lock
+   * - Corrected within 5.0 s
+     - Mode Adaptive 5.0 s after the step, and the mean carrier error of
+       the plant over the last 100 epochs of those 5.0 s below ``1/(4T)``
+   * - Phase lock claimed again
+     - Phase lock set and false lock clear 5.0 s after the step
+   * - A loop in every set
+     - The gain set in force at the step and every set sent within 5.0 s
+       after it have the loop enable, the PLL or FLL states of their loop
+       mode, a nonzero gain and a nonzero ``bn``
+   * - C/N0 after the step
+     - ``LOCK_STATE``, read every 50 ms for 5.0 s, always valid, never
+       below 25 dB-Hz and never more than 1 dB above 59 dB-Hz
+   * - C/N0 6.1 s after the step
+     - ``LOCK_STATE`` valid and within 1 dB of 59 dB-Hz
+
+The C/N0 tolerances come from the C/N0 target of 1 dB from 25 to 45 dB-Hz
+after 1 s. We hold the meter to 1 dB in steady tracking, also at 59 dB-Hz,
+since none of its terms loses accuracy with the level. Under the false lock
+the meter's noise term takes in the carrier error, as the lock interface
+notes for a residual frequency error. At ``1/(2T)`` with ``T`` = 1 ms the
+two halves of an epoch are 90 degrees apart, so ``|h - g|^2`` holds about
+0.4 of the prompt power of a locked epoch, and an exact meter reads about
+27 to 34 dB-Hz there. We therefore ask only that the estimate stays valid
+and at or above 25 dB-Hz, the bottom of the range of the target, until the
+meter holds epochs after the correction again. The reading 6.1 s after the step is
+taken 1.1 s after the bound, past the 1,024 ms of the meter's window.
+
+The ``_t1_late`` row is the ``_t1`` row with ``FALSE_LOCK`` at 0x0008_1000
+(filter shift ``Cf`` of 8 in place of 5, the threshold at reset), written
+with the other registers before the start. With the reset value the flag
+comes 10 ms after the step in this plant, and the forced assist then runs
+while the meter still reads about 52 dB-Hz. The shift of 8 delays the flag
+to 74 ms and lets the meter fall first, as a slower detector or a weaker
+FLL reading would.
+
+Every row also runs the lock-step check against the channel model and the
+NCO step and bit-edge checks of the adaptive tests. The log prints the mode,
+``T``, phase lock, false lock, C/N0, carrier error and ``GAIN_CHAN_BN``
+every 250 ms after the step.
+
+On the RTL of this release the ``_t1_late`` row misses five outcomes, and
+every outcome of the other three rows is met. ``make test-verilator`` gave
+the same figures as ``make test-sim`` below, and each row takes under 15 s
+in the four-state simulator and about 30 s in Verilator.
+
+.. list-table:: Results of ``make test-sim``
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Row
+     - Outcome
+   * - ``_t1``
+     - False lock flagged 10 ms after the step, with the C/N0 near
+       52 dB-Hz. The gain unit's first set under the flag has FLL states 0,
+       and the later ones carry the forced assist (FLL states 1), while the
+       C/N0 falls and the PLL's ``BN`` with it (55 to 24 Hz). The forced
+       assist moves the carrier from 500 to about 290 Hz off in 85 ms. The
+       channel leaves Adaptive 95 ms after the step, with phase lock
+       claimed 3 ms before and the lock status word at 44.75 dB-Hz, and
+       the fallback FLL (two states, 2.9 to 3.4 Hz) pulls it in. Re-entry
+       follows at 899 ms and Adaptive at 999 ms. 5.0 s after the step the
+       channel is 0.48 Hz off with phase lock, and the C/N0 stayed between
+       41.75 and 59.25 dB-Hz. Fails on one lock-step mismatch: at the first
+       gain set under false lock (52.188 dB-Hz) the RTL sends FLL states 0,
+       where the model sends FLL states 1 at a bandwidth of 0
+   * - ``_t4``
+     - False lock flagged 40 ms after the step. The forced assist pulls the
+       carrier back without leaving Adaptive (within ``1/(4T)`` from 76 ms),
+       0.21 Hz off at the end, C/N0 53.06 to 59.19 dB-Hz. Fails on two
+       lock-step mismatches of the NCO about 1 s after the step (the
+       model's frequency 0.026 and 0.011 Hz off)
+   * - ``_t20``
+     - False lock flagged 200 ms after the step, corrected by the forced
+       assist without leaving Adaptive (within ``1/(4T)`` from 240 ms),
+       0.01 Hz off at the end, C/N0 57.75 to 59.19 dB-Hz. Passes
+   * - ``_t1_late``
+     - False lock flagged 74 ms after the step. Of the 15 gain sets sent
+       under the flag, 6 carry the forced assist. The channel falls back
+       163 ms after the step, and the fallback FLL (1.0 to 1.4 Hz) does not
+       bring the carrier in. It passes through Reentry twice, and from
+       1,571 ms the gain unit sends sets without a loop (18 of the 73 sets
+       after the step). The C/N0 reads a valid 0 at 2.25 s and stays near
+       0, the NCO coasts away on its rate state (about 400 Hz/s) and
+       the channel is Lost 3.01 s after the step, 1,525 Hz off at 5.0 s.
+       Misses corrected, claimed again, a loop in every set and both C/N0
+       outcomes after the step. The lock-step check finds no mismatch, so
+       the channel model follows the same rules to the same end
+
+At ``T`` = 1 without bit sync the meter takes the consecutive product,
+which the alternating prompts of the false lock make negative, so the C/N0
+falls from the step on. With ``FALSE_LOCK`` at reset the flag comes after
+10 intervals, as the detector's filter predicts for a reading near 16,384,
+the forced assist runs while the meter still allows it, and the channel
+falls back while the meter still allows the fallback FLL. With the later
+flag of ``_t1_late`` the meter has fallen below 46 dB-Hz when the flag
+comes, and it keeps falling until no set runs a loop. Runs of the ``_t1``
+row at 58 and 60 dB-Hz and with two other noise seeds (``+STEP_CN0``, ``+SEED``)
+took the course of ``_t1``, with the fallback 84 to 124 ms after the step.
+The run at 58 dB-Hz had no lock-step mismatch and passed, the others had
+one or two of the kind above. With ``Cf`` of 7 the flag came 37 ms after the
+step and the channel was back in Adaptive 2.0 s after it. The ``_t4`` and
+``_t20`` cases with ``Cf`` of 8 were flagged 296 and 1,480 ms after the
+step and met every outcome. There the step of ``1/(2T)`` turns the
+carrier by only 1/8 or 1/40 of a cycle per 1 ms epoch, so the meter's
+consecutive products stay positive.
 
 Loop engine unit tests
 ----------------------
