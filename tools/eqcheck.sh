@@ -20,7 +20,7 @@ elif [ ${#units[@]} -eq 0 ]; then
   units=(lgn_chan_ctrl lgn_gain lgn_lock lgn_mode lgn_notch_pair lgn_record_fifo
          lgn_meas lgn_track_regs lgn_epoch_sum lgn_loop_engine
          lgn_dump_arb lgn_corr_bank lgn_estimator lgn_discrim lgn_input_cond
-         lgn_dma_ring lgn_regs_axil lgn_code_ram lgn_sample_bus lgn_loop_starts
+         lgn_dma_ring "lgn_regs_axil:HasAcq=1" lgn_code_ram lgn_sample_bus lgn_loop_starts
          lgn_track_sync lgn_acq_lanes lgn_acq_peak lgn_acq_regs lgn_acq_capture
          lgn_acq_power lgn_acq_search lgn_acq_replica)
   for bank in 1 2 3 4 5 6 7; do units+=("lgn_corr_bank:BankIndex=$bank"); done
