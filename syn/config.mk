@@ -49,5 +49,12 @@ endif
 # it is timed from the clock tree on.
 export PRE_CTS_TCL = $(abspath $(LAYOUT_DIR)time_resets.tcl)
 
+# Hold repair aims 5 ps past the margin, because the repair times wires
+# from the global route and the extracted wires of the finished layout gave
+# up to a few ps less. A second repair after the clock tree lifts the
+# buffer cap.
+export HOLD_SLACK_MARGIN = 5
+export POST_CTS_TCL = $(abspath $(LAYOUT_DIR)repair_hold.tcl)
+
 # Setup and hold per corner, for check_layout.py
 export POST_FINAL_REPORT_TCL = $(abspath $(LAYOUT_DIR)corner_report.tcl)
