@@ -49,11 +49,11 @@ endif
 # it is timed from the clock tree on.
 export PRE_CTS_TCL = $(abspath $(LAYOUT_DIR)time_resets.tcl)
 
-# Hold repair aims 5 ps past the margin, because the repair times wires
-# from the global route and the extracted wires of the finished layout gave
-# up to a few ps less. A second repair after the clock tree lifts the
-# buffer cap.
-export HOLD_SLACK_MARGIN = 5
+# Hold repair aims 15 ps past the margin, because it times the wires of
+# the global route, and on long port wires the extracted wires of the
+# finished layout gave up to 10 ps less. A second repair after the clock
+# tree lifts the buffer cap.
+export HOLD_SLACK_MARGIN = 15
 export POST_CTS_TCL = $(abspath $(LAYOUT_DIR)repair_hold.tcl)
 
 # Setup and hold per corner, for check_layout.py
