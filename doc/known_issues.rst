@@ -54,9 +54,22 @@ Features not built yet
 * The tracking unit of ``make pnr`` (with the gain and lock units) was laid
   out and its routed netlist checked on the RTL before the lock, mode and
   gain changes of the last three releases, and has not been laid out again
-  (it takes about 80 minutes). Channel control was laid out again after its
-  split and its routed netlist proved (``make pnr UNIT=chan_ctrl``,
-  ``make equiv-routed UNIT=chan_ctrl``).
+  (it took about 80 minutes).
+* ``tracking`` and ``acq`` are laid out only under the older constraints,
+  with 20 ps of hold uncertainty and a minimum output delay of +20 ps, so
+  their rows show a hold margin of 20 ps inside the unit and none on the
+  wires to their neighbours. The other five units meet the 50 ps margin
+  (``make pnr UNIT=name``) and their routed netlists are proved (``make
+  equiv-routed UNIT=name``). Of these, ``input_cond`` was laid out from the
+  RTL of commit b3a767f.
+* The 50 ps hold margin is a flat clock uncertainty, not an on-chip
+  variation derate, and is taken to cover the variation at both corners
+  and the skew between the reference registers of two units. It is not
+  derived from a variation model of the process.
+* After the clock tree the bank's hold repair warned that switching
+  neighbours could move one net ahead of set or reset pins by 0.62 of the
+  supply. No crosstalk or noise analysis of the routed units is run, so
+  this is unchecked.
 * ``make equiv`` proves unit netlists, and ``make equiv-routed`` the routed
   netlists of the layout units. The netlist of a full top is not proved
   (see ``tools/README.rst``). Six of the seven routed netlists are proved.
@@ -394,9 +407,10 @@ Weaknesses
   their 19,000 and 17,000 ports, with cells on 13% and 10% of the core. In
   the core these ports are wires between units, so the unit layouts of
   these two say nothing about their area.
-* The port delays of a layout unit are budgets (20% of the period, 20 ps
-  hold) against the clock at one of its registers, not delays taken from
-  the neighbouring units' layouts.
+* The port delays of a layout unit are budgets against the clock at one of
+  its registers (20% of the period, and minimum delays of 20 ps at inputs
+  and -70 ps at outputs), not delays taken from the neighbouring units'
+  layouts.
 * The capture gives the source's epoch start to one sample, which is 0.21
   L5 chip, and the offset is a whole number of samples, so a handover
   starts the target up to 0.32 chip off the L5 code. ``top_handover``

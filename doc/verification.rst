@@ -2086,7 +2086,8 @@ pnr UNIT=tracking`` lays out one of them again with one command.
      - acquisition engine with its 512 lanes and five snapshot macros
    * - ``regs``
      - ``lgn_regs_axil``
-     - AXI4-Lite register slave with the global registers
+     - AXI4-Lite register slave with the global registers, with ``HasAcq``
+       1 as in the full build
    * - ``chan_ctrl``
      - ``lgn_chan_ctrl``
      - channel control with the aiding commands and the handover
@@ -2110,12 +2111,28 @@ cells. The settings are these:
   words of every channel as ports (about 19,000 and 17,000 pins), which fit
   only on a square die of 280 um and 260 um with pins on M4 and M6 and on M5
   and M7.
-* A clock of 2,604 ps with 50 ps of setup and 20 ps of hold uncertainty.
-  Every input and output has a maximum delay of 20% of the period and a
-  minimum delay of 20 ps. The hold margin is smaller because the skew of the
-  built tree is timed. With 50 ps for hold too, 15,046 endpoints of the bank
-  missed hold after the clock tree and the repair stopped at its buffer
-  limit, where 20 ps left 444 endpoints that 870 buffers mended.
+* A clock of 2,604 ps with 50 ps of setup and 50 ps of hold uncertainty.
+  The hold uncertainty is the hold margin, and nothing else covers on-chip
+  variation: the constraints carry no derate, extraction runs at one RC
+  corner and the RAM macros have one Liberty view for both corners.
+* Every input and output has a maximum delay of 20% of the period. Inputs
+  have a minimum delay of 20 ps and outputs one of -70 ps, so an output must
+  hold its old value for 70 ps after the edge. We need that much because the
+  neighbouring unit's input check takes its data to change 20 ps after the
+  edge, and the two units' reference registers can see the edge up to the
+  hold margin apart, which no unit layout sees. The hold uncertainty is
+  added to the output check as to any other, and covers the variation
+  inside the driving unit. For example, an output driven straight from a
+  register whose clock-to-output delay is 47 ps at BC, clocked with the
+  reference register, needs about 73 ps of delay in front of the port
+  (70 ps and the 50 ps uncertainty, less 47 ps).
+* Hold repair aims 15 ps past the margin (``HOLD_SLACK_MARGIN``), because it
+  times the wires of the global route, and at the bank's output ports the
+  extracted wires of the finished layout gave about 10 ps less. The repair
+  after the clock tree stops at a cap of new buffers (20% of the cells),
+  which the bank reached with 28,247 endpoints missing hold. The flow has no
+  variable for that cap, so a hook after the clock tree
+  (``syn/repair_hold.tcl``) runs the hold repair again with a cap of 60%.
 * The port delays count from the clock's arrival at one register of the
   unit. Before the clock tree that is the ideal edge. Behind the tree it is
   the insertion delay of each corner, so a port is timed as if a register on
@@ -2128,21 +2145,28 @@ cells. The settings are these:
 
 A unit passes when every net with two or more pins is routed, the router's
 DRC report holds no violation, and the worst setup and hold slacks are zero
-or more at both corners. ``syn/check_layout.py`` reads the flow's final
-report and the router's DRC report, prints the figures and fails on
-anything missing or unparsed.
+or more at both corners. The slacks include the clock uncertainty, so a hold
+slack of zero keeps the 50 ps margin. ``syn/check_layout.py`` reads the
+flow's final report and the router's DRC report, prints the figures and
+fails on anything missing or unparsed.
 
 The figures below are those of ``make pnr UNIT=name``. Slacks
 are worst slack and total negative slack in ps, after extraction of the
 routed wires. Cells are the logic cells of the routed unit, without fill,
 tap and tie cells. The times are wall-clock seconds of synthesis and of the
-flow on a shared machine, with one or two threads each.
+flow on a shared machine, with two threads. The second column gives the
+commit whose RTL the unit was laid out from and the hold margin of its
+constraints. The rows with 20 ps are from older constraints, with 20 ps of
+hold uncertainty and a minimum output delay of +20 ps, under which a path
+between two units kept no hold margin, and from older settings of the hold
+repair.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 10 10 11 11 11 11 6 10 8
+   :widths: 10 11 9 8 10 9 10 9 5 9 10
 
    * - Unit
+     - RTL, hold margin
      - Cells
      - Area (um2)
      - WC setup
@@ -2153,16 +2177,18 @@ flow on a shared machine, with one or two threads each.
      - Nets routed
      - Time (s)
    * - ``bank``
-     - 105,720
-     - 16,253
-     - +495.3 / 0
-     - +28.0 / 0
-     - +1,466.4 / 0
-     - +6.0 / 0
+     - 19de92b, 50 ps
+     - 178,266
+     - 22,055
+     - +429.5 / 0
+     - +57.1 / 0
+     - +1,485.7 / 0
+     - +6.3 / 0
      - 0
-     - 110,683
-     - 79 + 1,229
+     - 183,243
+     - 7 + 148
    * - ``tracking``
+     - older RTL, 20 ps
      - 399,336
      - 75,342
      - +392.2 / 0
@@ -2173,6 +2199,7 @@ flow on a shared machine, with one or two threads each.
      - 417,005
      - 753 + 3,950
    * - ``acq``
+     - older RTL, 20 ps
      - 312,760
      - 66,086
      - +393.8 / 0
@@ -2183,49 +2210,74 @@ flow on a shared machine, with one or two threads each.
      - 359,396
      - 278 + 2,756
    * - ``regs``
-     - 2,970
-     - 390
-     - +1,181.5 / 0
-     - +20.7 / 0
-     - +1,620.8 / 0
-     - +7.2 / 0
+     - 19de92b, 50 ps
+     - 4,577
+     - 525
+     - +1,047.2 / 0
+     - +69.2 / 0
+     - +1,559.6 / 0
+     - +14.2 / 0
      - 0
-     - 3,475
-     - 2 + 123
+     - 5,112
+     - 1 + 15
    * - ``chan_ctrl``
-     - 50,731
-     - 10,163
-     - +388.6 / 0
-     - +15.0 / 0
-     - +1,232.5 / 0
+     - 19de92b, 50 ps
+     - 63,543
+     - 11,209
+     - +148.6 / 0
+     - +56.3 / 0
+     - +1,118.6 / 0
      - +7.2 / 0
      - 0
-     - 67,397
-     - 31 + 446
+     - 80,209
+     - 4 + 72
    * - ``meas``
-     - 33,865
-     - 6,610
-     - +850.5 / 0
-     - +15.3 / 0
-     - +1,273.7 / 0
-     - +4.9 / 0
+     - 19de92b, 50 ps
+     - 35,687
+     - 6,766
+     - +784.4 / 0
+     - +45.2 / 0
+     - +1,168.7 / 0
+     - +11.3 / 0
      - 0
-     - 50,408
-     - 14 + 404
+     - 52,230
+     - 1 + 51
    * - ``input_cond``
-     - 24,523
-     - 3,545
-     - +356.8 / 0
-     - +26.1 / 0
-     - +1,309.2 / 0
-     - +7.1 / 0
+     - b3a767f, 50 ps
+     - 34,846
+     - 4,593
+     - +368.9 / 0
+     - +73.7 / 0
+     - +1,307.3 / 0
+     - +13.6 / 0
      - 0
-     - 27,742
-     - 24 + 366
+     - 40,083
+     - 3 + 32
 
-The ``chan_ctrl`` row is from a layout of the split channel control
-(record store, access decoder and command issue), on the RTL of commit
-1da3951, with two threads. The other rows are from older RTL.
+The ``regs`` row is the register slave as the full build sets it, with
+``HasAcq`` 1, so the request and answer ports of the acquisition engine are
+laid out. The ``input_cond`` row is from the RTL of commit b3a767f, which
+changes the DC update on consecutive strobes. The ``chan_ctrl`` row is the
+split channel control (record store, access decoder and command issue).
+
+The hold margin costs area. The bank's hold repair inserted 73,085 buffers
+(21,933 and 48,605 in the two repairs after the clock tree, 2,547 after the
+global route), so the bank grew from 92,050 cells after synthesis to
+178,266 after routing, at 82% of its core. The register slave is at 90% of
+its core. The RTL of channel control has not changed since its layout with
+the older constraints, and against that layout it lost 240 ps of WC setup
+slack. Setup still has 148 ps or more to spare in every unit.
+
+Each unit met the margin at the first or second attempt. At the first,
+``regs`` and ``meas`` were laid out with the hold repair aimed at the margin
+itself and without the second repair. The first repair of ``regs`` stopped
+at its buffer cap, and after routing the two missed BC hold by 0.2 ps and
+0.7 ps. The ``bank`` and ``chan_ctrl`` were first laid out with the second
+repair and 5 ps of aim. ``chan_ctrl`` met (BC hold +1.0 ps), and the bank
+met hold after the global route but missed BC hold by 4.5 ps (6.6 ps in
+all) once the routed wires were extracted, at output ports such as
+``status_o[803]``. Every row with 50 ps above is from the settings listed
+here, 15 ps of aim and the second repair.
 
 The first run of ``tracking`` was ended by the machine's out-of-memory
 killer in the detailed router (5.6 GB, with other jobs on the machine), and
@@ -2250,41 +2302,51 @@ Equivalence of routed netlists
 (``6_final.v``) equal to the RTL of its unit, as ``make equiv`` does for the
 synthesized netlists. The figures are those of ``make equiv-routed
 UNIT=name`` on the same layouts as above, with one or two threads a proof
-on a shared machine. The cell counts include the tie cells.
+on a shared machine, and ``regs`` is proved with ``HasAcq`` 1. The cell
+counts include the tie cells. The rows with 20 ps are from the layouts of
+the older constraints.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 25 25 20
+   :widths: 18 22 20 15 25
 
    * - Unit
+     - RTL, hold margin
      - Cells in the netlist
      - Proof (s)
      - Result
    * - ``bank``
-     - 107,170
-     - 456
+     - 19de92b, 50 ps
+     - 179,732
+     - 36
      - proved
    * - ``tracking``
+     - older RTL, 20 ps
      - 404,438
      - 1,192
      - no answer (exit 2, budget 1,200 s)
    * - ``acq``
+     - older RTL, 20 ps
      - 313,380
      - 529
      - proved
    * - ``regs``
-     - 3,037
-     - 9
+     - 19de92b, 50 ps
+     - 4,640
+     - 0
      - proved
    * - ``chan_ctrl``
-     - 52,156
-     - 810
+     - 19de92b, 50 ps
+     - 64,968
+     - 17
      - proved
    * - ``input_cond``
-     - 24,760
-     - 141
+     - b3a767f, 50 ps
+     - 35,090
+     - 7
      - proved
    * - ``meas``
-     - 34,331
-     - 316
+     - 19de92b, 50 ps
+     - 36,153
+     - 21
      - proved
