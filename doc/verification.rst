@@ -2154,7 +2154,8 @@ The figures below are those of ``make pnr UNIT=name``. Slacks
 are worst slack and total negative slack in ps, after extraction of the
 routed wires. Cells are the logic cells of the routed unit, without fill,
 tap and tie cells. The times are wall-clock seconds of synthesis and of the
-flow on a shared machine, with two threads. The second column gives the
+flow on a shared machine, with two threads (one or two in the rows with
+20 ps). The second column gives the
 commit whose RTL the unit was laid out from and the hold margin of its
 constraints. The rows with 20 ps are from older constraints, with 20 ps of
 hold uncertainty and a minimum output delay of +20 ps, under which a path
