@@ -175,6 +175,11 @@ module lgn_gain_regs
     return RegDataW'({gain.expo, gain.mant});
   endfunction
 
+  // Slope words keep [15:0] only
+  function automatic real_word_t coef_field(logic slope, real_word_t value);
+    return slope ? real_word_t'(value[15:0]) : value;
+  endfunction
+
   // Read data and errors
   logic [RegDataW-1:0] rdata;
   logic error, read_only;
@@ -264,7 +269,7 @@ module lgn_gain_regs
         rdata = RegDataW'(osc_hm2 ? osc_hm2_q[osc_index] : osc_h0_q[osc_index]);
       end else if (global_off >= OffCoefFirst && global_off <= OffCoefLast &&
                    global_off[1:0] == '0) begin
-        rdata = RegDataW'(coef_word_value);
+        rdata = RegDataW'(coef_field(coef_word[0], coef_word_value));
       end else begin
         error = 1'b1;
       end
@@ -396,7 +401,7 @@ module lgn_gain_regs
           end
           for (int unsigned r = 0; r < NumRows; r++) begin
             if (global_off >= OffCoefFirst && global_off <= OffCoefLast && 32'(coef_row) == r) begin
-              coef_q[r][coef_word] <= reg_req_i.wdata[23:0];
+              coef_q[r][coef_word] <= coef_field(coef_word[0], reg_req_i.wdata[23:0]);
             end
           end
         end
@@ -513,5 +518,11 @@ module lgn_gain_regs
   `LGN_ASSERT(a_one_response, rsp_q.ready |=> !rsp_q.ready)
   `LGN_ASSERT(a_response_requested, rsp_q.ready |-> $past(reg_req_i.valid))
   `LGN_ASSERT_KNOWN(a_rsp_known, rsp_q)
+
+  for (genvar r = 0; r < NumRows; r++) begin : g_slope_rows
+    for (genvar w = 1; w < CoefWords; w += 2) begin : g_slope_words
+      `LGN_ASSERT(a_slope_upper_zero, coef_q[r][w][23:16] == '0)
+    end
+  end
 
 endmodule
