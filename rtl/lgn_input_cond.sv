@@ -129,7 +129,8 @@ module lgn_input_cond
 
   // DC error (S1)
   logic v2_q;
-  err_t dc_i_q, dc_q_q, err_i_q, err_q_q;
+  err_t dc_i_q, dc_q_q, err_i_q, err_q_q, base_i_q, base_q_q;
+  err_t base_i, base_q;
 
   function automatic err_t scaled(logic signed [SampleW-1:0] x);
     return err_t'(x) <<< DcFracW;
@@ -140,10 +141,18 @@ module lgn_input_cond
     else v2_q <= v1_q;
   end
 
+  assign base_i = dc_en_q ? dc_i_q : err_t'(0);
+  assign base_q = dc_en_q ? dc_q_q : err_t'(0);
+
+  // Add the error to the estimate it was formed against. A strobe in the next
+  // cycle then replaces the update of this one rather than adding to it, which
+  // keeps the estimate in range.
   always_ff @(posedge clk_i) begin
     if (v1_q) begin
-      err_i_q <= scaled(raw_q.i) - (dc_en_q ? dc_i_q : err_t'(0));
-      err_q_q <= scaled(raw_q.q) - (dc_en_q ? dc_q_q : err_t'(0));
+      base_i_q <= base_i;
+      base_q_q <= base_q;
+      err_i_q <= scaled(raw_q.i) - base_i;
+      err_q_q <= scaled(raw_q.q) - base_q;
     end
   end
 
@@ -161,8 +170,8 @@ module lgn_input_cond
       dc_i_q <= '0;
       dc_q_q <= '0;
     end else if (v2_q) begin
-      dc_i_q <= dc_i_q + (err_i_q >>> dc_shift_q);
-      dc_q_q <= dc_q_q + (err_q_q >>> dc_shift_q);
+      dc_i_q <= base_i_q + (err_i_q >>> dc_shift_q);
+      dc_q_q <= base_q_q + (err_q_q >>> dc_shift_q);
     end
   end
 

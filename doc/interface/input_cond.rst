@@ -38,7 +38,10 @@ samples and a corner near ``fs / (2 pi 2^k)``, for example 1.9 kHz at
 range of ``x * 2^16``. The estimate used by sample ``n`` includes the update
 of sample ``n - 1`` when the strobes are at least two cycles apart. For
 strobes in consecutive cycles the second sample uses the estimate from
-before the first one's update.
+before the first one's update, and its update replaces the first one's.
+For example, after strobes in cycles ``s`` and ``s + 1`` with samples ``x1``
+and ``x2`` the estimate is ``E0 + ((x2 * 2^16 - E0) >>> k)``, where ``E0`` is
+the estimate before the strobe in ``s``. The update of ``x1`` is lost.
 
 Pulse blanking works on ``d`` of both components:
 

@@ -106,7 +106,7 @@ module tb_input_cond;
 
   // One sample through the model
   function automatic iq4_t model_sample(iq4_t in);
-    longint x[2], e[2], d[2], q[2], m, p, window_power;
+    longint x[2], e[2], d[2], q[2], m, p, window_power, base[2];
     logic trigger, enabled, blank;
     iq4_t result;
     x[0] = longint'(in.i);
@@ -137,11 +137,12 @@ module tb_input_cond;
     // DC removal
     for (int c = 0; c < 2; c++) begin
       // A strobe right after the previous one meets the estimate before
-      // that sample's update
-      e[c] = x[c] * 65536 - (dc_en ? (back_to_back ? dc_before[c] : dc[c]) : 0);
+      // that sample's update, and its own update replaces that one
+      base[c] = dc_en ? (back_to_back ? dc_before[c] : dc[c]) : 0;
+      e[c] = x[c] * 65536 - base[c];
       dc_before[c] = dc[c];
       d[c] = floor_div(e[c], 4096);
-      if (dc_en) dc[c] = dc[c] + floor_div(e[c], longint'(1) << dc_shift);
+      if (dc_en) dc[c] = base[c] + floor_div(e[c], longint'(1) << dc_shift);
       else dc[c] = 0;
     end
 
