@@ -13,6 +13,7 @@ module lgn_gain_quant
     input logic [IntervalW-1:0] request_i,
     input logic [  PeriodW-1:0] period_i,
     input logic                 synced_i,
+    input logic                 pilot_i,
 
     output logic                 done_o,
     output logic [IntervalW-1:0] interval_o
@@ -68,7 +69,9 @@ module lgn_gain_quant
             rem_q <= '0;
             step_q <= '0;
             if (period_i < RemW'(2'd2)) begin
-              interval_q <= request_i;
+              // A data symbol of one epoch or less ends at every epoch edge,
+              // so only a pilot keeps the request here.
+              interval_q <= pilot_i ? request_i : IntervalW'(1);
               done_q <= 1'b1;
             end else if (!synced_i) begin
               interval_q <= IntervalW'(1);
@@ -121,5 +124,7 @@ module lgn_gain_quant
   `LGN_ASSERT_NEVER(a_start_busy, start_i && state_q != StIdle)
   `LGN_ASSERT_NEVER(a_zero_divisor, state_q != StIdle && divisor_q == '0)
   `LGN_ASSERT(a_interval_range, done_o |-> interval_o != '0)
+  `LGN_ASSERT(a_short_symbol, start_i && !pilot_i && period_i < RemW'(2'd2) |=>
+              done_o && interval_o == IntervalW'(1'b1))
 
 endmodule

@@ -378,6 +378,7 @@ module lgn_gain_seq
       .request_i (treq_q),
       .period_i  (ctx_q.period),
       .synced_i  (ctx_q.synced),
+      .pilot_i   (ctx_q.pilot),
       .done_o    (quant_done),
       .interval_o(quant_interval)
   );

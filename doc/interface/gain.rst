@@ -192,7 +192,10 @@ component's period ``P`` (``period`` of the status, read as 1 when below
 2):
 
 * with ``P > 1`` and ``synced`` clear, ``T`` = 1;
-* with ``P = 1``, ``T`` is the requested value;
+* with ``P = 1`` and ``pilot`` set (a pilot without a secondary code),
+  ``T`` is the requested value;
+* with ``P = 1`` and ``pilot`` clear (a data component with a bit period of
+  0 or 1, so every epoch edge is a symbol edge), ``T`` = 1;
 * with a request ``r >= P``, ``T = P floor(r / P)``;
 * with a request ``r < P``, ``T`` is the largest divisor of ``P`` that is
   not above ``r``.

@@ -337,7 +337,10 @@ operation. Secondary sync of a pilot is the ``sec_sync`` flag of the dump
 in both kinds of operation, and the lock unit's declaration does not enter,
 except that a ``SyncClear`` hides the flag until the next declaration (see
 `Sync from the lock unit`_). A pilot without a secondary code (``sec_len``
-below 2) counts as synchronized. The bank sets the dump flag at the first
+below 2) counts as synchronized. In adaptive operation a data component
+with ``Pb`` below 2 is never synchronized, because the lock unit declares no
+bit sync for it. Such a channel takes only sets with ``T = 1``, and the gain
+unit sends it no others. The bank sets the dump flag at the first
 slip of the search in either operation, so this check alone would let a
 pilot take a set with ``T`` above one epoch while its index is still being
 searched. The gain unit asks for such a set only once its status shows the

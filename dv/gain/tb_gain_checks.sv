@@ -416,14 +416,14 @@ module tb_gain_checks #(
       return chans[c].level;
     endfunction
 
-    static function automatic int fit_interval(real t_real, bit synced, int period);
+    static function automatic int fit_interval(real t_real, bit synced, int period, bit pilot);
       int r, p;
       r = $floor(t_real);
       if (r < 1) r = 1;
       if (r > 200) r = 200;
       p = (period < 2) ? 1 : period;
       if (p > 1 && !synced) return 1;
-      if (p == 1) return r;
+      if (p == 1) return pilot ? r : 1;
       if (r >= p) return p * (r / p);
       for (int d = r; d >= 1; d--) if (p % d == 0) return d;
       return 1;
@@ -480,7 +480,7 @@ module tb_gain_checks #(
       real ti, bw;
       real c_lin = 2.0 ** l;
       x.g = '{default: 0.0};
-      x.t = fit_interval(real'(2 * half) / real'(chans[c].epoch_ms), synced, period);
+      x.t = fit_interval(real'(2 * half) / real'(chans[c].epoch_ms), synced, period, chans[c].pilot);
       ti = x.t * e;
       x.spacing = half_of(c, x.t, synced, period);
       x.mode_bits = ModeFll;
@@ -608,10 +608,11 @@ module tb_gain_checks #(
               end else begin
                 t_s = 2.0 ** (log2r(rows[row].b1_pif) - rows[row].mu1_pif * l);
               end
-              x.t = fit_interval(t_s / e, synced, period);
+              x.t = fit_interval(t_s / e, synced, period, chans[c].pilot);
               // Within 2^-12 of a whole number either neighbour may result
-              if (t_seen != x.t && (t_seen == fit_interval(t_s / e * (1.0 - 2.0 ** -12), synced, period) ||
-                                    t_seen == fit_interval(t_s / e * (1.0 + 2.0 ** -12), synced, period))) begin
+              if (t_seen != x.t &&
+                  (t_seen == fit_interval(t_s / e * (1.0 - 2.0 ** -12), synced, period, chans[c].pilot) ||
+                   t_seen == fit_interval(t_s / e * (1.0 + 2.0 ** -12), synced, period, chans[c].pilot))) begin
                 x.t = t_seen;
               end
               ti = x.t * e;
@@ -1040,6 +1041,8 @@ module tb_gain_checks #(
     for (int k = 0; k < 3; k++) begin
       gain_result_t r;
       bit found;
+      // A pilot of period 1, so that T follows the fallback half
+      gain_model::chans[k].pilot = 1;
       setup(k, 1, 0, epochs[k], bands[k]);
       wait_idle();
       results.delete();
@@ -1073,6 +1076,7 @@ module tb_gain_checks #(
         solves++;
       end
     end
+    for (int k = 0; k < 3; k++) gain_model::chans[k].pilot = 0;
     gain_model::fallback_min = 2;
     reg_write(20'h0503C, 32'h4002);
     check(b_low < 2.0 ** -80 && b_high > 2.0 ** 160, "sweep spans b from below 2^-80 to above 2^160");
@@ -1223,6 +1227,9 @@ module tb_gain_checks #(
     // the hysteresis: q_a = 61.3^2 1 ms = 3.76, log2 1.91, boundary 1.66
     gain_model::jerk_default = real'($rtoi(61.3 * 256.0)) / 256.0;
     reg_write(20'h0500C, 32'($rtoi(61.3 * 256.0)));
+    // Pilots of period 1, so that T follows the adaptive rule
+    gain_model::chans[21].pilot = 1;
+    gain_model::chans[22].pilot = 1;
     setup(21, 2, 1);
     expect_set(21, ChanModePullIn, 0.0, 0, 1);
     send_status(21, ChanModePllStart, 38.0, 1, 1, 1);
@@ -1245,6 +1252,8 @@ module tb_gain_checks #(
     send_status(22, ChanModeAdaptive, 35.0, 1, 1);
     expect_set(22, ChanModeAdaptive, 35.0, 1, 1);
     check(gain_model::chans[22].level == 3, $sformatf("model level %0d, want 3", gain_model::chans[22].level));
+    gain_model::chans[21].pilot = 0;
+    gain_model::chans[22].pilot = 0;
     gain_model::jerk_default = 0.0;
     reg_write(20'h0500C, 0);
 
@@ -1260,6 +1269,8 @@ module tb_gain_checks #(
   endtask
 
   task automatic test_kalman();
+    // Pilots of period 1, so that T follows the adaptive rule
+    for (int c = 11; c <= 14; c++) gain_model::chans[c].pilot = 1;
     for (int n = 3; n >= 1; n--) begin
       int c = 10 + n;
       gain_model::pll_states = n;
@@ -1294,6 +1305,7 @@ module tb_gain_checks #(
     reg_write(20'h050A4, 32'h00A6_CFEF);
     gain_model::pll_states = 3;
     write_ctrl();
+    for (int c = 11; c <= 14; c++) gain_model::chans[c].pilot = 0;
   endtask
 
   // T fitted to the period, held at one epoch before sync
@@ -1320,6 +1332,9 @@ module tb_gain_checks #(
     real with_rate;
     gain_model::jerk_default = 98.0;
     reg_write(20'h0500C, 32'($rtoi(gain_model::jerk_default * 256.0)));
+    // Pilots of period 1, so that T follows the adaptive rule
+    gain_model::chans[30].pilot = 1;
+    gain_model::chans[31].pilot = 1;
     setup(30, 4);
     expect_set(30, ChanModePullIn, 0.0, 0, 1);
     first_sets = sent[30];
@@ -1376,6 +1391,8 @@ module tb_gain_checks #(
       results.delete();
       holds.delete();
     end
+    gain_model::chans[30].pilot = 0;
+    gain_model::chans[31].pilot = 0;
     gain_model::jerk_default = 0.0;
     reg_write(20'h0500C, 0);
   endtask
