@@ -11,6 +11,7 @@ class lgn_cond_model;
   int unsigned blank_hold;
 
   longint dc[2];
+  longint dc_used[2];
   longint power[8];
   int unsigned hold;
   longint blank_count;
@@ -39,6 +40,7 @@ class lgn_cond_model;
     blank_pow = 0;
     blank_hold = 0;
     dc = '{0, 0};
+    dc_used = '{0, 0};
     foreach (power[k]) power[k] = 0;
     hold = 0;
     blank_count = 0;
@@ -78,8 +80,10 @@ class lgn_cond_model;
     return (x < 0) ? -x : x;
   endfunction
 
+  // back_to_back marks a strobe in the cycle right after the previous one
   function void step(logic signed [3:0] in_i, logic signed [3:0] in_q,
-                     output logic signed [3:0] out_i, output logic signed [3:0] out_q);
+                     output logic signed [3:0] out_i, output logic signed [3:0] out_q,
+                     input bit back_to_back = 0);
     longint x[2], e[2], d[2], y[2];
     longint mag, window;
     bit trigger, blank;
@@ -88,10 +92,15 @@ class lgn_cond_model;
     agc_step(x[0], x[1]);
 
     // DC removal
+    // A strobe in the next cycle meets the estimate that the previous sample
+    // used, and its update replaces that sample's update
     for (int c = 0; c < 2; c++) begin
-      e[c]  = x[c] * 65536 - (dc_en ? dc[c] : 0);
-      d[c]  = e[c] >>> 12;
-      dc[c] = dc_en ? dc[c] + (e[c] >>> dc_shift) : 0;
+      longint base;
+      base       = back_to_back ? dc_used[c] : dc[c];
+      dc_used[c] = base;
+      e[c]       = x[c] * 65536 - (dc_en ? base : 0);
+      d[c]       = e[c] >>> 12;
+      dc[c]      = dc_en ? base + (e[c] >>> dc_shift) : 0;
     end
 
     // blanking on magnitude and on the power of the last eight samples
