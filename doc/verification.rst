@@ -864,6 +864,42 @@ zero state of a disabled filter and of one that has taken one sample.
        locked
      - specification
 
+Input conditioning unit tests
+-----------------------------
+
+``dv/infra/tb_input_cond.sv`` (lists ``dv/tests/infra.list`` and
+``infra.vlist``) drives one ``lgn_input_cond`` with its notch filters built
+and disabled, and compares every output sample and every register read with
+a sample-by-sample model of the input conditioning rules. The bench has one
+block, so the L5 chain is exercised only by the top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - What it drives
+     - What it checks
+   * - ``input_cond``
+     - Reset values, register map, DC steps at two corners, blanking by
+       magnitude and by window power, gain sweep with saturation, AGC
+       windows, irregular strobes with pairs in consecutive cycles, reset
+       in mid-traffic and at a strobe
+     - Every output and read against the model
+   * - ``input_cond_dc_close``
+     - ``CTRL`` = 1, ``DC_SHIFT`` = 0, four spaced strobes at ``I = Q =
+       -8``, then two at +7 in consecutive cycles, then samples alternating
+       between -8 and +7 at ``GAIN`` = 1, and the mirrored pair
+     - ``DC_EST_I`` and ``DC_EST_Q`` equal ``E0 + ((x << 16) - E0) >>> k``
+       of the pair and stay within -8 x 2^16 to 7 x 2^16, and the later
+       outputs match the model, whose ``d`` stays within -240 to 240
+   * - ``input_cond_dc_random``
+     - 80 bursts of 40 strobes, each 1 to 12 cycles after the last (no
+       three in consecutive cycles), at a random ``DC_SHIFT``, DC level and
+       now and then ``GAIN``
+     - Every output, and both estimates after each burst, against the
+       model and the range
+
 Compact build smoke tests
 -------------------------
 

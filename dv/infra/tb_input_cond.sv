@@ -58,10 +58,10 @@ module tb_input_cond;
   } expected_t;
   expected_t due_q[$];
 
-  task automatic fail(string message);
+  function automatic void fail(string message);
     errors++;
     $error("cycle %0d: %s", cycle, message);
-  endtask
+  endfunction
 
   function automatic void model_reset();
     dc_en = 0;
@@ -136,13 +136,18 @@ module tb_input_cond;
 
     // DC removal
     for (int c = 0; c < 2; c++) begin
-      // A strobe right after the previous one meets the estimate before
-      // that sample's update
-      e[c] = x[c] * 65536 - (dc_en ? (back_to_back ? dc_before[c] : dc[c]) : 0);
-      dc_before[c] = dc[c];
+      longint base;
+      // A strobe right after the previous one meets the estimate before that
+      // sample's update, and its own update replaces that sample's
+      base = back_to_back ? dc_before[c] : dc[c];
+      e[c] = x[c] * 65536 - (dc_en ? base : 0);
+      dc_before[c] = base;
       d[c] = floor_div(e[c], 4096);
-      if (dc_en) dc[c] = dc[c] + floor_div(e[c], longint'(1) << dc_shift);
+      if (dc_en) dc[c] = base + floor_div(e[c], longint'(1) << dc_shift);
       else dc[c] = 0;
+      if (d[c] < -240 || d[c] > 240) fail($sformatf("model d %0d outside -240 to 240", d[c]));
+      if (dc[c] < -8 * 65536 || dc[c] > 7 * 65536)
+        fail($sformatf("model estimate %0d outside the range of x", dc[c]));
     end
 
     // Blanking
@@ -318,6 +323,13 @@ module tb_input_cond;
     endcase
   endfunction
 
+  task automatic check_estimate_range(logic [10:0] offset, logic [31:0] rdata);
+    checks++;
+    if ($signed(rdata) < -8 * 65536 || $signed(rdata) > 7 * 65536)
+      fail($sformatf("offset %h reads estimate %0d, outside -8 * 2^16 to 7 * 2^16", offset,
+                     $signed(rdata)));
+  endtask
+
   task automatic sample_and_check(iq4_t value, logic [10:0] offset);
     logic [31:0] rdata, expected;
     strobe_sample(value);
@@ -327,6 +339,7 @@ module tb_input_cond;
     checks++;
     if (rdata !== expected)
       fail($sformatf("read offset %h: %h, expected %h", offset, rdata, expected));
+    if (offset == 11'h050 || offset == 11'h054) check_estimate_range(offset, rdata);
   endtask
 
   function automatic iq4_t noise(int level, int offset_i, int offset_q);
@@ -336,10 +349,135 @@ module tb_input_cond;
     return value;
   endfunction
 
+  // One strobe in a given cycle after the last one, model and expected output included
+  int unsigned last_gap = 8;
+  task automatic strobe_after(int unsigned gap, iq4_t value);
+    if (gap > 1) begin
+      @(negedge clk);
+      strobe = 0;
+      raw = iq4_t'($urandom());
+      repeat (gap - 2) @(negedge clk);
+    end
+    @(negedge clk);
+    strobe = 1;
+    raw = value;
+    back_to_back = (gap == 1);
+    due_q.push_back('{due: cycle + Latency, value: model_sample(value)});
+    back_to_back = 0;
+    last_gap = gap;
+  endtask
+
+  task automatic strobes_idle();
+    @(negedge clk);
+    strobe = 0;
+    raw = iq4_t'($urandom());
+    repeat (8) @(negedge clk);
+  endtask
+
+  task automatic read_estimates();
+    logic [31:0] rdata;
+    for (int c = 0; c < 2; c++) begin
+      logic [10:0] offset;
+      offset = 11'h050 + 11'(4 * c);
+      reg_access(0, offset, 0, 0, rdata);
+      checks++;
+      if (rdata !== 32'(dc[c]))
+        fail($sformatf("DC_EST %0d reads %0d, model %0d", c, $signed(rdata), dc[c]));
+      check_estimate_range(offset, rdata);
+    end
+  endtask
+
+  // Four spaced samples at -8, then two at +7 in consecutive cycles, with
+  // k = 0 so that every update moves the estimate all the way to x
+  task automatic test_dc_close();
+    longint start_estimate[2];
+    longint expected;
+    sample_and_write(iq4_t'(0), 11'h004, 0);
+    sample_and_write(iq4_t'(0), 11'h000, 1);
+    for (int n = 0; n < 4; n++) strobe_after(8, iq4_t'({-4'sd8, -4'sd8}));
+    start_estimate = dc;
+    strobe_after(8, iq4_t'({4'sd7, 4'sd7}));
+    strobe_after(1, iq4_t'({4'sd7, 4'sd7}));
+    strobes_idle();
+    read_estimates();
+    for (int c = 0; c < 2; c++) begin
+      expected = start_estimate[c] + floor_div(7 * 65536 - start_estimate[c], 1);
+      checks++;
+      if (dc[c] != expected || expected != 7 * 65536)
+        fail($sformatf("model estimate %0d after the close pair, rule gives %0d", dc[c], expected));
+    end
+
+    // Later samples at gain 1, where d of -240 and -480 give different outputs
+    strobes_idle();
+    sample_and_write(iq4_t'({-4'sd8, -4'sd8}), 11'h008, 1);
+    for (int n = 0; n < 24; n++) begin
+      iq4_t value;
+      value = (n % 2 == 0) ? iq4_t'({-4'sd8, -4'sd8}) : iq4_t'({4'sd7, 4'sd7});
+      if (n % 6 == 5) sample_and_check(value, 11'h050 + 11'(4 * (n % 4 / 2)));
+      else begin
+        strobe_sample(value);
+        finish_period(0);
+      end
+    end
+
+    // The same pair again from the other side
+    sample_and_write(iq4_t'({4'sd7, 4'sd7}), 11'h008, 16);
+    strobe_after(8, iq4_t'({-4'sd8, -4'sd8}));
+    strobe_after(1, iq4_t'({-4'sd8, -4'sd8}));
+    strobes_idle();
+    read_estimates();
+  endtask
+
+  // Bursts of close strobes, 1 to 7 cycles apart, among spaced ones, at a random
+  // DC_SHIFT and DC level. Runs of three strobes in consecutive cycles are left out.
+  task automatic test_dc_random();
+    int bursts = 80;
+    int pairs = 0;
+    void'($value$plusargs("BURSTS=%d", bursts));
+    sample_and_write(iq4_t'(0), 11'h000, 1);
+    for (int burst = 0; burst < bursts; burst++) begin
+      int level;
+      level = $urandom_range(15) - 8;
+      sample_and_write(noise(1, level, -1 - level), 11'h004, $urandom_range(15));
+      if (burst % 10 == 9) sample_and_write(noise(1, level, -1 - level), 11'h008, $urandom_range(255));
+      last_gap = 8;
+      for (int n = 0; n < 40; n++) begin
+        int unsigned gap;
+        gap = ($urandom_range(1)) ? $urandom_range(7, 1) : $urandom_range(12, 8);
+        if (n == 0) gap = 8;
+        if (gap == 1 && last_gap == 1) gap = 2;
+        if (gap == 1) pairs++;
+        strobe_after(gap, (n % 9 == 4) ? iq4_t'($urandom()) : noise(2, level, -1 - level));
+      end
+      strobes_idle();
+      read_estimates();
+    end
+    checks++;
+    if (pairs < bursts) fail($sformatf("only %0d strobes in consecutive cycles", pairs));
+    $display("input_cond: %0d strobes in consecutive cycles over %0d bursts", pairs, bursts);
+  endtask
+
   initial begin
+    string test_name;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     model_reset();
     repeat (3) @(posedge clk);
     @(negedge clk) rst_n = 1;
+    case (test_name)
+      "all": run_all();
+      "dc_close": test_dc_close();
+      "dc_random": test_dc_random();
+      default: fail({"unknown test ", test_name});
+    endcase
+    repeat (Latency + 4) @(negedge clk);
+    checks++;
+    if (due_q.size() != 0) fail($sformatf("%0d outputs never came", due_q.size()));
+    if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
+    else $display("TEST FAILED errors=%0d", errors);
+    $finish;
+  end
+
+  task automatic run_all();
 
     // Reset values and pass-through
     sample_and_check(noise(8, 0, 0), 11'h000);
@@ -548,9 +686,6 @@ module tb_input_cond;
            ));
     $display("input_cond: %0d blanked, %0d saturated, %0d AGC windows", blanked_seen,
              saturated_seen, windows_seen);
-    if (errors == 0) $display("TEST PASSED checks=%0d", checks);
-    else $display("TEST FAILED errors=%0d", errors);
-    $finish;
-  end
+  endtask
 
 endmodule
