@@ -612,6 +612,12 @@ expects that set from the result that caused it.
        unassigned offsets and channel 64, counters cleared by a write, and a
        reset in the middle of the test followed by an access
      - Pass
+   * - ``top_host_gain_coef``
+     - After reset, through the AXI4-Lite port of ``lgn_gnss_top``, a write
+       of 0xFFFF_FFFF to every ``GAIN_COEF`` word (``tb_top_host``), which
+       must be answered OKAY and read back as 0x0000_FFFF for the slope
+       words (w = 1, 3, 5, 7) and 0x00FF_FFFF for the level words
+     - Fails on this release's RTL, where the slope words read 0x00FF_FFFF
    * - ``gain_modes``
      - 40 channels through pull-in, PLL start-up, adaptive and fallback at
        C/N0 25 to 45 dB-Hz, every PLL form as PIF and Kalman, one- and

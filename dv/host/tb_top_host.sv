@@ -354,6 +354,24 @@ module tb_top_host;
     read_check(20'h00010, 32'h0);
   endtask
 
+  // Coefficient table after reset: slope words keep [15:0], level words their 24 bits
+  task automatic test_gain_coef();
+    logic [19:0] addr;
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axi_write(20'h05114, 32'hFFFF_FFFF, resp);
+    check(resp == 2'b00, $sformatf("write 05114 answered %0d", resp));
+    read_check(20'h05114, 32'h0000_FFFF);
+    for (int r = 0; r < 12; r++)
+      for (int w = 0; w < 8; w++) begin
+        addr = 20'h05100 + 20'(32 * r + 4 * w);
+        write_ok(addr, 32'hFFFF_FFFF);
+        axi_read(addr, data, resp);
+        check(resp == 2'b00 && data == ((w % 2 == 1) ? 32'h0000_FFFF : 32'h00FF_FFFF),
+              $sformatf("GAIN_COEF row %0d word %0d reads %08h after FFFFFFFF", r, w, data));
+      end
+  endtask
+
   initial begin
     string name;
     rst_n   = 1'b0;
@@ -366,10 +384,14 @@ module tb_top_host;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
-    test_map();
-    test_channel();
-    test_irq();
-    test_reset();
+    if (name == "gain_coef") begin
+      test_gain_coef();
+    end else begin
+      test_map();
+      test_channel();
+      test_irq();
+      test_reset();
+    end
     repeat (20) @(posedge clk);
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
