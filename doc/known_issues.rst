@@ -132,6 +132,18 @@ Targets
 Failing tests
 -------------
 
+* ``test:top_host_gain_coef``: a write of 0xFFFF_FFFF to a slope word of
+  ``GAIN_COEF`` (w = 1, 3, 5, 7 of every row) reads back 0x00FF_FFFF,
+  where the slope field is [15:0] and the other bits must read as zero.
+  The register block keeps 24 bits of every coefficient word. The
+  sequencer takes only [15:0] of a slope, so the values in use are right.
+* ``test:input_cond``, ``test:input_cond_dc_close`` and
+  ``test:input_cond_dc_random``: after two strobes in consecutive cycles
+  the DC estimate holds both samples' updates, where the second update
+  must replace the first. With ``DC_SHIFT`` = 0, an estimate of -8 x 2^16
+  and two samples of +7 it reads 22 x 2^16, outside the range of ``x``,
+  and the design's own ``a_dc_range`` assertion fires. ``input_cond``
+  fails on the same rule in its irregular strobes.
 * ``test:lock_cn0_stats`` and ``test:sim/lock_cn0_stats_seed2`` run 64
   channels per kind and level in adaptive operation (sync as it happens,
   both components, a loop's phase error) and need 95% of each cell within
