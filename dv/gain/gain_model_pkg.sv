@@ -546,11 +546,12 @@ package gain_model_pkg;
       return (qa > floor_value) ? qa : floor_value;
     endfunction
 
-    // Interval fitted to the period
-    static function int fit_t(int request, int period, bit synced);
+    // Interval fitted to the period. A data component with one-epoch symbols
+    // gets one epoch, a pilot with period 1 the request.
+    static function int fit_t(int request, int period, bit synced, bit pilot);
       int p = (period < 2) ? 1 : period;
       if (p > 1 && !synced) return 1;
-      if (p == 1) return request;
+      if (p == 1) return pilot ? request : 1;
       if (request >= p) return p * (request / p);
       for (int d = request; d >= 1; d--) if (p % d == 0) return d;
       return 1;
@@ -676,7 +677,7 @@ package gain_model_pkg;
       e.hr = 0.0;
       e.settle = 0.0;
       e.t_low = fit_t(clamp_t(real'(2 * half) / real'(chan[c].epoch_ms)), chan[c].last_period,
-                      chan[c].last_synced);
+                      chan[c].last_synced, chan[c].last_pilot);
       e.t_high = e.t_low;
       ti = real'(e.t_low) * epoch;
       tau = half_spacing(c, e.t_low, epoch);
@@ -793,8 +794,8 @@ package gain_model_pkg;
             int n = pll_states;
             int request_low = clamp_t(t * (1.0 - 2.0 ** -12));
             int request_high = clamp_t(t * (1.0 + 2.0 ** -12));
-            e.t_low = fit_t(request_low, chan[c].last_period, chan[c].last_synced);
-            e.t_high = fit_t(request_high, chan[c].last_period, chan[c].last_synced);
+            e.t_low = fit_t(request_low, chan[c].last_period, chan[c].last_synced, chan[c].last_pilot);
+            e.t_high = fit_t(request_high, chan[c].last_period, chan[c].last_synced, chan[c].last_pilot);
             if (force_t > 0) begin
               e.t_low = force_t;
               e.t_high = force_t;

@@ -335,7 +335,7 @@ module tb_gain;
 
   // Status words keep four cycles apart
   task automatic send_status(int c, chan_mode_e mode, real cn0_dbhz, bit synced = 0,
-                             int period = 1, bit pilot = 0, bit aid_on = 0, bit restart = 0,
+                             int period = 1, int pilot = -1, bit aid_on = 0, bit restart = 0,
                              int gen = -1);
     gain_status_t word = '0;
     if (gen < 0 && !model.chan[c].has_status) restart = 1;
@@ -345,7 +345,9 @@ module tb_gain;
     word.mode = mode;
     word.restart = restart;
     word.cn0 = Cn0W'($rtoi(cn0_dbhz * 16.0 + 0.5));
-    word.pilot = pilot;
+    // Without a period and a component given, the status stands for a pilot with no
+    // secondary code
+    word.pilot = (pilot < 0) ? (period < 2) : pilot[0];
     word.synced = synced;
     word.period = PeriodW'(period);
     word.aid_on = aid_on;

@@ -157,6 +157,7 @@ module tb_gain_checks #(
     bit jerk_held;
     bit aid_on;
     bit pilot;
+    bit one_epoch_data;
     bit absent;
     bit false_lock;
     bit has_status;
@@ -416,14 +417,20 @@ module tb_gain_checks #(
       return chans[c].level;
     endfunction
 
-    static function automatic int fit_interval(real t_real, bit synced, int period);
+    // A channel whose status has no period stands for a pilot without a secondary code,
+    // unless a test marks it as a data component with one-epoch symbols
+    static function automatic bit is_pilot(int c, int period);
+      return chans[c].pilot || (period < 2 && !chans[c].one_epoch_data);
+    endfunction
+
+    static function automatic int fit_interval(real t_real, bit synced, int period, bit pilot);
       int r, p;
       r = $floor(t_real);
       if (r < 1) r = 1;
       if (r > 200) r = 200;
       p = (period < 2) ? 1 : period;
       if (p > 1 && !synced) return 1;
-      if (p == 1) return r;
+      if (p == 1) return pilot ? r : 1;
       if (r >= p) return p * (r / p);
       for (int d = r; d >= 1; d--) if (p % d == 0) return d;
       return 1;
@@ -442,7 +449,7 @@ module tb_gain_checks #(
       rs.band = chans[c].band;
       rs.epoch_ms = chans[c].epoch_ms;
       rs.period = (period < 2) ? 1 : period;
-      rs.pilot = chans[c].pilot;
+      rs.pilot = is_pilot(c, period);
       rs.synced = synced;
       rs.cn0_code = cn0_code;
       rs.jerk = (chans[c].aid_on && chans[c].jerk_held) ? chans[c].aided_jerk : jerk_default;
@@ -458,7 +465,7 @@ module tb_gain_checks #(
 
     static function automatic real half_of(int c, int t, bit synced, int period);
       int p = (period < 2) ? 1 : period;
-      int segment = (!chans[c].pilot && synced && t > p) ? p : t;
+      int segment = (!is_pilot(c, period) && synced && t > p) ? p : t;
       return real'(segment) * real'(chans[c].epoch_ms) * 1.0e-3 / 2.0;
     endfunction
 
@@ -480,7 +487,7 @@ module tb_gain_checks #(
       real ti, bw;
       real c_lin = 2.0 ** l;
       x.g = '{default: 0.0};
-      x.t = fit_interval(real'(2 * half) / real'(chans[c].epoch_ms), synced, period);
+      x.t = fit_interval(real'(2 * half) / real'(chans[c].epoch_ms), synced, period, is_pilot(c, period));
       ti = x.t * e;
       x.spacing = half_of(c, x.t, synced, period);
       x.mode_bits = ModeFll;
@@ -608,10 +615,10 @@ module tb_gain_checks #(
               end else begin
                 t_s = 2.0 ** (log2r(rows[row].b1_pif) - rows[row].mu1_pif * l);
               end
-              x.t = fit_interval(t_s / e, synced, period);
+              x.t = fit_interval(t_s / e, synced, period, is_pilot(c, period));
               // Within 2^-12 of a whole number either neighbour may result
-              if (t_seen != x.t && (t_seen == fit_interval(t_s / e * (1.0 - 2.0 ** -12), synced, period) ||
-                                    t_seen == fit_interval(t_s / e * (1.0 + 2.0 ** -12), synced, period))) begin
+              if (t_seen != x.t && (t_seen == fit_interval(t_s / e * (1.0 - 2.0 ** -12), synced, period, is_pilot(c, period)) ||
+                                    t_seen == fit_interval(t_s / e * (1.0 + 2.0 ** -12), synced, period, is_pilot(c, period)))) begin
                 x.t = t_seen;
               end
               ti = x.t * e;
@@ -794,7 +801,7 @@ module tb_gain_checks #(
     status.synced = synced;
     status.period = PeriodW'(period);
     status.aid_on = gain_model::chans[c].aid_on;
-    status.pilot = gain_model::chans[c].pilot;
+    status.pilot = gain_model::is_pilot(c, period);
     status.absent = absent;
     status.false_lock = false_lock;
     gain_model::chans[c].absent = absent;
@@ -1896,8 +1903,8 @@ module tb_gain_checks #(
         expect_set(56 + states, ChanModeAdaptive, real'(cn), 1, 20);
       end
     end
-    // A data channel with one-epoch symbols: past sync every epoch is its own
-    // FLL segment
+    // A data channel with one-epoch symbols, which runs at one epoch
+    gain_model::chans[59].one_epoch_data = 1;
     setup(59, 1, 0);
     expect_set(59, ChanModePullIn, 0.0, 0, 1);
     for (int cn = 8; cn <= 40; cn += 8) begin

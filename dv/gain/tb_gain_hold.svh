@@ -28,6 +28,7 @@
     gain_model::start_pll = s.order;
     gain_model::osc = s.osc;
     gain_model::chans[c].pilot = s.pilot;
+    gain_model::chans[c].one_epoch_data = !s.pilot && s.period < 2;
     write_ctrl();
     reg_write(20'h0500C, 32'($rtoi(s.jerk * 256.0 + 0.5)));
     setup(c, 1, 0, s.epoch_ms, s.band);
@@ -119,6 +120,7 @@
     reg_write(20'h0500C, 32'($rtoi(s.jerk * 256.0 + 0.5)));
     for (int k = 0; k < NumChannels; k++) begin
       gain_model::chans[k].pilot = s.pilot;
+      gain_model::chans[k].one_epoch_data = !s.pilot && s.period < 2;
       setup(k, 2, 0, s.epoch_ms, s.band);
     end
     wait_idle();

@@ -221,6 +221,8 @@
         automatic int chan = c;
         fork
           begin
+            // Channel 0 is a pilot without a secondary code, the only period that
+            // leaves every T open
             int periods[8] = '{1, 20, 20, 25, 4, 10, 2, 25};
             bit synced[8] = '{1, 1, 0, 1, 1, 1, 1, 1};
             int epoch_ms = (chan == 7) ? 4 : 1;
@@ -229,7 +231,7 @@
             settle(chan);
             for (int step = 0; step <= 80; step++) begin
               real cn0 = 25.0 + 0.25 * real'(step);
-              send_status(chan, ChanModeAdaptive, cn0, synced[chan], periods[chan], chan >= 3);
+              send_status(chan, ChanModeAdaptive, cn0, synced[chan], periods[chan], chan >= 3 || chan == 0);
               settle(chan);
             end
           end

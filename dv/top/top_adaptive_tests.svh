@@ -116,13 +116,15 @@ function automatic void adapt_truth(ref adapt_run_t run, input lgn_signal s);
   run.cycle_offset = 0.0;
 endfunction
 
-// T fitted to the tracked component's period
-function automatic bit adapt_t_fits(int t, int period);
-  return t >= 1 && t <= 200 && (period < 2 || t % period == 0 || period % t == 0);
+// T fitted to the tracked component's period. A data component (comp 0) with
+// one-epoch symbols runs one epoch.
+function automatic bit adapt_t_fits(int t, int period, int comp);
+  if (period < 2) return t == 1 || (comp != 0 && t >= 1 && t <= 200);
+  return t >= 1 && t <= 200 && (t % period == 0 || period % t == 0);
 endfunction
 
-function automatic int adapt_fit_t(int request, int period);
-  if (period < 2) return request;
+function automatic int adapt_fit_t(int request, int period, int comp);
+  if (period < 2) return (comp != 0) ? request : 1;
   if (request >= period) return period * (request / period);
   for (int d = request; d > 1; d--) if (period % d == 0) return d;
   return 1;
@@ -134,10 +136,10 @@ function automatic bit adapt_t_legal(adapt_run_t run, int mode, int t, bit synce
   int epoch_ms;
   epoch_ms = 1 << run.epoch_code;
   if (t == 1) return 1;
-  if (!synced || !adapt_t_fits(t, run.period)) return 0;
+  if (!synced || !adapt_t_fits(t, run.period, run.comp)) return 0;
   case (mode)
     lgn_track_pkg::ChanModePullIn:
-      return t == adapt_fit_t(2 * AdaptFallbackHalfMs / epoch_ms, run.period);
+      return t == adapt_fit_t(2 * AdaptFallbackHalfMs / epoch_ms, run.period, run.comp);
     lgn_track_pkg::ChanModePllStart: return t * epoch_ms <= AdaptEntryMaxMs;
     lgn_track_pkg::ChanModeAdaptive: return 1;
     default: return 0;

@@ -698,7 +698,7 @@ package trk_adaptive_pkg;
       int pb = prm.period;
       if (request < 1) request = 1;
       if (request > 200) request = 200;
-      if (pb <= 1) return request;
+      if (pb <= 1) return prm.pilot ? request : 1;
       if (!synced()) return 1;
       if (request >= pb) return pb * (request / pb);
       for (int t = request; t >= 1; t--) if (pb % t == 0) return t;
