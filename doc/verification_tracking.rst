@@ -623,7 +623,10 @@ expects that set from the result that caused it.
        C/N0 25 to 45 dB-Hz, every PLL form as PIF and Kalman, one- and
        two-state FLLs, the adaptive FLL assist, L1 and L5, 1 and 4 ms
        epochs, both oscillator rows, result ready 80% of cycles
-     - Pass. 1,840 sets, worst 1.2e-4 (PIF) and 1.8e-4 (Kalman) relative
+     - Pass on the rule before one-epoch data symbols were fitted to one
+       epoch: 1,840 sets, worst 1.2e-4 (PIF) and 1.8e-4 (Kalman) relative.
+       On this release's RTL the data channels with one-epoch symbols
+       (every fifth) now fail, as listed in the known issues
    * - ``gain_interval``
      - ``T`` from 1 to 200 epochs and the clamps, fitted to periods 1, 2,
        4, 10, 20 and 25, synchronized or not, 0.25 dB steps, zero and large
@@ -658,7 +661,10 @@ expects that set from the result that caused it.
    * - ``gain_random``
      - 32 channels in four rounds of random statuses, jerks, restarts,
        register settings and host bits, result ready 60% of cycles
-     - Pass. 981 sets
+     - Pass on the rule before one-epoch data symbols were fitted to one
+       epoch (981 sets). On this release's RTL its data channels with
+       one-epoch symbols (every fourth) now fail, as listed in the known
+       issues
 
 The figures were measured with ``make test-sim`` against gain ``94bfe21``,
 merged with tracking ``bd5222d`` and lock ``d9bac50``. The gain
@@ -736,6 +742,19 @@ shows bit sync no interval of a data channel straddles a bit edge.
        4.7 s after the drop
      - Pass. Lost, no update in the last 500 epochs, loop disabled in the
        lock status word, LOCK_STATE cleared by the stop
+   * - ``tracking_data_one_epoch_pb0``, ``tracking_data_one_epoch_pb1``
+     - A data component whose symbols last one epoch (GPS C/A code with
+       ``TRACK_CFG`` = 0x0000_1000 or 0x0001_1000, pilot off) at 56 dB-Hz
+       started 5 Hz off, 600 epochs. ``GAIN_CTRL`` = 0x8200_2001,
+       ``CN0_CFG`` = 4, ``SETTLE_SCALE`` = 0, ``PULLIN_TIME`` = 10,
+       ``START_HOLD`` = 5, ``PLD_CFG`` = 0x0206, the other registers at
+       reset. The lock-step model takes the period as 1
+     - Fails on this release's RTL (known issue). Checks: no set dropped
+       by ``T``, pull-in sets with a running FLL, PllStart by epoch 50 (two
+       meter windows of 16 epochs, 10 ms of FLL time and 8 epochs for the
+       sets) and Adaptive by epoch 121 (``NL``, the detector's time
+       constant of 64 intervals and the 5 ms hold), no Fallback or Lost,
+       every interval one epoch long, and no lock-step mismatch
    * - ``tracking_t_before_bit_sync``
      - GPS C/A at 40 dB-Hz with rows that ask for T = 20 ms at any C/N0,
        4,000 epochs
@@ -958,7 +977,8 @@ and the first six mismatches of each kind are logged as they happen. A
 mode or set mismatch that persists over consecutive intervals counts once.
 The line is also printed when the test stops at an earlier failed check. A
 channel with any mismatch fails one check of the test. The model has
-parameters for GPS C/A data, the E1 pilot and the L5 pilot. Channels of
+parameters for GPS C/A data, the E1 pilot and the L5 pilot (a test may
+change the model's bit period after the start). Channels of
 another component (E1 and L5 data) are named in the log and left out, and
 register writes the model does not read are listed. ``+NO_LOCKSTEP`` turns
 the check off, and no test in the lists uses it.

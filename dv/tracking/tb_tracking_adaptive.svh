@@ -52,6 +52,7 @@
   // Kalman sets of the gain unit per channel, those the model runs from a stored covariance,
   // and results with the limit flag
   int kalman_sets[NumChannels];
+  int pullin_fll_sets[NumChannels];
   int repeat_sets[NumChannels];
   int limit_sets[NumChannels];
   int model_limit_sets = 0;
@@ -180,6 +181,7 @@
       if (e.limit && e.limit_sure) model_limit_sets++;
     end
     if (r.limit) limit_sets[c]++;
+    if (r.mode == lgn_track_pkg::ChanModePullIn && r.set.fll_states != 0 && r.bn != 0) pullin_fll_sets[c]++;
     check_level = gmodel.commit(e, int'(r.set.t), e.level);
     log_unit_set(c, r, e);
     // A trigger that the running solve did not see asks for one more
@@ -341,6 +343,7 @@
       have_update[c] = 0;
       last_end_epoch[c] = -1;
       kalman_sets[c] = 0;
+      pullin_fll_sets[c] = 0;
       repeat_sets[c] = 0;
       limit_sets[c] = 0;
       sync_count[c] = 0;

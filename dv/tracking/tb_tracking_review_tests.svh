@@ -330,6 +330,54 @@
     adaptive_report();
   endtask
 
+  // A data component with one-epoch symbols (bit period 0 or 1) has no bit sync, so every
+  // interval must stay at one epoch. The lock unit's waits are cut: C/N0 valid after a window
+  // of 2^4 epochs, 10 ms of FLL time in PullIn, a 5 ms hold in PllStart, NL = 2 and b = 6.
+  task automatic test_data_one_epoch();
+    // PullIn: two meter windows, W_pull at T = 1 and 8 epochs for the sets and the hold result
+    localparam int PllStartBound = 2 * 16 + 10 + 8;
+    // PllStart: NL intervals, a claim within the detector's time constant 2^b, then W_hold
+    localparam int AdaptiveBound = PllStartBound + 2 + 64 + 5;
+    localparam int Epochs = 600;
+    int bit_period = 0;
+    int pll_start_at, adaptive_at;
+    int long_intervals = 0;
+    logic [31:0] events, takes, drops;
+    void'($value$plusargs("BIT_PERIOD=%d", bit_period));
+    watchdog_cycles = 4000000;
+    adaptive_init();
+    gain_write(gain_model_pkg::CtrlAddr, GainCtrlReset | 32'h1);
+    reg_write(Cn0CfgAddr, 32'd4);
+    reg_write(RegionLock + 20'h44, 32'd0);
+    reg_write(RegionLock + 20'h2C, 32'd10);
+    reg_write(RegionLock + 20'h3C, 32'd5);
+    reg_write(RegionLock + 20'h10, 32'h0206);
+    adaptive_start(0, SignalGpsCa, 56.0, 1, 5.0, 0, bit_period);
+    plant[0].epochs_per_bit = (bit_period < 2) ? 1 : bit_period;
+    // The model's GPS C/A template has 20-epoch bits
+    if (lockstep[0] != null) lockstep[0].m.prm.period = plant[0].epochs_per_bit;
+    run_all(1, Epochs);
+
+    pll_start_at = first_entry(0, lgn_track_pkg::ChanModePllStart);
+    adaptive_at = first_entry(0, lgn_track_pkg::ChanModeAdaptive);
+    foreach (status_trace[0][k]) if (status_t(status_trace[0][k]) > 1) long_intervals++;
+    reg_read(chan_addr(0, GainEventsOffset), events);
+    reg_read(GainTakeAddr, takes);
+    reg_read(GainDropAddr, drops);
+    $display("data_one_epoch: bit period %0d: %s; GAIN_EVENTS 0x%02x, %0d sets taken and %0d dropped, %0d pull-in sets with a running FLL, %0d epochs with T above 1",
+             bit_period, sequence_text(0), events[4:0], takes[15:0], drops[15:0], pullin_fll_sets[0], long_intervals);
+    check(events[0] && !events[3], $sformatf("sets taken and none dropped by T (GAIN_EVENTS 0x%02x)", events[4:0]));
+    check(pullin_fll_sets[0] > 0, "the gain unit sends pull-in sets with a running FLL");
+    check(pll_start_at >= 0 && pll_start_at <= PllStartBound,
+          $sformatf("PllStart from epoch %0d, the bound is %0d", pll_start_at, PllStartBound));
+    check(adaptive_at >= 0 && adaptive_at <= AdaptiveBound,
+          $sformatf("Adaptive from epoch %0d, the bound is %0d", adaptive_at, AdaptiveBound));
+    check(mode_sequence[0][$] == 3 && !visited(0, lgn_track_pkg::ChanModeFallback)
+          && !visited(0, lgn_track_pkg::ChanModeLost), "the channel stays adaptive");
+    if (bit_period < 2) check(long_intervals == 0, "no interval sums across a symbol edge");
+    adaptive_report();
+  endtask
+
   task automatic run_review_test(string name, output bit known);
     known = 1;
     case (name)
@@ -340,6 +388,7 @@
       "ramp_515_pilot": fork test_ramp_515_pilot(); join
       "sec_wrong_offset": fork test_sec_wrong_offset(); join
       "bit_wrong_phase": fork test_bit_wrong_phase(); join
+      "data_one_epoch": fork test_data_one_epoch(); join
       default: known = 0;
     endcase
   endtask
