@@ -289,6 +289,18 @@ Failing tests
 Weaknesses
 ----------
 
+* The input conditioning rule for strobes in consecutive cycles names
+  two strobes. With three or more in a row it does not say which estimate
+  the third sample meets, so ``input_cond_dc_random`` never draws two gaps
+  of one cycle in a row, and such runs are not checked. The shared model
+  gives every sample of such a run the estimate that the first one met.
+* The input conditioning testbench drives one block, the same module
+  that both bands use, so no test strobes the L5 chain in consecutive
+  cycles.
+* ``tracking_data_one_epoch_pb0`` and ``_pb1`` check that the gain unit
+  sends pull-in sets with a running FLL, and that the channel leaves
+  PullIn, which needs running FLL time, but not the FLL words of each set
+  taken.
 * ``adaptive_init`` of the tracking testbench writes ``GAIN_CTRL`` as 0x1,
   which sets ``enable`` but leaves ``start_pll`` at 3 and ``entry_fll`` at
   0 rather than their reset values of 2 and 2. Adaptive tests of tracking
