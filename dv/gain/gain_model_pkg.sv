@@ -546,7 +546,8 @@ package gain_model_pkg;
       return (qa > floor_value) ? qa : floor_value;
     endfunction
 
-    // Interval fitted to the period
+    // Interval fitted to the period. A data component with one-epoch symbols
+    // gets one epoch, a pilot with period 1 the request.
     static function int fit_t(int request, int period, bit synced, bit pilot);
       int p = (period < 2) ? 1 : period;
       if (p > 1 && !synced) return 1;

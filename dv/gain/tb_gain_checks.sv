@@ -157,6 +157,7 @@ module tb_gain_checks #(
     bit jerk_held;
     bit aid_on;
     bit pilot;
+    bit one_epoch_data;
     bit absent;
     bit false_lock;
     bit has_status;
@@ -416,6 +417,12 @@ module tb_gain_checks #(
       return chans[c].level;
     endfunction
 
+    // A channel whose status has no period stands for a pilot without a secondary code,
+    // unless a test marks it as a data component with one-epoch symbols
+    static function automatic bit is_pilot(int c, int period);
+      return chans[c].pilot || (period < 2 && !chans[c].one_epoch_data);
+    endfunction
+
     static function automatic int fit_interval(real t_real, bit synced, int period, bit pilot);
       int r, p;
       r = $floor(t_real);
@@ -442,7 +449,7 @@ module tb_gain_checks #(
       rs.band = chans[c].band;
       rs.epoch_ms = chans[c].epoch_ms;
       rs.period = (period < 2) ? 1 : period;
-      rs.pilot = chans[c].pilot;
+      rs.pilot = is_pilot(c, period);
       rs.synced = synced;
       rs.cn0_code = cn0_code;
       rs.jerk = (chans[c].aid_on && chans[c].jerk_held) ? chans[c].aided_jerk : jerk_default;
@@ -458,7 +465,7 @@ module tb_gain_checks #(
 
     static function automatic real half_of(int c, int t, bit synced, int period);
       int p = (period < 2) ? 1 : period;
-      int segment = (!chans[c].pilot && synced && t > p) ? p : t;
+      int segment = (!is_pilot(c, period) && synced && t > p) ? p : t;
       return real'(segment) * real'(chans[c].epoch_ms) * 1.0e-3 / 2.0;
     endfunction
 
@@ -480,7 +487,7 @@ module tb_gain_checks #(
       real ti, bw;
       real c_lin = 2.0 ** l;
       x.g = '{default: 0.0};
-      x.t = fit_interval(real'(2 * half) / real'(chans[c].epoch_ms), synced, period, chans[c].pilot);
+      x.t = fit_interval(real'(2 * half) / real'(chans[c].epoch_ms), synced, period, is_pilot(c, period));
       ti = x.t * e;
       x.spacing = half_of(c, x.t, synced, period);
       x.mode_bits = ModeFll;
@@ -608,11 +615,10 @@ module tb_gain_checks #(
               end else begin
                 t_s = 2.0 ** (log2r(rows[row].b1_pif) - rows[row].mu1_pif * l);
               end
-              x.t = fit_interval(t_s / e, synced, period, chans[c].pilot);
+              x.t = fit_interval(t_s / e, synced, period, is_pilot(c, period));
               // Within 2^-12 of a whole number either neighbour may result
-              if (t_seen != x.t &&
-                  (t_seen == fit_interval(t_s / e * (1.0 - 2.0 ** -12), synced, period, chans[c].pilot) ||
-                   t_seen == fit_interval(t_s / e * (1.0 + 2.0 ** -12), synced, period, chans[c].pilot))) begin
+              if (t_seen != x.t && (t_seen == fit_interval(t_s / e * (1.0 - 2.0 ** -12), synced, period, is_pilot(c, period)) ||
+                                    t_seen == fit_interval(t_s / e * (1.0 + 2.0 ** -12), synced, period, is_pilot(c, period)))) begin
                 x.t = t_seen;
               end
               ti = x.t * e;
@@ -795,7 +801,7 @@ module tb_gain_checks #(
     status.synced = synced;
     status.period = PeriodW'(period);
     status.aid_on = gain_model::chans[c].aid_on;
-    status.pilot = gain_model::chans[c].pilot;
+    status.pilot = gain_model::is_pilot(c, period);
     status.absent = absent;
     status.false_lock = false_lock;
     gain_model::chans[c].absent = absent;
@@ -964,7 +970,7 @@ module tb_gain_checks #(
     $fwrite(fd, "%s %0d %0d %0d %0d 0 %.9e %.9e %.6f %.6f 0.0 %0d 0.5", test_name, c,
             r.set.mode, r.set.pll_states, r.set.fll_states, ti, x.spacing, pll_bn, x.g.fbw,
             r.set.t);
-    $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d 0 0 0 0\n", r.set.gc.mant,
+    $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d 0 0 0 0 1\n", r.set.gc.mant,
             r.set.gc.expo, r.set.gf.mant, r.set.gf.expo, r.set.gr.mant, r.set.gr.expo,
             r.set.hf.mant, r.set.hf.expo, r.set.hr.mant, r.set.hr.expo);
     $fclose(fd);
@@ -1041,8 +1047,6 @@ module tb_gain_checks #(
     for (int k = 0; k < 3; k++) begin
       gain_result_t r;
       bit found;
-      // A pilot of period 1, so that T follows the fallback half
-      gain_model::chans[k].pilot = 1;
       setup(k, 1, 0, epochs[k], bands[k]);
       wait_idle();
       results.delete();
@@ -1076,7 +1080,6 @@ module tb_gain_checks #(
         solves++;
       end
     end
-    for (int k = 0; k < 3; k++) gain_model::chans[k].pilot = 0;
     gain_model::fallback_min = 2;
     reg_write(20'h0503C, 32'h4002);
     check(b_low < 2.0 ** -80 && b_high > 2.0 ** 160, "sweep spans b from below 2^-80 to above 2^160");
@@ -1227,9 +1230,6 @@ module tb_gain_checks #(
     // the hysteresis: q_a = 61.3^2 1 ms = 3.76, log2 1.91, boundary 1.66
     gain_model::jerk_default = real'($rtoi(61.3 * 256.0)) / 256.0;
     reg_write(20'h0500C, 32'($rtoi(61.3 * 256.0)));
-    // Pilots of period 1, so that T follows the adaptive rule
-    gain_model::chans[21].pilot = 1;
-    gain_model::chans[22].pilot = 1;
     setup(21, 2, 1);
     expect_set(21, ChanModePullIn, 0.0, 0, 1);
     send_status(21, ChanModePllStart, 38.0, 1, 1, 1);
@@ -1252,8 +1252,6 @@ module tb_gain_checks #(
     send_status(22, ChanModeAdaptive, 35.0, 1, 1);
     expect_set(22, ChanModeAdaptive, 35.0, 1, 1);
     check(gain_model::chans[22].level == 3, $sformatf("model level %0d, want 3", gain_model::chans[22].level));
-    gain_model::chans[21].pilot = 0;
-    gain_model::chans[22].pilot = 0;
     gain_model::jerk_default = 0.0;
     reg_write(20'h0500C, 0);
 
@@ -1269,8 +1267,6 @@ module tb_gain_checks #(
   endtask
 
   task automatic test_kalman();
-    // Pilots of period 1, so that T follows the adaptive rule
-    for (int c = 11; c <= 14; c++) gain_model::chans[c].pilot = 1;
     for (int n = 3; n >= 1; n--) begin
       int c = 10 + n;
       gain_model::pll_states = n;
@@ -1305,7 +1301,6 @@ module tb_gain_checks #(
     reg_write(20'h050A4, 32'h00A6_CFEF);
     gain_model::pll_states = 3;
     write_ctrl();
-    for (int c = 11; c <= 14; c++) gain_model::chans[c].pilot = 0;
   endtask
 
   // T fitted to the period, held at one epoch before sync
@@ -1332,9 +1327,6 @@ module tb_gain_checks #(
     real with_rate;
     gain_model::jerk_default = 98.0;
     reg_write(20'h0500C, 32'($rtoi(gain_model::jerk_default * 256.0)));
-    // Pilots of period 1, so that T follows the adaptive rule
-    gain_model::chans[30].pilot = 1;
-    gain_model::chans[31].pilot = 1;
     setup(30, 4);
     expect_set(30, ChanModePullIn, 0.0, 0, 1);
     first_sets = sent[30];
@@ -1391,8 +1383,6 @@ module tb_gain_checks #(
       results.delete();
       holds.delete();
     end
-    gain_model::chans[30].pilot = 0;
-    gain_model::chans[31].pilot = 0;
     gain_model::jerk_default = 0.0;
     reg_write(20'h0500C, 0);
   endtask
@@ -1913,8 +1903,8 @@ module tb_gain_checks #(
         expect_set(56 + states, ChanModeAdaptive, real'(cn), 1, 20);
       end
     end
-    // A data channel with one-epoch symbols: past sync every epoch is its own
-    // FLL segment
+    // A data channel with one-epoch symbols, which runs at one epoch
+    gain_model::chans[59].one_epoch_data = 1;
     setup(59, 1, 0);
     expect_set(59, ChanModePullIn, 0.0, 0, 1);
     for (int cn = 8; cn <= 40; cn += 8) begin
