@@ -970,7 +970,7 @@ module tb_gain_checks #(
     $fwrite(fd, "%s %0d %0d %0d %0d 0 %.9e %.9e %.6f %.6f 0.0 %0d 0.5", test_name, c,
             r.set.mode, r.set.pll_states, r.set.fll_states, ti, x.spacing, pll_bn, x.g.fbw,
             r.set.t);
-    $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d 0 0 0 0 1\n", r.set.gc.mant,
+    $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d 0 0 0 0\n", r.set.gc.mant,
             r.set.gc.expo, r.set.gf.mant, r.set.gf.expo, r.set.gr.mant, r.set.gr.expo,
             r.set.hf.mant, r.set.hf.expo, r.set.hr.mant, r.set.hr.expo);
     $fclose(fd);
@@ -1047,6 +1047,8 @@ module tb_gain_checks #(
     for (int k = 0; k < 3; k++) begin
       gain_result_t r;
       bit found;
+      // A pilot of period 1, so that T follows the fallback half
+      gain_model::chans[k].pilot = 1;
       setup(k, 1, 0, epochs[k], bands[k]);
       wait_idle();
       results.delete();
@@ -1080,6 +1082,7 @@ module tb_gain_checks #(
         solves++;
       end
     end
+    for (int k = 0; k < 3; k++) gain_model::chans[k].pilot = 0;
     gain_model::fallback_min = 2;
     reg_write(20'h0503C, 32'h4002);
     check(b_low < 2.0 ** -80 && b_high > 2.0 ** 160, "sweep spans b from below 2^-80 to above 2^160");
@@ -1230,6 +1233,9 @@ module tb_gain_checks #(
     // the hysteresis: q_a = 61.3^2 1 ms = 3.76, log2 1.91, boundary 1.66
     gain_model::jerk_default = real'($rtoi(61.3 * 256.0)) / 256.0;
     reg_write(20'h0500C, 32'($rtoi(61.3 * 256.0)));
+    // Pilots of period 1, so that T follows the adaptive rule
+    gain_model::chans[21].pilot = 1;
+    gain_model::chans[22].pilot = 1;
     setup(21, 2, 1);
     expect_set(21, ChanModePullIn, 0.0, 0, 1);
     send_status(21, ChanModePllStart, 38.0, 1, 1, 1);
@@ -1252,6 +1258,8 @@ module tb_gain_checks #(
     send_status(22, ChanModeAdaptive, 35.0, 1, 1);
     expect_set(22, ChanModeAdaptive, 35.0, 1, 1);
     check(gain_model::chans[22].level == 3, $sformatf("model level %0d, want 3", gain_model::chans[22].level));
+    gain_model::chans[21].pilot = 0;
+    gain_model::chans[22].pilot = 0;
     gain_model::jerk_default = 0.0;
     reg_write(20'h0500C, 0);
 
@@ -1267,6 +1275,8 @@ module tb_gain_checks #(
   endtask
 
   task automatic test_kalman();
+    // Pilots of period 1, so that T follows the adaptive rule
+    for (int c = 11; c <= 14; c++) gain_model::chans[c].pilot = 1;
     for (int n = 3; n >= 1; n--) begin
       int c = 10 + n;
       gain_model::pll_states = n;
@@ -1301,6 +1311,7 @@ module tb_gain_checks #(
     reg_write(20'h050A4, 32'h00A6_CFEF);
     gain_model::pll_states = 3;
     write_ctrl();
+    for (int c = 11; c <= 14; c++) gain_model::chans[c].pilot = 0;
   endtask
 
   // T fitted to the period, held at one epoch before sync
@@ -1327,6 +1338,9 @@ module tb_gain_checks #(
     real with_rate;
     gain_model::jerk_default = 98.0;
     reg_write(20'h0500C, 32'($rtoi(gain_model::jerk_default * 256.0)));
+    // Pilots of period 1, so that T follows the adaptive rule
+    gain_model::chans[30].pilot = 1;
+    gain_model::chans[31].pilot = 1;
     setup(30, 4);
     expect_set(30, ChanModePullIn, 0.0, 0, 1);
     first_sets = sent[30];
@@ -1383,6 +1397,8 @@ module tb_gain_checks #(
       results.delete();
       holds.delete();
     end
+    gain_model::chans[30].pilot = 0;
+    gain_model::chans[31].pilot = 0;
     gain_model::jerk_default = 0.0;
     reg_write(20'h0500C, 0);
   endtask
