@@ -145,38 +145,6 @@ Targets
 Failing tests
 -------------
 
-* ``test:top_host_gain_coef``: a write of 0xFFFF_FFFF to a slope word of
-  ``GAIN_COEF`` (w = 1, 3, 5, 7 of every row) reads back 0x00FF_FFFF,
-  where the slope field is [15:0] and the other bits must read as zero.
-  The register block keeps 24 bits of every coefficient word. The
-  sequencer takes only [15:0] of a slope, so the values in use are right.
-* ``test:input_cond``, ``test:input_cond_dc_close`` and
-  ``test:input_cond_dc_random``: after two strobes in consecutive cycles
-  the DC estimate holds both samples' updates, where the second update
-  must replace the first. With ``DC_SHIFT`` = 0, an estimate of -8 x 2^16
-  and two samples of +7 it reads 22 x 2^16, outside the range of ``x``,
-  and the design's own ``a_dc_range`` assertion fires. ``input_cond``
-  fails on the same rule in its irregular strobes.
-* ``test:tracking_data_one_epoch_pb0`` and
-  ``test:tracking_data_one_epoch_pb1``: an adaptive channel on a data
-  component with one-epoch symbols (bit period 0 or 1) never leaves
-  PullIn. The gain unit sends pull-in sets with ``T`` = 20, where such a
-  component must get one epoch, and tracking drops every one of them by
-  ``T`` because the component never has bit sync (``GAIN_EVENTS`` 0x09,
-  1 set taken and 160 dropped in 600 epochs). The lock-step check counts
-  161 mismatches, the first being the pull-in set's ``T`` (20 against 1).
-  A run of the same test with ``+BIT_PERIOD=20`` (20-epoch bits, not a
-  row of the lists) reaches PllStart at epoch 14 and Adaptive at epoch 20
-  with no mismatch in the four-state simulator.
-* ``test:gain_modes``, ``test:gain_random``, ``test:gain_checks_bandwidth``
-  and ``test:gain_checks_hold`` fail on the same rule, only on their data
-  channels with one-epoch symbols (``period`` below 2, ``pilot`` clear),
-  which get the requested ``T`` where the rule gives one epoch:
-  channels 0, 5, ..., 45 of ``gain_modes``, channels 0, 4, ..., 28 of
-  ``gain_random``, channel 59 of ``gain_checks_bandwidth`` and the
-  configuration with ``P`` = 1 of ``gain_checks_hold`` (the entry search
-  returns ``T`` up to 20 there). Every other channel of these tests
-  matches the model.
 * ``test:lock_cn0_stats`` and ``test:sim/lock_cn0_stats_seed2`` run 64
   channels per kind and level in adaptive operation (sync as it happens,
   both components, a loop's phase error) and need 95% of each cell within

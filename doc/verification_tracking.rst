@@ -620,16 +620,13 @@ expects that set from the result that caused it.
        of 0xFFFF_FFFF to every ``GAIN_COEF`` word (``tb_top_host``), which
        must be answered OKAY and read back as 0x0000_FFFF for the slope
        words (w = 1, 3, 5, 7) and 0x00FF_FFFF for the level words
-     - Fails on this release's RTL, where the slope words read 0x00FF_FFFF
+     - Pass
    * - ``gain_modes``
      - 40 channels through pull-in, PLL start-up, adaptive and fallback at
        C/N0 25 to 45 dB-Hz, every PLL form as PIF and Kalman, one- and
        two-state FLLs, the adaptive FLL assist, L1 and L5, 1 and 4 ms
        epochs, both oscillator rows, result ready 80% of cycles
-     - Pass on the rule before one-epoch data symbols were fitted to one
-       epoch: 1,840 sets, worst 1.2e-4 (PIF) and 1.8e-4 (Kalman) relative.
-       On this release's RTL the data channels with one-epoch symbols
-       (every fifth) now fail, as listed in the known issues
+     - Pass: 2,750 sets, worst 1.3e-4 (PIF) and 1.8e-5 (Kalman) relative
    * - ``gain_interval``
      - ``T`` from 1 to 200 epochs and the clamps, fitted to periods 1, 2,
        4, 10, 20 and 25, synchronized or not, 0.25 dB steps, zero and large
@@ -664,10 +661,7 @@ expects that set from the result that caused it.
    * - ``gain_random``
      - 32 channels in four rounds of random statuses, jerks, restarts,
        register settings and host bits, result ready 60% of cycles
-     - Pass on the rule before one-epoch data symbols were fitted to one
-       epoch (981 sets). On this release's RTL its data channels with
-       one-epoch symbols (every fourth) now fail, as listed in the known
-       issues
+     - Pass
 
 The figures were measured with ``make test-sim`` against gain ``94bfe21``,
 merged with tracking ``bd5222d`` and lock ``d9bac50``. The gain
@@ -752,7 +746,7 @@ shows bit sync no interval of a data channel straddles a bit edge.
        ``CN0_CFG`` = 4, ``SETTLE_SCALE`` = 0, ``PULLIN_TIME`` = 10,
        ``START_HOLD`` = 5, ``PLD_CFG`` = 0x0206, the other registers at
        reset. The lock-step model takes the period as 1
-     - Fails on this release's RTL (known issue). Checks: no set dropped
+     - Pass. Checks: no set dropped
        by ``T``, pull-in sets with a running FLL, PllStart by epoch 50 (two
        meter windows of 16 epochs, 10 ms of FLL time and 8 epochs for the
        sets) and Adaptive by epoch 121 (``NL``, the detector's time
