@@ -55,13 +55,13 @@ Features not built yet
   out and its routed netlist checked on the RTL before the lock, mode and
   gain changes of the last three releases, and has not been laid out again
   (it took about 80 minutes).
-* ``tracking`` and ``acq`` are laid out only under the older constraints,
-  with 20 ps of hold uncertainty and a minimum output delay of +20 ps, so
-  their rows show a hold margin of 20 ps inside the unit and none on the
-  wires to their neighbours. The other five units meet the 50 ps margin
-  (``make pnr UNIT=name``) and their routed netlists are proved (``make
-  equiv-routed UNIT=name``). Of these, ``input_cond`` was laid out from the
-  RTL of commit b3a767f.
+* ``tracking`` is laid out only under the older constraints, with 20 ps
+  of hold uncertainty and a minimum output delay of +20 ps, so its row
+  shows a hold margin of 20 ps inside the unit and none on the wires to its
+  neighbours. The other six units meet the 50 ps margin (``make pnr
+  UNIT=name``) and their routed netlists are proved (``make equiv-routed
+  UNIT=name``). Of these, ``input_cond`` was laid out from the RTL of
+  commit b3a767f.
 * The 50 ps hold margin is a flat clock uncertainty, not an on-chip
   variation derate, and is taken to cover the variation at both corners
   and the skew between the reference registers of two units. It is not

@@ -2154,10 +2154,10 @@ The figures below are those of ``make pnr UNIT=name``. Slacks
 are worst slack and total negative slack in ps, after extraction of the
 routed wires. Cells are the logic cells of the routed unit, without fill,
 tap and tie cells. The times are wall-clock seconds of synthesis and of the
-flow on a shared machine, with two threads (one or two in the rows with
+flow on a shared machine, with two threads (one or two in the row with
 20 ps). The second column gives the
 commit whose RTL the unit was laid out from and the hold margin of its
-constraints. The rows with 20 ps are from older constraints, with 20 ps of
+constraints. The row with 20 ps is from older constraints, with 20 ps of
 hold uncertainty and a minimum output delay of +20 ps, under which a path
 between two units kept no hold margin, and from older settings of the hold
 repair.
@@ -2200,16 +2200,16 @@ repair.
      - 417,005
      - 753 + 3,950
    * - ``acq``
-     - older RTL, 20 ps
-     - 312,760
-     - 66,086
-     - +393.8 / 0
-     - +38.3 / 0
-     - +1,286.1 / 0
-     - +10.3 / 0
+     - 19de92b, 50 ps
+     - 423,618
+     - 75,433
+     - +491.1 / 0
+     - +29.2 / 0
+     - +1,319.8 / 0
+     - +8.3 / 0
      - 0
-     - 359,396
-     - 278 + 2,756
+     - 469,917
+     - 27 + 239
    * - ``regs``
      - 19de92b, 50 ps
      - 4,577
@@ -2264,7 +2264,10 @@ split channel control (record store, access decoder and command issue).
 The hold margin costs area. The bank's hold repair inserted 73,085 buffers
 (21,933 and 48,605 in the two repairs after the clock tree, 2,547 after the
 global route), so the bank grew from 92,050 cells after synthesis to
-178,266 after routing, at 82% of its core. The register slave is at 90% of
+178,266 after routing, at 82% of its core. In the acquisition engine the
+repair inserted 112,672 buffers (64,307 and 45,757 after the clock tree,
+2,608 after the global route), which took it from 296,635 cells after
+synthesis to 423,618, at 64% of its core. The register slave is at 90% of
 its core. The RTL of channel control has not changed since its layout with
 the older constraints, and against that layout it lost 240 ps of WC setup
 slack. Setup still has 148 ps or more to spare in every unit.
@@ -2278,7 +2281,8 @@ repair and 5 ps of aim. ``chan_ctrl`` met (BC hold +1.0 ps), and the bank
 met hold after the global route but missed BC hold by 4.5 ps (6.6 ps in
 all) once the routed wires were extracted, at output ports such as
 ``status_o[803]``. Every row with 50 ps above is from the settings listed
-here, 15 ps of aim and the second repair.
+here, 15 ps of aim and the second repair, and ``acq`` met with them at its
+first attempt.
 
 The first run of ``tracking`` was ended by the machine's out-of-memory
 killer in the detailed router (5.6 GB, with other jobs on the machine), and
@@ -2289,11 +2293,11 @@ The acquisition engine holds five snapshot macros and the 512 lanes. The
 noncoherent ring runs from lane 511 down to lane 0 and from the squarer at
 lane 0 back into lane 511, so a placement in a line would stretch that last
 step across the die. The placer folded the ring by itself: in the routed
-layout the ring registers of lane 0 and lane 511 lie 3.2 um apart
+layout the ring registers of lane 0 and lane 511 lie 6.1 um apart
 (Manhattan distance of the centres of their 32 registers), while lane 255
-lies 140.6 um from lane 0 on a die of 345 um. The RTL was not changed for
+lies 141.3 um from lane 0 on a die of 347 um. The RTL was not changed for
 it. The distances were read from the placement of the routed design
-(``6_final.def``). The clock tree of this unit reported 280 ps of skew
+(``6_final.def``). The clock tree of this unit reported 246 ps of skew
 after it was built, and the unit met setup and hold with it after routing.
 
 Equivalence of routed netlists
@@ -2304,8 +2308,8 @@ Equivalence of routed netlists
 synthesized netlists. The figures are those of ``make equiv-routed
 UNIT=name`` on the same layouts as above, with one or two threads a proof
 on a shared machine, and ``regs`` is proved with ``HasAcq`` 1. The cell
-counts include the tie cells. The rows with 20 ps are from the layouts of
-the older constraints.
+counts include the tie cells. The row with 20 ps is from the layout of the
+older constraints.
 
 .. list-table::
    :header-rows: 1
@@ -2327,9 +2331,9 @@ the older constraints.
      - 1,192
      - no answer (exit 2, budget 1,200 s)
    * - ``acq``
-     - older RTL, 20 ps
-     - 313,380
-     - 529
+     - 19de92b, 50 ps
+     - 424,662
+     - 57
      - proved
    * - ``regs``
      - 19de92b, 50 ps
