@@ -671,3 +671,81 @@ landing found the faults below.
        issues).
      - ``top_cn0_weak`` with its check against the sums of its own dumps
        (fails), ``dv/top/cn0_spread.py``
+
+Review of the laid-out release
+------------------------------
+
+A read of the RTL, the constraints and the tests after the units were laid
+out found the faults below. Each RTL fault has a test that fails on the
+RTL before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - C18
+     - A write of 0xFFFF_FFFF to a slope word of ``GAIN_COEF`` read back
+       0x00FF_FFFF, where the field is [15:0]. The sequencer used only
+       [15:0], so the values in use were right.
+     - low
+     - Slope words keep [15:0] and read the rest as zero.
+     - ``top_host_gain_coef``
+   * - C19
+     - Two strobes in consecutive cycles added both samples' updates to
+       the DC estimate, so it left the range of ``x * 2^16`` (22 x 2^16
+       after -8 and two samples of +7) and ``a_dc_range`` fired.
+     - medium
+     - The update of the second sample replaces that of the first. The
+       rule is stated in the DC removal paragraph.
+     - ``input_cond_dc_close``, ``input_cond_dc_random``, ``input_cond``
+   * - C20
+     - An adaptive channel on a data component with one-epoch symbols
+       (``Pb`` of 0 or 1) never left PullIn. The gain unit asked for
+       ``T`` = 20 and tracking dropped every such set, because the
+       component never has bit sync.
+     - high
+     - The gain unit fits ``T`` to one epoch on a data component whose bit
+       period is below 2. A pilot of period 1 keeps the requested ``T``.
+     - ``tracking_data_one_epoch_pb0``, ``tracking_data_one_epoch_pb1``,
+       ``gain_modes``, ``gain_random``
+   * - C21
+     - Under a 180-degree false lock at ``T`` = 1 the halves of each epoch
+       are 90 degrees apart and consecutive prompts alternate in sign, so
+       the C/N0 meter collapsed and took every loop with it, and the forced
+       assist's FLL test on half-epoch spacing gave no bandwidth below
+       about 43 dB-Hz. The channel ended Lost with a strong signal.
+     - high
+     - The meter takes no epoch while false lock is set, and the forced
+       assist's FLL test spaces its halves by at least the fallback half.
+       Chosen on paired-seed campaigns of the model.
+     - ``tracking_false_lock_step_t1``, ``tracking_false_lock_step_t1_late``,
+       ``tracking_false_lock_step_t4``, ``tracking_false_lock_step_t20``,
+       ``make campaign CAMPAIGNS=flstep``
+   * - C22
+     - The layout's hold margin was 20 ps with no derate, and every output
+       had a minimum delay of +20 ps, a hold credit, so a wire between two
+       units was signed off with no margin at all.
+     - medium
+     - 50 ps of hold uncertainty, and every output held 70 ps past its
+       edge (the margin plus the neighbour's 20 ps input budget).
+     - ``make pnr``, ``make equiv-routed``
+   * - C23
+     - The register slave was laid out and proved with ``HasAcq`` = 0,
+       while the full build sets 1, so its paths to the acquisition engine
+       were in no layout.
+     - medium
+     - The layout unit and the equivalence proof take ``HasAcq`` = 1.
+     - ``make pnr UNIT=regs``, ``make equiv-routed UNIT=regs``
+   * - C24
+     - The two host sets behind the jerk figure were exempt from the
+       bandwidth check and measured +3.75% (1 ms) and +287% (20 ms).
+     - medium
+     - Every programmed set is checked. The jerk sets are designed as the
+       other host sets are, and the bandwidth correction runs until each
+       loop is within 0.5% of its aim.
+     - ``tracking_bandwidth``, ``tracking_jerk_1ms``, ``tracking_jerk_20ms``
