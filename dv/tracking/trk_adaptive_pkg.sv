@@ -47,6 +47,8 @@ package trk_adaptive_pkg;
     int false_lock_shift;
     bit fl_products;
     bit fl_drops;
+    int fl_meter;
+    int false_lock_hysteresis;
     real slip_thr;
 
     // Syncs
@@ -108,6 +110,8 @@ package trk_adaptive_pkg;
     real force_sigma_max;
     bit force_assist;
     int force_fll;
+    int force_half;
+    real force_floor;
     bit coast_absent;
     bit pullin_before_valid;
     bit t_snap;
@@ -344,6 +348,8 @@ package trk_adaptive_pkg;
     prm.false_lock_shift = 5;
     prm.fl_products = 0;
     prm.fl_drops = 0;
+    prm.fl_meter = 0;
+    prm.false_lock_hysteresis = 0;
     prm.slip_thr = 13107.0 / 65536.0;
 
     prm.bit_nb = 48;
@@ -404,6 +410,8 @@ package trk_adaptive_pkg;
     prm.force_sigma_max = 5.0;
     prm.force_assist = 1;
     prm.force_fll = 1;
+    prm.force_half = 1;
+    prm.force_floor = 0.0;
     prm.coast_absent = 1;
     prm.pullin_before_valid = 0;
     prm.t_snap = 1;
@@ -1186,10 +1194,23 @@ package trk_adaptive_pkg;
     function ad_set_t finish_set(ad_set_t set);
       if (set.pll_states > 0 && false_lock && prm.force_assist) begin
         int k = $rtoi($floor((cn0 - 22.0) / 2.0));
+        real th;
         if (k < 1) k = 1;
         if (k > 7) k = 7;
         set_fll_spacing(set);
-        set.fll_bw = fll_widest(prm.pullin_bw[k], set.fll_spacing, prm.force_fll, prm.force_sigma_max);
+
+        // The test takes the longer of the set's half and the fallback half (1), because on
+        // one-epoch halves it passes nothing below about 43 dB-Hz. The rule weighed beside it
+        // tests on the fallback half only where the set's own halves pass nothing (2).
+        th = set.fll_spacing;
+        if (prm.force_half == 1 && prm.fallback_half_s > th) th = prm.fallback_half_s;
+        set.fll_bw = fll_widest(prm.pullin_bw[k], th, prm.force_fll, prm.force_sigma_max);
+        if (prm.force_half == 2 && set.fll_bw == 0.0 && prm.fallback_half_s > th)
+          set.fll_bw = fll_widest(prm.pullin_bw[k], prm.fallback_half_s, prm.force_fll,
+                                  prm.force_sigma_max);
+
+        // A floor under the test's bandwidth, weighed in the false-lock campaign
+        if (set.fll_bw < prm.force_floor) set.fll_bw = prm.force_floor;
         set.fll_states = (set.fll_bw > 0.0) ? prm.force_fll : 0;
         gains_of(set);
       end
@@ -1206,7 +1227,7 @@ package trk_adaptive_pkg;
     // Meter and presence, every epoch
 
     function void meter(ad_epoch_t ep, real pw[2]);
-      real g[2], go[2], xn, xs, ps;
+      real g[2], go[2], xn, xs;
       bit consecutive;
       for (int k = 0; k < 2; k++) begin
         g[k] = ep.p[k] - ep.h[k];
@@ -1215,6 +1236,17 @@ package trk_adaptive_pkg;
       xn = (ep.h[0] - g[0]) ** 2 + (ep.h[1] - g[1]) ** 2;
       consecutive = prev_seen && (prm.sec_code ? (sec_sync && sec_settle_wait == 0) : (prm.period >= 2))
                     && !(!prm.sec_code && bit_sync && period_phase(ep.epoch) == 0);
+
+      // Meter rules under false lock, weighed in the false-lock campaign and not specified:
+      // no epoch taken (1, or 4 only while phase lock is claimed), the magnitude of each
+      // block's signal sum (2), or the in-phase term (3)
+      if ((prm.fl_meter == 1 || (prm.fl_meter == 4 && claimed)) && false_lock) begin
+        prev_p = pw;
+        prev_seen = 1;
+        presence(ep);
+        return;
+      end
+      if (prm.fl_meter == 3 && false_lock) consecutive = 0;
       if (consecutive) xs = pw[0] * prev_p[0] + pw[1] * prev_p[1];
       else if (claimed) xs = pw[0] * pw[0] - xn / 2.0;
       else xs = 4.0 * (ep.h[0] * g[0] + ep.h[1] * g[1]);
@@ -1246,7 +1278,8 @@ package trk_adaptive_pkg;
         real bias = 0.0;
         real bias_before = 0.0;
         foreach (blk_s[k]) begin
-          s += blk_s[k];
+          bit magnitude = prm.fl_meter == 2 && false_lock;
+          s += (magnitude && blk_s[k] < 0.0) ? -blk_s[k] : blk_s[k];
           n += blk_n[k];
         end
         if (!prm.sec_code && prm.period >= 2 && !bit_sync)
@@ -1262,8 +1295,12 @@ package trk_adaptive_pkg;
         if (cn0 > 0.0 && cn0 < 1023.0 / 16.0) cn0_before_sync = cn0 - bias + bias_before;
         if (real'(epochs_seen) * prm.epoch_s >= prm.cn0_settle_s - 1.0e-9) cn0_valid = 1;
       end
+      presence(ep);
+    endfunction
 
-      // Presence: prompt power and noise summed over the window, then their ratio
+    // Presence: prompt power and noise summed over the window, then their ratio
+    function void presence(ad_epoch_t ep);
+      real ps;
       ps = ep.p[0] * ep.p[0] + ep.p[1] * ep.p[1];
       if (prm.two_comp) ps = (ps + ep.po[0] * ep.po[0] + ep.po[1] * ep.po[1]) / 2.0;
       if (noise > 0.0) begin
@@ -1454,7 +1491,11 @@ package trk_adaptive_pkg;
       if (active.pll_states > 0) begin
         real angle = prm.fl_products ? angle_cycles(f_cross, f_dot)
                                      : f_lock / real'(1 << prm.false_lock_shift);
-        false_lock = ((angle < 0.0) ? -angle : angle) > prm.false_lock_thr;
+        real limit = prm.false_lock_thr;
+
+        // Weighed: once set, the flag clears only below the threshold over 2^hysteresis
+        if (false_lock) limit = limit / real'(1 << prm.false_lock_hysteresis);
+        false_lock = ((angle < 0.0) ? -angle : angle) > limit;
       end else false_lock = 0;
 
       if (claimed) begin
