@@ -17,7 +17,8 @@ COLUMNS = ["scenario", "option", "kind", "cn0", "err", "seed", "osc", "t", "offs
            "t_bit", "t_sec", "t_claim", "t_adaptive", "t_raised", "t_lost", "mode",
            "fallbacks", "reentries", "claims", "intervals", "claim_intervals", "max_t",
            "t_drop", "t_back", "t_refuse", "cn0_refuse", "ferr", "tail_deg", "ferr_dip",
-           "held", "max_phase", "hold_bn", "hold_valid", "t_end", "cn0_after"]
+           "held", "max_phase", "hold_bn", "hold_valid", "t_end", "cn0_after", "sync",
+           "step_mode", "t_fixed", "cn0_end", "t_step"]
 
 KINDS = {0: "GPS C/A", 1: "E1 pilot", 2: "L5 pilot"}
 
@@ -55,7 +56,22 @@ def clopper_pearson(k, n, alpha=0.05):
 # The model parameters that differ from the specification's reset values
 SPEC_OPTION = "margin=2.5;half_min=0.002"
 
+# The forced assist's FLL test on the set's own halves, as before the false-lock campaign
+OWN_HALVES = ";force_half=0"
+
+FL_RULES = ("", OWN_HALVES, ";fl_meter=1", ";fl_meter=4", ";fl_meter=2", ";fl_meter=3",
+            ";force_half=2", OWN_HALVES + ";force_floor=0.5", ";fl_thr=8192;fl_hysteresis=2",
+            ";fl_shift=6")
+
 START_OPTS = ["", "fll_fraction=0.3", "pullin_before_valid=1"]
+
+
+def falselock_runs(kind, cn0):
+    """A step of exactly 1/(2T) in Adaptive at 4 s, with the carrier phase a quarter cycle back so
+    that the loop sees no phase step, and every coefficient row asking for that T. Sync is given
+    at the start."""
+    return [dict(SCENARIO="flstep", KIND=kind, CN0=cn0, ERR=1, SECONDS=9, EVENT=4, SYNC=1,
+                 QUARTER=1, ROWS_T=t) for t in (1, 4, 20)]
 
 
 def campaigns(seeds):
@@ -72,9 +88,7 @@ def campaigns(seeds):
                          VALUE=0.25, FSTEP=40, AFTER=after))
     for event in (0.001, 6):
         runs.append(dict(SCENARIO="ramp", KIND=0, CN0=40, ERR=1, SECONDS=12, EVENT=event, VALUE=515))
-    for t in (1, 4, 20):
-        runs.append(dict(SCENARIO="falselock", KIND=0, CN0=38, T=t, SECONDS=5,
-                         ERR=0.5 / (t * 1e-3)))
+    runs += falselock_runs(0, 38)
     runs.append(dict(SCENARIO="dip", KIND=0, CN0=40, ERR=1, SECONDS=12, EVENT=6, DIP=100,
                      DIPCN0=-30, AFTER=40))
     c["bounds"] = (runs, [SPEC_OPTION])
@@ -115,11 +129,7 @@ def campaigns(seeds):
                                  SECONDS=max(2, 0.2 * t), OFFSET=frac / (t * 1e-3)))
     c["claim"] = (runs, ["ksigma=0", "ksigma=3"], 300)
 
-    runs = []
-    for t in (1, 4, 20):
-        runs.append(dict(SCENARIO="falselock", KIND=0, CN0=38, T=t, SECONDS=5,
-                         ERR=0.5 / (t * 1e-3)))
-    c["falselock"] = (runs, ["force_assist=1", "force_assist=0"])
+    c["falselock"] = (falselock_runs(0, 38), [SPEC_OPTION, SPEC_OPTION + ";force_assist=0"])
 
     runs = [dict(SCENARIO="ramp", KIND=0, CN0=40, ERR=1, SECONDS=15, EVENT=6, VALUE=515),
             dict(SCENARIO="ramp", KIND=2, CN0=40, ERR=1, SECONDS=15, EVENT=6, VALUE=515)]
@@ -157,6 +167,24 @@ def campaigns(seeds):
     c["halfstrong"] = (c["strong"][0] + c["falselock"][0], ["", "need_rule=2"])
     c["halfjerk"] = (c["jerk"][0] + c["weakhold"][0], half_options + ["order=3"])
 
+    # False lock on every component: data with bit sync, the L5 pilot with secondary sync, and
+    # data without bit transitions and so without bit sync (one epoch only), there also at the
+    # 59 dB-Hz of 28 to 30 dB per epoch. Beside the reset and the rule before it, the options
+    # weigh meter rules (fl_meter), other forced-assist tests, a flag with hysteresis or a longer
+    # filter, and the proposed fallback half search.
+    runs = falselock_runs(0, 38) + falselock_runs(2, 38)
+    for cn0 in (38, 59):
+        runs.append(dict(SCENARIO="flstep", KIND=0, CN0=cn0, ERR=1, SECONDS=9, EVENT=4,
+                         NOBITS=1, QUARTER=1, ROWS_T=1))
+    c["flstep"] = (runs, [SPEC_OPTION + o for o in FL_RULES + (";need_rule=2",)])
+
+    # Claims off the carrier under the rules weighed. The forced assist does not act on the
+    # open loop, so the reset and the rule before it read the same.
+    c["flclaim"] = (c["claim"][0], ["ksigma=3" + o for o in FL_RULES if "force" not in o], 300)
+
+    # The bounds before and after the false-lock rules, on the same seeds
+    c["flbounds"] = (c["bounds"][0], [SPEC_OPTION, SPEC_OPTION + OWN_HALVES])
+
     # Short screen of the model defaults: weak C/A and pilot starts, re-entry and the dip
     runs = [dict(SCENARIO="start", KIND=0, CN0=cn0, ERR=1, SECONDS=12) for cn0 in (25, 30)]
     runs += [dict(SCENARIO="start", KIND=kind, CN0=27, ERR=1, SECONDS=12) for kind in (1, 2)]
@@ -170,7 +198,9 @@ def run_one(binary, outdir, name, index, run, option, seeds, seed0):
     if os.path.exists(out):
         os.remove(out)
     args = [binary, f"+OUT={out}", f"+OPTION={option}", f"+SEEDS={seeds}", f"+SEED0={seed0}"]
-    args += [f"+{k}={v}" for k, v in run.items()]
+    flags = ("SYNC", "NOBITS", "QUARTER")
+    args += [f"+{k}={v}" for k, v in run.items() if k not in flags]
+    args += [f"+{k}" for k in flags if run.get(k)]
     result = subprocess.run(args, capture_output=True, text=True)
     if "TEST PASSED" not in result.stdout:
         raise RuntimeError(f"{' '.join(args)} failed:\n{result.stdout}\n{result.stderr}")

@@ -81,7 +81,7 @@ def runs_of(rows):
     return blocks
 
 
-def bounds(rows):
+def bounds(rows, suffix=""):
     starts = []
     events = []
     for g in runs_of(rows):
@@ -113,18 +113,18 @@ def bounds(rows):
                 events.append([case, "Adaptive", rate(len(reached), n), f"{bound} ({p95})"])
             events.append([case, "Adaptive at 12 s", rate(sum(1 for r in g if r["mode"] == "AdAdaptive"), n), "-"])
             events.append([case, "Lost", rate(sum(1 for r in g if r["mode"] == "AdLost"), n), "-"])
-        elif scenario == "falselock":
+        elif scenario == "flstep":
             corrected = sum(1 for r in g if r["mode"] == "AdAdaptive" and abs(f(r, "ferr")) < 250.0 / int(r0["t"]))
-            events.append([f"180-degree false lock at T = {r0['t']} ms, 38 dB-Hz",
-                           "Adaptive, within 1/(4T) of the carrier", rate(corrected, n), "5.0"])
+            events.append([f"180-degree false lock at T = {r0['t']} ms, {float(r0['cn0']):.0f} dB-Hz",
+                           "Adaptive, within 1/(4T) of the carrier at 5 s", rate(corrected, n), "5.0"])
         elif scenario == "dip":
             lost = [f(r, "t_lost") - 6.0 for r in g if f(r, "t_lost") >= 6.0]
             p95, bound = bound_of(lost, n, 6.0)
             events.append(["Signal lost at 6 s from 40 dB-Hz", "Lost", rate(len(lost), n), f"{bound} ({p95})"])
-    table("Weak starts on the reset values, model trials, bound (95th percentile) in s",
+    table("Weak starts on the reset values, model trials, bound (95th percentile) in s" + suffix,
           ["Signal", "C/N0 (dB-Hz)", "Start error (Hz)", "Adaptive at raised T", "Sync", "Phase lock", "Adaptive",
            "Raised T"], starts)
-    table("Events on the reset values, model trials, bound (95th percentile) in s from the event",
+    table("Events on the reset values, model trials, bound (95th percentile) in s from the event" + suffix,
           ["Case", "Event", "Trials", "Bound"], events)
 
 
@@ -257,12 +257,33 @@ def falselock(rows):
     for key, g in groups(rows, ["t", "option"]).items():
         n = len(g)
         corrected = sum(1 for r in g if r["mode"] == "AdAdaptive" and abs(f(r, "ferr")) < 250.0 / int(key[0]))
-        direct = sum(1 for r in g if r["mode"] == "AdAdaptive" and int(r["fallbacks"]) == 0)
-        times = [f(r, "t_adaptive") for r in g if f(r, "t_adaptive") >= 0]
+        direct = sum(1 for r in g if r["mode"] == "AdAdaptive" and f(r, "t_drop") < 0)
+        times = [f(r, "t_fixed") for r in g if f(r, "t_fixed") >= 0]
         body.append([key[0], option(key[1]), rate(corrected, n), rate(direct, n), median(times)])
-    table("180-degree false lock, channels of 100 [95% interval]",
+    table("180-degree false lock at 38 dB-Hz [95% interval]",
           ["T (ms)", "Option", "In Adaptive on the signal at 5 s", "Without a fallback",
-           "Time to Adaptive (s), median"], body)
+           "Time to correction (s), median"], body)
+
+
+def flstep(rows):
+    body = []
+    components = {("0", "1"): "GPS C/A, bit sync", ("2", "1"): "L5 pilot, secondary sync",
+                  ("0", "0"): "GPS C/A data, no bit sync"}
+    for key, g in groups(rows, ["kind", "sync", "cn0", "t", "option"]).items():
+        n = len(g)
+        t = int(key[3])
+        stepped = [r for r in g if r["step_mode"] == "AdAdaptive" and int(r["t_step"]) == t]
+        corrected = sum(1 for r in stepped if 0.0 <= f(r, "t_fixed") <= 5.0)
+        at_end = sum(1 for r in stepped if r["mode"] == "AdAdaptive" and abs(f(r, "ferr")) < 250.0 / t)
+        lost = sum(1 for r in stepped if r["mode"] == "AdLost")
+        times = [f(r, "t_fixed") for r in stepped if f(r, "t_fixed") >= 0]
+        body.append([components[(key[0], key[1])], f"{float(key[2]):.0f}", key[3], option(key[4]),
+                     f"{len(stepped)}/{n}", rate(corrected, len(stepped)), rate(at_end, len(stepped)),
+                     str(lost), median(times)])
+    table("Step of exactly 1/(2T) in Adaptive, phase a quarter cycle back [95% interval]",
+          ["Component", "C/N0", "T (ms)", "Option", "In Adaptive at T at the step",
+           "Corrected within 5.0 s", "In Adaptive on the signal at 5 s", "Lost",
+           "Time to correction (s), median"], body)
 
 
 def reentry(rows):
@@ -384,6 +405,13 @@ def main():
             falselock(rows)
         elif name == "reentry":
             reentry(rows)
+        elif name == "flclaim":
+            claim_compact(rows)
+        elif name == "flstep":
+            flstep(rows)
+        elif name == "flbounds":
+            for key in groups(rows, ["option"]):
+                bounds([r for r in rows if r["option"] == key[0]], f", {option(key[0])}")
         elif name in ("screen", "halfweak"):
             screen(rows)
         elif name == "strong":
@@ -395,7 +423,7 @@ def main():
             cap_matrix([r for r in rows if r["scenario"] == "start"],
                        "Strong starts in Adaptive at 6 s by fallback half rule, % of 100 channels "
                        "[95% interval], channels lost and median time to lock")
-            falselock([r for r in rows if r["scenario"] == "falselock"])
+            falselock([r for r in rows if r["scenario"] == "flstep"])
         elif name == "capweak":
             cap_matrix(rows, "Weak starts in Adaptive at 12 s by FLL cap, % of 100 channels "
                        "[95% interval], channels lost and median time to lock")

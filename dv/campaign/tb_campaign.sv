@@ -28,6 +28,10 @@ module tb_campaign;
     int fixed_t;
     real offset_hz;
     real freq_step;
+    bit no_bits;
+    bit sync;
+    bit quarter;
+    int rows_t;
   } trial_t;
 
   ad_params_t base;
@@ -82,9 +86,14 @@ module tb_campaign;
         "force_fll": prm.force_fll = int'(v);
         "fl_drops": prm.fl_drops = (v != 0.0);
         "fl_shift": prm.false_lock_shift = int'(v);
+        "fl_thr": prm.false_lock_thr = v / 65536.0;
+        "fl_hysteresis": prm.false_lock_hysteresis = int'(v);
         "assist_fraction": prm.assist_fraction = v;
         "assist_sigma": prm.assist_sigma_max = v;
         "force_assist": prm.force_assist = (v != 0.0);
+        "force_floor": prm.force_floor = v;
+        "force_half": prm.force_half = int'(v);
+        "fl_meter": prm.fl_meter = int'(v);
         "coast": prm.coast_absent = (v != 0.0);
         "presence_s": prm.presence_s = v;
         "presence_on": prm.presence_on = v;
@@ -171,6 +180,10 @@ module tb_campaign;
     bit event_done = 0;
     real hold_bn = 0.0;
     bit hold_valid = 0;
+    int t_step = tr.fixed_t;
+    string step_mode = "-";
+    real t_fixed = -1.0;
+    bit stepped_off = 0;
 
     prm.jerk = tr.jerk_hz_s2 * prm.lambda;
     prm.osc = (tr.osc == 2) ? 1 : 0;
@@ -184,11 +197,21 @@ module tb_campaign;
     end
     apply_option(prm, tr.option);
 
+    // Every row asks for the same T at every C/N0, as the tracking testbench writes them
+    if (tr.rows_t > 0)
+      for (int r = 0; r < 12; r++) begin
+        ad_tables::pif_b1[r] = (real'(tr.rows_t) + 0.5) * prm.epoch_s;
+        ad_tables::pif_mu1[r] = 0.0;
+        ad_tables::kf_b1[r] = (real'(tr.rows_t) + 0.5) * prm.epoch_s;
+        ad_tables::kf_mu1[r] = 0.0;
+      end
+
     plant = new(0, tr.seed);
     plant.set_kind((tr.kind == 0) ? SignalGpsCa : (tr.kind == 1) ? SignalE1 : SignalL5);
     plant.set_cn0(tr.cn0, 1);
     bit_offset = int'(tr.seed % 64'd20);
     plant.bit_offset = (tr.kind == 0) ? bit_offset : 0;
+    plant.fixed_bits = tr.no_bits;
     if (pilot) sec_true = int'(tr.seed % longint'(plant.pilot_sec.size()));
     doppler = -3000.0 + real'(tr.seed % 64'd997) * 6.0;
     plant.traj = new((tr.scenario == "hold") ? 0.0 : real'(tr.seed % 64'd100) / 100.0, doppler, 0.0, 0.0);
@@ -212,17 +235,15 @@ module tb_campaign;
                real'(cmd.code_freq) / Two48, 6000);
 
     // Scenario set-up
-    if (tr.scenario == "hold" || tr.scenario == "falselock") begin
+    if (tr.scenario == "hold") begin
       ad_set_t set;
       chan.give_sync(pilot ? sec_true
                            : (20 - bit_offset) % 20);
       chan.cn0 = tr.cn0;
       chan.cn0_valid = 1;
-      set = chan.entry_at(tr.fixed_t, tr.scenario == "hold");
+      set = chan.entry_at(tr.fixed_t, 1);
       chan.cn0_valid = 0;
-      if (tr.scenario == "hold")
-        chan.load_fixed(set.t, set.g, set.pll_states, set.fll_states, set.fll_spacing);
-      else chan.force_entry(set, 0);
+      chan.load_fixed(set.t, set.g, set.pll_states, set.fll_states, set.fll_spacing);
       hold_bn = set.pll_bn;
       hold_valid = set.valid;
     end
@@ -233,7 +254,7 @@ module tb_campaign;
       chan.load_fixed(tr.fixed_t, g, 2, 0, real'(tr.fixed_t) * prm.epoch_s / 2.0);
     end
     if (tr.scenario == "reentry" || tr.scenario == "dip" || tr.scenario == "ramp"
-        || tr.scenario == "weakhold" || tr.scenario == "jerk")
+        || tr.scenario == "weakhold" || tr.scenario == "jerk" || (tr.scenario == "flstep" && tr.sync))
       chan.give_sync(pilot ? sec_true
                            : (20 - bit_offset) % 20);
 
@@ -250,12 +271,10 @@ module tb_campaign;
 
       // Truth
       phase = plant.last_phase_error;
-      if (tr.scenario == "hold" || tr.scenario == "falselock") begin
+      if (tr.scenario == "hold") begin
         real a = phase - $floor(phase + 0.5);
-        if (tr.scenario == "hold") begin
-          if ((a < 0.0 ? -a : a) > max_phase) max_phase = (a < 0.0) ? -a : a;
-          if (max_phase > 0.25) held = 0;
-        end
+        if ((a < 0.0 ? -a : a) > max_phase) max_phase = (a < 0.0) ? -a : a;
+        if (max_phase > 0.25) held = 0;
       end
       if (t_now > tr.seconds - 1.0) begin
         real v = 360.0 * wrap_half(phase);
@@ -274,6 +293,14 @@ module tb_campaign;
         end else if (tr.scenario == "dip") begin
           cn0_now = tr.dip_cn0;
           plant.set_cn0(cn0_now, 1);
+        end else if (tr.scenario == "flstep") begin
+          // Exactly 1/(2T) at the epoch boundary, with the phase a quarter cycle back so that the
+          // first interval after the step has the same mean phase as before it
+          real t0 = plant.sample_time(plant.next_first);
+          t_step = chan.active.t;
+          step_mode = chan.mode.name();
+          if (tr.quarter) phase_step(plant.traj, t0, -0.25);
+          plant.traj.add_step(t0 + 1.0e-6, 0.5 / (real'(t_step) * prm.epoch_s));
         end else if (tr.scenario == "ramp") begin
           real t0 = plant.sample_time(plant.next_first);
           plant.traj.add_jerk(t0, tr.event_value / 0.01);
@@ -321,18 +348,25 @@ module tb_campaign;
         end
         last_mode = chan.mode;
       end
+      if (tr.scenario == "flstep" && event_done && t_fixed < 0.0) begin
+        bit near = (plant.last_freq_error * SampleRate) ** 2 < (0.25 / (real'(t_step) * prm.epoch_s)) ** 2;
+        if (!near) stepped_off = 1;
+        if (stepped_off && near && chan.mode == AdAdaptive) t_fixed = t_now - tr.event_s;
+      end
       if (tr.scenario == "hold" && !held) break;
     end
 
     // One row per trial
-    $fdisplay(fd, "%s,%s,%0d,%0.2f,%0.2f,%0d,%0d,%0d,%0.4f,%0.3f,%0.3f,%0.3f,%0.3f,%0.3f,%0.3f,%s,%0d,%0d,%0d,%0d,%0d,%0.4f,%0.3f,%0.3f,%0.3f,%0.3f,%0.2f,%0.3f,%0.2f,%0d,%0.2f,%0.3f,%0d,%0d,%0.2f",
-              tr.scenario, tr.option, tr.kind, tr.cn0, tr.start_err_hz, tr.seed, tr.osc, tr.fixed_t,
+    $fdisplay(fd, "%s,%s,%0d,%0.2f,%0.2f,%0d,%0d,%0d,%0.4f,%0.3f,%0.3f,%0.3f,%0.3f,%0.3f,%0.3f,%s,%0d,%0d,%0d,%0d,%0d,%0.4f,%0.3f,%0.3f,%0.3f,%0.3f,%0.2f,%0.3f,%0.2f,%0d,%0.2f,%0.3f,%0d,%0d,%0.2f,%0d,%s,%0.3f,%0.2f,%0d",
+              tr.scenario, tr.option, tr.kind, tr.cn0, tr.start_err_hz, tr.seed, tr.osc,
+              (tr.rows_t > 0) ? tr.rows_t : t_step,
               tr.offset_hz, chan.t_bit_sync, chan.t_sec_sync, chan.t_first_claim, chan.t_adaptive,
               chan.t_raised, chan.t_lost, chan.mode.name(), chan.fallbacks, chan.reentries,
               chan.claims, chan.intervals, chan.claim_intervals, chan.max_t,
               t_drop, t_back, t_refuse, cn0_refuse, plant.last_freq_error * SampleRate,
               (tail_n > 0) ? $sqrt(tail_sq / real'(tail_n)) : -1.0, max_ferr_dip, held,
-              360.0 * max_phase, hold_bn, hold_valid, chan.active.t, tr.cn0_after);
+              360.0 * max_phase, hold_bn, hold_valid, chan.active.t, tr.cn0_after, tr.sync,
+              step_mode, t_fixed, chan.cn0, t_step);
   endtask
 
   // The 30 dB-Hz jitter case of the tracking testbench: the floating-point loop and the
@@ -445,7 +479,7 @@ module tb_campaign;
       tr = '{scenario: scenario, option: option, kind: 0, cn0: 30.0, start_err_hz: 1.0,
              seconds: 10.0, seed: 1, osc: 1, jerk_hz_s2: 0.0, event_s: 0.0, event_value: 0.0,
              cn0_after: 30.0, dip_s: 0.0, dip_cn0: 15.0, fall_db_s: 0.0, fixed_t: 1,
-             offset_hz: 0.0, freq_step: 0.0};
+             offset_hz: 0.0, freq_step: 0.0, no_bits: 0, sync: 0, quarter: 0, rows_t: 0};
       void'($value$plusargs("KIND=%d", tr.kind));
       void'($value$plusargs("CN0=%f", tr.cn0));
       void'($value$plusargs("ERR=%f", tr.start_err_hz));
@@ -461,6 +495,10 @@ module tb_campaign;
       void'($value$plusargs("T=%d", tr.fixed_t));
       void'($value$plusargs("OFFSET=%f", tr.offset_hz));
       void'($value$plusargs("FSTEP=%f", tr.freq_step));
+      tr.no_bits = $test$plusargs("NOBITS");
+      tr.sync = $test$plusargs("SYNC");
+      tr.quarter = $test$plusargs("QUARTER");
+      void'($value$plusargs("ROWS_T=%d", tr.rows_t));
       for (int s = 0; s < seeds; s++) begin
         tr.seed = longint'(seed0 + s) * 64'd1000003;
         run_trial(tr);

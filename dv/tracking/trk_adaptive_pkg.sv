@@ -1738,13 +1738,6 @@ package trk_adaptive_pkg;
       end
     endfunction
 
-    // Straight into an entry stage with a set of the caller's, for the hold campaigns
-    function void force_entry(ad_set_t set, bit reentry);
-      entry = set;
-      enter(reentry ? AdReentry : AdStart);
-      active = set;
-    endfunction
-
     // Entry set at one T: the widest passing BN, or with check clear the widest in the clamps
     function ad_set_t entry_at(int t, bit check);
       ad_set_t set = '{default: 0};
