@@ -526,7 +526,7 @@ module tb_gain_checks #(
     static function automatic void assist_into(int c, inout expected_t x, input int cn0_code, bit synced,
                                                int period, int row, real l, bit entry);
       real ti = x.t * real'(chans[c].epoch_ms) * 1.0e-3;
-      real bw;
+      real bw, th;
       int states;
       gain_ref_pkg::ref_setup_t rs = ref_setup(c, cn0_code, synced, period, 2);
       x.spacing = half_of(c, x.t, synced, period);
@@ -537,7 +537,11 @@ module tb_gain_checks #(
         if (k > 7) k = 7;
         states = 1;
         rs.fll_cap = rs.force_cap;
-        bw = gain_ref_pkg::fll_widest(rs, 0.0, pullin_table[k - 1], x.spacing, states);
+
+        // The test takes at least the fallback half, and the gains keep the set's own
+        th = x.spacing;
+        if (real'(fallback_half) * 1.0e-3 > th) th = real'(fallback_half) * 1.0e-3;
+        bw = gain_ref_pkg::fll_widest(rs, 0.0, pullin_table[k - 1], th, states);
         if (bw <= 0.0) return;
       end else begin
         if (entry && entry_fll > 0) states = entry_fll;
