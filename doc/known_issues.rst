@@ -226,22 +226,27 @@ Failing tests
     ramp from the start reaches Adaptive in 74% of trials, so
     ``tracking_ramp_515`` can also fail its own checks on other noise
     without a fault.
-  * ``test:tracking_scen_false_lock_t1_s1`` to ``test:tracking_scen_false_lock_t1_s3``,
-    ``test:tracking_scen_false_lock_t4_s1`` to ``test:tracking_scen_false_lock_t4_s3``
-    and ``test:tracking_scen_false_lock_t20_s1`` to
-    ``test:tracking_scen_false_lock_t20_s3`` (written out:
-    ``test:tracking_scen_false_lock_t1_s1``, ``test:tracking_scen_false_lock_t1_s2``,
-    ``test:tracking_scen_false_lock_t1_s3``, ``test:tracking_scen_false_lock_t4_s1``,
-    ``test:tracking_scen_false_lock_t4_s2``, ``test:tracking_scen_false_lock_t4_s3``,
-    ``test:tracking_scen_false_lock_t20_s1``, ``test:tracking_scen_false_lock_t20_s2``,
-    ``test:tracking_scen_false_lock_t20_s3``): the 180-degree false lock is
-    not corrected as the model corrects it (96 lock-step mismatches at
-    1 ms, 7 at 20 ms). The RTL case steps into false lock where the model
-    starts in it. The 4 ms rows have 14, 5 and 7 lock-step mismatches, the
-    same in ``make test-sim`` and ``make test-verilator``. On
-    seeds 1 and 3 the channel is still in PllStart at ``T`` = 20 when the
-    step comes and is in Reentry, 85 and 108 Hz off, 5 s after it, and on
-    seed 3 no false lock is flagged. Seed 2 meets its three outcomes.
+  * ``test:tracking_scen_false_lock_t1_s1``, ``test:tracking_scen_false_lock_t1_s3``,
+    ``test:tracking_scen_false_lock_t4_s3``, ``test:tracking_scen_false_lock_t20_s1``
+    and ``test:tracking_scen_false_lock_t20_s3``: on seeds 1 and 3 the
+    channel is still in PllStart at ``T`` = 20 when the step comes, and no
+    false lock is flagged after it. At ``T`` = 1 the channel is Lost 5 s
+    after the step, 369 Hz (seed 1) and 314 Hz (seed 3) off, and at
+    ``T`` = 4 it is in Reentry 108 Hz off, with one lock-step NCO mismatch
+    (9.5 Hz at epoch 5,890). The other rows have no lock-step mismatch, so
+    the model, fed the same dumps, gives the same ends. The false-lock rows
+    here and below give the same figures in ``make test-sim`` and ``make
+    test-verilator``.
+  * ``test:tracking_scen_false_lock_t4_s1``: the channel is still in
+    PllStart at ``T`` = 20 when the step comes and is in Reentry 85 Hz off
+    5 s after it, with a set and two NCO words off the model's at epochs
+    7,096 and 7,116 (the RTL's set has no PLL states where the model's has
+    three).
+  * ``test:tracking_scen_false_lock_t1_s2``: the false lock is flagged and
+    the channel is in Fallback 81 Hz off 5 s after the step, with 3
+    lock-step NCO mismatches of 3 to 8 Hz (epochs 7,133 to 7,413).
+  * ``test:tracking_scen_false_lock_t20_s2``: no false lock is flagged after
+    the step. The row has no lock-step mismatch.
   * ``test:tracking_scen_claims_s2``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
   * ``test:tracking_scen_weak_pilot_s3``: the L5 pilot at 25 dB-Hz started
@@ -266,33 +271,41 @@ Failing tests
     fallback half search finds no half below 10 ms (see the weaknesses).
   * ``test:tracking_scen_claims_s3``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
-  * ``test:tracking_false_lock_step_t1_late``: the 180-degree false lock
-    of a strong data channel at ``T`` = 1 without bit sync, flagged 74 ms
-    after the step (``FALSE_LOCK`` filter shift 8), is not corrected and the
-    channel ends in Lost 3.01 s after the step. The meter's consecutive
-    product is negative under the false lock, so the C/N0 falls to a valid
-    0, the forced assist and then the fallback and re-entry sets lose their
-    bandwidth (no loop from 1,571 ms), and the NCO coasts away. The
-    lock-step check agrees, so the rules of the gain and lock interfaces
-    give this end.
-  * ``test:tracking_false_lock_step_t1`` and
-    ``test:tracking_false_lock_step_t4``: the 180-degree false lock of a
-    strong data channel at ``T`` = 1 and 4 ms meets every outcome of the
-    rows, and fails on lock-step mismatches. At ``T`` = 1 the first gain set
-    under false lock (52.188 dB-Hz) has FLL states 0 in the RTL and FLL
-    states 1 at a bandwidth of 0 in the model. At ``T`` = 4 two NCO updates
-    about 1 s after the step are 0.026 and 0.011 Hz off the model's.
+  * ``test:tracking_false_lock_step_t1_late``: the 180-degree false lock of
+    a strong data channel at ``T`` = 1 without bit sync, flagged 74 ms after
+    the step (``FALSE_LOCK`` filter shift 8), meets every outcome of the row
+    and is within 1/(4T) of the carrier from 91 ms after the step. It fails
+    on one lock-step mode mismatch, not analysed: the RTL is still in
+    Fallback at epoch 1,988, where the model enters Reentry.
+  * ``test:tracking_false_lock_step_t1``: the same channel with
+    ``FALSE_LOCK`` at reset meets every outcome of the row and fails on one
+    lock-step result. The gain unit solves a set from the status before the
+    flag (false lock clear, 52.188 dB-Hz), and that set, without an assist,
+    comes out after the model has set its flag, so the check compares it
+    with the forced set. The check does not admit the false-lock bit of the
+    status before. The set solved from the flagged status carries the forced
+    one-state assist and matches the model.
+  * ``test:tracking_false_lock_step_t4``: the false lock at ``T`` = 4 meets
+    every outcome of the row, and two NCO updates about 1 s after the step
+    are 0.026 and 0.011 Hz off the model's.
+  * ``test:gain_checks_presence``: the check "no forced assist on a
+    one-epoch entry set" in ``dv/gain/tb_gain_hold.svh`` expects the forced
+    assist's FLL test on the set's own 0.5 ms halves, where nothing passes
+    at 40 dB-Hz. The test now takes at least ``GAIN_FALLBACK_HALF``
+    (10 ms), so the unit gives the one-state assist there. The set matches
+    the testbench's gain model, and the row fails on that check alone.
 
 Weaknesses
 ----------
 
-* ``tracking_false_lock_step_t1`` with ``FALSE_LOCK`` at reset does not
-  show the loss of every loop that ``tracking_false_lock_step_t1_late``
-  shows. In the correlation-domain plant its flag comes 10 ms after the
-  step, the forced assist runs while the meter still allows it, and the
-  channel falls back 84 to 124 ms after the step while the fallback FLL
-  still runs. Whether a channel escapes thus depends on how soon the flag
-  comes.
+* Under a 180-degree false lock at ``T`` = 1 the C/N0 meter's
+  consecutive product is negative and its noise term carries half the
+  signal power, so the meter falls while the flag is set. The forced assist
+  now ends such a false lock within tens of milliseconds, so the meter
+  drops only a few dB-Hz (to 42.5 dB-Hz at a true 59 dB-Hz in
+  ``tracking_false_lock_step_t1_late``, flagged 74 ms after the step), and
+  it reads the truth again once those epochs have left its window. A false
+  lock that the assist does not end would still take the meter down.
 * ``input_cond_dc_random`` never draws two gaps of one cycle in a row, so
   runs of three or more strobes in consecutive cycles are not checked.
 * The input conditioning testbench drives one block, the same module
