@@ -587,8 +587,13 @@ False lock and presence. While the status word has ``false_lock`` set and
 ``fl_assist`` is set, a set with a PLL carries the forced assist: the
 states of ``GAIN_ASSIST_TEST`` at the pull-in table's bandwidth for the
 C/N0 bin (``k = floor((cn0 - 22) / 2)`` clamped to 1 to 7, with ``cn0``
-in dB-Hz) after the FLL test with the cap ``sx`` in place of ``sf``, on the
-half spacing of the set's ``T``. The forced assist keeps a narrower cap
+in dB-Hz) after the FLL test with the cap ``sx`` in place of ``sf``. The
+test takes ``Th`` as the longer of the half spacing of the set's ``T`` and
+``GAIN_FALLBACK_HALF``, in its limit and in ``Ef``, and the assist then
+runs on the set's own halves with gains designed for them. On one-epoch
+halves (0.5 ms) with the 5 Hz cap no bandwidth of ``Bmin`` or more would
+pass below about 43 dB-Hz, so at ``T`` = 1 the assist would be missing
+just where a false lock is likely. The forced assist keeps a narrower cap
 because at 27 dB-Hz noise also raises the flag in true lock, and an assist
 let through by the 15 Hz cap of the pull-in FLL then disturbs the PLL. It
 replaces the entry or adaptive assist, also at one epoch, and where the FLL
@@ -820,7 +825,8 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - ``GAIN_FALLBACK_HALF``
      - RW
      - 10
-     - [7:0] largest FLL half of a fallback set in ms (0 gives ``T`` = 1)
+     - [7:0] largest FLL half of a fallback set in ms (0 gives ``T`` = 1),
+       also the least half of the forced assist's FLL test
    * - 0x094
      - ``GAIN_ENTRY_QA``
      - RW

@@ -190,6 +190,15 @@ for it. The noise term assumes a small residual frequency error. An error
 ``df`` adds ``|A|^2 sin^2(pi df T / 2)`` to ``x_n`` (``T`` the epoch length),
 which at 45 dB-Hz and 4 ms epochs costs 0.1 dB at 2.5 Hz.
 
+A 180-degree false lock at an interval of one epoch is the extreme case.
+The two halves of every epoch are then 90 degrees apart, so ``|h - g|^2``
+carries half the signal power and the consecutive product is negative, and
+the estimate falls toward 0 however strong the signal is. The meter is left
+as it is under false lock, because the forced assist (gain section) pulls
+such a lock back long before the estimate has fallen far, and a meter that
+holds while false lock is set keeps phase lock claimed off the carrier more
+often.
+
 The truth of an estimate is the C/N0 of the tracked component's signal at
 the correlator input, in dB-Hz, that is after the 4-bit quantizer of the
 front end, whose rounding adds 1/12 LSB^2 of noise on each rail (0.09 dB at
@@ -678,10 +687,13 @@ at ``T`` above one epoch.
 The other cases run GPS C/A at 40 dB-Hz started 1 Hz off, with the event
 at 6 s. The re-entry case steps the carrier phase by a quarter cycle and
 its frequency by 40 Hz and leaves C/N0 at 40 or sets it to 30 dB-Hz. The
-ramp is 515 Hz/s, reached within 10 ms. The false-lock case runs a loop
-exactly ``1/(2T)`` off at 38 dB-Hz and counts as corrected when the channel
-is in Adaptive within ``1/(4T)`` of the carrier at the end. The loss takes
-the signal away for good.
+ramp is 515 Hz/s, reached within 10 ms. The false-lock case runs GPS C/A at
+38 dB-Hz with bit sync, every coefficient row asking for ``T``, and at 4 s
+steps the carrier of the channel in Adaptive by exactly ``1/(2T)`` at an
+epoch boundary, with its phase a quarter cycle back so that the loop sees
+no phase step. It counts as corrected when the channel is in Adaptive
+within ``1/(4T)`` of the carrier 5 s after the step. The loss takes the
+signal away for good.
 
 .. list-table:: Events, bounds in s from the event
    :header-rows: 1
@@ -713,7 +725,7 @@ the signal away for good.
    * - False lock at ``T`` = 1, 4, 20 ms
      - Corrected
      - 5.0
-     - 96%, 100%, 88%
+     - 72%, 100%, 100%
    * - Loss of the signal
      - Lost
      - 2.5
