@@ -188,17 +188,26 @@ Failing tests
   * ``test:tracking_scen_events_s1``, ``test:tracking_scen_events_s2`` and
     ``test:tracking_scen_events_s3``: the outcome "ramp 515 Hz/s from 6 s,
     Adaptive at 12 s" is unmet in all three seeds, with the channel Lost at
-    12 s. The lock-step check has no mismatch in ``_s1`` and ``_s3``, so
-    the model, fed the same dumps, loses that channel by the specified
-    rules too. ``_s2`` also has 5 lock-step NCO mismatches, not analysed:
-    channel 3 at epoch 7,113 (5.1 Hz, during that ramp) and channel 1 at
-    epochs 11,108 to 11,133 (0.05 to 0.06 Hz).
+    12 s, and the model, fed the same dumps, loses that channel by the
+    specified rules too. In ``_s1`` the lock-step check has 2 result
+    mismatches on channel 4 (the re-entry case, ``T`` = 1 at 39.3 dB-Hz),
+    where the model's set carries the forced assist that the gain unit,
+    still testing it on the set's own halves, leaves out (``make
+    test-verilator``). ``_s3`` was not run on the present model, and had no
+    mismatch before. ``_s2`` also has 5 lock-step NCO mismatches, not
+    analysed: channel 3 at epoch 7,113 (5.1 Hz, during that ramp) and
+    channel 1 at epochs 11,108 to 11,133 (0.05 to 0.06 Hz).
   * ``test:tracking_scen_weak_ca_s1``, ``test:tracking_scen_weak_ca_s2``,
     ``test:tracking_scen_weak_ca_s3``, ``test:tracking_scen_weak_pilot_s1``,
     ``test:tracking_scen_weak_pilot_s2``: weak starts from the reset values
     (GPS C/A at 25, 27 and 30 dB-Hz, E1 and L5 pilots at 25 and
     27 dB-Hz) that miss a bound of the table "Bounds of adaptive operation"
-    or the lock-step check.
+    or the lock-step check. Among the lock-step mismatches (18 in
+    ``_ca_s1`` and 13 in ``_pilot_s1`` in ``make test-verilator``) are
+    results at ``T`` = 5 and 26 to 27 dB-Hz, where noise raises the
+    false-lock flag in true lock and the model's set carries a forced
+    assist that the gain unit, still testing it on the set's own halves,
+    leaves out.
   * ``test:tracking_lost_stop`` and ``test:tracking_gain_bandwidth``:
     lock-step mismatches only in ``make test-sim`` (46 on the channel of
     ``tracking_lost_stop``, 3 to 6 per channel in
@@ -221,14 +230,24 @@ Failing tests
     ``test:tracking_scen_false_lock_t1_s3``, ``test:tracking_scen_false_lock_t4_s1``,
     ``test:tracking_scen_false_lock_t4_s2``, ``test:tracking_scen_false_lock_t4_s3``,
     ``test:tracking_scen_false_lock_t20_s1``, ``test:tracking_scen_false_lock_t20_s2``,
-    ``test:tracking_scen_false_lock_t20_s3``): the 180-degree false lock is
-    not corrected as the model corrects it (96 lock-step mismatches at
-    1 ms, 7 at 20 ms). The RTL case steps into false lock where the model
-    starts in it. The 4 ms rows have 14, 5 and 7 lock-step mismatches, the
-    same in ``make test-sim`` and ``make test-verilator``. On
-    seeds 1 and 3 the channel is still in PllStart at ``T`` = 20 when the
-    step comes and is in Reentry, 85 and 108 Hz off, 5 s after it, and on
-    seed 3 no false lock is flagged. Seed 2 meets its three outcomes.
+    ``test:tracking_scen_false_lock_t20_s3``): in ``make test-verilator``
+    only ``_t4_s2`` meets its three outcomes. On seeds 1 and 3 the channel
+    is still in PllStart at ``T`` = 20 when the step comes at 4 s, so the
+    outcome "T before the step" is unmet, the step does not invite a false
+    lock at the test's ``T``, and the channel ends in Lost (``T`` = 1), in
+    Reentry (``T`` = 4) or back in Adaptive (``T`` = 20). The step has no
+    quarter-cycle phase correction, so at ``T`` = 20 the loop falls back
+    rather than locking falsely, and seed 2 meets "corrected" but not
+    "flagged". ``_t1_s2`` is the false lock of the specification: in
+    Adaptive at ``T`` = 1, flagged for 67 epochs, and Lost 541 Hz off,
+    because the gain unit still tests the forced assist on the set's own
+    halves and sends it with no FLL state. The lock-step check reports
+    exactly that (2 result mismatches, the model's set carrying the
+    assist), as ``_t4_s2`` does for the assist's bandwidth (1 result
+    mismatch). ``_t4_s1`` has 3 lock-step mismatches from epoch 7,096 in
+    Reentry (the RTL runs a fallback set where the model runs its entry
+    set, then 2 NCO words) and ``_t4_s3`` one NCO word 9.5 Hz off at epoch
+    5,890, neither traced. The other rows have none.
   * ``test:tracking_scen_claims_s2``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
   * ``test:tracking_scen_weak_pilot_s3``: the L5 pilot at 25 dB-Hz started
@@ -257,6 +276,42 @@ Failing tests
 Weaknesses
 ----------
 
+* The forced assist's FLL test takes the longer of the set's half and
+  ``GAIN_FALLBACK_HALF`` in the specification and the reference model, but
+  the gain unit's RTL still tests it on the set's own halves. A 180-degree
+  false lock at ``T`` = 1 below about 43 dB-Hz is therefore not corrected
+  by the RTL (``tracking_scen_false_lock_t1_s2``), and the lock-step check
+  reports the missing assist wherever the flag is raised at ``T`` below
+  20 ms.
+* The false lock at ``T`` = 1 ms is corrected in 72 of 100 model trials
+  at 38 dB-Hz (``make campaign CAMPAIGNS=bounds SEEDS=100``), short of the
+  other ``T``. Every channel is pulled within ``1/(4T)`` first, but 28
+  lose phase lock once the flag clears, fall back 50 to 125 Hz off and
+  alias on the 10 ms fallback halves, the weakness of the fallback half
+  search above. With the proposed search (``need_rule=2``) 98 of 99 GPS
+  C/A and 98 of 100 L5 pilot trials are corrected (``CAMPAIGNS=flstep``).
+* The forced assist's test on the fallback half costs the re-entry after a
+  phase and 40 Hz step at 40 dB-Hz with the fall to 30 dB-Hz: 85 of 100
+  [76, 91] back in Adaptive where the test on the own halves brings 93
+  [86, 97] on the same seeds (``make campaign CAMPAIGNS=flbounds
+  SEEDS=100``, bound 6.5 s either way). The step raises the false-lock flag
+  for about 30 ms at ``T`` = 1, and the 12 Hz assist on 0.5 ms halves,
+  noisy at 40 dB-Hz, leaves some channels to fall back about 100 Hz off.
+  Two flag rules that avoid it (hysteresis, a longer filter) raise the
+  claims of an open loop off the carrier to 1.8 to 3.0% of intervals at
+  ``T`` = 4 and 20 ms (``CAMPAIGNS=flclaim``, 300 seeds), so neither was
+  taken. This was traced on one seed.
+* The bounds campaign on the present model (``make campaign
+  CAMPAIGNS=bounds SEEDS=100``) differs from the model figures of the
+  table "Bounds of adaptive operation" in rows that the false-lock rule
+  does not touch: the ramp from 6 s ends in Lost in 100 of 100 trials
+  (the table reads 84% in Adaptive at 12 s), the ramp from the start
+  reaches Adaptive in 82% (74%), and GPS C/A at 25 dB-Hz reaches a raised
+  ``T`` in 94% and 84% (85% and 83%). The claim campaign reads up to
+  0.61% of intervals at ``T`` = 1 and 30 dB-Hz with ``PLD_SIGMA`` at its
+  reset value (``CAMPAIGNS=flclaim``, 300 seeds), where the specification
+  states 0.06%. Only the false-lock row and the re-entry at 30 dB-Hz were
+  updated, and the differences were not traced.
 * ``adaptive_init`` of the tracking testbench writes ``GAIN_CTRL`` as 0x1,
   which sets ``enable`` but leaves ``start_pll`` at 3 and ``entry_fll`` at
   0 rather than their reset values of 2 and 2. Adaptive tests of tracking
@@ -319,8 +374,9 @@ Weaknesses
     signals and leaves every weak start as on the reset (``make campaign
     CAMPAIGNS="halframp halfweak" SEEDS=100``). It costs GPS C/A starts at
     35 dB-Hz (85 of 100 in Adaptive at 6 s where the reset has 96, 25 Hz
-    off) and the false lock at ``T`` = 20 ms (88 of 100 corrected against
-    100, ``CAMPAIGNS=halfstrong``), which were not traced.
+    off, ``CAMPAIGNS=halfstrong``), which was not traced. In the false-lock
+    step at ``T`` = 1 it brings 98 of 99 GPS C/A and 98 of 100 L5 pilot
+    channels back where the reset brings 71 of each (``CAMPAIGNS=flstep``).
   * Ramp from the start: the pull-in FLL on 10 ms halves runs no loop
     before C/N0 is valid and then settles 100 Hz off, on an alias. The
     channel only gets out when ``REENTRY_FAILS`` clears sync. The proposed

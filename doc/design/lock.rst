@@ -965,7 +965,8 @@ not kept, because the seeds fix every draw and the target regenerates
 them. The tables were gathered over several runs of the campaign runner,
 adding options on the same seeds (``campaign.py --only``), and the whole
 target was not run in one piece. A fresh ``make campaign
-CAMPAIGNS="falselock weakhold"`` reproduced those two tables exactly.
+CAMPAIGNS=weakhold`` reproduced its table exactly. The false-lock tables
+come from a later scenario, described with them.
 
 Before any campaign the model was checked against the floating-point loop.
 On the fixed set of ``tracking_jitter_30dbhz`` (three-state PLL, ``T`` =
@@ -1959,53 +1960,219 @@ claims in 5 to 10% of the trials instead of 47 to 99%.
 False lock
 ~~~~~~~~~~
 
-The entry loop was started exactly ``1/(2T)`` off at 38 dB-Hz, where a
-two-quadrant PLL settles in false lock, with and without the forced assist.
+A two-quadrant PLL that sits exactly ``1/(2T)`` off the carrier sees the
+prompt turn by half a cycle per interval, which its discriminator cannot
+tell from no turn at all. We provoke that lock with a step. The channel
+runs into Adaptive at 38 dB-Hz with every coefficient row asking for ``T``
+(as the tracking testbench writes them), and at 4 s the carrier steps by
+exactly ``1/(2T)`` at an epoch boundary with its phase taken a quarter
+cycle back, so the loop sees no phase step. A trial counts when the
+channel is in Adaptive at that ``T`` at the step and is corrected when it
+is in Adaptive within ``1/(4T)`` of the carrier 5 s later. We ran GPS C/A
+with bit sync, the L5 pilot with secondary sync, and a GPS C/A data
+component without bit transitions, so without bit sync and at one epoch
+only, there also at 59 dB-Hz (28 to 30 dB per epoch). Every cell has 100
+seeds and every option the same seeds (``make campaign CAMPAIGNS=flstep
+SEEDS=100``).
 
-.. list-table:: 180-degree false lock, channels of 100 [95% interval]
+With the forced assist tested on the set's own halves, every ``T`` = 1
+channel at 38 dB-Hz stays in false lock and ends in Lost. On 0.5 ms halves
+with the 5 Hz cap the FLL test passes no bandwidth of ``Bmin`` or more
+below about 43 dB-Hz, so the assist is never forced. The C/N0 meter then
+falls, because the halves of every epoch are 90 degrees apart (the
+consecutive product turns negative and ``|h - g|^2`` carries half the
+signal power), the presence test reads the signal as absent and the gain
+rules leave no loop. The forced assist's test now takes the longer of the
+set's half and ``GAIN_FALLBACK_HALF`` and runs 12 Hz on the set's own
+halves at this C/N0.
+
+.. list-table:: Step of exactly 1/(2T) at 38 dB-Hz, in Adaptive within 1/(4T) 5 s later, of the trials in Adaptive at T at the step [95% interval]
    :header-rows: 1
 
-   * - T (ms)
-     - Option
-     - In Adaptive on the signal at 5 s
-     - Without a fallback
-     - Time to Adaptive (s), median
-   * - 1
-     - force_assist=1
-     - 94/100 [87, 98]
-     - 89/100 [81, 94]
-     - 0.37
-   * - 1
-     - force_assist=0
-     - 0/100 [0, 4]
-     - 0/100 [0, 4]
-     - -
-   * - 4
-     - force_assist=1
+   * - Component
+     - T (ms)
+     - Test on the fallback half (reset)
+     - Test on the own halves
+     - Reset with ``need_rule=2``
+   * - GPS C/A, bit sync
+     - 1
+     - 71/99 [62, 80], 1 lost
+     - 0/99 [0, 4], 99 lost
+     - 98/99 [95, 100]
+   * - GPS C/A, bit sync
+     - 4, 20
+     - 99/99 [96, 100], 99/99
+     - 99/99, 99/99
+     - 99/99, 99/99
+   * - L5 pilot, secondary sync
+     - 1
+     - 71/100 [61, 80], 29 lost
+     - 0/100 [0, 4], 100 lost
+     - 98/100 [93, 100]
+   * - L5 pilot, secondary sync
+     - 4, 20
+     - 100/100 [96, 100], 100/100
+     - 100/100, 100/100
+     - 100/100, 100/100
+   * - GPS C/A data, no bit sync
+     - 1
      - 100/100 [96, 100]
-     - 100/100 [96, 100]
-     - 0.21
-   * - 4
-     - force_assist=0
-     - 0/100 [0, 4]
-     - 0/100 [0, 4]
-     - -
-   * - 20
-     - force_assist=1
-     - 97/100 [91, 99]
-     - 60/100 [50, 70]
-     - 0.81
-   * - 20
-     - force_assist=0
-     - 100/100 [96, 100]
-     - 0/100 [0, 4]
-     - 1.97
+     - 0/100 [0, 4], 100 lost
+     - 100/100
+   * - Same at 59 dB-Hz
+     - 1
+     - 100/100 [96, 100], median 0.03 s
+     - 100/100, median 0.90 s
+     - 100/100
 
-Without the forced assist the channel stays in false lock at 1 and 4 ms.
-At 20 ms the PLL alone cannot hold the false lock, the channel falls back
-and re-enters, and all 100 end in Adaptive. The forced assist corrects 94,
-100 and 97 of 100 channels, and 89, 100 and 60 of them without a mode
-change.
+Every ``T`` = 1 channel of the reset is first pulled within ``1/(4T)`` in
+Adaptive, after 0.04 s (median). The 29 of 100 that are off again 5 s
+later lose phase lock once the flag clears (about 60 Hz off in the seed we
+traced) and fall back there. The fallback set then takes 10 ms halves, because the half search
+finds no shorter half with ``Bneed`` (see "Ramp and jerk losses traced"),
+and those halves alias. With the proposed search (``need_rule=2``) 98 of
+99 and 98 of 100 are corrected. At ``T`` of 4 and 20 ms the fallback or the
+assist corrects every channel under either test.
+
+The flag comes early in the model, 10 to 20 intervals after the step. The
+RTL case behind the change raised it about 95 epochs late, when the meter
+had already fallen from 61 to 41 dB-Hz. With the flag filter slowed to
+``Cf`` = 8, so that the flag comes about 80 epochs after the step and the
+meter has fallen from 59 to 44.6 dB-Hz, the reset corrects 30 of 30 data
+channels at 59 dB-Hz in 0.09 s (mean), and the own-halves test 21 of 30 in
+2.5 s.
+
+We weighed these rules on the same seeds at ``T`` = 1. None does better
+than the reset without a cost elsewhere:
+
+.. list-table:: Rules weighed at T = 1 and 38 dB-Hz, corrected at 5 s [95% interval]
+   :header-rows: 1
+
+   * - Option
+     - Rule
+     - GPS C/A, bit sync
+     - L5 pilot
+     - Cost
+   * - ``fl_meter=1``
+     - Meter takes no epoch while false lock is set
+     - 71/99 [62, 80]
+     - 70/100 [60, 79]
+     - Claims, below
+   * - ``fl_meter=4``
+     - The same only while phase lock is claimed
+     - 71/99
+     - 70/100
+     - Claims, below
+   * - ``fl_meter=2``
+     - Magnitude of each block's signal sum while false lock is set
+     - 71/99
+     - 71/100
+     - None seen
+   * - ``fl_meter=3``
+     - In-phase term in place of the consecutive product
+     - 72/99
+     - 71/100
+     - None seen
+   * - ``force_half=2``
+     - Fallback half only where the own halves pass nothing
+     - 71/99
+     - 71/100
+     - Filed case at 59 dB-Hz in 0.90 s
+   * - ``force_half=0;force_floor=0.5``
+     - Own halves, at least ``Bmin``
+     - 0/99 [0, 4]
+     - 0/100 [0, 4]
+     - Data without bit sync 81/100
+   * - ``fl_thr=8192;fl_hysteresis=2``
+     - Flag set above 8,192 and cleared at or below 2,048
+     - 76/99 [67, 85]
+     - 77/100 [68, 85]
+     - Claims, below
+   * - ``fl_shift=6``
+     - Flag filter ``Cf`` = 6
+     - 79/99 [71, 87]
+     - 78/100 [69, 86]
+     - Claims, below
+
+The meter rules change no outcome, because the assist pulls the lock back
+long before the meter, which follows over about a second, has fallen far.
+The meter is therefore left as specified, and the specification states how
+it behaves under false lock.
+
+.. list-table:: Intervals of an open loop claimed off the carrier, 300 seeds (make campaign CAMPAIGNS=flclaim SEEDS=300)
+   :header-rows: 1
+
+   * - Option
+     - T = 1, 30 dB-Hz
+     - T = 1, 45 dB-Hz
+     - T = 4, 30 dB-Hz
+     - T = 4, 45 dB-Hz
+     - T = 20, 45 dB-Hz
+   * - Reset
+     - 0.61%
+     - 0.00%
+     - 0.41%
+     - 0.00%
+     - 0.00%
+   * - ``fl_meter=1``
+     - 1.68%
+     - 4.93%
+     - 0.39%
+     - 0.00%
+     - 0.00%
+   * - ``fl_meter=4``
+     - 0.98%
+     - 0.00%
+     - 0.41%
+     - 0.00%
+     - 0.00%
+   * - ``fl_meter=2``
+     - 0.65%
+     - 0.00%
+     - 0.41%
+     - 0.00%
+     - 0.00%
+   * - ``fl_meter=3``
+     - 0.73%
+     - 0.00%
+     - 0.41%
+     - 0.00%
+     - 0.00%
+   * - ``fl_thr=8192;fl_hysteresis=2``
+     - 0.72%
+     - 0.68%
+     - 2.39%
+     - 3.01%
+     - 1.96%
+   * - ``fl_shift=6``
+     - 0.68%
+     - 0.63%
+     - 1.93%
+     - 2.99%
+     - 1.76%
+
+A meter held under false lock keeps the C/N0 of an open loop that claimed
+by noise above ``LOST_CN0``, so the claim lasts, and before its first
+block it keeps the meter from ever becoming valid. A flag that rises later
+(higher threshold or longer filter) lets the claim come first. The cells at
+20 dB-Hz stay at or below 0.22% under every option, and ``T`` = 20 ms at
+30 dB-Hz reads 0.58% and 0.41% under the two flag options and 0.00% under
+the others.
+
+Against the bounds on the same seeds (``make campaign CAMPAIGNS=flbounds
+SEEDS=100``), the test on the fallback half leaves every weak start as it
+was (1,942 of 2,100 trials in Adaptive at a raised ``T`` either way), and
+the loss of signal, the ramps and the re-entry at 40 dB-Hz read the same.
+The false lock at ``T`` = 1, 4 and 20 ms is corrected in 72, 100 and 100 of
+100 (1, 100 and 100 with the own halves). One row is worse. After the phase
+and 40 Hz step at 40 dB-Hz with the fall to 30 dB-Hz, 85 of 100 [76, 91]
+are back in Adaptive where 93 [86, 97] were, with the same bound of 6.5 s.
+The step raises the false-lock flag for about 30 ms at ``T`` = 1, the
+12 Hz assist on 0.5 ms halves is noisy at 40 dB-Hz, and some channels fall
+back about 100 Hz off, where the 10 ms fallback halves alias. The flag with
+hysteresis and ``Cf`` = 6 both keep the re-entry at 93 of 100 but raise
+the claims off the carrier, and with ``need_rule=2`` the re-entry reads 96
+of 100 against 100.
 
 Re-entry, fades and the ramp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2537,7 +2704,8 @@ The campaigns support these choices:
      - False-lock campaign, screening runs
    * - ``FL_ASSIST`` (new), assist while false lock is flagged
      - \-
-     - one state at the pull-in table, within the FLL test
+     - one state at the pull-in table, within the FLL test on at least
+       the fallback half
      - False-lock campaign
    * - ``MODE_CN0`` ``PLL_CN0``
      - 31 dB-Hz
@@ -3822,10 +3990,10 @@ The proposal is not free at the strong starts and the false-lock cases
 (``CAMPAIGNS=halfstrong``, 100 seeds), which run at 35 dB-Hz and above,
 where a fallback may now take 5 ms halves. At 35 dB-Hz fewer GPS C/A
 channels are in Adaptive at 6 s (94 and 85 of 100 against 100 and 96 at 5
-and 25 Hz), and the false lock at ``T`` = 20 ms is corrected within 5 s in
-88 of 100 rather than 100, while at ``T`` = 4 ms 21 of 100 are corrected
-where the reset corrects none. These trials end at 5 and 6 s, so part of
-the difference may be time. We did not trace them.
+and 25 Hz). These trials end at 6 s, so part of the difference may be
+time. We did not trace them. The false-lock rows are those of the step
+scenario (``make campaign CAMPAIGNS=flstep SEEDS=100``, GPS C/A with bit
+sync at 38 dB-Hz), where the proposal helps.
 
 .. list-table:: Strong starts and false lock by fallback half rule, channels of 100 [95% interval]
    :header-rows: 1
@@ -3851,15 +4019,15 @@ the difference may be time. We did not trace them.
    * - L5 pilot, 40 dB-Hz, 25 Hz, Adaptive at 6 s
      - 98 [93, 100], 2 lost
      - 98 [93, 100], 2 lost
-   * - False lock at ``T`` = 1 ms, corrected by 5 s
-     - 0/100 [0, 4]
-     - 0/100 [0, 4]
-   * - False lock at ``T`` = 4 ms, corrected by 5 s
-     - 0/100 [0, 4]
-     - 21/100 [13, 30]
-   * - False lock at ``T`` = 20 ms, corrected by 5 s
-     - 100/100 [96, 100]
-     - 88/100 [80, 94]
+   * - False lock at ``T`` = 1 ms, in Adaptive on the signal at 5 s
+     - 71/99 [62, 80]
+     - 98/99 [95, 100]
+   * - False lock at ``T`` = 4 ms, in Adaptive on the signal at 5 s
+     - 99/99 [96, 100]
+     - 99/99 [96, 100]
+   * - False lock at ``T`` = 20 ms, in Adaptive on the signal at 5 s
+     - 99/99 [96, 100]
+     - 99/99 [96, 100]
 
 Ramp from the start. Sync is given at the start, so the pull-in FLL runs on
 10 ms halves ("The pull-in ``T`` is the fallback ``T`` of the half
@@ -3954,9 +4122,13 @@ What was not run
 * No option tried keeps both the jerk case at 30 dB-Hz and the weak
   starts, and a rule for that is still to be found. The fallback half
   rules were run on 20 seeds only for the jerk case and not on the weak
-  hold's tables. The losses of ``need_rule=2`` at the strong starts and the
-  false lock at ``T`` = 20 ms were not traced, and the ramp from the start
-  was traced on one seed.
+  hold's tables. The losses of ``need_rule=2`` at the strong starts were
+  not traced, and the ramp from the start was traced on one seed.
+* The false lock ran at 38 dB-Hz (and 59 dB-Hz without bit sync) with
+  ``T`` of 1, 4 and 20 ms on GPS C/A and the L5 pilot. ``T`` of 2, 5 and
+  10 ms, other levels, the E1 pilot and a false lock that the entry loop
+  starts in were not run. The re-entry row that the forced assist's new
+  test makes worse was traced on one seed.
 * Every run used the low-quality oscillator except the weak hold. The
   high-quality oscillator's printed h-parameters look wrong (see above).
 * Trials are 12 to 15 s, so a start that needs longer counts as a failure.

@@ -709,7 +709,7 @@ signal away for good.
    * - Step, then 30 dB-Hz
      - Back in Adaptive after the fallback
      - 9.0
-     - 97%
+     - 85%
    * - Ramp from the start
      - Adaptive
      - 9.5
