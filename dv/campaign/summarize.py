@@ -256,8 +256,9 @@ def falselock(rows):
     body = []
     for key, g in groups(rows, ["t", "option"]).items():
         n = len(g)
-        corrected = sum(1 for r in g if r["mode"] == "AdAdaptive" and abs(f(r, "ferr")) < 250.0 / int(key[0]))
-        direct = sum(1 for r in g if r["mode"] == "AdAdaptive" and f(r, "t_drop") < 0)
+        on_signal = [r for r in g if r["mode"] == "AdAdaptive" and abs(f(r, "ferr")) < 250.0 / int(key[0])]
+        corrected = len(on_signal)
+        direct = sum(1 for r in on_signal if f(r, "t_drop") < 0)
         times = [f(r, "t_fixed") for r in g if f(r, "t_fixed") >= 0]
         body.append([key[0], option(key[1]), rate(corrected, n), rate(direct, n), median(times)])
     table("180-degree false lock at 38 dB-Hz [95% interval]",
