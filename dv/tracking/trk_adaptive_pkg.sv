@@ -410,7 +410,7 @@ package trk_adaptive_pkg;
     prm.force_sigma_max = 5.0;
     prm.force_assist = 1;
     prm.force_fll = 1;
-    prm.force_half = 1;
+    prm.force_half = 4;
     prm.force_floor = 0.0;
     prm.coast_absent = 1;
     prm.pullin_before_valid = 0;
@@ -499,6 +499,7 @@ package trk_adaptive_pkg;
     real f_cross;
     real f_dot;
     bit false_lock;
+    bit fl_strong;
     int slips;
 
     // Bit sync
@@ -678,6 +679,7 @@ package trk_adaptive_pkg;
       f_cross = 0.0;
       f_dot = 0.0;
       false_lock = 0;
+      fl_strong = 0;
     endfunction
 
     // Sync state
@@ -1192,18 +1194,21 @@ package trk_adaptive_pkg;
 
     // Forced assist while false lock is flagged, and no running loop while the signal is absent
     function ad_set_t finish_set(ad_set_t set);
-      if (set.pll_states > 0 && false_lock && prm.force_assist) begin
+      if (set.pll_states > 0 && (false_lock || (prm.force_half == 4 && fl_strong)) && prm.force_assist) begin
         int k = $rtoi($floor((cn0 - 22.0) / 2.0));
         real th;
         if (k < 1) k = 1;
         if (k > 7) k = 7;
         set_fll_spacing(set);
 
-        // The test takes the longer of the set's half and the fallback half (1), because on
-        // one-epoch halves it passes nothing below about 43 dB-Hz. The rule weighed beside it
-        // tests on the fallback half only where the set's own halves pass nothing (2).
+        // While the strong flag is set (4) the test takes the longer of the set's half and the
+        // fallback half, because on one-epoch halves it passes nothing below about 43 dB-Hz.
+        // Weighed beside it: always the longer half (1), the fallback half only where the own
+        // halves pass nothing (2), or the longer half while phase lock is claimed (3).
         th = set.fll_spacing;
-        if (prm.force_half == 1 && prm.fallback_half_s > th) th = prm.fallback_half_s;
+        if ((prm.force_half == 1 || (prm.force_half == 3 && claimed) || (prm.force_half == 4 && fl_strong))
+            && prm.fallback_half_s > th)
+          th = prm.fallback_half_s;
         set.fll_bw = fll_widest(prm.pullin_bw[k], th, prm.force_fll, prm.force_sigma_max);
         if (prm.force_half == 2 && set.fll_bw == 0.0 && prm.fallback_half_s > th)
           set.fll_bw = fll_widest(prm.pullin_bw[k], prm.fallback_half_s, prm.force_fll,
@@ -1496,7 +1501,16 @@ package trk_adaptive_pkg;
         // Weighed: once set, the flag clears only below the threshold over 2^hysteresis
         if (false_lock) limit = limit / real'(1 << prm.false_lock_hysteresis);
         false_lock = ((angle < 0.0) ? -angle : angle) > limit;
-      end else false_lock = 0;
+
+        // Strong false lock: set above twice the threshold, cleared at or below half of it, so
+        // that noise near the threshold seldom widens the forced assist and a real false lock
+        // keeps it until the PLL can take over
+        if ((angle < 0.0 ? -angle : angle) > 2.0 * prm.false_lock_thr) fl_strong = 1;
+        else if ((angle < 0.0 ? -angle : angle) <= prm.false_lock_thr / 2.0) fl_strong = 0;
+      end else begin
+        false_lock = 0;
+        fl_strong = 0;
+      end
 
       if (claimed) begin
         real jump = theta - theta_prev;
