@@ -56,12 +56,12 @@ def clopper_pearson(k, n, alpha=0.05):
 # The model parameters that differ from the specification's reset values
 SPEC_OPTION = "margin=2.5;half_min=0.002"
 
-# The forced assist's FLL test on the set's own halves, as before the false-lock campaign
+# The forced assist's FLL test on the set's own halves, as before the false-lock campaigns
 OWN_HALVES = ";force_half=0"
 
-FL_RULES = ("", OWN_HALVES, ";fl_meter=1", ";fl_meter=4", ";fl_meter=2", ";fl_meter=3",
-            ";force_half=2", OWN_HALVES + ";force_floor=0.5", ";fl_thr=8192;fl_hysteresis=2",
-            ";fl_shift=6")
+FL_RULES = ("", OWN_HALVES, ";force_half=1", ";force_half=2", ";force_half=3",
+            OWN_HALVES + ";force_floor=0.5", ";fl_meter=1", ";fl_meter=4", ";fl_meter=2",
+            ";fl_meter=3", ";fl_thr=8192;fl_hysteresis=2", ";fl_shift=6")
 
 START_OPTS = ["", "fll_fraction=0.3", "pullin_before_valid=1"]
 
@@ -184,6 +184,16 @@ def campaigns(seeds):
 
     # The bounds before and after the false-lock rules, on the same seeds
     c["flbounds"] = (c["bounds"][0], [SPEC_OPTION, SPEC_OPTION + OWN_HALVES])
+
+    # The filed data case with the flag slowed to about 80 epochs after the step, by which
+    # time the meter has fallen far
+    c["fllate"] = ([dict(SCENARIO="flstep", KIND=0, CN0=59, ERR=1, SECONDS=9, EVENT=4, NOBITS=1,
+                         QUARTER=1, ROWS_T=1)],
+                   [SPEC_OPTION + ";fl_shift=8", SPEC_OPTION + ";fl_shift=8" + OWN_HALVES])
+
+    # The other campaigns' runs before and after, where a transient may raise the flag
+    c["flwide"] = (c["strong"][0] + c["reentry"][0] + c["ramp"][0] + c["weakhold"][0]
+                   + c["jerk"][0], ["", OWN_HALVES])
 
     # Short screen of the model defaults: weak C/A and pilot starts, re-entry and the dip
     runs = [dict(SCENARIO="start", KIND=0, CN0=cn0, ERR=1, SECONDS=12) for cn0 in (25, 30)]

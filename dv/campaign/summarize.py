@@ -287,6 +287,21 @@ def flstep(rows):
            "Time to correction (s), median"], body)
 
 
+def paired(rows):
+    keys = ["scenario", "kind", "cn0", "err", "cn0_after", "osc"]
+    options = list(groups(rows, ["option"]))
+    body = []
+    for key, g in groups(rows, keys).items():
+        row = [key[0], KINDS[int(key[1])], f"{float(key[2]):.0f}", f"{float(key[3]):.0f}"]
+        for (opt,) in options:
+            h = [r for r in g if r["option"] == opt]
+            row.append(f"{rate(sum(1 for r in h if r['mode'] == 'AdAdaptive'), len(h))}, "
+                       f"{sum(1 for r in h if r['mode'] == 'AdLost')} lost")
+        body.append(row)
+    table("In Adaptive at the end of the run by option, channels [95% interval] and channels lost",
+          ["Scenario", "Signal", "C/N0", "Error (Hz)"] + [option(o) for (o,) in options], body)
+
+
 def reentry(rows):
     body = []
     for key, g in groups(rows, ["scenario", "option"]).items():
@@ -406,9 +421,11 @@ def main():
             falselock(rows)
         elif name == "reentry":
             reentry(rows)
+        elif name == "flwide":
+            paired(rows)
         elif name == "flclaim":
             claim_compact(rows)
-        elif name == "flstep":
+        elif name in ("flstep", "fllate"):
             flstep(rows)
         elif name == "flbounds":
             for key in groups(rows, ["option"]):
