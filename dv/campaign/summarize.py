@@ -256,8 +256,9 @@ def falselock(rows):
     body = []
     for key, g in groups(rows, ["t", "option"]).items():
         n = len(g)
-        corrected = sum(1 for r in g if r["mode"] == "AdAdaptive" and abs(f(r, "ferr")) < 250.0 / int(key[0]))
-        direct = sum(1 for r in g if r["mode"] == "AdAdaptive" and f(r, "t_drop") < 0)
+        on_signal = [r for r in g if r["mode"] == "AdAdaptive" and abs(f(r, "ferr")) < 250.0 / int(key[0])]
+        corrected = len(on_signal)
+        direct = sum(1 for r in on_signal if f(r, "t_drop") < 0)
         times = [f(r, "t_fixed") for r in g if f(r, "t_fixed") >= 0]
         body.append([key[0], option(key[1]), rate(corrected, n), rate(direct, n), median(times)])
     table("180-degree false lock at 38 dB-Hz [95% interval]",
@@ -284,6 +285,21 @@ def flstep(rows):
           ["Component", "C/N0", "T (ms)", "Option", "In Adaptive at T at the step",
            "Corrected within 5.0 s", "In Adaptive on the signal at 5 s", "Lost",
            "Time to correction (s), median"], body)
+
+
+def paired(rows):
+    keys = ["scenario", "kind", "cn0", "err", "cn0_after", "osc"]
+    options = list(groups(rows, ["option"]))
+    body = []
+    for key, g in groups(rows, keys).items():
+        row = [key[0], KINDS[int(key[1])], f"{float(key[2]):.0f}", f"{float(key[3]):.0f}"]
+        for (opt,) in options:
+            h = [r for r in g if r["option"] == opt]
+            row.append(f"{rate(sum(1 for r in h if r['mode'] == 'AdAdaptive'), len(h))}, "
+                       f"{sum(1 for r in h if r['mode'] == 'AdLost')} lost")
+        body.append(row)
+    table("In Adaptive at the end of the run by option, channels [95% interval] and channels lost",
+          ["Scenario", "Signal", "C/N0", "Error (Hz)"] + [option(o) for (o,) in options], body)
 
 
 def reentry(rows):
@@ -405,9 +421,11 @@ def main():
             falselock(rows)
         elif name == "reentry":
             reentry(rows)
+        elif name == "flwide":
+            paired(rows)
         elif name == "flclaim":
             claim_compact(rows)
-        elif name == "flstep":
+        elif name in ("flstep", "fllate"):
             flstep(rows)
         elif name == "flbounds":
             for key in groups(rows, ["option"]):
