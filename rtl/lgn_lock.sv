@@ -299,6 +299,7 @@ module lgn_lock
       if (itv_take) begin
         state_q[itv_chan].phase_lock <= itv_res.phase_lock;
         state_q[itv_chan].false_lock <= itv_res.false_lock;
+        state_q[itv_chan].fl_strong <= itv_res.fl_strong;
         state_q[itv_chan].mode <= itv_res.mode;
         if (itv_res.sync_reset) state_q[itv_chan].sync_reset <= 1'b1;
         if (itv_res.mode_change) state_q[itv_chan].hold <= HoldUnknown;
@@ -349,8 +350,8 @@ module lgn_lock
   gain_status_t itv_status_hold_q;
   logic itv_status_d_valid;
 
-  // Besides transitions, an interval sends a status when false lock or the
-  // presence state has changed since the channel's previous interval
+  // Besides transitions, an interval sends a status when either false-lock
+  // flag or the presence state has changed since the channel's previous interval
   logic [NumChannels-1:0] absent_itv_q;
   logic [Slots-1:0] absent_itv_all;
 
@@ -364,6 +365,7 @@ module lgn_lock
 
   assign itv_status_d_valid = itv_take && state_all[itv_chan].adaptive &&
                               (itv_res.mode_change || (itv_res.false_lock != state_all[itv_chan].false_lock) ||
+                               (itv_res.fl_strong != state_all[itv_chan].fl_strong) ||
                                (state_all[itv_chan].absent != absent_itv_all[itv_chan]));
 
   // Last epoch view of each channel, for statuses sent on a transition
@@ -428,7 +430,8 @@ module lgn_lock
             period: epoch_res.period,
             aid_on: epoch_res.aid_on,
             absent: (presence_take && presence_chan == epoch_chan) ? presence_absent : state_all[epoch_chan].absent,
-            false_lock: (itv_take && itv_chan == epoch_chan) ? itv_res.false_lock : state_all[epoch_chan].false_lock
+            false_lock: (itv_take && itv_chan == epoch_chan) ? itv_res.false_lock : state_all[epoch_chan].false_lock,
+            fl_strong: (itv_take && itv_chan == epoch_chan) ? itv_res.fl_strong : state_all[epoch_chan].fl_strong
         };
       end else if (itv_status_q) begin
         gain_valid_q <= 1'b1;
@@ -448,7 +451,8 @@ module lgn_lock
             period: view_period_all[itv_chan],
             aid_on: view_aid_all[itv_chan],
             absent: state_all[itv_chan].absent,
-            false_lock: itv_res.false_lock
+            false_lock: itv_res.false_lock,
+            fl_strong: itv_res.fl_strong
         };
       end
 

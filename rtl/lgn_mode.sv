@@ -437,7 +437,8 @@ module lgn_mode
   mode_row_t row9, row10_q;
   logic signed [DetW-1:0] on_leak10_q, off_leak10_q;
   logic signed [FreqW-1:0] freq_leak10_q;
-  logic signed [BoundW-1:0] freq_high10_q, freq_low10_q;
+  logic signed [BoundW-1:0] freq_high10_q, freq_low10_q, strong_high10_q, strong_low10_q;
+  logic signed [BoundW-1:0] half_high10_q, half_low10_q;
   logic [MsW-1:0] mode_time10_q, fll_time10_q, low_time10_q;
   logic [LockTimeW-1:0] lock_time10_q;
   logic jump10_q;
@@ -467,6 +468,10 @@ module lgn_mode
       freq_leak10_q <= row9.freq >>> cfg_i.false_shift;
       freq_high10_q <= BoundW'(it.freq) - signed'(BoundW'({1'b0, cfg_i.false_thr} + 17'd1) << cfg_i.false_shift);
       freq_low10_q <= BoundW'(it.freq) + signed'(BoundW'(cfg_i.false_thr) << cfg_i.false_shift);
+      strong_high10_q <= BoundW'(it.freq) - signed'(BoundW'({1'b0, cfg_i.false_thr, 1'b1}) << cfg_i.false_shift);
+      strong_low10_q <= BoundW'(it.freq) + signed'(BoundW'({1'b0, cfg_i.false_thr, 1'b0}) << cfg_i.false_shift);
+      half_high10_q <= BoundW'(it.freq) - signed'(BoundW'({2'b0, cfg_i.false_thr[15:1]} + 17'd1) << cfg_i.false_shift);
+      half_low10_q <= BoundW'(it.freq) + signed'(BoundW'(cfg_i.false_thr[15:1]) << cfg_i.false_shift);
       mode_time10_q <= sat_add_ms(row9.mode_time, t_ms);
       fll_time10_q <= (!it.fll || it.settle == '0) ? row9.fll_time : sat_add_ms(row9.fll_time, t_ms);
       low_time10_q <= sat_add_ms(row9.low_time, t_ms);
@@ -493,9 +498,9 @@ module lgn_mode
   always_comb begin
     item_t it;
     chan_state_t st;
-    logic lock_new, slip, false_new, low, changed, fresh_pll, hold_done, failed, sync_reset, signal;
+    logic lock_new, slip, false_new, strong_new, low, changed, fresh_pll, hold_done, failed, sync_reset, signal;
     logic pll_ready;
-    logic signed [BoundW-1:0] freq_above, freq_below;
+    logic signed [BoundW-1:0] freq_above, freq_below, strong_above, strong_below, half_above, half_below;
     logic signed [ClaimW-1:0] claim_excess;
     logic [LockTimeW+2:0] lock_ms;
     chan_mode_e next;
@@ -522,6 +527,15 @@ module lgn_mode
     freq_above = BoundW'(row10_q.freq) - BoundW'(freq_leak10_q) + freq_high10_q;
     freq_below = BoundW'(row10_q.freq) - BoundW'(freq_leak10_q) + freq_low10_q;
     false_new = it.pll && (!freq_above[BoundW-1] || freq_below[BoundW-1]);
+
+    // Strong false lock sets above twice the threshold and clears at or
+    // below half of it, with the same bounds taken off in stage 9
+    strong_above = BoundW'(row10_q.freq) - BoundW'(freq_leak10_q) + strong_high10_q;
+    strong_below = BoundW'(row10_q.freq) - BoundW'(freq_leak10_q) + strong_low10_q;
+    half_above = BoundW'(row10_q.freq) - BoundW'(freq_leak10_q) + half_high10_q;
+    half_below = BoundW'(row10_q.freq) - BoundW'(freq_leak10_q) + half_low10_q;
+    strong_new = it.pll && (!strong_above[BoundW-1] || strong_below[BoundW-1] ||
+                            (st.fl_strong && (!half_above[BoundW-1] || half_below[BoundW-1])));
     // The claim needs D_on above its margin. Stage 9 took the margin and one
     // off the new input, so a sign tells D_on > margin, which for a margin of
     // zero is the plain D_on > 0.
@@ -600,6 +614,7 @@ module lgn_mode
         row10_d.freq = '0;
         lock_new = 1'b0;
         false_new = 1'b0;
+        strong_new = 1'b0;
       end
     end else begin
       changed = 1'b0;
@@ -610,6 +625,7 @@ module lgn_mode
         gen: it.gen,
         phase_lock: lock_new,
         false_lock: false_new,
+        fl_strong: strong_new,
         slip: slip,
         mode_change: changed,
         mode: next,

@@ -254,6 +254,7 @@ package lgn_track_pkg;
     logic aid_on;
     logic absent;
     logic false_lock;
+    logic fl_strong;
   } gain_status_t;
 
   // Hold test of a channel's PLL, from the gain unit to the mode machine

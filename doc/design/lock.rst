@@ -286,7 +286,12 @@ new ``D_on`` with the margin plus one, and stage 9 has taken those off the
 detector input. A margin of zero then reads ``D_on > 0``, so the old zero
 test is gone. False lock is computed after every PLL interval, and a claim
 needs it clear, so the claim now waits for the false-lock sign. The
-frequency sum restarts with ``D_on``.
+frequency sum restarts with ``D_on``. The strong false-lock flag uses two
+more pairs of bounds in the same way, twice the threshold to set it and
+half of it to clear it, so its four adds sit beside the false-lock adds in
+stage 10 and it keeps its state in the channel state next to false lock.
+It blocks nothing and only goes to the gain unit in the status word, where
+a change of it also sends an interval status.
 
 The claim margin ``k sqrt(V)`` is formed beside stages 0 to 8
 (``lgn_lock_margin``) as a base-2 logarithm with ten fractional bits, so

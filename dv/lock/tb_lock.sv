@@ -1549,8 +1549,10 @@ module tb_lock;
   // PLL interval sets it again.
   int fl_sum;
   bit fl_expected;
+  bit strong_expected;
   int fl_checks = 0;
   int fl_misses = 0;
+  int strong_misses = 0;
 
   task automatic false_lock_step(int chan, int ms, bit force_fll);
     for (int t = 0; t < ms; t++) begin
@@ -1564,13 +1566,41 @@ module tb_lock;
       nu = int'(itv.freq);
       fl_sum = fl_sum + nu - (fl_sum >>> 5);
       fl_expected = (itv.loop_mode == 2'(ModePll)) && (((fl_sum >>> 5) > 4096) || ((fl_sum >>> 5) < -4096));
+
+      // Strong false lock: set above twice the threshold, cleared at or below half of it
+      if (itv.loop_mode != 2'(ModePll)) strong_expected = 1'b0;
+      else if (((fl_sum >>> 5) > 8192) || ((fl_sum >>> 5) < -8192)) strong_expected = 1'b1;
+      else if (((fl_sum >>> 5) <= 2048) && ((fl_sum >>> 5) >= -2048)) strong_expected = 1'b0;
       send(e, 1'b1, itv);
       repeat (24) @(posedge clk);
       fl_checks++;
       if (flags[chan].false_lock != fl_expected) fl_misses++;
+      if (dut.state_q[chan].fl_strong != strong_expected) strong_misses++;
       now_ms++;
     end
   endtask
+
+  // Intervals at which the false-lock flag or the strong flag changes, for
+  // PLL intervals of a constant frequency output from F = 0, by the rule
+  function automatic int flag_changes(int on_count, int on_freq, int off_count);
+    int f = 0;
+    bit flag = 0, flag_strong = 0;
+    int changes = 0;
+    for (int i = 0; i < on_count + off_count; i++) begin
+      int level;
+      bit flag_next, strong_next;
+      f = f + ((i < on_count) ? on_freq : 0) - (f >>> 5);
+      level = ((f >>> 5) < 0) ? -(f >>> 5) : (f >>> 5);
+      flag_next = level > 4096;
+      if (level > 8192) strong_next = 1;
+      else if (level <= 2048) strong_next = 0;
+      else strong_next = flag_strong;
+      if (flag_next != flag || strong_next != flag_strong) changes++;
+      flag = flag_next;
+      flag_strong = strong_next;
+    end
+    return changes;
+  endfunction
 
   task automatic test_false_lock();
     int rdata;
@@ -1581,6 +1611,7 @@ module tb_lock;
     model[7].phase_step = Pi;
     model[7].freq = 0.25;
     fl_sum = 0;
+    strong_expected = 1'b0;
     start(7, 6, 1'b0);
     false_lock_step(7, 200, 1'b0);
     check(flags[7].false_lock && !flags[7].phase_lock, "false lock from the start blocks the claim");
@@ -1599,11 +1630,14 @@ module tb_lock;
     false_lock_step(7, 1, 1'b0);
     check(flags[7].false_lock, "the next PLL interval sets it again");
     check(fl_misses == 0, $sformatf("false lock flag after each interval: %0d of %0d differ", fl_misses, fl_checks));
+    check(strong_misses == 0, $sformatf("strong false lock after each interval: %0d of %0d differ", strong_misses,
+                                        fl_checks));
 
     // An adaptive channel held in PullIn by a failed hold, with PLL
-    // intervals: each change of false lock sends one more gain status
+    // intervals: each change of either false-lock flag sends one more gain
+    // status
     begin
-      int first, epochs0, n, n_set, n_clear, flagged;
+      int first, epochs0, n, n_set, n_clear, flagged, changes;
       hold_ok[14] = 1'b0;
       setup(14, KindL5Pilot, 45.0, 2);
       model[14].bank_offset = model[14].true_offset;
@@ -1626,8 +1660,10 @@ module tb_lock;
       for (int i = first; i < status_seen.size(); i++) flagged += (status_seen[i].chan == 14 && status_seen[i].false_lock);
       check(flags[14].mode == ChanModePullIn, "held in PullIn");
       check(flagged > 0 && !flags[14].false_lock, "statuses carry false lock while it is set");
-      check(n == model[14].epoch - epochs0 + 2,
-            $sformatf("%0d statuses for %0d epochs and two changes of false lock", n, model[14].epoch - epochs0));
+      changes = flag_changes(100, 16384, 200);
+      check(n == model[14].epoch - epochs0 + changes,
+            $sformatf("%0d statuses for %0d epochs and %0d changes of the false-lock flags", n,
+                      model[14].epoch - epochs0, changes));
     end
   endtask
 
