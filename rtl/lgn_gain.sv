@@ -107,7 +107,7 @@ module lgn_gain
   // Channel state
   logic [NumSlots-1:0] active_q, seen_q, pilot_q, synced_q, aid_on_q, set_valid_q;
   logic [NumSlots-1:0] level_valid_q, jerk_held_q, req_q, row_check_q;
-  logic [NumSlots-1:0] limit_flag_q, drop_flag_q, absent_q, false_lock_q, hold_q;
+  logic [NumSlots-1:0] limit_flag_q, drop_flag_q, absent_q, false_lock_q, fl_strong_q, hold_q;
   gen_t [NumSlots-1:0] gen_q;
   band_e [NumSlots-1:0] band_q;
   chan_mode_e [NumSlots-1:0] mode_q, set_mode_q;
@@ -144,6 +144,7 @@ module lgn_gain
                      status_q.period != period_q[status_chan] || !set_valid_q[status_chan] ||
                      status_q.absent != absent_q[status_chan] ||
                      status_q.false_lock != false_lock_q[status_chan] ||
+                     status_q.fl_strong != fl_strong_q[status_chan] ||
                      cn0_diff > {1'b0, cfg.cn0_step};
     aid_trigger = status_q.aid_on != aid_on_q[status_chan] &&
                   (status_q.mode == ChanModeAdaptive || status_q.mode == ChanModeFallback);
@@ -234,6 +235,7 @@ module lgn_gain
     ctx.level = level_q[pick_q];
     ctx.absent = absent_q[pick_q];
     ctx.false_lock = false_lock_q[pick_q];
+    ctx.fl_strong = fl_strong_q[pick_q];
   end
 
   // Datapath
@@ -319,6 +321,7 @@ module lgn_gain
       drop_flag_q <= '0;
       absent_q <= '0;
       false_lock_q <= '0;
+      fl_strong_q <= '0;
       hold_q <= '0;
       in_flight_q <= '0;
       gen_q <= '0;
@@ -369,6 +372,7 @@ module lgn_gain
           aid_on_q[c] <= status_q.aid_on;
           absent_q[c] <= status_q.absent;
           false_lock_q[c] <= status_q.false_lock;
+          fl_strong_q[c] <= status_q.fl_strong;
           if (status_q.restart) begin
             set_valid_q[c] <= 1'b0;
             level_valid_q[c] <= 1'b0;
@@ -445,6 +449,7 @@ module lgn_gain
           period_q[c] <= '0;
           absent_q[c] <= 1'b0;
           false_lock_q[c] <= 1'b0;
+          fl_strong_q[c] <= 1'b0;
           cn0_q[c] <= '0;
           t_cur_q[c] <= IntervalW'(1);
           row_check_q[c] <= 1'b0;

@@ -98,6 +98,7 @@ package lgn_gain_pkg;
   localparam cond_t CondAlways = 5'd0;
   localparam cond_t CondQuiet = 5'd1;
   localparam cond_t CondPullIn = 5'd2;
+  localparam cond_t CondStrong = 5'd3;
   localparam cond_t CondFallback = 5'd4;
   localparam cond_t CondKalman = 5'd5;
   localparam cond_t CondFallbackFll1 = 5'd6;
@@ -221,6 +222,7 @@ package lgn_gain_pkg;
     logic [LevelW-1:0] level;
     logic absent;
     logic false_lock;
+    logic fl_strong;
   } solve_ctx_t;
 
   // Outcome of a solve for the channel state

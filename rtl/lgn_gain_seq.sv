@@ -235,7 +235,8 @@ module lgn_gain_seq
     conditions[CondFlag] = flag_q;
     conditions[CondOneEpoch] = t_new_q == IntervalW'(1'b1);
     conditions[CondStates3] = states_q == 2'd3;
-    conditions[CondForce] = ctx_q.false_lock && cfg_i.fl_assist;
+    conditions[CondForce] = (ctx_q.false_lock || ctx_q.fl_strong) && cfg_i.fl_assist;
+    conditions[CondStrong] = ctx_q.fl_strong;
     conditions[CondFllTwo] = form_q == FormFll2;
     conditions[CondNoLoop] = ctx_q.absent || ctx_q.cn0 == '0;
     conditions[CondNoCn0] = ctx_q.cn0 == '0;

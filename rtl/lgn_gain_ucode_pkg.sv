@@ -5,7 +5,7 @@ package lgn_gain_ucode_pkg;
   import lgn_gain_pkg::*;
   import lgn_gain_table_pkg::*;
 
-  localparam int unsigned ProgramLength = 859;
+  localparam int unsigned ProgramLength = 860;
   localparam int unsigned PcW = 10;
 
   // Registers
@@ -1300,19 +1300,21 @@ package lgn_gain_ucode_pkg;
       10'd847: return fma(RegTi, RegT1, RegE, KZero);
       10'd848: return ret();
 
-      // FLL test of the forced assist, with its own cap. The test takes the longer of the
-      // set's half and GAIN_FALLBACK_HALF, because on one-epoch halves it would pass no
-      // bandwidth below about 43 dB-Hz. The gains still use the set's own halves.
+      // FLL test of the forced assist, with its own cap. Under strong false lock the test
+      // takes the longer of the set's half and GAIN_FALLBACK_HALF, because on one-epoch
+      // halves it would pass no bandwidth below about 43 dB-Hz. The gains still use the
+      // set's own halves.
       10'd849: return load(RegT0, ParFllFraction);
       10'd850: return load(RegT1, ParForceCap);
       10'd851: return load(RegFmin, ParFllMin);
-      10'd852: return move(RegArg, RegRatio);
-      10'd853: return call(LabRcp);
-      10'd854: return fma(RegTh, RegTi, RegRes, KZero);
-      10'd855: return load(RegT2, ParFallbackHalf);
-      10'd856: return fma(RegT2, RegT2, KMilli, KZero);
-      10'd857: return unit(UopMax, RegTh, RegTh, RegT2);
-      10'd858: return branch(CondAlways, 1'b0, LabFllHalf);
+      10'd852: return branch(CondStrong, 1'b1, LabFllWidest);
+      10'd853: return move(RegArg, RegRatio);
+      10'd854: return call(LabRcp);
+      10'd855: return fma(RegTh, RegTi, RegRes, KZero);
+      10'd856: return load(RegT2, ParFallbackHalf);
+      10'd857: return fma(RegT2, RegT2, KMilli, KZero);
+      10'd858: return unit(UopMax, RegTh, RegTh, RegT2);
+      10'd859: return branch(CondAlways, 1'b0, LabFllHalf);
       default: return control(UopEnd);
     endcase
   endfunction

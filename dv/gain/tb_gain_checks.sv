@@ -160,6 +160,7 @@ module tb_gain_checks #(
     bit one_epoch_data;
     bit absent;
     bit false_lock;
+    bit fl_strong;
     bit has_status;
   } chan_model_t;
 
@@ -531,16 +532,17 @@ module tb_gain_checks #(
       gain_ref_pkg::ref_setup_t rs = ref_setup(c, cn0_code, synced, period, 2);
       x.spacing = half_of(c, x.t, synced, period);
       x.fll = 0;
-      if (chans[c].false_lock && fl_assist) begin
+      if ((chans[c].false_lock || chans[c].fl_strong) && fl_assist) begin
         int k = $rtoi($floor((real'(cn0_code) / 16.0 - 22.0) / 2.0));
         if (k < 1) k = 1;
         if (k > 7) k = 7;
         states = 1;
         rs.fll_cap = rs.force_cap;
 
-        // The test takes at least the fallback half, and the gains keep the set's own
+        // Under strong false lock the test takes at least the fallback half, and the
+        // gains keep the set's own
         th = x.spacing;
-        if (real'(fallback_half) * 1.0e-3 > th) th = real'(fallback_half) * 1.0e-3;
+        if (chans[c].fl_strong && real'(fallback_half) * 1.0e-3 > th) th = real'(fallback_half) * 1.0e-3;
         bw = gain_ref_pkg::fll_widest(rs, 0.0, pullin_table[k - 1], th, states);
         if (bw <= 0.0) return;
       end else begin
@@ -794,7 +796,7 @@ module tb_gain_checks #(
   endtask
 
   task automatic send_status(int c, chan_mode_e mode, real cn0_dbhz, bit synced, int period,
-                             bit restart = 0, bit absent = 0, bit false_lock = 0);
+                             bit restart = 0, bit absent = 0, bit false_lock = 0, bit fl_strong = 0);
     @(negedge clk);
     status = '0;
     status.chan = chan_t'(c);
@@ -808,8 +810,10 @@ module tb_gain_checks #(
     status.pilot = gain_model::is_pilot(c, period);
     status.absent = absent;
     status.false_lock = false_lock;
+    status.fl_strong = fl_strong;
     gain_model::chans[c].absent = absent;
     gain_model::chans[c].false_lock = false_lock;
+    gain_model::chans[c].fl_strong = fl_strong;
     gain_model::chans[c].has_status = 1;
     status_valid = 1'b1;
     @(negedge clk);

@@ -278,6 +278,15 @@
     send_status(c, ChanModeReentry, 40.0, 0, 20, 0, 0, 1);
     expect_set(c, ChanModeReentry, 40.0, 0, 20);
     check(last_result.set.fll_states == 2'd0, "no forced assist on a one-epoch entry set");
+
+    // Under strong false lock the test takes the 10 ms fallback half, also where the
+    // false-lock flag itself has cleared
+    send_status(c, ChanModeReentry, 40.0, 0, 20, 0, 0, 1, 1);
+    expect_set(c, ChanModeReentry, 40.0, 0, 20);
+    check(last_result.set.fll_states == 2'd1, "forced assist on a one-epoch entry set under strong false lock");
+    send_status(c, ChanModeReentry, 40.0, 0, 20, 0, 0, 0, 1);
+    expect_set(c, ChanModeReentry, 40.0, 0, 20);
+    check(last_result.set.fll_states == 2'd1, "forced assist while only strong false lock is set");
     send_status(c, ChanModeReentry, 40.0, 1, 20, 0, 0, 1);
     expect_set(c, ChanModeReentry, 40.0, 1, 20);
     check(last_result.set.fll_states == 2'd1 && last_result.set.t == 8'd20,
