@@ -235,32 +235,30 @@ Failing tests
     ramp from the start reaches Adaptive in 74% of trials, so
     ``tracking_ramp_515`` can also fail its own checks on other noise
     without a fault.
-  * ``test:tracking_scen_false_lock_t1_s1`` to ``test:tracking_scen_false_lock_t1_s3``,
-    ``test:tracking_scen_false_lock_t4_s1`` to ``test:tracking_scen_false_lock_t4_s3``
-    and ``test:tracking_scen_false_lock_t20_s1`` to
-    ``test:tracking_scen_false_lock_t20_s3`` (written out:
-    ``test:tracking_scen_false_lock_t1_s1``, ``test:tracking_scen_false_lock_t1_s2``,
-    ``test:tracking_scen_false_lock_t1_s3``, ``test:tracking_scen_false_lock_t4_s1``,
-    ``test:tracking_scen_false_lock_t4_s2``, ``test:tracking_scen_false_lock_t4_s3``,
-    ``test:tracking_scen_false_lock_t20_s1``, ``test:tracking_scen_false_lock_t20_s2``,
-    ``test:tracking_scen_false_lock_t20_s3``): in ``make test-verilator``
-    only ``_t4_s2`` meets its three outcomes. On seeds 1 and 3 the channel
-    is still in PllStart at ``T`` = 20 when the step comes at 4 s, so the
-    outcome "T before the step" is unmet, the step does not invite a false
-    lock at the test's ``T``, and the channel ends in Lost (``T`` = 1), in
-    Reentry (``T`` = 4) or back in Adaptive (``T`` = 20). The step has no
-    quarter-cycle phase correction, so at ``T`` = 20 the loop falls back
-    rather than locking falsely, and seed 2 meets "corrected" but not
-    "flagged". ``_t1_s2`` is the false lock of the specification: in
-    Adaptive at ``T`` = 1, flagged for 67 epochs, and Lost 541 Hz off,
-    because the gain unit still tests the forced assist on the set's own
-    halves and sends it with no FLL state. The lock-step check reports
-    exactly that (2 result mismatches, the model's set carrying the
-    assist), as ``_t4_s2`` does for the assist's bandwidth (1 result
-    mismatch). ``_t4_s1`` has 3 lock-step mismatches from epoch 7,096 in
-    Reentry (the RTL runs a fallback set where the model runs its entry
-    set, then 2 NCO words) and ``_t4_s3`` one NCO word 9.5 Hz off at epoch
-    5,890, neither traced. The other rows have none.
+  * ``test:tracking_scen_false_lock_t1_s1``, ``test:tracking_scen_false_lock_t1_s3``,
+    ``test:tracking_scen_false_lock_t4_s3``, ``test:tracking_scen_false_lock_t20_s1``
+    and ``test:tracking_scen_false_lock_t20_s3``: on seeds 1 and 3 the
+    channel is still in PllStart at ``T`` = 20 when the step comes at 4 s,
+    so the step does not invite a false lock at the row's ``T`` and none is
+    flagged after it. At ``T`` = 1 the channel is Lost 5 s after the step,
+    369 Hz (seed 1) and 314 Hz (seed 3) off, and at ``T`` = 4 it is in
+    Reentry 108 Hz off, with one lock-step NCO mismatch (9.5 Hz at epoch
+    5,890, not traced). The other rows have no lock-step mismatch, so the
+    model, fed the same dumps, gives the same ends. The false-lock rows
+    here and below give the same figures in ``make test-sim`` and ``make
+    test-verilator``.
+  * ``test:tracking_scen_false_lock_t4_s1``: the channel is still in
+    PllStart at ``T`` = 20 when the step comes and is in Reentry 85 Hz off
+    5 s after it. The lock-step check finds the RTL's set at epoch 7,096
+    without PLL states where the model's has three, and two NCO words after
+    it 2.5 and 1.5 Hz off, not traced.
+  * ``test:tracking_scen_false_lock_t1_s2``: the false lock of the
+    specification, in Adaptive at ``T`` = 1, is flagged, and the channel is
+    in Reentry 88 Hz off 5 s after the step. The lock-step check has one
+    mismatch, not traced: after the interval to epoch 7,793 the RTL has
+    false lock set where the model has it clear.
+  * ``test:tracking_scen_false_lock_t20_s2``: no false lock is flagged after
+    the step at ``T`` = 20, with no lock-step mismatch.
   * ``test:tracking_scen_claims_s2``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
   * ``test:tracking_scen_weak_pilot_s3``: the L5 pilot at 25 dB-Hz started
@@ -287,27 +285,27 @@ Failing tests
     carrier than the 1% of intervals allowed, on some of its 12 loops.
   * ``test:tracking_false_lock_step_t1_late``: the 180-degree false lock of
     a strong data channel at ``T`` = 1 without bit sync, flagged 74 ms after
-    the step (``FALSE_LOCK`` filter shift 8), meets every outcome of the row
-    and is within 1/(4T) of the carrier from 91 ms after the step. It fails
-    on one lock-step mode mismatch, not analysed: the RTL is still in
-    Fallback at epoch 1,988, where the model enters Reentry.
+    the step (``FALSE_LOCK`` filter shift 8), is not corrected, and the
+    channel ends in Lost. The meter's consecutive product is negative under
+    the false lock, so the C/N0 falls to a valid 0, the forced assist and
+    then the fallback and re-entry sets lose their bandwidth (no loop from
+    1,571 ms after the step), and the NCO coasts away. Five of the row's
+    eight outcomes are unmet. The lock-step check has no mismatch, so the
+    rules of the gain and lock interfaces give this end.
   * ``test:tracking_false_lock_step_t1``: the same channel with
-    ``FALSE_LOCK`` at reset meets every outcome of the row and fails on one
-    lock-step result. The gain unit solves a set from the status before the
-    flag (false lock clear, 52.188 dB-Hz), and that set, without an assist,
-    comes out after the model has set its flag, so the check compares it
-    with the forced set. The check does not admit the false-lock bit of the
-    status before. The set solved from the flagged status carries the forced
-    one-state assist and matches the model.
+    ``FALSE_LOCK`` at reset meets every outcome of the row (within 1/(4T) of
+    the carrier from 37 ms after the step) and fails on two lock-step
+    results. In the first, the gain unit solves a set from the status before
+    the flag (false lock clear, 52.188 dB-Hz), and that set, without an
+    assist, comes out after the model has set its flag, so the check
+    compares it with the forced set. The check does not admit the
+    false-lock bits of the status before. The second, at 49.125 dB-Hz, has
+    the forced one-state assist on both sides with a different ``hf``, which
+    a strong flag read from the status before would also give. It was not
+    traced.
   * ``test:tracking_false_lock_step_t4``: the false lock at ``T`` = 4 meets
     every outcome of the row, and two NCO updates about 1 s after the step
     are 0.026 and 0.011 Hz off the model's.
-  * ``test:gain_checks_presence``: the check "no forced assist on a
-    one-epoch entry set" in ``dv/gain/tb_gain_hold.svh`` expects the forced
-    assist's FLL test on the set's own 0.5 ms halves, where nothing passes
-    at 40 dB-Hz. The test now takes at least ``GAIN_FALLBACK_HALF``
-    (10 ms), so the unit gives the one-state assist there. The set matches
-    the testbench's gain model, and the row fails on that check alone.
 
 Weaknesses
 ----------
@@ -321,13 +319,6 @@ Weaknesses
   sends pull-in sets with a running FLL, and that the channel leaves
   PullIn, which needs running FLL time, but not the FLL words of each set
   taken.
-* The forced assist's FLL test takes the longer of the set's half and
-  ``GAIN_FALLBACK_HALF`` in the specification and the reference model, but
-  the gain unit's RTL still tests it on the set's own halves. A 180-degree
-  false lock at ``T`` = 1 below about 43 dB-Hz is therefore not corrected
-  by the RTL (``tracking_scen_false_lock_t1_s2``), and the lock-step check
-  reports the missing assist wherever the flag is raised at ``T`` below
-  20 ms.
 * The false lock at ``T`` = 1 ms is corrected in 72 of 100 model trials
   at 38 dB-Hz (``make campaign CAMPAIGNS=bounds SEEDS=100``), short of the
   other ``T``. Every channel is pulled within ``1/(4T)`` first, but 28
