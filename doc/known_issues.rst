@@ -202,12 +202,9 @@ Failing tests
     ``test:tracking_scen_events_s3``: the outcome "ramp 515 Hz/s from 6 s,
     Adaptive at 12 s" is unmet in all three seeds, with the channel Lost at
     12 s, and the model, fed the same dumps, loses that channel by the
-    specified rules too. In ``_s1`` the lock-step check has 2 result
-    mismatches on channel 4 (the re-entry case, ``T`` = 1 at 39.3 dB-Hz),
-    where the model's set carries the forced assist that the gain unit,
-    still testing it on the set's own halves, leaves out (``make
-    test-verilator``). ``_s3`` was not run on the present model, and had no
-    mismatch before. ``_s2`` also has 5 lock-step NCO mismatches, not
+    specified rules too. ``_s1`` and ``_s3`` have no lock-step mismatch in
+    ``make test-sim`` on the present RTL, and ``_s2`` was not
+    run on it. ``_s2`` had 5 lock-step NCO mismatches before, not
     analysed: channel 3 at epoch 7,113 (5.1 Hz, during that ramp) and
     channel 1 at epochs 11,108 to 11,133 (0.05 to 0.06 Hz).
   * ``test:tracking_scen_weak_ca_s1``, ``test:tracking_scen_weak_ca_s2``,
