@@ -250,10 +250,13 @@ Failing tests
     without PLL states where the model's has three, and two NCO words after
     it 2.5 and 1.5 Hz off, not traced.
   * ``test:tracking_scen_false_lock_t1_s2``: the false lock of the
-    specification, in Adaptive at ``T`` = 1, is flagged, and the channel is
-    in Reentry 88 Hz off 5 s after the step. The lock-step check has one
-    mismatch, not traced: after the interval to epoch 7,793 the RTL has
-    false lock set where the model has it clear.
+    specification, in Adaptive at ``T`` = 1, is flagged for 127 epochs. The
+    channel falls back 60 ms after the step and is in Reentry 88 Hz off 5 s
+    after it. The model, fed the same dumps, makes the same transitions,
+    as about a quarter of the model's own ``T`` = 1 trials do on the
+    fallback half weakness. The lock-step check has one mismatch, not
+    traced: after the interval to epoch 7,793 the RTL has false lock set
+    where the model has it clear.
   * ``test:tracking_scen_false_lock_t20_s2``: no false lock is flagged after
     the step at ``T`` = 20, with no lock-step mismatch.
   * ``test:tracking_scen_claims_s2``: more claims of phase lock off the
