@@ -59,9 +59,11 @@ SPEC_OPTION = "margin=2.5;half_min=0.002"
 # The forced assist's FLL test on the set's own halves, as before the false-lock campaigns
 OWN_HALVES = ";force_half=0"
 
+# The flag rules were weighed against the assist widened whenever false lock is set
+# (force_half=1), before the strong flag
 FL_RULES = ("", OWN_HALVES, ";force_half=1", ";force_half=2", ";force_half=3",
             OWN_HALVES + ";force_floor=0.5", ";fl_meter=1", ";fl_meter=4", ";fl_meter=2",
-            ";fl_meter=3", ";fl_thr=8192;fl_hysteresis=2", ";fl_shift=6")
+            ";fl_meter=3", ";force_half=1;fl_thr=8192;fl_hysteresis=2", ";force_half=1;fl_shift=6")
 
 START_OPTS = ["", "fll_fraction=0.3", "pullin_before_valid=1"]
 
@@ -178,9 +180,11 @@ def campaigns(seeds):
                          NOBITS=1, QUARTER=1, ROWS_T=1))
     c["flstep"] = (runs, [SPEC_OPTION + o for o in FL_RULES + (";need_rule=2",)])
 
-    # Claims off the carrier under the rules weighed. The forced assist does not act on the
-    # open loop, so the reset and the rule before it read the same.
-    c["flclaim"] = (c["claim"][0], ["ksigma=3" + o for o in FL_RULES if "force" not in o], 300)
+    # Claims off the carrier under the meter and flag rules weighed. The forced assist does not
+    # act on the open loop, so its options are left out.
+    c["flclaim"] = (c["claim"][0], ["ksigma=3" + o for o in
+                                    ("", ";fl_meter=1", ";fl_meter=4", ";fl_meter=2", ";fl_meter=3",
+                                     ";fl_thr=8192;fl_hysteresis=2", ";fl_shift=6")], 300)
 
     # The bounds before and after the false-lock rules, on the same seeds
     c["flbounds"] = (c["bounds"][0], [SPEC_OPTION, SPEC_OPTION + OWN_HALVES])
@@ -193,7 +197,7 @@ def campaigns(seeds):
 
     # The other campaigns' runs before and after, where a transient may raise the flag
     c["flwide"] = (c["strong"][0] + c["reentry"][0] + c["ramp"][0] + c["weakhold"][0]
-                   + c["jerk"][0], ["", OWN_HALVES])
+                   + c["jerk"][0], ["", "force_half=0", "force_half=1"])
 
     # Short screen of the model defaults: weak C/A and pilot starts, re-entry and the dip
     runs = [dict(SCENARIO="start", KIND=0, CN0=cn0, ERR=1, SECONDS=12) for cn0 in (25, 30)]
