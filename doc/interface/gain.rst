@@ -583,17 +583,22 @@ bandwidth after the FLL test is at least ``Bneed``, and the set at
 rule does. A fallback set that stands in for a failed entry or adaptive set
 takes its half the same way.
 
-False lock and presence. While the status word has ``false_lock`` set and
-``fl_assist`` is set, a set with a PLL carries the forced assist: the
-states of ``GAIN_ASSIST_TEST`` at the pull-in table's bandwidth for the
-C/N0 bin (``k = floor((cn0 - 22) / 2)`` clamped to 1 to 7, with ``cn0``
-in dB-Hz) after the FLL test with the cap ``sx`` in place of ``sf``. The
-test takes ``Th`` as the longer of the half spacing of the set's ``T`` and
-``GAIN_FALLBACK_HALF``, in its limit and in ``Ef``, and the assist then
-runs on the set's own halves with gains designed for them. On one-epoch
-halves (0.5 ms) with the 5 Hz cap no bandwidth of ``Bmin`` or more would
-pass below about 43 dB-Hz, so at ``T`` = 1 the assist would be missing
-just where a false lock is likely. The forced assist keeps a narrower cap
+False lock and presence. While the status word has ``false_lock`` or
+``fl_strong`` set and ``fl_assist`` is set, a set with a PLL carries the
+forced assist: the states of ``GAIN_ASSIST_TEST`` at the pull-in table's
+bandwidth for the C/N0 bin (``k = floor((cn0 - 22) / 2)`` clamped to 1 to
+7, with ``cn0`` in dB-Hz) after the FLL test with the cap ``sx`` in place
+of ``sf``, on the half spacing ``Th`` of the set's ``T``. While
+``fl_strong`` is set the test takes ``Th`` as the longer of that spacing
+and ``GAIN_FALLBACK_HALF``, in its limit and in ``Ef``, and the assist
+still runs on the set's own halves with gains designed for them. On
+one-epoch halves (0.5 ms) with the 5 Hz cap no bandwidth of ``Bmin`` or
+more passes below about 43 dB-Hz, so a strong false lock at ``T`` = 1
+would otherwise get no assist. For example at 38 dB-Hz the test on 10 ms
+halves has a limit of 2.5 Hz and lets the table's 12 Hz through
+(``Ef`` = 2.0 Hz). The weaker flag alone keeps the test on the set's own
+halves, because such a wide assist on short halves runs on noise during a
+fade and can throw the loop far off. The forced assist keeps a narrower cap
 because at 27 dB-Hz noise also raises the flag in true lock, and an assist
 let through by the 15 Hz cap of the pull-in FLL then disturbs the PLL. It
 replaces the entry or adaptive assist, also at one epoch, and where the FLL
@@ -608,8 +613,8 @@ or, failing that, the entry set passes; when neither passes it sends the
 fallback set and ``ok`` clear. The hold result leaves with the same
 generation and mode check as the set, in the cycle of that check, and is
 not sent when the set is dropped. A level check that sends no set sends no
-hold result. A change of ``absent`` or ``false_lock`` in a status word also
-triggers a solve. ``GAIN_CHAN_STATUS[21]`` holds ``ok`` of the channel's
+hold result. A change of ``absent``, ``false_lock`` or ``fl_strong`` in a
+status word also triggers a solve. ``GAIN_CHAN_STATUS[21]`` holds ``ok`` of the channel's
 last hold result sent, and a start or stop leaves it as it was.
 
 Results, generations and restarts
@@ -826,7 +831,8 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - RW
      - 10
      - [7:0] largest FLL half of a fallback set in ms (0 gives ``T`` = 1),
-       also the least half of the forced assist's FLL test
+       also the least half of the forced assist's FLL test under strong
+       false lock
    * - 0x094
      - ``GAIN_ENTRY_QA``
      - RW

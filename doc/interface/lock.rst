@@ -405,6 +405,17 @@ While false lock is set no phase lock is claimed, but a claim already made
 is kept, and the gain unit forces the FLL assist (``GAIN_ASSIST_TEST``), so
 the assist pulls the frequency back without leaving the PLL.
 
+A second flag, strong false lock, tells the gain unit to widen that assist.
+After an interval that ran the PLL it is set when ``|F >>> Cf|`` exceeds
+twice the threshold (``t << 1``, ``t`` the ``FALSE_LOCK`` threshold),
+cleared when it is at or below half of it (``t >> 1``) and kept in
+between. It is cleared after every other interval and with the phase-lock
+detector, blocks nothing and is not shown in a register. Noise in true
+lock and the transients of a fade or a step raise the false-lock flag now
+and then, but seldom reach twice the threshold, while a real false lock
+reads four times it. The lower edge keeps the wide assist on until the
+loop is close enough for the PLL to pull in.
+
 A cycle slip is flagged when phase lock was claimed before the interval and
 the wrapped 16-bit difference of the discriminator phase output from the
 previous interval's exceeds ``SLIP_THR`` in magnitude. The lock time
@@ -709,7 +720,7 @@ signal away for good.
    * - Step, then 30 dB-Hz
      - Back in Adaptive after the fallback
      - 9.0
-     - 85%
+     - 97%
    * - Ramp from the start
      - Adaptive
      - 9.5
@@ -725,7 +736,7 @@ signal away for good.
    * - False lock at ``T`` = 1, 4, 20 ms
      - Corrected
      - 5.0
-     - 72%, 100%, 100%
+     - 77%, 100%, 100%
    * - Loss of the signal
      - Lost
      - 2.5
@@ -747,11 +758,11 @@ carries the channel, generation, mode, C/N0 (0 while not valid), the
 tracked component, ``aid_on`` of the last epoch, ``synced`` (bit sync for
 data, and for a pilot secondary sync or ``sec_len`` below 2), the period
 (``Pb`` for data, ``sec_len`` for a pilot or 1 when it is below 2),
-``absent`` (the presence test's state is absent), ``false_lock`` and
-``restart``, which is set only in the first status of a generation. A
-gain status is also sent after an interval whose false lock differs from
-the previous interval's, and after the first interval that follows a change
-of ``absent``.
+``absent`` (the presence test's state is absent), ``false_lock``,
+``fl_strong`` (strong false lock) and ``restart``, which is set only in the
+first status of a generation. A gain status is also sent after an interval
+whose false lock or strong false lock differs from the previous interval's,
+and after the first interval that follows a change of ``absent``.
 
 Registers, global block 0x06000
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
