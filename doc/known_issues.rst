@@ -276,31 +276,21 @@ Failing tests
 Weaknesses
 ----------
 
-* The forced assist's FLL test takes the longer of the set's half and
-  ``GAIN_FALLBACK_HALF`` in the specification and the reference model, but
-  the gain unit's RTL still tests it on the set's own halves. A 180-degree
-  false lock at ``T`` = 1 below about 43 dB-Hz is therefore not corrected
-  by the RTL (``tracking_scen_false_lock_t1_s2``), and the lock-step check
-  reports the missing assist wherever the flag is raised at ``T`` below
-  20 ms.
-* The false lock at ``T`` = 1 ms is corrected in 72 of 100 model trials
+* The strong false-lock flag, its bit in the gain status word and the
+  forced assist's FLL test on the longer of the set's half and
+  ``GAIN_FALLBACK_HALF`` under that flag are in the specification and the
+  reference model, but not yet in the RTL, whose gain unit tests the
+  forced assist on the set's own halves. A 180-degree false lock at ``T`` =
+  1 below about 43 dB-Hz is therefore not corrected by the RTL
+  (``tracking_scen_false_lock_t1_s2``), and the lock-step check reports the
+  missing assist.
+* The false lock at ``T`` = 1 ms is corrected in 77 of 100 model trials
   at 38 dB-Hz (``make campaign CAMPAIGNS=bounds SEEDS=100``), short of the
-  other ``T``. Every channel is pulled within ``1/(4T)`` first, but 28
-  lose phase lock once the flag clears, fall back 50 to 125 Hz off and
-  alias on the 10 ms fallback halves, the weakness of the fallback half
-  search above. With the proposed search (``need_rule=2``) 98 of 99 GPS
+  other ``T``. Every channel is pulled within ``1/(4T)`` first, but about a
+  quarter lose phase lock once the flag clears, fall back 50 to 125 Hz off
+  and alias on the 10 ms fallback halves, the weakness of the fallback half
+  search above. With the proposed search (``need_rule=2``) 99 of 99 GPS
   C/A and 98 of 100 L5 pilot trials are corrected (``CAMPAIGNS=flstep``).
-* The forced assist's test on the fallback half costs the re-entry after a
-  phase and 40 Hz step at 40 dB-Hz with the fall to 30 dB-Hz: 85 of 100
-  [76, 91] back in Adaptive where the test on the own halves brings 93
-  [86, 97] on the same seeds (``make campaign CAMPAIGNS=flbounds
-  SEEDS=100``, bound 6.5 s either way). The step raises the false-lock flag
-  for about 30 ms at ``T`` = 1, and the 12 Hz assist on 0.5 ms halves,
-  noisy at 40 dB-Hz, leaves some channels to fall back about 100 Hz off.
-  Two flag rules that avoid it (hysteresis, a longer filter) raise the
-  claims of an open loop off the carrier to 1.8 to 3.0% of intervals at
-  ``T`` = 4 and 20 ms (``CAMPAIGNS=flclaim``, 300 seeds), so neither was
-  taken. This was traced on one seed.
 * The bounds campaign on the present model (``make campaign
   CAMPAIGNS=bounds SEEDS=100``) differs from the model figures of the
   table "Bounds of adaptive operation" in rows that the false-lock rule
@@ -310,8 +300,8 @@ Weaknesses
   ``T`` in 94% and 84% (85% and 83%). The claim campaign reads up to
   0.61% of intervals at ``T`` = 1 and 30 dB-Hz with ``PLD_SIGMA`` at its
   reset value (``CAMPAIGNS=flclaim``, 300 seeds), where the specification
-  states 0.06%. Only the false-lock row and the re-entry at 30 dB-Hz were
-  updated, and the differences were not traced.
+  states 0.06%, and the re-entry at 30 dB-Hz reads 93% (97%). Only the
+  false-lock row was updated, and the differences were not traced.
 * ``adaptive_init`` of the tracking testbench writes ``GAIN_CTRL`` as 0x1,
   which sets ``enable`` but leaves ``start_pll`` at 3 and ``entry_fll`` at
   0 rather than their reset values of 2 and 2. Adaptive tests of tracking
@@ -375,8 +365,8 @@ Weaknesses
     CAMPAIGNS="halframp halfweak" SEEDS=100``). It costs GPS C/A starts at
     35 dB-Hz (85 of 100 in Adaptive at 6 s where the reset has 96, 25 Hz
     off, ``CAMPAIGNS=halfstrong``), which was not traced. In the false-lock
-    step at ``T`` = 1 it brings 98 of 99 GPS C/A and 98 of 100 L5 pilot
-    channels back where the reset brings 71 of each (``CAMPAIGNS=flstep``).
+    step at ``T`` = 1 it brings 99 of 99 GPS C/A and 98 of 100 L5 pilot
+    channels back where the reset brings 76 and 77 (``CAMPAIGNS=flstep``).
   * Ramp from the start: the pull-in FLL on 10 ms halves runs no loop
     before C/N0 is valid and then settles 100 Hz off, on an alias. The
     channel only gets out when ``REENTRY_FAILS`` clears sync. The proposed

@@ -1982,23 +1982,25 @@ below about 43 dB-Hz, so the assist is never forced. The C/N0 meter then
 falls, because the halves of every epoch are 90 degrees apart (the
 consecutive product turns negative and ``|h - g|^2`` carries half the
 signal power), the presence test reads the signal as absent and the gain
-rules leave no loop. The forced assist's test now takes the longer of the
-set's half and ``GAIN_FALLBACK_HALF`` and runs 12 Hz on the set's own
-halves at this C/N0.
+rules leave no loop. Under strong false lock (the false-lock reading above
+twice its threshold, kept until it falls to half of it) the forced
+assist's test now takes the longer of the set's half and
+``GAIN_FALLBACK_HALF``, and runs 12 Hz on the set's own halves at this
+C/N0.
 
 .. list-table:: Step of exactly 1/(2T) at 38 dB-Hz, in Adaptive within 1/(4T) 5 s later, of the trials in Adaptive at T at the step [95% interval]
    :header-rows: 1
 
    * - Component
      - T (ms)
-     - Test on the fallback half (reset)
+     - Reset (strong false lock)
      - Test on the own halves
      - Reset with ``need_rule=2``
    * - GPS C/A, bit sync
      - 1
-     - 71/99 [62, 80], 1 lost
+     - 76/99 [67, 85], 0 lost
      - 0/99 [0, 4], 99 lost
-     - 98/99 [95, 100]
+     - 99/99 [96, 100]
    * - GPS C/A, bit sync
      - 4, 20
      - 99/99 [96, 100], 99/99
@@ -2006,7 +2008,7 @@ halves at this C/N0.
      - 99/99, 99/99
    * - L5 pilot, secondary sync
      - 1
-     - 71/100 [61, 80], 29 lost
+     - 77/100 [68, 85], 21 lost
      - 0/100 [0, 4], 100 lost
      - 98/100 [93, 100]
    * - L5 pilot, secondary sync
@@ -2021,29 +2023,30 @@ halves at this C/N0.
      - 100/100
    * - Same at 59 dB-Hz
      - 1
-     - 100/100 [96, 100], median 0.03 s
+     - 100/100 [96, 100], median 0.04 s
      - 100/100, median 0.90 s
      - 100/100
 
 Every ``T`` = 1 channel of the reset is first pulled within ``1/(4T)`` in
-Adaptive, after 0.04 s (median). The 29 of 100 that are off again 5 s
-later lose phase lock once the flag clears (about 60 Hz off in the seed we
-traced) and fall back there. The fallback set then takes 10 ms halves, because the half search
-finds no shorter half with ``Bneed`` (see "Ramp and jerk losses traced"),
-and those halves alias. With the proposed search (``need_rule=2``) 98 of
-99 and 98 of 100 are corrected. At ``T`` of 4 and 20 ms the fallback or the
-assist corrects every channel under either test.
+Adaptive, after 0.05 s (median). The 23 channels of each kind that are off
+again 5 s later lose phase lock once the flag clears (about 60 Hz off in a
+seed we traced) and fall back there. The fallback set then takes 10 ms
+halves, because the half search finds no shorter half with ``Bneed`` (see
+"Ramp and jerk losses traced"), and those halves alias. With the proposed
+search (``need_rule=2``) 99 of 99 and 98 of 100 are corrected. At ``T`` of
+4 and 20 ms the fallback or the assist corrects every channel under either
+test.
 
 The flag comes early in the model, 10 to 20 intervals after the step. The
 RTL case behind the change raised it about 95 epochs late, when the meter
 had already fallen from 61 to 41 dB-Hz. With the flag filter slowed to
 ``Cf`` = 8, so that the flag comes about 80 epochs after the step and the
-meter has fallen from 59 to 44.6 dB-Hz, the reset corrects 30 of 30 data
-channels at 59 dB-Hz in 0.09 s (mean), and the own-halves test 21 of 30 in
-2.5 s.
+meter has fallen from 59 to about 45 dB-Hz, the reset still corrects 100 of
+100 data channels at 59 dB-Hz (median 0.20 s), where the test on the own
+halves corrects 79 and loses 21 (``make campaign CAMPAIGNS=fllate
+SEEDS=100``).
 
-We weighed these rules on the same seeds at ``T`` = 1. None does better
-than the reset without a cost elsewhere:
+We weighed these rules on the same seeds at ``T`` = 1:
 
 .. list-table:: Rules weighed at T = 1 and 38 dB-Hz, corrected at 5 s [95% interval]
    :header-rows: 1
@@ -2053,51 +2056,63 @@ than the reset without a cost elsewhere:
      - GPS C/A, bit sync
      - L5 pilot
      - Cost
-   * - ``fl_meter=1``
-     - Meter takes no epoch while false lock is set
+   * - ``force_half=1``
+     - Fallback half whenever false lock is set
      - 71/99 [62, 80]
-     - 70/100 [60, 79]
-     - Claims, below
-   * - ``fl_meter=4``
-     - The same only while phase lock is claimed
-     - 71/99
-     - 70/100
-     - Claims, below
-   * - ``fl_meter=2``
-     - Magnitude of each block's signal sum while false lock is set
-     - 71/99
-     - 71/100
-     - None seen
-   * - ``fl_meter=3``
-     - In-phase term in place of the consecutive product
-     - 72/99
-     - 71/100
-     - None seen
+     - 71/100 [61, 80]
+     - Fade and re-entry, below
    * - ``force_half=2``
      - Fallback half only where the own halves pass nothing
      - 71/99
      - 71/100
      - Filed case at 59 dB-Hz in 0.90 s
+   * - ``force_half=3``
+     - Fallback half while phase lock is claimed
+     - 71/99
+     - 71/100
+     - Fade, as ``force_half=1``
    * - ``force_half=0;force_floor=0.5``
      - Own halves, at least ``Bmin``
      - 0/99 [0, 4]
      - 0/100 [0, 4]
      - Data without bit sync 81/100
-   * - ``fl_thr=8192;fl_hysteresis=2``
-     - Flag set above 8,192 and cleared at or below 2,048
+   * - ``fl_meter=1``
+     - Meter takes no epoch while false lock is set
+     - 78/99 [69, 86]
+     - 74/100 [64, 82]
+     - Claims, below
+   * - ``fl_meter=4``
+     - The same only while phase lock is claimed
+     - 78/99
+     - 74/100
+     - Claims, below
+   * - ``fl_meter=2``
+     - Magnitude of each block's signal sum while false lock is set
+     - 76/99
+     - 77/100
+     - None seen
+   * - ``fl_meter=3``
+     - In-phase term in place of the consecutive product
+     - 76/99
+     - 76/100
+     - None seen
+   * - ``force_half=1;fl_thr=8192;fl_hysteresis=2``
+     - Always the fallback half, flag set above 8,192 and cleared at or below 2,048
      - 76/99 [67, 85]
      - 77/100 [68, 85]
      - Claims, below
-   * - ``fl_shift=6``
-     - Flag filter ``Cf`` = 6
+   * - ``force_half=1;fl_shift=6``
+     - Always the fallback half, flag filter ``Cf`` = 6
      - 79/99 [71, 87]
      - 78/100 [69, 86]
      - Claims, below
 
-The meter rules change no outcome, because the assist pulls the lock back
-long before the meter, which follows over about a second, has fallen far.
-The meter is therefore left as specified, and the specification states how
-it behaves under false lock.
+The meter rules change no outcome beyond a few channels, because the
+assist pulls the lock back long before the meter, which follows over
+about a second, has fallen far. The meter is therefore left as specified,
+and the specification states how it behaves under false lock. The claim
+campaign shows what a meter hold costs, and why the flag that blocks the
+claims keeps its threshold and filter:
 
 .. list-table:: Intervals of an open loop claimed off the carrier, 300 seeds (make campaign CAMPAIGNS=flclaim SEEDS=300)
    :header-rows: 1
@@ -2154,25 +2169,27 @@ it behaves under false lock.
 A meter held under false lock keeps the C/N0 of an open loop that claimed
 by noise above ``LOST_CN0``, so the claim lasts, and before its first
 block it keeps the meter from ever becoming valid. A flag that rises later
-(higher threshold or longer filter) lets the claim come first. The cells at
+(higher threshold or longer filter) lets the claim come first. The forced
+assist plays no part here, because the open loop runs no loop. The cells at
 20 dB-Hz stay at or below 0.22% under every option, and ``T`` = 20 ms at
 30 dB-Hz reads 0.58% and 0.41% under the two flag options and 0.00% under
 the others.
 
-Against the bounds on the same seeds (``make campaign CAMPAIGNS=flbounds
-SEEDS=100``), the test on the fallback half leaves every weak start as it
-was (1,942 of 2,100 trials in Adaptive at a raised ``T`` either way), and
-the loss of signal, the ramps and the re-entry at 40 dB-Hz read the same.
-The false lock at ``T`` = 1, 4 and 20 ms is corrected in 72, 100 and 100 of
-100 (1, 100 and 100 with the own halves). One row is worse. After the phase
-and 40 Hz step at 40 dB-Hz with the fall to 30 dB-Hz, 85 of 100 [76, 91]
-are back in Adaptive where 93 [86, 97] were, with the same bound of 6.5 s.
-The step raises the false-lock flag for about 30 ms at ``T`` = 1, the
-12 Hz assist on 0.5 ms halves is noisy at 40 dB-Hz, and some channels fall
-back about 100 Hz off, where the 10 ms fallback halves alias. The flag with
-hysteresis and ``Cf`` = 6 both keep the re-entry at 93 of 100 but raise
-the claims off the carrier, and with ``need_rule=2`` the re-entry reads 96
-of 100 against 100.
+The test on the fallback half whenever false lock is set was our first
+rule. Across the other campaigns' runs on the same seeds (``make campaign
+CAMPAIGNS=flwide SEEDS=100``) it costs the re-entry after the phase and
+40 Hz step with the fall to 30 dB-Hz (85 of 100 in Adaptive at the end
+against 93) and the 0.7 s fade to 15 dB-Hz (71 against 98). In both, noise
+or the transient raises the flag at ``T`` = 1 while the meter still reads
+about 40 dB-Hz, and a 12 Hz assist on 0.5 ms halves throws the loop about
+100 Hz off before it falls back, where the 10 ms fallback halves alias.
+Such flags stay near the threshold, and a real false lock reads four times
+it, so the reset widens the test only under strong false lock. With it
+every run of ``flwide`` reads as with the own halves, and so does every
+row of the bounds (``make campaign CAMPAIGNS=flbounds SEEDS=100``: 1,942 of
+2,100 weak-start trials in Adaptive at a raised ``T`` either way, re-entry
+at 30 dB-Hz 93 of 100 either way) except the false lock at ``T`` = 1 ms,
+corrected in 77 of 100 against 1.
 
 Re-entry, fades and the ramp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2704,8 +2721,8 @@ The campaigns support these choices:
      - False-lock campaign, screening runs
    * - ``FL_ASSIST`` (new), assist while false lock is flagged
      - \-
-     - one state at the pull-in table, within the FLL test on at least
-       the fallback half
+     - one state at the pull-in table, within the FLL test, on at least
+       the fallback half under strong false lock
      - False-lock campaign
    * - ``MODE_CN0`` ``PLL_CN0``
      - 31 dB-Hz
@@ -4020,8 +4037,8 @@ sync at 38 dB-Hz), where the proposal helps.
      - 98 [93, 100], 2 lost
      - 98 [93, 100], 2 lost
    * - False lock at ``T`` = 1 ms, in Adaptive on the signal at 5 s
-     - 71/99 [62, 80]
-     - 98/99 [95, 100]
+     - 76/99 [67, 85]
+     - 99/99 [96, 100]
    * - False lock at ``T`` = 4 ms, in Adaptive on the signal at 5 s
      - 99/99 [96, 100]
      - 99/99 [96, 100]
@@ -4127,8 +4144,8 @@ What was not run
 * The false lock ran at 38 dB-Hz (and 59 dB-Hz without bit sync) with
   ``T`` of 1, 4 and 20 ms on GPS C/A and the L5 pilot. ``T`` of 2, 5 and
   10 ms, other levels, the E1 pilot and a false lock that the entry loop
-  starts in were not run. The re-entry row that the forced assist's new
-  test makes worse was traced on one seed.
+  starts in were not run. The fade and re-entry losses of the assist
+  widened whenever false lock is set were traced on one seed each.
 * Every run used the low-quality oscillator except the weak hold. The
   high-quality oscillator's printed h-parameters look wrong (see above).
 * Trials are 12 to 15 s, so a start that needs longer counts as a failure.
