@@ -188,26 +188,18 @@ Failing tests
   * ``test:tracking_scen_events_s1``, ``test:tracking_scen_events_s2`` and
     ``test:tracking_scen_events_s3``: the outcome "ramp 515 Hz/s from 6 s,
     Adaptive at 12 s" is unmet in all three seeds, with the channel Lost at
-    12 s, and the model, fed the same dumps, loses that channel by the
-    specified rules too. In ``_s1`` the lock-step check has 2 result
-    mismatches on channel 4 (the re-entry case, ``T`` = 1 at 39.3 dB-Hz),
-    where the model's set carries the forced assist that the gain unit,
-    still testing it on the set's own halves, leaves out (``make
-    test-verilator``). ``_s3`` was not run on the present model, and had no
-    mismatch before. ``_s2`` also has 5 lock-step NCO mismatches, not
-    analysed: channel 3 at epoch 7,113 (5.1 Hz, during that ramp) and
-    channel 1 at epochs 11,108 to 11,133 (0.05 to 0.06 Hz).
+    12 s. The lock-step check has no mismatch in ``_s1`` and ``_s3``, so
+    the model, fed the same dumps, loses that channel by the specified
+    rules too (``_s1`` rerun in ``make test-verilator`` on the model with
+    the strong false-lock flag, ``_s3`` not). ``_s2`` also has 5 lock-step NCO mismatches, not analysed:
+    channel 3 at epoch 7,113 (5.1 Hz, during that ramp) and channel 1 at
+    epochs 11,108 to 11,133 (0.05 to 0.06 Hz).
   * ``test:tracking_scen_weak_ca_s1``, ``test:tracking_scen_weak_ca_s2``,
     ``test:tracking_scen_weak_ca_s3``, ``test:tracking_scen_weak_pilot_s1``,
     ``test:tracking_scen_weak_pilot_s2``: weak starts from the reset values
     (GPS C/A at 25, 27 and 30 dB-Hz, E1 and L5 pilots at 25 and
     27 dB-Hz) that miss a bound of the table "Bounds of adaptive operation"
-    or the lock-step check. Among the lock-step mismatches (18 in
-    ``_ca_s1`` and 13 in ``_pilot_s1`` in ``make test-verilator``) are
-    results at ``T`` = 5 and 26 to 27 dB-Hz, where noise raises the
-    false-lock flag in true lock and the model's set carries a forced
-    assist that the gain unit, still testing it on the set's own halves,
-    leaves out.
+    or the lock-step check.
   * ``test:tracking_lost_stop`` and ``test:tracking_gain_bandwidth``:
     lock-step mismatches only in ``make test-sim`` (46 on the channel of
     ``tracking_lost_stop``, 3 to 6 per channel in
@@ -231,23 +223,23 @@ Failing tests
     ``test:tracking_scen_false_lock_t4_s2``, ``test:tracking_scen_false_lock_t4_s3``,
     ``test:tracking_scen_false_lock_t20_s1``, ``test:tracking_scen_false_lock_t20_s2``,
     ``test:tracking_scen_false_lock_t20_s3``): in ``make test-verilator``
-    only ``_t4_s2`` meets its three outcomes. On seeds 1 and 3 the channel
-    is still in PllStart at ``T`` = 20 when the step comes at 4 s, so the
-    outcome "T before the step" is unmet, the step does not invite a false
-    lock at the test's ``T``, and the channel ends in Lost (``T`` = 1), in
-    Reentry (``T`` = 4) or back in Adaptive (``T`` = 20). The step has no
-    quarter-cycle phase correction, so at ``T`` = 20 the loop falls back
-    rather than locking falsely, and seed 2 meets "corrected" but not
-    "flagged". ``_t1_s2`` is the false lock of the specification: in
-    Adaptive at ``T`` = 1, flagged for 67 epochs, and Lost 541 Hz off,
-    because the gain unit still tests the forced assist on the set's own
-    halves and sends it with no FLL state. The lock-step check reports
-    exactly that (2 result mismatches, the model's set carrying the
-    assist), as ``_t4_s2`` does for the assist's bandwidth (1 result
-    mismatch). ``_t4_s1`` has 3 lock-step mismatches from epoch 7,096 in
-    Reentry (the RTL runs a fallback set where the model runs its entry
-    set, then 2 NCO words) and ``_t4_s3`` one NCO word 9.5 Hz off at epoch
-    5,890, neither traced. The other rows have none.
+    only ``_t4_s2`` meets its three outcomes, and it passes there with no
+    lock-step mismatch (``make test-sim`` was not run on these rows). On
+    seeds 1 and 3 the channel is still in PllStart at ``T`` = 20 when the
+    step comes at 4 s, so the outcome "T before the step" is unmet, the step
+    does not invite a false lock at the test's ``T``, and the channel ends
+    in Lost (``T`` = 1), in Reentry (``T`` = 4) or back in Adaptive (``T`` =
+    20). The step has no quarter-cycle phase correction, so at ``T`` = 20
+    the loop falls back rather than locking falsely, and seed 2 meets
+    "corrected" but not "flagged". ``_t1_s2`` is the false lock of the
+    specification: in Adaptive at ``T`` = 1, flagged for 67 epochs, and Lost
+    541 Hz off, because the gain unit still tests the forced assist on the
+    set's own halves and sends it with no FLL state. The lock-step check
+    reports exactly that (1 result mismatch, the model's set carrying the
+    assist under strong false lock). ``_t4_s1`` has 3 lock-step mismatches
+    from epoch 7,096 in Reentry (the RTL runs a fallback set where the model
+    runs its entry set, then 2 NCO words) and ``_t4_s3`` one NCO word 9.5 Hz
+    off at epoch 5,890, neither traced. The other rows have none.
   * ``test:tracking_scen_claims_s2``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
   * ``test:tracking_scen_weak_pilot_s3``: the L5 pilot at 25 dB-Hz started
