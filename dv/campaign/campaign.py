@@ -169,12 +169,15 @@ def campaigns(seeds):
     c["halfstrong"] = (c["strong"][0] + c["falselock"][0], ["", "need_rule=2"])
     c["halfjerk"] = (c["jerk"][0] + c["weakhold"][0], half_options + ["order=3"])
 
-    # False lock on every component: data with bit sync, the L5 pilot with secondary sync, and
-    # data without bit transitions and so without bit sync (one epoch only), there also at the
-    # 59 dB-Hz of 28 to 30 dB per epoch. Beside the reset and the rule before it, the options
-    # weigh meter rules (fl_meter), other forced-assist tests, a flag with hysteresis or a longer
-    # filter, and the proposed fallback half search.
+    # False lock on every component: data with bit sync, the L5 and E1 pilots with secondary
+    # sync (E1 at one and five epochs of 4 ms), and data without bit transitions and so without
+    # bit sync (one epoch only), there also at the 59 dB-Hz of 28 to 30 dB per epoch. Beside the
+    # reset and the rule before it, the options weigh meter rules (fl_meter), other
+    # forced-assist tests, a flag with hysteresis or a longer filter, and the proposed fallback
+    # half search.
     runs = falselock_runs(0, 38) + falselock_runs(2, 38)
+    runs += [dict(SCENARIO="flstep", KIND=1, CN0=38, ERR=1, SECONDS=9, EVENT=4, SYNC=1,
+                  QUARTER=1, ROWS_T=t) for t in (1, 5)]
     for cn0 in (38, 59):
         runs.append(dict(SCENARIO="flstep", KIND=0, CN0=cn0, ERR=1, SECONDS=9, EVENT=4,
                          NOBITS=1, QUARTER=1, ROWS_T=1))

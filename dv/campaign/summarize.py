@@ -269,11 +269,12 @@ def falselock(rows):
 def flstep(rows):
     body = []
     components = {("0", "1"): "GPS C/A, bit sync", ("2", "1"): "L5 pilot, secondary sync",
-                  ("0", "0"): "GPS C/A data, no bit sync"}
+                  ("1", "1"): "E1 pilot, secondary sync", ("0", "0"): "GPS C/A data, no bit sync"}
     for key, g in groups(rows, ["kind", "sync", "cn0", "t", "option"]).items():
         n = len(g)
         t = int(key[3])
-        stepped = [r for r in g if r["step_mode"] == "AdAdaptive" and int(r["t_step"]) == t]
+        epoch_ms = 4 if key[0] == "1" else 1
+        stepped = [r for r in g if r["step_mode"] == "AdAdaptive" and int(r["t_step"]) * epoch_ms == t]
         corrected = sum(1 for r in stepped if 0.0 <= f(r, "t_fixed") <= 5.0)
         at_end = sum(1 for r in stepped if r["mode"] == "AdAdaptive" and abs(f(r, "ferr")) < 250.0 / t)
         lost = sum(1 for r in stepped if r["mode"] == "AdLost")

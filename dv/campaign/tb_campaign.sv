@@ -359,7 +359,7 @@ module tb_campaign;
     // One row per trial
     $fdisplay(fd, "%s,%s,%0d,%0.2f,%0.2f,%0d,%0d,%0d,%0.4f,%0.3f,%0.3f,%0.3f,%0.3f,%0.3f,%0.3f,%s,%0d,%0d,%0d,%0d,%0d,%0.4f,%0.3f,%0.3f,%0.3f,%0.3f,%0.2f,%0.3f,%0.2f,%0d,%0.2f,%0.3f,%0d,%0d,%0.2f,%0d,%s,%0.3f,%0.2f,%0d",
               tr.scenario, tr.option, tr.kind, tr.cn0, tr.start_err_hz, tr.seed, tr.osc,
-              (tr.rows_t > 0) ? tr.rows_t : t_step,
+              $rtoi(real'((tr.rows_t > 0) ? tr.rows_t : t_step) * prm.epoch_s * 1.0e3 + 0.5),
               tr.offset_hz, chan.t_bit_sync, chan.t_sec_sync, chan.t_first_claim, chan.t_adaptive,
               chan.t_raised, chan.t_lost, chan.mode.name(), chan.fallbacks, chan.reentries,
               chan.claims, chan.intervals, chan.claim_intervals, chan.max_t,
