@@ -1969,8 +1969,9 @@ exactly ``1/(2T)`` at an epoch boundary with its phase taken a quarter
 cycle back, so the loop sees no phase step. A trial counts when the
 channel is in Adaptive at that ``T`` at the step and is corrected when it
 is in Adaptive within ``1/(4T)`` of the carrier 5 s later. We ran GPS C/A
-with bit sync, the L5 pilot with secondary sync, and a GPS C/A data
-component without bit transitions, so without bit sync and at one epoch
+with bit sync, the L5 and E1 pilots with secondary sync (E1 at ``T`` of
+one and five 4 ms epochs), and a GPS C/A data component without bit
+transitions, so without bit sync and at one epoch
 only, there also at 59 dB-Hz (28 to 30 dB per epoch). Every cell has 100
 seeds and every option the same seeds (``make campaign CAMPAIGNS=flstep
 SEEDS=100``).
@@ -2016,6 +2017,16 @@ C/N0.
      - 100/100 [96, 100], 100/100
      - 100/100, 100/100
      - 100/100, 100/100
+   * - E1 pilot, secondary sync
+     - 4 (one epoch)
+     - 98/98 [96, 100]
+     - 35/98 [26, 46], 60 lost
+     - 98/98
+   * - E1 pilot, secondary sync
+     - 20
+     - 98/98 [96, 100]
+     - 98/98
+     - 98/98
    * - GPS C/A data, no bit sync
      - 1
      - 100/100 [96, 100]
@@ -4142,9 +4153,10 @@ What was not run
   hold's tables. The losses of ``need_rule=2`` at the strong starts were
   not traced, and the ramp from the start was traced on one seed.
 * The false lock ran at 38 dB-Hz (and 59 dB-Hz without bit sync) with
-  ``T`` of 1, 4 and 20 ms on GPS C/A and the L5 pilot. ``T`` of 2, 5 and
-  10 ms, other levels, the E1 pilot and a false lock that the entry loop
-  starts in were not run. The fade and re-entry losses of the assist
+  ``T`` of 1, 4 and 20 ms on GPS C/A and the L5 pilot, and 4 and 20 ms on
+  the E1 pilot. ``T`` of 2, 5 and 10 ms on 1 ms epochs, other levels,
+  tracked data components other than GPS C/A and a false lock that the
+  entry loop starts in were not run. The fade and re-entry losses of the assist
   widened whenever false lock is set were traced on one seed each.
 * Every run used the low-quality oscillator except the weak hold. The
   high-quality oscillator's printed h-parameters look wrong (see above).
