@@ -2682,7 +2682,8 @@ The campaigns support these choices:
 * Phase lock is claimed only 3 standard deviations above the threshold.
 * The false-lock flag forces the assist and blocks a claim without
   dropping one, and the detector filters the half products, not their
-  angle.
+  angle. Under strong false lock the assist's FLL test takes at least the
+  fallback half (section "False lock").
 * The channel coasts while the presence test says the signal is absent.
 * Fallback takes the shortest half from 2 ms up to ``GAIN_FALLBACK_HALF``
   that keeps 4 Hz of FLL bandwidth.
