@@ -201,11 +201,12 @@ Failing tests
   * ``test:tracking_scen_events_s1``, ``test:tracking_scen_events_s2`` and
     ``test:tracking_scen_events_s3``: the outcome "ramp 515 Hz/s from 6 s,
     Adaptive at 12 s" is unmet in all three seeds, with the channel Lost at
-    12 s. The lock-step check has no mismatch in ``_s1`` and ``_s3``, so
-    the model, fed the same dumps, loses that channel by the specified
-    rules too. ``_s2`` also has 5 lock-step NCO mismatches, not analysed:
-    channel 3 at epoch 7,113 (5.1 Hz, during that ramp) and channel 1 at
-    epochs 11,108 to 11,133 (0.05 to 0.06 Hz).
+    12 s, and the model, fed the same dumps, loses that channel by the
+    specified rules too. ``_s1`` and ``_s3`` have no lock-step mismatch in
+    ``make test-sim`` on the present RTL, and ``_s2`` was not
+    run on it. ``_s2`` had 5 lock-step NCO mismatches before, not
+    analysed: channel 3 at epoch 7,113 (5.1 Hz, during that ramp) and
+    channel 1 at epochs 11,108 to 11,133 (0.05 to 0.06 Hz).
   * ``test:tracking_scen_weak_ca_s1``, ``test:tracking_scen_weak_ca_s2``,
     ``test:tracking_scen_weak_ca_s3``, ``test:tracking_scen_weak_pilot_s1``,
     ``test:tracking_scen_weak_pilot_s2``: weak starts from the reset values
@@ -226,22 +227,33 @@ Failing tests
     ramp from the start reaches Adaptive in 74% of trials, so
     ``tracking_ramp_515`` can also fail its own checks on other noise
     without a fault.
-  * ``test:tracking_scen_false_lock_t1_s1`` to ``test:tracking_scen_false_lock_t1_s3``,
-    ``test:tracking_scen_false_lock_t4_s1`` to ``test:tracking_scen_false_lock_t4_s3``
-    and ``test:tracking_scen_false_lock_t20_s1`` to
-    ``test:tracking_scen_false_lock_t20_s3`` (written out:
-    ``test:tracking_scen_false_lock_t1_s1``, ``test:tracking_scen_false_lock_t1_s2``,
-    ``test:tracking_scen_false_lock_t1_s3``, ``test:tracking_scen_false_lock_t4_s1``,
-    ``test:tracking_scen_false_lock_t4_s2``, ``test:tracking_scen_false_lock_t4_s3``,
-    ``test:tracking_scen_false_lock_t20_s1``, ``test:tracking_scen_false_lock_t20_s2``,
-    ``test:tracking_scen_false_lock_t20_s3``): the 180-degree false lock is
-    not corrected as the model corrects it (96 lock-step mismatches at
-    1 ms, 7 at 20 ms). The RTL case steps into false lock where the model
-    starts in it. The 4 ms rows have 14, 5 and 7 lock-step mismatches, the
-    same in ``make test-sim`` and ``make test-verilator``. On
-    seeds 1 and 3 the channel is still in PllStart at ``T`` = 20 when the
-    step comes and is in Reentry, 85 and 108 Hz off, 5 s after it, and on
-    seed 3 no false lock is flagged. Seed 2 meets its three outcomes.
+  * ``test:tracking_scen_false_lock_t1_s1``, ``test:tracking_scen_false_lock_t1_s3``,
+    ``test:tracking_scen_false_lock_t4_s3``, ``test:tracking_scen_false_lock_t20_s1``
+    and ``test:tracking_scen_false_lock_t20_s3``: on seeds 1 and 3 the
+    channel is still in PllStart at ``T`` = 20 when the step comes at 4 s,
+    so the step does not invite a false lock at the row's ``T`` and none is
+    flagged after it. At ``T`` = 1 the channel is Lost 5 s after the step,
+    369 Hz (seed 1) and 314 Hz (seed 3) off, and at ``T`` = 4 it is in
+    Reentry 108 Hz off, with one lock-step NCO mismatch (9.5 Hz at epoch
+    5,890, not traced). The other rows have no lock-step mismatch, so the
+    model, fed the same dumps, gives the same ends. The false-lock rows
+    here and below give the same figures in ``make test-sim`` and ``make
+    test-verilator``.
+  * ``test:tracking_scen_false_lock_t4_s1``: the channel is still in
+    PllStart at ``T`` = 20 when the step comes and is in Reentry 85 Hz off
+    5 s after it. The lock-step check finds the RTL's set at epoch 7,096
+    without PLL states where the model's has three, and two NCO words after
+    it 2.5 and 1.5 Hz off, not traced.
+  * ``test:tracking_scen_false_lock_t1_s2``: the false lock of the
+    specification, in Adaptive at ``T`` = 1, is flagged for 127 epochs. The
+    channel falls back 60 ms after the step and is in Reentry 88 Hz off 5 s
+    after it. The model, fed the same dumps, makes the same transitions,
+    as about a quarter of the model's own ``T`` = 1 trials do on the
+    fallback half weakness. The lock-step check has one mismatch, not
+    traced: after the interval to epoch 7,793 the RTL has false lock set
+    where the model has it clear.
+  * ``test:tracking_scen_false_lock_t20_s2``: no false lock is flagged after
+    the step at ``T`` = 20, with no lock-step mismatch.
   * ``test:tracking_scen_claims_s2``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
   * ``test:tracking_scen_weak_pilot_s3``: the L5 pilot at 25 dB-Hz started
@@ -266,33 +278,33 @@ Failing tests
     fallback half search finds no half below 10 ms (see the weaknesses).
   * ``test:tracking_scen_claims_s3``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
-  * ``test:tracking_false_lock_step_t1_late``: the 180-degree false lock
-    of a strong data channel at ``T`` = 1 without bit sync, flagged 74 ms
-    after the step (``FALSE_LOCK`` filter shift 8), is not corrected and the
-    channel ends in Lost 3.01 s after the step. The meter's consecutive
-    product is negative under the false lock, so the C/N0 falls to a valid
-    0, the forced assist and then the fallback and re-entry sets lose their
-    bandwidth (no loop from 1,571 ms), and the NCO coasts away. The
-    lock-step check agrees, so the rules of the gain and lock interfaces
-    give this end.
-  * ``test:tracking_false_lock_step_t1`` and
-    ``test:tracking_false_lock_step_t4``: the 180-degree false lock of a
-    strong data channel at ``T`` = 1 and 4 ms meets every outcome of the
-    rows, and fails on lock-step mismatches. At ``T`` = 1 the first gain set
-    under false lock (52.188 dB-Hz) has FLL states 0 in the RTL and FLL
-    states 1 at a bandwidth of 0 in the model. At ``T`` = 4 two NCO updates
-    about 1 s after the step are 0.026 and 0.011 Hz off the model's.
+  * ``test:tracking_false_lock_step_t1_late``: the 180-degree false lock of
+    a strong data channel at ``T`` = 1 without bit sync, flagged 74 ms after
+    the step (``FALSE_LOCK`` filter shift 8), is not corrected, and the
+    channel ends in Lost. The meter's consecutive product is negative under
+    the false lock, so the C/N0 falls to a valid 0, the forced assist and
+    then the fallback and re-entry sets lose their bandwidth (no loop from
+    1,571 ms after the step), and the NCO coasts away. Five of the row's
+    eight outcomes are unmet. The lock-step check has no mismatch, so the
+    rules of the gain and lock interfaces give this end.
+  * ``test:tracking_false_lock_step_t1``: the same channel with
+    ``FALSE_LOCK`` at reset meets every outcome of the row (within 1/(4T) of
+    the carrier from 37 ms after the step) and fails on two lock-step
+    results. In the first, the gain unit solves a set from the status before
+    the flag (false lock clear, 52.188 dB-Hz), and that set, without an
+    assist, comes out after the model has set its flag, so the check
+    compares it with the forced set. The check does not admit the
+    false-lock bits of the status before. The second, at 49.125 dB-Hz, has
+    the forced one-state assist on both sides with a different ``hf``, which
+    a strong flag read from the status before would also give. It was not
+    traced.
+  * ``test:tracking_false_lock_step_t4``: the false lock at ``T`` = 4 meets
+    every outcome of the row, and two NCO updates about 1 s after the step
+    are 0.026 and 0.011 Hz off the model's.
 
 Weaknesses
 ----------
 
-* ``tracking_false_lock_step_t1`` with ``FALSE_LOCK`` at reset does not
-  show the loss of every loop that ``tracking_false_lock_step_t1_late``
-  shows. In the correlation-domain plant its flag comes 10 ms after the
-  step, the forced assist runs while the meter still allows it, and the
-  channel falls back 84 to 124 ms after the step while the fallback FLL
-  still runs. Whether a channel escapes thus depends on how soon the flag
-  comes.
 * ``input_cond_dc_random`` never draws two gaps of one cycle in a row, so
   runs of three or more strobes in consecutive cycles are not checked.
 * The input conditioning testbench drives one block, the same module
@@ -302,6 +314,24 @@ Weaknesses
   sends pull-in sets with a running FLL, and that the channel leaves
   PullIn, which needs running FLL time, but not the FLL words of each set
   taken.
+* The false lock at ``T`` = 1 ms is corrected in 77 of 100 model trials
+  at 38 dB-Hz (``make campaign CAMPAIGNS=bounds SEEDS=100``), short of the
+  other ``T``. Every channel is pulled within ``1/(4T)`` first, but about a
+  quarter lose phase lock once the flag clears, fall back 50 to 125 Hz off
+  and alias on the 10 ms fallback halves, the weakness of the fallback half
+  search above. With the proposed search (``need_rule=2``) 99 of 99 GPS
+  C/A and 98 of 100 L5 pilot trials are corrected (``CAMPAIGNS=flstep``).
+* The bounds campaign on the present model (``make campaign
+  CAMPAIGNS=bounds SEEDS=100``) differs from the model figures of the
+  table "Bounds of adaptive operation" in rows that the false-lock rule
+  does not touch: the ramp from 6 s ends in Lost in 100 of 100 trials
+  (the table reads 84% in Adaptive at 12 s), the ramp from the start
+  reaches Adaptive in 82% (74%), and GPS C/A at 25 dB-Hz reaches a raised
+  ``T`` in 94% and 84% (85% and 83%). The claim campaign reads up to
+  0.61% of intervals at ``T`` = 1 and 30 dB-Hz with ``PLD_SIGMA`` at its
+  reset value (``CAMPAIGNS=flclaim``, 300 seeds), where the specification
+  states 0.06%, and the re-entry at 30 dB-Hz reads 93% (97%). Only the
+  false-lock row was updated, and the differences were not traced.
 * ``adaptive_init`` of the tracking testbench writes ``GAIN_CTRL`` as 0x1,
   which sets ``enable`` but leaves ``start_pll`` at 3 and ``entry_fll`` at
   0 rather than their reset values of 2 and 2. Adaptive tests of tracking
@@ -364,8 +394,9 @@ Weaknesses
     signals and leaves every weak start as on the reset (``make campaign
     CAMPAIGNS="halframp halfweak" SEEDS=100``). It costs GPS C/A starts at
     35 dB-Hz (85 of 100 in Adaptive at 6 s where the reset has 96, 25 Hz
-    off) and the false lock at ``T`` = 20 ms (88 of 100 corrected against
-    100, ``CAMPAIGNS=halfstrong``), which were not traced.
+    off, ``CAMPAIGNS=halfstrong``), which was not traced. In the false-lock
+    step at ``T`` = 1 it brings 99 of 99 GPS C/A and 98 of 100 L5 pilot
+    channels back where the reset brings 76 and 77 (``CAMPAIGNS=flstep``).
   * Ramp from the start: the pull-in FLL on 10 ms halves runs no loop
     before C/N0 is valid and then settles 100 Hz off, on an alias. The
     channel only gets out when ``REENTRY_FAILS`` clears sync. The proposed

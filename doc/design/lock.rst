@@ -286,7 +286,12 @@ new ``D_on`` with the margin plus one, and stage 9 has taken those off the
 detector input. A margin of zero then reads ``D_on > 0``, so the old zero
 test is gone. False lock is computed after every PLL interval, and a claim
 needs it clear, so the claim now waits for the false-lock sign. The
-frequency sum restarts with ``D_on``.
+frequency sum restarts with ``D_on``. The strong false-lock flag uses two
+more pairs of bounds in the same way, twice the threshold to set it and
+half of it to clear it, so its four adds sit beside the false-lock adds in
+stage 10 and it keeps its state in the channel state next to false lock.
+It blocks nothing and only goes to the gain unit in the status word, where
+a change of it also sends an interval status.
 
 The claim margin ``k sqrt(V)`` is formed beside stages 0 to 8
 (``lgn_lock_margin``) as a base-2 logarithm with ten fractional bits, so
@@ -965,7 +970,8 @@ not kept, because the seeds fix every draw and the target regenerates
 them. The tables were gathered over several runs of the campaign runner,
 adding options on the same seeds (``campaign.py --only``), and the whole
 target was not run in one piece. A fresh ``make campaign
-CAMPAIGNS="falselock weakhold"`` reproduced those two tables exactly.
+CAMPAIGNS=weakhold`` reproduced its table exactly. The false-lock tables
+come from a later scenario, described with them.
 
 Before any campaign the model was checked against the floating-point loop.
 On the fixed set of ``tracking_jitter_30dbhz`` (three-state PLL, ``T`` =
@@ -1959,53 +1965,247 @@ claims in 5 to 10% of the trials instead of 47 to 99%.
 False lock
 ~~~~~~~~~~
 
-The entry loop was started exactly ``1/(2T)`` off at 38 dB-Hz, where a
-two-quadrant PLL settles in false lock, with and without the forced assist.
+A two-quadrant PLL that sits exactly ``1/(2T)`` off the carrier sees the
+prompt turn by half a cycle per interval, which its discriminator cannot
+tell from no turn at all. We provoke that lock with a step. The channel
+runs into Adaptive at 38 dB-Hz with every coefficient row asking for ``T``
+(as the tracking testbench writes them), and at 4 s the carrier steps by
+exactly ``1/(2T)`` at an epoch boundary with its phase taken a quarter
+cycle back, so the loop sees no phase step. A trial counts when the
+channel is in Adaptive at that ``T`` at the step and is corrected when it
+is in Adaptive within ``1/(4T)`` of the carrier 5 s later. We ran GPS C/A
+with bit sync, the L5 and E1 pilots with secondary sync (E1 at ``T`` of
+one and five 4 ms epochs), and a GPS C/A data component without bit
+transitions, so without bit sync and at one epoch
+only, there also at 59 dB-Hz (28 to 30 dB per epoch). Every cell has 100
+seeds and every option the same seeds (``make campaign CAMPAIGNS=flstep
+SEEDS=100``).
 
-.. list-table:: 180-degree false lock, channels of 100 [95% interval]
+With the forced assist tested on the set's own halves, every ``T`` = 1
+channel at 38 dB-Hz stays in false lock and ends in Lost. On 0.5 ms halves
+with the 5 Hz cap the FLL test passes no bandwidth of ``Bmin`` or more
+below about 43 dB-Hz, so the assist is never forced. The C/N0 meter then
+falls, because the halves of every epoch are 90 degrees apart (the
+consecutive product turns negative and ``|h - g|^2`` carries half the
+signal power), the presence test reads the signal as absent and the gain
+rules leave no loop. Under strong false lock (the false-lock reading above
+twice its threshold, kept until it falls to half of it) the forced
+assist's test now takes the longer of the set's half and
+``GAIN_FALLBACK_HALF``, and runs 12 Hz on the set's own halves at this
+C/N0.
+
+.. list-table:: Step of exactly 1/(2T) at 38 dB-Hz, in Adaptive within 1/(4T) 5 s later, of the trials in Adaptive at T at the step [95% interval]
    :header-rows: 1
 
-   * - T (ms)
-     - Option
-     - In Adaptive on the signal at 5 s
-     - Without a fallback
-     - Time to Adaptive (s), median
-   * - 1
-     - force_assist=1
-     - 94/100 [87, 98]
-     - 89/100 [81, 94]
-     - 0.37
-   * - 1
-     - force_assist=0
-     - 0/100 [0, 4]
-     - 0/100 [0, 4]
-     - -
-   * - 4
-     - force_assist=1
+   * - Component
+     - T (ms)
+     - Reset (strong false lock)
+     - Test on the own halves
+     - Reset with ``need_rule=2``
+   * - GPS C/A, bit sync
+     - 1
+     - 76/99 [67, 85], 0 lost
+     - 0/99 [0, 4], 99 lost
+     - 99/99 [96, 100]
+   * - GPS C/A, bit sync
+     - 4, 20
+     - 99/99 [96, 100], 99/99
+     - 99/99, 99/99
+     - 99/99, 99/99
+   * - L5 pilot, secondary sync
+     - 1
+     - 77/100 [68, 85], 21 lost
+     - 0/100 [0, 4], 100 lost
+     - 98/100 [93, 100]
+   * - L5 pilot, secondary sync
+     - 4, 20
+     - 100/100 [96, 100], 100/100
+     - 100/100, 100/100
+     - 100/100, 100/100
+   * - E1 pilot, secondary sync
+     - 4 (one epoch)
+     - 98/98 [96, 100]
+     - 35/98 [26, 46], 60 lost
+     - 98/98
+   * - E1 pilot, secondary sync
+     - 20
+     - 98/98 [96, 100]
+     - 98/98
+     - 98/98
+   * - GPS C/A data, no bit sync
+     - 1
      - 100/100 [96, 100]
-     - 100/100 [96, 100]
-     - 0.21
-   * - 4
-     - force_assist=0
-     - 0/100 [0, 4]
-     - 0/100 [0, 4]
-     - -
-   * - 20
-     - force_assist=1
-     - 97/100 [91, 99]
-     - 60/100 [50, 70]
-     - 0.81
-   * - 20
-     - force_assist=0
-     - 100/100 [96, 100]
-     - 0/100 [0, 4]
-     - 1.97
+     - 0/100 [0, 4], 100 lost
+     - 100/100
+   * - Same at 59 dB-Hz
+     - 1
+     - 100/100 [96, 100], median 0.04 s
+     - 100/100, median 0.90 s
+     - 100/100
 
-Without the forced assist the channel stays in false lock at 1 and 4 ms.
-At 20 ms the PLL alone cannot hold the false lock, the channel falls back
-and re-enters, and all 100 end in Adaptive. The forced assist corrects 94,
-100 and 97 of 100 channels, and 89, 100 and 60 of them without a mode
-change.
+Every ``T`` = 1 channel of the reset is first pulled within ``1/(4T)`` in
+Adaptive, after 0.05 s (median). The 23 channels of each kind that are off
+again 5 s later lose phase lock once the flag clears (about 60 Hz off in a
+seed we traced) and fall back there. The fallback set then takes 10 ms
+halves, because the half search finds no shorter half with ``Bneed`` (see
+"Ramp and jerk losses traced"), and those halves alias. With the proposed
+search (``need_rule=2``) 99 of 99 and 98 of 100 are corrected. At ``T`` of
+4 and 20 ms the fallback or the assist corrects every channel under either
+test.
+
+The flag comes early in the model, 10 to 20 intervals after the step. The
+RTL case behind the change raised it about 95 epochs late, when the meter
+had already fallen from 61 to 41 dB-Hz. With the flag filter slowed to
+``Cf`` = 8, so that the flag comes about 80 epochs after the step and the
+meter has fallen from 59 to about 45 dB-Hz, the reset still corrects 100 of
+100 data channels at 59 dB-Hz (median 0.20 s), where the test on the own
+halves corrects 79 and loses 21 (``make campaign CAMPAIGNS=fllate
+SEEDS=100``).
+
+We weighed these rules on the same seeds at ``T`` = 1:
+
+.. list-table:: Rules weighed at T = 1 and 38 dB-Hz, corrected at 5 s [95% interval]
+   :header-rows: 1
+
+   * - Option
+     - Rule
+     - GPS C/A, bit sync
+     - L5 pilot
+     - Cost
+   * - ``force_half=1``
+     - Fallback half whenever false lock is set
+     - 71/99 [62, 80]
+     - 71/100 [61, 80]
+     - Fade and re-entry, below
+   * - ``force_half=2``
+     - Fallback half only where the own halves pass nothing
+     - 71/99
+     - 71/100
+     - Filed case at 59 dB-Hz in 0.90 s
+   * - ``force_half=3``
+     - Fallback half while phase lock is claimed
+     - 71/99
+     - 71/100
+     - Fade, as ``force_half=1``
+   * - ``force_half=0;force_floor=0.5``
+     - Own halves, at least ``Bmin``
+     - 0/99 [0, 4]
+     - 0/100 [0, 4]
+     - Data without bit sync 81/100
+   * - ``fl_meter=1``
+     - Meter takes no epoch while false lock is set
+     - 78/99 [69, 86]
+     - 74/100 [64, 82]
+     - Claims, below
+   * - ``fl_meter=4``
+     - The same only while phase lock is claimed
+     - 78/99
+     - 74/100
+     - Claims, below
+   * - ``fl_meter=2``
+     - Magnitude of each block's signal sum while false lock is set
+     - 76/99
+     - 77/100
+     - None seen
+   * - ``fl_meter=3``
+     - In-phase term in place of the consecutive product
+     - 76/99
+     - 76/100
+     - None seen
+   * - ``force_half=1;fl_thr=8192;fl_hysteresis=2``
+     - Always the fallback half, flag set above 8,192 and cleared at or below 2,048
+     - 76/99 [67, 85]
+     - 77/100 [68, 85]
+     - Claims, below
+   * - ``force_half=1;fl_shift=6``
+     - Always the fallback half, flag filter ``Cf`` = 6
+     - 79/99 [71, 87]
+     - 78/100 [69, 86]
+     - Claims, below
+
+The meter rules change no outcome beyond a few channels, because the
+assist pulls the lock back long before the meter, which follows over
+about a second, has fallen far. The meter is therefore left as specified,
+and the specification states how it behaves under false lock. The claim
+campaign shows what a meter hold costs, and why the flag that blocks the
+claims keeps its threshold and filter:
+
+.. list-table:: Intervals of an open loop claimed off the carrier, 300 seeds (make campaign CAMPAIGNS=flclaim SEEDS=300)
+   :header-rows: 1
+
+   * - Option
+     - T = 1, 30 dB-Hz
+     - T = 1, 45 dB-Hz
+     - T = 4, 30 dB-Hz
+     - T = 4, 45 dB-Hz
+     - T = 20, 45 dB-Hz
+   * - Reset
+     - 0.61%
+     - 0.00%
+     - 0.41%
+     - 0.00%
+     - 0.00%
+   * - ``fl_meter=1``
+     - 1.68%
+     - 4.93%
+     - 0.39%
+     - 0.00%
+     - 0.00%
+   * - ``fl_meter=4``
+     - 0.98%
+     - 0.00%
+     - 0.41%
+     - 0.00%
+     - 0.00%
+   * - ``fl_meter=2``
+     - 0.65%
+     - 0.00%
+     - 0.41%
+     - 0.00%
+     - 0.00%
+   * - ``fl_meter=3``
+     - 0.73%
+     - 0.00%
+     - 0.41%
+     - 0.00%
+     - 0.00%
+   * - ``fl_thr=8192;fl_hysteresis=2``
+     - 0.72%
+     - 0.68%
+     - 2.39%
+     - 3.01%
+     - 1.96%
+   * - ``fl_shift=6``
+     - 0.68%
+     - 0.63%
+     - 1.93%
+     - 2.99%
+     - 1.76%
+
+A meter held under false lock keeps the C/N0 of an open loop that claimed
+by noise above ``LOST_CN0``, so the claim lasts, and before its first
+block it keeps the meter from ever becoming valid. A flag that rises later
+(higher threshold or longer filter) lets the claim come first. The forced
+assist plays no part here, because the open loop runs no loop. The cells at
+20 dB-Hz stay at or below 0.22% under every option, and ``T`` = 20 ms at
+30 dB-Hz reads 0.58% and 0.41% under the two flag options and 0.00% under
+the others.
+
+The test on the fallback half whenever false lock is set was our first
+rule. Across the other campaigns' runs on the same seeds (``make campaign
+CAMPAIGNS=flwide SEEDS=100``) it costs the re-entry after the phase and
+40 Hz step with the fall to 30 dB-Hz (85 of 100 in Adaptive at the end
+against 93) and the 0.7 s fade to 15 dB-Hz (71 against 98). In both, noise
+or the transient raises the flag at ``T`` = 1 while the meter still reads
+about 40 dB-Hz, and a 12 Hz assist on 0.5 ms halves throws the loop about
+100 Hz off before it falls back, where the 10 ms fallback halves alias.
+Such flags stay near the threshold, and a real false lock reads four times
+it, so the reset widens the test only under strong false lock. With it
+every run of ``flwide`` reads as with the own halves, and so does every
+row of the bounds (``make campaign CAMPAIGNS=flbounds SEEDS=100``: 1,942 of
+2,100 weak-start trials in Adaptive at a raised ``T`` either way, re-entry
+at 30 dB-Hz 93 of 100 either way) except the false lock at ``T`` = 1 ms,
+corrected in 77 of 100 against 1.
 
 Re-entry, fades and the ramp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2487,7 +2687,8 @@ The campaigns support these choices:
 * Phase lock is claimed only 3 standard deviations above the threshold.
 * The false-lock flag forces the assist and blocks a claim without
   dropping one, and the detector filters the half products, not their
-  angle.
+  angle. Under strong false lock the assist's FLL test takes at least the
+  fallback half (section "False lock").
 * The channel coasts while the presence test says the signal is absent.
 * Fallback takes the shortest half from 2 ms up to ``GAIN_FALLBACK_HALF``
   that keeps 4 Hz of FLL bandwidth.
@@ -2537,7 +2738,8 @@ The campaigns support these choices:
      - False-lock campaign, screening runs
    * - ``FL_ASSIST`` (new), assist while false lock is flagged
      - \-
-     - one state at the pull-in table, within the FLL test
+     - one state at the pull-in table, within the FLL test, on at least
+       the fallback half under strong false lock
      - False-lock campaign
    * - ``MODE_CN0`` ``PLL_CN0``
      - 31 dB-Hz
@@ -3822,10 +4024,10 @@ The proposal is not free at the strong starts and the false-lock cases
 (``CAMPAIGNS=halfstrong``, 100 seeds), which run at 35 dB-Hz and above,
 where a fallback may now take 5 ms halves. At 35 dB-Hz fewer GPS C/A
 channels are in Adaptive at 6 s (94 and 85 of 100 against 100 and 96 at 5
-and 25 Hz), and the false lock at ``T`` = 20 ms is corrected within 5 s in
-88 of 100 rather than 100, while at ``T`` = 4 ms 21 of 100 are corrected
-where the reset corrects none. These trials end at 5 and 6 s, so part of
-the difference may be time. We did not trace them.
+and 25 Hz). These trials end at 6 s, so part of the difference may be
+time. We did not trace them. The false-lock rows are those of the step
+scenario (``make campaign CAMPAIGNS=flstep SEEDS=100``, GPS C/A with bit
+sync at 38 dB-Hz), where the proposal helps.
 
 .. list-table:: Strong starts and false lock by fallback half rule, channels of 100 [95% interval]
    :header-rows: 1
@@ -3851,15 +4053,15 @@ the difference may be time. We did not trace them.
    * - L5 pilot, 40 dB-Hz, 25 Hz, Adaptive at 6 s
      - 98 [93, 100], 2 lost
      - 98 [93, 100], 2 lost
-   * - False lock at ``T`` = 1 ms, corrected by 5 s
-     - 0/100 [0, 4]
-     - 0/100 [0, 4]
-   * - False lock at ``T`` = 4 ms, corrected by 5 s
-     - 0/100 [0, 4]
-     - 21/100 [13, 30]
-   * - False lock at ``T`` = 20 ms, corrected by 5 s
-     - 100/100 [96, 100]
-     - 88/100 [80, 94]
+   * - False lock at ``T`` = 1 ms, in Adaptive on the signal at 5 s
+     - 76/99 [67, 85]
+     - 99/99 [96, 100]
+   * - False lock at ``T`` = 4 ms, in Adaptive on the signal at 5 s
+     - 99/99 [96, 100]
+     - 99/99 [96, 100]
+   * - False lock at ``T`` = 20 ms, in Adaptive on the signal at 5 s
+     - 99/99 [96, 100]
+     - 99/99 [96, 100]
 
 Ramp from the start. Sync is given at the start, so the pull-in FLL runs on
 10 ms halves ("The pull-in ``T`` is the fallback ``T`` of the half
@@ -3954,9 +4156,14 @@ What was not run
 * No option tried keeps both the jerk case at 30 dB-Hz and the weak
   starts, and a rule for that is still to be found. The fallback half
   rules were run on 20 seeds only for the jerk case and not on the weak
-  hold's tables. The losses of ``need_rule=2`` at the strong starts and the
-  false lock at ``T`` = 20 ms were not traced, and the ramp from the start
-  was traced on one seed.
+  hold's tables. The losses of ``need_rule=2`` at the strong starts were
+  not traced, and the ramp from the start was traced on one seed.
+* The false lock ran at 38 dB-Hz (and 59 dB-Hz without bit sync) with
+  ``T`` of 1, 4 and 20 ms on GPS C/A and the L5 pilot, and 4 and 20 ms on
+  the E1 pilot. ``T`` of 2, 5 and 10 ms on 1 ms epochs, other levels,
+  tracked data components other than GPS C/A and a false lock that the
+  entry loop starts in were not run. The fade and re-entry losses of the assist
+  widened whenever false lock is set were traced on one seed each.
 * Every run used the low-quality oscillator except the weak hold. The
   high-quality oscillator's printed h-parameters look wrong (see above).
 * Trials are 12 to 15 s, so a start that needs longer counts as a failure.
