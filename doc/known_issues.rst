@@ -278,10 +278,10 @@ Weaknesses
   missing assist.
 * The false lock at ``T`` = 1 ms is corrected in 77 of 100 model trials
   at 38 dB-Hz (``make campaign CAMPAIGNS=bounds SEEDS=100``), short of the
-  other ``T``. Every channel is pulled within ``1/(4T)`` first, but about a
-  quarter lose phase lock once the flag clears, fall back 50 to 125 Hz off
-  and alias on the 10 ms fallback halves, the weakness of the fallback half
-  search above. With the proposed search (``need_rule=2``) 99 of 99 GPS
+  other ``T``. Every channel is pulled within ``1/(4T)`` first, but nearly
+  all lose phase lock once the flag clears and fall back tens of hertz off,
+  and about a quarter then alias on the 10 ms fallback halves, the weakness
+  of the fallback half search above. With the proposed search (``need_rule=2``) 99 of 99 GPS
   C/A and 98 of 100 L5 pilot trials are corrected (``CAMPAIGNS=flstep``).
 * The bounds campaign on the present model (``make campaign
   CAMPAIGNS=bounds SEEDS=100``) differs from the model figures of the

@@ -2039,11 +2039,14 @@ C/N0.
      - 100/100
 
 Every ``T`` = 1 channel of the reset is first pulled within ``1/(4T)`` in
-Adaptive, after 0.05 s (median). The 23 channels of each kind that are off
-again 5 s later lose phase lock once the flag clears (about 60 Hz off in a
-seed we traced) and fall back there. The fallback set then takes 10 ms
-halves, because the half search finds no shorter half with ``Bneed`` (see
-"Ramp and jerk losses traced"), and those halves alias. With the proposed
+Adaptive, after 0.05 s (median). Nearly all then lose phase lock once the
+flag clears, tens of hertz off (about 60 Hz in a seed we traced), and fall
+back: only 2 of 100 GPS C/A channels stay in Adaptive throughout (``make
+campaign CAMPAIGNS=falselock SEEDS=100``, 14 and 36 of 100 at 4 and
+20 ms). The fallback brings 77 of them back. In the other 23 of each kind
+the fallback set takes 10 ms halves, because the half search finds no
+shorter half with ``Bneed`` (see "Ramp and jerk losses traced"), and those
+halves alias. With the proposed
 search (``need_rule=2``) 99 of 99 and 98 of 100 are corrected. At ``T`` of
 4 and 20 ms the fallback or the assist corrects every channel under either
 test.
