@@ -223,8 +223,8 @@ Failing tests
     ``test:tracking_scen_false_lock_t4_s2``, ``test:tracking_scen_false_lock_t4_s3``,
     ``test:tracking_scen_false_lock_t20_s1``, ``test:tracking_scen_false_lock_t20_s2``,
     ``test:tracking_scen_false_lock_t20_s3``): in ``make test-verilator``
-    only ``_t4_s2`` meets its three outcomes, and it passes there with no
-    lock-step mismatch (``make test-sim`` was not run on these rows). On
+    and ``make test-sim`` alike only ``_t4_s2`` meets its three outcomes,
+    and it passes with no lock-step mismatch. On
     seeds 1 and 3 the channel is still in PllStart at ``T`` = 20 when the
     step comes at 4 s, so the outcome "T before the step" is unmet, the step
     does not invite a false lock at the test's ``T``, and the channel ends
