@@ -237,9 +237,13 @@ Failing tests
     set's own halves and sends it with no FLL state. The lock-step check
     reports exactly that (1 result mismatch, the model's set carrying the
     assist under strong false lock). ``_t4_s1`` has 3 lock-step mismatches
-    from epoch 7,096 in Reentry (the RTL runs a fallback set where the model
-    runs its entry set, then 2 NCO words) and ``_t4_s3`` one NCO word 9.5 Hz
-    off at epoch 5,890, neither traced. The other rows have none.
+    from epoch 7,096 in Reentry, where the RTL still runs the fallback set
+    18 intervals after the model took its entry set and then 2 NCO words
+    follow. The model's entry search passes there at 35 dB-Hz, well clear
+    of its threshold, and every gain-unit result of the run matches the
+    model's, so the set was not solved or not taken on the RTL side, which
+    was not traced further. ``_t4_s3`` has one NCO word 9.5 Hz off at epoch
+    5,890, not traced. The other rows have none.
   * ``test:tracking_scen_claims_s2``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
   * ``test:tracking_scen_weak_pilot_s3``: the L5 pilot at 25 dB-Hz started
