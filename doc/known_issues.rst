@@ -51,17 +51,11 @@ Features not built yet
   macros' write-enable and write-address nets (17 pins, about 85 fF per
   bank) exceed the 46 fF maximum load of their driving cells, so placement
   repair must buffer them, and hold at those macro pins is unchecked.
-* The tracking unit of ``make pnr`` (with the gain and lock units) was laid
-  out and its routed netlist checked on the RTL before the lock, mode and
-  gain changes of the last three releases, and has not been laid out again
-  (it took about 80 minutes).
-* ``tracking`` is laid out only under the older constraints, with 20 ps
-  of hold uncertainty and a minimum output delay of +20 ps, so its row
-  shows a hold margin of 20 ps inside the unit and none on the wires to its
-  neighbours. The other six units meet the 50 ps margin (``make pnr
-  UNIT=name``) and their routed netlists are proved (``make equiv-routed
-  UNIT=name``). Of these, ``input_cond`` was laid out from the RTL of
-  commit b3a767f.
+* Every unit of ``make pnr`` meets the 50 ps hold margin at both corners
+  (``make pnr UNIT=name``), and every routed netlist is proved (``make
+  equiv-routed UNIT=name``). The units were laid out from three commits:
+  ``tracking`` from the RTL of 15e106c, ``input_cond`` from b3a767f and the
+  other five from 19de92b, and the RTL of those six has not changed since.
 * The 50 ps hold margin is a flat clock uncertainty, not an on-chip
   variation derate, and is taken to cover the variation at both corners
   and the skew between the reference registers of two units. It is not
@@ -72,21 +66,22 @@ Features not built yet
   this is unchecked.
 * ``make equiv`` proves unit netlists, and ``make equiv-routed`` the routed
   netlists of the layout units. The netlist of a full top is not proved
-  (see ``tools/README.rst``). Six of the seven routed netlists are proved.
-  That of ``tracking`` (404,438 cells) had no answer within a budget of 1,200 s
-  with one thread (118,653 compare points undecided) and is not proved. It
-  has not been run with a larger budget.
+  (see ``tools/README.rst``).
 * ``lgn_tracking`` at 24 channels, a row of the compact build in ``make
-  equiv``, is proved on the present RTL in 789 s, on a machine with a load
-  average near 20. On older RTL and a busier machine it had no answer after
-  2,340 s, so its proof may run out of the 3,600 s budget where the machine
-  is loaded.
+  equiv``, was proved in 789 s on the RTL before the last lock and notch
+  timing commits, on a machine with a load average near 20. On older RTL
+  and a busier machine it had no answer after 2,340 s, so its proof may run
+  out of the 3,600 s budget where the machine is loaded.
 * Every row of ``make equiv`` was proved on the RTL before the last lock and
   notch timing commits (the C/N0 terms' partial products on the written-out
   multiplier, the notch filter's shifted powers and pole shift). After them
   ``lgn_lock`` and ``lgn_notch_pair`` were proved again, but the rows that
   hold them (``lgn_input_cond``, ``lgn_tracking`` and the compact build's
-  tracking) were not.
+  tracking) were not. No row of ``make equiv`` was run on the RTL of the
+  later gain, lock, mode and input conditioning repairs (commit 15e106c).
+  On that RTL the routed netlists of ``tracking`` and ``input_cond`` are
+  proved by ``make equiv-routed``, but not the 24-channel units of the
+  compact build.
 
 Targets
 -------

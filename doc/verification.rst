@@ -2190,13 +2190,9 @@ The figures below are those of ``make pnr UNIT=name``. Slacks
 are worst slack and total negative slack in ps, after extraction of the
 routed wires. Cells are the logic cells of the routed unit, without fill,
 tap and tie cells. The times are wall-clock seconds of synthesis and of the
-flow on a shared machine, with two threads (one or two in the row with
-20 ps). The second column gives the
-commit whose RTL the unit was laid out from and the hold margin of its
-constraints. The row with 20 ps is from older constraints, with 20 ps of
-hold uncertainty and a minimum output delay of +20 ps, under which a path
-between two units kept no hold margin, and from older settings of the hold
-repair.
+flow on a shared machine, with two threads (three for ``tracking``). The
+second column gives the commit whose RTL the unit was laid out from and the
+hold margin of its constraints.
 
 .. list-table::
    :header-rows: 1
@@ -2225,16 +2221,16 @@ repair.
      - 183,243
      - 7 + 148
    * - ``tracking``
-     - older RTL, 20 ps
-     - 399,336
-     - 75,342
-     - +392.2 / 0
-     - +20.9 / 0
-     - +1,025.8 / 0
-     - +5.5 / 0
+     - 15e106c, 50 ps
+     - 603,361
+     - 99,476
+     - +252.4 / 0
+     - +18.0 / 0
+     - +959.6 / 0
+     - +9.2 / 0
      - 0
-     - 417,005
-     - 753 + 3,950
+     - 630,069
+     - 41 + 311
    * - ``acq``
      - 19de92b, 50 ps
      - 423,618
@@ -2303,9 +2299,11 @@ global route), so the bank grew from 92,050 cells after synthesis to
 178,266 after routing, at 82% of its core. In the acquisition engine the
 repair inserted 112,672 buffers (64,307 and 45,757 after the clock tree,
 2,608 after the global route), which took it from 296,635 cells after
-synthesis to 423,618, at 64% of its core. The register slave is at 90% of
-its core. The RTL of channel control has not changed since its layout with
-the older constraints, and against that layout it lost 240 ps of WC setup
+synthesis to 423,618, at 64% of its core. Tracking took the most, 155,747
+buffers (93,835 and 55,165 after the clock tree, 6,747 after the global
+route), and grew from 413,392 cells after synthesis to 603,361, at 66% of
+its core. The register slave is at 90% of its core. The RTL of channel
+control has not changed since its layout with the older constraints, and against that layout it lost 240 ps of WC setup
 slack. Setup still has 148 ps or more to spare in every unit.
 
 Each unit met the margin at the first or second attempt. At the first,
@@ -2316,14 +2314,9 @@ at its buffer cap, and after routing the two missed BC hold by 0.2 ps and
 repair and 5 ps of aim. ``chan_ctrl`` met (BC hold +1.0 ps), and the bank
 met hold after the global route but missed BC hold by 4.5 ps (6.6 ps in
 all) once the routed wires were extracted, at output ports such as
-``status_o[803]``. Every row with 50 ps above is from the settings listed
-here, 15 ps of aim and the second repair, and ``acq`` met with them at its
-first attempt.
-
-The first run of ``tracking`` was ended by the machine's out-of-memory
-killer in the detailed router (5.6 GB, with other jobs on the machine), and
-the flow was started again from its global route with the same settings.
-Its time is the sum of both runs.
+``status_o[803]``. Every row above is from the settings listed here, 15 ps
+of aim and the second repair, and ``acq`` and ``tracking`` met with them at
+their first attempt.
 
 The acquisition engine holds five snapshot macros and the 512 lanes. The
 noncoherent ring runs from lane 511 down to lane 0 and from the squarer at
@@ -2343,9 +2336,8 @@ Equivalence of routed netlists
 (``6_final.v``) equal to the RTL of its unit, as ``make equiv`` does for the
 synthesized netlists. The figures are those of ``make equiv-routed
 UNIT=name`` on the same layouts as above, with one or two threads a proof
-on a shared machine, and ``regs`` is proved with ``HasAcq`` 1. The cell
-counts include the tie cells. The row with 20 ps is from the layout of the
-older constraints.
+on a shared machine (three for ``tracking``, with a budget of 2,400 s), and
+``regs`` is proved with ``HasAcq`` 1. The cell counts include the tie cells.
 
 .. list-table::
    :header-rows: 1
@@ -2362,10 +2354,10 @@ older constraints.
      - 36
      - proved
    * - ``tracking``
-     - older RTL, 20 ps
-     - 404,438
-     - 1,192
-     - no answer (exit 2, budget 1,200 s)
+     - 15e106c, 50 ps
+     - 609,395
+     - 186
+     - proved
    * - ``acq``
      - 19de92b, 50 ps
      - 424,662
