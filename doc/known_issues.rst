@@ -115,23 +115,32 @@ Targets
        ``tracking_jitter_30dbhz``) and with a gain-unit set (5.7178 degrees
        against 5.7181, ``tracking_jitter_gain``), ``make test``
    * - 384 MHz at the ASAP7 slow corner
-     - Met after synthesis of the full build on the final RTL (``make
-       synth``, 1,644,300 cells, every per-bank copy kept). The gain
-       sequencer has +55.2 ps and the mode machine +63.7 ps. Builds of
-       nearly the same RTL moved unchanged paths by up to about 100 ps in
-       this release, so the layout does not start with a sure margin. The two builds before missed by 164.0 ps in the notch
-       filter's averaged power (from the averaging setting through two
+     - Met after synthesis of the full build on the RTL of commit 15e106c
+       (``make synth``, 1,635,846 cells, every per-bank copy kept), with
+       +26.5 ps on the aiding command's frequency scaling in channel control
+       (``aid_q`` to ``pair_q`` of ``u_aid_cmd.u_scale_freq``). Input
+       conditioning follows at +35.6 ps (the first notch filter's
+       ``prod_q`` to ``mul_a_q``), the handover's scaling at +36.2 ps and
+       the lock unit's C/N0 terms at +45.2 ps. The RTL of channel control
+       has not changed since the build before, in which every unit but the
+       gain sequencer (+55.2 ps) and the mode machine (+63.7 ps) had
+       +73.4 ps or more, so builds of nearly the same RTL move unchanged
+       paths by about 50 ps and the layout does not start with a sure
+       margin. Two earlier builds missed by 164.0 ps in the
+       notch filter's averaged power (from the averaging setting through two
        shifts), 36.3 ps in its AR output (from the pole setting through the
        pole's shift) and 20.1 ps in the lock unit's C/N0 terms. The powers
        are now shifted a cycle ahead of their updates, the pole's shift is
        taken a step early, and the C/N0 terms' products take two stages as
-       partial products of the written-out multiplier (+103.6 ps now). The
-       compact build misses the clock by 22.4 ps on the RTL
-       before the last lock and notch timing commits (``make synth
-       TOP=compact``, 961,836 cells), on three
-       bits of the epoch sums' ``item1_q`` reached from the loop starts'
-       ``sum_head_q``, a path that the last full build did not show. Its
-       netlist passes both rows of ``make gates``, which run without timing
+       partial products of the written-out multiplier. The compact build
+       misses the clock by 56.6 ps on the same RTL (the synthesis step of
+       ``make gates``, as ``make synth TOP=compact``, 960,921 cells), with
+       -121.0 ps over six endpoints: four bits of the epoch sums'
+       ``item2_q`` reached from ``item1_q``, and two bits of the gain
+       unit's ``s5_pre_q`` (-12.2 ps). Neither module changed since the
+       compact build before, which missed by 22.4 ps on another path of the
+       epoch sums. No further attempt was made. Its netlist passes both
+       rows of ``make gates``, which run without timing
    * - 90% of the lines and 90% of the branches of the RTL in Verilator
      - Met with 98.4% of the lines and 95.7% of the branches, and 37 of 37
        cover points hit with nothing excluded, over the 233 databases of

@@ -2011,31 +2011,33 @@ FIFO is read through APB, so its handshakes are inside the netlist.
      - Result
    * - ``compact_apb`` on the netlist
      - 697
-     - 43
+     - 9
      - passed
    * - ``compact_reset_x`` on the netlist
      - 2,016
-     - 8
+     - 2
      - passed
    * - ``compact_reset_x`` on the RTL (``make test-sim``)
      - 2,016
-     - 3
+     - under 1
      - passed
 
-The netlist rows are from ``make gates`` on the RTL of commit 0bb4cf2,
-with ``GATES_JOBS=1`` and the netlist that ``make synth TOP=compact`` had
-just written, placed in ``BUILD/gates/synth`` so that it was not
-synthesized twice. The RTL row is from an earlier ``make test-sim`` and was
-not run again here.
+The three rows are from the RTL of commit 15e106c. The netlist rows are
+from ``make gates`` with its own synthesis of the compact build (``GATES_JOBS=2``),
+and the RTL row from ``TESTS=compact_reset_x make test-sim``.
 
-The netlist has 961,836 cells, 235,987 of them registers, and an area of
-227,982.5 um2, with a worst slack after synthesis of -22.4 ps, so the
+The netlist has 960,921 cells, 236,237 of them registers, and an area of
+227,934.5 um2, with a worst slack after synthesis of -56.6 ps, so the
 compact build misses the 384 MHz clock. The total negative slack is
--27.6 ps over three endpoints, every one of them a bit of ``item1_q`` in
-the epoch sums (``lgn_epoch_sum``), reached from ``sum_head_q`` of the loop
-starts. The lock unit's C/N0 terms follow at +18.2 ps and the mode machine
-at +19.0 ps. The gate-level rows run without timing, so the miss does not
-show in them.
+-121.0 ps over six endpoints. Four are the low bits of ``item2_q`` in the
+epoch sums (``lgn_epoch_sum``), reached from ``item1_q``, and two are bits of
+``s5_pre_q`` in the gain unit's arithmetic (``lgn_gain_fpu``, -12.2 ps and
+-6.3 ps), reached from ``s4_q``. The mode machine follows at +18.0 ps and
+the lock unit's C/N0 terms at +31.3 ps. Neither failing module changed
+since the build before, which missed by 22.4 ps on three bits of
+``item1_q`` reached from the loop starts' ``sum_head_q``, so these paths
+move with the choices of synthesis elsewhere. The gate-level rows run
+without timing, so the miss does not show in them.
 
 Synthesis of single units
 -------------------------
