@@ -2023,8 +2023,9 @@ FIFO is read through APB, so its handshakes are inside the netlist.
      - passed
 
 The three rows are from the RTL of commit 15e106c. The netlist rows are
-from ``make gates`` with its own synthesis of the compact build (``GATES_JOBS=2``),
-and the RTL row from ``TESTS=compact_reset_x make test-sim``.
+from ``make gates`` with its own synthesis of the compact build
+(``GATES_JOBS=2``), and the RTL row from ``TESTS=compact_reset_x make
+test-sim``.
 
 The netlist has 960,921 cells, 236,237 of them registers, and an area of
 227,934.5 um2, with a worst slack after synthesis of -56.6 ps, so the
@@ -2305,8 +2306,8 @@ synthesis to 423,618, at 64% of its core. Tracking took the most, 155,747
 buffers (93,835 and 55,165 after the clock tree, 6,747 after the global
 route), and grew from 413,392 cells after synthesis to 603,361, at 66% of
 its core. The register slave is at 90% of its core. The RTL of channel
-control has not changed since its layout with the older constraints, and against that layout it lost 240 ps of WC setup
-slack. Setup still has 148 ps or more to spare in every unit.
+control has not changed since its layout with the older constraints, and
+against that layout it lost 240 ps of WC setup slack. Setup still has 148 ps or more to spare in every unit.
 
 Each unit met the margin at the first or second attempt. At the first,
 ``regs`` and ``meas`` were laid out with the hold repair aimed at the margin
