@@ -177,12 +177,12 @@ measured and unmeasured targets is in
 | 1-sigma phase jitter at 30 dB-Hz against the floating-point model, 3-state PLL at BN = 10 Hz, T = 20 ms | 0.5° | 6.1054° against 6.1057° | `tracking_jitter_30dbhz`, `make test` |
 | The same on a gain-unit set (T = 20 ms) | 0.5° | 5.7178° against 5.7181° | `tracking_jitter_gain`, `make test` |
 | One C/A channel closing its own loops (FLL, then FLL-assisted PLL) on a Doppler ramp | rms phase below 15° | 3.57° | `top_closed_loop`, `make test` |
-| Re-entry from Fallback at 40 dB-Hz through the re-entry stage | no repeated fallback | held | `tracking_reentry_hold`, `make test` |
+| Re-entry from Fallback at 40 dB-Hz through the re-entry stage | no repeated fallback | held; the test still fails its lock-step check against the reference model (see the known issues) | `tracking_reentry_hold`, `make test` |
 | A C/A and an E1 style channel started in adaptive operation at 45 dB-Hz with the reset GAIN_CTRL and enable | PullIn, PllStart, Adaptive under phase lock, carrier within 0.125 cycles | passes (10,713 checks), its checks following the hold-test rules; both channels reach Adaptive within the 190 ms run | `top_adaptive_modes`, `make test` |
 | Adaptive operation from the reset values in the RTL: weak starts (GPS C/A at 25, 27 and 30 dB-Hz, E1 and L5 pilots at 25 and 27 dB-Hz), re-entry, the 515 Hz/s ramp, false lock at T = 1, 4 and 20 ms, loss of signal and claims off the carrier, three seeds each, checked in lock step against the reference model | the bounds of the lock unit's specification, no lock-step mismatch | missed in most rows, see the known issues; loss of signal met, claims met on 1 of 3 seeds | `tracking_scen_*`, `tracking_weak_*`, `tracking_cn0_dip`, `tracking_ramp_515*`, `make test` |
-| Reference model's adaptive channel with the specified reset values, 100 seeds a cell: GPS C/A started 1 Hz off in Adaptive after 12 s | none set | 81% at 25 dB-Hz, 93 to 98% at 27, 96 to 100% at 30; E1 and L5 pilots 96 to 99% at 25 and 27 dB-Hz; strong GPS C/A starts at 35 to 45 dB-Hz 100% from 5 Hz off and at 40 and 45 dB-Hz from 100 Hz off with the 15 Hz FLL-test cap (13% at 35 dB-Hz from 100 Hz off) | `make campaign` (outside CI) |
-| The same: phase lock claimed off the carrier, offset swept from 0 to 1/T at T = 1, 4 and 20 ms, 300 trials a cell | under 1% of intervals | at most 0.06% with a margin of 3 standard deviations (3.4% without) | `make campaign` |
-| The same: 180° false lock corrected by the forced assist at T = 1, 4 and 20 ms | corrected | 94%, 100% and 97% of 100 seeds (0% at 1 and 4 ms without the assist) | `make campaign` |
+| Reference model's adaptive channel with the specified reset values, 100 seeds a cell: GPS C/A started 1 Hz off in Adaptive after 12 s | none set | 81% at 25 dB-Hz, 93 to 98% at 27, 96 to 100% at 30; E1 and L5 pilots 96 to 99% at 25 and 27 dB-Hz; strong GPS C/A starts at 35 to 45 dB-Hz 100% from 5 Hz off and at 40 and 45 dB-Hz from 100 Hz off with the 15 Hz FLL-test cap (13% at 35 dB-Hz from 100 Hz off). These are the figures of the model before the strong false-lock flag; the bounds campaign of the present model reads 94% and 84% for GPS C/A at 25 dB-Hz in two of its cells, and its differences were not traced (see the known issues) | `make campaign` (outside CI) |
+| The same: phase lock claimed off the carrier, offset swept from 0 to 1/T at T = 1, 4 and 20 ms, 300 trials a cell | under 1% of intervals | up to 0.61% (T = 1 ms, 30 dB-Hz) with a margin of 3 standard deviations on the present model | `make campaign CAMPAIGNS=flclaim` |
+| The same: 180° false lock, a step of exactly 1/(2T) in Adaptive at 38 dB-Hz, corrected at T = 1, 4 and 20 ms | corrected within 5.0 s | missed at T = 1: 77% (L5 pilot) and 76% (GPS C/A with bit sync) of 100 seeds, 100% of data channels without bit sync; 98 to 100% at 4 and 20 ms. Without the strong flag's wider assist test 0% at T = 1 | `make campaign CAMPAIGNS=flstep` |
 | Aided tracking of a C/A channel through boost (98 m/s² and 98 m/s³) with the inertial source's records | no cycle slip | 2.87° rms, 7.05° largest, no slip | `top_aid_boost`, `make test` |
 | Aiding switched on and off at 515 Hz/s, 3-state PLL at BN = 18 Hz (review row S4) | no slip, phase within 45°, NCO frequency and rate unchanged at each fold | 6.33° worst, no slip, every fold exact | `tracking_aid_toggle_515`, `make test` |
 | L1 to L5 handover from a tracking C/A channel | L5 start as specified, phase lock | start sample, frequency and secondary index as the model gives; L5 phase lock at 3.30° rms, 0.10 chip off the code at the end | `top_handover`, `make test` |
@@ -193,12 +193,12 @@ measured and unmeasured targets is in
 | Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 94 rows: 77 killed by their tests, 15 proved equivalent outside CI (three of them on this release's RTL), 2 waived with reasons, 0 open | `make mutants`, `make mutants-equiv` |
 | Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.4% of lines, 95.7% of branches, 37 of 37 cover points, nothing excluded, 233 databases | `make coverage` |
 | Formal proofs at small sizes: FIFO, aiding receiver, dump arbiter, record FIFO, DMA ring writer, code RAM arbiter, register answer bound through both slaves, and the generation checkers of the loop engine, gain and lock units at 64 channels | every task proved | 13 tasks, each unbounded (PDR or k-induction; the generation proofs at depth 2 with the datapaths cut out), all proved in the last `.ci/run` (the dump arbiter's order task in 516 s of its 1,800 s). The slot isolation of a correlator bank has no closed proof | `make formal` |
-| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | met: gain sequencer +55.2 ps, mode machine +63.7 ps, every other unit +73.4 ps or more (input conditioning +82.3 ps, the lock unit's C/N0 terms +103.6 ps); the two builds before missed by 164.0 ps and 36.3 ps in the notch filters and by 20.1 ps in the C/N0 terms, which were mended in the RTL | `make synth` |
-| The same for the compact build | 0 ps or more | missed by 22.4 ps in tracking's epoch sums (`sum_head_q` to `item1_q`, three endpoints), on the RTL before the last lock and notch timing commits; 961,836 cells, 235,987 of them registers | `make gates` (its synthesis step, as `make synth TOP=compact`) |
-| Size of the full build after synthesis | none | 1,644,300 cells, 396,715 of them registers, 341,218 µm² | `make synth` |
-| Worst setup slack of the units changed in this release, synthesized alone | 0 ps or more | lock unit with the C/N0 terms over one more stage +90.3 ps; gain unit +89.9 ps, notch filter pair +124.4 ps and epoch sums +51.4 ps (a port path) with the written-out products, before the hold test's micro-program | `make synth TOP=lgn_lock`, `TOP=lgn_gain`, `TOP=notch`, `TOP=lgn_epoch_sum` |
+| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | met: channel control's aiding frequency scaling +26.5 ps, input conditioning +35.6 ps, handover scaling +36.2 ps, the lock unit's C/N0 terms +45.2 ps, mode machine +72.9 ps, gain sequencer +115.6 ps. Builds of nearly the same RTL move unchanged paths by about 50 ps, so the layout has no sure margin | `make synth` |
+| The same for the compact build | 0 ps or more | missed by 56.6 ps (−121.0 ps over six endpoints): four bits of the epoch sums' `item2_q` from `item1_q` (the bit-period remainder), and two bits of the gain unit's arithmetic (−12.2 ps); 960,921 cells, 236,237 of them registers | `make gates` (its synthesis step, as `make synth TOP=compact`) |
+| Size of the full build after synthesis | none | 1,635,846 cells, 396,655 of them registers, 340,695 µm² | `make synth` |
+| Worst setup slack of the lock and gain units with the strong false-lock flag, synthesized alone | 0 ps or more | lock unit +131.3 ps (presence test), gain unit +77.5 ps (its arithmetic) | `make synth TOP=lgn_lock`, `TOP=lgn_gain` |
 | Dump arbiter with its eight dump FIFOs, flops against 1R1W register files | none | 26,692 µm² and 49,972 registers before, 17,599 µm² (136 macros) and 13,168 registers after | `make synth TOP=lgn_dump_arb` |
-| Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers, channel control, measurement and DMA) at 384 MHz, WC and BC corners | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven; channel control laid out again on the RTL before this release's timing and rule changes (+388.6 ps setup and +15.0 ps hold at WC, +7.2 ps hold at BC); worst hold +4.9 ps (measurement, BC); tracking on the RTL before the last three releases' lock, mode and gain changes | `make pnr` |
-| Routed netlists equal to their RTL | every unit proved | 6 of 7 proved, channel control again on its new layout; tracking gave no answer within 1,200 s | `make equiv-routed` |
-| Compact netlist: one top-level test, and reset from unknown state with every control output known | pass | both pass on this release's RTL before the last lock and notch timing commits (697 and 2,016 checks) | `make gates` |
+| Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers as the full build sets them, channel control, measurement and DMA) at 384 MHz, WC and BC corners, 50 ps of hold uncertainty and every output held 70 ps past its edge | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven on this release's RTL; worst setup +148.6 ps (channel control, WC), worst hold +6.3 ps at BC (bank) and +18.0 ps at WC (tracking). The hold repair of the 50 ps margin takes the bank from 92,050 cells after synthesis to 178,266 and tracking from 413,392 to 603,361 | `make pnr` |
+| Routed netlists equal to their RTL | every unit proved | 7 of 7 proved on the layouts above (tracking in 186 s) | `make equiv-routed` |
+| Compact netlist: one top-level test, and reset from unknown state with every control output known | pass | both pass on this release's RTL (697 and 2,016 checks) | `make gates` |
 | Clean `.ci/run` on eight cores, empty home folder | about 30 minutes | 49 min 56 s on this release (rc 0: 274 four-state and 211 Verilator passes, 31 and 22 listed failures, 13 proofs, 94 mutant rows closed), with an equivalence run and a synthesis beside it for part of the run, so no clean time was taken; 34 min 51 s clean on the release before, past the aim | `.ci/run` |
