@@ -797,8 +797,8 @@ shows bit sync no interval of a data channel straddles a bit edge.
        1, 4 and 20 ms, a step of ``1/(2T)`` in Adaptive, and at 1 ms with
        a later false-lock flag (`False lock of a strong data channel`_)
      - ``_t1_late`` fails five of its eight outcomes and ends in Lost
-       (known issue). ``_t1`` and ``_t4`` meet every outcome and fail on
-       lock-step mismatches (known issue), ``_t20`` passes
+       (known issue). ``_t4`` meets every outcome and fails on two
+       lock-step NCO mismatches (known issue). ``_t1`` and ``_t20`` pass
    * - ``tracking_aid_boost``
      - GPS C/A at 45 dB-Hz started 1 Hz off, aiding from the source from
        epoch 10, 98 m/s^2 and 98 m/s^3 from 3 s, ``GAIN_JERK`` at
@@ -915,8 +915,9 @@ design at these points:
    * - Gain result
      - Every result of the channel's generation at the gain unit's output
        (probe ``trk_gain_probe``)
-     - The model's set for the result's mode at the C/N0 of the last gain
-       status, on a copy of the model: enable, ``T``, loop mode, PLL and
+     - The model's set for the result's mode at the C/N0, ``false_lock``
+       and ``fl_strong`` of the last gain status, on a copy of the model:
+       enable, ``T``, loop mode, PLL and
        FLL states exactly, ``bn``, ``gc``, ``gf``, ``gr``, ``hf``, ``hr``
        within 2^-6 relative (``bn`` plus 1/256 Hz), ``settle`` within 1 ms
        plus 2^-6. ``Dp`` and ``Di`` are copied from registers and not
@@ -927,7 +928,11 @@ design at these points:
        reads the C/N0 when it starts), at C/N0 1/32 dB-Hz either side, with
        the hold margin 1/8 degree either side, or with ``T`` rounded down
        where the rule's ``T`` lies within 2^-12 of a whole number (the
-       model rounds up there) is admissible
+       model rounds up there) is admissible. The first result after a
+       status may come from a solve that started before that status
+       arrived, because a solve reads the channel's state when it starts,
+       so for that result the set at the whole status before (C/N0 and
+       both false-lock flags) is admissible too
    * - C/N0
      - ``cn0`` of every gain status (without the probes, bits 31:24 of the
        lock status word)
@@ -956,9 +961,12 @@ design at these points:
        it is admissible within 2/16 dB-Hz of the presence level in force.
        The model then takes the design's state
    * - Gain status false lock
-     - ``false_lock`` of the status
-     - Taken by the model for the next solve, compared through the lock
-       status word above
+     - ``false_lock`` and ``fl_strong`` of the status
+     - ``false_lock`` is compared through the lock status word above.
+       ``fl_strong`` is in no lock status word, so at the dump after each
+       interval the model's strong flag is compared with that of the last
+       gain status, when that status agrees with the lock status word on
+       ``false_lock``, and the model then takes the design's flag
 
 A decision is near a threshold, and either outcome admissible, when the
 specification says so or the arithmetic cannot settle it: a presence level
@@ -2062,19 +2070,15 @@ in the four-state simulator and about 30 s in Verilator.
    * - Row
      - Outcome
    * - ``_t1``
-     - False lock flagged 10 ms after the step, with the C/N0 near
-       52 dB-Hz. The gain unit's first set under the flag has FLL states 0,
-       and the later ones carry the forced assist (FLL states 1), while the
-       C/N0 falls and the PLL's ``BN`` with it (55 to 24 Hz). The forced
-       assist moves the carrier from 500 to about 290 Hz off in 85 ms. The
-       channel leaves Adaptive 95 ms after the step, with phase lock
-       claimed 3 ms before and the lock status word at 44.75 dB-Hz, and
-       the fallback FLL (two states, 2.9 to 3.4 Hz) pulls it in. Re-entry
-       follows at 899 ms and Adaptive at 999 ms. 5.0 s after the step the
-       channel is 0.48 Hz off with phase lock, and the C/N0 stayed between
-       41.75 and 59.25 dB-Hz. Fails on one lock-step mismatch: at the first
-       gain set under false lock (52.188 dB-Hz) the RTL sends FLL states 0,
-       where the model sends FLL states 1 at a bandwidth of 0
+     - False lock flagged 10 ms after the step, for 72 epochs. The first
+       result after the flag comes from a solve that read the status
+       before it (FLL states 0, 52.188 dB-Hz), the solve that the flag
+       triggers sends the forced assist, and the nine sets that run under
+       the flag all carry it. The channel is within ``1/(4T)`` of the
+       carrier from 37 ms after the step, falls back 88 ms after it,
+       re-enters at 636 ms and is in Adaptive from 727 ms. 5.0 s after the
+       step it is 0.47 Hz off (mean over the last 100 ms) with phase lock,
+       and the C/N0 stayed between 47.00 and 59.31 dB-Hz. Passes
    * - ``_t4``
      - False lock flagged 40 ms after the step. The forced assist pulls the
        carrier back without leaving Adaptive (within ``1/(4T)`` from 76 ms),
@@ -2086,8 +2090,9 @@ in the four-state simulator and about 30 s in Verilator.
        assist without leaving Adaptive (within ``1/(4T)`` from 240 ms),
        0.01 Hz off at the end, C/N0 57.75 to 59.19 dB-Hz. Passes
    * - ``_t1_late``
-     - False lock flagged 74 ms after the step. Of the 15 gain sets sent
-       under the flag, 6 carry the forced assist. The channel falls back
+     - False lock flagged 74 ms after the step and the strong flag never
+       set, so of the 15 gain sets sent under the flag the 6 that carry the
+       forced assist ran its test on the 0.5 ms halves. The channel falls back
        163 ms after the step, and the fallback FLL (1.0 to 1.4 Hz) does not
        bring the carrier in. It passes through Reentry twice, and from
        1,571 ms the gain unit sends sets without a loop (18 of the 73 sets

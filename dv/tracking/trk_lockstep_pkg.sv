@@ -292,6 +292,7 @@ package trk_lockstep_pkg;
     // Latest gain statuses
     lgn_track_pkg::gain_status_t status_now;
     lgn_track_pkg::gain_status_t status_before;
+    bit result_since_status = 0;
     real cn0_since[$];
     int statuses = 0;
     int sync_apart = 0;
@@ -505,6 +506,14 @@ package trk_lockstep_pkg;
           m.lock_time = 0.0;
         end
         m.false_lock = word[2];
+      end
+
+      // The lock status word has no strong flag, so it comes from the gain status of that update
+      if (statuses > 0 && status_now.false_lock == word[2] && status_now.fl_strong != m.fl_strong) begin
+        flags.mismatched++;
+        note("flags", $sformatf("interval to epoch %0d: strong false lock %0d, model %0d",
+                       last_epoch.wiped.epoch, status_now.fl_strong, m.fl_strong));
+        m.fl_strong = status_now.fl_strong;
       end
       m.clear_near();
     endfunction
@@ -754,6 +763,7 @@ package trk_lockstep_pkg;
       status_before = (statuses > 0) ? status_now : s;
       status_now = s;
       statuses++;
+      result_since_status = 0;
       if (s.cn0 != 0 && m.cn0_valid) begin
         real gap = m.cn0 - design_cn0;
         if (gap < 0.0) gap = -gap;
@@ -830,9 +840,12 @@ package trk_lockstep_pkg;
     endfunction
 
     // Expected set of a solve in a mode at a C/N0, on a copy of the model
-    function ad_set_t expected(int chan_mode, real at_cn0, real margin_shift, bit t_snap = 1);
+    function ad_set_t expected(int chan_mode, real at_cn0, real margin_shift, bit t_snap = 1,
+                               int false_lock = -1, int fl_strong = -1);
       trk_adaptive_chan work = new m;
       work.mark_near = 0;
+      if (false_lock >= 0) work.false_lock = false_lock[0];
+      if (fl_strong >= 0) work.fl_strong = fl_strong[0];
       work.prm.t_snap = t_snap;
       work.cn0 = at_cn0;
       work.cn0_valid = (at_cn0 > 0.0);
@@ -886,25 +899,40 @@ package trk_lockstep_pkg;
       return why == "";
     endfunction
 
-    // A gain result against the model's set for its mode at the status C/N0. The same set at
-    // the status before, with C/N0 or the hold margin a step either side, or with T rounded
-    // down where the rule's T is within 2^-12 of a whole number, is admissible.
+    // A gain result against the model's set for its mode at the C/N0 and false-lock flags of
+    // the latest status. A solve reads the channel's state when it starts, so the first result
+    // after a status may come from a solve that started before it, and the set at the status
+    // before is admissible there. The same set with C/N0 or the hold margin a step either side,
+    // at the C/N0 of the status before, or with T rounded down where the rule's T is within
+    // 2^-12 of a whole number, is admissible.
     function void take_result(lgn_track_pkg::gain_result_t r, longint cycle);
       real base = real'(status_now.cn0) / 16.0;
-      real others[6];
+      int fl_now = int'(status_now.false_lock);
+      int strong_now = int'(status_now.fl_strong);
+      bit first = !result_since_status;
+      real others[7];
       string why, unused;
       ad_set_t want;
+      result_since_status = 1;
       results.push_back('{cycle: cycle, result: r});
       if (results.size() > 16) void'(results.pop_front());
       results_tally.checked++;
-      want = expected(int'(r.mode), base, 0.0);
+      want = expected(int'(r.mode), base, 0.0, 1, fl_now, strong_now);
       if (set_matches(r, want, why)) begin
         cn0_since = '{base};
         return;
       end
-      others = '{real'(status_before.cn0) / 16.0, base + 1.0 / 32.0, base - 1.0 / 32.0, base, base, base};
-      for (int k = 0; k < 6; k++) begin
-        ad_set_t alt = expected(int'(r.mode), others[k], (k == 3) ? 0.125 : (k == 4) ? -0.125 : 0.0, k != 5);
+
+      // The last alternative is the whole status before, flags included
+      others = '{real'(status_before.cn0) / 16.0, base + 1.0 / 32.0, base - 1.0 / 32.0, base, base, base,
+                 real'(status_before.cn0) / 16.0};
+      for (int k = 0; k < 7; k++) begin
+        bit whole = (k == 6);
+        ad_set_t alt;
+        if (whole && !(first && statuses > 1)) continue;
+        alt = expected(int'(r.mode), others[k], (k == 3) ? 0.125 : (k == 4) ? -0.125 : 0.0, k != 5,
+                       whole ? int'(status_before.false_lock) : fl_now,
+                       whole ? int'(status_before.fl_strong) : strong_now);
         if (set_matches(r, alt, unused)) begin
           results_tally.admissible++;
           cn0_since = '{base};
@@ -914,7 +942,7 @@ package trk_lockstep_pkg;
 
       // The solve read the C/N0 of some status since the channel's last result
       foreach (cn0_since[k]) begin
-        ad_set_t alt = expected(int'(r.mode), cn0_since[k], 0.0);
+        ad_set_t alt = expected(int'(r.mode), cn0_since[k], 0.0, 1, fl_now, strong_now);
         if (set_matches(r, alt, unused)) begin
           results_tally.admissible++;
           cn0_since = '{base};
