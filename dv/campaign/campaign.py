@@ -18,7 +18,7 @@ COLUMNS = ["scenario", "option", "kind", "cn0", "err", "seed", "osc", "t", "offs
            "fallbacks", "reentries", "claims", "intervals", "claim_intervals", "max_t",
            "t_drop", "t_back", "t_refuse", "cn0_refuse", "ferr", "tail_deg", "ferr_dip",
            "held", "max_phase", "hold_bn", "hold_valid", "t_end", "cn0_after", "sync",
-           "step_mode", "t_fixed", "cn0_end", "t_step"]
+           "step_mode", "t_fixed", "cn0_end", "t_step", "event_s"]
 
 KINDS = {0: "GPS C/A", 1: "E1 pilot", 2: "L5 pilot"}
 
@@ -197,6 +197,12 @@ def campaigns(seeds):
     c["fllate"] = ([dict(SCENARIO="flstep", KIND=0, CN0=59, ERR=1, SECONDS=9, EVENT=4, NOBITS=1,
                          QUARTER=1, ROWS_T=1)],
                    [SPEC_OPTION + ";fl_shift=8", SPEC_OPTION + ";fl_shift=8" + OWN_HALVES])
+
+    # The same case with the step at other times. The meter's sums drop a block of 256 epochs
+    # at every block edge, and the step at 4 s comes 96 epochs before one.
+    c["flphase"] = ([dict(SCENARIO="flstep", KIND=0, CN0=59, ERR=1, SECONDS=event + 5, EVENT=event,
+                          NOBITS=1, QUARTER=1, ROWS_T=1) for event in (1.06, 1.2, 2.0, 4.0, 4.1)],
+                    [SPEC_OPTION + ";fl_shift=8"])
 
     # The other campaigns' runs before and after, where a transient may raise the flag
     c["flwide"] = (c["strong"][0] + c["reentry"][0] + c["ramp"][0] + c["weakhold"][0]

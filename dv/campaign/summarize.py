@@ -288,6 +288,22 @@ def flstep(rows):
            "Time to correction (s), median"], body)
 
 
+def flphase(rows):
+    body = []
+    for key, g in groups(rows, ["event_s", "option"]).items():
+        stepped = [r for r in g if r["step_mode"] == "AdAdaptive"]
+        corrected = sum(1 for r in stepped if 0.0 <= f(r, "t_fixed") <= 5.0)
+        lost = sum(1 for r in stepped if r["mode"] == "AdLost")
+        drops = [f(r, "t_drop") - f(r, "event_s") for r in stepped if f(r, "t_drop") >= 0]
+        body.append([f"{float(key[0]):.2f}", f"{round(float(key[0]) * 1000) % 256}", option(key[1]),
+                     f"{len(stepped)}/{len(g)}", rate(corrected, len(stepped)), str(lost),
+                     median(drops)])
+    table("Step of exactly 1/(2T) at other times, GPS C/A data without bit sync at 59 dB-Hz, "
+          "T = 1 [95% interval]",
+          ["Step (s)", "Epochs into the meter's block", "Option", "In Adaptive at the step",
+           "Corrected within 5.0 s", "Lost", "Fallback after the step (s), median"], body)
+
+
 def paired(rows):
     keys = ["scenario", "kind", "cn0", "err", "cn0_after", "osc"]
     options = list(groups(rows, ["option"]))
@@ -428,6 +444,8 @@ def main():
             claim_compact(rows)
         elif name in ("flstep", "fllate"):
             flstep(rows)
+        elif name == "flphase":
+            flphase(rows)
         elif name == "flbounds":
             for key in groups(rows, ["option"]):
                 bounds([r for r in rows if r["option"] == key[0]], f", {option(key[0])}")

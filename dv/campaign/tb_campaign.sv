@@ -357,7 +357,7 @@ module tb_campaign;
     end
 
     // One row per trial
-    $fdisplay(fd, "%s,%s,%0d,%0.2f,%0.2f,%0d,%0d,%0d,%0.4f,%0.3f,%0.3f,%0.3f,%0.3f,%0.3f,%0.3f,%s,%0d,%0d,%0d,%0d,%0d,%0.4f,%0.3f,%0.3f,%0.3f,%0.3f,%0.2f,%0.3f,%0.2f,%0d,%0.2f,%0.3f,%0d,%0d,%0.2f,%0d,%s,%0.3f,%0.2f,%0d",
+    $fdisplay(fd, "%s,%s,%0d,%0.2f,%0.2f,%0d,%0d,%0d,%0.4f,%0.3f,%0.3f,%0.3f,%0.3f,%0.3f,%0.3f,%s,%0d,%0d,%0d,%0d,%0d,%0.4f,%0.3f,%0.3f,%0.3f,%0.3f,%0.2f,%0.3f,%0.2f,%0d,%0.2f,%0.3f,%0d,%0d,%0.2f,%0d,%s,%0.3f,%0.2f,%0d,%0.3f",
               tr.scenario, tr.option, tr.kind, tr.cn0, tr.start_err_hz, tr.seed, tr.osc,
               $rtoi(real'((tr.rows_t > 0) ? tr.rows_t : t_step) * prm.epoch_s * 1.0e3 + 0.5),
               tr.offset_hz, chan.t_bit_sync, chan.t_sec_sync, chan.t_first_claim, chan.t_adaptive,
@@ -366,7 +366,7 @@ module tb_campaign;
               t_drop, t_back, t_refuse, cn0_refuse, plant.last_freq_error * SampleRate,
               (tail_n > 0) ? $sqrt(tail_sq / real'(tail_n)) : -1.0, max_ferr_dip, held,
               360.0 * max_phase, hold_bn, hold_valid, chan.active.t, tr.cn0_after, tr.sync,
-              step_mode, t_fixed, chan.cn0, t_step);
+              step_mode, t_fixed, chan.cn0, t_step, tr.event_s);
   endtask
 
   // The 30 dB-Hz jitter case of the tracking testbench: the floating-point loop and the
