@@ -823,7 +823,10 @@ package trk_lockstep_pkg;
           m.present_known = 1;
         end
       end else absent_apart = 0;
-      if (s.false_lock != m.false_lock) m.false_lock = s.false_lock;
+
+      // Once the model has closed the interval of this status, the flag waits for the check at
+      // the next dump, so that a difference is counted before the model takes the design's flag
+      if (!decision_open && s.false_lock != m.false_lock) m.false_lock = s.false_lock;
     endfunction
 
     // Sync at the model's own best phase or offset
