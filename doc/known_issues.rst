@@ -243,15 +243,21 @@ Failing tests
     PllStart at ``T`` = 20 when the step comes and is in Reentry 85 Hz off
     5 s after it. The lock-step check finds the RTL's set at epoch 7,096
     without PLL states where the model's has three, and two NCO words after
-    it 2.5 and 1.5 Hz off, not traced.
+    it 2.5 and 1.5 Hz off, not traced. After the interval to epoch 8,236
+    (Reentry, ``T`` = 20) the RTL has false lock set where the model's
+    ``|F >>> Cf|`` reads 3,945 against the threshold of 4,096, not traced
+    to a side.
   * ``test:tracking_scen_false_lock_t1_s2``: the false lock of the
     specification, in Adaptive at ``T`` = 1, is flagged for 127 epochs. The
     channel falls back 60 ms after the step and is in Reentry 88 Hz off 5 s
     after it. The model, fed the same dumps, makes the same transitions,
     as about a quarter of the model's own ``T`` = 1 trials do on the
-    fallback half weakness. The lock-step check has one mismatch, not
-    traced: after the interval to epoch 7,793 the RTL has false lock set
-    where the model has it clear.
+    fallback half weakness. The lock-step check has two mismatches, not
+    traced to a side: after the intervals to epochs 7,773 and 7,793
+    (Reentry, ``T`` = 20, a three-state PLL with a two-state assist) the RTL
+    has false lock set where the model's ``|F >>> Cf|`` reads 3,624 and
+    3,739 against the threshold of 4,096. Before the check compared the
+    flag ahead of taking the status's, only the second was counted.
   * ``test:tracking_scen_false_lock_t20_s2``: no false lock is flagged after
     the step at ``T`` = 20, with no lock-step mismatch.
   * ``test:tracking_scen_claims_s2``: more claims of phase lock off the
@@ -279,25 +285,23 @@ Failing tests
   * ``test:tracking_scen_claims_s3``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
   * ``test:tracking_false_lock_step_t1_late``: the 180-degree false lock of
-    a strong data channel at ``T`` = 1 without bit sync, flagged 74 ms after
-    the step (``FALSE_LOCK`` filter shift 8), is not corrected, and the
-    channel ends in Lost. The meter's consecutive product is negative under
-    the false lock, so the C/N0 falls to a valid 0, the forced assist and
-    then the fallback and re-entry sets lose their bandwidth (no loop from
-    1,571 ms after the step), and the NCO coasts away. Five of the row's
-    eight outcomes are unmet. The lock-step check has no mismatch, so the
-    rules of the gain and lock interfaces give this end.
-  * ``test:tracking_false_lock_step_t1``: the same channel with
-    ``FALSE_LOCK`` at reset meets every outcome of the row (within 1/(4T) of
-    the carrier from 37 ms after the step) and fails on two lock-step
-    results. In the first, the gain unit solves a set from the status before
-    the flag (false lock clear, 52.188 dB-Hz), and that set, without an
-    assist, comes out after the model has set its flag, so the check
-    compares it with the forced set. The check does not admit the
-    false-lock bits of the status before. The second, at 49.125 dB-Hz, has
-    the forced one-state assist on both sides with a different ``hf``, which
-    a strong flag read from the status before would also give. It was not
-    traced.
+    a strong data channel at ``T`` = 1 without bit sync, with the
+    ``FALSE_LOCK`` filter shift at 8, is flagged 74 ms after the step but
+    never strongly. The channel falls back 163 ms after the step, when the
+    model's ``|F >>> Cf|`` has reached about 7,240 of the 8,192 that set
+    the strong flag, so every forced assist ran the FLL test on the 0.5 ms
+    halves (6 of the 15 sets under the flag carry one). The fallback FLL
+    does not bring the carrier in. The meter's consecutive product is negative under
+    the false lock, so the C/N0 falls to a valid 0, from 1,571 ms after the
+    step no set runs a loop, the NCO coasts away on its rate state and the
+    channel is Lost. Five of the row's eight outcomes are unmet. The
+    lock-step check has no mismatch, so the model fed the same dumps gives
+    this end. The model campaign of this case (``CAMPAIGNS=fllate``, 100 of
+    100 corrected) steps at 4 s, where the test steps at epoch 1,060. With
+    the step at 1.06 s the model itself corrects 9 of 20 and loses 11
+    (``make campaign CAMPAIGNS=flphase SEEDS=20``), so the time of the step
+    is what differs, and the test's set-up is no departure from the filed
+    case (see the weaknesses).
   * ``test:tracking_false_lock_step_t4``: the false lock at ``T`` = 4 meets
     every outcome of the row, and two NCO updates about 1 s after the step
     are 0.026 and 0.011 Hz off the model's.
@@ -321,6 +325,24 @@ Weaknesses
   and about a quarter then alias on the 10 ms fallback halves, the weakness
   of the fallback half search above. With the proposed search (``need_rule=2``) 99 of 99 GPS
   C/A and 98 of 100 L5 pilot trials are corrected (``CAMPAIGNS=flstep``).
+* With the flag filter at ``Cf`` = 8 a 180-degree step at ``T`` = 1 raises
+  the false-lock flag after about 74 intervals and the strong flag only
+  after about 177, because ``|F >>> Cf|`` must then reach twice the
+  threshold. In the model the channel falls back about 0.16 s after the
+  step whatever its time (0.22 s for the step at 4 s), mostly before the
+  strong flag, and whether the fallback and re-entry then correct it
+  depends on the time of the step. The 100 of 100 of ``CAMPAIGNS=fllate``
+  hold for the step at 4 s. With the step at 1.06, 1.2, 2.0, 4.0 and 4.1 s
+  the model corrects 9, 20, 20, 20 and 11 of 20 and loses the others
+  (``make campaign CAMPAIGNS=flphase SEEDS=20``). The two weak cells have
+  the step 36 and 4 epochs into a block of the meter's sums, the others
+  160 to 208, but the cause was not traced.
+* The lock-step check admits, for the first gain result after a status,
+  the set of the whole status before, because the solve may have started
+  before that status arrived. It does not check that the status then
+  triggered a further solve. The strong false-lock flag, which no lock
+  status word carries, is compared only where the last gain status agrees
+  with the lock status word on ``false_lock``.
 * The bounds campaign on the present model (``make campaign
   CAMPAIGNS=bounds SEEDS=100``) differs from the model figures of the
   table "Bounds of adaptive operation" in rows that the false-lock rule

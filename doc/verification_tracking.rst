@@ -2110,11 +2110,16 @@ falls from the step on. With ``FALSE_LOCK`` at reset the flag comes after
 the forced assist runs while the meter still allows it, and the channel
 falls back while the meter still allows the fallback FLL. With the later
 flag of ``_t1_late`` the meter has fallen below 46 dB-Hz when the flag
-comes, and it keeps falling until no set runs a loop. Runs of the ``_t1``
+comes, and it keeps falling until no set runs a loop. The channel falls back
+before ``|F >>> Cf|`` reaches the strong flag's level, so the forced assist
+keeps the test on the 0.5 ms halves. Every row steps at epoch 1,060, and
+with the step at that time the model's own campaign of this case corrects
+9 of 20 (``make campaign CAMPAIGNS=flphase SEEDS=20``). Runs of the ``_t1``
 row at 58 and 60 dB-Hz and with two other noise seeds (``+STEP_CN0``, ``+SEED``)
 took the course of ``_t1``, with the fallback 84 to 124 ms after the step.
 The run at 58 dB-Hz had no lock-step mismatch and passed, the others had
-one or two of the kind above. With ``Cf`` of 7 the flag came 37 ms after the
+one or two of the kind above, with the check as it was before it admitted
+the whole status before a solve. With ``Cf`` of 7 the flag came 37 ms after the
 step and the channel was back in Adaptive 2.0 s after it. The ``_t4`` and
 ``_t20`` cases with ``Cf`` of 8 were flagged 296 and 1,480 ms after the
 step and met every outcome. There the step of ``1/(2T)`` turns the
