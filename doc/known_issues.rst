@@ -217,20 +217,11 @@ Failing tests
     (GPS C/A at 25, 27 and 30 dB-Hz, E1 and L5 pilots at 25 and
     27 dB-Hz) that miss a bound of the table "Bounds of adaptive operation"
     or the lock-step check.
-  * ``test:tracking_lost_stop`` and ``test:tracking_gain_bandwidth``:
-    lock-step mismatches only in ``make test-sim`` (46 on the channel of
-    ``tracking_lost_stop``, 3 to 6 per channel in
-    ``tracking_gain_bandwidth``). The channel of ``tracking_lost_stop`` is
-    lost at 4,501 ms and sends no update in its last 500 epochs, and all 29
-    loops of ``tracking_gain_bandwidth`` are within 3% of their ``BN``.
-  * ``test:tracking_cn0_dip``, ``test:tracking_ramp_515``,
-    ``test:tracking_t_before_bit_sync``, ``test:tracking_mode_sequence``,
-    ``test:tracking_boost``, ``test:tracking_jerk_gain`` and
-    ``test:tracking_aid_boost``: lock-step mismatches only (1 to 31 per
-    channel). Their own checks pass on the present rules. On the model the
-    ramp from the start reaches Adaptive in 74% of trials, so
-    ``tracking_ramp_515`` can also fail its own checks on other noise
-    without a fault.
+  * ``test:tracking_lost_stop``: lock-step mismatches only in ``make
+    test-sim``. The channel is lost at 4,501 ms and sends no update in its
+    last 500 epochs.
+  * ``test:tracking_cn0_dip`` and ``test:tracking_aid_boost``: lock-step
+    mismatches only. Their own checks pass on the present rules.
   * ``test:tracking_scen_false_lock_t1_s1``, ``test:tracking_scen_false_lock_t1_s3``,
     ``test:tracking_scen_false_lock_t4_s3``, ``test:tracking_scen_false_lock_t20_s1``
     and ``test:tracking_scen_false_lock_t20_s3``: on seeds 1 and 3 the
@@ -275,8 +266,7 @@ Failing tests
     aligned and within its bound (latest at 683, 812 and 683 ms), but 20
     of the 55 channels have lock-step mismatches (1 to 16), and the run
     stops at the runner's limit of 20 errors while it reports them.
-  * ``test:tracking_reentry_hold`` and ``test:tracking_weak_slip``:
-    lock-step mismatches only (13 and 25).
+  * ``test:tracking_reentry_hold``: lock-step mismatches only.
   * ``test:tracking_weak_start``: the channel at 25 dB-Hz enters PllStart at
     6,076 ms and is still there at the end, with phase lock in 11% of the
     last 2 s. The channels at 27 and 30 dB-Hz reach Adaptive and meet
@@ -313,6 +303,10 @@ Failing tests
 Weaknesses
 ----------
 
+* ``tracking_ramp_515`` passes on its own noise, but on the model the ramp
+  from the start reaches Adaptive in 82% of trials (``make campaign
+  CAMPAIGNS=bounds SEEDS=100``), so it can fail its own checks on other
+  noise without a fault.
 * ``input_cond_dc_random`` never draws two gaps of one cycle in a row, so
   runs of three or more strobes in consecutive cycles are not checked.
 * The input conditioning testbench drives one block, the same module

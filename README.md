@@ -160,12 +160,12 @@ measured and unmeasured targets is in
 | Target | Limit | Measured | Where |
 | --- | --- | --- | --- |
 | Phase error of a 3rd-order PLL at BN = 18 Hz, T = 1 ms, 98 m/s³ jerk at L1, host gain set | 13.82° to 16.89° (15.35° ± 10%) | 16.47°, on a set whose noise bandwidth is 18.36 Hz (+2.00%) | `tracking_jerk_1ms`, `make test` |
-| The same with the gain unit's set | 13.82° to 16.89° | 16.07°, with the jerk started once the channel is in Adaptive; the test still fails its lock-step check against the reference model (see the known issues) | `tracking_jerk_gain`, `make test` |
+| The same with the gain unit's set | 13.82° to 16.89° | 16.07°, with the jerk started once the channel is in Adaptive, and no lock-step mismatch with the reference model | `tracking_jerk_gain`, `make test` |
 | The same at T = 20 ms, reported only | none | no steady state: the set made as the others are (18.29 Hz, +1.59%) loses lock under the jerk, its phase error passing 90° at epoch 252 (see the known issues) | `tracking_jerk_20ms`, `make test` |
 | 64 channels dumping on one sample: last sample of the epoch to the NCO update at its bank | 768 cycles (2 µs) | 366 cycles (0.95 µs) | `top_loop_updates`, `make test` |
 | Update rate of the tracking datapath, 64 channels on aligned epochs | one per 4 cycles | one per 4.00 cycles, worst latency 88 cycles | `tracking_throughput`, `make test` |
 | Closed-loop noise bandwidth of every host gain set (SciPy state-space model, impulse-response sum as a second check) | within 3% of BN | +1.59% to +2.30%, 83 loops, every programmed set checked | `tracking_bandwidth`, `make test` |
-| Closed-loop noise bandwidth of the gain unit's own sets | within 3% of BN | +1.95% to +2.02%, 114 loops on the unit; inside tracking all 29 loops within 3%, and the test fails only its lock-step check (see the known issues) | `gain_checks_bandwidth`, `tracking_gain_bandwidth`, `make test` |
+| Closed-loop noise bandwidth of the gain unit's own sets | within 3% of BN | +1.95% to +2.02%, 114 loops on the unit; inside tracking all 29 loops within 3%, with no lock-step mismatch | `gain_checks_bandwidth`, `tracking_gain_bandwidth`, `make test` |
 | Gain unit, all 64 channels asking at once | 384,000 cycles (one epoch) | Kalman solves 303,553 cycles at 40 dB-Hz; entry searches missed: 689,666 cycles (1.8 epochs) for the longest solves of the sweep at reset values, and up to 2,033,857 cycles (5.3 epochs) when every candidate is tried | `gain_checks_budget`, `gain_checks_hold`, `make test` |
 | Kalman solves within the iteration limit of 48, 720 solves over 1 to 3 states, both oscillator rows, every q_a level, 0 to 63.9 dB-Hz | no solve at the limit | at most 15, 21 and 38 steps for three, two and one states; no limit in 64 adaptive channels over 330 repeated solves inside tracking | `gain_checks_sweep`, `tracking_gain_limit_normal` (fails on another check, see the known issues), `make test` |
 | One-state FLL bandwidth (Ferrari's root of the corrected quartic) against a bisection root, b from 2^-87.5 to 2^164.5 | 2^-14 relative | 3.9 × 10^-6 worst | `gain_checks_alpha`, `make test` |
