@@ -142,8 +142,8 @@ Targets
        epoch sums. No further attempt was made. Its netlist passes both
        rows of ``make gates``, which run without timing
    * - 90% of the lines and 90% of the branches of the RTL in Verilator
-     - Met with 98.4% of the lines and 95.7% of the branches, and 37 of 37
-       cover points hit with nothing excluded, over the 233 databases of
+     - Met with 98.5% of the lines and 95.7% of the branches, and 37 of 37
+       cover points hit with nothing excluded, over the 243 databases of
        the Verilator rows of a clean ``.ci/run`` (``make coverage``)
 
 Failing tests
@@ -467,15 +467,10 @@ Weaknesses
   lack of memory on the loaded machine, so it was not measured or run. The
   compact top's shared model runs ``compact_records`` about 3% slower than
   the bench's own model, because its top is not inlined.
-* ``make ci`` is estimated at about 38 minutes from ``times.txt``, which
-  holds times taken under load, against the aim of about 30 minutes and the
-  34 min 51 s of the last clean ``.ci/run``. The run is bound by its CPU
-  time, and the shared Verilator models take off about 480 s of it, about
-  a minute. ``times.txt`` has no time for 4 four-state rows and 18
-  Verilator rows, which start right behind the long rows until a ``make
-  test-times`` after a full run records them. The known failure
-  ``tracking_gain_limit_normal`` took 1,361 s in Verilator, the longest
-  Verilator row, and runs to its end before it reports.
+* ``times.txt`` holds times taken under load on a slower machine, so the
+  runner's order of rows is not tuned to the present times. The known
+  failure ``tracking_gain_limit_normal`` runs to its end before it
+  reports.
 
 * Continuity of the carrier at each change of mode, ``T`` or gain is
   asserted in the RTL, not checked against the reference model. The banks
@@ -514,19 +509,13 @@ Weaknesses
   level check that the jerk starts still uses ``GAIN_JERK``. The aided jerk
   counts only from the level check that the status word with the new
   ``aid_on`` queues, up to about one epoch after the switch.
-* CI misses its aim of about half an hour. A clean run of ``.ci/run``
-  (``env -i PATH="$PATH" HOME=<empty folder> CI=true TERM=dumb bash
-  .ci/run`` on a fresh clone, eight cores, nothing else running) with all
-  six steps took 34 min 51 s on the release before, against 44 min 24 s
-  before the runner gave the long rows priority and every row a time. On
-  this release's RTL one ``.ci/run`` of that kind ended with rc 0 in
-  49 min 56 s, but a synthesis and an equivalence run shared the machine
-  for part of it, so that time is not a clean figure. In it the four-state
-  runs of ``top_adaptive_modes`` (1,493 s) and ``top_cn0_weak`` (1,205 s)
-  were the longest rows. A profile of the top-level runs puts about 90% of their time in
-  the design's own evaluation (the six idle correlator banks alone make 38%
-  of the value changes), so a faster front-end model would save under 1%
-  and was not built.
+* A clean run of ``.ci/run`` (a fresh clone, an empty home folder, eight
+  cores, nothing else running) took 20 min 28 s on this release, within
+  the aim of about half an hour. The longest rows were ``top_adaptive_modes``
+  (506 s) and ``top_cn0_weak`` (442 s) in the four-state simulator and
+  ``top_cn0_weak`` (792 s) in Verilator. A profile of the top-level runs
+  puts about 90% of their time in the design's own evaluation, so a faster
+  front-end model would save under 1% and was not built.
 * Re-entry at 30 dB-Hz is slow. In ``tracking_cn0_dip`` the channel falls
   back 0.28 s into the dip, enters Reentry 0.1 s after it and reaches
   Adaptive 2.84 s later. Its re-entry set is a three-state PLL at ``T`` =

@@ -1615,10 +1615,12 @@ short ones fill the cores around them. A row without a time starts right
 behind the rows of 300 s or more. ``make test-long`` keeps only
 ``top_acq_if0``, the full 20 ms acquisition, outside CI.
 
-The aim is about 30 minutes on eight cores. A clean run of ``.ci/run``
-with all six steps took 44 min 24 s on eight cores, with a synthesis run of
-three threads beside it, and ``top_adaptive_modes`` (2,252 s in the
-four-state simulator) set its floor. The table gives the work of
+The aim is about 30 minutes on eight cores. On this release a clean run
+of ``.ci/run`` (a fresh clone, an empty home folder, nothing else running)
+took 20 min 28 s, with ``top_cn0_weak`` in Verilator (792 s) the longest
+row. On a slower machine an earlier release took 44 min 24 s with a
+synthesis run of three threads beside it, and ``top_adaptive_modes``
+(2,252 s in the four-state simulator) set its floor. The table gives the work of
 each step as the last CI run recorded it (the times of ``times.txt``, which
 were taken with every step running side by side, so they overstate the CPU
 time) and the budgets given for the steps that were not in CI then.
@@ -1926,8 +1928,8 @@ failures write theirs too).
      - Branches
      - Cover points
    * - ``rtl/``
-     - 6,978 of 7,091 (98.4%)
-     - 2,171 of 2,270 (95.6%)
+     - 7,382 of 7,497 (98.5%)
+     - 2,297 of 2,400 (95.7%)
      - 37 of 37
 
 The ten files with the lowest share of lines and branches together are
@@ -1955,21 +1957,21 @@ these:
    * - ``lgn_gain_fpu.sv``
      - 330 of 358 (92.2%)
      - 78 of 86 (90.7%)
+   * - ``lgn_lock_margin.sv``
+     - 93 of 102 (91.2%)
+     - 32 of 32
    * - ``lgn_acq_power.sv``
      - 25 of 25
      - 8 of 10 (80.0%)
-   * - ``lgn_gain_regs.sv``
-     - 210 of 220 (95.5%)
-     - 41 of 46 (89.1%)
    * - ``lgn_gain.sv``
-     - 215 of 223 (96.4%)
-     - 81 of 90 (90.0%)
+     - 235 of 243 (96.7%)
+     - 80 of 90 (88.9%)
    * - ``lgn_corr_acc.sv``
      - 38 of 38
      - 15 of 18 (83.3%)
-   * - ``lgn_notch.sv``
-     - 173 of 175 (98.9%)
-     - 58 of 68 (85.3%)
+   * - ``lgn_track_sync.sv``
+     - 37 of 39 (94.9%)
+     - 21 of 22 (95.5%)
 
 The packages, the two tops (``lgn_gnss_top.sv``
 and ``lgn_gnss_compact_top.sv``, which only connect the core),

@@ -190,9 +190,9 @@ measured and unmeasured targets is in
 | Full GPS C/A search (2,046 cells, 21 bins, ten 1 ms sums) | about 1.7 million cycles (4.5 ms) | 1,719,679 cycles (4.48 ms) | `acq_full_ca`, `make test` |
 | GPS C/A acquired at an L1 IF of 0, 1 MHz and 2.046 MHz | half a chip, one bin | exact cell, Doppler 120 to 240 Hz off in 500 Hz bins | `top_acq_if0` (`make test-long`), `top_acq_if1m`, `top_acq_if2m` (`make test`) |
 | BOC(1,1) memory-code search, engine against the model | detection at 55 dB-Hz, none at 39 dB-Hz, peak and decision equal to the model's | equal, detected and not detected | `top_acq_memory`, `top_acq_memory_weak`, `make test` |
-| Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 94 rows: 77 killed by their tests, 15 proved equivalent outside CI (three of them on this release's RTL), 2 waived with reasons, 0 open | `make mutants`, `make mutants-equiv` |
-| Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.4% of lines, 95.7% of branches, 37 of 37 cover points, nothing excluded, 233 databases | `make coverage` |
-| Formal proofs at small sizes: FIFO, aiding receiver, dump arbiter, record FIFO, DMA ring writer, code RAM arbiter, register answer bound through both slaves, and the generation checkers of the loop engine, gain and lock units at 64 channels | every task proved | 13 tasks, each unbounded (PDR or k-induction; the generation proofs at depth 2 with the datapaths cut out), all proved in the last `.ci/run` (the dump arbiter's order task in 516 s of its 1,800 s). The slot isolation of a correlator bank has no closed proof | `make formal` |
+| Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 94 rows: 77 killed by their tests, 15 proved equivalent outside CI, 2 waived with reasons, 0 open | `make mutants`, `make mutants-equiv` |
+| Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.5% of lines, 95.7% of branches, 37 of 37 cover points, nothing excluded, 243 databases | `make coverage` |
+| Formal proofs at small sizes: FIFO, aiding receiver, dump arbiter, record FIFO, DMA ring writer, code RAM arbiter, register answer bound through both slaves, and the generation checkers of the loop engine, gain and lock units at 64 channels | every task proved | 13 tasks, each unbounded (PDR or k-induction; the generation proofs at depth 2 with the datapaths cut out), all proved in the last `.ci/run` (the dump arbiter's order task in 165 s of its 1,800 s). The slot isolation of a correlator bank has no closed proof | `make formal` |
 | Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | met: channel control's aiding frequency scaling +26.5 ps, input conditioning +35.6 ps, handover scaling +36.2 ps, the lock unit's C/N0 terms +45.2 ps, mode machine +72.9 ps, gain sequencer +115.6 ps. Builds of nearly the same RTL move unchanged paths by about 50 ps, so the layout has no sure margin | `make synth` |
 | The same for the compact build | 0 ps or more | missed by 56.6 ps (−121.0 ps over six endpoints): four bits of the epoch sums' `item2_q` from `item1_q` (the bit-period remainder), and two bits of the gain unit's arithmetic (−12.2 ps); 960,921 cells, 236,237 of them registers | `make gates` (its synthesis step, as `make synth TOP=compact`) |
 | Size of the full build after synthesis | none | 1,635,846 cells, 396,655 of them registers, 340,695 µm² | `make synth` |
@@ -201,4 +201,4 @@ measured and unmeasured targets is in
 | Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers as the full build sets them, channel control, measurement and DMA) at 384 MHz, WC and BC corners, 50 ps of hold uncertainty and every output held 70 ps past its edge | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven on this release's RTL; worst setup +148.6 ps (channel control, WC), worst hold +6.3 ps at BC (bank) and +18.0 ps at WC (tracking). The hold repair of the 50 ps margin takes the bank from 92,050 cells after synthesis to 178,266 and tracking from 413,392 to 603,361 | `make pnr` |
 | Routed netlists equal to their RTL | every unit proved | 7 of 7 proved on the layouts above (tracking in 186 s) | `make equiv-routed` |
 | Compact netlist: one top-level test, and reset from unknown state with every control output known | pass | both pass on this release's RTL (697 and 2,016 checks) | `make gates` |
-| Clean `.ci/run` on eight cores, empty home folder | about 30 minutes | 49 min 56 s on this release (rc 0: 274 four-state and 211 Verilator passes, 31 and 22 listed failures, 13 proofs, 94 mutant rows closed), with an equivalence run and a synthesis beside it for part of the run, so no clean time was taken; 34 min 51 s clean on the release before, past the aim | `.ci/run` |
+| Clean `.ci/run` on eight cores, empty home folder | about 30 minutes | 20 min 28 s on this release, nothing else running (rc 0: 280 four-state and 219 Verilator passes, 33 and 24 listed failures, 13 proofs, 94 mutant rows closed) | `.ci/run` |
