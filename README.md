@@ -86,7 +86,8 @@ What the RTL does today:
   jerk by the rule-of-thumb formulas and a C/N0·T floor, an entry search for
   PLL start and re-entry over T and BN together, FLL and assist tests that
   give a loop only the bandwidth it can hold (coasting otherwise), a forced
-  assist under false lock, pull-in and Fallback FLL halves that grow with
+  assist under false lock (its FLL test on at least the fallback half
+  under a strong false lock), pull-in and Fallback FLL halves that grow with
   sync, and the settling time of every set, on one shared micro-sequenced
   datapath, with a per-channel host override. The rules and reset values
   were chosen on the reference model's paired-seed campaigns.
