@@ -141,6 +141,8 @@ package lgn_lock_pkg;
     logic mode_change;
     chan_mode_e mode;
     logic sync_reset;
+    logic fl_step;
+    logic step_down;
   } itv_result_t;
 
   // Epoch pipeline: item carried down the stages and the row of each channel

@@ -231,6 +231,13 @@ package lgn_track_pkg;
     chan_mode_e mode;
   } mode_event_t;
 
+  // False-lock step of half a cycle per interval, for the loop engine
+  typedef struct packed {
+    chan_t chan;
+    gen_t gen;
+    logic down;
+  } freq_step_t;
+
   // Per-channel flags for the lock status word
   typedef struct packed {
     logic phase_lock;

@@ -418,8 +418,9 @@ enable set.
 A set without a loop has FLL states 0, every gain zero, ``settle`` 0 and
 ``bn`` 0. While the status word has ``absent`` set, FLL-only sets run no
 loop and a set with a PLL keeps its ``T``, its forms, ``settle`` and ``bn``
-with every gain zero. The forced assist of a false lock replaces the assist
-of every set with a PLL (see "Hold test and entry search").
+with every gain zero. With ``fl_assist`` set, the forced assist of a false lock
+replaces the assist of every set with a PLL (see "Hold test and entry
+search").
 
 Start-up and re-entry sets take q_a and its level from the q_a rule at
 ``T_prev``, with ``q_a`` raised to at least ``GAIN_ENTRY_QA``, and they move
@@ -586,24 +587,20 @@ bandwidth after the FLL test is at least ``Bneed``, and the set at
 rule does. A fallback set that stands in for a failed entry or adaptive set
 takes its half the same way.
 
-False lock and presence. While the status word has ``false_lock`` or
-``fl_strong`` set and ``fl_assist`` is set, a set with a PLL carries the
-forced assist: the states of ``GAIN_ASSIST_TEST`` at the pull-in table's
+False lock and presence. The lock unit ends a false lock with a frequency
+step of its own (see :doc:`/interface/lock`), so ``fl_assist`` resets to 0
+and the sets do not change with the false-lock flags. An assist that runs
+beside a false-locked PLL pulls the PLL's phase toward 90 degrees, and in
+the model's campaigns it lost the claim and left the channel in Fallback
+before the strong flag came. Set, ``fl_assist`` restores the forced assist:
+while the status word has ``false_lock`` or ``fl_strong`` set, a set with a
+PLL carries the states of ``GAIN_ASSIST_TEST`` at the pull-in table's
 bandwidth for the C/N0 bin (``k = floor((cn0 - 22) / 2)`` clamped to 1 to
 7, with ``cn0`` in dB-Hz) after the FLL test with the cap ``sx`` in place
 of ``sf``, on the half spacing ``Th`` of the set's ``T``. While
 ``fl_strong`` is set the test takes ``Th`` as the longer of that spacing
 and ``GAIN_FALLBACK_HALF``, in its limit and in ``Ef``, and the assist
-still runs on the set's own halves with gains designed for them. On
-one-epoch halves (0.5 ms) with the 5 Hz cap no bandwidth of ``Bmin`` or
-more passes below about 43 dB-Hz, so a strong false lock at ``T`` = 1
-would otherwise get no assist. For example at 38 dB-Hz the test on 10 ms
-halves has a limit of 2.5 Hz and lets the table's 12 Hz through
-(``Ef`` = 2.0 Hz). The weaker flag alone keeps the test on the set's own
-halves, because such a wide assist on short halves runs on noise during a
-fade and can throw the loop far off. The forced assist keeps a narrower cap
-because at 27 dB-Hz noise also raises the flag in true lock, and an assist
-let through by the 15 Hz cap of the pull-in FLL then disturbs the PLL. It
+still runs on the set's own halves with gains designed for them. It
 replaces the entry or adaptive assist, also at one epoch, and where the FLL
 test leaves no bandwidth the set runs its PLL alone. While ``absent`` is
 set every FLL-only set runs no loop as above, and a set with a PLL keeps its
@@ -782,10 +779,10 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
    * - 0x038
      - ``GAIN_ASSIST_TEST``
      - RW
-     - 0x5011_2026
+     - 0x5010_2026
      - [7:0] fraction ``aa``, LSB 1/256 (0.15), [15:8] cap ``sa``, LSB
        1/16 Hz (2 Hz), [16] ``fl_assist`` (assist forced while false lock
-       is flagged), [21:20] states of the forced assist (1 or 2, 0 and 3
+       is flagged, 0), [21:20] states of the forced assist (1 or 2, 0 and 3
        are used as 2), [31:24] cap ``sx`` of the forced assist's FLL test, LSB
        1/16 Hz (5 Hz)
    * - 0x03C

@@ -48,6 +48,11 @@ Ports
      - out
      - 1, ``mode_event_t``
      - Mode-machine state change, one cycle per change
+   * - ``step_valid_o``, ``step_o``
+     - out
+     - 1, ``freq_step_t``
+     - False-lock step of an adaptive channel, one cycle per step, in the
+       cycle after its interval's result
    * - ``gain_status_valid_o``, ``gain_status_o``
      - out
      - 1, ``gain_status_t``
@@ -194,10 +199,10 @@ A 180-degree false lock at an interval of one epoch is the extreme case.
 The two halves of every epoch are then 90 degrees apart, so ``|h - g|^2``
 carries half the signal power and the consecutive product is negative, and
 the estimate falls toward 0 however strong the signal is. The meter is left
-as it is under false lock, because the forced assist (gain section) pulls
-such a lock back long before the estimate has fallen far, and a meter that
-holds while false lock is set keeps phase lock claimed off the carrier more
-often.
+as it is under false lock, because the false-lock step (see `Phase lock,
+false lock and cycle slips`_) ends such a lock about ``2^Cf`` intervals after
+it starts. The sums keep the epochs of the false lock for up to ``2^A`` ms,
+so the estimate reads low until they leave.
 
 The truth of an estimate is the C/N0 of the tracked component's signal at
 the correlator input, in dB-Hz, that is after the 4-bit quantizer of the
@@ -401,22 +406,37 @@ The false-lock detector keeps ``F = F + nu - (F >>> Cf)`` of the
 discriminator frequency output ``nu`` (LSB ``2^-16`` cycle per half
 interval), restarted with the phase-lock detector. False lock is set after
 an interval that ran the PLL (loop mode PLL) when ``|F >>> Cf|`` exceeds
-the ``FALSE_LOCK`` threshold, and cleared after every other interval. A
-180-degree false lock of the two-quadrant PLL reads about 16,384 there.
+the ``FALSE_LOCK`` threshold ``t``, and cleared after every other interval.
+A 180-degree false lock of the two-quadrant PLL reads about 16,384 there.
 While false lock is set no phase lock is claimed, but a claim already made
-is kept, and the gain unit forces the FLL assist (``GAIN_ASSIST_TEST``), so
-the assist pulls the frequency back without leaving the PLL.
+is kept.
 
-A second flag, strong false lock, tells the gain unit to widen that assist.
-After an interval that ran the PLL it is set when ``|F >>> Cf|`` exceeds
-twice the threshold (``t << 1``, ``t`` the ``FALSE_LOCK`` threshold),
-cleared when it is at or below half of it (``t >> 1``) and kept in
-between. It is cleared after every other interval and with the phase-lock
-detector, blocks nothing and is not shown in a register. Noise in true
-lock and the transients of a fade or a step raise the false-lock flag now
-and then, but seldom reach twice the threshold, while a real false lock
-reads four times it. The lower edge keeps the wide assist on until the
-loop is close enough for the PLL to pull in.
+A second flag, strong false lock, is set after an interval that ran the PLL
+when ``|F >>> Cf|`` exceeds twice the threshold (``t << 1``), cleared when
+it is at or below half of it (``t >> 1``) and kept in between. It is cleared
+after every other interval and with the phase-lock detector, and is not
+shown in a register. Noise in true lock and the transients of a fade or a
+step raise the false-lock flag now and then, but seldom reach twice the
+threshold, while a real false lock reads four times it. Twice the threshold
+is also the point where the filtered error is nearer ``1/(2T)`` than zero.
+
+False-lock step. For a channel in adaptive operation, the interval that
+sets strong false lock corrects the frequency instead. The unit sends the
+loop engine a step of half a cycle per interval toward the signal
+(``freq_step_t``, up when ``F`` is positive), restarts the filter
+(``F = 0``) and leaves both flags clear after that interval. No phase lock
+is then claimed for ``2^Cf`` intervals, the interval of the step included,
+while a claim already made is kept. Each channel counts these intervals
+down after every interval, and the count is cleared with the phase-lock
+detector. The count keeps an open loop held ``1/(2T)`` off the carrier from
+claiming lock in the gaps between its steps, because the steps there never
+reach the NCO. The loop engine adds the step to the channel's frequency
+state at its next update (see :doc:`/tracking/loop`), which ends a
+180-degree false lock within one interval whatever the C/N0 meter reads. The
+gain unit's forced assist (``GAIN_ASSIST_TEST.fl_assist``) is off at reset.
+Set, it pulls the frequency while either flag is set, as in earlier
+releases. A channel in host operation gets no step, and its strong flag
+has no effect.
 
 A cycle slip is flagged when phase lock was claimed before the interval and
 the wrapped 16-bit difference of the discriminator phase output from the
@@ -559,7 +579,8 @@ The checks are made after each interval's detector update, in this order:
 
 A transition into PllStart or Reentry restarts the phase-lock detector:
 ``D_on``, ``D_off``, the interval count of ``NL``, the lock time and the
-phase lock flag are cleared with the transition, and false lock with them.
+phase lock flag are cleared with the transition, and false lock, the
+false-lock filter and the count of the false-lock step with them.
 A lock seen while only the FLL runs says nothing about the PLL, so phase
 lock must then be claimed again under the PLL, after at least ``NL``
 intervals.
@@ -574,9 +595,10 @@ by default. A slip or a lost claim restarts the lock time and with it the
 hold.
 
 A PLL that settles a multiple of ``1/(2T)`` away from the signal still sees
-a steady prompt. The false-lock flag blocks a claim and forces the FLL
-assist, which brings the frequency back while the PLL keeps running. A
-channel whose claim is lost on the way leaves Adaptive as any other.
+a steady prompt. The false-lock flag blocks a claim, and the false-lock
+step brings the frequency back while the PLL keeps running, so the channel
+stays in its state. A channel whose claim is lost on the way leaves
+Adaptive as any other.
 
 The gain unit gives each state its loop. PullIn runs FLL-only on the fallback's half, so at
 one epoch before sync and on 10 ms halves after it, with the widest pull-in
@@ -786,8 +808,9 @@ C/N0 values have an LSB of 1/16 dB-Hz. Times are in milliseconds.
      - RW
      - 0
      - Event enables for ``lock_event_o``: [0] phase lock claimed, [1]
-       phase lock lost, [2] false lock set, [3] cycle slip, [4] bit sync, [5]
-       secondary sync; [8] enable for ``mode_change_o``
+       phase lock lost, [2] false lock set or a false-lock step, [3] cycle
+       slip, [4] bit sync, [5] secondary sync; [8] enable for
+       ``mode_change_o``
    * - 0x04
      - ``CN0_CFG``
      - RW
@@ -960,7 +983,7 @@ Registers, channel blocks 0x30000 + 0x100 c
      - W1C
      - 0
      - Sticky: [0] phase lock claimed, [1] phase lock lost, [2] false lock
-       set, [3] cycle slip, [4] bit sync, [5] secondary sync, [6] mode
+       set or a false-lock step, [3] cycle slip, [4] bit sync, [5] secondary sync, [6] mode
        change, [7] lost, [8] secondary check without a winner
 
 Other offsets, and channels at or above the build's channel count, answer

@@ -442,6 +442,16 @@ The lock unit also sends mode-machine state changes (``mode_event_t``).
 Tracking keeps the latest state of each channel for the gain-set check,
 dropping an event whose generation is not the channel's.
 
+False-lock steps (``freq_step_t``: channel, generation and ``down``) wait
+per channel in flops until the channel's next interval update whose set has
+the loop enabled, which adds the step to the frequency state (see
+:doc:`/tracking/loop`). A step whose generation is not the channel's, that
+arrives in the cycle of a start or stop of its channel, or that is for a
+channel in host operation, is dropped. A start or stop drops a waiting
+step, and a second step before the update replaces the first. A step that
+arrives while an update of its channel is past the cycle in which the
+estimator takes it waits for the next update.
+
 Lock status word
 ~~~~~~~~~~~~~~~~
 

@@ -311,7 +311,7 @@ phase ``theta``, frequency ``nu`` and code ``delta``:
    * ``ur = tau(nu, Hr, 42)`` with two FLL states;
    * ``dp = tau(delta, Dp, 32)`` and ``di = tau(delta, Di, 32)``.
 
-#. ``Delta = tf + uf`` (exact), ``f+ = sat_64(f- + Delta)``,
+#. ``Delta = tf + uf`` (exact), ``f+ = sat_64(f- + Delta + s)``,
    ``r+ = sat_48(r + tr + ur)``, ``w+ = sat_64(w + di)``.
 #. Phase error at the apply sample:
    ``eps = sat_16(theta' + ((80 (Delta - p)) >>> 48))``.
@@ -321,6 +321,19 @@ phase ``theta``, frequency ``nu`` and code ``delta``:
    ``(w+ + dp) >>> 16`` clamped to 0 to 2^48 - 1.
 #. Row: ``f = f+``, ``r = r+``, ``p = p+``, ``R = carr_rate``, ``w = w+``,
    ``n0 = n_e``.
+
+The term ``s`` is zero unless the interval takes a waiting false-lock step
+(see :doc:`/interface/lock`), and then ``+S`` for a step up and ``-S`` for a
+step down, with ``S`` close to half a cycle over the interval's ``N``
+samples, ``S ~ 2^63 / N`` in the state's LSB. For ``N >= 1`` let ``L =
+floor(log2 N)`` and ``i`` the six bits below the leading one,
+``i = floor(N 2^(6 - L)) - 64``. Then ``S = R_i 2^(47 - L)`` with
+``R_i = round(2^22 / (64.5 + i))`` (65,028 down to 32,897), which is
+within 0.8% of ``2^63 / N``. ``N = 0`` gives ``S = 0``. The step leaves
+``Delta`` and with it the phase error of step 7 alone, so the NCO phase
+stays continuous and the PLL takes the phase that the false lock left. The
+interval takes the step when its set has the loop enabled and the step
+arrived before the estimator's stage 6 read the channel's waiting step.
 
 With the loop disabled only steps 1 to 3 run, the row takes ``f = f-``,
 the rebased ``r`` and ``R``, ``n0 = n_e``, ``a``, ``A0`` and ``Ra0``, and no
