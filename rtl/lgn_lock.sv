@@ -39,6 +39,9 @@ module lgn_lock
     output logic        mode_valid_o,
     output mode_event_t mode_o,
 
+    output logic       step_valid_o,
+    output freq_step_t step_o,
+
     output logic         gain_status_valid_o,
     output gain_status_t gain_status_o,
 
@@ -244,7 +247,7 @@ module lgn_lock
     itv_events = '0;
     itv_events[EvLockOn] = itv_take && itv_res.phase_lock && !old.phase_lock;
     itv_events[EvLockOff] = itv_take && !itv_res.phase_lock && old.phase_lock;
-    itv_events[EvFalseLock] = itv_take && itv_res.false_lock && !old.false_lock;
+    itv_events[EvFalseLock] = itv_take && ((itv_res.false_lock && !old.false_lock) || itv_res.fl_step);
     itv_events[EvSlip] = itv_take && itv_res.slip;
     itv_events[EvModeChange] = itv_take && itv_res.mode_change;
     itv_events[EvLost] = itv_take && itv_res.mode_change && (itv_res.mode == ChanModeLost);
@@ -344,9 +347,10 @@ module lgn_lock
   assign sync_o = sync_head;
 
   // Gain status, mode events and interrupt pulses
-  logic gain_valid_q, mode_valid_q, itv_status_q, lock_event_q, mode_change_q;
+  logic gain_valid_q, mode_valid_q, step_valid_q, itv_status_q, lock_event_q, mode_change_q;
   gain_status_t gain_q;
   mode_event_t mode_q;
+  freq_step_t step_q;
   gain_status_t itv_status_hold_q;
   logic itv_status_d_valid;
 
@@ -411,6 +415,8 @@ module lgn_lock
       gain_q <= '0;
       mode_valid_q <= 1'b0;
       mode_q <= '0;
+      step_valid_q <= 1'b0;
+      step_q <= '0;
       itv_status_q <= 1'b0;
       itv_status_hold_q <= '0;
       lock_event_q <= 1'b0;
@@ -459,6 +465,9 @@ module lgn_lock
       mode_valid_q <= itv_take && itv_res.mode_change;
       if (itv_take && itv_res.mode_change) mode_q <= '{chan: itv_res.chan, gen: itv_res.gen, mode: itv_res.mode};
 
+      step_valid_q <= itv_take && itv_res.fl_step;
+      if (itv_take && itv_res.fl_step) step_q <= '{chan: itv_res.chan, gen: itv_res.gen, down: itv_res.step_down};
+
       lock_event_q <= |((epoch_events | itv_events) & NumEvents'(cfg.irq_en[5:0]));
       mode_change_q <= cfg.irq_en[8] && itv_events[EvModeChange];
     end
@@ -468,6 +477,8 @@ module lgn_lock
   assign gain_status_o = gain_q;
   assign mode_valid_o = mode_valid_q;
   assign mode_o = mode_q;
+  assign step_valid_o = step_valid_q;
+  assign step_o = step_q;
   assign lock_event_o = lock_event_q;
   assign mode_change_o = mode_change_q;
 
@@ -516,7 +527,8 @@ module lgn_lock
   `LGN_ASSERT_STABLE(a_sync_stable, sync_valid_o, sync_ready_i, sync_o)
   `LGN_ASSERT_NEVER(a_status_clash, epoch_take && state_all[epoch_chan].adaptive && itv_status_q)
   `LGN_ASSERT_NEVER(a_lost_final, itv_take && itv_mode_old == ChanModeLost && itv_res.mode != ChanModeLost)
-  `LGN_ASSERT_KNOWN(a_outputs_known, {sync_valid_o, mode_valid_o, gain_status_valid_o, lock_event_o,
-                                      mode_change_o})
+  `LGN_ASSERT_KNOWN(a_outputs_known, {sync_valid_o, mode_valid_o, step_valid_o, gain_status_valid_o,
+                                      lock_event_o, mode_change_o})
+  `LGN_ASSERT(a_step_adaptive, itv_take && itv_res.fl_step |-> state_all[itv_chan].adaptive)
 
 endmodule

@@ -57,6 +57,9 @@ module lgn_mode
   localparam int unsigned ExpW = 8;
   localparam int unsigned ScaledW = SettleW + 8;
 
+  // Intervals without a claim after a false-lock step, up to 2^8
+  localparam int unsigned BlockW = 9;
+
   typedef struct packed {
     logic signed [DetW-1:0] lock_on;
     logic signed [DetW-1:0] lock_off;
@@ -70,6 +73,7 @@ module lgn_mode
     logic [MsW-1:0] low_time;
     logic [LockTimeW-1:0] lock_time;
     logic held;
+    logic [BlockW-1:0] step_block;
   } mode_row_t;
 
   typedef struct packed {
@@ -443,6 +447,8 @@ module lgn_mode
   logic [LockTimeW-1:0] lock_time10_q;
   logic jump10_q;
   logic [7:0] intervals10_q;
+  logic [BlockW-1:0] block10_q;
+  logic block_done10_q;
   logic signed [TermW-1:0] on10_q, off10_q;
   logic signed [ClaimW-1:0] claim10_q;
   logic [MsW-1:0] pullin_wait10_q, hold_wait10_q, rehold_wait10_q, start_wait10_q, reentry_wait10_q;
@@ -478,6 +484,8 @@ module lgn_mode
       lock_time10_q <= lock_sum[LockTimeW] ? '1 : lock_sum[LockTimeW-1:0];
       jump10_q <= row9.seen && (step_abs > cfg_i.slip_thr);
       intervals10_q <= (row9.intervals == '1) ? row9.intervals : row9.intervals + 8'd1;
+      block10_q <= (row9.step_block == '0) ? '0 : row9.step_block - BlockW'(1'b1);
+      block_done10_q <= (row9.step_block <= BlockW'(1'b1));
       on10_q <= on9_q;
       claim10_q <= ClaimW'(on9_q) - signed'(ClaimW'(margin9)) - ClaimW'(1);
       off10_q <= off9_q;
@@ -499,6 +507,7 @@ module lgn_mode
     item_t it;
     chan_state_t st;
     logic lock_new, slip, false_new, strong_new, low, changed, fresh_pll, hold_done, failed, sync_reset, signal;
+    logic fl_step, step_down;
     logic pll_ready;
     logic signed [BoundW-1:0] freq_above, freq_below, strong_above, strong_below, half_above, half_below;
     logic signed [ClaimW-1:0] claim_excess;
@@ -536,6 +545,20 @@ module lgn_mode
     half_below = BoundW'(row10_q.freq) - BoundW'(freq_leak10_q) + half_low10_q;
     strong_new = it.pll && (!strong_above[BoundW-1] || strong_below[BoundW-1] ||
                             (st.fl_strong && (!half_above[BoundW-1] || half_below[BoundW-1])));
+
+    // False-lock step. An adaptive channel's strong false lock asks the loop
+    // for half a cycle per interval toward the signal at once, and the
+    // filter starts again. Claims wait 2^Cf intervals, so that an open loop
+    // held 1/(2T) off the carrier cannot claim between its steps.
+    fl_step = st.adaptive && strong_new;
+    step_down = row10_d.freq[FreqW-1];
+    row10_d.step_block = block10_q;
+    if (fl_step) begin
+      row10_d.freq = '0;
+      row10_d.step_block = BlockW'(1'b1) << cfg_i.false_shift;
+      false_new = 1'b0;
+      strong_new = 1'b0;
+    end
     // The claim needs D_on above its margin. Stage 9 took the margin and one
     // off the new input, so a sign tells D_on > margin, which for a margin of
     // zero is the plain D_on > 0.
@@ -546,7 +569,8 @@ module lgn_mode
     // least LOST_CN0 once it is valid.
     signal = !st.cn0_valid || (st.cn0 >= cfg_i.lost_cn0);
     if (st.phase_lock) lock_new = signal && !row10_d.lock_off[DetW-1];
-    else lock_new = signal && (intervals10_q >= cfg_i.pld_settle) && !claim_excess[ClaimW-1] && !false_new;
+    else lock_new = signal && (intervals10_q >= cfg_i.pld_settle) && !claim_excess[ClaimW-1] && !false_new &&
+                    block_done10_q && !fl_step;
     slip = st.phase_lock && jump10_q;
     row10_d.lock_time = (slip || !lock_new) ? '0 : lock_time10_q;
     lock_ms = (LockTimeW + 3)'(row10_d.lock_time) << it.epoch_len;
@@ -612,6 +636,7 @@ module lgn_mode
         row10_d.lock_time = '0;
         row10_d.held = 1'b0;
         row10_d.freq = '0;
+        row10_d.step_block = '0;
         lock_new = 1'b0;
         false_new = 1'b0;
         strong_new = 1'b0;
@@ -629,7 +654,9 @@ module lgn_mode
         slip: slip,
         mode_change: changed,
         mode: next,
-        sync_reset: sync_reset
+        sync_reset: sync_reset,
+        fl_step: fl_step,
+        step_down: step_down
     };
   end
   /* verilator lint_on UNUSEDSIGNAL */
