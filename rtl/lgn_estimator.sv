@@ -3,7 +3,8 @@
 // frequency at the NCO's own rate over the samples since the last update,
 // adds the PLL, FLL and DLL terms in physical units and writes the row back
 // eleven cycles later. The update leaves one cycle after the write. Start values
-// are written into the free cycles of the single RAM port.
+// are written into the free cycles of the single RAM port. A waiting false-lock
+// step adds half a cycle over the interval's samples to the frequency state.
 `include "lgn_assert.svh"
 
 module lgn_estimator
@@ -36,6 +37,11 @@ module lgn_estimator
     input  sec_correction_t             data_corr_i,
     input  sec_correction_t             pilot_corr_i,
 
+    output logic             step_take_o,
+    output logic [AddrW-1:0] step_chan_o,
+    input  logic             step_wait_i,
+    input  logic             step_down_i,
+
     output logic        update_valid_o,
     output nco_update_t update_o
 );
@@ -51,12 +57,28 @@ module lgn_estimator
   localparam int unsigned WideW = FreqStateW + 1;
 
   localparam logic [SampleCountW-1:0] MaxCount = '1;
+
+  // Half a cycle over N samples, R_i 2^(47 - L) for N = 2^L (1 + i/64 + ...),
+  // from a table of R_i = round(2^22 / (64.5 + i))
+  localparam int unsigned LeadW = $clog2(SampleCountW);
+  localparam int unsigned RecipW = 16;
+  localparam int unsigned StepW = FreqStateW - 1;
+
+  function automatic logic [63:0][RecipW-1:0] recip_table();
+    for (int unsigned i = 0; i < 64; i++) begin
+      int unsigned den;
+      den = 129 + 2 * i;
+      recip_table[i] = RecipW'((32'd16777216 + den) / (2 * den));
+    end
+  endfunction
+
+  localparam logic [63:0][RecipW-1:0] RecipTable = recip_table();
   localparam logic [CodeFreqW-1:0] MaxCode = '1;
 
   // Saturation helpers
-  function automatic logic signed [FreqStateW-1:0] sat64(logic signed [FreqStateW+1:0] value);
-    logic signed [FreqStateW+1:0] max_v, min_v;
-    max_v = (FreqStateW + 2)'({1'b0, {(FreqStateW - 1) {1'b1}}});
+  function automatic logic signed [FreqStateW-1:0] sat64(logic signed [FreqStateW+2:0] value);
+    logic signed [FreqStateW+2:0] max_v, min_v;
+    max_v = (FreqStateW + 3)'({1'b0, {(FreqStateW - 1) {1'b1}}});
     min_v = -max_v - 1;
     if (value > max_v) return $signed(max_v[FreqStateW-1:0]);
     if (value < min_v) return $signed(min_v[FreqStateW-1:0]);
@@ -274,8 +296,22 @@ module lgn_estimator
     end
   end
 
-  // Stage 3: term shifts, rate-by-count partial products and carry-save sums
+  // Stage 3: term shifts, rate-by-count partial products and carry-save sums,
+  // and the leading one of the sample count
   logic signed [FreqTermW-1:0] tf3, uf3, dp3, di3;
+  logic [LeadW-1:0] lead3;
+  logic [5:0] index3;
+
+  always_comb begin
+    // Only the six bits below the leading one are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SampleCountW-1:0] norm;
+    /* verilator lint_on UNUSEDSIGNAL */
+    lead3 = '0;
+    for (int unsigned k = 0; k < SampleCountW; k++) if (count3_q[k]) lead3 = LeadW'(k);
+    norm = count3_q << (LeadW'(SampleCountW - 1) - lead3);
+    index3 = norm[SampleCountW-2-:6];
+  end
   logic signed [RateTermW-1:0] tr3, ur3;
   carry_save_t rate_csa3, delta_csa3;
   logic [RateLowPartW-1:0] rate_low_part3[CountParts];
@@ -310,6 +346,9 @@ module lgn_estimator
   carry_save_t rate_csa4_q, delta_csa4_q;
   logic [RateLowPartW-1:0] rate_low_part4_q[CountParts];
   logic signed [RateHighPartW-1:0] rate_high_part4_q[CountParts];
+  logic [LeadW-1:0] lead4_q;
+  logic [5:0] index4_q;
+  logic count_zero4_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
@@ -325,6 +364,9 @@ module lgn_estimator
       delta_csa4_q <= delta_csa3;
       rate_low_part4_q <= rate_low_part3;
       rate_high_part4_q <= rate_high_part3;
+      lead4_q <= lead3;
+      index4_q <= index3;
+      count_zero4_q <= (count3_q == '0);
     end
   end
 
@@ -357,9 +399,13 @@ module lgn_estimator
   logic signed [16+SampleCountW:0] rate_high5_q;
   logic [16+SampleCountW-1:0] rate_low5_q;
   logic signed [FreqTermW-1:0] dp5_q;
+  logic [RecipW-1:0] recip5_q;
+  logic [LeadW-1:0] lead5_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
+      recip5_q <= count_zero4_q ? '0 : RecipTable[index4_q];
+      lead5_q <= lead4_q;
       iv_q[5] <= iv_q[4];
       row5_q <= row4_q;
       theta5_q <= theta4_q;
@@ -383,13 +429,24 @@ module lgn_estimator
     rate_count5 = ((RateProdW + 1)'(rate_high5_q) <<< 16) +
         (RateProdW + 1)'($signed({1'b0, rate_low5_q}));
     rate_new5 = sat48(rate_high_half(rate_part5_q));
-    code_new5 = sat64(code_sum5_q);
+    code_new5 = sat64((FreqStateW + 3)'(code_sum5_q));
     delta_prop5 = (DeltaW + 1)'(rate_high_half(delta_part5_q));
   end
+
+  // The waiting step is taken here, so that the add fits stage 6. Only an
+  // update that will be sent, of the running generation, takes it.
+  logic take5;
+
+  assign step_chan_o = iv_q[5].chan[AddrW-1:0];
+  assign take5 = valid_q[5] && iv_q[5].set.enable && step_wait_i && running_i[iv_q[5].chan[AddrW-1:0]] &&
+      (gen_i[iv_q[5].chan[AddrW-1:0]] == iv_q[5].gen);
+  assign step_take_o = take5;
 
   est_row_t row6_q;
   logic signed [15:0] theta6_q;
   logic signed [DeltaW-1:0] delta6_q;
+  logic [StepW-1:0] step6_q;
+  logic step_on6_q, step_down6_q;
   logic signed [RateProdW:0] rate_count6_q;
   logic signed [DeltaW:0] delta_prop6_q;
   logic signed [FreqTermW-1:0] dp6_q;
@@ -405,6 +462,9 @@ module lgn_estimator
       rate_count6_q <= rate_count5;
       delta_prop6_q <= delta_prop5;
       dp6_q <= dp5_q;
+      step6_q <= StepW'(recip5_q) << (6'd47 - 6'(lead5_q));
+      step_on6_q <= take5;
+      step_down6_q <= step_down_i;
     end
   end
 
@@ -418,7 +478,7 @@ module lgn_estimator
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [DeltaW+7:0] shifted;
     /* verilator lint_on UNUSEDSIGNAL */
-    freq_minus6 = sat64((FreqStateW + 2)'(row6_q.freq) + ((FreqStateW + 2)'(rate_count6_q) <<< 6));
+    freq_minus6 = sat64((FreqStateW + 3)'(row6_q.freq) + ((FreqStateW + 3)'(rate_count6_q) <<< 6));
     times80 = ((DeltaW + 8)'(delta_prop6_q) <<< 6) + ((DeltaW + 8)'(delta_prop6_q) <<< 4);
     shifted = times80 >>> 48;
     phase_term6 = $signed(shifted[PhaseTermW-1:0]);
@@ -426,7 +486,7 @@ module lgn_estimator
 
   est_row_t row7_q;
   logic signed [15:0] theta7_q;
-  logic signed [DeltaW-1:0] delta7_q;
+  logic signed [DeltaW:0] delta7_q;
   logic signed [FreqStateW-1:0] freq_minus7_q;
   logic signed [PhaseTermW-1:0] phase_term7_q;
   logic signed [FreqTermW-1:0] dp7_q;
@@ -436,7 +496,9 @@ module lgn_estimator
       iv_q[7] <= iv_q[6];
       row7_q <= row6_q;
       theta7_q <= theta6_q;
-      delta7_q <= delta6_q;
+      if (!step_on6_q) delta7_q <= (DeltaW + 1)'(delta6_q);
+      else if (step_down6_q) delta7_q <= (DeltaW + 1)'(delta6_q) - (DeltaW + 1)'($signed({1'b0, step6_q}));
+      else delta7_q <= (DeltaW + 1)'(delta6_q) + (DeltaW + 1)'($signed({1'b0, step6_q}));
       freq_minus7_q <= freq_minus6;
       phase_term7_q <= phase_term6;
       dp7_q <= dp6_q;
@@ -447,7 +509,7 @@ module lgn_estimator
   logic signed [FreqStateW-1:0] freq_plus7;
   logic signed [15:0] eps7;
 
-  assign freq_plus7 = sat64((FreqStateW + 2)'(freq_minus7_q) + (FreqStateW + 2)'(delta7_q));
+  assign freq_plus7 = sat64((FreqStateW + 3)'(freq_minus7_q) + (FreqStateW + 3)'(delta7_q));
   assign eps7 = sat16((PhaseTermW + 1)'(theta7_q) + (PhaseTermW + 1)'(phase_term7_q));
 
   est_row_t row8_q;

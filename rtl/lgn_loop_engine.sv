@@ -58,6 +58,11 @@ module lgn_loop_engine
     input  sec_correction_t             data_corr_i,
     input  sec_correction_t             pilot_corr_i,
 
+    output logic             step_take_o,
+    output logic [AddrW-1:0] step_chan_o,
+    input  logic             step_wait_i,
+    input  logic             step_down_i,
+
     output logic stale_dump_o,
     output logic mode_change_o,
 
@@ -227,6 +232,10 @@ module lgn_loop_engine
       .corr_chan_o    (corr_chan_o),
       .data_corr_i    (data_corr_i),
       .pilot_corr_i   (pilot_corr_i),
+      .step_take_o    (step_take_o),
+      .step_chan_o    (step_chan_o),
+      .step_wait_i    (step_wait_i),
+      .step_down_i    (step_down_i),
       .update_valid_o (update_valid),
       .update_o       (update_o)
   );

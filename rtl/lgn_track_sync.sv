@@ -2,7 +2,9 @@
 // Sync events set the lock unit's bit sync and secondary corrections that
 // wait for the channel's next NCO update, in host and adaptive operation
 // alike, and mode events of adaptive channels set the mode-machine state for
-// the gain-set check. A sync clear takes back the bit sync of the data
+// the gain-set check. False-lock steps of adaptive channels wait for the
+// channel's next update with the loop enabled. A sync clear takes back the
+// bit sync of the data
 // component or the secondary sync of the pilot until the lock unit declares
 // again. Only adaptive channels use the lock unit's bit sync, as the
 // registers choose. Events of old generations, and events that meet a
@@ -26,6 +28,9 @@ module lgn_track_sync
     input logic        mode_valid_i,
     input mode_event_t mode_i,
 
+    input logic       step_valid_i,
+    input freq_step_t step_i,
+
     input logic             cmd_valid_i,
     input logic             cmd_start_i,
     input logic [AddrW-1:0] cmd_chan_i,
@@ -39,6 +44,11 @@ module lgn_track_sync
     input  logic            [AddrW-1:0] corr_chan_i,
     output sec_correction_t             data_corr_o,
     output sec_correction_t             pilot_corr_o,
+
+    input  logic             step_take_i,
+    input  logic [AddrW-1:0] step_chan_i,
+    output logic             step_wait_o,
+    output logic             step_down_o,
 
     output logic [NumChannels-1:0] bit_sync_o,
     output logic [NumChannels-1:0][BitPeriodW-1:0] bit_phase_o,
@@ -69,8 +79,8 @@ module lgn_track_sync
   end
 
   // Event checks
-  logic sync_ok, mode_ok;
-  logic [AddrW-1:0] sync_chan, mode_chan;
+  logic sync_ok, mode_ok, step_ok;
+  logic [AddrW-1:0] sync_chan, mode_chan, step_chan;
 
   assign sync_chan = sync_i.chan[AddrW-1:0];
   assign mode_chan = mode_i.chan[AddrW-1:0];
@@ -79,7 +89,43 @@ module lgn_track_sync
   assign mode_ok = mode_valid_i && (32'(mode_i.chan) < NumChannels) && running_all[mode_chan] &&
       adaptive_all[mode_chan] && (gen_all[mode_chan] == mode_i.gen) &&
       !(cmd_valid_i && cmd_chan_i == mode_chan);
+  assign step_chan = step_i.chan[AddrW-1:0];
+  assign step_ok = step_valid_i && (32'(step_i.chan) < NumChannels) && running_all[step_chan] &&
+      adaptive_all[step_chan] && (gen_all[step_chan] == step_i.gen) &&
+      !(cmd_valid_i && cmd_chan_i == step_chan);
   assign sync_ready_o = 1'b1;
+
+  // Waiting false-lock steps. A step of the cycle of a take waits for the
+  // next update, because the take belongs to an update already in flight.
+  logic [NumChannels-1:0] step_wait_q, step_down_q;
+  logic [Slots-1:0] step_wait_all, step_down_all;
+
+  for (genvar c = 0; c < Slots; c++) begin : g_step
+    if (c < NumChannels) begin : g_channel
+      assign step_wait_all[c] = step_wait_q[c];
+      assign step_down_all[c] = step_down_q[c];
+    end else begin : g_none
+      assign step_wait_all[c] = 1'b0;
+      assign step_down_all[c] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_wait_q <= '0;
+      step_down_q <= '0;
+    end else begin
+      if (step_take_i) step_wait_q[step_chan_i] <= 1'b0;
+      if (step_ok) begin
+        step_wait_q[step_chan] <= 1'b1;
+        step_down_q[step_chan] <= step_i.down;
+      end
+      if (cmd_valid_i && cmd_start_i) step_wait_q[cmd_chan_i] <= 1'b0;
+    end
+  end
+
+  assign step_wait_o = step_wait_all[step_chan_i];
+  assign step_down_o = step_down_all[step_chan_i];
 
   // Waiting corrections, [0] data and [1] pilot
   sec_correction_t [NumChannels-1:0][1:0] corr_q;
@@ -165,6 +211,9 @@ module lgn_track_sync
   `LGN_ASSERT_KNOWN(a_mode_valid_known, mode_valid_i)
   `LGN_ASSERT(a_sync_known, sync_valid_i |-> !$isunknown(sync_i))
   `LGN_ASSERT(a_mode_known, mode_valid_i |-> !$isunknown(mode_i))
+  `LGN_ASSERT_KNOWN(a_step_valid_known, step_valid_i)
+  `LGN_ASSERT(a_step_known, step_valid_i |-> !$isunknown(step_i))
+  `LGN_ASSERT(a_take_waiting, step_take_i |-> step_wait_o)
   `LGN_ASSERT(
       a_amount_below_length,
       sync_ok && sync_i.kind == SyncSecSlip && corr_len >= SecLenW'(2'd2) |-> SecLenW'(corr_next.amount) < corr_len)

@@ -118,6 +118,8 @@ module lgn_tracking
   logic corr_take, loop_mode_change;
   logic [AddrW-1:0] corr_chan;
   sec_correction_t data_corr, pilot_corr;
+  logic step_take, step_wait, step_down;
+  logic [AddrW-1:0] step_chan;
   logic [NumChannels-1:0][BitPeriodW-1:0] wrap_offset;
 
   lgn_loop_engine #(
@@ -156,15 +158,20 @@ module lgn_tracking
       .corr_chan_o     (corr_chan),
       .data_corr_i     (data_corr),
       .pilot_corr_i    (pilot_corr),
+      .step_take_o     (step_take),
+      .step_chan_o     (step_chan),
+      .step_wait_i     (step_wait),
+      .step_down_i     (step_down),
       .stale_dump_o    (stale_dump_o),
       .mode_change_o   (loop_mode_change),
       .wrap_offset_o   (wrap_offset)
   );
 
   // Lock and quality
-  logic sync_valid, sync_ready, mode_valid, gain_status_valid, lock_mode_change;
+  logic sync_valid, sync_ready, mode_valid, step_valid, gain_status_valid, lock_mode_change;
   sync_event_t sync_event;
   mode_event_t mode_event;
+  freq_step_t step_event;
   gain_status_t gain_status;
   logic hold_valid;
   hold_result_t hold;
@@ -187,6 +194,8 @@ module lgn_tracking
       .sync_ready_i       (sync_ready),
       .mode_valid_o       (mode_valid),
       .mode_o             (mode_event),
+      .step_valid_o       (step_valid),
+      .step_o             (step_event),
       .gain_status_valid_o(gain_status_valid),
       .gain_status_o      (gain_status),
       .hold_valid_i       (hold_valid),
@@ -241,6 +250,8 @@ module lgn_tracking
       .sync_ready_o(sync_ready),
       .mode_valid_i(mode_valid),
       .mode_i      (mode_event),
+      .step_valid_i(step_valid),
+      .step_i      (step_event),
       .cmd_valid_i (cmd_known),
       .cmd_start_i (cmd_start),
       .cmd_chan_i  (cmd_i.chan[AddrW-1:0]),
@@ -252,6 +263,10 @@ module lgn_tracking
       .corr_chan_i (corr_chan),
       .data_corr_o (data_corr),
       .pilot_corr_o(pilot_corr),
+      .step_take_i (step_take),
+      .step_chan_i (step_chan),
+      .step_wait_o (step_wait),
+      .step_down_o (step_down),
       .bit_sync_o  (lock_bit_sync),
       .bit_phase_o (lock_bit_phase),
       .sec_clear_o (sec_clear),
