@@ -107,7 +107,7 @@ module lgn_gain_regs
   // 4 Hz.
   localparam logic [23:0] HoldReset = 24'h20_2028;
   localparam logic [23:0] FllTestReset = 24'h08_F04D;
-  localparam logic [31:0] AssistTestReset = 32'h5011_2026;
+  localparam logic [31:0] AssistTestReset = 32'h5010_2026;
   localparam logic [15:0] FallbackMinReset = 16'h4002;
   // Oscillator h0 and h-2 of the low (0) and high (1) quality: 1e-21 and 2e-20, 6.4e-20
   // and 4.3e-23
