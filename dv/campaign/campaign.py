@@ -208,6 +208,22 @@ def campaigns(seeds):
     c["flwide"] = (c["strong"][0] + c["reentry"][0] + c["ramp"][0] + c["weakhold"][0]
                    + c["jerk"][0], ["", "force_half=0", "force_half=1"])
 
+    # The false-lock step against the forced assist, on every component, at the reset filter
+    # shift and at a shift of 8, with the step at several times
+    fix_options = [SPEC_OPTION, SPEC_OPTION + ";fl_step=1", SPEC_OPTION + ";fl_step=1;force_assist=0"]
+    runs = c["flstep"][0] + c["flphase"][0]
+    for cn0 in (30, 33):
+        runs.append(dict(SCENARIO="flstep", KIND=0, CN0=cn0, ERR=1, SECONDS=9, EVENT=4, SYNC=1,
+                         QUARTER=1, ROWS_T=1))
+    c["flfix"] = (runs, fix_options)
+    c["flfixlate"] = (runs, [o + ";fl_shift=8" for o in fix_options])
+
+    # The other campaigns' runs, where noise or a transient may raise the strong flag, and the
+    # claims off the carrier
+    c["flfixwide"] = (c["strong"][0] + c["reentry"][0] + c["ramp"][0] + c["weakhold"][0]
+                      + c["jerk"][0] + c["start"][0], ["", "fl_step=1", "fl_step=1;force_assist=0"])
+    c["flfixclaim"] = (c["claim"][0], ["ksigma=3", "ksigma=3;fl_step=1"], 300)
+
     # Short screen of the model defaults: weak C/A and pilot starts, re-entry and the dip
     runs = [dict(SCENARIO="start", KIND=0, CN0=cn0, ERR=1, SECONDS=12) for cn0 in (25, 30)]
     runs += [dict(SCENARIO="start", KIND=kind, CN0=27, ERR=1, SECONDS=12) for kind in (1, 2)]

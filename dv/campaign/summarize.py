@@ -438,11 +438,11 @@ def main():
             falselock(rows)
         elif name == "reentry":
             reentry(rows)
-        elif name == "flwide":
+        elif name in ("flwide", "flfixwide"):
             paired(rows)
-        elif name == "flclaim":
+        elif name in ("flclaim", "flfixclaim"):
             claim_compact(rows)
-        elif name in ("flstep", "fllate"):
+        elif name in ("flstep", "fllate", "flfix", "flfixlate"):
             flstep(rows)
         elif name == "flphase":
             flphase(rows)

@@ -94,6 +94,7 @@ module tb_campaign;
         "force_floor": prm.force_floor = v;
         "force_half": prm.force_half = int'(v);
         "fl_meter": prm.fl_meter = int'(v);
+        "fl_step": prm.fl_step = int'(v);
         "coast": prm.coast_absent = (v != 0.0);
         "presence_s": prm.presence_s = v;
         "presence_on": prm.presence_on = v;

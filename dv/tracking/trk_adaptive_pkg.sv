@@ -48,6 +48,7 @@ package trk_adaptive_pkg;
     bit fl_products;
     bit fl_drops;
     int fl_meter;
+    int fl_step;
     int false_lock_hysteresis;
     real slip_thr;
 
@@ -227,6 +228,19 @@ package trk_adaptive_pkg;
     endfunction
   endclass
 
+  // Half a cycle over n samples in cycles/sample, as the specification's table gives it:
+  // R_i 2^(47 - L) in units of 2^-64 for n = 2^L (1 + i/64 + ...)
+  function automatic real half_cycle_step(longint n);
+    int lead = 0;
+    longint index, recip;
+    if (n <= 0) return 0.0;
+    if (n > 64'(24'hFF_FFFF)) n = 64'(24'hFF_FFFF);
+    while ((n >> (lead + 1)) != 0) lead++;
+    index = (lead >= 6) ? ((n >> (lead - 6)) - 64) : ((n << (6 - lead)) - 64);
+    recip = (64'd16777216 + (129 + 2 * index)) / (2 * (129 + 2 * index));
+    return real'(recip) * (2.0 ** (47 - lead)) * (2.0 ** -64);
+  endfunction
+
   function automatic real min_real(real a, real b);
     return (a < b) ? a : b;
   endfunction
@@ -349,6 +363,7 @@ package trk_adaptive_pkg;
     prm.fl_products = 0;
     prm.fl_drops = 0;
     prm.fl_meter = 0;
+    prm.fl_step = 1;
     prm.false_lock_hysteresis = 0;
     prm.slip_thr = 13107.0 / 65536.0;
 
@@ -408,7 +423,7 @@ package trk_adaptive_pkg;
     prm.fll_bw_min = 0.5;
     prm.fll_sigma_max = 15.0;
     prm.force_sigma_max = 5.0;
-    prm.force_assist = 1;
+    prm.force_assist = 0;
     prm.force_fll = 1;
     prm.force_half = 4;
     prm.force_floor = 0.0;
@@ -434,6 +449,14 @@ package trk_adaptive_pkg;
     // Estimator in cycles and chips per sample
     real f, r, p, w;
     longint n0;
+
+    // False-lock step asked by the last interval's detector, and the one waiting for the next
+    // update
+    int step_asked;
+    int step_waiting;
+
+    // Intervals left in which a claim is blocked after a step
+    int step_block;
 
     // Active and next loop sets
     ad_set_t active;
@@ -572,6 +595,8 @@ package trk_adaptive_pkg;
       p = 0.0;
       w = code;
       n0 = start_index - UpdateDelay;
+      step_asked = 0;
+      step_waiting = 0;
       mode = AdPullIn;
       clear_sums();
       theta = 0.0;
@@ -680,6 +705,7 @@ package trk_adaptive_pkg;
       f_dot = 0.0;
       false_lock = 0;
       fl_strong = 0;
+      step_block = 0;
     endfunction
 
     // Sync state
@@ -1490,6 +1516,7 @@ package trk_adaptive_pkg;
 
       // False lock on the filtered FLL discriminator, or on the angle of the filtered half
       // products, whose noise averages out where the angle of each product is noise alone
+      if (step_block > 0) step_block--;
       f_lock = f_lock + nu - f_lock / real'(1 << prm.false_lock_shift);
       f_cross = f_cross + x_sum / norm - f_cross / real'(1 << prm.false_lock_shift);
       f_dot = f_dot + d_sum / norm - f_dot / real'(1 << prm.false_lock_shift);
@@ -1507,6 +1534,18 @@ package trk_adaptive_pkg;
         // keeps it until the PLL can take over
         if ((angle < 0.0 ? -angle : angle) > 2.0 * prm.false_lock_thr) fl_strong = 1;
         else if ((angle < 0.0 ? -angle : angle) <= prm.false_lock_thr / 2.0) fl_strong = 0;
+
+        // False-lock step: the strong flag asks the loop for a step of 1/(2T) toward the
+        // signal and restarts the false-lock filter
+        if (prm.fl_step != 0 && fl_strong) begin
+          step_asked = (f_lock < 0.0) ? -1 : 1;
+          f_lock = 0.0;
+          f_cross = 0.0;
+          f_dot = 0.0;
+          false_lock = 0;
+          fl_strong = 0;
+          step_block = 1 << prm.false_lock_shift;
+        end
       end else begin
         false_lock = 0;
         fl_strong = 0;
@@ -1522,7 +1561,7 @@ package trk_adaptive_pkg;
       end
 
       if (!claimed && d_on > prm.pld_k_sigma * sigma && pld_count >= prm.pld_settle
-          && (!cn0_valid || cn0 >= prm.lost_cn0) && !false_lock) begin
+          && (!cn0_valid || cn0 >= prm.lost_cn0) && !false_lock && step_block == 0) begin
         claimed = 1;
         claims++;
       end else if (claimed && (d_off < 0.0 || (false_lock && prm.fl_drops) || (cn0_valid && cn0 < prm.lost_cn0))) begin
@@ -1686,7 +1725,11 @@ package trk_adaptive_pkg;
         real delta_f = ((active.pll_states >= 2) ? active.g.gf * th : 0.0)
                        + ((active.fll_states >= 1) ? active.g.hf * nu_used : 0.0);
         real eps;
-        f = f_minus + delta_f;
+        real step = 0.0;
+        if (step_waiting != 0) step = real'(step_waiting) * half_cycle_step(ep.index - n0);
+        step_waiting = step_asked;
+        step_asked = 0;
+        f = f_minus + delta_f + step;
         r += ((active.pll_states >= 3) ? active.g.gr * th : 0.0)
              + ((active.fll_states >= 2) ? active.g.hr * nu_used : 0.0);
         w += active.g.di * delta / 2.0;
