@@ -220,7 +220,8 @@ Interval pipeline
      - row, leak shifts, timer sums and FLL time, phase jump, the claim
        margin and the false-lock bounds taken off the new inputs
    * - 10
-     - leaky sums, lock decision, false lock, slip, mode machine
+     - leaky sums, false lock and the false-lock step, lock decision, slip,
+       mode machine
    * - 11
      - row write, results to the wrapper
 
@@ -482,7 +483,12 @@ channel (grid 2) and one for every transition (grid 3). The interval
 status also goes out when false lock differs from the previous interval's,
 or when ``absent`` changed since the channel's previous interval, which
 one flop per channel remembers. It sends mode events
-in the cycle after the transition is written. The lock flags go to the lock
+in the cycle after the transition is written, and false-lock steps in the
+cycle after their interval's result, with no handshake because tracking
+takes one in every cycle. The step is decided in stage 10 beside the strong
+flag. Its claim hold is a 9-bit count in the channel's row, and stage 9
+forms the count after this interval and whether it is done, so the claim in
+stage 10 only adds one gate for it. The lock flags go to the lock
 status word as flops, with C/N0 forced to 0 while it is not valid.
 ``lock_event_o`` and ``mode_change_o`` are registered pulses, high in each
 cycle in which an enabled event was recorded (two events of one cycle give

@@ -442,7 +442,12 @@ discriminators beside the write, and the discriminator request leaves two
 cycles after it. The estimator reads its row when the discriminator result
 arrives and writes it eleven cycles later. Its gain products and the
 rate-by-count product are also split over two cycles, and the rate state and
-the proportional difference are summed in two halves. Reads and writes of
+the proportional difference are summed in two halves. The step ``S`` of a
+false-lock step takes three cycles beside them: the leading one of ``N`` and
+the six bits below it, the table lookup, and the shift. The waiting step is
+taken in stage 5 and added in stage 6 to the copy of ``Delta`` that goes
+to the frequency sum of stage 7. The phase term of step 7 has already taken
+``Delta`` by then, and the add of stage 7 keeps two operands. Reads and writes of
 each RAM fall on different cycles of the grid, so a single port serves both.
 A start enters the sum part as an item of its own and writes the initial sum
 row, and its estimator row is written in a free cycle of that RAM. Starts
