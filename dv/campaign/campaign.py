@@ -209,9 +209,11 @@ def campaigns(seeds):
                    + c["jerk"][0], ["", "force_half=0", "force_half=1"])
 
     # The false-lock step against the forced assist, on every component, at the reset filter
-    # shift and at a shift of 8, with the step at several times
-    fix_options = [SPEC_OPTION, SPEC_OPTION + ";fl_step=1", SPEC_OPTION + ";fl_step=1;force_assist=0"]
-    runs = c["flstep"][0] + c["flphase"][0]
+    # shift and at a shift of 8, with the step at several times. Each campaign weighs the rule
+    # before the step, the step with the forced assist kept, and the reset (step alone).
+    fix_rules = [";fl_step=0;force_assist=1", ";fl_step=1;force_assist=1", ""]
+    fix_options = [SPEC_OPTION + o for o in fix_rules]
+    runs = c["flstep"][0] + [r for r in c["flphase"][0] if r not in c["flstep"][0]]
     for cn0 in (30, 33):
         runs.append(dict(SCENARIO="flstep", KIND=0, CN0=cn0, ERR=1, SECONDS=9, EVENT=4, SYNC=1,
                          QUARTER=1, ROWS_T=1))
@@ -221,8 +223,8 @@ def campaigns(seeds):
     # The other campaigns' runs, where noise or a transient may raise the strong flag, and the
     # claims off the carrier
     c["flfixwide"] = (c["strong"][0] + c["reentry"][0] + c["ramp"][0] + c["weakhold"][0]
-                      + c["jerk"][0] + c["start"][0], ["", "fl_step=1", "fl_step=1;force_assist=0"])
-    c["flfixclaim"] = (c["claim"][0], ["ksigma=3", "ksigma=3;fl_step=1"], 300)
+                      + c["jerk"][0] + c["start"][0], [o.lstrip(";") for o in fix_rules])
+    c["flfixclaim"] = (c["claim"][0], ["ksigma=3" + o for o in fix_rules], 300)
 
     # Short screen of the model defaults: weak C/A and pilot starts, re-entry and the dip
     runs = [dict(SCENARIO="start", KIND=0, CN0=cn0, ERR=1, SECONDS=12) for cn0 in (25, 30)]

@@ -270,7 +270,7 @@ def flstep(rows):
     body = []
     components = {("0", "1"): "GPS C/A, bit sync", ("2", "1"): "L5 pilot, secondary sync",
                   ("1", "1"): "E1 pilot, secondary sync", ("0", "0"): "GPS C/A data, no bit sync"}
-    for key, g in groups(rows, ["kind", "sync", "cn0", "t", "option"]).items():
+    for key, g in groups(rows, ["kind", "sync", "cn0", "t", "event_s", "option"]).items():
         n = len(g)
         t = int(key[3])
         epoch_ms = 4 if key[0] == "1" else 1
@@ -279,11 +279,12 @@ def flstep(rows):
         at_end = sum(1 for r in stepped if r["mode"] == "AdAdaptive" and abs(f(r, "ferr")) < 250.0 / t)
         lost = sum(1 for r in stepped if r["mode"] == "AdLost")
         times = [f(r, "t_fixed") for r in stepped if f(r, "t_fixed") >= 0]
-        body.append([components[(key[0], key[1])], f"{float(key[2]):.0f}", key[3], option(key[4]),
-                     f"{len(stepped)}/{n}", rate(corrected, len(stepped)), rate(at_end, len(stepped)),
-                     str(lost), median(times)])
+        body.append([components[(key[0], key[1])], f"{float(key[2]):.0f}", key[3],
+                     f"{float(key[4]):.2f}", option(key[5]), f"{len(stepped)}/{n}",
+                     rate(corrected, len(stepped)), rate(at_end, len(stepped)), str(lost),
+                     median(times)])
     table("Step of exactly 1/(2T) in Adaptive, phase a quarter cycle back [95% interval]",
-          ["Component", "C/N0", "T (ms)", "Option", "In Adaptive at T at the step",
+          ["Component", "C/N0", "T (ms)", "Step (s)", "Option", "In Adaptive at T at the step",
            "Corrected within 5.0 s", "In Adaptive on the signal at 5 s", "Lost",
            "Time to correction (s), median"], body)
 
@@ -309,14 +310,19 @@ def paired(rows):
     options = list(groups(rows, ["option"]))
     body = []
     for key, g in groups(rows, keys).items():
-        row = [key[0], KINDS[int(key[1])], f"{float(key[2]):.0f}", f"{float(key[3]):.0f}"]
+        detail = "-"
+        if key[0] in ("reentry", "dip"):
+            detail = f"then {float(key[4]):.0f} dB-Hz"
+        elif key[0] == "weakhold":
+            detail = {"0": "no", "1": "low", "2": "high"}[key[5]] + " oscillator"
+        row = [key[0], KINDS[int(key[1])], f"{float(key[2]):.0f}", f"{float(key[3]):.0f}", detail]
         for (opt,) in options:
             h = [r for r in g if r["option"] == opt]
             row.append(f"{rate(sum(1 for r in h if r['mode'] == 'AdAdaptive'), len(h))}, "
                        f"{sum(1 for r in h if r['mode'] == 'AdLost')} lost")
         body.append(row)
     table("In Adaptive at the end of the run by option, channels [95% interval] and channels lost",
-          ["Scenario", "Signal", "C/N0", "Error (Hz)"] + [option(o) for (o,) in options], body)
+          ["Scenario", "Signal", "C/N0", "Error (Hz)", "Case"] + [option(o) for (o,) in options], body)
 
 
 def reentry(rows):
