@@ -526,12 +526,15 @@ are in the known issues.
        the noise-corrected detector read about 0.94 and the assist rule
        kept the FLL at zero.
      - critical
-     - While false lock is flagged the assist runs at the pull-in gain and
-       phase lock is never claimed.
-     - False-lock and claim campaigns of ``make campaign`` (300 trials for
-       the claim rate). In the RTL ``lock_false_lock``,
-       ``lock_claim_margin`` and ``gain_checks_presence`` for the rule,
-       and ``tracking_scen_false_lock_t1_s1`` to ``_t20_s3``,
+     - While false lock is flagged phase lock is never claimed. Under
+       strong false lock an adaptive channel steps its frequency by
+       ``1/(2T)`` toward the signal (C25). The forced assist of the first
+       fix is kept behind ``fl_assist``, off at reset.
+     - ``make campaign CAMPAIGNS="flfix flfixlate" SEEDS=100`` and
+       ``CAMPAIGNS=flfixclaim`` (300 trials for the claim rate). In the RTL
+       ``lock_false_lock``, ``lock_claim_margin`` and
+       ``gain_checks_presence`` for the rule, and
+       ``tracking_scen_false_lock_t1_s1`` to ``_t20_s3``,
        ``tracking_scen_claims_s1`` to ``_s3``, ``tracking_false_lock_mode``
        and ``tracking_weak_slip`` for the scenarios (see the known issues)
    * - L8
@@ -720,12 +723,13 @@ RTL before its fix.
        assist's FLL test on half-epoch spacing gave no bandwidth below
        about 43 dB-Hz. The channel ended Lost with a strong signal.
      - high
-     - The meter takes no epoch while false lock is set, and the forced
-       assist's FLL test spaces its halves by at least the fallback half.
-       Chosen on paired-seed campaigns of the model.
+     - Under strong false lock the forced assist's FLL test spaced its
+       halves by at least the fallback half. That assist is now off at
+       reset and the false-lock step of C25 ends the lock instead, so the
+       meter is left as it is under false lock.
      - ``tracking_false_lock_step_t1``, ``tracking_false_lock_step_t1_late``,
        ``tracking_false_lock_step_t4``, ``tracking_false_lock_step_t20``,
-       ``make campaign CAMPAIGNS=flstep``
+       ``make campaign CAMPAIGNS=flfix SEEDS=100``
    * - C22
      - The layout's hold margin was 20 ps with no derate, and every output
        had a minimum delay of +20 ps, a hold credit, so a wire between two
@@ -749,3 +753,22 @@ RTL before its fix.
        other host sets are, and the bandwidth correction runs until each
        loop is within 0.5% of its aim.
      - ``tracking_bandwidth``, ``tracking_jerk_1ms``, ``tracking_jerk_20ms``
+   * - C25
+     - At ``T`` = 1 a strong GPS C/A data channel without bit sync in a
+       180-degree false lock, with the strong flag late (``FALSE_LOCK``
+       filter shift of 8), ended in Fallback with no loop and C/N0 0, then
+       Lost. The forced assist beside the PLL lost the claim and the
+       channel fell back before the strong flag came. In the model 50 of 99
+       such channels were lost with the lock starting at 1.06 s.
+     - high
+     - The interval that sets strong false lock in an adaptive channel
+       asks the loop engine for a frequency step of half a cycle per
+       interval toward the signal, restarts the false-lock filter and
+       blocks claims for ``2^Cf`` intervals. The forced assist
+       (``GAIN_ASSIST_TEST.fl_assist``) is off at reset. Chosen on
+       paired-seed campaigns of the model against the forced assist with
+       and without the step.
+     - ``tracking_false_lock_step_t1``, ``_t1_late``, ``_t4`` and ``_t20``
+       (see the known issues). ``make campaign CAMPAIGNS="flfix flfixlate
+       flfixwide" SEEDS=100`` and ``CAMPAIGNS=flfixclaim`` (300 seeds). No
+       lock-unit or loop-engine test checks the step on its own yet.
