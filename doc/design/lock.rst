@@ -1967,248 +1967,317 @@ False lock
 
 A two-quadrant PLL that sits exactly ``1/(2T)`` off the carrier sees the
 prompt turn by half a cycle per interval, which its discriminator cannot
-tell from no turn at all. We provoke that lock with a step. The channel
-runs into Adaptive at 38 dB-Hz with every coefficient row asking for ``T``
-(as the tracking testbench writes them), and at 4 s the carrier steps by
-exactly ``1/(2T)`` at an epoch boundary with its phase taken a quarter
-cycle back, so the loop sees no phase step. A trial counts when the
-channel is in Adaptive at that ``T`` at the step and is corrected when it
-is in Adaptive within ``1/(4T)`` of the carrier 5 s later. We ran GPS C/A
-with bit sync, the L5 and E1 pilots with secondary sync (E1 at ``T`` of
-one and five 4 ms epochs), and a GPS C/A data component without bit
-transitions, so without bit sync and at one epoch
-only, there also at 59 dB-Hz (28 to 30 dB per epoch). Every cell has 100
-seeds and every option the same seeds (``make campaign CAMPAIGNS=flstep
-SEEDS=100``).
+tell from no turn at all. The FLL discriminator on the two halves of each
+interval still sees the turn, and the false-lock detector filters its
+output over about ``2^Cf`` intervals (``Cf`` = 5 and a threshold of 4,096
+at reset). A real false lock reads about 16,384 there, four times the
+threshold. The plain flag, set above the threshold, only blocks a claim of
+phase lock. The strong flag, set above twice the threshold, is the one that
+ends the lock.
 
-With the forced assist tested on the set's own halves, every ``T`` = 1
-channel at 38 dB-Hz stays in false lock and ends in Lost. On 0.5 ms halves
-with the 5 Hz cap the FLL test passes no bandwidth of ``Bmin`` or more
-below about 43 dB-Hz, so the assist is never forced. The C/N0 meter then
-falls, because the halves of every epoch are 90 degrees apart (the
-consecutive product turns negative and ``|h - g|^2`` carries half the
-signal power), the presence test reads the signal as absent and the gain
-rules leave no loop. Under strong false lock (the false-lock reading above
-twice its threshold, kept until it falls to half of it) the forced
-assist's test now takes the longer of the set's half and
-``GAIN_FALLBACK_HALF``, and runs 12 Hz on the set's own halves at this
-C/N0.
+When an interval of an adaptive channel sets the strong flag, the lock
+unit asks the loop engine for a frequency step of half a cycle per interval
+toward the signal, with the sign of the filtered reading. It also restarts
+the filter and leaves both flags clear. The estimator of the next interval
+adds the step to its frequency state, so the loop lands on the carrier one
+interval after the flag, whatever the C/N0 meter reads by then. On a
+clean reading of 16,384 the filter passes twice the threshold 22 intervals
+after the lock starts, and in the campaigns below a channel at ``T`` = 1 is
+back on the carrier after 0.02 to 0.03 s (median).
 
-.. list-table:: Step of exactly 1/(2T) at 38 dB-Hz, in Adaptive within 1/(4T) 5 s later, of the trials in Adaptive at T at the step [95% interval]
+After a step no phase lock is claimed for ``2^Cf`` intervals, while a
+claim already made is kept. We need this hold for an open loop held
+``1/(2T)`` off the carrier. Its steps never reach the NCO, so its filter
+climbs back to the strong flag about every 22 intervals, and after each
+restart the plain flag stays clear for the first nine, which is where the
+phase-lock detector could claim lock on noise. The hold of 32 intervals
+covers those gaps. In the claim campaign below the open loop claims about
+as often with the hold as under the rule before the step, which had no
+step and no hold.
+
+The gain unit's forced assist (``GAIN_ASSIST_TEST.fl_assist``) is off at
+reset. Set, it adds an FLL to a set with a PLL while either flag is up. An
+FLL beside a false-locked PLL pulls the PLL's phase toward 90 degrees, so
+the claim drops and the mode machine falls back. With a slow filter that
+happens before the strong flag comes, and the step is then never asked
+for. At ``Cf`` = 8 the step with the forced assist kept corrects no more
+channels than the rule before the step (49 of 99 with the lock starting at
+1.06 s and 67 of 100 at 4.1 s), where the step alone corrects 99 of 99 and 100 of
+100.
+
+Campaigns
+^^^^^^^^^
+
+We provoke the lock with a step. The channel runs into Adaptive at
+38 dB-Hz with every coefficient row asking for ``T`` (as the tracking
+testbench writes them), and at 4 s the carrier steps by exactly ``1/(2T)``
+at an epoch boundary with its phase taken a quarter cycle back, so the loop
+sees no phase step. A trial counts when the channel is in Adaptive at that
+``T`` at the step, and it is corrected when it is in Adaptive within
+``1/(4T)`` of the carrier 5 s after the step. The runs are:
+
+* GPS C/A with bit sync at ``T`` of 1, 4 and 20 ms, and at ``T`` = 1 also
+  at 30 and 33 dB-Hz.
+* The L5 pilot with secondary sync at 1, 4 and 20 ms, and the E1 pilot with
+  secondary sync at one and five 4 ms epochs.
+* A GPS C/A data component without bit transitions, so without bit sync
+  and at one epoch only, at 38 and 59 dB-Hz (28 to 30 dB per epoch). At
+  59 dB-Hz the carrier step also comes at 1.06, 1.2, 2.0 and 4.1 s,
+  because the meter's sums drop a block of 256 epochs at every block edge.
+
+Each campaign runs three options on the same 100 seeds: the rule before
+the step (``fl_step=0;force_assist=1``), the step with the forced assist
+kept (``fl_step=1;force_assist=1``) and the reset, which is the step alone.
+``make campaign CAMPAIGNS=flfix SEEDS=100`` runs them at the reset shift
+and ``CAMPAIGNS=flfixlate`` at ``Cf`` = 8, where the strong flag comes
+177 intervals after the lock starts on a clean reading. The slow filter
+stands for the case in which the flag comes late and the meter has already
+fallen.
+
+.. list-table:: False lock at Cf = 5, corrected of the trials in Adaptive at T at the step [95% interval] (make campaign CAMPAIGNS=flfix SEEDS=100)
    :header-rows: 1
+   :widths: 24 10 10 20 18 18
 
    * - Component
+     - C/N0 (dB-Hz)
      - T (ms)
-     - Reset (strong false lock)
-     - Test on the own halves
-     - Reset with ``need_rule=2``
+     - Rule before the step
+     - Step and forced assist
+     - Reset (step alone)
    * - GPS C/A, bit sync
+     - 38
      - 1
-     - 76/99 [67, 85], 0 lost
-     - 0/99 [0, 4], 99 lost
+     - 76/99 [67, 85]
+     - 99/99 [96, 100]
      - 99/99 [96, 100]
    * - GPS C/A, bit sync
+     - 38
      - 4, 20
-     - 99/99 [96, 100], 99/99
-     - 99/99, 99/99
-     - 99/99, 99/99
+     - 99/99 [96, 100] each
+     - 99/99 each
+     - 99/99 each
    * - L5 pilot, secondary sync
+     - 38
      - 1
      - 77/100 [68, 85], 21 lost
-     - 0/100 [0, 4], 100 lost
-     - 98/100 [93, 100]
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
    * - L5 pilot, secondary sync
+     - 38
      - 4, 20
-     - 100/100 [96, 100], 100/100
-     - 100/100, 100/100
-     - 100/100, 100/100
+     - 100/100 [96, 100] each
+     - 100/100 each
+     - 100/100 each
    * - E1 pilot, secondary sync
+     - 38
+     - 4 (one epoch), 20
+     - 98/98 [96, 100] each
+     - 98/98 each
+     - 98/98 each
+   * - GPS C/A data, no bit sync
+     - 38
+     - 1
+     - 100/100 [96, 100]
+     - 100/100
+     - 100/100
+   * - GPS C/A data, no bit sync, lock at 1.06 to 4.1 s
+     - 59
+     - 1
+     - 99/99 to 100/100 in each
+     - the same
+     - the same
+   * - GPS C/A, bit sync
+     - 33
+     - 1
+     - 0/28 [0, 12], 27 lost
+     - 11/28 [22, 59], 17 lost
+     - 11/28 [22, 59], 17 lost
+
+Under the rule before the step every ``T`` = 1 channel at 38 dB-Hz is
+first pulled onto the carrier (0.05 s, median), but about a quarter of the
+GPS C/A and L5 channels fall back later. The 23 GPS C/A channels among
+them are in Fallback or Re-entry 5 s after the step, 85 to 105 Hz off
+after three or four fallbacks, and the 21 L5 channels are lost. The step
+ends the lock within one interval of the strong flag and leaves no such
+channel. At 30 dB-Hz no
+channel reaches Adaptive at ``T`` = 1 before the step, so that row has no
+trial. At 33 dB-Hz only 28 of 100 do, and the step corrects 11 of them.
+
+.. list-table:: False lock at Cf = 8, corrected of the trials in Adaptive at T at the step [95% interval] (make campaign CAMPAIGNS=flfixlate SEEDS=100)
+   :header-rows: 1
+   :widths: 24 10 10 20 18 18
+
+   * - Component
+     - C/N0 (dB-Hz)
+     - T (ms)
+     - Rule before the step
+     - Step and forced assist
+     - Reset (step alone)
+   * - GPS C/A, bit sync
+     - 38
+     - 1
+     - 64/99 [54, 74]
+     - 99/99 [96, 100]
+     - 99/99 [96, 100]
+   * - GPS C/A, bit sync
+     - 38
+     - 4, 20
+     - 99/99 [96, 100] each
+     - 99/99 each
+     - 99/99 each
+   * - L5 pilot, secondary sync
+     - 38
+     - 1
+     - 0/100 [0, 4], 100 lost
+     - 0/100, 100 lost
+     - 0/100, 100 lost
+   * - L5 pilot, secondary sync
+     - 38
+     - 4, 20
+     - 100/100 [96, 100] each
+     - 100/100 each
+     - 100/100 each
+   * - E1 pilot, secondary sync
+     - 38
      - 4 (one epoch)
-     - 98/98 [96, 100]
-     - 35/98 [26, 46], 60 lost
-     - 98/98
+     - 0/98 [0, 4], 98 lost
+     - 0/98, 98 lost
+     - 0/98, 98 lost
    * - E1 pilot, secondary sync
+     - 38
      - 20
      - 98/98 [96, 100]
      - 98/98
      - 98/98
    * - GPS C/A data, no bit sync
+     - 38
+     - 1
+     - 99/100 [95, 100]
+     - 100/100 [96, 100]
+     - 100/100 [96, 100]
+   * - GPS C/A data, no bit sync, lock at 4.0 s
+     - 59
      - 1
      - 100/100 [96, 100]
-     - 0/100 [0, 4], 100 lost
      - 100/100
-   * - Same at 59 dB-Hz
+     - 100/100
+   * - Same, lock at 1.06 s
+     - 59
      - 1
-     - 100/100 [96, 100], median 0.04 s
-     - 100/100, median 0.90 s
-     - 100/100
+     - 49/99 [39, 60], 50 lost
+     - 49/99 [39, 60], 50 lost
+     - 99/99 [96, 100]
+   * - Same, lock at 1.2 and 2.0 s
+     - 59
+     - 1
+     - 99/99 and 98/99, 1 lost
+     - 99/99 and 98/99, 1 lost
+     - 99/99 [96, 100] each
+   * - Same, lock at 4.1 s
+     - 59
+     - 1
+     - 67/100 [57, 76], 33 lost
+     - 67/100 [57, 76], 33 lost
+     - 100/100 [96, 100]
+   * - GPS C/A, bit sync
+     - 33
+     - 1
+     - 0/29 [0, 12], 29 lost
+     - 0/29, 29 lost
+     - 0/29, 29 lost
 
-Every ``T`` = 1 channel of the reset is first pulled within ``1/(4T)`` in
-Adaptive, after 0.05 s (median). Nearly all then lose phase lock once the
-flag clears, tens of hertz off (about 60 Hz in a seed we traced), and fall
-back: only 2 of 100 GPS C/A channels stay in Adaptive throughout (``make
-campaign CAMPAIGNS=falselock SEEDS=100``, 14 and 36 of 100 at 4 and
-20 ms). The fallback brings 77 of them back. In the other 23 of each kind
-the fallback set takes 10 ms halves, because the half search finds no
-shorter half with ``Bneed`` (see "Ramp and jerk losses traced"), and those
-halves alias. With the proposed
-search (``need_rule=2``) 99 of 99 and 98 of 100 are corrected. At ``T`` of
-4 and 20 ms the fallback or the assist corrects every channel under either
-test.
+The rows at 1.06 and 4.1 s are the filed case of a strong data channel
+without bit sync. With the forced assist the lost channels fall back about
+0.15 s after the lock starts, before the slow flag, and the fallback does
+not bring them in. The step with the forced assist gives the same counts
+as the rule before the step there, and the step alone corrects every
+channel in 0.18 s (median). The corrected channels of the slow filter take
+0.18 to 0.20 s at ``T`` = 1 and 0.71 s at 4 ms, which is the flag's 177
+intervals. With the forced assist kept the 4 ms channels take
+0.39 s, because the assist pulls them out before the flag comes.
 
-The flag comes early in the model, 10 to 20 intervals after the step. The
-RTL case behind the change raised it about 95 epochs late, when the meter
-had already fallen from 61 to 41 dB-Hz. With the flag filter slowed to
-``Cf`` = 8, so that the flag comes about 80 epochs after the step and the
-meter has fallen from 59 to about 45 dB-Hz, the reset still corrects 100 of
-100 data channels at 59 dB-Hz (median 0.20 s), where the test on the own
-halves corrects 79 and loses 21 (``make campaign CAMPAIGNS=fllate
-SEEDS=100``).
+Across the other campaigns' runs on the same seeds (``make campaign
+CAMPAIGNS=flfixwide SEEDS=100``: strong starts, re-entry and the dip, the
+ramp, the weak hold, the jerk case and the weak starts) the three options
+differ by at most a few channels in any row, which is within the seed
+noise. The largest differences are GPS C/A started 100 Hz off at 35 dB-Hz
+(6 of 100 in Adaptive at 6 s on the reset against 1, with 20 lost against
+16) and GPS C/A at 27 dB-Hz started 25 Hz off (97 against 94 in Adaptive at
+12 s). The ramp from 6 s, the weak hold and the jerk case end with no
+channel in Adaptive under all three options.
 
-We weighed these rules on the same seeds at ``T`` = 1:
-
-.. list-table:: Rules weighed at T = 1 and 38 dB-Hz, corrected at 5 s [95% interval]
+.. list-table:: Intervals of an open loop claimed off the carrier, 300 seeds, claim margin 3 (make campaign CAMPAIGNS=flfixclaim SEEDS=300)
    :header-rows: 1
 
    * - Option
-     - Rule
-     - GPS C/A, bit sync
-     - L5 pilot
-     - Cost
-   * - ``force_half=1``
-     - Fallback half whenever false lock is set
-     - 71/99 [62, 80]
-     - 71/100 [61, 80]
-     - Fade and re-entry, below
-   * - ``force_half=2``
-     - Fallback half only where the own halves pass nothing
-     - 71/99
-     - 71/100
-     - Filed case at 59 dB-Hz in 0.90 s
-   * - ``force_half=3``
-     - Fallback half while phase lock is claimed
-     - 71/99
-     - 71/100
-     - Fade, as ``force_half=1``
-   * - ``force_half=0;force_floor=0.5``
-     - Own halves, at least ``Bmin``
-     - 0/99 [0, 4]
-     - 0/100 [0, 4]
-     - Data without bit sync 81/100
-   * - ``fl_meter=1``
-     - Meter takes no epoch while false lock is set
-     - 78/99 [69, 86]
-     - 74/100 [64, 82]
-     - Claims, below
-   * - ``fl_meter=4``
-     - The same only while phase lock is claimed
-     - 78/99
-     - 74/100
-     - Claims, below
-   * - ``fl_meter=2``
-     - Magnitude of each block's signal sum while false lock is set
-     - 76/99
-     - 77/100
-     - None seen
-   * - ``fl_meter=3``
-     - In-phase term in place of the consecutive product
-     - 76/99
-     - 76/100
-     - None seen
-   * - ``force_half=1;fl_thr=8192;fl_hysteresis=2``
-     - Always the fallback half, flag set above 8,192 and cleared at or below 2,048
-     - 76/99 [67, 85]
-     - 77/100 [68, 85]
-     - Claims, below
-   * - ``force_half=1;fl_shift=6``
-     - Always the fallback half, flag filter ``Cf`` = 6
-     - 79/99 [71, 87]
-     - 78/100 [69, 86]
-     - Claims, below
-
-The meter rules change no outcome beyond a few channels, because the
-assist pulls the lock back long before the meter, which follows over
-about a second, has fallen far. The meter is therefore left as specified,
-and the specification states how it behaves under false lock. The claim
-campaign shows what a meter hold costs, and why the flag that blocks the
-claims keeps its threshold and filter:
-
-.. list-table:: Intervals of an open loop claimed off the carrier, 300 seeds (make campaign CAMPAIGNS=flclaim SEEDS=300)
-   :header-rows: 1
-
-   * - Option
+     - T = 1, 20 dB-Hz
      - T = 1, 30 dB-Hz
-     - T = 1, 45 dB-Hz
+     - T = 4, 20 dB-Hz
      - T = 4, 30 dB-Hz
-     - T = 4, 45 dB-Hz
-     - T = 20, 45 dB-Hz
-   * - Reset
+     - T = 20, 20 dB-Hz
+   * - Rule before the step
+     - 0.20%
      - 0.61%
-     - 0.00%
+     - 0.19%
      - 0.41%
-     - 0.00%
-     - 0.00%
-   * - ``fl_meter=1``
-     - 1.68%
-     - 4.93%
-     - 0.39%
-     - 0.00%
-     - 0.00%
-   * - ``fl_meter=4``
-     - 0.98%
-     - 0.00%
-     - 0.41%
-     - 0.00%
-     - 0.00%
-   * - ``fl_meter=2``
-     - 0.65%
-     - 0.00%
-     - 0.41%
-     - 0.00%
-     - 0.00%
-   * - ``fl_meter=3``
-     - 0.73%
-     - 0.00%
-     - 0.41%
-     - 0.00%
-     - 0.00%
-   * - ``fl_thr=8192;fl_hysteresis=2``
-     - 0.72%
-     - 0.68%
-     - 2.39%
-     - 3.01%
-     - 1.96%
-   * - ``fl_shift=6``
-     - 0.68%
+     - 0.03%
+   * - Step and forced assist
+     - 0.20%
      - 0.63%
-     - 1.93%
-     - 2.99%
-     - 1.76%
+     - 0.19%
+     - 0.44%
+     - 0.03%
+   * - Reset (step alone)
+     - 0.20%
+     - 0.63%
+     - 0.19%
+     - 0.44%
+     - 0.03%
 
-A meter held under false lock keeps the C/N0 of an open loop that claimed
-by noise above ``LOST_CN0``, so the claim lasts, and before its first
-block it keeps the meter from ever becoming valid. A flag that rises later
-(higher threshold or longer filter) lets the claim come first. The forced
-assist plays no part here, because the open loop runs no loop. The cells at
-20 dB-Hz stay at or below 0.22% under every option, and ``T`` = 20 ms at
-30 dB-Hz reads 0.58% and 0.41% under the two flag options and 0.00% under
-the others.
+The cells at 45 dB-Hz and ``T`` = 20 ms at 30 dB-Hz read 0.00% under every
+option. Most claims come at half of ``1/T``, the offset of a false lock.
+At that offset alone the reset claims 1.54% of the intervals at ``T`` = 1
+and 30 dB-Hz and 1.51% at 4 ms, against 1.46% and 1.41% before the step,
+so both rules miss the specification's limit of 1% there. At 1/8 of
+``1/T`` no cell claims more than 0.27%. The forced assist plays no part
+in these figures, because the open loop runs no loop.
 
-The test on the fallback half whenever false lock is set was our first
-rule. Across the other campaigns' runs on the same seeds (``make campaign
-CAMPAIGNS=flwide SEEDS=100``) it costs the re-entry after the phase and
-40 Hz step with the fall to 30 dB-Hz (85 of 100 in Adaptive at the end
-against 93) and the 0.7 s fade to 15 dB-Hz (71 against 98). In both, noise
-or the transient raises the flag at ``T`` = 1 while the meter still reads
-about 40 dB-Hz, and a 12 Hz assist on 0.5 ms halves throws the loop about
-100 Hz off before it falls back, where the 10 ms fallback halves alias.
-Such flags stay near the threshold, and a real false lock reads four times
-it, so the reset widens the test only under strong false lock. With it
-every run of ``flwide`` reads as with the own halves, and so does every
-row of the bounds (``make campaign CAMPAIGNS=flbounds SEEDS=100``: 1,942 of
-2,100 weak-start trials in Adaptive at a raised ``T`` either way, re-entry
-at 30 dB-Hz 93 of 100 either way) except the false lock at ``T`` = 1 ms,
-corrected in 77 of 100 against 1.
+Earlier rules
+^^^^^^^^^^^^^
+
+The forced assist, with its FLL test widened to the fallback half under
+the strong flag, was the rule before the step. It was weighed against
+meter holds, other assist tests and a later or hysteretic flag in the
+campaigns ``falselock``, ``flstep``, ``fllate``, ``flphase``, ``flclaim``,
+``flwide`` and ``flbounds``. Those campaigns now run on the reset, which
+has the step and no forced assist, and were not run again on it. Two of
+their findings concern the detector alone, because the open loop of the
+claim runs had no assist: a meter that takes no epoch
+under false lock keeps the C/N0 of an open loop that claimed by noise, so
+the meter is left as specified, and a flag that rises later (a higher
+threshold or a longer filter) lets a claim off the carrier come first, so
+the flag keeps its threshold and filter.
+
+What remains weak
+^^^^^^^^^^^^^^^^^
+
+* At ``Cf`` = 8 the L5 pilot at ``T`` = 1 and the E1 pilot at one 4 ms
+  epoch are lost in every trial under every option. They fall back 0.40
+  and 0.62 s after the lock starts (median), most end with C/N0 at 0, and
+  the step alone gives the same outcome as the forced assist, so the strong
+  flag never acted while they were in Adaptive. We did not trace these
+  seeds, and take the cause to be the presence test calling the signal
+  absent before the slow flag comes. At the reset shift both are corrected
+  in every trial.
+* GPS C/A with bit sync at ``T`` = 1 and 33 dB-Hz is corrected in 11 of
+  28 trials at the reset shift and in none of 29 at ``Cf`` = 8. Only those
+  trials reach Adaptive at the forced ``T`` = 1 before the step, and at
+  30 dB-Hz none does. The losses were not traced.
+* The open loop at half of ``1/T`` claims more than 1% of its intervals at
+  30 dB-Hz with ``T`` of 1 and 4 ms, with the step and without it.
+* ``T`` of 2, 5 and 10 ms on 1 ms epochs, other C/N0 levels, tracked data
+  components other than GPS C/A and a false lock that the entry loop starts
+  in were not run.
 
 Re-entry, fades and the ramp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2688,15 +2757,17 @@ The campaigns support these choices:
   a margin of 2.5 degrees on the 15 degrees. A margin of 5 degrees refuses
   every set at 25 dB-Hz with the low-quality oscillator.
 * Phase lock is claimed only 3 standard deviations above the threshold.
-* The false-lock flag forces the assist and blocks a claim without
-  dropping one, and the detector filters the half products, not their
-  angle. Under strong false lock the assist's FLL test takes at least the
-  fallback half (section "False lock").
+* The false-lock flag blocks a claim without dropping one, and the
+  detector filters the half products, not their angle. The strong flag of
+  an adaptive channel steps the frequency by ``1/(2T)`` and holds claims
+  for ``2^Cf`` intervals, and the forced assist is off (section "False
+  lock").
 * The channel coasts while the presence test says the signal is absent.
 * Fallback takes the shortest half from 2 ms up to ``GAIN_FALLBACK_HALF``
   that keeps 4 Hz of FLL bandwidth.
 * The FLL test caps the pull-in and fallback FLLs at 15 Hz rather than
-  5 Hz, and the forced false-lock assist keeps a cap of 5 Hz (strong-start
+  5 Hz, and the forced false-lock assist, where it is enabled, keeps a cap
+  of 5 Hz (strong-start
   campaign, ``make campaign CAMPAIGNS="strong capweak capreentry"
   SEEDS=100``). GPS C/A starts at 40 dB-Hz then lock at 1.4 s instead
   of 4.2 to 4.4 s, and every one of them reaches Adaptive at 100 Hz off
@@ -2739,11 +2810,11 @@ The campaigns support these choices:
      - 0x5_1000 on the filtered ``nu``
      - 0x5_1000 on the angle of the filtered half products
      - False-lock campaign, screening runs
-   * - ``FL_ASSIST`` (new), assist while false lock is flagged
-     - \-
-     - one state at the pull-in table, within the FLL test, on at least
-       the fallback half under strong false lock
-     - False-lock campaign
+   * - ``GAIN_ASSIST_TEST`` ``fl_assist``, assist while false lock is
+       flagged
+     - 0 (off)
+     - 0, the strong flag steps the frequency instead
+     - ``flfix`` and ``flfixlate`` campaigns
    * - ``MODE_CN0`` ``PLL_CN0``
      - 31 dB-Hz
      - 20 dB-Hz, a floor only
@@ -2978,7 +3049,10 @@ decides (``fll_sigma=50``), the pull-in bandwidth before C/N0 is valid
 with the reset cap (``pullin_before_valid=1``), and the 15 Hz cap with the
 forced false-lock assist still held to 5 Hz (``fll_sigma=15;
 force_sigma=5``). The last one is a model option and not a rule of the
-specification, which runs the forced assist under the FLL test. The same
+specification, which runs the forced assist, where ``fl_assist`` enables
+it, under the FLL test. These campaigns ran with the forced assist on, as
+it was at reset before the false-lock step, and were not run again with it
+off. The same
 command with ``SEEDS=20`` screened the options first and ranked them as
 the 100 seeds do. ``CAMPAIGNS="capweak capreentry capramp"`` runs the weak
 starts of the start campaign (12 s), the re-entry campaign and the ramp on
@@ -4029,8 +4103,8 @@ where a fallback may now take 5 ms halves. At 35 dB-Hz fewer GPS C/A
 channels are in Adaptive at 6 s (94 and 85 of 100 against 100 and 96 at 5
 and 25 Hz). These trials end at 6 s, so part of the difference may be
 time. We did not trace them. The false-lock rows are those of the step
-scenario (``make campaign CAMPAIGNS=flstep SEEDS=100``, GPS C/A with bit
-sync at 38 dB-Hz), where the proposal helps.
+scenario (GPS C/A with bit sync at 38 dB-Hz) on the reset, which has the
+false-lock step, and there the proposal changes no more than one channel.
 
 .. list-table:: Strong starts and false lock by fallback half rule, channels of 100 [95% interval]
    :header-rows: 1
@@ -4057,14 +4131,14 @@ sync at 38 dB-Hz), where the proposal helps.
      - 98 [93, 100], 2 lost
      - 98 [93, 100], 2 lost
    * - False lock at ``T`` = 1 ms, in Adaptive on the signal at 5 s
-     - 76/99 [67, 85]
-     - 99/99 [96, 100]
+     - 100/100 [96, 100]
+     - 99/100 [95, 100]
    * - False lock at ``T`` = 4 ms, in Adaptive on the signal at 5 s
-     - 99/99 [96, 100]
-     - 99/99 [96, 100]
+     - 100/100 [96, 100]
+     - 99/100 [95, 100]
    * - False lock at ``T`` = 20 ms, in Adaptive on the signal at 5 s
-     - 99/99 [96, 100]
-     - 99/99 [96, 100]
+     - 100/100 [96, 100]
+     - 99/100 [95, 100]
 
 Ramp from the start. Sync is given at the start, so the pull-in FLL runs on
 10 ms halves ("The pull-in ``T`` is the fallback ``T`` of the half
@@ -4161,12 +4235,12 @@ What was not run
   rules were run on 20 seeds only for the jerk case and not on the weak
   hold's tables. The losses of ``need_rule=2`` at the strong starts were
   not traced, and the ramp from the start was traced on one seed.
-* The false lock ran at 38 dB-Hz (and 59 dB-Hz without bit sync) with
-  ``T`` of 1, 4 and 20 ms on GPS C/A and the L5 pilot, and 4 and 20 ms on
-  the E1 pilot. ``T`` of 2, 5 and 10 ms on 1 ms epochs, other levels,
-  tracked data components other than GPS C/A and a false lock that the
-  entry loop starts in were not run. The fade and re-entry losses of the assist
-  widened whenever false lock is set were traced on one seed each.
+* The false lock ran at 38 dB-Hz (and 59 dB-Hz without bit sync, and 30
+  and 33 dB-Hz at ``T`` = 1 with bit sync) with ``T`` of 1, 4 and 20 ms on
+  GPS C/A and the L5 pilot, and 4 and 20 ms on the E1 pilot. ``T`` of 2, 5
+  and 10 ms on 1 ms epochs, other levels, tracked data components other
+  than GPS C/A and a false lock that the entry loop starts in were not run.
+  The losses of the pilots at one epoch with ``Cf`` = 8 were not traced.
 * Every run used the low-quality oscillator except the weak hold. The
   high-quality oscillator's printed h-parameters look wrong (see above).
 * Trials are 12 to 15 s, so a start that needs longer counts as a failure.
