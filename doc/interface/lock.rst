@@ -741,27 +741,27 @@ signal away for good.
    * - Step, then 40 dB-Hz
      - Back in Adaptive after the fallback
      - 9.0
-     - 98%
+     - 100%
    * - Step, then 30 dB-Hz
      - Back in Adaptive after the fallback
      - 9.0
-     - 97%
+     - 93%
    * - Ramp from the start
      - Adaptive
      - 9.5
-     - 74%
+     - 84%
    * - Ramp from the start
      - Adaptive at 12 s
      - \-
-     - 72%
+     - 84%
    * - Ramp from 6 s
      - Adaptive at 12 s
      - \-
-     - 84%
+     - 0%
    * - False lock at ``T`` = 1, 4, 20 ms
      - Corrected
      - 5.0
-     - 77%, 100%, 100%
+     - 100%, 100%, 100%
    * - Loss of the signal
      - Lost
      - 2.5
@@ -771,8 +771,10 @@ A loss ends in Lost about ``LOST_TIME`` after the meter falls below
 ``LOST_CN0``, 1.91 s after the loss at the 95th percentile. An open loop
 held away from the carrier (1/8 and 1/2 of ``1/T`` at ``T`` of 1, 4 and
 20 ms) must claim phase lock in under 1% of its intervals. The model's
-claim campaign (``make campaign CAMPAIGNS=claim``, 300 seeds) claims in at
-most 0.06% of them with ``PLD_SIGMA`` at its reset value.
+claim campaign (``make campaign CAMPAIGNS=claim``, 300 seeds, 20 to
+45 dB-Hz) claims in at most 0.27% of them at 1/8 of ``1/T`` with
+``PLD_SIGMA`` at its reset value. At 1/2 of ``1/T`` and 30 dB-Hz it claims
+in 1.54% at ``T`` = 1 ms and 1.51% at 4 ms, which misses the limit.
 
 Gain status
 ~~~~~~~~~~~
