@@ -58,21 +58,24 @@ module lgn_estimator
 
   localparam logic [SampleCountW-1:0] MaxCount = '1;
 
-  // Half a cycle over N samples, R_i 2^(47 - L) for N = 2^L (1 + i/64 + ...),
-  // from a table of R_i = round(2^22 / (64.5 + i))
+  // Half a cycle over N samples, 2^63 / N. N = M 2^L with M in [1, 2) has
+  // 1/M from a 256-entry table and one Newton step, x1 = x0 (2 - M x0).
   localparam int unsigned LeadW = $clog2(SampleCountW);
-  localparam int unsigned RecipW = 16;
+  localparam int unsigned SeedW = 12;
+  localparam int unsigned ProductW = SampleCountW + SeedW;
+  localparam int unsigned ErrorW = ProductW - SeedW + 1;
+  localparam int unsigned RecipW = SampleCountW;
   localparam int unsigned StepW = FreqStateW - 1;
 
-  function automatic logic [63:0][RecipW-1:0] recip_table();
-    for (int unsigned i = 0; i < 64; i++) begin
+  function automatic logic [255:0][SeedW-1:0] seed_table();
+    for (int unsigned i = 0; i < 256; i++) begin
       int unsigned den;
-      den = 129 + 2 * i;
-      recip_table[i] = RecipW'((32'd16777216 + den) / (2 * den));
+      den = 513 + 2 * i;
+      seed_table[i] = SeedW'((32'd4194304 + den) / (2 * den));
     end
   endfunction
 
-  localparam logic [63:0][RecipW-1:0] RecipTable = recip_table();
+  localparam logic [255:0][SeedW-1:0] SeedTable = seed_table();
   localparam logic [CodeFreqW-1:0] MaxCode = '1;
 
   // Saturation helpers
@@ -300,17 +303,10 @@ module lgn_estimator
   // and the leading one of the sample count
   logic signed [FreqTermW-1:0] tf3, uf3, dp3, di3;
   logic [LeadW-1:0] lead3;
-  logic [5:0] index3;
 
   always_comb begin
-    // Only the six bits below the leading one are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [SampleCountW-1:0] norm;
-    /* verilator lint_on UNUSEDSIGNAL */
     lead3 = '0;
     for (int unsigned k = 0; k < SampleCountW; k++) if (count3_q[k]) lead3 = LeadW'(k);
-    norm = count3_q << (LeadW'(SampleCountW - 1) - lead3);
-    index3 = norm[SampleCountW-2-:6];
   end
   logic signed [RateTermW-1:0] tr3, ur3;
   carry_save_t rate_csa3, delta_csa3;
@@ -347,7 +343,7 @@ module lgn_estimator
   logic [RateLowPartW-1:0] rate_low_part4_q[CountParts];
   logic signed [RateHighPartW-1:0] rate_high_part4_q[CountParts];
   logic [LeadW-1:0] lead4_q;
-  logic [5:0] index4_q;
+  logic [SampleCountW-1:0] mant4_q;
   logic count_zero4_q;
 
   always_ff @(posedge clk_i) begin
@@ -365,7 +361,7 @@ module lgn_estimator
       rate_low_part4_q <= rate_low_part3;
       rate_high_part4_q <= rate_high_part3;
       lead4_q <= lead3;
-      index4_q <= index3;
+      mant4_q <= count3_q << (LeadW'(SampleCountW - 1) - lead3);
       count_zero4_q <= (count3_q == '0);
     end
   end
@@ -399,13 +395,17 @@ module lgn_estimator
   logic signed [16+SampleCountW:0] rate_high5_q;
   logic [16+SampleCountW-1:0] rate_low5_q;
   logic signed [FreqTermW-1:0] dp5_q;
-  logic [RecipW-1:0] recip5_q;
+  logic [SeedW-1:0] seed5_q;
+  logic [SampleCountW-1:0] mant5_q;
   logic [LeadW-1:0] lead5_q;
+  logic count_zero5_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
-      recip5_q <= count_zero4_q ? '0 : RecipTable[index4_q];
+      seed5_q <= SeedTable[mant4_q[SampleCountW-2-:8]];
+      mant5_q <= mant4_q;
       lead5_q <= lead4_q;
+      count_zero5_q <= count_zero4_q;
       iv_q[5] <= iv_q[4];
       row5_q <= row4_q;
       theta5_q <= theta4_q;
@@ -433,20 +433,13 @@ module lgn_estimator
     delta_prop5 = (DeltaW + 1)'(rate_high_half(delta_part5_q));
   end
 
-  // The waiting step is taken here, so that the add fits stage 6. Only an
-  // update that will be sent, of the running generation, takes it.
-  logic take5;
-
-  assign step_chan_o = iv_q[5].chan[AddrW-1:0];
-  assign take5 = valid_q[5] && iv_q[5].set.enable && step_wait_i && running_i[iv_q[5].chan[AddrW-1:0]] &&
-      (gen_i[iv_q[5].chan[AddrW-1:0]] == iv_q[5].gen);
-  assign step_take_o = take5;
-
   est_row_t row6_q;
   logic signed [15:0] theta6_q;
   logic signed [DeltaW-1:0] delta6_q;
-  logic [StepW-1:0] step6_q;
-  logic step_on6_q, step_down6_q;
+  logic [ProductW-1:0] product6_q;
+  logic [SeedW-1:0] seed6_q;
+  logic [LeadW-1:0] lead6_q;
+  logic count_zero6_q;
   logic signed [RateProdW:0] rate_count6_q;
   logic signed [DeltaW:0] delta_prop6_q;
   logic signed [FreqTermW-1:0] dp6_q;
@@ -462,10 +455,27 @@ module lgn_estimator
       rate_count6_q <= rate_count5;
       delta_prop6_q <= delta_prop5;
       dp6_q <= dp5_q;
-      step6_q <= StepW'(recip5_q) << (6'd47 - 6'(lead5_q));
-      step_on6_q <= take5;
-      step_down6_q <= step_down_i;
+      product6_q <= ProductW'(mant5_q) * ProductW'(seed5_q);
+      seed6_q <= seed5_q;
+      lead6_q <= lead5_q;
+      count_zero6_q <= count_zero5_q;
     end
+  end
+
+  // Newton step. M x0 is within 2^-9 of one, so 2 - M x0 keeps its low bits
+  // and the refined 1/M is within 2^-17.
+  logic [RecipW-1:0] recip6;
+
+  always_comb begin
+    logic [ErrorW-1:0] error;
+    // The top bit is clear and the low bits are below the table's precision
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SeedW+ErrorW-1:0] refined;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // 2 - M x0 in units of 2^-24, the 2 wrapping out of the width
+    error = ErrorW'(1'b0) - ErrorW'(product6_q >> (SeedW - 1));
+    refined = (SeedW + ErrorW)'(seed6_q) * (SeedW + ErrorW)'(error);
+    recip6 = refined[SeedW+ErrorW-2-:RecipW];
   end
 
   // Stage 6: propagation and the 80-sample phase
@@ -486,7 +496,10 @@ module lgn_estimator
 
   est_row_t row7_q;
   logic signed [15:0] theta7_q;
-  logic signed [DeltaW:0] delta7_q;
+  logic signed [DeltaW-1:0] delta7_q;
+  logic [RecipW-1:0] recip7_q;
+  logic [LeadW-1:0] lead7_q;
+  logic count_zero7_q;
   logic signed [FreqStateW-1:0] freq_minus7_q;
   logic signed [PhaseTermW-1:0] phase_term7_q;
   logic signed [FreqTermW-1:0] dp7_q;
@@ -496,9 +509,10 @@ module lgn_estimator
       iv_q[7] <= iv_q[6];
       row7_q <= row6_q;
       theta7_q <= theta6_q;
-      if (!step_on6_q) delta7_q <= (DeltaW + 1)'(delta6_q);
-      else if (step_down6_q) delta7_q <= (DeltaW + 1)'(delta6_q) - (DeltaW + 1)'($signed({1'b0, step6_q}));
-      else delta7_q <= (DeltaW + 1)'(delta6_q) + (DeltaW + 1)'($signed({1'b0, step6_q}));
+      delta7_q <= delta6_q;
+      recip7_q <= recip6;
+      lead7_q <= lead6_q;
+      count_zero7_q <= count_zero6_q;
       freq_minus7_q <= freq_minus6;
       phase_term7_q <= phase_term6;
       dp7_q <= dp6_q;
@@ -510,11 +524,22 @@ module lgn_estimator
   logic signed [15:0] eps7;
 
   assign freq_plus7 = sat64((FreqStateW + 3)'(freq_minus7_q) + (FreqStateW + 3)'(delta7_q));
+
+  // The waiting step is taken here and added in the next stage. Only an
+  // update that will be sent, of the running generation, takes it.
+  logic take7;
+
+  assign step_chan_o = iv_q[7].chan[AddrW-1:0];
+  assign take7 = valid_q[7] && iv_q[7].set.enable && step_wait_i && running_i[iv_q[7].chan[AddrW-1:0]] &&
+      (gen_i[iv_q[7].chan[AddrW-1:0]] == iv_q[7].gen);
+  assign step_take_o = take7;
   assign eps7 = sat16((PhaseTermW + 1)'(theta7_q) + (PhaseTermW + 1)'(phase_term7_q));
 
   est_row_t row8_q;
   logic signed [15:0] eps8_q;
   logic signed [FreqStateW-1:0] freq_plus8_q, freq_minus8_q;
+  logic [StepW-1:0] step8_q;
+  logic take8_q, down8_q;
   logic signed [FreqTermW-1:0] dp8_q;
 
   always_ff @(posedge clk_i) begin
@@ -523,6 +548,9 @@ module lgn_estimator
       row8_q <= row7_q;
       eps8_q <= eps7;
       freq_plus8_q <= freq_plus7;
+      step8_q <= count_zero7_q ? '0 : StepW'(recip7_q) << (6'd39 - 6'(lead7_q));
+      take8_q <= take7;
+      down8_q <= step_down_i;
       freq_minus8_q <= freq_minus7_q;
       dp8_q <= dp7_q;
     end
@@ -555,7 +583,9 @@ module lgn_estimator
       iv_q[9] <= iv_q[8];
       row9_q <= row8_q;
       part_gc9_q <= part_gc8;
-      freq_plus9_q <= freq_plus8_q;
+      if (!take8_q) freq_plus9_q <= freq_plus8_q;
+      else if (down8_q) freq_plus9_q <= sat64((FreqStateW + 3)'(freq_plus8_q) - (FreqStateW + 3)'($signed({1'b0, step8_q})));
+      else freq_plus9_q <= sat64((FreqStateW + 3)'(freq_plus8_q) + (FreqStateW + 3)'($signed({1'b0, step8_q})));
       freq_minus9_q <= freq_minus8_q;
       code_low9_q <= code_low8[CodeLowW-1:16];
       code_carry9_q <= code_low8[CodeLowW];

@@ -311,7 +311,7 @@ phase ``theta``, frequency ``nu`` and code ``delta``:
    * ``ur = tau(nu, Hr, 42)`` with two FLL states;
    * ``dp = tau(delta, Dp, 32)`` and ``di = tau(delta, Di, 32)``.
 
-#. ``Delta = tf + uf`` (exact), ``f+ = sat_64(f- + Delta + s)``,
+#. ``Delta = tf + uf`` (exact), ``f+ = sat_64(sat_64(f- + Delta) + s)``,
    ``r+ = sat_48(r + tr + ur)``, ``w+ = sat_64(w + di)``.
 #. Phase error at the apply sample:
    ``eps = sat_16(theta' + ((80 (Delta - p)) >>> 48))``.
@@ -324,16 +324,14 @@ phase ``theta``, frequency ``nu`` and code ``delta``:
 
 The term ``s`` is zero unless the interval takes a waiting false-lock step
 (see :doc:`/interface/lock`), and then ``+S`` for a step up and ``-S`` for a
-step down, with ``S`` close to half a cycle over the interval's ``N``
-samples, ``S ~ 2^63 / N`` in the state's LSB. For ``N >= 1`` let ``L =
-floor(log2 N)`` and ``i`` the six bits below the leading one,
-``i = floor(N 2^(6 - L)) - 64``. Then ``S = R_i 2^(47 - L)`` with
-``R_i = round(2^22 / (64.5 + i))`` (65,028 down to 32,897), which is
-within 0.8% of ``2^63 / N``. ``N = 0`` gives ``S = 0``. The step leaves
+step down, with ``S`` half a cycle over the interval's ``N`` samples,
+``2^63 / N`` in the state's LSB. ``S`` may be below ``2^63 / N`` by up to
+``2^-17`` of it and is never above it (``N = 0`` gives ``S = 0``), which at
+``T`` = 1 ms leaves less than 0.004 Hz of a 500 Hz step. The step leaves
 ``Delta`` and with it the phase error of step 7 alone, so the NCO phase
 stays continuous and the PLL takes the phase that the false lock left. The
 interval takes the step when its set has the loop enabled and the step
-arrived before the estimator's stage 6 read the channel's waiting step.
+arrived before the estimator's stage 7 read the channel's waiting step.
 
 With the loop disabled only steps 1 to 3 run, the row takes ``f = f-``,
 the rebased ``r`` and ``R``, ``n0 = n_e``, ``a``, ``A0`` and ``Ra0``, and no
@@ -443,11 +441,16 @@ cycles after it. The estimator reads its row when the discriminator result
 arrives and writes it eleven cycles later. Its gain products and the
 rate-by-count product are also split over two cycles, and the rate state and
 the proportional difference are summed in two halves. The step ``S`` of a
-false-lock step takes three cycles beside them: the leading one of ``N`` and
-the six bits below it, the table lookup, and the shift. The waiting step is
-taken in stage 5 and added in stage 6 to the copy of ``Delta`` that goes
-to the frequency sum of stage 7. The phase term of step 7 has already taken
-``Delta`` by then, and the add of stage 7 keeps two operands. Reads and writes of
+false-lock step takes five cycles beside them: the leading one of ``N``, a
+256-entry table of ``1/M`` for the normalized count ``M`` in [1, 2), the
+product ``M x0``, one Newton step ``x0 (2 - M x0)`` and the shift. The seed
+is within ``2^-9`` of ``1/M``, so the Newton step leaves less than
+``2^-17``, always from below. The waiting step is taken in stage 7 and
+added to ``f+`` in stage 8, where ``f+`` only waits for the proportional
+term. We need the precision because the step must leave a residual that the
+PLL can pull in. With epochs of 150 samples, a step 0.7% short leaves 0.0035 cycles
+per epoch, far beyond the loop.
+Reads and writes of
 each RAM fall on different cycles of the grid, so a single port serves both.
 A start enters the sum part as an item of its own and writes the initial sum
 row, and its estimator row is written in a free cycle of that RAM. Starts
