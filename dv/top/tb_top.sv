@@ -721,6 +721,7 @@ module tb_top;
   `include "top_adaptive_tests.svh"
   `include "top_aid_tests.svh"
   `include "top_cn0_tests.svh"
+  `include "top_false_lock_tests.svh"
 
   initial begin
     string test;
@@ -773,6 +774,7 @@ module tb_top;
     if (!handled) run_adaptive_test(test, handled);
     if (!handled) run_aid_test(test, handled);
     if (!handled) run_cn0_test(test, handled);
+    if (!handled) run_false_lock_test(test, handled);
     if (!handled) run_test(test);
     drain_and_finish();
   end
