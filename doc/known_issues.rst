@@ -300,8 +300,44 @@ Failing tests
     every outcome of the row, and two NCO updates about 1 s after the step
     are 0.026 and 0.011 Hz off the model's.
 
+* The top-level false-lock rows run the filed case on 150-sample epochs
+  that the lock and gain units count as 1 ms (see the false-lock step test
+  in ``verification.rst``). In every row false lock is flagged and the NCO
+  steps back by the specified ``S`` (0.49669/T), 22 or 23 epochs after the
+  signal's step where the channel is in Adaptive at the step, so the first
+  correction is well within 5,000 epochs. The
+  rows below fail because the gain unit's loops, designed for 48,000-sample
+  epochs, are 320 times too narrow here. The 0.0026/T that the step leaves
+  then walks the phase off and the claim is lost, and the channel cycles
+  through Fallback, Reentry and Adaptive. Whether the step's residual is
+  pulled in at true 1 ms epochs is not shown at the top level.
+
+  * ``test:sim/top_false_lock_step_300``: the channel leaves Adaptive 294
+    epochs after reaching it, before the step (down), on the 0.0007/T left
+    by pull-in. The false lock is flagged 388 epochs after the step, once
+    the PLL runs again, and at epoch 5,000 the channel is in Fallback.
+  * ``test:sim/top_false_lock_step_1000``: corrected 22 epochs after the
+    step, the claim is lost 6 epochs later, and at epoch 5,000 the channel
+    is in Reentry without phase lock.
+  * ``test:sim/top_false_lock_step_reset_modes``: with the mode registers
+    at reset, corrected 23 epochs after the step, and at epoch 5,000 in
+    Fallback after losing the claim nine times.
+  * ``test:sim/top_false_lock_step_values``: with the reference model
+    following the channel, the dump of epoch 12 (sample 7,949, in PllStart
+    before any step) differs in its full-epoch taps by a few LSB while its
+    half-epoch prompt matches, and from sample 8,099 the dumps' sample
+    indices fall one sample off the model's. No update was late
+    (``UPDATE_LATE_COUNT`` 0, 118 cycles at most). The rate words at these
+    epochs are about 10^5 times those of 1 ms epochs, and whether the
+    model or the bank departs from the NCO specification was not found.
+
 Weaknesses
 ----------
+
+* ``top_false_lock_step_early`` passes because its channel happens to be
+  in Adaptive at epoch 5,000 after losing the claim five times. The state
+  at one epoch decides the row, as in the specification's campaign, so
+  other noise can fail it without a fault.
 
 * ``tracking_ramp_515`` passes on its own noise, but on the model the ramp
   from the start reaches Adaptive in 82% of trials (``make campaign

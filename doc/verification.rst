@@ -334,6 +334,17 @@ The test lists are ``dv/tests/top.list`` for the four-state simulator and
        model, and in Adaptive the carrier count and frequency with the signal,
        using the bounds of ``top_closed_loop`` scaled to the epoch
      - reference model, front-end signal, specification
+   * - ``top_false_lock_step_early``, ``_300``, ``_1000``,
+       ``_reset_modes``, ``_values``
+     - One adaptive L1 channel at T = 1 on a clean 20-chip data code of
+       150-sample epochs, stepped into a 180-degree false lock 20, 300 or
+       1,000 epochs after it reaches Adaptive (see `False-lock step
+       test`_). Adaptive with phase lock before the step, ``LOCK_EVENTS[2]``
+       after it, the NCO's jump against the step ``S`` of the loop
+       specification, Adaptive with phase lock, false lock clear and the
+       NCO within 1/(4T) of the carrier within 5,000 epochs and again at
+       epoch 5,000, and never Fallback with a C/N0 of 0 or Lost
+     - front-end signal, specification
    * - ``top_loop_updates``
      - 64 channels on aligned epochs with a host gain set (1-state FLL,
        1-state DLL, loop on) and a 25 Hz carrier error: every dump with the
@@ -800,6 +811,93 @@ first value. Both read C/N0 within 0.3 dB of the model (45.06 and
 44.63 dB-Hz against 44.91 dB-Hz in ``LOCK_STATE``). The run of 10,713
 checks took 29 minutes in the four-state simulator on a loaded machine,
 started by hand with the row's options (see :doc:`known_issues`).
+
+False-lock step test
+--------------------
+
+``top_false_lock_step`` runs the filed false-lock case through the whole
+block. One adaptive L1 channel tracks a clean data code of 20 chips without
+bit transitions, with the chip rate set so that each epoch lasts exactly 150
+samples. ``LOCK_CFG`` and ``GAIN_CHAN_CFG`` stay at reset, so the lock and
+gain units count every epoch as 1 ms, and a run of 5,000 of their
+milliseconds costs 750,000 samples. ``GAIN_CTRL`` is 0x8200_2001,
+``CN0_CFG`` is 0x0000_000A and ``TRACK_CFG`` is 0x0014_1000. The signal
+reads about 60.4 dB-Hz in the meter, against 61.0 dB-Hz from the
+testbench's model of the quantizer's noise, which leaves out clipping. The channel starts on the carrier. To reach Adaptive
+early, ``SETTLE_SCALE``, ``PULLIN_TIME``, ``START_HOLD`` and ``PLD_CFG`` are
+0, 10, 5 and 0x0206 until the channel is in Adaptive and are then written
+back to their reset values. The ``_reset_modes`` row leaves them at reset
+throughout.
+
+The step is made by the front-end model on the first sample after an epoch
+boundary of the signal. The carrier rises (falls in the ``_300`` row) by
+exactly 1/(2T), and its phase goes back by a quarter cycle less the part of
+the step already accumulated, so that the mean phase of each epoch is
+unchanged and the two-quadrant PLL sees no phase step. The testbench reads
+``LOCK_STATE``, ``LOCK_EVENTS``, ``TRACK_STATUS``, ``GAIN_CHAN_STATUS`` and
+the channel's ``CARR_FREQ_NOW`` once per epoch and compares the NCO
+frequency with the signal's. When the NCO comes back within 1/(4T), its
+jump must match the step ``S = R_i 2^(47-L)`` of the loop specification for
+an interval within one sample of the epoch's length, to 0.0005/T. The rows stop the
+channel at the end and do not compare dumps with the reference model,
+because at these epochs the dumps part from it (see :doc:`known_issues`).
+The ``_values`` row keeps the model and stops 300 epochs after the step.
+The Verilator rows watch 300 epochs after the step and do not judge the
+state at epoch 5,000.
+
+Note that these epochs leave the gain unit's loops 320 times too narrow,
+because their gains are designed for epochs of 48,000 samples. The loops
+hold a constant phase, but they do not pull in a residual frequency error
+within a run, and the phase then walks until the claim is lost. The
+results of ``make test-sim`` with the rows named in ``TESTS`` are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Adaptive after start (epochs)
+     - False lock, NCO back, first corrected (epochs after the step)
+     - Claim lost after the correction
+     - State at epoch 5,000
+     - Result
+   * - ``_early``
+     - 244
+     - 9, 23, 23
+     - 52 epochs later, 5 times in all
+     - Adaptive, phase lock, 0.0012/T
+     - passes
+   * - ``_300`` (step down)
+     - 244, left at 294
+     - 388, 401, 755
+     - 3 epochs later, 8 times in all
+     - Fallback, 0.0006/T
+     - fails
+   * - ``_1000``
+     - 244, left at 294, back before 1,000
+     - 8, 22, 22
+     - 6 epochs later, once
+     - Reentry, no phase lock, 0.0035/T
+     - fails
+   * - ``_reset_modes``
+     - 478
+     - 9, 23, 23
+     - 72 epochs later, 9 times in all
+     - Fallback, 0.0009/T
+     - fails
+
+The step itself does what the specification says in every row. False lock
+is flagged 8 or 9 epochs after the step of the signal (in the ``_300`` row
+only once the channel runs its PLL again, because the detector skips FLL
+intervals), and about 14 epochs later the NCO jumps by 0.49669/T, the step
+``S`` of a 150-sample interval (0.66% short of 1/(2T)), toward the signal.
+The C/N0 never reads 0 and the channel is never Lost. The misses come from
+the narrow loops. The step leaves 0.0026/T, the phase walks by about one
+degree per epoch, and the claim is lost tens of epochs later. After that
+the channel cycles through Fallback, Reentry and Adaptive, and at epoch
+5,000 it may sit in any of them. The ``_300`` row also leaves Adaptive
+before the step, on the 0.0007/T that pull-in left. The ``_values`` row
+shows the dumps parting from the reference model from epoch 12. Runs took
+131 to 184 s each in the four-state simulator.
 
 Notch filter unit tests
 -----------------------
