@@ -143,6 +143,7 @@ package trk_adaptive_pkg;
     gain_values_t g;
     real settle;
     real predicted_deg;
+    bit open_loop;
   } ad_set_t;
 
   // One epoch's dump of the taps that the channel uses, in dump LSB
@@ -451,9 +452,14 @@ package trk_adaptive_pkg;
     longint n0;
 
     // False-lock step asked by the last interval's detector, and the one waiting for the next
-    // update
+    // update whose set has the loop enabled. The estimator keeps what the interval asked and
+    // what it took, in cycles per sample, for the lock-step check.
     int step_asked;
     int step_waiting;
+    int step_new;
+    real step_taken;
+    int steps_asked;
+    int steps_taken;
 
     // Intervals left in which a claim is blocked after a step
     int step_block;
@@ -597,6 +603,8 @@ package trk_adaptive_pkg;
       n0 = start_index - UpdateDelay;
       step_asked = 0;
       step_waiting = 0;
+      step_new = 0;
+      step_taken = 0.0;
       mode = AdPullIn;
       clear_sums();
       theta = 0.0;
@@ -663,6 +671,8 @@ package trk_adaptive_pkg;
       fallbacks = 0;
       reentries = 0;
       claims = 0;
+      steps_asked = 0;
+      steps_taken = 0;
       intervals = 0;
       claim_intervals = 0;
       max_t = 0.0;
@@ -1560,6 +1570,8 @@ package trk_adaptive_pkg;
         end
       end
 
+      // A claim held by a step is never near
+      if (step_block > 0) near_claim = 0;
       if (!claimed && d_on > prm.pld_k_sigma * sigma && pld_count >= prm.pld_settle
           && (!cn0_valid || cn0 >= prm.lost_cn0) && !false_lock && step_block == 0) begin
         claimed = 1;
@@ -1726,8 +1738,19 @@ package trk_adaptive_pkg;
                        + ((active.fll_states >= 1) ? active.g.hf * nu_used : 0.0);
         real eps;
         real step = 0.0;
-        if (step_waiting != 0) step = real'(step_waiting) * half_cycle_step(ep.index - n0);
-        step_waiting = step_asked;
+
+        // The interval's own step reaches the loop engine after this update reads it
+        if (step_waiting != 0 && active.valid && !active.open_loop) begin
+          step = real'(step_waiting) * half_cycle_step(ep.index - n0);
+          step_waiting = 0;
+          steps_taken++;
+        end
+        step_taken = step;
+        step_new = step_asked;
+        if (step_asked != 0) begin
+          step_waiting = step_asked;
+          steps_asked++;
+        end
         step_asked = 0;
         f = f_minus + delta_f + step;
         r += ((active.pll_states >= 3) ? active.g.gr * th : 0.0)
