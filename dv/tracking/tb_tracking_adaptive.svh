@@ -41,6 +41,7 @@
   int form_logged[string];
   int adaptive_updates = 0;
   int freq_steps = 0;
+  int fl_step_updates = 0;
   real worst_freq_step = 0.0;
   real freq_step_limit = 100.0;
   bit have_update[NumChannels];
@@ -71,6 +72,7 @@
   int sec_declare_epoch[NumChannels];
   int sync_clears[NumChannels];
   int slips_seen[NumChannels];
+  int fl_steps_seen[NumChannels];
 
   // Gain sets of the channel's generation, with the epoch count when each came
   lgn_track_pkg::gain_result_t set_trace[NumChannels][$];
@@ -248,6 +250,12 @@
           mode_epoch[c].push_back(sent_epochs[c]);
         end
       end
+      while (trk_probe_pkg::steps.size() > 0) begin
+        lgn_track_pkg::freq_step_t fs;
+        fs = trk_probe_pkg::steps.pop_front().step;
+        if (fs.gen == generation[int'(fs.chan)]) fl_steps_seen[int'(fs.chan)]++;
+        lockstep_step(fs);
+      end
       while (trk_probe_pkg::syncs.size() > 0) begin
         lgn_track_pkg::sync_event_t s;
         s = trk_probe_pkg::syncs.pop_front().event_word;
@@ -294,18 +302,22 @@
   function automatic void adaptive_update(nco_update_t got, longint at_cycle);
     int c = int'(got.chan);
     longint n_e = longint'(got.apply_index) - UpdateDelay;
+    real fl_step_hz;
     if (int'(got.gen) != int'(generation[c])) begin
       check(at_cycle <= cmd_cycle[c] + 1, $sformatf("channel %0d update of an old generation at cycle %0d", c, at_cycle));
       return;
     end
     adaptive_updates++;
+    fl_step_hz = lockstep_update(got);
+    if (fl_step_hz != 0.0) fl_step_updates++;
     if (have_update[c]) begin
-      real step = real'(longint'(got.carr_freq) - last_update_freq[c]) / Two48 * SampleRate;
+      real step = real'(longint'(got.carr_freq) - last_update_freq[c]) / Two48 * SampleRate - fl_step_hz;
       if (step < 0.0) step = -step;
       if (step > worst_freq_step) worst_freq_step = step;
       if (step > freq_step_limit) begin
         freq_steps++;
-        $error("channel %0d NCO frequency steps by %0.2f Hz between two updates", c, step);
+        $error("channel %0d NCO frequency steps by %0.2f Hz between two updates%s", c, step,
+               (fl_step_hz != 0.0) ? $sformatf(" besides the model's false-lock step of %0.2f Hz", fl_step_hz) : "");
       end
     end
     have_update[c] = 1;
@@ -356,6 +368,7 @@
       sec_declare_epoch[c] = -1;
       sync_clears[c] = 0;
       slips_seen[c] = 0;
+      fl_steps_seen[c] = 0;
     end
     // The coefficient rows reset to the published tables, so only the enable is written
     gain_write(gain_model_pkg::CtrlAddr, 32'h1);
@@ -379,6 +392,7 @@
     sec_declare_epoch[c] = -1;
     sync_clears[c] = 0;
     slips_seen[c] = 0;
+    fl_steps_seen[c] = 0;
     gain_pending[c] = gmodel.predict(c);
     gain_hold[c] = gain_pending[c].send;
     // A command acts in the cycle it is taken, a cycle ahead of a status word
@@ -466,8 +480,8 @@
   // Figures at the end of every adaptive test
   task automatic adaptive_report();
     for (int c = 0; c < NumChannels; c++) if (status_trace[c].size() > 0) show_channel(c);
-    $display("adaptive %s: %0d updates, %0d gain sets from the unit logged, worst frequency step %0.3f Hz between updates, %0d steps over %0.1f Hz",
-             test_name, adaptive_updates, unit_sets, worst_freq_step, freq_steps, freq_step_limit);
+    $display("adaptive %s: %0d updates, %0d with a false-lock step of the model, %0d gain sets from the unit logged, worst frequency step %0.3f Hz between updates besides those, %0d steps over %0.1f Hz",
+             test_name, adaptive_updates, fl_step_updates, unit_sets, worst_freq_step, freq_steps, freq_step_limit);
     $display("adaptive %s: %0d intervals after bit sync, %0d straddled an edge, %0d gain holds timed out, %0d sets not asked for by the gain model",
              test_name, adaptive_intervals, adaptive_straddles, gain_hold_timeouts, unasked_sets);
     check(freq_steps == 0, "no NCO frequency step between updates");

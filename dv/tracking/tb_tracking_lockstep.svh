@@ -46,9 +46,19 @@
     if (lockstep_live(int'(r.chan), int'(r.gen))) lockstep[int'(r.chan)].take_result(r, cycle);
   endfunction
 
+  // An update of the design, taken before the continuity check of the update, which asks for
+  // the model's false-lock step of that update in Hz
+  function automatic real lockstep_update(nco_update_t u);
+    if (!lockstep_live(int'(u.chan), int'(u.gen))) return 0.0;
+    lockstep[int'(u.chan)].take_update(u);
+    return lockstep[int'(u.chan)].update_step * SampleRate;
+  endfunction
+
+  function automatic void lockstep_step(lgn_track_pkg::freq_step_t s);
+    if (lockstep_live(int'(s.chan), int'(s.gen))) lockstep[int'(s.chan)].take_step(s);
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n && update_valid && lockstep_live(int'(update.chan), int'(update.gen)))
-      lockstep[int'(update.chan)].take_update(update);
     if (rst_n && cmd_valid && lockstep_live(int'(cmd.chan), int'(cmd.gen)))
       lockstep[int'(cmd.chan)].take_command(cmd);
     if (rst_n && reg_req.valid && reg_req.write && reg_rsp.ready) begin

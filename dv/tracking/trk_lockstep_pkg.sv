@@ -249,6 +249,13 @@ package trk_lockstep_pkg;
     lgn_track_pkg::gain_result_t result;
   } taken_result_t;
 
+  // A false-lock step of the design or of the model, with the resolves it has waited
+  typedef struct {
+    int down;
+    longint epoch;
+    int age;
+  } step_seen_t;
+
   // Counters of one kind of comparison
   typedef struct {
     int checked;
@@ -308,7 +315,12 @@ package trk_lockstep_pkg;
     longint epoch_now;
     int raw_epoch;
 
-    tally_t modes, sets, results_tally, nco, cn0, flags, syncs, presence;
+    tally_t modes, sets, results_tally, nco, cn0, flags, syncs, presence, steps;
+
+    // False-lock steps not yet paired, and the step that the last update took
+    step_seen_t design_steps[$];
+    step_seen_t model_steps[$];
+    real update_step = 0.0;
     int transitions = 0;
     int intervals = 0;
     int stray_epochs = 0;
@@ -335,6 +347,7 @@ package trk_lockstep_pkg;
       flags = '{default: 0};
       syncs = '{default: 0};
       presence = '{default: 0};
+      steps = '{default: 0};
     endfunction
 
     // The first few mismatches of each kind go to the log
@@ -443,6 +456,7 @@ package trk_lockstep_pkg;
       real words[3];
       int last = open.size() - 1;
       coast.valid = 1;
+      coast.open_loop = 1;
       coast.t = open.size();
       coast.ti = real'(coast.t) * m.prm.epoch_s;
       m.set_fll_spacing(coast);
@@ -515,7 +529,47 @@ package trk_lockstep_pkg;
                        last_epoch.wiped.epoch, status_now.fl_strong, m.fl_strong));
         m.fl_strong = status_now.fl_strong;
       end
+      if (m.step_new != 0) model_steps.push_back('{down: (m.step_new < 0), epoch: last_epoch.wiped.epoch, age: 0});
+      pair_steps();
       m.clear_near();
+    endfunction
+
+    // A false-lock step of the lock unit
+    function void take_step(lgn_track_pkg::freq_step_t s);
+      design_steps.push_back('{down: int'(s.down), epoch: m.index_epoch, age: 0});
+    endfunction
+
+    // Steps of the design and the model in order. The design's step of an interval leaves
+    // before the next dump, and the model's is known when the interval resolves, so one that
+    // stays unpaired over two resolves is a mismatch. A step of the design alone goes to the
+    // model, which then runs on with it.
+    function void pair_steps();
+      while (design_steps.size() > 0 && model_steps.size() > 0) begin
+        step_seen_t d = design_steps.pop_front();
+        step_seen_t w = model_steps.pop_front();
+        steps.checked++;
+        if (d.down != w.down) begin
+          steps.mismatched++;
+          note("step", $sformatf("interval to epoch %0d: false-lock step down %0d, model down %0d", w.epoch, d.down, w.down));
+          m.step_waiting = d.down ? -1 : 1;
+        end
+      end
+      foreach (design_steps[k]) design_steps[k].age++;
+      foreach (model_steps[k]) model_steps[k].age++;
+      while (design_steps.size() > 0 && design_steps[0].age > 1) begin
+        step_seen_t d = design_steps.pop_front();
+        steps.checked++;
+        steps.mismatched++;
+        note("step", $sformatf("epoch %0d: false-lock step down %0d of the design, none in the model", d.epoch, d.down));
+        m.step_waiting = d.down ? -1 : 1;
+        m.step_block = 1 << m.prm.false_lock_shift;
+      end
+      while (model_steps.size() > 0 && model_steps[0].age > 1) begin
+        step_seen_t w = model_steps.pop_front();
+        steps.checked++;
+        steps.mismatched++;
+        note("step", $sformatf("interval to epoch %0d: false-lock step down %0d of the model, none in the design", w.epoch, w.down));
+      end
     endfunction
 
     // Close the last interval again from the state before it, with the design's decision
@@ -621,7 +675,7 @@ package trk_lockstep_pkg;
 
     // Gap of the model's words to the design's, in units of the tolerance, and its parts
     function real word_gap(real words[3], real got[3], ad_set_t set, real nu_rounding,
-                           output real gap[3], output real step[3]);
+                           real fl_step, output real gap[3], output real step[3]);
       real scale[3] = '{SampleRate, SampleRate * SampleRate, SampleRate};
       real lsb = 2.0 ** -15;
       real tol[3];
@@ -633,7 +687,11 @@ package trk_lockstep_pkg;
         real ratio;
         gap[k] = (words[k] - got[k]) * scale[k];
         step[k] = (got[k] - last_words[k]) * scale[k];
-        tol[k] += StepTol * ((step[k] < 0.0) ? -step[k] : step[k]);
+        // The false-lock step is exact, so it widens no tolerance
+        begin
+          real loop_step = step[k] - ((k == 0) ? fl_step * scale[k] : 0.0);
+          tol[k] += StepTol * ((loop_step < 0.0) ? -loop_step : loop_step);
+        end
         ratio = ((gap[k] < 0.0) ? -gap[k] : gap[k]) / tol[k];
         if (ratio > worst) worst = ratio;
       end
@@ -653,6 +711,7 @@ package trk_lockstep_pkg;
       trk_adaptive_chan trials[$];
       longint first_cycle;
       real trial_words[$][3];
+      update_step = 0.0;
       foreach (open[k]) if (open[k].index == n_e) last = k;
       if (last < 0) begin
         nco.checked++;
@@ -696,7 +755,7 @@ package trk_lockstep_pkg;
         trial.count = t - 1;
         trial.fll_slack = own_slack(from_unit[k], t);
         void'(trial.take_wiped(last_epoch.wiped, words[0], words[1], words[2]));
-        ratio = have_words ? word_gap(words, got, cands[k], trial.nu_rounding, gap, step) : 0.0;
+        ratio = have_words ? word_gap(words, got, cands[k], trial.nu_rounding, trial.step_taken, gap, step) : 0.0;
         trials.push_back(trial);
         trial_words.push_back(words);
         if (ratio < best_ratio) begin
@@ -706,6 +765,7 @@ package trk_lockstep_pkg;
         if (ratio <= 1.0) break;
       end
       m = trials[best];
+      update_step = m.step_taken;
       ran = cands[best];
       ran_unit = from_unit[best];
       decided_mode = chan_mode_of(m.mode);
@@ -739,7 +799,7 @@ package trk_lockstep_pkg;
       updates++;
       if (!from_unit[best] || updates <= 2) nco_skipped++;
       else if (have_words && !u.aid_on) begin
-        real ratio = word_gap(trial_words[best], got, ran, m.nu_rounding, gap, step);
+        real ratio = word_gap(trial_words[best], got, ran, m.nu_rounding, m.step_taken, gap, step);
         nco.checked++;
         if ((gap[0] < 0.0 ? -gap[0] : gap[0]) > worst_freq) worst_freq = (gap[0] < 0.0) ? -gap[0] : gap[0];
         if (ratio > 1.0) begin
@@ -961,7 +1021,8 @@ package trk_lockstep_pkg;
 
     function int mismatches();
       return modes.mismatched + sets.mismatched + results_tally.mismatched + nco.mismatched
-             + cn0.mismatched + flags.mismatched + syncs.mismatched + presence.mismatched;
+             + cn0.mismatched + flags.mismatched + syncs.mismatched + presence.mismatched
+             + steps.mismatched + design_steps.size() + model_steps.size();
     endfunction
 
     function string tally_text(string name, tally_t t);
@@ -969,11 +1030,11 @@ package trk_lockstep_pkg;
     endfunction
 
     function string report_line();
-      return $sformatf("lockstep channel %0d: %0d intervals (%0d without a set of the gain unit, NCO not compared), %0d transitions, %0d secondary syncs first in the design; checked/mismatched/admissible: %s, %s, %s, %s, %s, %s, %s, %s; worst C/N0 gap %0.3f dB-Hz, worst frequency gap %0.4f Hz",
+      return $sformatf("lockstep channel %0d: %0d intervals (%0d without a set of the gain unit, NCO not compared), %0d transitions, %0d secondary syncs first in the design; checked/mismatched/admissible: %s, %s, %s, %s, %s, %s, %s, %s, %s; %0d false-lock steps taken; worst C/N0 gap %0.3f dB-Hz, worst frequency gap %0.4f Hz",
                        chan, intervals, nco_skipped, transitions, sec_led, tally_text("modes", modes), tally_text("sets", sets),
                        tally_text("results", results_tally), tally_text("NCO", nco),
                        tally_text("C/N0", cn0), tally_text("flags", flags), tally_text("sync", syncs),
-                       tally_text("presence", presence), worst_cn0, worst_freq);
+                       tally_text("presence", presence), tally_text("steps", steps), m.steps_taken, worst_cn0, worst_freq);
     endfunction
   endclass
 

@@ -24,6 +24,11 @@ package trk_probe_pkg;
     sync_event_t event_word;
   } probe_sync_t;
 
+  typedef struct {
+    longint cycle;
+    freq_step_t step;
+  } probe_step_t;
+
   bit gain_bound = 0;
   bit lock_bound = 0;
   longint probe_cycle = 0;
@@ -31,5 +36,6 @@ package trk_probe_pkg;
   probe_status_t statuses[$];
   probe_mode_t modes[$];
   probe_sync_t syncs[$];
+  probe_step_t steps[$];
 
 endpackage

@@ -41,7 +41,9 @@ module trk_lock_probe
     input mode_event_t mode_o,
     input logic        sync_valid_o,
     input sync_event_t sync_o,
-    input logic        sync_ready_i
+    input logic        sync_ready_i,
+    input logic        step_valid_o,
+    input freq_step_t  step_o
 );
 
   longint cycle = 0;
@@ -56,6 +58,8 @@ module trk_lock_probe
       trk_probe_pkg::modes.push_back('{cycle: cycle, event_word: mode_o});
     if (active && rst_ni && sync_valid_o && sync_ready_i)
       trk_probe_pkg::syncs.push_back('{cycle: cycle, event_word: sync_o});
+    if (active && rst_ni && step_valid_o)
+      trk_probe_pkg::steps.push_back('{cycle: cycle, step: step_o});
   end
 
 endmodule
