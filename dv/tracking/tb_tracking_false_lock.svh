@@ -5,7 +5,7 @@
   localparam logic [RegAddrW-1:0] StartHoldAddr = RegionLock + 20'h3C;
   localparam logic [RegAddrW-1:0] SettleScaleAddr = RegionLock + 20'h44;
   localparam logic [RegAddrW-1:0] AssistTestAddr = gain_model_pkg::CtrlAddr + 20'h38;
-  localparam logic [31:0] AssistTestReset = 32'h5011_2026;
+  localparam logic [31:0] AssistTestReset = 32'h5010_2026;
 
   // 29 dB of S/N per 1 ms epoch
   localparam real StepCn0 = 59.0;
@@ -61,7 +61,9 @@
   // otherwise carry its own assist, which pulls the step through before any false lock.
   // In Adaptive at T the carrier steps by 1/(2T) at an interval edge with its phase a quarter
   // cycle back, so the interval after the step has no mean phase error. +FALSE_LOCK_REG writes
-  // FALSE_LOCK, where a longer filter shift delays the flag.
+  // FALSE_LOCK, where a longer filter shift delays the flag. +STEP_AFTER puts the step that many
+  // ms after the channel entered Adaptive at T (at the next bit edge), and +NO_FAST_START keeps
+  // the mode registers at their reset values throughout.
   task automatic test_false_lock_step();
     int t = 1;
     int step_epoch, end_epoch;
@@ -74,20 +76,25 @@
     real t0;
     real bound_hz;
     int seed = 0;
+    int step_after = -1;
+    bit fast_start = !$test$plusargs("NO_FAST_START");
     logic [31:0] false_lock_word = FalseLockDefault;
     void'($value$plusargs("FALSE_LOCK_T=%d", t));
     void'($value$plusargs("FALSE_LOCK_REG=%h", false_lock_word));
     void'($value$plusargs("STEP_CN0=%f", truth));
     void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("STEP_AFTER=%d", step_after));
     bound_hz = 250.0 / real'(t);
 
     adaptive_init();
     gain_write(gain_model_pkg::CtrlAddr, GainCtrlReset | 32'h1);
     reg_write(Cn0CfgAddr, 32'h0000_000A);
-    reg_write(SettleScaleAddr, 32'h0);
-    reg_write(PullInTimeAddr, 32'd10);
-    reg_write(StartHoldAddr, 32'd5);
-    reg_write(PldCfgAddr, 32'h0206);
+    if (fast_start) begin
+      reg_write(SettleScaleAddr, 32'h0);
+      reg_write(PullInTimeAddr, 32'd10);
+      reg_write(StartHoldAddr, 32'd5);
+      reg_write(PldCfgAddr, 32'h0206);
+    end
     if (false_lock_word != FalseLockDefault) reg_write(FalseLockAddr, false_lock_word);
     if (t > 1) begin
       gain_write(AssistTestAddr, AssistTestReset & ~32'h0000_FF00);
@@ -102,16 +109,27 @@
     plant[0].bit_offset = 0;
 
     // Adaptive, then the fast-start registers back at reset
-    run_until_adaptive(0, 3000, 50);
+    run_until_adaptive(0, 6000, (step_after >= 0) ? 5 : 50);
     $display("false_lock_step T %0d ms: %s", t, sequence_text(0));
-    reg_write(SettleScaleAddr, 32'h0420_1010);
-    reg_write(PullInTimeAddr, 32'd75);
-    reg_write(StartHoldAddr, 32'd75);
-    reg_write(PldCfgAddr, 32'h1006);
+    if (fast_start) begin
+      reg_write(SettleScaleAddr, 32'h0420_1010);
+      reg_write(PullInTimeAddr, 32'd75);
+      reg_write(StartHoldAddr, 32'd75);
+      reg_write(PldCfgAddr, 32'h1006);
+    end
 
-    // Adaptive at the T of the case, a second for the meter, then an interval edge
-    run_until_adaptive(t, 6000, 100);
-    run_all(1, 1000);
+    // Adaptive at the T of the case, a second for the meter or the given time, then an
+    // interval edge
+    if (step_after >= 0) begin
+      int entered;
+      run_until_adaptive(t, 6000, 5);
+      entered = mode_epoch[0][$];
+      if (entered + step_after > status_trace[0].size()) run_all(1, entered + step_after - status_trace[0].size());
+      $display("false_lock_step T %0d ms: Adaptive from epoch %0d, step asked %0d ms after it", t, entered, step_after);
+    end else begin
+      run_until_adaptive(t, 6000, 100);
+      run_all(1, 1000);
+    end
     while (!plant[0].is_bit_edge(plant[0].next_epoch)) run_all(1, 1);
     step_epoch = status_trace[0].size();
     ahead = status_trace[0][step_epoch - 1];
@@ -123,7 +141,8 @@
                  $sformatf("%0.2f dB-Hz (%s), truth %0.1f dB-Hz, tolerance %0.1f dB", cn0, valid ? "valid" : "NOT VALID",
                            truth, StepCn0Tolerance));
 
-    // Step
+    // Step, with the false-lock event cleared ahead of it
+    reg_write(lock_addr(0, LockEventsOffset), 32'h4);
     t0 = plant[0].sample_time(plant[0].next_first);
     plant[0].traj.add_step(t0, 500.0 / real'(t));
     plant[0].traj.seg_phase[plant[0].traj.seg_phase.size() - 1] -= 0.25;
@@ -169,6 +188,35 @@
                              (settled < 0) ? "never" : $sformatf("%0d ms after the step", settled - step_epoch)));
       step_outcome(t, "phase lock claimed again", last[1] && !last[2],
                    $sformatf("phase lock %0d, false lock %0d at the end of the bound", last[1], last[2]));
+    end
+
+    // Steps of the lock unit against the model's, and the sticky event. At T = 1 the false
+    // lock must end in a step, while at 4 and 20 ms the assist of the set can pull it in first.
+    begin
+      logic [31:0] events;
+      int model_steps = (lockstep[0] != null) ? lockstep[0].m.steps_asked : -1;
+      bit event_due = model_steps > 0 || first_flag_after(0, 2, step_epoch) >= 0;
+      reg_read(lock_addr(0, LockEventsOffset), events);
+      step_outcome(t, "false-lock steps as the model's", model_steps >= 0 && fl_steps_seen[0] == model_steps
+                   && (t != 1 || model_steps > 0) && events[2] == event_due,
+                   $sformatf("%0d steps of the lock unit, %0d of the model%s, LOCK_EVENTS[2] %0d (expected %0d)", fl_steps_seen[0],
+                             model_steps, (model_steps < 0) ? " (no model channel)" : "", events[2], event_due));
+    end
+
+    // Never Fallback with no loop and a C/N0 of 0
+    begin
+      int stuck = 0, first_stuck = -1;
+      int s = -1;
+      for (int k = 0; k < end_epoch; k++) begin
+        while (s + 1 < set_trace[0].size() && set_epoch[0][s + 1] <= k) s++;
+        if (status_mode(status_trace[0][k]) == 4 && status_trace[0][k][31:24] == 0
+            && (s < 0 || !set_has_loop(set_trace[0][s]))) begin
+          if (first_stuck < 0) first_stuck = k;
+          stuck++;
+        end
+      end
+      step_outcome(t, "never Fallback without a loop at a C/N0 of 0", stuck == 0,
+                   $sformatf("%0d epochs%s", stuck, (stuck > 0) ? $sformatf(", first at epoch %0d", first_stuck) : ""));
     end
 
     // The set in force at the step and every later one run a loop
