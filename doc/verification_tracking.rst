@@ -699,7 +699,9 @@ word drifts away from the unit's C/N0 of the last set and then waits, epoch
 after epoch, for sets that the unit rightly never sends. No wait timed out
 in the adaptive tests of ``make test-sim`` on this release. Two checks run
 on every update: consecutive NCO frequency words of a channel never differ
-by more than 100 Hz, and once the lock status word
+by more than 100 Hz, once the false-lock step that the channel model says
+the update takes is removed (see `Lock-step check against the channel
+model`_), and once the lock status word
 shows bit sync no interval of a data channel straddles a bit edge.
 
 .. list-table::
@@ -792,13 +794,14 @@ shows bit sync no interval of a data channel straddles a bit edge.
        step
      - Pass. Ends 0.053 Hz off
    * - ``tracking_false_lock_step_t1``, ``_t4``, ``_t20``,
-       ``_t1_late``
+       ``_t1_late``, ``_t1_50ms``, ``_t1_300ms``, ``_t1_1s``,
+       ``_t1_2300ms``, ``_t1_reset``
      - 180-degree false lock of a strong GPS C/A data channel at ``T`` of
-       1, 4 and 20 ms, a step of ``1/(2T)`` in Adaptive, and at 1 ms with
-       a later false-lock flag (`False lock of a strong data channel`_)
-     - ``_t1_late`` fails five of its eight outcomes and ends in Lost
-       (known issue). ``_t4`` meets every outcome and fails on two
-       lock-step NCO mismatches (known issue). ``_t1`` and ``_t20`` pass
+       1, 4 and 20 ms, a step of ``1/(2T)`` in Adaptive, at 1 ms with
+       a later false-lock flag, at 1 ms at several times after Adaptive,
+       and at 1 ms with the mode registers at reset throughout (`False lock
+       of a strong data channel`_)
+     - See that section
    * - ``tracking_aid_boost``
      - GPS C/A at 45 dB-Hz started 1 Hz off, aiding from the source from
        epoch 10, 98 m/s^2 and 98 m/s^3 from 3 s, ``GAIN_JERK`` at
@@ -911,7 +914,21 @@ design at these points:
    * - Phase lock and false lock
      - Bits 1 and 2 of the same lock status word
      - The model's claim and flag. A claim is admissible within the margin
-       below. The model then takes the design's flags
+       below, but never while the model holds claims after a false-lock
+       step (``2^Cf`` intervals, the interval of the step included). The
+       model then takes the design's flags
+   * - False-lock step
+     - Every ``freq_step_t`` of the channel's generation at the lock unit's
+       ``step_o`` (probe ``trk_lock_probe``)
+     - The model's steps in order, with the same ``down``. The model asks
+       for a step after the interval that would set strong false lock,
+       and its estimator adds ``S`` to ``f+`` at the next interval whose
+       set has the loop enabled (an open-loop interval keeps the step
+       waiting). A step of one side that the other has not matched within
+       two intervals is a mismatch, and one of the design alone then goes
+       to the model. The NCO words of the update that takes the step are
+       compared like any other, with the tolerance's part for the word's
+       step taken without ``S``
    * - Gain result
      - Every result of the channel's generation at the gain unit's output
        (probe ``trk_gain_probe``)
@@ -1989,7 +2006,12 @@ S/N per epoch. ``GAIN_CTRL`` is 0x8200_2001 and ``CN0_CFG`` 0x0000_000A
 ``PULLIN_TIME`` 10, ``START_HOLD`` 5 and ``PLD_CFG`` 0x0206, and all four
 are written back to their reset values as soon as the lock status word
 shows Adaptive. Once the channel runs Adaptive at the ``T`` of the row, we
-give the meter one more second and wait for a bit edge. The carrier then
+give the meter one more second and wait for a bit edge. The ``_t1_50ms``,
+``_t1_300ms``, ``_t1_1s`` and ``_t1_2300ms`` rows wait 50, 300, 1,013 and
+2,300 ms from the mode event of Adaptive instead (``+STEP_AFTER``), so that
+the meter's sums hold few or many epochs of the new mode and the step meets
+other phases of its blocks. The ``_t1_reset`` row leaves the four mode
+registers at their reset values throughout (``+NO_FAST_START``). The carrier then
 steps by exactly ``1/(2T)`` at the start of the next epoch, with its phase
 taken a quarter cycle back, so that the first interval after the step has
 no mean phase error and the two-quadrant PLL sees no phase step.
@@ -2000,9 +2022,10 @@ the ``_t4`` and ``_t20`` rows let the data carry bits, which gives bit sync,
 and write the ``b1`` word of every coefficient row as ``T`` + 0.5 ms (with
 ``mu1`` at 0). At those ``T`` the adaptive set carries its own assist, which
 pulls a ``1/(2T)`` step through before any false lock shows, so these two
-rows also write the cap ``sa`` of ``GAIN_ASSIST_TEST`` as 0 (0x5011_0026).
-The adaptive sets then run their PLL alone, while the forced assist of a
-false lock, which takes ``sx`` and the FLL test, is as at reset.
+rows also write the cap ``sa`` of ``GAIN_ASSIST_TEST`` as 0 (0x5010_0026).
+The adaptive sets then run their PLL alone, and the forced assist of a
+false lock stays off as at reset, so the false-lock step is what corrects
+the frequency.
 
 .. list-table:: Outcomes of each row
    :header-rows: 1
@@ -2023,6 +2046,14 @@ false lock, which takes ``sx`` and the FLL test, is as at reset.
        the plant over the last 100 epochs of those 5.0 s below ``1/(4T)``
    * - Phase lock claimed again
      - Phase lock set and false lock clear 5.0 s after the step
+   * - False-lock steps as the model's
+     - The lock unit sends as many steps as the channel model asks for,
+       at ``T`` = 1 at least one, and ``LOCK_EVENTS[2]`` (cleared just
+       before the step) is set exactly when the model asked for a step or
+       the lock status word showed false lock after the step
+   * - Never Fallback without a loop at a C/N0 of 0
+     - No epoch up to 5.0 s after the step has mode Fallback, a C/N0 of 0
+       in the lock status word and a set in force without a loop
    * - A loop in every set
      - The gain set in force at the step and every set sent within 5.0 s
        after it have the loop enable, the PLL or FLL states of their loop
@@ -2053,8 +2084,9 @@ while the meter still reads about 52 dB-Hz. The shift of 8 delays the flag
 to 74 ms and lets the meter fall first, as a slower detector or a weaker
 FLL reading would.
 
-Every row also runs the lock-step check against the channel model and the
-NCO step and bit-edge checks of the adaptive tests. The log prints the mode,
+Every row also runs the lock-step check against the channel model, which
+compares each false-lock step and the claim hold after it, and the NCO step
+and bit-edge checks of the adaptive tests. The log prints the mode,
 ``T``, phase lock, false lock, C/N0, carrier error and ``GAIN_CHAN_BN``
 every 250 ms after the step.
 

@@ -196,11 +196,13 @@
       logic [31:0] events;
       int model_steps = (lockstep[0] != null) ? lockstep[0].m.steps_asked : -1;
       bit event_due = model_steps > 0 || first_flag_after(0, 2, step_epoch) >= 0;
+      string no_model = "";
+      if (model_steps < 0) no_model = " (no model channel)";
       reg_read(lock_addr(0, LockEventsOffset), events);
       step_outcome(t, "false-lock steps as the model's", model_steps >= 0 && fl_steps_seen[0] == model_steps
                    && (t != 1 || model_steps > 0) && events[2] == event_due,
                    $sformatf("%0d steps of the lock unit, %0d of the model%s, LOCK_EVENTS[2] %0d (expected %0d)", fl_steps_seen[0],
-                             model_steps, (model_steps < 0) ? " (no model channel)" : "", events[2], event_due));
+                             model_steps, no_model, events[2], event_due));
     end
 
     // Never Fallback with no loop and a C/N0 of 0
@@ -216,7 +218,7 @@
         end
       end
       step_outcome(t, "never Fallback without a loop at a C/N0 of 0", stuck == 0,
-                   $sformatf("%0d epochs%s", stuck, (stuck > 0) ? $sformatf(", first at epoch %0d", first_stuck) : ""));
+                   $sformatf("%0d epochs, first at epoch %0d", stuck, first_stuck));
     end
 
     // The set in force at the step and every later one run a loop
