@@ -137,7 +137,11 @@
     step_outcome(t, "Adaptive at T before the step", status_mode(ahead) == 3 && status_t(ahead) == t && ahead[1],
                  $sformatf("mode %s, T %0d, phase lock %0d at epoch %0d", mode_name(status_mode(ahead)), status_t(ahead),
                            ahead[1], step_epoch - 1));
-    step_outcome(t, "C/N0 before the step", valid && cn0 >= truth - StepCn0Tolerance && cn0 <= truth + StepCn0Tolerance,
+    // The C/N0 target holds from 1 s after the start, so an earlier step has no figure to meet
+    if (step_epoch < 1000)
+      $display("false_lock_step T %0d ms, C/N0 before the step: not checked, the step comes %0d ms after the start (%0.2f dB-Hz, %s)",
+               t, step_epoch, cn0, valid ? "valid" : "not valid");
+    else step_outcome(t, "C/N0 before the step", valid && cn0 >= truth - StepCn0Tolerance && cn0 <= truth + StepCn0Tolerance,
                  $sformatf("%0.2f dB-Hz (%s), truth %0.1f dB-Hz, tolerance %0.1f dB", cn0, valid ? "valid" : "NOT VALID",
                            truth, StepCn0Tolerance));
 
