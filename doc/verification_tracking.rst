@@ -2079,10 +2079,10 @@ taken 1.1 s after the bound, past the 1,024 ms of the meter's window.
 The ``_t1_late`` row is the ``_t1`` row with ``FALSE_LOCK`` at 0x0008_1000
 (filter shift ``Cf`` of 8 in place of 5, the threshold at reset), written
 with the other registers before the start. With the reset value the flag
-comes 10 ms after the step in this plant, and the forced assist then runs
-while the meter still reads about 52 dB-Hz. The shift of 8 delays the flag
-to 74 ms and lets the meter fall first, as a slower detector or a weaker
-FLL reading would.
+comes 10 ms after the step in this plant, while the meter still reads about
+52 dB-Hz. The shift of 8 delays the flag to 74 ms and lets the meter fall
+first, as a slower detector or a weaker FLL reading would. With the forced
+assist on, as in earlier releases, this row fell back and was lost.
 
 Every row also runs the lock-step check against the channel model, which
 compares each false-lock step and the claim hold after it, and the NCO step
@@ -2090,73 +2090,54 @@ and bit-edge checks of the adaptive tests. The log prints the mode,
 ``T``, phase lock, false lock, C/N0, carrier error and ``GAIN_CHAN_BN``
 every 250 ms after the step.
 
-On the RTL of this release the ``_t1_late`` row misses five outcomes, and
-every outcome of the other three rows is met. ``make test-verilator`` gave
-the same figures as ``make test-sim`` below, and each row takes under 15 s
-in the four-state simulator and about 30 s in Verilator.
+On the RTL of this release every outcome of every row is met. The figures
+below are from ``make test-verilator``, and ``make test-sim`` gave the same
+outcomes (see the known issues for the rows that fail on the lock-step
+check). Each row takes about a minute in Verilator.
 
-.. list-table:: Results of ``make test-sim``
+.. list-table:: Results of ``make test-verilator``
    :header-rows: 1
    :widths: 16 84
 
    * - Row
      - Outcome
    * - ``_t1``
-     - False lock flagged 10 ms after the step, for 72 epochs. The first
-       result after the flag comes from a solve that read the status
-       before it (FLL states 0, 52.188 dB-Hz), the solve that the flag
-       triggers sends the forced assist, and the nine sets that run under
-       the flag all carry it. The channel is within ``1/(4T)`` of the
-       carrier from 37 ms after the step, falls back 88 ms after it,
-       re-enters at 636 ms and is in Adaptive from 727 ms. 5.0 s after the
-       step it is 0.47 Hz off (mean over the last 100 ms) with phase lock,
-       and the C/N0 stayed between 47.00 and 59.31 dB-Hz. Passes
-   * - ``_t4``
-     - False lock flagged 40 ms after the step. The forced assist pulls the
-       carrier back without leaving Adaptive (within ``1/(4T)`` from 76 ms),
-       0.21 Hz off at the end, C/N0 53.06 to 59.19 dB-Hz. Fails on two
-       lock-step mismatches of the NCO about 1 s after the step (the
-       model's frequency 0.026 and 0.011 Hz off)
-   * - ``_t20``
-     - False lock flagged 200 ms after the step, corrected by the forced
-       assist without leaving Adaptive (within ``1/(4T)`` from 240 ms),
-       0.01 Hz off at the end, C/N0 57.75 to 59.19 dB-Hz. Passes
+     - Step at epoch 1,060. False lock flagged 10 ms after the step, for 12
+       epochs, and the lock unit sends one false-lock step, as the model
+       does. The channel stays in Adaptive, is within ``1/(4T)`` of the
+       carrier from 23 ms after the step and 0.48 Hz off at the end, and
+       the C/N0 stays between 48.81 and 59.38 dB-Hz. Passes
    * - ``_t1_late``
-     - False lock flagged 74 ms after the step and the strong flag never
-       set, so of the 15 gain sets sent under the flag the 6 that carry the
-       forced assist ran its test on the 0.5 ms halves. The channel falls back
-       163 ms after the step, and the fallback FLL (1.0 to 1.4 Hz) does not
-       bring the carrier in. It passes through Reentry twice, and from
-       1,571 ms the gain unit sends sets without a loop (18 of the 73 sets
-       after the step). The C/N0 reads a valid 0 at 2.25 s and stays near
-       0, the NCO coasts away on its rate state (about 400 Hz/s) and
-       the channel is Lost 3.01 s after the step, 1,525 Hz off at 5.0 s.
-       Misses corrected, claimed again, a loop in every set and both C/N0
-       outcomes after the step. The lock-step check finds no mismatch, so
-       the channel model follows the same rules to the same end
+     - As ``_t1`` with the flag from 74 ms (105 epochs), one step,
+       within ``1/(4T)`` from 180 ms, 0.49 Hz off at the end, C/N0 38.56
+       to 58.94 dB-Hz. Passes
+   * - ``_t1_50ms``, ``_t1_300ms``, ``_t1_1s``, ``_t1_2300ms``
+     - Steps at epochs 80, 320, 1,040 and 2,320 (Adaptive from epoch 20).
+       Each has one step, stays in Adaptive, is within ``1/(4T)`` from
+       23 ms and ends 0.53 to 0.60 Hz off, with the C/N0 at or above
+       40.38 dB-Hz. The C/N0 before the step is not checked for the first
+       two, whose steps come before the 1 s of the C/N0 target. Pass
+   * - ``_t1_reset``
+     - Adaptive from epoch 281 with the mode registers at reset, step at
+       epoch 1,300, one step, within ``1/(4T)`` from 23 ms, 0.61 Hz off at
+       the end, C/N0 at or above 48.69 dB-Hz. Passes
+   * - ``_t4``
+     - False lock flagged 40 ms after the step (48 epochs), one step,
+       within ``1/(4T)`` from 92 ms without leaving Adaptive, 0.21 Hz off
+       at the end, C/N0 52.31 to 59.19 dB-Hz. Passes
+   * - ``_t20``
+     - False lock flagged 200 ms after the step (240 epochs), one step,
+       within ``1/(4T)`` from 460 ms without leaving Adaptive, 0.01 Hz off
+       at the end, C/N0 56.62 to 59.19 dB-Hz. Passes
 
-At ``T`` = 1 without bit sync the meter takes the consecutive product,
-which the alternating prompts of the false lock make negative, so the C/N0
-falls from the step on. With ``FALSE_LOCK`` at reset the flag comes after
-10 intervals, as the detector's filter predicts for a reading near 16,384,
-the forced assist runs while the meter still allows it, and the channel
-falls back while the meter still allows the fallback FLL. With the later
-flag of ``_t1_late`` the meter has fallen below 46 dB-Hz when the flag
-comes, and it keeps falling until no set runs a loop. The channel falls back
-before ``|F >>> Cf|`` reaches the strong flag's level, so the forced assist
-keeps the test on the 0.5 ms halves. Every row steps at epoch 1,060, and
-with the step at that time the model's own campaign of this case corrects
-9 of 20 (``make campaign CAMPAIGNS=flphase SEEDS=20``). Runs of the ``_t1``
-row at 58 and 60 dB-Hz and with two other noise seeds (``+STEP_CN0``, ``+SEED``)
-took the course of ``_t1``, with the fallback 84 to 124 ms after the step.
-The run at 58 dB-Hz had no lock-step mismatch and passed, the others had
-one or two of the kind above, with the check as it was before it admitted
-the whole status before a solve. With ``Cf`` of 7 the flag came 37 ms after the
-step and the channel was back in Adaptive 2.0 s after it. The ``_t4`` and
-``_t20`` cases with ``Cf`` of 8 were flagged 296 and 1,480 ms after the
-step and met every outcome. There the step of ``1/(2T)`` turns the
-carrier by only 1/8 or 1/40 of a cycle per 1 ms epoch, so the meter's
-consecutive products stay positive.
+With ``GAIN_ASSIST_TEST`` written as in earlier releases (bit 16 set) the
+``_t4`` and ``_t20`` rows were corrected by the forced assist before the
+strong flag, and neither the design nor the model made a step.
+
+The update after the interval of the step carries ``S``, which at ``T`` = 1
+(``N`` = 48,000, ``i`` = 29, ``R_i`` = 44,859) is 501.33 Hz. In every row
+the lock-step check found it on the update that the model predicted, with
+no NCO mismatch.
 
 Loop engine unit tests
 ----------------------
