@@ -233,7 +233,8 @@ Failing tests
     5,890, not traced). The other rows have no lock-step mismatch, so the
     model, fed the same dumps, gives the same ends. The false-lock rows
     here and below give the same figures in ``make test-sim`` and ``make
-    test-verilator``.
+    test-verilator``. With the false-lock step, ``_t1_s1`` gave the same
+    figures in both, and ``_t1_s3`` in ``make test-sim``.
   * ``test:tracking_scen_false_lock_t4_s1``: the channel is still in
     PllStart at ``T`` = 20 when the step comes and is in Reentry 85 Hz off
     5 s after it. The lock-step check finds the RTL's set at epoch 7,096
@@ -242,17 +243,6 @@ Failing tests
     (Reentry, ``T`` = 20) the RTL has false lock set where the model's
     ``|F >>> Cf|`` reads 3,945 against the threshold of 4,096, not traced
     to a side.
-  * ``test:tracking_scen_false_lock_t1_s2``: the false lock of the
-    specification, in Adaptive at ``T`` = 1, is flagged for 127 epochs. The
-    channel falls back 60 ms after the step and is in Reentry 88 Hz off 5 s
-    after it. The model, fed the same dumps, makes the same transitions,
-    as about a quarter of the model's own ``T`` = 1 trials do on the
-    fallback half weakness. The lock-step check has two mismatches, not
-    traced to a side: after the intervals to epochs 7,773 and 7,793
-    (Reentry, ``T`` = 20, a three-state PLL with a two-state assist) the RTL
-    has false lock set where the model's ``|F >>> Cf|`` reads 3,624 and
-    3,739 against the threshold of 4,096. Before the check compared the
-    flag ahead of taking the status's, only the second was counted.
   * ``test:tracking_scen_false_lock_t20_s2``: no false lock is flagged after
     the step at ``T`` = 20, with no lock-step mismatch.
   * ``test:tracking_scen_claims_s2``: more claims of phase lock off the
@@ -278,27 +268,6 @@ Failing tests
     fallback half search finds no half below 10 ms (see the weaknesses).
   * ``test:tracking_scen_claims_s3``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
-  * ``test:tracking_false_lock_step_t1_late``: the 180-degree false lock of
-    a strong data channel at ``T`` = 1 without bit sync, with the
-    ``FALSE_LOCK`` filter shift at 8, is flagged 74 ms after the step but
-    never strongly. The channel falls back 163 ms after the step, when the
-    model's ``|F >>> Cf|`` has reached about 7,240 of the 8,192 that set
-    the strong flag, so every forced assist ran the FLL test on the 0.5 ms
-    halves (6 of the 15 sets under the flag carry one). The fallback FLL
-    does not bring the carrier in. The meter's consecutive product is negative under
-    the false lock, so the C/N0 falls to a valid 0, from 1,571 ms after the
-    step no set runs a loop, the NCO coasts away on its rate state and the
-    channel is Lost. Five of the row's eight outcomes are unmet. The
-    lock-step check has no mismatch, so the model fed the same dumps gives
-    this end. The model campaign of this case (``CAMPAIGNS=fllate``, 100 of
-    100 corrected) steps at 4 s, where the test steps at epoch 1,060. With
-    the step at 1.06 s the model itself corrects 9 of 20 and loses 11
-    (``make campaign CAMPAIGNS=flphase SEEDS=20``), so the time of the step
-    is what differs, and the test's set-up is no departure from the filed
-    case (see the weaknesses).
-  * ``test:tracking_false_lock_step_t4``: the false lock at ``T`` = 4 meets
-    every outcome of the row, and two NCO updates about 1 s after the step
-    are 0.026 and 0.011 Hz off the model's.
 
 Weaknesses
 ----------
@@ -335,6 +304,19 @@ Weaknesses
   (``make campaign CAMPAIGNS=flphase SEEDS=20``). The two weak cells have
   the step 36 and 4 epochs into a block of the meter's sums, the others
   160 to 208, but the cause was not traced.
+* The lock-step check predicts that a false-lock step is taken by the
+  update after the interval that asked for it. In this testbench a
+  channel's next dump comes at least 120 cycles after the last, later than
+  the lock unit's step, so no row sends a step that arrives after the
+  estimator has read the waiting step and must wait one more update. No
+  row has an open-loop interval between a step and its update, a start or
+  stop that drops a waiting step, a second step before the update, or a
+  step of an old generation, so those rules of the loop engine are not
+  exercised. The check does not look for steps of host channels.
+* A step that the design and the model do not both make is paired over
+  two intervals, and one of the design alone is then given to the model,
+  so the NCO words of the update that took it can differ once more before
+  the model follows.
 * The lock-step check admits, for the first gain result after a status,
   the set of the whole status before, because the solve may have started
   before that status arrived. It does not check that the status then
