@@ -63,7 +63,8 @@
   // cycle back, so the interval after the step has no mean phase error. +FALSE_LOCK_REG writes
   // FALSE_LOCK, where a longer filter shift delays the flag. +STEP_AFTER puts the step that many
   // ms after the channel entered Adaptive at T (at the next bit edge), and +NO_FAST_START keeps
-  // the mode registers at their reset values throughout.
+  // the mode registers at their reset values throughout. +PILOT_L5 runs an L5 pilot instead,
+  // whose secondary sync the lock unit finds, with every coefficient row asking for T.
   task automatic test_false_lock_step();
     int t = 1;
     int step_epoch, end_epoch;
@@ -78,6 +79,7 @@
     int seed = 0;
     int step_after = -1;
     bit fast_start = !$test$plusargs("NO_FAST_START");
+    bit pilot = $test$plusargs("PILOT_L5");
     logic [31:0] false_lock_word = FalseLockDefault;
     void'($value$plusargs("FALSE_LOCK_T=%d", t));
     void'($value$plusargs("FALSE_LOCK_REG=%h", false_lock_word));
@@ -96,14 +98,15 @@
       reg_write(PldCfgAddr, 32'h0206);
     end
     if (false_lock_word != FalseLockDefault) reg_write(FalseLockAddr, false_lock_word);
-    if (t > 1) begin
+    if (t > 1 || pilot) begin
       gain_write(AssistTestAddr, AssistTestReset & ~32'h0000_FF00);
       for (int r = 0; r < gain_model_pkg::NumRows; r++) begin
         gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32), gain_model_pkg::real_word((real'(t) + 0.5) * 1.0e-3));
         gain_write(gain_model_pkg::CoefAddr + RegAddrW'(r * 32 + 4), 0);
       end
     end
-    adaptive_start(0, SignalGpsCa, truth, 1, 1.0, 0, 20);
+    if (pilot) adaptive_start(0, SignalL5, truth, 1, 1.0, 1, 1, 7);
+    else adaptive_start(0, SignalGpsCa, truth, 1, 1.0, 0, 20);
     if (seed != 0) plant[0].rng = new(longint'(seed) * 64'd1000003);
     plant[0].fixed_bits = (t == 1);
     plant[0].bit_offset = 0;
