@@ -201,16 +201,19 @@ Failing tests
     solves span many epochs of this testbench, and the model takes its hold
     state from its own solve at once, because the check has no probe of
     the hold results. That is a likely cause in the check, not confirmed,
-    and the NCO mismatches were not analysed.
+    and the NCO mismatches were not analysed. With the false-lock step
+    ``make test-sim`` gives 42 on 8 channels (2 set, 39 NCO and 1 flag, in
+    106,010 intervals), none of them a step, and these were not analysed.
   * ``test:tracking_scen_events_s1``, ``test:tracking_scen_events_s2`` and
     ``test:tracking_scen_events_s3``: the outcome "ramp 515 Hz/s from 6 s,
     Adaptive at 12 s" is unmet in all three seeds, with the channel Lost at
     12 s, and the model, fed the same dumps, loses that channel by the
     specified rules too. ``_s1`` and ``_s3`` have no lock-step mismatch in
-    ``make test-sim`` on the present RTL, and ``_s2`` was not
-    run on it. ``_s2`` had 5 lock-step NCO mismatches before, not
-    analysed: channel 3 at epoch 7,113 (5.1 Hz, during that ramp) and
-    channel 1 at epochs 11,108 to 11,133 (0.05 to 0.06 Hz).
+    ``make test-sim`` on the present RTL. ``_s2`` had 5 lock-step NCO
+    mismatches before, not analysed: channel 3 at epoch 7,113 (5.1 Hz,
+    during that ramp) and channel 1 at epochs 11,108 to 11,133 (0.05 to
+    0.06 Hz). With the false-lock step only the first of them is left in
+    ``make test-sim``, still not analysed.
   * ``test:tracking_scen_weak_ca_s1``, ``test:tracking_scen_weak_ca_s2``,
     ``test:tracking_scen_weak_ca_s3``, ``test:tracking_scen_weak_pilot_s1``,
     ``test:tracking_scen_weak_pilot_s2``: weak starts from the reset values
@@ -242,7 +245,8 @@ Failing tests
     it 2.5 and 1.5 Hz off, not traced. After the interval to epoch 8,236
     (Reentry, ``T`` = 20) the RTL has false lock set where the model's
     ``|F >>> Cf|`` reads 3,945 against the threshold of 4,096, not traced
-    to a side.
+    to a side. With the false-lock step, ``make test-sim`` gives Reentry
+    105.79 Hz off 5 s after the step and no lock-step mismatch.
   * ``test:tracking_scen_false_lock_t20_s2``: no false lock is flagged after
     the step at ``T`` = 20, with no lock-step mismatch.
   * ``test:tracking_scen_claims_s2``: more claims of phase lock off the
@@ -268,6 +272,13 @@ Failing tests
     fallback half search finds no half below 10 ms (see the weaknesses).
   * ``test:tracking_scen_claims_s3``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
+  * ``test:tracking_false_lock_step_l5_pilot``: the L5 pilot meets all ten
+    outcomes of the false-lock step, and the lock unit's step and the
+    update that takes it agree with the model. The row fails on 18
+    lock-step NCO mismatches. The six that the log shows are in Adaptive
+    at epochs 274 to 284, long before the step at epoch 1,050, and 0.012
+    to 0.067 Hz off the model's. The log does not show the other twelve,
+    and none was analysed.
 
 Weaknesses
 ----------

@@ -795,12 +795,12 @@ shows bit sync no interval of a data channel straddles a bit edge.
      - Pass. Ends 0.053 Hz off
    * - ``tracking_false_lock_step_t1``, ``_t4``, ``_t20``,
        ``_t1_late``, ``_t1_50ms``, ``_t1_300ms``, ``_t1_1s``,
-       ``_t1_2300ms``, ``_t1_reset``
+       ``_t1_2300ms``, ``_t1_reset``, ``_l5_pilot``
      - 180-degree false lock of a strong GPS C/A data channel at ``T`` of
        1, 4 and 20 ms, a step of ``1/(2T)`` in Adaptive, at 1 ms with
        a later false-lock flag, at 1 ms at several times after Adaptive,
-       and at 1 ms with the mode registers at reset throughout (`False lock
-       of a strong data channel`_)
+       at 1 ms with the mode registers at reset throughout, and on an L5
+       pilot at 1 ms (`False lock of a strong data channel`_)
      - See that section
    * - ``tracking_aid_boost``
      - GPS C/A at 45 dB-Hz started 1 Hz off, aiding from the source from
@@ -2011,7 +2011,11 @@ give the meter one more second and wait for a bit edge. The ``_t1_50ms``,
 2,300 ms from the mode event of Adaptive instead (``+STEP_AFTER``), so that
 the meter's sums hold few or many epochs of the new mode and the step meets
 other phases of its blocks. The ``_t1_reset`` row leaves the four mode
-registers at their reset values throughout (``+NO_FAST_START``). The carrier then
+registers at their reset values throughout (``+NO_FAST_START``). The
+``_l5_pilot`` row runs the ``_t1`` case on an L5 pilot (``+PILOT_L5``),
+whose secondary sync the lock unit finds, with the coefficient rows and
+``GAIN_ASSIST_TEST`` written as for ``_t4`` so that the gain unit keeps
+``T`` = 1. The carrier then
 steps by exactly ``1/(2T)`` at the start of the next epoch, with its phase
 taken a quarter cycle back, so that the first interval after the step has
 no mean phase error and the two-quadrant PLL sees no phase step.
@@ -2121,6 +2125,11 @@ check). Each row takes about a minute in Verilator.
      - Adaptive from epoch 281 with the mode registers at reset, step at
        epoch 1,300, one step, within ``1/(4T)`` from 23 ms, 0.61 Hz off at
        the end, C/N0 at or above 48.69 dB-Hz. Passes
+   * - ``_l5_pilot``
+     - Secondary sync declared, step at epoch 1,050, one step, within
+       ``1/(4T)`` from 23 ms, 0.58 Hz off at the end, C/N0 48.25 to
+       58.31 dB-Hz (``make test-sim``). Meets every outcome and fails on
+       lock-step NCO mismatches before the step (known issue)
    * - ``_t4``
      - False lock flagged 40 ms after the step (48 epochs), one step,
        within ``1/(4T)`` from 92 ms without leaving Adaptive, 0.21 Hz off
