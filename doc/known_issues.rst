@@ -278,7 +278,8 @@ Failing tests
     lock-step NCO mismatches. The six that the log shows are in Adaptive
     at epochs 274 to 284, long before the step at epoch 1,050, and 0.012
     to 0.067 Hz off the model's. The log does not show the other twelve,
-    and none was analysed.
+    and none was analysed. ``make test-sim`` and ``make test-verilator``
+    give the same figures.
 
 Weaknesses
 ----------
