@@ -201,16 +201,19 @@ Failing tests
     solves span many epochs of this testbench, and the model takes its hold
     state from its own solve at once, because the check has no probe of
     the hold results. That is a likely cause in the check, not confirmed,
-    and the NCO mismatches were not analysed.
+    and the NCO mismatches were not analysed. With the false-lock step
+    ``make test-sim`` gives 42 on 8 channels (2 set, 39 NCO and 1 flag, in
+    106,010 intervals), none of them a step, and these were not analysed.
   * ``test:tracking_scen_events_s1``, ``test:tracking_scen_events_s2`` and
     ``test:tracking_scen_events_s3``: the outcome "ramp 515 Hz/s from 6 s,
     Adaptive at 12 s" is unmet in all three seeds, with the channel Lost at
     12 s, and the model, fed the same dumps, loses that channel by the
     specified rules too. ``_s1`` and ``_s3`` have no lock-step mismatch in
-    ``make test-sim`` on the present RTL, and ``_s2`` was not
-    run on it. ``_s2`` had 5 lock-step NCO mismatches before, not
-    analysed: channel 3 at epoch 7,113 (5.1 Hz, during that ramp) and
-    channel 1 at epochs 11,108 to 11,133 (0.05 to 0.06 Hz).
+    ``make test-sim`` on the present RTL. ``_s2`` had 5 lock-step NCO
+    mismatches before, not analysed: channel 3 at epoch 7,113 (5.1 Hz,
+    during that ramp) and channel 1 at epochs 11,108 to 11,133 (0.05 to
+    0.06 Hz). With the false-lock step only the first of them is left in
+    ``make test-sim``, still not analysed.
   * ``test:tracking_scen_weak_ca_s1``, ``test:tracking_scen_weak_ca_s2``,
     ``test:tracking_scen_weak_ca_s3``, ``test:tracking_scen_weak_pilot_s1``,
     ``test:tracking_scen_weak_pilot_s2``: weak starts from the reset values
@@ -233,7 +236,8 @@ Failing tests
     5,890, not traced). The other rows have no lock-step mismatch, so the
     model, fed the same dumps, gives the same ends. The false-lock rows
     here and below give the same figures in ``make test-sim`` and ``make
-    test-verilator``.
+    test-verilator``. With the false-lock step, ``_t1_s1`` gave the same
+    figures in both, and ``_t1_s3`` in ``make test-sim``.
   * ``test:tracking_scen_false_lock_t4_s1``: the channel is still in
     PllStart at ``T`` = 20 when the step comes and is in Reentry 85 Hz off
     5 s after it. The lock-step check finds the RTL's set at epoch 7,096
@@ -241,18 +245,8 @@ Failing tests
     it 2.5 and 1.5 Hz off, not traced. After the interval to epoch 8,236
     (Reentry, ``T`` = 20) the RTL has false lock set where the model's
     ``|F >>> Cf|`` reads 3,945 against the threshold of 4,096, not traced
-    to a side.
-  * ``test:tracking_scen_false_lock_t1_s2``: the false lock of the
-    specification, in Adaptive at ``T`` = 1, is flagged for 127 epochs. The
-    channel falls back 60 ms after the step and is in Reentry 88 Hz off 5 s
-    after it. The model, fed the same dumps, makes the same transitions,
-    as about a quarter of the model's own ``T`` = 1 trials do on the
-    fallback half weakness. The lock-step check has two mismatches, not
-    traced to a side: after the intervals to epochs 7,773 and 7,793
-    (Reentry, ``T`` = 20, a three-state PLL with a two-state assist) the RTL
-    has false lock set where the model's ``|F >>> Cf|`` reads 3,624 and
-    3,739 against the threshold of 4,096. Before the check compared the
-    flag ahead of taking the status's, only the second was counted.
+    to a side. With the false-lock step, ``make test-sim`` gives Reentry
+    105.79 Hz off 5 s after the step and no lock-step mismatch.
   * ``test:tracking_scen_false_lock_t20_s2``: no false lock is flagged after
     the step at ``T`` = 20, with no lock-step mismatch.
   * ``test:tracking_scen_claims_s2``: more claims of phase lock off the
@@ -278,27 +272,14 @@ Failing tests
     fallback half search finds no half below 10 ms (see the weaknesses).
   * ``test:tracking_scen_claims_s3``: more claims of phase lock off the
     carrier than the 1% of intervals allowed, on some of its 12 loops.
-  * ``test:tracking_false_lock_step_t1_late``: the 180-degree false lock of
-    a strong data channel at ``T`` = 1 without bit sync, with the
-    ``FALSE_LOCK`` filter shift at 8, is flagged 74 ms after the step but
-    never strongly. The channel falls back 163 ms after the step, when the
-    model's ``|F >>> Cf|`` has reached about 7,240 of the 8,192 that set
-    the strong flag, so every forced assist ran the FLL test on the 0.5 ms
-    halves (6 of the 15 sets under the flag carry one). The fallback FLL
-    does not bring the carrier in. The meter's consecutive product is negative under
-    the false lock, so the C/N0 falls to a valid 0, from 1,571 ms after the
-    step no set runs a loop, the NCO coasts away on its rate state and the
-    channel is Lost. Five of the row's eight outcomes are unmet. The
-    lock-step check has no mismatch, so the model fed the same dumps gives
-    this end. The model campaign of this case (``CAMPAIGNS=fllate``, 100 of
-    100 corrected) steps at 4 s, where the test steps at epoch 1,060. With
-    the step at 1.06 s the model itself corrects 9 of 20 and loses 11
-    (``make campaign CAMPAIGNS=flphase SEEDS=20``), so the time of the step
-    is what differs, and the test's set-up is no departure from the filed
-    case (see the weaknesses).
-  * ``test:tracking_false_lock_step_t4``: the false lock at ``T`` = 4 meets
-    every outcome of the row, and two NCO updates about 1 s after the step
-    are 0.026 and 0.011 Hz off the model's.
+  * ``test:tracking_false_lock_step_l5_pilot``: the L5 pilot meets all ten
+    outcomes of the false-lock step, and the lock unit's step and the
+    update that takes it agree with the model. The row fails on 18
+    lock-step NCO mismatches. The six that the log shows are in Adaptive
+    at epochs 274 to 284, long before the step at epoch 1,050, and 0.012
+    to 0.067 Hz off the model's. The log does not show the other twelve,
+    and none was analysed. ``make test-sim`` and ``make test-verilator``
+    give the same figures.
 
 * The top-level false-lock rows run the filed case on 150-sample epochs
   that the lock and gain units count as 1 ms (see the false-lock step test
@@ -371,6 +352,19 @@ Weaknesses
   (``make campaign CAMPAIGNS=flphase SEEDS=20``). The two weak cells have
   the step 36 and 4 epochs into a block of the meter's sums, the others
   160 to 208, but the cause was not traced.
+* The lock-step check predicts that a false-lock step is taken by the
+  update after the interval that asked for it. In this testbench a
+  channel's next dump comes at least 120 cycles after the last, later than
+  the lock unit's step, so no row sends a step that arrives after the
+  estimator has read the waiting step and must wait one more update. No
+  row has an open-loop interval between a step and its update, a start or
+  stop that drops a waiting step, a second step before the update, or a
+  step of an old generation, so those rules of the loop engine are not
+  exercised. The check does not look for steps of host channels.
+* A step that the design and the model do not both make is paired over
+  two intervals, and one of the design alone is then given to the model,
+  so the NCO words of the update that took it can differ once more before
+  the model follows.
 * The lock-step check admits, for the first gain result after a status,
   the set of the whole status before, because the solve may have started
   before that status arrived. It does not check that the status then
