@@ -837,8 +837,8 @@ unchanged and the two-quadrant PLL sees no phase step. The testbench reads
 ``LOCK_STATE``, ``LOCK_EVENTS``, ``TRACK_STATUS``, ``GAIN_CHAN_STATUS`` and
 the channel's ``CARR_FREQ_NOW`` once per epoch and compares the NCO
 frequency with the signal's. When the NCO comes back within 1/(4T), its
-jump must match the step ``S = R_i 2^(47-L)`` of the loop specification for
-an interval within one sample of the epoch's length, to 0.0005/T. The rows stop the
+jump must match the step of the loop specification, half a cycle over an
+interval within one sample of the epoch's length, to 0.0005/T. The rows stop the
 channel at the end and do not compare dumps with the reference model,
 because at these epochs the dumps part from it (see :doc:`known_issues`).
 The ``_values`` row keeps the model and stops 300 epochs after the step.

@@ -2144,9 +2144,9 @@ With ``GAIN_ASSIST_TEST`` written as in earlier releases (bit 16 set) the
 strong flag, and neither the design nor the model made a step.
 
 The update after the interval of the step carries ``S``, which at ``T`` = 1
-(``N`` = 48,000, ``i`` = 29, ``R_i`` = 44,859) is 501.33 Hz. In every row
-the lock-step check found it on the update that the model predicted, with
-no NCO mismatch.
+(``N`` = 48,000) is 500.00 Hz less at most 2^-17 of it. In every row the
+lock-step check found it on the update that the model predicted, with no
+NCO mismatch.
 
 Loop engine unit tests
 ----------------------

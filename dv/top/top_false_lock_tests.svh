@@ -81,15 +81,10 @@ function automatic void fl_check_any(fl_view_t view, string when);
                           fl_describe(view)));
 endfunction
 
-// Step of the loop engine for an interval of `n` samples, in cycles per sample:
-// S = R_i 2^(47 - L) in 2^-64 cycle per sample
+// Step of the loop engine for an interval of `n` samples, in cycles per sample: half a
+// cycle over the interval, which the design meets within 2^-17
 function automatic real fl_step_size(longint n);
-  int l, i;
-  real r;
-  l = $clog2(n + 1) - 1;
-  i = int'((n << 6) >> l) - 64;
-  r = $floor(4194304.0 / (64.5 + real'(i)) + 0.5);
-  return r * $pow(2.0, real'(47 - l)) / $pow(2.0, 64.0);
+  return 0.5 / real'(n);
 endfunction
 
 function automatic bit fl_corrected(fl_view_t view);

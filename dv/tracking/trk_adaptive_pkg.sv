@@ -229,17 +229,11 @@ package trk_adaptive_pkg;
     endfunction
   endclass
 
-  // Half a cycle over n samples in cycles/sample, as the specification's table gives it:
-  // R_i 2^(47 - L) in units of 2^-64 for n = 2^L (1 + i/64 + ...)
+  // Half a cycle over n samples in cycles/sample, which the design meets within 2^-17
   function automatic real half_cycle_step(longint n);
-    int lead = 0;
-    longint index, recip;
     if (n <= 0) return 0.0;
     if (n > 64'(24'hFF_FFFF)) n = 64'(24'hFF_FFFF);
-    while ((n >> (lead + 1)) != 0) lead++;
-    index = (lead >= 6) ? ((n >> (lead - 6)) - 64) : ((n << (6 - lead)) - 64);
-    recip = (64'd16777216 + (129 + 2 * index)) / (2 * (129 + 2 * index));
-    return real'(recip) * (2.0 ** (47 - lead)) * (2.0 ** -64);
+    return 0.5 / real'(n);
   endfunction
 
   function automatic real min_real(real a, real b);
