@@ -283,15 +283,18 @@ Failing tests
 
 * The top-level false-lock rows run the filed case on 150-sample epochs
   that the lock and gain units count as 1 ms (see the false-lock step test
-  in ``verification.rst``). In every row false lock is flagged and the NCO
-  steps back by the specified ``S`` (0.49669/T), 22 or 23 epochs after the
-  signal's step where the channel is in Adaptive at the step, so the first
-  correction is well within 5,000 epochs. The
-  rows below fail because the gain unit's loops, designed for 48,000-sample
-  epochs, are 320 times too narrow here. The 0.0026/T that the step leaves
-  then walks the phase off and the claim is lost, and the channel cycles
-  through Fallback, Reentry and Adaptive. Whether the step's residual is
-  pulled in at true 1 ms epochs is not shown at the top level.
+  in ``verification.rst``). In every row false lock is flagged, the NCO
+  steps back by half a cycle per epoch (0.499995/T to 0.499999/T, within
+  the specification's 2^-17) and the channel is first corrected 22 or 23
+  epochs after the signal's step where it is in Adaptive at the step. The
+  C/N0 stays between 47 and 61 dB-Hz and no fallback set is empty. The
+  rows below fail on the state at epoch 5,000, because on these epochs the
+  channel does not hold Adaptive for long with or without a step. The gain
+  unit's loops are designed for 48,000-sample epochs, and here the NCO sits
+  0.0004/T to 0.0010/T (130 to 320 Hz) off the carrier after pull-in and
+  after the step alike, which the loops do not pull in. The claim is then
+  lost every few hundred epochs, and the channel cycles through Fallback,
+  Reentry and Adaptive. The ``_300`` row leaves Adaptive before its step.
 
   * ``test:sim/top_false_lock_step_300``: the channel leaves Adaptive 294
     epochs after reaching it, before the step (down), on the 0.0007/T left
@@ -299,10 +302,10 @@ Failing tests
     the PLL runs again, and at epoch 5,000 the channel is in Fallback.
   * ``test:sim/top_false_lock_step_1000``: corrected 22 epochs after the
     step, the claim is lost 6 epochs later, and at epoch 5,000 the channel
-    is in Reentry without phase lock.
+    is in Reentry, 0.0008/T off.
   * ``test:sim/top_false_lock_step_reset_modes``: with the mode registers
     at reset, corrected 23 epochs after the step, and at epoch 5,000 in
-    Fallback after losing the claim nine times.
+    Fallback, 0.0008/T off, after losing the claim nine times.
   * ``test:sim/top_false_lock_step_values``: with the reference model
     following the channel, the dump of epoch 12 (sample 7,949, in PllStart
     before any step) differs in its full-epoch taps by a few LSB while its

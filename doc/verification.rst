@@ -863,39 +863,40 @@ results of ``make test-sim`` with the rows named in ``TESTS`` are these.
    * - ``_early``
      - 244
      - 9, 23, 23
-     - 52 epochs later, 5 times in all
-     - Adaptive, phase lock, 0.0012/T
+     - 9 times in all
+     - Adaptive, phase lock
      - passes
    * - ``_300`` (step down)
      - 244, left at 294
-     - 388, 401, 755
-     - 3 epochs later, 8 times in all
-     - Fallback, 0.0006/T
+     - 388, 401, never
+     - \-
+     - Reentry, 0.0032/T
      - fails
    * - ``_1000``
      - 244, left at 294, back before 1,000
      - 8, 22, 22
-     - 6 epochs later, once
-     - Reentry, no phase lock, 0.0035/T
+     - 6 epochs later, 10 times in all
+     - Reentry, no phase lock, 0.0009/T
      - fails
    * - ``_reset_modes``
      - 478
      - 9, 23, 23
-     - 72 epochs later, 9 times in all
-     - Fallback, 0.0009/T
+     - 10 times in all
+     - Fallback, 0.0007/T
      - fails
 
 The step itself does what the specification says in every row. False lock
 is flagged 8 or 9 epochs after the step of the signal (in the ``_300`` row
 only once the channel runs its PLL again, because the detector skips FLL
-intervals), and about 14 epochs later the NCO jumps by 0.49669/T, the step
-``S`` of a 150-sample interval (0.66% short of 1/(2T)), toward the signal.
-The C/N0 never reads 0 and the channel is never Lost. The misses come from
-the narrow loops. The step leaves 0.0026/T, the phase walks by about one
-degree per epoch, and the claim is lost tens of epochs later. After that
-the channel cycles through Fallback, Reentry and Adaptive, and at epoch
-5,000 it may sit in any of them. The ``_300`` row also leaves Adaptive
-before the step, on the 0.0007/T that pull-in left. The ``_values`` row
+intervals), and about 14 epochs later the NCO jumps by 0.499995/T to
+0.499999/T toward the signal, half a cycle per epoch within the
+specification's 2^-17. The C/N0 never reads 0, no fallback set is empty and
+the channel is never Lost. The misses come from the loops on these epochs.
+With or without a step the NCO sits 0.0004/T to 0.0010/T off the carrier,
+which the loops designed for 1 ms at 48 MHz do not pull in, so the claim is
+lost every few hundred epochs and the channel cycles through Fallback,
+Reentry and Adaptive. At epoch 5,000 it may sit in any of them. The
+``_300`` row leaves Adaptive before the step, at 0.0004/T. The ``_values`` row
 shows the dumps parting from the reference model from epoch 12. Runs took
 131 to 184 s each in the four-state simulator. In Verilator (``make
 test-verilator``), on other noise, ``_early`` and ``_reset_modes`` reach
