@@ -479,7 +479,7 @@ module tb_gain_checks #(
     static int fallback_min = 2;
     static real fallback_need = 4.0;
     static int short_halves = 0;
-    static bit fl_assist = 1;
+    static bit fl_assist = 0;
 
     // Fallback set at one FLL half, with the bandwidth that passes the FLL test
     static function automatic real fallback_at(int c, inout expected_t x, input int half, int cn0_code,
@@ -522,8 +522,8 @@ module tb_gain_checks #(
       void'(fallback_at(c, x, fallback_half, cn0_code, synced, period, qa, row, l));
     endfunction
 
-    // FLL assist of a PLL set: forced while a false lock is flagged, else the entry or
-    // adaptive assist where its test passes
+    // FLL assist of a PLL set: forced while a false lock is flagged and fl_assist is
+    // set, else the entry or adaptive assist where its test passes
     static function automatic void assist_into(int c, inout expected_t x, input int cn0_code, bit synced,
                                                int period, int row, real l, bit entry);
       real ti = x.t * real'(chans[c].epoch_ms) * 1.0e-3;
@@ -1741,7 +1741,7 @@ module tb_gain_checks #(
   task automatic test_hold_registers();
     logic [31:0] rdata;
     logic [19:0] offsets[8] = '{20'h030, 20'h034, 20'h038, 20'h03C, 20'h098, 20'h09C, 20'h0A0, 20'h0A4};
-    logic [31:0] resets[8] = '{32'h0020_2028, 32'h0008_F04D, 32'h5011_2026, 32'h4002,
+    logic [31:0] resets[8] = '{32'h0020_2028, 32'h0008_F04D, 32'h5010_2026, 32'h4002,
                                32'h00AB_971E, 32'h00AF_BCE5, 32'h00B1_971E, 32'h00A6_CFEF};
     logic [31:0] masks[8] = '{32'hFF_FFFF, 32'hFF_FFFF, 32'hFF31_FFFF, 32'hFFFF,
                               32'hFF_FFFF, 32'hFF_FFFF, 32'hFF_FFFF, 32'hFF_FFFF};
@@ -1763,13 +1763,13 @@ module tb_gain_checks #(
       reg_write(20'h05000 + offsets[i], resets[i]);
     end
     // Fields in real units at reset: margin 2.5 degrees, floors 2.0, 0.30 and 15 Hz, 0.5 Hz,
-    // 0.15 and 2 Hz, forced one-state assist capped at 5 Hz, 2 ms and 4 Hz
+    // 0.15 and 2 Hz, forced assist off with one state capped at 5 Hz, 2 ms and 4 Hz
     check(resets[0][7:0] == 8'd40 && resets[0][15:8] == 8'd32 && resets[0][23:16] == 8'd32,
           "hold fields");
     check(gain_model::absr(real'(resets[1][7:0]) / 256.0 - 0.30) < 0.002 && resets[1][15:8] == 8'd240 &&
           resets[1][23:16] == 8'd8, "FLL test fields");
     check(gain_model::absr(real'(resets[2][7:0]) / 256.0 - 0.15) < 0.002 && resets[2][15:8] == 8'd32 &&
-          resets[2][16] && resets[2][21:20] == 2'd1 && resets[2][31:24] == 8'd80, "assist test fields");
+          !resets[2][16] && resets[2][21:20] == 2'd1 && resets[2][31:24] == 8'd80, "assist test fields");
     check(resets[3][7:0] == 8'd2 && resets[3][15:8] == 8'd64, "fallback fields");
     reg_read(chan_addr(9, 4), rdata);
     check(!rdata[21], "hold bit clear at reset");

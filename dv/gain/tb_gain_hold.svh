@@ -240,7 +240,7 @@
 
   // Presence and false lock: a change of either bit triggers a solve, FLL-only sets run no
   // loop and PLL sets keep their forms with zero gains while the signal is absent, and a
-  // false lock forces the assist. The hold bit of GAIN_CHAN_STATUS follows the hold results.
+  // false lock forces the assist only while fl_assist is set. The hold bit of GAIN_CHAN_STATUS follows the hold results.
   task automatic test_presence();
     logic [31:0] word;
     int c = 6;
@@ -265,7 +265,18 @@
     send_status(c, ChanModeFallback, 30.0, 1, 20, 0, 1);
     expect_set(c, ChanModeFallback, 30.0, 1, 20);
 
-    // Only the false-lock bit changes, on adaptive, entry and one-epoch sets
+    // At reset a false lock only triggers a solve, and the set keeps its own assist
+    send_status(c, ChanModeAdaptive, 40.0, 1, 20, 0, 0, 1, 1);
+    expect_set(c, ChanModeAdaptive, 40.0, 1, 20);
+    send_status(c, ChanModeReentry, 40.0, 0, 20, 0, 0, 0, 1);
+    expect_set(c, ChanModeReentry, 40.0, 0, 20);
+    send_status(c, ChanModeReentry, 40.0, 0, 20);
+    expect_set(c, ChanModeReentry, 40.0, 0, 20);
+
+    // With fl_assist set only the false-lock bit changes, on adaptive, entry and
+    // one-epoch sets
+    reg_write(20'h05038, 32'h5011_2026);
+    gain_model::fl_assist = 1;
     foreach (gain_model::pullin_table[k]) begin
       real cn0 = 24.0 + 2.0 * real'(k);
       send_status(c, ChanModeAdaptive, cn0, 1, 20, 0, 0, 0);
@@ -299,8 +310,6 @@
     gain_model::fl_assist = 0;
     send_status(c, ChanModeAdaptive, 40.0, 1, 20, 0, 0, 1);
     expect_set(c, ChanModeAdaptive, 40.0, 1, 20);
-    reg_write(20'h05038, 32'h5011_2026);
-    gain_model::fl_assist = 1;
 
     // A status word that repeats the last sends nothing
     sets_before = sent[c];
