@@ -71,6 +71,8 @@ module tb_lock;
   logic sync_valid, mode_valid, gain_valid, lock_event, mode_change;
   sync_event_t sync_ev;
   mode_event_t mode_ev;
+  logic step_valid;
+  freq_step_t step;
   gain_status_t gain_status;
   logic hold_valid;
   hold_result_t hold;
@@ -95,6 +97,8 @@ module tb_lock;
       .sync_ready_i       (sync_ready),
       .mode_valid_o       (mode_valid),
       .mode_o             (mode_ev),
+      .step_valid_o       (step_valid),
+      .step_o             (step),
       .gain_status_valid_o(gain_valid),
       .gain_status_o      (gain_status),
       .hold_valid_i       (hold_valid),
@@ -156,6 +160,8 @@ module tb_lock;
 
   int mode_epoch[$];
   int sync_epoch[$];
+  freq_step_t step_seen[$];
+  longint step_cycle[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -168,6 +174,10 @@ module tb_lock;
         mode_epoch.push_back(model[mode_ev.chan].epoch);
       end
       if (gain_valid) status_seen.push_back(gain_status);
+      if (step_valid) begin
+        step_seen.push_back(step);
+        step_cycle.push_back(cycle);
+      end
       if (lock_event) lock_pulses++;
       if (mode_change) mode_pulses++;
     end
@@ -1580,25 +1590,61 @@ module tb_lock;
     end
   endtask
 
+  // False-lock detector of one channel by the rule, with the step of an
+  // adaptive channel and the intervals in which a new claim is held back
+  typedef struct {
+    bit adaptive;
+    int cf;
+    int thr;
+    int f;
+    bit flag;
+    bit strong_flag;
+    int hold;
+    bit blocked;
+    bit step;
+    bit down;
+    int steps;
+  } fl_model_t;
+
+  function automatic void fl_update(ref fl_model_t m, input int nu, input bit pll);
+    int level;
+    m.f = m.f + nu - (m.f >>> m.cf);
+    level = m.f >>> m.cf;
+    if (level < 0) level = -level;
+    m.step = 1'b0;
+    m.blocked = m.hold > 0;
+    if (m.hold > 0) m.hold--;
+    if (!pll) begin
+      m.flag = 1'b0;
+      m.strong_flag = 1'b0;
+    end else if (m.adaptive && level > (m.thr << 1)) begin
+      m.step = 1'b1;
+      m.down = m.f < 0;
+      m.steps++;
+      m.f = 0;
+      m.flag = 1'b0;
+      m.strong_flag = 1'b0;
+      m.blocked = 1'b1;
+      m.hold = (1 << m.cf) - 1;
+    end else begin
+      m.flag = level > m.thr;
+      if (level > (m.thr << 1)) m.strong_flag = 1'b1;
+      else if (level <= (m.thr >> 1)) m.strong_flag = 1'b0;
+    end
+  endfunction
+
   // Intervals at which the false-lock flag or the strong flag changes, for
   // PLL intervals of a constant frequency output from F = 0, by the rule
-  function automatic int flag_changes(int on_count, int on_freq, int off_count);
-    int f = 0;
-    bit flag = 0, flag_strong = 0;
+  function automatic int flag_changes(int on_count, int on_freq, int off_count, bit adaptive, output int steps);
+    fl_model_t m;
     int changes = 0;
+    m = '{adaptive: adaptive, cf: 5, thr: 4096, default: 0};
     for (int i = 0; i < on_count + off_count; i++) begin
-      int level;
-      bit flag_next, strong_next;
-      f = f + ((i < on_count) ? on_freq : 0) - (f >>> 5);
-      level = ((f >>> 5) < 0) ? -(f >>> 5) : (f >>> 5);
-      flag_next = level > 4096;
-      if (level > 8192) strong_next = 1;
-      else if (level <= 2048) strong_next = 0;
-      else strong_next = flag_strong;
-      if (flag_next != flag || strong_next != flag_strong) changes++;
-      flag = flag_next;
-      flag_strong = strong_next;
+      bit flag = m.flag, strong_flag = m.strong_flag;
+      fl_update(m, (i < on_count) ? on_freq : 0, 1'b1);
+      if (m.flag != flag || m.strong_flag != strong_flag) changes++;
     end
+    steps = m.steps;
     return changes;
   endfunction
 
@@ -1635,9 +1681,10 @@ module tb_lock;
 
     // An adaptive channel held in PullIn by a failed hold, with PLL
     // intervals: each change of either false-lock flag sends one more gain
-    // status
+    // status, and each interval that would set strong false lock sends a step
+    // instead
     begin
-      int first, epochs0, n, n_set, n_clear, flagged, changes;
+      int first, epochs0, n, n_set, n_clear, flagged, changes, steps, steps_seen;
       hold_ok[14] = 1'b0;
       setup(14, KindL5Pilot, 45.0, 2);
       model[14].bank_offset = model[14].true_offset;
@@ -1660,11 +1707,205 @@ module tb_lock;
       for (int i = first; i < status_seen.size(); i++) flagged += (status_seen[i].chan == 14 && status_seen[i].false_lock);
       check(flags[14].mode == ChanModePullIn, "held in PullIn");
       check(flagged > 0 && !flags[14].false_lock, "statuses carry false lock while it is set");
-      changes = flag_changes(100, 16384, 200);
+      changes = flag_changes(100, 16384, 200, 1'b1, steps);
       check(n == model[14].epoch - epochs0 + changes,
             $sformatf("%0d statuses for %0d epochs and %0d changes of the false-lock flags", n,
                       model[14].epoch - epochs0, changes));
+      steps_seen = 0;
+      foreach (step_seen[i]) begin
+        if (step_seen[i].chan == 14) begin
+          steps_seen++;
+          check(step_seen[i].gen == 2 && !step_seen[i].down, $sformatf("step %p", step_seen[i]));
+        end
+      end
+      check(steps_seen == steps, $sformatf("%0d steps of the adaptive channel, %0d by the rule", steps_seen, steps));
+      for (int i = first; i < status_seen.size(); i++)
+        if (status_seen[i].chan == 14) check(!status_seen[i].fl_strong, "strong false lock in a status of an adaptive channel");
     end
+  endtask
+
+  // One epoch and its interval on a channel, checked against the detector by
+  // the rule: the flags, the step with its sign and generation within 26
+  // cycles, the flags of the channel's last gain status, and no new claim
+  // while claims are held. A transition into PllStart or Reentry restarts
+  // the detector of the rule.
+  fl_model_t flm;
+
+  task automatic fl_checked_interval(int chan);
+    epoch_obs_t e;
+    interval_obs_t itv;
+    real ph;
+    int steps0, statuses0, last;
+    bit claimed;
+    chan_mode_e mode;
+    longint sent;
+    claimed = flags[chan].phase_lock;
+    mode = flags[chan].mode;
+    e = make_epoch(chan, ph);
+    itv = make_interval(e, ph, model[chan].freq, model[chan].settle);
+    fl_update(flm, int'(itv.freq), itv.loop_mode == 2'(ModePll));
+    steps0 = step_seen.size();
+    statuses0 = status_seen.size();
+    sent = cycle;
+    send(e, 1'b1, itv);
+    repeat (24) @(posedge clk);
+    now_ms++;
+    if (flags[chan].mode != mode && flags[chan].mode inside {ChanModePllStart, ChanModeReentry}) begin
+      flm.f = 0;
+      flm.flag = 1'b0;
+      flm.strong_flag = 1'b0;
+      flm.hold = 0;
+      claimed = 1'b0;
+    end
+
+    check(step_seen.size() - steps0 == int'(flm.step), $sformatf(
+          "channel %0d: %0d steps after an interval, %0d by the rule", chan, step_seen.size() - steps0, flm.step));
+    if (flm.step && step_seen.size() > steps0) begin
+      check(step_seen[steps0].chan == ChanW'(chan) && step_seen[steps0].gen == GenW'(model[chan].gen) &&
+            step_seen[steps0].down == flm.down, $sformatf("step %p, down %0b by the rule", step_seen[steps0], flm.down));
+      check(step_cycle[steps0] - sent <= 27, $sformatf("step %0d cycles after its interval", step_cycle[steps0] - sent));
+    end
+    check(flags[chan].false_lock == flm.flag, $sformatf("channel %0d: false lock %0b, %0b by the rule", chan,
+                                                       flags[chan].false_lock, flm.flag));
+    check(dut.state_q[chan].fl_strong == flm.strong_flag, $sformatf(
+          "channel %0d: strong false lock %0b, %0b by the rule", chan, dut.state_q[chan].fl_strong, flm.strong_flag));
+    if (flm.blocked && !claimed) check(!flags[chan].phase_lock, $sformatf("channel %0d: claim while held", chan));
+    last = -1;
+    for (int i = statuses0; i < status_seen.size(); i++) if (status_seen[i].chan == ChanW'(chan)) last = i;
+    if (last >= 0)
+      check(status_seen[last].false_lock == flm.flag && status_seen[last].fl_strong == flm.strong_flag, $sformatf(
+            "channel %0d: gain status with false lock %0b and strong %0b", chan, status_seen[last].false_lock,
+            status_seen[last].fl_strong));
+  endtask
+
+  function automatic int steps_of(int chan);
+    int n = 0;
+    foreach (step_seen[i]) n += (step_seen[i].chan == ChanW'(chan));
+    return n;
+  endfunction
+
+  // An L5 pilot at 45 dB-Hz started in a 180-degree false lock (a quarter
+  // cycle per interval) or off by freq, with the detector's rule from zero
+  task automatic fl_start(int chan, int gen, bit adapt, real freq, real phase_step, int cf);
+    setup(chan, KindL5Pilot, 45.0, gen);
+    model[chan].bank_offset = model[chan].true_offset;
+    model[chan].phase = 0.1;
+    model[chan].phase_step = phase_step;
+    model[chan].freq = freq;
+    model[chan].force_pll = adapt;
+    hold_ok[chan] = 1'b0;
+    flm = '{adaptive: adapt, cf: cf, thr: 4096, default: 0};
+    start(chan, gen, adapt);
+  endtask
+
+  // A 180-degree false lock on adaptive channels and a host channel. From the
+  // start the false-lock flag blocks a claim until the step, and the claim
+  // then waits 2^Cf intervals. A claim made before a false lock is kept
+  // through its step. A frequency output that crosses twice the threshold at
+  // once gives a step (here down) and LOCK_EVENTS[2] without the flag ever
+  // being set. A host channel gets no step and keeps the strong flag. A
+  // transition into PllStart clears the count, so the PLL claims lock long
+  // before 2^Cf intervals have passed.
+  task automatic test_false_lock_step();
+    int rdata, index, step_at, claim_at, pulses, transition_at;
+    reg_write(32'h06000, 32'h004);
+
+    // False lock from the start, then the claim after the hold
+    fl_start(20, 3, 1'b1, 0.25, Pi, 5);
+    step_at = -1;
+    for (index = 0; index < 200 && step_at < 0; index++) begin
+      fl_checked_interval(20);
+      if (flm.step) step_at = index;
+    end
+    check(step_at > 0, $sformatf("step after %0d intervals", step_at));
+    check(!flags[20].phase_lock, "no claim before the step");
+    model[20].phase_step = 0.0;
+    model[20].freq = 0.0;
+    claim_at = -1;
+    for (; index < step_at + 80; index++) begin
+      fl_checked_interval(20);
+      if (claim_at < 0 && flags[20].phase_lock) claim_at = index;
+    end
+    $display("false_lock_step: step at interval %0d, claim at interval %0d", step_at, claim_at);
+    check(claim_at == step_at + 32, $sformatf("claim %0d intervals after the step, the first outside the hold",
+                                              claim_at - step_at));
+    check(steps_of(20) == 1, $sformatf("one step, %0d seen", steps_of(20)));
+
+    // A claim made before the false lock is kept through the step and the hold
+    reg_write(32'h3140C, 32'h1FF);
+    model[20].phase_step = Pi;
+    model[20].freq = 0.25;
+    step_at = -1;
+    for (int i = 0; i < 200 && (step_at < 0 || i < step_at + 40); i++) begin
+      fl_checked_interval(20);
+      if (flm.step) step_at = i;
+      if (step_at >= 0) begin
+        model[20].phase_step = 0.0;
+        model[20].freq = 0.0;
+      end
+      check(flags[20].phase_lock, $sformatf("claim kept %0d intervals into the false lock", i));
+    end
+    check(steps_of(20) == 2, $sformatf("a second step, %0d seen", steps_of(20)));
+    reg_read(32'h3140C, rdata);
+    check(rdata[2] && !rdata[1], $sformatf("false lock event and no lost claim, LOCK_EVENTS 0x%03x", rdata));
+    command(CmdStop, 20, 4);
+    model[20].active = 1'b0;
+
+    // Twice the threshold crossed in one interval: a step down and the event
+    // without the flag, at Cf = 1
+    reg_write(32'h06014, 32'h1_1000);
+    fl_start(21, 5, 1'b1, -0.3, 0.0, 1);
+    reg_read(32'h3150C, rdata);
+    check(rdata == 0, $sformatf("LOCK_EVENTS 0x%03x before the step", rdata));
+    pulses = lock_pulses;
+    fl_checked_interval(21);
+    check(flm.step && flm.down, "the rule sends a step down at the first interval");
+    reg_read(32'h3150C, rdata);
+    check(rdata[2] && !flags[21].false_lock, $sformatf("step event, LOCK_EVENTS 0x%03x", rdata));
+    check(lock_pulses == pulses + 1, $sformatf("%0d lock event pulses for the step", lock_pulses - pulses));
+    model[21].freq = 0.0;
+    repeat (4) fl_checked_interval(21);
+    check(steps_of(21) == 1, $sformatf("one step down, %0d seen", steps_of(21)));
+    command(CmdStop, 21, 6);
+    model[21].active = 1'b0;
+    reg_write(32'h06014, 32'h5_1000);
+
+    // A host channel keeps the flags and gets no step
+    fl_start(23, 7, 1'b0, 0.25, Pi, 5);
+    repeat (80) fl_checked_interval(23);
+    check(flm.strong_flag && flags[23].false_lock && steps_of(23) == 0,
+          $sformatf("host channel: strong false lock %0b and %0d steps", dut.state_q[23].fl_strong, steps_of(23)));
+    command(CmdStop, 23, 8);
+    model[23].active = 1'b0;
+
+    // A transition into PllStart clears the count, at Cf = 8 and 256 intervals
+    reg_write(32'h06014, 32'h8_1000);
+    fl_start(24, 9, 1'b1, 0.0, 0.0, 8);
+    model[24].force_fll = 1'b1;
+    repeat (300) fl_checked_interval(24);
+    model[24].force_fll = 1'b0;
+    model[24].phase_step = Pi;
+    model[24].freq = 0.3;
+    step_at = -1;
+    for (index = 0; index < 400 && step_at < 0; index++) begin
+      fl_checked_interval(24);
+      if (flm.step) step_at = index;
+    end
+    check(step_at > 0 && flags[24].mode == ChanModePullIn, $sformatf("step after %0d intervals in PullIn", step_at));
+    model[24].phase_step = 0.0;
+    model[24].freq = 0.0;
+    hold_ok[24] = 1'b1;
+    transition_at = -1;
+    claim_at = -1;
+    for (; index < step_at + 200 && claim_at < 0; index++) begin
+      fl_checked_interval(24);
+      if (transition_at < 0 && flags[24].mode == ChanModePllStart) transition_at = index;
+      if (transition_at >= 0 && flags[24].phase_lock) claim_at = index;
+    end
+    $display("false_lock_step: step at %0d, PllStart at %0d, claim at %0d", step_at, transition_at, claim_at);
+    check(transition_at > step_at && transition_at < step_at + 20, "PllStart soon after the step");
+    check(claim_at > 0 && claim_at < step_at + 256, $sformatf("claim %0d intervals after the step", claim_at - step_at));
+    reg_write(32'h06014, 32'h5_1000);
   endtask
 
   // Presence state expected from a steady level, as specified
@@ -2121,6 +2362,7 @@ module tb_lock;
       "gen_flight": test_gen_flight();
       "hold_gate": test_hold_gate();
       "false_lock": test_false_lock();
+      "false_lock_step": test_false_lock_step();
       "presence": test_presence();
       "presence_modes": test_presence_modes();
       "claim_margin": test_claim_margin();
