@@ -5,6 +5,7 @@
 module tb_loop;
 
   import lgn_pkg::*;
+  import lgn_track_pkg::*;
 
   localparam int N = 64;
   localparam int MaxLatency = 300;
@@ -56,8 +57,18 @@ module tb_loop;
     int gen;
     longint t_dump;
     bit optional;
+    int id;
+    longint t_disc;
     nco_update_t upd;
   } expect_upd_t;
+
+  // Update in the estimator that waits for its take of a false-lock step
+  typedef struct {
+    int id;
+    wide_t f_sum;
+    wide_t p_plus;
+    longint n;
+  } open_take_t;
 
   // DUT
   logic clk = 1'b0;
@@ -150,6 +161,17 @@ module tb_loop;
   interval_t exp_est[$];
   expect_upd_t exp_upd[$];
   longint restart_cycle[N];
+
+  // False-lock steps: the waiting step of each channel, the takes still due,
+  // and the sample counts of the updates that carried a step
+  bit m_step_wait[N], m_step_down[N];
+  longint m_step_at[N];
+  open_take_t open_takes[N][$];
+  int update_id = 0;
+  int steps_in = 0;
+  int steps_applied = 0;
+  int takes = 0;
+  longint step_counts[$];
   bit m_free[N];
   bit free_running = 1'b0;
   longint seen_at[string];
@@ -508,6 +530,10 @@ module tb_loop;
     x.gen = iv.gen;
     x.t_dump = iv.t_dump;
     x.optional = 1'b0;
+    x.id = update_id++;
+    x.t_disc = cycle;
+    open_takes[c].delete();
+    open_takes[c].push_back('{id: x.id, f_sum: f_minus + delta, p_plus: p_plus, n: longint'(n)});
     x.upd = '{
         chan: chan_t'(c),
         gen: gen_t'(iv.gen),
@@ -522,6 +548,59 @@ module tb_loop;
     exp_upd.push_back(x);
   endfunction
 
+  // Half a cycle over n samples as the interval update gives it, in 2^-64
+  // cycle/sample: R_i 2^(47 - L) with L the leading one of n and i its next
+  // six bits
+  function automatic wide_t step_size(longint n);
+    int l = 0;
+    int i;
+    longint r;
+    if (n <= 0) return 0;
+    while ((n >> (l + 1)) != 0) l++;
+    i = int'((n << 6) >> l) - 64;
+    r = longint'($floor(4194304.0 / (64.5 + real'(i)) + 0.5));
+    return wide_t'(r) <<< (47 - l);
+  endfunction
+
+  // Take of the waiting step by the channel's update in the estimator, which
+  // moves the frequency state and the update's carrier word by S
+  function automatic void model_take(int c);
+    open_take_t t;
+    wide_t step, f_plus, carr;
+    if (open_takes[c].size() == 0) begin
+      check(1'b0, $sformatf("step take of channel %0d without a closed loop update in the estimator", c));
+      return;
+    end
+    t = open_takes[c].pop_front();
+    takes++;
+    check(m_step_wait[c], $sformatf("step take of channel %0d without a waiting step", c));
+    if (!m_step_wait[c]) return;
+    step = step_size(t.n);
+    if (m_step_down[c]) step = -step;
+    f_plus = wsat(t.f_sum + step, 64);
+    carr = wsat((f_plus + t.p_plus) >>> 16, 48);
+    e_f[c] = f_plus;
+    foreach (exp_upd[k]) if (exp_upd[k].id == t.id) exp_upd[k].upd.carr_freq = carr[CarrFreqW-1:0];
+    m_step_wait[c] = 1'b0;
+    steps_applied++;
+    step_counts.push_back(t.n);
+  endfunction
+
+  // A step waits when its channel runs in its generation in adaptive
+  // operation and no start or stop of the channel comes in the same cycle. A
+  // later step replaces it.
+  logic [N-1:0] step_adaptive = '0;
+
+  function automatic void model_step(freq_step_t st);
+    int  c = int'(st.chan);
+    bit ended = cmd_valid && (cmd.op == CmdStart || cmd.op == CmdStop) && int'(cmd.chan) == c;
+    if (!m_running[c] || m_gen[c] != int'(st.gen) || !step_adaptive[c] || ended) return;
+    m_step_wait[c] = 1'b1;
+    m_step_down[c] = st.down;
+    m_step_at[c] = cycle;
+    steps_in++;
+  endfunction
+
   // Start and stop in the model
   function automatic void model_cmd(chan_cmd_t k, longint now);
     int c = int'(k.chan);
@@ -529,6 +608,8 @@ module tb_loop;
     restart_cycle[c] = now;
     foreach (exp_disc[i]) if (exp_disc[i].chan == c) exp_disc[i].optional = 1'b1;
     foreach (exp_upd[i]) if (exp_upd[i].chan == c) exp_upd[i].optional = 1'b1;
+    open_takes[c].delete();
+    m_step_wait[c] = 1'b0;
     if (k.op == CmdStop) begin
       m_running[c] = 1'b0;
       return;
@@ -686,6 +767,8 @@ module tb_loop;
           x = exp_upd.pop_front();
           if (x.upd == update) begin
             matched = 1'b1;
+            check(!(m_step_wait[x.chan] && m_step_at[x.chan] < x.t_disc), $sformatf(
+                  "update of channel %0d left without the step that waited before its estimate", x.chan));
             check(!x.optional, $sformatf("update of channel %0d after the command that ended its generation",
                                          x.chan));
             if (cycle - x.t_dump > max_latency) max_latency = int'(cycle - x.t_dump);
@@ -699,6 +782,10 @@ module tb_loop;
         end
         check(matched, "update was expected");
       end
+
+      // A take reads the step as it stood before this cycle's arrival
+      if (dut.step_take && !m_free[int'(dut.step_chan)]) model_take(int'(dut.step_chan));
+      if (dut.step_valid && !m_free[int'(dut.step_event.chan)]) model_step(dut.step_event);
 
       check_generations();
       if (cmd_valid) model_cmd(cmd, cycle);
@@ -1431,6 +1518,147 @@ module tb_loop;
           gain_missed));
   endtask
 
+  // False-lock steps, forced into the waiting flops in place of the lock
+  // unit's output
+  freq_step_t forced_step;
+
+  task automatic inject_step(int c, int gen, bit down);
+    forced_step = '{chan: chan_t'(c), gen: gen_t'(gen), down: down};
+    force dut.step_event = forced_step;
+    force dut.step_valid = 1'b1;
+    @(negedge clk);
+    release dut.step_valid;
+    release dut.step_event;
+  endtask
+
+  task automatic next_interval(int c, int gen, ref longint index, ref int epoch, input longint samples);
+    index += samples;
+    dump_queue.push_back(make_dump(c, gen, index, epoch++, 1'b0, 200000));
+    wait_dumps_taken();
+    idle(150);
+  endtask
+
+  // Test: a host channel whose waiting flops take steps as an adaptive
+  // channel's would. A step waits through intervals without a closed loop
+  // and rides on the first closed-loop update, which adds S to the frequency
+  // state for each sample count. A step that comes after the take waits for
+  // the next update, and around the take cycle each step is applied exactly
+  // once. A start drops the waiting step, and a step of the start cycle, of
+  // an old generation or of a host channel is dropped.
+  task automatic test_false_lock_step();
+    int c = 9;
+    int gen = 1;
+    int epoch = 0;
+    longint index = 5000;
+    longint counts[7] = '{80, 150, 190, 1023, 48000, 20_000_000, 0};
+    longint want[7] = '{80, 150, 190, 1023, 48000, 24'hFF_FFFF, 0};
+    set_t closed = make_set(1, 1, 1'b1, 18.0, 10.0, 1.0);
+    set_t held = make_set(1, 1, 1'b0, 18.0, 10.0, 1.0);
+    int applied, take_offset;
+    longint take_at, transfer_at;
+
+    // S within 0.8% of half a cycle over N samples
+    foreach (want[k]) begin
+      real ratio;
+      if (want[k] == 0) continue;
+      ratio = real'(step_size(want[k])) / (9223372036854775808.0 / real'(want[k]));
+      check(ratio > 0.992 && ratio < 1.008, $sformatf("S of %0d samples is %f of 2^63 / N", want[k], ratio));
+    end
+    check(step_size(0) == 0, "S of no samples");
+
+    set_tcfg(c, 1'b0, 1, 1'b0, 20, 0);
+    step_adaptive[c] = 1'b1;
+    force dut.u_sync.adaptive_i = step_adaptive;
+    send_cmd(CmdStart, c, gen, index, 48'h0200_0000, 0, 48'h0057_4000_0000);
+    idle(300);
+    check(dut.u_lock.adaptive_i[c] == 1'b0, "the lock unit still sees a host channel");
+
+    // Waits through the open set and a set with the loop disabled
+    inject_step(c, gen, 1'b0);
+    repeat (2) next_interval(c, gen, index, epoch, 48000);
+    load_set(c, held, gen);
+    repeat (3) next_interval(c, gen, index, epoch, 48000);
+    check(m_step_wait[c] && takes == 0 && steps_applied == 0, "a step waits while the loop is disabled");
+    load_set(c, closed, gen);
+    for (int k = 0; k < 3 && steps_applied == 0; k++) next_interval(c, gen, index, epoch, 48000);
+    check(takes == 1 && steps_applied == 1, $sformatf("the first closed-loop update takes the step (%0d takes)", takes));
+
+    // One step per update, up and down, at each sample count
+    foreach (counts[k]) begin
+      inject_step(c, gen, k % 2 == 1);
+      next_interval(c, gen, index, epoch, counts[k]);
+      check(steps_applied == k + 2 && step_counts[k+1] == want[k], $sformatf(
+            "step of the update after %0d samples applied with N = %0d", counts[k], step_counts[k+1]));
+    end
+
+    // A step just after the take of another waits for the next update
+    applied = steps_applied;
+    inject_step(c, gen, 1'b0);
+    fork
+      begin
+        do @(posedge clk); while (!(dut.step_take && int'(dut.step_chan) == c));
+        take_at = cycle;
+        @(negedge clk);
+        inject_step(c, gen, 1'b1);
+      end
+    join_none
+    next_interval(c, gen, index, epoch, 48000);
+    take_offset = int'(take_at - last_transfer);
+    $display("false_lock_step: take %0d cycles after the dump", take_offset);
+    check(steps_applied == applied + 1 && m_step_wait[c], "a step after the take waits");
+    next_interval(c, gen, index, epoch, 48000);
+    check(steps_applied == applied + 2, "a late step rides on the next update");
+
+    // Steps around the take cycle are applied once each
+    for (int d = take_offset - 2; d <= take_offset + 1; d++) begin
+      applied = steps_applied;
+      fork
+        begin
+          do @(posedge clk); while (!(dump_valid && dump_ready && int'(dump.chan) == c));
+          transfer_at = cycle;
+          repeat (d - 1) @(posedge clk);
+          @(negedge clk);
+          inject_step(c, gen, d % 2 == 0);
+        end
+      join_none
+      repeat (2) next_interval(c, gen, index, epoch, 48000);
+      check(steps_applied == applied + 1 && !m_step_wait[c], $sformatf(
+            "a step %0d cycles after the dump applied once", d));
+    end
+
+    // A start drops the waiting step, and so is a step of the start's cycle
+    // or of the old generation
+    applied = steps_applied;
+    inject_step(c, gen, 1'b0);
+    check(m_step_wait[c], "step waiting before the restart");
+    gen++;
+    forced_step = '{chan: chan_t'(c), gen: gen_t'(gen), down: 1'b0};
+    @(negedge clk);
+    cmd = make_cmd(CmdStart, c, gen, index + 100);
+    cmd_valid = 1'b1;
+    force dut.step_event = forced_step;
+    force dut.step_valid = 1'b1;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    release dut.step_valid;
+    release dut.step_event;
+    inject_step(c, gen - 1, 1'b0);
+    idle(300);
+    epoch = 0;
+    index += 100;
+    load_set(c, closed, gen);
+    repeat (4) next_interval(c, gen, index, epoch, 48000);
+    check(steps_applied == applied && !m_step_wait[c], "no step after the restart");
+
+    // A host channel's step is dropped
+    step_adaptive[c] = 1'b0;
+    release dut.u_sync.adaptive_i;
+    inject_step(c, gen, 1'b0);
+    repeat (2) next_interval(c, gen, index, epoch, 48000);
+    check(steps_applied == applied && !m_step_wait[c], "no step on a host channel");
+    check(steps_applied == 14, $sformatf("%0d steps applied", steps_applied));
+  endtask
+
   // Test: a start sum pending on every channel at once. Starts come one a
   // cycle, each for a channel whose last start has already entered, faster
   // than the loop engine takes them, until all 64 wait. Every channel must
@@ -1525,6 +1753,7 @@ module tb_loop;
       "gap_long": test_gap_long();
       "send_cycle": test_send_cycle();
       "all_pending": test_all_pending();
+      "false_lock_step": test_false_lock_step();
       default: check(1'b0, {"unknown test ", test});
     endcase
     idle(MaxLatency);
