@@ -49,6 +49,8 @@ module lgn_lock_gen_props
     input gain_status_t gain_status_o,
     input logic         mode_valid_o,
     input mode_event_t  mode_o,
+    input logic         step_valid_o,
+    input freq_step_t   step_o,
 
     // The unit's own channel table
     input chan_state_t [NumChannels-1:0] table_i
@@ -123,7 +125,7 @@ module lgn_lock_gen_props
   // The properties sample these flags, because a function called in a
   // property would read the shadow after the clock edge
   logic epoch_row_ok, prompt_ok, mode_row_ok, sec_request_ok, epoch_take_ok, itv_take_ok, sync_push_ok;
-  logic gain_status_ok, mode_event_ok, hold_take_ok;
+  logic gain_status_ok, mode_event_ok, hold_take_ok, step_ok;
 
   assign epoch_row_ok = current(epoch_row_item_i.chan, epoch_row_item_i.gen);
   assign prompt_ok = current(prompt_item_i.chan, prompt_item_i.gen);
@@ -135,6 +137,7 @@ module lgn_lock_gen_props
   assign gain_status_ok = current_before(gain_status_o.chan, gain_status_o.gen);
   assign mode_event_ok = current_before(mode_o.chan, mode_o.gen);
   assign hold_take_ok = held(hold_i.chan, hold_i.gen);
+  assign step_ok = current_before(step_o.chan, step_o.gen);
 
   // A row is written for the current generation only. A start or stop of
   // the same cycle marks the row fresh, which discards the write.
@@ -162,6 +165,46 @@ module lgn_lock_gen_props
   // Outputs carry the generation of the cycle before they leave
   `LGN_PROP(p_gain_status, !gain_status_valid_o || gain_status_ok)
   `LGN_PROP(p_mode_event, !mode_valid_o || mode_event_ok)
+
+  // A false-lock step leaves in the cycle after the interval result that
+  // asks for it, with that result's channel and generation
+  logic itv_step_q;
+  freq_step_t itv_step_event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      itv_step_q <= 1'b0;
+      itv_step_event_q <= '0;
+    end else begin
+      itv_step_q <= itv_take_i && itv_res_i.fl_step;
+      itv_step_event_q <= '{chan: itv_res_i.chan, gen: itv_res_i.gen, down: itv_res_i.step_down};
+    end
+  end
+
+  `LGN_PROP(p_step_result, step_valid_o == itv_step_q && (!step_valid_o || step_o == itv_step_event_q))
+  `LGN_PROP(p_step, !step_valid_o || step_ok)
+
+  // Steps leave for adaptive channels only, and an adaptive channel never
+  // keeps a strong false lock. These hold in the testbench only, because
+  // their induction would need invariants of the interval results in flight.
+`ifndef FORMAL
+  logic [NumChannels-1:0] adaptive_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) adaptive_before_q <= '0;
+    else for (int unsigned c = 0; c < NumChannels; c++) adaptive_before_q[c] <= table_i[c].adaptive;
+  end
+
+  `LGN_PROP(p_step_adaptive, !step_valid_o || adaptive_before_q[step_o.chan[AddrW-1:0]])
+
+  logic [NumChannels-1:0] strong_adaptive;
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_strong
+    assign strong_adaptive[c] = table_i[c].adaptive && table_i[c].fl_strong;
+  end
+
+  `LGN_PROP(p_strong_host, strong_adaptive == '0)
+`endif
 
   // Commands that meet an observation of their channel in flight, counted
   // for the tests
@@ -225,6 +268,8 @@ bind lgn_lock lgn_lock_gen_props #(
     .gain_status_o      (gain_status_o),
     .mode_valid_o       (mode_valid_o),
     .mode_o             (mode_o),
+    .step_valid_o       (step_valid_o),
+    .step_o             (step_o),
     .table_i            (state_q)
 );
 `endif

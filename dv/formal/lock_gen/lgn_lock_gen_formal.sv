@@ -25,6 +25,8 @@ module lgn_lock_gen_formal
   logic sync_valid, mode_valid, gain_status_valid, lock_event, mode_change;
   sync_event_t sync;
   mode_event_t mode;
+  logic step_valid;
+  freq_step_t step;
   gain_status_t gain_status;
   lock_flags_t [NumChannels-1:0] lock_flags;
   reg_rsp_t reg_rsp;
@@ -48,6 +50,8 @@ module lgn_lock_gen_formal
       .sync_ready_i       (sync_ready_i),
       .mode_valid_o       (mode_valid),
       .mode_o             (mode),
+      .step_valid_o       (step_valid),
+      .step_o             (step),
       .gain_status_valid_o(gain_status_valid),
       .gain_status_o      (gain_status),
       .lock_flags_o       (lock_flags),
@@ -95,6 +99,8 @@ module lgn_lock_gen_formal
       .gain_status_o      (gain_status),
       .mode_valid_o       (mode_valid),
       .mode_o             (mode),
+      .step_valid_o       (step_valid),
+      .step_o             (step),
       .table_i            (u_dut.state_q)
   );
 

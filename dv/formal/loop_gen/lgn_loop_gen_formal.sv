@@ -17,7 +17,9 @@ module lgn_loop_gen_formal
     input pending_set_t                 pend_rdata_i,
     input logic [NumChannels-1:0]       pend_valid_i,
     input sec_correction_t              data_corr_i,
-    input sec_correction_t              pilot_corr_i
+    input sec_correction_t              pilot_corr_i,
+    input logic                         step_wait_i,
+    input logic                         step_down_i
 );
 
   logic dump_ready, pend_req, pend_busy;
@@ -27,7 +29,8 @@ module lgn_loop_gen_formal
   loop_status_t status;
   gen_t [NumChannels-1:0] gen;
   logic [NumChannels-1:0] running, start_pending;
-  logic update_valid, epoch_valid, itv_valid, corr_take, stale_dump, mode_change;
+  logic update_valid, epoch_valid, itv_valid, corr_take, step_take, stale_dump, mode_change;
+  logic [AddrW-1:0] step_chan;
   nco_update_t update;
   epoch_obs_t epoch_obs;
   interval_obs_t itv_obs;
@@ -69,6 +72,10 @@ module lgn_loop_gen_formal
       .corr_chan_o     (corr_chan),
       .data_corr_i     (data_corr_i),
       .pilot_corr_i    (pilot_corr_i),
+      .step_take_o     (step_take),
+      .step_chan_o     (step_chan),
+      .step_wait_i     (step_wait_i),
+      .step_down_i     (step_down_i),
       .stale_dump_o    (stale_dump),
       .mode_change_o   (mode_change),
       .wrap_offset_o   (wrap_offset)
@@ -104,7 +111,9 @@ module lgn_loop_gen_formal
       .itv_valid_o      (itv_valid),
       .itv_obs_o        (itv_obs),
       .epoch_valid_o    (epoch_valid),
-      .epoch_obs_o      (epoch_obs)
+      .epoch_obs_o      (epoch_obs),
+      .step_take_o      (step_take),
+      .step_chan_o      (step_chan)
   );
 
   // Reset in the first cycle

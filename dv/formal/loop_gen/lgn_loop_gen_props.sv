@@ -43,7 +43,10 @@ module lgn_loop_gen_props
     input logic          itv_valid_o,
     input interval_obs_t itv_obs_o,
     input logic          epoch_valid_o,
-    input epoch_obs_t    epoch_obs_o
+    input epoch_obs_t    epoch_obs_o,
+
+    input logic             step_take_o,
+    input logic [AddrW-1:0] step_chan_o
 );
 
   // Current generation of every channel, from its last start or stop
@@ -129,6 +132,15 @@ module lgn_loop_gen_props
   `LGN_PROP(p_take_gen, !(decision_valid_o && decision_take_o) ||
                         (read_before_q && decision_chan_o == read_chan_before_q &&
                          running_q[decision_chan_o] && read_gen_q == gen_q[decision_chan_o]))
+
+  // A false-lock step is taken only for a channel that runs after the
+  // command of the cycle
+  logic step_take_ok;
+
+  assign step_take_ok = (cmd_end && cmd_i.chan[AddrW-1:0] == step_chan_o) ? (cmd_i.op == CmdStart) :
+      running_q[step_chan_o];
+
+  `LGN_PROP(p_step_take, !step_take_o || step_take_ok)
 
 endmodule
 
