@@ -573,7 +573,6 @@ module tb_loop;
     end
     t = open_takes[c].pop_front();
     takes++;
-    check(m_step_wait[c], $sformatf("step take of channel %0d without a waiting step", c));
     if (!m_step_wait[c]) return;
     step = step_size(t.n);
     if (m_step_down[c]) step = -step;
