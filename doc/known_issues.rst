@@ -26,8 +26,11 @@ Features not built yet
   (k-induction, depth 2), with their arithmetic, RAMs, register blocks and
   the lock unit's presence and margin blocks cut out as free outputs. Not
   proved: the 24-channel units of the compact build, the generation field
-  of the sums' row data (``a_write_carried``, simulation only) and the drop
-  of queued sync events in tracking.
+  of the sums' row data (``a_write_carried``, simulation only), the drop
+  of queued sync events in tracking, and that the lock unit sends false-lock
+  steps for adaptive channels only and never keeps a strong false lock on
+  one (``p_step_adaptive`` and ``p_strong_host``, simulation only). No
+  property covers the waiting steps in ``lgn_track_sync``.
 * The bank's slot isolation proof trusts the code RAM response tag. Which
   slot a refill is requested for, and that the response names that slot, is
   not proved, so a refill is taken to belong to the slot in its tag. The
@@ -386,6 +389,18 @@ Weaknesses
   check ``hold_o``.
 * The presence level shares the meter's logarithm path, so it can be 2/16
   dB-Hz off, and it is clamped at 0 dB-Hz.
+* ``lock_false_lock_step`` clears the claim hold of a false-lock step with a
+  transition into PllStart only. The clear by a transition into Reentry is
+  not driven in the lock unit's testbench.
+* ``loop_false_lock_step`` forces its steps onto the nets from the lock unit
+  to the waiting flops of ``lgn_track_sync``, and forces the flops'
+  adaptive input for a channel that the loop engine and the lock unit see
+  in host operation, so that the model can predict every update. The lock
+  unit's own steps reach the loop engine only in the tracking tests. The
+  cycle of the estimator's read is taken from ``step_take_o`` rather than
+  from a figure of the specification, so the test checks that each step is
+  applied exactly once on either side of that cycle, not which stage reads
+  it.
 * The lock-step check leaves out E1 and L5 data channels and does not judge
   the helper channel of ``tracking_jitter_gain``. Its tolerances are in the
   tracking test plan. A few code-word jumps of 0.4 to 0.8 chip/s and the

@@ -1236,8 +1236,9 @@ checkers count from the ports.
        written back, and an estimator row loaded with start values, only for
        the channel's generation. A pending gain set is taken only into the
        channel whose row was read for it, and only when the generation in
-       the row is the channel's.
-     - k-induction, depth 2, 46 s
+       the row is the channel's. A false-lock step is taken only for a
+       channel that runs after the command of the cycle.
+     - k-induction, depth 2, 30 s
    * - ``lgn_gain_gen``
      - Gain unit at 64 channels, with the sequencer and the register block
        cut out
@@ -1253,12 +1254,16 @@ checkers count from the ports.
        current generation, both rows marked fresh after a start or stop, no
        result or event taken for a channel that a command of the cycle ends,
        sync requests queued with the current generation, gain statuses and
-       mode events with the generation of the cycle before
-     - k-induction, depth 2, 57 s
+       mode events with the generation of the cycle before, and a
+       false-lock step exactly in the cycle after the interval result that
+       asks for it, with that result's channel, generation and direction
+     - k-induction, depth 2, 60 s
 
 The times are those of one ``make formal`` run with ``JOBS=2``, 1,795 s in
 all, on a machine loaded by other runs (a load average near 50 on eight
-cores). An earlier ``make formal`` run of the first five tasks alone, on a
+cores), except for ``lgn_loop_gen`` and ``lgn_lock_gen``. Those two were run
+again on their own with ``sby`` once the false-lock step was added, at a
+load near 10, and ``make formal`` has not been run as a whole since. An earlier ``make formal`` run of the first five tasks alone, on a
 lighter load, took 6 s, 25 s, 9 s, 110 s and 82 s for them. The slowest
 tasks here (``order``, ``axil`` and the record FIFO) came within 240 s of
 the 900 s time-out. The three generation tasks took 46 s, 14 s and 57 s
@@ -1438,6 +1443,13 @@ that the estimator's head row waits with its channel's generation
 (``p_init_head``). These invariants make every other property inductive over
 two cycles, so each job proves them together by k-induction of depth 2 with
 yices. The same properties run as concurrent assertions in simulation.
+Two properties of the lock checker run in simulation only: a false-lock
+step leaves only for a channel that the unit's table marks adaptive
+(``p_step_adaptive``), and no adaptive channel keeps a strong false lock
+(``p_strong_host``). ``p_strong_host`` failed its induction step at depth
+2, as did ``p_step`` while it held the adaptive check too and before
+``p_step_result`` tied the step to its interval result. The adaptive check
+was not tried again on its own beside ``p_step_result``.
 ``p_fresh`` of the lock checker is written against the command of the cycle
 before rather than with ``|=>``, because the proofs take immediate
 assertions only. On a copy of the RTL, each of these changes made the proof
