@@ -240,7 +240,8 @@
 
   // Presence and false lock: a change of either bit triggers a solve, FLL-only sets run no
   // loop and PLL sets keep their forms with zero gains while the signal is absent, and a
-  // false lock forces the assist only while fl_assist is set. The hold bit of GAIN_CHAN_STATUS follows the hold results.
+  // false lock forces the assist only while fl_assist is set. The hold bit of
+  // GAIN_CHAN_STATUS follows the hold results.
   task automatic test_presence();
     logic [31:0] word;
     int c = 6;
