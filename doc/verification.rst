@@ -1446,10 +1446,9 @@ yices. The same properties run as concurrent assertions in simulation.
 Two properties of the lock checker run in simulation only: a false-lock
 step leaves only for a channel that the unit's table marks adaptive
 (``p_step_adaptive``), and no adaptive channel keeps a strong false lock
-(``p_strong_host``). ``p_strong_host`` failed its induction step at depth
-2, as did ``p_step`` while it held the adaptive check too and before
-``p_step_result`` tied the step to its interval result. The adaptive check
-was not tried again on its own beside ``p_step_result``.
+(``p_strong_host``). Each passed the base case and failed its induction
+step at depth 2, the adaptive check also with ``p_step_result`` beside it,
+because the proof would need invariants of the interval results in flight.
 ``p_fresh`` of the lock checker is written against the command of the cycle
 before rather than with ``|=>``, because the proofs take immediate
 assertions only. On a copy of the RTL, each of these changes made the proof
