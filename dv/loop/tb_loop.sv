@@ -564,7 +564,7 @@ module tb_loop;
 
   // Take of the waiting step by the channel's update in the estimator, which
   // moves the frequency state and the update's carrier word by S
-  function automatic void model_take(int c);
+  task automatic model_take(int c);
     open_take_t t;
     wide_t step, f_plus, carr;
     if (open_takes[c].size() == 0) begin
@@ -583,7 +583,7 @@ module tb_loop;
     m_step_wait[c] = 1'b0;
     steps_applied++;
     step_counts.push_back(t.n);
-  endfunction
+  endtask
 
   // A step waits when its channel runs in its generation in adaptive
   // operation and no start or stop of the channel comes in the same cycle. A
