@@ -325,9 +325,17 @@ phase ``theta``, frequency ``nu`` and code ``delta``:
 The term ``s`` is zero unless the interval takes a waiting false-lock step
 (see :doc:`/interface/lock`), and then ``+S`` for a step up and ``-S`` for a
 step down, with ``S`` half a cycle over the interval's ``N`` samples,
-``2^63 / N`` in the state's LSB. ``S`` may be below ``2^63 / N`` by up to
-``2^-17`` of it and is never above it (``N = 0`` gives ``S = 0``), which at
-``T`` = 1 ms leaves less than 0.004 Hz of a 500 Hz step. The step leaves
+``2^63 / N`` in the state's LSB, formed from a seed table and one Newton
+step. For ``N >= 1`` with ``L = floor(log2 N)``:
+
+* ``m = N 2^(23 - L)`` (24 bits, top bit set) and ``i = floor(m / 2^15) - 256``;
+* seed ``x0 = round(2^21 / (513 + 2 i))`` (12 bits, about ``2^12 / (m / 2^23)``);
+* ``e = (2^25 - floor(m x0 / 2^11)) mod 2^25``;
+* ``S = (floor(x0 e / 2^12) mod 2^24) 2^(39 - L)``.
+
+``N = 0`` gives ``S = 0``. ``S`` is below ``2^63 / N`` by at most ``2^-17`` of
+it and never above it, which at ``T`` = 1 ms leaves less than 0.004 Hz of a
+500 Hz step. The step leaves
 ``Delta`` and with it the phase error of step 7 alone, so the NCO phase
 stays continuous and the PLL takes the phase that the false lock left. The
 interval takes the step when its set has the loop enabled and the step

@@ -549,17 +549,19 @@ module tb_loop;
   endfunction
 
   // Half a cycle over n samples as the interval update gives it, in 2^-64
-  // cycle/sample: R_i 2^(47 - L) with L the leading one of n and i its next
-  // six bits
+  // cycle/sample: a seed from the eight bits below the leading one of n and
+  // one Newton step
   function automatic wide_t step_size(longint n);
     int l = 0;
-    int i;
-    longint r;
+    longint m, i, x0, e, r;
     if (n <= 0) return 0;
     while ((n >> (l + 1)) != 0) l++;
-    i = int'((n << 6) >> l) - 64;
-    r = longint'($floor(4194304.0 / (64.5 + real'(i)) + 0.5));
-    return wide_t'(r) <<< (47 - l);
+    m = n << (23 - l);
+    i = (m >> 15) - 256;
+    x0 = (64'd4194304 + (513 + 2 * i)) / (2 * (513 + 2 * i));
+    e = ((64'd1 << 25) - ((m * x0) >> 11)) & ((64'd1 << 25) - 1);
+    r = ((x0 * e) >> 12) & ((64'd1 << 24) - 1);
+    return wide_t'(r) <<< (39 - l);
   endfunction
 
   // Take of the waiting step by the channel's update in the estimator, which
@@ -1556,12 +1558,12 @@ module tb_loop;
     int applied, take_offset;
     longint take_at, transfer_at;
 
-    // S within 0.8% of half a cycle over N samples
+    // S at most 2^-17 below half a cycle over N samples, never above
     foreach (want[k]) begin
       real ratio;
       if (want[k] == 0) continue;
       ratio = real'(step_size(want[k])) / (9223372036854775808.0 / real'(want[k]));
-      check(ratio > 0.992 && ratio < 1.008, $sformatf("S of %0d samples is %f of 2^63 / N", want[k], ratio));
+      check(ratio > 1.0 - 2.0 ** -17 && ratio <= 1.0, $sformatf("S of %0d samples is %0.9f of 2^63 / N", want[k], ratio));
     end
     check(step_size(0) == 0, "S of no samples");
 
