@@ -755,20 +755,27 @@ RTL before its fix.
      - ``tracking_bandwidth``, ``tracking_jerk_1ms``, ``tracking_jerk_20ms``
    * - C25
      - At ``T`` = 1 a strong GPS C/A data channel without bit sync in a
-       180-degree false lock, with the strong flag late (``FALSE_LOCK``
-       filter shift of 8), ended in Fallback with no loop and C/N0 0, then
-       Lost. The forced assist beside the PLL lost the claim and the
-       channel fell back before the strong flag came. In the model 50 of 99
-       such channels were lost with the lock starting at 1.06 s.
+       180-degree false lock ended in Fallback with no loop and C/N0 0, then
+       Lost. The meter collapses under such a lock, the forced assist moved
+       the NCO too little before the channel fell back (on 150-sample epochs
+       it hardly moved it at all, and with the ``FALSE_LOCK`` filter shift
+       of 8 it lost the claim before the strong flag came), and the fallback
+       FLL test then passed no bandwidth. In the model 50 of 99 such
+       channels were lost with the lock starting at 1.06 s and a shift of 8.
      - high
      - The interval that sets strong false lock in an adaptive channel
        asks the loop engine for a frequency step of half a cycle per
        interval toward the signal, restarts the false-lock filter and
-       blocks claims for ``2^Cf`` intervals. The forced assist
+       blocks claims for ``2^Cf`` intervals. The step is within ``2^-17``
+       of half a cycle over the interval's samples, so it leaves no
+       residual on short epochs. The forced assist
        (``GAIN_ASSIST_TEST.fl_assist``) is off at reset. Chosen on
        paired-seed campaigns of the model against the forced assist with
        and without the step.
-     - ``tracking_false_lock_step_t1``, ``_t1_late``, ``_t4`` and ``_t20``
-       (see the known issues). ``make campaign CAMPAIGNS="flfix flfixlate
-       flfixwide" SEEDS=100`` and ``CAMPAIGNS=flfixclaim`` (300 seeds). No
-       lock-unit or loop-engine test checks the step on its own yet.
+     - ``tracking_false_lock_step_t1``, ``_t1_late``, ``_t4``, ``_t20``,
+       ``_t1_50ms``, ``_t1_300ms``, ``_t1_1s``, ``_t1_2300ms``,
+       ``_t1_reset`` and ``_l5_pilot``; ``top_false_lock_step_early``,
+       ``_300``, ``_1000``, ``_reset_modes`` and ``_values`` (see the known
+       issues); ``lock_false_lock_step`` and ``loop_false_lock_step`` for
+       the unit rules. ``make campaign CAMPAIGNS="flfix flfixlate
+       flfixwide" SEEDS=100`` and ``CAMPAIGNS=flfixclaim`` (300 seeds).

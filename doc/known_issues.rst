@@ -183,7 +183,7 @@ Failing tests
   requirement. The DLL plays no part, because the channel runs open loop.
 * The adaptive tracking tests below fail on this release's RTL, which now
   carries the hold test, the entry search, the FLL and assist tests, the
-  forced assist, the presence test, the hold state and the claim margin.
+  false-lock step, the presence test, the hold state and the claim margin.
   Every adaptive tracking test also checks the RTL in lock step against the
   reference model's channel (``dv/tracking/trk_lockstep_pkg.sv``, tolerances
   in the tracking test plan), and most of the failures below are that
@@ -339,25 +339,16 @@ Weaknesses
   sends pull-in sets with a running FLL, and that the channel leaves
   PullIn, which needs running FLL time, but not the FLL words of each set
   taken.
-* The false lock at ``T`` = 1 ms is corrected in 77 of 100 model trials
-  at 38 dB-Hz (``make campaign CAMPAIGNS=bounds SEEDS=100``), short of the
-  other ``T``. Every channel is pulled within ``1/(4T)`` first, but nearly
-  all lose phase lock once the flag clears and fall back tens of hertz off,
-  and about a quarter then alias on the 10 ms fallback halves, the weakness
-  of the fallback half search above. With the proposed search (``need_rule=2``) 99 of 99 GPS
-  C/A and 98 of 100 L5 pilot trials are corrected (``CAMPAIGNS=flstep``).
-* With the flag filter at ``Cf`` = 8 a 180-degree step at ``T`` = 1 raises
-  the false-lock flag after about 74 intervals and the strong flag only
-  after about 177, because ``|F >>> Cf|`` must then reach twice the
-  threshold. In the model the channel falls back about 0.16 s after the
-  step whatever its time (0.22 s for the step at 4 s), mostly before the
-  strong flag, and whether the fallback and re-entry then correct it
-  depends on the time of the step. The 100 of 100 of ``CAMPAIGNS=fllate``
-  hold for the step at 4 s. With the step at 1.06, 1.2, 2.0, 4.0 and 4.1 s
-  the model corrects 9, 20, 20, 20 and 11 of 20 and loses the others
-  (``make campaign CAMPAIGNS=flphase SEEDS=20``). The two weak cells have
-  the step 36 and 4 epochs into a block of the meter's sums, the others
-  160 to 208, but the cause was not traced.
+* With the ``FALSE_LOCK`` filter shift at 8 (not its reset value) the L5
+  pilot at ``T`` = 1 and the E1 pilot at one 4 ms epoch, at 38 dB-Hz, are
+  lost in 100 of 100 model trials after a 180-degree step, under the step
+  and the earlier rules alike (``make campaign CAMPAIGNS=flfixlate
+  SEEDS=100``). The presence test reads them absent before the strong flag
+  comes, about 177 intervals after the step. At the reset shift both are
+  corrected in every trial. GPS C/A at 33 dB-Hz with every coefficient row
+  asking for ``T`` = 1 reaches Adaptive at that ``T`` in 28 of 100 trials,
+  and the step corrects 11 of those (none under the earlier rule). The
+  causes were not traced.
 * The lock-step check predicts that a false-lock step is taken by the
   update after the interval that asked for it. In this testbench a
   channel's next dump comes at least 120 cycles after the last, later than
@@ -378,16 +369,20 @@ Weaknesses
   status word carries, is compared only where the last gain status agrees
   with the lock status word on ``false_lock``.
 * The bounds campaign on the present model (``make campaign
-  CAMPAIGNS=bounds SEEDS=100``) differs from the model figures of the
-  table "Bounds of adaptive operation" in rows that the false-lock rule
-  does not touch: the ramp from 6 s ends in Lost in 100 of 100 trials
-  (the table reads 84% in Adaptive at 12 s), the ramp from the start
-  reaches Adaptive in 82% (74%), and GPS C/A at 25 dB-Hz reaches a raised
-  ``T`` in 94% and 84% (85% and 83%). The claim campaign reads up to
-  0.61% of intervals at ``T`` = 1 and 30 dB-Hz with ``PLD_SIGMA`` at its
-  reset value (``CAMPAIGNS=flclaim``, 300 seeds), where the specification
-  states 0.06%, and the re-entry at 30 dB-Hz reads 93% (97%). Only the
-  false-lock row was updated, and the differences were not traced.
+  CAMPAIGNS=bounds SEEDS=100``) reads 0% in Adaptive at 12 s for the ramp
+  from 6 s (the channel ends in Lost) and 93% for the re-entry at
+  30 dB-Hz, and these figures stand in the table "Bounds of adaptive
+  operation" as measured. They were the same under the rule before the
+  false-lock step, and their causes were not traced. The weak-start
+  column of the table ("Model trials at a raised ``T``") was not
+  rerun against the present model, where GPS C/A at 25 dB-Hz reads 94%
+  and 81% against the table's 85% and 83%, and the E1 pilot at 25 dB-Hz
+  92% and 88% against 98% and 92%.
+* The open loop held half of ``1/T`` off the carrier at 30 dB-Hz claims
+  phase lock in 1.54% of its intervals at ``T`` = 1 ms and 1.51% at 4 ms
+  (``make campaign CAMPAIGNS=claim``, 300 seeds, ``PLD_SIGMA`` at reset),
+  which misses the specification's 1%. The rule before the false-lock
+  step read 1.46% and 1.41% on the same seeds. The cause was not traced.
 * ``adaptive_init`` of the tracking testbench writes ``GAIN_CTRL`` as 0x1,
   which sets ``enable`` but leaves ``start_pll`` at 3 and ``entry_fll`` at
   0 rather than their reset values of 2 and 2. Adaptive tests of tracking

@@ -1964,8 +1964,11 @@ worst offset off the carrier is the one with the most trials that claimed.
 With ``k`` = 3 no cell off the carrier claims in more than 0.06% of its
 intervals, against up to 3.4% without the margin, and at most 3 in 100
 trials claim at all (the loop 1/8 of ``1/T`` off at 30 dB-Hz and 1 ms),
-against 99 in 100. The target of under 1% of intervals is met in every
-cell. The price is at ``LOST_CN0``, where an open loop on the carrier
+against 99 in 100. The model of these tables met the target of under 1%
+of intervals in every cell. The present model does not: with the same
+margin the open loop held half of ``1/T`` off at 30 dB-Hz claims in 1.54%
+of its intervals at ``T`` = 1 ms and 1.51% at 4 ms (``make campaign
+CAMPAIGNS=claim``, 300 seeds), a miss listed in the known issues. The price is at ``LOST_CN0``, where an open loop on the carrier
 claims in 5 to 10% of the trials instead of 47 to 99%.
 
 False lock
