@@ -283,6 +283,14 @@ Failing tests
     to 0.067 Hz off the model's. The log does not show the other twelve,
     and none was analysed. ``make test-sim`` and ``make test-verilator``
     give the same figures.
+  * ``test:tracking_false_lock_step_t1_1s``: the step 1 s after Adaptive
+    meets all ten outcomes, and the step and the update that takes it
+    agree with the model. The row fails on one lock-step NCO mismatch at
+    epoch 1,538, about 0.5 s after the step: the design's carrier word is
+    0.0251 Hz from the model's, where the tolerance of that update is
+    about 0.02 Hz and the update moved the word by 0.144 Hz. The rows
+    beside it with the step at other times have none, and the mismatch
+    was not analysed.
 
 * The top-level false-lock rows run the filed case on 150-sample epochs
   that the lock and gain units count as 1 ms (see the false-lock step test

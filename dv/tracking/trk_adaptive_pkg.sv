@@ -229,11 +229,20 @@ package trk_adaptive_pkg;
     endfunction
   endclass
 
-  // Half a cycle over n samples in cycles/sample, which the design meets within 2^-17
+  // Half a cycle over n samples in cycles/sample, by the specification's seed table and
+  // Newton step (2^-64 units)
   function automatic real half_cycle_step(longint n);
+    int lead = 0;
+    longint m, i, x0, e, r;
     if (n <= 0) return 0.0;
     if (n > 64'(24'hFF_FFFF)) n = 64'(24'hFF_FFFF);
-    return 0.5 / real'(n);
+    while ((n >> (lead + 1)) != 0) lead++;
+    m = n << (23 - lead);
+    i = (m >> 15) - 256;
+    x0 = (64'd4194304 + (513 + 2 * i)) / (2 * (513 + 2 * i));
+    e = ((64'd1 << 25) - ((m * x0) >> 11)) & ((64'd1 << 25) - 1);
+    r = ((x0 * e) >> 12) & ((64'd1 << 24) - 1);
+    return real'(r) * (2.0 ** (39 - lead)) * (2.0 ** -64);
   endfunction
 
   function automatic real min_real(real a, real b);

@@ -67,7 +67,8 @@ What the RTL does today:
   lock and consecutive products once sync is known, and forgets a step of
   C/N0 within 2^A ms; a phase-lock detector that subtracts the meter's
   noise and so measures cos 2φ at every C/N0·T; false-lock and cycle-slip
-  detectors, where false lock blocks a claim and forces the FLL assist; a
+  detectors, where false lock blocks a claim and a strong false lock steps
+  the NCO by half a cycle per interval toward the signal; a
   claim margin of `PLD_SIGMA` standard deviations of the detector, known
   from the meter's noise; a signal-presence test over 100 ms windows that
   makes the loops coast while the signal is absent; bit sync by histogram;
@@ -86,8 +87,8 @@ What the RTL does today:
   jerk by the rule-of-thumb formulas and a C/N0·T floor, an entry search for
   PLL start and re-entry over T and BN together, FLL and assist tests that
   give a loop only the bandwidth it can hold (coasting otherwise), a forced
-  assist under false lock (its FLL test on at least the fallback half
-  under a strong false lock), pull-in and Fallback FLL halves that grow with
+  assist under false lock kept behind `GAIN_ASSIST_TEST.fl_assist` (off at
+  reset), pull-in and Fallback FLL halves that grow with
   sync, and the settling time of every set, on one shared micro-sequenced
   datapath, with a per-channel host override. The rules and reset values
   were chosen on the reference model's paired-seed campaigns.
@@ -182,8 +183,8 @@ measured and unmeasured targets is in
 | A C/A and an E1 style channel started in adaptive operation at 45 dB-Hz with the reset GAIN_CTRL and enable | PullIn, PllStart, Adaptive under phase lock, carrier within 0.125 cycles | passes (10,713 checks), its checks following the hold-test rules; both channels reach Adaptive within the 190 ms run | `top_adaptive_modes`, `make test` |
 | Adaptive operation from the reset values in the RTL: weak starts (GPS C/A at 25, 27 and 30 dB-Hz, E1 and L5 pilots at 25 and 27 dB-Hz), re-entry, the 515 Hz/s ramp, false lock at T = 1, 4 and 20 ms, loss of signal and claims off the carrier, three seeds each, checked in lock step against the reference model | the bounds of the lock unit's specification, no lock-step mismatch | missed in most rows, see the known issues; loss of signal met, claims met on 1 of 3 seeds | `tracking_scen_*`, `tracking_weak_*`, `tracking_cn0_dip`, `tracking_ramp_515*`, `make test` |
 | Reference model's adaptive channel with the specified reset values, 100 seeds a cell: GPS C/A started 1 Hz off in Adaptive after 12 s | none set | 81% at 25 dB-Hz, 93 to 98% at 27, 96 to 100% at 30; E1 and L5 pilots 96 to 99% at 25 and 27 dB-Hz; strong GPS C/A starts at 35 to 45 dB-Hz 100% from 5 Hz off and at 40 and 45 dB-Hz from 100 Hz off with the 15 Hz FLL-test cap (13% at 35 dB-Hz from 100 Hz off). These are the figures of the model before the strong false-lock flag; the bounds campaign of the present model reads 94% and 84% for GPS C/A at 25 dB-Hz in two of its cells, and its differences were not traced (see the known issues) | `make campaign` (outside CI) |
-| The same: phase lock claimed off the carrier, offset swept from 0 to 1/T at T = 1, 4 and 20 ms, 300 trials a cell | under 1% of intervals | up to 0.61% (T = 1 ms, 30 dB-Hz) with a margin of 3 standard deviations on the present model | `make campaign CAMPAIGNS=flclaim` |
-| The same: 180° false lock, a step of exactly 1/(2T) in Adaptive at 38 dB-Hz, corrected at T = 1, 4 and 20 ms | corrected within 5.0 s | missed at T = 1: 77% (L5 pilot) and 76% (GPS C/A with bit sync) of 100 seeds, 100% of data channels without bit sync; 98 to 100% at 4 and 20 ms. Without the strong flag's wider assist test 0% at T = 1 | `make campaign CAMPAIGNS=flstep` |
+| The same: phase lock claimed off the carrier, offset swept from 0 to 1/T at T = 1, 4 and 20 ms, 300 trials a cell | under 1% of intervals | missed: 1.54% at T = 1 ms and 1.51% at 4 ms with the loop half of 1/T off at 30 dB-Hz (1.46% and 1.41% under the rule before the false-lock step), at most 0.27% at 1/8 of 1/T, with a margin of 3 standard deviations | `make campaign CAMPAIGNS=claim` |
+| The same: 180° false lock, a step of exactly 1/(2T) in Adaptive at 38 dB-Hz, corrected at T = 1, 4 and 20 ms | corrected within 5.0 s | met by the false-lock step: 100% at 1, 4 and 20 ms in the bounds campaign; GPS C/A with bit sync 99 of 99 and L5 pilot 100 of 100 at T = 1 (76 and 77 under the earlier forced assist), E1 pilot 98 of 98, data without bit sync at 38 and 59 dB-Hz 100% with the step at 1.06 to 4.1 s. With the `FALSE_LOCK` shift at 8 the data channel at 1.06 s is corrected in 99 of 99 (49 under the forced assist), and the L5 and E1 pilots at one epoch are lost (see the known issues) | `make campaign CAMPAIGNS="bounds flfix flfixlate"` |
 | Aided tracking of a C/A channel through boost (98 m/s² and 98 m/s³) with the inertial source's records | no cycle slip | 2.87° rms, 7.05° largest, no slip | `top_aid_boost`, `make test` |
 | Aiding switched on and off at 515 Hz/s, 3-state PLL at BN = 18 Hz (review row S4) | no slip, phase within 45°, NCO frequency and rate unchanged at each fold | 6.33° worst, no slip, every fold exact | `tracking_aid_toggle_515`, `make test` |
 | L1 to L5 handover from a tracking C/A channel | L5 start as specified, phase lock | start sample, frequency and secondary index as the model gives; L5 phase lock at 3.30° rms, 0.10 chip off the code at the end | `top_handover`, `make test` |
@@ -194,12 +195,12 @@ measured and unmeasured targets is in
 | Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 94 rows: 77 killed by their tests, 15 proved equivalent outside CI, 2 waived with reasons, 0 open | `make mutants`, `make mutants-equiv` |
 | Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.5% of lines, 95.7% of branches, 37 of 37 cover points, nothing excluded, 243 databases | `make coverage` |
 | Formal proofs at small sizes: FIFO, aiding receiver, dump arbiter, record FIFO, DMA ring writer, code RAM arbiter, register answer bound through both slaves, and the generation checkers of the loop engine, gain and lock units at 64 channels | every task proved | 13 tasks, each unbounded (PDR or k-induction; the generation proofs at depth 2 with the datapaths cut out), all proved in the last `.ci/run` (the dump arbiter's order task in 165 s of its 1,800 s). The slot isolation of a correlator bank has no closed proof | `make formal` |
-| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | met: channel control's aiding frequency scaling +26.5 ps, input conditioning +35.6 ps, handover scaling +36.2 ps, the lock unit's C/N0 terms +45.2 ps, mode machine +72.9 ps, gain sequencer +115.6 ps. Builds of nearly the same RTL move unchanged paths by about 50 ps, so the layout has no sure margin | `make synth` |
-| The same for the compact build | 0 ps or more | missed by 56.6 ps (−121.0 ps over six endpoints): four bits of the epoch sums' `item2_q` from `item1_q` (the bit-period remainder), and two bits of the gain unit's arithmetic (−12.2 ps); 960,921 cells, 236,237 of them registers | `make gates` (its synthesis step, as `make synth TOP=compact`) |
+| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build, measured on the previous release's RTL (not rerun with the false-lock step) | 0 ps or more | met: channel control's aiding frequency scaling +26.5 ps, input conditioning +35.6 ps, handover scaling +36.2 ps, the lock unit's C/N0 terms +45.2 ps, mode machine +72.9 ps, gain sequencer +115.6 ps. Builds of nearly the same RTL move unchanged paths by about 50 ps, so the layout has no sure margin | `make synth` |
+| The same for the compact build | 0 ps or more | missed by 162.2 ps (−654.7 ps over seven endpoints), all in the lock unit's `t_on y` products from `PLD_ON` (`on_high6_q`, `on_low6_q`), whose RTL this release leaves as it was; the epoch sums' remainder that missed before now meets by 54.8 ps, and the estimator's false-lock step by 2.1 ps; 972,353 cells, 236,527 of them registers | `make gates` (its synthesis step, as `make synth TOP=compact`) |
 | Size of the full build after synthesis | none | 1,635,846 cells, 396,655 of them registers, 340,695 µm² | `make synth` |
 | Worst setup slack of the lock and gain units with the strong false-lock flag, synthesized alone | 0 ps or more | lock unit +131.3 ps (presence test), gain unit +77.5 ps (its arithmetic) | `make synth TOP=lgn_lock`, `TOP=lgn_gain` |
 | Dump arbiter with its eight dump FIFOs, flops against 1R1W register files | none | 26,692 µm² and 49,972 registers before, 17,599 µm² (136 macros) and 13,168 registers after | `make synth TOP=lgn_dump_arb` |
-| Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers as the full build sets them, channel control, measurement and DMA) at 384 MHz, WC and BC corners, 50 ps of hold uncertainty and every output held 70 ps past its edge | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven on this release's RTL; worst setup +148.6 ps (channel control, WC), worst hold +6.3 ps at BC (bank) and +18.0 ps at WC (tracking). The hold repair of the 50 ps margin takes the bank from 92,050 cells after synthesis to 178,266 and tracking from 413,392 to 603,361 | `make pnr` |
-| Routed netlists equal to their RTL | every unit proved | 7 of 7 proved on the layouts above (tracking in 186 s) | `make equiv-routed` |
+| Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers as the full build sets them, channel control, measurement and DMA) at 384 MHz, WC and BC corners, 50 ps of hold uncertainty and every output held 70 ps past its edge | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven on this release's RTL. Tracking, which holds the false-lock step, was laid out again on it: WC setup +271.3 ps, WC hold +30.0 ps, BC setup +956.0 ps, BC hold +4.5 ps, 0 DRC, 638,924 nets routed. The other six were laid out on the RTL of the previous release, which this release leaves unchanged for them; worst setup of the seven +148.6 ps (channel control, WC), worst hold +4.5 ps at BC (tracking). The hold repair of the 50 ps margin takes the bank from 92,050 cells after synthesis to 178,266 and tracking from 416,249 to 611,716 | `make pnr` |
+| Routed netlists equal to their RTL | every unit proved | 7 of 7 proved on the layouts above (tracking on its new layout in 217 s) | `make equiv-routed` |
 | Compact netlist: one top-level test, and reset from unknown state with every control output known | pass | both pass on this release's RTL (697 and 2,016 checks) | `make gates` |
 | Clean `.ci/run` on eight cores, empty home folder | about 30 minutes | 20 min 28 s on this release, nothing else running (rc 0: 280 four-state and 219 Verilator passes, 33 and 24 listed failures, 13 proofs, 94 mutant rows closed) | `.ci/run` |
