@@ -185,6 +185,8 @@ measured and unmeasured targets is in
 | Reference model's adaptive channel with the specified reset values, 100 seeds a cell: GPS C/A started 1 Hz off in Adaptive after 12 s | none set | 81% at 25 dB-Hz, 93 to 98% at 27, 96 to 100% at 30; E1 and L5 pilots 96 to 99% at 25 and 27 dB-Hz; strong GPS C/A starts at 35 to 45 dB-Hz 100% from 5 Hz off and at 40 and 45 dB-Hz from 100 Hz off with the 15 Hz FLL-test cap (13% at 35 dB-Hz from 100 Hz off). These are the figures of the model before the strong false-lock flag; the bounds campaign of the present model reads 94% and 84% for GPS C/A at 25 dB-Hz in two of its cells, and its differences were not traced (see the known issues) | `make campaign` (outside CI) |
 | The same: phase lock claimed off the carrier, offset swept from 0 to 1/T at T = 1, 4 and 20 ms, 300 trials a cell | under 1% of intervals | missed: 1.54% at T = 1 ms and 1.51% at 4 ms with the loop half of 1/T off at 30 dB-Hz (1.46% and 1.41% under the rule before the false-lock step), at most 0.27% at 1/8 of 1/T, with a margin of 3 standard deviations | `make campaign CAMPAIGNS=claim` |
 | The same: 180° false lock, a step of exactly 1/(2T) in Adaptive at 38 dB-Hz, corrected at T = 1, 4 and 20 ms | corrected within 5.0 s | met by the false-lock step: 100% at 1, 4 and 20 ms in the bounds campaign; GPS C/A with bit sync 99 of 99 and L5 pilot 100 of 100 at T = 1 (76 and 77 under the earlier forced assist), E1 pilot 98 of 98, data without bit sync at 38 and 59 dB-Hz 100% with the step at 1.06 to 4.1 s. With the `FALSE_LOCK` shift at 8 the data channel at 1.06 s is corrected in 99 of 99 (49 under the forced assist), and the L5 and E1 pilots at one epoch are lost (see the known issues) | `make campaign CAMPAIGNS="bounds flfix flfixlate"` |
+| The filed 180° false lock in the RTL: a GPS C/A data channel without bit sync at 59 dB-Hz, T = 1, stepped by exactly 1/(2T) in Adaptive 50 ms, 300 ms, about 1 s and 2.3 s after reaching it, with the fast-start registers and with the mode registers at reset, with the slow flag (`FALSE_LOCK` shift 8), at T = 4 and 20 ms, and an L5 pilot; checked in lock step against the model | corrected within 5.0 s, never in Fallback with no loop at a C/N0 of 0 | met in every row: one false-lock step on the update the model predicts, in Adaptive within 1/(4T) from 23 ms after the step (180 ms with the slow flag), phase lock claimed again, C/N0 48.8 dB-Hz or more after the step. Two rows fail their lock-step check elsewhere (the 1 s row by one NCO word 0.025 Hz off, the L5 pilot before its step), see the known issues | `tracking_false_lock_step_*`, `make test` |
+| The same case at the top level on 20-chip codes of 150 samples, which the lock and gain units count as 1 ms | as above | the step is half a cycle per epoch within 0.000005/T, first correction 22 or 23 epochs after the step, C/N0 never 0; at epoch 5,000 one row of four is in Adaptive, because on these epochs the loops leave 0.0004/T to 0.0010/T and the channel falls back with or without a step (see the known issues) | `top_false_lock_step_*`, `make test` |
 | Aided tracking of a C/A channel through boost (98 m/s² and 98 m/s³) with the inertial source's records | no cycle slip | 2.87° rms, 7.05° largest, no slip | `top_aid_boost`, `make test` |
 | Aiding switched on and off at 515 Hz/s, 3-state PLL at BN = 18 Hz (review row S4) | no slip, phase within 45°, NCO frequency and rate unchanged at each fold | 6.33° worst, no slip, every fold exact | `tracking_aid_toggle_515`, `make test` |
 | L1 to L5 handover from a tracking C/A channel | L5 start as specified, phase lock | start sample, frequency and secondary index as the model gives; L5 phase lock at 3.30° rms, 0.10 chip off the code at the end | `top_handover`, `make test` |
