@@ -149,7 +149,9 @@ with `syn/config.mk` and `syn/constraints.sdc`, `make equiv` and
 their RTL, and `make gates` runs the compact build's netlist in the
 four-state simulator (see `tools/README.rst`). The full build is synthesized
 and timed whole, and laid out unit by unit, because it is far past the
-size that one layout run takes.
+size that one layout run takes. Every layout is a full run from the RTL. The
+tree holds no ECO or metal-change scripts, because no layout has needed
+one.
 
 ## Measured results
 
