@@ -899,10 +899,10 @@ Reentry and Adaptive. At epoch 5,000 it may sit in any of them. The
 ``_300`` row leaves Adaptive before the step, at 0.0004/T. The ``_values`` row
 shows the dumps parting from the reference model from epoch 12. Runs took
 131 to 184 s each in the four-state simulator. In Verilator (``make
-test-verilator``), on other noise, ``_early`` and ``_reset_modes`` reach
-Adaptive at epochs 278 and 504, are corrected 22 and 23 epochs after the
-step with jumps of 0.496695/T and 0.496692/T, lose the claim once in the
-300 epochs watched and pass, in 118 and 155 s.
+test-verilator``), on other noise, ``_early`` and ``_reset_modes`` are
+corrected 22 and 23 epochs after the step with jumps of 0.500002/T and
+0.499999/T (the jump also holds that update's loop terms), lose the claim
+once in the 300 epochs watched and pass, in 126 and 167 s.
 
 Notch filter unit tests
 -----------------------
