@@ -523,6 +523,9 @@ module tb_tracking;
       return;
     end
 
+    // Channels outside an adaptive run feed the lock-step check here
+    void'(lockstep_update(got));
+
     if (free_run[c]) begin
       if (got.gen == generation[c]) free_updates[c]++;
       if (got.data_corr.valid || got.pilot_corr.valid) free_corrections++;

@@ -632,8 +632,8 @@
     check(data_jumped && data_wraps == 1, "the adaptive channel's field wraps after its bit sync");
     check(view_edge_checks > 1000 && view_edge_errors == 0, "view phases give the plant's bit starts");
     // A false lock blocks new claims but keeps a claim already made, so under the zero
-    // threshold the adaptive C/A channel must show both flags
-    check(view_both_flags[data] + view_both_flags[pilot] + view_both_flags[host] > 0,
-          "phase lock and false lock seen together");
-    check(view_both_flags[data] > 0, "the adaptive C/A channel keeps its claim under false lock");
+    // threshold the host channels show both flags. An adaptive channel makes a false-lock
+    // step instead, which leaves both flags clear.
+    check(view_both_flags[pilot] + view_both_flags[host] > 0, "phase lock and false lock seen together");
+    check(view_both_flags[data] == 0, "the adaptive C/A channel steps rather than showing false lock");
   endtask
