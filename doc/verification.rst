@@ -1731,8 +1731,9 @@ behind the rows of 300 s or more. ``make test-long`` keeps only
 
 The aim is about 30 minutes on eight cores. On this release a clean run
 of ``.ci/run`` (a fresh clone, an empty home folder, nothing else running)
-took 20 min 28 s, with ``top_cn0_weak`` in Verilator (792 s) the longest
-row. On a slower machine an earlier release took 44 min 24 s with a
+took 42 min 44 s, with ``top_adaptive_modes`` in the four-state simulator
+(1,296 s) the longest row, which misses the aim (see the known issues). The
+previous release took 20 min 28 s. On a slower machine an earlier release took 44 min 24 s with a
 synthesis run of three threads beside it, and ``top_adaptive_modes``
 (2,252 s in the four-state simulator) set its floor. The table gives the work of
 each step as the last CI run recorded it (the times of ``times.txt``, which

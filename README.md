@@ -197,7 +197,7 @@ measured and unmeasured targets is in
 | GPS C/A acquired at an L1 IF of 0, 1 MHz and 2.046 MHz | half a chip, one bin | exact cell, Doppler 120 to 240 Hz off in 500 Hz bins | `top_acq_if0` (`make test-long`), `top_acq_if1m`, `top_acq_if2m` (`make test`) |
 | BOC(1,1) memory-code search, engine against the model | detection at 55 dB-Hz, none at 39 dB-Hz, peak and decision equal to the model's | equal, detected and not detected | `top_acq_memory`, `top_acq_memory_weak`, `make test` |
 | Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 94 rows: 77 killed by their tests, 15 proved equivalent outside CI, 2 waived with reasons, 0 open | `make mutants`, `make mutants-equiv` |
-| Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.5% of lines, 95.7% of branches, 37 of 37 cover points, nothing excluded, 243 databases | `make coverage` |
+| Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.4% of lines, 95.7% of branches, 37 of 37 cover points, nothing excluded, 253 databases | `make coverage` |
 | Formal proofs at small sizes: FIFO, aiding receiver, dump arbiter, record FIFO, DMA ring writer, code RAM arbiter, register answer bound through both slaves, and the generation checkers of the loop engine, gain and lock units at 64 channels | every task proved | 13 tasks, each unbounded (PDR or k-induction; the generation proofs at depth 2 with the datapaths cut out), all proved in the last `.ci/run` (the dump arbiter's order task in 165 s of its 1,800 s). The slot isolation of a correlator bank has no closed proof | `make formal` |
 | Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build, measured on the previous release's RTL (not rerun with the false-lock step) | 0 ps or more | met: channel control's aiding frequency scaling +26.5 ps, input conditioning +35.6 ps, handover scaling +36.2 ps, the lock unit's C/N0 terms +45.2 ps, mode machine +72.9 ps, gain sequencer +115.6 ps. Builds of nearly the same RTL move unchanged paths by about 50 ps, so the layout has no sure margin | `make synth` |
 | The same for the compact build | 0 ps or more | missed by 162.2 ps (−654.7 ps over seven endpoints), all in the lock unit's `t_on y` products from `PLD_ON` (`on_high6_q`, `on_low6_q`), whose RTL this release leaves as it was; the epoch sums' remainder that missed before now meets by 54.8 ps, and the estimator's false-lock step by 2.1 ps; 972,353 cells, 236,527 of them registers | `make gates` (its synthesis step, as `make synth TOP=compact`) |
@@ -207,4 +207,4 @@ measured and unmeasured targets is in
 | Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers as the full build sets them, channel control, measurement and DMA) at 384 MHz, WC and BC corners, 50 ps of hold uncertainty and every output held 70 ps past its edge | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven on this release's RTL. Tracking, which holds the false-lock step, was laid out again on it: WC setup +271.3 ps, WC hold +30.0 ps, BC setup +956.0 ps, BC hold +4.5 ps, 0 DRC, 638,924 nets routed. The other six were laid out on the RTL of the previous release, which this release leaves unchanged for them; worst setup of the seven +148.6 ps (channel control, WC), worst hold +4.5 ps at BC (tracking). The hold repair of the 50 ps margin takes the bank from 92,050 cells after synthesis to 178,266 and tracking from 416,249 to 611,716 | `make pnr` |
 | Routed netlists equal to their RTL | every unit proved | 7 of 7 proved on the layouts above (tracking on its new layout in 217 s) | `make equiv-routed` |
 | Compact netlist: one top-level test, and reset from unknown state with every control output known | pass | both pass on this release's RTL (697 and 2,016 checks) | `make gates` |
-| Clean `.ci/run` on eight cores, empty home folder | about 30 minutes | 20 min 28 s on this release, nothing else running (rc 0: 280 four-state and 219 Verilator passes, 33 and 24 listed failures, 13 proofs, 94 mutant rows closed) | `.ci/run` |
+| Clean `.ci/run` on eight cores, empty home folder | about 30 minutes | missed: 42 min 44 s on this release, nothing else running (rc 0: 290 four-state and 230 Verilator passes, 36 and 23 listed failures, 13 proofs, 94 mutant rows closed) | `.ci/run` |
