@@ -143,18 +143,23 @@ Targets
        pole's shift) and 20.1 ps in the lock unit's C/N0 terms. The powers
        are now shifted a cycle ahead of their updates, the pole's shift is
        taken a step early, and the C/N0 terms' products take two stages as
-       partial products of the written-out multiplier. The compact build
-       misses the clock by 56.6 ps on the same RTL (the synthesis step of
-       ``make gates``, as ``make synth TOP=compact``, 960,921 cells), with
-       -121.0 ps over six endpoints: four bits of the epoch sums'
-       ``item2_q`` reached from ``item1_q``, and two bits of the gain
-       unit's ``s5_pre_q`` (-12.2 ps). Neither module changed since the
-       compact build before, which missed by 22.4 ps on another path of the
-       epoch sums. No further attempt was made. Its netlist passes both
-       rows of ``make gates``, which run without timing
+       partial products of the written-out multiplier. That full-build
+       figure was not measured again on this release's RTL, which adds the
+       false-lock step to the estimator and the lock unit. The compact build
+       misses the clock by 162.2 ps on this release's RTL (the synthesis
+       step of ``make gates``, as ``make synth TOP=compact``, 972,353
+       cells), with -654.7 ps over seven endpoints, all in the lock unit's
+       ``t_on y`` products (``on_high6_q`` and ``on_low6_q`` from
+       ``PLD_ON``), whose RTL did not change. The epoch sums' remainder
+       that missed by 56.6 ps in the build before now meets by 54.8 ps, and
+       the estimator's new step path meets by 2.1 ps, so again builds of
+       nearly the same RTL move unchanged paths. No further attempt was
+       made. Its netlist passes both rows of ``make gates``, which run
+       without timing, and tracking, which holds both paths, meets 384 MHz
+       after layout (``make pnr``)
    * - 90% of the lines and 90% of the branches of the RTL in Verilator
-     - Met with 98.5% of the lines and 95.7% of the branches, and 37 of 37
-       cover points hit with nothing excluded, over the 243 databases of
+     - Met with 98.4% of the lines and 95.7% of the branches, and 37 of 37
+       cover points hit with nothing excluded, over the 253 databases of
        the Verilator rows of a clean ``.ci/run`` (``make coverage``)
 
 Failing tests
