@@ -147,7 +147,6 @@ module lgn_mode
   /* verilator lint_off UNUSEDSIGNAL */
   logic [Stages-1:0] valid_q;
   item_t item_q[1:Stages-1];
-  logic [31:0] on_low6_q, off_low6_q;
   /* verilator lint_on UNUSEDSIGNAL */
   item_t item0;
   logic valid0;
@@ -294,26 +293,51 @@ module lgn_mode
     end
   end
 
-  // Stages 6 and 7: threshold products, split at bit 16 of the sum
-  localparam int unsigned HighW = TermW - 16;
-  localparam int unsigned ProdW = HighW + 17;
+  // Local copies of the thresholds. They change only by a register write, and
+  // the copies keep the register block's fanout out of the product stage.
+  // They load every cycle, also in reset, so they need no reset of their own.
+  logic [15:0] pld_on_q, pld_off_q;
+
+  always_ff @(posedge clk_i) begin
+    pld_on_q  <= cfg_i.pld_on;
+    pld_off_q <= cfg_i.pld_off;
+  end
+
+  // Stages 6 and 7: threshold products, each threshold split into bytes. Stage
+  // 6 forms the two byte products and stage 7 adds them, so that no stage
+  // holds a whole multiplier and its carry chain.
+  localparam int unsigned ByteProdW = TermW + 9;
+  localparam int unsigned ProdSumW = ByteProdW + 8;
+  localparam int unsigned ProdW = ProdSumW - 16;
 
   logic signed [TermW-1:0] diff6_q, diff7_q;
-  logic signed [ProdW-1:0] on_high6_q, off_high6_q;
-  logic signed [ProdW:0] on7_q, off7_q;
+  logic signed [ByteProdW-1:0] on_upper6_q, on_lower6_q, off_upper6_q, off_lower6_q;
+  logic signed [ProdW-1:0] on7_q, off7_q;
+
+  function automatic logic signed [ByteProdW-1:0] byte_product(logic [7:0] factor,
+                                                            logic signed [TermW-1:0] term);
+    return signed'(ByteProdW'(signed'({1'b0, factor}))) * ByteProdW'(term);
+  endfunction
+
+  function automatic logic signed [ProdW-1:0] threshold_sum(logic signed [ByteProdW-1:0] upper,
+                                                         logic signed [ByteProdW-1:0] lower);
+    logic signed [ProdSumW-1:0] total;
+    total = (ProdSumW'(upper) <<< 8) + ProdSumW'(lower);
+    return ProdW'(total >>> 16);
+  endfunction
 
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
       diff6_q <= diff5_q;
-      on_low6_q <= cfg_i.pld_on * unsigned'(sum5_q[15:0]);
-      off_low6_q <= cfg_i.pld_off * unsigned'(sum5_q[15:0]);
-      on_high6_q <= ProdW'(signed'({1'b0, cfg_i.pld_on})) * ProdW'(signed'(sum5_q[TermW-1:16]));
-      off_high6_q <= ProdW'(signed'({1'b0, cfg_i.pld_off})) * ProdW'(signed'(sum5_q[TermW-1:16]));
+      on_upper6_q <= byte_product(pld_on_q[15:8], sum5_q);
+      on_lower6_q <= byte_product(pld_on_q[7:0], sum5_q);
+      off_upper6_q <= byte_product(pld_off_q[15:8], sum5_q);
+      off_lower6_q <= byte_product(pld_off_q[7:0], sum5_q);
     end
     if (valid_q[5]) begin
       diff7_q <= diff6_q;
-      on7_q <= (ProdW + 1)'(on_high6_q) + signed'((ProdW + 1)'(on_low6_q[31:16]));
-      off7_q <= (ProdW + 1)'(off_high6_q) + signed'((ProdW + 1)'(off_low6_q[31:16]));
+      on7_q <= threshold_sum(on_upper6_q, on_lower6_q);
+      off7_q <= threshold_sum(off_upper6_q, off_lower6_q);
     end
   end
 
@@ -322,8 +346,8 @@ module lgn_mode
 
   always_ff @(posedge clk_i) begin
     if (valid_q[6]) begin
-      on8_q  <= TermW'((ProdW + 1)'(diff7_q) - on7_q);
-      off8_q <= TermW'((ProdW + 1)'(diff7_q) - off7_q);
+      on8_q  <= TermW'(ProdW'(diff7_q) - on7_q);
+      off8_q <= TermW'(ProdW'(diff7_q) - off7_q);
     end
   end
 
