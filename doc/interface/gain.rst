@@ -439,16 +439,23 @@ and after it the FLL halves grow up to ``GAIN_FALLBACK_HALF`` (10 ms, so
 of the adaptive assist, and the one-state bandwidth is taken at
 ``Ti = T E``.
 
-The pull-in ``T`` is the fallback ``T`` of the half ``GAIN_FALLBACK_HALF``,
-with no search over shorter halves. On a component with a period it is one
-epoch before sync, like the adaptive ``T``, and once bit or secondary sync
-is declared the pull-in FLL runs on the longer halves (10 ms at reset, so
-``T`` = 20 on GPS C/A). On
-0.5 ms halves the FLL test at reset refuses every bandwidth below about
-42.5 dB-Hz, and a synced channel would coast in pull-in. A solve before the
-channel's first status word since a start knows no period or sync, so its
-pull-in ``T`` is one epoch. The bandwidth follows the pull-in rule above,
-and the FLL half spacing the same rule as the fallback set's.
+The pull-in ``T`` is the fallback ``T`` of the half that the fallback
+search gives a pull-in set (see "Fallback half" under "Hold test and entry
+search"), with the pull-in table's bandwidth as the rule's. On a component
+with a period it is one epoch before sync, like the adaptive ``T``, because
+every half then gives one epoch. Once bit or secondary sync is declared
+the pull-in FLL runs on the shortest half from ``Hmin`` that keeps
+``Bneed`` after its FLL test, and on ``GAIN_FALLBACK_HALF`` (10 ms at reset,
+so ``T`` = 20 on GPS C/A) where none does, which is the case at weak
+signals. The short halves give the FLL the range of a carrier that moved
+while the meter settled (a 515 Hz/s ramp builds 130 Hz in the first 256 ms,
+and the FLL on 10 ms halves settles on the alias 100 Hz off). On 0.5 ms
+halves the FLL test at reset refuses every bandwidth below about
+42.5 dB-Hz, so the pull-in does not stay on the halves of one epoch after
+sync. A solve before the channel's first status word since a start knows no
+period or sync, so its pull-in ``T`` is one epoch. The bandwidth follows the
+pull-in rule above, and the FLL half spacing the same rule as the fallback
+set's.
 
 ``GAIN_START_CN0`` and ``GAIN_CTRL.start_fll`` are kept as registers and
 have no effect. ``GAIN_START_BN`` is the top of the entry search.
@@ -582,10 +589,24 @@ states 0, every gain zero, ``settle`` 0 and ``bn`` 0, so the NCO coasts.
 Fallback half. Once C/N0 is valid and ``Hmin`` is below
 ``GAIN_FALLBACK_HALF``, the fallback set takes the first half of ``Hmin``,
 ``2 Hmin``, ``4 Hmin`` and so on below ``GAIN_FALLBACK_HALF`` whose
-bandwidth after the FLL test is at least ``Bneed``, and the set at
-``GAIN_FALLBACK_HALF`` when none is. Each half gives ``T`` as the fallback
-rule does. A fallback set that stands in for a failed entry or adaptive set
-takes its half the same way.
+bandwidth after the FLL test is above zero and at least the needed
+bandwidth, and the set at ``GAIN_FALLBACK_HALF`` when none is. Each half
+gives ``T`` as the fallback rule does. The needed bandwidth is the lower of
+``Bneed`` and the rule's bandwidth, and the FLL test of these shorter halves
+takes its limit ``min(af / (12 Th), sf)`` at the half spacing ``Th`` of the
+``GAIN_FALLBACK_HALF`` set, while ``Ef`` is that of the half's own spacing.
+A shorter half therefore runs only where its FLL is as quiet as the FLL on
+the longest halves. A fallback set that stands in for a failed entry or
+adaptive set takes its half the same way. The pull-in set takes its half
+by the same search with ``Bneed`` as the needed bandwidth and the limit of
+each half's own spacing.
+
+A PLL that fails under dynamics falls back tens of Hz off the carrier (30
+to 58 Hz at 40 dB-Hz after a 515 Hz/s ramp starts), which is beyond the
+50 Hz range of 10 ms halves. The q_a floor row gives such a fallback 2.4 Hz
+at 40 dB-Hz, below ``Bneed``, so the needed bandwidth follows the rule, and
+at that C/N0 the set takes 5 ms halves, whose range of 100 Hz pulls the
+error in.
 
 False lock and presence. The lock unit ends a false lock with a frequency
 step of its own (see :doc:`/interface/lock`), so ``fl_assist`` resets to 0
@@ -789,8 +810,9 @@ Counters are 16 bits, saturate, and are cleared by writing any value.
      - ``GAIN_FALLBACK_MIN``
      - RW
      - 0x4002
-     - [7:0] shortest FLL half ``Hmin`` of a fallback set in ms, [15:8]
-       bandwidth ``Bneed`` that it must keep, LSB 1/16 Hz (4 Hz)
+     - [7:0] shortest FLL half ``Hmin`` of a pull-in or fallback set in
+       ms, [15:8] bandwidth ``Bneed`` that such a half must keep, LSB
+       1/16 Hz (4 Hz)
    * - 0x040 + 4 (i - 1)
      - ``GAIN_ROW_BOUND`` i = 1 to 5
      - RW

@@ -364,8 +364,8 @@ the unit keeps two leaky sums with the shift ``b`` of ``PLD_CFG``:
 
 Phase lock is claimed when ``D_on`` exceeds ``k`` of its own standard
 deviations (``k`` from ``PLD_SIGMA``), at least ``NL`` intervals, the
-present one included, have been seen since the detector started and false
-lock is clear. It is lost when
+present one included, have been seen since the detector started, and no
+false-lock block runs (see below). It is lost when
 ``D_off < 0``. Once C/N0 is valid, a claim also needs C/N0 of at least
 ``LOST_CN0``, and phase lock is lost below it.
 
@@ -408,14 +408,23 @@ interval), restarted with the phase-lock detector. False lock is set after
 an interval that ran the PLL (loop mode PLL) when ``|F >>> Cf|`` exceeds
 the ``FALSE_LOCK`` threshold ``t``, and cleared after every other interval.
 A 180-degree false lock of the two-quadrant PLL reads about 16,384 there.
-While false lock is set no phase lock is claimed, but a claim already made
-is kept.
+
+An interval that sets false lock starts a block of ``2^Cf`` intervals, that
+interval included, in which no phase lock is claimed, while a claim already
+made is kept. Each channel counts the block down after every interval, a
+new false lock starts it again, and it is cleared with the phase-lock
+detector. An open loop held ``1/(2T)`` off the carrier sees a steady phase
+in the phase-lock detector, and noise near the threshold clears the flag
+for an interval now and then. The block keeps such a loop from claiming in
+those gaps (in the model it claimed 1.46% of its intervals at ``T`` = 1 ms
+and 30 dB-Hz on the flag alone).
 
 A second flag, strong false lock, is set after an interval that ran the PLL
 when ``|F >>> Cf|`` exceeds twice the threshold (``t << 1``), cleared when
 it is at or below half of it (``t >> 1``) and kept in between. It is cleared
 after every other interval and with the phase-lock detector, and is not
-shown in a register. Noise in true lock and the transients of a fade or a
+shown in a register. While strong false lock is set, phase lock is neither
+claimed nor kept. Noise in true lock and the transients of a fade or a
 step raise the false-lock flag now and then, but seldom reach twice the
 threshold, while a real false lock reads four times it. Twice the threshold
 is also the point where the filtered error is nearer ``1/(2T)`` than zero.
@@ -424,19 +433,17 @@ False-lock step. For a channel in adaptive operation, the interval that
 sets strong false lock corrects the frequency instead. The unit sends the
 loop engine a step of half a cycle per interval toward the signal
 (``freq_step_t``, up when ``F`` is positive), restarts the filter
-(``F = 0``) and leaves both flags clear after that interval. No phase lock
-is then claimed for ``2^Cf`` intervals, the interval of the step included,
-while a claim already made is kept. Each channel counts these intervals
-down after every interval, and the count is cleared with the phase-lock
-detector. The count keeps an open loop held ``1/(2T)`` off the carrier from
+(``F = 0``) and leaves both flags clear after that interval, so a claim
+already made is kept. The step starts the false-lock block as a false lock
+does, which keeps an open loop held ``1/(2T)`` off the carrier from
 claiming lock in the gaps between its steps, because the steps there never
 reach the NCO. The loop engine adds the step to the channel's frequency
 state at its next update (see :doc:`/tracking/loop`), which ends a
 180-degree false lock within one interval whatever the C/N0 meter reads. The
 gain unit's forced assist (``GAIN_ASSIST_TEST.fl_assist``) is off at reset.
 Set, it pulls the frequency while either flag is set, as in earlier
-releases. A channel in host operation gets no step, and its strong flag
-has no effect.
+releases. A channel in host operation gets no step, so its strong flag
+ends a claim as above.
 
 A cycle slip is flagged when phase lock was claimed before the interval and
 the wrapped 16-bit difference of the discriminator phase output from the
@@ -580,7 +587,7 @@ The checks are made after each interval's detector update, in this order:
 A transition into PllStart or Reentry restarts the phase-lock detector:
 ``D_on``, ``D_off``, the interval count of ``NL``, the lock time and the
 phase lock flag are cleared with the transition, and false lock, the
-false-lock filter and the count of the false-lock step with them.
+false-lock filter and the false-lock block with them.
 A lock seen while only the FLL runs says nothing about the PLL, so phase
 lock must then be claimed again under the PLL, after at least ``NL``
 intervals.
@@ -595,14 +602,15 @@ by default. A slip or a lost claim restarts the lock time and with it the
 hold.
 
 A PLL that settles a multiple of ``1/(2T)`` away from the signal still sees
-a steady prompt. The false-lock flag blocks a claim, and the false-lock
+a steady prompt. The false-lock block stops a claim, and the false-lock
 step brings the frequency back while the PLL keeps running, so the channel
 stays in its state. A channel whose claim is lost on the way leaves
 Adaptive as any other.
 
-The gain unit gives each state its loop. PullIn runs FLL-only on the fallback's half, so at
-one epoch before sync and on 10 ms halves after it, with the widest pull-in
-bandwidth that passes the FLL test, or coasts.
+The gain unit gives each state its loop. PullIn runs FLL-only, at one
+epoch before sync and after it on the shortest half from 2 ms that keeps
+4 Hz after the FLL test (10 ms halves at weak signals), with the widest
+pull-in bandwidth that passes the test, or coasts.
 PllStart and Reentry run the entry set, the longest sync-legal ``T`` and
 widest ``BN`` that pass the hold test. Adaptive runs ``T_opt`` and
 ``BN_opt`` for the current C/N0, or the entry set where those fail the

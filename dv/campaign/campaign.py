@@ -226,6 +226,33 @@ def campaigns(seeds):
                       + c["jerk"][0] + c["start"][0], [o.lstrip(";") for o in fix_rules])
     c["flfixclaim"] = (c["claim"][0], ["ksigma=3" + o for o in fix_rules], 300)
 
+    # Claim rules against the bound of 1% off the carrier: a wider margin, a longer settle
+    # count, a longer filter and a higher claim threshold
+    claim_rules = ["ksigma=3", "ksigma=4", "ksigma=5", "ksigma=3;fl_block=1", "ksigma=3;fl_block=2",
+                   "ksigma=4;fl_block=1", "ksigma=4;fl_block=2", "ksigma=3;pld_settle=32;fl_block=2"]
+    c["claimfix"] = (c["claim"][0], claim_rules, 300)
+    c["claimfix2"] = (c["claim"][0], ["ksigma=3", "ksigma=3;fl_block=1", "ksigma=3;fl_block=1;fl_drops=2",
+                                      "ksigma=3;fl_drops=2"], 300)
+    c["claimstart"] = (c["start"][0] + c["reentry"][0] + c["falselock"][0],
+                       ["", "ksigma=4", "ksigma=5", "fl_block=1", "ksigma=4;fl_block=1", "ksigma=4;fl_block=2"])
+
+    # Fallback and pull-in half rules against the ramp from 6 s, on every case that a rule of
+    # the FLL halves can move: the ramps, re-entry and the dip, weak and strong starts and the
+    # false lock
+    ramp_rules = ["", "need_rule=2", "pullin_search=1", "need_rule=2;pullin_search=1",
+                  "need_rule=1;pullin_search=1"]
+    ramp_rules2 = ["", "pullin_search=1", "need_rule=2;pullin_search=2", "need_rule=3;pullin_search=2",
+                   "need_rule=3;pullin_search=1"]
+    c["rampfix"] = (c["ramp"][0] + c["halfstart"][0] + c["reentry"][0] + c["start"][0]
+                    + c["strong"][0] + c["falselock"][0], ramp_rules)
+    c["rampfix2"] = (c["rampfix"][0] + c["jerk"][0] + c["weakhold"][0], ramp_rules2)
+
+    # The claim and half rules against the rules before them, on the same seeds
+    before = "fl_block=0;fl_drops=0;need_rule=0;pullin_search=0"
+    c["rulewide"] = (c["rampfix"][0] + c["jerk"][0] + c["weakhold"][0]
+                     + [r for r in c["bounds"][0] if r["SCENARIO"] == "dip"], ["", before])
+    c["ruleclaim"] = (c["claim"][0], ["ksigma=3", "ksigma=3;" + before], 300)
+
     # Short screen of the model defaults: weak C/A and pilot starts, re-entry and the dip
     runs = [dict(SCENARIO="start", KIND=0, CN0=cn0, ERR=1, SECONDS=12) for cn0 in (25, 30)]
     runs += [dict(SCENARIO="start", KIND=kind, CN0=27, ERR=1, SECONDS=12) for kind in (1, 2)]

@@ -46,9 +46,10 @@ package trk_adaptive_pkg;
     real false_lock_thr;
     int false_lock_shift;
     bit fl_products;
-    bit fl_drops;
+    int fl_drops;
     int fl_meter;
     int fl_step;
+    int fl_block;
     int false_lock_hysteresis;
     real slip_thr;
 
@@ -106,6 +107,7 @@ package trk_adaptive_pkg;
     real fallback_half_min_s;
     real fallback_bw_need;
     int fallback_need_rule;
+    int pullin_search;
     real fll_bw_min;
     real fll_sigma_max;
     real force_sigma_max;
@@ -365,9 +367,10 @@ package trk_adaptive_pkg;
     prm.false_lock_thr = 4096.0 / 65536.0;
     prm.false_lock_shift = 5;
     prm.fl_products = 0;
-    prm.fl_drops = 0;
+    prm.fl_drops = 2;
     prm.fl_meter = 0;
     prm.fl_step = 1;
+    prm.fl_block = 1;
     prm.false_lock_hysteresis = 0;
     prm.slip_thr = 13107.0 / 65536.0;
 
@@ -423,7 +426,8 @@ package trk_adaptive_pkg;
     prm.pullin_half_s = 0.010;
     prm.fallback_half_min_s = 0.002;
     prm.fallback_bw_need = 4.0;
-    prm.fallback_need_rule = 0;
+    prm.fallback_need_rule = 3;
+    prm.pullin_search = 2;
     prm.fll_bw_min = 0.5;
     prm.fll_sigma_max = 15.0;
     prm.force_sigma_max = 5.0;
@@ -827,31 +831,31 @@ package trk_adaptive_pkg;
     // signal is absent
     function ad_set_t fll_set(bit fallback);
       ad_set_t set;
-      // Fallback halves: the shortest from the least half up that keeps the bandwidth it needs
-      if (fallback && prm.fallback_half_min_s < prm.fallback_half_s && cn0_valid) begin
+      // Half search from the least half up. A fallback half must keep the lower of Bneed and the
+      // rule's bandwidth with the FLL test limit of the longest half (need_rule 3); a pull-in
+      // half keeps Bneed on its own limit (pullin_search 2). Rules 0 to 2 and pullin_search 0
+      // and 1 are the ones weighed against them.
+      if ((fallback || (prm.pullin_search != 0 && synced())) && prm.fallback_half_min_s < prm.fallback_half_s
+          && cn0_valid) begin
         real quiet = 0.0;
-        if (prm.fallback_need_rule > 1) begin
-          quiet = fll_set_at(1, prm.fallback_half_s).fll_spacing;
-          quiet = min_real(prm.fll_fraction / (12.0 * quiet), prm.fll_sigma_max);
-        end
+        real long_th = fll_set_at(fallback, prm.fallback_half_s).fll_spacing;
+        int need_rule = (!fallback && prm.pullin_search == 2) ? 0 : prm.fallback_need_rule;
+        if (need_rule == 2) quiet = min_real(prm.fll_fraction / (12.0 * long_th), prm.fll_sigma_max);
         for (real half = prm.fallback_half_min_s; half < prm.fallback_half_s; half *= 2.0) begin
           real need = prm.fallback_bw_need;
-          set = fll_set_at(1, half);
-
-          // Proposed rules: a rule bandwidth below Bneed is needed in full, else no short half
-          // could pass, and with 2 the short half must also meet the FLL test of the longest
-          if (prm.fallback_need_rule > 0 && rule_bw < need) need = rule_bw;
-          if (prm.fallback_need_rule > 1
+          set = fll_set_at(fallback, half, (need_rule == 3) ? long_th : 0.0);
+          if (need_rule > 0 && rule_bw < need) need = rule_bw;
+          if (need_rule == 2
               && fll_error_hz(prm, cn0, set.fll_spacing, set.fll_bw, set.fll_states) > quiet)
             continue;
-          if (set.fll_bw >= need && (prm.fallback_need_rule == 0 || set.fll_bw > 0.0)) return set;
+          if (set.fll_bw >= need && set.fll_bw > 0.0) return set;
         end
       end
       return fll_set_at(fallback, fallback ? prm.fallback_half_s : prm.pullin_half_s);
     endfunction
 
     real rule_bw;
-    function ad_set_t fll_set_at(bit fallback, real half);
+    function ad_set_t fll_set_at(bit fallback, real half, real limit_th = 0.0);
       ad_set_t set = '{default: 0};
       int request = $rtoi(2.0 * half / prm.epoch_s + 0.001);
       real bw;
@@ -876,7 +880,7 @@ package trk_adaptive_pkg;
       rule_bw = bw;
 
       // The widest bandwidth up to that one which passes the FLL test
-      bw = fll_widest(bw, set.fll_spacing, states);
+      bw = fll_widest(bw, set.fll_spacing, states, 0.0, limit_th);
       if (prm.coast_absent && present_known && !present) bw = 0.0;
       set.fll_bw = bw;
 
@@ -895,8 +899,8 @@ package trk_adaptive_pkg;
 
     // The widest FLL bandwidth up to bw whose predicted jitter passes the FLL test, under its
     // own cap unless another is given
-    function real fll_widest(real bw, real th, int states, real cap = 0.0);
-      real limit = prm.fll_fraction / (12.0 * th);
+    function real fll_widest(real bw, real th, int states, real cap = 0.0, real limit_th = 0.0);
+      real limit = prm.fll_fraction / (12.0 * ((limit_th > 0.0) ? limit_th : th));
       real sigma = (cap > 0.0) ? cap : prm.fll_sigma_max;
       if (limit > sigma) limit = sigma;
       if (!cn0_valid) return bw;
@@ -1550,7 +1554,12 @@ package trk_adaptive_pkg;
 
         // False-lock step: the strong flag asks the loop for a step of 1/(2T) toward the
         // signal and restarts the false-lock filter
-        if (prm.fl_step != 0 && fl_strong) begin
+        // A false lock blocks claims for 2^Cf intervals (fl_block 1). Restarting the NL count
+        // instead (2) was weighed against it.
+        if (prm.fl_block == 1 && false_lock) step_block = 1 << prm.false_lock_shift;
+        if (prm.fl_block == 2 && false_lock) pld_count = 0;
+
+        if (prm.fl_step != 0 && fl_strong && !fixed) begin
           step_asked = (f_lock < 0.0) ? -1 : 1;
           f_lock = 0.0;
           f_cross = 0.0;
@@ -1576,10 +1585,12 @@ package trk_adaptive_pkg;
       // A claim held by a step is never near
       if (step_block > 0) near_claim = 0;
       if (!claimed && d_on > prm.pld_k_sigma * sigma && pld_count >= prm.pld_settle
-          && (!cn0_valid || cn0 >= prm.lost_cn0) && !false_lock && step_block == 0) begin
+          && (!cn0_valid || cn0 >= prm.lost_cn0) && !false_lock && step_block == 0
+          && !(fl_strong && prm.fl_drops == 2)) begin
         claimed = 1;
         claims++;
-      end else if (claimed && (d_off < 0.0 || (false_lock && prm.fl_drops) || (cn0_valid && cn0 < prm.lost_cn0))) begin
+      end else if (claimed && (d_off < 0.0 || (false_lock && prm.fl_drops == 1) || (fl_strong && prm.fl_drops == 2)
+                               || (cn0_valid && cn0 < prm.lost_cn0))) begin
         claimed = 0;
         lock_time = 0.0;
       end
