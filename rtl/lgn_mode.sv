@@ -477,7 +477,16 @@ module lgn_mode
   logic signed [ClaimW-1:0] claim10_q;
   logic [MsW-1:0] pullin_wait10_q, hold_wait10_q, rehold_wait10_q, start_wait10_q, reentry_wait10_q;
 
-  assign row9 = fresh9_q ? '0 : row_rdata;
+  // A started channel's first row runs the false-lock block while the
+  // false-lock filter fills, because a claim made before the filter can flag
+  // a false lock would otherwise stand on an open loop off the carrier
+  always_comb begin
+    row9 = row_rdata;
+    if (fresh9_q) begin
+      row9 = '0;
+      row9.step_block = BlockW'(1'b1) << cfg_i.false_shift;
+    end
+  end
 
   /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge clk_i) begin
@@ -570,13 +579,18 @@ module lgn_mode
     strong_new = it.pll && (!strong_above[BoundW-1] || strong_below[BoundW-1] ||
                             (st.fl_strong && (!half_above[BoundW-1] || half_below[BoundW-1])));
 
+    // False-lock block. Claims wait 2^Cf intervals after a false lock, so that
+    // an open loop held 1/(2T) off the carrier cannot claim where noise takes
+    // the flag below the threshold for an interval or two.
+    row10_d.step_block = block10_q;
+    if (false_new) row10_d.step_block = BlockW'(1'b1) << cfg_i.false_shift;
+
     // False-lock step. An adaptive channel's strong false lock asks the loop
     // for half a cycle per interval toward the signal at once, and the
-    // filter starts again. Claims wait 2^Cf intervals, so that an open loop
-    // held 1/(2T) off the carrier cannot claim between its steps.
+    // filter starts again. The step starts the same block, because the steps
+    // of an open loop never reach the NCO.
     fl_step = st.adaptive && strong_new;
     step_down = row10_d.freq[FreqW-1];
-    row10_d.step_block = block10_q;
     if (fl_step) begin
       row10_d.freq = '0;
       row10_d.step_block = BlockW'(1'b1) << cfg_i.false_shift;
@@ -590,11 +604,12 @@ module lgn_mode
 
     // Phase lock and slips. With the noise taken off, both detector terms
     // average to zero without a signal, so a claim also needs a C/N0 of at
-    // least LOST_CN0 once it is valid.
+    // least LOST_CN0 once it is valid. Strong false lock, which the step
+    // clears in adaptive operation, ends a claim of a host channel.
     signal = !st.cn0_valid || (st.cn0 >= cfg_i.lost_cn0);
-    if (st.phase_lock) lock_new = signal && !row10_d.lock_off[DetW-1];
+    if (st.phase_lock) lock_new = signal && !row10_d.lock_off[DetW-1] && !strong_new;
     else lock_new = signal && (intervals10_q >= cfg_i.pld_settle) && !claim_excess[ClaimW-1] && !false_new &&
-                    block_done10_q && !fl_step;
+                    !strong_new && block_done10_q && !fl_step;
     slip = st.phase_lock && jump10_q;
     row10_d.lock_time = (slip || !lock_new) ? '0 : lock_time10_q;
     lock_ms = (LockTimeW + 3)'(row10_d.lock_time) << it.epoch_len;

@@ -88,7 +88,8 @@ Each channel has a generation, a running bit and an adaptive bit in the
 unit. A ``CmdStart`` sets the generation to ``cmd_i.gen``, sets running,
 samples ``adaptive_i`` of the channel and clears the channel's state: C/N0
 and its valid bit, every flag, the bit phase, all filters, counts, timers
-and histograms. The mode becomes ``ChanModePullIn`` for an adaptive channel
+and histograms, and it starts the false-lock block (see `Phase lock, false
+lock and cycle slips`_). The mode becomes ``ChanModePullIn`` for an adaptive channel
 and stays ``ChanModeIdle`` otherwise. No mode event is sent for a start. A
 ``CmdStop`` sets the generation, clears running and clears the same state,
 with the mode ``ChanModeIdle``. ``CmdSecCorrect`` ends the secondary
@@ -411,13 +412,17 @@ A 180-degree false lock of the two-quadrant PLL reads about 16,384 there.
 
 An interval that sets false lock starts a block of ``2^Cf`` intervals, that
 interval included, in which no phase lock is claimed, while a claim already
-made is kept. Each channel counts the block down after every interval, a
-new false lock starts it again, and it is cleared with the phase-lock
-detector. An open loop held ``1/(2T)`` off the carrier sees a steady phase
-in the phase-lock detector, and noise near the threshold clears the flag
-for an interval now and then. The block keeps such a loop from claiming in
-those gaps (in the model it claimed 1.46% of its intervals at ``T`` = 1 ms
-and 30 dB-Hz on the flag alone).
+made is kept. Each channel counts the block down after every interval, and
+a new false lock starts it again. A start also starts it, so that the first
+claim of a generation comes no earlier than its ``2^Cf``-th interval, once
+the false-lock filter has filled. The restart of the phase-lock detector at
+a transition into PllStart or Reentry clears it. An open loop held
+``1/(2T)`` off the carrier sees a steady phase in the phase-lock detector,
+and noise near the threshold clears the flag for an interval now and then.
+The block keeps such a loop from claiming in those gaps and in the first
+intervals after a start, before the filter reads the false lock (in the
+model it claimed 1.46% of its intervals at ``T`` = 1 ms and 30 dB-Hz on
+the flag alone).
 
 A second flag, strong false lock, is set after an interval that ran the PLL
 when ``|F >>> Cf|`` exceeds twice the threshold (``t << 1``), cleared when

@@ -253,6 +253,16 @@ def campaigns(seeds):
                      + [r for r in c["bounds"][0] if r["SCENARIO"] == "dip"], ["", before])
     c["ruleclaim"] = (c["claim"][0], ["ksigma=3", "ksigma=3;" + before], 300)
 
+    c["claimdrop"] = (c["claim"][0], ["ksigma=3", "ksigma=3;fl_drops=1"], 300)
+    c["dropwide"] = (c["start"][0] + c["reentry"][0] + c["falselock"][0] + c["ramp"][0]
+                     + c["strong"][0], ["", "fl_drops=1"])
+    c["claimstart2"] = (c["claim"][0], ["ksigma=3", "ksigma=3;fl_start=1"], 300)
+    c["startwide"] = (c["start"][0] + c["reentry"][0] + c["falselock"][0] + c["ramp"][0]
+                      + c["strong"][0], ["", "fl_start=1"])
+    c["claimsettle"] = (c["claim"][0], ["ksigma=3", "ksigma=3;fl_block=3", "ksigma=3;fl_block=3;fl_drops=1"], 300)
+    c["settlewide"] = (c["start"][0] + c["reentry"][0] + c["falselock"][0] + c["ramp"][0]
+                       + c["strong"][0], ["", "fl_block=3", "fl_block=3;fl_drops=1"])
+
     # Short screen of the model defaults: weak C/A and pilot starts, re-entry and the dip
     runs = [dict(SCENARIO="start", KIND=0, CN0=cn0, ERR=1, SECONDS=12) for cn0 in (25, 30)]
     runs += [dict(SCENARIO="start", KIND=kind, CN0=27, ERR=1, SECONDS=12) for kind in (1, 2)]

@@ -96,6 +96,7 @@ module tb_campaign;
         "fl_meter": prm.fl_meter = int'(v);
         "fl_step": prm.fl_step = int'(v);
         "fl_block": prm.fl_block = int'(v);
+        "fl_start": prm.fl_start = (v != 0.0);
         "coast": prm.coast_absent = (v != 0.0);
         "presence_s": prm.presence_s = v;
         "presence_on": prm.presence_on = v;

@@ -1182,18 +1182,36 @@ module tb_lock;
     reg_read(32'h30408, rdata);
     check(rdata < 10, $sformatf("lock time restarted, %0d epochs", rdata));
 
-    // 180 degrees per interval: the PLD still claims lock, the FLL output reads 90 degrees
+    // 180 degrees per interval: the PLD alone would keep its claim, but the
+    // FLL output reads 90 degrees, and strong false lock ends the claim of a
+    // host channel
     model[4].phase_step = Pi;
     model[4].freq = 0.25;
     run_ms(60, 1'b1);
-    check(flags[4].phase_lock, "phase lock claimed at the 180-degree false lock");
+    check(!flags[4].phase_lock, "host channel's claim ended by strong false lock");
     check(flags[4].false_lock, "false lock flagged");
     reg_read(32'h3040C, rdata);
     check(rdata[2], "false lock event");
+    check(rdata[1], "phase lock lost event");
+
+    // Corrected: the flag clears as the filter decays, and the claim waits
+    // 2^Cf = 32 intervals of 1 ms after the last interval with false lock
     model[4].phase_step = 0.0;
     model[4].freq = 0.0;
-    run_ms(60, 1'b1);
-    check(!flags[4].false_lock, "false lock cleared with the FLL corrected");
+    begin
+      int clear_ms = -1;
+      int claim_ms = -1;
+      for (int ms = 1; ms <= 200 && claim_ms < 0; ms++) begin
+        run_ms(1, 1'b1);
+        repeat (30) @(posedge clk);
+        if (clear_ms < 0 && !flags[4].false_lock) clear_ms = ms;
+        if (flags[4].phase_lock) claim_ms = ms;
+      end
+      check(clear_ms > 0 && clear_ms <= 60, $sformatf("false lock cleared with the FLL corrected, at %0d ms", clear_ms));
+      check(claim_ms > 0, "phase lock claimed again within 200 ms");
+      check(claim_ms < 0 || clear_ms < 0 || claim_ms - clear_ms >= 31,
+            $sformatf("claim %0d ms after the false lock cleared, block of 32 intervals", claim_ms - clear_ms));
+    end
   endtask
 
   // Waits scaled from the settling time that the intervals carry. With a
@@ -1669,8 +1687,11 @@ module tb_lock;
     check(!flags[7].false_lock && flags[7].phase_lock, "claim once the false lock has cleared");
     model[7].phase_step = Pi;
     model[7].freq = 0.25;
-    false_lock_step(7, 100, 1'b0);
+    // From F = 0 the flag sets after 10 intervals and the strong flag after 22
+    false_lock_step(7, 15, 1'b0);
     check(flags[7].false_lock && flags[7].phase_lock, "false lock keeps a claim made before it");
+    false_lock_step(7, 85, 1'b0);
+    check(flags[7].false_lock && !flags[7].phase_lock, "strong false lock ends a host channel's claim");
     false_lock_step(7, 3, 1'b1);
     check(!flags[7].false_lock, "an FLL interval clears false lock");
     false_lock_step(7, 1, 1'b0);
@@ -2206,6 +2227,10 @@ module tb_lock;
   int margin_checks = 0;
   bit claim_seen[$];
 
+  // A start runs the false-lock block of 2^Cf = 32 intervals, which is longer
+  // than NL = 16, so the first claim can come at interval 32
+  localparam int StartBlock = 32;
+
   // Claim of each interval result of channel 13, in order
   always @(posedge clk) if (rst_n && dut.itv_take && dut.itv_res.chan == 13) claim_seen.push_back(dut.itv_res.phase_lock);
 
@@ -2255,7 +2280,8 @@ module tb_lock;
       send(e, 1'b1, itv);
       if (t < fast_from) repeat (24) @(posedge clk);
       expected = pld_interval(m, longint'(itv.prompt.i), longint'(itv.prompt.q), (t == 0) ? 0 : noise_mant,
-                              (t == 0) ? 0 : noise_expo, cn0, cn0_valid, k16, 32'h4CCD, 32'h3333, 6, 16);
+                              (t == 0) ? 0 : noise_expo, cn0, cn0_valid, k16, 32'h4CCD, 32'h3333, 6,
+                              StartBlock);
       expected_of.push_back(expected);
       now_ms++;
     end
@@ -2287,20 +2313,20 @@ module tb_lock;
                real'(margins[i]) / 16.0, claim_at);
       check(differ == 0, $sformatf("case %0d: claim after each interval as computed, %0d differ", i, differ));
     end
-    check(claims[0] > 16, "a steady 25 degrees claims later than NL with the margin");
+    check(claims[0] > StartBlock, "a steady 25 degrees claims later than the start block with the margin");
     check(claims[1] < 0, "a steady 30 degrees does not claim with k = 3");
-    check(claims[2] == 16, "k = 0 claims at NL");
-    check(claims[3] > 16 && claims[4] > 16, "other margins and levels claim after NL");
+    check(claims[2] == StartBlock, "k = 0 claims at the end of the start block");
+    check(claims[3] > StartBlock && claims[4] > StartBlock, "other margins and levels claim after the start block");
 
     // Margin below one LSB of D_on. A step of 256 between the halves gives a
     // noise of 2^16, and a prompt near 2^22 brings Nn down to 1. With the
     // meter held invalid, c is 0 and k sqrt(V) stays under 0.4, so the claim
-    // comes at NL as with k = 0.
+    // comes at the end of the start block as with k = 0.
     reg_write(32'h06004, 32'h0FFF_000A);
     margin_case(13, 6, 92.0, 5.0, 1, 40, 40, claim_at, differ, 4096, 256);
     $display("margin case 5: 92.0 dB-Hz, Nn 1, k 1/16: claimed at interval %0d", claim_at);
     check(differ == 0, $sformatf("case 5: claim after each interval as computed, %0d differ", differ));
-    check(claim_at == 16, "a margin below one LSB claims at NL");
+    check(claim_at == StartBlock, "a margin below one LSB claims at the end of the start block");
     reg_write(32'h06004, 32'h0008_000A);
     check(margin_checks > 0, "intervals checked");
   endtask

@@ -270,6 +270,9 @@
 
   // Claims of an open loop held 1/8 and 1/2 of 1/T off the carrier at 20 and 30 dB-Hz, T of 1,
   // 4 and 20 ms. The host's open-loop set holds the offset, as in the model's claim campaign.
+  // A set above one epoch needs bit sync and may not be pending at a start, so the channel
+  // starts on one epoch with bit sync given, and the set of T lands at the next bit start, the
+  // second epoch. The data bits are fixed, so the plant's bit phase only places that start.
   task automatic test_scen_claims();
     int t_values[3] = '{1, 4, 20};
     real levels[2] = '{20.0, 30.0};
@@ -288,14 +291,17 @@
       plant[c].set_cn0(levels[(c / 2) % 2], 1);
       plant[c].fixed_bits = 1;
       tracks_pilot[c] = 0;
-      set.t = t;
+      set.t = 1;
       set.mode = 1;
       set.pll_states = 2;
       set.enable = 1;
-      reg_write(chan_addr(c, TrackCfgOffset), (32'd20 << 16) | (32'd1 << 4));
+      plant[c].bit_offset = 19;
+      write_track_cfg(c, 1'b0, 1, 1'b1, 20, (20 - plant[c].bit_offset % 20) % 20);
       reg_write(lock_addr(c, LockCfgOffset), lock_cfg_word(SignalGpsCa));
       load_gains(c, set, next_generation(c, 1));
       start_channel(c, 4000 + 97 * c, offset, 0, 0);
+      set.t = t;
+      load_gains(c, set, generation[c]);
       status_trace[c].delete();
       mode_sequence[c].delete();
       mode_epoch[c].delete();

@@ -631,9 +631,9 @@
     check(data_phase == data_truth, "the lock unit's bit phase matches the plant");
     check(data_jumped && data_wraps == 1, "the adaptive channel's field wraps after its bit sync");
     check(view_edge_checks > 1000 && view_edge_errors == 0, "view phases give the plant's bit starts");
-    // A false lock blocks new claims but keeps a claim already made, so under the zero
-    // threshold the host channels show both flags. An adaptive channel makes a false-lock
-    // step instead, which leaves both flags clear.
-    check(view_both_flags[pilot] + view_both_flags[host] > 0, "phase lock and false lock seen together");
+    // Under the zero threshold every false lock is also strong, which ends and blocks the
+    // claims of the host channels. An adaptive channel makes a false-lock step instead,
+    // which leaves both flags clear.
+    check(view_both_flags[pilot] + view_both_flags[host] == 0, "host channels never show phase lock and false lock together");
     check(view_both_flags[data] == 0, "the adaptive C/A channel steps rather than showing false lock");
   endtask

@@ -50,6 +50,7 @@ package trk_adaptive_pkg;
     int fl_meter;
     int fl_step;
     int fl_block;
+    bit fl_start;
     int false_lock_hysteresis;
     real slip_thr;
 
@@ -371,6 +372,7 @@ package trk_adaptive_pkg;
     prm.fl_meter = 0;
     prm.fl_step = 1;
     prm.fl_block = 1;
+    prm.fl_start = 1;
     prm.false_lock_hysteresis = 0;
     prm.slip_thr = 13107.0 / 65536.0;
 
@@ -647,6 +649,9 @@ package trk_adaptive_pkg;
       near_last_window = 0;
       pres_decided = 0;
       restart_pld();
+
+      // A start runs the false-lock block while the filter fills (fl_start)
+      if (prm.fl_start) step_block = 1 << prm.false_lock_shift;
       slips = 0;
       foreach (hist[k]) hist[k] = 0;
       bit_sync = 0;
@@ -1556,7 +1561,7 @@ package trk_adaptive_pkg;
         // signal and restarts the false-lock filter
         // A false lock blocks claims for 2^Cf intervals (fl_block 1). Restarting the NL count
         // instead (2) was weighed against it.
-        if (prm.fl_block == 1 && false_lock) step_block = 1 << prm.false_lock_shift;
+        if ((prm.fl_block == 1 || prm.fl_block == 3) && false_lock) step_block = 1 << prm.false_lock_shift;
         if (prm.fl_block == 2 && false_lock) pld_count = 0;
 
         if (prm.fl_step != 0 && fl_strong && !fixed) begin
@@ -1586,7 +1591,8 @@ package trk_adaptive_pkg;
       if (step_block > 0) near_claim = 0;
       if (!claimed && d_on > prm.pld_k_sigma * sigma && pld_count >= prm.pld_settle
           && (!cn0_valid || cn0 >= prm.lost_cn0) && !false_lock && step_block == 0
-          && !(fl_strong && prm.fl_drops == 2)) begin
+          && !(fl_strong && prm.fl_drops == 2)
+          && !(prm.fl_block == 3 && pld_count < (1 << prm.false_lock_shift))) begin
         claimed = 1;
         claims++;
       end else if (claimed && (d_off < 0.0 || (false_lock && prm.fl_drops == 1) || (fl_strong && prm.fl_drops == 2)
