@@ -590,7 +590,8 @@ Fallback half. Once C/N0 is valid and ``Hmin`` is below
 ``GAIN_FALLBACK_HALF``, the fallback set takes the first half of ``Hmin``,
 ``2 Hmin``, ``4 Hmin`` and so on below ``GAIN_FALLBACK_HALF`` whose
 bandwidth after the FLL test is above zero and at least the needed
-bandwidth, and the set at ``GAIN_FALLBACK_HALF`` when none is. Each half
+bandwidth, and the set at ``GAIN_FALLBACK_HALF`` when none is. The search
+judges that bandwidth before an absent signal takes the loop away. Each half
 gives ``T`` as the fallback rule does. The needed bandwidth is the lower of
 ``Bneed`` and the rule's bandwidth, and the FLL test of these shorter halves
 takes its limit ``min(af / (12 Th), sf)`` at the half spacing ``Th`` of the

@@ -753,24 +753,24 @@ signal away for good.
      - Model trials within it
    * - Step, then 40 dB-Hz
      - Back in Adaptive after the fallback
-     - 9.0
+     - 2.0
      - 100%
    * - Step, then 30 dB-Hz
      - Back in Adaptive after the fallback
-     - 9.0
-     - 93%
+     - 6.5
+     - 99%
    * - Ramp from the start
      - Adaptive
-     - 9.5
-     - 84%
+     - 4.0
+     - 100%
    * - Ramp from the start
      - Adaptive at 12 s
      - \-
-     - 84%
+     - 100%
    * - Ramp from 6 s
      - Adaptive at 12 s
      - \-
-     - 0%
+     - 100%
    * - False lock at ``T`` = 1, 4, 20 ms
      - Corrected
      - 5.0
@@ -783,11 +783,11 @@ signal away for good.
 A loss ends in Lost about ``LOST_TIME`` after the meter falls below
 ``LOST_CN0``, 1.91 s after the loss at the 95th percentile. An open loop
 held away from the carrier (1/8 and 1/2 of ``1/T`` at ``T`` of 1, 4 and
-20 ms) must claim phase lock in under 1% of its intervals. The model's
-claim campaign (``make campaign CAMPAIGNS=claim``, 300 seeds, 20 to
-45 dB-Hz) claims in at most 0.27% of them at 1/8 of ``1/T`` with
-``PLD_SIGMA`` at its reset value. At 1/2 of ``1/T`` and 30 dB-Hz it claims
-in 1.54% at ``T`` = 1 ms and 1.51% at 4 ms, which misses the limit.
+20 ms) must claim phase lock in under 1% of its intervals. In the model's
+claim campaign (``make campaign CAMPAIGNS=ruleclaim``, host operation, 300
+seeds, 20 to 45 dB-Hz, offsets of 1/8 to 3/4 of ``1/T``) such a loop claims
+in at most 0.33% of its intervals (``T`` = 1 ms, 30 dB-Hz, 1/2 of ``1/T``)
+with every register at its reset value.
 
 Gain status
 ~~~~~~~~~~~

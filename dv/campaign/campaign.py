@@ -248,7 +248,7 @@ def campaigns(seeds):
     c["rampfix2"] = (c["rampfix"][0] + c["jerk"][0] + c["weakhold"][0], ramp_rules2)
 
     # The claim and half rules against the rules before them, on the same seeds
-    before = "fl_block=0;fl_drops=0;need_rule=0;pullin_search=0"
+    before = "fl_block=0;fl_drops=0;fl_start=0;need_rule=0;pullin_search=0"
     c["rulewide"] = (c["rampfix"][0] + c["jerk"][0] + c["weakhold"][0]
                      + [r for r in c["bounds"][0] if r["SCENARIO"] == "dip"], ["", before])
     c["ruleclaim"] = (c["claim"][0], ["ksigma=3", "ksigma=3;" + before], 300)

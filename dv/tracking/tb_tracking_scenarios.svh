@@ -47,8 +47,9 @@
   endfunction
 
   // Re-entry after the step, ramp, false lock and loss
-  localparam real ScenReentryBound = 9.0;
-  localparam real ScenRampStartBound = 9.5;
+  localparam real ScenReentry40Bound = 2.0;
+  localparam real ScenReentry30Bound = 6.5;
+  localparam real ScenRampStartBound = 4.0;
   localparam real ScenFalseLockWindow = 5.0;
   localparam real ScenLostBound = 2.5;
   localparam real ScenClaimRate = 0.01;
@@ -197,7 +198,7 @@
 
     // Re-entry
     for (int c = 0; c < 2; c++) begin
-      real bound = ScenReentryBound;
+      real bound = (c == 0) ? ScenReentry40Bound : ScenReentry30Bound;
       real t_drop = scen_mode_time(c, lgn_track_pkg::ChanModeFallback, event_epoch);
       real t_back = scen_mode_time(c, lgn_track_pkg::ChanModeAdaptive, event_epoch);
       int later = count_after(c, lgn_track_pkg::ChanModeFallback, event_epoch) - 1;

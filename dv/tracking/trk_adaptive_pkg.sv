@@ -851,15 +851,18 @@ package trk_adaptive_pkg;
           set = fll_set_at(fallback, half, (need_rule == 3) ? long_th : 0.0);
           if (need_rule > 0 && rule_bw < need) need = rule_bw;
           if (need_rule == 2
-              && fll_error_hz(prm, cn0, set.fll_spacing, set.fll_bw, set.fll_states) > quiet)
+              && fll_error_hz(prm, cn0, set.fll_spacing, tested_bw, set.fll_states) > quiet)
             continue;
-          if (set.fll_bw >= need && set.fll_bw > 0.0) return set;
+          if (tested_bw >= need && tested_bw > 0.0) return set;
         end
       end
       return fll_set_at(fallback, fallback ? prm.fallback_half_s : prm.pullin_half_s);
     endfunction
 
+    // Rule bandwidth, and the bandwidth after the FLL test that the half search judges, before
+    // an absent signal takes the loop away
     real rule_bw;
+    real tested_bw;
     function ad_set_t fll_set_at(bit fallback, real half, real limit_th = 0.0);
       ad_set_t set = '{default: 0};
       int request = $rtoi(2.0 * half / prm.epoch_s + 0.001);
@@ -886,6 +889,7 @@ package trk_adaptive_pkg;
 
       // The widest bandwidth up to that one which passes the FLL test
       bw = fll_widest(bw, set.fll_spacing, states, 0.0, limit_th);
+      tested_bw = bw;
       if (prm.coast_absent && present_known && !present) bw = 0.0;
       set.fll_bw = bw;
 
