@@ -664,9 +664,17 @@ package gain_model_pkg;
       e.settle = 0.0;
     endfunction
 
+    // Fallback T of one FLL half
+    function int fallback_t(int c, int half);
+      return fit_t(clamp_t(real'(2 * half) / real'(chan[c].epoch_ms)), chan[c].last_period,
+                   chan[c].last_synced, chan[c].last_pilot);
+    endfunction
+
     // Fallback set at one FLL half: its T and the FLL bandwidth of its rule after the FLL
-    // test
-    function real fallback_at(int c, ref gain_expect_t e, input int half, int row, real l, real cn0_hz);
+    // test, with the rule's bandwidth before the test in rule. A limit_th above zero is the
+    // spacing at which the test takes its limit.
+    function real fallback_at(int c, ref gain_expect_t e, input int half, int row, real l, real cn0_hz,
+                              output real rule, input real limit_th = 0.0);
       real epoch = real'(chan[c].epoch_ms) * 1.0e-3;
       real ti, tau, bw;
       e.uses_row = 1;
@@ -676,8 +684,7 @@ package gain_model_pkg;
       e.hf = 0.0;
       e.hr = 0.0;
       e.settle = 0.0;
-      e.t_low = fit_t(clamp_t(real'(2 * half) / real'(chan[c].epoch_ms)), chan[c].last_period,
-                      chan[c].last_synced, chan[c].last_pilot);
+      e.t_low = fallback_t(c, half);
       e.t_high = e.t_low;
       ti = real'(e.t_low) * epoch;
       tau = half_spacing(c, e.t_low, epoch);
@@ -687,7 +694,8 @@ package gain_model_pkg;
       e.fll_states = fallback_fll;
       if (fallback_fll == 1) bw = appendix_bw(c, e.qa, cn0_hz, ti);
       else bw = 2.0 ** (real_log2(coef[row][6]) + slope_value(coef[row][7]) * l);
-      bw = gain_ref_pkg::fll_widest(ref_setup(c, 2), 0.0, bw, tau, fallback_fll);
+      rule = bw;
+      bw = gain_ref_pkg::fll_widest(ref_setup(c, 2), 0.0, bw, tau, fallback_fll, limit_th);
       if (chan[c].last_cn0 == 0 || bw <= 0.0) begin
         no_loop(e);
         return bw;
@@ -697,17 +705,24 @@ package gain_model_pkg;
       return bw;
     endfunction
 
-    // Fallback set: halves from GAIN_FALLBACK_MIN up by factors of two while the FLL test
-    // leaves less than the bandwidth it needs, then the largest half
+    // GAIN_FALLBACK_MIN at reset
+    int half_min = 2;
+    real half_need = 4.0;
+
+    // Fallback set: halves from Hmin up by factors of two until one keeps the lower of Bneed
+    // and the rule's bandwidth, then the largest half. The shorter halves take the FLL test's
+    // limit at the spacing of the largest half's set.
     function void fallback_set(int c, ref gain_expect_t e, input int row, real l, real cn0_hz);
-      int half_min = 2;
-      real need = 4.0;
-      if (chan[c].last_cn0 != 0 && half_min < fallback_half) begin
+      real epoch = real'(chan[c].epoch_ms) * 1.0e-3;
+      real rule;
+      if (chan[c].last_cn0 != 0 && half_min > 0 && half_min < fallback_half) begin
+        real long_th = half_spacing(c, fallback_t(c, fallback_half), epoch);
         for (int half = half_min; half < fallback_half; half *= 2) begin
-          if (fallback_at(c, e, half, row, l, cn0_hz) >= need) return;
+          real bw = fallback_at(c, e, half, row, l, cn0_hz, rule, long_th);
+          if (bw > 0.0 && bw >= ((rule < half_need) ? rule : half_need)) return;
         end
       end
-      void'(fallback_at(c, e, fallback_half, row, l, cn0_hz));
+      void'(fallback_at(c, e, fallback_half, row, l, cn0_hz, rule));
     endfunction
 
     // FLL assist of a PLL set where its assist test passes. Entry sets take entry_fll
@@ -764,7 +779,8 @@ package gain_model_pkg;
           gain_ref_pkg::ref_fll_t pull;
           bandwidths[0] = hz_value(pullin_word);
           for (int i = 1; i < 8; i++) bandwidths[i] = hz_value(pullin_table[i]);
-          pull = gain_ref_pkg::pullin_set(ref_setup(c, 2), 0.0, fallback_half, bandwidths, pullin_fll);
+          pull = gain_ref_pkg::pullin_search(ref_setup(c, 2), 0.0, half_min, fallback_half, half_need,
+                                             bandwidths, pullin_fll);
           // Before the first status word the unit knows no period or sync
           if (!chan[c].has_status) begin
             pull.t = 1;

@@ -118,10 +118,13 @@ package gain_ref_pkg;
     return ch.holds(ti, bn, s.order, predicted);
   endfunction
 
-  // Widest FLL bandwidth up to bw that passes the FLL test on halves th
-  function automatic real fll_widest(ref_setup_t s, real slack, real bw, real th, int states);
+  // Widest FLL bandwidth up to bw that passes the FLL test on halves th. A limit_th above
+  // zero takes the limit min(af / (12 Th), sf) at that spacing instead of th, while Ef stays
+  // on th.
+  function automatic real fll_widest(ref_setup_t s, real slack, real bw, real th, int states,
+                                     real limit_th = 0.0);
     trk_adaptive_chan ch = make_chan(s, slack);
-    return ch.fll_widest(bw, th, states);
+    return ch.fll_widest(bw, th, states, 0.0, limit_th);
   endfunction
 
   typedef struct {
@@ -148,6 +151,20 @@ package gain_ref_pkg;
     r.spacing = set.fll_spacing;
     r.bw = set.fll_bw;
     return r;
+  endfunction
+
+  // Pull-in set after the half search: the first half of half_min, 2 half_min, ... below
+  // half_max whose bandwidth after the FLL test, on its own spacing, is above zero and at
+  // least need, else the set at half_max. No search runs without a C/N0.
+  function automatic ref_fll_t pullin_search(ref_setup_t s, real slack, int half_min, int half_max,
+                                             real need, real bandwidths[8], int states);
+    if (s.cn0_code != 0 && half_min > 0 && half_min < half_max) begin
+      for (int half = half_min; half < half_max; half *= 2) begin
+        ref_fll_t r = pullin_set(s, slack, half, bandwidths, states);
+        if (r.bw > 0.0 && r.bw >= need) return r;
+      end
+    end
+    return pullin_set(s, slack, half_max, bandwidths, states);
   endfunction
 
   // Assist test of a bandwidth bw on halves th

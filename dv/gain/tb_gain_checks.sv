@@ -481,9 +481,12 @@ module tb_gain_checks #(
     static int short_halves = 0;
     static bit fl_assist = 0;
 
-    // Fallback set at one FLL half, with the bandwidth that passes the FLL test
+    // Fallback set at one FLL half, with the bandwidth that passes the FLL test, and the
+    // rule's bandwidth before the test in rule. A limit_th above zero is the spacing at which
+    // the test takes its limit.
     static function automatic real fallback_at(int c, inout expected_t x, input int half, int cn0_code,
-                                               bit synced, int period, real qa, int row, real l);
+                                               bit synced, int period, real qa, int row, real l,
+                                               output real rule, input real limit_th = 0.0);
       real e = real'(chans[c].epoch_ms) * 1.0e-3;
       real ti, bw;
       real c_lin = 2.0 ** l;
@@ -500,26 +503,33 @@ module tb_gain_checks #(
       end else begin
         bw = 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l);
       end
+      rule = bw;
       bw = gain_ref_pkg::fll_widest(ref_setup(c, cn0_code, synced, period, 2), 0.0, bw, x.spacing,
-                                    fallback_fll);
+                                    fallback_fll, limit_th);
       if (cn0_code == 0 || chans[c].absent || bw <= 0.0) no_loop(x);
       else pif(fallback_fll + 2, bw, ti, x.g, 1, ti / x.spacing);
       return bw;
     endfunction
 
-    // Fallback set: halves from the least one up by factors of two while the FLL test
-    // leaves less than the bandwidth it needs, then the largest half
+    // Fallback set: halves from the least one up by factors of two until one keeps the
+    // lower of Bneed and the rule's bandwidth, then the largest half. The shorter halves
+    // take the FLL test's limit at the spacing of the largest half's set.
     static function automatic void fallback_into(int c, inout expected_t x, input int cn0_code, bit synced,
                                                  int period, real qa, int row, real l);
-      if (cn0_code != 0 && fallback_min < fallback_half) begin
+      real rule;
+      if (cn0_code != 0 && fallback_min > 0 && fallback_min < fallback_half) begin
+        int long_t = fit_interval(real'(2 * fallback_half) / real'(chans[c].epoch_ms), synced, period,
+                                  is_pilot(c, period));
+        real long_th = half_of(c, long_t, synced, period);
         for (int half = fallback_min; half < fallback_half; half *= 2) begin
-          if (fallback_at(c, x, half, cn0_code, synced, period, qa, row, l) >= fallback_need) begin
+          real bw = fallback_at(c, x, half, cn0_code, synced, period, qa, row, l, rule, long_th);
+          if (bw > 0.0 && bw >= ((rule < fallback_need) ? rule : fallback_need)) begin
             short_halves++;
             return;
           end
         end
       end
-      void'(fallback_at(c, x, fallback_half, cn0_code, synced, period, qa, row, l));
+      void'(fallback_at(c, x, fallback_half, cn0_code, synced, period, qa, row, l, rule));
     endfunction
 
     // FLL assist of a PLL set: forced while a false lock is flagged and fl_assist is
@@ -584,8 +594,9 @@ module tb_gain_checks #(
           gain_ref_pkg::ref_fll_t pull;
           bandwidths[0] = pullin_bw;
           for (int i = 1; i < 8; i++) bandwidths[i] = pullin_table[i - 1];
-          pull = gain_ref_pkg::pullin_set(ref_setup(c, cn0_code, synced, period, 2), 0.0,
-                                          fallback_half, bandwidths, pullin_fll);
+          pull = gain_ref_pkg::pullin_search(ref_setup(c, cn0_code, synced, period, 2), 0.0,
+                                             fallback_min, fallback_half, fallback_need, bandwidths,
+                                             pullin_fll);
           // Before the first status word the unit knows no period or sync
           if (!chans[c].has_status) begin
             pull.t = 1;
