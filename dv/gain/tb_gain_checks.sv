@@ -1215,6 +1215,88 @@ module tb_gain_checks #(
     restore_start_regs();
   endtask
 
+  // A status word and the set it gives, whose T and bn were also worked out by hand from the
+  // specification
+  task automatic status_half(int c, chan_mode_e mode, real cn0_dbhz, bit synced, int period, int t,
+                             real bn);
+    send_status(c, mode, cn0_dbhz, synced, period);
+    expect_set(c, mode, cn0_dbhz, synced, period);
+    check(int'(last_result.set.t) == t, $sformatf("channel %0d at %.2f dB-Hz: T %0d, want %0d", c,
+                                                  cn0_dbhz, last_result.set.t, t));
+    check(gain_model::absr(real'(last_result.bn) / 256.0 - bn) <= 0.005 * bn + 1.0 / 256.0,
+          $sformatf("channel %0d at %.2f dB-Hz: bn %g, want %g", c, cn0_dbhz,
+                    real'(last_result.bn) / 256.0, bn));
+  endtask
+
+  task automatic start_half(int c, int period);
+    setup(c, 1);
+    expect_set(c, ChanModePullIn, 0.0, 0, period);
+  endtask
+
+  // Fallback halves on GPS C/A (1 ms epochs, bits of 20) at the reset registers. The
+  // shorter halves need the lower of Bneed and the rule's bandwidth, and their FLL test takes
+  // the limit of the 10 ms halves, 2.507 Hz, so the q_a floor row's 2.4 Hz at 40 dB-Hz first
+  // passes on 5 ms halves.
+  task automatic test_fallback_need();
+    start_half(16, 20);
+    status_half(16, ChanModeFallback, 40.0, 1, 20, 10, 2.398);
+    status_half(16, ChanModeFallback, 42.0, 1, 20, 5, 2.771);
+    status_half(16, ChanModeFallback, 45.0, 1, 20, 4, 3.442);
+
+    // Every shorter half fails at 25 dB-Hz
+    status_half(16, ChanModeFallback, 25.0, 1, 20, 20, 0.649);
+
+    // Before sync every half gives one epoch, and the limit is that of 0.5 ms halves
+    status_half(16, ChanModeFallback, 40.0, 0, 20, 1, 1.918);
+
+    // Row 6 (q_a floor of 10) gives 4.78 Hz, above Bneed, which the 2 ms and 2.5 ms halves
+    // only keep on their own limit
+    gain_model::floor_qa = word_real(real_word(10.0));
+    reg_write(20'h05010, real_word(10.0));
+    start_half(17, 20);
+    status_half(17, ChanModeFallback, 40.0, 1, 20, 10, 4.778);
+    gain_model::floor_qa = word_real(real_word(0.01));
+    reg_write(20'h05010, real_word(0.01));
+
+    // The one-state rule's bandwidth is the Appendix A optimum of each half, 0.0028 Hz on
+    // 2 ms halves at 22 dB-Hz, which the first half keeps. bn is the clamp 2^-10 / Ti.
+    gain_model::fallback_fll = 1;
+    write_ctrl();
+    start_half(18, 20);
+    status_half(18, ChanModeFallback, 22.0, 1, 20, 4, 0.2441);
+    status_half(18, ChanModeFallback, 40.0, 1, 20, 4, 0.2441);
+    restore_start_regs();
+  endtask
+
+  // Pull-in halves at the reset registers. Each half takes the FLL test on its own spacing and
+  // must keep Bneed itself.
+  task automatic test_pullin_half();
+    start_half(20, 20);
+    status_half(20, ChanModePullIn, 40.0, 0, 20, 1, 2.013);
+    status_half(20, ChanModePullIn, 40.0, 1, 20, 4, 12.0);
+    status_half(20, ChanModePullIn, 35.0, 1, 20, 4, 7.68);
+    status_half(20, ChanModePullIn, 30.0, 1, 20, 20, 2.517);
+    status_half(20, ChanModePullIn, 25.0, 1, 20, 20, 0.671);
+
+    // A pilot without a period searches without sync
+    gain_model::chans[21].pilot = 1;
+    start_half(21, 1);
+    status_half(21, ChanModePullIn, 40.0, 0, 1, 4, 12.0);
+    gain_model::chans[21].pilot = 0;
+
+    // A table of 3 Hz keeps its bandwidth on 2 ms halves, but the need stays at Bneed
+    for (int i = 0; i < 7; i++) begin
+      gain_model::pullin_table[i] = 3.0;
+      reg_write(20'h05070 + 20'(4 * i), 32'(3 * 256));
+    end
+    status_half(20, ChanModePullIn, 40.0, 1, 20, 20, 3.0);
+    for (int i = 0; i < 7; i++) begin
+      gain_model::pullin_table[i] = (i == 0) ? 4.0 : (i == 1) ? 8.0 : 12.0;
+      reg_write(20'h05070 + 20'(4 * i), 32'($rtoi(gain_model::pullin_table[i] * 256.0)));
+    end
+    restore_start_regs();
+  endtask
+
   // Tests
   task automatic test_modes();
     setup(3, 5);
@@ -2012,6 +2094,8 @@ module tb_gain_checks #(
       "pullin": test_pullin();
       "startup": test_startup();
       "fallback": test_fallback();
+      "fallback_need": test_fallback_need();
+      "pullin_half": test_pullin_half();
       "hold": test_hold();
       "presence": test_presence();
       default: check(0, {"unknown test ", test_name});
