@@ -5,7 +5,7 @@ package lgn_gain_ucode_pkg;
   import lgn_gain_pkg::*;
   import lgn_gain_table_pkg::*;
 
-  localparam int unsigned ProgramLength = 860;
+  localparam int unsigned ProgramLength = 872;
   localparam int unsigned PcW = 10;
 
   // Registers
@@ -130,6 +130,10 @@ package lgn_gain_ucode_pkg;
   localparam logic [OperandW-1:0] RegEp = 8'd118;
   localparam logic [OperandW-1:0] RegHalf = 8'd119;
 
+  // Half search, in entries that only the Kalman recursion uses otherwise
+  localparam logic [OperandW-1:0] RegNeed = 8'd7;
+  localparam logic [OperandW-1:0] RegInvThLong = 8'd8;
+
   // Second candidate of the entry search
   localparam logic [OperandW-1:0] RegBn2 = 8'd23;
   localparam logic [OperandW-1:0] RegBu2 = 8'd39;
@@ -194,8 +198,9 @@ package lgn_gain_ucode_pkg;
   localparam logic [PcW-1:0] LabQaLog = 10'd26;
   localparam logic [PcW-1:0] LabEmit = 10'd64;
   localparam logic [PcW-1:0] LabPullin = 10'd66;
-  localparam logic [PcW-1:0] LabFallback = 10'd72;
-  localparam logic [PcW-1:0] LabFallbackHalf = 10'd79;
+  localparam logic [PcW-1:0] LabFallback = 10'd68;
+  localparam logic [PcW-1:0] LabHalfSearch = 10'd69;
+  localparam logic [PcW-1:0] LabFallbackHalf = 10'd83;
   localparam logic [PcW-1:0] LabAlpha = 10'd98;
   localparam logic [PcW-1:0] LabKalman = 10'd157;
   localparam logic [PcW-1:0] LabSda1 = 10'd203;
@@ -239,6 +244,7 @@ package lgn_gain_ucode_pkg;
   localparam logic [PcW-1:0] LabSearchFail = 10'd744;
   localparam logic [PcW-1:0] LabFallbackOnly = 10'd748;
   localparam logic [PcW-1:0] LabFllSet = 10'd752;
+  localparam logic [PcW-1:0] LabFllGains = 10'd757;
   localparam logic [PcW-1:0] LabNoLoop = 10'd759;
   localparam logic [PcW-1:0] LabForceAssist = 10'd762;
   localparam logic [PcW-1:0] LabNoAssist = 10'd770;
@@ -246,14 +252,18 @@ package lgn_gain_ucode_pkg;
   localparam logic [PcW-1:0] LabAssistRule = 10'd776;
   localparam logic [PcW-1:0] LabFllWidest = 10'd779;
   localparam logic [PcW-1:0] LabFllHalf = 10'd783;
-  localparam logic [PcW-1:0] LabForceRule = 10'd849;
+  localparam logic [PcW-1:0] LabForceRule = 10'd852;
   localparam logic [PcW-1:0] LabFllLoop = 10'd798;
   localparam logic [PcW-1:0] LabFllZero = 10'd817;
   localparam logic [PcW-1:0] LabFllEnd = 10'd818;
   localparam logic [PcW-1:0] LabFallbackTest = 10'd819;
-  localparam logic [PcW-1:0] LabFallbackSet = 10'd832;
-  localparam logic [PcW-1:0] LabSearchFound2 = 10'd837;
-  localparam logic [PcW-1:0] LabHalfT = 10'd839;
+  localparam logic [PcW-1:0] LabHalfPullin = 10'd829;
+  localparam logic [PcW-1:0] LabHalfCheck = 10'd830;
+  localparam logic [PcW-1:0] LabHalfNext = 10'd836;
+  localparam logic [PcW-1:0] LabSearchFound2 = 10'd840;
+  localparam logic [PcW-1:0] LabHalfT = 10'd842;
+  localparam logic [PcW-1:0] LabPullinRule = 10'd863;
+  localparam logic [PcW-1:0] LabFllLong = 10'd866;
 
   // Instruction builders
   function automatic uop_t arith(op_t op, logic [OperandW-1:0] dst, logic [OperandW-1:0] a,
@@ -436,39 +446,40 @@ package lgn_gain_ucode_pkg;
       10'd64: return unit(UopToHz, SinkSettle, RegSettle, KZero);
       10'd65: return control(UopEmit);
 
-      // Pull-in set, after the entry search. Its T is the fallback rule's at
-      // GAIN_FALLBACK_HALF, without the half search. Until the first status word the
-      // period and sync are unknown, so the half is taken as half an epoch.
-      10'd66: return load(RegT0, ParPullInHalf);
-      10'd67: return call(LabHalfT);
-      10'd68: return call(LabRatio);
-      10'd69: return load(RegB, ParPullInBw);
-      10'd70: return form(FormFromPullinFll);
-      10'd71: return branch(CondAlways, 1'b0, LabFllSet);
+      // Pull-in and fallback sets. The FLL halves run from GAIN_FALLBACK_MIN up by factors
+      // of two to the first that keeps the bandwidth it needs after the FLL test, and end at
+      // GAIN_FALLBACK_HALF. The C/N0 is zero until the first status word, so a pull-in set
+      // there takes half an epoch without the search.
+      10'd66: return load(RegHalf, ParPullInHalf);
+      10'd67: return branch(CondAlways, 1'b0, LabHalfSearch);
+      10'd68: return load(RegHalf, ParFallbackHalf);
+      10'd69: return load(RegT0, ParFallbackMin);
+      10'd70: return branch(CondNoLoop, 1'b0, LabFallbackHalf);
+      10'd71: return control(UopFlagSet);
+      10'd72: return compare(RegHalf, RegT0);
+      10'd73: return branch(CondFlag, 1'b0, LabFallbackHalf);
+      10'd74: return move(RegHalf, RegT0);
+      10'd75: return branch(CondPullIn, 1'b0, LabFallbackHalf);
 
-      // Fallback set. The FLL halves run from GAIN_FALLBACK_MIN up by factors of two to
-      // the first that keeps the bandwidth it needs after the FLL test, and end at
-      // GAIN_FALLBACK_HALF.
-      10'd72: return load(RegHalf, ParFallbackHalf);
-      10'd73: return load(RegT0, ParFallbackMin);
-      10'd74: return branch(CondNoLoop, 1'b0, LabFallbackHalf);
-      10'd75: return control(UopFlagSet);
-      10'd76: return compare(RegHalf, RegT0);
-      10'd77: return branch(CondFlag, 1'b0, LabFallbackHalf);
-      10'd78: return move(RegHalf, RegT0);
+      // Spacing of the GAIN_FALLBACK_HALF set, whose FLL limit the shorter fallback halves
+      // take. LabRatio writes the ratio only for halves split by bit, so the default of two
+      // is put back before the search.
+      10'd76: return load(RegT0, ParFallbackHalf);
+      10'd77: return call(LabHalfT);
+      10'd78: return call(LabRatio);
+      10'd79: return move(RegArg, RegTi);
+      10'd80: return call(LabRcp);
+      10'd81: return fma(RegInvThLong, RegRatio, RegRes, KZero);
+      10'd82: return move(RegRatio, KTwo);
 
-      // The thousandth keeps a whole quotient from rounding down to the integer below
-      10'd79: return move(RegT0, RegHalf);
-      10'd80: return load(RegT1, ParEpochMs);
-      10'd81: return move(RegArg, RegT1);
-      10'd82: return call(LabRcp);
-      10'd83: return fma(RegT0, RegT0, KTwo, KZero);
-      10'd84: return fma(RegT0, RegT0, RegRes, KMilli);
-      10'd85: return unit(UopToInt, SinkTreq, RegT0, KZero);
-      10'd86: return control(UopQuant);
-      10'd87: return load(RegT1, ParTNew);
-      10'd88: return fma(RegTi, RegT1, RegE, KZero);
-      10'd89: return call(LabRatio);
+      // T, spacing and rule bandwidth of one half
+      10'd83: return move(RegT0, RegHalf);
+      10'd84: return call(LabHalfT);
+      10'd85: return call(LabRatio);
+      10'd86: return branch(CondPullIn, 1'b0, LabPullinRule);
+      10'd87: return move(RegArg, RegRatio);
+      10'd88: return call(LabRcp);
+      10'd89: return fma(RegTh, RegTi, RegRes, KZero);
       10'd90: return branch(CondFallbackFll1, 1'b0, LabAlpha);
       10'd91: return load(RegT0, ParB3);
       10'd92: return load(RegT1, ParE3);
@@ -1263,58 +1274,77 @@ package lgn_gain_ucode_pkg;
       10'd816: return branch(CondFlag, 1'b0, LabFllLoop);
       10'd817: return move(RegB, KZero);
       10'd818: return ret();
-      // FLL test of one fallback half, and the next half while the bandwidth stays below
-      // the one it needs
+      // FLL test of one half. The GAIN_FALLBACK_HALF set ends the search on its own limit. A
+      // shorter half is taken when its bandwidth is above zero and at least the need, which
+      // is Bneed for pull-in and the lower of Bneed and the rule's bandwidth for fallback.
       10'd819: return branch(CondNoLoop, 1'b0, LabNoLoop);
-      10'd820: return call(LabFllRule);
-      10'd821: return load(RegT0, ParFallbackHalf);
-      10'd822: return load(RegT1, ParFallbackNeed);
-      10'd823: return control(UopFlagSet);
-      10'd824: return compare(RegT0, RegHalf);
-      10'd825: return branch(CondFlag, 1'b0, LabFallbackSet);
-      10'd826: return control(UopFlagSet);
-      10'd827: return compare(RegT1, RegB);
-      10'd828: return branch(CondFlag, 1'b0, LabFallbackSet);
-      10'd829: return fma(RegHalf, RegHalf, KTwo, KZero);
-      10'd830: return unit(UopMin, RegHalf, RegHalf, RegT0);
-      10'd831: return branch(CondAlways, 1'b0, LabFallbackHalf);
-      10'd832: return control(UopFlagSet);
-      10'd833: return compare(RegB, KZero);
-      10'd834: return branch(CondFlag, 1'b0, LabNoLoop);
-      10'd835: return call(LabPif);
-      10'd836: return branch(CondAlways, 1'b0, LabEmit);
+      10'd820: return load(RegT0, ParFallbackHalf);
+      10'd821: return load(RegNeed, ParFallbackNeed);
+      10'd822: return control(UopFlagSet);
+      10'd823: return compare(RegT0, RegHalf);
+      10'd824: return branch(CondFlag, 1'b0, LabFllSet);
+      10'd825: return branch(CondPullIn, 1'b0, LabHalfPullin);
+      10'd826: return unit(UopMin, RegNeed, RegNeed, RegB);
+      10'd827: return call(LabFllLong);
+      10'd828: return branch(CondAlways, 1'b0, LabHalfCheck);
+      10'd829: return call(LabFllRule);
+      10'd830: return control(UopFlagSet);
+      10'd831: return compare(RegB, KZero);
+      10'd832: return branch(CondFlag, 1'b0, LabHalfNext);
+      10'd833: return control(UopFlagSet);
+      10'd834: return compare(RegNeed, RegB);
+      10'd835: return branch(CondFlag, 1'b0, LabFllGains);
+      10'd836: return load(RegT0, ParFallbackHalf);
+      10'd837: return fma(RegHalf, RegHalf, KTwo, KZero);
+      10'd838: return unit(UopMin, RegHalf, RegHalf, RegT0);
+      10'd839: return branch(CondAlways, 1'b0, LabFallbackHalf);
       // The second candidate of a pass passed
-      10'd837: return move(RegBn, RegBn2);
-      10'd838: return branch(CondAlways, 1'b0, LabSearchFound);
+      10'd840: return move(RegBn, RegBn2);
+      10'd841: return branch(CondAlways, 1'b0, LabSearchFound);
 
       // T and Ti of an FLL half in T0 (ms). The thousandth keeps a whole quotient from
       // rounding down to the integer below.
-      10'd839: return load(RegT1, ParEpochMs);
-      10'd840: return move(RegArg, RegT1);
-      10'd841: return call(LabRcp);
-      10'd842: return fma(RegT0, RegT0, KTwo, KZero);
-      10'd843: return fma(RegT0, RegT0, RegRes, KMilli);
-      10'd844: return unit(UopToInt, SinkTreq, RegT0, KZero);
-      10'd845: return control(UopQuant);
-      10'd846: return load(RegT1, ParTNew);
-      10'd847: return fma(RegTi, RegT1, RegE, KZero);
-      10'd848: return ret();
+      10'd842: return load(RegT1, ParEpochMs);
+      10'd843: return move(RegArg, RegT1);
+      10'd844: return call(LabRcp);
+      10'd845: return fma(RegT0, RegT0, KTwo, KZero);
+      10'd846: return fma(RegT0, RegT0, RegRes, KMilli);
+      10'd847: return unit(UopToInt, SinkTreq, RegT0, KZero);
+      10'd848: return control(UopQuant);
+      10'd849: return load(RegT1, ParTNew);
+      10'd850: return fma(RegTi, RegT1, RegE, KZero);
+      10'd851: return ret();
 
       // FLL test of the forced assist, with its own cap. Under strong false lock the test
       // takes the longer of the set's half and GAIN_FALLBACK_HALF, because on one-epoch
       // halves it would pass no bandwidth below about 43 dB-Hz. The gains still use the
       // set's own halves.
-      10'd849: return load(RegT0, ParFllFraction);
-      10'd850: return load(RegT1, ParForceCap);
-      10'd851: return load(RegFmin, ParFllMin);
-      10'd852: return branch(CondStrong, 1'b1, LabFllWidest);
-      10'd853: return move(RegArg, RegRatio);
-      10'd854: return call(LabRcp);
-      10'd855: return fma(RegTh, RegTi, RegRes, KZero);
-      10'd856: return load(RegT2, ParFallbackHalf);
-      10'd857: return fma(RegT2, RegT2, KMilli, KZero);
-      10'd858: return unit(UopMax, RegTh, RegTh, RegT2);
-      10'd859: return branch(CondAlways, 1'b0, LabFllHalf);
+      10'd852: return load(RegT0, ParFllFraction);
+      10'd853: return load(RegT1, ParForceCap);
+      10'd854: return load(RegFmin, ParFllMin);
+      10'd855: return branch(CondStrong, 1'b1, LabFllWidest);
+      10'd856: return move(RegArg, RegRatio);
+      10'd857: return call(LabRcp);
+      10'd858: return fma(RegTh, RegTi, RegRes, KZero);
+      10'd859: return load(RegT2, ParFallbackHalf);
+      10'd860: return fma(RegT2, RegT2, KMilli, KZero);
+      10'd861: return unit(UopMax, RegTh, RegTh, RegT2);
+      10'd862: return branch(CondAlways, 1'b0, LabFllHalf);
+
+      // Pull-in bandwidth of one half
+      10'd863: return load(RegB, ParPullInBw);
+      10'd864: return form(FormFromPullinFll);
+      10'd865: return branch(CondAlways, 1'b0, LabFallbackTest);
+
+      // FLL test of a shorter fallback half with the limit of the GAIN_FALLBACK_HALF set and
+      // Ef on its own spacing. The caller leaves that spacing in Th. Scaling the fraction by
+      // Th / Th_long turns the limit into a / (12 Th_long) where LabFllHalf divides by Th.
+      10'd866: return load(RegT0, ParFllFraction);
+      10'd867: return load(RegT1, ParFllCap);
+      10'd868: return load(RegFmin, ParFllMin);
+      10'd869: return fma(RegT0, RegT0, RegTh, KZero);
+      10'd870: return fma(RegT0, RegT0, RegInvThLong, KZero);
+      10'd871: return branch(CondAlways, 1'b0, LabFllHalf);
       default: return control(UopEnd);
     endcase
   endfunction
