@@ -449,12 +449,13 @@ package lgn_gain_ucode_pkg;
       // Pull-in and fallback sets. The FLL halves run from GAIN_FALLBACK_MIN up by factors
       // of two to the first that keeps the bandwidth it needs after the FLL test, and end at
       // GAIN_FALLBACK_HALF. The C/N0 is zero until the first status word, so a pull-in set
-      // there takes half an epoch without the search.
+      // there takes half an epoch without the search. An absent signal still searches, and
+      // the set it gives runs no loop.
       10'd66: return load(RegHalf, ParPullInHalf);
       10'd67: return branch(CondAlways, 1'b0, LabHalfSearch);
       10'd68: return load(RegHalf, ParFallbackHalf);
       10'd69: return load(RegT0, ParFallbackMin);
-      10'd70: return branch(CondNoLoop, 1'b0, LabFallbackHalf);
+      10'd70: return branch(CondNoCn0, 1'b0, LabFallbackHalf);
       10'd71: return control(UopFlagSet);
       10'd72: return compare(RegHalf, RegT0);
       10'd73: return branch(CondFlag, 1'b0, LabFallbackHalf);
@@ -1277,7 +1278,7 @@ package lgn_gain_ucode_pkg;
       // FLL test of one half. The GAIN_FALLBACK_HALF set ends the search on its own limit. A
       // shorter half is taken when its bandwidth is above zero and at least the need, which
       // is Bneed for pull-in and the lower of Bneed and the rule's bandwidth for fallback.
-      10'd819: return branch(CondNoLoop, 1'b0, LabNoLoop);
+      10'd819: return branch(CondNoCn0, 1'b0, LabNoLoop);
       10'd820: return load(RegT0, ParFallbackHalf);
       10'd821: return load(RegNeed, ParFallbackNeed);
       10'd822: return control(UopFlagSet);
