@@ -1290,6 +1290,15 @@ module tb_gain_checks #(
       reg_write(20'h05070 + 20'(4 * i), 32'(3 * 256));
     end
     status_half(20, ChanModePullIn, 40.0, 1, 20, 20, 3.0);
+
+    // With Bneed at 3 Hz and Hmin at 4 ms the first half keeps it, which gives T = 5
+    gain_model::fallback_min = 4;
+    gain_model::fallback_need = 3.0;
+    reg_write(20'h0503C, 32'h3004);
+    status_half(20, ChanModePullIn, 41.0, 1, 20, 5, 3.0);
+    gain_model::fallback_min = 2;
+    gain_model::fallback_need = 4.0;
+    reg_write(20'h0503C, 32'h4002);
     for (int i = 0; i < 7; i++) begin
       gain_model::pullin_table[i] = (i == 0) ? 4.0 : (i == 1) ? 8.0 : 12.0;
       reg_write(20'h05070 + 20'(4 * i), 32'($rtoi(gain_model::pullin_table[i] * 256.0)));
