@@ -481,9 +481,12 @@ module tb_gain_checks #(
     static int short_halves = 0;
     static bit fl_assist = 0;
 
-    // Fallback set at one FLL half, with the bandwidth that passes the FLL test
+    // Fallback set at one FLL half, with the bandwidth that passes the FLL test, and the
+    // rule's bandwidth before the test in rule. A limit_th above zero is the spacing at which
+    // the test takes its limit.
     static function automatic real fallback_at(int c, inout expected_t x, input int half, int cn0_code,
-                                               bit synced, int period, real qa, int row, real l);
+                                               bit synced, int period, real qa, int row, real l,
+                                               output real rule, input real limit_th = 0.0);
       real e = real'(chans[c].epoch_ms) * 1.0e-3;
       real ti, bw;
       real c_lin = 2.0 ** l;
@@ -500,26 +503,33 @@ module tb_gain_checks #(
       end else begin
         bw = 2.0 ** (log2r(rows[row].b3) + rows[row].e3 * l);
       end
+      rule = bw;
       bw = gain_ref_pkg::fll_widest(ref_setup(c, cn0_code, synced, period, 2), 0.0, bw, x.spacing,
-                                    fallback_fll);
+                                    fallback_fll, limit_th);
       if (cn0_code == 0 || chans[c].absent || bw <= 0.0) no_loop(x);
       else pif(fallback_fll + 2, bw, ti, x.g, 1, ti / x.spacing);
       return bw;
     endfunction
 
-    // Fallback set: halves from the least one up by factors of two while the FLL test
-    // leaves less than the bandwidth it needs, then the largest half
+    // Fallback set: halves from the least one up by factors of two until one keeps the
+    // lower of Bneed and the rule's bandwidth, then the largest half. The shorter halves
+    // take the FLL test's limit at the spacing of the largest half's set.
     static function automatic void fallback_into(int c, inout expected_t x, input int cn0_code, bit synced,
                                                  int period, real qa, int row, real l);
-      if (cn0_code != 0 && fallback_min < fallback_half) begin
+      real rule;
+      if (cn0_code != 0 && fallback_min > 0 && fallback_min < fallback_half) begin
+        int long_t = fit_interval(real'(2 * fallback_half) / real'(chans[c].epoch_ms), synced, period,
+                                  is_pilot(c, period));
+        real long_th = half_of(c, long_t, synced, period);
         for (int half = fallback_min; half < fallback_half; half *= 2) begin
-          if (fallback_at(c, x, half, cn0_code, synced, period, qa, row, l) >= fallback_need) begin
+          real bw = fallback_at(c, x, half, cn0_code, synced, period, qa, row, l, rule, long_th);
+          if (bw > 0.0 && bw >= ((rule < fallback_need) ? rule : fallback_need)) begin
             short_halves++;
             return;
           end
         end
       end
-      void'(fallback_at(c, x, fallback_half, cn0_code, synced, period, qa, row, l));
+      void'(fallback_at(c, x, fallback_half, cn0_code, synced, period, qa, row, l, rule));
     endfunction
 
     // FLL assist of a PLL set: forced while a false lock is flagged and fl_assist is
@@ -584,8 +594,9 @@ module tb_gain_checks #(
           gain_ref_pkg::ref_fll_t pull;
           bandwidths[0] = pullin_bw;
           for (int i = 1; i < 8; i++) bandwidths[i] = pullin_table[i - 1];
-          pull = gain_ref_pkg::pullin_set(ref_setup(c, cn0_code, synced, period, 2), 0.0,
-                                          fallback_half, bandwidths, pullin_fll);
+          pull = gain_ref_pkg::pullin_search(ref_setup(c, cn0_code, synced, period, 2), 0.0,
+                                             fallback_min, fallback_half, fallback_need, bandwidths,
+                                             pullin_fll);
           // Before the first status word the unit knows no period or sync
           if (!chans[c].has_status) begin
             pull.t = 1;
@@ -1201,6 +1212,97 @@ module tb_gain_checks #(
     $display("fallback: %0d sets from a half below GAIN_FALLBACK_HALF",
              gain_model::short_halves - short_before);
     check(gain_model::short_halves > short_before, "some fallback sets take a shorter half");
+    restore_start_regs();
+  endtask
+
+  // A status word and the set it gives, whose T and bn were also worked out by hand from the
+  // specification
+  task automatic status_half(int c, chan_mode_e mode, real cn0_dbhz, bit synced, int period, int t,
+                             real bn);
+    send_status(c, mode, cn0_dbhz, synced, period);
+    expect_set(c, mode, cn0_dbhz, synced, period);
+    check(int'(last_result.set.t) == t, $sformatf("channel %0d at %.2f dB-Hz: T %0d, want %0d", c,
+                                                  cn0_dbhz, last_result.set.t, t));
+    check(gain_model::absr(real'(last_result.bn) / 256.0 - bn) <= 0.005 * bn + 1.0 / 256.0,
+          $sformatf("channel %0d at %.2f dB-Hz: bn %g, want %g", c, cn0_dbhz,
+                    real'(last_result.bn) / 256.0, bn));
+  endtask
+
+  task automatic start_half(int c, int period);
+    setup(c, 1);
+    expect_set(c, ChanModePullIn, 0.0, 0, period);
+  endtask
+
+  // Fallback halves on GPS C/A (1 ms epochs, bits of 20) at the reset registers. The
+  // shorter halves need the lower of Bneed and the rule's bandwidth, and their FLL test takes
+  // the limit of the 10 ms halves, 2.507 Hz, so the q_a floor row's 2.4 Hz at 40 dB-Hz first
+  // passes on 5 ms halves.
+  task automatic test_fallback_need();
+    start_half(16, 20);
+    status_half(16, ChanModeFallback, 40.0, 1, 20, 10, 2.398);
+    status_half(16, ChanModeFallback, 42.0, 1, 20, 5, 2.771);
+    status_half(16, ChanModeFallback, 45.0, 1, 20, 4, 3.442);
+
+    // Every shorter half fails at 25 dB-Hz
+    status_half(16, ChanModeFallback, 25.0, 1, 20, 20, 0.649);
+
+    // Before sync every half gives one epoch, and the limit is that of 0.5 ms halves
+    status_half(16, ChanModeFallback, 40.0, 0, 20, 1, 1.918);
+
+    // Row 6 (q_a floor of 10) gives 4.78 Hz, above Bneed, which the 2 ms and 2.5 ms halves
+    // only keep on their own limit
+    gain_model::floor_qa = word_real(real_word(10.0));
+    reg_write(20'h05010, real_word(10.0));
+    start_half(17, 20);
+    status_half(17, ChanModeFallback, 40.0, 1, 20, 10, 4.778);
+    gain_model::floor_qa = word_real(real_word(0.01));
+    reg_write(20'h05010, real_word(0.01));
+
+    // The one-state rule's bandwidth is the Appendix A optimum of each half, 0.0028 Hz on
+    // 2 ms halves at 22 dB-Hz, which the first half keeps. bn is the clamp 2^-10 / Ti.
+    gain_model::fallback_fll = 1;
+    write_ctrl();
+    start_half(18, 20);
+    status_half(18, ChanModeFallback, 22.0, 1, 20, 4, 0.2441);
+    status_half(18, ChanModeFallback, 40.0, 1, 20, 4, 0.2441);
+    restore_start_regs();
+  endtask
+
+  // Pull-in halves at the reset registers. Each half takes the FLL test on its own spacing and
+  // must keep Bneed itself.
+  task automatic test_pullin_half();
+    start_half(20, 20);
+    status_half(20, ChanModePullIn, 40.0, 0, 20, 1, 2.013);
+    status_half(20, ChanModePullIn, 40.0, 1, 20, 4, 12.0);
+    status_half(20, ChanModePullIn, 35.0, 1, 20, 4, 7.68);
+    status_half(20, ChanModePullIn, 30.0, 1, 20, 20, 2.517);
+    status_half(20, ChanModePullIn, 25.0, 1, 20, 20, 0.671);
+
+    // A pilot without a period searches without sync
+    gain_model::chans[21].pilot = 1;
+    start_half(21, 1);
+    status_half(21, ChanModePullIn, 40.0, 0, 1, 4, 12.0);
+    gain_model::chans[21].pilot = 0;
+
+    // A table of 3 Hz keeps its bandwidth on 2 ms halves, but the need stays at Bneed
+    for (int i = 0; i < 7; i++) begin
+      gain_model::pullin_table[i] = 3.0;
+      reg_write(20'h05070 + 20'(4 * i), 32'(3 * 256));
+    end
+    status_half(20, ChanModePullIn, 40.0, 1, 20, 20, 3.0);
+
+    // With Bneed at 3 Hz and Hmin at 4 ms the first half keeps it, which gives T = 5
+    gain_model::fallback_min = 4;
+    gain_model::fallback_need = 3.0;
+    reg_write(20'h0503C, 32'h3004);
+    status_half(20, ChanModePullIn, 41.0, 1, 20, 5, 3.0);
+    gain_model::fallback_min = 2;
+    gain_model::fallback_need = 4.0;
+    reg_write(20'h0503C, 32'h4002);
+    for (int i = 0; i < 7; i++) begin
+      gain_model::pullin_table[i] = (i == 0) ? 4.0 : (i == 1) ? 8.0 : 12.0;
+      reg_write(20'h05070 + 20'(4 * i), 32'($rtoi(gain_model::pullin_table[i] * 256.0)));
+    end
     restore_start_regs();
   endtask
 
@@ -2001,6 +2103,8 @@ module tb_gain_checks #(
       "pullin": test_pullin();
       "startup": test_startup();
       "fallback": test_fallback();
+      "fallback_need": test_fallback_need();
+      "pullin_half": test_pullin_half();
       "hold": test_hold();
       "presence": test_presence();
       default: check(0, {"unknown test ", test_name});
