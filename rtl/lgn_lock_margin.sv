@@ -153,6 +153,17 @@ module lgn_lock_margin
     end
   end
 
+  // Local copies of PLD_ON and PLD_SIGMA. They change only by a register
+  // write, and the copies keep the register block's fanout out of the
+  // product stages. They load every cycle, also in reset.
+  logic [15:0] pld_on_q;
+  logic [7:0] pld_sigma_q;
+
+  always_ff @(posedge clk_i) begin
+    pld_on_q <= cfg_i.pld_on;
+    pld_sigma_q <= cfg_i.pld_sigma;
+  end
+
   // Stage 3: 1 + 4 Sn / Nn with twelve fractional bits, and t_on^2
   logic [FixW-1:0] gain4_q;
   logic [MarginIndexW-1:0] on_square4_q;
@@ -164,7 +175,7 @@ module lgn_lock_margin
       logic [31:0] on_square;
       term = (TermW + 24)'(term3_q) << term_shift3_q;
       gain4_q <= (FixW'(1'b1) << FixFrac) + (cn0_valid3_q ? FixW'(term[TermW+23:11]) : '0);
-      on_square = cfg_i.pld_on * cfg_i.pld_on;
+      on_square = pld_on_q * pld_on_q;
       on_square4_q <= on_square[31-:MarginIndexW];
     end
   end
@@ -181,7 +192,7 @@ module lgn_lock_margin
       gain5_q <= gain4_q;
       gain_pos5_q <= lead_one(64'(gain4_q));
       on_index5_q <= on_square4_q;
-      noise5_q <= ProductW'(cfg_i.pld_sigma) * ProductW'(noise_i);
+      noise5_q <= ProductW'(pld_sigma_q) * ProductW'(noise_i);
     end
   end
 

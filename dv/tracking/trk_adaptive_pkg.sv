@@ -840,7 +840,7 @@ package trk_adaptive_pkg;
       // rule's bandwidth with the FLL test limit of the longest half (need_rule 3); a pull-in
       // half keeps Bneed on its own limit (pullin_search 2). Rules 0 to 2 and pullin_search 0
       // and 1 are the ones weighed against them.
-      if ((fallback || (prm.pullin_search != 0 && synced())) && prm.fallback_half_min_s < prm.fallback_half_s
+      if ((fallback || prm.pullin_search != 0) && prm.fallback_half_min_s < prm.fallback_half_s
           && cn0_valid) begin
         real quiet = 0.0;
         real long_th = fll_set_at(fallback, prm.fallback_half_s).fll_spacing;
