@@ -1851,12 +1851,16 @@ status word after the step, so that a step which the loop pulls through
 without a false lock does not count as a correction. The claim case runs host open-loop sets (``T`` of 1, 4 and
 20 ms, every gain 0) ``1/(8T)`` and ``1/(2T)`` off at 20 and 30 dB-Hz with
 constant data bits, as the model's claim campaign holds its loop, and
-counts the intervals with phase lock in the lock status word.
+counts the intervals with phase lock in the lock status word. A set above
+one epoch needs bit sync and may not be pending at a start, so each loop
+starts on one epoch with bit sync given and takes its set at the first
+bit start, one epoch later.
 
 A miss is printed as a ``scenario`` line with ``NOT MET`` and counted as an
 error without ``$error``, because the four-state simulator stops at its
 error limit and would hide the lines after it. The lock-step check against
-the channel model is not called by these rows yet.
+the channel model runs on the adaptive channels of these rows, and the host
+loops of the claim case are not compared.
 
 .. list-table::
    :header-rows: 1
@@ -1882,12 +1886,11 @@ the channel model is not called by these rows yet.
      - GPS C/A at 40 dB-Hz, five channels, 15 s: a quarter-cycle and 40 Hz
        step at 6 s then 40 or 30 dB-Hz, the 515 Hz/s ramp from the start
        and from 6 s, and the signal lost at 6 s
-     - Back in Adaptive within 9.0 s of the fallback and no fallback after
-       that, Adaptive within 9.5 s of a ramp from the start and in Adaptive
-       at 12 s, Lost within 2.5 s of the loss. The model falls back again
-       after the step on seed 2 at 40 dB-Hz and on every seed at 30 dB-Hz
-       (its run holds 1, 4, 1 and 3, 3, 5 fallbacks), is in Re-entry at
-       12 s on seed 3 of the ramp from 6 s, and meets the rest
+     - Back in Adaptive within 2.0 s (40 dB-Hz) and 6.5 s (30 dB-Hz) of
+       the fallback and no fallback after that, Adaptive within 4.0 s of a
+       ramp from the start, in Adaptive at 12 s under both ramps, Lost
+       within 2.5 s of the loss. In the bounds campaign of the present
+       model the ramp from 6 s ends in Adaptive in 100 of 100 trials
    * - ``tracking_scen_false_lock_t1_s1`` to ``_t20_s3``
      - GPS C/A at 38 dB-Hz, Adaptive at ``T`` of 1, 4 or 20 ms, a step of
        ``1/(2T)`` at 4 s
@@ -1897,7 +1900,9 @@ the channel model is not called by these rows yet.
    * - ``tracking_scen_claims_s1`` to ``_s3``
      - Twelve open loops off the carrier, 2 s (4 s at 20 ms)
      - Phase lock in under 1% of the intervals of each loop. The model's
-       claim campaign claims in at most 0.06% of them
+       claim campaign claims in at most 0.33% of the intervals of a cell,
+       and 23 of its 300 trials at ``T`` = 1 ms, 30 dB-Hz and half of
+       ``1/T`` claim 1% or more of their own
 
 Present outcomes
 ~~~~~~~~~~~~~~~~

@@ -2282,8 +2282,9 @@ What remains weak
   28 trials at the reset shift and in none of 29 at ``Cf`` = 8. Only those
   trials reach Adaptive at the forced ``T`` = 1 before the step, and at
   30 dB-Hz none does. The losses were not traced.
-* The open loop at half of ``1/T`` claims more than 1% of its intervals at
-  30 dB-Hz with ``T`` of 1 and 4 ms, with the step and without it.
+* The open loop at half of ``1/T`` claimed more than 1% of its intervals
+  at 30 dB-Hz with ``T`` of 1 and 4 ms, with the step and without it,
+  until the claim block (see "Claim block and half search").
 * ``T`` of 2, 5 and 10 ms on 1 ms epochs, other C/N0 levels, tracked data
   components other than GPS C/A and a false lock that the entry loop starts
   in were not run.
@@ -3948,7 +3949,8 @@ runs 5 ms halves (``T`` = 10) from about 33 dB-Hz and 2 ms halves from
 about 44 dB-Hz. ``need_rule=1`` alone saves the ramp but takes 2 ms
 halves down to the weak starts' levels, where the noisier FLL costs up to
 15 of 100 starts and 29 re-entries at 30 dB-Hz.
-The proposal is not in the specification. ``CAMPAIGNS="halframp halfstart
+These were the rules before the present half search (see "Claim block and
+half search" below). ``CAMPAIGNS="halframp halfstart
 halfweak"`` runs the ramp, the ramp from the start and the weak starts with
 re-entry and the dip on the three options (100 seeds, ``need_rule=2`` added
 with ``campaign.py --only``).
@@ -4161,8 +4163,8 @@ halves) pulls the 100 Hz, and it reaches Adaptive at 7.8 s. With
 ``need_rule=2`` the fallback at 37 dB-Hz takes 5 ms halves, whose FLL walks
 to about 200 Hz off. The C/N0 reading then falls, and the channel is lost
 at 4.8 s before ``REENTRY_FAILS`` is reached. A ramp from the start
-therefore needs the pull-in to see the frequency it must cover, which no
-rule here does. We did not take this further.
+therefore needs the pull-in to see the frequency it must cover, which the
+present pull-in half search gives it (below).
 
 Jerk. The campaign sets ``GAIN_JERK`` to the case's 98 m/s^3, which moves
 the q_a level up and puts the FLL test's stress term ``Esf`` in play. At
@@ -4220,6 +4222,125 @@ With ``order=3`` all 20 channels at 40 dB-Hz end in Reentry after three
 fallbacks. The jerk case at 30 dB-Hz needs a rule for the FLL test under
 jerk, such as a bandwidth taken where the predicted error is least rather
 than none, and none was tried.
+
+Claim block and half search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two faults were left by the rules above. The open loop held half of
+``1/T`` off the carrier at 30 dB-Hz claimed 1.46% of its intervals at
+``T`` = 1 ms and 1.41% at 4 ms, and the ramp from 6 s was lost in every
+trial. Both were mended in the specification, and the weighed options stay
+in the model as campaign keys.
+
+Claims. An open loop at half of ``1/T`` reads a steady phase in the
+phase-lock detector, so only the false-lock flag stops its claim. Traces of
+the RTL rows showed two ways through. Noise takes the flag below its
+threshold for an interval or two, and a claim made in that gap stands
+until ``D_off`` falls. After a start a claim can come at ``NL`` = 16
+intervals, before the false-lock filter (``Cf`` = 5) has filled enough to
+flag, and it stood for 20 intervals on seed 3 at ``T`` = 1 ms. The rule
+now blocks claims for ``2^Cf`` intervals after every interval with false
+lock and after a start (``fl_block=1``, ``fl_start=1``), and strong false
+lock ends a claim, which acts in host operation only, because the step
+clears the flag in adaptive operation (``fl_drops=2``). A wider margin
+(``ksigma`` of 4 and 5), a longer ``NL``, the block at every restart of the
+detector (``fl_block=3``) and a claim ended by the plain flag
+(``fl_drops=1``) were weighed. A margin of 4 cost up to 18 of 100 weak
+GPS C/A starts at 25 dB-Hz (``claimstart``), and the restart block, with
+or without the plain flag, up to 50 (``settlewide``). The plain flag alone
+halved the trials over 1% at ``T`` = 1 ms but was run on the claims only
+(``claimdrop``).
+
+.. list-table:: Claims off the carrier, % of intervals and trials of 300
+   over 1% of their own intervals (``make campaign CAMPAIGNS=ruleclaim``)
+   :header-rows: 1
+
+   * - Cell
+     - Rules before
+     - Present rules
+   * - ``T`` = 1 ms, 30 dB-Hz, 1/2 of ``1/T``
+     - 1.46%, 66 trials
+     - 0.33%, 23 trials
+   * - ``T`` = 1 ms, 30 dB-Hz, 3/4 of ``1/T``
+     - 0.63%, 34 trials
+     - 0.31%, 19 trials
+   * - ``T`` = 1 ms, 30 dB-Hz, 1/8 of ``1/T``
+     - 0.27%, 29 trials
+     - 0.20%, 21 trials
+   * - ``T`` = 4 ms, 30 dB-Hz, 1/2 of ``1/T``
+     - 1.41%, 10 trials
+     - 0.00%, 0 trials
+   * - ``T`` = 4 ms, 20 dB-Hz, 1/4 of ``1/T``
+     - 0.29%, 12 trials
+     - 0.25%, 9 trials
+   * - Every other cell off the carrier
+     - at most 0.26%
+     - at most 0.16%
+
+Halves. The fallback set now asks a short half for the lower of ``Bneed``
+and its rule's bandwidth, under the FLL test limit of the longest half
+(``need_rule=3``), and the pull-in set takes its half by the search with
+``Bneed`` on its own limit (``pullin_search=2``). The search with the
+fallback's rule for the pull-in too (``pullin_search=1``) aliased the ramp
+from the start on 5 ms halves (4 of 100 GPS C/A channels in Adaptive), and
+the fallback's need alone (``need_rule=1``) lost re-entries and the dip.
+``need_rule=2`` (the widest bandwidth on the half's own limit, kept only
+where its error meets the long half's limit) gave the same outcome in every
+trial as ``need_rule=3``, which is simpler to state.
+
+.. list-table:: Present rules against the rules before them, channels of
+   100 in Adaptive at the end (lost) on the same seeds (``make campaign
+   CAMPAIGNS=rulewide``)
+   :header-rows: 1
+
+   * - Case
+     - Rules before
+     - Present rules
+   * - Ramp from 6 s, GPS C/A
+     - 0 (100)
+     - 100 (0)
+   * - Ramp from 6 s, L5 pilot
+     - 0 (100)
+     - 100 (0)
+   * - Ramp from the start, GPS C/A
+     - 84 (12)
+     - 100 (0)
+   * - Ramp from the start, L5 pilot
+     - 3 (97)
+     - 100 (0)
+   * - Re-entry, then 40 dB-Hz
+     - 100 (0)
+     - 100 (0)
+   * - Re-entry, then 30 dB-Hz
+     - 93 (7)
+     - 99 (0)
+   * - Dip to 15 dB-Hz for 0.7 s, then 30 dB-Hz
+     - 97 (3)
+     - 92 (4)
+   * - GPS C/A at 35 dB-Hz, 5, 25 and 100 Hz off, at 6 s
+     - 100, 100, 6 (19)
+     - 98, 97, 92 (6)
+   * - Weak starts (13 cases), false lock at ``T`` = 1, 4, 20 ms, strong
+       starts at 40 and 45 dB-Hz
+     - as the present rules
+     - the same in every case but the E1 pilot at 25 dB-Hz, 91 (1 lost)
+       against 92
+   * - Jerk at 30 and 40 dB-Hz, weak hold
+     - all lost
+     - all lost
+
+The ramps from the start in this table are given bit sync at the start,
+so the pull-in runs after sync from the first C/N0. In the bounds case the
+channel finds its own sync, pulls in on one epoch meanwhile, and reaches
+Adaptive in 100 of 100 trials within 4.1 s under both rules (``make
+campaign CAMPAIGNS=rampfind``).
+
+The dip is the price. Its fallback is solved while the meter still reads
+the signal before the dip, so it takes 5 ms halves, and those run on noise
+until the presence test reads the signal absent. In the trace of seed 11
+the frequency error is 22 Hz after 100 ms of the dip, where 10 ms halves
+keep the error inside their range. The strong starts at 35 dB-Hz that miss
+end in Fallback at 6 s, and were not traced.
 
 What was not run
 ~~~~~~~~~~~~~~~~

@@ -734,7 +734,8 @@ at ``T`` above one epoch.
      - 99%, 99%
 
 The other cases run GPS C/A at 40 dB-Hz started 1 Hz off, with the event
-at 6 s. The re-entry case steps the carrier phase by a quarter cycle and
+at 6 s, and with bit sync given at the start, except the ramp from the
+start, which finds its own sync. The re-entry case steps the carrier phase by a quarter cycle and
 its frequency by 40 Hz and leaves C/N0 at 40 or sets it to 30 dB-Hz. The
 ramp is 515 Hz/s, reached within 10 ms. The false-lock case runs GPS C/A at
 38 dB-Hz with bit sync, every coefficient row asking for ``T``, and at 4 s
@@ -761,7 +762,7 @@ signal away for good.
      - 99%
    * - Ramp from the start
      - Adaptive
-     - 4.0
+     - 5.0
      - 100%
    * - Ramp from the start
      - Adaptive at 12 s

@@ -88,8 +88,10 @@ def campaigns(seeds):
     for after in (40, 30):
         runs.append(dict(SCENARIO="reentry", KIND=0, CN0=40, ERR=1, SECONDS=15, EVENT=6,
                          VALUE=0.25, FSTEP=40, AFTER=after))
-    for event in (0.001, 6):
-        runs.append(dict(SCENARIO="ramp", KIND=0, CN0=40, ERR=1, SECONDS=12, EVENT=event, VALUE=515))
+    # The ramp from the start finds its own sync, as an adaptive channel of the RTL must
+    runs.append(dict(SCENARIO="ramp", KIND=0, CN0=40, ERR=1, SECONDS=12, EVENT=0.001, VALUE=515,
+                     FINDSYNC=1))
+    runs.append(dict(SCENARIO="ramp", KIND=0, CN0=40, ERR=1, SECONDS=12, EVENT=6, VALUE=515))
     runs += falselock_runs(0, 38)
     runs.append(dict(SCENARIO="dip", KIND=0, CN0=40, ERR=1, SECONDS=12, EVENT=6, DIP=100,
                      DIPCN0=-30, AFTER=40))
@@ -253,6 +255,8 @@ def campaigns(seeds):
                      + [r for r in c["bounds"][0] if r["SCENARIO"] == "dip"], ["", before])
     c["ruleclaim"] = (c["claim"][0], ["ksigma=3", "ksigma=3;" + before], 300)
 
+    # The ramp from the start of the bounds on the rules before and after
+    c["rampfind"] = ([r for r in c["bounds"][0] if r.get("FINDSYNC")], ["", before])
     c["claimdrop"] = (c["claim"][0], ["ksigma=3", "ksigma=3;fl_drops=1"], 300)
     c["dropwide"] = (c["start"][0] + c["reentry"][0] + c["falselock"][0] + c["ramp"][0]
                      + c["strong"][0], ["", "fl_drops=1"])
@@ -276,7 +280,7 @@ def run_one(binary, outdir, name, index, run, option, seeds, seed0):
     if os.path.exists(out):
         os.remove(out)
     args = [binary, f"+OUT={out}", f"+OPTION={option}", f"+SEEDS={seeds}", f"+SEED0={seed0}"]
-    flags = ("SYNC", "NOBITS", "QUARTER")
+    flags = ("SYNC", "NOBITS", "QUARTER", "FINDSYNC")
     args += [f"+{k}={v}" for k, v in run.items() if k not in flags]
     args += [f"+{k}" for k in flags if run.get(k)]
     result = subprocess.run(args, capture_output=True, text=True)

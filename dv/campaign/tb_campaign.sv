@@ -30,6 +30,7 @@ module tb_campaign;
     real freq_step;
     bit no_bits;
     bit sync;
+    bit find_sync;
     bit quarter;
     int rows_t;
   } trial_t;
@@ -260,7 +261,7 @@ module tb_campaign;
                            : (20 - bit_offset) % 20);
       chan.load_fixed(tr.fixed_t, g, 2, 0, real'(tr.fixed_t) * prm.epoch_s / 2.0);
     end
-    if (tr.scenario == "reentry" || tr.scenario == "dip" || tr.scenario == "ramp"
+    if (tr.scenario == "reentry" || tr.scenario == "dip" || (tr.scenario == "ramp" && !tr.find_sync)
         || tr.scenario == "weakhold" || tr.scenario == "jerk" || (tr.scenario == "flstep" && tr.sync))
       chan.give_sync(pilot ? sec_true
                            : (20 - bit_offset) % 20);
@@ -486,7 +487,7 @@ module tb_campaign;
       tr = '{scenario: scenario, option: option, kind: 0, cn0: 30.0, start_err_hz: 1.0,
              seconds: 10.0, seed: 1, osc: 1, jerk_hz_s2: 0.0, event_s: 0.0, event_value: 0.0,
              cn0_after: 30.0, dip_s: 0.0, dip_cn0: 15.0, fall_db_s: 0.0, fixed_t: 1,
-             offset_hz: 0.0, freq_step: 0.0, no_bits: 0, sync: 0, quarter: 0, rows_t: 0};
+             offset_hz: 0.0, freq_step: 0.0, no_bits: 0, sync: 0, find_sync: 0, quarter: 0, rows_t: 0};
       void'($value$plusargs("KIND=%d", tr.kind));
       void'($value$plusargs("CN0=%f", tr.cn0));
       void'($value$plusargs("ERR=%f", tr.start_err_hz));
@@ -504,6 +505,7 @@ module tb_campaign;
       void'($value$plusargs("FSTEP=%f", tr.freq_step));
       tr.no_bits = $test$plusargs("NOBITS");
       tr.sync = $test$plusargs("SYNC");
+      tr.find_sync = $test$plusargs("FINDSYNC");
       tr.quarter = $test$plusargs("QUARTER");
       void'($value$plusargs("ROWS_T=%d", tr.rows_t));
       for (int s = 0; s < seeds; s++) begin

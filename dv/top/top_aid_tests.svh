@@ -843,7 +843,9 @@ task automatic test_handover();
   // one inter-band delay after the source's, and the VE at chip 0 is one chip ahead of
   // the prompt. One whole epoch later keeps the offset above the never-late minimum, and
   // the prompt epoch that holds the start sample is then the source's own, so no skip.
-  wait_index(start + longint'(20.0 * epoch_len));
+  // The source claims phase lock once the false-lock block of 32 intervals after its
+  // start has run out.
+  wait_index(start + longint'(40.0 * epoch_len));
   shift = AidInterBandDelay * LgnSampleRate + epoch_samples(1, AidL5Chips) -
       real'(target.very_early) / 8.0 * LgnSampleRate / lgn_band_info::chip_hz[1];
   offset = longint'($floor(shift + 0.5));
@@ -986,8 +988,9 @@ task automatic test_handover_refused();
   results.check(resp == AxiSlvErr, $sformatf("handover with a start answered %0d", resp));
   check_status(unconfigured, 0, 0);
 
-  // only a tracking source hands over, so the rest waits for the source's phase lock
-  wait_index(start + 60_000);
+  // only a tracking source hands over, so the rest waits for the source's phase lock,
+  // which the false-lock block of 32 intervals holds back after its start
+  wait_index(start + longint'(40.0 * epoch_samples(0, AidCodeChips)));
   host.read_ok(RegionTrackChannel + 20'(AidChan * 'h100) + 20'h10, value);
   results.check(value[1] && !value[2], $sformatf(
                 "source LOCK_STATUS 0x%08h, expected phase lock without false lock", value));

@@ -49,7 +49,7 @@
   // Re-entry after the step, ramp, false lock and loss
   localparam real ScenReentry40Bound = 2.0;
   localparam real ScenReentry30Bound = 6.5;
-  localparam real ScenRampStartBound = 4.0;
+  localparam real ScenRampStartBound = 5.0;
   localparam real ScenFalseLockWindow = 5.0;
   localparam real ScenLostBound = 2.5;
   localparam real ScenClaimRate = 0.01;

@@ -67,8 +67,9 @@ What the RTL does today:
   lock and consecutive products once sync is known, and forgets a step of
   C/N0 within 2^A ms; a phase-lock detector that subtracts the meter's
   noise and so measures cos 2φ at every C/N0·T; false-lock and cycle-slip
-  detectors, where false lock blocks a claim and a strong false lock steps
-  the NCO by half a cycle per interval toward the signal; a
+  detectors, where a false lock, or a start, blocks claims for 2^Cf
+  intervals and a strong false lock steps the NCO by half a cycle per
+  interval toward the signal (and ends a host channel's claim); a
   claim margin of `PLD_SIGMA` standard deviations of the detector, known
   from the meter's noise; a signal-presence test over 100 ms windows that
   makes the loops coast while the signal is absent; bit sync by histogram;
@@ -88,8 +89,9 @@ What the RTL does today:
   PLL start and re-entry over T and BN together, FLL and assist tests that
   give a loop only the bandwidth it can hold (coasting otherwise), a forced
   assist under false lock kept behind `GAIN_ASSIST_TEST.fl_assist` (off at
-  reset), pull-in and Fallback FLL halves that grow with
-  sync, and the settling time of every set, on one shared micro-sequenced
+  reset), pull-in and fallback FLL halves searched from 2 ms up for the
+  range a dynamic fallback needs at the noise the long halves allow, and
+  the settling time of every set, on one shared micro-sequenced
   datapath, with a per-channel host override. The rules and reset values
   were chosen on the reference model's paired-seed campaigns.
 - Measurement latch of all channels on one sample, 128-byte measurement and
