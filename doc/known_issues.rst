@@ -57,7 +57,7 @@ Features not built yet
 * Every unit of ``make pnr`` meets the 50 ps hold margin at both corners
   (``make pnr UNIT=name``), and every routed netlist is proved (``make
   equiv-routed UNIT=name``). The units were laid out from three commits:
-  ``tracking`` from the RTL of 15e106c, ``input_cond`` from b3a767f and the
+  ``tracking`` from the RTL of e5804e4, ``input_cond`` from b3a767f and the
   other five from 19de92b, and the RTL of those six has not changed since.
 * The 50 ps hold margin is a flat clock uncertainty, not an on-chip
   variation derate, and is taken to cover the variation at both corners
@@ -81,10 +81,10 @@ Features not built yet
   ``lgn_lock`` and ``lgn_notch_pair`` were proved again, but the rows that
   hold them (``lgn_input_cond``, ``lgn_tracking`` and the compact build's
   tracking) were not. No row of ``make equiv`` was run on the RTL of the
-  later gain, lock, mode and input conditioning repairs (commit 15e106c).
-  On that RTL the routed netlists of ``tracking`` and ``input_cond`` are
-  proved by ``make equiv-routed``, but not the 24-channel units of the
-  compact build.
+  later gain, lock, mode and input conditioning repairs. The routed
+  netlists of ``tracking`` (RTL of e5804e4) and ``input_cond`` are proved
+  by ``make equiv-routed``, but not the 24-channel units of the compact
+  build.
 
 Targets
 -------
@@ -126,37 +126,21 @@ Targets
        ``tracking_jitter_30dbhz``) and with a gain-unit set (5.7178 degrees
        against 5.7181, ``tracking_jitter_gain``), ``make test``
    * - 384 MHz at the ASAP7 slow corner
-     - Met after synthesis of the full build on the RTL of commit 15e106c
-       (``make synth``, 1,635,846 cells, every per-bank copy kept), with
-       +26.5 ps on the aiding command's frequency scaling in channel control
-       (``aid_q`` to ``pair_q`` of ``u_aid_cmd.u_scale_freq``). Input
-       conditioning follows at +35.6 ps (the first notch filter's
-       ``prod_q`` to ``mul_a_q``), the handover's scaling at +36.2 ps and
-       the lock unit's C/N0 terms at +45.2 ps. The RTL of channel control
-       has not changed since the build before, in which every unit but the
-       gain sequencer (+55.2 ps) and the mode machine (+63.7 ps) had
-       +73.4 ps or more, so builds of nearly the same RTL move unchanged
-       paths by about 50 ps and the layout does not start with a sure
-       margin. Two earlier builds missed by 164.0 ps in the
-       notch filter's averaged power (from the averaging setting through two
-       shifts), 36.3 ps in its AR output (from the pole setting through the
-       pole's shift) and 20.1 ps in the lock unit's C/N0 terms. The powers
-       are now shifted a cycle ahead of their updates, the pole's shift is
-       taken a step early, and the C/N0 terms' products take two stages as
-       partial products of the written-out multiplier. That full-build
-       figure was not measured again on this release's RTL, which adds the
-       false-lock step to the estimator and the lock unit. The compact build
-       misses the clock by 162.2 ps on this release's RTL (the synthesis
-       step of ``make gates``, as ``make synth TOP=compact``, 972,353
-       cells), with -654.7 ps over seven endpoints, all in the lock unit's
-       ``t_on y`` products (``on_high6_q`` and ``on_low6_q`` from
-       ``PLD_ON``), whose RTL did not change. The epoch sums' remainder
-       that missed by 56.6 ps in the build before now meets by 54.8 ps, and
-       the estimator's new step path meets by 2.1 ps, so again builds of
-       nearly the same RTL move unchanged paths. No further attempt was
-       made. Its netlist passes both rows of ``make gates``, which run
-       without timing, and tracking, which holds both paths, meets 384 MHz
-       after layout (``make pnr``)
+     - Met after synthesis of both builds on the final RTL. The full build
+       (``make synth``, 1,612,404 cells, every per-bank copy kept) has
+       +21.5 ps on input conditioning, +22.9 ps on the gain sequencer's
+       arithmetic and +23.1 ps on the epoch sums. The compact build
+       (``make synth TOP=compact``, 975,994 cells) has +36.6 ps on the gain
+       sequencer, and the lock unit's mode machine +113.6 ps. The compact
+       build had missed by 162.2 ps in the mode machine's ``t_on y``
+       products, which ran from the register block's ``PLD_ON`` bits
+       through a whole multiplier in one stage. They now take two stages
+       from a local copy of the register, and the claim margin's ``k Nn``
+       product, which a build of the half-search RTL left 46.5 ps short,
+       takes a local copy of ``PLD_SIGMA``. Builds of nearly the same RTL
+       move unchanged paths by about 50 ps, so the smallest margins above
+       are no sure margin for a later build. Tracking, which holds the
+       changed units, meets 384 MHz after layout (``make pnr``)
    * - 90% of the lines and 90% of the branches of the RTL in Verilator
      - Met with 98.4% of the lines and 95.7% of the branches, and 37 of 37
        cover points hit with nothing excluded, over the 253 databases of
@@ -220,16 +204,20 @@ Failing tests
     and the NCO mismatches were not analysed. With the false-lock step
     ``make test-sim`` gives 42 on 8 channels (2 set, 39 NCO and 1 flag, in
     106,010 intervals), none of them a step, and these were not analysed.
-  * ``test:tracking_scen_events_s1``, ``test:tracking_scen_events_s2`` and
-    ``test:tracking_scen_events_s3``: the outcome "ramp 515 Hz/s from 6 s,
-    Adaptive at 12 s" is unmet in all three seeds, with the channel Lost at
-    12 s, and the model, fed the same dumps, loses that channel by the
-    specified rules too. ``_s1`` and ``_s3`` have no lock-step mismatch in
-    ``make test-sim`` on the present RTL. ``_s2`` had 5 lock-step NCO
-    mismatches before, not analysed: channel 3 at epoch 7,113 (5.1 Hz,
-    during that ramp) and channel 1 at epochs 11,108 to 11,133 (0.05 to
-    0.06 Hz). With the false-lock step only the first of them is left in
-    ``make test-sim``, still not analysed.
+  * ``test:tracking_scen_events_s1`` and ``test:tracking_scen_events_s2``:
+    every outcome is met, the ramp from 6 s included (back in Adaptive at
+    8.1 s), except "ramp 515 Hz/s from the start, Adaptive" at 7.10 s and
+    7.16 s against its bound of 5.0 s. The channel enters PllStart at
+    1.74 s and stays there 3.6 s, the ``W_start`` of its entry set's
+    settling time, before it reaches Adaptive through Fallback and
+    Reentry. The model, fed the same dumps, agrees (no lock-step mismatch),
+    while every trial of the bounds campaign's case reaches Adaptive by
+    4.1 s, where the entry set times out after 1.0 s. What makes the row's
+    channel differ from the campaign's trial was not traced.
+    ``test:tracking_scen_events_s3``: every outcome is met (the ramp from
+    the start in Adaptive at 2.19 s), and the row fails on 6 lock-step NCO
+    mismatches of channel 1 (re-entry at 30 dB-Hz, 0.04 to 0.14 Hz, epochs
+    11,140 to 12,695), not analysed.
   * ``test:tracking_scen_weak_ca_s1``, ``test:tracking_scen_weak_ca_s2``,
     ``test:tracking_scen_weak_ca_s3``, ``test:tracking_scen_weak_pilot_s1``,
     ``test:tracking_scen_weak_pilot_s2``: weak starts from the reset values
@@ -242,8 +230,11 @@ Failing tests
   * ``test:tracking_cn0_dip`` and ``test:tracking_aid_boost``: lock-step
     mismatches only. Their own checks pass on the present rules.
   * ``test:tracking_scen_false_lock_t1_s1``, ``test:tracking_scen_false_lock_t1_s3``,
-    ``test:tracking_scen_false_lock_t4_s3``, ``test:tracking_scen_false_lock_t20_s1``
-    and ``test:tracking_scen_false_lock_t20_s3``: on seeds 1 and 3 the
+    ``test:tracking_scen_false_lock_t4_s3``, ``test:tracking_scen_false_lock_t20_s1``,
+    ``test:tracking_scen_false_lock_t20_s3``, ``test:tracking_scen_false_lock_t1_s2``
+    and ``test:tracking_scen_false_lock_t4_s2``: on seeds 1 and 3 (and on
+    seed 2 since the pull-in half search, where the channel enters PllStart
+    at 1.78 s and is Lost at 5.60 s and 7.64 s) the
     channel is still in PllStart at ``T`` = 20 when the step comes at 4 s,
     so the step does not invite a false lock at the row's ``T`` and none is
     flagged after it. At ``T`` = 1 the channel is Lost 5 s after the step,
@@ -265,8 +256,6 @@ Failing tests
     105.79 Hz off 5 s after the step and no lock-step mismatch.
   * ``test:tracking_scen_false_lock_t20_s2``: no false lock is flagged after
     the step at ``T`` = 20, with no lock-step mismatch.
-  * ``test:tracking_scen_claims_s2``: more claims of phase lock off the
-    carrier than the 1% of intervals allowed, on some of its 12 loops.
   * ``test:tracking_scen_weak_pilot_s3``: the L5 pilot at 25 dB-Hz started
     10 Hz off never claims phase lock and is lost at 7,672 ms, so four of
     its outcomes are unmet, and all eight channels have lock-step
@@ -281,13 +270,26 @@ Failing tests
     6,076 ms and is still there at the end, with phase lock in 11% of the
     last 2 s. The channels at 27 and 30 dB-Hz reach Adaptive and meet
     their checks. All three have lock-step mismatches (25, 18 and 11).
-  * ``test:tracking_ramp_515_pilot``: the L5 pilot that falls back under
-    the ramp is not in Adaptive at the end and does not follow the ramp's
-    end. On the model the ramp case is lost for every channel under the
-    specified rules (``make campaign CAMPAIGNS=capramp``), because the
-    fallback half search finds no half below 10 ms (see the weaknesses).
-  * ``test:tracking_scen_claims_s3``: more claims of phase lock off the
-    carrier than the 1% of intervals allowed, on some of its 12 loops.
+  * ``test:tracking_ramp_515_pilot``: the L5 pilot that falls back under a
+    30 Hz step and 515 Hz/s for 2 s falls back at 3.07 s on 10 ms halves
+    (``T`` = 20), re-enters at 4.18 s, falls back again at 6.44 s and is
+    Lost at 7.40 s. The row's ``GAIN_CTRL`` is the testbench's 0x1 (a
+    three-state entry set without an entry assist), not the reset value of
+    the campaigns, where the L5 pilot under the ramp from 6 s ends in
+    Adaptive in 100 of 100 trials. Why its fallback takes the longest
+    half was not traced, and one lock-step flag mismatch (false lock at the
+    interval to epoch 5,633) was not analysed.
+  * ``test:tracking_gain_bandwidth``: every loop is within 3% of its
+    ``BN``, and the row fails on one lock-step set mismatch. Its control
+    words include a one-state fallback FLL, whose rule bandwidth is the
+    Appendix A bandwidth, which the channel model does not have (it takes
+    the two-state row's). Since the needed bandwidth of the half search
+    follows the rule's, the model takes a longer half (``T`` 5, 10 or 20
+    against the unit's 4 and 10 on GPS C/A at 33 dB-Hz).
+  * ``test:tracking_sec_wrong_offset``: the row meets its own checks and
+    fails on one lock-step set mismatch (at the interval to epoch 3,114 the
+    unit's set has a three-state PLL where the model's has none), which
+    appeared with the half search and the claim block and was not traced.
   * ``test:tracking_false_lock_step_l5_pilot``: the L5 pilot meets all ten
     outcomes of the false-lock step, and the lock unit's step and the
     update that takes it agree with the model. The row fails on 18
@@ -347,10 +349,6 @@ Weaknesses
   at one epoch decides the row, as in the specification's campaign, so
   other noise can fail it without a fault.
 
-* ``tracking_ramp_515`` passes on its own noise, but on the model the ramp
-  from the start reaches Adaptive in 82% of trials (``make campaign
-  CAMPAIGNS=bounds SEEDS=100``), so it can fail its own checks on other
-  noise without a fault.
 * ``input_cond_dc_random`` never draws two gaps of one cycle in a row, so
   runs of three or more strobes in consecutive cycles are not checked.
 * The input conditioning testbench drives one block, the same module
@@ -389,21 +387,23 @@ Weaknesses
   triggered a further solve. The strong false-lock flag, which no lock
   status word carries, is compared only where the last gain status agrees
   with the lock status word on ``false_lock``.
-* The bounds campaign on the present model (``make campaign
-  CAMPAIGNS=bounds SEEDS=100``) reads 0% in Adaptive at 12 s for the ramp
-  from 6 s (the channel ends in Lost) and 93% for the re-entry at
-  30 dB-Hz, and these figures stand in the table "Bounds of adaptive
-  operation" as measured. They were the same under the rule before the
-  false-lock step, and their causes were not traced. The weak-start
-  column of the table ("Model trials at a raised ``T``") was not
-  rerun against the present model, where GPS C/A at 25 dB-Hz reads 94%
-  and 81% against the table's 85% and 83%, and the E1 pilot at 25 dB-Hz
-  92% and 88% against 98% and 92%.
-* The open loop held half of ``1/T`` off the carrier at 30 dB-Hz claims
-  phase lock in 1.54% of its intervals at ``T`` = 1 ms and 1.51% at 4 ms
-  (``make campaign CAMPAIGNS=claim``, 300 seeds, ``PLD_SIGMA`` at reset),
-  which misses the specification's 1%. The rule before the false-lock
-  step read 1.46% and 1.41% on the same seeds. The cause was not traced.
+* The weak-start table of "Bounds of adaptive operation" was set on the
+  model before the false-lock step and was not regenerated. The present
+  model's bounds campaign (``make campaign CAMPAIGNS=bounds SEEDS=100``)
+  reads GPS C/A at 25 dB-Hz in Adaptive at a raised ``T`` in 94% and 81%
+  of trials against the table's 85% and 83%, the E1 pilot at 25 dB-Hz 91%
+  and 89% against 98% and 92%, and some bounds differ by 0.5 to 1.5 s. The
+  claim block and the half search leave every weak-start trial's outcome
+  as the rules before them on the same seeds, but one E1 pilot trial at
+  25 dB-Hz (``CAMPAIGNS=rulewide``).
+* The open loop off the carrier claims phase lock in at most 0.33% of the
+  intervals of a cell (``make campaign CAMPAIGNS=ruleclaim``, 300 trials),
+  but single trials can claim more: at ``T`` = 1 ms, 30 dB-Hz and half of
+  ``1/T`` 23 of 300 trials claim 1% or more of their own intervals, and up
+  to 13 of 300 in other cells at ``T`` = 1 ms. The false-lock detector
+  reads a loop half of ``1/T`` off only slowly there, because the
+  discriminator's halves of 0.5 ms hold a power SNR of 0.5. The scenario
+  rows meet the bound on their three seeds.
 * ``adaptive_init`` of the tracking testbench writes ``GAIN_CTRL`` as 0x1,
   which sets ``enable`` but leaves ``start_pll`` at 3 and ``entry_fll`` at
   0 rather than their reset values of 2 and 2. Adaptive tests of tracking
@@ -460,39 +460,33 @@ Weaknesses
   25 dB-Hz, 25 Hz at 27 and 30 dB-Hz) is the largest at which the model
   reaches a raised ``T`` in 90% of trials. The specification names no such
   figure of its own.
-* On the specified rules the reference model reaches Adaptive in 74% of
-  ramp-from-start trials (21% lost), loses every channel of the 515 Hz/s
-  ramp case at 40 dB-Hz (``make campaign CAMPAIGNS=capramp``) and every
-  channel under the jerk case, and re-enters at 30 dB-Hz without a further
-  fallback in only 11% of trials. These rules were not changed in this
-  release. The causes were traced on the model, and each is a specified
-  rule (the lock unit's design notes, "Ramp and jerk losses traced"):
+* Under the present rules the reference model keeps the ramp cases (100 of
+  100 in Adaptive at 12 s for GPS C/A and the L5 pilot, ramp from 6 s and
+  from the start) and re-enters at 30 dB-Hz in 99 of 100 (``make campaign
+  CAMPAIGNS=rulewide``). The pull-in and fallback half search that does
+  this has costs of its own on the same seeds:
 
-  * Ramp case: the fallback row at the q_a floor gives 2.37 Hz at
-    40 dB-Hz, below ``Bneed`` (4 Hz), and the FLL test only narrows it, so
-    the fallback half search finds no half and takes 10 ms halves. The
-    channel falls back 30 to 58 Hz off, beyond their 50 Hz range, and the
-    FLL aliases. A proposed search (``need_rule=2``: the rule's bandwidth
-    where it is below ``Bneed``, and a short half only where it meets the
-    FLL test of the 10 ms halves) keeps 100 of 100 ramp channels on both
-    signals and leaves every weak start as on the reset (``make campaign
-    CAMPAIGNS="halframp halfweak" SEEDS=100``). It costs GPS C/A starts at
-    35 dB-Hz (85 of 100 in Adaptive at 6 s where the reset has 96, 25 Hz
-    off, ``CAMPAIGNS=halfstrong``), which was not traced. In the false-lock
-    step at ``T`` = 1 it brings 99 of 99 GPS C/A and 98 of 100 L5 pilot
-    channels back where the reset brings 76 and 77 (``CAMPAIGNS=flstep``).
-  * Ramp from the start: the pull-in FLL on 10 ms halves runs no loop
-    before C/N0 is valid and then settles 100 Hz off, on an alias. The
-    channel only gets out when ``REENTRY_FAILS`` clears sync. The proposed
-    search lowers this case on GPS C/A from 85 to 48 of 100 in Adaptive at
-    12 s (``CAMPAIGNS=halfstart``, where the reset reads 85 rather than
-    74%), so it is not a finished rule.
-  * Re-entry at 30 dB-Hz: the first fallback set starts 42 Hz off on
-    10 ms halves and aliases in the lost trial traced. The proposed search
-    takes 5 ms halves there and brings 100 of 100 back to Adaptive (88 on
-    the reset). On the present model the reset re-enters with one fallback in
-    74 of 100 trials (``CAMPAIGNS=halfweak``), not 11%, and the run behind
-    the 11% was not found. ``CAMPAIGNS=bounds`` was not rerun.
+  * Dip to 15 dB-Hz for 0.7 s, then 30 dB-Hz: 92 of 100 in Adaptive at
+    15 s against 97 under the rules before (4 lost against 3). The
+    fallback is solved while the meter still reads the signal before the
+    dip, takes 5 ms halves, and they run on noise until the presence test
+    reads the signal absent (22 Hz off after 100 ms in the trace of seed
+    11).
+  * Strong GPS C/A starts at 35 dB-Hz, 5 and 25 Hz off: 98 and 97 of 100 in
+    Adaptive at 6 s against 100 and 100. The trials that miss are in
+    Fallback at 6 s and were not traced. From 100 Hz off the same cell
+    rises from 6 to 92.
+  * With ``GAIN_CTRL.fallback_fll`` at 1 (not the reset value) the needed
+    bandwidth follows the tiny Appendix A bandwidth of the one-state rule,
+    so such a fallback takes 2 ms halves at nearly every C/N0. This was
+    not run in a campaign.
+  * A ``GAIN_FALLBACK_MIN`` with ``Hmin`` of 0 and ``GAIN_FALLBACK_HALF``
+    above 0 leaves the search at a half of 0 for ever, which stops the gain
+    unit for every channel. The specification gives no result for it, and
+    nothing guards it (found by reasoning, as before the pull-in search).
+
+  The rules traced before the half search, kept for the jerk case:
+
   * Jerk case: at 30 dB-Hz the FLL test with the jerk's stress term leaves
     no bandwidth on any half, so the pull-in coasts, its FLL time never
     grows and the channel is lost before the step. At 40 dB-Hz the
@@ -501,9 +495,6 @@ Weaknesses
     jerk until every re-entry fails. A three-state entry PLL
     (``start_pll`` = 3) keeps all 20 channels of a screen, though none is
     back in Adaptive at 12 s. No rule for 30 dB-Hz was tried.
-* Strong GPS C/A starts 100 Hz off at 35 dB-Hz reach Adaptive in 13 of 100
-  model trials even with the 15 Hz FLL-test cap, because the one-epoch FLL
-  is still refused there.
 * The notch filters' and FLL sums' products are written out as gates
   (``lgn_multiplier``). In a timing run of the unit netlists inside a
   wrapper of about the full build's size, outside the project, other notch
@@ -630,12 +621,6 @@ Weaknesses
   operation are asserted in the loop engine (``a_take_generation``,
   ``a_take_mode``, ``a_take_t``). The adaptive tests run in the four-state
   simulator only.
-* The reference model's campaigns propose the mode rules of the entry-loop
-  review (``HOLD_MARGIN``, ``HOLD_FLOOR``, ``PLD_SIGMA``, the forced
-  assist under false lock, ``FALLBACK_HALF_MIN``, signal presence and the
-  FLL and assist tests, with false lock taken on filtered half products).
-  None of them is in the specification or the RTL yet, and the RTL has no
-  lock-step check against the model.
 * The jerk target is met at ``T`` = 1 ms only. At ``T`` = 20 ms
   (``BN T`` = 0.36) the host set whose noise bandwidth is on target
   (18.29 Hz, +1.59%) has a design bandwidth near 10.5 Hz, and so a ``Gr``
@@ -645,8 +630,8 @@ Weaknesses
   and gives no steady-state figure. A set with the 15.35 degrees at this
   ``T`` would need a noise bandwidth near 70 Hz and fail the 3% check.
 * Under 98 m/s³ jerk with aiding off, the reference model loses every GPS
-  C/A channel after a phase step at 30 and 40 dB-Hz with the proposed rules
-  (``make campaign``, the jerk campaign). A looser FLL test saves 99% at
+  C/A channel after a phase step at 30 and 40 dB-Hz under the present rules
+  (``make campaign CAMPAIGNS=rulewide``). A looser FLL test saves 99% at
   40 dB-Hz but loses 8 to 49% of the weak starts. At 30 dB-Hz the channel
   never leaves PullIn, because the FLL test leaves no bandwidth, and at
   40 dB-Hz the two-state entry PLL cannot follow the growing rate (causes
@@ -680,11 +665,14 @@ Weaknesses
   ``tracking_gain_bandwidth`` are within 3% (``make test-sim``), the nearest to the clamp being
   a two-state FLL at ``BN T`` = 0.0016 (+2.08%). No set at ``BN T`` =
   2^-10 was measured.
-* A fallback set after sync runs FLL halves of up to ``GAIN_FALLBACK_HALF``
-  (10 ms). The discriminator on halves of ``h`` seconds is unambiguous only
-  within 1/(2 h), 50 Hz at 10 ms, so a channel that falls back with a larger
-  frequency error can settle on an alias. Before sync, and with
-  ``GAIN_FALLBACK_HALF`` at 0, the halves stay at half an epoch.
+* A pull-in or fallback set after sync runs FLL halves of up to
+  ``GAIN_FALLBACK_HALF`` (10 ms). The discriminator on halves of ``h``
+  seconds is unambiguous only within 1/(2 h), 50 Hz at 10 ms. The half
+  search takes shorter halves only where their FLL is as quiet as on the
+  longest (from about 33 dB-Hz on GPS C/A at the q_a floor), so a weaker
+  channel that falls back with a larger frequency error can still settle
+  on an alias. Before sync, and with ``GAIN_FALLBACK_HALF`` at 0, the
+  halves stay at half an epoch.
 * The coefficient rows reset to Tables III and V, so a test that programs
   one row and means constant ``T`` and bandwidths must write the slope words
   too, as the tests of ``tb_tracking.sv`` that enable the gain unit do.

@@ -2310,7 +2310,7 @@ The figures below are those of ``make pnr UNIT=name``. Slacks
 are worst slack and total negative slack in ps, after extraction of the
 routed wires. Cells are the logic cells of the routed unit, without fill,
 tap and tie cells. The times are wall-clock seconds of synthesis and of the
-flow on a shared machine, with two threads (three for ``tracking``). The
+flow on a shared machine, with two threads (four for ``tracking``). The
 second column gives the commit whose RTL the unit was laid out from and the
 hold margin of its constraints.
 
@@ -2341,16 +2341,16 @@ hold margin of its constraints.
      - 183,243
      - 7 + 148
    * - ``tracking``
-     - 15e106c, 50 ps
-     - 603,361
-     - 99,476
-     - +252.4 / 0
-     - +18.0 / 0
-     - +959.6 / 0
-     - +9.2 / 0
+     - e5804e4, 50 ps
+     - 610,458
+     - 100,426
+     - +229.9 / 0
+     - +39.7 / 0
+     - +925.3 / 0
+     - +6.5 / 0
      - 0
-     - 630,069
-     - 41 + 311
+     - 637,560
+     - 87 + 512
    * - ``acq``
      - 19de92b, 50 ps
      - 423,618
@@ -2474,9 +2474,9 @@ on a shared machine (three for ``tracking``, with a budget of 2,400 s), and
      - 36
      - proved
    * - ``tracking``
-     - 15e106c, 50 ps
-     - 609,395
-     - 186
+     - e5804e4, 50 ps
+     - 616,485
+     - 223
      - proved
    * - ``acq``
      - 19de92b, 50 ps

@@ -185,9 +185,9 @@ measured and unmeasured targets is in
 | One C/A channel closing its own loops (FLL, then FLL-assisted PLL) on a Doppler ramp | rms phase below 15° | 3.57° | `top_closed_loop`, `make test` |
 | Re-entry from Fallback at 40 dB-Hz through the re-entry stage | no repeated fallback | held; the test still fails its lock-step check against the reference model (see the known issues) | `tracking_reentry_hold`, `make test` |
 | A C/A and an E1 style channel started in adaptive operation at 45 dB-Hz with the reset GAIN_CTRL and enable | PullIn, PllStart, Adaptive under phase lock, carrier within 0.125 cycles | passes (10,713 checks), its checks following the hold-test rules; both channels reach Adaptive within the 190 ms run | `top_adaptive_modes`, `make test` |
-| Adaptive operation from the reset values in the RTL: weak starts (GPS C/A at 25, 27 and 30 dB-Hz, E1 and L5 pilots at 25 and 27 dB-Hz), re-entry, the 515 Hz/s ramp, false lock at T = 1, 4 and 20 ms, loss of signal and claims off the carrier, three seeds each, checked in lock step against the reference model | the bounds of the lock unit's specification, no lock-step mismatch | missed in most rows, see the known issues; loss of signal met, claims met on 1 of 3 seeds | `tracking_scen_*`, `tracking_weak_*`, `tracking_cn0_dip`, `tracking_ramp_515*`, `make test` |
-| Reference model's adaptive channel with the specified reset values, 100 seeds a cell: GPS C/A started 1 Hz off in Adaptive after 12 s | none set | 81% at 25 dB-Hz, 93 to 98% at 27, 96 to 100% at 30; E1 and L5 pilots 96 to 99% at 25 and 27 dB-Hz; strong GPS C/A starts at 35 to 45 dB-Hz 100% from 5 Hz off and at 40 and 45 dB-Hz from 100 Hz off with the 15 Hz FLL-test cap (13% at 35 dB-Hz from 100 Hz off). These are the figures of the model before the strong false-lock flag; the bounds campaign of the present model reads 94% and 84% for GPS C/A at 25 dB-Hz in two of its cells, and its differences were not traced (see the known issues) | `make campaign` (outside CI) |
-| The same: phase lock claimed off the carrier, offset swept from 0 to 1/T at T = 1, 4 and 20 ms, 300 trials a cell | under 1% of intervals | missed: 1.54% at T = 1 ms and 1.51% at 4 ms with the loop half of 1/T off at 30 dB-Hz (1.46% and 1.41% under the rule before the false-lock step), at most 0.27% at 1/8 of 1/T, with a margin of 3 standard deviations | `make campaign CAMPAIGNS=claim` |
+| Adaptive operation from the reset values in the RTL: weak starts (GPS C/A at 25, 27 and 30 dB-Hz, E1 and L5 pilots at 25 and 27 dB-Hz), re-entry, the 515 Hz/s ramp, false lock at T = 1, 4 and 20 ms, loss of signal and claims off the carrier, three seeds each, checked in lock step against the reference model | the bounds of the lock unit's specification, no lock-step mismatch | claims, re-entry, the ramp from 6 s and loss of signal met on every seed; the ramp from the start met on one seed of three (7.1 s against 5.0 s on the other two); weak starts met on most seeds, with lock-step mismatches; false lock missed, the channel still in PllStart when the step comes (see the known issues) | `tracking_scen_*`, `tracking_weak_*`, `tracking_cn0_dip`, `tracking_ramp_515*`, `make test` |
+| Reference model's adaptive channel with the specified reset values, 100 seeds a cell | none set | GPS C/A started 1, 10 and 25 Hz off in Adaptive at 12 s: 89, 76 and 55% at 25 dB-Hz, 96, 98 and 95% at 27, 100% at 30; E1 pilot 91 and 94%, L5 pilot 98 and 100% at 25 and 27 dB-Hz from 1 Hz off; strong GPS C/A starts at 35 dB-Hz 98, 97 and 92% from 5, 25 and 100 Hz off, and 100% at 40 and 45 dB-Hz; the 515 Hz/s ramp from 6 s and from the start 100% on GPS C/A and the L5 pilot; re-entry at 30 dB-Hz 99%; a dip to 15 dB-Hz 92% (97% under the rules before the half search) | `make campaign CAMPAIGNS=rulewide` (outside CI) |
+| The same: phase lock claimed off the carrier, offset swept from 0 to 1/T at T = 1, 4 and 20 ms, host operation, 300 trials a cell | under 1% of intervals | met: at most 0.33% (T = 1 ms, 30 dB-Hz, half of 1/T), where the rules before the false-lock block read 1.46%; single trials there can exceed 1% (see the known issues) | `make campaign CAMPAIGNS=ruleclaim` |
 | The same: 180° false lock, a step of exactly 1/(2T) in Adaptive at 38 dB-Hz, corrected at T = 1, 4 and 20 ms | corrected within 5.0 s | met by the false-lock step: 100% at 1, 4 and 20 ms in the bounds campaign; GPS C/A with bit sync 99 of 99 and L5 pilot 100 of 100 at T = 1 (76 and 77 under the earlier forced assist), E1 pilot 98 of 98, data without bit sync at 38 and 59 dB-Hz 100% with the step at 1.06 to 4.1 s. With the `FALSE_LOCK` shift at 8 the data channel at 1.06 s is corrected in 99 of 99 (49 under the forced assist), and the L5 and E1 pilots at one epoch are lost (see the known issues) | `make campaign CAMPAIGNS="bounds flfix flfixlate"` |
 | The filed 180° false lock in the RTL: a GPS C/A data channel without bit sync at 59 dB-Hz, T = 1, stepped by exactly 1/(2T) in Adaptive 50 ms, 300 ms, about 1 s and 2.3 s after reaching it, with the fast-start registers and with the mode registers at reset, with the slow flag (`FALSE_LOCK` shift 8), at T = 4 and 20 ms, and an L5 pilot; checked in lock step against the model | corrected within 5.0 s, never in Fallback with no loop at a C/N0 of 0 | met in every row: one false-lock step on the update the model predicts, in Adaptive within 1/(4T) from 23 ms after the step (180 ms with the slow flag), phase lock claimed again, C/N0 48.8 dB-Hz or more after the step. Two rows fail their lock-step check elsewhere (the 1 s row by one NCO word 0.025 Hz off, the L5 pilot before its step), see the known issues | `tracking_false_lock_step_*`, `make test` |
 | The same case at the top level on 20-chip codes of 150 samples, which the lock and gain units count as 1 ms | as above | the step is half a cycle per epoch within 0.000005/T, first correction 22 or 23 epochs after the step, C/N0 never 0; at epoch 5,000 one row of four is in Adaptive, because on these epochs the loops leave 0.0004/T to 0.0010/T and the channel falls back with or without a step (see the known issues) | `top_false_lock_step_*`, `make test` |
@@ -201,12 +201,11 @@ measured and unmeasured targets is in
 | Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 94 rows: 77 killed by their tests, 15 proved equivalent outside CI, 2 waived with reasons, 0 open | `make mutants`, `make mutants-equiv` |
 | Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.4% of lines, 95.7% of branches, 37 of 37 cover points, nothing excluded, 253 databases | `make coverage` |
 | Formal proofs at small sizes: FIFO, aiding receiver, dump arbiter, record FIFO, DMA ring writer, code RAM arbiter, register answer bound through both slaves, and the generation checkers of the loop engine, gain and lock units at 64 channels | every task proved | 13 tasks, each unbounded (PDR or k-induction; the generation proofs at depth 2 with the datapaths cut out), all proved in the last `.ci/run` (the dump arbiter's order task in 165 s of its 1,800 s). The slot isolation of a correlator bank has no closed proof | `make formal` |
-| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build, measured on the previous release's RTL (not rerun with the false-lock step) | 0 ps or more | met: channel control's aiding frequency scaling +26.5 ps, input conditioning +35.6 ps, handover scaling +36.2 ps, the lock unit's C/N0 terms +45.2 ps, mode machine +72.9 ps, gain sequencer +115.6 ps. Builds of nearly the same RTL move unchanged paths by about 50 ps, so the layout has no sure margin | `make synth` |
-| The same for the compact build | 0 ps or more | missed by 162.2 ps (−654.7 ps over seven endpoints), all in the lock unit's `t_on y` products from `PLD_ON` (`on_high6_q`, `on_low6_q`), whose RTL this release leaves as it was; the epoch sums' remainder that missed before now meets by 54.8 ps, and the estimator's false-lock step by 2.1 ps; 972,353 cells, 236,527 of them registers | `make gates` (its synthesis step, as `make synth TOP=compact`) |
-| Size of the full build after synthesis | none | 1,635,846 cells, 396,655 of them registers, 340,695 µm² | `make synth` |
-| Worst setup slack of the lock and gain units with the strong false-lock flag, synthesized alone | 0 ps or more | lock unit +131.3 ps (presence test), gain unit +77.5 ps (its arithmetic) | `make synth TOP=lgn_lock`, `TOP=lgn_gain` |
+| Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | met: input conditioning +21.5 ps, gain sequencer +22.9 ps, epoch sums +23.1 ps, lock unit's mode machine +81.5 ps. Builds of nearly the same RTL move unchanged paths by about 50 ps, so the layout has no sure margin | `make synth` |
+| The same for the compact build | 0 ps or more | met: gain sequencer +36.6 ps, lock unit's epoch pipeline +65.1 ps, mode machine +113.6 ps (it missed by 162.2 ps before its threshold products took two stages); 975,994 cells, 236,618 of them registers | `make synth TOP=compact` |
+| Size of the full build after synthesis | none | 1,612,404 cells, 397,117 of them registers, 338,944 µm² | `make synth` |
 | Dump arbiter with its eight dump FIFOs, flops against 1R1W register files | none | 26,692 µm² and 49,972 registers before, 17,599 µm² (136 macros) and 13,168 registers after | `make synth TOP=lgn_dump_arb` |
-| Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers as the full build sets them, channel control, measurement and DMA) at 384 MHz, WC and BC corners, 50 ps of hold uncertainty and every output held 70 ps past its edge | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven on this release's RTL. Tracking, which holds the false-lock step, was laid out again on it: WC setup +271.3 ps, WC hold +30.0 ps, BC setup +956.0 ps, BC hold +4.5 ps, 0 DRC, 638,924 nets routed. The other six were laid out on the RTL of the previous release, which this release leaves unchanged for them; worst setup of the seven +148.6 ps (channel control, WC), worst hold +4.5 ps at BC (tracking). The hold repair of the 50 ps margin takes the bank from 92,050 cells after synthesis to 178,266 and tracking from 416,249 to 611,716 | `make pnr` |
-| Routed netlists equal to their RTL | every unit proved | 7 of 7 proved on the layouts above (tracking on its new layout in 217 s) | `make equiv-routed` |
+| Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers as the full build sets them, channel control, measurement and DMA) at 384 MHz, WC and BC corners, 50 ps of hold uncertainty and every output held 70 ps past its edge | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven. Tracking, which holds the changed lock and gain units, was laid out again on the final RTL: WC setup +229.9 ps, WC hold +39.7 ps, BC setup +925.3 ps, BC hold +6.5 ps, 0 DRC, 637,560 nets routed, 610,458 cells. The other six were laid out on the RTL of an earlier release, which this release leaves unchanged for them; worst setup of the seven +148.6 ps (channel control, WC), worst hold +6.5 ps at BC (tracking). The hold repair of the 50 ps margin takes the bank from 92,050 cells after synthesis to 178,266 | `make pnr` |
+| Routed netlists equal to their RTL | every unit proved | 7 of 7 proved on the layouts above (tracking on its new layout in 223 s) | `make equiv-routed` |
 | Compact netlist: one top-level test, and reset from unknown state with every control output known | pass | both pass on this release's RTL (697 and 2,016 checks) | `make gates` |
 | Clean `.ci/run` on eight cores, empty home folder | about 30 minutes | missed: 42 min 44 s on this release, nothing else running (rc 0: 290 four-state and 230 Verilator passes, 36 and 23 listed failures, 13 proofs, 94 mutant rows closed) | `.ci/run` |
