@@ -526,13 +526,14 @@ are in the known issues.
        the noise-corrected detector read about 0.94 and the assist rule
        kept the FLL at zero.
      - critical
-     - While false lock is flagged phase lock is never claimed. Under
+     - A false lock, and a start, block phase-lock claims for ``2^Cf``
+       intervals, and strong false lock ends a host channel's claim. Under
        strong false lock an adaptive channel steps its frequency by
        ``1/(2T)`` toward the signal (C25). The forced assist of the first
        fix is kept behind ``fl_assist``, off at reset.
      - ``make campaign CAMPAIGNS="flfix flfixlate" SEEDS=100`` and
-       ``CAMPAIGNS=flfixclaim`` (300 trials for the claim rate). In the RTL
-       ``lock_false_lock``, ``lock_claim_margin`` and
+       ``CAMPAIGNS=ruleclaim`` (300 trials for the claim rate). In the RTL
+       ``lock_false_lock``, ``lock_detectors``, ``lock_claim_margin`` and
        ``gain_checks_presence`` for the rule, and
        ``tracking_scen_false_lock_t1_s1`` to ``_t20_s3``,
        ``tracking_scen_claims_s1`` to ``_s3``, ``tracking_false_lock_mode``

@@ -2128,34 +2128,32 @@ FIFO is read through APB, so its handshakes are inside the netlist.
      - Result
    * - ``compact_apb`` on the netlist
      - 697
-     - 9
+     - 13
      - passed
    * - ``compact_reset_x`` on the netlist
      - 2,016
-     - 2
+     - 3
      - passed
    * - ``compact_reset_x`` on the RTL (``make test-sim``)
      - 2,016
      - under 1
      - passed
 
-The three rows are from the RTL of commit 15e106c. The netlist rows are
-from ``make gates`` with its own synthesis of the compact build
-(``GATES_JOBS=2``), and the RTL row from ``TESTS=compact_reset_x make
-test-sim``.
+The netlist rows are from the RTL of commit e5804e4, with ``make gates``
+and its own synthesis of the compact build, and the RTL row from ``make
+test-sim`` on the same RTL.
 
-The netlist has 960,921 cells, 236,237 of them registers, and an area of
-227,934.5 um2, with a worst slack after synthesis of -56.6 ps, so the
-compact build misses the 384 MHz clock. The total negative slack is
--121.0 ps over six endpoints. Four are the low bits of ``item2_q`` in the
-epoch sums (``lgn_epoch_sum``), reached from ``item1_q``, and two are bits of
-``s5_pre_q`` in the gain unit's arithmetic (``lgn_gain_fpu``, -12.2 ps and
--6.3 ps), reached from ``s4_q``. The mode machine follows at +18.0 ps and
-the lock unit's C/N0 terms at +31.3 ps. Neither failing module changed
-since the build before, which missed by 22.4 ps on three bits of
-``item1_q`` reached from the loop starts' ``sum_head_q``, so these paths
-move with the choices of synthesis elsewhere. The gate-level rows run
-without timing, so the miss does not show in them.
+The netlist has 975,994 cells, 236,618 of them registers, and an area of
+229,633.6 um2, with a worst slack after synthesis of +36.6 ps (the gain
+unit's arithmetic), so the compact build meets the 384 MHz clock. The lock
+unit's epoch pipeline follows at +65.1 ps and its mode machine at
++113.6 ps. The build before missed by 162.2 ps in the mode machine's
+``t_on y`` products, which ran from the register block's ``PLD_ON`` bits
+through a whole 16 by 18 multiplier in one stage, and a build of the
+half-search RTL missed by 46.5 ps in the claim margin's ``k Nn`` product
+from ``PLD_SIGMA``. Both now take their factor from a local copy, and the
+threshold products are split into byte products over two stages. The
+gate-level rows run without timing.
 
 Synthesis of single units
 -------------------------
