@@ -22,6 +22,8 @@ localparam logic [31:0] AdaptSettleScale = 32'h0420_0000;
 localparam logic [31:0] AdaptPldCfg = 32'h0000_0406;
 // Longest FLL half of pull-in and fallback sets (GAIN_FALLBACK_HALF at reset), in ms
 localparam int AdaptFallbackHalfMs = 10;
+// Shortest FLL half of their search (GAIN_FALLBACK_MIN at reset), in ms
+localparam int AdaptFallbackMinMs = 2;
 // Longest entry interval, in ms
 localparam int AdaptEntryMaxMs = 20;
 localparam int AdaptPullInBw = 10;
@@ -130,16 +132,19 @@ function automatic int adapt_fit_t(int request, int period, int comp);
   return 1;
 endfunction
 
-// T that a mode may run: one epoch before sync, the pull-in T of the longest FLL half after
-// it, an entry T of at most 20 ms, and any fitted T in Adaptive
+// T that a mode may run: one epoch before sync, the pull-in T of an FLL half of the search
+// after it, an entry T of at most 20 ms, and any fitted T in Adaptive
 function automatic bit adapt_t_legal(adapt_run_t run, int mode, int t, bit synced);
   int epoch_ms;
   epoch_ms = 1 << run.epoch_code;
   if (t == 1) return 1;
   if (!synced || !adapt_t_fits(t, run.period, run.comp)) return 0;
   case (mode)
-    lgn_track_pkg::ChanModePullIn:
+    lgn_track_pkg::ChanModePullIn: begin
+      for (int half = AdaptFallbackMinMs; half < AdaptFallbackHalfMs; half *= 2)
+        if (t == adapt_fit_t(2 * half / epoch_ms, run.period, run.comp)) return 1;
       return t == adapt_fit_t(2 * AdaptFallbackHalfMs / epoch_ms, run.period, run.comp);
+    end
     lgn_track_pkg::ChanModePllStart: return t * epoch_ms <= AdaptEntryMaxMs;
     lgn_track_pkg::ChanModeAdaptive: return 1;
     default: return 0;
@@ -235,7 +240,8 @@ function automatic void adapt_check_record(ref adapt_run_t run, input longint un
     run.in_state++;
   end else begin
     run.in_state = 0;
-    run.t_wait = run.t_prev;
+    // Once synchronized, a new set starts only after the last epoch of a period
+    run.t_wait = (run.period > run.t_prev) ? run.period : run.t_prev;
   end
   settled = run.in_state >= 2 + int'($ceil(real'(run.t_wait) * run.epoch_len / real'(MeasPeriod)));
   if (settled) begin
