@@ -96,13 +96,14 @@ Targets
    * - Target
      - State
    * - CI in about 30 minutes on eight cores
-     - Missed. A clean ``.ci/run`` (fresh clone, empty home folder,
-       nothing else running) took 42 min 44 s on this release. Every step
-       runs side by side, and the long top-level rows of the four-state
-       simulator then take several times their time alone
-       (``top_closed_loop`` 784 s in CI, 90 s alone; ``top_adaptive_modes``
-       1,296 s). The five top-level false-lock rows add about 13 minutes of
-       that simulator's time. The rows were not reordered or split.
+     - Missed. A clean ``.ci/run`` (fresh clone, empty home folder) took
+       53 min 29 s on this release, with one more run of
+       ``top_adaptive_modes`` beside it for its first 30 minutes; the
+       release before took 42 min 44 s with nothing else running. Every
+       step runs side by side, and the long top-level rows of the
+       four-state simulator then take several times their time alone
+       (``top_adaptive_modes`` 1,804 s in this run). The rows were not
+       reordered or split.
    * - C/N0 within 1 dB from 25 to 45 dB-Hz after 1 s
      - Missed at 25 dB-Hz in one or two of 25 cells, by one or two
        channels. On the lock unit alone (``lock_cn0_stats`` and

@@ -1909,8 +1909,1232 @@ Present outcomes
 
 Each cell gives the seeds 1, 2 and 3 and names the events missed. The
 four-state column is from ``make test-sim`` and the Verilator column from
-``make test-verilator``, both on the RTL of e5804e4. A row can meet every
-outcome and still fail on its lock-step check (see the known issues).
+``make test-verilator``, both on the RTL of e5804e4, and the two give the
+same outcome in every cell. A row can meet every outcome and still fail on
+its lock-step check (see the known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Case
+     - Four-state simulator
+     - Verilator
+   * - Claims T 1 ms 20 dB-Hz 0.125/T off
+     - met; met; met
+     - met; met; met
+   * - Claims T 1 ms 20 dB-Hz 0.500/T off
+     - met; met; met
+     - met; met; met
+   * - Claims T 1 ms 30 dB-Hz 0.125/T off
+     - met; met; met
+     - met; met; met
+   * - Claims T 1 ms 30 dB-Hz 0.500/T off
+     - met; met; met
+     - met; met; met
+   * - Claims T 4 ms 20 dB-Hz 0.125/T off
+     - met; met; met
+     - met; met; met
+   * - Claims T 4 ms 20 dB-Hz 0.500/T off
+     - met; met; met
+     - met; met; met
+   * - Claims T 4 ms 30 dB-Hz 0.125/T off
+     - met; met; met
+     - met; met; met
+   * - Claims T 4 ms 30 dB-Hz 0.500/T off
+     - met; met; met
+     - met; met; met
+   * - Claims T 20 ms 20 dB-Hz 0.125/T off
+     - met; met; met
+     - met; met; met
+   * - Claims T 20 ms 20 dB-Hz 0.500/T off
+     - met; met; met
+     - met; met; met
+   * - Claims T 20 ms 30 dB-Hz 0.125/T off
+     - met; met; met
+     - met; met; met
+   * - Claims T 20 ms 30 dB-Hz 0.500/T off
+     - met; met; met
+     - met; met; met
+   * - Re-entry at 40 dB-Hz
+     - met; met; met
+     - met; met; met
+   * - Re-entry at 30 dB-Hz
+     - met; met; met
+     - met; met; met
+   * - Ramp 515 Hz/s from the start
+     - misses Adaptive; misses Adaptive; met
+     - misses Adaptive; misses Adaptive; met
+   * - Ramp 515 Hz/s from 6 s
+     - met; met; met
+     - met; met; met
+   * - Loss of signal
+     - met; met; met
+     - met; met; met
+   * - False lock T 1 ms
+     - misses T before the step, flagged, corrected; misses T before the step, flagged, corrected; misses T before the step, flagged, corrected
+     - misses T before the step, flagged, corrected; misses T before the step, flagged, corrected; misses T before the step, flagged, corrected
+   * - False lock T 20 ms
+     - misses T before the step, flagged; misses T before the step, flagged; misses T before the step, flagged
+     - misses T before the step, flagged; misses T before the step, flagged; misses T before the step, flagged
+   * - False lock T 4 ms
+     - misses T before the step, corrected; misses T before the step, flagged, corrected; misses T before the step, flagged
+     - misses T before the step, corrected; misses T before the step, flagged, corrected; misses T before the step, flagged
+   * - Weak start GPS C/A 25 dB-Hz 1 Hz
+     - met; misses Adaptive, raised T; met
+     - met; misses Adaptive, raised T; met
+   * - Weak start GPS C/A 27 dB-Hz 1 Hz
+     - met; met; met
+     - met; met; met
+   * - Weak start GPS C/A 30 dB-Hz 1 Hz
+     - met; met; met
+     - met; met; met
+   * - Weak start GPS C/A 25 dB-Hz 10 Hz
+     - met; met; met
+     - met; met; met
+   * - Weak start GPS C/A 27 dB-Hz 25 Hz
+     - met; met; met
+     - met; met; met
+   * - Weak start GPS C/A 30 dB-Hz 25 Hz
+     - misses phase lock; met; met
+     - misses phase lock; met; met
+   * - Weak start E1 pilot 25 dB-Hz 1 Hz
+     - misses Adaptive, raised T; met; met
+     - misses Adaptive, raised T; met; met
+   * - Weak start E1 pilot 27 dB-Hz 1 Hz
+     - misses Adaptive, raised T; met; met
+     - misses Adaptive, raised T; met; met
+   * - Weak start E1 pilot 25 dB-Hz 10 Hz
+     - misses Adaptive, raised T; met; met
+     - misses Adaptive, raised T; met; met
+   * - Weak start E1 pilot 27 dB-Hz 25 Hz
+     - met; met; met
+     - met; met; met
+   * - Weak start L5 pilot 25 dB-Hz 1 Hz
+     - met; met; met
+     - met; met; met
+   * - Weak start L5 pilot 27 dB-Hz 1 Hz
+     - met; met; met
+     - met; met; met
+   * - Weak start L5 pilot 25 dB-Hz 10 Hz
+     - met; met; misses phase lock, Adaptive, raised T, never lost
+     - met; met; misses phase lock, Adaptive, raised T, never lost
+   * - Weak start L5 pilot 27 dB-Hz 25 Hz
+     - met; met; met
+     - met; met; met
+
+False lock of a strong data channel`_)
+     - See that section
+   * - ``tracking_aid_boost``
+     - GPS C/A at 45 dB-Hz started 1 Hz off, aiding from the source from
+       epoch 10, 98 m/s^2 and 98 m/s^3 from 3 s, ``GAIN_JERK`` at
+       10 m/s^3 (`Aiding`_)
+     - Own checks pass, lock-step mismatches fail (known issue). Pull-in,
+       PLL start, adaptive from epoch 896, 2.21 deg rms and 8.32 deg worst
+       over the second half of the boost, no slip, 350 aided jerks.
+       ``GAIN_CHAN_QA`` 9.6038 m^2/s^5 (98^2 x 1 ms, the model 9.6040),
+       where ``GAIN_JERK`` would give 0.1
+   * - ``tracking_jitter_gain``
+     - The 30 dB-Hz jitter run of ``tracking_jitter_30dbhz`` on a set that
+       the gain unit made for a helper channel (3-state PIF, T = 20 ms, BN
+       asked at 10 Hz and clamped by BN T to 8.84 Hz), loaded by the host,
+       against the floating-point loop on the model's real gains for the
+       same set
+     - Pass. 5.7178 deg against 5.7181 deg, a difference of -0.0003 deg
+   * - ``tracking_gain_limit_normal``
+     - All 64 channels in adaptive operation on Kalman gains, GPS C/A, E1
+       pilot, L5 pilot and L5 data at 25 to 50 dB-Hz with the registers at
+       their reset values. After 2 s every C/N0 moves 4 dB towards
+       37.5 dB-Hz for 1.5 s and then back for 1.5 s. No solve may stop at
+       the iteration limit (``GAIN_LIMIT_COUNT``, ``gain_limit_o``,
+       ``GAIN_CHAN_FLAGS[0]`` and bit 19 of the lock status word), and at
+       least 16 adaptive channels must get two or more warm Kalman sets
+     - Fails (known issue). On the RTL of ``bc77334``, 145 of the solves
+       stopped at the limit of 48 on 23 channels from 33.7 dB-Hz up (GPS
+       C/A and L5, and two of the E1 channels), with 347 warm Kalman sets
+       in all. The gain model stops 124 of those sets at the limit as well,
+       so the warm recursion of the specification itself does not converge
+       within 48 iterations there
+
+These figures were measured with ``make test-sim`` on the same merge
+(tracking ``bd5222d``, gain ``94bfe21``, lock ``d9bac50``). Each test takes 10 to 45 s in the
+simulator, and ``tracking_gain_bandwidth`` about a minute with its script.
+The adaptive tests run in the simulator only, except
+``tracking_gain_limit_normal`` and the ``tracking_false_lock_step`` rows,
+which also run in Verilator.
+
+Most failures share one cause: channels that reach the adaptive state lose
+phase lock again and cycle between adaptive and fallback, and a weak channel
+ends lost. The default pull-in set (a two-state FLL at 10 Hz on half-epoch
+samples) leaves about 20 Hz rms of frequency noise and a rate state of a few
+hundred Hz/s at 40 dB-Hz, and the PLL start-up and adaptive sets inherit
+that rate state. In the L5 trace of ``tracking_mode_sequence`` the rate
+state is 400 Hz/s when the adaptive state is entered and 340 Hz/s fifty
+epochs later, when a 25 Hz frequency jump drops phase lock.
+
+
+Lock-step check against the channel model
+-----------------------------------------
+
+Every adaptive channel of the tracking testbench also runs through the
+adaptive channel model (``dv/tracking/trk_adaptive_pkg.sv``, the same model
+that the campaigns of :doc:`design/lock` use). The check lives in
+``dv/tracking/trk_lockstep_pkg.sv`` with its glue in
+``dv/tracking/tb_tracking_lockstep.svh``. It keeps one model channel per
+channel under test and feeds it exactly what ``lgn_tracking`` received: the
+dumps that the testbench's ``offer_dump`` transferred on the dump input
+(partial dumps and dumps of another generation left out), and every
+register write to the gain and lock global blocks, which it turns into
+model parameters. The model never drives the plant. It is compared with the
+design at these points:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Point
+     - Design side
+     - Model side and tolerance
+   * - Interval
+     - An NCO update closes the interval whose last dump has sample index
+       ``apply_index - 80``. Its length is the number of dumps since the
+       last update. An interval of the open-loop set (bit 0 of the lock
+       status word clear at its dumps, as after a start before the first
+       gain set and in Lost) sends no update and closes after the word's
+       ``T`` dumps
+     - The model's own ``T`` and loop mode for that interval, or its choice
+       before the last change (the solve and the pending slot lag the
+       model's instant choice) during the first three intervals after it,
+       and with the gain probe until a result of the new mode has arrived
+       before the interval began. The model runs an open-loop interval on
+       a set with every gain zero. The first interval of a generation is
+       not compared
+   * - NCO words
+     - ``carr_freq``, ``carr_rate`` and ``code_freq`` of the update
+     - The model closes the interval on the sets that may have run it,
+       newest first (the last four distinct gain results with that ``T``
+       taken before the interval began, then its own), and goes on with
+       the first whose words are within the tolerance, or else the
+       closest. An interval that does not follow the last epoch of a
+       period (the boundary rule of the loop, with the loop's sync from
+       bits 3 and 4 of the lock status word) can only have run the set of
+       the interval before it, so that set is the only result tried. Each word must be within its tolerance of the
+       design's: 0.02 Hz, 0.05 Hz/s and 0.01 chip/s, plus 2^-6 of the
+       word's step from the previous update, plus two discriminator LSBs
+       (2^-15 cycle) through each gain, plus, for the FLL terms, the angle
+       that the rounding of the FLL halves to 2^-(6 + log2 T) can move.
+       Intervals that ran a set no result carries, the first two intervals
+       of a generation and aided updates are counted but not compared.
+       After every update the model's estimator takes the design's words
+   * - Mode
+     - ``LOCK_STATE`` mode field of the lock status word at the dump after
+       the interval
+     - The model's mode after the same interval. A difference is admissible
+       when a decision of that interval was near a threshold (see below).
+       Either way the model closes the interval again from its state before
+       it with the design's mode imposed, so both go on from the same
+       branch
+   * - Phase lock and false lock
+     - Bits 1 and 2 of the same lock status word
+     - The model's claim and flag. A claim is admissible within the margin
+       below, but never while the model holds claims after a false-lock
+       step (``2^Cf`` intervals, the interval of the step included). The
+       model then takes the design's flags
+   * - False-lock step
+     - Every ``freq_step_t`` of the channel's generation at the lock unit's
+       ``step_o`` (probe ``trk_lock_probe``)
+     - The model's steps in order, with the same ``down``. The model asks
+       for a step after the interval that would set strong false lock,
+       and its estimator adds ``S`` to ``f+`` at the next interval whose
+       set has the loop enabled (an open-loop interval keeps the step
+       waiting). A step of one side that the other has not matched within
+       two intervals is a mismatch, and one of the design alone then goes
+       to the model. The NCO words of the update that takes the step are
+       compared like any other, with the tolerance's part for the word's
+       step taken without ``S``
+   * - Gain result
+     - Every result of the channel's generation at the gain unit's output
+       (probe ``trk_gain_probe``)
+     - The model's set for the result's mode at the C/N0, ``false_lock``
+       and ``fl_strong`` of the last gain status, on a copy of the model:
+       enable, ``T``, loop mode, PLL and
+       FLL states exactly, ``bn``, ``gc``, ``gf``, ``gr``, ``hf``, ``hr``
+       within 2^-6 relative (``bn`` plus 1/256 Hz), ``settle`` within 1 ms
+       plus 2^-6. ``Dp`` and ``Di`` are copied from registers and not
+       compared, and neither is the ``bn`` of a Kalman set, which the
+       specification does not define. The model's copy takes ``synced``
+       from the status. A set that matches at the C/N0 of the status
+       before, or of any status since the channel's last result (the solve
+       reads the C/N0 when it starts), at C/N0 1/32 dB-Hz either side, with
+       the hold margin 1/8 degree either side, or with ``T`` rounded down
+       where the rule's ``T`` lies within 2^-12 of a whole number (the
+       model rounds up there) is admissible. The first result after a
+       status may come from a solve that started before that status
+       arrived, because a solve reads the channel's state when it starts,
+       so for that result the set at the whole status before (C/N0 and
+       both false-lock flags) is admissible too
+   * - C/N0
+     - ``cn0`` of every gain status (without the probes, bits 31:24 of the
+       lock status word)
+     - The model's own meter within 0.25 dB-Hz (0.375 dB-Hz against the
+       quarter-dB status word). The specification does not say whether a
+       bit-sync declaration or watch clear changes the bias term of its own
+       epoch, so the model's estimate with the bit sync that the epoch
+       started with is admissible too. The model's gain rules and mode
+       machine then take the design's C/N0, so a meter difference is
+       reported once and does not spread. A status C/N0 of 0 leaves the
+       model's validity as its own epoch count gives it, because a valid
+       estimate reads 0 when ``S <= 0``
+   * - Sync, presence
+     - ``synced`` and ``absent`` of every gain status
+     - The model's sync may trail or lead by 40 statuses. Past that it is a
+       mismatch and the model takes the design's sync (the bit phase or
+       secondary offset of its own scores, and a dropped bit sync keeps its
+       histogram as the watch does). A pilot's secondary offset is set to
+       zero when the design's declaration first shows, in the dumps' flag
+       or the status, because its corrections then move the bank's index,
+       and from then the model wipes with the dumps' chips as the loop
+       does. A host ``CmdSecCorrect`` reaches the model as it reaches the
+       lock unit. ``absent`` must agree with the model's state before or
+       after the epoch of the status, because the status of an epoch that
+       fills a window can leave before the presence state is written, and
+       it is admissible within 2/16 dB-Hz of the presence level in force.
+       The model then takes the design's state
+   * - Gain status false lock
+     - ``false_lock`` and ``fl_strong`` of the status
+     - ``false_lock`` is compared through the lock status word above.
+       ``fl_strong`` is in no lock status word, so at the dump after each
+       interval the model's strong flag is compared with that of the last
+       gain status, when that status agrees with the lock status word on
+       ``false_lock``, and the model then takes the design's flag
+
+A decision is near a threshold, and either outcome admissible, when the
+specification says so or the arithmetic cannot settle it: a presence level
+within 2/16 dB-Hz of the present or absent level (the two steps of the
+logarithm that the lock unit's specification allows, where this plan gave
+1/16 before), a claim with ``D_on^2``
+within 2^-4 of ``k^2 V``, a hold test (entry search) whose outcome changes
+with the 15-degree limit 1/8 degree either side or C/N0 1/32 dB-Hz either
+side, and a wait (``W_pull``, ``W_hold``, ``W_rehold``, ``W_start``,
+``W_re``, ``LOCK_TIMEOUT`` in Adaptive, ``LOST_TIME``) that lies within one
+interval of the time it bounds. The lock unit counts whole milliseconds of
+a settling time that the model keeps in full, so a transition decided by a
+wait may come one interval early or late. In a test without the gain probe
+the check cannot see which set ran an interval, and the model's own set
+leads the design's by up to three intervals, so the FLL time behind
+``W_pull`` is admissible three intervals further on either side.
+
+Each compared channel prints one line at the end of the test with the
+intervals and transitions seen and, for every point above, the checks, the
+mismatches and the admissible differences (``checked/mismatched/admissible``),
+and the first six mismatches of each kind are logged as they happen. A
+mode or set mismatch that persists over consecutive intervals counts once.
+The line is also printed when the test stops at an earlier failed check. A
+channel with any mismatch fails one check of the test. The model has
+parameters for GPS C/A data, the E1 pilot and the L5 pilot (a test may
+change the model's bit period after the start). Channels of
+another component (E1 and L5 data) are named in the log and left out, and
+register writes the model does not read are listed. ``+NO_LOCKSTEP`` turns
+the check off, and no test in the lists uses it.
+
+Every channel started by ``adaptive_start`` is compared. A test that starts
+an adaptive channel another way calls ``lockstep_start(c, kind, pilot)``
+right after the start command, and ``lockstep_report()`` at its end
+(``adaptive_report`` calls it).
+
+
+First mismatches and their causes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We went through the adaptive tests that failed on lock-step mismatches
+alone, took the first mismatch of each and judged it against the
+specification. Most of them were the check's or the model's, and each
+correction brought the next mismatch to the front. The table gives the
+first mismatch of every test on the check and model as they were, with the
+channel, the interval (by its last epoch), the field and both values.
+``tracking_adaptive``, ``tracking_scen_events_s1`` and
+``tracking_scen_events_s3`` were first run after the open-loop correction,
+so their rows give the first mismatch on that check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - First mismatch
+     - Cause
+   * - ``tracking_adaptive_pilot``
+     - Channel 3, interval to epoch 15, phase lock: RTL 1, model 0
+     - Check. The first interval after a start runs the open-loop set and
+       sends no update, and the check merged it into the next one, so the
+       model's detector counted one interval fewer and reached ``NL`` one
+       interval late
+   * - ``tracking_bit_wrong_phase``, ``tracking_restart_solve``
+     - Channel 0, update at epoch 3, code word 0.29 chip/s off
+     - Check, the same merged interval (its DLL closed on two epochs)
+   * - ``tracking_adaptive``
+     - Channel 0, interval to epoch 550, mode: RTL PullIn, model PllStart
+     - Check. Without the gain probe the model's own pull-in set starts its
+       FLL time up to three intervals ahead of the design's
+   * - ``tracking_false_lock_mode``
+     - Channel 0, update at epoch 3, code word 0.19 chip/s off. Once the
+       check was corrected, interval to epoch 1799: RTL ``T`` = 20, model
+       ``T`` = 1
+     - Check, then model. The model solved its adaptive set again only on
+       a C/N0 step, while the gain unit solves again when ``synced``
+       changes
+   * - ``tracking_sec_wrong_offset``
+     - Channel 0, pull-in result at 39.4 dB-Hz: RTL ``bn`` 8.840 Hz and
+       ``settle`` 254 ms, model 12.0 Hz and 187 ms
+     - Model. The ``bn`` and ``settle`` of an FLL-only set belong to the
+       clamped design product ``x / Ti``
+   * - ``tracking_sec_sync_host``
+     - Channel 0, status of epoch 99, ``absent``: RTL 0, model 1
+     - Check. The status of the epoch that fills a presence window can
+       leave before the presence state is written
+   * - ``tracking_gain_limit_normal``
+     - Channel 22, interval to epoch 15, phase lock, as above
+     - Check
+   * - ``tracking_scen_events_s2``
+     - Channels 0 to 4, interval to epoch 15, phase lock, as above
+     - Check
+   * - ``tracking_scen_events_s1``
+     - Channel 2, pull-in result at 36.7 dB-Hz: RTL ``bn`` 0.977 Hz and
+       ``settle`` 2,303 ms, model 0.825 Hz and 2,727 ms
+     - Model, the clamp of ``x / Ti`` as in ``tracking_sec_wrong_offset``
+   * - ``tracking_scen_events_s3``
+     - Channel 2, interval to epoch 1654: RTL FLL-only, model PLL of three
+       states
+     - Check. A replay onto the design's mode had left the set check on
+       the model's own earlier choice
+
+The corrections that followed, in the order the mismatches showed them:
+
+* Check. An interval that does not follow the last epoch of a period can
+  only have run the set of the interval before it. Without that rule the
+  check chose a newer set that fitted the words as well, and the split of
+  the estimator between its state and its proportional term went wrong at
+  the next interval (``tracking_bit_wrong_phase``, 0.053 Hz at epoch 9,790).
+* Check. A replay onto the design's mode moves the model's set choice, and
+  the set check now follows it.
+* Check. The duplicate test of the candidate sets compared with results
+  that arrived too late to run the interval, and so dropped the one that ran
+  (``tracking_sec_sync_host``, code word 0.12 chip/s off at epoch 126).
+* Check. After a mode change the design runs the old set until the gain
+  unit answers. With five channels the solves take longer than three
+  intervals of this testbench, so with the probe the check waits for a
+  result of the new mode.
+* Check. A solve reads the C/N0 when it starts, which the probe does not
+  show, so a result may match the C/N0 of any status since the channel's
+  last result (``tracking_scen_events_s2``, a fallback set 2.7% wider in
+  the RTL).
+* Check. ``GAIN_CHAN_CFG.kalman`` of the channel, the loop's sync from the
+  lock status word (the loop ignores the bank's flag after a clear), a
+  forced bit-sync clear that keeps the histogram, a status C/N0 of 0 that
+  no longer makes the model's estimate invalid, the expected set fitted to
+  the status's ``synced``, and ``start_kalman``, which the unit ignores.
+* Model. The noise power of the phase-lock detector, the presence test and
+  the secondary scores is held between the epoch counts 1, 2, 4 and so on
+  and then between block ends. The model used a running mean.
+* Model. Bit sync is declared or cleared only after a count. The model
+  declared again in the epoch after a watch clear.
+* Model. The secondary score ``q`` follows the noise exponent exactly, and
+  the secondary watch runs after a declaration. Sync is set with the last
+  of the ``o`` slips, and a host correction settles 63 epochs later, which
+  also delays the meter's consecutive products. The model had no watch.
+* Model. An entry set with ``entry_fll`` at 0 takes the adaptive rule's
+  assist, and a Kalman set settles as a two-state loop at its row's
+  bandwidth.
+* Model. Once synchronized, a new set starts only after the last epoch of
+  a period, and the active set runs on until then. The model started the
+  new set at one epoch instead.
+* Check and plan. The specification leaves open whether a bit-sync
+  declaration changes the bias of the meter's own epoch, and allows the
+  presence level two logarithm steps, so those are admissible now.
+
+No first mismatch was the RTL's. After the corrections,
+``make test-sim TESTS="..."`` on these tests gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - Outcome
+     - Lock-step mismatches
+   * - ``tracking_adaptive``, ``tracking_adaptive_pilot``,
+       ``tracking_bit_wrong_phase``, ``tracking_false_lock_mode``,
+       ``tracking_restart_solve``, ``tracking_sec_sync_host``,
+       ``tracking_sec_wrong_offset``
+     - Pass
+     - None
+   * - ``tracking_gain_limit_normal``
+     - Fail
+     - 84 on 18 of 54 channels (3 mode, 10 set, 71 NCO)
+   * - ``tracking_scen_events_s1``, ``tracking_scen_events_s3``
+     - Fail
+     - None. The test's outcome "ramp 515 Hz/s from 6 s, Adaptive at 12 s"
+       is unmet, and the model loses that channel too
+   * - ``tracking_scen_events_s2``
+     - Fail
+     - 5 NCO on two channels, and the same unmet outcome
+
+The mismatches that remain are listed in the known issues.
+
+
+Results on this release
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The table below was taken on the RTL before the hold test, the entry
+search, the presence test, the claim margin and the new false-lock rule,
+and on the check and model before the corrections of the previous section,
+so the outcomes given there replace its rows of those tests. The other
+rows were not run again. It gives the mismatches of every adaptive test in
+``make test-sim``, with the admissible differences in parentheses. ``make test-verilator`` ran
+``tracking_adaptive``, ``tracking_adaptive_pilot``,
+``tracking_adaptive_data``, ``tracking_gain_limit_normal``,
+``tracking_mode_sequence``, ``tracking_reentry_hold``,
+``tracking_false_lock_mode``, ``tracking_weak_start``,
+``tracking_ramp_515`` and ``tracking_cn0_dip`` on the model before its
+pull-in set was moved to one epoch, and each gave the counts that the
+simulator gave on that model. Those runs were not repeated on the final
+model. ``tracking_adaptive_data`` and the host
+tests ``tracking_cn0_target``, ``tracking_bit_sync_25`` and
+``tracking_host_sec_sync`` compare no channel and pass.
+``tracking_sec_sync`` and ``tracking_gain_limit_normal`` stop at the
+simulator's error limit, so their rows cover the channels reported by then.
+In Verilator ``tracking_gain_limit_normal`` ran to its end (368 s) and
+compared 54 channels: 70 mode, 97 set, 1,502 result and 121 NCO mismatches
+in 141,787 compared updates. ``tracking_jitter_gain`` prints its helper channel's line
+but does not judge it, because the host takes the channel over once its
+set is captured.
+
+.. list-table:: Lock-step mismatches on the RTL of this release, ``make test-sim``
+   :header-rows: 1
+   :widths: 26 8 14 8 8 8 8 8 8 10
+
+   * - Test
+     - Channels
+     - Intervals, NCO compared
+     - Mode
+     - Set
+     - Gain result
+     - NCO
+     - C/N0
+     - Flags
+     - Presence, sync
+   * - ``tracking_adaptive``
+     - 1
+     - 2997, 0
+     - 3 (3)
+     - 0 (0)
+     - 0
+     - 0
+     - 0
+     - 5
+     - 0, 0
+   * - ``tracking_adaptive_pilot``
+     - 1
+     - 762, 0
+     - 2 (0)
+     - 0 (15)
+     - 0
+     - 0
+     - 0
+     - 4
+     - 0, 0
+   * - ``tracking_aid_boost``
+     - 1
+     - 6998, 7
+     - 0 (0)
+     - 0 (2)
+     - 4
+     - 1
+     - 0
+     - 1
+     - 0, 0
+   * - ``tracking_bit_wrong_phase``
+     - 1
+     - 9998, 9996
+     - 1 (1)
+     - 1 (0)
+     - 2
+     - 0
+     - 19
+     - 3
+     - 0, 2
+   * - ``tracking_boost``
+     - 1
+     - 6998, 6996
+     - 0 (0)
+     - 0 (2)
+     - 0
+     - 1
+     - 1
+     - 1
+     - 0, 0
+   * - ``tracking_cn0_dip``
+     - 1
+     - 4755, 4752
+     - 1 (0)
+     - 3 (7)
+     - 1
+     - 13
+     - 1
+     - 9
+     - 3, 0
+   * - ``tracking_false_lock_mode``
+     - 1
+     - 2189, 2187
+     - 1 (2)
+     - 2 (2)
+     - 5
+     - 0
+     - 0
+     - 5
+     - 0, 0
+   * - ``tracking_gain_bandwidth``
+     - 4
+     - 7013, 7004
+     - 7 (5)
+     - 8 (94)
+     - 336
+     - 5
+     - 1
+     - 51
+     - 34, 0
+   * - ``tracking_gain_limit_normal``
+     - 18
+     - 39902, 39848
+     - 20 (2)
+     - 20 (364)
+     - 700
+     - 70
+     - 1628
+     - 1997
+     - 174, 2
+   * - ``tracking_jerk_gain``
+     - 1
+     - 3498, 3496
+     - 0 (0)
+     - 0 (2)
+     - 0
+     - 0
+     - 0
+     - 1
+     - 0, 0
+   * - ``tracking_jitter_gain``
+     - 1
+     - 1800, 1798
+     - 2 (1)
+     - 1 (0)
+     - 2
+     - 0
+     - 0
+     - 5
+     - 0, 0
+   * - ``tracking_lost_stop``
+     - 1
+     - 2109, 2107
+     - 2 (1)
+     - 2 (1)
+     - 12
+     - 1
+     - 0
+     - 6
+     - 49, 0
+   * - ``tracking_mode_sequence``
+     - 3
+     - 10671, 10665
+     - 0 (0)
+     - 1 (15)
+     - 5
+     - 2
+     - 2
+     - 6
+     - 0, 0
+   * - ``tracking_ramp_515``
+     - 2
+     - 21678, 21674
+     - 0 (1)
+     - 1 (4)
+     - 1
+     - 1
+     - 0
+     - 3
+     - 0, 0
+   * - ``tracking_ramp_515_pilot``
+     - 1
+     - 3225, 3223
+     - 1 (1)
+     - 2 (36)
+     - 82
+     - 0
+     - 0
+     - 3
+     - 48, 0
+   * - ``tracking_reentry_hold``
+     - 1
+     - 8329, 8327
+     - 2 (2)
+     - 3 (13)
+     - 4
+     - 0
+     - 0
+     - 3
+     - 2, 0
+   * - ``tracking_restart_solve``
+     - 1
+     - 298, 296
+     - 1 (0)
+     - 1 (0)
+     - 2
+     - 1
+     - 0
+     - 3
+     - 0, 0
+   * - ``tracking_sec_sync``
+     - 45
+     - 26160, 26059
+     - 24 (9)
+     - 0 (0)
+     - 965
+     - 35
+     - 426
+     - 704
+     - 109, 2
+   * - ``tracking_sec_sync_host``
+     - 2
+     - 1309, 1304
+     - 3 (2)
+     - 0 (0)
+     - 35
+     - 1
+     - 386
+     - 94
+     - 10, 0
+   * - ``tracking_sec_wrong_offset``
+     - 1
+     - 7998, 7996
+     - 1 (1)
+     - 1 (15)
+     - 3
+     - 0
+     - 0
+     - 2
+     - 0, 1
+   * - ``tracking_t_before_bit_sync``
+     - 1
+     - 1955, 1953
+     - 0 (1)
+     - 2 (0)
+     - 0
+     - 1
+     - 0
+     - 1
+     - 0, 0
+   * - ``tracking_weak_adaptive``
+     - 1
+     - 3568, 3565
+     - 1 (0)
+     - 0 (0)
+     - 62
+     - 2
+     - 229
+     - 48
+     - 74, 0
+   * - ``tracking_weak_slip``
+     - 1
+     - 3199, 3197
+     - 2 (1)
+     - 2 (0)
+     - 21
+     - 0
+     - 0
+     - 27
+     - 8, 0
+   * - ``tracking_weak_start``
+     - 3
+     - 10618, 10609
+     - 3 (0)
+     - 0 (0)
+     - 346
+     - 5
+     - 0
+     - 89
+     - 123, 0
+
+Every difference seen follows from the rules that the RTL does not have
+yet. ``tracking_mode_sequence`` shows them all on its E1 pilot (channel
+1, 40 dB-Hz):
+
+* Before C/N0 is valid the gain unit sends a two-state pull-in FLL at
+  10 Hz (``settle`` 225 ms), where the specification's set runs no loop.
+* The lock unit claims phase lock in PullIn at epoch 25, where the claim
+  margin of three standard deviations keeps the model's ``D_on`` below its
+  bound.
+* The channel enters PllStart at epoch 63, and the gain unit's start-up
+  set is a three-state PLL at ``T`` = 1 and 44.2 Hz, where the entry search
+  gives ``T`` = 5 (20 ms) at 8.84 Hz.
+
+The NCO words agree on all but a few intervals of a test, mostly within a
+hundredth of a hertz. The exceptions are code words that moved by 0.4 to
+0.8 chip/s with no DLL gain in the set, and pairs of frequency gaps of
+about 60 Hz in ``tracking_gain_limit_normal``, where the set that ran was
+not among the check's candidates. Neither was analysed further. The C/N0
+of the model's meter is within 0.25 dB-Hz of the lock unit's on GPS C/A
+and most pilots, but reads up to 1.4 dB-Hz low on E1 pilots near
+24 dB-Hz (``tracking_sec_sync_host``) and 0.35 dB-Hz low near 13 dB-Hz
+(``tracking_weak_adaptive``). Which side departs from the specification
+there was not settled.
+
+
+C/N0 acceptance and the review rows
+-----------------------------------
+
+The C/N0 figures are judged on the lock unit alone (``tb_lock``) and inside
+tracking, and once at the top level. The truth of a channel is the C/N0
+that the plant or the lock testbench was programmed with, per component: a
+prompt amplitude ``A`` on noise of variance ``sigma^2`` per rail and epoch
+``T`` is ``10 log10(A^2 / (2 sigma^2 T))`` dB-Hz, and each component of a
+two-component channel carries that C/N0 on its own.
+
+The lock unit's acceptance tests are in ``dv/lock/tb_lock_cn0_tests.svh``.
+``lock_cn0_stats`` runs each of the 25 cells (GPS C/A, E1-B, E1-C, the L5
+pilot and L5 data at 25, 30, 35, 40 and 45 dB-Hz) on all 64 channels of the
+unit, each channel with its own noise, and reads the estimate after 1 s of
+epochs. The channels meet their signal as in operation:
+
+* the channels run in adaptive operation with the registers at their reset
+  values, so bit and secondary sync are found, or not, by the unit itself. The bank starts the secondary index at
+  0 while the true offset is random, and the testbench applies the unit's
+  slips as the bank would;
+* an interval observation (``T`` = 1, FLL-assisted PLL) goes with every
+  epoch, so the phase-lock detector runs;
+* the carrier phase wanders like that of a 5 Hz PLL, a first-order process
+  with the loop's correlation time and the rule-of-thumb thermal jitter
+  (about 12 degrees at 25 dB-Hz on 1 ms epochs);
+* E1-B, E1-C, the L5 pilot and L5 data are started with both components
+  and carry the other one in ``other_prompt`` and ``other_half``, at the
+  same C/N0 with its own symbols, in phase on E1 and 90 degrees off on L5,
+  so the meter takes both by default (``+ONE_COMPONENT`` starts them with
+  one component and no other taps).
+
+A cell passes when at least 95% of its 64 estimates are within 1 dB. Each
+cell prints that fraction with the mean, RMS and worst error.
+``lock_cn0_stats`` and ``lock_cn0_stats_seed2`` differ only in the seed set
+(``+SEED``). ``lock_cn0_step`` runs eight channels of each kind at 40 dB-Hz
+for 3 s, then 30 dB-Hz for 3 s, then 40 dB-Hz again, and measures for each
+step the time after which the estimate stays within 1 dB of the new level.
+By the specification the sums hold only epochs after the step once 2^A ms
+(1,024 ms) have passed, so each step must be followed within 1,124 ms,
+which leaves 100 ms for the spread of a fresh estimate. ``lock_cn0`` and ``lock_cn0_presync`` read one
+channel per cell, as before.
+
+At the top level the truth is the C/N0 after the front end's 4-bit
+quantizer (see the lock interface), which the model gives from the signal
+amplitude and the noise: 24.91 dB-Hz for a 25 dB-Hz input at a noise of
+2 LSB rms. We split the C/A error of ``top_cn0_weak`` into its parts:
+
+* the quantizer takes 0.09 dB, which is now part of the truth;
+* the estimate spreads. ``dv/top/cn0_spread.py`` runs the same signal,
+  noise, quantizer and carrier table through the meter's sums, with
+  consecutive products and the bias term of ``Pb = 20``, for 300 noise
+  seeds. A 1-second estimate at 25 dB-Hz has a mean 0.03 dB below the
+  truth and an RMS spread of 0.56 dB, and 91.7% of the seeds are within
+  1 dB (92.7% without the quantizer). The requirement's 1 dB at 25 dB-Hz
+  after 1 s is therefore met by about nine runs in ten of an exact meter,
+  and a single run cannot show it;
+* in the run of ``top_cn0_weak`` (seed 1) the meter's sums taken by the
+  testbench from the dumps up to the checked record give 24.03 dB-Hz, so
+  the noise of this seed takes 0.88 dB;
+* the record reads 23.50 dB-Hz, 0.53 dB below those sums. The record's
+  quarter-dB step and the log table explain at most 0.375 dB of that. The
+  value lies between the consecutive products (24.03) and the in-phase
+  term ``Re(p)^2 - |h - g|^2 / 2`` of the same dumps (22.34), as if the
+  in-phase term had been taken in about a quarter to a third of the epochs.
+  The channel runs open loop, so its carrier phase is not that of the
+  signal and the in-phase term loses power. The Verilator run draws other
+  noise and shows the same gap: its sums give 24.76 dB-Hz (in-phase
+  24.26) and its record reads 24.25 dB-Hz, 0.51 dB below;
+* the code is not tracked in host operation, so no DLL error enters.
+
+Inside tracking, every adaptive test starts from the register reset values
+of the lock unit, and ``adaptive_init`` writes ``GAIN_CTRL`` as 0x1 before
+what the test itself is about. That value sets ``enable`` but also leaves
+``start_pll`` at 3 and ``entry_fll`` at 0, so those tests run a
+three-state entry set without an entry assist. ``tracking_ramp_515``
+writes the reset value with ``enable`` (0x8200_2001), as its case of the
+bounds needs. ``tracking_weak_adaptive`` no longer lowers ``PLL_CN0`` and
+``REENTRY_CN0``, and ``tracking_ramp_515`` no longer writes ``START_HOLD``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Row
+     - Tests
+     - What they run and ask
+   * - R10
+     - ``tracking_cn0_dip``, ``tracking_reentry_hold``
+     - GPS C/A at 40 dB-Hz. The dip runs 0.7 s at 15 dB-Hz and then
+       30 dB-Hz. The presence test must mark the channel absent in the dip
+       (``LOCK_STATE`` read every 50 epochs), so that it coasts. A fallback
+       is allowed, and from Fallback the channel must go to ``Reentry``
+       (never PllStart). It must not be lost, must be in Adaptive 9.5 s
+       after the dip (the 9 s bound of the step case) with bit sync and
+       within 2 Hz. ``tracking_reentry_hold``
+       fades to 10 dB-Hz for 300 ms and asks that no re-entry at 40 dB-Hz
+       times out into Fallback, before or after the fade
+   * - R12, S1, L3
+     - ``lock_cn0_stats``, ``lock_cn0_stats_seed2``, ``lock_cn0``,
+       ``lock_cn0_presync``, ``lock_cn0_step`` (both simulators),
+       ``tracking_cn0_target``, ``top_cn0_weak``
+     - As above. ``top_cn0_weak`` runs one C/A channel and one E1 channel
+       (tracked on its pilot, 4 ms epochs in the meter, both components as
+       from reset) at 25 dB-Hz from the front-end model, in host operation
+       with the open-loop set on the signal's own carrier and code. It
+       compares the C/N0 of the first measurement record after 1 s of the
+       meter's epochs with the truth after the quantizer (24.91 dB-Hz), and
+       the C/A record with the meter's sums taken by the testbench from the
+       dumps of the same run, within 0.5 dB. Codes of 16 chips keep that
+       second to 0.75M samples
+   * - L1
+     - ``tracking_weak_start``, ``tracking_weak_slip``,
+       ``tracking_weak_adaptive``
+     - Starts at 25, 27 and 30 dB-Hz, 1 Hz off, must hold phase lock over
+       their last 2 s of 8 s and end in Adaptive. A channel in Adaptive at
+       40 dB-Hz that drops to 20 dB-Hz must slip (counted from the plant's
+       phase error), must not claim lock while it slips, and must leave
+       Adaptive
+   * - L2
+     - ``tracking_ramp_515_pilot``, ``tracking_ramp_515``
+     - An L5 pilot in Adaptive at 40 dB-Hz meets a 30 Hz step and 515 Hz/s
+       for 2 s. It must lose lock, run the Fallback FLL with ``T`` above one
+       epoch and at most 20 epochs (10 ms halves), and end in Adaptive
+       within 2 Hz. ``tracking_ramp_515`` runs the ramp case of the bounds
+       (1 Hz off, 515 Hz/s from 1 ms to 11 ms). Each channel must reach
+       Adaptive within the 9.5 s bound, be in Adaptive at 12 s within
+       2 Hz, never be lost and hold Adaptive over its last 2 s
+   * - L5
+     - ``tracking_sec_wrong_offset``, ``tracking_bit_wrong_phase``
+     - After sync, the plant moves the pilot's secondary code by 7 chips or
+       the data bits by 7 epochs. The unit must send ``SyncClear``, run
+       ``T`` = 1 again, and find the new offset or bit phase without the
+       host
+   * - S1, L5
+     - ``tracking_sec_sync``, ``tracking_sec_sync_host``
+     - Every offset of the 20-chip L5 pilot code, the 25-chip E1-C code and
+       the 10-chip L5 data code at 25 dB-Hz in adaptive operation, with
+       sync declared within 1,000 ms and the bank's index right at the end.
+       In the second test a host ``SEC_CORRECT`` with the right amount
+       50 ms after the start must end the search (no slip after it)
+
+The figures below were measured with ``make test-sim`` on this branch with
+the work of the gain, mode and meter branches merged (``075df5a``),
+one or two tests at a time on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result
+   * - ``lock_cn0_stats``
+     - Fails. 23 of 25 cells pass. GPS C/A at 25 dB-Hz has 60 of 64 within
+       1 dB (mean -0.05 dB, RMS 0.52 dB, worst 1.50 dB, no bit sync within
+       the second) and the L5 pilot at 25 dB-Hz 60 of 64 (RMS 0.55 dB, worst
+       1.56 dB). Every pilot and L5 data channel has secondary sync after
+       1 s. From 30 to 45 dB-Hz every cell has 64 of 64, with RMS errors of
+       0.10 to 0.31 dB. 178 s
+   * - ``lock_cn0_stats_seed2``
+     - Fails. 23 of 25 cells pass. GPS C/A at 25 dB-Hz has 60 of 64 within
+       1 dB (mean +0.04 dB, RMS 0.59 dB, worst 1.56 dB) and L5 data at
+       25 dB-Hz 59 of 64 (mean -0.20 dB, RMS 0.57 dB, worst 1.38 dB). From
+       30 to 45 dB-Hz every cell has 64 of 64. 165 s
+   * - ``lock_cn0_step``
+     - Pass. The slowest channel of each kind is within 1 dB of 30 dB-Hz
+       840 ms after the step down and of 40 dB-Hz 656 ms after the step up
+   * - ``lock_cn0``, ``lock_cn0_presync``
+     - Pass (four-state simulator)
+   * - Verilator rows of the five lock tests (``make test-verilator``)
+     - ``lock_cn0``, ``lock_cn0_presync``, ``lock_cn0_step`` and
+       ``lock_cn0_stats_seed2`` pass. ``lock_cn0_stats`` fails in one cell,
+       E1-B at 25 dB-Hz with 60 of 64 (RMS 0.48 dB). The step test gives the
+       same 840 and 656 ms. ``lock_cn0_stats`` took 45 s and
+       ``lock_cn0_stats_seed2`` 50 s, against 61 to 178 s in the four-state
+       simulator
+   * - ``tracking_cn0_target``
+     - Pass. All 25 figures within 1 dB. The worst is the E1 pilot before
+       secondary sync at 25 dB-Hz (24.00, -1.00 dB), then the L5 pilot at
+       25 dB-Hz (-0.81 dB). GPS C/A is within 0.13 dB at every level
+   * - ``top_cn0_weak``
+     - Fails. The C/A record after 1 s reads 23.50 dB-Hz (-1.41 dB), and
+       the meter's sums over the same run's dumps give 24.03 dB-Hz with the
+       consecutive products, 23.92 with the half products and 22.34 with the
+       in-phase term. The E1 record reads 25.25 dB-Hz (+0.34 dB) with the
+       lock unit of this RTL, which still reads bit 4 of ``LOCK_CFG`` as
+       ``BOTH`` and so uses the pilot alone. 174 to 247 s in the four-state
+       simulator on the shared machine. In Verilator the C/A record reads
+       24.25 dB-Hz against 24.76 from its dumps, and the E1 record
+       23.50 dB-Hz (-1.41 dB), in 723 s
+   * - ``tracking_sec_sync``
+     - Fails. The channels stay in PullIn, and 17 of 20 L5 pilot offsets
+       and E1-C offsets 1, 12 and 21 are not declared within 1 s when the
+       run stops at 20 failed checks
+   * - ``tracking_sec_sync_host``
+     - Pass. Secondary sync set and the index right on all three channels,
+       no slip after the host correction
+   * - ``tracking_weak_start``
+     - Fails. 25 and 27 dB-Hz are lost in PullIn after 1.26 and 1.37 s,
+       30 dB-Hz stays in PullIn, 67 Hz off. Phase lock is claimed in 0%, 1%
+       and 10% of the epochs in which the carrier is over 50 Hz off
+   * - ``tracking_weak_slip``
+     - Fails. 39 half cycles slipped in the last 1.5 s at 20 dB-Hz, in
+       Fallback, with phase lock claimed in 39% of those epochs
+   * - ``tracking_weak_adaptive``
+     - Fails. The channel stays in PullIn and is lost at 3.56 s
+   * - ``tracking_reentry_hold``
+     - Pass. PullIn, PllStart, Adaptive, Fallback in the fade, Reentry and
+       Adaptive. No re-entry falls back at 40 dB-Hz
+   * - ``tracking_cn0_dip``
+     - Own checks pass, lock-step mismatches fail. Absent in 6 of 14 reads
+       in the dip, Fallback 0.28 s into it, Reentry 0.1 s after it and
+       Adaptive 2.84 s later, 1.15 Hz off with ``T`` of 5 at the end
+   * - ``tracking_ramp_515``
+     - Own checks pass, lock-step mismatches fail. Adaptive at 4.20 s after
+       a fallback from PllStart and at 1.75 s, 1.56 and 1.58 Hz off with
+       2.6 and 2.3 degrees rms at the end
+   * - ``tracking_ramp_515_pilot``
+     - Fails. Fallback at 3.11 s with ``T`` up to 20 epochs, lost at
+       5.34 s, 1,262 Hz off at the end
+   * - ``tracking_sec_wrong_offset``
+     - Pass. One ``SyncClear``, the new offset found and the index right
+   * - ``tracking_bit_wrong_phase``
+     - Pass. One ``SyncClear``, bit phase 10 found again (truth 10)
+   * - ``tracking_mode_sequence``
+     - Own checks pass, lock-step mismatches fail
+
+Continuity of the carrier phase and frequency at a change of mode, ``T`` or
+gain is checked only by the 100 Hz bound on consecutive NCO frequency words,
+not against the reference model, because the reference model is not driven
+with the gain unit's sets.
+
+
+Sync view
+---------
+
+Channel control reads the sync view (``sync_chan_i``, ``sync_view_o``) for
+the L1 to L5 handover, so ``tracking_sync_view`` checks it from outside, as
+channel control sees it. A monitor puts one channel on ``sync_chan_i`` in
+every cycle, in turn, and judges the answer in the next cycle. The expected
+view is built from what the testbench knows without the view:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Expected from
+   * - ``tracking``
+     - Bits 1 and 2 of the lock status word in the cycle of the question
+   * - ``sec_sync``
+     - ``LOCK_STATE[19]`` as read over the register bus, in host and
+       adaptive operation alike (see below)
+   * - ``bit_sync``
+     - ``TRACK_CFG`` bit 8 as written in host operation, bit 3 of the lock
+       status word in adaptive operation
+   * - ``bit_period``
+     - ``TRACK_CFG`` as written, 0 read as 1
+   * - ``bit_phase``
+     - ``TRACK_CFG`` or ``LOCK_STATE[28:24]``, less the wrap offset. The
+       monitor counts the wraps itself from the epoch fields of the dumps
+       it sees transfer, and a start clears the count
+
+An answer that only matches the lock status word of the cycle before or
+after the question, or the offset before a wrap within 150 cycles of it, is
+counted as an edge. Right after putting a question, the monitor also checks
+that the answer on ``sync_view_o`` does not move, so a view that follows
+``sync_chan_i`` without a register fails.
+
+``LOCK_STATE`` cannot be read in every cycle, so ``sec_sync`` is judged at
+the end of the run. A poller reads ``LOCK_STATE`` of the four running
+channels back to back, and every read must find an answer with the same
+secondary sync bit within the cycles the read took, widened by one round of
+questions. The adaptive pilot's answers must also rise once, at the
+declaration, and fall once, at the restart.
+
+The test runs four channels in the 64-channel build for about 2,300
+epochs, with channel 0 idle and asked as well:
+
+* channel 3, an L5 pilot in adaptive operation at 45 dB-Hz, with its
+  secondary code two chips off, so that the search slips before it
+  declares;
+* channel 5, GPS C/A in host operation with a fixed 5 Hz PLL and bit sync,
+  ``Pb = 20`` and ``Bp = 9`` in ``TRACK_CFG``;
+* channel 7, GPS C/A in adaptive operation. ``BIT_SYNC`` is lowered to
+  ``NB = 16`` and ``MB = 8`` so that its bit sync comes within the first
+  second;
+* channel 9, an L5 pilot in host operation with a fixed 5 Hz PLL. Its
+  ``sec_sync`` must be 0 while ``LOCK_STATE`` shows no secondary sync and
+  rise once, with the lock unit's declaration. Channel 5, which has no
+  secondary code, must never show it.
+
+After 1,600 epochs the ``FALSE_LOCK`` threshold is set to 0 for 600 epochs,
+so false lock is set after every interval that runs the PLL. A claim already
+made stands under false lock, so channel 7 must show phase lock and false
+lock together. The adaptive channels do not have to fall back, because a
+false lock alone takes no channel out of Adaptive. Then the pilot is
+restarted and channel 7 stopped.
+
+Reaching a wrap of the 16-bit epoch field takes 65,536 epochs, far too long
+for this test. We therefore move the plant's epoch count of channel 5 (at
+epoch 400) and of channel 7 (after its bit sync) on by 65,000 epochs, a
+multiple of every bit period and secondary length, and the field wraps
+about 130 dumps later. Tracking sees the jump as lost dumps. Every dump of a
+channel whose last answer has ``bit_sync`` set is also checked against the
+plant: an epoch with field ``e`` must start a bit exactly when ``(e -
+bit_phase) mod Pb = 0``. Fields 0 and 1 are left out, as the interface
+allows.
+
+``chan_t`` has six bits and the testbench builds 64 channels, so no channel
+number of ``NumChannels`` or more can be asked there. The test therefore
+adds a second ``lgn_tracking`` with 8 channels, whose clock runs in this test
+only. It asks every number from 0 to 63, each followed by channel 7, which
+is started in host operation with bit sync, ``Pb = 20`` and ``Bp = 5``.
+Numbers 8 to 63 must answer all zeros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Result
+   * - Answers judged in the 64-channel build
+     - 842,326, no mismatch. 2 matched at an edge, and 3 were judged
+       without the bit phase because the poller had not read it yet
+   * - Registered answer
+     - It never moved within its cycle
+   * - Pilot
+     - Phase lock claimed, 2 slips, the first at cycle 94,644 and the
+       declaration read by cycle 95,229. ``sec_sync`` was 0 in 69 answers
+       while the lock status word showed the bank's sync flag. All 52,644
+       ``LOCK_STATE`` reads agreed, ``LOCK_EVENTS`` 0x067
+   * - Host channel
+     - One wrap, view phase 9 before and 13 after it. ``sec_sync`` 0
+       throughout, all 52,644 ``LOCK_STATE`` reads agreed
+   * - Adaptive C/A channel
+     - Lock unit's bit phase 13 as in the plant, one wrap. Phase lock and
+       false lock together in 38,880 answers, never in Fallback
+   * - Host pilot
+     - ``sec_sync`` rose once, with the declaration. All 52,644
+       ``LOCK_STATE`` reads agreed, 5,876 of them before the declaration
+   * - Bit starts against the plant
+     - 4,559 dumps, none wrong
+   * - 8-channel build
+     - 128 answers, 56 of them for channels 8 to 63, none wrong
+
+These figures were measured with ``make test-sim`` for this row alone on
+the present false-lock rule. ``make test-verilator`` gave the same figures
+under the earlier rule and was not run again. The run takes about 20 to 45 s
+in the simulator. To see that the checks can fail, we ran the test twice on a copy
+with a deliberately wrong expectation, once with ``tracking`` taken as
+phase lock alone and once with ``sec_sync`` following the bank's flag, and
+both runs failed. That was before ``sec_sync`` became the declaration in
+host operation too, and it was not repeated since. The bit phase of a stopped adaptive channel is not
+judged, because the interface does not say whether a stop clears it. E1
+pilots (25-chip code, 4 ms epochs) are not run here.
+
+Scenarios of adaptive operation
+-------------------------------
+
+The scenario tests (``dv/tracking/tb_tracking_scenarios.svh``) hold
+adaptive operation to the bounds of :doc:`interface/lock` ("Bounds of
+adaptive operation"), with every mode and gain register at its reset value
+and only the gain unit's enable written. Each row runs one seed
+(``+SEED=n``) in the correlation-domain testbench with the probes bound, and
+every case runs on seeds 1, 2 and 3 in both simulators. A channel starts
+as the bounds campaign (``make campaign CAMPAIGNS=bounds``) starts its trial
+with the same seed: the plant's noise, the Doppler, the carrier phase, the
+bit phase and the secondary offset come from the seed, and the plant adds
+the low-quality oscillator of the model's runs. The RTL and the model thus
+meet the same signal, though not the same noise draws, since the RTL's
+loop moves the NCO differently. Times are taken from the lock status word
+of every epoch and the mode events, as the model takes them: phase lock
+counts only outside PullIn and Fallback, and a raised ``T`` is Adaptive at
+``T`` above one epoch.
+
+Two cases program registers, and only the values under test. The false-lock
+case sets the ``b1`` word of every coefficient row to ``T`` (and ``mu1`` to
+0), so that the channel runs Adaptive at ``T`` = 1, 4 or 20 ms at 38 dB-Hz,
+and then steps the carrier by ``1/(2T)``. The model's case starts its entry
+loop exactly ``1/(2T)`` off instead, which the RTL cannot do from the
+registers. The case therefore also needs the false-lock flag in the lock
+status word after the step, so that a step which the loop pulls through
+without a false lock does not count as a correction. The claim case runs host open-loop sets (``T`` of 1, 4 and
+20 ms, every gain 0) ``1/(8T)`` and ``1/(2T)`` off at 20 and 30 dB-Hz with
+constant data bits, as the model's claim campaign holds its loop, and
+counts the intervals with phase lock in the lock status word. A set above
+one epoch needs bit sync and may not be pending at a start, so each loop
+starts on one epoch with bit sync given and takes its set at the first
+bit start, one epoch later.
+
+A miss is printed as a ``scenario`` line with ``NOT MET`` and counted as an
+error without ``$error``, because the four-state simulator stops at its
+error limit and would hide the lines after it. The lock-step check against
+the channel model runs on the adaptive channels of these rows, and the host
+loops of the claim case are not compared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 34 38
+
+   * - Test (seeds 1 to 3)
+     - What it runs
+     - Bounds and the model on the same seeds
+   * - ``tracking_scen_weak_ca_s1`` to ``_s3``
+     - GPS C/A at 25, 27 and 30 dB-Hz, 1 Hz off and at the largest start
+       error (10, 25 and 25 Hz), 12 s
+     - Bit sync, phase lock, Adaptive and raised ``T`` within the weak
+       start table, never Lost. The model meets all of them on every seed
+       and case
+   * - ``tracking_scen_weak_pilot_s1`` to ``_s3``
+     - E1 pilot and L5 pilot at 25 and 27 dB-Hz, 1 Hz off and at the
+       largest start error (10 and 25 Hz), 12 s
+     - Secondary sync, phase lock, Adaptive and raised ``T`` within the
+       weak start table, never Lost. The model meets all of them except on
+       seed 3 of the L5 pilot at 27 dB-Hz and 25 Hz, which claims lock at
+       10.91 s and reaches Adaptive at 10.97 s, past 7.5 and 8.0 s
+   * - ``tracking_scen_events_s1`` to ``_s3``
+     - GPS C/A at 40 dB-Hz, five channels, 15 s: a quarter-cycle and 40 Hz
+       step at 6 s then 40 or 30 dB-Hz, the 515 Hz/s ramp from the start
+       and from 6 s, and the signal lost at 6 s
+     - Back in Adaptive within 2.0 s (40 dB-Hz) and 6.5 s (30 dB-Hz) of
+       the fallback and no fallback after that, Adaptive within 4.0 s of a
+       ramp from the start, in Adaptive at 12 s under both ramps, Lost
+       within 2.5 s of the loss. In the bounds campaign of the present
+       model the ramp from 6 s ends in Adaptive in 100 of 100 trials
+   * - ``tracking_scen_false_lock_t1_s1`` to ``_t20_s3``
+     - GPS C/A at 38 dB-Hz, Adaptive at ``T`` of 1, 4 or 20 ms, a step of
+       ``1/(2T)`` at 4 s
+     - False lock flagged after the step, and in Adaptive within
+       ``1/(4T)`` of the carrier 5 s after it. The model corrects its own
+       case on every seed
+   * - ``tracking_scen_claims_s1`` to ``_s3``
+     - Twelve open loops off the carrier, 2 s (4 s at 20 ms)
+     - Phase lock in under 1% of the intervals of each loop. The model's
+       claim campaign claims in at most 0.33% of the intervals of a cell,
+       and 23 of its 300 trials at ``T`` = 1 ms, 30 dB-Hz and half of
+       ``1/T`` claim 1% or more of their own
+
+Present outcomes
+~~~~~~~~~~~~~~~~
+
+Each cell gives the seeds 1, 2 and 3 and names the events missed. The
+four-state column is from ``make test-sim`` and the Verilator column from
+``make test-verilator``, both on the RTL of e5804e4, and the two give the
+same outcome in every cell. A row can meet every outcome and still fail on
+its lock-step check (see the known issues).
 
 .. list-table::
    :header-rows: 1

@@ -184,7 +184,7 @@ measured and unmeasured targets is in
 | The same on a gain-unit set (T = 20 ms) | 0.5° | 5.7178° against 5.7181° | `tracking_jitter_gain`, `make test` |
 | One C/A channel closing its own loops (FLL, then FLL-assisted PLL) on a Doppler ramp | rms phase below 15° | 3.57° | `top_closed_loop`, `make test` |
 | Re-entry from Fallback at 40 dB-Hz through the re-entry stage | no repeated fallback | held; the test still fails its lock-step check against the reference model (see the known issues) | `tracking_reentry_hold`, `make test` |
-| A C/A and an E1 style channel started in adaptive operation at 45 dB-Hz with the reset GAIN_CTRL and enable | PullIn, PllStart, Adaptive under phase lock, carrier within 0.125 cycles | passes (10,713 checks), its checks following the hold-test rules; both channels reach Adaptive within the 190 ms run | `top_adaptive_modes`, `make test` |
+| A C/A and an E1 style channel started in adaptive operation at 45 dB-Hz with the reset GAIN_CTRL and enable | PullIn, PllStart, Adaptive under phase lock, carrier within 0.125 cycles | passes (10,492 checks), its checks following the hold-test rules and the pull-in half search; both channels reach Adaptive within the 190 ms run | `top_adaptive_modes`, `make test` |
 | Adaptive operation from the reset values in the RTL: weak starts (GPS C/A at 25, 27 and 30 dB-Hz, E1 and L5 pilots at 25 and 27 dB-Hz), re-entry, the 515 Hz/s ramp, false lock at T = 1, 4 and 20 ms, loss of signal and claims off the carrier, three seeds each, checked in lock step against the reference model | the bounds of the lock unit's specification, no lock-step mismatch | claims, re-entry, the ramp from 6 s and loss of signal met on every seed; the ramp from the start met on one seed of three (7.1 s against 5.0 s on the other two); weak starts met on most seeds, with lock-step mismatches; false lock missed, the channel still in PllStart when the step comes (see the known issues) | `tracking_scen_*`, `tracking_weak_*`, `tracking_cn0_dip`, `tracking_ramp_515*`, `make test` |
 | Reference model's adaptive channel with the specified reset values, 100 seeds a cell | none set | GPS C/A started 1, 10 and 25 Hz off in Adaptive at 12 s: 89, 76 and 55% at 25 dB-Hz, 96, 98 and 95% at 27, 100% at 30; E1 pilot 91 and 94%, L5 pilot 98 and 100% at 25 and 27 dB-Hz from 1 Hz off; strong GPS C/A starts at 35 dB-Hz 98, 97 and 92% from 5, 25 and 100 Hz off, and 100% at 40 and 45 dB-Hz; the 515 Hz/s ramp from 6 s and from the start 100% on GPS C/A and the L5 pilot; re-entry at 30 dB-Hz 99%; a dip to 15 dB-Hz 92% (97% under the rules before the half search) | `make campaign CAMPAIGNS=rulewide` (outside CI) |
 | The same: phase lock claimed off the carrier, offset swept from 0 to 1/T at T = 1, 4 and 20 ms, host operation, 300 trials a cell | under 1% of intervals | met: at most 0.33% (T = 1 ms, 30 dB-Hz, half of 1/T), where the rules before the false-lock block read 1.46%; single trials there can exceed 1% (see the known issues) | `make campaign CAMPAIGNS=ruleclaim` |
@@ -199,7 +199,7 @@ measured and unmeasured targets is in
 | GPS C/A acquired at an L1 IF of 0, 1 MHz and 2.046 MHz | half a chip, one bin | exact cell, Doppler 120 to 240 Hz off in 500 Hz bins | `top_acq_if0` (`make test-long`), `top_acq_if1m`, `top_acq_if2m` (`make test`) |
 | BOC(1,1) memory-code search, engine against the model | detection at 55 dB-Hz, none at 39 dB-Hz, peak and decision equal to the model's | equal, detected and not detected | `top_acq_memory`, `top_acq_memory_weak`, `make test` |
 | Planted faults (deliberate test bugs), every row of the table in CI | every row closed, at most two waived | 94 rows: 77 killed by their tests, 15 proved equivalent outside CI, 2 waived with reasons, 0 open | `make mutants`, `make mutants-equiv` |
-| Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.4% of lines, 95.7% of branches, 37 of 37 cover points, nothing excluded, 253 databases | `make coverage` |
+| Line and branch coverage of `rtl/` over the Verilator runs of `make test` | 90% each, every cover point | 98.4% of lines, 95.7% of branches, 37 of 37 cover points, nothing excluded, 255 databases | `make coverage` |
 | Formal proofs at small sizes: FIFO, aiding receiver, dump arbiter, record FIFO, DMA ring writer, code RAM arbiter, register answer bound through both slaves, and the generation checkers of the loop engine, gain and lock units at 64 channels | every task proved | 13 tasks, each unbounded (PDR or k-induction; the generation proofs at depth 2 with the datapaths cut out), all proved in the last `.ci/run` (the dump arbiter's order task in 165 s of its 1,800 s). The slot isolation of a correlator bank has no closed proof | `make formal` |
 | Worst setup slack at 384 MHz (2,604 ps, 50 ps uncertainty), ASAP7 RVT slow corner, after synthesis of the full build | 0 ps or more | met: input conditioning +21.5 ps, gain sequencer +22.9 ps, epoch sums +23.1 ps, lock unit's mode machine +81.5 ps. Builds of nearly the same RTL move unchanged paths by about 50 ps, so the layout has no sure margin | `make synth` |
 | The same for the compact build | 0 ps or more | met: gain sequencer +36.6 ps, lock unit's epoch pipeline +65.1 ps, mode machine +113.6 ps (it missed by 162.2 ps before its threshold products took two stages); 975,994 cells, 236,618 of them registers | `make synth TOP=compact` |
@@ -208,4 +208,4 @@ measured and unmeasured targets is in
 | Layout of seven units (a bank, tracking, acquisition, input conditioning with the notch filters, registers as the full build sets them, channel control, measurement and DMA) at 384 MHz, WC and BC corners, 50 ps of hold uncertainty and every output held 70 ps past its edge | every net routed, no DRC violation, setup and hold slack ≥ 0 | met by all seven. Tracking, which holds the changed lock and gain units, was laid out again on the final RTL: WC setup +229.9 ps, WC hold +39.7 ps, BC setup +925.3 ps, BC hold +6.5 ps, 0 DRC, 637,560 nets routed, 610,458 cells. The other six were laid out on the RTL of an earlier release, which this release leaves unchanged for them; worst setup of the seven +148.6 ps (channel control, WC), worst hold +6.5 ps at BC (tracking). The hold repair of the 50 ps margin takes the bank from 92,050 cells after synthesis to 178,266 | `make pnr` |
 | Routed netlists equal to their RTL | every unit proved | 7 of 7 proved on the layouts above (tracking on its new layout in 223 s) | `make equiv-routed` |
 | Compact netlist: one top-level test, and reset from unknown state with every control output known | pass | both pass on this release's RTL (697 and 2,016 checks) | `make gates` |
-| Clean `.ci/run` on eight cores, empty home folder | about 30 minutes | missed: 42 min 44 s on this release, nothing else running (rc 0: 290 four-state and 230 Verilator passes, 36 and 23 listed failures, 13 proofs, 94 mutant rows closed) | `.ci/run` |
+| Clean `.ci/run` on eight cores, empty home folder | about 30 minutes | missed: 53 min 29 s on this release, with one other test running beside it for its first 30 minutes (rc 0: 290 four-state and 232 Verilator passes, 38 and 23 listed failures, 13 proofs, 94 mutant rows closed) | `.ci/run` |
